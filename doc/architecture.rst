@@ -1,0 +1,319 @@
+Architecture
+============
+
+Ruzizi-FA computes ``softmax(Q K^T * scale + bias) V`` for every query head
+of a job and writes the normalized output, and optionally the per-row
+log-sum-exp, back to memory. Scores and probabilities never leave the block.
+A 128-row query block stays resident while K and V stream through in 16-key
+tiles; each tile is used against the eight 16-row sub-blocks of the query
+block. One tile against one sub-block is a *slice*, and we schedule, check
+and commit in slices throughout.
+
+The method follows the tiled online softmax of *Bumblebee: A Fused
+Flash-Attention Co-processor for Edge Transformers* (section III, partial
+maximum and sum renormalization) and its observation that short matrix
+products alternating with softmax want a directly fed MAC array rather than a
+systolic one. Its binarized projections, 14-bit format and tile shape are
+not used here.
+
+The block has one clock ``clk`` and one asynchronous active-low reset
+``rst_n``, released through ``rzf_reset_sync``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - unit
+     - modules
+     - job
+   * - register file and job queue
+     - ``rzf_regs``, ``rzf_jobq``
+     - AXI4-Lite slave, descriptor ring, descriptor prefetch and check,
+       completion records, interrupt, counters
+   * - read DMA
+     - ``rzf_rdma``
+     - AXI4 reads: descriptors, Q blocks, K/V tiles, bias; epoch tags; tile
+       checksums on arrival
+   * - write DMA
+     - ``rzf_wdma``
+     - AXI4 writes: output rows, log-sum-exp, completion records
+   * - scratchpad
+     - ``rzf_spad``
+     - ECC banks, row-state register file, arbitration, scrubbing
+   * - tile sequencer and commit controller
+     - ``rzf_seq``, ``rzf_commit``
+     - job loops, fills, slice issue, in-order commit, drains
+   * - score array
+     - ``rzf_score_array``
+     - 16 x 16 PEs, ``S = Q_s K_t^T``, score buffer
+   * - softmax statistics unit
+     - ``rzf_softmax``
+     - masks, scale, row max, exp2, P16, alpha, row sums
+   * - output array
+     - ``rzf_out_array``
+     - 16 x 16 PEs, ``O = alpha O + P V``
+   * - normalizer
+     - ``rzf_norm``
+     - ``O / l``, output rounding, log-sum-exp
+   * - lockstep shadow and comparator
+     - ``rzf_lockstep``
+     - delayed shadow copies and comparators
+   * - fault manager
+     - ``rzf_fault``
+     - error collection, retry, escalation, watchdogs, injection, fault
+       collector port
+   * - FP8 converter
+     - ``rzf_fp8``
+     - E4M3 to BF16 on the read path
+
+Job loops
+---------
+
+A job loops over K/V heads, then query blocks, then key tiles, then the
+active sub-blocks of the block. With grouped queries (``G`` query heads per
+K/V head) a query block holds ``128/G`` consecutive queries of each of the
+``G`` heads: sub-block ``s`` belongs to query head ``h_kv * G + s div (8/G)``
+and covers the 16 queries starting at
+``b * 128/G + (s mod (8/G)) * 16`` of that head, for block ``b``. One K/V
+stream thus serves every head of the group.
+
+A sub-block is *active* in a tile when at least one of its rows can see at
+least one key of the tile. Without a causal mask every sub-block with a row
+below ``L_q`` is active in every tile below ``L_k``. With the causal mask the
+active tiles of a sub-block form a prefix of the key range, ending at the
+tile that holds key ``row_pos + 15 + offset`` (clamped to the key range);
+tiles beyond it are skipped. The prefix can be empty, in which case the
+sub-block issues no slice and is drained as fully masked.
+
+Slice pipeline
+--------------
+
+Each slice passes through three compute stages and a commit stage:
+
+1. Score: ``S = Q_s K_t^T`` (16 x 16 FP32) in ``d/4`` cycles.
+2. Softmax: one row of 16 scores per cycle, 16 cycles per slice.
+3. Output: ``O_new = alpha O_old + P V_t`` in ``d/4`` cycles.
+4. Commit: the slice is checked and committed in issue order.
+
+The slice period is ``max(d/4, 16)`` cycles. Stages overlap across slices,
+and in steady state the score array works on slice ``n+2`` while the softmax
+does ``n+1`` and the output array ``n``. There is no bubble at sub-block,
+tile or block boundaries once the pipeline is full.
+
+Slice ``(t, s)`` depends on ``(t-1, s)`` through the row state and ``O`` of
+sub-block ``s``. With eight active sub-blocks that dependency lies eight
+slices back and never stalls; with fewer, the sequencer interlocks on a
+per-sub-block scoreboard.
+
+Unit interfaces
+---------------
+
+Every interface between units is listed here. Widths and field positions are
+localparams in ``rtl/include/rzf_params.vh``. A handshake is ``valid`` and
+``ready`` with the transfer in a cycle where both are high; ``valid`` never
+waits for ``ready`` and the payload is stable while ``valid`` waits.
+
+Job configuration
+~~~~~~~~~~~~~~~~~
+
+The job queue holds the running job's descriptor and presents it to every
+unit as ``job_desc`` (1024 bits, word ``i`` at bits ``32i+31 .. 32i``) with
+``job_active`` high from job start until its completion record is issued.
+Units decode the fields they need with the positions in ``rzf_desc.vh``.
+``job_start`` pulses for one cycle when ``job_desc`` becomes valid.
+
+``job_abort`` (level) asks every unit to stop starting work for the running
+job: the sequencer issues no slice, fill or drain, the read DMA issues no
+read, and the write DMA accepts no new beat. Outstanding AXI transactions
+complete. ``eng_clear`` (one-cycle pulse, only while every unit is idle)
+returns every datapath unit to its reset state.
+
+==================== ====== ===== ==============================================
+signal               from   width meaning
+==================== ====== ===== ==============================================
+``job_desc``         jobq   1024  running descriptor
+``job_active``       jobq   1     a job is running
+``job_start``        jobq   1     first cycle of a job
+``job_abort``        jobq   1     stop starting work
+``eng_clear``        jobq   1     synchronous clear of datapath state
+``seq_done``         seq    1     pulse: every slice committed and every drain
+                                  handed to the normalizer
+``seq_idle``         seq    1     nothing issued and not yet completed
+``rd_idle``          rdma   1     no read outstanding or buffered
+``wr_idle``          wdma   1     no write outstanding or buffered
+==================== ====== ===== ==============================================
+
+Descriptor fetch and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dsc_req`` (jobq to rdma, handshake, ``dsc_req_addr`` 40 bits) asks for one
+128-byte descriptor. ``dsc_rsp`` (rdma to jobq, valid only, two beats of
+``dsc_rsp_data`` 512 bits with ``dsc_rsp_last`` on the second, and
+``dsc_rsp_err`` on either) returns it. ``cpl`` (jobq to wdma, handshake,
+``cpl_addr`` 40 bits, ``cpl_data`` 512 bits) writes a completion record; the
+write DMA issues it only after every earlier data write has its response,
+and pulses ``cpl_done`` (with ``cpl_err``) on its own response.
+
+Error reports to the job queue: ``rd_err`` and ``wr_err`` pulses with a
+40-bit address from the DMAs; ``spad_uncorrectable`` from the scratchpad;
+``cmt_timeout`` from the commit controller; ``nrm_nan``, ``nrm_overflow``
+and ``nrm_masked`` (count increment, 5 bits) from the normalizer.
+
+Fills
+~~~~~
+
+The sequencer asks the read DMA for data with ``fill`` (handshake):
+
+==================== ===== ==============================================
+field                width meaning
+==================== ===== ==============================================
+``fill_kind``        2     0 Q block, 1 K/V tile (K, V, bias and checksums)
+``fill_buf``         2     Q buffer (0, 1) or K/V slot (0 to 3)
+``fill_kv_head``     16    K/V head
+``fill_block``       32    query block index within the head group
+``fill_tile``        28    key tile index (keys ``16 t`` to ``16 t + 15``)
+``fill_epoch``       4     the buffer's epoch at request time
+==================== ===== ==============================================
+
+The read DMA answers each fill, in any order, with ``fill_done`` (valid
+only) carrying ``fill_done_kind``, ``fill_done_buf``, ``fill_done_epoch``
+and ``fill_done_nonfinite`` (128 bits, one per Q row, or bit 0 for a tile).
+The sequencer owns the epoch of every buffer and presents them as
+``buf_epoch_q`` (2 x 4 bits) and ``buf_epoch_kv`` (4 x 4 bits). The read
+DMA writes a returning beat only if its tag equals the buffer's current
+epoch, and otherwise accepts and drops it; a ``fill_done`` whose epoch is
+stale is ignored by the sequencer.
+
+Slice and tile commands
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer issues slices to the score array (``slc``, handshake) with
+this command (``RZF_CMD_*``), which travels with the data from unit to unit:
+
+==================== ===== ==============================================
+field                width meaning
+==================== ===== ==============================================
+``tag``              4     slice number modulo 16, in issue order
+``sub``              3     sub-block
+``first``            1     first slice of the sub-block in this block:
+                           start from ``m = -inf``, ``l = 0``, ``O = 0``
+                           and read no state
+``last``             1     last active tile of the sub-block in this block
+``qbuf``             1     Q buffer
+``slot``             2     K/V slot of the tile
+``opset``            1     operand register set holding the tile
+``rdbank``           2     O bank and row-state copy to read
+``wrbank``           2     O bank and row-state copy to write
+``key_base``         32    position of the tile's key 0
+``row_pos``          32    position of the sub-block's row 0 in its head
+==================== ===== ==============================================
+
+Before the first slice of each tile the sequencer sends a tile command to
+each array (``ktile`` to the score array, ``vtile`` to the output array,
+handshakes with ``slot`` and ``opset``). An array loads the tile from its
+slot into operand register set ``opset`` as soon as every slice still using
+that set has finished, and a slice waits until its set is loaded. The
+sequencer sends the tile command for tile ``t+1`` once the first slice of
+tile ``t`` is issued and the tile's fill is done, so the load overlaps the
+slices of tile ``t``.
+
+Scores, probabilities and completions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sc`` (score array to softmax, handshake): one row per transfer, rows 0 to
+15 in order, ``sc_row`` (4 bits), ``sc_data`` (16 FP32 scores, key ``j`` at
+bits ``32j+31 .. 32j``) and ``sc_cmd``.
+
+``p`` (softmax to output array, handshake): one row per transfer, rows 0 to
+15 in order, ``p_row``, ``p_data`` (16 P16 values of 24 bits, the top 24 bits
+of their FP32 encoding, key ``j`` at bits ``24j+23 .. 24j``), ``p_alpha``
+(FP32) and ``p_cmd``.
+
+``oa_done`` (output array to commit controller, valid only) with
+``oa_done_tag``: every ``O`` write of the slice has been performed. The
+softmax's row-state writes of a slice always finish before its output
+slice starts.
+
+Scratchpad ports
+~~~~~~~~~~~~~~~~
+
+Every read port has a request (``*_rd_en`` and an address) and a grant
+``*_rd_gnt`` in the same cycle; a granted read returns corrected data exactly
+``RZF_SPAD_RD_LAT`` cycles later. The compute arrays and the normalizer are
+granted except in the rare cycle in which the scratchpad writes back a
+corrected word, so they must accept a missing grant as a one-cycle bubble.
+
+================ ============= ============================================================
+port             user          request and data
+================ ============= ============================================================
+Q read           score array   ``q_rd_buf``, ``q_rd_addr`` (8 bits); 1024 bits: rows
+                               ``4g .. 4g+3`` of one chunk, row ``4g+i`` at bits
+                               ``256i+255 .. 256i``
+K read           score array   ``k_rd_slot``, ``k_rd_pair`` (8 bits); 512 bits, word
+                               ``2p`` low, ``2p+1`` high
+V read           output array  ``v_rd_slot``, ``v_rd_pair``; as K read
+O read           output array  ``o_rd_bank``, ``o_rd_addr`` (8 bits); 2048 bits
+O write          output array  ``o_wr_en``, ``o_wr_bank``, ``o_wr_addr``, ``o_wr_data`` (2048)
+drain read       normalizer    ``n_rd_bank``, ``n_rd_addr``; 2048 bits
+ML read          softmax       ``rs_rd_copy``, ``rs_rd_row`` (7 bits); ``{l, m}`` 64 bits
+                               after ``RZF_RS_RD_LAT``
+ML write         softmax       ``rs_wr_en``, ``rs_wr_copy``, ``rs_wr_row``, ``rs_wr_ml``
+state read       normalizer    ``n_rs_copy``, ``n_rs_row``; ``{l, m}`` after
+                               ``RZF_RS_RD_LAT``
+DMA write        read DMA      handshake ``dw``: ``dw_region`` (Q or K/V), ``dw_buf``,
+                               ``dw_addr`` (11 bits), ``dw_data`` (512 bits, two words)
+================ ============= ============================================================
+
+Word layouts:
+
+* Q buffer: row ``r`` (0 to 127) of a query block, chunk ``c`` (elements
+  ``16c`` to ``16c+15``, one 256-bit word, element ``e`` at bits
+  ``16e+15 .. 16e``) is in bank ``(r + c) mod 4`` at address
+  ``8 * (r div 4) + c``. A Q read at address ``a`` returns the four rows of
+  that group for chunk ``a mod 8``, rotated back into row order. A DMA write
+  of two words carries chunks ``c`` and ``c+1`` of one row (``dw_addr`` is
+  ``8 * r + c``), which always land in two different banks.
+* K/V slot: 512 words of 256 bits, word ``w`` in bank ``2 * slot + (w mod 2)``
+  at address ``w div 2``. K key ``j`` chunk ``c`` is word ``8j + c``, V key
+  ``j`` chunk ``c`` is word ``128 + 8j + c``, the bias row ``r`` of
+  sub-block ``s`` is word ``256 + 16s + r``, ``ksum`` and ``kabs`` are words
+  384 and 400 onward (eight FP32 per word), ``vsum`` and ``vabs`` words 416
+  and 418 onward, and the non-finite flag word 420. A DMA write carries one
+  word pair (``dw_addr`` is the pair address ``w div 2``).
+* O bank: word address ``32 s + g`` holds rows 0 to 15 of sub-block ``s``
+  and columns ``4g`` to ``4g+3``, element (row ``r``, column ``4g + k``) at
+  bits ``32(4r + k) + 31 .. 32(4r + k)``. The eight ECC banks of an O bank
+  each hold two rows.
+* Row state: copy ``k`` (0 to 2, tied to O bank ``k``), row ``16s + r``.
+
+Drains
+~~~~~~
+
+``drn`` (sequencer to normalizer, handshake): ``drn_bank``, ``drn_sub``,
+``drn_head`` (query head), ``drn_row_pos`` (position of row 0),
+``drn_rows`` (5 bits, rows below ``L_q``, 1 to 16) and ``drn_empty`` (write
+the rows as fully masked without reading the bank). ``nw`` (normalizer to
+write DMA, handshake) carries output beats: ``nw_kind`` (0 output row, 1
+log-sum-exp group), ``nw_head``, ``nw_row`` (position), ``nw_beat`` (3 bits,
+64-byte beat of the row), ``nw_last`` (last beat of the row or group),
+``nw_eod`` (last beat of the drain), ``nw_rows`` (log-sum-exp: valid rows
+from ``nw_row``) and ``nw_data`` (512 bits, row bytes ``64b`` to
+``64b + 63``, or 16 FP32 log-sum-exp values). The write DMA turns rows into
+bursts at the addresses of the Interface chapter and pulses ``wr_drain_done``
+when the last write of a drain has its response; responses arrive in order,
+so these pulses come in drain order.
+
+Commit and rollback
+-------------------
+
+Within a query block each sub-block's state (its ``O`` region and its row
+state) exists in two copies. A slice reads the committed copy and writes the
+working copy. A slice commits only when it is complete, its checks passed and
+no error is pending, and commits happen in issue order. Slice ``(t, s)`` may
+write its working copy only after ``(t-1, s)`` has committed, so at most two
+slices of a sub-block are uncommitted. Across query blocks the same rule
+holds for every region: an ``O`` bank or row-state copy may be written only
+after every earlier slice that reads it has committed.

@@ -1,0 +1,345 @@
+Numerics
+========
+
+This chapter fixes every arithmetic step of the engine bit for bit, so that the
+reference model and the RTL produce identical outputs, log-sum-exp values and
+status bits. Where a rule below differs from IEEE 754 it says so; everything
+it does not mention follows IEEE 754 binary32 with round to nearest even.
+
+Formats
+-------
+
+BF16 is sign, 8 exponent bits (bias 127) and 7 fraction bits. FP32 is IEEE
+binary32. E4M3 is the OCP 8-bit format: sign, 4 exponent bits (bias 7), 3
+fraction bits, no infinity, NaN encoded as ``S.1111.111``, largest finite
+magnitude 448, subnormals ``0.fff * 2^-6``.
+
+Subnormal numbers never take part in arithmetic:
+
+* A BF16 operand with a zero exponent field and a non-zero fraction is read as
+  a zero of the same sign (denormals are zero).
+* Every FP32 result is produced by the rounding rule below, which flushes
+  results under the normal range to zero, so no FP32 value inside the engine
+  is ever subnormal.
+
+E4M3 inputs are converted to BF16 on arrival, exactly: every finite E4M3
+value, subnormals included, is a normal BF16 number (or zero). An E4M3 NaN of
+either sign becomes the canonical BF16 NaN ``0x7FC0``. The conversion is
+lossless, so after it the engine only ever sees BF16.
+
+Canonical NaN
+   Every NaN produced by the engine is ``0x7FC00000`` in FP32 and ``0x7FC0``
+   in BF16, whatever the NaN operands were.
+
+Rounding rule (R32)
+   An exact real result ``v`` becomes FP32 as follows. Round ``v`` to 24
+   significant bits, nearest even, with an unbounded exponent. If the rounded
+   magnitude is at least ``2^128`` the result is an infinity of the sign of
+   ``v``. If it is below ``2^-126`` the result is a zero of the sign of ``v``.
+   Otherwise it is the rounded value. Note that the flush happens after
+   rounding to 24 bits, not after IEEE gradual underflow, so a value just
+   below ``2^-126`` that IEEE would round up to ``2^-126`` is flushed here
+   unless its 24-bit rounding already reaches ``2^-126``.
+
+FP32 operations
+---------------
+
+``a (+) b``, ``a (-) b`` and ``a (*) b`` denote FP32 add, subtract and
+multiply with the IEEE rules for infinities, NaN and signed zeros, and R32 for
+finite results. An exact zero sum of operands of opposite sign is ``+0``.
+The sum of two FP32 values whose magnitude is below ``2^-126`` is always exact
+and is flushed, so ``(+)`` equals IEEE addition followed by a flush of
+subnormal results. ``(*)`` does not equal IEEE multiplication followed by a
+flush near ``2^-126``, because of the rounding order stated in R32.
+
+Constants (FP32 bit patterns):
+
+=========== ============== ===================
+name        bits           value
+=========== ============== ===================
+``LOG2E``   ``0x3FB8AA3B`` log2(e)
+``LN2``     ``0x3F317218`` ln(2)
+``TWO``     ``0x40000000`` 2.0
+=========== ============== ===================
+
+Dot4
+----
+
+Both arrays and their checksum columns reduce four products at a time with one
+fused operation, ``dot4``, which takes four exact products and returns one FP32
+value.
+
+Products
+   A product of a BF16 ``a`` and a BF16 ``b`` has a 16-bit integer significand
+   (the two 8-bit significands with their hidden bits multiplied), so it is
+   exact. A product of a BF16 ``a`` and a P16 value (see `Softmax`_) has a
+   24-bit significand and is also exact. A product of a BF16 and an FP32 value
+   (checksum columns only) is first rounded to FP32 with R32. Each product is
+   written ``(-1)^s * M * 2^e`` with an integer significand ``M`` of ``W``
+   bits (``W`` is 16, 24 or 24 respectively) or is zero, infinite or NaN.
+   A product is NaN if an operand is NaN, or if one operand is infinite and
+   the other is zero. It is infinite if an operand is infinite and it is not
+   NaN. A zero operand (including a BF16 denormal) gives a zero product.
+
+Specials
+   If any product is NaN, or products of both infinite signs occur, the result
+   is NaN. Otherwise, if any product is infinite, the result is that infinity.
+
+Alignment
+   Otherwise let ``emax`` be the largest ``e`` among the non-zero products. A
+   non-zero product contributes the integer
+   ``A = floor(M * 2^G / 2^(emax - e))`` with sign ``s``, where ``G = 8``
+   guard bits; the floor truncates the magnitude, so a product far below the
+   largest contributes zero. The signed sum ``S`` of the four contributions
+   is exact.
+
+Result
+   If every product is zero, or ``S = 0``, the result is ``+0``. Otherwise the
+   result is ``R32(S * 2^(emax - G))``.
+
+The truncation in the alignment loses less than ``3 * 2^(emax - G)``, which
+is at most ``3 * 2^(2 - W - G)`` times the largest product magnitude. The
+checksum tolerances below include it.
+
+Score PE
+--------
+
+A score PE computes one score ``s = q . k`` for one query row and one key of
+the tile, ``d`` elements long. In cycle ``t`` (``t = 0 .. d/4 - 1``) it takes
+elements ``4t .. 4t+3`` of both operands, forms ``T_t = dot4`` of their four
+BF16 products, and adds it into one of two partial sums::
+
+    acc[0] = acc[1] = +0
+    for t in 0 .. d/4 - 1:
+        acc[t mod 2] = acc[t mod 2] (+) T_t
+    s = acc[0] (+) acc[1]
+
+``d/4`` is even for every supported ``d``, so each partial sum receives ``d/8``
+terms. The two partial sums exist because an FP32 add cannot close in one
+cycle at the target clock; the order above is part of the definition.
+
+Softmax
+-------
+
+The softmax works in the log2 domain. Per job, ``c = scale (*) LOG2E`` where
+``scale`` is the FP32 value from the descriptor. Per score of row ``i`` and
+key ``j``:
+
+1. ``x = s (*) c``. With the bias stream, ``x = (s (*) c) (+) (b (*) LOG2E)``
+   where ``b`` is the BF16 bias element.
+2. Masking: if key ``j`` is at or beyond the key length, or the causal mask is
+   on and ``j > i + offset`` (positions counted from the first row and key of
+   the head, ``offset`` signed), then ``x = -inf``. A masked position is
+   ``-inf`` even where ``s`` or ``b`` is NaN.
+3. ``-0`` is replaced by ``+0``.
+
+Each sub-block row carries ``m`` (running maximum, FP32) and ``l`` (running
+sum, FP32). The first slice of a sub-block in a query block starts from
+``m_old = -inf`` and ``l_old = +0`` without reading any state. Per slice and
+row, over the 16 keys of the tile:
+
+4. ``m_new = max(m_old, x_0, .., x_15)``. The result is NaN if any operand is
+   NaN. Zeros are never negative here, so the maximum is unique in value.
+5. ``p_j = exp2(x_j (-) m_new)``, with one exception: if ``m_new = -inf`` then
+   ``p_j = +0``.
+6. ``alpha = exp2(m_old (-) m_new)``, with one exception: if
+   ``m_new = -inf`` then ``alpha = +0``.
+7. ``P16``: each ``p_j`` is rounded to 16 significant bits, nearest even
+   (fraction bits 7 to 0 cleared, with the carry into the exponent where the
+   rounding overflows the fraction). NaN stays canonical NaN. ``p_j`` is never
+   negative and never above 1, so P16 needs no overflow rule.
+8. ``l_new = (alpha (*) l_old) (+) sum16(P16_0 .. P16_15)``.
+
+``sum16`` is a fixed tree of FP32 adds::
+
+    a_k = P16_2k (+) P16_2k+1       k = 0 .. 7
+    b_k = a_2k (+) a_2k+1           k = 0 .. 3
+    c_k = b_2k (+) b_2k+1           k = 0 .. 1
+    sum16 = c_0 (+) c_1
+
+Because ``x_j <= m_new``, every argument of exp2 in steps 5 and 6 is at most
+zero, or NaN, or ``-inf``. Some worked cases:
+
+* A row whose keys have all been masked so far keeps ``m = -inf``, ``l = +0``
+  and ``O = +0``: steps 5 and 6 give zero, and ``alpha (*) 0 = 0``.
+* A row whose new maximum is 130 binades above the old one gets
+  ``alpha = exp2(-130) = +0`` (flushed), so the old ``l`` and ``O`` are
+  dropped entirely.
+* A row with a score of ``+inf`` gets ``m_new = +inf``, and
+  ``+inf (-) +inf`` is NaN, so the row becomes NaN.
+
+Exp2
+----
+
+``exp2(y)`` for an FP32 ``y``:
+
+* NaN gives canonical NaN. ``-inf``, and every ``y < -127``, give ``+0``.
+  ``+inf``, and every ``y >= 128``, give ``+inf``. ``+0`` and ``-0`` give
+  exactly 1.0.
+* Otherwise ``y`` is converted to a fixed-point integer with ``F = 26``
+  fraction bits, truncating the magnitude:
+  ``Y = sign(y) * floor(|y| * 2^26)``.
+* ``n = floor(Y / 2^26)`` (an arithmetic shift), ``f = Y - n * 2^26``
+  (``0 <= f < 2^26``), ``i = floor(f / 2^19)`` (7 bits), ``r = f mod 2^19``
+  (19 bits, ``r * 2^-26 < 2^-7``).
+* Table: ``EXP2_TAB[i] = floor(2^(i/128) * 2^26 + 1/2)`` for ``i = 0 .. 127``
+  (27-bit values from ``0x4000000`` to ``0x7F4F08B``).
+* Polynomial, a degree-2 Taylor expansion of ``2^(r * 2^-26)`` with constants
+  ``C1 = floor(ln2 * 2^26 + 1/2) = 46516320`` and
+  ``C2 = floor(ln2^2 / 2 * 2^26 + 1/2) = 16121328``::
+
+      t1   = floor(r * C2 / 2^26)
+      u    = C1 + t1
+      v    = floor(r * u / 2^26)
+      poly = 2^26 + v
+
+* ``M = EXP2_TAB[i] * poly`` (scale ``2^-52``, so ``2^52 <= M < 2^54``).
+  If ``M >= 2^53`` the significand is ``M`` rounded at bit 30 and the
+  exponent is ``n + 1``; otherwise ``M`` is rounded at bit 29 and the exponent
+  is ``n``. Rounding keeps 24 bits, nearest even (guard bit and sticky of the
+  bits below). A rounding carry to ``2^24`` halves the significand and adds
+  one to the exponent.
+* An exponent below -126 gives ``+0``; above 127 gives ``+inf``.
+
+Error budget. Truncating ``y`` costs at most ``ln2 * 2^-26`` relative, the
+table entries ``2^-27`` relative, the Taylor remainder
+``(2^-7 ln2)^3 / 6 < 2^-25.2``, the two floors of the polynomial ``2^-26``,
+and the final rounding ``2^-24``. Their sum is below ``2^-22.9``, inside the
+``2^-21`` target. A dense sweep of ``[-126, 0]`` in the model measured
+``2^-23.2`` at worst; the model's test repeats that measurement.
+
+Output PE
+---------
+
+An output PE computes the new output of one row and one column ``c`` over the
+16 keys of a tile, four keys at a time::
+
+    base = alpha (*) O_old[c]         (+0 in the first slice of a sub-block)
+    T_g  = dot4(P16[4g .. 4g+3] x V[4g .. 4g+3][c])      g = 0 .. 3
+    O_new[c] = (((base (+) T_0) (+) T_1) (+) T_2) (+) T_3
+
+The products are BF16 ``V`` times ``P16``, exact with ``W = 24``. A PE
+alternates between two columns cycle by cycle, so the add chain of one column
+has two cycles per step; this does not change the order above.
+
+Normalizer
+----------
+
+Per row, from the final ``m``, ``l`` and ``O``:
+
+* If ``m`` or ``l`` is NaN, every output element of the row is canonical NaN
+  and the log-sum-exp is canonical NaN.
+* Otherwise, if ``l = 0``, the row is fully masked: every output element is
+  ``+0`` and the log-sum-exp is ``-inf``.
+* Otherwise ``out[c] = O[c] (*) recip(l)``, and the log-sum-exp is
+  ``(m (+) lg(l)) (*) LN2``.
+
+BF16 output rounds each FP32 ``out[c]`` to BF16, nearest even, with
+overflow to infinity and NaN to canonical NaN. FP32 output writes ``out[c]``
+as it is.
+
+Reciprocal
+   Write ``l = L * 2^E`` with ``1 <= L < 2`` and ``f`` the 23-bit fraction
+   field of ``l``. The seed is ``r_0 = RECIP_SEED[f >> 16] * 2^-16`` with
+   ``RECIP_SEED[i] = floor(2^16 / (1 + (2i + 1)/256) + 1/2)``, ``i = 0 .. 127``.
+   Two Newton steps follow, in FP32 on the significand ``L``::
+
+       t = L (*) r_k
+       e = TWO (-) t
+       r_k+1 = r_k (*) e
+
+   ``recip(l) = r_2 * 2^-E``, an exact scaling (``l`` is at least 1 in any
+   row that has seen a key, so no flush can occur). The residual
+   ``|L * r_2 - 1|`` measured over random ``L`` is below ``2^-22.7``.
+   An infinite ``l`` cannot arise for any supported key length; should it,
+   ``recip`` is ``+0``.
+
+Log2
+   With ``f`` as above, ``i = f >> 16`` and ``D = f mod 2^16``::
+
+       DL = floor(D * LOG_RC[i] / 2^23)
+       a  = K2 - floor(DL * K3 / 2^30)
+       b  = K1 - floor(DL * a / 2^30)
+       g  = floor(DL * b / 2^30)
+       LG = E * 2^30 + LOG_TAB[i] + g
+
+   with ``LOG_RC[i] = floor(2^30 / (1 + i/128) + 1/2)``,
+   ``LOG_TAB[i] = floor(log2(1 + i/128) * 2^30 + 1/2)``,
+   ``K1 = 1549082005``, ``K2 = 774541002``, ``K3 = 516360668``
+   (``2^30/ln2``, ``2^30/(2 ln2)``, ``2^30/(3 ln2)``, rounded half up).
+   ``lg(l) = R32(LG * 2^-30)``. The fixed-point part is within ``2^-28``
+   of ``log2 l``. ``LG`` is never negative because ``E >= 0``.
+
+Tables
+------
+
+The four tables (``EXP2_TAB``, ``RECIP_SEED``, ``LOG_RC``, ``LOG_TAB``) are
+defined by the formulas above. ``scripts/gen_tables.py`` evaluates them with
+exact integer arithmetic and writes ``rtl/include/rzf_tables.vh``; the model
+evaluates the same formulas independently.
+
+Tile checksums
+--------------
+
+The read DMA computes per tile, on arrival and from the BF16 values:
+
+* ``ksum[k] = sum16(K[0][k] .. K[15][k])`` and
+  ``kabs[k] = sum16(|K[0][k]| .. |K[15][k]|)`` for every ``k < d``,
+* ``vsum[j]`` and ``vabs[j]``, the sums of row ``j`` of V and of its absolute
+  values, for every key ``j`` of the tile, as ``sum16`` over each 16-element
+  chunk followed by ``(+)`` of the chunk sums in chunk order.
+
+Keys beyond the key length are zero rows and contribute zero.
+
+Score checksum
+--------------
+
+The score array's two checksum columns compute, for each row of a slice and
+with the schedule of the score PE, ``cs = q . ksum`` and ``ca = |q| . kabs``,
+where each product of a BF16 and an FP32 element is rounded with R32 before
+dot4 (``W = 24``). The checker sums the row's 16 scores with ``sum16`` into
+``ss``. The row passes when::
+
+    |ss (-) cs| <= (ca (*) 2^-17) (+) 2^-116
+
+Output checksum
+---------------
+
+Each row keeps ``C`` and ``A`` beside ``m`` and ``l``: the observed sum and
+absolute sum of the row's committed ``O``. A first slice starts from
+``C = A = +0``. The checksum column of the output array computes, with the
+schedule of the output PE and products rounded with R32::
+
+    Cx = (((alpha (*) C (+) U_0) (+) U_1) (+) U_2) (+) U_3,  U_g = dot4(P16 x vsum)
+    Ax = (((alpha (*) A (+) V_0) (+) V_1) (+) V_2) (+) V_3,  V_g = dot4(P16 x vabs)
+
+The checker sums the new row of ``O`` into ``So`` and its absolute values into
+``Sa`` (``sum16`` per chunk, then the chunk sums in order). The row passes
+when::
+
+    |So (-) Cx| <= (Ax (*) 2^-17) (+) 2^-116
+
+After a passing check the slice commits ``C = So`` and ``A = Sa``, so the
+tolerance always covers one slice's rounding, however long the sequence.
+Rescaling ``C`` and ``A`` uses the same ``alpha`` register as ``O``.
+
+Tolerance derivation
+   Let ``u = 2^-24``. For a score row, every rounding on the way from the
+   products to ``ss`` and to ``cs`` is bounded relative to
+   ``A = sum_j sum_k |q_k| |K_jk|``: dot4 truncation ``12u``, dot4 rounding
+   and partial sums ``(d/8 + 2) u``, ``sum16`` of the scores ``4u``, the key
+   sums ``4u``, the checksum products ``u`` and their own dot4 and partial
+   sums ``(d/8 + 2) u``. At ``d = 128`` that totals ``58u`` to first order,
+   and ``ca`` underestimates ``A`` by at most ``20u`` relative. The tolerance
+   ``2^-17 = 128u`` therefore covers every fault-free row with more than a
+   factor of two to spare. The output row is bounded the same way relative to
+   ``alpha * A_old + sum_j P16_j * vabs_j`` with a first-order total of
+   ``27u``. Every flush to zero loses at most ``2^-126``, and a row sees
+   fewer than ``2^10`` of them, hence the absolute term ``2^-116``.
+
+Non-finite values
+   The read DMA flags every Q row and every K/V tile that holds a NaN or an
+   infinity. For a row with a flagged input, or where the tolerance is not
+   finite, the comparison is skipped and the job's NaN or overflow status is
+   set. Where the tolerance is finite but the difference is not, the check
+   fails, because finite inputs cannot produce that without a fault.

@@ -1,0 +1,91 @@
+// Register offsets, fields and reset values
+
+localparam [11:0] RZF_R_ID = 12'h000;
+localparam [11:0] RZF_R_VERSION = 12'h004;
+localparam [11:0] RZF_R_BUILD_CFG = 12'h008;
+localparam [11:0] RZF_R_CTRL = 12'h010;
+localparam [11:0] RZF_R_STATUS = 12'h014;
+localparam [11:0] RZF_R_IRQ_STATUS = 12'h018;
+localparam [11:0] RZF_R_IRQ_ENABLE = 12'h01C;
+localparam [11:0] RZF_R_RING_BASE_LO = 12'h020;
+localparam [11:0] RZF_R_RING_BASE_HI = 12'h024;
+localparam [11:0] RZF_R_RING_SIZE = 12'h028;
+localparam [11:0] RZF_R_RING_HEAD = 12'h02C;
+localparam [11:0] RZF_R_RING_TAIL = 12'h030;
+localparam [11:0] RZF_R_JOBS_DONE = 12'h034;
+localparam [11:0] RZF_R_LAST_STATUS = 12'h038;
+localparam [11:0] RZF_R_LAST_ERR_ADDR_LO = 12'h03C;
+localparam [11:0] RZF_R_LAST_ERR_ADDR_HI = 12'h040;
+localparam [11:0] RZF_R_FAULT_STATUS = 12'h100;
+localparam [11:0] RZF_R_FAULT_CAUSE = 12'h104;
+localparam [11:0] RZF_R_FAULT_CORRECTED = 12'h108;
+localparam [11:0] RZF_R_FAULT_RECOVERED = 12'h10C;
+localparam [11:0] RZF_R_FAULT_REFETCHED = 12'h110;
+localparam [11:0] RZF_R_FAULT_ECC_ADDR = 12'h114;
+localparam [11:0] RZF_R_WATCHDOG_LIMIT = 12'h118;
+localparam [11:0] RZF_R_DEADLINE_MARGIN = 12'h11C;
+localparam [11:0] RZF_R_SCRUB_INTERVAL = 12'h120;
+localparam [11:0] RZF_R_SELFTEST = 12'h124;
+localparam [11:0] RZF_R_INJ_CTRL = 12'h128;
+localparam [11:0] RZF_R_INJ_MASK = 12'h12C;
+localparam [11:0] RZF_R_INJ_ADDR = 12'h130;
+localparam [11:0] RZF_R_PERF_CTRL = 12'h200;
+localparam [11:0] RZF_R_PERF_BUSY_LO = 12'h208;
+localparam [11:0] RZF_R_PERF_SCORE_LO = 12'h210;
+localparam [11:0] RZF_R_PERF_OUT_LO = 12'h218;
+localparam [11:0] RZF_R_PERF_STALL_KV_LO = 12'h220;
+localparam [11:0] RZF_R_PERF_STALL_Q_LO = 12'h228;
+localparam [11:0] RZF_R_PERF_STALL_BANK_LO = 12'h230;
+localparam [11:0] RZF_R_PERF_STALL_WR_LO = 12'h238;
+localparam [11:0] RZF_R_PERF_MACS_LO = 12'h240;
+localparam RZF_PERF_COUNTERS = 8;
+
+localparam [31:0] RZF_ID_VALUE = 32'h525A_4641;
+localparam [31:0] RZF_VERSION_VALUE = 32'h0001_0000;
+
+// CTRL
+localparam RZF_CTRL_ENABLE = 0;
+localparam RZF_CTRL_STOP_ON_ERROR = 1;
+localparam RZF_CTRL_ENGINE_RESET = 2;
+localparam RZF_CTRL_RESUME = 3;
+
+// STATUS
+localparam RZF_STAT_BUSY = 0;
+localparam RZF_STAT_HALTED = 1;
+localparam RZF_STAT_RESETTING = 2;
+localparam RZF_STAT_FATAL = 3;
+localparam RZF_STAT_QUEUE_EMPTY = 4;
+
+// IRQ_STATUS and IRQ_ENABLE
+localparam RZF_IRQ_W = 6;
+localparam RZF_IRQ_JOB_DONE = 0;
+localparam RZF_IRQ_JOB_ERROR = 1;
+localparam RZF_IRQ_HALT = 2;
+localparam RZF_IRQ_FATAL = 3;
+localparam RZF_IRQ_FAULT_EVENT = 4;
+localparam RZF_IRQ_DOORBELL_ERROR = 5;
+
+// Ring
+localparam RZF_RING_LOG2_MIN = 1;
+localparam RZF_RING_LOG2_MAX = 12;
+localparam RZF_RING_IDX_W = 13;
+
+// FAULT_STATUS
+localparam RZF_FS_W = 12;
+localparam RZF_FS_CORRECTED = 0;
+localparam RZF_FS_UNCORRECTABLE = 1;
+localparam RZF_FS_SCORE_CHECKSUM = 2;
+localparam RZF_FS_OUT_CHECKSUM = 3;
+localparam RZF_FS_LOCKSTEP = 4;
+localparam RZF_FS_DEADLINE = 5;
+localparam RZF_FS_WATCHDOG = 6;
+localparam RZF_FS_CONFIG_PARITY = 7;
+localparam RZF_FS_FATAL = 8;
+localparam RZF_FS_SELFTEST_PASS = 9;
+localparam RZF_FS_SELFTEST_FAIL = 10;
+localparam RZF_FS_REFETCH = 11;
+
+// Reset values
+localparam [31:0] RZF_WATCHDOG_RESET = 32'h0000_0100;
+localparam [31:0] RZF_DEADLINE_RESET = 32'h0000_0100;
+localparam [31:0] RZF_SCRUB_RESET = 32'h0000_0400;
