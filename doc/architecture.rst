@@ -317,3 +317,53 @@ write its working copy only after ``(t-1, s)`` has committed, so at most two
 slices of a sub-block are uncommitted. Across query blocks the same rule
 holds for every region: an ``O`` bank or row-state copy may be written only
 after every earlier slice that reads it has committed.
+
+Safety layer
+------------
+
+The safety layer is a build option (``RZF_HAS_SAFETY``). This section states
+its rules; which of them the RTL implements today is listed in the README.
+
+Delayed lockstep
+   The sequencer with its commit controller, the DMA address generators, the
+   softmax unit and the normalizer each run as a pair. The shadow copy sees
+   the main copy's inputs, SRAM read data included, two cycles late; the main
+   copy's outputs are delayed two cycles and compared with the shadow's. The
+   shadow drives nothing.
+
+Irreversible actions
+   Commit-record updates, AXI requests and write data, slot and bank
+   releases, completions, interrupts and fault-collector outputs are taken
+   from compared outputs only. Scratchpad writes of ``O`` and row state are
+   performed only with compared addresses and enables, which carry parity
+   from the comparator to the bank, and the scratchpad refuses any write to
+   an ``O`` region or row-state copy that the commit record marks as holding
+   committed state. A misdirected write is therefore either refused or lands
+   in a working copy that the rollback discards.
+
+Address-qualified check bits
+   Q and bias words are encoded with their intended word address folded into
+   the check bits: the address bits take part in the SECDED parity
+   equations as extra data bits that are not stored, with columns of the
+   check matrix distinct from those of the stored bits. A read from the
+   wrong address then shows up as an uncorrectable error (or, for a one-bit
+   address difference, as an error in an address column, which is never
+   corrected). The destination fields of the read DMA's trackers carry
+   parity from the sequencer's compared request to the scratchpad write.
+
+Rollback scope
+   A checksum failure, a deadline miss or a mismatch in the sequencer pair
+   squashes the uncommitted slices and reloads the sequencer pair from the
+   commit record, the protected descriptor copy and recomputed constants.
+   The DMA address generators and the normalizer are reloaded only on a
+   mismatch of their own pair. Then every incomplete fill is abandoned (its
+   epoch moves on) and issued again, and a drain restarts the sub-block from
+   its first row. Because the write DMA issues ``AW`` only once the whole
+   burst's data is buffered, a burst is never left half written, and a
+   restarted drain writes the same bytes to the same addresses again.
+
+Checksums
+   The score and output checksums and their tolerances are in the Numerics
+   chapter. The output checksum restarts from the observed row sums after
+   every passing check, so its tolerance covers one slice's rounding however
+   long the sequence is.

@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed before design work started, by reviewers who had only
+the requirements and the plan, and a second time later from the plan alone.
+Each row below is a fault that a reviewer showed with a concrete case, the
+fix now in the specification, and the test or run that covers it. Rows
+whose test does not exist yet (most of them wait for the safety layer) are
+listed in the README's known issues.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Gaussian Q, K, V at d = 64 and 128 with 1,024 keys: with P rounded to
+       BF16 only about 81% of outputs land within one BF16 ulp of FP64. Also
+       d = 64, q = (1, 1, 0, ..), k1 = 0, k2 = (-5.5, -2^-6, 0, ..), v1 = 0,
+       v2 = 1: p2 = 0.50185 rounds to 0.5 and the output misses the bound
+       (0.00212 against 0.00131).
+     - high
+     - P reaches the output array as P16 (16 significant bits); the output
+       PE's product of BF16 V and P16 is exact, and l sums the same P16
+       values (Numerics, Softmax and Output PE).
+     - model tests on Gaussian inputs at d = 64 and 128 and the directed
+       case; top-level cases for both
+   * - 2
+     - A score PE that adds four products into one FP32 sum every cycle needs
+       about 3.5 ns at the slow corner, against 2.08 ns.
+     - high
+     - Two interleaved partial sums per score PE, added at slice end; the
+       output PE alternates two columns. The order is part of the bit-exact
+       definition (Numerics, Score PE).
+     - ``make synth-unit`` (PE alone at 480 MHz); PE unit tests bit-exact
+       against the model
+   * - 3
+     - A sub-block with an empty causal prefix (L_q = 256, L_k = 128,
+       offset -128; or offset <= -16 for sub-block 0) issues no slice, so its
+       drain waits forever or drains stale state of an earlier job.
+     - high
+     - Empty-prefix sub-blocks are ready to drain at block start and are
+       written as fully masked without reading; every first slice starts
+       from constants and reads nothing.
+     - top-level cases with offsets -16 and -128, run after a job that left
+       NaN in the O banks; sequencer unit test
+   * - 4
+     - 63 tiles: with tile-parity banks, the last tile of block b and tile 0
+       of block b+1 both write the even bank while it is drained; a toggle
+       per sub-block pays the bank handover every slice; the drain needs far
+       more than one tile.
+     - high
+     - Three O banks rotating across blocks; every sub-block's last tile
+       lands in the block's drain bank, chosen through the parity of its
+       tile count; slices grouped by bank direction; a bank is written only
+       after release.
+     - sequencer unit test (odd and even tile counts, back-to-back blocks);
+       top-level cases; throughput runs
+   * - 5
+     - Row state in one-port banks: at d = 64 the softmax of (t+1, 0) reads
+       the bank that (t, 6) and (t, 7) still write, for 23 to 40 cycles of a
+       128-cycle tile.
+     - medium
+     - Row state in a SECDED-protected register file with three copies
+       rotating with the O banks.
+     - throughput run at d = 64
+   * - 6
+     - One E4M3 NaN makes every row's checksum NaN and a fault-free job goes
+       fatal; a flipped exponent can make a NaN that passes; V = 2^-110 with
+       a key 21 binades up flushes products but not the checksum.
+     - high
+     - Non-finite flags per Q row and K/V tile; comparison skipped where
+       inputs are flagged or the tolerance is not finite; failure where only
+       the difference is not finite; tolerances rounded up with an absolute
+       term (Numerics, Non-finite values).
+     - top-level NaN, infinity and underflow cases with zero false alarms;
+       injection campaign (safety layer)
+   * - 7
+     - A flip in the main sequencer's bank bit at a commit writes a wrong
+       commit record before the comparator fires; a flip in per-job state
+       re-appears on every re-run until fatal.
+     - high
+     - Commit-record updates are taken from compared outputs and the old
+       entry is kept until the comparison passes; on a mismatch both copies
+       reload from the record, the protected descriptor and recomputed
+       constants.
+     - formal proof on the commit controller; injection runs (safety layer)
+   * - 8
+     - FP8 job: a flip in the converter's output register turns 0.5 into
+       2^127 in both the data and the tile sums, so the checksum passes.
+     - high
+     - Two converter copies from the checked raw word, one for data and one
+       for the tile-checksum branch; checksum accumulators duplicated and
+       compared.
+     - injection runs on FP8 jobs (FP8 path)
+   * - 9
+     - A double-bit error in committed O or row state, or in a drain bank,
+       cannot be recovered: a block restart costs 8,000 to 16,000 cycles.
+     - high
+     - Codewords interleaved so adjacent upsets of up to four cells are
+       correctable; a remaining double-bit error there ends the job with the
+       UNCORRECTABLE status, the one detected error rollback does not
+       recover.
+     - SECDED unit tests (adjacent 2- to 4-bit upsets); scratchpad unit test;
+       SECDED proof (formal)
+   * - 10
+     - K/V operand registers and tile-checksum accumulators survive a re-run,
+       so one flip fails the re-run too and escalates to a refetch of up to
+       1,300 cycles.
+     - medium
+     - Operand registers reloaded from their slots on every re-run;
+       accumulators duplicated; a second failure refetches only the failing
+       tile, ahead of queued prefetch.
+     - injection campaign lost-cycle figures (safety layer)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 11
+     - L_q = 900, L_k = 1,000, no causal mask: a block with only sub-block 0
+       active is followed by the next head's first block, whose softmax
+       overwrites sub-block 0's m and l in the copy that the previous block's
+       last slice still needs for a re-run; the re-run then commits wrong
+       output.
+     - high
+     - The commit rule extends across blocks: an O bank or row-state copy is
+       written only after every earlier slice that reads it has committed
+       (Architecture, Commit and rollback).
+     - sequencer unit test and top-level case with these sizes
+   * - 12
+     - A flip of the main copy's row-state write index sends sub-block 5's m
+       and l over sub-block 1's committed state with valid check bits;
+       rollback never re-runs sub-block 1, and the output is silently wrong.
+     - high
+     - O and row-state writes only with compared addresses and enables,
+       protected up to the storage, and refused for committed regions
+       (Architecture, Safety layer).
+     - injection runs on the row-state and O write addresses (safety layer)
+   * - 13
+     - A flip in the Q address selects another sub-block's word; the score
+       PEs and both checksum columns see the same wrong Q, so the check
+       passes. A wrong row index in a Q fill, or a misplaced bias block, is
+       equally invisible.
+     - high
+     - The intended word address is folded into the check bits of Q and
+       bias words and checked at the point of use; DMA tracker destinations
+       carry parity (Architecture, Safety layer).
+     - injection runs on Q and bias addressing (safety layer)
+   * - 14
+     - A checksum failure reloads every lockstep pair, including the write
+       DMA in the middle of a burst; restarting the drain at row 0 writes
+       rows to the wrong addresses, and a half-requested K/V fill is never
+       completed.
+     - high
+     - Rollback reloads only the sequencer pair and the pair that
+       mismatched; a DMA or normalizer reload abandons incomplete fills
+       (new epoch) and restarts the drain of the sub-block; AW is issued only
+       with the whole burst buffered, so bursts are atomic and a restarted
+       drain rewrites the same bytes (Architecture, Safety layer).
+     - injection runs during drains and fills (safety layer)
+   * - 15
+     - 16,384 keys at d = 128 with a running output checksum: the rigorous
+       bound grows by a few roundings per tile and ends four times above the
+       permitted output error, so a late accumulator flip passes.
+     - high
+     - After every passing check the row's C and A restart from the observed
+       sums of the committed O, so the tolerance covers one slice
+       (Numerics, Output checksum).
+     - long-sequence injection run (safety layer)
