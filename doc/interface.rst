@@ -369,7 +369,8 @@ Descriptor errors. The job completes with status ``DESC_ERROR`` and touches
 no memory other than its completion record when any of these holds:
 
 * ``d`` is not one of 32, 48, ..., 128, or ``G`` is not 1, 2, 4 or 8;
-* ``H_kv``, ``L_q`` or ``L_k`` is 0, or a reserved bit or word is non-zero;
+* ``H_kv``, ``L_q`` or ``L_k`` is 0, or a reserved bit or word is non-zero
+  (bits [31:8] of every address high word are reserved);
 * BIAS, or any E4M3 flag, is set in a build without that feature;
 * an address of Q, K, V or O, or a row or head stride of those tensors, is
   not a multiple of 16; ``LSE_BASE`` or ``LSE_HEAD_STRIDE`` (with LSE set)
@@ -378,7 +379,11 @@ no memory other than its completion record when any of these holds:
 * a row stride of Q, K, V or O is smaller than one row (``d`` elements).
 
 Head strides are not checked: heads may overlap, and a zero head stride reads
-the same data for every head.
+the same data for every head. Where output rows or log-sum-exp entries of a
+job overlap in memory, the order of their writes is free, so which value
+remains is unspecified. A descriptor rejected for a misaligned
+``COMPLETION`` has its record written at ``COMPLETION`` with bits [5:0]
+cleared.
 
 Memory layouts
 --------------

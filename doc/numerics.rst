@@ -17,7 +17,8 @@ magnitude 448, subnormals ``0.fff * 2^-6``.
 Subnormal numbers never take part in arithmetic:
 
 * A BF16 operand with a zero exponent field and a non-zero fraction is read as
-  a zero of the same sign (denormals are zero).
+  a zero of the same sign (denormals are zero). So is a subnormal FP32
+  ``scale`` in the descriptor.
 * Every FP32 result is produced by the rounding rule below, which flushes
   results under the normal range to zero, so no FP32 value inside the engine
   is ever subnormal.
@@ -80,6 +81,12 @@ Products
    A product is NaN if an operand is NaN, or if one operand is infinite and
    the other is zero. It is infinite if an operand is infinite and it is not
    NaN. A zero operand (including a BF16 denormal) gives a zero product.
+   ``M`` is the exact product of the operands' integer significands (hidden
+   bit included) and is not normalized: a BF16 times BF16 product has
+   ``M = ma * mb`` with ``128 <= ma, mb <= 255``, so ``M`` has 15 or 16 bits,
+   and ``e = ea + eb - 14`` with ``ea``, ``eb`` the unbiased exponents. For a
+   product rounded to FP32, ``M`` is the 24-bit significand of the rounded
+   value.
 
 Specials
    If any product is NaN, or products of both infinite signs occur, the result
@@ -218,7 +225,9 @@ An output PE computes the new output of one row and one column ``c`` over the
     T_g  = dot4(P16[4g .. 4g+3] x V[4g .. 4g+3][c])      g = 0 .. 3
     O_new[c] = (((base (+) T_0) (+) T_1) (+) T_2) (+) T_3
 
-The products are BF16 ``V`` times ``P16``, exact with ``W = 24``. A PE
+The products are BF16 ``V`` times ``P16``, exact with ``W = 24``. Masked
+keys of an active tile take part with ``P16 = 0``, so a NaN or an infinity in
+their ``V`` row still makes the output NaN (``0 * inf`` is NaN). A PE
 alternates between two columns cycle by cycle, so the add chain of one column
 has two cycles per step; this does not change the order above.
 
@@ -250,7 +259,8 @@ Reciprocal
 
    ``recip(l) = r_2 * 2^-E``, an exact scaling (``l`` is at least 1 in any
    row that has seen a key, so no flush can occur). The residual
-   ``|L * r_2 - 1|`` measured over random ``L`` is below ``2^-22.7``.
+   ``|L * r_2 - 1|``, measured over every significand, is at most
+   ``2^-22.69``.
    An infinite ``l`` cannot arise for any supported key length; should it,
    ``recip`` is ``+0``.
 
@@ -339,7 +349,10 @@ Tolerance derivation
 
 Non-finite values
    The read DMA flags every Q row and every K/V tile that holds a NaN or an
-   infinity. For a row with a flagged input, or where the tolerance is not
-   finite, the comparison is skipped and the job's NaN or overflow status is
-   set. Where the tolerance is finite but the difference is not, the check
-   fails, because finite inputs cannot produce that without a fault.
+   infinity. The score comparison of a row is skipped when its Q row or the
+   K tile is flagged, and the output comparison when its Q row, the K tile
+   or the V tile is flagged, or wherever the tolerance is not finite. The
+   job's NaN and overflow status come from the written outputs as the
+   Interface chapter says, not from skipped checks. Where the tolerance is
+   finite but the difference is not, the check fails, because finite inputs
+   cannot produce that without a fault.

@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table, and run them.
+
+  mutants.py draw UNIT TEST GLOB [GLOB ...]   add UNIT's share of rows to the table
+  mutants.py run [--all] [--id ID ...] [--jobs N]   run the rows marked for CI (or all)
+
+Lines are drawn with shuf from a fixed random source, one control line and
+one datapath line per unit, and each line's fault is picked from OPERATORS.
+A row is run by copying the tree, applying the fault and running the row's
+unit test from the copy. A failing test kills the mutant; a build error or a
+wall-clock time-out does not.
+"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+SEED = "ruzizi-fa-mutants"
+
+# Fixed operator list: (pattern, replacement), tried in this order
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " < "),
+    (" > ", " <= "),
+    (" < ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " ~^ "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    ("!", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|localparam\b|parameter\b|input\b|output\b|"
+                  r"inout\b|function\b|endfunction|task\b|endtask|end\b|begin\b|else\b|"
+                  r"case\b|endcase|default\b|generate\b|endgenerate|genvar\b|initial\b)")
+CONTROL = re.compile(r"(state|valid|ready|busy|done|idle|count|cnt|ptr|req|gnt|grant|full|"
+                     r"empty|stall|release|commit|epoch|tag|abort|start|first|last|issue|"
+                     r"pending|credit|enable|_en\b|error|err)", re.IGNORECASE)
+
+
+def read_table():
+    if not TABLE.is_file():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    lines = ["\t".join(COLUMNS)]
+    lines += ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def candidates(globs):
+    found = []
+    for path in sorted(ROOT.glob("rtl/**/*.v")):
+        relative = str(path.relative_to(ROOT))
+        if not any(fnmatch.fnmatch(relative, pattern) for pattern in globs):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            if any(pattern in code for pattern, _ in OPERATORS):
+                found.append((relative, number, code.rstrip()))
+    return found
+
+
+def shuffled(lines, salt):
+    """Order lines with shuf, fed by a random source fixed by the seed and the unit."""
+    with tempfile.NamedTemporaryFile() as source, tempfile.NamedTemporaryFile("w") as items:
+        block = hashlib.sha256((SEED + salt).encode()).digest()
+        for _ in range(4096):
+            source.write(block)
+            block = hashlib.sha256(block).digest()
+        source.flush()
+        items.write("\n".join(str(index) for index in range(len(lines))) + "\n")
+        items.flush()
+        order = subprocess.run(["shuf", f"--random-source={source.name}", items.name],
+                               check=True, capture_output=True, text=True).stdout.split()
+    return [lines[int(index)] for index in order]
+
+
+def pick_operator(code, salt):
+    usable = [(pattern, replacement) for pattern, replacement in OPERATORS if pattern in code]
+    choice = int(hashlib.sha256((SEED + salt + code).encode()).hexdigest(), 16) % len(usable)
+    return usable[choice]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    lines = [line for line in candidates(args.globs) if (line[0], str(line[1])) not in taken]
+    if not lines:
+        print(f"no candidate lines for {args.unit}")
+        return 1
+    wanted = {"control": 1, "data": 1}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for relative, number, code in shuffled(lines, args.unit):
+        kind = "control" if CONTROL.search(code) else "data"
+        if wanted[kind] == 0:
+            continue
+        pattern, replacement = pick_operator(code, args.unit)
+        old = code.strip()
+        new = old.replace(pattern, replacement, 1)
+        rows.append({"id": str(next_id), "unit": args.unit, "file": relative, "line": str(number),
+                     "kind": kind, "old": old, "new": new, "test": args.test, "ci": "no"})
+        print(f"{next_id}\t{args.unit}\t{relative}:{number}\t{kind}\t{old}  ->  {new}")
+        next_id += 1
+        wanted[kind] -= 1
+        if not any(wanted.values()):
+            break
+    for kind, missing in wanted.items():
+        if missing:
+            print(f"{args.unit}: no {kind} line to draw")
+    write_table(rows)
+    return 0
+
+
+def run_one(row, work):
+    tree = work / f"mutant{row['id']}"
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+    target = tree / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].split("//")[0].strip() != row["old"]:
+        return "line gone"
+    text[number] = text[number].replace(row["old"], row["new"], 1)
+    target.write_text("".join(text))
+    command = ["make", "-C", str(tree), f"build/unit/{row['test']}/result"]
+    subprocess.run(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    result = tree / "build" / "unit" / row["test"] / "result"
+    if not result.is_file():
+        return "no result"
+    status, _, reason = result.read_text().strip().partition(" ")
+    if status == "PASS":
+        return "survived"
+    if reason.startswith("build"):
+        return "build error"
+    if reason.startswith("timed out"):
+        return "timed out"
+    return "killed"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("the mutant table is empty")
+        return 1
+    chosen = [row for row in rows
+              if (args.id and row["id"] in args.id) or (not args.id and (args.all or row["ci"] == "yes"))]
+    if not chosen:
+        print("no mutant is marked for CI yet")
+        print("0 passed, 0 failed")
+        return 0
+    work = ROOT / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    killed = others = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, work), chosen))
+    for row, outcome in zip(chosen, outcomes):
+        print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['test']}): {outcome}",
+              flush=True)
+        if outcome == "killed":
+            killed += 1
+        else:
+            others += 1
+    print(f"mutants: {killed} passed, {others} failed")
+    return 0 if others == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    verbs = parser.add_subparsers(dest="verb", required=True)
+    drawing = verbs.add_parser("draw")
+    drawing.add_argument("unit")
+    drawing.add_argument("test")
+    drawing.add_argument("globs", nargs="+")
+    running = verbs.add_parser("run")
+    running.add_argument("--all", action="store_true")
+    running.add_argument("--id", action="append")
+    running.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.verb == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
