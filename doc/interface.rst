@@ -143,7 +143,7 @@ the reset until it is done. Engine reset:
   setting, the fault logs and counters, and the performance counters.
 
 Register writes other than to ``CTRL`` are served normally during an engine
-reset. A doorbell (``RING_TAIL``) written during it is overwritten by the
+reset; a write to ``CTRL`` during it is ignored with ``OKAY``. A doorbell (``RING_TAIL``) written during it is overwritten by the
 clear. A second ``ENGINE_RESET`` while one is in progress has no effect.
 After an engine reset the block is in the same state as after ``rst_n``
 apart from the kept items.
@@ -218,6 +218,8 @@ Meeting cases:
 * A tail write that would put more than ``2^n`` descriptors in the ring
   (``(tail - head) mod 2^(n+1) > 2^n``) is ignored and sets
   ``IRQ_STATUS.DOORBELL_ERROR``.
+* A written tail is taken modulo ``2^(n+1)`` (bits above ``n`` are
+  dropped).
 * A tail write in the same cycle as a head advance: both take effect; the
   occupancy check uses the head before the advance, so software that only
   ever posts into free slots is never refused.
@@ -459,7 +461,16 @@ code   name              meaning
 
 After a job with an error status, which outputs were written is unspecified.
 When an error meets another error in the same job the first one detected is
-reported.
+reported; errors detected in the same cycle rank FATAL, UNCORRECTABLE,
+READ_ERROR, WRITE_ERROR, TIMEOUT.
+
+Two failures have no completion record of their own. A descriptor fetch that
+returns an error response writes no record: ``LAST_STATUS`` shows
+``READ_ERROR`` with the descriptor's address in ``LAST_ERR_ADDR``, the head
+advances past it, and ``JOB_ERROR`` (and ``HALT`` under ``STOP_ON_ERROR``)
+follow as for any failed job. A completion record whose own write fails
+shows ``WRITE_ERROR`` in ``LAST_STATUS`` with the record's address in the
+same way.
 
 Fault classes
 -------------

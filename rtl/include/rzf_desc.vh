@@ -1,5 +1,8 @@
 // Job descriptor layout (word index, bit position)
 
+// Each including module uses only some of these.
+/* verilator lint_off UNUSEDPARAM */
+
 localparam RZF_DESC_BYTES = 128;
 localparam RZF_DESC_W = 1024;
 localparam RZF_DESC_WORDS = 32;
@@ -54,3 +57,4 @@ localparam RZF_CW_MASKED_COUNT = 3;
 localparam RZF_CW_ERR_ADDR = 4;
 localparam RZF_CW_CYCLES = 6;
 localparam RZF_CW_RECOVERIES = 7;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Floating-point constants
 
+// Each including module uses only some of these.
+/* verilator lint_off UNUSEDPARAM */
+
 localparam [31:0] RZF_FP32_QNAN = 32'h7FC0_0000;
 localparam [15:0] RZF_BF16_QNAN = 16'h7FC0;
 localparam [31:0] RZF_FP32_POS_INF = 32'h7F80_0000;
@@ -16,3 +19,4 @@ localparam [25:0] RZF_EXP2_C2 = 26'd16121328;
 localparam [30:0] RZF_LOG_K1 = 31'd1549082005;
 localparam [30:0] RZF_LOG_K2 = 31'd774541002;
 localparam [30:0] RZF_LOG_K3 = 31'd516360668;
+/* verilator lint_on UNUSEDPARAM */

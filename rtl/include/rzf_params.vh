@@ -1,5 +1,8 @@
 // Ruzizi-FA sizes and shared field layouts
 
+// Each including module uses only some of these.
+/* verilator lint_off UNUSEDPARAM */
+
 // Bus widths
 localparam RZF_ADDR_W = 40;
 localparam RZF_AXI_DATA_W = 512;
@@ -95,3 +98,4 @@ localparam RZF_CMD_W = 81;
 // Pipeline budgets
 localparam RZF_PE_STAGES = 4;
 localparam RZF_EXP_STAGES = 5;
+/* verilator lint_on UNUSEDPARAM */

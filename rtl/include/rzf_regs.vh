@@ -1,5 +1,8 @@
 // Register offsets, fields and reset values
 
+// Each including module uses only some of these.
+/* verilator lint_off UNUSEDPARAM */
+
 localparam [11:0] RZF_R_ID = 12'h000;
 localparam [11:0] RZF_R_VERSION = 12'h004;
 localparam [11:0] RZF_R_BUILD_CFG = 12'h008;
@@ -89,3 +92,4 @@ localparam RZF_FS_REFETCH = 11;
 localparam [31:0] RZF_WATCHDOG_RESET = 32'h0000_0100;
 localparam [31:0] RZF_DEADLINE_RESET = 32'h0000_0100;
 localparam [31:0] RZF_SCRUB_RESET = 32'h0000_0400;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Completion status codes and fault classes
 
+// Each including module uses only some of these.
+/* verilator lint_off UNUSEDPARAM */
+
 localparam RZF_STATUS_W = 8;
 localparam [7:0] RZF_ST_OK = 8'h00;
 localparam [7:0] RZF_ST_DESC_ERROR = 8'h01;
@@ -28,3 +31,4 @@ localparam [3:0] RZF_FC_REFETCH = 4'd6;
 localparam [3:0] RZF_FC_UNCORRECTABLE = 4'd7;
 localparam [3:0] RZF_FC_SELFTEST = 4'd8;
 localparam [3:0] RZF_FC_FATAL = 4'd15;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,223 @@
+Job queue
+=========
+
+The job queue (``rzf_jobq``) walks the descriptor ring, runs one job at a
+time and writes each job's completion record. It holds two descriptors: the
+prefetched one, which is fetched and checked while the previous job runs, and
+the running one, which it presents to every unit as ``job_desc``. When a
+job's record is handed to the write DMA, the prefetched descriptor moves into
+the running slot in the same cycle and ``job_start`` follows in the next, so
+jobs run back to back without waiting for a descriptor fetch.
+
+===================== ============================================================
+module                contents
+===================== ============================================================
+``rzf_jobq``          ring pointers, fetch, job states, errors, record, events
+``rzf_jobq_store``    prefetched and running descriptors with SECDED check bits
+``rzf_jobq_check``    descriptor validation, two register stages
+===================== ============================================================
+
+Ring
+----
+
+The queue keeps four 13-bit ring indices, all modulo ``2^(n+1)``: the head
+(next descriptor to complete), the tail (doorbell), the take index (next
+descriptor to become a job) and the fetch index (next descriptor to fetch).
+The head trails the take index by the jobs whose records are still out, and
+the fetch index leads it by at most one prefetched descriptor.
+
+A doorbell is checked against the head before any advance in the same cycle:
+the new tail is refused, and ``DOORBELL_ERROR`` raised, when
+``(tail - head) mod 2^(n+1) > 2^n``. A head advance and a tail write in one
+cycle therefore both take effect when the tail fits the old head, and a tail
+that fits only after the advance is refused. For example, with ``n = 2``,
+head 0, tail 4 and the record of job 0 answered in the cycle software writes
+tail 5, the head moves to 1 and tail 5 is refused. The written tail is masked
+to ``n + 1`` bits. A ``RING_SIZE`` write, which the register file accepts
+only while the queue is idle and disabled, sets all four indices to 0.
+
+Descriptor fetch
+----------------
+
+A fetch starts when the queue is open (``ENABLE`` set, not halted, no halt
+pending, no engine reset, no fatal fault), no descriptor is prefetched or in
+flight, ``job_abort`` is low and the fetch index differs from the tail. The
+address ``RING_BASE + (index mod 2^n) * 128`` is computed into the
+``dsc_req_addr`` register, and the two response beats are encoded into
+SECDED codewords as they arrive. ``dsc_rsp_err`` on either beat marks the
+descriptor as failed.
+
+When the queue closes, the prefetched descriptor is dropped, a fetch in
+flight is marked so that its response is thrown away, and the fetch index
+goes back to the take index, so the same descriptor is fetched again when
+the queue opens. This is what happens when ``ENABLE`` is cleared in the
+middle of a job: the running job completes, and the next descriptor waits.
+
+Descriptor check
+----------------
+
+The check runs on the prefetched descriptor in two register stages: the
+first evaluates each rule on its own, the second ORs them. A descriptor can
+be taken two cycles after its last beat.
+
+======= ================================================================
+stage   work
+======= ================================================================
+1       one flag per rule: ``d``, ``G``, zero sizes, reserved bits and words,
+        options against the build, 16-, 4- and 64-byte alignment, row
+        strides against one row
+2       any flag set
+======= ================================================================
+
+The rules are those of the Interface chapter's descriptor errors. Bits
+``[31:8]`` of the high word of every 40-bit address count as reserved. A row
+stride is compared with ``d`` times the element size of its tensor (1 or 2
+bytes for Q, K and V, 2 or 4 for O).
+
+Jobs
+----
+
+=================== =========================================================
+state               meaning
+=================== =========================================================
+``RUN_IDLE``        no job
+``RUN_ACTIVE``      ``job_active``; waiting for ``seq_done`` or an error
+``RUN_WAIT_WR``     waiting for ``wr_idle`` and the previous record's answer
+``RUN_DRAIN``       ``job_abort``; waiting for ``seq_idle``, ``rd_idle``, ``wr_idle``
+``RUN_CLEAR``       ``eng_clear`` pulse, ``job_abort`` still high
+``RUN_RECORD``      ``cpl_valid`` until the write DMA takes the record
+=================== =========================================================
+
+A descriptor that passes the check starts a job: ``job_active`` rises and
+``job_start`` pulses in the cycle after it is taken. After ``seq_done`` the
+queue waits for ``wr_idle`` and for the answer to the previous record, then
+offers the record. ``job_active`` falls when the record is taken, unless the
+next job starts in the same cycle.
+
+A descriptor that fails the check never starts the datapath. It waits for
+the previous record like any job, and its record carries ``DESC_ERROR``. As
+in the reference model, the record goes to ``COMPLETION`` rounded down to 64
+bytes when that field itself is misaligned. A descriptor whose fetch failed
+has no usable completion address, so it gets no record: once the previous
+record is answered it completes with ``READ_ERROR`` and the descriptor's
+address as the error address, the head advances and the interrupt and
+``LAST_STATUS`` report it.
+
+Errors
+------
+
+While a job is active, the first of these sets its status, and later ones
+are ignored. Errors arriving in the same cycle go by this order.
+
+============================================================= ================= ===============
+input                                                         status            ``ERR_ADDR``
+============================================================= ================= ===============
+``flt_fatal``                                                 ``FATAL``         0
+``spad_uncorrectable``, or a double-bit error in ``job_desc`` ``UNCORRECTABLE`` 0
+``rd_err``                                                    ``READ_ERROR``    ``rd_err_addr``
+``wr_err``                                                    ``WRITE_ERROR``   ``wr_err_addr``
+``cmt_timeout``                                               ``TIMEOUT``       0
+============================================================= ================= ===============
+
+An error raises ``job_abort`` and the queue waits until the sequencer, the
+read DMA and the write DMA are idle and the previous record is answered. It
+then pulses ``eng_clear`` once, so that no unit carries state from the
+aborted job into the next (for example a beat the normalizer could not hand
+over while ``job_abort`` held the write DMA closed), drops ``job_abort`` and
+offers the record. ``rd_err`` must not pulse for a descriptor fetch, whose
+error comes with ``dsc_rsp_err``.
+
+Records and completion
+----------------------
+
+The record is built from flops that stop changing when it is offered:
+status and flags, the decoded ``TAG``, the ring index, the masked count, the
+error address, ``CYCLES`` (from the cycle the descriptor is taken to the
+cycle the record is offered, saturating) and ``RECOVERIES`` (``flt_rollback``
+pulses, saturating). ``NAN``, ``OVERFLOW`` and the masked count collect
+``nrm_nan``, ``nrm_overflow`` and ``nrm_masked`` while the job is active or
+draining. ``CORRECTED`` is set by ``flt_corrected`` or by a corrected error
+in the running descriptor.
+
+At most one record is out. When the write DMA answers it with ``cpl_done``,
+the head advances and ``jq_done`` carries the record's word 0 to the register
+file one cycle later. A failed record write (``cpl_err``) is reported there
+as ``WRITE_ERROR`` with the record's address, and it halts the queue under
+``STOP_ON_ERROR``. The record in memory, if written at all, still holds the
+job's own status.
+
+Halting
+-------
+
+With ``STOP_ON_ERROR`` set, a record with a status other than OK leaves a
+halt pending: no further descriptor is taken or fetched, and the prefetched
+one is dropped. When the record is answered the head advances, ``HALTED``
+rises and ``jq_halt`` pulses. ``reg_resume`` clears ``HALTED``.
+
+Engine reset
+------------
+
+``reg_eng_reset`` sets ``RESETTING``. A record that is already offered is
+let through and answered, because ``cpl_valid`` is never withdrawn; otherwise
+``job_abort`` rises at once. When the sequencer, both DMAs and the descriptor
+fetch are idle and no record is out, the queue pulses ``eng_clear`` (with
+``job_abort`` still high), sets the ring indices to 0, drops both
+descriptors, clears ``HALTED`` and the pending halt, and pulses
+``jq_cleared``. The running job gets no record. A doorbell written during the
+reset is overwritten by the clear.
+
+Descriptor protection
+---------------------
+
+Both stored descriptors are sixteen SECDED(72,64) codewords. The running
+copy is decoded on its way to ``job_desc``. A single-bit error is corrected
+at the output and written back in the next cycle, with the check bit fixed
+when the error was in a check bit, and raises ``jq_ecc_corrected``. A
+double-bit error ends the running job with ``UNCORRECTABLE`` and raises
+``jq_ecc_uncorrectable``.
+
+Ports beyond the contract
+-------------------------
+
+The register-side ports are listed in the Register file page. The others:
+
+======================== ===== ===== ==============================================
+port                     dir   width meaning
+======================== ===== ===== ==============================================
+``flt_fatal``            in    1     level: the engine is fatal; ends the job, closes
+                                     the queue
+``flt_rollback``         in    1     pulse: one rollback, counted in ``RECOVERIES``
+``flt_corrected``        in    1     pulse: a corrected error during the job
+``jq_ecc_corrected``     out   1     a single-bit error in the running descriptor
+``jq_ecc_uncorrectable`` out   1     a double-bit error in the running descriptor
+======================== ===== ===== ==============================================
+
+Corner cases
+------------
+
+* ``seq_done`` must come after the last ``wr_drain_done`` of the job.
+  ``wr_idle`` is also high before the normalizer has handed its first beat
+  to the write DMA, so the queue relies on this order to not offer the record
+  early.
+* Back to back jobs keep ``job_active`` high across the boundary;
+  ``job_start`` marks the new job.
+* A tail written backwards, below descriptors already fetched, does not
+  recall them.
+
+Verification
+------------
+
+``jobq_ring`` and ``jobq_ring_min`` (FP8 and bias omitted) run the queue
+with behavioural stand-ins for the read DMA (descriptor memory with latency
+and error injection), the sequencer (done after a set number of cycles, with
+scripted error and normalizer pulses) and the write DMA (record answers with
+latency, or by hand). They cover plain jobs, ring wrap, a full ring and a
+refused doorbell, a doorbell in the same cycle as a head advance, prefetch
+(every back-to-back job checked to start in the cycle after the previous
+record), every error input, a fetch error, a record error, stop-on-error with
+halt and resume, ``ENABLE`` cleared in mid-job, an engine reset in mid-job,
+single- and double-bit flips in the running descriptor, and a fatal fault.
+For the descriptor check, ``gen_desc_cases.py`` writes several hundred
+descriptors, each rule alone and next to its passing neighbour plus random
+ones, with the status the reference model gives for each build.
+``rzf_jobq_chk`` is bound to every instance.

@@ -1,0 +1,114 @@
+// Prefetched and running descriptors, stored as SECDED(72,64) codewords
+//
+// Descriptor beats are encoded as they arrive, so the prefetched copy and the
+// running copy both carry check bits. The running copy is corrected on its way
+// out to job_desc, and a corrected single-bit error is written back so that a
+// second upset in the same codeword stays correctable.
+module rzf_jobq_store (
+    clk,
+    beat_valid,
+    beat_high,
+    beat_data,
+    load,
+    scrub,
+    next_desc,
+    run_desc,
+    run_single,
+    run_double
+);
+  // Shared sizes, only a few used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  `include "rzf_prim.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CODEWORDS = RZF_DESC_W / SECDED_DATA_BITS;
+  localparam BEAT_CODEWORDS = RZF_AXI_DATA_W / SECDED_DATA_BITS;
+  localparam CHECK_W = CODEWORDS * SECDED_CHECK_BITS;
+  localparam BEAT_CHECK_W = BEAT_CODEWORDS * SECDED_CHECK_BITS;
+
+  input wire clk;
+  input wire beat_valid;
+  input wire beat_high;
+  input wire [RZF_AXI_DATA_W-1:0] beat_data;
+  input wire load;
+  input wire scrub;
+  output wire [RZF_DESC_W-1:0] next_desc;
+  output wire [RZF_DESC_W-1:0] run_desc;
+  output wire run_single;
+  output wire run_double;
+
+  reg [RZF_DESC_W-1:0] store_next_data;
+  reg [CHECK_W-1:0] store_next_check;
+  reg [RZF_DESC_W-1:0] store_run_data;
+  reg [CHECK_W-1:0] store_run_check;
+
+  wire [BEAT_CHECK_W-1:0] store_beat_check;
+  wire [CODEWORDS-1:0] store_single;
+  wire [CODEWORDS-1:0] store_double;
+
+  genvar codeword;
+
+  // Encode on arrival
+  generate
+    for (codeword = 0; codeword < BEAT_CODEWORDS; codeword = codeword + 1) begin : g_encode
+      rzf_secded72_enc u_enc (
+          .data (beat_data[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS]),
+          .check(store_beat_check[SECDED_CHECK_BITS*codeword+:SECDED_CHECK_BITS])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (beat_valid & ~beat_high) begin
+      store_next_data[RZF_AXI_DATA_W-1:0] <= beat_data;
+      store_next_check[BEAT_CHECK_W-1:0]  <= store_beat_check;
+    end
+    if (beat_valid & beat_high) begin
+      store_next_data[RZF_DESC_W-1:RZF_AXI_DATA_W] <= beat_data;
+      store_next_check[CHECK_W-1:BEAT_CHECK_W] <= store_beat_check;
+    end
+  end
+
+  // Correct on the way out and write back
+  generate
+    for (codeword = 0; codeword < CODEWORDS; codeword = codeword + 1) begin : g_decode
+      wire [SECDED_DATA_BITS-1:0] corrected;
+      wire [SECDED_CHECK_BITS-1:0] syndrome;
+
+      // A single-bit error in a check bit leaves a unit syndrome.
+      wire check_bit_error = store_single[codeword] & ~|(syndrome & (syndrome - 1'b1)) & (|syndrome);
+      wire [SECDED_CHECK_BITS-1:0] check_fix = check_bit_error ? syndrome : {SECDED_CHECK_BITS{1'b0}};
+
+      rzf_secded72_dec u_dec (
+          .data      (store_run_data[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS]),
+          .check     (store_run_check[SECDED_CHECK_BITS*codeword+:SECDED_CHECK_BITS]),
+          .corrected (corrected),
+          .syndrome  (syndrome),
+          .single_err(store_single[codeword]),
+          .double_err(store_double[codeword])
+      );
+
+      always @(posedge clk) begin
+        if (load) begin
+          store_run_data[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS] <=
+              store_next_data[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS];
+          store_run_check[SECDED_CHECK_BITS*codeword+:SECDED_CHECK_BITS] <=
+              store_next_check[SECDED_CHECK_BITS*codeword+:SECDED_CHECK_BITS];
+        end else if (scrub & store_single[codeword]) begin
+          store_run_data[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS] <= corrected;
+          store_run_check[SECDED_CHECK_BITS*codeword+:SECDED_CHECK_BITS] <=
+              store_run_check[SECDED_CHECK_BITS*codeword+:SECDED_CHECK_BITS] ^ check_fix;
+        end
+      end
+
+      assign run_desc[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS] = corrected;
+    end
+  endgenerate
+
+  assign next_desc  = store_next_data;
+  assign run_single = |store_single;
+  assign run_double = |store_double;
+
+endmodule

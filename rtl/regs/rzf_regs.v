@@ -1,0 +1,684 @@
+// AXI4-Lite register file
+//
+// One write and one read are served at a time, each from its own captured
+// request: a write executes in the cycle after both its address and data are
+// held, a read in the cycle after its address is held, and a read executing
+// in the same cycle as a write returns the value before the write. Queue state
+// (head, tail, busy, halted) lives in the job queue; this block keeps the
+// configuration, the interrupt, the fault and safety registers and the
+// performance counters.
+module rzf_regs #(
+    parameter RZF_HAS_FP8 = 1,
+    parameter RZF_HAS_BIAS = 1,
+    parameter RZF_HAS_SAFETY = 1
+) (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    reg_enable,
+    reg_stop_on_error,
+    reg_eng_reset,
+    reg_resume,
+    reg_ring_base,
+    reg_ring_log2,
+    reg_ring_size_wr,
+    reg_tail_wr,
+    reg_tail_value,
+    jq_head,
+    jq_tail,
+    jq_busy,
+    jq_halted,
+    jq_resetting,
+    jq_queue_empty,
+    jq_doorbell_err,
+    jq_done,
+    jq_done_word0,
+    jq_done_irq,
+    jq_done_bus_err,
+    jq_done_err_addr,
+    jq_halt,
+    jq_cleared,
+    flt_status_set,
+    flt_event_valid,
+    flt_event_class,
+    flt_fatal_event,
+    flt_fatal_class,
+    flt_fatal_unit,
+    flt_corrected_inc,
+    flt_recovered_inc,
+    flt_refetched_inc,
+    flt_ecc_log,
+    flt_ecc_region,
+    flt_ecc_word,
+    flt_selftest_done,
+    flt_inj_done,
+    reg_watchdog_limit,
+    reg_deadline_margin,
+    reg_scrub_interval,
+    reg_selftest_run,
+    reg_inj_ctrl,
+    reg_inj_mask,
+    reg_inj_addr,
+    perf_score,
+    perf_out,
+    perf_stall_kv,
+    perf_stall_q,
+    perf_stall_bank,
+    perf_stall_wr
+);
+  // Shared sizes and layouts, only part of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_regs.vh"
+  `include "rzf_status.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam AW = RZF_AXIL_ADDR_W;
+  localparam DW = RZF_AXIL_DATA_W;
+  localparam SW = DW / 8;
+  localparam IDX_W = RZF_RING_IDX_W;
+  localparam LOG2_W = 4;
+  localparam BASE_LSB = 7;
+  localparam ADDR_HI_W = RZF_ADDR_W - DW;
+  localparam CLASS_W = RZF_FCLASS_W;
+  localparam UNIT_W = 8;
+  localparam REGION_W = 8;
+  localparam WORD_ADDR_W = 16;
+  localparam PERF_INC_W = 2;
+  localparam [AW-1:0] PERF_STRIDE = 12'h008;
+  localparam [AW-1:0] PERF_HI_OFFSET = 12'h004;
+
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+
+  localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
+  localparam [RZF_FS_W-1:0] FS_ALWAYS = (1 << RZF_FS_UNCORRECTABLE) | (1 << RZF_FS_DEADLINE);
+  localparam [RZF_FS_W-1:0] FS_STORED = SAFETY_ON ? {RZF_FS_W{1'b1}} : FS_ALWAYS;
+  localparam [DW-1:0] INJ_CTRL_FIELDS = 32'hFFFF_FF0F;
+  localparam [DW-1:0] INJ_ADDR_FIELDS = 32'h1FFF_FFFF;
+  localparam [DW-1:0] BUILD_CFG_VALUE =
+      ((RZF_D_MAX / RZF_D_STEP) << 16) |
+      (RZF_KV_SLOTS << 8) |
+      ((SAFETY_ON ? 1 : 0) << 2) |
+      (((RZF_HAS_BIAS != 0) ? 1 : 0) << 1) |
+      ((RZF_HAS_FP8 != 0) ? 1 : 0);
+  localparam [AW-1:0] PERF_SPAN = 2 * RZF_PERF_COUNTERS * PERF_HI_OFFSET;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  // Registers are word aligned, so the byte offset bits are not decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AW-1:0] s_axil_awaddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Protection attributes are ignored by the register map.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2:0] s_axil_awprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [DW-1:0] s_axil_wdata;
+  input wire [SW-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AW-1:0] s_axil_araddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2:0] s_axil_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [DW-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output wire irq;
+
+  output wire reg_enable;
+  output wire reg_stop_on_error;
+  output wire reg_eng_reset;
+  output wire reg_resume;
+  output wire [RZF_ADDR_W-1:0] reg_ring_base;
+  output wire [LOG2_W-1:0] reg_ring_log2;
+  output wire reg_ring_size_wr;
+  output wire reg_tail_wr;
+  output wire [IDX_W-1:0] reg_tail_value;
+
+  input wire [IDX_W-1:0] jq_head;
+  input wire [IDX_W-1:0] jq_tail;
+  input wire jq_busy;
+  input wire jq_halted;
+  input wire jq_resetting;
+  input wire jq_queue_empty;
+  input wire jq_doorbell_err;
+  input wire jq_done;
+  input wire [DW-1:0] jq_done_word0;
+  input wire jq_done_irq;
+  input wire jq_done_bus_err;
+  input wire [RZF_ADDR_W-1:0] jq_done_err_addr;
+  input wire jq_halt;
+  input wire jq_cleared;
+
+  input wire [RZF_FS_W-1:0] flt_status_set;
+  input wire flt_event_valid;
+  input wire [CLASS_W-1:0] flt_event_class;
+  input wire flt_fatal_event;
+  input wire [CLASS_W-1:0] flt_fatal_class;
+  input wire [UNIT_W-1:0] flt_fatal_unit;
+  input wire flt_corrected_inc;
+  input wire flt_recovered_inc;
+  input wire flt_refetched_inc;
+  input wire flt_ecc_log;
+  input wire [REGION_W-1:0] flt_ecc_region;
+  input wire [WORD_ADDR_W-1:0] flt_ecc_word;
+  input wire flt_selftest_done;
+  input wire flt_inj_done;
+  output wire [DW-1:0] reg_watchdog_limit;
+  output wire [DW-1:0] reg_deadline_margin;
+  output wire [DW-1:0] reg_scrub_interval;
+  output wire reg_selftest_run;
+  output wire [DW-1:0] reg_inj_ctrl;
+  output wire [DW-1:0] reg_inj_mask;
+  output wire [DW-1:0] reg_inj_addr;
+
+  input wire perf_score;
+  input wire perf_out;
+  input wire perf_stall_kv;
+  input wire perf_stall_q;
+  input wire perf_stall_bank;
+  input wire perf_stall_wr;
+
+  // Byte-strobe merge of a write into an old value
+  function [DW-1:0] merge_bytes;
+    input [DW-1:0] old_value;
+    input [DW-1:0] new_value;
+    input [SW-1:0] strobe;
+    reg [DW-1:0] merged;
+    integer byte_index;
+    begin
+      merged = old_value;
+      for (byte_index = 0; byte_index < SW; byte_index = byte_index + 1) begin
+        if (strobe[byte_index]) begin
+          merged[8*byte_index+:8] = new_value[8*byte_index+:8];
+        end
+      end
+      merge_bytes = merged;
+    end
+  endfunction
+
+  function [DW-1:0] saturating_inc;
+    input [DW-1:0] value;
+    begin
+      saturating_inc = (&value) ? value : value + 1'b1;
+    end
+  endfunction
+
+  // AXI4-Lite request capture
+  reg axil_awready_q;
+  reg axil_wready_q;
+  reg axil_bvalid_q;
+  reg [1:0] axil_bresp_q;
+  reg axil_arready_q;
+  reg axil_rvalid_q;
+  reg [1:0] axil_rresp_q;
+  reg [DW-1:0] axil_rdata_q;
+  reg axil_aw_held;
+  reg axil_w_held;
+  reg axil_ar_held;
+  reg [AW-1:2] axil_aw_addr;
+  reg [DW-1:0] axil_w_data;
+  reg [SW-1:0] axil_w_strb;
+  reg [AW-1:2] axil_ar_addr;
+
+  wire axil_aw_fire = s_axil_awvalid & axil_awready_q;
+  wire axil_w_fire = s_axil_wvalid & axil_wready_q;
+  wire axil_b_fire = axil_bvalid_q & s_axil_bready;
+  wire axil_ar_fire = s_axil_arvalid & axil_arready_q;
+  wire axil_r_fire = axil_rvalid_q & s_axil_rready;
+  wire axil_wr_do = axil_aw_held & axil_w_held;
+  wire axil_rd_do = axil_ar_held;
+
+  wire axil_aw_held_nxt = axil_aw_fire | (axil_aw_held & ~axil_wr_do);
+  wire axil_w_held_nxt = axil_w_fire | (axil_w_held & ~axil_wr_do);
+  wire axil_bvalid_nxt = axil_wr_do | (axil_bvalid_q & ~axil_b_fire);
+  wire axil_rvalid_nxt = axil_rd_do | (axil_rvalid_q & ~axil_r_fire);
+
+  wire [AW-1:0] wr_offset = {axil_aw_addr, 2'b00};
+  wire [AW-1:0] rd_offset = {axil_ar_addr, 2'b00};
+  wire wr_mapped;
+  wire [DW-1:0] rd_value;
+  wire rd_mapped;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_awready_q <= 1'b0;
+      axil_wready_q <= 1'b0;
+      axil_bvalid_q <= 1'b0;
+      axil_bresp_q <= RESP_OKAY;
+      axil_arready_q <= 1'b0;
+      axil_rvalid_q <= 1'b0;
+      axil_rresp_q <= RESP_OKAY;
+      axil_rdata_q <= {DW{1'b0}};
+      axil_aw_held <= 1'b0;
+      axil_w_held <= 1'b0;
+      axil_ar_held <= 1'b0;
+    end else begin
+      axil_aw_held <= axil_aw_held_nxt;
+      axil_w_held <= axil_w_held_nxt;
+      axil_bvalid_q <= axil_bvalid_nxt;
+      axil_awready_q <= ~axil_aw_held_nxt & ~axil_bvalid_nxt;
+      axil_wready_q <= ~axil_w_held_nxt & ~axil_bvalid_nxt;
+      if (axil_wr_do) begin
+        axil_bresp_q <= wr_mapped ? RESP_OKAY : RESP_SLVERR;
+      end
+
+      axil_ar_held   <= axil_ar_fire;
+      axil_rvalid_q  <= axil_rvalid_nxt;
+      axil_arready_q <= ~axil_ar_fire & ~axil_rvalid_nxt;
+      if (axil_rd_do) begin
+        axil_rresp_q <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
+        axil_rdata_q <= rd_mapped ? rd_value : {DW{1'b0}};
+      end
+    end
+  end
+
+  // Request payloads
+  always @(posedge clk) begin
+    if (axil_aw_fire) begin
+      axil_aw_addr <= s_axil_awaddr[AW-1:2];
+    end
+    if (axil_w_fire) begin
+      axil_w_data <= s_axil_wdata;
+      axil_w_strb <= s_axil_wstrb;
+    end
+    if (axil_ar_fire) begin
+      axil_ar_addr <= s_axil_araddr[AW-1:2];
+    end
+  end
+
+  // Register storage
+  reg ctrl_enable;
+  reg ctrl_stop;
+  reg status_fatal;
+  reg [RZF_IRQ_W-1:0] irq_status;
+  reg [RZF_IRQ_W-1:0] irq_enable;
+  reg irq_q;
+  reg [DW-1:BASE_LSB] ring_base_lo;
+  reg [ADDR_HI_W-1:0] ring_base_hi;
+  reg [LOG2_W-1:0] ring_log2;
+  reg [DW-1:0] jobs_done;
+  reg [DW-1:0] last_status;
+  reg [RZF_ADDR_W-1:0] last_err_addr;
+
+  reg [RZF_FS_W-1:0] fault_status;
+  reg [CLASS_W-1:0] cause_event;
+  reg [CLASS_W-1:0] cause_fatal;
+  reg [UNIT_W-1:0] cause_unit;
+  reg [DW-1:0] fault_corrected;
+  reg [DW-1:0] fault_recovered;
+  reg [DW-1:0] fault_refetched;
+  reg [REGION_W-1:0] ecc_region;
+  reg [WORD_ADDR_W-1:0] ecc_word;
+  reg [DW-1:0] watchdog_limit;
+  reg [DW-1:0] deadline_margin;
+  reg [DW-1:0] scrub_interval;
+  reg selftest_run;
+  reg [DW-1:0] inj_ctrl;
+  reg [DW-1:0] inj_mask;
+  reg [DW-1:0] inj_addr;
+
+  // Write decode
+  wire wr_sel_ctrl = axil_wr_do & (wr_offset == RZF_R_CTRL);
+  wire wr_sel_irq_status = axil_wr_do & (wr_offset == RZF_R_IRQ_STATUS);
+  wire wr_sel_irq_enable = axil_wr_do & (wr_offset == RZF_R_IRQ_ENABLE);
+  wire wr_sel_base_lo = axil_wr_do & (wr_offset == RZF_R_RING_BASE_LO);
+  wire wr_sel_base_hi = axil_wr_do & (wr_offset == RZF_R_RING_BASE_HI);
+  wire wr_sel_size = axil_wr_do & (wr_offset == RZF_R_RING_SIZE);
+  wire wr_sel_tail = axil_wr_do & (wr_offset == RZF_R_RING_TAIL);
+  wire wr_sel_fault_status = axil_wr_do & (wr_offset == RZF_R_FAULT_STATUS);
+  wire wr_sel_watchdog = axil_wr_do & (wr_offset == RZF_R_WATCHDOG_LIMIT);
+  wire wr_sel_deadline = axil_wr_do & (wr_offset == RZF_R_DEADLINE_MARGIN);
+  wire wr_sel_scrub = axil_wr_do & (wr_offset == RZF_R_SCRUB_INTERVAL);
+  wire wr_sel_selftest = axil_wr_do & (wr_offset == RZF_R_SELFTEST);
+  wire wr_sel_inj_ctrl = axil_wr_do & (wr_offset == RZF_R_INJ_CTRL);
+  wire wr_sel_inj_mask = axil_wr_do & (wr_offset == RZF_R_INJ_MASK);
+  wire wr_sel_inj_addr = axil_wr_do & (wr_offset == RZF_R_INJ_ADDR);
+  wire wr_sel_perf_ctrl = axil_wr_do & (wr_offset == RZF_R_PERF_CTRL);
+
+  wire wr_byte0 = axil_w_strb[0];
+  wire [DW-1:0] wr_strobe_mask;
+  genvar lane;
+  generate
+    for (lane = 0; lane < SW; lane = lane + 1) begin : g_strobe_mask
+      assign wr_strobe_mask[8*lane+:8] = {8{axil_w_strb[lane]}};
+    end
+  endgenerate
+
+  // CTRL writes are refused while an engine reset runs.
+  wire ctrl_wr = wr_sel_ctrl & wr_byte0 & ~jq_resetting;
+  wire ring_cfg_open = ~ctrl_enable & ~jq_busy;
+
+  wire [LOG2_W-1:0] size_written = axil_w_data[LOG2_W-1:0];
+  wire [LOG2_W-1:0] size_clamped =
+      (size_written < RZF_RING_LOG2_MIN) ? RZF_RING_LOG2_MIN[LOG2_W-1:0] :
+      (size_written > RZF_RING_LOG2_MAX) ? RZF_RING_LOG2_MAX[LOG2_W-1:0] :
+      size_written;
+
+  wire [DW-1:BASE_LSB] base_lo_merged =
+      (ring_base_lo & ~wr_strobe_mask[DW-1:BASE_LSB]) | (axil_w_data[DW-1:BASE_LSB] & wr_strobe_mask[DW-1:BASE_LSB]);
+  wire [ADDR_HI_W-1:0] base_hi_merged =
+      (ring_base_hi & ~wr_strobe_mask[ADDR_HI_W-1:0]) | (axil_w_data[ADDR_HI_W-1:0] & wr_strobe_mask[ADDR_HI_W-1:0]);
+  wire [IDX_W-1:0] tail_merged = (jq_tail & ~wr_strobe_mask[IDX_W-1:0]) | (axil_w_data[IDX_W-1:0] & wr_strobe_mask[IDX_W-1:0]);
+
+  // Hardware events; fault inputs only count with the safety layer
+  wire done_error = jq_done & (jq_done_word0[RZF_STATUS_W-1:0] != RZF_ST_OK);
+  wire safe_event = SAFETY_ON & flt_event_valid;
+  wire safe_fatal = SAFETY_ON & flt_fatal_event;
+  wire [RZF_IRQ_W-1:0] irq_set;
+  assign irq_set[RZF_IRQ_JOB_DONE] = jq_done & jq_done_irq;
+  assign irq_set[RZF_IRQ_JOB_ERROR] = done_error;
+  assign irq_set[RZF_IRQ_HALT] = jq_halt;
+  assign irq_set[RZF_IRQ_FATAL] = safe_fatal;
+  assign irq_set[RZF_IRQ_FAULT_EVENT] = safe_event;
+  assign irq_set[RZF_IRQ_DOORBELL_ERROR] = jq_doorbell_err;
+
+  wire [RZF_IRQ_W-1:0] irq_clear = wr_sel_irq_status & wr_byte0 ? axil_w_data[RZF_IRQ_W-1:0] : {RZF_IRQ_W{1'b0}};
+  wire [RZF_IRQ_W-1:0] irq_status_nxt = (irq_status & ~irq_clear) | irq_set;
+
+  // Control, ring and interrupt registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_enable <= 1'b0;
+      ctrl_stop <= 1'b0;
+      status_fatal <= 1'b0;
+      irq_status <= {RZF_IRQ_W{1'b0}};
+      irq_enable <= {RZF_IRQ_W{1'b0}};
+      irq_q <= 1'b0;
+      ring_base_lo <= {(DW - BASE_LSB) {1'b0}};
+      ring_base_hi <= {ADDR_HI_W{1'b0}};
+      ring_log2 <= RZF_RING_LOG2_MIN[LOG2_W-1:0];
+      jobs_done <= {DW{1'b0}};
+      last_status <= {DW{1'b0}};
+      last_err_addr <= {RZF_ADDR_W{1'b0}};
+    end else begin
+      if (ctrl_wr) begin
+        ctrl_enable <= axil_w_data[RZF_CTRL_ENABLE];
+        ctrl_stop   <= axil_w_data[RZF_CTRL_STOP_ON_ERROR];
+      end
+      if (safe_fatal) begin
+        status_fatal <= 1'b1;
+      end
+
+      irq_status <= irq_status_nxt;
+      if (wr_sel_irq_enable & wr_byte0) begin
+        irq_enable <= axil_w_data[RZF_IRQ_W-1:0];
+      end
+      irq_q <= |(irq_status & irq_enable);
+
+      if (wr_sel_base_lo & ring_cfg_open) begin
+        ring_base_lo <= base_lo_merged;
+      end
+      if (wr_sel_base_hi & ring_cfg_open) begin
+        ring_base_hi <= base_hi_merged;
+      end
+      if (wr_sel_size & wr_byte0 & ring_cfg_open) begin
+        ring_log2 <= size_clamped;
+      end
+
+      // Queue results
+      if (jq_cleared) begin
+        jobs_done <= {DW{1'b0}};
+        last_status <= {DW{1'b0}};
+        last_err_addr <= {RZF_ADDR_W{1'b0}};
+      end else if (jq_done) begin
+        jobs_done   <= jobs_done + 1'b1;
+        last_status <= jq_done_word0;
+        if (jq_done_bus_err) begin
+          last_err_addr <= jq_done_err_addr;
+        end
+      end
+    end
+  end
+
+  // Fault and safety registers
+  wire [RZF_FS_W-1:0] fault_clear =
+      wr_sel_fault_status ? axil_w_data[RZF_FS_W-1:0] & wr_strobe_mask[RZF_FS_W-1:0] : {RZF_FS_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_status <= {RZF_FS_W{1'b0}};
+      cause_event <= {CLASS_W{1'b0}};
+      cause_fatal <= {CLASS_W{1'b0}};
+      cause_unit <= {UNIT_W{1'b0}};
+      fault_corrected <= {DW{1'b0}};
+      fault_recovered <= {DW{1'b0}};
+      fault_refetched <= {DW{1'b0}};
+      ecc_region <= {REGION_W{1'b0}};
+      ecc_word <= {WORD_ADDR_W{1'b0}};
+      watchdog_limit <= RZF_WATCHDOG_RESET;
+      deadline_margin <= RZF_DEADLINE_RESET;
+      scrub_interval <= RZF_SCRUB_RESET;
+      selftest_run <= 1'b0;
+      inj_ctrl <= {DW{1'b0}};
+      inj_mask <= {DW{1'b0}};
+      inj_addr <= {DW{1'b0}};
+    end else begin
+      fault_status <= ((fault_status & ~fault_clear) | flt_status_set) & FS_STORED;
+
+      if (safe_event) begin
+        cause_event <= flt_event_class;
+      end
+      if (safe_fatal) begin
+        cause_fatal <= flt_fatal_class;
+        cause_unit  <= flt_fatal_unit;
+      end
+      if (SAFETY_ON & flt_corrected_inc) begin
+        fault_corrected <= saturating_inc(fault_corrected);
+      end
+      if (SAFETY_ON & flt_recovered_inc) begin
+        fault_recovered <= saturating_inc(fault_recovered);
+      end
+      if (SAFETY_ON & flt_refetched_inc) begin
+        fault_refetched <= saturating_inc(fault_refetched);
+      end
+      if (SAFETY_ON & flt_ecc_log) begin
+        ecc_region <= flt_ecc_region;
+        ecc_word   <= flt_ecc_word;
+      end
+
+      if (wr_sel_watchdog & SAFETY_ON) begin
+        watchdog_limit <= merge_bytes(watchdog_limit, axil_w_data, axil_w_strb);
+      end
+      if (wr_sel_deadline & SAFETY_ON) begin
+        deadline_margin <= merge_bytes(deadline_margin, axil_w_data, axil_w_strb);
+      end
+      if (wr_sel_scrub & SAFETY_ON) begin
+        scrub_interval <= merge_bytes(scrub_interval, axil_w_data, axil_w_strb);
+      end
+
+      if (wr_sel_selftest & wr_byte0 & axil_w_data[0] & SAFETY_ON) begin
+        selftest_run <= 1'b1;
+      end else if (flt_selftest_done) begin
+        selftest_run <= 1'b0;
+      end
+
+      // Hardware clears ARM when the flip is made, unless software rewrites it.
+      if (wr_sel_inj_ctrl & SAFETY_ON) begin
+        inj_ctrl <= merge_bytes(inj_ctrl, axil_w_data, axil_w_strb) & INJ_CTRL_FIELDS;
+      end else if (flt_inj_done) begin
+        inj_ctrl[0] <= 1'b0;
+      end
+      if (wr_sel_inj_mask & SAFETY_ON) begin
+        inj_mask <= merge_bytes(inj_mask, axil_w_data, axil_w_strb);
+      end
+      if (wr_sel_inj_addr & SAFETY_ON) begin
+        inj_addr <= merge_bytes(inj_addr, axil_w_data, axil_w_strb) & INJ_ADDR_FIELDS;
+      end
+    end
+  end
+
+  // Performance counters
+  wire perf_clear = wr_sel_perf_ctrl & wr_byte0 & axil_w_data[0];
+  wire [RZF_PERF_COUNTERS-1:0] perf_event = {
+    1'b0, perf_stall_wr, perf_stall_bank, perf_stall_q, perf_stall_kv, perf_out, perf_score, jq_busy
+  };
+  wire [PERF_INC_W-1:0] perf_macs_inc = {1'b0, perf_score} + {1'b0, perf_out};
+  wire [DW*RZF_PERF_COUNTERS-1:0] perf_lo;
+  wire [DW*RZF_PERF_COUNTERS-1:0] perf_hi;
+
+  genvar counter;
+  generate
+    for (counter = 0; counter < RZF_PERF_COUNTERS; counter = counter + 1) begin : g_perf
+      localparam [AW-1:0] LO_OFFSET = RZF_R_PERF_BUSY_LO + counter * PERF_STRIDE;
+      wire [PERF_INC_W-1:0] raw_inc = (counter == RZF_PERF_COUNTERS - 1) ? perf_macs_inc : {1'b0, perf_event[counter]};
+
+      rzf_perf_counter u_counter (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .clear     (perf_clear),
+          .increment (ctrl_enable ? raw_inc : {PERF_INC_W{1'b0}}),
+          .latch     (axil_rd_do & (rd_offset == LO_OFFSET)),
+          .count_lo  (perf_lo[DW*counter+:DW]),
+          .latched_hi(perf_hi[DW*counter+:DW])
+      );
+    end
+  endgenerate
+
+  // Read mux
+  wire [AW-1:0] rd_perf_rel = rd_offset - RZF_R_PERF_BUSY_LO;
+  wire [AW-1:0] wr_perf_rel = wr_offset - RZF_R_PERF_BUSY_LO;
+  wire rd_perf_hit = rd_perf_rel < PERF_SPAN;
+  wire wr_perf_hit = wr_perf_rel < PERF_SPAN;
+  wire [2:0] rd_perf_index = rd_perf_rel[5:3];
+  wire [DW-1:0] rd_perf_value = rd_perf_rel[2] ? perf_hi[DW*rd_perf_index+:DW] : perf_lo[DW*rd_perf_index+:DW];
+  reg [DW-1:0] rd_value_map;
+  reg rd_mapped_map;
+
+  always @(*) begin
+    rd_value_map  = {DW{1'b0}};
+    rd_mapped_map = 1'b1;
+    case (rd_offset)
+      RZF_R_ID: rd_value_map = RZF_ID_VALUE;
+      RZF_R_VERSION: rd_value_map = RZF_VERSION_VALUE;
+      RZF_R_BUILD_CFG: rd_value_map = BUILD_CFG_VALUE;
+      RZF_R_CTRL: begin
+        rd_value_map[RZF_CTRL_ENABLE] = ctrl_enable;
+        rd_value_map[RZF_CTRL_STOP_ON_ERROR] = ctrl_stop;
+        rd_value_map[RZF_CTRL_ENGINE_RESET] = jq_resetting;
+      end
+      RZF_R_STATUS: begin
+        rd_value_map[RZF_STAT_BUSY] = jq_busy;
+        rd_value_map[RZF_STAT_HALTED] = jq_halted;
+        rd_value_map[RZF_STAT_RESETTING] = jq_resetting;
+        rd_value_map[RZF_STAT_FATAL] = status_fatal;
+        rd_value_map[RZF_STAT_QUEUE_EMPTY] = jq_queue_empty;
+      end
+      RZF_R_IRQ_STATUS: rd_value_map[RZF_IRQ_W-1:0] = irq_status;
+      RZF_R_IRQ_ENABLE: rd_value_map[RZF_IRQ_W-1:0] = irq_enable;
+      RZF_R_RING_BASE_LO: rd_value_map = {ring_base_lo, {BASE_LSB{1'b0}}};
+      RZF_R_RING_BASE_HI: rd_value_map[ADDR_HI_W-1:0] = ring_base_hi;
+      RZF_R_RING_SIZE: rd_value_map[LOG2_W-1:0] = ring_log2;
+      RZF_R_RING_HEAD: rd_value_map[IDX_W-1:0] = jq_head;
+      RZF_R_RING_TAIL: rd_value_map[IDX_W-1:0] = jq_tail;
+      RZF_R_JOBS_DONE: rd_value_map = jobs_done;
+      RZF_R_LAST_STATUS: rd_value_map = last_status;
+      RZF_R_LAST_ERR_ADDR_LO: rd_value_map = last_err_addr[DW-1:0];
+      RZF_R_LAST_ERR_ADDR_HI: rd_value_map[ADDR_HI_W-1:0] = last_err_addr[RZF_ADDR_W-1:DW];
+      RZF_R_FAULT_STATUS: rd_value_map[RZF_FS_W-1:0] = fault_status;
+      RZF_R_FAULT_CAUSE: rd_value_map = {8'd0, cause_unit, 4'd0, cause_fatal, 4'd0, cause_event};
+      RZF_R_FAULT_CORRECTED: rd_value_map = fault_corrected;
+      RZF_R_FAULT_RECOVERED: rd_value_map = fault_recovered;
+      RZF_R_FAULT_REFETCHED: rd_value_map = fault_refetched;
+      RZF_R_FAULT_ECC_ADDR: rd_value_map = {8'd0, ecc_region, ecc_word};
+      RZF_R_WATCHDOG_LIMIT: rd_value_map = watchdog_limit;
+      RZF_R_DEADLINE_MARGIN: rd_value_map = deadline_margin;
+      RZF_R_SCRUB_INTERVAL: rd_value_map = scrub_interval;
+      RZF_R_SELFTEST: rd_value_map[0] = selftest_run;
+      RZF_R_INJ_CTRL: rd_value_map = inj_ctrl;
+      RZF_R_INJ_MASK: rd_value_map = inj_mask;
+      RZF_R_INJ_ADDR: rd_value_map = inj_addr;
+      RZF_R_PERF_CTRL: rd_value_map = {DW{1'b0}};
+      default: begin
+        rd_mapped_map = rd_perf_hit;
+        rd_value_map  = rd_perf_value;
+      end
+    endcase
+  end
+
+  // Without the safety layer the fault block reads 0 apart from the two
+  // FAULT_STATUS bits that every build keeps.
+  wire rd_fault_block = (rd_offset >= RZF_R_FAULT_STATUS) & (rd_offset <= RZF_R_INJ_ADDR);
+  wire rd_fault_status = rd_offset == RZF_R_FAULT_STATUS;
+  assign rd_value  = (SAFETY_ON | ~rd_fault_block | rd_fault_status) ? rd_value_map : {DW{1'b0}};
+  assign rd_mapped = rd_mapped_map;
+
+  // Write response decode
+  reg wr_mapped_map;
+  always @(*) begin
+    case (wr_offset)
+      RZF_R_ID, RZF_R_VERSION, RZF_R_BUILD_CFG, RZF_R_CTRL, RZF_R_STATUS, RZF_R_IRQ_STATUS,
+      RZF_R_IRQ_ENABLE, RZF_R_RING_BASE_LO, RZF_R_RING_BASE_HI, RZF_R_RING_SIZE, RZF_R_RING_HEAD,
+      RZF_R_RING_TAIL, RZF_R_JOBS_DONE, RZF_R_LAST_STATUS, RZF_R_LAST_ERR_ADDR_LO,
+      RZF_R_LAST_ERR_ADDR_HI, RZF_R_FAULT_STATUS, RZF_R_FAULT_CAUSE, RZF_R_FAULT_CORRECTED,
+      RZF_R_FAULT_RECOVERED, RZF_R_FAULT_REFETCHED, RZF_R_FAULT_ECC_ADDR, RZF_R_WATCHDOG_LIMIT,
+      RZF_R_DEADLINE_MARGIN, RZF_R_SCRUB_INTERVAL, RZF_R_SELFTEST, RZF_R_INJ_CTRL, RZF_R_INJ_MASK,
+      RZF_R_INJ_ADDR, RZF_R_PERF_CTRL:
+      wr_mapped_map = 1'b1;
+      default: wr_mapped_map = wr_perf_hit;
+    endcase
+  end
+  assign wr_mapped = wr_mapped_map;
+
+  // Outputs
+  assign s_axil_awready = axil_awready_q;
+  assign s_axil_wready = axil_wready_q;
+  assign s_axil_bvalid = axil_bvalid_q;
+  assign s_axil_bresp = axil_bresp_q;
+  assign s_axil_arready = axil_arready_q;
+  assign s_axil_rvalid = axil_rvalid_q;
+  assign s_axil_rdata = axil_rdata_q;
+  assign s_axil_rresp = axil_rresp_q;
+  assign irq = irq_q;
+
+  assign reg_enable = ctrl_enable;
+  assign reg_stop_on_error = ctrl_stop;
+  assign reg_eng_reset = ctrl_wr & axil_w_data[RZF_CTRL_ENGINE_RESET];
+  assign reg_resume = ctrl_wr & axil_w_data[RZF_CTRL_RESUME];
+  assign reg_ring_base = {ring_base_hi, ring_base_lo, {BASE_LSB{1'b0}}};
+  assign reg_ring_log2 = ring_log2;
+  assign reg_ring_size_wr = wr_sel_size & wr_byte0 & ring_cfg_open;
+  assign reg_tail_wr = wr_sel_tail & (|axil_w_strb[1:0]);
+  assign reg_tail_value = tail_merged;
+
+  assign reg_watchdog_limit = SAFETY_ON ? watchdog_limit : {DW{1'b0}};
+  assign reg_deadline_margin = SAFETY_ON ? deadline_margin : {DW{1'b0}};
+  assign reg_scrub_interval = SAFETY_ON ? scrub_interval : {DW{1'b0}};
+  assign reg_selftest_run = SAFETY_ON & selftest_run;
+  assign reg_inj_ctrl = SAFETY_ON ? inj_ctrl : {DW{1'b0}};
+  assign reg_inj_mask = SAFETY_ON ? inj_mask : {DW{1'b0}};
+  assign reg_inj_addr = SAFETY_ON ? inj_addr : {DW{1'b0}};
+
+endmodule

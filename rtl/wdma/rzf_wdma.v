@@ -1,0 +1,379 @@
+// Write DMA: output rows, log-sum-exp groups and completion records
+//
+// Normalizer beats get their addresses in rzf_wdma_addr, are packed into bus
+// beats in rzf_wdma_pack and collected into bursts in rzf_wdma_buf. This level
+// issues AW for complete bursts with at most eight unanswered, sends their
+// beats on W and matches responses in order. A completion record is taken
+// only when nothing else is buffered or outstanding and goes straight to the
+// AW and W registers as a one-beat burst.
+module rzf_wdma (
+    clk,
+    rst_n,
+    job_desc,
+    job_abort,
+    eng_clear,
+    nw_valid,
+    nw_ready,
+    nw_kind,
+    nw_head,
+    nw_row,
+    nw_beat,
+    nw_last,
+    nw_eod,
+    nw_rows,
+    nw_data,
+    cpl_valid,
+    cpl_ready,
+    cpl_addr,
+    cpl_data,
+    cpl_done,
+    cpl_err,
+    wr_err,
+    wr_err_addr,
+    wr_drain_done,
+    wr_idle,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp
+);
+  // Shared sizes, only a few used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_W = 6;
+  localparam INDEX_W = RZF_ADDR_W - LANE_W;
+  localparam WORDS = RZF_AXI_DATA_W / 32;
+  localparam LEN_W = 7;
+  localparam BURST_W = 6;
+  localparam BEAT_W = 3;
+  localparam ROWS_W = 5;
+  localparam COUNT_W = 4;
+  localparam TRACK_W = RZF_ADDR_W + 2;
+  localparam [RZF_AXI_ID_W-1:0] WRITE_ID = 0;
+  localparam [2:0] SIZE_64 = 3'd6;
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [3:0] CACHE_MODIFIABLE = 4'b0011;
+  localparam [2:0] PROT_DATA = 3'b000;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [1:0] RESP_DECERR = 2'b11;
+  localparam [COUNT_W-1:0] MAX_OUTSTANDING = RZF_AXI_WR_OUTSTANDING;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RZF_DESC_W-1:0] job_desc;
+  input wire job_abort;
+  input wire eng_clear;
+  input wire nw_valid;
+  output wire nw_ready;
+  input wire nw_kind;
+  input wire [RZF_HEAD_W-1:0] nw_head;
+  input wire [RZF_POS_W-1:0] nw_row;
+  input wire [BEAT_W-1:0] nw_beat;
+  input wire nw_last;
+  input wire nw_eod;
+  input wire [ROWS_W-1:0] nw_rows;
+  input wire [RZF_AXI_DATA_W-1:0] nw_data;
+  input wire cpl_valid;
+  output wire cpl_ready;
+  input wire [RZF_ADDR_W-1:0] cpl_addr;
+  input wire [RZF_AXI_DATA_W-1:0] cpl_data;
+  output wire cpl_done;
+  output wire cpl_err;
+  output wire wr_err;
+  output wire [RZF_ADDR_W-1:0] wr_err_addr;
+  output wire wr_drain_done;
+  output wire wr_idle;
+
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [RZF_AXI_ID_W-1:0] m_axi_awid;
+  output wire [RZF_ADDR_W-1:0] m_axi_awaddr;
+  output wire [RZF_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [RZF_AXI_DATA_W-1:0] m_axi_wdata;
+  output wire [RZF_AXI_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  // Every write uses ID 0, so responses arrive in order and the ID says nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RZF_AXI_ID_W-1:0] m_axi_bid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [1:0] m_axi_bresp;
+
+  wire wdma_flush = job_abort | eng_clear;
+
+  wire addr_valid;
+  wire addr_ready;
+  wire [RZF_ADDR_W-1:0] addr_addr;
+  wire [LEN_W-1:0] addr_len;
+  wire addr_eod;
+  wire [RZF_AXI_DATA_W-1:0] addr_data;
+  wire addr_busy;
+  wire pack_valid;
+  wire pack_ready;
+  wire [INDEX_W-1:0] pack_index;
+  wire [WORDS-1:0] pack_mask;
+  wire pack_eod;
+  wire [RZF_AXI_DATA_W-1:0] pack_data;
+  wire pack_busy;
+  wire bq_valid;
+  wire bq_ready;
+  wire [INDEX_W-1:0] bq_index;
+  wire [BURST_W-1:0] bq_beats_m1;
+  wire bq_eod;
+  wire buf_w_valid;
+  wire buf_w_ready;
+  wire [RZF_AXI_DATA_W-1:0] buf_w_data;
+  wire [WORDS-1:0] buf_w_mask;
+  wire buf_w_last;
+  wire buf_busy;
+
+  rzf_wdma_addr u_addr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job_desc (job_desc),
+      .flush    (wdma_flush),
+      .nw_valid (nw_valid),
+      .nw_ready (nw_ready),
+      .nw_kind  (nw_kind),
+      .nw_head  (nw_head),
+      .nw_row   (nw_row),
+      .nw_beat  (nw_beat),
+      .nw_last  (nw_last),
+      .nw_eod   (nw_eod),
+      .nw_rows  (nw_rows),
+      .nw_data  (nw_data),
+      .out_valid(addr_valid),
+      .out_ready(addr_ready),
+      .out_addr (addr_addr),
+      .out_len  (addr_len),
+      .out_eod  (addr_eod),
+      .out_data (addr_data),
+      .busy     (addr_busy)
+  );
+
+  rzf_wdma_pack u_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (wdma_flush),
+      .in_valid (addr_valid),
+      .in_ready (addr_ready),
+      .in_addr  (addr_addr),
+      .in_len   (addr_len),
+      .in_eod   (addr_eod),
+      .in_data  (addr_data),
+      .out_valid(pack_valid),
+      .out_ready(pack_ready),
+      .out_index(pack_index),
+      .out_mask (pack_mask),
+      .out_eod  (pack_eod),
+      .out_data (pack_data),
+      .busy     (pack_busy)
+  );
+
+  rzf_wdma_buf u_buf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (wdma_flush),
+      .in_valid   (pack_valid),
+      .in_ready   (pack_ready),
+      .in_index   (pack_index),
+      .in_mask    (pack_mask),
+      .in_eod     (pack_eod),
+      .in_data    (pack_data),
+      .bq_valid   (bq_valid),
+      .bq_ready   (bq_ready),
+      .bq_index   (bq_index),
+      .bq_beats_m1(bq_beats_m1),
+      .bq_eod     (bq_eod),
+      .w_valid    (buf_w_valid),
+      .w_ready    (buf_w_ready),
+      .w_data     (buf_w_data),
+      .w_mask     (buf_w_mask),
+      .w_last     (buf_w_last),
+      .busy       (buf_busy)
+  );
+
+  // AW register and the outstanding count
+  reg wdma_aw_valid_q;
+  reg [RZF_ADDR_W-1:0] wdma_aw_addr_q;
+  reg [BURST_W-1:0] wdma_aw_len_q;
+  reg [COUNT_W-1:0] wdma_outstanding;
+  reg wdma_w_valid_q;
+  reg [RZF_AXI_DATA_W-1:0] wdma_w_data_q;
+  reg [RZF_AXI_STRB_W-1:0] wdma_w_strb_q;
+  reg wdma_w_last_q;
+  reg wdma_bready_q;
+  reg wdma_idle_q;
+  reg wdma_cpl_done_q;
+  reg wdma_cpl_err_q;
+  reg wdma_wr_err_q;
+  reg [RZF_ADDR_W-1:0] wdma_wr_err_addr_q;
+  reg wdma_drain_done_q;
+
+  wire cpl_fire = cpl_valid & wdma_idle_q;
+  wire aw_free = ~wdma_aw_valid_q | m_axi_awready;
+  wire aw_room = wdma_outstanding < MAX_OUTSTANDING;
+  wire b_fire = m_axi_bvalid & wdma_bready_q;
+  wire aw_load_burst = bq_valid & aw_free & aw_room & ~cpl_fire;
+  wire aw_load = aw_load_burst | cpl_fire;
+  wire [RZF_ADDR_W-1:0] bq_addr = {bq_index, {LANE_W{1'b0}}};
+
+  assign bq_ready = aw_load_burst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdma_aw_valid_q  <= 1'b0;
+      wdma_outstanding <= {COUNT_W{1'b0}};
+    end else begin
+      if (aw_load) begin
+        wdma_aw_valid_q <= 1'b1;
+      end else if (m_axi_awready) begin
+        wdma_aw_valid_q <= 1'b0;
+      end
+      wdma_outstanding <= wdma_outstanding + {{(COUNT_W - 1) {1'b0}}, aw_load} - {{(COUNT_W - 1) {1'b0}}, b_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_load) begin
+      wdma_aw_addr_q <= cpl_fire ? cpl_addr : bq_addr;
+      wdma_aw_len_q  <= cpl_fire ? {BURST_W{1'b0}} : bq_beats_m1;
+    end
+  end
+
+  // W register; a record's beat goes in directly because W is empty then
+  wire w_free = ~wdma_w_valid_q | m_axi_wready;
+  wire w_load_buf = buf_w_valid & w_free & ~cpl_fire;
+  wire [RZF_AXI_STRB_W-1:0] buf_w_strb;
+
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_strobe
+      assign buf_w_strb[4*word+:4] = {4{buf_w_mask[word]}};
+    end
+  endgenerate
+
+  assign buf_w_ready = w_load_buf;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdma_w_valid_q <= 1'b0;
+    end else if (cpl_fire | w_load_buf) begin
+      wdma_w_valid_q <= 1'b1;
+    end else if (m_axi_wready) begin
+      wdma_w_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_fire) begin
+      wdma_w_data_q <= cpl_data;
+      wdma_w_strb_q <= {RZF_AXI_STRB_W{1'b1}};
+      wdma_w_last_q <= 1'b1;
+    end else if (w_load_buf) begin
+      wdma_w_data_q <= buf_w_data;
+      wdma_w_strb_q <= buf_w_strb;
+      wdma_w_last_q <= buf_w_last;
+    end
+  end
+
+  // Responses, matched in order with what each burst was
+  wire track_valid;
+  wire [TRACK_W-1:0] track_out;
+  wire track_cpl = track_out[TRACK_W-1];
+  wire track_eod = track_out[TRACK_W-2];
+  wire [RZF_ADDR_W-1:0] track_addr = track_out[RZF_ADDR_W-1:0];
+  wire b_error = (m_axi_bresp == RESP_SLVERR) | (m_axi_bresp == RESP_DECERR);
+
+  rzf_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(RZF_AXI_WR_OUTSTANDING)
+  ) u_track_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_load),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The outstanding limit keeps the tracker from filling.
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  ({cpl_fire, ~cpl_fire & bq_eod, cpl_fire ? cpl_addr : bq_addr}),
+      .out_valid(track_valid),
+      .out_ready(b_fire),
+      .out_data (track_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire idle_now = ~addr_busy & ~pack_busy & ~buf_busy & ~wdma_aw_valid_q & ~wdma_w_valid_q &
+                  (wdma_outstanding == {COUNT_W{1'b0}}) & ~(nw_valid & nw_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdma_bready_q <= 1'b0;
+      wdma_idle_q <= 1'b0;
+      wdma_cpl_done_q <= 1'b0;
+      wdma_cpl_err_q <= 1'b0;
+      wdma_wr_err_q <= 1'b0;
+      wdma_wr_err_addr_q <= {RZF_ADDR_W{1'b0}};
+      wdma_drain_done_q <= 1'b0;
+    end else begin
+      wdma_bready_q <= 1'b1;
+      wdma_idle_q <= idle_now & ~cpl_fire;
+      wdma_cpl_done_q <= b_fire & track_valid & track_cpl;
+      wdma_cpl_err_q <= b_fire & track_valid & track_cpl & b_error;
+      wdma_wr_err_q <= b_fire & track_valid & ~track_cpl & b_error;
+      wdma_drain_done_q <= b_fire & track_valid & track_eod;
+      if (b_fire & track_valid & ~track_cpl & b_error) begin
+        wdma_wr_err_addr_q <= track_addr;
+      end
+    end
+  end
+
+  assign cpl_ready = wdma_idle_q;
+  assign cpl_done = wdma_cpl_done_q;
+  assign cpl_err = wdma_cpl_err_q;
+  assign wr_err = wdma_wr_err_q;
+  assign wr_err_addr = wdma_wr_err_addr_q;
+  assign wr_drain_done = wdma_drain_done_q;
+  assign wr_idle = wdma_idle_q;
+
+  assign m_axi_awvalid = wdma_aw_valid_q;
+  assign m_axi_awid = WRITE_ID;
+  assign m_axi_awaddr = wdma_aw_addr_q;
+  assign m_axi_awlen = {{(RZF_AXI_LEN_W - BURST_W) {1'b0}}, wdma_aw_len_q};
+  assign m_axi_awsize = SIZE_64;
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awcache = CACHE_MODIFIABLE;
+  assign m_axi_awprot = PROT_DATA;
+  assign m_axi_wvalid = wdma_w_valid_q;
+  assign m_axi_wdata = wdma_w_data_q;
+  assign m_axi_wstrb = wdma_w_strb_q;
+  assign m_axi_wlast = wdma_w_last_q;
+  assign m_axi_bready = wdma_bready_q;
+
+endmodule
