@@ -218,7 +218,10 @@ slot into operand register set ``opset`` as soon as every slice still using
 that set has finished, and a slice waits until its set is loaded. The
 sequencer sends the tile command for tile ``t+1`` once the first slice of
 tile ``t`` is issued and the tile's fill is done, so the load overlaps the
-slices of tile ``t``.
+slices of tile ``t``. Consecutive tiles always use different operand sets,
+and a tile command is sent no later than the first slice of its tile; the
+output array relies on both, because it numbers tiles by the change of
+operand set in the stream of P rows.
 
 Scores, probabilities and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,6 +234,13 @@ bits ``32j+31 .. 32j``) and ``sc_cmd``.
 15 in order, ``p_row``, ``p_data`` (16 P16 values of 24 bits, the top 24 bits
 of their FP32 encoding, key ``j`` at bits ``24j+23 .. 24j``), ``p_alpha``
 (FP32) and ``p_cmd``.
+
+The score array keeps a double-buffered score buffer that holds both
+partial sums of every PE; the final ``acc[0] (+) acc[1]`` is done by 16
+shared adders as the rows drain, which gives the same bits as a per-PE add.
+The output array keeps three P buffers: a buffer stays busy for its 16 fill
+cycles, the ``d/4`` cycles of the slice and the tail of the PE pipeline,
+which at ``d`` = 48 to 80 is longer than two slice periods.
 
 ``oa_done`` (output array to commit controller, valid only) with
 ``oa_done_tag``: every ``O`` write of the slice has been performed. The

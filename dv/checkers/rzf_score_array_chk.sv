@@ -1,0 +1,171 @@
+// Bound checker for rzf_score_array
+module rzf_score_array_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic eng_clear,
+    input logic [7:0] d,
+    input logic slc_valid,
+    input logic slc_ready,
+    input logic [80:0] slc_cmd,
+    input logic ktile_valid,
+    input logic ktile_ready,
+    input logic [1:0] ktile_slot,
+    input logic ktile_opset,
+    input logic q_rd_en,
+    input logic [7:0] q_rd_addr,
+    input logic k_rd_en,
+    input logic [7:0] k_rd_pair,
+    input logic sc_valid,
+    input logic sc_ready,
+    input logic [3:0] sc_row,
+    input logic [511:0] sc_data,
+    input logic [80:0] sc_cmd,
+    input logic [2:0] queue_head,
+    input logic [2:0] queue_read,
+    input logic [2:0] queue_tail,
+    input logic [2:0] landed_even,
+    input logic [2:0] landed_odd,
+    input logic [3:0] drain_owed,
+    input logic fifo_in_valid,
+    input logic fifo_in_ready,
+    input logic alloc_valid,
+    input logic [1:0] bank_free,
+    input logic alloc_bank,
+    input logic kt_pending,
+    input logic kt_loading
+);
+
+  localparam logic [2:0] QUEUE = 3'd4;
+  localparam logic [3:0] OUT_CREDITS = 4'd8;
+  localparam int ROWS = 16;
+
+  // Handshakes: payload held while valid waits
+  a_slc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slc_valid && !slc_ready |=> slc_valid && $stable(
+      slc_cmd
+  ));
+
+  a_ktile_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ktile_valid && !ktile_ready |=> ktile_valid && $stable(
+      {ktile_slot, ktile_opset}
+  ));
+
+  a_sc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_valid && !sc_ready |=> sc_valid && $stable(
+      {sc_row, sc_data, sc_cmd}
+  ));
+
+  // Nothing moves in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !slc_ready && !ktile_ready && !sc_valid && !q_rd_en && !k_rd_en);
+
+  // One tile load at a time
+  a_ktile_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) kt_pending |-> !ktile_ready);
+
+  a_kload_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) kt_loading |-> kt_pending);
+
+  // Reads stay inside the slice's chunks and the tile's key pairs
+  a_q_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n) q_rd_en |-> {1'b0, q_rd_addr[2:0], 4'b0000} < d);
+
+  a_k_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) k_rd_en |-> k_rd_pair < 8'd64 && {1'b0, k_rd_pair[1:0], 5'b00000} < d);
+
+  // Queue and buffer bounds
+  logic [2:0] queue_count;
+  logic [2:0] queue_unread;
+  assign queue_count  = queue_tail - queue_head;
+  assign queue_unread = queue_tail - queue_read;
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE && queue_unread <= queue_count);
+
+  a_landed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) landed_even <= 3'd4 && landed_odd <= 3'd4);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_owed <= OUT_CREDITS);
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_in_valid |-> fifo_in_ready);
+
+  a_claim_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> bank_free[alloc_bank]);
+
+  // Slices leave in the order they came, sixteen rows each, nothing lost
+  // or duplicated
+  logic [80:0] order[$];
+  int row_expected;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order.delete();
+      row_expected <= 0;
+    end else if (eng_clear) begin
+      order.delete();
+      row_expected <= 0;
+    end else begin
+      if (slc_valid && slc_ready) order.push_back(slc_cmd);
+      if (sc_valid && sc_ready) begin
+        a_sc_expected :
+        assert (order.size() > 0)
+        else $error("score row out with no slice accepted");
+        a_sc_row :
+        assert (int'(sc_row) == row_expected)
+        else $error("score row %0d out where row %0d was due", sc_row, row_expected);
+        if (order.size() > 0) begin
+          a_sc_cmd :
+          assert (sc_cmd == order[0])
+          else $error("score row carries command %h, the oldest slice is %h", sc_cmd, order[0]);
+        end
+        if (row_expected == ROWS - 1) begin
+          if (order.size() > 0) void'(order.pop_front());
+          row_expected <= 0;
+        end else begin
+          row_expected <= row_expected + 1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind rzf_score_array rzf_score_array_chk u_rzf_score_array_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .eng_clear    (eng_clear),
+    .d            (u_ctrl.sa_d),
+    .slc_valid    (slc_valid),
+    .slc_ready    (slc_ready),
+    .slc_cmd      (slc_cmd),
+    .ktile_valid  (ktile_valid),
+    .ktile_ready  (ktile_ready),
+    .ktile_slot   (ktile_slot),
+    .ktile_opset  (ktile_opset),
+    .q_rd_en      (q_rd_en),
+    .q_rd_addr    (q_rd_addr),
+    .k_rd_en      (k_rd_en),
+    .k_rd_pair    (k_rd_pair),
+    .sc_valid     (sc_valid),
+    .sc_ready     (sc_ready),
+    .sc_row       (sc_row),
+    .sc_data      (sc_data),
+    .sc_cmd       (sc_cmd),
+    .queue_head   (u_ctrl.sa_queue_head),
+    .queue_read   (u_ctrl.sa_queue_read),
+    .queue_tail   (u_ctrl.sa_queue_tail),
+    .landed_even  (u_ctrl.sa_landed[0]),
+    .landed_odd   (u_ctrl.sa_landed[1]),
+    .drain_owed   (u_drain.sa_dr_owed),
+    .fifo_in_valid(u_drain.sa_dr_valid_pipe[1]),
+    .fifo_in_ready(u_drain.sa_out_in_ready),
+    .alloc_valid  (sa_alloc_valid),
+    .bank_free    (sa_bank_free),
+    .alloc_bank   (sa_alloc_bank),
+    .kt_pending   (u_ctrl.sa_kt_pending),
+    .kt_loading   (u_ctrl.sa_kt_loading)
+);

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Scenario and expected O writes for the output array testbench.
+
+    gen_out_array.py OUT_DIR [--seed S]
+
+For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
+    v.hex       four K/V slots of 16 keys, one key's V row of 128 BF16 a line
+    o.hex       three O banks of 256 words (2048 bits a line), the state
+                before the first slice
+    slices.txt  one slice a line: phase tile slot opset cmd
+    p.txt       16 lines a slice: row P (16 P16, 96 digits) alpha (FP32)
+    writes.txt  d/4 lines a slice: bank addr data, the expected O writes
+Slices run in order; each reads its O words from the bank state left by
+the slices before it. V columns at and beyond d hold NaN. Expected values
+come from the reference model.
+"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import rzf_arith as fa  # noqa: E402
+from rzf_vectors import p16_field, pack  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[3]
+HEAD_DIMS = (32, 48, 64, 128)
+D_MAX = 128
+SLOTS = 4
+KEYS = 16
+ROWS = 16
+SUBS = 8
+BANKS = 3
+BANK_WORDS = 256
+BF16_NAN = 0x7FC0
+
+
+def cmd_fields():
+    text = (ROOT / "rtl/include/rzf_params.vh").read_text()
+    return {name: int(value) for name, value in re.findall(r"localparam (RZF_CMD_\w+) = (\d+);", text)}
+
+
+def bf16_block(rng, shape, d):
+    exponent = rng.integers(120, 132, shape)
+    bits = (rng.integers(0, 2, shape) << 15) | (exponent << 7) | rng.integers(0, 128, shape)
+    pick = rng.random(shape)
+    bits = np.where(pick < 0.02, 0, bits)
+    bits = np.where((pick >= 0.02) & (pick < 0.025), 0x8003, bits)
+    bits[..., d:] = BF16_NAN
+    return bits.astype(np.uint16)
+
+
+def f32_block(rng, shape):
+    exponent = rng.integers(118, 136, shape).astype(np.uint32)
+    bits = (rng.integers(0, 2, shape).astype(np.uint32) << 31) | (exponent << 23)
+    return (bits | rng.integers(0, 1 << 23, shape).astype(np.uint32)).astype(np.uint32)
+
+
+def probabilities(rng, shape):
+    x = -np.abs(rng.standard_normal(shape)) * rng.choice([1.0, 4.0, 30.0], shape)
+    x = np.where(rng.random(shape) < 0.1, -np.inf, x)
+    return fa.p16(fa.exp2(x.astype(np.float32).view(np.uint32)))
+
+
+def alphas(rng, count):
+    y = -np.abs(rng.standard_normal(count)) * rng.choice([0.5, 10.0, 140.0], count)
+    alpha = fa.exp2(y.astype(np.float32).view(np.uint32))
+    alpha = np.where(rng.random(count) < 0.3, np.uint32(fa.F32_ONE), alpha)
+    return np.where(rng.random(count) < 0.05, np.uint32(0), alpha).astype(np.uint32)
+
+
+def scenario(rng):
+    """(phase, tile, sub) for every slice; every sub-block at most once a tile."""
+    slices = []
+    tile = 0
+    plans = [(0, [4, 5, 8]), (1, [8, 8, 8, 8]), (2, [int(n) for n in rng.integers(4, 9, 5)])]
+    for phase, counts in plans:
+        for count in counts:
+            subs = list(range(SUBS)) if phase < 2 else [int(s) for s in rng.permutation(SUBS)]
+            for sub in subs[:count]:
+                slices.append((phase, tile, sub))
+            tile += 1
+    return slices
+
+
+def write_case(out_dir, rng, d, fields):
+    words = d // 4
+    v = bf16_block(rng, (SLOTS, KEYS, D_MAX), d)
+    o = np.zeros((BANKS, BANK_WORDS, ROWS, 4), dtype=np.uint32)
+    o[:] = f32_block(rng, o.shape)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "v.hex").write_text("".join(pack(key, 16) + "\n" for slot in v for key in slot))
+    (out_dir / "o.hex").write_text("".join(pack(word, 32) + "\n" for bank in o for word in bank))
+
+    slice_lines, p_lines, write_lines = [], [], []
+    # Each sub-block keeps its committed bank; a slice reads it, writes the
+    # next one round, and the sub-block moves there
+    state_bank = [0] * SUBS
+    started = [False] * SUBS
+    previous_phase = 0
+    for index, (phase, tile, sub) in enumerate(scenario(rng)):
+        if phase != previous_phase:
+            # A reset or a new phase starts every sub-block afresh
+            started = [False] * SUBS
+            previous_phase = phase
+        first = not started[sub] or rng.random() < 0.1
+        started[sub] = True
+        rdbank = state_bank[sub]
+        wrbank = (rdbank + 1) % BANKS
+        slot = tile % SLOTS
+        opset = tile % 2
+
+        cmd = index % 16
+        cmd |= sub << fields["RZF_CMD_SUB_LSB"]
+        cmd |= int(first) << fields["RZF_CMD_FIRST_BIT"]
+        cmd |= int(rng.integers(0, 2)) << fields["RZF_CMD_LAST_BIT"]
+        cmd |= int(rng.integers(0, 2)) << fields["RZF_CMD_QBUF_BIT"]
+        cmd |= slot << fields["RZF_CMD_SLOT_LSB"]
+        cmd |= opset << fields["RZF_CMD_OPSET_BIT"]
+        cmd |= rdbank << fields["RZF_CMD_RDBANK_LSB"]
+        cmd |= wrbank << fields["RZF_CMD_WRBANK_LSB"]
+        cmd |= (16 * tile) << fields["RZF_CMD_KEYBASE_LSB"]
+        cmd |= int(rng.integers(0, 1 << 20)) << fields["RZF_CMD_ROWPOS_LSB"]
+        digits = (fields["RZF_CMD_W"] + 3) // 4
+        slice_lines.append(f"{phase} {tile} {slot} {opset} {cmd:0{digits}x}\n")
+
+        p = probabilities(rng, (ROWS, KEYS))
+        alpha = alphas(rng, ROWS)
+        p_lines += [f"{pack(p16_field(p[row]), 24)} {alpha[row]:08x}\n" for row in range(ROWS)]
+
+        # O_old as rows x columns from the words of this sub-block
+        o_old = o[rdbank, 32 * sub:32 * sub + words].transpose(1, 0, 2).reshape(ROWS, d)
+        o_new = fa.output_pe(p, v[slot, :, :d], alpha, o_old, np.full(ROWS, first))
+        new_words = o_new.reshape(ROWS, words, 4).transpose(1, 0, 2)
+        o[wrbank, 32 * sub:32 * sub + words] = new_words
+        write_lines += [f"{wrbank} {32 * sub + w:02x} {pack(new_words[w], 32)}\n" for w in range(words)]
+        state_bank[sub] = wrbank
+    (out_dir / "slices.txt").write_text("".join(slice_lines))
+    (out_dir / "p.txt").write_text("".join(p_lines))
+    (out_dir / "writes.txt").write_text("".join(write_lines))
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="Output array scenario with expected O writes from the model.")
+    parser.add_argument("out_dir")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv[1:])
+    fields = cmd_fields()
+    for d in HEAD_DIMS:
+        rng = np.random.default_rng([args.seed, d])
+        write_case(Path(args.out_dir) / f"d{d}", rng, d, fields)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,5 @@
+`verilator_config
+// Verilate the PE and the multiplier once each and instantiate them many
+// times; flattening every copy takes minutes of C++ compile for no gain.
+hier_block -module "rzf_out_pe"
+hier_block -module "rzf_fp32_mul"

@@ -1,0 +1,480 @@
+// Output array against model O writes at four head dimensions
+module tb_out_array;
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+
+  localparam int Lat = RZF_SPAD_RD_LAT;
+  localparam int Rows = RZF_SUB_ROWS;
+  localparam int HeadDims[4] = '{32, 48, 64, 128};
+  localparam int PhaseReset = 0;
+  localparam int PhaseClean = 1;
+  localparam int PhaseStress = 2;
+  localparam int ResetSlice = 6;
+  localparam int StallLimit = 4000;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic eng_clear;
+  logic job_start;
+  logic [RZF_DESC_W-1:0] job_desc;
+  logic vtile_valid;
+  logic vtile_ready;
+  logic [RZF_SLOT_W-1:0] vtile_slot;
+  logic vtile_opset;
+  logic p_valid;
+  logic p_ready;
+  logic [RZF_ROW_W-1:0] p_row;
+  logic [16*24-1:0] p_data;
+  logic [31:0] p_alpha;
+  logic [RZF_CMD_W-1:0] p_cmd;
+  logic v_rd_en;
+  logic [RZF_SLOT_W-1:0] v_rd_slot;
+  logic [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
+  logic v_rd_gnt;
+  logic [RZF_KV_RD_W-1:0] v_rd_data;
+  logic o_rd_en;
+  logic [RZF_O_BANK_W-1:0] o_rd_bank;
+  logic [RZF_O_ADDR_W-1:0] o_rd_addr;
+  logic o_rd_gnt;
+  logic [RZF_O_WORD_W-1:0] o_rd_data;
+  logic o_wr_en;
+  logic [RZF_O_BANK_W-1:0] o_wr_bank;
+  logic [RZF_O_ADDR_W-1:0] o_wr_addr;
+  logic [RZF_O_WORD_W-1:0] o_wr_data;
+  logic oa_done;
+  logic [RZF_TAG_W-1:0] oa_done_tag;
+  logic oa_busy;
+
+  rzf_out_array u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eng_clear  (eng_clear),
+      .job_start  (job_start),
+      .job_desc   (job_desc),
+      .vtile_valid(vtile_valid),
+      .vtile_ready(vtile_ready),
+      .vtile_slot (vtile_slot),
+      .vtile_opset(vtile_opset),
+      .p_valid    (p_valid),
+      .p_ready    (p_ready),
+      .p_row      (p_row),
+      .p_data     (p_data),
+      .p_alpha    (p_alpha),
+      .p_cmd      (p_cmd),
+      .v_rd_en    (v_rd_en),
+      .v_rd_slot  (v_rd_slot),
+      .v_rd_pair  (v_rd_pair),
+      .v_rd_gnt   (v_rd_gnt),
+      .v_rd_data  (v_rd_data),
+      .o_rd_en    (o_rd_en),
+      .o_rd_bank  (o_rd_bank),
+      .o_rd_addr  (o_rd_addr),
+      .o_rd_gnt   (o_rd_gnt),
+      .o_rd_data  (o_rd_data),
+      .o_wr_en    (o_wr_en),
+      .o_wr_bank  (o_wr_bank),
+      .o_wr_addr  (o_wr_addr),
+      .o_wr_data  (o_wr_data),
+      .oa_done    (oa_done),
+      .oa_done_tag(oa_done_tag),
+      .oa_busy    (oa_busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Scratchpad: V read port, O read and write ports
+
+  logic [2047:0] v_mem[0:4*16-1];
+  logic [RZF_O_WORD_W-1:0] o_mem[0:3*256-1];
+  int grant_percent;
+  logic [RZF_KV_RD_W-1:0] v_pipe[Lat];
+  logic [RZF_O_WORD_W-1:0] o_pipe[Lat];
+
+  always @(negedge clk) begin
+    v_rd_gnt <= $urandom_range(0, 99) < grant_percent;
+    o_rd_gnt <= $urandom_range(0, 99) < grant_percent;
+  end
+
+  function automatic logic [RZF_O_WORD_W-1:0] junk();
+    logic [RZF_O_WORD_W-1:0] word;
+    for (int i = 0; i < RZF_O_WORD_W / 32; i++) word[32*i+:32] = $urandom();
+    return word;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int stage = Lat - 1; stage > 0; stage--) begin
+      v_pipe[stage] <= v_pipe[stage-1];
+      o_pipe[stage] <= o_pipe[stage-1];
+    end
+    v_pipe[0] <= (v_rd_en && v_rd_gnt && v_rd_pair >= 64 && v_rd_pair < 128) ?
+        v_mem[16*v_rd_slot+v_rd_pair[5:2]][512*v_rd_pair[1:0]+:512] : RZF_KV_RD_W'(junk());
+    o_pipe[0] <= (o_rd_en && o_rd_gnt) ? o_mem[256*o_rd_bank+o_rd_addr] : junk();
+  end
+
+  assign v_rd_data = v_pipe[Lat-1];
+  assign o_rd_data = o_pipe[Lat-1];
+
+  // ---------------------------------------------------------------------
+  // Scenario
+
+  int sl_phase[$];
+  int sl_tile[$];
+  int sl_slot[$];
+  int sl_opset[$];
+  logic [RZF_CMD_W-1:0] sl_cmd[$];
+  logic [16*24-1:0] p_rows[$];
+  logic [31:0] p_alphas[$];
+  int wr_bank_expected[$];
+  int wr_addr_expected[$];
+  logic [RZF_O_WORD_W-1:0] wr_data_expected[$];
+  int words;
+
+  task automatic load_case(string dir);
+    int fd;
+    int phase, tile, slot, opset, bank, addr;
+    logic [RZF_CMD_W-1:0] cmd;
+    logic [16*24-1:0] row;
+    logic [31:0] alpha;
+    logic [RZF_O_WORD_W-1:0] data;
+    string line;
+    sl_phase.delete();
+    sl_tile.delete();
+    sl_slot.delete();
+    sl_opset.delete();
+    sl_cmd.delete();
+    p_rows.delete();
+    p_alphas.delete();
+    wr_bank_expected.delete();
+    wr_addr_expected.delete();
+    wr_data_expected.delete();
+    $readmemh({dir, "/v.hex"}, v_mem);
+    $readmemh({dir, "/o.hex"}, o_mem);
+    fd = $fopen({dir, "/slices.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/slices.txt", dir);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "%d %d %d %d %h", phase, tile, slot, opset, cmd) != 5)
+        $fatal(1, "FAIL unparsed line in %s/slices.txt: %s", dir, line);
+      sl_phase.push_back(phase);
+      sl_tile.push_back(tile);
+      sl_slot.push_back(slot);
+      sl_opset.push_back(opset);
+      sl_cmd.push_back(cmd);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/p.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/p.txt", dir);
+    while ($fscanf(
+        fd, "%h %h", row, alpha
+    ) == 2) begin
+      p_rows.push_back(row);
+      p_alphas.push_back(alpha);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/writes.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/writes.txt", dir);
+    while ($fscanf(
+        fd, "%d %h %h", bank, addr, data
+    ) == 3) begin
+      wr_bank_expected.push_back(bank);
+      wr_addr_expected.push_back(addr);
+      wr_data_expected.push_back(data);
+    end
+    $fclose(fd);
+    if (sl_cmd.size() == 0 || p_rows.size() != Rows * sl_cmd.size() ||
+        wr_data_expected.size() != words * sl_cmd.size())
+      $fatal(
+          1,
+          "FAIL %s holds %0d slices, %0d P rows and %0d writes",
+          dir,
+          sl_cmd.size(),
+          p_rows.size(),
+          wr_data_expected.size()
+      );
+  endtask
+
+  // ---------------------------------------------------------------------
+  // O write and completion checker
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int pending[$];  // slices whose P was sent and which are not yet done
+  int word_next;
+  int done_ready;  // slices whose last write has been seen
+  int errors = 0;
+  int slices_checked = 0;
+  int words_checked = 0;
+  int first_write_cycle[int];
+  int last_progress = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && o_wr_en) begin
+      last_progress <= cycle;
+      o_mem[256*o_wr_bank+o_wr_addr] <= o_wr_data;
+      if (pending.size() <= done_ready) begin
+        errors++;
+        $display("ERROR O write to bank %0d address %h with no slice due", o_wr_bank, o_wr_addr);
+      end else begin
+        int index;
+        int at;
+        index = pending[done_ready];
+        at = words * index + word_next;
+        if (word_next == 0) first_write_cycle[index] = cycle;
+        if (int'(o_wr_bank) != wr_bank_expected[at] || int'(o_wr_addr) != wr_addr_expected[at] ||
+            o_wr_data !== wr_data_expected[at]) begin
+          errors++;
+          if (errors <= 10) begin
+            $display("ERROR slice %0d word %0d: bank %0d address %h, expected bank %0d address %h",
+                     index, word_next, o_wr_bank, o_wr_addr, wr_bank_expected[at],
+                     wr_addr_expected[at]);
+            for (int element = 0; element < 64; element++)
+            if (o_wr_data[32*element+:32] !== wr_data_expected[at][32*element+:32])
+              $display(
+                  "  row %0d column %0d got %h expected %h",
+                  element / 4,
+                  element % 4,
+                  o_wr_data[32*element+:32],
+                  wr_data_expected[at][32*element+:32]
+              );
+          end
+        end
+        words_checked++;
+        word_next++;
+        if (word_next == words) begin
+          word_next = 0;
+          done_ready++;
+        end
+      end
+    end
+    if (rst_n && oa_done) begin
+      if (done_ready == 0) begin
+        errors++;
+        $display("ERROR oa_done with tag %0d before the slice's writes", oa_done_tag);
+      end else begin
+        if (oa_done_tag !== sl_cmd[pending[0]][RZF_CMD_TAG_LSB+:RZF_TAG_W]) begin
+          errors++;
+          $display("ERROR oa_done tag %0d, expected %0d", oa_done_tag,
+                   sl_cmd[pending[0]][RZF_CMD_TAG_LSB+:RZF_TAG_W]);
+        end
+        void'(pending.pop_front());
+        done_ready--;
+        slices_checked++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencer and softmax side: a V tile command before the first slice of
+  // each tile, the next one as soon as that is taken, and P rows of every
+  // slice in order
+
+  int vtile_done  [int];
+  int gap_percent;
+
+  task automatic send_vtile(int index);
+    @(negedge clk);
+    vtile_slot  = RZF_SLOT_W'(sl_slot[index]);
+    vtile_opset = sl_opset[index][0];
+    vtile_valid = 1;
+    #0.1;
+    while (!vtile_ready) @(negedge clk);
+    @(negedge clk);
+    vtile_valid = 0;
+    vtile_done[sl_tile[index]] = 1;
+  endtask
+
+  task automatic tile_sender(int first, int last);
+    for (int index = first; index < last; index++)
+      if (index == first || sl_tile[index] != sl_tile[index-1]) send_vtile(index);
+  endtask
+
+  task automatic p_sender(int first, int last);
+    for (int index = first; index < last; index++) begin
+      if (index == first || sl_tile[index] != sl_tile[index-1])
+        wait (vtile_done.exists(sl_tile[index]));
+      for (int row = 0; row < Rows; row++) begin
+        @(negedge clk);
+        while ($urandom_range(0, 99) < gap_percent) @(negedge clk);
+        p_row   = RZF_ROW_W'(row);
+        p_data  = p_rows[Rows*index+row];
+        p_alpha = p_alphas[Rows*index+row];
+        p_cmd   = sl_cmd[index];
+        p_valid = 1;
+        #0.1;
+        while (!p_ready) @(negedge clk);
+        if (row == 0) pending.push_back(index);
+        @(posedge clk);
+        #0.1 p_valid = 0;
+      end
+    end
+  endtask
+
+  function automatic int phase_end(int phase);
+    int last;
+    last = 0;
+    for (int index = 0; index < sl_phase.size(); index++)
+    if (sl_phase[index] <= phase) last = index + 1;
+    return last;
+  endfunction
+
+  function automatic int phase_start(int phase);
+    for (int index = 0; index < sl_phase.size(); index++)
+    if (sl_phase[index] == phase) return index;
+    return sl_phase.size();
+  endfunction
+
+  task automatic wait_done(string what);
+    last_progress = cycle;
+    while (pending.size() > 0) begin
+      @(negedge clk);
+      if (cycle - last_progress > StallLimit) begin
+        $display("FAIL %s: no O write for %0d cycles with %0d slices pending", what, StallLimit,
+                 pending.size());
+        $finish;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Slice period at tile changes in the clean phase
+
+  int worst_excess[4];
+  int tile_excess [4];
+  int clean_cycles[4];
+
+  task automatic measure_period(int run, int d, int first, int last);
+    int period;
+    int excess;
+    period = (d / 4 > 16) ? d / 4 : 16;
+    worst_excess[run] = 0;
+    tile_excess[run] = 0;
+    for (int index = first + 1; index < last; index++) begin
+      if (sl_tile[index] == sl_tile[first]) continue;
+      excess = first_write_cycle[index] - first_write_cycle[index-1] - period;
+      if (excess > worst_excess[run]) worst_excess[run] = excess;
+      if (sl_tile[index] != sl_tile[index-1] && excess > tile_excess[run])
+        tile_excess[run] = excess;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+
+  initial begin
+    string dir;
+    // A falling edge on the reset, so the flops take it before the first clock
+    rst_n = 1;
+    #0.2 rst_n = 0;
+    eng_clear = 0;
+    job_start = 0;
+    job_desc = '0;
+    vtile_valid = 0;
+    vtile_slot = '0;
+    vtile_opset = 0;
+    p_valid = 0;
+    p_row = '0;
+    p_data = '0;
+    p_alpha = '0;
+    p_cmd = '0;
+    grant_percent = 100;
+    gap_percent = 0;
+    word_next = 0;
+    done_ready = 0;
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "FAIL no +vectors=<folder>");
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    for (int run = 0; run < 4; run++) begin
+      int d;
+      int first;
+      int last;
+      int start_cycle;
+      d = HeadDims[run];
+      words = d / 4;
+      load_case($sformatf("%s/d%0d", dir, d));
+      job_desc[RZF_DW_FLAGS*32+RZF_DF_D_LSB+:RZF_DF_D_W] = RZF_DF_D_W'(d);
+      @(negedge clk);
+      job_start = 1;
+      @(negedge clk);
+      job_start = 0;
+      vtile_done.delete();
+
+      // Phase 0: a reset while slice ResetSlice runs
+      grant_percent = 90;
+      gap_percent = 10;
+      first = phase_start(PhaseReset);
+      last = phase_end(PhaseReset);
+      fork
+        tile_sender(first, last);
+        p_sender(first, last);
+      join_none
+      wait (pending.size() > 0 && pending[$] == first + ResetSlice);
+      wait (oa_busy);
+      repeat ($urandom_range(2, 12)) @(negedge clk);
+      #0.3 rst_n = 0;
+      disable fork;
+      vtile_valid = 0;
+      p_valid = 0;
+      repeat (3) begin
+        @(negedge clk);
+        if (o_wr_en || o_rd_en || v_rd_en || oa_done || p_ready || vtile_ready) begin
+          errors++;
+          $display("ERROR d %0d: an output is active during reset", d);
+        end
+      end
+      pending.delete();
+      word_next  = 0;
+      done_ready = 0;
+      vtile_done.delete();
+      @(negedge clk);
+      rst_n = 1;
+
+      // Phase 1: clean back-to-back tiles, presented from the first cycle
+      // after the reset
+      grant_percent = 100;
+      gap_percent = 0;
+      first = phase_start(PhaseClean);
+      last = phase_end(PhaseClean);
+      start_cycle = cycle;
+      fork
+        tile_sender(first, last);
+        p_sender(first, last);
+      join
+      wait_done($sformatf("d %0d clean phase", d));
+      clean_cycles[run] = cycle - start_cycle;
+      measure_period(run, d, first, last);
+
+      // Phase 2: missing grants and gaps in the P stream
+      grant_percent = 85;
+      gap_percent = 30;
+      first = phase_start(PhaseStress);
+      last = phase_end(PhaseStress);
+      fork
+        tile_sender(first, last);
+        p_sender(first, last);
+      join
+      wait_done($sformatf("d %0d stress phase", d));
+
+      repeat (4) @(negedge clk);
+      eng_clear = 1;
+      @(negedge clk);
+      eng_clear = 0;
+      @(negedge clk);
+      $display(
+          "d %0d: slice period excess worst %0d cycles, at tile changes %0d cycles, clean phase %0d cycles",
+          d, worst_excess[run], tile_excess[run], clean_cycles[run]);
+      if (tile_excess[run] != 0) begin
+        errors++;
+        $display("ERROR d %0d: a tile change cost %0d cycles", d, tile_excess[run]);
+      end
+    end
+
+    $display("checked %0d slices, %0d O words, %0d errors", slices_checked, words_checked, errors);
+    if (errors == 0 && slices_checked > 0) $display("PASS tb_out_array");
+    else $display("FAIL tb_out_array");
+    $finish;
+  end
+
+endmodule

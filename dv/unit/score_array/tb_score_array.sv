@@ -1,0 +1,437 @@
+// Score array against model scores at four head dimensions
+module tb_score_array;
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+
+  localparam int Lat = RZF_SPAD_RD_LAT;
+  localparam int Rows = RZF_SUB_ROWS;
+  localparam int HeadDims[4] = '{32, 48, 64, 128};
+  localparam int PhaseReset = 0;
+  localparam int PhaseClean = 1;
+  localparam int PhaseStress = 2;
+  localparam int ResetSlice = 4;  // the reset lands while this slice feeds
+  localparam int StallLimit = 4000;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic eng_clear;
+  logic [RZF_DESC_W-1:0] job_desc;
+  logic slc_valid;
+  logic slc_ready;
+  logic [RZF_CMD_W-1:0] slc_cmd;
+  logic ktile_valid;
+  logic ktile_ready;
+  logic [RZF_SLOT_W-1:0] ktile_slot;
+  logic ktile_opset;
+  logic q_rd_en;
+  logic q_rd_buf;
+  logic [RZF_BANK_ADDR_W-1:0] q_rd_addr;
+  logic q_rd_gnt;
+  logic [RZF_Q_RD_W-1:0] q_rd_data;
+  logic k_rd_en;
+  logic [RZF_SLOT_W-1:0] k_rd_slot;
+  logic [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
+  logic k_rd_gnt;
+  logic [RZF_KV_RD_W-1:0] k_rd_data;
+  logic sc_valid;
+  logic sc_ready;
+  logic [RZF_ROW_W-1:0] sc_row;
+  logic [16*32-1:0] sc_data;
+  logic [RZF_CMD_W-1:0] sc_cmd;
+  logic sa_busy;
+
+  rzf_score_array u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eng_clear  (eng_clear),
+      .job_desc   (job_desc),
+      .slc_valid  (slc_valid),
+      .slc_ready  (slc_ready),
+      .slc_cmd    (slc_cmd),
+      .ktile_valid(ktile_valid),
+      .ktile_ready(ktile_ready),
+      .ktile_slot (ktile_slot),
+      .ktile_opset(ktile_opset),
+      .q_rd_en    (q_rd_en),
+      .q_rd_buf   (q_rd_buf),
+      .q_rd_addr  (q_rd_addr),
+      .q_rd_gnt   (q_rd_gnt),
+      .q_rd_data  (q_rd_data),
+      .k_rd_en    (k_rd_en),
+      .k_rd_slot  (k_rd_slot),
+      .k_rd_pair  (k_rd_pair),
+      .k_rd_gnt   (k_rd_gnt),
+      .k_rd_data  (k_rd_data),
+      .sc_valid   (sc_valid),
+      .sc_ready   (sc_ready),
+      .sc_row     (sc_row),
+      .sc_data    (sc_data),
+      .sc_cmd     (sc_cmd),
+      .sa_busy    (sa_busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Scratchpad read ports: grant in the request cycle, data Lat cycles later
+
+  logic [2047:0] q_mem[0:2*128-1];
+  logic [2047:0] k_mem[0:4*16-1];
+  int grant_percent;
+  logic [RZF_Q_RD_W-1:0] q_pipe[Lat];
+  logic [RZF_KV_RD_W-1:0] k_pipe[Lat];
+
+  always @(negedge clk) begin
+    q_rd_gnt <= $urandom_range(0, 99) < grant_percent;
+    k_rd_gnt <= $urandom_range(0, 99) < grant_percent;
+  end
+
+  function automatic logic [RZF_Q_RD_W-1:0] q_word(logic buffer, logic [7:0] addr);
+    logic [RZF_Q_RD_W-1:0] word;
+    for (int i = 0; i < 4; i++)
+    word[256*i+:256] = q_mem[128*buffer+4*addr[7:3]+i][256*addr[2:0]+:256];
+    return word;
+  endfunction
+
+  function automatic logic [RZF_Q_RD_W-1:0] junk(int bits);
+    logic [RZF_Q_RD_W-1:0] word;
+    for (int i = 0; i < RZF_Q_RD_W / 32; i++) word[32*i+:32] = $urandom();
+    return word;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int stage = Lat - 1; stage > 0; stage--) begin
+      q_pipe[stage] <= q_pipe[stage-1];
+      k_pipe[stage] <= k_pipe[stage-1];
+    end
+    q_pipe[0] <= (q_rd_en && q_rd_gnt) ? q_word(q_rd_buf, q_rd_addr) : junk(RZF_Q_RD_W);
+    k_pipe[0] <= (k_rd_en && k_rd_gnt && k_rd_pair < 64) ?
+        k_mem[16*k_rd_slot+k_rd_pair[5:2]][512*k_rd_pair[1:0]+:512] : RZF_KV_RD_W'(junk(
+        RZF_KV_RD_W
+    ));
+  end
+
+  assign q_rd_data = q_pipe[Lat-1];
+  assign k_rd_data = k_pipe[Lat-1];
+
+  // ---------------------------------------------------------------------
+  // Scenario
+
+  int sl_phase[$];
+  int sl_tile[$];
+  int sl_slot[$];
+  int sl_opset[$];
+  logic [RZF_CMD_W-1:0] sl_cmd[$];
+  logic [511:0] expected_row[$];
+
+  task automatic load_case(string dir);
+    int fd;
+    int phase, tile, slot, opset, sub, qbuf;
+    logic [RZF_CMD_W-1:0] cmd;
+    logic [511:0] row;
+    string line;
+    sl_phase.delete();
+    sl_tile.delete();
+    sl_slot.delete();
+    sl_opset.delete();
+    sl_cmd.delete();
+    expected_row.delete();
+    $readmemh({dir, "/q.hex"}, q_mem);
+    $readmemh({dir, "/k.hex"}, k_mem);
+    fd = $fopen({dir, "/slices.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/slices.txt", dir);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "%d %d %d %d %d %d %h", phase, tile, slot, opset, sub, qbuf, cmd) != 7)
+        $fatal(1, "FAIL unparsed line in %s/slices.txt: %s", dir, line);
+      sl_phase.push_back(phase);
+      sl_tile.push_back(tile);
+      sl_slot.push_back(slot);
+      sl_opset.push_back(opset);
+      sl_cmd.push_back(cmd);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/expected.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/expected.txt", dir);
+    while ($fscanf(fd, "%h", row) == 1) expected_row.push_back(row);
+    $fclose(fd);
+    if (sl_cmd.size() == 0 || expected_row.size() != Rows * sl_cmd.size())
+      $fatal(
+          1,
+          "FAIL %s holds %0d slices and %0d expected rows",
+          dir,
+          sl_cmd.size(),
+          expected_row.size()
+      );
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Score checker
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int pending[$];  // slices accepted and not yet fully drained
+  int row_next;
+  int errors = 0;
+  int slices_checked = 0;
+  int rows_checked = 0;
+  int first_row_cycle[int];
+  int last_progress = 0;
+  int backpressure_percent;
+
+  always @(negedge clk) sc_ready <= $urandom_range(0, 99) >= backpressure_percent;
+
+  always @(posedge clk) begin
+    if (rst_n && sc_valid && sc_ready) begin
+      last_progress <= cycle;
+      if (pending.size() == 0) begin
+        errors++;
+        $display("ERROR row %0d out with no slice pending", sc_row);
+      end else begin
+        int index;
+        index = pending[0];
+        if (row_next == 0) first_row_cycle[index] = cycle;
+        if (sc_row !== RZF_ROW_W'(row_next) || sc_cmd !== sl_cmd[index] ||
+            sc_data !== expected_row[Rows*index+row_next]) begin
+          errors++;
+          if (errors <= 10) begin
+            $display("ERROR slice %0d row %0d: got row %0d cmd %h", index, row_next, sc_row,
+                     sc_cmd);
+            for (int key = 0; key < 16; key++)
+            if (sc_data[32*key+:32] !== expected_row[Rows*index+row_next][32*key+:32])
+              $display(
+                  "  key %0d got %h expected %h",
+                  key,
+                  sc_data[32*key+:32],
+                  expected_row[Rows*index+row_next][32*key+:32]
+              );
+          end
+        end
+        rows_checked++;
+        row_next++;
+        if (row_next == Rows) begin
+          row_next = 0;
+          slices_checked++;
+          void'(pending.pop_front());
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencer side: a tile command before the first slice of each tile, and
+  // the next tile's command once that first slice is accepted
+
+  int ktile_done  [int];
+  int slice_done  [int];
+  int gap_percent;
+
+  // Handshakes are driven and decided at the falling edge: a request seen
+  // with ready high there transfers at the next rising edge.
+  task automatic send_ktile(int index);
+    @(negedge clk);
+    ktile_slot  = RZF_SLOT_W'(sl_slot[index]);
+    ktile_opset = sl_opset[index][0];
+    ktile_valid = 1;
+    #0.1;
+    while (!ktile_ready) @(negedge clk);
+    @(negedge clk);
+    ktile_valid = 0;
+    ktile_done[sl_tile[index]] = 1;
+  endtask
+
+  task automatic tile_sender(int first, int last);
+    int previous_first;
+    previous_first = -1;
+    for (int index = first; index < last; index++) begin
+      if (index == first || sl_tile[index] != sl_tile[index-1]) begin
+        if (previous_first >= 0) wait (slice_done.exists(previous_first));
+        send_ktile(index);
+        previous_first = index;
+      end
+    end
+  endtask
+
+  task automatic slice_sender(int first, int last);
+    for (int index = first; index < last; index++) begin
+      if (index == first || sl_tile[index] != sl_tile[index-1])
+        wait (ktile_done.exists(sl_tile[index]));
+      @(negedge clk);
+      while ($urandom_range(0, 99) < gap_percent) @(negedge clk);
+      slc_cmd   = sl_cmd[index];
+      slc_valid = 1;
+      #0.1;
+      while (!slc_ready) @(negedge clk);
+      pending.push_back(index);
+      slice_done[index] = 1;
+      // Hold valid across the rising edge that takes it
+      @(posedge clk);
+      #0.1 slc_valid = 0;
+    end
+  endtask
+
+  function automatic int phase_end(int phase);
+    int last;
+    last = 0;
+    for (int index = 0; index < sl_phase.size(); index++)
+    if (sl_phase[index] <= phase) last = index + 1;
+    return last;
+  endfunction
+
+  function automatic int phase_start(int phase);
+    for (int index = 0; index < sl_phase.size(); index++)
+    if (sl_phase[index] == phase) return index;
+    return sl_phase.size();
+  endfunction
+
+  task automatic wait_drained(string what);
+    last_progress = cycle;
+    while (pending.size() > 0) begin
+      @(negedge clk);
+      if (cycle - last_progress > StallLimit) begin
+        $display("FAIL %s: no score row for %0d cycles with %0d slices pending", what, StallLimit,
+                 pending.size());
+        $finish;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Slice period at tile changes in the clean phase
+
+  int worst_excess[4];
+  int tile_excess [4];
+  int clean_cycles[4];
+
+  task automatic measure_period(int run, int d, int first, int last);
+    int period;
+    int excess;
+    period = (d / 4 > 16) ? d / 4 : 16;
+    worst_excess[run] = 0;
+    tile_excess[run] = 0;
+    // The first tile fills the pipeline; every later slice must keep pace
+    for (int index = first + 1; index < last; index++) begin
+      if (sl_tile[index] == sl_tile[first]) continue;
+      excess = first_row_cycle[index] - first_row_cycle[index-1] - period;
+      if (excess > worst_excess[run]) worst_excess[run] = excess;
+      if (sl_tile[index] != sl_tile[index-1] && excess > tile_excess[run])
+        tile_excess[run] = excess;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+
+  initial begin
+    string dir;
+    // A falling edge on the reset, so the flops take it before the first clock
+    rst_n = 1;
+    #0.2 rst_n = 0;
+    eng_clear = 0;
+    job_desc = '0;
+    slc_valid = 0;
+    slc_cmd = '0;
+    ktile_valid = 0;
+    ktile_slot = '0;
+    ktile_opset = 0;
+    grant_percent = 100;
+    backpressure_percent = 0;
+    gap_percent = 0;
+    row_next = 0;
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "FAIL no +vectors=<folder>");
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    for (int run = 0; run < 4; run++) begin
+      int d;
+      int first;
+      int last;
+      int start_cycle;
+      d = HeadDims[run];
+      load_case($sformatf("%s/d%0d", dir, d));
+      job_desc[RZF_DW_FLAGS*32+RZF_DF_D_LSB+:RZF_DF_D_W] = RZF_DF_D_W'(d);
+      ktile_done.delete();
+      slice_done.delete();
+
+      // Phase 0: a reset while slice ResetSlice feeds
+      grant_percent = 90;
+      backpressure_percent = 20;
+      gap_percent = 0;
+      first = phase_start(PhaseReset);
+      last = phase_end(PhaseReset);
+      fork
+        tile_sender(first, last);
+        slice_sender(first, last);
+      join_none
+      wait (slice_done.exists(first + ResetSlice));
+      wait (sa_busy);
+      repeat ($urandom_range(1, d / 8)) @(negedge clk);
+      #0.3 rst_n = 0;
+      disable fork;
+      slc_valid   = 0;
+      ktile_valid = 0;
+      // Outputs are quiet and nothing is accepted while in reset
+      repeat (3) begin
+        @(negedge clk);
+        if (sc_valid || q_rd_en || k_rd_en || slc_ready || ktile_ready) begin
+          errors++;
+          $display("ERROR d %0d: an output is active during reset", d);
+        end
+      end
+      pending.delete();
+      row_next = 0;
+      ktile_done.delete();
+      slice_done.delete();
+      @(negedge clk);
+      rst_n = 1;
+
+      // Phase 1: clean back-to-back tiles, presented from the first cycle
+      // after the reset
+      grant_percent = 100;
+      backpressure_percent = 0;
+      first = phase_start(PhaseClean);
+      last = phase_end(PhaseClean);
+      start_cycle = cycle;
+      fork
+        tile_sender(first, last);
+        slice_sender(first, last);
+      join
+      wait_drained($sformatf("d %0d clean phase", d));
+      clean_cycles[run] = cycle - start_cycle;
+      measure_period(run, d, first, last);
+
+      // Phase 2: missing grants, backpressure and gaps
+      grant_percent = 85;
+      backpressure_percent = 35;
+      gap_percent = 30;
+      first = phase_start(PhaseStress);
+      last = phase_end(PhaseStress);
+      fork
+        tile_sender(first, last);
+        slice_sender(first, last);
+      join
+      wait_drained($sformatf("d %0d stress phase", d));
+
+      // Back to the reset state between head dimensions
+      repeat (4) @(negedge clk);
+      eng_clear = 1;
+      @(negedge clk);
+      eng_clear = 0;
+      @(negedge clk);
+      $display(
+          "d %0d: slice period excess worst %0d cycles, at tile changes %0d cycles, clean phase %0d cycles",
+          d, worst_excess[run], tile_excess[run], clean_cycles[run]);
+      if (tile_excess[run] != 0) begin
+        errors++;
+        $display("ERROR d %0d: a tile change cost %0d cycles", d, tile_excess[run]);
+      end
+    end
+
+    $display("checked %0d slices, %0d rows, %0d errors", slices_checked, rows_checked, errors);
+    if (errors == 0 && slices_checked > 0) $display("PASS tb_score_array");
+    else $display("FAIL tb_score_array");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+UNIT_TESTS += score_array
+score_array_TOP := tb_score_array
+score_array_FILES := dv/unit/score_array/sim.vlt rtl/score/rzf_bf16_mul4.v rtl/score/rzf_lzc.v rtl/score/rzf_dot4.v \
+	rtl/score/rzf_acc_add.v rtl/score/rzf_score_pe.v rtl/score/rzf_score_ctrl.v rtl/score/rzf_score_stage.v \
+	rtl/score/rzf_score_kregs.v rtl/score/rzf_score_drain.v rtl/score/rzf_score_array.v rtl/prim/rzf_fifo.v \
+	dv/checkers/rzf_prim_queue_chk.sv dv/checkers/rzf_fifo_chk.sv dv/checkers/rzf_score_array_chk.sv \
+	dv/unit/score_array/tb_score_array.sv
+score_array_ARGS := +incdir+rtl/include --hierarchical -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+score_array_PLUSARGS := +vectors=$(BUILD)/unit/score_array/vectors
+
+# Scenario and expected scores from the reference model
+$(BUILD)/unit/score_array/result: $(BUILD)/unit/score_array/vectors/d128/expected.txt
+$(BUILD)/unit/score_array/vectors/d128/expected.txt: dv/unit/score_array/gen_score_array.py dv/model/rzf_arith.py \
+		rtl/include/rzf_params.vh
+	@mkdir -p $(@D)
+	$(PYTHON) dv/unit/score_array/gen_score_array.py $(BUILD)/unit/score_array/vectors --seed 21
+
+# Start from an empty object folder: with --hierarchical, Verilator's own
+# makefile keeps remaking itself after a source edit that leaves the
+# generated makefile unchanged, until the wrapper stops it.
+.PHONY: score_array_fresh
+$(BUILD)/unit/score_array/result: score_array_fresh
+score_array_fresh:
+	@rm -rf $(BUILD)/unit/score_array/obj

@@ -1,0 +1,289 @@
+// Output array: O_new = alpha O_old + P V_t for one 16-row sub-block per
+// slice. The PEs form 16 rows by four groups of four columns, and each group
+// runs two O words at a time, alternating them cycle by cycle, so the array
+// takes in and puts out one O word (16 rows by 4 columns) per cycle. Every
+// column's chain starts from alpha (*) O_old, formed by FP32 multipliers as
+// the word arrives from the O bank.
+module rzf_out_array (
+    clk,
+    rst_n,
+    eng_clear,
+    job_start,
+    job_desc,
+    vtile_valid,
+    vtile_ready,
+    vtile_slot,
+    vtile_opset,
+    p_valid,
+    p_ready,
+    p_row,
+    p_data,
+    p_alpha,
+    p_cmd,
+    v_rd_en,
+    v_rd_slot,
+    v_rd_pair,
+    v_rd_gnt,
+    v_rd_data,
+    o_rd_en,
+    o_rd_bank,
+    o_rd_addr,
+    o_rd_gnt,
+    o_rd_data,
+    o_wr_en,
+    o_wr_bank,
+    o_wr_addr,
+    o_wr_data,
+    oa_done,
+    oa_done_tag,
+    oa_busy
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ROWS = RZF_SUB_ROWS;
+  localparam GROUPS = 4;
+  localparam LANES = RZF_O_WORD_COLS;
+  localparam COLS = GROUPS * LANES;
+  localparam STEP_W = 3;
+  localparam P_DRV_W = 4 * RZF_P16_W;
+  localparam V_DRV_W = 4 * RZF_BF16_W;
+  localparam ACC_W = RZF_FP32_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire job_start;
+  input wire [RZF_DESC_W-1:0] job_desc;
+  input wire vtile_valid;
+  output wire vtile_ready;
+  input wire [RZF_SLOT_W-1:0] vtile_slot;
+  input wire vtile_opset;
+  input wire p_valid;
+  output wire p_ready;
+  input wire [RZF_ROW_W-1:0] p_row;
+  input wire [RZF_TILE_KEYS*RZF_P16_W-1:0] p_data;
+  input wire [RZF_FP32_W-1:0] p_alpha;
+  input wire [RZF_CMD_W-1:0] p_cmd;
+  output wire v_rd_en;
+  output wire [RZF_SLOT_W-1:0] v_rd_slot;
+  output wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
+  input wire v_rd_gnt;
+  input wire [RZF_KV_RD_W-1:0] v_rd_data;
+  output wire o_rd_en;
+  output wire [RZF_O_BANK_W-1:0] o_rd_bank;
+  output wire [RZF_O_ADDR_W-1:0] o_rd_addr;
+  input wire o_rd_gnt;
+  input wire [RZF_O_WORD_W-1:0] o_rd_data;
+  output reg o_wr_en;
+  output reg [RZF_O_BANK_W-1:0] o_wr_bank;
+  output reg [RZF_O_ADDR_W-1:0] o_wr_addr;
+  output reg [RZF_O_WORD_W-1:0] o_wr_data;
+  output wire oa_done;
+  output wire [RZF_TAG_W-1:0] oa_done_tag;
+  output wire oa_busy;
+
+  wire oa_fill_valid;
+  wire [1:0] oa_fill_buf;
+  wire oa_vland_valid;
+  wire oa_vland_set;
+  wire [3:0] oa_vland_key;
+  wire [1:0] oa_vland_pair;
+  wire oa_vbus_valid;
+  wire oa_vbus_set;
+  wire [4:0] oa_vbus_word;
+  wire [1:0] oa_vbus_group;
+  wire oa_vbus_second;
+  wire [GROUPS-1:0] oa_grp_active;
+  wire [GROUPS*STEP_W-1:0] oa_grp_step;
+  wire [GROUPS*2-1:0] oa_grp_pbuf;
+  wire [1:0] oa_mul_pbuf;
+  wire oa_base_valid;
+  wire oa_base_zero;
+  wire oa_base_first_word;
+  wire oa_wr_valid;
+  wire [1:0] oa_wr_group;
+  wire [RZF_O_BANK_W-1:0] oa_wr_bank;
+  wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
+
+  rzf_out_ctrl u_ctrl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eng_clear         (eng_clear),
+      .job_start         (job_start),
+      .job_desc          (job_desc),
+      .vtile_valid       (vtile_valid),
+      .vtile_ready       (vtile_ready),
+      .vtile_slot        (vtile_slot),
+      .vtile_opset       (vtile_opset),
+      .p_valid           (p_valid),
+      .p_ready           (p_ready),
+      .p_row             (p_row),
+      .p_cmd             (p_cmd),
+      .v_rd_en           (v_rd_en),
+      .v_rd_slot         (v_rd_slot),
+      .v_rd_pair         (v_rd_pair),
+      .v_rd_gnt          (v_rd_gnt),
+      .o_rd_en           (o_rd_en),
+      .o_rd_bank         (o_rd_bank),
+      .o_rd_addr         (o_rd_addr),
+      .o_rd_gnt          (o_rd_gnt),
+      .oa_fill_valid     (oa_fill_valid),
+      .oa_fill_buf       (oa_fill_buf),
+      .oa_vland_valid    (oa_vland_valid),
+      .oa_vland_set      (oa_vland_set),
+      .oa_vland_key      (oa_vland_key),
+      .oa_vland_pair     (oa_vland_pair),
+      .oa_vbus_valid     (oa_vbus_valid),
+      .oa_vbus_set       (oa_vbus_set),
+      .oa_vbus_word      (oa_vbus_word),
+      .oa_vbus_group     (oa_vbus_group),
+      .oa_vbus_second    (oa_vbus_second),
+      .oa_grp_active     (oa_grp_active),
+      .oa_grp_step       (oa_grp_step),
+      .oa_grp_pbuf       (oa_grp_pbuf),
+      .oa_mul_pbuf       (oa_mul_pbuf),
+      .oa_base_valid     (oa_base_valid),
+      .oa_base_zero      (oa_base_zero),
+      .oa_base_first_word(oa_base_first_word),
+      .oa_wr_valid       (oa_wr_valid),
+      .oa_wr_group       (oa_wr_group),
+      .oa_wr_bank        (oa_wr_bank),
+      .oa_wr_addr        (oa_wr_addr),
+      .oa_done           (oa_done),
+      .oa_done_tag       (oa_done_tag),
+      .oa_busy           (oa_busy)
+  );
+
+  // Row drivers and alphas
+  wire [ROWS*RZF_FP32_W-1:0] oa_alpha;
+  wire [ROWS*GROUPS*P_DRV_W-1:0] oa_drv_p;
+
+  rzf_out_pbuf u_pbuf (
+      .clk          (clk),
+      .p_row        (p_row),
+      .p_data       (p_data),
+      .p_alpha      (p_alpha),
+      .oa_fill_valid(oa_fill_valid),
+      .oa_fill_buf  (oa_fill_buf),
+      .oa_mul_pbuf  (oa_mul_pbuf),
+      .oa_alpha     (oa_alpha),
+      .oa_grp_active(oa_grp_active),
+      .oa_grp_step  (oa_grp_step),
+      .oa_grp_pbuf  (oa_grp_pbuf),
+      .oa_drv_p     (oa_drv_p)
+  );
+
+  // Column drivers
+  wire [COLS*V_DRV_W-1:0] oa_drv_v;
+
+  rzf_out_vregs u_vregs (
+      .clk           (clk),
+      .v_rd_data     (v_rd_data),
+      .oa_vland_valid(oa_vland_valid),
+      .oa_vland_set  (oa_vland_set),
+      .oa_vland_key  (oa_vland_key),
+      .oa_vland_pair (oa_vland_pair),
+      .oa_vbus_valid (oa_vbus_valid),
+      .oa_vbus_set   (oa_vbus_set),
+      .oa_vbus_word  (oa_vbus_word),
+      .oa_vbus_group (oa_vbus_group),
+      .oa_vbus_second(oa_vbus_second),
+      .oa_grp_active (oa_grp_active),
+      .oa_grp_step   (oa_grp_step),
+      .oa_drv_v      (oa_drv_v)
+  );
+
+  // Chain bases
+  wire [RZF_O_WORD_W-1:0] oa_base;
+
+  rzf_out_base u_base (
+      .clk               (clk),
+      .o_rd_data         (o_rd_data),
+      .oa_alpha          (oa_alpha),
+      .oa_base_valid     (oa_base_valid),
+      .oa_base_zero      (oa_base_zero),
+      .oa_base_first_word(oa_base_first_word),
+      .oa_base           (oa_base)
+  );
+
+  // Chain start flags beside the driver registers
+  reg [GROUPS-1:0] oa_drv_first;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_first
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          oa_drv_first[group] <= 1'b0;
+        end else if (eng_clear) begin
+          oa_drv_first[group] <= 1'b0;
+        end else begin
+          oa_drv_first[group] <= oa_grp_active[group] & (oa_grp_step[STEP_W*group+1+:2] == 2'b00);
+        end
+      end
+    end
+  endgenerate
+
+  // PE grid: column 4 g + k is lane k of group g
+  wire [ROWS*COLS*ACC_W-1:0] oa_pe_acc;
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        localparam GROUP = col / LANES;
+        localparam LANE = col % LANES;
+        rzf_out_pe u_pe (
+            .clk     (clk),
+            .in_p    (oa_drv_p[P_DRV_W*(GROUPS*row+GROUP)+:P_DRV_W]),
+            .in_v    (oa_drv_v[V_DRV_W*col+:V_DRV_W]),
+            .in_first(oa_drv_first[GROUP]),
+            .in_base (oa_base[ACC_W*(LANES*row+LANE)+:ACC_W]),
+            .out_acc (oa_pe_acc[ACC_W*(COLS*row+col)+:ACC_W])
+        );
+      end
+    end
+  endgenerate
+
+  // O writes, one word of one group a cycle
+  wire [RZF_O_WORD_W-1:0] oa_wr_word;
+  localparam WORD_ROW_W = LANES * ACC_W;
+
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_write
+      wire [COLS*ACC_W-1:0] row_acc = oa_pe_acc[COLS*ACC_W*row+:COLS*ACC_W];
+      reg  [WORD_ROW_W-1:0] row_word;
+      always @(*) begin
+        case (oa_wr_group)
+          2'd0: row_word = row_acc[0*WORD_ROW_W+:WORD_ROW_W];
+          2'd1: row_word = row_acc[1*WORD_ROW_W+:WORD_ROW_W];
+          2'd2: row_word = row_acc[2*WORD_ROW_W+:WORD_ROW_W];
+          default: row_word = row_acc[3*WORD_ROW_W+:WORD_ROW_W];
+        endcase
+      end
+      assign oa_wr_word[WORD_ROW_W*row+:WORD_ROW_W] = row_word;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      o_wr_en <= 1'b0;
+    end else if (eng_clear) begin
+      o_wr_en <= 1'b0;
+    end else begin
+      o_wr_en <= oa_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    o_wr_bank <= oa_wr_bank;
+    o_wr_addr <= oa_wr_addr;
+    o_wr_data <= oa_wr_word;
+  end
+
+endmodule

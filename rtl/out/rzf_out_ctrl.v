@@ -1,0 +1,549 @@
+// Output array control. P rows fill three buffers, one slice each, and the
+// oldest full buffer whose V tile is loaded issues its d/4 O words in order,
+// one a cycle, reading O unless the slice is a sub-block's first. Two
+// consecutive words form a pair that the next of four PE groups runs over
+// eight cycles, and every later step of a pair is timed from the grant of
+// its second word.
+module rzf_out_ctrl (
+    clk,
+    rst_n,
+    eng_clear,
+    job_start,
+    job_desc,
+    vtile_valid,
+    vtile_ready,
+    vtile_slot,
+    vtile_opset,
+    p_valid,
+    p_ready,
+    p_row,
+    p_cmd,
+    v_rd_en,
+    v_rd_slot,
+    v_rd_pair,
+    v_rd_gnt,
+    o_rd_en,
+    o_rd_bank,
+    o_rd_addr,
+    o_rd_gnt,
+    oa_fill_valid,
+    oa_fill_buf,
+    oa_vland_valid,
+    oa_vland_set,
+    oa_vland_key,
+    oa_vland_pair,
+    oa_vbus_valid,
+    oa_vbus_set,
+    oa_vbus_word,
+    oa_vbus_group,
+    oa_vbus_second,
+    oa_grp_active,
+    oa_grp_step,
+    oa_grp_pbuf,
+    oa_mul_pbuf,
+    oa_base_valid,
+    oa_base_zero,
+    oa_base_first_word,
+    oa_wr_valid,
+    oa_wr_group,
+    oa_wr_bank,
+    oa_wr_addr,
+    oa_done,
+    oa_done_tag,
+    oa_busy
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BUFS = 3;
+  localparam BUF_W = 2;
+  localparam GROUPS = 4;
+  localparam GROUP_W = 2;
+  localparam STEP_W = 3;  // eight cycles of a pair
+  localparam WORD_W = 5;  // O word within a sub-block, d/4 of them
+  localparam TILE_W = 2;  // tile number modulo 4, counted from job start
+  localparam KEY_W = 4;
+  localparam VPAIR_W = 2;
+  localparam VLOAD_W = KEY_W + VPAIR_W + 1;
+  localparam [1:0] V_PAIR_BASE = 2'b01;  // V key j starts at word pair 64 + 4j
+  localparam LAT = RZF_SPAD_RD_LAT;
+  localparam MUL_LAT = 3;
+  localparam BASE_AT = LAT + MUL_LAT;  // grant to alpha (*) O_old
+  // Pair timing from the grant of its second word: driver step 0 one cycle
+  // later, P free after driver step 7, O words on the PE outputs after 13
+  // and 14 cycles, then one register to the write port.
+  localparam RELEASE_AT = 8;
+  localparam WRITE_FIRST_AT = 13;
+  localparam WRITE_SECOND_AT = 14;
+  localparam DONE_AT = 15;
+  localparam D_LSB = RZF_DW_FLAGS * 32 + RZF_DF_D_LSB;
+  localparam [2:0] PB_FREE = 3'd0;
+  localparam [2:0] PB_FILL = 3'd1;
+  localparam [2:0] PB_FULL = 3'd2;
+  localparam [2:0] PB_TAIL = 3'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire job_start;
+  // Only the head dimension is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RZF_DESC_W-1:0] job_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire vtile_valid;
+  output wire vtile_ready;
+  input wire [RZF_SLOT_W-1:0] vtile_slot;
+  input wire vtile_opset;
+  input wire p_valid;
+  output wire p_ready;
+  input wire [RZF_ROW_W-1:0] p_row;
+  input wire [RZF_CMD_W-1:0] p_cmd;
+  output wire v_rd_en;
+  output wire [RZF_SLOT_W-1:0] v_rd_slot;
+  output wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
+  input wire v_rd_gnt;
+  output wire o_rd_en;
+  output wire [RZF_O_BANK_W-1:0] o_rd_bank;
+  output wire [RZF_O_ADDR_W-1:0] o_rd_addr;
+  input wire o_rd_gnt;
+  output wire oa_fill_valid;
+  output wire [BUF_W-1:0] oa_fill_buf;
+  output wire oa_vland_valid;
+  output wire oa_vland_set;
+  output wire [KEY_W-1:0] oa_vland_key;
+  output wire [VPAIR_W-1:0] oa_vland_pair;
+  output wire oa_vbus_valid;
+  output wire oa_vbus_set;
+  output wire [WORD_W-1:0] oa_vbus_word;
+  output wire [GROUP_W-1:0] oa_vbus_group;
+  output wire oa_vbus_second;
+  output reg [GROUPS-1:0] oa_grp_active;
+  output wire [GROUPS*STEP_W-1:0] oa_grp_step;
+  output wire [GROUPS*BUF_W-1:0] oa_grp_pbuf;
+  output wire [BUF_W-1:0] oa_mul_pbuf;
+  output wire oa_base_valid;
+  output wire oa_base_zero;
+  output wire oa_base_first_word;
+  output wire oa_wr_valid;
+  output wire [GROUP_W-1:0] oa_wr_group;
+  output wire [RZF_O_BANK_W-1:0] oa_wr_bank;
+  output wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
+  output reg oa_done;
+  output reg [RZF_TAG_W-1:0] oa_done_tag;
+  output wire oa_busy;
+
+  wire [RZF_D_W-1:0] oa_d = job_desc[D_LSB+:RZF_D_W];
+  wire [ WORD_W-1:0] oa_last_word = oa_d[WORD_W+1:2] - 1'b1;  // d = 128 wraps to 32 - 1
+  wire [  VPAIR_W:0] oa_vpairs = oa_d[RZF_D_W-1:5] + {2'b00, |oa_d[4:0]};
+  wire [VPAIR_W-1:0] oa_last_vpair = oa_vpairs[VPAIR_W-1:0] - 1'b1;
+
+  function [BUF_W-1:0] next_buf;
+    input [BUF_W-1:0] index;
+    begin
+      next_buf = (index == BUFS - 1) ? {BUF_W{1'b0}} : index + 1'b1;
+    end
+  endfunction
+
+  // No transfer is accepted until the first clock edge after reset
+  reg oa_alive;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_alive <= 1'b0;
+    end else begin
+      oa_alive <= 1'b1;
+    end
+  end
+
+  // P buffers
+
+  reg [2:0] oa_pb_state[0:BUFS-1];
+  reg [RZF_CMD_W-1:0] oa_pb_cmd[0:BUFS-1];
+  reg [TILE_W-1:0] oa_pb_tile[0:BUFS-1];
+  reg [BUF_W-1:0] oa_fill_ptr;
+  reg [BUF_W-1:0] oa_run_ptr;
+
+  // Tile numbers in the P stream: sets alternate tile by tile, so a change
+  // of operand set between slices starts the next tile.
+  reg oa_st_any;
+  reg oa_st_opset;
+  reg [TILE_W-1:0] oa_st_tile;
+
+  wire oa_p_fire = p_valid & p_ready;
+  wire oa_p_first_row = p_row == {RZF_ROW_W{1'b0}};
+  wire oa_p_last_row = p_row == {RZF_ROW_W{1'b1}};
+  wire oa_p_opset = p_cmd[RZF_CMD_OPSET_BIT];
+  wire [TILE_W-1:0] oa_p_tile =
+      !oa_st_any ? {TILE_W{1'b0}} : oa_st_tile + {{(TILE_W - 1) {1'b0}}, oa_p_opset != oa_st_opset};
+  wire oa_fill_open = (oa_pb_state[oa_fill_ptr] == PB_FREE) | (oa_pb_state[oa_fill_ptr] == PB_FILL);
+
+  assign p_ready = oa_fill_open & oa_alive;
+  assign oa_fill_valid = oa_p_fire;
+  assign oa_fill_buf = oa_fill_ptr;
+
+  always @(posedge clk) begin
+    if (oa_p_fire && oa_p_first_row) begin
+      oa_pb_cmd[oa_fill_ptr]  <= p_cmd;
+      oa_pb_tile[oa_fill_ptr] <= oa_p_tile;
+    end
+  end
+
+  // V operand sets and tile loads
+
+  reg [1:0] oa_set_ready;
+  reg [1:0] oa_set_valid;
+  reg [TILE_W-1:0] oa_set_tile[0:1];
+  reg [TILE_W-1:0] oa_vt_count;
+  reg oa_vt_pending;
+  reg oa_vt_loading;
+  reg oa_vt_set;
+  reg [TILE_W-1:0] oa_vt_tile;
+  reg [RZF_SLOT_W-1:0] oa_vt_slot;
+  reg [KEY_W-1:0] oa_vt_key;
+  reg [VPAIR_W-1:0] oa_vt_pair;
+  reg oa_vt_issued;
+  reg [VLOAD_W-1:0] oa_vt_left;
+
+  wire oa_vt_fire = vtile_valid & vtile_ready;
+
+  // The set's previous tile is two back. Its users are gone once the P
+  // stream has reached the tile after it and no buffer still holds one.
+  wire [TILE_W-1:0] oa_vt_old_tile = oa_vt_tile - 2'd2;
+  reg oa_vt_old_held;
+  integer buffer;
+  always @(*) begin
+    oa_vt_old_held = 1'b0;
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      if (oa_pb_state[buffer] != PB_FREE && oa_pb_state[buffer] != PB_TAIL && oa_pb_tile[buffer] == oa_vt_old_tile) begin
+        oa_vt_old_held = 1'b1;
+      end
+    end
+  end
+  wire oa_vt_stream_past = oa_st_any & (oa_st_tile == oa_vt_tile - 1'b1);
+  wire oa_vt_clear = ~oa_set_valid[oa_vt_set] | (oa_vt_stream_past & ~oa_vt_old_held);
+
+  wire oa_vr_fire = v_rd_en & v_rd_gnt;
+  wire oa_vr_last = (oa_vt_key == {KEY_W{1'b1}}) & (oa_vt_pair == oa_last_vpair);
+
+  assign vtile_ready = ~oa_vt_pending & oa_alive;
+  assign v_rd_en = oa_vt_loading & ~oa_vt_issued;
+  assign v_rd_slot = oa_vt_slot;
+  assign v_rd_pair = {V_PAIR_BASE, oa_vt_key, oa_vt_pair};
+
+  reg [LAT-1:0] oa_vland_pipe_valid;
+  reg [KEY_W*LAT-1:0] oa_vland_pipe_key;
+  reg [VPAIR_W*LAT-1:0] oa_vland_pipe_pair;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_vland_pipe_valid <= {LAT{1'b0}};
+    end else if (eng_clear) begin
+      oa_vland_pipe_valid <= {LAT{1'b0}};
+    end else begin
+      oa_vland_pipe_valid <= {oa_vland_pipe_valid[LAT-2:0], oa_vr_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    oa_vland_pipe_key  <= {oa_vland_pipe_key[KEY_W*(LAT-1)-1:0], oa_vt_key};
+    oa_vland_pipe_pair <= {oa_vland_pipe_pair[VPAIR_W*(LAT-1)-1:0], oa_vt_pair};
+  end
+
+  assign oa_vland_valid = oa_vland_pipe_valid[LAT-1];
+  assign oa_vland_set   = oa_vt_set;
+  assign oa_vland_key   = oa_vland_pipe_key[KEY_W*LAT-1-:KEY_W];
+  assign oa_vland_pair  = oa_vland_pipe_pair[VPAIR_W*LAT-1-:VPAIR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_vt_count <= {TILE_W{1'b0}};
+      oa_vt_pending <= 1'b0;
+      oa_vt_loading <= 1'b0;
+      oa_vt_issued <= 1'b0;
+      oa_vt_key <= {KEY_W{1'b0}};
+      oa_vt_pair <= {VPAIR_W{1'b0}};
+      oa_vt_left <= {VLOAD_W{1'b0}};
+      oa_set_ready <= 2'b00;
+      oa_set_valid <= 2'b00;
+    end else if (eng_clear || job_start) begin
+      oa_vt_count <= {TILE_W{1'b0}};
+      oa_vt_pending <= 1'b0;
+      oa_vt_loading <= 1'b0;
+      oa_vt_issued <= 1'b0;
+      oa_vt_key <= {KEY_W{1'b0}};
+      oa_vt_pair <= {VPAIR_W{1'b0}};
+      oa_vt_left <= {VLOAD_W{1'b0}};
+      oa_set_ready <= 2'b00;
+      oa_set_valid <= 2'b00;
+    end else begin
+      if (oa_vt_fire) begin
+        oa_vt_count   <= oa_vt_count + 1'b1;
+        oa_vt_pending <= 1'b1;
+      end
+
+      if (oa_vt_pending && !oa_vt_loading && oa_vt_clear) begin
+        oa_vt_loading <= 1'b1;
+        oa_vt_issued <= 1'b0;
+        oa_vt_key <= {KEY_W{1'b0}};
+        oa_vt_pair <= {VPAIR_W{1'b0}};
+        oa_vt_left <= {oa_vpairs, {KEY_W{1'b0}}};
+        oa_set_ready[oa_vt_set] <= 1'b0;
+      end
+
+      if (oa_vr_fire) begin
+        oa_vt_issued <= oa_vr_last;
+        oa_vt_pair <= (oa_vt_pair == oa_last_vpair) ? {VPAIR_W{1'b0}} : oa_vt_pair + 1'b1;
+        oa_vt_key <= oa_vt_key + {{(KEY_W - 1) {1'b0}}, oa_vt_pair == oa_last_vpair};
+      end
+
+      if (oa_vland_valid) begin
+        oa_vt_left <= oa_vt_left - 1'b1;
+        if (oa_vt_left == {{(VLOAD_W - 1) {1'b0}}, 1'b1}) begin
+          oa_vt_pending <= 1'b0;
+          oa_vt_loading <= 1'b0;
+          oa_set_ready[oa_vt_set] <= 1'b1;
+          oa_set_valid[oa_vt_set] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (oa_vt_fire) begin
+      oa_vt_set  <= vtile_opset;
+      oa_vt_slot <= vtile_slot;
+      oa_vt_tile <= oa_vt_count;
+    end
+    if (oa_vland_valid && oa_vt_left == {{(VLOAD_W - 1) {1'b0}}, 1'b1}) begin
+      oa_set_tile[oa_vt_set] <= oa_vt_tile;
+    end
+  end
+
+  // Word issue
+
+  reg [WORD_W-1:0] oa_word;
+  reg [GROUP_W-1:0] oa_pair_group;
+
+  wire [RZF_CMD_W-1:0] oa_run_cmd = oa_pb_cmd[oa_run_ptr];
+  wire oa_run_set = oa_run_cmd[RZF_CMD_OPSET_BIT];
+  wire oa_run_first = oa_run_cmd[RZF_CMD_FIRST_BIT];
+  wire oa_run_ok = (oa_pb_state[oa_run_ptr] == PB_FULL) & oa_set_ready[oa_run_set] &
+      (oa_set_tile[oa_run_set] == oa_pb_tile[oa_run_ptr]);
+  // A first slice reads no state, so each of its words is granted at once
+  wire oa_grant = oa_run_ok & (oa_run_first | o_rd_gnt);
+  wire oa_grant_second = oa_grant & oa_word[0];
+  wire oa_grant_last = oa_grant & (oa_word == oa_last_word);
+
+  assign o_rd_en   = oa_run_ok & ~oa_run_first;
+  assign o_rd_bank = oa_run_cmd[RZF_CMD_RDBANK_LSB+:RZF_O_BANK_W];
+  assign o_rd_addr = {oa_run_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W], oa_word};
+
+  // Granted words: V bus one cycle on, alpha at the multiplier LAT on, the
+  // base BASE_AT on
+  reg [BASE_AT:1] oa_gr_valid;
+  reg [BASE_AT:1] oa_gr_zero;
+  reg [BASE_AT:1] oa_gr_first_word;
+  reg [BUF_W-1:0] oa_gr_pbuf[1:BASE_AT];
+  reg oa_gr_set_s1;
+  reg [WORD_W-1:0] oa_gr_word_s1;
+  reg [GROUP_W-1:0] oa_gr_group_s1;
+
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_gr_valid <= {BASE_AT{1'b0}};
+    end else if (eng_clear) begin
+      oa_gr_valid <= {BASE_AT{1'b0}};
+    end else begin
+      oa_gr_valid <= {oa_gr_valid[BASE_AT-1:1], oa_grant};
+    end
+  end
+
+  always @(posedge clk) begin
+    oa_gr_zero <= {oa_gr_zero[BASE_AT-1:1], oa_run_first};
+    oa_gr_first_word <= {oa_gr_first_word[BASE_AT-1:1], ~oa_word[0]};
+    oa_gr_pbuf[1] <= oa_run_ptr;
+    for (stage = 2; stage <= BASE_AT; stage = stage + 1) begin
+      oa_gr_pbuf[stage] <= oa_gr_pbuf[stage-1];
+    end
+    oa_gr_set_s1   <= oa_run_set;
+    oa_gr_word_s1  <= oa_word;
+    oa_gr_group_s1 <= oa_pair_group;
+  end
+
+  assign oa_vbus_valid = oa_gr_valid[1];
+  assign oa_vbus_set = oa_gr_set_s1;
+  assign oa_vbus_word = oa_gr_word_s1;
+  assign oa_vbus_group = oa_gr_group_s1;
+  assign oa_vbus_second = ~oa_gr_first_word[1];
+  assign oa_mul_pbuf = oa_gr_pbuf[LAT];
+  assign oa_base_valid = oa_gr_valid[BASE_AT];
+  assign oa_base_zero = oa_gr_zero[BASE_AT];
+  assign oa_base_first_word = oa_gr_first_word[BASE_AT];
+
+  // Pair events, timed from the grant of the second word. They carry the
+  // write fields, because the P buffer and its command are released first.
+  localparam FIELDS_W = RZF_SUB_W + RZF_O_BANK_W + RZF_TAG_W;
+
+  reg [DONE_AT:1] oa_pe_valid;
+  reg [DONE_AT:1] oa_pe_last;
+  reg [GROUP_W-1:0] oa_pe_group[1:DONE_AT];
+  reg [BUF_W-1:0] oa_pe_pbuf[1:DONE_AT];
+  reg [WORD_W-1:0] oa_pe_word[1:DONE_AT];
+  reg [FIELDS_W-1:0] oa_pe_fields[1:DONE_AT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_pe_valid <= {DONE_AT{1'b0}};
+    end else if (eng_clear) begin
+      oa_pe_valid <= {DONE_AT{1'b0}};
+    end else begin
+      oa_pe_valid <= {oa_pe_valid[DONE_AT-1:1], oa_grant_second};
+    end
+  end
+
+  always @(posedge clk) begin
+    oa_pe_last <= {oa_pe_last[DONE_AT-1:1], oa_grant_last};
+    oa_pe_group[1] <= oa_pair_group;
+    oa_pe_pbuf[1] <= oa_run_ptr;
+    oa_pe_word[1] <= oa_word;
+    oa_pe_fields[1] <= {
+      oa_run_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W],
+      oa_run_cmd[RZF_CMD_WRBANK_LSB+:RZF_O_BANK_W],
+      oa_run_cmd[RZF_CMD_TAG_LSB+:RZF_TAG_W]
+    };
+    for (stage = 2; stage <= DONE_AT; stage = stage + 1) begin
+      oa_pe_group[stage]  <= oa_pe_group[stage-1];
+      oa_pe_pbuf[stage]   <= oa_pe_pbuf[stage-1];
+      oa_pe_word[stage]   <= oa_pe_word[stage-1];
+      oa_pe_fields[stage] <= oa_pe_fields[stage-1];
+    end
+  end
+
+  // O writes of the two words of a pair
+  wire oa_wr_first = oa_pe_valid[WRITE_FIRST_AT];
+  localparam PLACE_W = RZF_SUB_W + RZF_O_BANK_W;
+  wire [PLACE_W-1:0] oa_wr_place = oa_wr_first ? oa_pe_fields[WRITE_FIRST_AT][FIELDS_W-1:RZF_TAG_W] :
+      oa_pe_fields[WRITE_SECOND_AT][FIELDS_W-1:RZF_TAG_W];
+  wire [WORD_W-1:0] oa_wr_word = oa_wr_first ? oa_pe_word[WRITE_FIRST_AT] - 1'b1 : oa_pe_word[WRITE_SECOND_AT];
+
+  assign oa_wr_valid = oa_pe_valid[WRITE_FIRST_AT] | oa_pe_valid[WRITE_SECOND_AT];
+  assign oa_wr_group = oa_wr_first ? oa_pe_group[WRITE_FIRST_AT] : oa_pe_group[WRITE_SECOND_AT];
+  assign oa_wr_bank  = oa_wr_place[RZF_O_BANK_W-1:0];
+  assign oa_wr_addr  = {oa_wr_place[PLACE_W-1-:RZF_SUB_W], oa_wr_word};
+
+  // Done once the slice's last write has gone out
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_done <= 1'b0;
+      oa_done_tag <= {RZF_TAG_W{1'b0}};
+    end else if (eng_clear) begin
+      oa_done <= 1'b0;
+      oa_done_tag <= {RZF_TAG_W{1'b0}};
+    end else begin
+      oa_done <= oa_pe_valid[DONE_AT] & oa_pe_last[DONE_AT];
+      oa_done_tag <= oa_pe_fields[DONE_AT][RZF_TAG_W-1:0];
+    end
+  end
+
+  // Group drivers, one pair each for eight cycles
+  reg [STEP_W-1:0] oa_grp_step_r[0:GROUPS-1];
+  reg [ BUF_W-1:0] oa_grp_pbuf_r[0:GROUPS-1];
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          oa_grp_active[group] <= 1'b0;
+          oa_grp_step_r[group] <= {STEP_W{1'b0}};
+        end else if (eng_clear) begin
+          oa_grp_active[group] <= 1'b0;
+          oa_grp_step_r[group] <= {STEP_W{1'b0}};
+        end else if (oa_grant_second && oa_pair_group == group) begin
+          oa_grp_active[group] <= 1'b1;
+          oa_grp_step_r[group] <= {STEP_W{1'b0}};
+        end else if (oa_grp_active[group]) begin
+          oa_grp_step_r[group] <= oa_grp_step_r[group] + 1'b1;
+          oa_grp_active[group] <= oa_grp_step_r[group] != {STEP_W{1'b1}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (oa_grant_second && oa_pair_group == group) begin
+          oa_grp_pbuf_r[group] <= oa_run_ptr;
+        end
+      end
+
+      assign oa_grp_step[STEP_W*group+:STEP_W] = oa_grp_step_r[group];
+      assign oa_grp_pbuf[BUF_W*group+:BUF_W]   = oa_grp_pbuf_r[group];
+    end
+  endgenerate
+
+  assign oa_busy = |oa_grp_active;
+
+  // Buffer states and pointers
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_fill_ptr <= {BUF_W{1'b0}};
+      oa_run_ptr <= {BUF_W{1'b0}};
+      oa_word <= {WORD_W{1'b0}};
+      oa_pair_group <= {GROUP_W{1'b0}};
+      oa_st_any <= 1'b0;
+      oa_st_opset <= 1'b0;
+      oa_st_tile <= {TILE_W{1'b0}};
+      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+        oa_pb_state[buffer] <= PB_FREE;
+      end
+    end else if (eng_clear) begin
+      oa_fill_ptr <= {BUF_W{1'b0}};
+      oa_run_ptr <= {BUF_W{1'b0}};
+      oa_word <= {WORD_W{1'b0}};
+      oa_pair_group <= {GROUP_W{1'b0}};
+      oa_st_any <= 1'b0;
+      oa_st_opset <= 1'b0;
+      oa_st_tile <= {TILE_W{1'b0}};
+      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+        oa_pb_state[buffer] <= PB_FREE;
+      end
+    end else begin
+      if (job_start) begin
+        oa_st_any <= 1'b0;
+      end else if (oa_p_fire && oa_p_first_row) begin
+        oa_st_any   <= 1'b1;
+        oa_st_opset <= oa_p_opset;
+        oa_st_tile  <= oa_p_tile;
+      end
+
+      // Fill
+      if (oa_p_fire) begin
+        oa_pb_state[oa_fill_ptr] <= oa_p_last_row ? PB_FULL : PB_FILL;
+        if (oa_p_last_row) begin
+          oa_fill_ptr <= next_buf(oa_fill_ptr);
+        end
+      end
+
+      // Issue
+      if (oa_grant) begin
+        oa_word <= oa_grant_last ? {WORD_W{1'b0}} : oa_word + 1'b1;
+        if (oa_grant_second) begin
+          oa_pair_group <= oa_pair_group + 1'b1;
+        end
+        if (oa_grant_last) begin
+          oa_pb_state[oa_run_ptr] <= PB_TAIL;
+          oa_run_ptr <= next_buf(oa_run_ptr);
+        end
+      end
+
+      // The drivers are done with the buffer after the last pair's step 7
+      if (oa_pe_valid[RELEASE_AT] && oa_pe_last[RELEASE_AT]) begin
+        oa_pb_state[oa_pe_pbuf[RELEASE_AT]] <= PB_FREE;
+      end
+    end
+  end
+
+endmodule

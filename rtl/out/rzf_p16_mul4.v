@@ -1,0 +1,48 @@
+// Four exact P16 x BF16 products in the form dot4 takes: class, sign, the
+// 24-bit integer significand and the sum of the two biased exponents (the
+// product is M * 2^(exp - 276)). A P16 value is the top 24 bits of an FP32
+// pattern, so it carries 15 fraction bits.
+module rzf_p16_mul4 (
+    input  wire [95:0] in_p,
+    input  wire [63:0] in_v,
+    output wire [ 3:0] out_nan,
+    output wire [ 3:0] out_inf,
+    output wire [ 3:0] out_zero,
+    output wire [ 3:0] out_sign,
+    output wire [35:0] out_exp,
+    output wire [95:0] out_sig
+);
+
+  localparam LANES = 4;
+  localparam P_W = 24;
+  localparam V_W = 16;
+  localparam EXP_W = 9;
+  localparam PROD_W = 24;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [P_W-1:0] p = in_p[P_W*lane+:P_W];
+      wire [V_W-1:0] v = in_v[V_W*lane+:V_W];
+      wire p_zero = p[22:15] == 8'h00;
+      wire v_zero = v[14:7] == 8'h00;
+      wire p_max = p[22:15] == 8'hFF;
+      wire v_max = v[14:7] == 8'hFF;
+      wire p_nan = p_max & (|p[14:0]);
+      wire v_nan = v_max & (|v[6:0]);
+      wire p_inf = p_max & ~(|p[14:0]);
+      wire v_inf = v_max & ~(|v[6:0]);
+      wire nan = p_nan | v_nan | (p_inf & v_zero) | (v_inf & p_zero);
+      wire [PROD_W-1:0] p_sig = {8'd0, 1'b1, p[14:0]};
+      wire [PROD_W-1:0] v_sig = {16'd0, 1'b1, v[6:0]};
+
+      assign out_nan[lane] = nan;
+      assign out_inf[lane] = (p_inf | v_inf) & ~nan;
+      assign out_zero[lane] = (p_zero | v_zero) & ~nan;
+      assign out_sign[lane] = p[23] ^ v[15];
+      assign out_exp[EXP_W*lane+:EXP_W] = {1'b0, p[22:15]} + {1'b0, v[14:7]};
+      assign out_sig[PROD_W*lane+:PROD_W] = p_sig * v_sig;
+    end
+  endgenerate
+
+endmodule

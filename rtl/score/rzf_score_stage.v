@@ -1,0 +1,63 @@
+// Q staging for the score array: two buffers of 16 rows by one 16-element
+// chunk. Q words land four rows at a time, and the feed drives four elements
+// of every row per cycle into the row feed registers.
+module rzf_score_stage (
+    clk,
+    q_rd_data,
+    sa_land_valid,
+    sa_land_buf,
+    sa_land_group,
+    sa_fc_valid,
+    sa_fc_buf,
+    sa_fc_step,
+    sa_row_q
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ROWS = RZF_SUB_ROWS;
+  localparam WORD_W = RZF_WORD_W;
+  localparam GROUP_ROWS = RZF_Q_BANKS;
+  localparam STEP_W = 2;
+  localparam FEED_W = 4 * RZF_BF16_W;
+
+  input wire clk;
+  input wire [RZF_Q_RD_W-1:0] q_rd_data;
+  input wire sa_land_valid;
+  input wire sa_land_buf;
+  input wire [1:0] sa_land_group;
+  input wire sa_fc_valid;
+  input wire sa_fc_buf;
+  input wire [STEP_W-1:0] sa_fc_step;
+  output wire [ROWS*FEED_W-1:0] sa_row_q;
+
+  reg [WORD_W-1:0] sa_stage_word[0:1][0:ROWS-1];
+  reg [FEED_W-1:0] sa_feed_q[0:ROWS-1];
+
+  genvar row;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      localparam integer GROUP = row / GROUP_ROWS;
+      localparam LANE = row % GROUP_ROWS;
+
+      // Landing
+      always @(posedge clk) begin
+        if (sa_land_valid && sa_land_group == GROUP[1:0]) begin
+          sa_stage_word[sa_land_buf][row] <= q_rd_data[WORD_W*LANE+:WORD_W];
+        end
+      end
+
+      // Row driver
+      always @(posedge clk) begin
+        if (sa_fc_valid) begin
+          sa_feed_q[row] <= sa_stage_word[sa_fc_buf][row][FEED_W*sa_fc_step+:FEED_W];
+        end
+      end
+
+      assign sa_row_q[FEED_W*row+:FEED_W] = sa_feed_q[row];
+    end
+  endgenerate
+
+endmodule
