@@ -150,7 +150,8 @@ Descriptor fetch and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dsc_req`` (jobq to rdma, handshake, ``dsc_req_addr`` 40 bits) asks for one
-128-byte descriptor. ``dsc_rsp`` (rdma to jobq, valid only, two beats of
+128-byte descriptor; the read DMA has at most one descriptor read in flight,
+because the response carries no tag. ``dsc_rsp`` (rdma to jobq, valid only, two beats of
 ``dsc_rsp_data`` 512 bits with ``dsc_rsp_last`` on the second, and
 ``dsc_rsp_err`` on either) returns it. ``cpl`` (jobq to wdma, handshake,
 ``cpl_addr`` 40 bits, ``cpl_data`` 512 bits) writes a completion record; the
@@ -252,9 +253,13 @@ Scratchpad ports
 
 Every read port has a request (``*_rd_en`` and an address) and a grant
 ``*_rd_gnt`` in the same cycle; a granted read returns corrected data exactly
-``RZF_SPAD_RD_LAT`` cycles later. The compute arrays and the normalizer are
-granted except in the rare cycle in which the scratchpad writes back a
-corrected word, so they must accept a missing grant as a one-cycle bubble.
+``RZF_SPAD_RD_LAT`` cycles later. A requester must accept a missing grant as
+a bubble. The arrays are refused in the cycle in which the scratchpad writes
+back a corrected word, when the K and V reads meet on one slot (they take
+turns), and for an O read that meets an O write to the same bank. The
+row-state ports are always granted. After ``rst_n`` and after
+``eng_clear`` the scratchpad sweeps every bank to zero for 256 cycles
+(``spad_init_busy``), and no O write may arrive during the sweep.
 
 ================ ============= ============================================================
 port             user          request and data
@@ -271,8 +276,10 @@ drain read       normalizer    ``n_rd_bank``, ``n_rd_addr``; 2048 bits
 ML read          softmax       ``rs_rd_copy``, ``rs_rd_row`` (7 bits); ``{l, m}`` 64 bits
                                after ``RZF_RS_RD_LAT``
 ML write         softmax       ``rs_wr_en``, ``rs_wr_copy``, ``rs_wr_row``, ``rs_wr_ml``
-state read       normalizer    ``n_rs_copy``, ``n_rs_row``; ``{l, m}`` after
+state read       normalizer    ``n_rs_en``, ``n_rs_copy``, ``n_rs_row``; ``{l, m}`` after
                                ``RZF_RS_RD_LAT``
+CA read          checksum      ``ca_rd_en``, ``ca_rd_copy``, ``ca_rd_row``; ``{A, C}``
+CA write         checksum      ``ca_wr_en``, ``ca_wr_copy``, ``ca_wr_row``, ``ca_wr_data``
 DMA write        read DMA      handshake ``dw``: ``dw_region`` (Q or K/V), ``dw_buf``,
                                ``dw_addr`` (11 bits), ``dw_data`` (512 bits, two words)
 ================ ============= ============================================================

@@ -410,7 +410,8 @@ With BIAS set, the BF16 bias of query ``i`` of head ``h`` and key ``j`` is at
 ``BIAS_BASE + h * BIAS_HEAD_STRIDE + (floor(i/16) * NKB + floor(j/16)) * 512
 + (i mod 16) * 32 + (j mod 16) * 2``, with ``NKB = ceil(L_k / 16)``. So the
 bias of one 16 x 16 slice is one 512-byte block, stored key-block-major
-within each row group of 16 queries. Bias entries for padding positions
+within each row group of 16 queries. Blocks whose 16 queries all lie at or
+beyond ``L_q`` are not read; other entries for padding positions
 (``i >= L_q`` or ``j >= L_k``) are read but have no effect.
 
 The engine reads every element of Q, K, V and the bias that the job needs,

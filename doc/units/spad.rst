@@ -1,0 +1,200 @@
+Scratchpad
+==========
+
+The scratchpad (``rzf_spad``) holds every operand and partial result of the
+engine in 40 ECC banks and a row-state register file. Each bank stores 256
+data bits and 32 check bits per word as four interleaved SECDED(72,64)
+codewords, so an upset of up to four adjacent cells is four correctable
+single-bit errors. Every read is corrected on the way out. The ports, word
+layouts and latencies are those of the Scratchpad ports section of the
+Architecture chapter; this page describes how the unit meets them.
+
+================ ======= ============= =========================================
+region           buffers ECC banks     bank number
+================ ======= ============= =========================================
+Q buffers        2       4 each        ``4u + j`` (buffer ``u``, bank ``j``)
+K/V slots        4       2 each        ``8 + 2s + j`` (slot ``s``)
+O banks          3       8 each        ``16 + 8k + e`` (O bank ``k``, rows
+                                       ``2e`` and ``2e+1``)
+================ ======= ============= =========================================
+
+A *buffer* (a Q buffer, a K/V slot or an O bank) performs one operation per
+cycle: a read of all its banks, or a write to some of them. A DMA write to a
+Q buffer touches the two banks that hold its chunks, at different addresses.
+
+Pipeline
+--------
+
+A request is granted in the cycle it is made and its data is registered at
+the port exactly ``RZF_SPAD_RD_LAT = 3`` cycles later.
+
+===== ========================================================================
+cycle bank ports
+===== ========================================================================
+0     arbitration, grant, bank request and address
+1     RAM read
+2     corrected word and error flags registered in the bank
+3     data steered to its port (Q rows rotated back into row order) and
+      registered; error report registered
+===== ========================================================================
+
+The row-state file is built of flops. A read registers the raw codeword in
+cycle 1 and the corrected word in cycle 2 (``RZF_RS_RD_LAT``). Its reports
+join the bank reports, so they also appear in cycle 3. A read in the cycle
+of a write to the same row returns the old word. The file has separate
+arrays for the ``{l, m}`` and ``{C, A}`` words, so the softmax, the
+normalizer and the output checksum never wait for it, and its grants simply
+repeat the requests.
+
+Arbitration
+-----------
+
+Each buffer serves its requesters in this order: a pending write-back, the
+arrays, DMA writes, normalizer reads, the scrubber. Within the arrays an O
+write is always performed (it has no grant), an O read yields to an O write
+of the same bank, and K and V reads of the same slot take turns, the loser
+of one collision winning the next. A write-back only takes a cycle that
+follows a cycle in which no requester of that buffer was refused, which
+bounds every wait below.
+
+=============== ========================================================= =====
+requester       cycles refused, at most, in one wait                      bound
+=============== ========================================================= =====
+Q read          one write-back                                            1
+K read, V read  one write-back and one lost turn                          2
+O read          none, apart from cycles with an O write to the same bank  0
+drain read      none, apart from cycles in which the output array reads   0
+                or writes the same bank
+DMA write       one write-back, apart from cycles in which an array reads 1
+                the same buffer
+row-state reads none                                                      0
+scrubber        unbounded: it only takes idle cycles                      --
+=============== ========================================================= =====
+
+In the intended use the arrays never read a buffer the DMA is filling and
+the normalizer drains a bank no array touches, so the excluded cycles do not
+occur. The bound checker (``rzf_spad_chk``) counts refusals for reasons the
+scratchpad owns and asserts each bound; it also asserts that the scrubber
+never takes a cycle another requester of the buffer wanted.
+
+Write-back
+----------
+
+When a Q, K or V read returns a word with a corrected error, the corrected
+word of the first such bank is captured in a write-back register, one for
+the Q buffers and one for the K/V slots, and written back at top priority as
+above. A second correction arriving while the register is full is reported
+but not written back; the word is corrected again on its next read or by the
+scrubber. Any other write to the same buffer and address between the read and
+the write-back cancels it, because that write carries newer data. O words and
+row state are not written back from reads, since they are rewritten every
+tile.
+
+Scrubber
+--------
+
+The scrubber walks address by address through the Q buffers, the K/V slots
+and the O banks (buffer order as in the bank numbers). With
+``SCRUB_INTERVAL`` at ``N`` it starts a read at most every ``N`` cycles, in a
+cycle in which nobody else uses the buffer, and writes a corrected word back
+in another idle cycle. A write from elsewhere to that address in the meantime
+cancels the write-back. ``SCRUB_INTERVAL = 0`` stops it. One pass covers 2,304
+addresses, so at the reset interval of 1,024 cycles it takes about 2.4
+million cycles.
+
+Initialization
+--------------
+
+After ``rst_n`` and after ``eng_clear`` the unit writes zeros to every bank
+address, all banks at once, for 256 cycles (``spad_init_busy``). Every word
+then holds a valid codeword, so neither the scrubber nor a read of a word
+that was never filled reports an error. Requests are refused during the
+sweep. An O write must not arrive during it, since it has no grant and would
+be lost; the checker asserts this. The row-state file is not swept, because
+every row is written before it is read.
+
+Errors
+------
+
+Every cycle the unit reports on the words that came out of the banks and the
+row-state file in the cycle before.
+
+======================= ===== =================================================
+signal                  width meaning
+======================= ===== =================================================
+``spad_err_single``     6     number of words read with a corrected error
+``spad_err_double``     1     some word read had an uncorrectable error
+``spad_err_region``     2     region of the first uncorrectable word, or of the
+                              first corrected word when there is none
+``spad_err_addr``       16    word address of that word
+``spad_uncorrectable``  1     pulse with every ``spad_err_double``
+======================= ===== =================================================
+
+``spad_err_region`` and ``spad_err_addr`` hold their value until the next
+report. Word addresses name one stored 288-bit word and use the same format
+for the error report, the injection port and ``FAULT_ECC_ADDR``.
+
+======= ===============================================================
+region  word address
+======= ===============================================================
+Q (0)   [10] buffer, [9:8] bank, [7:0] bank address
+K/V (1) [10:9] slot, [8:0] slot word ``w`` (bank ``w mod 2``, address
+        ``w div 2``)
+O (2)   [12:11] O bank, [10:8] ECC bank, [7:0] address
+RS (3)  [9:8] copy, [7:1] row, [0] 0 for ``{l, m}``, 1 for ``{C, A}``
+======= ===============================================================
+
+For now every uncorrectable error, in any region, raises
+``spad_uncorrectable`` and so ends the job. Refetching a Q or K/V word with
+a double error belongs to the fault manager and is not built yet.
+
+Injection
+---------
+
+While ``spad_inj_arm`` is high, the next write to the named word (a DMA,
+O, row-state, write-back or scrub write, not the initialization sweep) has
+``spad_inj_mask`` XORed into 32-bit group ``spad_inj_group`` of its stored
+bits, and ``spad_inj_done`` pulses in the cycle after. Groups 0 to 7 are data
+bits and group 8 the check bits of a bank word. A row-state word has groups 0
+and 1 for data and the low 8 bits of group 2 for its check bits. The flip is
+made once per arming, however long the arm stays high.
+
+Ports beyond the contract
+-------------------------
+
+=================== ===== ===== ================================================
+port                dir   width meaning
+=================== ===== ===== ================================================
+``eng_clear``       in    1     clears the pipelines, write-back, scrubber and
+                                starts the sweep
+``scrub_interval``  in    32    ``SCRUB_INTERVAL`` register
+``spad_init_busy``  out   1     initialization sweep running
+``rs_rd_gnt``,      out   1     row-state read grants, equal to the requests
+``n_rs_gnt``,
+``ca_rd_gnt``
+``ca_rd_*``         in,   2, 7, ``{C, A}`` read (``C`` in bits 63:32), latency
+                    out   64    ``RZF_RS_RD_LAT``; copy, row, data
+``ca_wr_*``         in    1, 2, ``{C, A}`` write: enable, copy, row, data
+                          7, 64
+``spad_inj_*``      in,   1, 2, arm, region, word address, group, mask and done
+                    out   16,   of the injection
+                          5,
+                          32, 1
+=================== ===== ===== ================================================
+
+The ``{C, A}`` ports are an addition to the Unit interfaces section, which
+names the ``{C, A}`` word but no port for it.
+
+Verification
+------------
+
+``spad_traffic`` drives every port at about 90% of cycles with random
+addresses against a scoreboard built from the word layouts, and compares
+every read at its fixed latency. It runs 20,000 cycles of traffic, another
+20,000 with the scrubber at interval 1, directed injections in every region
+(one to four adjacent flips, which are correctable in a bank word, one flip
+in a row-state word, and two flips of one codeword) with exact checks of the
+reports and of the write-back, a planted error in a Q buffer, a K/V slot and
+an O bank that the scrubber must report and correct, and 8,000 cycles of
+traffic with correctable flips injected into waiting DMA writes. It prints
+the longest wait seen at each port.

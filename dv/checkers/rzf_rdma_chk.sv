@@ -1,0 +1,156 @@
+// Bound checker for rzf_rdma
+module rzf_rdma_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        fill_valid,
+    input logic        fill_ready,
+    input logic [ 1:0] fill_kind,
+    input logic [ 1:0] fill_buf,
+    input logic [15:0] fill_kv_head,
+    input logic [31:0] fill_block,
+    input logic [27:0] fill_tile,
+    input logic [ 3:0] fill_epoch,
+
+    input logic        dsc_req_valid,
+    input logic        dsc_req_ready,
+    input logic [39:0] dsc_req_addr,
+    input logic        dsc_rsp,
+    input logic        dsc_rsp_last,
+
+    input logic         dw_valid,
+    input logic         dw_ready,
+    input logic [  1:0] dw_region,
+    input logic [  1:0] dw_buf,
+    input logic [ 10:0] dw_addr,
+    input logic [511:0] dw_data,
+
+    input logic rd_idle,
+    input logic fill_done,
+
+    input logic        unit_valid,
+    input logic        unit_ready,
+    input logic [ 2:0] unit_fill,
+    input logic [ 7:0] fill_drop,
+    input logic [ 7:0] tbl_valid,
+    input logic [15:0] id_busy,
+    input logic [15:0] id_chain_ready,
+    input logic        m_axi_arvalid,
+    input logic        burst_done,
+    input logic [ 3:0] burst_done_id
+);
+
+  // Fill requests
+  a_fill_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid && !fill_ready |=> fill_valid);
+
+  a_fill_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid && !fill_ready |=> $stable(
+      {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}
+  ));
+
+  a_fill_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_kind <= 2'd1);
+
+  a_fill_q_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid && fill_kind == 2'd0 |-> fill_buf <= 2'd1);
+
+  // Descriptor requests and responses
+  a_dsc_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsc_req_valid && !dsc_req_ready |=> dsc_req_valid);
+
+  a_dsc_addr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dsc_req_valid && !dsc_req_ready |=> $stable(
+      dsc_req_addr
+  ));
+
+  a_dsc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) dsc_req_valid |-> dsc_req_addr[6:0] == 7'd0);
+
+  // Two beats per descriptor, last on the second
+  logic dsc_second;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dsc_second <= 1'b0;
+    else if (dsc_rsp) dsc_second <= !dsc_second;
+  end
+
+  a_dsc_last_on_second :
+  assert property (@(posedge clk) disable iff (!rst_n) dsc_rsp |-> dsc_rsp_last == dsc_second);
+
+  // Scratchpad writes
+  a_dw_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid && !dw_ready |=> dw_valid);
+
+  a_dw_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid && !dw_ready |=> $stable(
+      {dw_region, dw_buf, dw_addr, dw_data}
+  ));
+
+  a_dw_regions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dw_valid |->
+        (dw_region == 2'd0 && dw_buf <= 2'd1 && dw_addr[0] == 1'b0 && dw_addr[10] == 1'b0) ||
+    (dw_region == 2'd1 && dw_addr[10:8] == 3'd0));
+
+  // A unit of a stale or stopped fill is never taken for writing
+  a_no_stale_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_valid |-> !fill_drop[unit_fill]);
+
+  a_unit_live_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_valid && unit_ready |-> tbl_valid[unit_fill]);
+
+  // IDs
+  a_done_on_busy_id :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_done |-> id_busy[burst_done_id]);
+
+  a_chain_ready_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (id_chain_ready & ~id_busy) == '0);
+
+  // Idle means nothing left anywhere
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_idle |-> !dw_valid && !m_axi_arvalid && tbl_valid == '0 && id_busy == '0);
+
+  a_fill_done_from_table :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> tbl_valid != '0);
+
+endmodule
+
+bind rzf_rdma rzf_rdma_chk u_rzf_rdma_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fill_valid    (fill_valid),
+    .fill_ready    (fill_ready),
+    .fill_kind     (fill_kind),
+    .fill_buf      (fill_buf),
+    .fill_kv_head  (fill_kv_head),
+    .fill_block    (fill_block),
+    .fill_tile     (fill_tile),
+    .fill_epoch    (fill_epoch),
+    .dsc_req_valid (dsc_req_valid),
+    .dsc_req_ready (dsc_req_ready),
+    .dsc_req_addr  (dsc_req_addr),
+    .dsc_rsp       (dsc_rsp),
+    .dsc_rsp_last  (dsc_rsp_last),
+    .dw_valid      (dw_valid),
+    .dw_ready      (dw_ready),
+    .dw_region     (dw_region),
+    .dw_buf        (dw_buf),
+    .dw_addr       (dw_addr),
+    .dw_data       (dw_data),
+    .rd_idle       (rd_idle),
+    .fill_done     (fill_done),
+    .unit_valid    (unit_valid),
+    .unit_ready    (unit_ready),
+    .unit_fill     (unit_fill),
+    .fill_drop     (fill_drop),
+    .tbl_valid     (tbl_valid),
+    .id_busy       (id_busy),
+    .id_chain_ready(id_chain_ready),
+    .m_axi_arvalid (m_axi_arvalid),
+    .burst_done    (burst_done),
+    .burst_done_id (burst_done_id)
+);

@@ -1,0 +1,1057 @@
+// Read DMA against an AXI slave model: fills of every layout checked word by
+// word against an image built here from the memory contents and the layouts
+// of the Interface chapter and the Unit interfaces section
+module tb_rdma_fill;
+  import rdma_tb_pkg::*;
+
+  localparam int Word = 256;
+  localparam logic [1:0] RegionQ = 2'd0;
+  localparam logic [1:0] RegionKv = 2'd1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic eng_clear = 0;
+  logic [1023:0] job_desc = '0;
+  logic job_active = 0;
+  logic job_start = 0;
+  logic job_abort = 0;
+  logic rd_idle;
+  logic dsc_req_valid = 0;
+  logic dsc_req_ready;
+  logic [39:0] dsc_req_addr = '0;
+  logic dsc_rsp;
+  logic [511:0] dsc_rsp_data;
+  logic dsc_rsp_last;
+  logic dsc_rsp_err;
+  logic fill_valid = 0;
+  logic fill_ready;
+  logic [1:0] fill_kind = 0;
+  logic [1:0] fill_buf = 0;
+  logic [15:0] fill_kv_head = 0;
+  logic [31:0] fill_block = 0;
+  logic [27:0] fill_tile = 0;
+  logic [3:0] fill_epoch = 0;
+  logic fill_done;
+  logic [1:0] fill_done_kind;
+  logic [1:0] fill_done_buf;
+  logic [3:0] fill_done_epoch;
+  logic [127:0] fill_done_nonfinite;
+  logic [7:0] buf_epoch_q;
+  logic [15:0] buf_epoch_kv;
+  logic dw_valid;
+  logic dw_ready = 0;
+  logic [1:0] dw_region;
+  logic [1:0] dw_buf;
+  logic [10:0] dw_addr;
+  logic [511:0] dw_data;
+  logic rd_err;
+  logic [39:0] rd_err_addr;
+  logic arvalid;
+  logic arready;
+  logic [3:0] arid;
+  logic [39:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic rvalid;
+  logic rready;
+  logic [3:0] rid;
+  logic [511:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  rzf_rdma u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .eng_clear          (eng_clear),
+      .job_desc           (job_desc),
+      .job_active         (job_active),
+      .job_start          (job_start),
+      .job_abort          (job_abort),
+      .rd_idle            (rd_idle),
+      .dsc_req_valid      (dsc_req_valid),
+      .dsc_req_ready      (dsc_req_ready),
+      .dsc_req_addr       (dsc_req_addr),
+      .dsc_rsp            (dsc_rsp),
+      .dsc_rsp_data       (dsc_rsp_data),
+      .dsc_rsp_last       (dsc_rsp_last),
+      .dsc_rsp_err        (dsc_rsp_err),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_kind          (fill_kind),
+      .fill_buf           (fill_buf),
+      .fill_kv_head       (fill_kv_head),
+      .fill_block         (fill_block),
+      .fill_tile          (fill_tile),
+      .fill_epoch         (fill_epoch),
+      .fill_done          (fill_done),
+      .fill_done_kind     (fill_done_kind),
+      .fill_done_buf      (fill_done_buf),
+      .fill_done_epoch    (fill_done_epoch),
+      .fill_done_nonfinite(fill_done_nonfinite),
+      .buf_epoch_q        (buf_epoch_q),
+      .buf_epoch_kv       (buf_epoch_kv),
+      .dw_valid           (dw_valid),
+      .dw_ready           (dw_ready),
+      .dw_region          (dw_region),
+      .dw_buf             (dw_buf),
+      .dw_addr            (dw_addr),
+      .dw_data            (dw_data),
+      .rd_err             (rd_err),
+      .rd_err_addr        (rd_err_addr),
+      .m_axi_arvalid      (arvalid),
+      .m_axi_arready      (arready),
+      .m_axi_arid         (arid),
+      .m_axi_araddr       (araddr),
+      .m_axi_arlen        (arlen),
+      .m_axi_arsize       (arsize),
+      .m_axi_arburst      (arburst),
+      .m_axi_arcache      (arcache),
+      .m_axi_arprot       (arprot),
+      .m_axi_rvalid       (rvalid),
+      .m_axi_rready       (rready),
+      .m_axi_rid          (rid),
+      .m_axi_rdata        (rdata),
+      .m_axi_rresp        (rresp),
+      .m_axi_rlast        (rlast)
+  );
+
+  int ar_stall_pct = 20;
+  int r_gap_pct = 20;
+  int jitter = 60;
+  bit interleave = 1;
+  int dw_stall_pct = 20;
+  int slave_errors;
+  int slave_beats;
+  int slave_bursts;
+  bit slave_busy;
+  int slave_ar_at;
+
+  rdma_axi_slave #(
+      .Latency(200)
+  ) u_slave (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arvalid     (arvalid),
+      .arready     (arready),
+      .arid        (arid),
+      .araddr      (araddr),
+      .arlen       (arlen),
+      .rvalid      (rvalid),
+      .rready      (rready),
+      .rid         (rid),
+      .rdata       (rdata),
+      .rresp       (rresp),
+      .rlast       (rlast),
+      .ar_stall_pct(ar_stall_pct),
+      .r_gap_pct   (r_gap_pct),
+      .jitter      (jitter),
+      .interleave  (interleave),
+      .errors      (slave_errors),
+      .beats       (slave_beats),
+      .bursts      (slave_bursts),
+      .busy        (slave_busy),
+      .ar_taken_at (slave_ar_at)
+  );
+
+  // New read addresses, counted when they first appear
+  int   ar_new = 0;
+  logic ar_waiting = 0;
+  always @(posedge clk) begin
+    if (rst_n && arvalid && !ar_waiting) ar_new++;
+    ar_waiting <= arvalid && !arready;
+  end
+
+  // Events worth seeing at least once
+  int cover_chained = 0;
+  int cover_split = 0;
+  int cover_carry = 0;
+  int cover_held = 0;
+  int cover_interleave = 0;
+  logic [3:0] last_rid = 0;
+  always @(posedge clk) begin
+    if (u_dut.ar_free && u_dut.ar_issue && u_dut.ar_chain_in) cover_chained++;
+    if (arvalid && arready && araddr[11:0] + (arlen + 1) * 64 == 4096) cover_split++;
+    if (u_dut.unit_valid && u_dut.unit_ready && $signed(u_dut.u_unpack.cur_pos) < 0) cover_carry++;
+    if (u_dut.unit_valid && u_dut.unit_ready && !u_dut.r_ready) cover_held++;
+    if (rvalid && rready) begin
+      if (rid != last_rid && !rlast) cover_interleave++;
+      last_rid <= rid;
+    end
+  end
+
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle++;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Job configuration
+  int d;
+  int group;
+  int kv_heads;
+  longint unsigned len_q;
+  longint unsigned len_k;
+  bit bias;
+  longint unsigned q_base;
+  longint unsigned k_base;
+  longint unsigned v_base;
+  longint unsigned b_base;
+  longint unsigned q_rs;
+  longint unsigned q_hs;
+  longint unsigned k_rs;
+  longint unsigned k_hs;
+  longint unsigned v_rs;
+  longint unsigned v_hs;
+  longint unsigned b_hs;
+
+  function automatic int units_per_row();
+    return (d + 31) / 32;
+  endfunction
+
+  function automatic int q_rows_per_head();
+    return 128 / group;
+  endfunction
+
+  function automatic longint unsigned key_blocks();
+    return (len_k + 15) / 16;
+  endfunction
+
+  function automatic logic [1023:0] make_desc();
+    logic [1023:0] desc = '0;
+    desc[31:0] = 32'(d) | (32'(group) << 8) | (32'(bias) << 17);
+    desc[32+:32] = 32'(kv_heads);
+    desc[64+:32] = 32'(len_q);
+    desc[96+:32] = 32'(len_k);
+    desc[160+:32] = 32'h3E00_0000;
+    desc[192+:40] = 40'(q_base);
+    desc[256+:40] = 40'(k_base);
+    desc[320+:40] = 40'(v_base);
+    desc[512+:40] = 40'(b_base);
+    desc[640+:32] = 32'(q_rs);
+    desc[672+:32] = 32'(q_hs);
+    desc[704+:32] = 32'(k_rs);
+    desc[736+:32] = 32'(k_hs);
+    desc[768+:32] = 32'(v_rs);
+    desc[800+:32] = 32'(v_hs);
+    desc[928+:32] = 32'(b_hs);
+    return desc;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Scratchpad image and the expected image of each buffer's current fill
+  logic [Word-1:0] q_img[2][128][8];
+  logic [Word-1:0] kv_img[4][512];
+  logic [Word-1:0] q_exp[2][128][8];
+  bit q_mask[2][128][8];
+  logic [Word-1:0] kv_exp[4][512];
+  bit kv_mask[4][512];
+  logic [127:0] q_nf_exp[2];
+  bit kv_nf_exp[4];
+  logic [3:0] q_epoch[2];
+  logic [3:0] kv_epoch[4];
+  bit q_busy[2];
+  bit kv_busy[4];
+  int q_exempt[2];
+  int kv_exempt[4];
+  int stale_dones = 0;
+  int fills_issued = 0;
+  int fills_done = 0;
+  bit image_checks = 1;
+  int words_written = 0;
+
+  assign buf_epoch_q  = {q_epoch[1], q_epoch[0]};
+  assign buf_epoch_kv = {kv_epoch[3], kv_epoch[2], kv_epoch[1], kv_epoch[0]};
+
+  function automatic bit nonfinite(logic [15:0] value);
+    return value[14:7] == 8'hFF;
+  endfunction
+
+  // Q block: row r belongs to head h_kv G + r div (128/G), query
+  // b 128/G + r mod (128/G); chunk c holds elements 16c to 16c+15
+  function automatic void expect_q(int b, int kv_head, longint unsigned block);
+    int cap = q_rows_per_head();
+    int chunks = 2 * units_per_row();
+    q_nf_exp[b] = '0;
+    for (int r = 0; r < 128; r++) begin
+      int head = kv_head * group + r / cap;
+      longint unsigned query = block * cap + r % cap;
+      for (int c = 0; c < 8; c++) begin
+        logic [Word-1:0] word = '0;
+        q_mask[b][r][c] = c < chunks;
+        for (int k = 0; k < 16 && query < len_q; k++) begin
+          int e = 16 * c + k;
+          if (e < d) begin
+            logic [15:0] value = mem_elem((q_base + head * q_hs + query * q_rs + 2 * e) & AddrMask);
+            word[16*k+:16] = value;
+            if (nonfinite(value)) q_nf_exp[b][r] = 1;
+          end
+        end
+        q_exp[b][r][c] = word;
+      end
+    end
+  endfunction
+
+  // K/V tile: keys 16t to 16t+15, bias blocks of the active sub-blocks,
+  // checksum words (zero without the computation) and the flag word
+  function automatic void expect_kv(int s, int kv_head, longint unsigned block,
+                                    longint unsigned tile);
+    int chunks = 2 * units_per_row();
+    int cap = q_rows_per_head();
+    int per_head = 8 / group;
+    kv_nf_exp[s] = 0;
+    for (int w = 0; w < 512; w++) begin
+      kv_mask[s][w] = 0;
+      kv_exp[s][w]  = '0;
+    end
+    for (int j = 0; j < 16; j++) begin
+      longint unsigned key = 16 * tile + j;
+      for (int c = 0; c < chunks; c++) begin
+        logic [Word-1:0] k_word = '0;
+        logic [Word-1:0] v_word = '0;
+        for (int k = 0; k < 16 && key < len_k; k++) begin
+          int e = 16 * c + k;
+          if (e < d) begin
+            logic [15:0] k_value = mem_elem(
+                (k_base + kv_head * k_hs + key * k_rs + 2 * e) & AddrMask
+            );
+            logic [15:0] v_value = mem_elem(
+                (v_base + kv_head * v_hs + key * v_rs + 2 * e) & AddrMask
+            );
+            k_word[16*k+:16] = k_value;
+            v_word[16*k+:16] = v_value;
+            if (nonfinite(k_value) || nonfinite(v_value)) kv_nf_exp[s] = 1;
+          end
+        end
+        kv_exp[s][8*j+c] = k_word;
+        kv_exp[s][128+8*j+c] = v_word;
+        kv_mask[s][8*j+c] = 1;
+        kv_mask[s][128+8*j+c] = 1;
+      end
+    end
+    if (bias) begin
+      for (int sub = 0; sub < 8; sub++) begin
+        int head = kv_head * group + sub / per_head;
+        longint unsigned first = block * cap + (sub % per_head) * 16;
+        longint unsigned row_group = block * per_head + sub % per_head;
+        longint unsigned at = b_base + head * b_hs + (row_group * key_blocks() + tile) * 512;
+        if (first >= len_q) continue;
+        for (int r = 0; r < 16; r++) begin
+          logic [Word-1:0] word;
+          for (int k = 0; k < 16; k++) word[16*k+:16] = mem_elem((at + 32 * r + 2 * k) & AddrMask);
+          kv_exp[s][256+16*sub+r]  = word;
+          kv_mask[s][256+16*sub+r] = 1;
+        end
+      end
+    end
+    for (int w = 384; w < 422; w++) kv_mask[s][w] = 1;
+    kv_exp[s][420] = {255'b0, kv_nf_exp[s]};
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Scratchpad write port: random stalls, every write checked against the
+  // current fill of its buffer
+  always @(negedge clk) dw_ready <= $urandom_range(99) >= dw_stall_pct;
+
+  always @(posedge clk) begin
+    if (rst_n && dw_valid && dw_ready) begin
+      words_written += 2;
+      for (int i = 0; i < 2; i++) begin
+        automatic logic [Word-1:0] word = dw_data[Word*i+:Word];
+        if (dw_region == RegionQ) begin
+          automatic int b = dw_buf[0];
+          automatic int r = dw_addr[9:3];
+          automatic int c = dw_addr[2:0] + i;
+          q_img[b][r][c] = word;
+          checks++;
+          if (q_exempt[b] > 0) begin
+            if (i == 1) q_exempt[b]--;
+          end else if (!q_mask[b][r][c]) begin
+            fail($sformatf(
+                 "write to Q buffer %0d row %0d chunk %0d, which its fill does not write", b, r, c
+                 ));
+          end else if (word !== q_exp[b][r][c]) begin
+            fail($sformatf(
+                 "Q buffer %0d row %0d chunk %0d: wrote %h, expected %h",
+                 b,
+                 r,
+                 c,
+                 word,
+                 q_exp[b][r][c]
+                 ));
+          end
+        end else begin
+          automatic int s = dw_buf;
+          automatic int w = 2 * dw_addr[7:0] + i;
+          kv_img[s][w] = word;
+          checks++;
+          if (kv_exempt[s] > 0) begin
+            if (i == 1) kv_exempt[s]--;
+          end else if (!kv_mask[s][w]) begin
+            fail($sformatf("write to slot %0d word %0d, which its fill does not write", s, w));
+          end else if (word !== kv_exp[s][w]) begin
+            fail($sformatf("slot %0d word %0d: wrote %h, expected %h", s, w, word, kv_exp[s][w]));
+          end
+        end
+      end
+    end
+  end
+
+  // Completions: a current one is checked against the whole image
+  always @(posedge clk) begin
+    if (rst_n && fill_done) begin
+      fills_done++;
+      if (fill_done_kind == 2'd0) begin
+        automatic int b = fill_done_buf[0];
+        if (fill_done_epoch != q_epoch[b]) begin
+          stale_dones++;
+        end else begin
+          if (image_checks) begin
+            for (int r = 0; r < 128; r++) begin
+              for (int c = 0; c < 8; c++) begin
+                if (!q_mask[b][r][c]) continue;
+                checks++;
+                if (q_img[b][r][c] !== q_exp[b][r][c]) begin
+                  fail($sformatf(
+                       "Q buffer %0d row %0d chunk %0d after fill_done: %h, expected %h",
+                       b,
+                       r,
+                       c,
+                       q_img[b][r][c],
+                       q_exp[b][r][c]
+                       ));
+                end
+              end
+            end
+            checks++;
+            if (fill_done_nonfinite !== q_nf_exp[b]) begin
+              fail($sformatf("Q non-finite rows %h, expected %h", fill_done_nonfinite, q_nf_exp[b]
+                   ));
+            end
+          end
+          q_busy[b] = 0;
+        end
+      end else begin
+        automatic int s = fill_done_buf;
+        if (fill_done_epoch != kv_epoch[s]) begin
+          stale_dones++;
+        end else begin
+          if (image_checks) begin
+            for (int w = 0; w < 512; w++) begin
+              if (!kv_mask[s][w]) continue;
+              checks++;
+              if (kv_img[s][w] !== kv_exp[s][w]) begin
+                fail($sformatf(
+                     "slot %0d word %0d after fill_done: %h, expected %h",
+                     s,
+                     w,
+                     kv_img[s][w],
+                     kv_exp[s][w]
+                     ));
+              end
+            end
+            checks++;
+            if (fill_done_nonfinite !== {127'b0, kv_nf_exp[s]}) begin
+              fail($sformatf(
+                   "tile non-finite flag %0d, expected %0d", fill_done_nonfinite[0], kv_nf_exp[s]));
+            end
+          end
+          kv_busy[s] = 0;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Fill requests: one driver process per stream takes commands from its
+  // queue, waits until the buffer is free (unless told not to), builds the
+  // expected image and sends the fill
+  typedef struct {
+    int b;
+    int kv_head;
+    longint unsigned block;
+    longint unsigned tile;
+    bit no_wait;
+  } fill_cmd_t;
+
+  fill_cmd_t q_cmds[$];
+  fill_cmd_t kv_cmds[$];
+  bit stop_issuing = 0;
+  bit fill_port_busy = 0;
+
+  task automatic send_fill(logic [1:0] kind, fill_cmd_t cmd);
+    while (fill_port_busy) @(negedge clk);
+    fill_port_busy = 1;
+    fill_kind = kind;
+    fill_buf = 2'(cmd.b);
+    fill_kv_head = 16'(cmd.kv_head);
+    fill_block = 32'(cmd.block);
+    fill_tile = 28'(cmd.tile);
+    fill_epoch = kind == 0 ? q_epoch[cmd.b] : kv_epoch[cmd.b];
+    fill_valid = 1;
+    @(posedge clk);
+    while (!fill_ready) @(posedge clk);
+    @(negedge clk);
+    fill_valid = 0;
+    fill_port_busy = 0;
+    fills_issued++;
+  endtask
+
+  initial begin : q_driver
+    fill_cmd_t cmd;
+    forever begin
+      @(negedge clk);
+      if (q_cmds.size() != 0) begin
+        cmd = q_cmds.pop_front();
+        while (q_busy[cmd.b] && !cmd.no_wait && !stop_issuing) @(negedge clk);
+        if (!stop_issuing) begin
+          expect_q(cmd.b, cmd.kv_head, cmd.block);
+          q_busy[cmd.b] = 1;
+          send_fill(2'd0, cmd);
+        end
+      end
+    end
+  end
+
+  initial begin : kv_driver
+    fill_cmd_t cmd;
+    forever begin
+      @(negedge clk);
+      if (kv_cmds.size() != 0) begin
+        cmd = kv_cmds.pop_front();
+        while (kv_busy[cmd.b] && !cmd.no_wait && !stop_issuing) @(negedge clk);
+        if (!stop_issuing) begin
+          expect_kv(cmd.b, cmd.kv_head, cmd.block, cmd.tile);
+          kv_busy[cmd.b] = 1;
+          send_fill(2'd1, cmd);
+        end
+      end
+    end
+  end
+
+  function automatic void queue_q(int kv_lo, int kv_hi, longint unsigned block_lo,
+                                  longint unsigned block_hi);
+    int n = 0;
+    for (int h = kv_lo; h < kv_hi; h++) begin
+      for (longint unsigned blk = block_lo; blk < block_hi; blk++) begin
+        q_cmds.push_back('{b: n % 2, kv_head: h, block: blk, tile: 0, no_wait: 0});
+        n++;
+      end
+    end
+  endfunction
+
+  function automatic void queue_kv(int kv_lo, int kv_hi, longint unsigned block,
+                                   longint unsigned tile_lo, longint unsigned tile_hi);
+    int n = 0;
+    for (int h = kv_lo; h < kv_hi; h++) begin
+      for (longint unsigned t = tile_lo; t < tile_hi; t++) begin
+        kv_cmds.push_back('{b: n % 4, kv_head: h, block: block, tile: t, no_wait: 0});
+        n++;
+      end
+    end
+  endfunction
+
+  task automatic wait_quiet();
+    int guard = 0;
+    while ((q_cmds.size() != 0 || kv_cmds.size() != 0 || fill_port_busy || q_busy[0] || q_busy[1] ||
+            kv_busy[0] || kv_busy[1] || kv_busy[2] || kv_busy[3] || fills_done != fills_issued || !rd_idle) &&
+           guard < 400000) begin
+      @(negedge clk);
+      guard++;
+    end
+    checks++;
+    if (guard >= 400000) begin
+      fail($sformatf("read DMA not idle: %0d of %0d fills done", fills_done, fills_issued));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Descriptor fetches: two beats from the address, last on the second
+  longint unsigned dsc_expect[$];
+  int dsc_beat = 0;
+  int dsc_done = 0;
+  bit dsc_expect_err = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dsc_rsp) begin
+      automatic longint unsigned at;
+      checks++;
+      if (dsc_expect.size() == 0) begin
+        fail("descriptor beat nobody asked for");
+      end else begin
+        at = dsc_expect[0] + 64 * dsc_beat;
+        if (dsc_rsp_err !== (mem_resp(at) != 2'b00))
+          fail($sformatf("descriptor error flag %0d at %h", dsc_rsp_err, at));
+        else if (!dsc_rsp_err && dsc_rsp_data !== mem_beat(at))
+          fail($sformatf("descriptor beat at %h differs", at));
+        if (dsc_rsp_last !== (dsc_beat == 1)) fail("descriptor last flag");
+        dsc_beat++;
+        if (dsc_beat == 2) begin
+          void'(dsc_expect.pop_front());
+          dsc_beat = 0;
+          dsc_done++;
+        end
+      end
+    end
+  end
+
+  task automatic fetch_descriptor(longint unsigned at);
+    dsc_req_addr  = 40'(at);
+    dsc_req_valid = 1;
+    dsc_expect.push_back(at);
+    @(posedge clk);
+    while (!dsc_req_ready) @(posedge clk);
+    @(negedge clk);
+    dsc_req_valid = 0;
+  endtask
+
+  int dsc_to_send = 0;
+  bit dsc_driving = 0;
+
+  initial begin : descriptor_driver
+    int pause;
+    forever begin
+      @(negedge clk);
+      if (dsc_to_send > 0 && !stop_issuing) begin
+        dsc_driving = 1;
+        pause = $urandom_range(300);
+        while (pause > 0 && !stop_issuing) begin
+          @(negedge clk);
+          pause--;
+        end
+        if (!stop_issuing) begin
+          fetch_descriptor(64'h00_4000_0000 + 128 * $urandom_range(4095));
+          dsc_to_send--;
+        end
+        dsc_driving = 0;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Job frame
+  task automatic start_job();
+    job_desc   = make_desc();
+    job_active = 1;
+    job_start  = 1;
+    @(negedge clk);
+    job_start = 0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic end_job();
+    wait_quiet();
+    job_active = 0;
+    job_abort  = 0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Rows just past the valid ones of head 0, which no beat may touch
+  task automatic forbid_tails();
+    longint unsigned q_row = q_base + len_q * q_rs;
+    longint unsigned k_row = k_base + len_k * k_rs;
+    longint unsigned v_row = v_base + len_k * v_rs;
+    forbid_lo[0] = (q_row + 63) & ~64'd63;
+    forbid_hi[0] = q_row + 2 * d;
+    forbid_lo[1] = (k_row + 63) & ~64'd63;
+    forbid_hi[1] = k_row + 2 * d;
+    forbid_lo[2] = (v_row + 63) & ~64'd63;
+    forbid_hi[2] = v_row + 2 * d;
+  endtask
+
+  // One job: every Q block and K/V tile of the heads, with descriptor
+  // fetches in between
+  task automatic run_job(string name, int descriptors);
+    longint unsigned blocks = (len_q + q_rows_per_head() - 1) / q_rows_per_head();
+    int errors_at_start = errors;
+    int done_before = fills_done;
+    start_job();
+    queue_q(0, kv_heads, 0, blocks);
+    queue_kv(0, kv_heads, 0, 0, key_blocks());
+    dsc_to_send = descriptors;
+    while (dsc_to_send != 0) @(negedge clk);
+    end_job();
+    $display("job %s: %0d fills, %0d errors", name, fills_done - done_before,
+             errors - errors_at_start);
+  endtask
+
+  // ------------------------------------------------------------------------
+  initial begin
+    clear_faults();
+    // Reset falls after time 0 so that every flop sees it
+    #1 rst_n = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      q_epoch[b]  = 4'(b);
+      q_busy[b]   = 0;
+      q_exempt[b] = 0;
+    end
+    for (int s = 0; s < 4; s++) begin
+      kv_epoch[s]  = 4'(3 * s);
+      kv_busy[s]   = 0;
+      kv_exempt[s] = 0;
+    end
+    for (int b = 0; b < 2; b++)
+    for (int r = 0; r < 128; r++) for (int c = 0; c < 8; c++) q_mask[b][r][c] = 0;
+    for (int s = 0; s < 4; s++) for (int w = 0; w < 512; w++) kv_mask[s][w] = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (4) @(negedge clk);
+
+    // Head-major, aligned, ragged tails, G = 1, poisoned values
+    d = 128;
+    group = 1;
+    kv_heads = 2;
+    len_q = 300;
+    len_k = 70;
+    bias = 0;
+    q_rs = 256;
+    q_hs = 256 * 320;
+    k_rs = 256;
+    k_hs = 256 * 80;
+    v_rs = 256;
+    v_hs = 256 * 80;
+    q_base = 64'h12_3400_0000;
+    k_base = 64'h22_0000_0000;
+    v_base = 64'h23_0000_0000;
+    b_base = 0;
+    b_hs = 0;
+    forbid_tails();
+    poison_addr[0]  = q_base + 1 * q_hs + 37 * q_rs + 2 * 100;
+    poison_value[0] = 16'h7F80;
+    poison_addr[1]  = k_base + 20 * k_rs + 2 * 3;
+    poison_value[1] = 16'hFFC1;
+    poison_addr[2]  = v_base + 1 * v_hs + 75 * v_rs;
+    poison_value[2] = 16'h7F80;
+    run_job("head-major d=128 G=1", 6);
+
+    // Strided heads, bias, G = 2, 16-byte aligned bases
+    clear_faults();
+    d = 64;
+    group = 2;
+    kv_heads = 2;
+    len_q = 100;
+    len_k = 50;
+    bias = 1;
+    q_rs = 4 * 128;
+    q_hs = 128;
+    k_rs = 2 * 128;
+    k_hs = 128;
+    v_rs = 2 * 128 + 64;
+    v_hs = 128;
+    q_base = 64'h31_0000_0F10;
+    k_base = 64'h32_0000_0FD0;
+    v_base = 64'h33_0000_0FF0;
+    b_base = 64'h34_0000_0FC0;
+    b_hs = 512 * 8 * 4;
+    run_job("strided d=64 G=2 bias", 4);
+
+    // Rows of 96 bytes across page boundaries, G = 8
+    clear_faults();
+    d = 48;
+    group = 8;
+    kv_heads = 1;
+    len_q = 21;
+    len_k = 33;
+    bias = 1;
+    q_rs = 96;
+    q_hs = 96 * 40;
+    k_rs = 96;
+    k_hs = 96 * 40;
+    v_rs = 96;
+    v_hs = 96 * 40;
+    q_base = 64'h41_0000_0FF0;
+    k_base = 64'h42_0000_0FE0;
+    v_base = 64'h43_0000_0F90;
+    b_base = 64'h44_0000_0000;
+    b_hs = 512 * 3;
+    forbid_tails();
+    run_job("d=48 G=8 page crossings", 3);
+
+    // d = 96, G = 4, strided K, bias
+    clear_faults();
+    d = 96;
+    group = 4;
+    kv_heads = 1;
+    len_q = 64;
+    len_k = 200;
+    bias = 1;
+    q_rs = 192;
+    q_hs = 192 * 70;
+    k_rs = 256;
+    k_hs = 256 * 210;
+    v_rs = 192;
+    v_hs = 192 * 210;
+    q_base = 64'h51_0000_0030;
+    k_base = 64'h52_0000_0010;
+    v_base = 64'h53_0000_0FA0;
+    b_base = 64'h54_0000_0040;
+    b_hs = 512 * 13 * 2;
+    forbid_tails();
+    run_job("d=96 G=4 strided K", 2);
+
+    // d = 112 and d = 32
+    clear_faults();
+    d = 112;
+    group = 2;
+    kv_heads = 1;
+    len_q = 70;
+    len_k = 47;
+    bias = 0;
+    q_rs = 224;
+    q_hs = 224 * 80;
+    k_rs = 224;
+    k_hs = 224 * 60;
+    v_rs = 224;
+    v_hs = 224 * 60;
+    q_base = 64'h61_0000_0E50;
+    k_base = 64'h62_0000_0FF0;
+    v_base = 64'h63_0000_0F10;
+    forbid_tails();
+    run_job("d=112 G=2", 2);
+
+    clear_faults();
+    d = 32;
+    group = 1;
+    kv_heads = 1;
+    len_q = 1000;
+    len_k = 16;
+    q_rs = 64;
+    q_hs = 64 * 1100;
+    k_rs = 64;
+    k_hs = 64 * 20;
+    v_rs = 64;
+    v_hs = 64 * 20;
+    q_base = 64'h71_0000_0000;
+    k_base = 64'h72_0000_0000;
+    v_base = 64'h73_0000_0000;
+    forbid_tails();
+    run_job("d=32 long Q", 2);
+
+    reset_in_traffic();
+    epoch_change();
+    read_errors(2'b10);
+    read_errors(2'b11);
+    bandwidth();
+
+    $display(
+        "covered: %0d chained bursts, %0d bursts ending at a page, %0d units from the carry, %0d beats holding two units, %0d interleaved beats",
+        cover_chained, cover_split, cover_carry, cover_held, cover_interleave);
+    checks++;
+    if (cover_chained == 0 || cover_carry == 0 || cover_held == 0 || cover_interleave == 0)
+      fail("a case was not covered");
+    if (slave_errors != 0)
+      fail($sformatf("%0d beats read where the engine must not read", slave_errors));
+    $display("%0d fills, %0d stale completions, %0d scratchpad words written", fills_done,
+             stale_dones, words_written);
+    if (errors == 0 && checks > 0) $display("PASS rdma_fill: %0d checks", checks);
+    else $display("FAIL rdma_fill: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+  // ------------------------------------------------------------------------
+  // Epoch moves on while a fill's reads are outstanding: its beats must not
+  // be written, and a new fill of the same buffer lands intact
+  task automatic epoch_change();
+    clear_faults();
+    d = 128;
+    group = 2;
+    kv_heads = 1;
+    len_q = 256;
+    len_k = 256;
+    bias = 0;
+    q_rs = 256;
+    q_hs = 256 * 300;
+    k_rs = 256;
+    k_hs = 256 * 300;
+    v_rs = 256;
+    v_hs = 256 * 300;
+    q_base = 64'h81_0000_0000;
+    k_base = 64'h82_0000_0000;
+    v_base = 64'h83_0000_0000;
+    start_job();
+    for (int round = 0; round < 4; round++) begin
+      int s = round % 4;
+      int b = round % 2;
+      kv_cmds.push_back('{b: s, kv_head: 0, block: 0, tile: round, no_wait: 0});
+      q_cmds.push_back('{b: b, kv_head: 0, block: round % 2, tile: 0, no_wait: 0});
+      while (kv_cmds.size() != 0 || q_cmds.size() != 0 || fill_port_busy) @(negedge clk);
+      repeat (120 + 40 * round) @(negedge clk);
+
+      // Move both epochs on; a write already formed may still land once
+      kv_epoch[s]  = kv_epoch[s] + 1;
+      q_epoch[b]   = q_epoch[b] + 1;
+      kv_exempt[s] = (dw_valid && dw_region == RegionKv && dw_buf == 2'(s)) ? 1 : 0;
+      q_exempt[b]  = (dw_valid && dw_region == RegionQ && dw_buf[0] == 1'(b)) ? 1 : 0;
+      kv_cmds.push_back('{b: s, kv_head: 0, block: 0, tile: 8 + round, no_wait: 1});
+      q_cmds.push_back('{b: b, kv_head: 0, block: 1 - round % 2, tile: 0, no_wait: 1});
+      wait_quiet();
+    end
+    end_job();
+    checks++;
+    if (stale_dones != 8) fail($sformatf("%0d stale completions, expected 8", stale_dones));
+    $display("epoch changes: %0d stale completions", stale_dones);
+  endtask
+
+  // SLVERR or DECERR in one K tile: rd_err with the failing burst's address,
+  // no further fill reads, every fill answered, then idle
+  task automatic read_errors(logic [1:0] kind);
+    longint unsigned bad;
+    int err_at = 0;
+    int reads_after = 0;
+    int bursts_at;
+    clear_faults();
+    d = 128;
+    group = 1;
+    kv_heads = 1;
+    len_q = 128;
+    len_k = 160;
+    bias = 0;
+    q_rs = 256;
+    q_hs = 256 * 200;
+    k_rs = 256;
+    k_hs = 256 * 200;
+    v_rs = 256;
+    v_hs = 256 * 200;
+    q_base = 64'h91_0000_0000;
+    k_base = 64'h92_0000_0000;
+    v_base = 64'h93_0000_0000;
+    bad = k_base + 16 * 3 * k_rs + 5 * k_rs;
+    if (kind == 2'b10) begin
+      slverr_lo = bad;
+      slverr_hi = bad + 64;
+    end else begin
+      decerr_lo = bad;
+      decerr_hi = bad + 64;
+    end
+    image_checks = 0;
+    start_job();
+    queue_q(0, 1, 0, 1);
+    queue_kv(0, 1, 0, 0, 10);
+    begin
+      begin
+        @(posedge clk);
+        while (!rd_err && cycle < 200000) @(posedge clk);
+        err_at = int'(cycle);
+        checks++;
+        if (bad < rd_err_addr || bad >= rd_err_addr + 4096 || rd_err_addr[5:0] != 0) begin
+          fail($sformatf("rd_err address %h does not name the burst holding %h", rd_err_addr, bad));
+        end
+        // Reads formed before the stop took effect may still appear
+        repeat (3) @(negedge clk);
+        bursts_at = ar_new;
+        job_abort = 1;
+        stop_issuing = 1;
+        q_cmds.delete();
+        kv_cmds.delete();
+      end
+    end
+    wait_quiet();
+    reads_after = ar_new - bursts_at;
+    checks++;
+    if (err_at == 0) fail("no rd_err for a failing read");
+    if (reads_after != 0) fail($sformatf("%0d reads issued after the error", reads_after));
+    // Busy flags of fills answered while stopped
+    for (int b = 0; b < 2; b++) q_busy[b] = 0;
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    stop_issuing = 0;
+    image_checks = 1;
+    end_job();
+    $display("read error %b: rd_err at cycle %0d, address %h", kind, err_at, rd_err_addr);
+  endtask
+
+  // Reset with fills and descriptor reads in flight, a descriptor request in
+  // the first cycle after it, then a clean job
+  task automatic reset_in_traffic();
+    int dsc_before;
+    clear_faults();
+    d = 128;
+    group = 2;
+    kv_heads = 1;
+    len_q = 256;
+    len_k = 256;
+    bias = 0;
+    q_rs = 256;
+    q_hs = 256 * 300;
+    k_rs = 256;
+    k_hs = 256 * 300;
+    v_rs = 256;
+    v_hs = 256 * 300;
+    q_base = 64'hB1_0000_0000;
+    k_base = 64'hB2_0000_0000;
+    v_base = 64'hB3_0000_0000;
+    start_job();
+    queue_q(0, 1, 0, 2);
+    queue_kv(0, 1, 0, 0, 8);
+    dsc_to_send = 3;
+    repeat (350) @(negedge clk);
+    stop_issuing = 1;
+    q_cmds.delete();
+    kv_cmds.delete();
+    while (fill_port_busy || dsc_driving) @(negedge clk);
+    rst_n = 0;
+    job_active = 0;
+    repeat (3) @(negedge clk);
+    for (int b = 0; b < 2; b++) q_busy[b] = 0;
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    fills_done = fills_issued;
+    dsc_expect.delete();
+    dsc_beat = 0;
+    dsc_to_send = 0;
+    stop_issuing = 0;
+    rst_n = 1;
+    dsc_before = dsc_done;
+    fetch_descriptor(64'h00_4000_0000 + 128 * 77);
+    repeat (400) @(negedge clk);
+    checks++;
+    if (dsc_done != dsc_before + 1) fail("descriptor asked for right after reset not answered");
+    checks++;
+    if (!rd_idle) fail("read DMA not idle after reset and one descriptor");
+    run_job("after reset", 1);
+  endtask
+
+  // Sustained bandwidth of a head-major d = 128 K/V stream, no stalls
+  task automatic bandwidth();
+    longint start_cycle;
+    longint cycles;
+    int tiles = 64;
+    clear_faults();
+    ar_stall_pct = 0;
+    r_gap_pct = 0;
+    jitter = 0;
+    dw_stall_pct = 0;
+    d = 128;
+    group = 1;
+    kv_heads = 1;
+    len_q = 128;
+    len_k = 16 * tiles;
+    bias = 0;
+    k_rs = 256;
+    k_hs = 256 * 16 * tiles;
+    v_rs = 256;
+    v_hs = 256 * 16 * tiles;
+    k_base = 64'hA2_0000_0000;
+    v_base = 64'hA3_0000_0000;
+    start_job();
+    start_cycle = cycle;
+    queue_kv(0, 1, 0, 0, tiles);
+    wait_quiet();
+    cycles = cycle - start_cycle;
+    end_job();
+    $display(
+        "bandwidth: %0d K/V tiles of 8 KiB in %0d cycles, %0.1f bytes per cycle (%0.1f%% of 64)",
+        tiles, cycles, real'(tiles * 8192) / real'(cycles),
+        100.0 * real'(tiles * 8192) / real'(cycles) / 64.0);
+  endtask
+
+endmodule

@@ -1,0 +1,1113 @@
+// Scratchpad under traffic on every port, against a scoreboard built from the
+// word layouts of the Unit interfaces section
+module tb_spad_traffic;
+
+  localparam int RdLat = 3;
+  localparam int RsLat = 2;
+  localparam int Word = 256;
+  localparam int Groups = 9;
+  localparam logic [1:0] RegionQ = 2'd0;
+  localparam logic [1:0] RegionKv = 2'd1;
+  localparam logic [1:0] RegionO = 2'd2;
+  localparam logic [1:0] RegionRs = 2'd3;
+
+  // Flip states of a stored word
+  localparam int Clean = 0;
+  localparam int Fixable = 1;
+  localparam int Broken = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic eng_clear = 1'b0;
+  logic [31:0] scrub_interval = 32'd0;
+  logic init_busy;
+  logic q_rd_en = 1'b0;
+  logic q_rd_buf = 1'b0;
+  logic [7:0] q_rd_addr = '0;
+  logic q_rd_gnt;
+  logic [1023:0] q_rd_data;
+  logic k_rd_en = 1'b0;
+  logic [1:0] k_rd_slot = '0;
+  logic [7:0] k_rd_pair = '0;
+  logic k_rd_gnt;
+  logic [511:0] k_rd_data;
+  logic v_rd_en = 1'b0;
+  logic [1:0] v_rd_slot = '0;
+  logic [7:0] v_rd_pair = '0;
+  logic v_rd_gnt;
+  logic [511:0] v_rd_data;
+  logic o_rd_en = 1'b0;
+  logic [1:0] o_rd_bank = '0;
+  logic [7:0] o_rd_addr = '0;
+  logic o_rd_gnt;
+  logic [2047:0] o_rd_data;
+  logic o_wr_en = 1'b0;
+  logic [1:0] o_wr_bank = '0;
+  logic [7:0] o_wr_addr = '0;
+  logic [2047:0] o_wr_data = '0;
+  logic n_rd_en = 1'b0;
+  logic [1:0] n_rd_bank = '0;
+  logic [7:0] n_rd_addr = '0;
+  logic n_rd_gnt;
+  logic [2047:0] n_rd_data;
+  logic rs_rd_en = 1'b0;
+  logic [1:0] rs_rd_copy = '0;
+  logic [6:0] rs_rd_row = '0;
+  logic rs_rd_gnt;
+  logic [63:0] rs_rd_ml;
+  logic rs_wr_en = 1'b0;
+  logic [1:0] rs_wr_copy = '0;
+  logic [6:0] rs_wr_row = '0;
+  logic [63:0] rs_wr_ml = '0;
+  logic n_rs_en = 1'b0;
+  logic [1:0] n_rs_copy = '0;
+  logic [6:0] n_rs_row = '0;
+  logic n_rs_gnt;
+  logic [63:0] n_rs_ml;
+  logic ca_rd_en = 1'b0;
+  logic [1:0] ca_rd_copy = '0;
+  logic [6:0] ca_rd_row = '0;
+  logic ca_rd_gnt;
+  logic [63:0] ca_rd_data;
+  logic ca_wr_en = 1'b0;
+  logic [1:0] ca_wr_copy = '0;
+  logic [6:0] ca_wr_row = '0;
+  logic [63:0] ca_wr_data = '0;
+  logic dw_valid = 1'b0;
+  logic dw_ready;
+  logic [1:0] dw_region = '0;
+  logic [1:0] dw_buf = '0;
+  logic [10:0] dw_addr = '0;
+  logic [511:0] dw_data = '0;
+  logic [5:0] spad_err_single;
+  logic spad_err_double;
+  logic [1:0] spad_err_region;
+  logic [15:0] spad_err_addr;
+  logic spad_uncorrectable;
+  logic spad_inj_arm = 1'b0;
+  logic [1:0] spad_inj_region = '0;
+  logic [15:0] spad_inj_addr = '0;
+  logic [4:0] spad_inj_group = '0;
+  logic [31:0] spad_inj_mask = '0;
+  logic spad_inj_done;
+
+  rzf_spad u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eng_clear         (eng_clear),
+      .scrub_interval    (scrub_interval),
+      .spad_init_busy    (init_busy),
+      .q_rd_en           (q_rd_en),
+      .q_rd_buf          (q_rd_buf),
+      .q_rd_addr         (q_rd_addr),
+      .q_rd_gnt          (q_rd_gnt),
+      .q_rd_data         (q_rd_data),
+      .k_rd_en           (k_rd_en),
+      .k_rd_slot         (k_rd_slot),
+      .k_rd_pair         (k_rd_pair),
+      .k_rd_gnt          (k_rd_gnt),
+      .k_rd_data         (k_rd_data),
+      .v_rd_en           (v_rd_en),
+      .v_rd_slot         (v_rd_slot),
+      .v_rd_pair         (v_rd_pair),
+      .v_rd_gnt          (v_rd_gnt),
+      .v_rd_data         (v_rd_data),
+      .o_rd_en           (o_rd_en),
+      .o_rd_bank         (o_rd_bank),
+      .o_rd_addr         (o_rd_addr),
+      .o_rd_gnt          (o_rd_gnt),
+      .o_rd_data         (o_rd_data),
+      .o_wr_en           (o_wr_en),
+      .o_wr_bank         (o_wr_bank),
+      .o_wr_addr         (o_wr_addr),
+      .o_wr_data         (o_wr_data),
+      .n_rd_en           (n_rd_en),
+      .n_rd_bank         (n_rd_bank),
+      .n_rd_addr         (n_rd_addr),
+      .n_rd_gnt          (n_rd_gnt),
+      .n_rd_data         (n_rd_data),
+      .rs_rd_en          (rs_rd_en),
+      .rs_rd_copy        (rs_rd_copy),
+      .rs_rd_row         (rs_rd_row),
+      .rs_rd_gnt         (rs_rd_gnt),
+      .rs_rd_ml          (rs_rd_ml),
+      .rs_wr_en          (rs_wr_en),
+      .rs_wr_copy        (rs_wr_copy),
+      .rs_wr_row         (rs_wr_row),
+      .rs_wr_ml          (rs_wr_ml),
+      .n_rs_en           (n_rs_en),
+      .n_rs_copy         (n_rs_copy),
+      .n_rs_row          (n_rs_row),
+      .n_rs_gnt          (n_rs_gnt),
+      .n_rs_ml           (n_rs_ml),
+      .ca_rd_en          (ca_rd_en),
+      .ca_rd_copy        (ca_rd_copy),
+      .ca_rd_row         (ca_rd_row),
+      .ca_rd_gnt         (ca_rd_gnt),
+      .ca_rd_data        (ca_rd_data),
+      .ca_wr_en          (ca_wr_en),
+      .ca_wr_copy        (ca_wr_copy),
+      .ca_wr_row         (ca_wr_row),
+      .ca_wr_data        (ca_wr_data),
+      .dw_valid          (dw_valid),
+      .dw_ready          (dw_ready),
+      .dw_region         (dw_region),
+      .dw_buf            (dw_buf),
+      .dw_addr           (dw_addr),
+      .dw_data           (dw_data),
+      .spad_err_single   (spad_err_single),
+      .spad_err_double   (spad_err_double),
+      .spad_err_region   (spad_err_region),
+      .spad_err_addr     (spad_err_addr),
+      .spad_uncorrectable(spad_uncorrectable),
+      .spad_inj_arm      (spad_inj_arm),
+      .spad_inj_region   (spad_inj_region),
+      .spad_inj_addr     (spad_inj_addr),
+      .spad_inj_group    (spad_inj_group),
+      .spad_inj_mask     (spad_inj_mask),
+      .spad_inj_done     (spad_inj_done)
+  );
+
+  // ------------------------------------------------------------------------
+  // Reference contents, logical layout
+  logic [Word-1:0] q_ref[2][128][8];
+  logic [Word-1:0] kv_ref[4][512];
+  logic [2047:0] o_ref[3][256];
+  logic [63:0] ml_ref[3][128];
+  logic [63:0] ca_ref[3][128];
+
+  // Flip state of every stored word, physical layout (word addresses as in
+  // the error report)
+  int q_flip[2][4][256];
+  int kv_flip[4][512];
+  int o_flip[3][8][256];
+  int ml_flip[3][128];
+  int ca_flip[3][128];
+
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic logic [Word-1:0] random_word();
+    logic [Word-1:0] word;
+    for (int i = 0; i < Word / 32; i++) word[32*i+:32] = $urandom;
+    return word;
+  endfunction
+
+  function automatic logic [63:0] random_pair64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Physical place of Q row r chunk c
+  function automatic int q_bank_of(int r, int c);
+    return (r + c) % 4;
+  endfunction
+
+  function automatic int q_addr_of(int r, int c);
+    return 8 * (r / 4) + c;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Injection bookkeeping
+  bit inj_pending = 0;
+  int inj_kind = Clean;
+  logic [1:0] inj_region_ref;
+  int inj_word_ref;
+  int inj_applied = 0;
+
+  function automatic int apply_write_flip(logic [1:0] region, int word_address);
+    if (inj_pending && inj_region_ref == region && inj_word_ref == word_address) begin
+      inj_pending = 0;
+      inj_applied++;
+      return inj_kind;
+    end
+    return Clean;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Expected read data, by the cycle it becomes visible
+  typedef struct {
+    bit valid;
+    logic [2047:0] data;
+    logic [7:0] skip;  // 256-bit parts not compared (uncorrectable words)
+  } expect_t;
+
+  expect_t q_expect[8];
+  expect_t k_expect[8];
+  expect_t v_expect[8];
+  expect_t o_expect[8];
+  expect_t n_expect[8];
+  expect_t ml_expect[8];
+  expect_t st_expect[8];
+  expect_t ca_expect[8];
+
+  // Expected reports in the cycle they appear
+  int exp_single[8];
+  int exp_fixable[8];
+  int exp_double[8];
+
+  task automatic compare(string port, expect_t e, logic [2047:0] got, int parts);
+    if (!e.valid) return;
+    for (int p = 0; p < parts; p++) begin
+      if (e.skip[p]) continue;
+      checks++;
+      if (got[Word*p+:Word] !== e.data[Word*p+:Word]) begin
+        fail($sformatf(
+             "%s word %0d: got %h, expected %h", port, p, got[Word*p+:Word], e.data[Word*p+:Word]));
+      end
+    end
+  endtask
+
+  task automatic compare64(string port, expect_t e, logic [63:0] got);
+    if (!e.valid) return;
+    if (e.skip[0]) return;
+    checks++;
+    if (got !== e.data[63:0]) fail($sformatf("%s: got %h, expected %h", port, got, e.data[63:0]));
+  endtask
+
+  // Notes one read word of a given flip state for the report check
+  task automatic note_word(int slot, int state);
+    if (state == Fixable) exp_fixable[slot]++;
+    if (state == Broken) exp_double[slot]++;
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Traffic generator state
+  bit traffic = 0;
+  int rate = 90;
+  // Corrected-word reports: 0 exactly as predicted, 1 anything (the
+  // scrubber or an injection the testbench cannot time is at work)
+  int single_rule = 0;
+  bit random_inject = 0;
+  int wait_now[6];
+  int wait_max[6];
+  string wait_name[6] = '{"Q", "K", "V", "O", "drain", "DMA"};
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic new_dw();
+    dw_valid = 1'b1;
+    dw_data  = {random_word(), random_word()};
+    if (chance(50)) begin
+      int r = $urandom_range(127);
+      int c = 2 * $urandom_range(3);
+      dw_region = RegionQ;
+      dw_buf = 2'($urandom_range(1));
+      dw_addr = 11'(8 * r + c);
+    end else begin
+      dw_region = RegionKv;
+      dw_buf = 2'($urandom_range(3));
+      dw_addr = 11'($urandom_range(255));
+    end
+  endtask
+
+  // Grants of the cycle before, which decide whether a request is renewed
+  bit took_q = 0;
+  bit took_k = 0;
+  bit took_v = 0;
+  bit took_o = 0;
+  bit took_n = 0;
+  bit took_dw = 0;
+
+  task automatic drive_traffic();
+    if (!q_rd_en || took_q) begin
+      q_rd_en   = chance(rate);
+      q_rd_buf  = 1'($urandom_range(1));
+      q_rd_addr = 8'($urandom_range(255));
+    end
+    if (!k_rd_en || took_k) begin
+      k_rd_en   = chance(rate);
+      k_rd_slot = 2'($urandom_range(3));
+      k_rd_pair = 8'($urandom_range(255));
+    end
+    if (!v_rd_en || took_v) begin
+      v_rd_en   = chance(rate);
+      v_rd_slot = 2'($urandom_range(3));
+      v_rd_pair = 8'($urandom_range(255));
+    end
+    if (!o_rd_en || took_o) begin
+      o_rd_en   = chance(rate);
+      o_rd_bank = 2'($urandom_range(2));
+      o_rd_addr = 8'($urandom_range(255));
+    end
+    if (!n_rd_en || took_n) begin
+      n_rd_en   = chance(rate);
+      n_rd_bank = 2'($urandom_range(2));
+      n_rd_addr = 8'($urandom_range(255));
+    end
+    if (!dw_valid || took_dw) begin
+      dw_valid = 1'b0;
+      if (chance(rate)) new_dw();
+    end
+    o_wr_en   = chance(rate / 2);
+    o_wr_bank = 2'($urandom_range(2));
+    o_wr_addr = 8'($urandom_range(255));
+    for (int i = 0; i < 8; i++) o_wr_data[Word*i+:Word] = random_word();
+    rs_rd_en = chance(rate);
+    rs_rd_copy = 2'($urandom_range(2));
+    rs_rd_row = 7'($urandom_range(127));
+    n_rs_en = chance(rate);
+    n_rs_copy = 2'($urandom_range(2));
+    n_rs_row = 7'($urandom_range(127));
+    ca_rd_en = chance(rate);
+    ca_rd_copy = 2'($urandom_range(2));
+    ca_rd_row = 7'($urandom_range(127));
+    rs_wr_en = chance(rate);
+    rs_wr_copy = 2'($urandom_range(2));
+    rs_wr_row = chance(20) ? rs_rd_row : 7'($urandom_range(127));
+    rs_wr_ml = random_pair64();
+    ca_wr_en = chance(rate);
+    ca_wr_copy = 2'($urandom_range(2));
+    ca_wr_row = 7'($urandom_range(127));
+    ca_wr_data = random_pair64();
+  endtask
+
+  // Stops the traffic once the DMA write in hand has been taken
+  task automatic quiet();
+    rate = 0;
+    steps(8);
+    traffic = 0;
+    rate = 90;
+    q_rd_en = 0;
+    k_rd_en = 0;
+    v_rd_en = 0;
+    o_rd_en = 0;
+    n_rd_en = 0;
+    o_wr_en = 0;
+    rs_rd_en = 0;
+    n_rs_en = 0;
+    ca_rd_en = 0;
+    rs_wr_en = 0;
+    ca_wr_en = 0;
+    dw_valid = 0;
+  endtask
+
+  // ------------------------------------------------------------------------
+  // One cycle: check what is due, let the grants settle, record expectations
+  // and update the reference for the writes performed at the next edge.
+  task automatic account();
+    int due = int'((cycle + RdLat) % 8);
+    int due_rs = int'((cycle + RsLat) % 8);
+    int waits[6];
+    logic [1:0] rs_region = RegionRs;
+
+    // Waits, as the requesters see them
+    waits = '{
+        int'(q_rd_en && !q_rd_gnt),
+        int'(k_rd_en && !k_rd_gnt),
+        int'(v_rd_en && !v_rd_gnt),
+        int'(o_rd_en && !o_rd_gnt && !(o_wr_en && o_wr_bank == o_rd_bank)),
+        int'(
+        n_rd_en
+        && !
+        n_rd_gnt
+        && !(
+        o_wr_en && o_wr_bank == n_rd_bank
+        ) && !(
+        o_rd_en && o_rd_bank == n_rd_bank
+        )
+        ),
+        int'(
+        dw_valid
+        && !
+        dw_ready
+        && !(
+        dw_region
+        ==
+        RegionQ
+        ?
+        (q_rd_en && q_rd_buf == dw_buf[0])
+        : (
+        (k_rd_en && k_rd_slot == dw_buf) || (v_rd_en && v_rd_slot == dw_buf)
+        )
+        )
+        )
+    };
+    for (int i = 0; i < 6; i++) begin
+      wait_now[i] = waits[i] ? wait_now[i] + 1 : 0;
+      if (wait_now[i] > wait_max[i]) wait_max[i] = wait_now[i];
+    end
+    took_q = q_rd_gnt;
+    took_k = k_rd_gnt;
+    took_v = v_rd_gnt;
+    took_o = o_rd_gnt;
+    took_n = n_rd_gnt;
+    took_dw = dw_valid && dw_ready;
+
+    q_expect[due] = '{valid: 0, data: '0, skip: '0};
+    k_expect[due] = '{valid: 0, data: '0, skip: '0};
+    v_expect[due] = '{valid: 0, data: '0, skip: '0};
+    o_expect[due] = '{valid: 0, data: '0, skip: '0};
+    n_expect[due] = '{valid: 0, data: '0, skip: '0};
+    ml_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
+    st_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
+    ca_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
+
+    // Reads granted this cycle (banks report at RdLat - 1, the file at RsLat)
+    if (q_rd_gnt) begin
+      int g = q_rd_addr / 8;
+      int c = q_rd_addr % 8;
+      q_expect[due].valid = 1;
+      for (int i = 0; i < 4; i++) begin
+        int state = q_flip[q_rd_buf][q_bank_of(4*g+i, c)][q_rd_addr];
+        q_expect[due].data[Word*i+:Word] = q_ref[q_rd_buf][4*g+i][c];
+        q_expect[due].skip[i] = state == Broken;
+        note_word(due, state);
+      end
+    end
+    if (k_rd_gnt) begin
+      k_expect[due].valid = 1;
+      for (int i = 0; i < 2; i++) begin
+        int state = kv_flip[k_rd_slot][2*k_rd_pair+i];
+        k_expect[due].data[Word*i+:Word] = kv_ref[k_rd_slot][2*k_rd_pair+i];
+        k_expect[due].skip[i] = state == Broken;
+        note_word(due, state);
+      end
+    end
+    if (v_rd_gnt) begin
+      v_expect[due].valid = 1;
+      for (int i = 0; i < 2; i++) begin
+        int state = kv_flip[v_rd_slot][2*v_rd_pair+i];
+        v_expect[due].data[Word*i+:Word] = kv_ref[v_rd_slot][2*v_rd_pair+i];
+        v_expect[due].skip[i] = state == Broken;
+        note_word(due, state);
+      end
+    end
+    if (o_rd_gnt) begin
+      o_expect[due].valid = 1;
+      o_expect[due].data  = o_ref[o_rd_bank][o_rd_addr];
+      for (int i = 0; i < 8; i++) begin
+        o_expect[due].skip[i] = o_flip[o_rd_bank][i][o_rd_addr] == Broken;
+        note_word(due, o_flip[o_rd_bank][i][o_rd_addr]);
+      end
+    end
+    if (n_rd_gnt) begin
+      n_expect[due].valid = 1;
+      n_expect[due].data  = n_rd_bank < 3 ? o_ref[n_rd_bank][n_rd_addr] : '0;
+      for (int i = 0; i < 8; i++) begin
+        n_expect[due].skip[i] = o_flip[n_rd_bank][i][n_rd_addr] == Broken;
+        note_word(due, o_flip[n_rd_bank][i][n_rd_addr]);
+      end
+    end
+    if (rs_rd_en) begin
+      ml_expect[due_rs] = '{valid: 1, data: {1984'b0, ml_ref[rs_rd_copy][rs_rd_row]}, skip: '0};
+      ml_expect[due_rs].skip[0] = ml_flip[rs_rd_copy][rs_rd_row] == Broken;
+      note_word(due, ml_flip[rs_rd_copy][rs_rd_row]);
+    end
+    if (n_rs_en) begin
+      st_expect[due_rs] = '{valid: 1, data: {1984'b0, ml_ref[n_rs_copy][n_rs_row]}, skip: '0};
+      st_expect[due_rs].skip[0] = ml_flip[n_rs_copy][n_rs_row] == Broken;
+      note_word(due, ml_flip[n_rs_copy][n_rs_row]);
+    end
+    if (ca_rd_en) begin
+      ca_expect[due_rs] = '{valid: 1, data: {1984'b0, ca_ref[ca_rd_copy][ca_rd_row]}, skip: '0};
+      ca_expect[due_rs].skip[0] = ca_flip[ca_rd_copy][ca_rd_row] == Broken;
+      note_word(due, ca_flip[ca_rd_copy][ca_rd_row]);
+    end
+
+    // Writes performed at the coming edge
+    if (dw_valid && dw_ready) begin
+      if (dw_region == RegionQ) begin
+        int r = dw_addr[9:3];
+        int c = dw_addr[2:0];
+        for (int i = 0; i < 2; i++) begin
+          int bank = q_bank_of(r, c + i);
+          int addr = q_addr_of(r, c + i);
+          q_ref[dw_buf[0]][r][c+i] = dw_data[Word*i+:Word];
+          q_flip[dw_buf[0]][bank][addr] =
+              apply_write_flip(RegionQ, (dw_buf[0] << 10) | (bank << 8) | addr);
+        end
+      end else begin
+        for (int i = 0; i < 2; i++) begin
+          int w = 2 * dw_addr[7:0] + i;
+          kv_ref[dw_buf][w]  = dw_data[Word*i+:Word];
+          kv_flip[dw_buf][w] = apply_write_flip(RegionKv, (dw_buf << 9) | w);
+        end
+      end
+    end
+    if (o_wr_en) begin
+      o_ref[o_wr_bank][o_wr_addr] = o_wr_data;
+      for (int e = 0; e < 8; e++) begin
+        o_flip[o_wr_bank][e][o_wr_addr] =
+            apply_write_flip(RegionO, (o_wr_bank << 11) | (e << 8) | o_wr_addr);
+      end
+    end
+    if (rs_wr_en) begin
+      ml_ref[rs_wr_copy][rs_wr_row] = rs_wr_ml;
+      ml_flip[rs_wr_copy][rs_wr_row] =
+          apply_write_flip(rs_region, (rs_wr_copy << 8) | (rs_wr_row << 1));
+    end
+    if (ca_wr_en) begin
+      ca_ref[ca_wr_copy][ca_wr_row] = ca_wr_data;
+      ca_flip[ca_wr_copy][ca_wr_row] =
+          apply_write_flip(rs_region, (ca_wr_copy << 8) | (ca_wr_row << 1) | 1);
+    end
+  endtask
+
+  // Outputs of this cycle against what was expected for it
+  task automatic check_outputs();
+    int slot = int'(cycle % 8);
+    compare("Q read", q_expect[slot], {1024'b0, q_rd_data}, 4);
+    compare("K read", k_expect[slot], {1536'b0, k_rd_data}, 2);
+    compare("V read", v_expect[slot], {1536'b0, v_rd_data}, 2);
+    compare("O read", o_expect[slot], o_rd_data, 8);
+    compare("drain read", n_expect[slot], n_rd_data, 8);
+    compare64("ML read", ml_expect[slot], rs_rd_ml);
+    compare64("state read", st_expect[slot], n_rs_ml);
+    compare64("CA read", ca_expect[slot], ca_rd_data);
+    q_expect[slot].valid  = 0;
+    k_expect[slot].valid  = 0;
+    v_expect[slot].valid  = 0;
+    o_expect[slot].valid  = 0;
+    n_expect[slot].valid  = 0;
+    ml_expect[slot].valid = 0;
+    st_expect[slot].valid = 0;
+    ca_expect[slot].valid = 0;
+  endtask
+
+  // The report registered at the edge after the words came out of the banks
+  // or the register file
+  int report_single_total = 0;
+  int report_double_total = 0;
+
+  task automatic check_report();
+    int slot = int'(cycle % 8);
+    int doubles = exp_double[slot];
+    int fixable = exp_fixable[slot];
+    report_single_total += spad_err_single;
+    report_double_total += int'(spad_err_double);
+    checks++;
+    if (spad_err_double !== (doubles != 0)) begin
+      fail($sformatf("double report %0d with %0d broken words read", spad_err_double, doubles));
+    end
+    if (single_rule == 0 && spad_err_single != fixable) begin
+      fail($sformatf("%0d corrected words reported, %0d expected", spad_err_single, fixable));
+    end
+    exp_double[slot]  = 0;
+    exp_fixable[slot] = 0;
+  endtask
+
+  // Arms a correctable flip for a word of the DMA write now waiting
+  task automatic maybe_inject();
+    if (spad_inj_done) begin
+      spad_inj_arm = 0;
+      inj_pending  = 0;
+    end else if (!spad_inj_arm && !inj_pending && dw_valid) begin
+      logic [31:0] mask = mask_of(Fixable, $urandom_range(1, 4), $urandom_range(27));
+      if (dw_region == RegionKv) begin
+        arm(RegionKv, (dw_buf << 9) | (2 * dw_addr[7:0]) | $urandom_range(1), $urandom_range(8),
+            mask, Fixable);
+      end else begin
+        int r = dw_addr[9:3];
+        int c = dw_addr[2:0] + $urandom_range(1);
+        arm(RegionQ, (dw_buf[0] << 10) | (q_bank_of(r, c) << 8) | q_addr_of(r, c), $urandom_range(8
+            ), mask, Fixable);
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Scoreboard process: after each falling edge, check what is due and let
+  // the sequence below (or the traffic generator) drive; one time unit later
+  // record what the grants mean. The sequence changes inputs right at the
+  // falling edge, so everything it drives is seen by the accounting.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      check_outputs();
+      check_report();
+      if (traffic) drive_traffic();
+      if (random_inject) maybe_inject();
+      #1;
+      account();
+    end
+  end
+
+  task automatic steps(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Granted in the current cycle (valid two time units after the edge)
+  task automatic settle();
+    #2;
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Directed accesses (traffic off)
+  task automatic arm(logic [1:0] region, int word_address, int group, logic [31:0] mask, int kind);
+    spad_inj_arm = 1;
+    spad_inj_region = region;
+    spad_inj_addr = 16'(word_address);
+    spad_inj_group = 5'(group);
+    spad_inj_mask = mask;
+    inj_pending = 1;
+    inj_kind = kind;
+    inj_region_ref = region;
+    inj_word_ref = word_address;
+  endtask
+
+  task automatic disarm();
+    spad_inj_arm = 0;
+    inj_pending  = 0;
+  endtask
+
+  // One request held until it is granted, then dropped. Called right after
+  // a falling edge.
+  task automatic hold_until_granted(ref logic en, ref logic gnt);
+    int guard = 0;
+    en = 1;
+    settle();
+    while (!gnt && guard < 100) begin
+      @(negedge clk);
+      settle();
+      guard++;
+    end
+    if (!gnt) fail("directed request never granted");
+    @(negedge clk);
+    en = 0;
+  endtask
+
+  // Directed writes: the DMA write waits for its grant, the others are
+  // taken in the cycle they are made
+  task automatic dma_write(logic [1:0] region, int buf_index, int addr);
+    int guard = 0;
+    dw_valid = 1;
+    dw_region = region;
+    dw_buf = 2'(buf_index);
+    dw_addr = 11'(addr);
+    dw_data = {random_word(), random_word()};
+    settle();
+    while (!dw_ready && guard < 100) begin
+      @(negedge clk);
+      settle();
+      guard++;
+    end
+    @(negedge clk);
+    dw_valid = 0;
+  endtask
+
+  task automatic write_o(int bank, int addr);
+    o_wr_bank = 2'(bank);
+    o_wr_addr = 8'(addr);
+    for (int i = 0; i < 8; i++) o_wr_data[Word*i+:Word] = random_word();
+    o_wr_en = 1;
+    @(negedge clk);
+    o_wr_en = 0;
+  endtask
+
+  task automatic write_rs(int half, int copy, int row);
+    if (half == 0) begin
+      rs_wr_copy = 2'(copy);
+      rs_wr_row  = 7'(row);
+      rs_wr_ml   = random_pair64();
+      rs_wr_en   = 1;
+    end else begin
+      ca_wr_copy = 2'(copy);
+      ca_wr_row  = 7'(row);
+      ca_wr_data = random_pair64();
+      ca_wr_en   = 1;
+    end
+    @(negedge clk);
+    rs_wr_en = 0;
+    ca_wr_en = 0;
+  endtask
+
+  // Reports seen since the last clear, for the directed checks
+  int seen_single;
+  int seen_double;
+  int seen_uncorrectable;
+  logic [1:0] seen_region;
+  logic [15:0] seen_addr;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (spad_err_single != 0 || spad_err_double) begin
+        seen_region <= spad_err_region;
+        seen_addr   <= spad_err_addr;
+      end
+      seen_single <= seen_single + int'(spad_err_single);
+      seen_double <= seen_double + int'(spad_err_double);
+      seen_uncorrectable <= seen_uncorrectable + int'(spad_uncorrectable);
+    end
+  end
+
+  task automatic clear_seen();
+    @(negedge clk);
+    seen_single = 0;
+    seen_double = 0;
+    seen_uncorrectable = 0;
+  endtask
+
+  task automatic expect_seen(string what, int singles, int doubles, logic [1:0] region,
+                             int word_address);
+    checks++;
+    if (seen_single != singles || seen_double != doubles || seen_uncorrectable != doubles) begin
+      fail($sformatf(
+           "%s: %0d corrected and %0d uncorrectable reported (%0d raised), expected %0d and %0d",
+           what,
+           seen_single,
+           seen_double,
+           seen_uncorrectable,
+           singles,
+           doubles
+           ));
+    end else if ((singles || doubles) && (seen_region != region || seen_addr != 16'(word_address))) begin
+      fail($sformatf(
+           "%s: reported region %0d word %h, expected region %0d word %h",
+           what,
+           seen_region,
+           seen_addr,
+           region,
+           word_address
+           ));
+    end
+  endtask
+
+  // Masks: one bit, 2 to 4 adjacent bits (four codewords interleaved, so
+  // each bit lands in its own codeword) and two bits of one codeword
+  function automatic logic [31:0] mask_of(int kind, int width, int offset);
+    if (kind == Broken) return (32'h11 << offset);
+    return ((32'h1 << width) - 1) << offset;
+  endfunction
+
+  task automatic directed_region(logic [1:0] region, int kind, int width);
+    int group = $urandom_range(Groups - 1);
+    int offset = $urandom_range(32 - 5);
+    logic [31:0] mask = mask_of(kind, width, offset);
+    string what = $sformatf(
+        "region %0d %s x%0d group %0d",
+        region,
+        kind == Broken ? "double" : "correctable",
+        width,
+        group
+    );
+    int word_address;
+
+    case (region)
+      RegionQ: begin
+        int b = $urandom_range(1);
+        int r = $urandom_range(127);
+        int c = 2 * $urandom_range(3);
+        int bank = q_bank_of(r, c);
+        int addr = q_addr_of(r, c);
+        word_address = (b << 10) | (bank << 8) | addr;
+        arm(region, word_address, group, mask, kind);
+        dma_write(RegionQ, b, 8 * r + c);
+        steps(2);
+        disarm();
+        clear_seen();
+        q_rd_buf  = 1'(b);
+        q_rd_addr = 8'(addr);
+        hold_until_granted(q_rd_en, q_rd_gnt);
+        steps(6);
+        expect_seen({what, " first read"}, kind == Fixable, kind == Broken, region, word_address);
+        // A corrected word has been written back in the meantime
+        if (kind == Fixable) q_flip[b][bank][addr] = Clean;
+        clear_seen();
+        hold_until_granted(q_rd_en, q_rd_gnt);
+        steps(6);
+        expect_seen({what, " second read"}, 0, kind == Broken, region, word_address);
+        if (kind == Broken) dma_write(RegionQ, b, 8 * r + c);
+      end
+      RegionKv: begin
+        int s = $urandom_range(3);
+        int p = $urandom_range(255);
+        int w = 2 * p + $urandom_range(1);
+        word_address = (s << 9) | w;
+        arm(region, word_address, group, mask, kind);
+        dma_write(RegionKv, s, p);
+        steps(2);
+        disarm();
+        clear_seen();
+        if ($urandom_range(1)) begin
+          k_rd_slot = 2'(s);
+          k_rd_pair = 8'(p);
+          hold_until_granted(k_rd_en, k_rd_gnt);
+        end else begin
+          v_rd_slot = 2'(s);
+          v_rd_pair = 8'(p);
+          hold_until_granted(v_rd_en, v_rd_gnt);
+        end
+        steps(6);
+        expect_seen({what, " first read"}, kind == Fixable, kind == Broken, region, word_address);
+        if (kind == Fixable) kv_flip[s][w] = Clean;
+        clear_seen();
+        k_rd_slot = 2'(s);
+        k_rd_pair = 8'(p);
+        hold_until_granted(k_rd_en, k_rd_gnt);
+        steps(6);
+        expect_seen({what, " second read"}, 0, kind == Broken, region, word_address);
+        if (kind == Broken) dma_write(RegionKv, s, p);
+      end
+      RegionO: begin
+        int k = $urandom_range(2);
+        int a = $urandom_range(255);
+        int e = $urandom_range(7);
+        word_address = (k << 11) | (e << 8) | a;
+        arm(region, word_address, group, mask, kind);
+        write_o(k, a);
+        steps(2);
+        disarm();
+        // O words are not written back: both reads report
+        for (int pass = 0; pass < 2; pass++) begin
+          clear_seen();
+          if (pass == 0) begin
+            o_rd_bank = 2'(k);
+            o_rd_addr = 8'(a);
+            hold_until_granted(o_rd_en, o_rd_gnt);
+          end else begin
+            n_rd_bank = 2'(k);
+            n_rd_addr = 8'(a);
+            hold_until_granted(n_rd_en, n_rd_gnt);
+          end
+          steps(6);
+          expect_seen({what, pass ? " drain read" : " O read"}, kind == Fixable, kind == Broken,
+                      region, word_address);
+        end
+        write_o(k, a);
+      end
+      default: begin
+        int half = $urandom_range(1);
+        int copy = $urandom_range(2);
+        int row = $urandom_range(127);
+        // The file stores 72 bits, so only groups 0 to 2 exist there
+        group = $urandom_range(1);
+        word_address = (copy << 8) | (row << 1) | half;
+        arm(region, word_address, group, mask, kind);
+        write_rs(half, copy, row);
+        steps(2);
+        disarm();
+        clear_seen();
+        if (half) begin
+          ca_rd_copy = 2'(copy);
+          ca_rd_row  = 7'(row);
+          ca_rd_en   = 1;
+          @(negedge clk);
+          ca_rd_en = 0;
+        end else if ($urandom_range(1)) begin
+          rs_rd_copy = 2'(copy);
+          rs_rd_row  = 7'(row);
+          rs_rd_en   = 1;
+          @(negedge clk);
+          rs_rd_en = 0;
+        end else begin
+          n_rs_copy = 2'(copy);
+          n_rs_row  = 7'(row);
+          n_rs_en   = 1;
+          @(negedge clk);
+          n_rs_en = 0;
+        end
+        steps(6);
+        expect_seen({what, " read"}, kind == Fixable, kind == Broken, region, word_address);
+        write_rs(half, copy, row);
+      end
+    endcase
+    checks++;
+    if (inj_applied == 0) fail({what, ": the injection was never applied"});
+    inj_applied = 0;
+  endtask
+
+  // Plants a correctable error and waits for the scrubber to report and fix it
+  task automatic scrub_plant(logic [1:0] region);
+    int word_address;
+    int found = 0;
+    int limit = 9 * 256 * 8;
+    int bank;
+    int addr;
+    int b;
+    int r;
+    int c;
+    int s;
+    int p;
+    int k;
+    int e;
+    logic [31:0] mask = mask_of(Fixable, 1, $urandom_range(31));
+
+    scrub_interval = 0;
+    case (region)
+      RegionQ: begin
+        b = $urandom_range(1);
+        r = $urandom_range(127);
+        c = 2 * $urandom_range(3);
+        bank = q_bank_of(r, c);
+        addr = q_addr_of(r, c);
+        word_address = (b << 10) | (bank << 8) | addr;
+        arm(region, word_address, 0, mask, Fixable);
+        dma_write(RegionQ, b, 8 * r + c);
+      end
+      RegionKv: begin
+        s = $urandom_range(3);
+        p = $urandom_range(255);
+        word_address = (s << 9) | (2 * p + 1);
+        arm(region, word_address, 3, mask, Fixable);
+        dma_write(RegionKv, s, p);
+      end
+      default: begin
+        k = $urandom_range(2);
+        addr = $urandom_range(255);
+        e = $urandom_range(7);
+        word_address = (k << 11) | (e << 8) | addr;
+        arm(region, word_address, 8, mask, Fixable);
+        write_o(k, addr);
+      end
+    endcase
+    steps(2);
+    disarm();
+    clear_seen();
+    scrub_interval = 1;
+    for (int n = 0; n < limit && !found; n++) begin
+      @(negedge clk);
+      if (seen_single != 0) found = 1;
+    end
+    steps(8);
+    scrub_interval = 0;
+    steps(8);
+    checks++;
+    if (!found) begin
+      fail($sformatf("scrubber never reported the word planted in region %0d", region));
+      return;
+    end
+    expect_seen($sformatf("scrub of region %0d", region), 1, 0, region, word_address);
+
+    // Read it back: clean now
+    clear_seen();
+    case (region)
+      RegionQ: begin
+        q_flip[b][bank][addr] = Clean;
+        q_rd_buf = 1'(b);
+        q_rd_addr = 8'(addr);
+        hold_until_granted(q_rd_en, q_rd_gnt);
+      end
+      RegionKv: begin
+        kv_flip[s][2*p+1] = Clean;
+        v_rd_slot = 2'(s);
+        v_rd_pair = 8'(p);
+        hold_until_granted(v_rd_en, v_rd_gnt);
+      end
+      default: begin
+        o_flip[k][e][addr] = Clean;
+        o_rd_bank = 2'(k);
+        o_rd_addr = 8'(addr);
+        hold_until_granted(o_rd_en, o_rd_gnt);
+      end
+    endcase
+    steps(6);
+    expect_seen($sformatf("read after scrub of region %0d", region), 0, 0, region, word_address);
+  endtask
+
+  // ------------------------------------------------------------------------
+  initial begin
+    int directed;
+
+    directed = 0;
+    // Reset falls after time 0 so that every flop sees it
+    #1 rst_n = 1'b0;
+    for (int b = 0; b < 2; b++)
+    for (int r = 0; r < 128; r++) for (int c = 0; c < 8; c++) q_ref[b][r][c] = '0;
+    for (int s = 0; s < 4; s++) for (int w = 0; w < 512; w++) kv_ref[s][w] = '0;
+    for (int k = 0; k < 3; k++) for (int a = 0; a < 256; a++) o_ref[k][a] = '0;
+    for (int b = 0; b < 2; b++)
+    for (int j = 0; j < 4; j++) for (int a = 0; a < 256; a++) q_flip[b][j][a] = Clean;
+    for (int s = 0; s < 4; s++) for (int w = 0; w < 512; w++) kv_flip[s][w] = Clean;
+    for (int k = 0; k < 3; k++)
+    for (int e = 0; e < 8; e++) for (int a = 0; a < 256; a++) o_flip[k][e][a] = Clean;
+    for (int i = 0; i < 8; i++) begin
+      exp_fixable[i] = 0;
+      exp_double[i] = 0;
+      q_expect[i].valid = 0;
+      k_expect[i].valid = 0;
+      v_expect[i].valid = 0;
+      o_expect[i].valid = 0;
+      n_expect[i].valid = 0;
+      ml_expect[i].valid = 0;
+      st_expect[i].valid = 0;
+      ca_expect[i].valid = 0;
+    end
+    for (int i = 0; i < 6; i++) begin
+      wait_now[i] = 0;
+      wait_max[i] = 0;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    do @(negedge clk); while (init_busy);
+
+    // The row-state file is not swept: give every row a value first
+    for (int copy = 0; copy < 3; copy++) begin
+      for (int row = 0; row < 128; row++) begin
+        rs_wr_en   = 1;
+        rs_wr_copy = 2'(copy);
+        rs_wr_row  = 7'(row);
+        rs_wr_ml   = random_pair64();
+        ca_wr_en   = 1;
+        ca_wr_copy = 2'(copy);
+        ca_wr_row  = 7'(row);
+        ca_wr_data = random_pair64();
+        @(negedge clk);
+        ml_flip[copy][row] = Clean;
+        ca_flip[copy][row] = Clean;
+      end
+    end
+    rs_wr_en = 0;
+    ca_wr_en = 0;
+    @(negedge clk);
+
+    // Full-rate traffic, then with the scrubber at its fastest
+    traffic = 1;
+    steps(20000);
+    scrub_interval = 1;
+    steps(20000);
+    quiet();
+    scrub_interval = 0;
+    steps(10);
+
+    // Directed injections in every region
+    foreach (wait_now[i]) wait_now[i] = 0;
+    // Row-state words are single codewords, so only one flip is correctable there
+    for (int region = 0; region < 4; region++) begin
+      for (int width = 1; width <= (region == RegionRs ? 1 : 4); width++) begin
+        directed_region(2'(region), Fixable, width);
+        directed++;
+      end
+      directed_region(2'(region), Broken, 2);
+      directed++;
+    end
+    single_rule = 1;
+    for (int region = 0; region < 3; region++) scrub_plant(2'(region));
+    single_rule = 0;
+
+    // Traffic with correctable injections and the scrubber on, data only
+    single_rule = 1;
+    traffic = 1;
+    random_inject = 1;
+    scrub_interval = 3;
+    steps(8000);
+    random_inject = 0;
+    quiet();
+    spad_inj_arm = 0;
+    inj_pending  = 0;
+    steps(20);
+
+    foreach (wait_max[i])
+    $display("longest wait of the %s requester: %0d cycles", wait_name[i], wait_max[i]);
+    $display("%0d directed injections, %0d corrected and %0d uncorrectable words reported in total",
+             directed, report_single_total, report_double_total);
+    if (errors == 0 && checks > 0) begin
+      $display("PASS spad_traffic: %0d checks", checks);
+    end else begin
+      $display("FAIL spad_traffic: %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

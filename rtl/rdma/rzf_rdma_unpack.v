@@ -1,0 +1,321 @@
+// Read-data unpacker. Each read ID has a tracker that knows where the next
+// scratchpad unit (up to 64 bytes of one row) starts relative to the beat
+// about to arrive, and the top 48 bytes of the ID's previous beat. A unit is
+// cut out of {beat, carry} when its last byte arrives, one unit per cycle, so
+// a beat is held for as many cycles as units end in it and released in the
+// cycle of its last one. Beats of stale or failed fills are consumed with the
+// same bookkeeping and no write.
+module rzf_rdma_unpack (
+    clk,
+    rst_n,
+    eng_clear,
+    in_valid,
+    in_ready,
+    in_id,
+    in_data,
+    in_resp,
+    in_last,
+    init_valid,
+    init_id,
+    init_chain_only,
+    init_addr,
+    init_chain_out,
+    init_desc,
+    init_fill,
+    init_kind,
+    init_pos,
+    init_unit,
+    init_upr,
+    init_full,
+    init_tail,
+    init_dest,
+    init_dest_row,
+    init_row_pitch,
+    init_unit_pitch,
+    init_rows,
+    init_qrow,
+    fill_drop,
+    unit_valid,
+    unit_ready,
+    unit_fill,
+    unit_kind,
+    unit_dest,
+    unit_data,
+    unit_qrow,
+    unit_nonfinite,
+    burst_done,
+    burst_done_id,
+    burst_done_fill,
+    burst_done_chain,
+    rd_err,
+    rd_err_addr,
+    dsc_rsp,
+    dsc_rsp_data,
+    dsc_rsp_last,
+    dsc_rsp_err
+);
+  // Shared sizes, only part of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam FILL_W = 3;
+  localparam FILLS = 8;
+  localparam DEST_W = 11;
+  localparam ROWS_W = 8;
+  localparam IDS = RZF_AXI_RD_IDS;
+  localparam GRANULE_W = 128;
+  localparam GRANULES = RZF_AXI_DATA_W / GRANULE_W;  // 4, also in BEAT_GRANULES
+  localparam CARRY_W = RZF_AXI_DATA_W - GRANULE_W;
+  localparam WINDOW = 2 * GRANULES + 2;
+  localparam ELEMS = RZF_AXI_DATA_W / RZF_BF16_W;
+  localparam [1:0] KIND_BIAS = 2'd3;
+  localparam [2:0] FULL_BF16 = 3'd4;
+  localparam [4:0] BEAT_GRANULES = 5'd4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [RZF_AXI_ID_W-1:0] in_id;
+  input wire [RZF_AXI_DATA_W-1:0] in_data;
+  // OKAY and EXOKAY look alike here, SLVERR and DECERR too
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] in_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire in_last;
+  input wire init_valid;
+  input wire [RZF_AXI_ID_W-1:0] init_id;
+  input wire init_chain_only;
+  input wire [RZF_ADDR_W-1:0] init_addr;
+  input wire init_chain_out;
+  input wire init_desc;
+  input wire [FILL_W-1:0] init_fill;
+  input wire [1:0] init_kind;
+  input wire [2:0] init_pos;
+  input wire [2:0] init_unit;
+  input wire [3:0] init_upr;
+  input wire [2:0] init_full;
+  input wire [2:0] init_tail;
+  input wire [DEST_W-1:0] init_dest;
+  input wire [DEST_W-1:0] init_dest_row;
+  input wire [3:0] init_row_pitch;
+  input wire [1:0] init_unit_pitch;
+  input wire [ROWS_W-1:0] init_rows;
+  input wire [RZF_BROW_W-1:0] init_qrow;
+  input wire [FILLS-1:0] fill_drop;
+  output wire unit_valid;
+  input wire unit_ready;
+  output wire [FILL_W-1:0] unit_fill;
+  output wire [1:0] unit_kind;
+  output wire [DEST_W-1:0] unit_dest;
+  output reg [RZF_AXI_DATA_W-1:0] unit_data;
+  output wire [RZF_BROW_W-1:0] unit_qrow;
+  output wire unit_nonfinite;
+  output reg burst_done;
+  output reg [RZF_AXI_ID_W-1:0] burst_done_id;
+  output reg [FILL_W-1:0] burst_done_fill;
+  output reg burst_done_chain;
+  output reg rd_err;
+  output reg [RZF_ADDR_W-1:0] rd_err_addr;
+  output reg dsc_rsp;
+  output reg [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
+  output reg dsc_rsp_last;
+  output reg dsc_rsp_err;
+
+  // Trackers
+  reg [RZF_ADDR_W-1:0] tk_addr[0:IDS-1];
+  reg tk_chain[0:IDS-1];
+  reg tk_err[0:IDS-1];
+  reg tk_desc[0:IDS-1];
+  reg [FILL_W-1:0] tk_fill[0:IDS-1];
+  reg [1:0] tk_kind[0:IDS-1];
+  reg [3:0] tk_pos[0:IDS-1];
+  reg [2:0] tk_unit[0:IDS-1];
+  reg [3:0] tk_upr[0:IDS-1];
+  reg [2:0] tk_full[0:IDS-1];
+  reg [2:0] tk_tail[0:IDS-1];
+  reg [DEST_W-1:0] tk_dest[0:IDS-1];
+  reg [DEST_W-1:0] tk_dest_row[0:IDS-1];
+  reg [3:0] tk_row_pitch[0:IDS-1];
+  reg [1:0] tk_unit_pitch[0:IDS-1];
+  reg [ROWS_W-1:0] tk_rows[0:IDS-1];
+  reg [RZF_BROW_W-1:0] tk_qrow[0:IDS-1];
+  reg [CARRY_W-1:0] tk_carry[0:IDS-1];
+
+  // Tracker of the beat in hand
+  wire [RZF_ADDR_W-1:0] cur_addr = tk_addr[in_id];
+  wire cur_chain = tk_chain[in_id];
+  wire cur_err = tk_err[in_id];
+  wire cur_desc = tk_desc[in_id];
+  wire [FILL_W-1:0] cur_fill = tk_fill[in_id];
+  wire [1:0] cur_kind = tk_kind[in_id];
+  wire [3:0] cur_pos = tk_pos[in_id];
+  wire [2:0] cur_unit = tk_unit[in_id];
+  wire [3:0] cur_upr = tk_upr[in_id];
+  wire [2:0] cur_full = tk_full[in_id];
+  wire [2:0] cur_tail = tk_tail[in_id];
+  wire [DEST_W-1:0] cur_dest = tk_dest[in_id];
+  wire [DEST_W-1:0] cur_dest_row = tk_dest_row[in_id];
+  wire [3:0] cur_row_pitch = tk_row_pitch[in_id];
+  wire [1:0] cur_unit_pitch = tk_unit_pitch[in_id];
+  wire [ROWS_W-1:0] cur_rows = tk_rows[in_id];
+  wire [RZF_BROW_W-1:0] cur_qrow = tk_qrow[in_id];
+  wire [CARRY_W-1:0] cur_carry = tk_carry[in_id];
+
+  // This unit and the next one, positions in 16-byte granules relative to
+  // the beat in hand (negative: the unit began in the carry)
+  wire cur_row_end = {1'b0, cur_unit} == cur_upr - 1'b1;
+  wire [2:0] cur_len = cur_row_end ? cur_tail : cur_full;
+  wire cur_any = cur_rows != {ROWS_W{1'b0}};
+  wire [4:0] cur_end = {cur_pos[3], cur_pos} + {2'b00, cur_len};
+  wire cur_fits = cur_any & ($signed(cur_end) <= $signed(BEAT_GRANULES));
+  wire cur_last = cur_row_end & (cur_rows == 8'd1);
+  wire [2:0] next_unit = cur_row_end ? 3'd0 : cur_unit + 1'b1;
+  wire [2:0] next_len = ({1'b0, next_unit} == cur_upr - 1'b1) ? cur_tail : cur_full;
+  wire [4:0] next_end = cur_end + {2'b00, next_len};
+  wire next_fits = ~cur_last & ($signed(next_end) <= $signed(BEAT_GRANULES));
+  wire [DEST_W-1:0] next_dest_row = cur_dest_row + {{(DEST_W - 4) {1'b0}}, cur_row_pitch};
+  wire [DEST_W-1:0] next_dest =
+      cur_row_end ? next_dest_row : cur_dest + {{(DEST_W - 2) {1'b0}}, cur_unit_pitch};
+
+  wire beat_error = in_resp[1];
+  wire unit_drop = fill_drop[cur_fill] | beat_error;
+  wire take_unit = in_valid & ~cur_desc & cur_fits & (unit_drop | unit_ready);
+  wire release_beat = in_valid & (cur_desc | ~cur_fits | (take_unit & ~next_fits));
+  wire [3:0] release_pos = (take_unit ? cur_end[3:0] : cur_pos) - BEAT_GRANULES[3:0];
+
+  // Unit extraction from {beat, carry}
+  reg [GRANULE_W-1:0] window[0:WINDOW-1];
+  reg [3:0] window_start;
+  integer granule;
+
+  always @(*) begin
+    for (granule = 0; granule < WINDOW; granule = granule + 1) begin
+      window[granule] = {GRANULE_W{1'b0}};
+    end
+    for (granule = 0; granule < GRANULES - 1; granule = granule + 1) begin
+      window[granule] = cur_carry[granule*GRANULE_W+:GRANULE_W];
+    end
+    for (granule = 0; granule < GRANULES; granule = granule + 1) begin
+      window[GRANULES-1+granule] = in_data[granule*GRANULE_W+:GRANULE_W];
+    end
+    window_start = cur_pos + 4'd3;
+    for (granule = 0; granule < GRANULES; granule = granule + 1) begin
+      unit_data[granule*GRANULE_W+:GRANULE_W] =
+          (granule < cur_len) ? window[window_start+granule[3:0]] : {GRANULE_W{1'b0}};
+    end
+  end
+
+  // Non-finite BF16 elements (exponent all ones)
+  reg unit_any_nonfinite;
+  integer elem;
+
+  always @(*) begin
+    unit_any_nonfinite = 1'b0;
+    for (elem = 0; elem < ELEMS; elem = elem + 1) begin
+      unit_any_nonfinite = unit_any_nonfinite | (&unit_data[elem*RZF_BF16_W+7+:8]);
+    end
+  end
+
+  assign unit_valid = in_valid & ~cur_desc & cur_fits & ~unit_drop;
+  assign unit_fill = cur_fill;
+  assign unit_kind = cur_kind;
+  assign unit_dest = cur_dest;
+  assign unit_qrow = cur_qrow;
+  assign unit_nonfinite = unit_any_nonfinite & (cur_kind != KIND_BIAS) & (cur_full == FULL_BF16);
+  assign in_ready = release_beat;
+
+  // Tracker updates
+  always @(posedge clk) begin
+    if (init_valid) begin
+      tk_addr[init_id]  <= init_addr;
+      tk_chain[init_id] <= init_chain_out;
+      tk_err[init_id]   <= 1'b0;
+      if (!init_chain_only) begin
+        tk_desc[init_id] <= init_desc;
+        tk_fill[init_id] <= init_fill;
+        tk_kind[init_id] <= init_kind;
+        tk_pos[init_id] <= {1'b0, init_pos};
+        tk_unit[init_id] <= init_unit;
+        tk_upr[init_id] <= init_upr;
+        tk_full[init_id] <= init_full;
+        tk_tail[init_id] <= init_tail;
+        tk_dest[init_id] <= init_dest;
+        tk_dest_row[init_id] <= init_dest_row;
+        tk_row_pitch[init_id] <= init_row_pitch;
+        tk_unit_pitch[init_id] <= init_unit_pitch;
+        tk_rows[init_id] <= init_rows;
+        tk_qrow[init_id] <= init_qrow;
+      end
+    end
+
+    if (in_valid && !cur_desc && beat_error) begin
+      tk_err[in_id] <= 1'b1;
+    end
+
+    if (take_unit) begin
+      tk_unit[in_id] <= next_unit;
+      tk_dest[in_id] <= next_dest;
+      if (cur_row_end) begin
+        tk_dest_row[in_id] <= next_dest_row;
+        tk_rows[in_id] <= cur_rows - 1'b1;
+        tk_qrow[in_id] <= cur_qrow + 1'b1;
+      end
+    end
+
+    if (release_beat && !cur_desc) begin
+      tk_carry[in_id] <= in_data[RZF_AXI_DATA_W-1:GRANULE_W];
+      if (cur_any) begin
+        tk_pos[in_id] <= release_pos;
+      end
+    end else if (take_unit) begin
+      tk_pos[in_id] <= cur_end[3:0];
+    end
+  end
+
+  // Completions, errors and descriptor beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_done <= 1'b0;
+      burst_done_id <= {RZF_AXI_ID_W{1'b0}};
+      burst_done_fill <= {FILL_W{1'b0}};
+      burst_done_chain <= 1'b0;
+      rd_err <= 1'b0;
+      rd_err_addr <= {RZF_ADDR_W{1'b0}};
+      dsc_rsp <= 1'b0;
+      dsc_rsp_last <= 1'b0;
+      dsc_rsp_err <= 1'b0;
+    end else if (eng_clear) begin
+      burst_done <= 1'b0;
+      burst_done_id <= {RZF_AXI_ID_W{1'b0}};
+      burst_done_fill <= {FILL_W{1'b0}};
+      burst_done_chain <= 1'b0;
+      rd_err <= 1'b0;
+      rd_err_addr <= {RZF_ADDR_W{1'b0}};
+      dsc_rsp <= 1'b0;
+      dsc_rsp_last <= 1'b0;
+      dsc_rsp_err <= 1'b0;
+    end else begin
+      burst_done <= release_beat & in_last;
+      burst_done_id <= in_id;
+      burst_done_fill <= cur_fill;
+      burst_done_chain <= cur_chain & ~cur_desc;
+      rd_err <= in_valid & ~cur_desc & beat_error & ~cur_err;
+      if (in_valid && !cur_desc && beat_error && !cur_err) begin
+        rd_err_addr <= cur_addr;
+      end
+      dsc_rsp <= in_valid & cur_desc;
+      dsc_rsp_last <= in_last;
+      dsc_rsp_err <= beat_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid && cur_desc) begin
+      dsc_rsp_data <= in_data;
+    end
+  end
+
+endmodule

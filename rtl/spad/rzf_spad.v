@@ -1,0 +1,806 @@
+// Scratchpad: 40 ECC banks (two Q buffers of four, four K/V slots of two,
+// three O banks of eight) and the row-state register file. Requests are
+// granted in the cycle they are made and return corrected data exactly
+// RZF_SPAD_RD_LAT cycles later, two cycles in the bank and one for steering.
+// A word that a Q or K/V read finds with a corrected error is written back in
+// one cycle taken from that buffer, and the scrubber rewrites corrected words
+// it finds in idle cycles. After reset and engine clear every bank is swept
+// with zeros, so every word holds a valid codeword before it is first read.
+module rzf_spad (
+    clk,
+    rst_n,
+    eng_clear,
+    scrub_interval,
+    spad_init_busy,
+    q_rd_en,
+    q_rd_buf,
+    q_rd_addr,
+    q_rd_gnt,
+    q_rd_data,
+    k_rd_en,
+    k_rd_slot,
+    k_rd_pair,
+    k_rd_gnt,
+    k_rd_data,
+    v_rd_en,
+    v_rd_slot,
+    v_rd_pair,
+    v_rd_gnt,
+    v_rd_data,
+    o_rd_en,
+    o_rd_bank,
+    o_rd_addr,
+    o_rd_gnt,
+    o_rd_data,
+    o_wr_en,
+    o_wr_bank,
+    o_wr_addr,
+    o_wr_data,
+    n_rd_en,
+    n_rd_bank,
+    n_rd_addr,
+    n_rd_gnt,
+    n_rd_data,
+    rs_rd_en,
+    rs_rd_copy,
+    rs_rd_row,
+    rs_rd_gnt,
+    rs_rd_ml,
+    rs_wr_en,
+    rs_wr_copy,
+    rs_wr_row,
+    rs_wr_ml,
+    n_rs_en,
+    n_rs_copy,
+    n_rs_row,
+    n_rs_gnt,
+    n_rs_ml,
+    ca_rd_en,
+    ca_rd_copy,
+    ca_rd_row,
+    ca_rd_gnt,
+    ca_rd_data,
+    ca_wr_en,
+    ca_wr_copy,
+    ca_wr_row,
+    ca_wr_data,
+    dw_valid,
+    dw_ready,
+    dw_region,
+    dw_buf,
+    dw_addr,
+    dw_data,
+    spad_err_single,
+    spad_err_double,
+    spad_err_region,
+    spad_err_addr,
+    spad_uncorrectable,
+    spad_inj_arm,
+    spad_inj_region,
+    spad_inj_addr,
+    spad_inj_group,
+    spad_inj_mask,
+    spad_inj_done
+);
+  // Shared sizes, only part of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_prim.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Bank numbering: Q buffer u bank j is 4u + j, K/V slot s bank j is
+  // 8 + 2s + j, O bank k ECC bank e is 16 + 8k + e.
+  localparam BANKS = RZF_Q_BUFS * RZF_Q_BANKS + RZF_KV_BANKS + RZF_O_BANKS * RZF_O_ECC_BANKS;
+  localparam BANK_INDEX_W = 6;
+  localparam Q_BANK0 = 0;
+  localparam KV_BANK0 = Q_BANK0 + RZF_Q_BUFS * RZF_Q_BANKS;
+  localparam O_BANK0 = KV_BANK0 + RZF_KV_BANKS;
+  localparam KV_SLOT_BANKS = 2;
+  localparam DW_ADDR_W = 11;
+  localparam DW_DATA_W = 2 * RZF_WORD_W;
+  localparam RS_COPY_W = 2;
+  localparam RS_ADDR_W = RS_COPY_W + RZF_BROW_W + 1;
+  localparam RS_PORTS = 3;
+  localparam ERR_COUNT_W = 6;
+  localparam ERR_ADDR_W = 16;
+  localparam INJ_GROUP_W = 5;
+  localparam INJ_MASK_W = 32;
+  localparam SCRUB_UNIT_W = 4;
+  localparam SCRUB_BANK_W = 3;
+  localparam SCRUB_KV_UNIT0 = RZF_Q_BUFS;
+  localparam SCRUB_O_UNIT0 = SCRUB_KV_UNIT0 + RZF_KV_SLOTS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire [31:0] scrub_interval;
+  output wire spad_init_busy;
+
+  input wire q_rd_en;
+  input wire q_rd_buf;
+  input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
+  output wire q_rd_gnt;
+  output reg [RZF_Q_RD_W-1:0] q_rd_data;
+
+  input wire k_rd_en;
+  input wire [RZF_SLOT_W-1:0] k_rd_slot;
+  input wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
+  output wire k_rd_gnt;
+  output reg [RZF_KV_RD_W-1:0] k_rd_data;
+
+  input wire v_rd_en;
+  input wire [RZF_SLOT_W-1:0] v_rd_slot;
+  input wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
+  output wire v_rd_gnt;
+  output reg [RZF_KV_RD_W-1:0] v_rd_data;
+
+  input wire o_rd_en;
+  input wire [RZF_O_BANK_W-1:0] o_rd_bank;
+  input wire [RZF_O_ADDR_W-1:0] o_rd_addr;
+  output wire o_rd_gnt;
+  output reg [RZF_O_WORD_W-1:0] o_rd_data;
+
+  input wire o_wr_en;
+  input wire [RZF_O_BANK_W-1:0] o_wr_bank;
+  input wire [RZF_O_ADDR_W-1:0] o_wr_addr;
+  input wire [RZF_O_WORD_W-1:0] o_wr_data;
+
+  input wire n_rd_en;
+  input wire [RZF_O_BANK_W-1:0] n_rd_bank;
+  input wire [RZF_O_ADDR_W-1:0] n_rd_addr;
+  output wire n_rd_gnt;
+  output reg [RZF_O_WORD_W-1:0] n_rd_data;
+
+  input wire rs_rd_en;
+  input wire [RS_COPY_W-1:0] rs_rd_copy;
+  input wire [RZF_BROW_W-1:0] rs_rd_row;
+  output wire rs_rd_gnt;
+  output wire [2*RZF_FP32_W-1:0] rs_rd_ml;
+  input wire rs_wr_en;
+  input wire [RS_COPY_W-1:0] rs_wr_copy;
+  input wire [RZF_BROW_W-1:0] rs_wr_row;
+  input wire [2*RZF_FP32_W-1:0] rs_wr_ml;
+
+  input wire n_rs_en;
+  input wire [RS_COPY_W-1:0] n_rs_copy;
+  input wire [RZF_BROW_W-1:0] n_rs_row;
+  output wire n_rs_gnt;
+  output wire [2*RZF_FP32_W-1:0] n_rs_ml;
+
+  input wire ca_rd_en;
+  input wire [RS_COPY_W-1:0] ca_rd_copy;
+  input wire [RZF_BROW_W-1:0] ca_rd_row;
+  output wire ca_rd_gnt;
+  output wire [2*RZF_FP32_W-1:0] ca_rd_data;
+  input wire ca_wr_en;
+  input wire [RS_COPY_W-1:0] ca_wr_copy;
+  input wire [RZF_BROW_W-1:0] ca_wr_row;
+  input wire [2*RZF_FP32_W-1:0] ca_wr_data;
+
+  input wire dw_valid;
+  output wire dw_ready;
+  input wire [RZF_REGION_W-1:0] dw_region;
+  input wire [RZF_SLOT_W-1:0] dw_buf;
+  // The top address bit is spare in both regions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DW_ADDR_W-1:0] dw_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [DW_DATA_W-1:0] dw_data;
+
+  output wire [ERR_COUNT_W-1:0] spad_err_single;
+  output wire spad_err_double;
+  output wire [RZF_REGION_W-1:0] spad_err_region;
+  output wire [ERR_ADDR_W-1:0] spad_err_addr;
+  output wire spad_uncorrectable;
+
+  input wire spad_inj_arm;
+  input wire [RZF_REGION_W-1:0] spad_inj_region;
+  // Word addresses use at most 13 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ERR_ADDR_W-1:0] spad_inj_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [INJ_GROUP_W-1:0] spad_inj_group;
+  input wire [INJ_MASK_W-1:0] spad_inj_mask;
+  output reg spad_inj_done;
+
+  // Init sweep
+  reg spad_init_q;
+  reg [RZF_BANK_ADDR_W-1:0] spad_init_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_init_q <= 1'b1;
+      spad_init_addr <= {RZF_BANK_ADDR_W{1'b0}};
+    end else if (eng_clear) begin
+      spad_init_q <= 1'b1;
+      spad_init_addr <= {RZF_BANK_ADDR_W{1'b0}};
+    end else if (spad_init_q) begin
+      spad_init_addr <= spad_init_addr + 1'b1;
+      if (spad_init_addr == {RZF_BANK_ADDR_W{1'b1}}) begin
+        spad_init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign spad_init_busy = spad_init_q;
+
+  // Write-back registers
+  reg wbq_valid;
+  reg wbq_buf;
+  reg [1:0] wbq_bank;
+  reg [RZF_BANK_ADDR_W-1:0] wbq_addr;
+  reg [RZF_WORD_W-1:0] wbq_data;
+  reg wbk_valid;
+  reg [RZF_SLOT_W-1:0] wbk_slot;
+  reg wbk_bank;
+  reg [RZF_BANK_ADDR_W-1:0] wbk_addr;
+  reg [RZF_WORD_W-1:0] wbk_data;
+
+  // Scrubber
+  wire scrub_req;
+  wire scrub_write;
+  wire [SCRUB_UNIT_W-1:0] scrub_unit;
+  wire [RZF_BANK_ADDR_W-1:0] scrub_addr;
+  wire [SCRUB_BANK_W-1:0] scrub_bank;
+  wire [RZF_WORD_W-1:0] scrub_data;
+  wire scrub_gnt;
+  reg scrub_write_hit;
+  reg scrub_res_single;
+  reg [SCRUB_BANK_W-1:0] scrub_res_bank;
+  reg [RZF_WORD_W-1:0] scrub_res_data;
+
+  wire [RZF_Q_BUFS-1:0] scrub_q;
+  wire [RZF_KV_SLOTS-1:0] scrub_kv;
+  wire [RZF_O_BANKS-1:0] scrub_o;
+
+  // Arbitration
+  wire wbq_fire;
+  wire wbk_fire;
+  wire [RZF_Q_BUFS-1:0] q_sel_wb;
+  wire [RZF_Q_BUFS-1:0] q_sel_rd;
+  wire [RZF_Q_BUFS-1:0] q_sel_dma;
+  wire [RZF_Q_BUFS-1:0] q_sel_scrub;
+  wire [RZF_KV_SLOTS-1:0] kv_sel_wb;
+  wire [RZF_KV_SLOTS-1:0] kv_sel_k;
+  wire [RZF_KV_SLOTS-1:0] kv_sel_v;
+  wire [RZF_KV_SLOTS-1:0] kv_sel_dma;
+  wire [RZF_KV_SLOTS-1:0] kv_sel_scrub;
+  wire [RZF_O_BANKS-1:0] o_sel_wr;
+  wire [RZF_O_BANKS-1:0] o_sel_rd;
+  wire [RZF_O_BANKS-1:0] o_sel_n;
+  wire [RZF_O_BANKS-1:0] o_sel_scrub;
+
+  rzf_spad_arb u_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .eng_clear   (eng_clear),
+      .init_busy   (spad_init_q),
+      .q_rd_en     (q_rd_en),
+      .q_rd_buf    (q_rd_buf),
+      .k_rd_en     (k_rd_en),
+      .k_rd_slot   (k_rd_slot),
+      .v_rd_en     (v_rd_en),
+      .v_rd_slot   (v_rd_slot),
+      .o_rd_en     (o_rd_en),
+      .o_rd_bank   (o_rd_bank),
+      .o_wr_en     (o_wr_en),
+      .o_wr_bank   (o_wr_bank),
+      .n_rd_en     (n_rd_en),
+      .n_rd_bank   (n_rd_bank),
+      .dw_valid    (dw_valid),
+      .dw_region   (dw_region),
+      .dw_buf      (dw_buf),
+      .wbq_valid   (wbq_valid),
+      .wbq_buf     (wbq_buf),
+      .wbk_valid   (wbk_valid),
+      .wbk_slot    (wbk_slot),
+      .scrub_q     (scrub_q),
+      .scrub_kv    (scrub_kv),
+      .scrub_o     (scrub_o),
+      .q_rd_gnt    (q_rd_gnt),
+      .k_rd_gnt    (k_rd_gnt),
+      .v_rd_gnt    (v_rd_gnt),
+      .o_rd_gnt    (o_rd_gnt),
+      .n_rd_gnt    (n_rd_gnt),
+      .dw_ready    (dw_ready),
+      .wbq_fire    (wbq_fire),
+      .wbk_fire    (wbk_fire),
+      .scrub_gnt   (scrub_gnt),
+      .q_sel_wb    (q_sel_wb),
+      .q_sel_rd    (q_sel_rd),
+      .q_sel_dma   (q_sel_dma),
+      .q_sel_scrub (q_sel_scrub),
+      .kv_sel_wb   (kv_sel_wb),
+      .kv_sel_k    (kv_sel_k),
+      .kv_sel_v    (kv_sel_v),
+      .kv_sel_dma  (kv_sel_dma),
+      .kv_sel_scrub(kv_sel_scrub),
+      .o_sel_wr    (o_sel_wr),
+      .o_sel_rd    (o_sel_rd),
+      .o_sel_n     (o_sel_n),
+      .o_sel_scrub (o_sel_scrub)
+  );
+
+  // Banks
+  wire [RZF_Q_BUFS-1:0] q_write_any;
+  wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_a;
+  wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_b;
+  wire [RZF_KV_SLOTS-1:0] kv_write_any;
+  wire [RZF_KV_SLOTS*RZF_BANK_ADDR_W-1:0] kv_write_addr;
+  wire [RZF_O_BANKS-1:0] o_write_any;
+  wire [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] o_write_addr;
+  wire [BANKS*RZF_WORD_W-1:0] bank_rdata;
+  wire [BANKS-1:0] bank_single;
+  wire [BANKS-1:0] bank_double;
+  wire [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr_s2;
+  wire inj_bank_hit;
+  wire inj_rs_hit;
+  reg spad_inj_taken;
+  wire inj_armed = spad_inj_arm & ~spad_inj_taken & ~spad_init_q;
+
+  rzf_spad_banks u_banks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_busy     (spad_init_q),
+      .init_addr     (spad_init_addr),
+      .q_sel_wb      (q_sel_wb),
+      .q_sel_rd      (q_sel_rd),
+      .q_sel_dma     (q_sel_dma),
+      .q_sel_scrub   (q_sel_scrub),
+      .kv_sel_wb     (kv_sel_wb),
+      .kv_sel_k      (kv_sel_k),
+      .kv_sel_v      (kv_sel_v),
+      .kv_sel_dma    (kv_sel_dma),
+      .kv_sel_scrub  (kv_sel_scrub),
+      .o_sel_wr      (o_sel_wr),
+      .o_sel_rd      (o_sel_rd),
+      .o_sel_n       (o_sel_n),
+      .o_sel_scrub   (o_sel_scrub),
+      .q_rd_addr     (q_rd_addr),
+      .k_rd_pair     (k_rd_pair),
+      .v_rd_pair     (v_rd_pair),
+      .o_rd_addr     (o_rd_addr),
+      .o_wr_addr     (o_wr_addr),
+      .o_wr_data     (o_wr_data),
+      .n_rd_addr     (n_rd_addr),
+      .dw_addr       (dw_addr),
+      .dw_data       (dw_data),
+      .wbq_bank      (wbq_bank),
+      .wbq_addr      (wbq_addr),
+      .wbq_data      (wbq_data),
+      .wbk_bank      (wbk_bank),
+      .wbk_addr      (wbk_addr),
+      .wbk_data      (wbk_data),
+      .scrub_write   (scrub_write),
+      .scrub_bank    (scrub_bank),
+      .scrub_addr    (scrub_addr),
+      .scrub_data    (scrub_data),
+      .inj_armed     (inj_armed),
+      .inj_region    (spad_inj_region),
+      .inj_addr      (spad_inj_addr),
+      .inj_group     (spad_inj_group),
+      .inj_mask      (spad_inj_mask),
+      .inj_bank_hit  (inj_bank_hit),
+      .q_write_any   (q_write_any),
+      .q_write_addr_a(q_write_addr_a),
+      .q_write_addr_b(q_write_addr_b),
+      .kv_write_any  (kv_write_any),
+      .kv_write_addr (kv_write_addr),
+      .o_write_any   (o_write_any),
+      .o_write_addr  (o_write_addr),
+      .bank_rdata    (bank_rdata),
+      .bank_single   (bank_single),
+      .bank_double   (bank_double),
+      .bank_addr_s2  (bank_addr_s2)
+  );
+
+  // Injection into the row-state file, and the end of an injection
+  wire [SECDED_CODE_BITS-1:0] inj_rs_flip;
+
+  assign inj_rs_flip[SECDED_DATA_BITS-1:0] =
+      (spad_inj_group == 5'd0) ? {{INJ_MASK_W{1'b0}}, spad_inj_mask} :
+      (spad_inj_group == 5'd1) ? {spad_inj_mask, {INJ_MASK_W{1'b0}}} : {SECDED_DATA_BITS{1'b0}};
+  assign inj_rs_flip[SECDED_CODE_BITS-1:SECDED_DATA_BITS] =
+      (spad_inj_group == 5'd2) ? spad_inj_mask[SECDED_CHECK_BITS-1:0] : {SECDED_CHECK_BITS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_inj_taken <= 1'b0;
+      spad_inj_done  <= 1'b0;
+    end else begin
+      spad_inj_taken <= spad_inj_arm & (spad_inj_taken | inj_bank_hit | inj_rs_hit);
+      spad_inj_done  <= inj_bank_hit | inj_rs_hit;
+    end
+  end
+
+  genvar unit;
+
+  // Write hit test: does any write this cycle land on this buffer and address
+  function automatic q_hit;
+    input [RZF_Q_BUFS-1:0] any;
+    input [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] addr_a;
+    input [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] addr_b;
+    input buf_index;
+    input [RZF_BANK_ADDR_W-1:0] addr;
+    begin
+      q_hit = any[buf_index] &
+          ((addr_a[buf_index*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr) |
+           (addr_b[buf_index*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr));
+    end
+  endfunction
+
+  function automatic kv_hit;
+    input [RZF_KV_SLOTS-1:0] any;
+    input [RZF_KV_SLOTS*RZF_BANK_ADDR_W-1:0] addr_a;
+    input [RZF_SLOT_W-1:0] slot;
+    input [RZF_BANK_ADDR_W-1:0] addr;
+    begin
+      kv_hit = any[slot] & (addr_a[slot*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr);
+    end
+  endfunction
+
+  function automatic o_hit;
+    input [RZF_O_BANKS-1:0] any;
+    input [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] addr_a;
+    input [RZF_O_BANK_W-1:0] bank_index;
+    input [RZF_BANK_ADDR_W-1:0] addr;
+    begin
+      o_hit = any[bank_index] & (addr_a[bank_index*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr);
+    end
+  endfunction
+
+  // Read port pipelines
+  reg q_valid_s1;
+  reg q_valid_s2;
+  reg k_valid_s1;
+  reg k_valid_s2;
+  reg v_valid_s1;
+  reg v_valid_s2;
+  reg o_valid_s1;
+  reg o_valid_s2;
+  reg n_valid_s1;
+  reg n_valid_s2;
+  reg scrub_valid_s1;
+  reg scrub_valid_s2;
+  reg q_kill_s2;
+  reg k_kill_s2;
+  reg v_kill_s2;
+  reg q_buf_s1;
+  reg q_buf_s2;
+  reg [RZF_BANK_ADDR_W-1:0] q_addr_s1;
+  reg [RZF_BANK_ADDR_W-1:0] q_addr_s2;
+  reg [RZF_SLOT_W-1:0] k_slot_s1;
+  reg [RZF_SLOT_W-1:0] k_slot_s2;
+  reg [RZF_BANK_ADDR_W-1:0] k_addr_s1;
+  reg [RZF_BANK_ADDR_W-1:0] k_addr_s2;
+  reg [RZF_SLOT_W-1:0] v_slot_s1;
+  reg [RZF_SLOT_W-1:0] v_slot_s2;
+  reg [RZF_BANK_ADDR_W-1:0] v_addr_s1;
+  reg [RZF_BANK_ADDR_W-1:0] v_addr_s2;
+  reg [RZF_O_BANK_W-1:0] o_bank_s1;
+  reg [RZF_O_BANK_W-1:0] o_bank_s2;
+  reg [RZF_O_BANK_W-1:0] n_bank_s1;
+  reg [RZF_O_BANK_W-1:0] n_bank_s2;
+  reg [SCRUB_UNIT_W-1:0] scrub_unit_s1;
+  reg [SCRUB_UNIT_W-1:0] scrub_unit_s2;
+
+  wire q_hit_s1 = q_hit(q_write_any, q_write_addr_a, q_write_addr_b, q_buf_s1, q_addr_s1);
+  wire q_hit_s2 = q_hit(q_write_any, q_write_addr_a, q_write_addr_b, q_buf_s2, q_addr_s2);
+  wire k_hit_s1 = kv_hit(kv_write_any, kv_write_addr, k_slot_s1, k_addr_s1);
+  wire k_hit_s2 = kv_hit(kv_write_any, kv_write_addr, k_slot_s2, k_addr_s2);
+  wire v_hit_s1 = kv_hit(kv_write_any, kv_write_addr, v_slot_s1, v_addr_s1);
+  wire v_hit_s2 = kv_hit(kv_write_any, kv_write_addr, v_slot_s2, v_addr_s2);
+  wire scrub_read_gnt = scrub_gnt & ~scrub_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid_s1 <= 1'b0;
+      q_valid_s2 <= 1'b0;
+      k_valid_s1 <= 1'b0;
+      k_valid_s2 <= 1'b0;
+      v_valid_s1 <= 1'b0;
+      v_valid_s2 <= 1'b0;
+      o_valid_s1 <= 1'b0;
+      o_valid_s2 <= 1'b0;
+      n_valid_s1 <= 1'b0;
+      n_valid_s2 <= 1'b0;
+      scrub_valid_s1 <= 1'b0;
+      scrub_valid_s2 <= 1'b0;
+      q_kill_s2 <= 1'b0;
+      k_kill_s2 <= 1'b0;
+      v_kill_s2 <= 1'b0;
+    end else if (eng_clear) begin
+      q_valid_s1 <= 1'b0;
+      q_valid_s2 <= 1'b0;
+      k_valid_s1 <= 1'b0;
+      k_valid_s2 <= 1'b0;
+      v_valid_s1 <= 1'b0;
+      v_valid_s2 <= 1'b0;
+      o_valid_s1 <= 1'b0;
+      o_valid_s2 <= 1'b0;
+      n_valid_s1 <= 1'b0;
+      n_valid_s2 <= 1'b0;
+      scrub_valid_s1 <= 1'b0;
+      scrub_valid_s2 <= 1'b0;
+      q_kill_s2 <= 1'b0;
+      k_kill_s2 <= 1'b0;
+      v_kill_s2 <= 1'b0;
+    end else begin
+      q_valid_s1 <= q_rd_gnt;
+      q_valid_s2 <= q_valid_s1;
+      k_valid_s1 <= k_rd_gnt;
+      k_valid_s2 <= k_valid_s1;
+      v_valid_s1 <= v_rd_gnt;
+      v_valid_s2 <= v_valid_s1;
+      o_valid_s1 <= o_rd_gnt;
+      o_valid_s2 <= o_valid_s1;
+      n_valid_s1 <= n_rd_gnt;
+      n_valid_s2 <= n_valid_s1;
+      scrub_valid_s1 <= scrub_read_gnt;
+      scrub_valid_s2 <= scrub_valid_s1;
+      q_kill_s2 <= q_hit_s1;
+      k_kill_s2 <= k_hit_s1;
+      v_kill_s2 <= v_hit_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    q_buf_s1 <= q_rd_buf;
+    q_addr_s1 <= q_rd_addr;
+    q_buf_s2 <= q_buf_s1;
+    q_addr_s2 <= q_addr_s1;
+    k_slot_s1 <= k_rd_slot;
+    k_addr_s1 <= k_rd_pair;
+    k_slot_s2 <= k_slot_s1;
+    k_addr_s2 <= k_addr_s1;
+    v_slot_s1 <= v_rd_slot;
+    v_addr_s1 <= v_rd_pair;
+    v_slot_s2 <= v_slot_s1;
+    v_addr_s2 <= v_addr_s1;
+    o_bank_s1 <= o_rd_bank;
+    o_bank_s2 <= o_bank_s1;
+    n_bank_s1 <= n_rd_bank;
+    n_bank_s2 <= n_bank_s1;
+    scrub_unit_s1 <= scrub_unit;
+    scrub_unit_s2 <= scrub_unit_s1;
+  end
+
+  // Output steering
+  wire [RZF_Q_BANKS*RZF_WORD_W-1:0] q_bank_words =
+      bank_rdata[(Q_BANK0+q_buf_s2*RZF_Q_BANKS)*RZF_WORD_W+:RZF_Q_BANKS*RZF_WORD_W];
+  wire [RZF_Q_BANKS-1:0] q_bank_single = bank_single[Q_BANK0+q_buf_s2*RZF_Q_BANKS+:RZF_Q_BANKS];
+  wire [RZF_KV_RD_W-1:0] k_bank_words =
+      bank_rdata[(KV_BANK0+k_slot_s2*KV_SLOT_BANKS)*RZF_WORD_W+:RZF_KV_RD_W];
+  wire [RZF_KV_RD_W-1:0] v_bank_words =
+      bank_rdata[(KV_BANK0+v_slot_s2*KV_SLOT_BANKS)*RZF_WORD_W+:RZF_KV_RD_W];
+  wire [KV_SLOT_BANKS-1:0] k_bank_single =
+      bank_single[KV_BANK0+k_slot_s2*KV_SLOT_BANKS+:KV_SLOT_BANKS];
+  wire [KV_SLOT_BANKS-1:0] v_bank_single =
+      bank_single[KV_BANK0+v_slot_s2*KV_SLOT_BANKS+:KV_SLOT_BANKS];
+  reg [RZF_Q_RD_W-1:0] q_rotated;
+  reg [1:0] q_source;
+  integer row;
+
+  // Row 4g+i of chunk c sits in bank (i + c) mod 4
+  always @(*) begin
+    for (row = 0; row < RZF_Q_BANKS; row = row + 1) begin
+      q_source = row[1:0] + q_addr_s2[1:0];
+      q_rotated[row*RZF_WORD_W+:RZF_WORD_W] = q_bank_words[q_source*RZF_WORD_W+:RZF_WORD_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_valid_s2) begin
+      q_rd_data <= q_rotated;
+    end
+    if (k_valid_s2) begin
+      k_rd_data <= k_bank_words;
+    end
+    if (v_valid_s2) begin
+      v_rd_data <= v_bank_words;
+    end
+    if (o_valid_s2) begin
+      o_rd_data <= bank_rdata[(O_BANK0+o_bank_s2*RZF_O_ECC_BANKS)*RZF_WORD_W+:RZF_O_WORD_W];
+    end
+    if (n_valid_s2) begin
+      n_rd_data <= bank_rdata[(O_BANK0+n_bank_s2*RZF_O_ECC_BANKS)*RZF_WORD_W+:RZF_O_WORD_W];
+    end
+  end
+
+  // Write-back capture
+  reg [1:0] q_wb_bank;
+  reg k_wb_bank;
+  reg v_wb_bank;
+  integer index;
+
+  always @(*) begin
+    q_wb_bank = 2'd0;
+    for (index = RZF_Q_BANKS - 1; index >= 0; index = index - 1) begin
+      if (q_bank_single[index]) begin
+        q_wb_bank = index[1:0];
+      end
+    end
+    k_wb_bank = ~k_bank_single[0];
+    v_wb_bank = ~v_bank_single[0];
+  end
+
+  wire q_wb_take = q_valid_s2 & (|q_bank_single) & ~q_kill_s2 & ~q_hit_s2;
+  wire k_wb_take = k_valid_s2 & (|k_bank_single) & ~k_kill_s2 & ~k_hit_s2;
+  wire v_wb_take = v_valid_s2 & (|v_bank_single) & ~v_kill_s2 & ~v_hit_s2;
+  wire wbq_cancel = wbq_valid & ~wbq_fire & q_hit(
+      q_write_any, q_write_addr_a, q_write_addr_b, wbq_buf, wbq_addr
+  );
+  wire wbk_cancel = wbk_valid & ~wbk_fire & kv_hit(kv_write_any, kv_write_addr, wbk_slot, wbk_addr);
+  wire wbq_load = q_wb_take & (~wbq_valid | wbq_fire);
+  wire wbk_load = (k_wb_take | v_wb_take) & (~wbk_valid | wbk_fire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbq_valid <= 1'b0;
+      wbk_valid <= 1'b0;
+    end else if (eng_clear | spad_init_q) begin
+      wbq_valid <= 1'b0;
+      wbk_valid <= 1'b0;
+    end else begin
+      wbq_valid <= wbq_load | (wbq_valid & ~wbq_fire & ~wbq_cancel);
+      wbk_valid <= wbk_load | (wbk_valid & ~wbk_fire & ~wbk_cancel);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wbq_load) begin
+      wbq_buf  <= q_buf_s2;
+      wbq_bank <= q_wb_bank;
+      wbq_addr <= q_addr_s2;
+      wbq_data <= q_bank_words[q_wb_bank*RZF_WORD_W+:RZF_WORD_W];
+    end
+    if (wbk_load) begin
+      wbk_slot <= k_wb_take ? k_slot_s2 : v_slot_s2;
+      wbk_bank <= k_wb_take ? k_wb_bank : v_wb_bank;
+      wbk_addr <= k_wb_take ? k_addr_s2 : v_addr_s2;
+      wbk_data <= k_wb_take ? k_bank_words[k_wb_bank*RZF_WORD_W+:RZF_WORD_W] :
+          v_bank_words[v_wb_bank*RZF_WORD_W+:RZF_WORD_W];
+    end
+  end
+
+  // Scrub requests and results
+  assign scrub_q[0] = scrub_req & (scrub_unit == 4'd0);
+  assign scrub_q[1] = scrub_req & (scrub_unit == 4'd1);
+
+  generate
+    for (unit = 0; unit < RZF_KV_SLOTS; unit = unit + 1) begin : g_scrub_kv
+      localparam [SCRUB_UNIT_W-1:0] UNIT = SCRUB_KV_UNIT0 + unit;
+      assign scrub_kv[unit] = scrub_req & (scrub_unit == UNIT);
+    end
+
+    for (unit = 0; unit < RZF_O_BANKS; unit = unit + 1) begin : g_scrub_o
+      localparam [SCRUB_UNIT_W-1:0] UNIT = SCRUB_O_UNIT0 + unit;
+      assign scrub_o[unit] = scrub_req & (scrub_unit == UNIT);
+    end
+  endgenerate
+
+  always @(*) begin
+    scrub_write_hit =
+        o_hit(o_write_any, o_write_addr, scrub_unit[RZF_O_BANK_W-1:0] - 2'd2, scrub_addr);
+    if (scrub_unit < SCRUB_KV_UNIT0) begin
+      scrub_write_hit =
+          q_hit(q_write_any, q_write_addr_a, q_write_addr_b, scrub_unit[0], scrub_addr);
+    end else if (scrub_unit < SCRUB_O_UNIT0) begin
+      scrub_write_hit =
+          kv_hit(kv_write_any, kv_write_addr, scrub_unit[RZF_SLOT_W-1:0] - 2'd2, scrub_addr);
+    end
+  end
+
+  // First bank of the scrubbed buffer with a corrected word
+  reg [BANK_INDEX_W-1:0] scrub_base_s2;
+  reg [  SCRUB_BANK_W:0] scrub_banks_s2;
+  reg [BANK_INDEX_W-1:0] scrub_res_index;
+
+  always @(*) begin
+    scrub_base_s2  = O_BANK0 + {scrub_unit_s2[1:0] - 2'd2, 3'b000};
+    scrub_banks_s2 = RZF_O_ECC_BANKS;
+    if (scrub_unit_s2 < SCRUB_KV_UNIT0) begin
+      scrub_base_s2  = Q_BANK0 + {3'b000, scrub_unit_s2[0], 2'b00};
+      scrub_banks_s2 = RZF_Q_BANKS;
+    end else if (scrub_unit_s2 < SCRUB_O_UNIT0) begin
+      scrub_base_s2  = KV_BANK0 + {3'b000, scrub_unit_s2[1:0] - 2'd2, 1'b0};
+      scrub_banks_s2 = KV_SLOT_BANKS;
+    end
+
+    scrub_res_single = 1'b0;
+    scrub_res_bank   = {SCRUB_BANK_W{1'b0}};
+    for (index = RZF_O_ECC_BANKS - 1; index >= 0; index = index - 1) begin
+      if (index < scrub_banks_s2 && bank_single[scrub_base_s2+index[BANK_INDEX_W-1:0]]) begin
+        scrub_res_single = 1'b1;
+        scrub_res_bank   = index[SCRUB_BANK_W-1:0];
+      end
+    end
+    scrub_res_index = scrub_base_s2 + {3'b000, scrub_res_bank};
+    scrub_res_data  = bank_rdata[scrub_res_index*RZF_WORD_W+:RZF_WORD_W];
+  end
+
+  rzf_spad_scrub u_scrub (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eng_clear (eng_clear),
+      .init_busy (spad_init_q),
+      .interval  (scrub_interval),
+      .req_valid (scrub_req),
+      .req_write (scrub_write),
+      .req_unit  (scrub_unit),
+      .req_addr  (scrub_addr),
+      .req_bank  (scrub_bank),
+      .req_data  (scrub_data),
+      .gnt       (scrub_gnt),
+      .write_hit (scrub_write_hit),
+      .res_valid (scrub_valid_s2),
+      .res_single(scrub_res_single),
+      .res_bank  (scrub_res_bank),
+      .res_data  (scrub_res_data)
+  );
+
+  // Row-state file
+  wire [RS_PORTS-1:0] rs_err_valid;
+  wire [RS_PORTS-1:0] rs_err_single;
+  wire [RS_PORTS-1:0] rs_err_double;
+  wire [RS_PORTS*RS_ADDR_W-1:0] rs_err_addr;
+
+  rzf_spad_rs u_rs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eng_clear (eng_clear),
+      .ml_rd_en  (rs_rd_en),
+      .ml_rd_copy(rs_rd_copy),
+      .ml_rd_row (rs_rd_row),
+      .ml_rd_data(rs_rd_ml),
+      .st_rd_en  (n_rs_en),
+      .st_rd_copy(n_rs_copy),
+      .st_rd_row (n_rs_row),
+      .st_rd_data(n_rs_ml),
+      .ca_rd_en  (ca_rd_en),
+      .ca_rd_copy(ca_rd_copy),
+      .ca_rd_row (ca_rd_row),
+      .ca_rd_data(ca_rd_data),
+      .ml_wr_en  (rs_wr_en),
+      .ml_wr_copy(rs_wr_copy),
+      .ml_wr_row (rs_wr_row),
+      .ml_wr_data(rs_wr_ml),
+      .ca_wr_en  (ca_wr_en),
+      .ca_wr_copy(ca_wr_copy),
+      .ca_wr_row (ca_wr_row),
+      .ca_wr_data(ca_wr_data),
+      .inj_valid (inj_armed & (spad_inj_region == RZF_REGION_RS)),
+      .inj_copy  (spad_inj_addr[RZF_BROW_W+1+:RS_COPY_W]),
+      .inj_row   (spad_inj_addr[1+:RZF_BROW_W]),
+      .inj_half  (spad_inj_addr[0]),
+      .inj_flip  (inj_rs_flip),
+      .inj_hit   (inj_rs_hit),
+      .err_valid (rs_err_valid),
+      .err_single(rs_err_single),
+      .err_double(rs_err_double),
+      .err_addr  (rs_err_addr)
+  );
+
+  assign rs_rd_gnt = rs_rd_en;
+  assign n_rs_gnt  = n_rs_en;
+  assign ca_rd_gnt = ca_rd_en;
+
+  // Error report
+  rzf_spad_err u_err (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .bank_single       (bank_single),
+      .bank_double       (bank_double),
+      .bank_addr_s2      (bank_addr_s2),
+      .rs_err_valid      (rs_err_valid),
+      .rs_err_single     (rs_err_single),
+      .rs_err_double     (rs_err_double),
+      .rs_err_addr       (rs_err_addr),
+      .spad_err_single   (spad_err_single),
+      .spad_err_double   (spad_err_double),
+      .spad_err_region   (spad_err_region),
+      .spad_err_addr     (spad_err_addr),
+      .spad_uncorrectable(spad_uncorrectable)
+  );
+
+endmodule

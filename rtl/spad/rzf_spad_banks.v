@@ -1,0 +1,368 @@
+// The 40 ECC banks of the scratchpad and the multiplexers in front of them.
+// Each buffer's operation for the cycle, picked by the arbiter, sets the
+// request, address and write data of its banks. We also report every write
+// by buffer and address, so pending write-backs of the same word can be
+// cancelled, and fold an armed injection into the named word's next write.
+module rzf_spad_banks (
+    clk,
+    rst_n,
+    init_busy,
+    init_addr,
+    q_sel_wb,
+    q_sel_rd,
+    q_sel_dma,
+    q_sel_scrub,
+    kv_sel_wb,
+    kv_sel_k,
+    kv_sel_v,
+    kv_sel_dma,
+    kv_sel_scrub,
+    o_sel_wr,
+    o_sel_rd,
+    o_sel_n,
+    o_sel_scrub,
+    q_rd_addr,
+    k_rd_pair,
+    v_rd_pair,
+    o_rd_addr,
+    o_wr_addr,
+    o_wr_data,
+    n_rd_addr,
+    dw_addr,
+    dw_data,
+    wbq_bank,
+    wbq_addr,
+    wbq_data,
+    wbk_bank,
+    wbk_addr,
+    wbk_data,
+    scrub_write,
+    scrub_bank,
+    scrub_addr,
+    scrub_data,
+    inj_armed,
+    inj_region,
+    inj_addr,
+    inj_group,
+    inj_mask,
+    inj_bank_hit,
+    q_write_any,
+    q_write_addr_a,
+    q_write_addr_b,
+    kv_write_any,
+    kv_write_addr,
+    o_write_any,
+    o_write_addr,
+    bank_rdata,
+    bank_single,
+    bank_double,
+    bank_addr_s2
+);
+  // Shared sizes, only part of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_prim.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Bank numbering: Q buffer u bank j is 4u + j, K/V slot s bank j is
+  // 8 + 2s + j, O bank k ECC bank e is 16 + 8k + e.
+  localparam BANKS = RZF_Q_BUFS * RZF_Q_BANKS + RZF_KV_BANKS + RZF_O_BANKS * RZF_O_ECC_BANKS;
+  localparam BANK_INDEX_W = 6;
+  localparam Q_BANK0 = 0;
+  localparam KV_BANK0 = Q_BANK0 + RZF_Q_BUFS * RZF_Q_BANKS;
+  localparam O_BANK0 = KV_BANK0 + RZF_KV_BANKS;
+  localparam KV_SLOT_BANKS = 2;
+  localparam STORED_W = RZF_WORD_W + RZF_CHECK_W;
+  localparam DW_ADDR_W = 11;
+  localparam DW_DATA_W = 2 * RZF_WORD_W;
+  localparam Q_CHUNK_W = 3;
+  localparam ERR_ADDR_W = 16;
+  localparam INJ_GROUP_W = 5;
+  localparam INJ_MASK_W = 32;
+  localparam INJ_BANK_GROUPS = STORED_W / INJ_MASK_W;
+  localparam SCRUB_BANK_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_busy;
+  input wire [RZF_BANK_ADDR_W-1:0] init_addr;
+  input wire [RZF_Q_BUFS-1:0] q_sel_wb;
+  input wire [RZF_Q_BUFS-1:0] q_sel_rd;
+  input wire [RZF_Q_BUFS-1:0] q_sel_dma;
+  input wire [RZF_Q_BUFS-1:0] q_sel_scrub;
+  input wire [RZF_KV_SLOTS-1:0] kv_sel_wb;
+  input wire [RZF_KV_SLOTS-1:0] kv_sel_k;
+  input wire [RZF_KV_SLOTS-1:0] kv_sel_v;
+  input wire [RZF_KV_SLOTS-1:0] kv_sel_dma;
+  input wire [RZF_KV_SLOTS-1:0] kv_sel_scrub;
+  input wire [RZF_O_BANKS-1:0] o_sel_wr;
+  input wire [RZF_O_BANKS-1:0] o_sel_rd;
+  input wire [RZF_O_BANKS-1:0] o_sel_n;
+  input wire [RZF_O_BANKS-1:0] o_sel_scrub;
+  input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
+  input wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
+  input wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
+  input wire [RZF_O_ADDR_W-1:0] o_rd_addr;
+  input wire [RZF_O_ADDR_W-1:0] o_wr_addr;
+  input wire [RZF_O_WORD_W-1:0] o_wr_data;
+  input wire [RZF_O_ADDR_W-1:0] n_rd_addr;
+  // The top address bit is spare in both regions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DW_ADDR_W-1:0] dw_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [DW_DATA_W-1:0] dw_data;
+  input wire [1:0] wbq_bank;
+  input wire [RZF_BANK_ADDR_W-1:0] wbq_addr;
+  input wire [RZF_WORD_W-1:0] wbq_data;
+  input wire wbk_bank;
+  input wire [RZF_BANK_ADDR_W-1:0] wbk_addr;
+  input wire [RZF_WORD_W-1:0] wbk_data;
+  input wire scrub_write;
+  input wire [SCRUB_BANK_W-1:0] scrub_bank;
+  input wire [RZF_BANK_ADDR_W-1:0] scrub_addr;
+  input wire [RZF_WORD_W-1:0] scrub_data;
+  input wire inj_armed;
+  input wire [RZF_REGION_W-1:0] inj_region;
+  // Word addresses use at most 13 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ERR_ADDR_W-1:0] inj_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [INJ_GROUP_W-1:0] inj_group;
+  input wire [INJ_MASK_W-1:0] inj_mask;
+  output wire inj_bank_hit;
+  output wire [RZF_Q_BUFS-1:0] q_write_any;
+  output wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_a;
+  output wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_b;
+  output wire [RZF_KV_SLOTS-1:0] kv_write_any;
+  output wire [RZF_KV_SLOTS*RZF_BANK_ADDR_W-1:0] kv_write_addr;
+  output wire [RZF_O_BANKS-1:0] o_write_any;
+  output wire [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] o_write_addr;
+  output wire [BANKS*RZF_WORD_W-1:0] bank_rdata;
+  output wire [BANKS-1:0] bank_single;
+  output wire [BANKS-1:0] bank_double;
+  output reg [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr_s2;
+
+  // DMA write placement in a Q buffer: chunk c of row r goes to bank
+  // (r + c) mod 4 at address 8 (r div 4) + c, and c is even.
+  wire [RZF_BROW_W-1:0] dw_q_row = dw_addr[Q_CHUNK_W+:RZF_BROW_W];
+  wire [Q_CHUNK_W-1:0] dw_q_chunk = dw_addr[Q_CHUNK_W-1:0];
+  wire [1:0] dw_q_bank_lo = dw_q_row[1:0] + dw_q_chunk[1:0];
+  wire [1:0] dw_q_bank_hi = dw_q_bank_lo + 1'b1;
+  wire [RZF_BANK_ADDR_W-1:0] dw_q_addr_lo = {dw_q_row[RZF_BROW_W-1:2], dw_q_chunk};
+  wire [RZF_BANK_ADDR_W-1:0] dw_q_addr_hi = {dw_q_row[RZF_BROW_W-1:2], dw_q_chunk[2:1], 1'b1};
+  wire [RZF_SLOT_PAIR_W-1:0] dw_kv_pair = dw_addr[RZF_SLOT_PAIR_W-1:0];
+
+  // Bank ports
+  reg [BANKS-1:0] bank_req;
+  reg [BANKS-1:0] bank_we;
+  reg [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr;
+  reg [BANKS*RZF_WORD_W-1:0] bank_wdata;
+  wire [BANKS*STORED_W-1:0] bank_wflip;
+  wire [BANKS-1:0] bank_rvalid;
+  wire [BANKS*ECC_CODEWORDS-1:0] bank_rsingle;
+  wire [BANKS*ECC_CODEWORDS-1:0] bank_rdouble;
+
+  genvar unit;
+  genvar bank;
+  generate
+    for (unit = 0; unit < RZF_Q_BUFS; unit = unit + 1) begin : g_q_buf
+      assign q_write_any[unit] =
+          q_sel_wb[unit] | q_sel_dma[unit] | (q_sel_scrub[unit] & scrub_write);
+      assign q_write_addr_a[unit*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] =
+          q_sel_dma[unit] ? dw_q_addr_lo : q_sel_wb[unit] ? wbq_addr : scrub_addr;
+      assign q_write_addr_b[unit*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] =
+          q_sel_dma[unit] ? dw_q_addr_hi : q_sel_wb[unit] ? wbq_addr : scrub_addr;
+
+      for (bank = 0; bank < RZF_Q_BANKS; bank = bank + 1) begin : g_bank
+        localparam INDEX = Q_BANK0 + unit * RZF_Q_BANKS + bank;
+        localparam [1:0] LOCAL = bank;
+        wire dma_lo = dw_q_bank_lo == LOCAL;
+        wire dma_hi = dw_q_bank_hi == LOCAL;
+
+        always @(*) begin
+          bank_req[INDEX] = 1'b0;
+          bank_we[INDEX] = 1'b0;
+          bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = q_rd_addr;
+          bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
+          if (init_busy) begin
+            bank_req[INDEX] = 1'b1;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
+          end else if (q_sel_wb[unit]) begin
+            bank_req[INDEX] = wbq_bank == LOCAL;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbq_addr;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbq_data;
+          end else if (q_sel_rd[unit]) begin
+            bank_req[INDEX] = 1'b1;
+          end else if (q_sel_dma[unit]) begin
+            bank_req[INDEX] = dma_lo | dma_hi;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] =
+                dma_hi ? dw_q_addr_hi : dw_q_addr_lo;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] =
+                dma_hi ? dw_data[RZF_WORD_W+:RZF_WORD_W] : dw_data[RZF_WORD_W-1:0];
+          end else if (q_sel_scrub[unit]) begin
+            bank_req[INDEX] = ~scrub_write | (scrub_bank == {1'b0, LOCAL});
+            bank_we[INDEX] = scrub_write;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
+          end
+        end
+      end
+    end
+
+    for (unit = 0; unit < RZF_KV_SLOTS; unit = unit + 1) begin : g_kv_slot
+      assign kv_write_any[unit] =
+          kv_sel_wb[unit] | kv_sel_dma[unit] | (kv_sel_scrub[unit] & scrub_write);
+      assign kv_write_addr[unit*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] =
+          kv_sel_dma[unit] ? dw_kv_pair : kv_sel_wb[unit] ? wbk_addr : scrub_addr;
+
+      for (bank = 0; bank < KV_SLOT_BANKS; bank = bank + 1) begin : g_bank
+        localparam INDEX = KV_BANK0 + unit * KV_SLOT_BANKS + bank;
+        localparam [0:0] LOCAL = bank;
+
+        always @(*) begin
+          bank_req[INDEX] = 1'b0;
+          bank_we[INDEX] = 1'b0;
+          bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = k_rd_pair;
+          bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
+          if (init_busy) begin
+            bank_req[INDEX] = 1'b1;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
+          end else if (kv_sel_wb[unit]) begin
+            bank_req[INDEX] = wbk_bank == LOCAL;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbk_addr;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbk_data;
+          end else if (kv_sel_k[unit]) begin
+            bank_req[INDEX] = 1'b1;
+          end else if (kv_sel_v[unit]) begin
+            bank_req[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = v_rd_pair;
+          end else if (kv_sel_dma[unit]) begin
+            bank_req[INDEX] = 1'b1;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = dw_kv_pair;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = dw_data[bank*RZF_WORD_W+:RZF_WORD_W];
+          end else if (kv_sel_scrub[unit]) begin
+            bank_req[INDEX] = ~scrub_write | (scrub_bank == {2'b00, LOCAL});
+            bank_we[INDEX] = scrub_write;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
+          end
+        end
+      end
+    end
+
+    for (unit = 0; unit < RZF_O_BANKS; unit = unit + 1) begin : g_o_bank
+      assign o_write_any[unit] = o_sel_wr[unit] | (o_sel_scrub[unit] & scrub_write);
+      assign o_write_addr[unit*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] =
+          o_sel_wr[unit] ? o_wr_addr : scrub_addr;
+
+      for (bank = 0; bank < RZF_O_ECC_BANKS; bank = bank + 1) begin : g_bank
+        localparam INDEX = O_BANK0 + unit * RZF_O_ECC_BANKS + bank;
+        localparam [SCRUB_BANK_W-1:0] LOCAL = bank;
+
+        always @(*) begin
+          bank_req[INDEX] = 1'b0;
+          bank_we[INDEX] = 1'b0;
+          bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = o_rd_addr;
+          bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = o_wr_data[bank*RZF_WORD_W+:RZF_WORD_W];
+          if (init_busy) begin
+            bank_req[INDEX] = 1'b1;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
+          end else if (o_sel_wr[unit]) begin
+            bank_req[INDEX] = 1'b1;
+            bank_we[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = o_wr_addr;
+          end else if (o_sel_rd[unit]) begin
+            bank_req[INDEX] = 1'b1;
+          end else if (o_sel_n[unit]) begin
+            bank_req[INDEX] = 1'b1;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = n_rd_addr;
+          end else if (o_sel_scrub[unit]) begin
+            bank_req[INDEX] = ~scrub_write | (scrub_bank == LOCAL);
+            bank_we[INDEX] = scrub_write;
+            bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
+            bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Injection: the flip goes into the next write of the named word
+  reg [BANK_INDEX_W-1:0] inj_bank;
+  reg [RZF_BANK_ADDR_W-1:0] inj_bank_addr;
+  wire [STORED_W-1:0] inj_flip;
+
+  always @(*) begin
+    inj_bank = Q_BANK0 + {{(BANK_INDEX_W - 3) {1'b0}}, inj_addr[10:8]};
+    inj_bank_addr = inj_addr[RZF_BANK_ADDR_W-1:0];
+    if (inj_region == RZF_REGION_KV) begin
+      inj_bank = KV_BANK0 + {{(BANK_INDEX_W - 3) {1'b0}}, inj_addr[10:9], inj_addr[0]};
+      inj_bank_addr = inj_addr[8:1];
+    end else if (inj_region == RZF_REGION_O) begin
+      inj_bank = O_BANK0 + {1'b0, inj_addr[12:8]};
+    end
+  end
+
+  genvar group;
+  generate
+    for (group = 0; group < INJ_BANK_GROUPS; group = group + 1) begin : g_inj_group
+      localparam [INJ_GROUP_W-1:0] GROUP = group;
+      assign inj_flip[group*INJ_MASK_W+:INJ_MASK_W] =
+          (inj_group == GROUP) ? inj_mask : {INJ_MASK_W{1'b0}};
+    end
+  endgenerate
+
+  assign inj_bank_hit =
+      inj_armed & (inj_bank < BANKS) & (inj_region != RZF_REGION_RS) & bank_req[inj_bank] &
+      bank_we[inj_bank] & (bank_addr[inj_bank*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == inj_bank_addr);
+
+  // ECC banks
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_ecc
+      localparam [BANK_INDEX_W-1:0] INDEX = bank;
+
+      assign bank_wflip[bank*STORED_W+:STORED_W] =
+          (inj_bank_hit & (inj_bank == INDEX)) ? inj_flip : {STORED_W{1'b0}};
+
+      rzf_ecc_bank u_bank (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (bank_req[bank]),
+          .we     (bank_we[bank]),
+          .addr   (bank_addr[bank*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W]),
+          .wdata  (bank_wdata[bank*RZF_WORD_W+:RZF_WORD_W]),
+          .wflip  (bank_wflip[bank*STORED_W+:STORED_W]),
+          .rvalid (bank_rvalid[bank]),
+          .rdata  (bank_rdata[bank*RZF_WORD_W+:RZF_WORD_W]),
+          .rsingle(bank_rsingle[bank*ECC_CODEWORDS+:ECC_CODEWORDS]),
+          .rdouble(bank_rdouble[bank*ECC_CODEWORDS+:ECC_CODEWORDS])
+      );
+    end
+  endgenerate
+
+  // Flags and read address of every word, in step with its data
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_flags
+      assign bank_double[bank] = |bank_rdouble[bank*ECC_CODEWORDS+:ECC_CODEWORDS];
+      assign bank_single[bank] =
+          bank_rvalid[bank] & (|bank_rsingle[bank*ECC_CODEWORDS+:ECC_CODEWORDS]) &
+          ~bank_double[bank];
+    end
+  endgenerate
+
+  reg [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr_s1;
+
+  always @(posedge clk) begin
+    bank_addr_s1 <= bank_addr;
+    bank_addr_s2 <= bank_addr_s1;
+  end
+
+endmodule
