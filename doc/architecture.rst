@@ -284,6 +284,18 @@ DMA write        read DMA      handshake ``dw``: ``dw_region`` (Q or K/V), ``dw_
                                ``dw_addr`` (11 bits), ``dw_data`` (512 bits, two words)
 ================ ============= ============================================================
 
+Every scratchpad word is 256 data bits protected as four SECDED(72,64)
+codewords whose bits are interleaved: data bit ``i`` belongs to codeword
+``i mod 4``, and check bit ``j`` of codeword ``c`` is stored at position
+``4j + c`` of the 32-bit check word, so an upset of up to four adjacent cells
+in either macro is at most one bit per codeword. The code is a Hsiao code:
+data bits 0 to 55 take the 56 weight-3 bytes in ascending order as their
+columns of the check matrix, data bit ``56 + k`` takes ``8'h1F`` rotated
+left by ``k``, and check bit ``j`` has the unit column ``1 << j``. Any
+non-zero syndrome that matches no column is reported as uncorrectable. The
+remaining weight-5 and weight-7 columns are free for the address-qualified
+check bits of the safety layer.
+
 Word layouts:
 
 * Q buffer: row ``r`` (0 to 127) of a query block, chunk ``c`` (elements

@@ -1,0 +1,168 @@
+# Ruzizi-FA lint, elaboration and test entry points
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+UNIT_SEED ?= 1
+UNIT_TIMEOUT ?= 300
+UNIT_BUILD_TIMEOUT ?= 1800
+MUTANT_JOBS ?= 2
+MUTANT_TABLE := dv/mutants/mutants.tsv
+
+# Recipes start builds of their own (Verilator runs make), and those must not
+# join this make's jobserver, where a child waiting for a slot can hang the run
+unexport MAKEFLAGS MFLAGS
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# RTL search path: every folder under rtl/ except the include folder
+RTL_DIRS := $(filter-out rtl/include,$(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.v)))))
+RTL_SEARCH := $(addprefix -y ,$(RTL_DIRS)) +incdir+rtl/include
+
+# Lint and elaboration tops, one per line as top or top@NAME=VALUE,NAME=VALUE
+LINT_TOPS := \
+	rzf_secded72_enc \
+	rzf_secded72_dec \
+	rzf_ecc256_enc \
+	rzf_ecc256_dec \
+	rzf_sram_1p_model \
+	rzf_sram_1p \
+	rzf_sram_1p@DEPTH=256,WIDTH=32 \
+	rzf_sram_1p@DEPTH=16,WIDTH=64 \
+	rzf_ecc_bank \
+	rzf_reset_sync \
+	rzf_reset_sync@STAGES=3 \
+	rzf_fifo \
+	rzf_fifo@WIDTH=8,DEPTH=2 \
+	rzf_skid
+
+top_of = $(word 1,$(subst @,$(space),$(1)))
+params_of = $(subst $(comma),$(space),$(word 2,$(subst @,$(space),$(1))))
+config_name = $(subst $(comma),_,$(subst =,-,$(subst @,__,$(1))))
+top_file = $(firstword $(wildcard $(addsuffix /$(call top_of,$(1)).v,$(RTL_DIRS))))
+
+# Tool command lines for one configuration; the second argument adds sources
+# or defines
+verilator_lint = $(VERILATOR) --lint-only -Wall --default-language 1364-2005 $(RTL_SEARCH) \
+	--top-module $(call top_of,$(1)) $(addprefix -G,$(call params_of,$(1))) $(call top_file,$(1))
+slang_lint = $(SLANG) --std 1364-2005 -Wextra -Wconversion -Werror $(RTL_SEARCH) $(2) \
+	--top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1))
+yosys_elab = $(YOSYS) -q -l $(3) -p 'read_slang --std 1364-2005 $(RTL_SEARCH) $(2) --top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1)); script syn/elab.ys'
+
+LINT_STAMPS := $(foreach config,$(LINT_TOPS),$(BUILD)/lint/$(call config_name,$(config)).ok)
+ELAB_STAMPS := $(foreach config,$(LINT_TOPS),$(BUILD)/elab/$(call config_name,$(config)).ok)
+
+# Unit tests: each dv/unit/<name>/test.mk adds its name to UNIT_TESTS and sets
+# <name>_TOP and <name>_FILES (sources or .f lists, from the repository root),
+# and optionally <name>_ARGS (Verilator), <name>_PLUSARGS and <name>_SEED.
+# A test passes when it exits 0 with a closing line that starts with PASS. A
+# fragment may instead give its own recipe for $(BUILD)/unit/<name>/result
+# that writes PASS, or FAIL and a reason, into that file.
+UNIT_TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk))
+UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
+
+.PHONY: all lint elab test model-test mutants clean lint-asap7 FORCE
+
+all: lint elab test
+
+# Lint
+define lint_rule
+$(BUILD)/lint/$(call config_name,$(1)).ok: FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@test -n "$(call top_file,$(1))" || { echo "lint FAILED: $(1): no file for $(call top_of,$(1)) under rtl/"; exit 1; }
+	@if $(call verilator_lint,$(1)) > $$(@:.ok=.verilator.log) 2>&1 && \
+	    $(call slang_lint,$(1)) > $$(@:.ok=.slang.log) 2>&1; then \
+	  echo "lint ok: $(1)"; touch $$@; \
+	else \
+	  echo "lint FAILED: $(1)"; cat $$(@:.ok=).*.log; exit 1; \
+	fi
+endef
+$(foreach config,$(LINT_TOPS),$(eval $(call lint_rule,$(config))))
+
+lint: $(LINT_STAMPS)
+	@echo "lint passed on $(words $(LINT_TOPS)) tops"
+
+# Elaboration
+define elab_rule
+$(BUILD)/elab/$(call config_name,$(1)).ok: FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@test -n "$(call top_file,$(1))" || { echo "elab FAILED: $(1): no file for $(call top_of,$(1)) under rtl/"; exit 1; }
+	@if $(call yosys_elab,$(1),,$$(@:.ok=.log)) > /dev/null 2>&1; then \
+	  echo "elab ok: $(1)"; touch $$@; \
+	else \
+	  echo "elab FAILED: $(1)"; grep -E "ERROR|[Ww]arning|error" $$(@:.ok=.log); exit 1; \
+	fi
+endef
+$(foreach config,$(LINT_TOPS),$(eval $(call elab_rule,$(config))))
+
+elab: $(ELAB_STAMPS)
+	@echo "elab passed on $(words $(LINT_TOPS)) tops"
+
+# Macro mapping, read against the platform's black-box models. It needs
+# FLOW_HOME, so it is not part of CI.
+ASAP7_STUBS = $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.sv \
+	$(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x32.sv
+ASAP7_TOPS := rzf_sram_1p rzf_sram_1p@DEPTH=256,WIDTH=32 rzf_sram_1p@DEPTH=16,WIDTH=64 rzf_ecc_bank
+ASAP7_OVERSIZED := rzf_sram_1p@DEPTH=256,WIDTH=64
+ASAP7_DIR = $(BUILD)/asap7
+
+define asap7_check
+	@$(call slang_lint,$(1),-DRZF_ASAP7 $(ASAP7_STUBS)) > $(ASAP7_DIR)/$(call config_name,$(1)).log 2>&1 \
+	  || { echo "asap7 FAILED: $(1)"; cat $(ASAP7_DIR)/$(call config_name,$(1)).log; exit 1; }
+	@$(call yosys_elab,$(1),-DRZF_ASAP7 $(ASAP7_STUBS),$(ASAP7_DIR)/$(call config_name,$(1)).yosys.log) > /dev/null 2>&1 \
+	  || { echo "asap7 FAILED: $(1)"; grep -E "ERROR|[Ww]arning|error" $(ASAP7_DIR)/$(call config_name,$(1)).yosys.log; exit 1; }
+	@echo "asap7 ok: $(1)"
+
+endef
+
+lint-asap7:
+	@test -n "$(FLOW_HOME)" && test -f "$(word 1,$(ASAP7_STUBS))" \
+	  || { echo "lint-asap7 FAILED: FLOW_HOME does not hold the asap7 platform"; exit 1; }
+	@mkdir -p $(ASAP7_DIR)
+	$(foreach config,$(ASAP7_TOPS),$(call asap7_check,$(config)))
+	@if $(call slang_lint,$(ASAP7_OVERSIZED),-DRZF_ASAP7 $(ASAP7_STUBS)) > $(ASAP7_DIR)/oversized.log 2>&1; then \
+	  echo "asap7 FAILED: $(ASAP7_OVERSIZED) elaborated although it exceeds the flop limit"; exit 1; \
+	elif grep -q rzf_sram_1p_error_flop_array_over_4096_bits $(ASAP7_DIR)/oversized.log; then \
+	  echo "asap7 ok: $(ASAP7_OVERSIZED) is stopped by the size check"; \
+	else \
+	  echo "asap7 FAILED: $(ASAP7_OVERSIZED) failed for another reason"; cat $(ASAP7_DIR)/oversized.log; exit 1; \
+	fi
+
+# Tests
+$(BUILD)/unit/%/result: FORCE
+	@$(PYTHON) scripts/run_tests.py unit --name $* --top '$($*_TOP)' --out $(BUILD)/unit/$* \
+	  --seed $(or $($*_SEED),$(UNIT_SEED)) --timeout $(UNIT_TIMEOUT) \
+	  --build-timeout $(UNIT_BUILD_TIMEOUT) --verilator $(VERILATOR) \
+	  --extra='$($*_ARGS)' --plusargs='$($*_PLUSARGS)' --files $($*_FILES)
+
+$(BUILD)/pytest/result: FORCE
+	@$(PYTHON) scripts/run_tests.py pytest --dir dv/model --out $(BUILD)/pytest
+
+test: $(UNIT_RESULTS) $(BUILD)/pytest/result
+	@$(PYTHON) scripts/run_tests.py summary --build $(BUILD) --known dv/known_failures.txt $(UNIT_TESTS)
+
+model-test:
+	@if $(PYTHON) scripts/run_tests.py has-model-tests dv/model; then \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/model; \
+	else \
+	  echo "no model tests in dv/model"; \
+	fi
+
+mutants:
+	@if [ -f scripts/mutants.py ] && [ -f $(MUTANT_TABLE) ]; then \
+	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS); \
+	else \
+	  echo "no mutant table exists yet ($(MUTANT_TABLE)), so there is nothing to run"; \
+	fi
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,17 @@
+// Queue checks on every rzf_skid, with rzf_prim_queue_chk.sv
+bind rzf_skid rzf_prim_queue_chk #(
+    .WIDTH     (WIDTH),
+    .ENTRIES   (2),
+    .HAS_COUNT (1'b0),
+    .COUNT_BITS(1)
+) u_rzf_skid_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (1'b0)
+);
