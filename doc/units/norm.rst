@@ -1,0 +1,170 @@
+Normalizer
+==========
+
+The normalizer (``rzf_norm``) drains one sub-block per ``drn`` command. It
+reads the final ``m`` and ``l`` of the 16 rows, computes ``recip(l)`` and
+the log-sum-exp of each row, reads the sub-block's O words, scales and rounds
+them, and sends the rows to the write DMA in row order, one 64-byte beat per
+cycle, followed by the log-sum-exp group. Every step follows the Normalizer
+section of the Numerics chapter.
+
+An O word holds 16 rows by four columns, while a beat holds one row, so the
+unit transposes through buffers. It reads a sub-block in passes: each pass
+reads all ``d/4`` words and keeps the rows of the pass, eight rows for BF16
+output and four for FP32. A pass then yields exactly as many beats as it
+took reads (``8 * ceil(d/32)`` or ``4 * d/16``, at least ``d/4``), so reads
+and beats keep pace. Three pass buffers let the next passes fill while one
+is sent.
+
+==================== ==========================================================
+module               contents
+==================== ==========================================================
+``rzf_norm``         slots, state reads, pass reads, emission, status
+``rzf_norm_state``   ``recip``, log-sum-exp and row flags, 20 stages
+``rzf_norm_recip``   seed table, two Newton steps, scaling by ``2^-E``
+``rzf_norm_newton``  one Newton step, nine stages
+``rzf_norm_log2``    fixed-point ``lg(l)`` rounded to FP32, 14 stages
+``rzf_norm_scale``   32 multipliers ``O (*) recip``, BF16 rounding
+``rzf_norm_buffer``  three buffers of eight 32 x 64-bit ``rzf_sram_1p`` banks
+==================== ==========================================================
+
+Drains
+------
+
+An accepted drain takes one of eight slots, which hold its command, the
+``recip``, log-sum-exp and flags of its rows, and its progress.
+``drn_ready`` is low while all eight are taken or before the first
+``job_start``. Drains run through three engines in order, each working on
+its own slot.
+
+State
+   For each slot the engine reads ``{l, m}`` of rows ``16 sub`` to
+   ``16 sub + 15`` from copy ``drn_bank``, one row per granted cycle. Each
+   word passes ``rzf_norm_state`` and lands in the slot's table 22 cycles
+   after its grant. An empty drain reads nothing.
+
+Passes
+   Once all 16 rows of a slot are in, the engine takes the next free buffer
+   and reads O words ``32 sub`` to ``32 sub + d/4 - 1`` of bank ``drn_bank``.
+   The cycle that claims the buffer already issues the first read, so passes
+   follow each other without a gap. A drain has ``ceil(drn_rows / 8)`` passes
+   for BF16 and ``ceil(drn_rows / 4)`` for FP32. An empty drain's passes read
+   nothing and are full at once.
+
+Emission
+   The engine takes the full buffers in order and sends the pass's rows
+   below ``drn_rows``, every beat of each. After the drain's last pass comes
+   the log-sum-exp group if LSE is set. The slot is released when the
+   drain's last beat enters the output skid buffer.
+
+Eight slots keep the state engine far enough ahead at ``d = 32`` with BF16
+output, where a drain lasts only 17 beats; four would leave a few idle
+cycles per four drains.
+
+Pass datapath
+-------------
+
+======== ===================================================================
+cycle    work
+======== ===================================================================
+0        drain read granted
+3        the O word arrives
+4        the pass's rows and their ``recip`` registered (stage n0)
+5 to 7   32 multipliers; in cycle 7 BF16 rounding and the buffer write
+======== ===================================================================
+
+For the buffer the word's share is cut into eight 64-bit units. For BF16
+unit ``u`` is row ``u`` of the pass with four columns; for FP32 it is row
+``u / 2`` with the two columns of half ``u mod 2``. A beat is eight 64-bit
+pieces of one row. Unit ``u`` of word ``g`` goes to bank ``(u + K) mod 8``,
+and beat piece ``q`` of the pass's row ``i`` is read from bank
+``(q + R) mod 8``:
+
+================ ======================= ====================== ===============
+output           ``K``                   ``R``                  address
+================ ======================= ====================== ===============
+BF16             ``g mod 8``             ``i``                  ``4 i + b``
+FP32             ``2 (g mod 4)``         ``2 i``                ``8 i + b``
+================ ======================= ====================== ===============
+
+Here ``b`` is the beat, ``g div 8`` (BF16) or ``g div 4`` (FP32). The units
+of one word, and the pieces of one beat, always fall into eight different
+banks, so every bank sees one write per word and one read per beat, and a
+buffer is never written and read in the same cycle.
+
+Beats
+-----
+
+A row beat carries row bytes ``64 b`` to ``64 b + 63`` of the output row
+(element ``c`` at bytes ``2c`` or ``4c``). Bytes past the end of the row, in
+the last beat when ``2d`` is not a multiple of 64, are zero. A NaN row has
+canonical NaN in every element and a fully masked row has ``+0``. The
+log-sum-exp group holds the 16 FP32 values, ``-inf`` for fully masked rows
+and ``+0`` for rows at or beyond ``drn_rows``.
+
+============ ===================================================================
+field        value
+============ ===================================================================
+``nw_row``   ``drn_row_pos + r`` for row beats, ``drn_row_pos`` for the group
+``nw_beat``  beat of the row, 0 for the group
+``nw_last``  last beat of the row, always set for the group
+``nw_eod``   the group, or the last row's last beat without LSE
+``nw_rows``  ``drn_rows`` on every beat of the drain
+============ ===================================================================
+
+The beat leaves a one-entry register (stage e1) for a skid buffer that drives
+``nw``. The buffer read happens one cycle before e1 and its data stays on
+the bank outputs while e1 waits for the skid buffer. With ``nw_ready`` high
+and the drains queued, a beat leaves in every cycle once the first pass is
+full.
+
+Status
+------
+
+One cycle after a drain's last beat enters the skid buffer, the unit pulses
+``nrm_nan`` if any element of its rows or any of its log-sum-exp values was
+NaN, ``nrm_overflow`` if any output element was infinite, and sets
+``nrm_masked`` to the number of its fully masked rows below ``drn_rows``, an
+empty drain counting every row. BF16 overflow to infinity counts as an
+infinite output.
+
+Special cases
+-------------
+
+* ``m`` or ``l`` NaN: NaN row, NaN log-sum-exp.
+* ``l = +0``: fully masked row.
+* ``l`` infinite: ``recip = +0``, so the row is ``O (*) +0``.
+* ``drn_empty``: the rows are fully masked, and neither the row state nor the
+  O bank is read.
+* A pass whose rows all lie at or beyond ``drn_rows`` is neither read nor
+  sent.
+
+Ports beyond the contract
+-------------------------
+
+The read ports follow the scratchpad's naming for enables, grants and data:
+
+============== ===== ========================================================
+port           width meaning
+============== ===== ========================================================
+``n_rs_en``    1     state read request
+``n_rs_gnt``   1     state read grant; a missing grant repeats the request
+``n_rs_ml``    64    ``{l, m}`` of the state read
+``n_rd_en``    1     drain read request
+``n_rd_gnt``   1     drain read grant; a missing grant repeats the request
+``n_rd_data``  2048  the O word of the drain read
+============== ===== ========================================================
+
+Verification
+------------
+
+``norm_state`` checks ``recip`` and ``lg`` against the model's
+``recip_lg.txt`` and the log-sum-exp and row flags against
+``normalizer_row.txt``. ``norm_drain`` builds sub-blocks from the model's
+normalizer rows, places their O words and row state in a scratchpad model,
+and checks every beat, group and status pulse: every head dimension from 32
+to 128 in BF16 and FP32, with and without log-sum-exp, partial and empty
+drains, NaN, masked and overflowing rows, and random stalls on ``nw`` and
+both read ports. At full rate it requires a beat in every cycle from the
+first beat on. ``rzf_norm_chk`` holds the handshake, beat order, slot and
+buffer properties.

@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Slice sequences for the softmax unit with expected rows from the model.
+
+softmax.hex holds, per job, a header line
+    scale len_k offset causal slices reset_after p_ready% sc_valid% grant%
+and per slice a command line
+    tag sub first last rdbank wrbank key_base row_pos
+followed by 16 score lines (16 FP32 each) and 16 expected lines
+    m_new l_new alpha p_0 .. p_15   (p as the top 24 bits of its FP32 P16).
+All fields are hex.
+"""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import rzf_arith as ra  # noqa: E402
+import rzf_model as rm  # noqa: E402
+
+ROWS = 16
+KEYS = 16
+NEG_INF = np.float32(-np.inf)
+
+
+def f32(values):
+    return np.asarray(values, dtype=np.float32).view(np.uint32)
+
+
+def scores_normal(rng, spread):
+    return f32(rng.normal(0.0, spread, (ROWS, KEYS)))
+
+
+class Job:
+    def __init__(self, scale, len_k, offset=0, causal=False, reset_after=0, p_ready=100,
+                 sc_valid=100, grant=100):
+        self.scale = f32([scale])[0] if isinstance(scale, float) else np.uint32(scale)
+        self.len_k = len_k
+        self.offset = offset
+        self.causal = causal
+        self.reset_after = reset_after
+        self.p_ready = p_ready
+        self.sc_valid = sc_valid
+        self.grant = grant
+        self.slices = []
+        self.state = {}
+
+    def add_slice(self, sub, tile, row_pos, scores, last=False, banks=3):
+        first = tile == 0
+        key_base = 16 * tile
+        rdbank = (tile - 1) % banks if not first else 0
+        wrbank = tile % banks
+        rows = np.arange(ROWS)[:, None]
+        keys = key_base + np.arange(KEYS)[None, :]
+        masked = keys >= self.len_k
+        if self.causal:
+            masked = masked | (keys > row_pos + rows + self.offset)
+        c = ra.scale_constant(np.uint32(rm.scale_operand(int(self.scale))))
+        x = ra.softmax_x(scores, c, masked)
+        if first:
+            m_old = np.full(ROWS, ra.F32_NEG_INF, dtype=np.uint32)
+            l_old = np.zeros(ROWS, dtype=np.uint32)
+        else:
+            m_old, l_old = self.state[sub]
+        m_new, l_new, alpha, p = ra.softmax_step(x, m_old, l_old)
+        self.state[sub] = (m_new, l_new)
+        tag = len(self.slices) % 16
+        cmd = [tag, sub, int(first), int(last), rdbank, wrbank, key_base & 0xFFFFFFFF,
+               row_pos & 0xFFFFFFFF]
+        self.slices.append((cmd, scores, m_new, l_new, alpha, p >> 8))
+
+    def lines(self):
+        header = [int(self.scale), self.len_k & 0xFFFFFFFF, self.offset & 0xFFFFFFFF,
+                  int(self.causal), len(self.slices), self.reset_after, self.p_ready,
+                  self.sc_valid, self.grant]
+        yield " ".join(f"{v:x}" for v in header)
+        for cmd, scores, m_new, l_new, alpha, p24 in self.slices:
+            yield " ".join(f"{v:x}" for v in cmd)
+            for row in range(ROWS):
+                yield " ".join(f"{int(v):08x}" for v in scores[row])
+            for row in range(ROWS):
+                fields = [m_new[row], l_new[row], alpha[row]] + list(p24[row])
+                yield " ".join(f"{int(v):x}" for v in fields)
+
+
+def interleaved(job, rng, subs, tiles, spread, row_base=0, scores=None):
+    """Tiles outer, sub-blocks inner, as the sequencer issues them."""
+    for tile in range(tiles):
+        for sub in subs:
+            s = scores(tile, sub) if scores else scores_normal(rng, spread)
+            job.add_slice(sub, tile, row_base + 16 * sub, s, last=tile == tiles - 1)
+
+
+def build(rng):
+    jobs = []
+
+    # Random scores, eight sub-blocks, no mask in reach
+    job = Job(0.125, 4096)
+    interleaved(job, rng, range(8), 3, 8.0)
+    jobs.append(job)
+
+    # Causal with a ragged key tail, negative and positive offsets; rows that
+    # see nothing in a slice, and rows that have seen nothing so far
+    job = Job(0.088388, 53, offset=-20, causal=True, p_ready=70, sc_valid=75, grant=80)
+    interleaved(job, rng, range(8), 4, 6.0)
+    jobs.append(job)
+    job = Job(0.25, 40, offset=5, causal=True)
+    interleaved(job, rng, [0, 1, 2], 3, 4.0, row_base=8)
+    jobs.append(job)
+
+    # New maximum 130 binades above the old one, and just inside the range
+    def jump(tile, sub):
+        base = -70.0 if tile == 0 else 20.0
+        if sub == 1:
+            base = -62.0 if tile == 0 else 25.0
+        values = base + rng.uniform(-0.5, 0.5, (ROWS, KEYS))
+        return f32(values)
+
+    job = Job(1.0, 4096)
+    interleaved(job, rng, [0, 1], 2, 0.0, scores=jump)
+    jobs.append(job)
+
+    # NaN and infinite scores, some of them masked
+    def specials(tile, sub):
+        s = scores_normal(rng, 4.0)
+        s[1, 3] = ra.F32_NAN
+        s[2, 5] = ra.F32_POS_INF
+        s[3, 7] = ra.F32_NEG_INF
+        s[4, :] = ra.F32_NEG_INF
+        s[5, 15] = 0xFFC00001
+        s[6, 0] = ra.F32_POS_INF
+        s[6, 1] = ra.F32_NEG_INF
+        s[7, 4] = 0x80000000
+        s[8, :] = 0
+        s[9, 9] = ra.F32_NAN if tile == 1 else s[9, 9]
+        return s
+
+    job = Job(0.5, 16 * 2 + 7, causal=False, p_ready=60, sc_valid=60, grant=70)
+    interleaved(job, rng, [0, 3], 3, 0.0, scores=specials)
+    jobs.append(job)
+
+    # One sub-block, many tiles: the interlock case, with stalls everywhere
+    job = Job(0.0625, 16 * 6 - 3, offset=90, causal=True, p_ready=50, sc_valid=70, grant=60)
+    interleaved(job, rng, [5], 6, 16.0)
+    jobs.append(job)
+
+    # Reset in mid-slice: the job runs until the reset and then again in full
+    job = Job(0.125, 4096, reset_after=37, p_ready=80, sc_valid=90, grant=90)
+    interleaved(job, rng, [0, 1, 2, 3], 2, 8.0)
+    jobs.append(job)
+
+    # Subnormal scale (read as zero) and a negative one
+    job = Job(0x00400000, 4096)
+    interleaved(job, rng, [2], 2, 1e30)
+    jobs.append(job)
+    job = Job(-0.3, 4096)
+    interleaved(job, rng, [4, 6], 2, 5.0)
+    jobs.append(job)
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out", type=pathlib.Path)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    jobs = build(rng)
+    with open(args.out / "softmax.hex", "w") as handle:
+        handle.write(f"{len(jobs):x}\n")
+        for job in jobs:
+            for line in job.lines():
+                handle.write(line + "\n")
+    print(f"softmax: {len(jobs)} jobs, {sum(len(j.slices) for j in jobs)} slices")
+
+
+if __name__ == "__main__":
+    main()

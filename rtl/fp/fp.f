@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/fp/rzf_fp32_mul.v
+rtl/fp/rzf_fp32_add.v

@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/norm/rzf_norm_newton.v
+rtl/norm/rzf_norm_recip.v
+rtl/norm/rzf_norm_log2.v
+rtl/norm/rzf_norm_state.v
+rtl/norm/rzf_norm_scale.v
+rtl/norm/rzf_norm_buffer.v
+rtl/norm/rzf_norm.v

@@ -1,0 +1,757 @@
+// Normalizer. Each accepted drain takes one of eight slots. Its rows' m and l
+// are read first and turned into recip(l), the log-sum-exp and the row flags.
+// The sub-block's O words are then read in passes of eight rows (BF16) or
+// four rows (FP32). Every word is scaled by the pass's reciprocals, rounded and
+// written into one of three transpose buffers, from which the rows leave in
+// row order, one 64-byte beat per cycle, followed by the log-sum-exp group.
+module rzf_norm (
+    clk,
+    rst_n,
+    job_desc,
+    job_start,
+    eng_clear,
+    drn_valid,
+    drn_ready,
+    drn_bank,
+    drn_sub,
+    drn_head,
+    drn_row_pos,
+    drn_rows,
+    drn_empty,
+    n_rs_en,
+    n_rs_gnt,
+    n_rs_copy,
+    n_rs_row,
+    n_rs_ml,
+    n_rd_en,
+    n_rd_gnt,
+    n_rd_bank,
+    n_rd_addr,
+    n_rd_data,
+    nw_valid,
+    nw_ready,
+    nw_kind,
+    nw_head,
+    nw_row,
+    nw_beat,
+    nw_last,
+    nw_eod,
+    nw_rows,
+    nw_data,
+    nrm_nan,
+    nrm_overflow,
+    nrm_masked
+);
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  `include "rzf_fp.vh"
+
+  localparam FP_W = RZF_FP32_W;
+  localparam ML_W = 2 * FP_W;
+  localparam ROWS = RZF_SUB_ROWS;
+  localparam ROWS_W = RZF_ROW_W + 1;
+  localparam COPY_W = RZF_O_BANK_W;
+  localparam BEAT_W = 3;
+  localparam DATA_W = RZF_AXI_DATA_W;
+  localparam WORD_W = RZF_O_WORD_W;
+  localparam WORDS_W = 6;
+  localparam WORD_INDEX_W = 5;
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
+  localparam BUFFERS = 3;
+  localparam BUF_W = 2;
+  localparam UNITS = 8;
+  localparam UNIT_W = 64;
+  localparam UNIT_ADDR_W = 5;
+  localparam PASS_W = 2;
+  localparam STATE_LAT = 20;
+  localparam SCALE_LAT = 3;
+  localparam BF16_ROWS_PER_PASS = 8;
+  localparam FP32_ROWS_PER_PASS = 4;
+  localparam [1:0] BUF_FREE = 2'd0;
+  localparam [1:0] BUF_FILL = 2'd1;
+  localparam [1:0] BUF_FULL = 2'd2;
+  localparam [FP_W-1:0] FP32_ZERO = {FP_W{1'b0}};
+  localparam [RZF_BF16_W-2:0] BF16_INF_MAG = 15'h7F80;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Only the head dimension, OUT_FP32 and LSE are decoded here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RZF_DESC_W-1:0] job_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire job_start;
+  input wire eng_clear;
+
+  input wire drn_valid;
+  output wire drn_ready;
+  input wire [COPY_W-1:0] drn_bank;
+  input wire [RZF_SUB_W-1:0] drn_sub;
+  input wire [RZF_HEAD_W-1:0] drn_head;
+  input wire [RZF_POS_W-1:0] drn_row_pos;
+  input wire [ROWS_W-1:0] drn_rows;
+  input wire drn_empty;
+
+  output wire n_rs_en;
+  input wire n_rs_gnt;
+  output wire [COPY_W-1:0] n_rs_copy;
+  output wire [RZF_BROW_W-1:0] n_rs_row;
+  input wire [ML_W-1:0] n_rs_ml;
+
+  output wire n_rd_en;
+  input wire n_rd_gnt;
+  output wire [COPY_W-1:0] n_rd_bank;
+  output wire [RZF_O_ADDR_W-1:0] n_rd_addr;
+  input wire [WORD_W-1:0] n_rd_data;
+
+  output wire nw_valid;
+  input wire nw_ready;
+  output wire nw_kind;
+  output wire [RZF_HEAD_W-1:0] nw_head;
+  output wire [RZF_POS_W-1:0] nw_row;
+  output wire [BEAT_W-1:0] nw_beat;
+  output wire nw_last;
+  output wire nw_eod;
+  output wire [ROWS_W-1:0] nw_rows;
+  output wire [DATA_W-1:0] nw_data;
+
+  output reg nrm_nan;
+  output reg nrm_overflow;
+  output reg [ROWS_W-1:0] nrm_masked;
+
+  integer index;
+  genvar unit;
+
+  // ---------------------------------------------------------------------------
+  // Job constants
+
+  reg nrm_cfg_ready;
+  reg nrm_cfg_fp32;
+  reg nrm_cfg_lse;
+  reg [RZF_D_W-1:0] nrm_cfg_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_cfg_ready <= 1'b0;
+    end else if (eng_clear) begin
+      nrm_cfg_ready <= 1'b0;
+    end else if (job_start) begin
+      nrm_cfg_ready <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      nrm_cfg_fp32 <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_OUT_FP32];
+      nrm_cfg_lse <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_LSE];
+      nrm_cfg_d <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_D_LSB+:RZF_D_W];
+    end
+  end
+
+  // Words of a sub-block, beats of a row, rows of a pass
+  wire [WORDS_W-1:0] nrm_words = nrm_cfg_d[RZF_D_W-1:2];
+  wire [BEAT_W:0] nrm_beats = nrm_cfg_fp32 ? nrm_cfg_d[RZF_D_W-1:4]
+                                          : nrm_cfg_d[RZF_D_W-1:5] + {3'd0, nrm_cfg_d[4]};
+  wire [RZF_ROW_W-1:0] nrm_pass_rows = nrm_cfg_fp32 ? FP32_ROWS_PER_PASS[RZF_ROW_W-1:0]
+                                                    : BF16_ROWS_PER_PASS[RZF_ROW_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Drain slots
+
+  reg [SLOT_W:0] nrm_alloc_ptr;
+  reg [SLOT_W:0] nrm_free_ptr;
+  reg [COPY_W-1:0] nrm_slot_bank[0:SLOTS-1];
+  reg [RZF_SUB_W-1:0] nrm_slot_sub[0:SLOTS-1];
+  reg [RZF_HEAD_W-1:0] nrm_slot_head[0:SLOTS-1];
+  reg [RZF_POS_W-1:0] nrm_slot_row_pos[0:SLOTS-1];
+  reg [ROWS_W-1:0] nrm_slot_rows[0:SLOTS-1];
+  reg [SLOTS-1:0] nrm_slot_empty;
+  reg [ROWS_W-1:0] nrm_slot_done[0:SLOTS-1];
+
+  wire [SLOT_W:0] nrm_slots_used = nrm_alloc_ptr - nrm_free_ptr;
+  assign drn_ready = nrm_cfg_ready & (nrm_slots_used < SLOTS);
+  wire nrm_drn_fire = drn_valid & drn_ready;
+  wire [SLOT_W-1:0] nrm_alloc_slot = nrm_alloc_ptr[SLOT_W-1:0];
+
+  // Slot contents, without reset because a slot is read only while allocated
+  always @(posedge clk) begin
+    if (nrm_drn_fire) begin
+      nrm_slot_bank[nrm_alloc_slot] <= drn_bank;
+      nrm_slot_sub[nrm_alloc_slot] <= drn_sub;
+      nrm_slot_head[nrm_alloc_slot] <= drn_head;
+      nrm_slot_row_pos[nrm_alloc_slot] <= drn_row_pos;
+      nrm_slot_rows[nrm_alloc_slot] <= drn_rows;
+      nrm_slot_empty[nrm_alloc_slot] <= drn_empty;
+    end
+  end
+
+  // Passes of a slot
+  function [PASS_W:0] passes_of;
+    input [ROWS_W-1:0] rows;
+    input fp32;
+    begin
+      passes_of = fp32 ? rows[ROWS_W-1:2] + {2'd0, rows[1:0] != 2'd0}
+                       : {1'b0, rows[ROWS_W-1:3]} + {2'd0, rows[2:0] != 3'd0};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Row constants, one state read per row, results into the slot's table
+
+  reg [SLOT_W:0] nrm_st_ptr;
+  reg [RZF_ROW_W-1:0] nrm_st_row;
+  wire [SLOT_W-1:0] nrm_st_slot = nrm_st_ptr[SLOT_W-1:0];
+  wire nrm_st_pending = nrm_st_ptr != nrm_alloc_ptr;
+  wire nrm_st_skip = nrm_slot_empty[nrm_st_slot];
+
+  assign n_rs_en   = nrm_st_pending & ~nrm_st_skip;
+  assign n_rs_copy = nrm_slot_bank[nrm_st_slot];
+  assign n_rs_row  = {nrm_slot_sub[nrm_st_slot], nrm_st_row};
+  wire nrm_rs_fire = n_rs_en & n_rs_gnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_st_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_st_row <= {RZF_ROW_W{1'b0}};
+    end else if (nrm_st_pending && nrm_st_skip) begin
+      nrm_st_ptr <= nrm_st_ptr + 1'b1;
+    end else if (nrm_rs_fire) begin
+      nrm_st_row <= nrm_st_row + 1'b1;
+      if (nrm_st_row == {RZF_ROW_W{1'b1}}) begin
+        nrm_st_ptr <= nrm_st_ptr + 1'b1;
+      end
+    end
+  end
+
+  // Tags of reads in flight (valid, slot, row)
+  localparam ST_TAG_W = 1 + SLOT_W + RZF_ROW_W;
+  localparam ST_TAG_LAT = RZF_RS_RD_LAT + STATE_LAT;
+  reg [ST_TAG_W-1:0] nrm_st_tag[0:ST_TAG_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < ST_TAG_LAT; index = index + 1) begin
+        nrm_st_tag[index] <= {ST_TAG_W{1'b0}};
+      end
+    end else begin
+      nrm_st_tag[0] <= {nrm_rs_fire, nrm_st_slot, nrm_st_row};
+      for (index = 1; index < ST_TAG_LAT; index = index + 1) begin
+        nrm_st_tag[index] <= nrm_st_tag[index-1];
+      end
+    end
+  end
+
+  wire [FP_W-1:0] nrm_st_recip;
+  wire [FP_W-1:0] nrm_st_lse;
+  wire nrm_st_nan;
+  wire nrm_st_masked;
+
+  rzf_norm_state u_state (
+      .clk         (clk),
+      .state_ml    (n_rs_ml),
+      .state_recip (nrm_st_recip),
+      .state_lse   (nrm_st_lse),
+      .state_nan   (nrm_st_nan),
+      .state_masked(nrm_st_masked)
+  );
+
+  wire [ST_TAG_W-1:0] nrm_st_out = nrm_st_tag[ST_TAG_LAT-1];
+  wire nrm_st_out_valid = nrm_st_out[ST_TAG_W-1];
+  wire [SLOT_W-1:0] nrm_st_out_slot = nrm_st_out[RZF_ROW_W+:SLOT_W];
+  wire [RZF_ROW_W-1:0] nrm_st_out_row = nrm_st_out[RZF_ROW_W-1:0];
+
+  // Table of row constants, slot-major
+  reg [FP_W-1:0] nrm_tab_recip[0:SLOTS*ROWS-1];
+  reg [FP_W-1:0] nrm_tab_lse[0:SLOTS*ROWS-1];
+  reg [ROWS-1:0] nrm_tab_nan[0:SLOTS-1];
+  reg [ROWS-1:0] nrm_tab_masked[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (nrm_st_out_valid) begin
+      nrm_tab_recip[{nrm_st_out_slot, nrm_st_out_row}] <= nrm_st_recip;
+      nrm_tab_lse[{nrm_st_out_slot, nrm_st_out_row}] <= nrm_st_lse;
+      nrm_tab_nan[nrm_st_out_slot][nrm_st_out_row] <= nrm_st_nan;
+      nrm_tab_masked[nrm_st_out_slot][nrm_st_out_row] <= nrm_st_masked;
+    end
+  end
+
+  // A slot is ready for its passes once all 16 rows are in (or it is empty)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        nrm_slot_done[index] <= {ROWS_W{1'b0}};
+      end
+    end else begin
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        if (nrm_drn_fire && nrm_alloc_slot == index[SLOT_W-1:0]) begin
+          nrm_slot_done[index] <= drn_empty ? ROWS[ROWS_W-1:0] : {ROWS_W{1'b0}};
+        end else if (nrm_st_out_valid && nrm_st_out_slot == index[SLOT_W-1:0]) begin
+          nrm_slot_done[index] <= nrm_slot_done[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Passes, O reads into the transpose buffers
+
+  reg [1:0] nrm_buf_state[0:BUFFERS-1];
+  reg [SLOT_W-1:0] nrm_buf_slot[0:BUFFERS-1];
+  reg [PASS_W-1:0] nrm_buf_pass[0:BUFFERS-1];
+  reg [WORDS_W-1:0] nrm_buf_count[0:BUFFERS-1];
+
+  reg [SLOT_W:0] nrm_fill_ptr;
+  reg [PASS_W-1:0] nrm_fill_pass;
+  reg [BUF_W-1:0] nrm_fill_buf;
+  reg [WORD_INDEX_W-1:0] nrm_fill_word;
+  reg nrm_fill_active;
+
+  wire [SLOT_W-1:0] nrm_fill_slot = nrm_fill_ptr[SLOT_W-1:0];
+  wire nrm_fill_empty = nrm_slot_empty[nrm_fill_slot];
+  wire nrm_fill_claim = ~nrm_fill_active & (nrm_fill_ptr != nrm_alloc_ptr)
+      & (nrm_slot_done[nrm_fill_slot] == ROWS[ROWS_W-1:0])
+      & (nrm_buf_state[nrm_fill_buf] == BUF_FREE);
+  wire nrm_fill_last_pass = {1'b0, nrm_fill_pass} == passes_of(
+      nrm_slot_rows[nrm_fill_slot], nrm_cfg_fp32
+  ) - 1'b1;
+
+  // The cycle that claims a buffer already reads the pass's first word
+  wire [WORD_INDEX_W-1:0] nrm_fill_word_now = nrm_fill_active ? nrm_fill_word
+                                                               : {WORD_INDEX_W{1'b0}};
+  wire nrm_fill_last_word = {1'b0, nrm_fill_word_now} == nrm_words - 1'b1;
+
+  assign n_rd_en   = nrm_fill_active | (nrm_fill_claim & ~nrm_fill_empty);
+  assign n_rd_bank = nrm_slot_bank[nrm_fill_slot];
+  assign n_rd_addr = {nrm_slot_sub[nrm_fill_slot], nrm_fill_word_now};
+  wire nrm_rd_fire = n_rd_en & n_rd_gnt;
+
+  // An empty drain needs no O, so its pass is full at once
+  wire nrm_fill_done = (nrm_fill_claim & nrm_fill_empty) | (nrm_rd_fire & nrm_fill_last_word);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_fill_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_fill_pass <= {PASS_W{1'b0}};
+      nrm_fill_buf <= {BUF_W{1'b0}};
+      nrm_fill_word <= {WORD_INDEX_W{1'b0}};
+      nrm_fill_active <= 1'b0;
+    end else begin
+      if (nrm_rd_fire) begin
+        nrm_fill_word   <= nrm_fill_word_now + 1'b1;
+        nrm_fill_active <= ~nrm_fill_last_word;
+      end else if (nrm_fill_claim && !nrm_fill_empty) begin
+        nrm_fill_word   <= {WORD_INDEX_W{1'b0}};
+        nrm_fill_active <= 1'b1;
+      end
+      if (nrm_fill_done) begin
+        nrm_fill_buf <= (nrm_fill_buf == BUFFERS - 1) ? {BUF_W{1'b0}} : nrm_fill_buf + 1'b1;
+        if (nrm_fill_last_pass) begin
+          nrm_fill_pass <= {PASS_W{1'b0}};
+          nrm_fill_ptr  <= nrm_fill_ptr + 1'b1;
+        end else begin
+          nrm_fill_pass <= nrm_fill_pass + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read tags (valid, buffer, word)
+  localparam RD_TAG_W = 1 + BUF_W + WORD_INDEX_W;
+  reg [RD_TAG_W-1:0] nrm_rd_tag[0:RZF_SPAD_RD_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < RZF_SPAD_RD_LAT; index = index + 1) begin
+        nrm_rd_tag[index] <= {RD_TAG_W{1'b0}};
+      end
+    end else begin
+      nrm_rd_tag[0] <= {nrm_rd_fire, nrm_fill_buf, nrm_fill_word_now};
+      for (index = 1; index < RZF_SPAD_RD_LAT; index = index + 1) begin
+        nrm_rd_tag[index] <= nrm_rd_tag[index-1];
+      end
+    end
+  end
+
+  wire [RD_TAG_W-1:0] nrm_rd_back = nrm_rd_tag[RZF_SPAD_RD_LAT-1];
+  wire [BUF_W-1:0] nrm_rd_back_buf = nrm_rd_back[WORD_INDEX_W+:BUF_W];
+  wire [SLOT_W-1:0] nrm_rd_back_slot = nrm_buf_slot[nrm_rd_back_buf];
+  wire [PASS_W-1:0] nrm_rd_back_pass = nrm_buf_pass[nrm_rd_back_buf];
+
+  // Stage n0, the pass's rows of the returned word and their reciprocals
+  reg [32*FP_W-1:0] nrm_o_pick;
+  reg [UNITS*FP_W-1:0] nrm_recip_pick;
+  reg [RZF_ROW_W-1:0] nrm_pick_row;
+
+  always @(*) begin
+    for (index = 0; index < UNITS; index = index + 1) begin
+      if (nrm_cfg_fp32) begin
+        nrm_pick_row = {nrm_rd_back_pass, index[2:1]};
+        nrm_o_pick[4*FP_W*index+:4*FP_W] = {
+          {2 * FP_W{1'b0}}, n_rd_data[4*FP_W*nrm_pick_row+2*FP_W*index[0]+:2*FP_W]
+        };
+      end else begin
+        nrm_pick_row = {nrm_rd_back_pass[0], index[2:0]};
+        nrm_o_pick[4*FP_W*index+:4*FP_W] = n_rd_data[4*FP_W*nrm_pick_row+:4*FP_W];
+      end
+      nrm_recip_pick[FP_W*index+:FP_W] = nrm_tab_recip[{nrm_rd_back_slot, nrm_pick_row}];
+    end
+  end
+
+  reg [32*FP_W-1:0] nrm_o_n0;
+  reg [UNITS*FP_W-1:0] nrm_recip_n0;
+  reg [RD_TAG_W-1:0] nrm_tag_n0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_tag_n0 <= {RD_TAG_W{1'b0}};
+    end else begin
+      nrm_tag_n0 <= nrm_rd_back;
+    end
+  end
+
+  always @(posedge clk) begin
+    nrm_o_n0 <= nrm_o_pick;
+    nrm_recip_n0 <= nrm_recip_pick;
+  end
+
+  // Stages n1 to n3, scale and round
+  wire [UNITS*UNIT_W-1:0] nrm_units;
+  reg [RD_TAG_W-1:0] nrm_tag_n[1:SCALE_LAT];
+
+  rzf_norm_scale u_scale (
+      .clk        (clk),
+      .scale_fp32 (nrm_cfg_fp32),
+      .scale_o    (nrm_o_n0),
+      .scale_recip(nrm_recip_n0),
+      .scale_units(nrm_units)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 1; index <= SCALE_LAT; index = index + 1) begin
+        nrm_tag_n[index] <= {RD_TAG_W{1'b0}};
+      end
+    end else begin
+      nrm_tag_n[1] <= nrm_tag_n0;
+      for (index = 2; index <= SCALE_LAT; index = index + 1) begin
+        nrm_tag_n[index] <= nrm_tag_n[index-1];
+      end
+    end
+  end
+
+  // Buffer write. Unit u of word g goes to bank (u + rot) mod 8 at the
+  // address of its row and beat
+  wire [RD_TAG_W-1:0] nrm_wr_tag = nrm_tag_n[SCALE_LAT];
+  wire nrm_wr_en = nrm_wr_tag[RD_TAG_W-1];
+  wire [BUF_W-1:0] nrm_wr_buf = nrm_wr_tag[WORD_INDEX_W+:BUF_W];
+  wire [WORD_INDEX_W-1:0] nrm_wr_word = nrm_wr_tag[WORD_INDEX_W-1:0];
+  wire [2:0] nrm_wr_rot = nrm_cfg_fp32 ? {nrm_wr_word[1:0], 1'b0} : nrm_wr_word[2:0];
+  wire [UNITS*UNIT_ADDR_W-1:0] nrm_wr_addr;
+
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit_addr
+      assign nrm_wr_addr[UNIT_ADDR_W*unit+:UNIT_ADDR_W] = nrm_cfg_fp32
+          ? {unit[2:1], nrm_wr_word[4:2]} : {unit[2:0], nrm_wr_word[4:3]};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Emission of each full buffer's rows in order, then the log-sum-exp group
+
+  reg [BUF_W-1:0] nrm_emit_buf;
+  reg [RZF_ROW_W-1:0] nrm_emit_index;
+  reg [BEAT_W-1:0] nrm_emit_beat;
+  reg nrm_emit_lse;
+  reg [SLOT_W-1:0] nrm_lse_slot;
+
+  wire nrm_skid_ready;
+  reg nrm_valid_e1;
+  wire nrm_push = nrm_valid_e1 & nrm_skid_ready;
+  wire nrm_e1_free = ~nrm_valid_e1 | nrm_push;
+
+  wire [SLOT_W-1:0] nrm_emit_slot = nrm_buf_slot[nrm_emit_buf];
+  wire [PASS_W-1:0] nrm_emit_pass = nrm_buf_pass[nrm_emit_buf];
+  wire [RZF_ROW_W-1:0] nrm_emit_row = nrm_cfg_fp32 ? {nrm_emit_pass, nrm_emit_index[1:0]}
+                                                   : {nrm_emit_pass[0], nrm_emit_index[2:0]};
+  wire [ROWS_W-1:0] nrm_emit_rows = nrm_slot_rows[nrm_emit_slot];
+  wire nrm_emit_last_beat = {1'b0, nrm_emit_beat} == nrm_beats - 1'b1;
+  wire nrm_emit_last_row = ({1'b0, nrm_emit_row} == nrm_emit_rows - 1'b1)
+      | (nrm_emit_index == nrm_pass_rows - 1'b1);
+  wire nrm_emit_last_pass = {1'b0, nrm_emit_pass} == passes_of(nrm_emit_rows, nrm_cfg_fp32) - 1'b1;
+
+  wire nrm_emit_row_go = ~nrm_emit_lse & (nrm_buf_state[nrm_emit_buf] == BUF_FULL) & nrm_e1_free;
+  wire nrm_emit_lse_go = nrm_emit_lse & nrm_e1_free;
+  wire nrm_buf_done = nrm_emit_row_go & nrm_emit_last_beat & nrm_emit_last_row;
+  wire nrm_row_eod = nrm_buf_done & nrm_emit_last_pass & ~nrm_cfg_lse;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_emit_buf   <= {BUF_W{1'b0}};
+      nrm_emit_index <= {RZF_ROW_W{1'b0}};
+      nrm_emit_beat  <= {BEAT_W{1'b0}};
+      nrm_emit_lse   <= 1'b0;
+    end else if (nrm_emit_lse_go) begin
+      nrm_emit_lse <= 1'b0;
+    end else if (nrm_emit_row_go) begin
+      if (!nrm_emit_last_beat) begin
+        nrm_emit_beat <= nrm_emit_beat + 1'b1;
+      end else begin
+        nrm_emit_beat <= {BEAT_W{1'b0}};
+        if (!nrm_emit_last_row) begin
+          nrm_emit_index <= nrm_emit_index + 1'b1;
+        end else begin
+          nrm_emit_index <= {RZF_ROW_W{1'b0}};
+          nrm_emit_buf   <= (nrm_emit_buf == BUFFERS - 1) ? {BUF_W{1'b0}} : nrm_emit_buf + 1'b1;
+          nrm_emit_lse   <= nrm_emit_last_pass & nrm_cfg_lse;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (nrm_buf_done) begin
+      nrm_lse_slot <= nrm_emit_slot;
+    end
+  end
+
+  // Buffer states
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < BUFFERS; index = index + 1) begin
+        nrm_buf_state[index] <= BUF_FREE;
+        nrm_buf_count[index] <= {WORDS_W{1'b0}};
+      end
+    end else begin
+      for (index = 0; index < BUFFERS; index = index + 1) begin
+        if (nrm_fill_claim && nrm_fill_buf == index[BUF_W-1:0]) begin
+          nrm_buf_state[index] <= nrm_fill_empty ? BUF_FULL : BUF_FILL;
+          nrm_buf_count[index] <= {WORDS_W{1'b0}};
+        end else if (nrm_wr_en && nrm_wr_buf == index[BUF_W-1:0]) begin
+          nrm_buf_count[index] <= nrm_buf_count[index] + 1'b1;
+          if (nrm_buf_count[index] == nrm_words - 1'b1) begin
+            nrm_buf_state[index] <= BUF_FULL;
+          end
+        end else if (nrm_buf_done && nrm_emit_buf == index[BUF_W-1:0]) begin
+          nrm_buf_state[index] <= BUF_FREE;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (nrm_fill_claim) begin
+      nrm_buf_slot[nrm_fill_buf] <= nrm_fill_slot;
+      nrm_buf_pass[nrm_fill_buf] <= nrm_fill_pass;
+    end
+  end
+
+  // Buffer read of row i, beat b at i * 8 + b (FP32) or i * 4 + b (BF16)
+  wire [UNIT_ADDR_W-1:0] nrm_rd_addr = nrm_cfg_fp32 ? {nrm_emit_index[1:0], nrm_emit_beat}
+                                                    : {nrm_emit_index[2:0], nrm_emit_beat[1:0]};
+  wire [2:0] nrm_rd_rot = nrm_cfg_fp32 ? {nrm_emit_index[1:0], 1'b0} : nrm_emit_index[2:0];
+  wire [UNITS*UNIT_W-1:0] nrm_beat_data;
+
+  rzf_norm_buffer u_buffer (
+      .clk(clk),
+      .buf_wr_en(nrm_wr_en),
+      .buf_wr_sel(nrm_wr_buf),
+      .buf_wr_rot(nrm_wr_rot),
+      .buf_wr_addr(nrm_wr_addr),
+      .buf_wr_data(nrm_units),
+      .buf_rd_en(nrm_emit_row_go),
+      .buf_rd_sel(nrm_emit_buf),
+      .buf_rd_addr(nrm_rd_addr),
+      .buf_rd_rot(nrm_rd_rot),
+      .buf_rd_data(nrm_beat_data)
+  );
+
+  // Stage e1, the beat with its fields and row flags
+  reg nrm_kind_e1;
+  reg [SLOT_W-1:0] nrm_slot_e1;
+  reg [RZF_ROW_W-1:0] nrm_row_e1;
+  reg [BEAT_W-1:0] nrm_beat_e1;
+  reg nrm_last_e1;
+  reg nrm_eod_e1;
+  reg [RZF_POS_W-1:0] nrm_pos_e1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_valid_e1 <= 1'b0;
+    end else if (nrm_e1_free) begin
+      nrm_valid_e1 <= nrm_emit_row_go | nrm_emit_lse_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (nrm_emit_lse_go) begin
+      nrm_kind_e1 <= 1'b1;
+      nrm_slot_e1 <= nrm_lse_slot;
+      nrm_row_e1  <= {RZF_ROW_W{1'b0}};
+      nrm_beat_e1 <= {BEAT_W{1'b0}};
+      nrm_last_e1 <= 1'b1;
+      nrm_eod_e1  <= 1'b1;
+      nrm_pos_e1  <= nrm_slot_row_pos[nrm_lse_slot];
+    end else if (nrm_emit_row_go) begin
+      nrm_kind_e1 <= 1'b0;
+      nrm_slot_e1 <= nrm_emit_slot;
+      nrm_row_e1 <= nrm_emit_row;
+      nrm_beat_e1 <= nrm_emit_beat;
+      nrm_last_e1 <= nrm_emit_last_beat;
+      nrm_eod_e1 <= nrm_row_eod;
+      nrm_pos_e1 <= nrm_slot_row_pos[nrm_emit_slot] + {{(RZF_POS_W - RZF_ROW_W) {1'b0}}, nrm_emit_row};
+    end
+  end
+
+  // Row flags (an empty drain is fully masked)
+  wire nrm_empty_e1 = nrm_slot_empty[nrm_slot_e1];
+  wire [ROWS-1:0] nrm_masked_rows = nrm_empty_e1 ? {ROWS{1'b1}} : nrm_tab_masked[nrm_slot_e1];
+  wire [ROWS-1:0] nrm_nan_rows = nrm_empty_e1 ? {ROWS{1'b0}} : nrm_tab_nan[nrm_slot_e1];
+  wire [ROWS_W-1:0] nrm_rows_e1 = nrm_slot_rows[nrm_slot_e1];
+
+  // Output beat, zero past the row end
+  reg [DATA_W-1:0] nrm_row_data;
+  reg [DATA_W-1:0] nrm_lse_data;
+  reg nrm_beat_nan;
+  reg nrm_beat_inf;
+  reg nrm_lse_nan;
+  reg [ROWS_W-1:0] nrm_masked_count;
+  reg [RZF_D_W+1:0] nrm_piece_col;
+
+  always @(*) begin
+    for (index = 0; index < UNITS; index = index + 1) begin
+      nrm_piece_col = nrm_cfg_fp32 ? {3'b000, nrm_beat_e1, 4'd0} + {1'b0, index[7:0], 1'b0}
+                                   : {2'b00, nrm_beat_e1, 5'd0} + {index[7:0], 2'b00};
+      if (nrm_piece_col >= {2'b00, nrm_cfg_d}) begin
+        nrm_row_data[UNIT_W*index+:UNIT_W] = {UNIT_W{1'b0}};
+      end else if (nrm_nan_rows[nrm_row_e1]) begin
+        nrm_row_data[UNIT_W*index+:UNIT_W] = nrm_cfg_fp32 ? {2{RZF_FP32_QNAN}} : {4{RZF_BF16_QNAN}};
+      end else if (nrm_masked_rows[nrm_row_e1]) begin
+        nrm_row_data[UNIT_W*index+:UNIT_W] = {UNIT_W{1'b0}};
+      end else begin
+        nrm_row_data[UNIT_W*index+:UNIT_W] = nrm_beat_data[UNIT_W*index+:UNIT_W];
+      end
+    end
+
+    nrm_beat_nan = 1'b0;
+    nrm_beat_inf = 1'b0;
+    for (index = 0; index < DATA_W / RZF_BF16_W; index = index + 1) begin
+      if (nrm_cfg_fp32) begin
+        if (index < DATA_W / FP_W) begin
+          nrm_beat_nan = nrm_beat_nan | fp32_is_nan(nrm_row_data[FP_W*index+:FP_W-1]);
+          nrm_beat_inf = nrm_beat_inf | fp32_is_inf(nrm_row_data[FP_W*index+:FP_W-1]);
+        end
+      end else begin
+        nrm_beat_nan = nrm_beat_nan | bf16_is_nan(nrm_row_data[RZF_BF16_W*index+:RZF_BF16_W-1]);
+        nrm_beat_inf = nrm_beat_inf | bf16_is_inf(nrm_row_data[RZF_BF16_W*index+:RZF_BF16_W-1]);
+      end
+    end
+
+    nrm_lse_nan = 1'b0;
+    nrm_masked_count = {ROWS_W{1'b0}};
+    for (index = 0; index < ROWS; index = index + 1) begin
+      if (index < nrm_rows_e1) begin
+        nrm_lse_data[FP_W*index+:FP_W] = nrm_empty_e1 ? RZF_FP32_NEG_INF
+                                                      : nrm_tab_lse[{nrm_slot_e1, index[3:0]}];
+        nrm_lse_nan = nrm_lse_nan | nrm_nan_rows[index];
+        nrm_masked_count = nrm_masked_count + {{(ROWS_W - 1) {1'b0}}, nrm_masked_rows[index]};
+      end else begin
+        nrm_lse_data[FP_W*index+:FP_W] = FP32_ZERO;
+      end
+    end
+  end
+
+  rzf_skid #(
+      .WIDTH(1 + RZF_HEAD_W + RZF_POS_W + BEAT_W + 1 + 1 + ROWS_W + DATA_W)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(nrm_valid_e1),
+      .in_ready(nrm_skid_ready),
+      .in_data({
+        nrm_kind_e1,
+        nrm_slot_head[nrm_slot_e1],
+        nrm_pos_e1,
+        nrm_beat_e1,
+        nrm_last_e1,
+        nrm_eod_e1,
+        nrm_rows_e1,
+        nrm_kind_e1 ? nrm_lse_data : nrm_row_data
+      }),
+      .out_valid(nw_valid),
+      .out_ready(nw_ready),
+      .out_data({nw_kind, nw_head, nw_row, nw_beat, nw_last, nw_eod, nw_rows, nw_data})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot release and status, once the drain's last beat has left
+
+  reg  nrm_drain_nan;
+  reg  nrm_drain_inf;
+  wire nrm_push_nan = nrm_kind_e1 ? nrm_lse_nan : nrm_beat_nan;
+  wire nrm_push_inf = ~nrm_kind_e1 & nrm_beat_inf;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_alloc_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_free_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_drain_nan <= 1'b0;
+      nrm_drain_inf <= 1'b0;
+      nrm_nan <= 1'b0;
+      nrm_overflow <= 1'b0;
+      nrm_masked <= {ROWS_W{1'b0}};
+    end else begin
+      if (nrm_drn_fire) begin
+        nrm_alloc_ptr <= nrm_alloc_ptr + 1'b1;
+      end
+      nrm_nan <= 1'b0;
+      nrm_overflow <= 1'b0;
+      nrm_masked <= {ROWS_W{1'b0}};
+      if (nrm_push) begin
+        if (nrm_eod_e1) begin
+          nrm_free_ptr <= nrm_free_ptr + 1'b1;
+          nrm_drain_nan <= 1'b0;
+          nrm_drain_inf <= 1'b0;
+          nrm_nan <= nrm_drain_nan | nrm_push_nan;
+          nrm_overflow <= nrm_drain_inf | nrm_push_inf;
+          nrm_masked <= nrm_masked_count;
+        end else begin
+          nrm_drain_nan <= nrm_drain_nan | nrm_push_nan;
+          nrm_drain_inf <= nrm_drain_inf | nrm_push_inf;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Functions
+
+  function fp32_is_nan;
+    input [FP_W-2:0] magnitude;
+    begin
+      fp32_is_nan = (magnitude[30:23] == 8'hFF) && (magnitude[22:0] != 23'd0);
+    end
+  endfunction
+
+  function fp32_is_inf;
+    input [FP_W-2:0] magnitude;
+    begin
+      fp32_is_inf = magnitude == RZF_FP32_POS_INF[30:0];
+    end
+  endfunction
+
+  function bf16_is_nan;
+    input [RZF_BF16_W-2:0] magnitude;
+    begin
+      bf16_is_nan = (magnitude[14:7] == 8'hFF) && (magnitude[6:0] != 7'd0);
+    end
+  endfunction
+
+  function bf16_is_inf;
+    input [RZF_BF16_W-2:0] magnitude;
+    begin
+      bf16_is_inf = magnitude == BF16_INF_MAG;
+    end
+  endfunction
+
+endmodule
