@@ -21,7 +21,7 @@ space := $(empty) $(empty)
 
 # RTL search path: every folder under rtl/ except the include folder
 RTL_DIRS := $(filter-out rtl/include,$(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.v)))))
-RTL_SEARCH := $(addprefix -y ,$(RTL_DIRS)) +incdir+rtl/include
+RTL_SEARCH := $(addprefix -y ,$(RTL_DIRS)) +incdir+rtl/include $(addprefix +incdir+,$(RTL_DIRS))
 
 # Lint and elaboration tops, one per line as top or top@NAME=VALUE,NAME=VALUE
 LINT_TOPS := \
@@ -40,6 +40,34 @@ LINT_TOPS := \
 	rzf_fifo@WIDTH=8,DEPTH=2 \
 	rzf_skid
 
+# Units, each alone, and both shipped builds of the top
+UNIT_TOPS := \
+	rzf_fp32_add \
+	rzf_fp32_mul \
+	rzf_dot4@PROD_W=24,EXP_BIAS=276 \
+	rzf_dot4@PROD_W=24,EXP_W=8,EXP_BIAS=150 \
+	rzf_score_array \
+	rzf_out_array \
+	rzf_softmax \
+	rzf_norm \
+	rzf_spad \
+	rzf_rdma \
+	rzf_wdma \
+	rzf_regs \
+	rzf_regs@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0 \
+	rzf_jobq \
+	rzf_jobq@RZF_HAS_FP8=0,RZF_HAS_BIAS=0 \
+	rzf_seq \
+	rzf_commit
+BUILD_TOPS := \
+	rzf_top \
+	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0
+LINT_TOPS += $(UNIT_TOPS) $(BUILD_TOPS)
+
+# The tops elaborate every unit, so elaboration reads the primitives alone and
+# then the two builds
+ELAB_TOPS := $(filter-out $(UNIT_TOPS),$(LINT_TOPS))
+
 top_of = $(word 1,$(subst @,$(space),$(1)))
 params_of = $(subst $(comma),$(space),$(word 2,$(subst @,$(space),$(1))))
 config_name = $(subst $(comma),_,$(subst =,-,$(subst @,__,$(1))))
@@ -54,7 +82,7 @@ slang_lint = $(SLANG) --std 1364-2005 -Wextra -Wconversion -Werror $(RTL_SEARCH)
 yosys_elab = $(YOSYS) -q -l $(3) -p 'read_slang --std 1364-2005 $(RTL_SEARCH) $(2) --top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1)); script syn/elab.ys'
 
 LINT_STAMPS := $(foreach config,$(LINT_TOPS),$(BUILD)/lint/$(call config_name,$(config)).ok)
-ELAB_STAMPS := $(foreach config,$(LINT_TOPS),$(BUILD)/elab/$(call config_name,$(config)).ok)
+ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(BUILD)/elab/$(call config_name,$(config)).ok)
 
 # Unit tests: each dv/unit/<name>/test.mk adds its name to UNIT_TESTS and sets
 # <name>_TOP and <name>_FILES (sources or .f lists, from the repository root),
@@ -100,10 +128,10 @@ $(BUILD)/elab/$(call config_name,$(1)).ok: FORCE
 	  echo "elab FAILED: $(1)"; grep -E "ERROR|[Ww]arning|error" $$(@:.ok=.log); exit 1; \
 	fi
 endef
-$(foreach config,$(LINT_TOPS),$(eval $(call elab_rule,$(config))))
+$(foreach config,$(ELAB_TOPS),$(eval $(call elab_rule,$(config))))
 
 elab: $(ELAB_STAMPS)
-	@echo "elab passed on $(words $(LINT_TOPS)) tops"
+	@echo "elab passed on $(words $(ELAB_TOPS)) tops"
 
 # Macro mapping, read against the platform's black-box models. It needs
 # FLOW_HOME, so it is not part of CI.

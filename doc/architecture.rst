@@ -84,8 +84,9 @@ A sub-block is *active* in a tile when at least one of its rows can see at
 least one key of the tile. Without a causal mask every sub-block with a row
 below ``L_q`` is active in every tile below ``L_k``. With the causal mask the
 active tiles of a sub-block form a prefix of the key range, ending at the
-tile that holds key ``row_pos + 15 + offset`` (clamped to the key range);
-tiles beyond it are skipped. The prefix can be empty, in which case the
+tile that holds key ``min(row_pos + 15, L_q - 1) + offset`` (clamped to the
+key range), so rows at or beyond ``L_q`` never pull in a tile; tiles beyond
+it are skipped. The prefix can be empty, in which case the
 sub-block issues no slice and is drained as fully masked.
 
 Slice pipeline
@@ -140,7 +141,7 @@ signal               from   width meaning
 ``job_abort``        jobq   1     stop starting work
 ``eng_clear``        jobq   1     synchronous clear of datapath state
 ``seq_done``         seq    1     pulse: every slice committed and every drain
-                                  handed to the normalizer
+                                  written (its ``wr_drain_done`` seen)
 ``seq_idle``         seq    1     nothing issued and not yet completed
 ``rd_idle``          rdma   1     no read outstanding or buffered
 ``wr_idle``          wdma   1     no write outstanding or buffered

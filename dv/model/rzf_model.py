@@ -339,7 +339,8 @@ def active_tiles(desc, row_pos):
     tiles = -(-desc.len_k // TILE)
     if not desc.causal:
         return tiles
-    last_key = row_pos + SUB_ROWS - 1 + desc.causal_offset
+    last_row = min(row_pos + SUB_ROWS, desc.len_q) - 1
+    last_key = last_row + desc.causal_offset
     if last_key < 0:
         return 0
     return min(tiles, last_key // TILE + 1)

@@ -7,7 +7,11 @@ module rzf_reset_sync #(
     output wire sync_rst_n
 );
 
+  // The last stage is the block's asynchronous reset while the chain itself
+  // is clocked, which is what a reset synchronizer is for.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_chain;
+  /* verilator lint_on SYNCASYNCNET */
 
   generate
     if (STAGES < 2) begin : g_stages_check

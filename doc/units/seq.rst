@@ -1,0 +1,219 @@
+Tile sequencer
+==============
+
+The tile sequencer (``rzf_seq``) turns a job into slices, fills and drains.
+A planner walks the job loops and writes one record per query block into a
+four-entry block ring. Four cursors follow the ring at their own pace: one
+asks for Q blocks, one for K/V tiles, one issues slices with their tile
+commands, and one hands finished sub-blocks to the normalizer. The ring
+entry is freed once the drain cursor has passed it and the other cursors
+have moved on.
+
+Every output is a flop and all state, the ring included, is reset, so a
+shadow copy fed the same inputs two cycles late produces the same outputs.
+The sequencer reads no SRAM.
+
+================= ===================================================================
+module            contents
+================= ===================================================================
+``rzf_seq``       block ring, job end and idle, instances below
+``rzf_seq_plan``  descriptor decode and block planner
+``rzf_seq_fill``  Q and K/V fill cursors, buffer states and epochs
+``rzf_seq_issue`` slice issue, tile commands, scoreboard, pacing, stall events
+``rzf_seq_drain`` drain cursor
+================= ===================================================================
+
+Block planning
+--------------
+
+At ``job_start`` the planner latches ``d``, ``G``, ``CAUSAL``, ``H_kv``,
+``L_q``, ``L_k`` and ``offset`` and derives the slice period
+``P = max(d/4, 16)``, the tile count ``NT = ceil(L_k/16)``, the rows per head
+in a block ``128/G`` and the last block index ``(L_q - 1) >> (7 - log2 G)``.
+It then walks K/V heads and blocks and, one sub-block per cycle, computes for
+sub-block ``s`` of block ``b``:
+
+* ``row_pos = b * 128/G + (s mod 8/G) * 16``, an OR of two fields because the
+  second is below ``128/G``;
+* whether ``row_pos < L_q`` (a sub-block at or beyond ``L_q`` has no slice and
+  no drain) and ``rows = min(16, L_q - row_pos)``;
+* its active tile count ``n_s``: ``NT`` without the causal mask, and with it
+  ``min(NT, floor(k / 16) + 1)``, or 0 when ``k`` is negative, where
+  ``k = min(row_pos + 15, L_q - 1) + offset`` is the last key that a row
+  below ``L_q`` can see.
+
+The Job loops section ends the prefix at ``row_pos + 15 + offset``. For a
+sub-block that straddles ``L_q`` that can add tiles that only rows at or
+beyond ``L_q`` see, and the Interface chapter forbids reading them. Such a
+tile is fully masked for every row that is written, and a fully masked tile
+leaves ``m``, ``l`` and ``O`` of those rows bit for bit unchanged, so we stop
+at the last row below ``L_q``. For example, with ``L_q = 37``, ``L_k = 70``
+and ``offset = 20``, sub-block 2 (rows 32 to 47) runs tiles 0 to 3, not 0 to
+4.
+
+The block's tile count is the largest ``n_s``. A record takes about eleven
+cycles to plan, far less than the shortest block takes to run.
+
+The planner also numbers the blocks of the job ``n = 0, 1, 2, ...`` and gives
+block ``n`` its drain bank ``D = n mod 3`` and its other bank
+``X = (n + 1) mod 3``. Block ``n + 1`` therefore works in ``X_n`` and
+``D_(n-1)`` and never touches ``D_n``, which the normalizer drains meanwhile.
+
+Issue order and banks
+---------------------
+
+The issue cursor takes a block tile by tile. In tile ``t`` it issues every
+sub-block with ``n_s > t``, first those with an even ``n_s`` and then those
+with an odd one, each group in sub-block order. Slice ``(t, s)`` writes ``D``
+when ``n_s - 1 - t`` is even and ``X`` otherwise, and reads the other bank,
+so the last slice of every sub-block lands in ``D``. The two groups move in
+opposite directions, and with the even group always first the direction
+changes once inside each tile and never at a tile boundary.
+
+For example, block 0 of a causal job with ``offset = 0`` and ``G = 1`` has
+``n_s = s + 1``. Tile 0 issues sub-blocks 1, 3, 5, 7 (writing bank 1), then
+0, 2, 4, 6 (writing bank 0). Tile 1 issues 1, 3, 5, 7 (bank 0), then 2, 4, 6
+(bank 1), and tile 7 issues only sub-block 7, which writes bank 0.
+
+A slice is issued when all of these hold:
+
+* its block's Q fill has been answered and its tile's ``ktile`` and
+  ``vtile`` commands have been taken;
+* the previous slice of its sub-block, possibly from the previous block, has
+  committed;
+* its write bank is released: block ``n`` writes ``D`` only once block
+  ``n - 3`` has drained, and ``X`` only once block ``n - 2`` has drained;
+* fewer than 16 slices are uncommitted, so tags stay unique;
+* ``P`` cycles have passed since the previous slice was taken;
+* ``job_abort`` is low.
+
+Waiting for the commit of the previous slice covers three rules at once. The
+row-state and ``O`` writes of ``(t, s)`` have all landed by ``oa_done``, so
+``(t + 1, s)`` cannot read them early, and ``(t + 1, s)`` cannot write the
+copy that ``(t, s)`` still needs for a re-run. Because the scoreboard is not
+cleared between blocks, the first slice of a block also waits for the last
+slice of the same sub-block in the block before, which is the rule that an
+``O`` region or row-state copy is written only after every earlier slice that
+reads it has committed. The gate costs nothing with eight active sub-blocks
+as long as a slice commits within eight periods of its issue. The shortest
+turn-around from ``oa_done`` of ``(t, s)`` to ``slc_valid`` of
+``(t + 1, s)`` is four cycles.
+
+Fills and tile commands
+-----------------------
+
+K/V tiles are numbered ``m`` over the whole job, and tile ``m`` goes to slot
+``m mod 4`` and operand set ``m mod 2``. The K/V cursor asks for tile ``m``
+once slot ``m mod 4`` is free (every slice of tile ``m - 4`` committed) and
+``m`` is at most two ahead of the tile being issued. The Q cursor numbers the
+blocks that have slices ``j = 0, 1, ...`` and asks for block ``j`` into Q
+buffer ``j mod 2`` once that buffer is free (every slice of block ``j - 2``
+committed) and ``j`` is at most one ahead of the issuing block. A block
+without slices gets no Q fill. When both cursors are ready in the same cycle
+the K/V fill goes first.
+
+Each buffer has a 4-bit epoch. It moves on with every fill of the buffer and
+at every ``job_start``, and ``fill_epoch`` carries the new value, which
+``buf_epoch_q`` and ``buf_epoch_kv`` show from the next cycle. A
+``fill_done`` counts only if its epoch equals the buffer's current one, so an
+answer from an abandoned fill is ignored.
+
+The tile commands for tile ``m`` go out together on ``ktile`` and ``vtile``
+once tile ``m`` is filled and the first slice of tile ``m - 1`` has been
+issued. Slices of tile ``m`` wait until both commands have been taken.
+
+Drains
+------
+
+The drain cursor visits the sub-blocks of a block in order and skips those at
+or beyond ``L_q``. A sub-block with ``n_s = 0`` is drained at once with
+``drn_empty``; any other is drained once its last slice has committed.
+``drn_bank`` is the block's ``D``. The commit controller counts the
+``wr_drain_done`` answers, and when the last drain of a block is answered it
+releases the bank, which advances the sequencer's count of drained blocks.
+
+Job end and idle
+----------------
+
+``seq_done`` pulses once every block has been planned, issued and drained,
+no slice is uncommitted and every drain has had its ``wr_drain_done``. The
+last condition matters because the job queue then only waits for
+``wr_idle`` before the completion record, and the write DMA is idle while the
+normalizer is still working on a drain. ``seq_idle`` is high when no job is running, no
+handshake is pending and no slice is uncommitted (or the commit controller
+has halted after a timeout). ``job_abort`` stops the cursors at once. A
+handshake that is already valid stays valid until it is taken. A fill that is
+still out when the next job starts is made stale by the epoch change.
+``eng_clear`` returns everything to its reset state. Tags continue from job
+to job.
+
+Performance events
+------------------
+
+In a cycle where the next slice is known, its period has passed and nothing
+is waiting on ``slc``, but it cannot be issued, one stall event is raised by
+its first missing condition in this order:
+
+================== ==========================================================
+event              cause
+================== ==========================================================
+``seq_stall_q``    the block's Q fill has not been answered
+``seq_stall_kv``   the tile's fill or tile commands are not done
+``seq_stall_bank`` scoreboard, bank release or the 16-slice limit
+================== ==========================================================
+
+Ports beyond the contract
+-------------------------
+
+==================== ===== ===== ===============================================
+port                 dir   width meaning
+==================== ===== ===== ===============================================
+``slc_entry``        out   2     block ring entry of the slice, held with ``slc``
+``slc_tile_end``     out   1     last slice of its tile
+``slc_block_end``    out   1     last slice of its block
+``drn_block_last``   out   1     last drain of its block, held with ``drn``
+``cmt_valid``        in    1     a slice committed
+``cmt_sub``          in    3     its sub-block
+``cmt_entry``        in    2     its ring entry
+``cmt_last``         in    1     it was the sub-block's last slice in the block
+``cmt_slot_release`` in    1     its slot is free (``cmt_slot``, 2 bits)
+``cmt_q_release``    in    1     its Q buffer is free (``cmt_qbuf``, 1 bit)
+``cmt_bank_release`` in    1     every drain of a block has been answered
+``cmt_drain_room``   in    1     the commit controller can track another drain
+``cmt_drains_idle``  in    1     every drain handed out has been written
+``cmt_halted``       in    1     commits have stopped after a fault
+``seq_stall_kv``     out   1     stall event, see above
+``seq_stall_q``      out   1     stall event
+``seq_stall_bank``   out   1     stall event
+==================== ===== ===== ===============================================
+
+Corner cases
+------------
+
+* A block whose sub-blocks all have empty prefixes issues nothing, gets no Q
+  fill and drains every sub-block with ``drn_empty``.
+* With ``L_q = 900`` the last block of a head has only sub-block 0. Its 63
+  slices each wait for the one before, and the first slice of sub-block 0 in
+  the next head's block waits for the last of them.
+* ``n_s`` reaches ``2^28`` when ``L_k`` is near ``2^32``, so tile counts are
+  29 bits wide.
+* Query heads are numbered in 16 bits (``drn_head``), so ``H_kv * G`` must
+  stay below 65,536.
+
+Verification
+------------
+
+The ``seq_sched`` unit test runs ``rzf_seq`` with ``rzf_commit`` against
+behavioural stand-ins for the arrays (fixed 90-cycle completion), the read DMA
+(answers in any order after 20 to 260 cycles, with stale answers mixed in)
+and the normalizer and write DMA (answers in order after random delays). The
+testbench builds the expected slice, fill and drain streams from the rules
+above and checks every field, the release and ownership rules and the
+commit-before-issue rule, and that a K/V fill is never asked more than two
+tiles ahead. Jobs cover every ``d``, causal offsets 0, 37, -16 and -128 with
+ragged tails and ``G`` of 1 and 2, the straddling sub-block of the example
+above, ``G`` of 1, 2, 4 and 8, a single active sub-block, 63 and 64 tiles over
+three blocks, ``L_q = 900, L_k = 1000`` over two heads and a reset in mid-job. With ideal
+neighbours the measured issue interval is exactly ``P`` (16 at ``d = 64``, 32
+at ``d = 128``) over 384 slices across sub-block, tile and block boundaries.
+``rzf_seq_chk`` is bound into the sequencer during the test.

@@ -1,0 +1,406 @@
+// Commit controller. Every slice the sequencer issues gets a queue entry at
+// its tag with a completion deadline, and the oldest entry commits once the
+// output array has reported it done and no error is pending. Commits release
+// K/V slots and Q buffers at the last slice of their tile or block, and
+// drain banks are released when the write DMA answers the last drain of a
+// block. A missed deadline stops all commits and ends the job.
+module rzf_commit (
+    clk,
+    rst_n,
+    job_desc,
+    job_start,
+    eng_clear,
+    cfg_deadline_margin,
+    err_pending,
+    slc_valid,
+    slc_ready,
+    slc_cmd,
+    slc_entry,
+    slc_tile_end,
+    slc_block_end,
+    oa_done,
+    oa_done_tag,
+    drn_valid,
+    drn_ready,
+    drn_bank,
+    drn_block_last,
+    wr_drain_done,
+    rec_flip,
+    rec_rd_idx,
+    rec_rd_data,
+    cmt_valid,
+    cmt_tag,
+    cmt_sub,
+    cmt_entry,
+    cmt_last,
+    cmt_wrbank,
+    cmt_slot_release,
+    cmt_slot,
+    cmt_q_release,
+    cmt_qbuf,
+    cmt_bank_release,
+    cmt_bank,
+    cmt_drain_room,
+    cmt_drains_idle,
+    cmt_halted,
+    cmt_timeout,
+    cmt_uncorrectable,
+    cmt_rec_corrected
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  `include "rzf_prim.vh"
+  `include "rzf_commit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  // Only d is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RZF_DESC_W-1:0] job_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire job_start;
+  input wire eng_clear;
+  input wire [31:0] cfg_deadline_margin;
+  input wire err_pending;
+  input wire slc_valid;
+  input wire slc_ready;
+  input wire [RZF_CMD_W-1:0] slc_cmd;
+  input wire [CMT_ENTRY_W-1:0] slc_entry;
+  input wire slc_tile_end;
+  input wire slc_block_end;
+  input wire oa_done;
+  input wire [RZF_TAG_W-1:0] oa_done_tag;
+  input wire drn_valid;
+  input wire drn_ready;
+  input wire [RZF_O_BANK_W-1:0] drn_bank;
+  input wire drn_block_last;
+  input wire wr_drain_done;
+  input wire [CMT_REC_WORDS*SECDED_CODE_BITS-1:0] rec_flip;
+  input wire [CMT_REC_IDX_W-1:0] rec_rd_idx;
+  output wire [SECDED_DATA_BITS-1:0] rec_rd_data;
+  output reg cmt_valid;
+  output reg [RZF_TAG_W-1:0] cmt_tag;
+  output reg [RZF_SUB_W-1:0] cmt_sub;
+  output reg [CMT_ENTRY_W-1:0] cmt_entry;
+  output reg cmt_last;
+  output reg [RZF_O_BANK_W-1:0] cmt_wrbank;
+  output reg cmt_slot_release;
+  output reg [RZF_SLOT_W-1:0] cmt_slot;
+  output reg cmt_q_release;
+  output reg cmt_qbuf;
+  output reg cmt_bank_release;
+  output reg [RZF_O_BANK_W-1:0] cmt_bank;
+  output reg cmt_drain_room;
+  output reg cmt_drains_idle;
+  output reg cmt_halted;
+  output reg cmt_timeout;
+  output wire cmt_uncorrectable;
+  output wire cmt_rec_corrected;
+
+  localparam TAGS = 1 << RZF_TAG_W;
+  localparam [32:0] BUDGET_MAX = (1 << CMT_BUDGET_W) - 1;
+  localparam [CMT_DRAIN_IDX_W:0] DRAIN_DEPTH = CMT_DRAIN_DEPTH;
+
+  // Slice queue, indexed by tag
+  reg [TAGS-1:0] queue_valid;
+  reg [TAGS-1:0] queue_done;
+  reg [RZF_SUB_W-1:0] queue_sub[0:TAGS-1];
+  reg [CMT_ENTRY_W-1:0] queue_entry[0:TAGS-1];
+  reg [TAGS-1:0] queue_last;
+  reg [TAGS-1:0] queue_tile_end;
+  reg [TAGS-1:0] queue_block_end;
+  reg [RZF_SLOT_W-1:0] queue_slot[0:TAGS-1];
+  reg [TAGS-1:0] queue_qbuf;
+  reg [RZF_O_BANK_W-1:0] queue_wrbank[0:TAGS-1];
+  reg [CMT_TILE_W-1:0] queue_tile[0:TAGS-1];
+  reg [CMT_TIME_W-1:0] queue_deadline[0:TAGS-1];
+
+  reg [RZF_TAG_W-1:0] commit_head;
+  reg [RZF_TAG_W-1:0] commit_tail;
+  reg [CMT_COUNT_W-1:0] commit_count;
+  reg [RZF_KV_SLOTS-1:0] commit_slots;
+  reg [RZF_Q_BUFS-1:0] commit_qbufs;
+  reg [CMT_TIME_W-1:0] commit_now;
+  reg [CMT_PERIOD_W-1:0] commit_period;
+  reg [CMT_TIME_W-1:0] commit_budget;
+
+  // Drain queue
+  reg [RZF_O_BANK_W-1:0] drain_bank_q[0:CMT_DRAIN_DEPTH-1];
+  reg [CMT_DRAIN_DEPTH-1:0] drain_last_q;
+  reg [CMT_DRAIN_IDX_W:0] drain_wr;
+  reg [CMT_DRAIN_IDX_W:0] drain_rd;
+
+  wire rec_bad;
+
+  integer i;
+
+  // Slice fields at issue
+  wire slc_fire = slc_valid && slc_ready;
+  wire [RZF_TAG_W-1:0] slc_tag = slc_cmd[RZF_CMD_TAG_LSB+:RZF_TAG_W];
+  wire [RZF_SUB_W-1:0] slc_sub = slc_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W];
+  wire [RZF_SLOT_W-1:0] slc_slot = slc_cmd[RZF_CMD_SLOT_LSB+:RZF_SLOT_W];
+  wire slc_qbuf = slc_cmd[RZF_CMD_QBUF_BIT];
+  wire [CMT_TILE_W-1:0] slc_tile = slc_cmd[RZF_CMD_KEYBASE_LSB+4+:CMT_TILE_W];
+
+  // Head of the queue
+  wire head_valid = queue_valid[commit_head];
+  wire head_done = queue_done[commit_head];
+  wire [CMT_TIME_W-1:0] head_late = commit_now - queue_deadline[commit_head];
+  wire head_expired = head_valid && !head_done && !head_late[CMT_TIME_W-1];
+  wire commit_go = head_valid && head_done && !err_pending && !cmt_halted;
+
+  // Retained slots and Q buffers after this cycle
+  wire [RZF_KV_SLOTS-1:0] slots_released = (commit_go && queue_tile_end[commit_head]) ?
+      ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << queue_slot[commit_head]) : {RZF_KV_SLOTS{1'b0}};
+  wire [RZF_KV_SLOTS-1:0] slots_taken = slc_fire ?
+      ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << slc_slot) : {RZF_KV_SLOTS{1'b0}};
+  wire [RZF_Q_BUFS-1:0] qbufs_released = (commit_go && queue_block_end[commit_head]) ?
+      ({{(RZF_Q_BUFS - 1) {1'b0}}, 1'b1} << queue_qbuf[commit_head]) : {RZF_Q_BUFS{1'b0}};
+  wire [RZF_Q_BUFS-1:0] qbufs_taken = slc_fire ?
+      ({{(RZF_Q_BUFS - 1) {1'b0}}, 1'b1} << slc_qbuf) : {RZF_Q_BUFS{1'b0}};
+  wire [RZF_KV_SLOTS-1:0] slots_next = (commit_slots & ~slots_released) | slots_taken;
+  wire [RZF_Q_BUFS-1:0] qbufs_next = (commit_qbufs & ~qbufs_released) | qbufs_taken;
+  wire [RZF_TAG_W-1:0] head_next = commit_go ? commit_head + 1'b1 : commit_head;
+  wire [CMT_COUNT_W-1:0] count_next = commit_count + {{(CMT_COUNT_W - 1) {1'b0}}, slc_fire} -
+      {{(CMT_COUNT_W - 1) {1'b0}}, commit_go};
+
+  // Deadline budget
+  wire [RZF_D_W-3:0] desc_quads = job_desc[32*RZF_DW_FLAGS+RZF_DF_D_LSB+2+:RZF_DF_D_W-2];
+  wire [CMT_PERIOD_W-1:0] desc_period = (desc_quads > CMT_MIN_PERIOD) ? desc_quads : CMT_MIN_PERIOD;
+  wire [32:0] budget_sum = {1'b0, cfg_deadline_margin} + CMT_LAT_FIXED +
+      ({{(33 - CMT_PERIOD_W) {1'b0}}, commit_period} << CMT_LAT_PERIODS_LOG);
+  wire budget_saturate = budget_sum > BUDGET_MAX;
+
+  // Drain queue
+  wire drain_fire = drn_valid && drn_ready;
+  wire drain_empty = drain_wr == drain_rd;
+  wire drain_pop = wr_drain_done && !drain_empty;
+  wire [CMT_DRAIN_IDX_W-1:0] drain_rd_idx = drain_rd[CMT_DRAIN_IDX_W-1:0];
+  wire [CMT_DRAIN_IDX_W:0] drain_count_next = drain_wr + {{CMT_DRAIN_IDX_W{1'b0}}, drain_fire} -
+      drain_rd - {{CMT_DRAIN_IDX_W{1'b0}}, drain_pop};
+
+  // Queue state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid <= {TAGS{1'b0}};
+      queue_done <= {TAGS{1'b0}};
+      queue_last <= {TAGS{1'b0}};
+      queue_tile_end <= {TAGS{1'b0}};
+      queue_block_end <= {TAGS{1'b0}};
+      queue_qbuf <= {TAGS{1'b0}};
+      for (i = 0; i < TAGS; i = i + 1) begin
+        queue_sub[i] <= {RZF_SUB_W{1'b0}};
+        queue_entry[i] <= {CMT_ENTRY_W{1'b0}};
+        queue_slot[i] <= {RZF_SLOT_W{1'b0}};
+        queue_wrbank[i] <= {RZF_O_BANK_W{1'b0}};
+        queue_tile[i] <= {CMT_TILE_W{1'b0}};
+        queue_deadline[i] <= {CMT_TIME_W{1'b0}};
+      end
+      commit_head  <= {RZF_TAG_W{1'b0}};
+      commit_tail  <= {RZF_TAG_W{1'b0}};
+      commit_count <= {CMT_COUNT_W{1'b0}};
+      commit_slots <= {RZF_KV_SLOTS{1'b0}};
+      commit_qbufs <= {RZF_Q_BUFS{1'b0}};
+    end else if (eng_clear) begin
+      queue_valid <= {TAGS{1'b0}};
+      queue_done <= {TAGS{1'b0}};
+      queue_last <= {TAGS{1'b0}};
+      queue_tile_end <= {TAGS{1'b0}};
+      queue_block_end <= {TAGS{1'b0}};
+      queue_qbuf <= {TAGS{1'b0}};
+      for (i = 0; i < TAGS; i = i + 1) begin
+        queue_sub[i] <= {RZF_SUB_W{1'b0}};
+        queue_entry[i] <= {CMT_ENTRY_W{1'b0}};
+        queue_slot[i] <= {RZF_SLOT_W{1'b0}};
+        queue_wrbank[i] <= {RZF_O_BANK_W{1'b0}};
+        queue_tile[i] <= {CMT_TILE_W{1'b0}};
+        queue_deadline[i] <= {CMT_TIME_W{1'b0}};
+      end
+      commit_head  <= {RZF_TAG_W{1'b0}};
+      commit_tail  <= {RZF_TAG_W{1'b0}};
+      commit_count <= {CMT_COUNT_W{1'b0}};
+      commit_slots <= {RZF_KV_SLOTS{1'b0}};
+      commit_qbufs <= {RZF_Q_BUFS{1'b0}};
+    end else if (job_start) begin
+      // Anything left by a job that timed out is dropped
+      queue_valid  <= {TAGS{1'b0}};
+      queue_done   <= {TAGS{1'b0}};
+      commit_head  <= commit_tail;
+      commit_count <= {CMT_COUNT_W{1'b0}};
+      commit_slots <= {RZF_KV_SLOTS{1'b0}};
+      commit_qbufs <= {RZF_Q_BUFS{1'b0}};
+    end else begin
+      if (commit_go) begin
+        queue_valid[commit_head] <= 1'b0;
+      end
+      if (oa_done && queue_valid[oa_done_tag]) begin
+        queue_done[oa_done_tag] <= 1'b1;
+      end
+      if (slc_fire) begin
+        queue_valid[slc_tag] <= 1'b1;
+        queue_done[slc_tag] <= 1'b0;
+        queue_sub[slc_tag] <= slc_sub;
+        queue_entry[slc_tag] <= slc_entry;
+        queue_last[slc_tag] <= slc_cmd[RZF_CMD_LAST_BIT];
+        queue_tile_end[slc_tag] <= slc_tile_end;
+        queue_block_end[slc_tag] <= slc_block_end;
+        queue_slot[slc_tag] <= slc_slot;
+        queue_qbuf[slc_tag] <= slc_qbuf;
+        queue_wrbank[slc_tag] <= slc_cmd[RZF_CMD_WRBANK_LSB+:RZF_O_BANK_W];
+        queue_tile[slc_tag] <= slc_tile;
+        queue_deadline[slc_tag] <= commit_now + commit_budget;
+        commit_tail <= commit_tail + 1'b1;
+      end
+      commit_head  <= head_next;
+      commit_count <= count_next;
+      commit_slots <= slots_next;
+      commit_qbufs <= qbufs_next;
+    end
+  end
+
+  // Commit outputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_valid <= 1'b0;
+      cmt_tag <= {RZF_TAG_W{1'b0}};
+      cmt_sub <= {RZF_SUB_W{1'b0}};
+      cmt_entry <= {CMT_ENTRY_W{1'b0}};
+      cmt_last <= 1'b0;
+      cmt_wrbank <= {RZF_O_BANK_W{1'b0}};
+      cmt_slot_release <= 1'b0;
+      cmt_slot <= {RZF_SLOT_W{1'b0}};
+      cmt_q_release <= 1'b0;
+      cmt_qbuf <= 1'b0;
+    end else if (eng_clear || job_start) begin
+      cmt_valid <= 1'b0;
+      cmt_slot_release <= 1'b0;
+      cmt_q_release <= 1'b0;
+    end else begin
+      cmt_valid <= commit_go;
+      cmt_tag <= commit_head;
+      cmt_sub <= queue_sub[commit_head];
+      cmt_entry <= queue_entry[commit_head];
+      cmt_last <= queue_last[commit_head];
+      cmt_wrbank <= queue_wrbank[commit_head];
+      cmt_slot_release <= commit_go && queue_tile_end[commit_head];
+      cmt_slot <= queue_slot[commit_head];
+      cmt_q_release <= commit_go && queue_block_end[commit_head];
+      cmt_qbuf <= queue_qbuf[commit_head];
+    end
+  end
+
+  // Time base and deadline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_now <= {CMT_TIME_W{1'b0}};
+      commit_period <= CMT_MIN_PERIOD;
+      commit_budget <= {CMT_TIME_W{1'b0}};
+      cmt_halted <= 1'b0;
+      cmt_timeout <= 1'b0;
+    end else if (eng_clear) begin
+      commit_now <= {CMT_TIME_W{1'b0}};
+      commit_period <= CMT_MIN_PERIOD;
+      commit_budget <= {CMT_TIME_W{1'b0}};
+      cmt_halted <= 1'b0;
+      cmt_timeout <= 1'b0;
+    end else begin
+      commit_now <= commit_now + 1'b1;
+      commit_budget <= budget_saturate ? BUDGET_MAX[CMT_TIME_W-1:0] : budget_sum[CMT_TIME_W-1:0];
+      cmt_timeout <= 1'b0;
+      if (job_start) begin
+        commit_period <= desc_period;
+        cmt_halted <= 1'b0;
+      end else if (head_expired && !cmt_halted) begin
+        cmt_halted  <= 1'b1;
+        cmt_timeout <= 1'b1;
+      end else if (rec_bad) begin
+        // The record can no longer back a rollback, so nothing more commits
+        cmt_halted <= 1'b1;
+      end
+    end
+  end
+
+  // Drain queue and bank release
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CMT_DRAIN_DEPTH; i = i + 1) begin
+        drain_bank_q[i] <= {RZF_O_BANK_W{1'b0}};
+      end
+      drain_last_q <= {CMT_DRAIN_DEPTH{1'b0}};
+      drain_wr <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+      drain_rd <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+      cmt_bank_release <= 1'b0;
+      cmt_bank <= {RZF_O_BANK_W{1'b0}};
+      cmt_drain_room <= 1'b1;
+      cmt_drains_idle <= 1'b1;
+    end else if (eng_clear) begin
+      for (i = 0; i < CMT_DRAIN_DEPTH; i = i + 1) begin
+        drain_bank_q[i] <= {RZF_O_BANK_W{1'b0}};
+      end
+      drain_last_q <= {CMT_DRAIN_DEPTH{1'b0}};
+      drain_wr <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+      drain_rd <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+      cmt_bank_release <= 1'b0;
+      cmt_bank <= {RZF_O_BANK_W{1'b0}};
+      cmt_drain_room <= 1'b1;
+      cmt_drains_idle <= 1'b1;
+    end else if (job_start) begin
+      // Drains left by an aborted job are never answered, so drop them
+      drain_wr <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+      drain_rd <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+      cmt_bank_release <= 1'b0;
+      cmt_drain_room <= 1'b1;
+      cmt_drains_idle <= 1'b1;
+    end else begin
+      if (drain_fire) begin
+        drain_bank_q[drain_wr[CMT_DRAIN_IDX_W-1:0]] <= drn_bank;
+        drain_last_q[drain_wr[CMT_DRAIN_IDX_W-1:0]] <= drn_block_last;
+        drain_wr <= drain_wr + 1'b1;
+      end
+      if (drain_pop) begin
+        drain_rd <= drain_rd + 1'b1;
+      end
+      cmt_bank_release <= drain_pop && drain_last_q[drain_rd_idx];
+      cmt_bank <= drain_bank_q[drain_rd_idx];
+      cmt_drain_room <= drain_count_next < DRAIN_DEPTH;
+      cmt_drains_idle <= drain_count_next == {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+    end
+  end
+
+  // Commit record
+  wire [SECDED_DATA_BITS-1:0] rec_sub_data;
+  wire [SECDED_DATA_BITS-1:0] rec_global_data;
+  assign rec_sub_data = ({{(SECDED_DATA_BITS - CMT_TILE_W) {1'b0}}, queue_tile[commit_head]}
+      << CMT_RS_TILE_LSB) |
+      ({{(SECDED_DATA_BITS - RZF_O_BANK_W) {1'b0}}, queue_wrbank[commit_head]}
+      << CMT_RS_BANK_LSB) |
+      ({{(SECDED_DATA_BITS - CMT_ENTRY_W) {1'b0}}, queue_entry[commit_head]}
+      << CMT_RS_ENTRY_LSB) |
+      ({{(SECDED_DATA_BITS - 1) {1'b0}}, 1'b1} << CMT_RS_VALID_BIT);
+  assign rec_global_data = ({{(SECDED_DATA_BITS - RZF_TAG_W) {1'b0}}, head_next}
+      << CMT_RG_OLDEST_LSB) |
+      ({{(SECDED_DATA_BITS - CMT_COUNT_W) {1'b0}}, count_next} << CMT_RG_INFLIGHT_LSB) |
+      ({{(SECDED_DATA_BITS - RZF_KV_SLOTS) {1'b0}}, slots_next} << CMT_RG_SLOTS_LSB) |
+      ({{(SECDED_DATA_BITS - RZF_Q_BUFS) {1'b0}}, qbufs_next} << CMT_RG_QBUFS_LSB);
+
+  rzf_commit_rec u_rec (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rec_clear        (eng_clear || job_start),
+      .rec_sub_we       (commit_go),
+      .rec_sub          (queue_sub[commit_head]),
+      .rec_sub_data     (rec_sub_data),
+      .rec_global_we    (commit_go || slc_fire),
+      .rec_global_data  (rec_global_data),
+      .rec_flip         (rec_flip),
+      .rec_rd_idx       (rec_rd_idx),
+      .rec_rd_data      (rec_rd_data),
+      .rec_corrected    (cmt_rec_corrected),
+      .rec_uncorrectable(cmt_uncorrectable),
+      .rec_bad          (rec_bad)
+  );
+
+endmodule

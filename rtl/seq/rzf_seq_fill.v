@@ -1,0 +1,287 @@
+// Fill control of the tile sequencer. Two cursors walk the block ring: one
+// asks for each query block's Q into the idle Q buffer, the other asks for
+// key tiles up to two ahead of the issuing tile into the four K/V slots. We
+// own the epoch of every buffer and move it on with each new fill, so a
+// fill_done or a data beat of an older fill never counts.
+module rzf_seq_fill (
+    clk,
+    rst_n,
+    eng_clear,
+    job_start,
+    job_abort,
+    qfill_ptr,
+    qfill_entry_valid,
+    qfill_entry_tiles,
+    qfill_entry_kv_head,
+    qfill_entry_block,
+    qfill_entry_q_seq,
+    kvfill_ptr,
+    kvfill_entry_valid,
+    kvfill_entry_tiles,
+    kvfill_entry_kv_head,
+    kvfill_entry_block,
+    issue_tile_seq,
+    issue_q_seq,
+    cmt_valid,
+    cmt_slot_release,
+    cmt_slot,
+    cmt_q_release,
+    cmt_qbuf,
+    fill_valid,
+    fill_ready,
+    fill_kind,
+    fill_buf,
+    fill_kv_head,
+    fill_block,
+    fill_tile,
+    fill_epoch,
+    fill_done,
+    fill_done_kind,
+    fill_done_buf,
+    fill_done_epoch,
+    buf_epoch_q,
+    buf_epoch_kv,
+    kvfill_tile_seq,
+    slot_full,
+    q_full,
+    q_owner
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_seq.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire job_start;
+  input wire job_abort;
+  output reg [SEQ_RING_PTR_W-1:0] qfill_ptr;
+  input wire qfill_entry_valid;
+  input wire [SEQ_TILES_W-1:0] qfill_entry_tiles;
+  input wire [RZF_HEAD_W-1:0] qfill_entry_kv_head;
+  input wire [RZF_POS_W-1:0] qfill_entry_block;
+  input wire [SEQ_Q_SEQ_W-1:0] qfill_entry_q_seq;
+  output reg [SEQ_RING_PTR_W-1:0] kvfill_ptr;
+  input wire kvfill_entry_valid;
+  input wire [SEQ_TILES_W-1:0] kvfill_entry_tiles;
+  input wire [RZF_HEAD_W-1:0] kvfill_entry_kv_head;
+  input wire [RZF_POS_W-1:0] kvfill_entry_block;
+  input wire [SEQ_TILE_SEQ_W-1:0] issue_tile_seq;
+  input wire [SEQ_Q_SEQ_W-1:0] issue_q_seq;
+  input wire cmt_valid;
+  input wire cmt_slot_release;
+  input wire [RZF_SLOT_W-1:0] cmt_slot;
+  input wire cmt_q_release;
+  input wire cmt_qbuf;
+  output reg fill_valid;
+  input wire fill_ready;
+  output reg [SEQ_FILL_KIND_W-1:0] fill_kind;
+  output reg [SEQ_FILL_BUF_W-1:0] fill_buf;
+  output reg [RZF_HEAD_W-1:0] fill_kv_head;
+  output reg [RZF_POS_W-1:0] fill_block;
+  output reg [SEQ_FILL_TILE_W-1:0] fill_tile;
+  output reg [SEQ_EPOCH_W-1:0] fill_epoch;
+  input wire fill_done;
+  input wire [SEQ_FILL_KIND_W-1:0] fill_done_kind;
+  input wire [SEQ_FILL_BUF_W-1:0] fill_done_buf;
+  input wire [SEQ_EPOCH_W-1:0] fill_done_epoch;
+  output wire [RZF_Q_BUFS*SEQ_EPOCH_W-1:0] buf_epoch_q;
+  output wire [RZF_KV_SLOTS*SEQ_EPOCH_W-1:0] buf_epoch_kv;
+  output reg [SEQ_TILE_SEQ_W-1:0] kvfill_tile_seq;
+  output wire [RZF_KV_SLOTS-1:0] slot_full;
+  output wire [RZF_Q_BUFS-1:0] q_full;
+  output wire [RZF_Q_BUFS*SEQ_Q_SEQ_W-1:0] q_owner;
+
+  reg [1:0] slot_state[0:RZF_KV_SLOTS-1];
+  reg [SEQ_EPOCH_W-1:0] slot_epoch[0:RZF_KV_SLOTS-1];
+  reg [1:0] qbuf_state[0:RZF_Q_BUFS-1];
+  reg [SEQ_EPOCH_W-1:0] qbuf_epoch[0:RZF_Q_BUFS-1];
+  reg [SEQ_Q_SEQ_W-1:0] qbuf_owner[0:RZF_Q_BUFS-1];
+
+  reg [SEQ_TILES_W-1:0] kvfill_tile;
+  reg [SEQ_TILES_W-1:0] kvfill_left;
+  reg kvfill_loaded;
+
+  integer i;
+
+  // K/V cursor
+  wire [RZF_SLOT_W-1:0] kvfill_slot = kvfill_tile_seq[RZF_SLOT_W-1:0];
+  wire [SEQ_TILE_SEQ_W-1:0] kvfill_ahead = kvfill_tile_seq - issue_tile_seq;
+  wire kvfill_empty_entry = kvfill_entry_tiles == {SEQ_TILES_W{1'b0}};
+  wire kvfill_want = kvfill_entry_valid && kvfill_loaded;
+  wire kvfill_go = kvfill_want && !fill_valid && !job_abort &&
+      (slot_state[kvfill_slot] == SEQ_BUF_FREE) && (kvfill_ahead <= SEQ_KV_AHEAD);
+
+  // Q cursor
+  wire qfill_buf = qfill_entry_q_seq[0];
+  wire [SEQ_Q_SEQ_W-1:0] qfill_ahead = qfill_entry_q_seq - issue_q_seq;
+  wire qfill_empty_entry = qfill_entry_tiles == {SEQ_TILES_W{1'b0}};
+  wire qfill_skip = qfill_entry_valid && qfill_empty_entry;
+  wire qfill_go = qfill_entry_valid && !qfill_empty_entry && !fill_valid && !job_abort &&
+      !kvfill_go && (qbuf_state[qfill_buf] == SEQ_BUF_FREE) && (qfill_ahead <= SEQ_Q_AHEAD);
+
+  // Returning fills
+  wire done_kv = fill_done && (fill_done_kind == SEQ_FILL_KV);
+  wire done_q = fill_done && (fill_done_kind == SEQ_FILL_Q);
+  wire [RZF_SLOT_W-1:0] done_slot = fill_done_buf[RZF_SLOT_W-1:0];
+  wire done_qbuf = fill_done_buf[0];
+
+  // Cursors and request register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qfill_ptr <= {SEQ_RING_PTR_W{1'b0}};
+      kvfill_ptr <= {SEQ_RING_PTR_W{1'b0}};
+      kvfill_tile_seq <= {SEQ_TILE_SEQ_W{1'b0}};
+      kvfill_tile <= {SEQ_TILES_W{1'b0}};
+      kvfill_left <= {SEQ_TILES_W{1'b0}};
+      kvfill_loaded <= 1'b0;
+      fill_valid <= 1'b0;
+      fill_kind <= SEQ_FILL_Q;
+      fill_buf <= {SEQ_FILL_BUF_W{1'b0}};
+      fill_kv_head <= {RZF_HEAD_W{1'b0}};
+      fill_block <= {RZF_POS_W{1'b0}};
+      fill_tile <= {SEQ_FILL_TILE_W{1'b0}};
+      fill_epoch <= {SEQ_EPOCH_W{1'b0}};
+    end else if (eng_clear || job_start) begin
+      qfill_ptr <= {SEQ_RING_PTR_W{1'b0}};
+      kvfill_ptr <= {SEQ_RING_PTR_W{1'b0}};
+      kvfill_tile_seq <= {SEQ_TILE_SEQ_W{1'b0}};
+      kvfill_tile <= {SEQ_TILES_W{1'b0}};
+      kvfill_left <= {SEQ_TILES_W{1'b0}};
+      kvfill_loaded <= 1'b0;
+      if (eng_clear) begin
+        fill_valid <= 1'b0;
+      end
+    end else begin
+      if (fill_valid && fill_ready) begin
+        fill_valid <= 1'b0;
+      end
+
+      // Enter a block record
+      if (kvfill_entry_valid && !kvfill_loaded) begin
+        if (kvfill_empty_entry) begin
+          kvfill_ptr <= kvfill_ptr + 1'b1;
+        end else begin
+          kvfill_loaded <= 1'b1;
+          kvfill_tile   <= {SEQ_TILES_W{1'b0}};
+          kvfill_left   <= kvfill_entry_tiles;
+        end
+      end
+
+      if (qfill_skip) begin
+        qfill_ptr <= qfill_ptr + 1'b1;
+      end
+
+      if (kvfill_go) begin
+        fill_valid <= 1'b1;
+        fill_kind <= SEQ_FILL_KV;
+        fill_buf <= {{(SEQ_FILL_BUF_W - RZF_SLOT_W) {1'b0}}, kvfill_slot};
+        fill_kv_head <= kvfill_entry_kv_head;
+        fill_block <= kvfill_entry_block;
+        fill_tile <= kvfill_tile[SEQ_FILL_TILE_W-1:0];
+        fill_epoch <= slot_epoch[kvfill_slot] + 1'b1;
+        kvfill_tile_seq <= kvfill_tile_seq + 1'b1;
+        kvfill_tile <= kvfill_tile + 1'b1;
+        kvfill_left <= kvfill_left - 1'b1;
+        if (kvfill_left == {{(SEQ_TILES_W - 1) {1'b0}}, 1'b1}) begin
+          kvfill_loaded <= 1'b0;
+          kvfill_ptr <= kvfill_ptr + 1'b1;
+        end
+      end else if (qfill_go) begin
+        fill_valid <= 1'b1;
+        fill_kind <= SEQ_FILL_Q;
+        fill_buf <= {{(SEQ_FILL_BUF_W - 1) {1'b0}}, qfill_buf};
+        fill_kv_head <= qfill_entry_kv_head;
+        fill_block <= qfill_entry_block;
+        fill_tile <= {SEQ_FILL_TILE_W{1'b0}};
+        fill_epoch <= qbuf_epoch[qfill_buf] + 1'b1;
+        qfill_ptr <= qfill_ptr + 1'b1;
+      end
+    end
+  end
+
+  // Slot states and epochs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
+        slot_state[i] <= SEQ_BUF_FREE;
+        slot_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
+      end
+    end else if (eng_clear) begin
+      for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
+        slot_state[i] <= SEQ_BUF_FREE;
+        slot_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
+      end
+    end else if (job_start) begin
+      // Any fill still out from an aborted job turns stale here
+      for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
+        slot_state[i] <= SEQ_BUF_FREE;
+        slot_epoch[i] <= slot_epoch[i] + 1'b1;
+      end
+    end else begin
+      for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
+        if (kvfill_go && kvfill_slot == i[RZF_SLOT_W-1:0]) begin
+          slot_state[i] <= SEQ_BUF_FILLING;
+          slot_epoch[i] <= slot_epoch[i] + 1'b1;
+        end else if (done_kv && done_slot == i[RZF_SLOT_W-1:0] &&
+                     slot_state[i] == SEQ_BUF_FILLING &&
+                     fill_done_epoch == slot_epoch[i]) begin
+          slot_state[i] <= SEQ_BUF_FULL;
+        end else if (cmt_valid && cmt_slot_release && cmt_slot == i[RZF_SLOT_W-1:0]) begin
+          slot_state[i] <= SEQ_BUF_FREE;
+        end
+      end
+    end
+  end
+
+  // Q buffer states and epochs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
+        qbuf_state[i] <= SEQ_BUF_FREE;
+        qbuf_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
+        qbuf_owner[i] <= {SEQ_Q_SEQ_W{1'b0}};
+      end
+    end else if (eng_clear) begin
+      for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
+        qbuf_state[i] <= SEQ_BUF_FREE;
+        qbuf_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
+        qbuf_owner[i] <= {SEQ_Q_SEQ_W{1'b0}};
+      end
+    end else if (job_start) begin
+      for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
+        qbuf_state[i] <= SEQ_BUF_FREE;
+        qbuf_epoch[i] <= qbuf_epoch[i] + 1'b1;
+      end
+    end else begin
+      for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
+        if (qfill_go && qfill_buf == i[0]) begin
+          qbuf_state[i] <= SEQ_BUF_FILLING;
+          qbuf_epoch[i] <= qbuf_epoch[i] + 1'b1;
+          qbuf_owner[i] <= qfill_entry_q_seq;
+        end else if (done_q && done_qbuf == i[0] && qbuf_state[i] == SEQ_BUF_FILLING &&
+                     fill_done_epoch == qbuf_epoch[i]) begin
+          qbuf_state[i] <= SEQ_BUF_FULL;
+        end else if (cmt_valid && cmt_q_release && cmt_qbuf == i[0]) begin
+          qbuf_state[i] <= SEQ_BUF_FREE;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < RZF_KV_SLOTS; g = g + 1) begin : g_slot
+      assign buf_epoch_kv[g*SEQ_EPOCH_W+:SEQ_EPOCH_W] = slot_epoch[g];
+      assign slot_full[g] = slot_state[g] == SEQ_BUF_FULL;
+    end
+    for (g = 0; g < RZF_Q_BUFS; g = g + 1) begin : g_qbuf
+      assign buf_epoch_q[g*SEQ_EPOCH_W+:SEQ_EPOCH_W] = qbuf_epoch[g];
+      assign q_full[g] = qbuf_state[g] == SEQ_BUF_FULL;
+      assign q_owner[g*SEQ_Q_SEQ_W+:SEQ_Q_SEQ_W] = qbuf_owner[g];
+    end
+  endgenerate
+
+endmodule

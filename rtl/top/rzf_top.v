@@ -1,0 +1,1022 @@
+// Ruzizi-FA top level. Every unit is connected by name over the unit
+// interfaces, and all of them run on the reset released by the two-flop
+// synchronizer. The fault manager, lockstep pairs and FP8 converter are not in
+// this build yet, so the fault-collector port holds its healthy state and the
+// fault inputs of the register file see only the two status bits that the
+// memory system and the commit controller raise in every build.
+module rzf_top #(
+    parameter RZF_HAS_FP8 = 1,
+    parameter RZF_HAS_BIAS = 1,
+    parameter RZF_HAS_SAFETY = 1
+) (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    irq,
+    fc_event_valid,
+    fc_event_class,
+    fc_fatal_p,
+    fc_fatal_n
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  `include "rzf_regs.vh"
+  `include "rzf_status.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Inter-unit widths without a shared name
+  localparam IDX_W = RZF_RING_IDX_W;
+  localparam LOG2_W = 4;
+  localparam WORD_W = 32;
+  localparam FLT_UNIT_W = 8;
+  localparam FLT_REGION_W = 8;
+  localparam FLT_WORD_W = 16;
+  localparam ENTRY_W = 2;  // block ring entry, sequencer to commit controller
+  localparam EPOCH_W = 4;
+  localparam FILL_KIND_W = 2;
+  localparam FILL_BUF_W = 2;
+  localparam FILL_TILE_W = 28;
+  localparam NONFINITE_W = RZF_BLOCK_ROWS;
+  localparam ROWS_W = 5;
+  localparam BEAT_W = 3;
+  localparam MASKED_INC_W = 5;
+  localparam DW_ADDR_W = 11;
+  localparam DW_DATA_W = 2 * RZF_WORD_W;
+  localparam ML_W = 2 * RZF_FP32_W;
+  localparam SC_W = RZF_TILE_KEYS * RZF_FP32_W;
+  localparam P_W = RZF_TILE_KEYS * RZF_P16_W;
+  localparam BIAS_W = RZF_TILE_KEYS * RZF_BF16_W;
+  localparam ERR_COUNT_W = 6;
+  localparam ERR_ADDR_W = 16;
+  localparam INJ_GROUP_W = 5;
+  localparam INJ_MASK_W = 32;
+  localparam REC_FLIP_W = 9 * 72;
+  localparam REC_IDX_W = 4;
+  localparam REC_DATA_W = 64;
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [RZF_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  input wire [2:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [RZF_AXIL_DATA_W-1:0] s_axil_wdata;
+  input wire [RZF_AXIL_DATA_W/8-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [RZF_AXIL_ADDR_W-1:0] s_axil_araddr;
+  input wire [2:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [RZF_AXIL_DATA_W-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [RZF_AXI_ID_W-1:0] m_axi_arid;
+  output wire [RZF_ADDR_W-1:0] m_axi_araddr;
+  output wire [RZF_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [RZF_AXI_ID_W-1:0] m_axi_rid;
+  input wire [RZF_AXI_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [RZF_AXI_ID_W-1:0] m_axi_awid;
+  output wire [RZF_ADDR_W-1:0] m_axi_awaddr;
+  output wire [RZF_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [RZF_AXI_DATA_W-1:0] m_axi_wdata;
+  output wire [RZF_AXI_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [RZF_AXI_ID_W-1:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+  output wire irq;
+  output reg fc_event_valid;
+  output reg [RZF_FCLASS_W-1:0] fc_event_class;
+  output reg fc_fatal_p;
+  output reg fc_fatal_n;
+
+  // Reset
+  wire rst_sync_n;
+
+  // Register file and job queue
+  wire reg_enable;
+  wire reg_stop_on_error;
+  wire reg_eng_reset;
+  wire reg_resume;
+  wire [RZF_ADDR_W-1:0] reg_ring_base;
+  wire [LOG2_W-1:0] reg_ring_log2;
+  wire reg_ring_size_wr;
+  wire reg_tail_wr;
+  wire [IDX_W-1:0] reg_tail_value;
+  wire [IDX_W-1:0] jq_head;
+  wire [IDX_W-1:0] jq_tail;
+  wire jq_busy;
+  wire jq_halted;
+  wire jq_resetting;
+  wire jq_queue_empty;
+  wire jq_doorbell_err;
+  wire jq_done;
+  wire [WORD_W-1:0] jq_done_word0;
+  wire jq_done_irq;
+  wire jq_done_bus_err;
+  wire [RZF_ADDR_W-1:0] jq_done_err_addr;
+  wire jq_halt;
+  wire jq_cleared;
+  wire [RZF_FS_W-1:0] flt_status_set;
+  wire [WORD_W-1:0] reg_deadline_margin;
+  wire [WORD_W-1:0] reg_scrub_interval;
+  // Watchdog, self-test and injection settings go to the fault manager
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] reg_watchdog_limit;
+  wire reg_selftest_run;
+  wire [WORD_W-1:0] reg_inj_ctrl;
+  wire [WORD_W-1:0] reg_inj_mask;
+  wire [WORD_W-1:0] reg_inj_addr;
+  wire jq_ecc_corrected;
+  wire jq_ecc_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Job configuration
+  wire [RZF_DESC_W-1:0] job_desc;
+  wire job_active;
+  wire job_start;
+  wire job_abort;
+  wire eng_clear;
+  wire seq_done;
+  wire seq_idle;
+  wire rd_idle;
+  wire wr_idle;
+
+  // Descriptor fetch and completion
+  wire dsc_req_valid;
+  wire dsc_req_ready;
+  wire [RZF_ADDR_W-1:0] dsc_req_addr;
+  wire dsc_rsp_valid;
+  wire [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
+  wire dsc_rsp_last;
+  wire dsc_rsp_err;
+  wire cpl_valid;
+  wire cpl_ready;
+  wire [RZF_ADDR_W-1:0] cpl_addr;
+  wire [RZF_AXI_DATA_W-1:0] cpl_data;
+  wire cpl_done;
+  wire cpl_err;
+
+  // Errors to the job queue
+  wire rd_err;
+  wire [RZF_ADDR_W-1:0] rd_err_addr;
+  wire wr_err;
+  wire [RZF_ADDR_W-1:0] wr_err_addr;
+  wire spad_uncorrectable;
+  wire cmt_timeout;
+  wire nrm_nan;
+  wire nrm_overflow;
+  wire [MASKED_INC_W-1:0] nrm_masked;
+
+  // Fills
+  wire fill_valid;
+  wire fill_ready;
+  wire [FILL_KIND_W-1:0] fill_kind;
+  wire [FILL_BUF_W-1:0] fill_buf;
+  wire [RZF_HEAD_W-1:0] fill_kv_head;
+  wire [RZF_POS_W-1:0] fill_block;
+  wire [FILL_TILE_W-1:0] fill_tile;
+  wire [EPOCH_W-1:0] fill_epoch;
+  wire fill_done;
+  wire [FILL_KIND_W-1:0] fill_done_kind;
+  wire [FILL_BUF_W-1:0] fill_done_buf;
+  wire [EPOCH_W-1:0] fill_done_epoch;
+  wire [NONFINITE_W-1:0] fill_done_nonfinite;
+  wire [RZF_Q_BUFS*EPOCH_W-1:0] buf_epoch_q;
+  wire [RZF_KV_SLOTS*EPOCH_W-1:0] buf_epoch_kv;
+
+  // Slices, tile commands and completions
+  wire slc_valid;
+  wire slc_ready;
+  wire [RZF_CMD_W-1:0] slc_cmd;
+  wire [ENTRY_W-1:0] slc_entry;
+  wire slc_tile_end;
+  wire slc_block_end;
+  wire ktile_valid;
+  wire ktile_ready;
+  wire [RZF_SLOT_W-1:0] ktile_slot;
+  wire ktile_opset;
+  wire vtile_valid;
+  wire vtile_ready;
+  wire [RZF_SLOT_W-1:0] vtile_slot;
+  wire vtile_opset;
+  wire sc_valid;
+  wire sc_ready;
+  wire [RZF_ROW_W-1:0] sc_row;
+  wire [SC_W-1:0] sc_data;
+  wire [RZF_CMD_W-1:0] sc_cmd;
+  wire p_valid;
+  wire p_ready;
+  wire [RZF_ROW_W-1:0] p_row;
+  wire [P_W-1:0] p_data;
+  wire [RZF_FP32_W-1:0] p_alpha;
+  wire [RZF_CMD_W-1:0] p_cmd;
+  wire oa_done;
+  wire [RZF_TAG_W-1:0] oa_done_tag;
+  wire sa_busy;
+  wire oa_busy;
+
+  // Performance events
+  wire seq_stall_kv;
+  wire seq_stall_q;
+  wire seq_stall_bank;
+  reg perf_stall_wr;
+
+  // Commit controller to sequencer
+  wire cmt_valid;
+  wire [RZF_SUB_W-1:0] cmt_sub;
+  wire [ENTRY_W-1:0] cmt_entry;
+  wire cmt_last;
+  wire cmt_slot_release;
+  wire [RZF_SLOT_W-1:0] cmt_slot;
+  wire cmt_q_release;
+  wire cmt_qbuf;
+  wire cmt_bank_release;
+  wire cmt_drain_room;
+  wire cmt_drains_idle;
+  wire cmt_halted;
+  wire cmt_uncorrectable;
+  // Tag, bank and record reports are for checkers and the later rollback
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RZF_TAG_W-1:0] cmt_tag;
+  wire [RZF_O_BANK_W-1:0] cmt_wrbank;
+  wire [RZF_O_BANK_W-1:0] cmt_bank;
+  wire cmt_rec_corrected;
+  wire [REC_DATA_W-1:0] cmt_rec_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Drains and output beats
+  wire drn_valid;
+  wire drn_ready;
+  wire [RZF_O_BANK_W-1:0] drn_bank;
+  wire [RZF_SUB_W-1:0] drn_sub;
+  wire [RZF_HEAD_W-1:0] drn_head;
+  wire [RZF_POS_W-1:0] drn_row_pos;
+  wire [ROWS_W-1:0] drn_rows;
+  wire drn_empty;
+  wire drn_block_last;
+  wire nw_valid;
+  wire nw_ready;
+  wire nw_kind;
+  wire [RZF_HEAD_W-1:0] nw_head;
+  wire [RZF_POS_W-1:0] nw_row;
+  wire [BEAT_W-1:0] nw_beat;
+  wire nw_last;
+  wire nw_eod;
+  wire [ROWS_W-1:0] nw_rows;
+  wire [RZF_AXI_DATA_W-1:0] nw_data;
+  wire wr_drain_done;
+
+  // Scratchpad ports
+  wire q_rd_en;
+  wire q_rd_buf;
+  wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
+  wire q_rd_gnt;
+  wire [RZF_Q_RD_W-1:0] q_rd_data;
+  wire k_rd_en;
+  wire [RZF_SLOT_W-1:0] k_rd_slot;
+  wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
+  wire k_rd_gnt;
+  wire [RZF_KV_RD_W-1:0] k_rd_data;
+  wire v_rd_en;
+  wire [RZF_SLOT_W-1:0] v_rd_slot;
+  wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
+  wire v_rd_gnt;
+  wire [RZF_KV_RD_W-1:0] v_rd_data;
+  wire o_rd_en;
+  wire [RZF_O_BANK_W-1:0] o_rd_bank;
+  wire [RZF_O_ADDR_W-1:0] o_rd_addr;
+  wire o_rd_gnt;
+  wire [RZF_O_WORD_W-1:0] o_rd_data;
+  wire o_wr_en;
+  wire [RZF_O_BANK_W-1:0] o_wr_bank;
+  wire [RZF_O_ADDR_W-1:0] o_wr_addr;
+  wire [RZF_O_WORD_W-1:0] o_wr_data;
+  wire n_rd_en;
+  wire [RZF_O_BANK_W-1:0] n_rd_bank;
+  wire [RZF_O_ADDR_W-1:0] n_rd_addr;
+  wire n_rd_gnt;
+  wire [RZF_O_WORD_W-1:0] n_rd_data;
+  wire rs_rd_en;
+  wire [RZF_O_BANK_W-1:0] rs_rd_copy;
+  wire [RZF_BROW_W-1:0] rs_rd_row;
+  wire rs_rd_gnt;
+  wire [ML_W-1:0] rs_rd_ml;
+  wire rs_wr_en;
+  wire [RZF_O_BANK_W-1:0] rs_wr_copy;
+  wire [RZF_BROW_W-1:0] rs_wr_row;
+  wire [ML_W-1:0] rs_wr_ml;
+  wire n_rs_en;
+  wire [RZF_O_BANK_W-1:0] n_rs_copy;
+  wire [RZF_BROW_W-1:0] n_rs_row;
+  wire n_rs_gnt;
+  wire [ML_W-1:0] n_rs_ml;
+  wire dw_valid;
+  wire dw_ready;
+  wire [RZF_REGION_W-1:0] dw_region;
+  wire [RZF_SLOT_W-1:0] dw_buf;
+  wire [DW_ADDR_W-1:0] dw_addr;
+  wire [DW_DATA_W-1:0] dw_data;
+  // Checksum row state, error log and injection belong to the safety layer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ca_rd_gnt;
+  wire [ML_W-1:0] ca_rd_data;
+  wire spad_init_busy;
+  wire [ERR_COUNT_W-1:0] spad_err_single;
+  wire spad_err_double;
+  wire [RZF_REGION_W-1:0] spad_err_region;
+  wire [ERR_ADDR_W-1:0] spad_err_addr;
+  wire spad_inj_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rzf_reset_sync #(
+      .STAGES(2)
+  ) u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(rst_sync_n)
+  );
+
+  // Register file
+  rzf_regs #(
+      .RZF_HAS_FP8   (RZF_HAS_FP8),
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awprot      (s_axil_awprot),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arprot      (s_axil_arprot),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .irq                (irq),
+      .reg_enable         (reg_enable),
+      .reg_stop_on_error  (reg_stop_on_error),
+      .reg_eng_reset      (reg_eng_reset),
+      .reg_resume         (reg_resume),
+      .reg_ring_base      (reg_ring_base),
+      .reg_ring_log2      (reg_ring_log2),
+      .reg_ring_size_wr   (reg_ring_size_wr),
+      .reg_tail_wr        (reg_tail_wr),
+      .reg_tail_value     (reg_tail_value),
+      .jq_head            (jq_head),
+      .jq_tail            (jq_tail),
+      .jq_busy            (jq_busy),
+      .jq_halted          (jq_halted),
+      .jq_resetting       (jq_resetting),
+      .jq_queue_empty     (jq_queue_empty),
+      .jq_doorbell_err    (jq_doorbell_err),
+      .jq_done            (jq_done),
+      .jq_done_word0      (jq_done_word0),
+      .jq_done_irq        (jq_done_irq),
+      .jq_done_bus_err    (jq_done_bus_err),
+      .jq_done_err_addr   (jq_done_err_addr),
+      .jq_halt            (jq_halt),
+      .jq_cleared         (jq_cleared),
+      .flt_status_set     (flt_status_set),
+      .flt_event_valid    (1'b0),
+      .flt_event_class    (RZF_FC_NONE),
+      .flt_fatal_event    (1'b0),
+      .flt_fatal_class    (RZF_FC_NONE),
+      .flt_fatal_unit     ({FLT_UNIT_W{1'b0}}),
+      .flt_corrected_inc  (1'b0),
+      .flt_recovered_inc  (1'b0),
+      .flt_refetched_inc  (1'b0),
+      .flt_ecc_log        (1'b0),
+      .flt_ecc_region     ({FLT_REGION_W{1'b0}}),
+      .flt_ecc_word       ({FLT_WORD_W{1'b0}}),
+      .flt_selftest_done  (1'b0),
+      .flt_inj_done       (1'b0),
+      .reg_watchdog_limit (reg_watchdog_limit),
+      .reg_deadline_margin(reg_deadline_margin),
+      .reg_scrub_interval (reg_scrub_interval),
+      .reg_selftest_run   (reg_selftest_run),
+      .reg_inj_ctrl       (reg_inj_ctrl),
+      .reg_inj_mask       (reg_inj_mask),
+      .reg_inj_addr       (reg_inj_addr),
+      .perf_score         (sa_busy),
+      .perf_out           (oa_busy),
+      .perf_stall_kv      (seq_stall_kv),
+      .perf_stall_q       (seq_stall_q),
+      .perf_stall_bank    (seq_stall_bank),
+      .perf_stall_wr      (perf_stall_wr)
+  );
+
+  // Job queue
+  rzf_jobq #(
+      .RZF_HAS_FP8 (RZF_HAS_FP8),
+      .RZF_HAS_BIAS(RZF_HAS_BIAS)
+  ) u_jobq (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .reg_enable          (reg_enable),
+      .reg_stop_on_error   (reg_stop_on_error),
+      .reg_eng_reset       (reg_eng_reset),
+      .reg_resume          (reg_resume),
+      .reg_ring_base       (reg_ring_base),
+      .reg_ring_log2       (reg_ring_log2),
+      .reg_ring_size_wr    (reg_ring_size_wr),
+      .reg_tail_wr         (reg_tail_wr),
+      .reg_tail_value      (reg_tail_value),
+      .jq_head             (jq_head),
+      .jq_tail             (jq_tail),
+      .jq_busy             (jq_busy),
+      .jq_halted           (jq_halted),
+      .jq_resetting        (jq_resetting),
+      .jq_queue_empty      (jq_queue_empty),
+      .jq_doorbell_err     (jq_doorbell_err),
+      .jq_done             (jq_done),
+      .jq_done_word0       (jq_done_word0),
+      .jq_done_irq         (jq_done_irq),
+      .jq_done_bus_err     (jq_done_bus_err),
+      .jq_done_err_addr    (jq_done_err_addr),
+      .jq_halt             (jq_halt),
+      .jq_cleared          (jq_cleared),
+      .job_desc            (job_desc),
+      .job_active          (job_active),
+      .job_start           (job_start),
+      .job_abort           (job_abort),
+      .eng_clear           (eng_clear),
+      .seq_done            (seq_done),
+      .seq_idle            (seq_idle),
+      .rd_idle             (rd_idle),
+      .wr_idle             (wr_idle),
+      .dsc_req_valid       (dsc_req_valid),
+      .dsc_req_ready       (dsc_req_ready),
+      .dsc_req_addr        (dsc_req_addr),
+      .dsc_rsp_valid       (dsc_rsp_valid),
+      .dsc_rsp_data        (dsc_rsp_data),
+      .dsc_rsp_last        (dsc_rsp_last),
+      .dsc_rsp_err         (dsc_rsp_err),
+      .cpl_valid           (cpl_valid),
+      .cpl_ready           (cpl_ready),
+      .cpl_addr            (cpl_addr),
+      .cpl_data            (cpl_data),
+      .cpl_done            (cpl_done),
+      .cpl_err             (cpl_err),
+      .rd_err              (rd_err),
+      .rd_err_addr         (rd_err_addr),
+      .wr_err              (wr_err),
+      .wr_err_addr         (wr_err_addr),
+      .spad_uncorrectable  (spad_uncorrectable || cmt_uncorrectable),
+      .cmt_timeout         (cmt_timeout),
+      .nrm_nan             (nrm_nan),
+      .nrm_overflow        (nrm_overflow),
+      .nrm_masked          (nrm_masked),
+      .flt_fatal           (1'b0),
+      .flt_rollback        (1'b0),
+      .flt_corrected       (1'b0),
+      .jq_ecc_corrected    (jq_ecc_corrected),
+      .jq_ecc_uncorrectable(jq_ecc_uncorrectable)
+  );
+
+  // Read DMA
+  rzf_rdma u_rdma (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .job_desc           (job_desc),
+      .job_active         (job_active),
+      .job_start          (job_start),
+      .job_abort          (job_abort),
+      .eng_clear          (eng_clear),
+      .dsc_req_valid      (dsc_req_valid),
+      .dsc_req_ready      (dsc_req_ready),
+      .dsc_req_addr       (dsc_req_addr),
+      .dsc_rsp            (dsc_rsp_valid),
+      .dsc_rsp_data       (dsc_rsp_data),
+      .dsc_rsp_last       (dsc_rsp_last),
+      .dsc_rsp_err        (dsc_rsp_err),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_kind          (fill_kind),
+      .fill_buf           (fill_buf),
+      .fill_kv_head       (fill_kv_head),
+      .fill_block         (fill_block),
+      .fill_tile          (fill_tile),
+      .fill_epoch         (fill_epoch),
+      .fill_done          (fill_done),
+      .fill_done_kind     (fill_done_kind),
+      .fill_done_buf      (fill_done_buf),
+      .fill_done_epoch    (fill_done_epoch),
+      .fill_done_nonfinite(fill_done_nonfinite),
+      .buf_epoch_q        (buf_epoch_q),
+      .buf_epoch_kv       (buf_epoch_kv),
+      .dw_valid           (dw_valid),
+      .dw_ready           (dw_ready),
+      .dw_region          (dw_region),
+      .dw_buf             (dw_buf),
+      .dw_addr            (dw_addr),
+      .dw_data            (dw_data),
+      .rd_err             (rd_err),
+      .rd_err_addr        (rd_err_addr),
+      .rd_idle            (rd_idle),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast)
+  );
+
+  // Write DMA
+  rzf_wdma u_wdma (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .job_desc     (job_desc),
+      .job_abort    (job_abort),
+      .eng_clear    (eng_clear),
+      .nw_valid     (nw_valid),
+      .nw_ready     (nw_ready),
+      .nw_kind      (nw_kind),
+      .nw_head      (nw_head),
+      .nw_row       (nw_row),
+      .nw_beat      (nw_beat),
+      .nw_last      (nw_last),
+      .nw_eod       (nw_eod),
+      .nw_rows      (nw_rows),
+      .nw_data      (nw_data),
+      .cpl_valid    (cpl_valid),
+      .cpl_ready    (cpl_ready),
+      .cpl_addr     (cpl_addr),
+      .cpl_data     (cpl_data),
+      .cpl_done     (cpl_done),
+      .cpl_err      (cpl_err),
+      .wr_err       (wr_err),
+      .wr_err_addr  (wr_err_addr),
+      .wr_drain_done(wr_drain_done),
+      .wr_idle      (wr_idle),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp)
+  );
+
+  // Scratchpad
+  rzf_spad u_spad (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .eng_clear         (eng_clear),
+      .scrub_interval    (reg_scrub_interval),
+      .spad_init_busy    (spad_init_busy),
+      .q_rd_en           (q_rd_en),
+      .q_rd_buf          (q_rd_buf),
+      .q_rd_addr         (q_rd_addr),
+      .q_rd_gnt          (q_rd_gnt),
+      .q_rd_data         (q_rd_data),
+      .k_rd_en           (k_rd_en),
+      .k_rd_slot         (k_rd_slot),
+      .k_rd_pair         (k_rd_pair),
+      .k_rd_gnt          (k_rd_gnt),
+      .k_rd_data         (k_rd_data),
+      .v_rd_en           (v_rd_en),
+      .v_rd_slot         (v_rd_slot),
+      .v_rd_pair         (v_rd_pair),
+      .v_rd_gnt          (v_rd_gnt),
+      .v_rd_data         (v_rd_data),
+      .o_rd_en           (o_rd_en),
+      .o_rd_bank         (o_rd_bank),
+      .o_rd_addr         (o_rd_addr),
+      .o_rd_gnt          (o_rd_gnt),
+      .o_rd_data         (o_rd_data),
+      .o_wr_en           (o_wr_en),
+      .o_wr_bank         (o_wr_bank),
+      .o_wr_addr         (o_wr_addr),
+      .o_wr_data         (o_wr_data),
+      .n_rd_en           (n_rd_en),
+      .n_rd_bank         (n_rd_bank),
+      .n_rd_addr         (n_rd_addr),
+      .n_rd_gnt          (n_rd_gnt),
+      .n_rd_data         (n_rd_data),
+      .rs_rd_en          (rs_rd_en),
+      .rs_rd_copy        (rs_rd_copy),
+      .rs_rd_row         (rs_rd_row),
+      .rs_rd_gnt         (rs_rd_gnt),
+      .rs_rd_ml          (rs_rd_ml),
+      .rs_wr_en          (rs_wr_en),
+      .rs_wr_copy        (rs_wr_copy),
+      .rs_wr_row         (rs_wr_row),
+      .rs_wr_ml          (rs_wr_ml),
+      .n_rs_en           (n_rs_en),
+      .n_rs_copy         (n_rs_copy),
+      .n_rs_row          (n_rs_row),
+      .n_rs_gnt          (n_rs_gnt),
+      .n_rs_ml           (n_rs_ml),
+      .ca_rd_en          (1'b0),
+      .ca_rd_copy        ({RZF_O_BANK_W{1'b0}}),
+      .ca_rd_row         ({RZF_BROW_W{1'b0}}),
+      .ca_rd_gnt         (ca_rd_gnt),
+      .ca_rd_data        (ca_rd_data),
+      .ca_wr_en          (1'b0),
+      .ca_wr_copy        ({RZF_O_BANK_W{1'b0}}),
+      .ca_wr_row         ({RZF_BROW_W{1'b0}}),
+      .ca_wr_data        ({ML_W{1'b0}}),
+      .dw_valid          (dw_valid),
+      .dw_ready          (dw_ready),
+      .dw_region         (dw_region),
+      .dw_buf            (dw_buf),
+      .dw_addr           (dw_addr),
+      .dw_data           (dw_data),
+      .spad_err_single   (spad_err_single),
+      .spad_err_double   (spad_err_double),
+      .spad_err_region   (spad_err_region),
+      .spad_err_addr     (spad_err_addr),
+      .spad_uncorrectable(spad_uncorrectable),
+      .spad_inj_arm      (1'b0),
+      .spad_inj_region   ({RZF_REGION_W{1'b0}}),
+      .spad_inj_addr     ({ERR_ADDR_W{1'b0}}),
+      .spad_inj_group    ({INJ_GROUP_W{1'b0}}),
+      .spad_inj_mask     ({INJ_MASK_W{1'b0}}),
+      .spad_inj_done     (spad_inj_done)
+  );
+
+  // Tile sequencer and commit controller
+  rzf_seq u_seq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .job_desc           (job_desc),
+      .job_active         (job_active),
+      .job_start          (job_start),
+      .job_abort          (job_abort),
+      .eng_clear          (eng_clear),
+      .seq_done           (seq_done),
+      .seq_idle           (seq_idle),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_kind          (fill_kind),
+      .fill_buf           (fill_buf),
+      .fill_kv_head       (fill_kv_head),
+      .fill_block         (fill_block),
+      .fill_tile          (fill_tile),
+      .fill_epoch         (fill_epoch),
+      .fill_done          (fill_done),
+      .fill_done_kind     (fill_done_kind),
+      .fill_done_buf      (fill_done_buf),
+      .fill_done_epoch    (fill_done_epoch),
+      .fill_done_nonfinite(fill_done_nonfinite),
+      .buf_epoch_q        (buf_epoch_q),
+      .buf_epoch_kv       (buf_epoch_kv),
+      .slc_valid          (slc_valid),
+      .slc_ready          (slc_ready),
+      .slc_cmd            (slc_cmd),
+      .slc_entry          (slc_entry),
+      .slc_tile_end       (slc_tile_end),
+      .slc_block_end      (slc_block_end),
+      .ktile_valid        (ktile_valid),
+      .ktile_ready        (ktile_ready),
+      .ktile_slot         (ktile_slot),
+      .ktile_opset        (ktile_opset),
+      .vtile_valid        (vtile_valid),
+      .vtile_ready        (vtile_ready),
+      .vtile_slot         (vtile_slot),
+      .vtile_opset        (vtile_opset),
+      .drn_valid          (drn_valid),
+      .drn_ready          (drn_ready),
+      .drn_bank           (drn_bank),
+      .drn_sub            (drn_sub),
+      .drn_head           (drn_head),
+      .drn_row_pos        (drn_row_pos),
+      .drn_rows           (drn_rows),
+      .drn_empty          (drn_empty),
+      .drn_block_last     (drn_block_last),
+      .cmt_valid          (cmt_valid),
+      .cmt_sub            (cmt_sub),
+      .cmt_entry          (cmt_entry),
+      .cmt_last           (cmt_last),
+      .cmt_slot_release   (cmt_slot_release),
+      .cmt_slot           (cmt_slot),
+      .cmt_q_release      (cmt_q_release),
+      .cmt_qbuf           (cmt_qbuf),
+      .cmt_bank_release   (cmt_bank_release),
+      .cmt_drain_room     (cmt_drain_room),
+      .cmt_drains_idle    (cmt_drains_idle),
+      .cmt_halted         (cmt_halted),
+      .seq_stall_kv       (seq_stall_kv),
+      .seq_stall_q        (seq_stall_q),
+      .seq_stall_bank     (seq_stall_bank)
+  );
+
+  rzf_commit u_commit (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .job_desc           (job_desc),
+      .job_start          (job_start),
+      .eng_clear          (eng_clear),
+      .cfg_deadline_margin(reg_deadline_margin),
+      .err_pending        (1'b0),
+      .slc_valid          (slc_valid),
+      .slc_ready          (slc_ready),
+      .slc_cmd            (slc_cmd),
+      .slc_entry          (slc_entry),
+      .slc_tile_end       (slc_tile_end),
+      .slc_block_end      (slc_block_end),
+      .oa_done            (oa_done),
+      .oa_done_tag        (oa_done_tag),
+      .drn_valid          (drn_valid),
+      .drn_ready          (drn_ready),
+      .drn_bank           (drn_bank),
+      .drn_block_last     (drn_block_last),
+      .wr_drain_done      (wr_drain_done),
+      .rec_flip           ({REC_FLIP_W{1'b0}}),
+      .rec_rd_idx         ({REC_IDX_W{1'b0}}),
+      .rec_rd_data        (cmt_rec_data),
+      .cmt_valid          (cmt_valid),
+      .cmt_tag            (cmt_tag),
+      .cmt_sub            (cmt_sub),
+      .cmt_entry          (cmt_entry),
+      .cmt_last           (cmt_last),
+      .cmt_wrbank         (cmt_wrbank),
+      .cmt_slot_release   (cmt_slot_release),
+      .cmt_slot           (cmt_slot),
+      .cmt_q_release      (cmt_q_release),
+      .cmt_qbuf           (cmt_qbuf),
+      .cmt_bank_release   (cmt_bank_release),
+      .cmt_bank           (cmt_bank),
+      .cmt_drain_room     (cmt_drain_room),
+      .cmt_drains_idle    (cmt_drains_idle),
+      .cmt_halted         (cmt_halted),
+      .cmt_timeout        (cmt_timeout),
+      .cmt_uncorrectable  (cmt_uncorrectable),
+      .cmt_rec_corrected  (cmt_rec_corrected)
+  );
+
+  // Score array
+  rzf_score_array u_score (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .eng_clear  (eng_clear),
+      .job_desc   (job_desc),
+      .slc_valid  (slc_valid),
+      .slc_ready  (slc_ready),
+      .slc_cmd    (slc_cmd),
+      .ktile_valid(ktile_valid),
+      .ktile_ready(ktile_ready),
+      .ktile_slot (ktile_slot),
+      .ktile_opset(ktile_opset),
+      .q_rd_en    (q_rd_en),
+      .q_rd_buf   (q_rd_buf),
+      .q_rd_addr  (q_rd_addr),
+      .q_rd_gnt   (q_rd_gnt),
+      .q_rd_data  (q_rd_data),
+      .k_rd_en    (k_rd_en),
+      .k_rd_slot  (k_rd_slot),
+      .k_rd_pair  (k_rd_pair),
+      .k_rd_gnt   (k_rd_gnt),
+      .k_rd_data  (k_rd_data),
+      .sc_valid   (sc_valid),
+      .sc_ready   (sc_ready),
+      .sc_row     (sc_row),
+      .sc_data    (sc_data),
+      .sc_cmd     (sc_cmd),
+      .sa_busy    (sa_busy)
+  );
+
+  // Softmax statistics unit, bias rows tied off until the bias stream lands
+  rzf_softmax u_softmax (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .job_desc  (job_desc),
+      .job_start (job_start),
+      .eng_clear (eng_clear),
+      .sc_valid  (sc_valid),
+      .sc_ready  (sc_ready),
+      .sc_row    (sc_row),
+      .sc_data   (sc_data),
+      .sc_cmd    (sc_cmd),
+      .sc_bias   ({BIAS_W{1'b0}}),
+      .p_valid   (p_valid),
+      .p_ready   (p_ready),
+      .p_row     (p_row),
+      .p_data    (p_data),
+      .p_alpha   (p_alpha),
+      .p_cmd     (p_cmd),
+      .rs_rd_en  (rs_rd_en),
+      .rs_rd_gnt (rs_rd_gnt),
+      .rs_rd_copy(rs_rd_copy),
+      .rs_rd_row (rs_rd_row),
+      .rs_rd_ml  (rs_rd_ml),
+      .rs_wr_en  (rs_wr_en),
+      .rs_wr_copy(rs_wr_copy),
+      .rs_wr_row (rs_wr_row),
+      .rs_wr_ml  (rs_wr_ml)
+  );
+
+  // Output array
+  rzf_out_array u_out (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .eng_clear  (eng_clear),
+      .job_start  (job_start),
+      .job_desc   (job_desc),
+      .p_valid    (p_valid),
+      .p_ready    (p_ready),
+      .p_row      (p_row),
+      .p_data     (p_data),
+      .p_alpha    (p_alpha),
+      .p_cmd      (p_cmd),
+      .vtile_valid(vtile_valid),
+      .vtile_ready(vtile_ready),
+      .vtile_slot (vtile_slot),
+      .vtile_opset(vtile_opset),
+      .v_rd_en    (v_rd_en),
+      .v_rd_slot  (v_rd_slot),
+      .v_rd_pair  (v_rd_pair),
+      .v_rd_gnt   (v_rd_gnt),
+      .v_rd_data  (v_rd_data),
+      .o_rd_en    (o_rd_en),
+      .o_rd_bank  (o_rd_bank),
+      .o_rd_addr  (o_rd_addr),
+      .o_rd_gnt   (o_rd_gnt),
+      .o_rd_data  (o_rd_data),
+      .o_wr_en    (o_wr_en),
+      .o_wr_bank  (o_wr_bank),
+      .o_wr_addr  (o_wr_addr),
+      .o_wr_data  (o_wr_data),
+      .oa_done    (oa_done),
+      .oa_done_tag(oa_done_tag),
+      .oa_busy    (oa_busy)
+  );
+
+  // Normalizer
+  rzf_norm u_norm (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .eng_clear   (eng_clear),
+      .job_desc    (job_desc),
+      .job_start   (job_start),
+      .drn_valid   (drn_valid),
+      .drn_ready   (drn_ready),
+      .drn_bank    (drn_bank),
+      .drn_sub     (drn_sub),
+      .drn_head    (drn_head),
+      .drn_row_pos (drn_row_pos),
+      .drn_rows    (drn_rows),
+      .drn_empty   (drn_empty),
+      .n_rd_en     (n_rd_en),
+      .n_rd_bank   (n_rd_bank),
+      .n_rd_addr   (n_rd_addr),
+      .n_rd_gnt    (n_rd_gnt),
+      .n_rd_data   (n_rd_data),
+      .n_rs_en     (n_rs_en),
+      .n_rs_copy   (n_rs_copy),
+      .n_rs_row    (n_rs_row),
+      .n_rs_gnt    (n_rs_gnt),
+      .n_rs_ml     (n_rs_ml),
+      .nw_valid    (nw_valid),
+      .nw_ready    (nw_ready),
+      .nw_kind     (nw_kind),
+      .nw_head     (nw_head),
+      .nw_row      (nw_row),
+      .nw_beat     (nw_beat),
+      .nw_last     (nw_last),
+      .nw_eod      (nw_eod),
+      .nw_rows     (nw_rows),
+      .nw_data     (nw_data),
+      .nrm_nan     (nrm_nan),
+      .nrm_overflow(nrm_overflow),
+      .nrm_masked  (nrm_masked)
+  );
+
+  // Status bits raised in every build
+  assign flt_status_set = ({{(RZF_FS_W - 1) {1'b0}}, spad_uncorrectable || cmt_uncorrectable}
+      << RZF_FS_UNCORRECTABLE) | ({{(RZF_FS_W - 1) {1'b0}}, cmt_timeout} << RZF_FS_DEADLINE);
+
+  // Normalizer held up by the write DMA
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      perf_stall_wr <= 1'b0;
+    end else begin
+      perf_stall_wr <= nw_valid && !nw_ready;
+    end
+  end
+
+  // Fault-collector port, healthy until the fault manager lands
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fc_event_valid <= 1'b0;
+      fc_event_class <= RZF_FC_NONE;
+      fc_fatal_p <= 1'b0;
+      fc_fatal_n <= 1'b1;
+    end else begin
+      fc_event_valid <= 1'b0;
+      fc_event_class <= RZF_FC_NONE;
+      fc_fatal_p <= 1'b0;
+      fc_fatal_n <= 1'b1;
+    end
+  end
+
+endmodule
