@@ -94,7 +94,7 @@ UNIT_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
 
-.PHONY: all lint elab test model-test mutants clean lint-asap7 FORCE
+.PHONY: all lint elab test model-test mutants clean lint-asap7 synth-unit FORCE
 
 all: lint elab test
 
@@ -189,6 +189,13 @@ mutants:
 	else \
 	  echo "no mutant table exists yet ($(MUTANT_TABLE)), so there is nothing to run"; \
 	fi
+
+# Unit synthesis of the PEs and the exp2 lane at 480 MHz on the ASAP7 slow
+# corner; needs FLOW_HOME, so it is not part of CI
+include syn/pe/pe.mk
+
+synth-unit: synth-unit-pe
+	@syn/exp2/run.sh $(BUILD)/syn_exp2
 
 clean:
 	rm -rf $(BUILD)

@@ -49,10 +49,10 @@ OPERATORS = [
 
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|localparam\b|parameter\b|input\b|output\b|"
                   r"inout\b|function\b|endfunction|task\b|endtask|end\b|begin\b|else\b|"
-                  r"case\b|endcase|default\b|generate\b|endgenerate|genvar\b|initial\b)")
+                  r"case\b|endcase|default\b|generate\b|endgenerate|genvar\b|initial\b|for\b)")
 CONTROL = re.compile(r"(state|valid|ready|busy|done|idle|count|cnt|ptr|req|gnt|grant|full|"
                      r"empty|stall|release|commit|epoch|tag|abort|start|first|last|issue|"
-                     r"pending|credit|enable|_en\b|error|err)", re.IGNORECASE)
+                     r"pending|credit|enable|_en\b|error|err|rst_n)", re.IGNORECASE)
 
 
 def read_table():

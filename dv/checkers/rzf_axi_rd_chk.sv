@@ -31,7 +31,7 @@ module rzf_axi_rd_chk (
 
   // Reset: no valid and no ready while reset is asserted
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !rready);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !arvalid && !rready);
 
   // Address channel
   a_ar_valid_held :

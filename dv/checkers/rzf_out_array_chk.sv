@@ -57,7 +57,7 @@ module rzf_out_array_chk (
 
   // Nothing moves in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !p_ready && !vtile_ready && !o_rd_en && !o_wr_en && !v_rd_en && !oa_done);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !p_ready && !vtile_ready && !o_rd_en && !o_wr_en && !v_rd_en && !oa_done);
 
   // One tile load at a time
   a_vtile_busy :

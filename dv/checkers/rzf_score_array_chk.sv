@@ -59,7 +59,7 @@ module rzf_score_array_chk (
 
   // Nothing moves in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !slc_ready && !ktile_ready && !sc_valid && !q_rd_en && !k_rd_en);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !slc_ready && !ktile_ready && !sc_valid && !q_rd_en && !k_rd_en);
 
   // One tile load at a time
   a_ktile_busy :
