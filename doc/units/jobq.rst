@@ -26,8 +26,8 @@ descriptor to become a job) and the fetch index (next descriptor to fetch).
 The head trails the take index by the jobs whose records are still out, and
 the fetch index leads it by at most one prefetched descriptor.
 
-A doorbell is checked against the head before any advance in the same cycle:
-the new tail is refused, and ``DOORBELL_ERROR`` raised, when
+A doorbell is checked against the head before any advance in the same cycle.
+The new tail is refused, and ``DOORBELL_ERROR`` raised, when
 ``(tail - head) mod 2^(n+1) > 2^n``. A head advance and a tail write in one
 cycle therefore both take effect when the tail fits the old head, and a tail
 that fits only after the advance is refused. For example, with ``n = 2``,
@@ -51,14 +51,14 @@ When the queue closes, the prefetched descriptor is dropped, a fetch in
 flight is marked so that its response is thrown away, and the fetch index
 goes back to the take index, so the same descriptor is fetched again when
 the queue opens. This is what happens when ``ENABLE`` is cleared in the
-middle of a job: the running job completes, and the next descriptor waits.
+middle of a job. The running job completes, and the next descriptor waits.
 
 Descriptor check
 ----------------
 
-The check runs on the prefetched descriptor in two register stages: the
-first evaluates each rule on its own, the second ORs them. A descriptor can
-be taken two cycles after its last beat.
+The check runs on the prefetched descriptor in two register stages. The
+first evaluates each rule on its own and the second ORs them. A descriptor
+whose last beat arrives in cycle ``t`` can be taken from cycle ``t + 3`` on.
 
 ======= ================================================================
 stage   work
@@ -81,15 +81,16 @@ Jobs
 state               meaning
 =================== =========================================================
 ``RUN_IDLE``        no job
-``RUN_ACTIVE``      ``job_active``; waiting for ``seq_done`` or an error
+``RUN_ACTIVE``      ``job_active``, waiting for ``seq_done`` or an error
 ``RUN_WAIT_WR``     waiting for ``wr_idle`` and the previous record's answer
-``RUN_DRAIN``       ``job_abort``; waiting for ``seq_idle``, ``rd_idle``, ``wr_idle``
+``RUN_DRAIN``       ``job_abort``, waiting for ``seq_idle``, ``rd_idle``, ``wr_idle``
+                    and the previous record's answer
 ``RUN_CLEAR``       ``eng_clear`` pulse, ``job_abort`` still high
 ``RUN_RECORD``      ``cpl_valid`` until the write DMA takes the record
 =================== =========================================================
 
-A descriptor that passes the check starts a job: ``job_active`` rises and
-``job_start`` pulses in the cycle after it is taken. After ``seq_done`` the
+When a descriptor that passes the check is taken, ``job_active`` rises and
+``job_start`` pulses in the next cycle. After ``seq_done`` the
 queue waits for ``wr_idle`` and for the answer to the previous record, then
 offers the record. ``job_active`` falls when the record is taken, unless the
 next job starts in the same cycle.
@@ -98,7 +99,7 @@ A descriptor that fails the check never starts the datapath. It waits for
 the previous record like any job, and its record carries ``DESC_ERROR``. As
 in the reference model, the record goes to ``COMPLETION`` rounded down to 64
 bytes when that field itself is misaligned. A descriptor whose fetch failed
-has no usable completion address, so it gets no record: once the previous
+has no usable completion address, so it gets no record. Once the previous
 record is answered it completes with ``READ_ERROR`` and the descriptor's
 address as the error address, the head advances and the interrupt and
 ``LAST_STATUS`` report it.
@@ -150,7 +151,7 @@ Halting
 -------
 
 With ``STOP_ON_ERROR`` set, a record with a status other than OK leaves a
-halt pending: no further descriptor is taken or fetched, and the prefetched
+halt pending. No further descriptor is taken or fetched, and the prefetched
 one is dropped. When the record is answered the head advances, ``HALTED``
 rises and ``jq_halt`` pulses. ``reg_resume`` clears ``HALTED``.
 
@@ -158,7 +159,7 @@ Engine reset
 ------------
 
 ``reg_eng_reset`` sets ``RESETTING``. A record that is already offered is
-let through and answered, because ``cpl_valid`` is never withdrawn; otherwise
+let through and answered, because ``cpl_valid`` is never withdrawn. Otherwise
 ``job_abort`` rises at once. When the sequencer, both DMAs and the descriptor
 fetch are idle and no record is out, the queue pulses ``eng_clear`` (with
 ``job_abort`` still high), sets the ring indices to 0, drops both
@@ -179,15 +180,16 @@ double-bit error ends the running job with ``UNCORRECTABLE`` and raises
 Ports beyond the contract
 -------------------------
 
-The register-side ports are listed in the Register file page. The others:
+The register-side ports are listed in the Register file page, and the others
+are these.
 
 ======================== ===== ===== ==============================================
 port                     dir   width meaning
 ======================== ===== ===== ==============================================
-``flt_fatal``            in    1     level: the engine is fatal; ends the job, closes
-                                     the queue
-``flt_rollback``         in    1     pulse: one rollback, counted in ``RECOVERIES``
-``flt_corrected``        in    1     pulse: a corrected error during the job
+``flt_fatal``            in    1     level, high while the engine is fatal, which
+                                     ends the job and closes the queue
+``flt_rollback``         in    1     pulse per rollback, counted in ``RECOVERIES``
+``flt_corrected``        in    1     pulse for a corrected error during the job
 ``jq_ecc_corrected``     out   1     a single-bit error in the running descriptor
 ``jq_ecc_uncorrectable`` out   1     a double-bit error in the running descriptor
 ======================== ===== ===== ==============================================
@@ -199,7 +201,7 @@ Corner cases
   ``wr_idle`` is also high before the normalizer has handed its first beat
   to the write DMA, so the queue relies on this order to not offer the record
   early.
-* Back to back jobs keep ``job_active`` high across the boundary;
+* Back to back jobs keep ``job_active`` high across the boundary, and
   ``job_start`` marks the new job.
 * A tail written backwards, below descriptors already fetched, does not
   recall them.

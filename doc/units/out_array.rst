@@ -40,9 +40,9 @@ eight cycles after its last word was granted.
 
 We keep three buffers because two cannot hold the slice period. A slice's
 buffer is in use from its first row (16 cycles of filling), through ``d/4``
-cycles of issue, to eight cycles after its last grant. With two buffers that is more
-than two slice periods at ``d`` of 48, 64 and 80 (at ``d = 64``, 40 cycles
-against 32), and the array would lose up to eight cycles per slice.
+cycles of issue, to eight cycles after its last grant. With two buffers that
+is more than two slice periods at ``d`` of 48, 64 and 80 (at ``d = 64``, 40
+cycles against 32), and the array would lose up to eight cycles per slice.
 
 Word issue and pairs
 --------------------
@@ -63,10 +63,10 @@ earlier      first word granted, its V columns copied into the group's
 ``x + 2``    PE inputs, eight cycles: first word key group 0, second word
              key group 0, first word key group 1, and so on
 ``x + 3``    second word's ``O_old`` arrives and goes into the multipliers
-``x + 5``    first word's base reaches the adders: straight from the
+``x + 5``    first word's base reaches the adders, straight from the
              multipliers or from the hold register
 ``x + 6``    second word's base reaches the adders
-``x + 8``    last driver read; the P buffer is released after the last pair
+``x + 8``    last driver read, and the P buffer is released after the last pair
 ``x + 13``   first word's ``O_new`` on the PEs, ``x + 14`` the second word's
 ``x + 14``   ``o_wr_en`` for the first word, ``x + 15`` for the second
 ``x + 16``   ``oa_done`` with the tag, after the last pair of the slice
@@ -93,7 +93,8 @@ and the chain order
 Unit synthesis of ``rzf_out_pe`` alone at 480 MHz on the ASAP7 slow corner
 (same flow as the score PE) gives a worst setup slack of 147 ps, in the align
 stage, for 901 um^2. ``rzf_fp32_mul``, timed alone the same way, has 619 ps
-of slack. The run is ``make -f syn/pe/pe.mk synth-unit-pe``.
+of slack. The PE run is ``make -f syn/pe/pe.mk synth-unit-pe``, which does
+not include ``rzf_fp32_mul``.
 
 V tiles
 -------
@@ -105,9 +106,9 @@ free of the tile it holds, two tiles back.
 
 Unlike the score array, the output array sees a tile's slices long after
 the tile command, because they arrive through the softmax. We therefore
-number tiles in the array itself: tile commands in the order they are taken, and slices
-by the changes of operand set in the P stream, since the sequencer gives
-consecutive tiles different sets. Both counts restart at ``job_start``. A
+number tiles in the array itself. Tile commands are numbered in the order
+they are taken, and slices by the changes of operand set in the P stream,
+since the sequencer gives consecutive tiles different sets. Both counts restart at ``job_start``. A
 load of tile ``m`` starts once the P stream has reached tile ``m - 1`` and
 no buffer still waiting to issue holds a slice of tile ``m - 2``, and a
 slice of tile ``m`` issues only when its set holds tile ``m``. The first
@@ -122,8 +123,8 @@ port          dir width meaning
 ============= === ===== ====================================================
 ``job_start`` in  1     restarts the tile numbering (contract signal from
                         the job queue)
-``oa_busy``   out 1     a PE group runs a pair this cycle; the ``PERF_OUT``
-                        and ``PERF_MACS`` event
+``oa_busy``   out 1     a PE group runs a pair this cycle (the ``PERF_OUT``
+                        and ``PERF_MACS`` event)
 ============= === ===== ====================================================
 
 The V and O read data ports are named ``v_rd_data`` and ``o_rd_data``.
@@ -131,16 +132,17 @@ The V and O read data ports are named ``v_rd_data`` and ``o_rd_data``.
 Checksum column
 ---------------
 
-The output checksum column will be one more PE pair per row fed with
-``vsum`` and ``vabs`` in place of V, with products rounded with R32
-(``rzf_dot4`` with ``PROD_W = 24`` and ``EXP_BIAS = 150``). Its bases
-``alpha (*) C`` and ``alpha (*) A`` come from the same alpha registers of the
-P buffer as the 64 multipliers of ``rzf_out_base``.
+The output checksum column of the safety layer is not built yet. It is
+planned as one more PE pair per row fed with ``vsum`` and ``vabs`` in place
+of V, with products rounded with R32 (``rzf_dot4`` with ``PROD_W = 24`` and
+``EXP_BIAS = 150``). Its bases ``alpha (*) C`` and ``alpha (*) A`` would come
+from the same alpha registers of the P buffer as the 64 multipliers of
+``rzf_out_base``.
 
 Corner cases
 ------------
 
-* A first slice never drives ``o_rd_en``; its chains start from ``+0``.
+* A first slice never drives ``o_rd_en``, and its chains start from ``+0``.
 * While ``rst_n`` is low, and until the first clock edge after it rises,
   ``p_ready`` and ``vtile_ready`` are low and no read, write or ``oa_done``
   is asserted.

@@ -111,35 +111,35 @@ port                     dir   width meaning
 ======================== ===== ===== ==================================================
 ``reg_enable``           out   1     ``CTRL.ENABLE``
 ``reg_stop_on_error``    out   1     ``CTRL.STOP_ON_ERROR``
-``reg_eng_reset``        out   1     pulse: a write sets ``CTRL.ENGINE_RESET``
-``reg_resume``           out   1     pulse: a write sets ``CTRL.RESUME``
+``reg_eng_reset``        out   1     pulse when a write sets ``CTRL.ENGINE_RESET``
+``reg_resume``           out   1     pulse when a write sets ``CTRL.RESUME``
 ``reg_ring_base``        out   40    ring base address
 ``reg_ring_log2``        out   4     ``RING_SIZE``, clamped to 1 .. 12
-``reg_ring_size_wr``     out   1     pulse: an accepted ``RING_SIZE`` write
-``reg_tail_wr``          out   1     pulse: a ``RING_TAIL`` write (doorbell)
+``reg_ring_size_wr``     out   1     pulse for an accepted ``RING_SIZE`` write
+``reg_tail_wr``          out   1     pulse for a ``RING_TAIL`` write (doorbell)
 ``reg_tail_value``       out   13    strobe-merged tail written
 ``jq_head``, ``jq_tail`` in    13    ring indices for ``RING_HEAD`` and ``RING_TAIL``
-``jq_busy``              in    1     ``STATUS.BUSY``; gates ring configuration writes
+``jq_busy``              in    1     ``STATUS.BUSY``, also gates ring configuration writes
 ``jq_halted``            in    1     ``STATUS.HALTED``
 ``jq_resetting``         in    1     ``STATUS.RESETTING`` and ``CTRL.ENGINE_RESET``
 ``jq_queue_empty``       in    1     ``STATUS.QUEUE_EMPTY``
-``jq_doorbell_err``      in    1     pulse: sets ``DOORBELL_ERROR``
-``jq_done``              in    1     pulse: a job completed
+``jq_doorbell_err``      in    1     pulse that sets ``DOORBELL_ERROR``
+``jq_done``              in    1     pulse when a job completes
 ``jq_done_word0``        in    32    its record word 0, for ``LAST_STATUS``
 ``jq_done_irq``          in    1     its descriptor had ``IRQ_ON_DONE``
 ``jq_done_bus_err``      in    1     its status is a bus error
 ``jq_done_err_addr``     in    40    its failing address
-``jq_halt``              in    1     pulse: the queue halted
-``jq_cleared``           in    1     pulse: an engine reset finished
+``jq_halt``              in    1     pulse when the queue halts
+``jq_cleared``           in    1     pulse when an engine reset finishes
 ``flt_status_set``       in    12    per-bit set pulses for ``FAULT_STATUS``
-``flt_event_valid``      in    1     pulse: fault-collector event, with ``flt_event_class``
-``flt_fatal_event``      in    1     pulse: fatal fault, with ``flt_fatal_class`` and ``flt_fatal_unit``
-``flt_corrected_inc``    in    1     pulse: count a corrected ECC error
-``flt_recovered_inc``    in    1     pulse: count a rollback
-``flt_refetched_inc``    in    1     pulse: count a refetch
-``flt_ecc_log``          in    1     pulse: log ``flt_ecc_region`` (8) and ``flt_ecc_word`` (16)
-``flt_selftest_done``    in    1     pulse: the self-test finished
-``flt_inj_done``         in    1     pulse: the injection was made
+``flt_event_valid``      in    1     pulse for a fault-collector event, with ``flt_event_class``
+``flt_fatal_event``      in    1     pulse for a fatal fault, with ``flt_fatal_class`` and ``flt_fatal_unit``
+``flt_corrected_inc``    in    1     pulse that counts a corrected ECC error
+``flt_recovered_inc``    in    1     pulse that counts a rollback
+``flt_refetched_inc``    in    1     pulse that counts a refetch
+``flt_ecc_log``          in    1     pulse that logs ``flt_ecc_region`` (8) and ``flt_ecc_word`` (16)
+``flt_selftest_done``    in    1     pulse when the self-test finishes
+``flt_inj_done``         in    1     pulse when the injection is made
 ``reg_watchdog_limit``   out   32    ``WATCHDOG_LIMIT``
 ``reg_deadline_margin``  out   32    ``DEADLINE_MARGIN``
 ``reg_scrub_interval``   out   32    ``SCRUB_INTERVAL``

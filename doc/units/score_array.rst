@@ -58,8 +58,8 @@ taken. A slice taken in the same cycle as a command for its set belongs to
 the new tile, because the sequencer sends the command before the tile's first
 slice.
 
-The load starts once no queued slice of the set's old generation remains;
-a slice leaves the queue when its last chunk starts to feed. The load then
+The load starts once no queued slice of the set's old generation remains.
+A slice leaves the queue when its last chunk starts to feed. The load then
 reads ``16 x ceil(d/32)`` word pairs through the K read port (pair
 ``4j + p`` holds elements ``32p`` to ``32p + 31`` of key ``j``) and writes
 them into the set as they land. A slice feeds only when its set holds its
@@ -82,14 +82,14 @@ drivers      row and column drivers pick four elements of the row and of the key
 products     four 8 x 8 significand products, exponent sums, classes,
              largest exponent and the shift of each product
 align        shift with 8 guard bits (truncating), signed sum and its magnitude
-round        normalize and round with R32: the dot4 term ``T``
-add A        FP32 add of ``T`` and the slot's partial sum: exponent compare,
-             alignment with sticky bit, significand add
+round        normalize and round with R32, giving the dot4 term ``T``
+add A        FP32 add of ``T`` and the slot's partial sum (exponent compare,
+             alignment with sticky bit, significand add)
 add B        normalize and round with R32, flush below ``2^-126``
 ============ ========================================================================
 
-The two add stages form a loop: the output register of stage B is the
-partial-sum input of stage A. A new slot enters every cycle, so the loop
+The two add stages form a loop, in which the output register of stage B is
+the partial-sum input of stage A. A new slot enters every cycle, so the loop
 holds two partial sums, one in each stage, and each is updated every second
 cycle, which is exactly the order ``acc[t mod 2]`` of the Numerics chapter.
 The first two slots of a slice add to ``+0`` instead of the loop value. An
@@ -105,7 +105,7 @@ Unit synthesis of the PE alone at 480 MHz on the ASAP7 slow corner (RVT, SS
 libraries, Yosys with ``abc`` mapping for 1,875 ps, OpenSTA at 2,083 ps,
 inputs and outputs timed as flop to flop) gives a worst setup slack of
 169 ps on the stage A path of the accumulation loop, for 659 um^2. The run is
-``make -f syn/pe/pe.mk synth-unit-pe`` with ``FLOW_HOME`` set; placement and
+``make -f syn/pe/pe.mk synth-unit-pe`` with ``FLOW_HOME`` set. Placement and
 routing of the array were not run.
 
 Score buffer and drain
@@ -113,9 +113,9 @@ Score buffer and drain
 
 The score buffer has two banks, each holding both partial sums of all 256
 PEs for one slice. A slice claims the next bank in turn when its last chunk
-starts to feed, and waits there if that bank is still being drained. Its
-two capture cycles fill the bank, which is then drained one row per cycle:
-the row's 16 pairs of partial sums go through 16 adders (``rzf_acc_add``,
+starts to feed, and that chunk waits while the bank is still being drained.
+Its two capture cycles fill the bank, which is then drained one row per cycle.
+The 16 pairs of partial sums of a row go through 16 adders (``rzf_acc_add``,
 two stages) that form ``s = acc[0] (+) acc[1]``, and the row enters an
 8-entry FIFO that drives ``sc``. A row is read from its bank only when the
 FIFO is sure to have room for it, counting the rows already in the adders,
@@ -123,8 +123,8 @@ so ``sc`` backpressure never stalls the adders. The bank is free once its
 row 15 has been read.
 
 With ``sc_ready`` always high the first row of a slice is on ``sc`` 11
-cycles after the slice's last feed cycle, and rows follow one per cycle. Measured
-in the unit test with ideal neighbours, slices leave exactly
+cycles after the slice's last feed cycle, and rows follow one per cycle.
+Measured in the unit test with ideal neighbours, slices leave exactly
 ``max(d/4, 16)`` cycles apart, across tile changes too, at ``d`` of 32, 48,
 64 and 128.
 
@@ -134,8 +134,8 @@ Ports beyond the contract
 =========== === ===== ======================================================
 port        dir width meaning
 =========== === ===== ======================================================
-``sa_busy`` out 1     the PEs take a valid element group this cycle; the
-                      ``PERF_SCORE`` and ``PERF_MACS`` event
+``sa_busy`` out 1     the PEs take a valid element group this cycle (the
+                      ``PERF_SCORE`` and ``PERF_MACS`` event)
 =========== === ===== ======================================================
 
 The Q and K read data ports are named ``q_rd_data`` and ``k_rd_data``.
@@ -143,11 +143,12 @@ The Q and K read data ports are named ``q_rd_data`` and ``k_rd_data``.
 Checksum columns
 ----------------
 
-The two checksum columns will be two more PE columns fed from the row
-drivers, with ``rzf_dot4`` built with ``PROD_W = 24`` and ``EXP_BIAS = 150``
-behind a front end that rounds each BF16 x FP32 product with R32. Their
-partial sums would be captured beside the score buffer and added by two more
-drain adders; the drain row then simply grows by two values.
+The two checksum columns of the safety layer are not built yet. They are
+planned as two more PE columns fed from the row drivers, with ``rzf_dot4``
+built with ``PROD_W = 24`` and ``EXP_BIAS = 150`` behind a front end that
+rounds each BF16 x FP32 product with R32. Their partial sums would be
+captured beside the score buffer and added by two more drain adders, and the
+drain row would grow by two values.
 
 Corner cases
 ------------

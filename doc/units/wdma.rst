@@ -33,14 +33,14 @@ product is cut to the bits that land below bit 40.
 ===== =========================================================================
 stage work
 ===== =========================================================================
-1     base and strides selected from ``job_desc``; run length: 64 bytes, 32 for
-      the last beat of a BF16 row with ``d mod 32 = 16``, ``4 * nw_rows`` for a
-      log-sum-exp group
+1     base and strides selected from ``job_desc``, and the run length (64
+      bytes, 32 for the last beat of a BF16 row with ``d mod 32 = 16``,
+      ``4 * nw_rows`` for a log-sum-exp group)
 2     ``row * stride`` as three 16 x 16 and one 8 x 8 partial products,
       ``head * stride`` as two 16 x 16
 3     cross products added (24 bits), ``64 * beat`` added to the low product,
       head offset formed
-4     upper part of the row offset; base plus head offset
+4     upper part of the row offset, and base plus head offset
 5     row offset
 6     beat address
 ===== =========================================================================
@@ -59,7 +59,7 @@ The first packer stage rotates the run by whole 4-byte words into the lanes
 of its bus beat, builds the word masks for that beat and for the next one
 (when the run spills over), and compares the start address with the end of
 the previous run. The second stage keeps one open, partly filled beat. A run
-that starts where the open beat ends is merged into it; the beat is sent when
+that starts where the open beat ends is merged into it. The beat is sent when
 it is full, when the next run is not contiguous, or at the end of a drain
 (``nw_eod``). A run that fills its beat and spills over leaves the rest as the
 new open beat. At most one beat leaves per cycle, so a non-contiguous start
@@ -113,9 +113,10 @@ pipeline, the packer or the buffer and no burst is loaded or unanswered.
 Abort and clear
 ---------------
 
-While ``job_abort`` or ``eng_clear`` is high, ``nw_ready`` is low, the input
-FIFOs and the packer are emptied, queued bursts are dropped, and the buffer's
-write pointer goes back to the end of the last loaded burst. Bursts already
+From the cycle after ``job_abort`` or ``eng_clear`` rises, and for as long
+as either is high, ``nw_ready`` is low. The input FIFOs and the packer are
+emptied, queued bursts are dropped, and the buffer's write pointer goes back
+to the end of the last loaded burst. Bursts already
 loaded are sent in full and answered, so no burst is left half written. A
 beat the packer has already offered to its output register is taken before
 the packer clears, so that the offer is never withdrawn. A completion record

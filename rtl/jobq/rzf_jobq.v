@@ -1,11 +1,9 @@
-// Job queue: descriptor ring, prefetch, job sequencing and completion records
-//
-// The queue fetches the descriptor at the ring's take index, checks it while
-// the running job proceeds, and moves it into the running slot in the cycle
-// the previous record is handed to the write DMA, so jobs follow each other
-// without a gap. A job ends with seq_done and wr_idle, or with the first error,
-// which raises job_abort until every unit is idle. The ring head advances when
-// the record has its write response.
+// Job queue. It fetches the descriptor at the ring's take index and checks it
+// while the running job proceeds, then moves it into the running slot in the
+// cycle the previous completion record is handed to the write DMA, so jobs
+// follow each other without a gap. A job ends with seq_done and wr_idle, or
+// with the first error, which raises job_abort until every unit is idle. The
+// ring head advances when the record has its write response.
 module rzf_jobq #(
     parameter RZF_HAS_FP8  = 1,
     parameter RZF_HAS_BIAS = 1
@@ -72,13 +70,10 @@ module rzf_jobq #(
     jq_ecc_corrected,
     jq_ecc_uncorrectable
 );
-  // Shared sizes and layouts, only part of them used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
   `include "rzf_regs.vh"
   `include "rzf_status.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = RZF_RING_IDX_W;
   localparam LOG2_W = 4;
@@ -89,6 +84,7 @@ module rzf_jobq #(
   localparam MASKED_INC_W = 5;
   localparam CPL_WORDS = RZF_AXI_DATA_W / WORD_W;
   localparam CPL_USED_WORDS = 8;
+  localparam CHECK_STAGES = 2;
 
   // Running slot states
   localparam STATE_W = 3;
@@ -184,7 +180,7 @@ module rzf_jobq #(
   reg [RZF_ADDR_W-1:0] dsc_req_addr_q;
   reg next_valid;
   reg next_rd_err;
-  reg [1:0] next_check_wait;
+  reg [CHECK_STAGES-1:0] next_check_wait;
   reg next_checked;
 
   // Running job
@@ -234,7 +230,7 @@ module rzf_jobq #(
   wire [IDX_W-1:0] ring_idx_mask = {ring_slot_mask[IDX_W-2:0], 1'b1};
   wire [IDX_W:0] ring_capacity = {{IDX_W{1'b0}}, 1'b1} << reg_ring_log2;
 
-  // Doorbell; the occupancy check uses the head before any advance this cycle
+  // Doorbell, checked against the head before any advance this cycle
   wire [IDX_W-1:0] tail_new = reg_tail_value & ring_idx_mask;
   wire [IDX_W-1:0] tail_occupancy = (tail_new - ring_head) & ring_idx_mask;
   wire tail_bad = {1'b0, tail_occupancy} > ring_capacity;
@@ -250,7 +246,7 @@ module rzf_jobq #(
   wire dsc_rsp_end = dsc_rsp_valid & dsc_rsp_last;
   wire cpl_fire = cpl_valid_q & cpl_ready;
 
-  // Errors, first one wins; same-cycle ties go by this order
+  // Errors, where the first one wins and same-cycle ties go by this order
   wire err_uncorrectable = spad_uncorrectable | run_double;
   wire err_any = flt_fatal | err_uncorrectable | rd_err | wr_err | cmt_timeout;
   wire [RZF_STATUS_W-1:0] err_code =
@@ -403,7 +399,7 @@ module rzf_jobq #(
       dsc_req_addr_q <= {RZF_ADDR_W{1'b0}};
       next_valid <= 1'b0;
       next_rd_err <= 1'b0;
-      next_check_wait <= 2'b00;
+      next_check_wait <= {CHECK_STAGES{1'b0}};
       next_checked <= 1'b0;
     end else begin
       if (fetch_start) begin
@@ -424,11 +420,11 @@ module rzf_jobq #(
       end
 
       // A dropped descriptor is fetched again when the queue opens.
-      next_check_wait <= {next_check_wait[0], 1'b0};
+      next_check_wait <= {next_check_wait[CHECK_STAGES-2:0], 1'b0};
       if (~queue_open) begin
         next_valid <= 1'b0;
         next_checked <= 1'b0;
-        next_check_wait <= 2'b00;
+        next_check_wait <= {CHECK_STAGES{1'b0}};
         if (fetch_busy) begin
           fetch_drop <= 1'b1;
         end
@@ -438,8 +434,8 @@ module rzf_jobq #(
       end else if (fetch_busy & dsc_rsp_end & ~fetch_drop) begin
         next_valid <= 1'b1;
         next_rd_err <= fetch_err | dsc_rsp_err;
-        next_check_wait <= 2'b01;
-      end else if (next_check_wait[1]) begin
+        next_check_wait <= {{(CHECK_STAGES - 1) {1'b0}}, 1'b1};
+      end else if (next_check_wait[CHECK_STAGES-1]) begin
         next_checked <= 1'b1;
       end
     end
@@ -513,7 +509,7 @@ module rzf_jobq #(
         end
 
         if (queue_resetting) begin
-          // Hold until the reset completes; only a presented record moves on.
+          // Hold until the reset completes. Only a presented record moves on.
           if (cpl_fire) begin
             run_state <= RUN_IDLE;
             job_active_q <= 1'b0;

@@ -1,7 +1,4 @@
-// Descriptor validation, two register stages
-//
-// Stage 1 evaluates every rule on its own; stage 2 combines them. The input is
-// the prefetched descriptor, which stays stable while the check runs.
+// Descriptor check, every rule in stage 1 and their OR in stage 2
 module rzf_jobq_check #(
     parameter RZF_HAS_FP8  = 1,
     parameter RZF_HAS_BIAS = 1
@@ -10,15 +7,30 @@ module rzf_jobq_check #(
     desc,
     desc_bad
 );
-  // Shared sizes, only a few used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORD_W = 32;
   localparam ADDR_HI_W = RZF_ADDR_W - WORD_W;
+
+  // Rules
+  localparam RULE_D = 0;
+  localparam RULE_G = 1;
+  localparam RULE_ZERO_SIZE = 2;
+  localparam RULE_FLAGS = 3;
+  localparam RULE_KV_HEADS = 4;
+  localparam RULE_RESERVED_WORD = 5;
+  localparam RULE_ADDR_HIGH = 6;
+  localparam RULE_BIAS_BUILD = 7;
+  localparam RULE_FP8_BUILD = 8;
+  localparam RULE_ALIGN16 = 9;
+  localparam RULE_LSE_ALIGN = 10;
+  localparam RULE_BIAS_ALIGN = 11;
+  localparam RULE_CPL_ALIGN = 12;
+  localparam RULE_QK_STRIDE = 13;
+  localparam RULE_VO_STRIDE = 14;
   localparam RULES = 15;
+
   localparam ROW_BYTES_W = 10;
   localparam ALIGN16_W = 4;
   localparam ALIGN4_W = 2;
@@ -67,7 +79,7 @@ module rzf_jobq_check #(
   wire [ROW_BYTES_W-1:0] row_bytes_v = check_v_e4m3 ? d_bytes : d_bytes << 1;
   wire [ROW_BYTES_W-1:0] row_bytes_o = check_fp32 ? d_bytes << 2 : d_bytes << 1;
 
-  // Every address high word holds eight address bits; the rest is reserved.
+  // Every address high word holds eight address bits, and the rest is reserved.
   wire [WORD_W-ADDR_HI_W-1:0] addr_high_unused =
       check_word[RZF_DW_Q_BASE + 1][WORD_W-1:ADDR_HI_W] |
       check_word[RZF_DW_K_BASE + 1][WORD_W-1:ADDR_HI_W] |
@@ -97,38 +109,37 @@ module rzf_jobq_check #(
       check_word[RZF_DW_BIAS_BASE][ALIGN64_W-1:0] | check_word[RZF_DW_BIAS_HEAD_STRIDE][ALIGN64_W-1:0];
   wire [ALIGN64_W-1:0] align64_cpl = check_word[RZF_DW_COMPLETION][ALIGN64_W-1:0];
 
+  wire q_stride_short = stride_short(check_word[RZF_DW_Q_ROW_STRIDE], row_bytes_q);
+  wire k_stride_short = stride_short(check_word[RZF_DW_K_ROW_STRIDE], row_bytes_k);
+  wire v_stride_short = stride_short(check_word[RZF_DW_V_ROW_STRIDE], row_bytes_v);
+  wire o_stride_short = stride_short(check_word[RZF_DW_O_ROW_STRIDE], row_bytes_o);
+
   // Stage 1: one flag per rule
   wire [RULES-1:0] check_rules;
-  assign check_rules[0] = (check_d[D_STEP_BITS-1:0] != 0) | (check_d < D_MIN) | (check_d > D_MAX);
+  assign check_rules[RULE_D] = (check_d[D_STEP_BITS-1:0] != 0) | (check_d < D_MIN) | (check_d > D_MAX);
   // G must be a power of two no larger than the sub-blocks of a block.
-  assign check_rules[1] = (check_g == 0) | ((check_g & (check_g - 1'b1)) != 0) | (check_g > G_MAX);
-  assign check_rules[2] = (check_kv_heads[RZF_HEAD_W-1:0] == 0) |
-                          (check_word[RZF_DW_LEN_Q] == 0) | (check_word[RZF_DW_LEN_K] == 0);
-  assign check_rules[3] = |(check_flags & ~RZF_DF_DEFINED);
-  assign check_rules[4] = |check_kv_heads[WORD_W-1:RZF_HEAD_W];
-  assign check_rules[5] = |check_word[RZF_DW_RESERVED];
-  assign check_rules[6] = |addr_high_unused;
-  assign check_rules[7] = (RZF_HAS_BIAS == 0) & check_bias;
-  assign check_rules[8] = (RZF_HAS_FP8 == 0) & (check_q_e4m3 | check_k_e4m3 | check_v_e4m3);
-  assign check_rules[9] = |align16_bits;
-  assign check_rules[10] = check_lse & (|align4_bits);
-  assign check_rules[11] = check_bias & (|align64_bias);
-  assign check_rules[12] = |align64_cpl;
-  assign check_rules[13] = stride_short(
-      check_word[RZF_DW_Q_ROW_STRIDE], row_bytes_q
-  ) | stride_short(
-      check_word[RZF_DW_K_ROW_STRIDE], row_bytes_k
-  );
-  assign check_rules[14] = stride_short(
-      check_word[RZF_DW_V_ROW_STRIDE], row_bytes_v
-  ) | stride_short(
-      check_word[RZF_DW_O_ROW_STRIDE], row_bytes_o
-  );
+  assign check_rules[RULE_G] = (check_g == 0) | ((check_g & (check_g - 1'b1)) != 0) | (check_g > G_MAX);
+  assign check_rules[RULE_ZERO_SIZE] = (check_kv_heads[RZF_HEAD_W-1:0] == 0) |
+      (check_word[RZF_DW_LEN_Q] == 0) | (check_word[RZF_DW_LEN_K] == 0);
+  assign check_rules[RULE_FLAGS] = |(check_flags & ~RZF_DF_DEFINED);
+  assign check_rules[RULE_KV_HEADS] = |check_kv_heads[WORD_W-1:RZF_HEAD_W];
+  assign check_rules[RULE_RESERVED_WORD] = |check_word[RZF_DW_RESERVED];
+  assign check_rules[RULE_ADDR_HIGH] = |addr_high_unused;
+  assign check_rules[RULE_BIAS_BUILD] = (RZF_HAS_BIAS == 0) & check_bias;
+  assign check_rules[RULE_FP8_BUILD] = (RZF_HAS_FP8 == 0) & (check_q_e4m3 | check_k_e4m3 | check_v_e4m3);
+  assign check_rules[RULE_ALIGN16] = |align16_bits;
+  assign check_rules[RULE_LSE_ALIGN] = check_lse & (|align4_bits);
+  assign check_rules[RULE_BIAS_ALIGN] = check_bias & (|align64_bias);
+  assign check_rules[RULE_CPL_ALIGN] = |align64_cpl;
+  assign check_rules[RULE_QK_STRIDE] = q_stride_short | k_stride_short;
+  assign check_rules[RULE_VO_STRIDE] = v_stride_short | o_stride_short;
 
   reg [RULES-1:0] check_rules_s1;
   reg check_bad_s2;
 
   // Stage 2: any rule
+  // No valid travels with the check, because the prefetched descriptor stays
+  // stable while it runs.
   always @(posedge clk) begin
     check_rules_s1 <= check_rules;
     check_bad_s2   <= |check_rules_s1;

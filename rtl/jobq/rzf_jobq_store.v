@@ -1,9 +1,7 @@
-// Prefetched and running descriptors, stored as SECDED(72,64) codewords
-//
-// Descriptor beats are encoded as they arrive, so the prefetched copy and the
-// running copy both carry check bits. The running copy is corrected on its way
-// out to job_desc, and a corrected single-bit error is written back so that a
-// second upset in the same codeword stays correctable.
+// Prefetched and running descriptors, both held as SECDED(72,64) codewords
+// that are encoded as the beats arrive. The running copy is corrected on its
+// way out to job_desc, and a corrected single-bit error is written back so that
+// a second upset in the same codeword stays correctable.
 module rzf_jobq_store (
     clk,
     beat_valid,
@@ -16,12 +14,9 @@ module rzf_jobq_store (
     run_single,
     run_double
 );
-  // Shared sizes, only a few used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
   `include "rzf_prim.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam CODEWORDS = RZF_DESC_W / SECDED_DATA_BITS;
   localparam BEAT_CODEWORDS = RZF_AXI_DATA_W / SECDED_DATA_BITS;

@@ -1,9 +1,9 @@
-// Output array: O_new = alpha O_old + P V_t for one 16-row sub-block per
-// slice. The PEs form 16 rows by four groups of four columns, and each group
-// runs two O words at a time, alternating them cycle by cycle, so the array
-// takes in and puts out one O word (16 rows by 4 columns) per cycle. Every
-// column's chain starts from alpha (*) O_old, formed by FP32 multipliers as
-// the word arrives from the O bank.
+// Output array, computing O_new = alpha O_old + P V_t for one 16-row sub-block
+// per slice. The PEs form 16 rows by four groups of four columns, and each
+// group runs two O words at a time, alternating them cycle by cycle, so the
+// array takes in and puts out one O word (16 rows by 4 columns) per cycle.
+// Every column's chain starts from alpha (*) O_old, formed by FP32 multipliers
+// as the word arrives from the O bank.
 module rzf_out_array (
     clk,
     rst_n,
@@ -38,17 +38,20 @@ module rzf_out_array (
     oa_done_tag,
     oa_busy
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = RZF_SUB_ROWS;
   localparam GROUPS = 4;
   localparam LANES = RZF_O_WORD_COLS;
   localparam COLS = GROUPS * LANES;
   localparam STEP_W = 3;
+  localparam KEY_GROUP_W = STEP_W - 1;  // step bits above the pair word
+  localparam BUF_W = 2;
+  localparam GROUP_W = 2;
+  localparam KEY_W = 4;
+  localparam VPAIR_W = 2;
+  localparam WORD_W = 5;
   localparam P_DRV_W = 4 * RZF_P16_W;
   localparam V_DRV_W = 4 * RZF_BF16_W;
   localparam ACC_W = RZF_FP32_W;
@@ -87,25 +90,25 @@ module rzf_out_array (
   output wire oa_busy;
 
   wire oa_fill_valid;
-  wire [1:0] oa_fill_buf;
+  wire [BUF_W-1:0] oa_fill_buf;
   wire oa_vland_valid;
   wire oa_vland_set;
-  wire [3:0] oa_vland_key;
-  wire [1:0] oa_vland_pair;
+  wire [KEY_W-1:0] oa_vland_key;
+  wire [VPAIR_W-1:0] oa_vland_pair;
   wire oa_vbus_valid;
   wire oa_vbus_set;
-  wire [4:0] oa_vbus_word;
-  wire [1:0] oa_vbus_group;
+  wire [WORD_W-1:0] oa_vbus_word;
+  wire [GROUP_W-1:0] oa_vbus_group;
   wire oa_vbus_second;
   wire [GROUPS-1:0] oa_grp_active;
   wire [GROUPS*STEP_W-1:0] oa_grp_step;
-  wire [GROUPS*2-1:0] oa_grp_pbuf;
-  wire [1:0] oa_mul_pbuf;
+  wire [GROUPS*BUF_W-1:0] oa_grp_pbuf;
+  wire [BUF_W-1:0] oa_mul_pbuf;
   wire oa_base_valid;
   wire oa_base_zero;
   wire oa_base_first_word;
   wire oa_wr_valid;
-  wire [1:0] oa_wr_group;
+  wire [GROUP_W-1:0] oa_wr_group;
   wire [RZF_O_BANK_W-1:0] oa_wr_bank;
   wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
 
@@ -222,13 +225,14 @@ module rzf_out_array (
         end else if (eng_clear) begin
           oa_drv_first[group] <= 1'b0;
         end else begin
-          oa_drv_first[group] <= oa_grp_active[group] & (oa_grp_step[STEP_W*group+1+:2] == 2'b00);
+          oa_drv_first[group] <= oa_grp_active[group] &
+              (oa_grp_step[STEP_W*group+1+:KEY_GROUP_W] == {KEY_GROUP_W{1'b0}});
         end
       end
     end
   endgenerate
 
-  // PE grid: column 4 g + k is lane k of group g
+  // PE grid, where column 4 g + k is lane k of group g
   wire [ROWS*COLS*ACC_W-1:0] oa_pe_acc;
 
   genvar row;

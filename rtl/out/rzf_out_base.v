@@ -1,7 +1,8 @@
-// Chain bases of the output array: alpha (*) O_old for the 64 elements of an
-// O word as it arrives, one FP32 multiplier per element, or +0 for a first
-// slice. The first word of a pair waits in a hold register until its group
-// starts, because the pair's second word may have come some cycles later.
+// Chain bases of the output array. Each is alpha (*) O_old for one of the 64
+// elements of an O word as it arrives, from one FP32 multiplier per element, or
+// +0 for a first slice. The first word of a pair waits in a hold register until
+// its group starts, because the pair's second word may have come some cycles
+// later.
 module rzf_out_base (
     clk,
     o_rd_data,
@@ -11,10 +12,7 @@ module rzf_out_base (
     oa_base_first_word,
     oa_base
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = RZF_SUB_ROWS;
   localparam LANES = RZF_O_WORD_COLS;

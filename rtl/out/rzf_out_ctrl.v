@@ -52,11 +52,8 @@ module rzf_out_ctrl (
     oa_done_tag,
     oa_busy
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BUFS = 3;
   localparam BUF_W = 2;
@@ -64,26 +61,32 @@ module rzf_out_ctrl (
   localparam GROUP_W = 2;
   localparam STEP_W = 3;  // eight cycles of a pair
   localparam WORD_W = 5;  // O word within a sub-block, d/4 of them
+  localparam WORD_SHIFT = 2;
   localparam TILE_W = 2;  // tile number modulo 4, counted from job start
   localparam KEY_W = 4;
   localparam VPAIR_W = 2;
+  localparam VPAIR_SHIFT = 5;  // 32 columns per word pair
   localparam VLOAD_W = KEY_W + VPAIR_W + 1;
+  localparam SETS = 2;
   localparam [1:0] V_PAIR_BASE = 2'b01;  // V key j starts at word pair 64 + 4j
   localparam LAT = RZF_SPAD_RD_LAT;
   localparam MUL_LAT = 3;
   localparam BASE_AT = LAT + MUL_LAT;  // grant to alpha (*) O_old
-  // Pair timing from the grant of its second word: driver step 0 one cycle
-  // later, P free after driver step 7, O words on the PE outputs after 13
-  // and 14 cycles, then one register to the write port.
+  // Pair events count from the grant of the pair's second word. Driver step 0
+  // comes one cycle later and P is free after driver step 7. The two O words
+  // are on the PE outputs after 13 and 14 cycles, one register before the
+  // write port.
   localparam RELEASE_AT = 8;
   localparam WRITE_FIRST_AT = 13;
   localparam WRITE_SECOND_AT = 14;
   localparam DONE_AT = 15;
-  localparam D_LSB = RZF_DW_FLAGS * 32 + RZF_DF_D_LSB;
-  localparam [2:0] PB_FREE = 3'd0;
-  localparam [2:0] PB_FILL = 3'd1;
-  localparam [2:0] PB_FULL = 3'd2;
-  localparam [2:0] PB_TAIL = 3'd3;
+  localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
+  localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
+  localparam PB_STATE_W = 2;
+  localparam [PB_STATE_W-1:0] PB_FREE = 2'd0;
+  localparam [PB_STATE_W-1:0] PB_FILL = 2'd1;
+  localparam [PB_STATE_W-1:0] PB_FULL = 2'd2;
+  localparam [PB_STATE_W-1:0] PB_TAIL = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -136,8 +139,8 @@ module rzf_out_ctrl (
   output wire oa_busy;
 
   wire [RZF_D_W-1:0] oa_d = job_desc[D_LSB+:RZF_D_W];
-  wire [ WORD_W-1:0] oa_last_word = oa_d[WORD_W+1:2] - 1'b1;  // d = 128 wraps to 32 - 1
-  wire [  VPAIR_W:0] oa_vpairs = oa_d[RZF_D_W-1:5] + {2'b00, |oa_d[4:0]};
+  wire [WORD_W-1:0] oa_last_word = oa_d[WORD_SHIFT+:WORD_W] - 1'b1;  // d = 128 wraps to 32 - 1
+  wire [  VPAIR_W:0] oa_vpairs = oa_d[RZF_D_W-1:VPAIR_SHIFT] + {{VPAIR_W{1'b0}}, |oa_d[VPAIR_SHIFT-1:0]};
   wire [VPAIR_W-1:0] oa_last_vpair = oa_vpairs[VPAIR_W-1:0] - 1'b1;
 
   function [BUF_W-1:0] next_buf;
@@ -160,14 +163,14 @@ module rzf_out_ctrl (
 
   // P buffers
 
-  reg [2:0] oa_pb_state[0:BUFS-1];
+  reg [PB_STATE_W-1:0] oa_pb_state[0:BUFS-1];
   reg [RZF_CMD_W-1:0] oa_pb_cmd[0:BUFS-1];
   reg [TILE_W-1:0] oa_pb_tile[0:BUFS-1];
   reg [BUF_W-1:0] oa_fill_ptr;
   reg [BUF_W-1:0] oa_run_ptr;
 
-  // Tile numbers in the P stream: sets alternate tile by tile, so a change
-  // of operand set between slices starts the next tile.
+  // Tile numbers in the P stream. Sets alternate tile by tile, so a change of
+  // operand set between slices starts the next tile.
   reg oa_st_any;
   reg oa_st_opset;
   reg [TILE_W-1:0] oa_st_tile;
@@ -193,9 +196,9 @@ module rzf_out_ctrl (
 
   // V operand sets and tile loads
 
-  reg [1:0] oa_set_ready;
-  reg [1:0] oa_set_valid;
-  reg [TILE_W-1:0] oa_set_tile[0:1];
+  reg [SETS-1:0] oa_set_ready;
+  reg [SETS-1:0] oa_set_valid;
+  reg [TILE_W-1:0] oa_set_tile[0:SETS-1];
   reg [TILE_W-1:0] oa_vt_count;
   reg oa_vt_pending;
   reg oa_vt_loading;
@@ -211,7 +214,7 @@ module rzf_out_ctrl (
 
   // The set's previous tile is two back. Its users are gone once the P
   // stream has reached the tile after it and no buffer still holds one.
-  wire [TILE_W-1:0] oa_vt_old_tile = oa_vt_tile - 2'd2;
+  wire [TILE_W-1:0] oa_vt_old_tile = oa_vt_tile - SETS[TILE_W-1:0];
   reg oa_vt_old_held;
   integer buffer;
   always @(*) begin
@@ -266,8 +269,8 @@ module rzf_out_ctrl (
       oa_vt_key <= {KEY_W{1'b0}};
       oa_vt_pair <= {VPAIR_W{1'b0}};
       oa_vt_left <= {VLOAD_W{1'b0}};
-      oa_set_ready <= 2'b00;
-      oa_set_valid <= 2'b00;
+      oa_set_ready <= {SETS{1'b0}};
+      oa_set_valid <= {SETS{1'b0}};
     end else if (eng_clear || job_start) begin
       oa_vt_count <= {TILE_W{1'b0}};
       oa_vt_pending <= 1'b0;
@@ -276,8 +279,8 @@ module rzf_out_ctrl (
       oa_vt_key <= {KEY_W{1'b0}};
       oa_vt_pair <= {VPAIR_W{1'b0}};
       oa_vt_left <= {VLOAD_W{1'b0}};
-      oa_set_ready <= 2'b00;
-      oa_set_valid <= 2'b00;
+      oa_set_ready <= {SETS{1'b0}};
+      oa_set_valid <= {SETS{1'b0}};
     end else begin
       if (oa_vt_fire) begin
         oa_vt_count   <= oa_vt_count + 1'b1;
@@ -341,8 +344,8 @@ module rzf_out_ctrl (
   assign o_rd_bank = oa_run_cmd[RZF_CMD_RDBANK_LSB+:RZF_O_BANK_W];
   assign o_rd_addr = {oa_run_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W], oa_word};
 
-  // Granted words: V bus one cycle on, alpha at the multiplier LAT on, the
-  // base BASE_AT on
+  // Granted words. The V bus is loaded one cycle on, the alphas reach the
+  // multipliers LAT cycles on and the base is ready BASE_AT cycles on.
   reg [BASE_AT:1] oa_gr_valid;
   reg [BASE_AT:1] oa_gr_zero;
   reg [BASE_AT:1] oa_gr_first_word;

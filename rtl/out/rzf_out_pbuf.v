@@ -1,7 +1,7 @@
-// P buffers of the output array: three slices of 16 rows of 16 P16 values
-// with each row's alpha. The row drivers give each PE group four P values of
-// every row per cycle, the four keys of the pair step it is on, and the
-// multipliers read the alphas of the slice whose O word has just arrived.
+// P buffers of the output array, three slices of 16 rows of 16 P16 values with
+// each row's alpha. The row drivers give each PE group four P values of every
+// row per cycle, the four keys of the pair step it is on, and the multipliers
+// read the alphas of the slice whose O word has just arrived.
 module rzf_out_pbuf (
     clk,
     p_row,
@@ -16,16 +16,14 @@ module rzf_out_pbuf (
     oa_grp_pbuf,
     oa_drv_p
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BUFS = 3;
   localparam BUF_W = 2;
   localparam ROWS = RZF_SUB_ROWS;
   localparam GROUPS = 4;
   localparam STEP_W = 3;
+  localparam KEY_GROUP_W = STEP_W - 1;  // step bits above the pair word
   localparam ROW_P_W = RZF_TILE_KEYS * RZF_P16_W;
   localparam DRV_W = 4 * RZF_P16_W;
 
@@ -65,7 +63,7 @@ module rzf_out_pbuf (
       // Row drivers, one per group
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
         wire [BUF_W-1:0] pbuf = oa_grp_pbuf[BUF_W*group+:BUF_W];
-        wire [1:0] key_group = oa_grp_step[STEP_W*group+1+:2];
+        wire [KEY_GROUP_W-1:0] key_group = oa_grp_step[STEP_W*group+1+:KEY_GROUP_W];
         always @(posedge clk) begin
           if (oa_grp_active[group]) begin
             oa_drv_p_r[row][group] <= oa_pb_data[pbuf][row][DRV_W*key_group+:DRV_W];

@@ -1,9 +1,9 @@
-// One output PE: four P16 x BF16 products a cycle into dot4, and the chain
-// base + T0 + T1 + T2 + T3 of one output column on a two-stage FP32 adder
-// whose output feeds back to its input. The PE alternates two columns cycle
-// by cycle, so each chain meets its own previous sum. A slot with in_first
-// starts its chain from in_base, which the array presents three cycles after
-// the slot's operands, as the slot reaches the adder.
+// One output PE, which feeds four P16 x BF16 products a cycle into dot4 and
+// forms the chain base + T0 + T1 + T2 + T3 of one output column on a two-stage
+// FP32 adder whose output feeds back to its input. The PE alternates two
+// columns cycle by cycle, so each chain meets its own previous sum. A slot with
+// in_first starts its chain from in_base, which the array presents three cycles
+// after the slot's operands, as the slot reaches the adder.
 module rzf_out_pe (
     input wire clk,
     input wire [95:0] in_p,
@@ -55,8 +55,8 @@ module rzf_out_pe (
   );
 
   // Chain start flag alongside dot4
-  // No reset: after a reset the array holds in_first low, which flushes it
-  // before any result is used.
+  // This flop chain has no reset. After a reset the array holds in_first low,
+  // which flushes it before any result is used.
   reg [DOT_STAGES-1:0] pe_first_pipe;
 
   always @(posedge clk) begin

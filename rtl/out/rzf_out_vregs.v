@@ -1,8 +1,8 @@
-// V operand registers of the output array: two sets of one 16-key tile each,
-// written one word pair at a time by the tile load. A granted O word copies
-// its four V columns of all 16 keys into its group's pair registers, which
-// keep them while the group runs the pair, and the column drivers take four
-// keys of one column per PE and cycle from there.
+// V operand registers of the output array, two sets of one 16-key tile each,
+// written one word pair at a time by the tile load. A granted O word copies its
+// four V columns of all 16 keys into its group's pair registers, which keep
+// them while the group runs the pair, and the column drivers take four keys of
+// one column per PE and cycle from there.
 module rzf_out_vregs (
     clk,
     v_rd_data,
@@ -19,10 +19,7 @@ module rzf_out_vregs (
     oa_grp_step,
     oa_drv_v
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam KEYS = RZF_TILE_KEYS;
   localparam KEY_W = 4;
@@ -32,10 +29,13 @@ module rzf_out_vregs (
   localparam GROUP_W = 2;
   localparam LANES = RZF_O_WORD_COLS;
   localparam STEP_W = 3;
+  localparam KEY_GROUP_W = STEP_W - 1;  // step bits above the pair word
+  localparam SETS = 2;
+  localparam DRV_KEYS = 4;
   localparam ROW_W = RZF_D_MAX * RZF_BF16_W;
   localparam COLS_W = LANES * RZF_BF16_W;  // four columns of one key
   localparam BUS_W = KEYS * COLS_W;
-  localparam DRV_W = 4 * RZF_BF16_W;
+  localparam DRV_W = DRV_KEYS * RZF_BF16_W;
 
   input wire clk;
   input wire [RZF_KV_RD_W-1:0] v_rd_data;
@@ -52,7 +52,7 @@ module rzf_out_vregs (
   input wire [GROUPS*STEP_W-1:0] oa_grp_step;
   output wire [GROUPS*LANES*DRV_W-1:0] oa_drv_v;
 
-  reg [ROW_W-1:0] oa_vreg[0:1][0:KEYS-1];
+  reg [ROW_W-1:0] oa_vreg[0:SETS-1][0:KEYS-1];
   reg [BUS_W-1:0] oa_vpair[0:GROUPS-1][0:1];
   reg [DRV_W-1:0] oa_drv_v_r[0:GROUPS*LANES-1];
 
@@ -84,13 +84,13 @@ module rzf_out_vregs (
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       wire second = oa_grp_step[STEP_W*group];
-      wire [1:0] key_group = oa_grp_step[STEP_W*group+1+:2];
+      wire [KEY_GROUP_W-1:0] key_group = oa_grp_step[STEP_W*group+1+:KEY_GROUP_W];
       wire [BUS_W-1:0] words = oa_vpair[group][second];
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         wire [DRV_W-1:0] column;
-        for (elem = 0; elem < 4; elem = elem + 1) begin : g_elem
+        for (elem = 0; elem < DRV_KEYS; elem = elem + 1) begin : g_elem
           assign column[RZF_BF16_W*elem+:RZF_BF16_W] =
-              words[COLS_W*(4*key_group+elem)+RZF_BF16_W*lane+:RZF_BF16_W];
+              words[COLS_W*(DRV_KEYS*key_group+elem)+RZF_BF16_W*lane+:RZF_BF16_W];
         end
         always @(posedge clk) begin
           if (oa_grp_active[group]) begin

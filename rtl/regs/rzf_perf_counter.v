@@ -1,9 +1,4 @@
 // 64-bit performance counter with a latched high word
-//
-// The carry out of the low word is registered and added to the high word one
-// cycle later, so no stage holds more than a 32-bit add. The latch takes the
-// high word together with a pending carry, which keeps a LO then HI read pair
-// consistent.
 module rzf_perf_counter (
     clk,
     rst_n,
@@ -13,10 +8,7 @@ module rzf_perf_counter (
     count_lo,
     latched_hi
 );
-  // Shared sizes, only a few used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam INC_W = 2;
   localparam HALF_W = RZF_AXIL_DATA_W;
@@ -34,6 +26,8 @@ module rzf_perf_counter (
   reg perf_carry;
   reg [HALF_W-1:0] perf_latch;
 
+  // The carry out of the low word is registered and reaches the high word a
+  // cycle later, so no stage holds more than a 32-bit add.
   wire [HALF_W:0] perf_lo_sum = {1'b0, perf_lo} + {{(HALF_W + 1 - INC_W) {1'b0}}, increment};
   wire [HALF_W-1:0] perf_hi_sum = perf_hi + {{(HALF_W - 1) {1'b0}}, perf_carry};
 
@@ -53,7 +47,8 @@ module rzf_perf_counter (
     end
   end
 
-  // High word latch
+  // High word latch. It takes the pending carry too, so a LO then HI read
+  // pair stays consistent.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       perf_latch <= {HALF_W{1'b0}};

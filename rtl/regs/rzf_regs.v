@@ -1,12 +1,9 @@
-// AXI4-Lite register file
-//
-// One write and one read are served at a time, each from its own captured
-// request: a write executes in the cycle after both its address and data are
-// held, a read in the cycle after its address is held, and a read executing
-// in the same cycle as a write returns the value before the write. Queue state
-// (head, tail, busy, halted) lives in the job queue; this block keeps the
-// configuration, the interrupt, the fault and safety registers and the
-// performance counters.
+// AXI4-Lite register file. One write and one read are served at a time, each
+// from its own captured request. A write executes in the cycle after both its
+// address and data are held and a read in the cycle after its address is held,
+// so a read executing together with a write returns the value before the write.
+// The queue state lives in the job queue, and this block keeps the
+// configuration, interrupt, fault and safety registers and the counters.
 module rzf_regs #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_BIAS = 1,
@@ -85,16 +82,14 @@ module rzf_regs #(
     perf_stall_bank,
     perf_stall_wr
 );
-  // Shared sizes and layouts, only part of them used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_regs.vh"
   `include "rzf_status.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = RZF_AXIL_ADDR_W;
   localparam DW = RZF_AXIL_DATA_W;
   localparam SW = DW / 8;
+  localparam WORD_LSB = 2;
   localparam IDX_W = RZF_RING_IDX_W;
   localparam LOG2_W = 4;
   localparam BASE_LSB = 7;
@@ -106,6 +101,25 @@ module rzf_regs #(
   localparam PERF_INC_W = 2;
   localparam [AW-1:0] PERF_STRIDE = 12'h008;
   localparam [AW-1:0] PERF_HI_OFFSET = 12'h004;
+  localparam PERF_INDEX_W = 3;
+  localparam PERF_INDEX_LSB = 3;
+  localparam PERF_HI_BIT = 2;
+  localparam TAIL_BYTES = (IDX_W + 7) / 8;
+
+  // Register fields not named in the shared header
+  localparam BUILD_CFG_FP8_BIT = 0;
+  localparam BUILD_CFG_BIAS_BIT = 1;
+  localparam BUILD_CFG_SAFETY_BIT = 2;
+  localparam BUILD_CFG_SLOTS_LSB = 8;
+  localparam BUILD_CFG_D_LSB = 16;
+  localparam CAUSE_EVENT_LSB = 0;
+  localparam CAUSE_FATAL_LSB = 8;
+  localparam CAUSE_UNIT_LSB = 16;
+  localparam ECC_WORD_LSB = 0;
+  localparam ECC_REGION_LSB = 16;
+  localparam SELFTEST_START_BIT = 0;
+  localparam INJ_ARM_BIT = 0;
+  localparam PERF_CLEAR_BIT = 0;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -116,11 +130,11 @@ module rzf_regs #(
   localparam [DW-1:0] INJ_CTRL_FIELDS = 32'hFFFF_FF0F;
   localparam [DW-1:0] INJ_ADDR_FIELDS = 32'h1FFF_FFFF;
   localparam [DW-1:0] BUILD_CFG_VALUE =
-      ((RZF_D_MAX / RZF_D_STEP) << 16) |
-      (RZF_KV_SLOTS << 8) |
-      ((SAFETY_ON ? 1 : 0) << 2) |
-      (((RZF_HAS_BIAS != 0) ? 1 : 0) << 1) |
-      ((RZF_HAS_FP8 != 0) ? 1 : 0);
+      ((RZF_D_MAX / RZF_D_STEP) << BUILD_CFG_D_LSB) |
+      (RZF_KV_SLOTS << BUILD_CFG_SLOTS_LSB) |
+      ((SAFETY_ON ? 1 : 0) << BUILD_CFG_SAFETY_BIT) |
+      (((RZF_HAS_BIAS != 0) ? 1 : 0) << BUILD_CFG_BIAS_BIT) |
+      (((RZF_HAS_FP8 != 0) ? 1 : 0) << BUILD_CFG_FP8_BIT);
   localparam [AW-1:0] PERF_SPAN = 2 * RZF_PERF_COUNTERS * PERF_HI_OFFSET;
 
   input wire clk;
@@ -128,12 +142,10 @@ module rzf_regs #(
 
   input wire s_axil_awvalid;
   output wire s_axil_awready;
-  // Registers are word aligned, so the byte offset bits are not decoded.
+  // The byte offset bits of the word-aligned registers and the protection
+  // attributes are not decoded.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AW-1:0] s_axil_awaddr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Protection attributes are ignored by the register map.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] s_axil_awprot;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_wvalid;
@@ -145,10 +157,9 @@ module rzf_regs #(
   output wire [1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
+  // Same for reads
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AW-1:0] s_axil_araddr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] s_axil_arprot;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire s_axil_rvalid;
@@ -248,10 +259,10 @@ module rzf_regs #(
   reg axil_aw_held;
   reg axil_w_held;
   reg axil_ar_held;
-  reg [AW-1:2] axil_aw_addr;
+  reg [AW-1:WORD_LSB] axil_aw_addr;
   reg [DW-1:0] axil_w_data;
   reg [SW-1:0] axil_w_strb;
-  reg [AW-1:2] axil_ar_addr;
+  reg [AW-1:WORD_LSB] axil_ar_addr;
 
   wire axil_aw_fire = s_axil_awvalid & axil_awready_q;
   wire axil_w_fire = s_axil_wvalid & axil_wready_q;
@@ -266,8 +277,8 @@ module rzf_regs #(
   wire axil_bvalid_nxt = axil_wr_do | (axil_bvalid_q & ~axil_b_fire);
   wire axil_rvalid_nxt = axil_rd_do | (axil_rvalid_q & ~axil_r_fire);
 
-  wire [AW-1:0] wr_offset = {axil_aw_addr, 2'b00};
-  wire [AW-1:0] rd_offset = {axil_ar_addr, 2'b00};
+  wire [AW-1:0] wr_offset = {axil_aw_addr, {WORD_LSB{1'b0}}};
+  wire [AW-1:0] rd_offset = {axil_ar_addr, {WORD_LSB{1'b0}}};
   wire wr_mapped;
   wire [DW-1:0] rd_value;
   wire rd_mapped;
@@ -308,14 +319,14 @@ module rzf_regs #(
   // Request payloads
   always @(posedge clk) begin
     if (axil_aw_fire) begin
-      axil_aw_addr <= s_axil_awaddr[AW-1:2];
+      axil_aw_addr <= s_axil_awaddr[AW-1:WORD_LSB];
     end
     if (axil_w_fire) begin
       axil_w_data <= s_axil_wdata;
       axil_w_strb <= s_axil_wstrb;
     end
     if (axil_ar_fire) begin
-      axil_ar_addr <= s_axil_araddr[AW-1:2];
+      axil_ar_addr <= s_axil_araddr[AW-1:WORD_LSB];
     end
   end
 
@@ -393,7 +404,7 @@ module rzf_regs #(
       (ring_base_hi & ~wr_strobe_mask[ADDR_HI_W-1:0]) | (axil_w_data[ADDR_HI_W-1:0] & wr_strobe_mask[ADDR_HI_W-1:0]);
   wire [IDX_W-1:0] tail_merged = (jq_tail & ~wr_strobe_mask[IDX_W-1:0]) | (axil_w_data[IDX_W-1:0] & wr_strobe_mask[IDX_W-1:0]);
 
-  // Hardware events; fault inputs only count with the safety layer
+  // Hardware events, where fault inputs count only with the safety layer
   wire done_error = jq_done & (jq_done_word0[RZF_STATUS_W-1:0] != RZF_ST_OK);
   wire safe_event = SAFETY_ON & flt_event_valid;
   wire safe_fatal = SAFETY_ON & flt_fatal_event;
@@ -519,7 +530,7 @@ module rzf_regs #(
         scrub_interval <= merge_bytes(scrub_interval, axil_w_data, axil_w_strb);
       end
 
-      if (wr_sel_selftest & wr_byte0 & axil_w_data[0] & SAFETY_ON) begin
+      if (wr_sel_selftest & wr_byte0 & axil_w_data[SELFTEST_START_BIT] & SAFETY_ON) begin
         selftest_run <= 1'b1;
       end else if (flt_selftest_done) begin
         selftest_run <= 1'b0;
@@ -529,7 +540,7 @@ module rzf_regs #(
       if (wr_sel_inj_ctrl & SAFETY_ON) begin
         inj_ctrl <= merge_bytes(inj_ctrl, axil_w_data, axil_w_strb) & INJ_CTRL_FIELDS;
       end else if (flt_inj_done) begin
-        inj_ctrl[0] <= 1'b0;
+        inj_ctrl[INJ_ARM_BIT] <= 1'b0;
       end
       if (wr_sel_inj_mask & SAFETY_ON) begin
         inj_mask <= merge_bytes(inj_mask, axil_w_data, axil_w_strb);
@@ -541,7 +552,7 @@ module rzf_regs #(
   end
 
   // Performance counters
-  wire perf_clear = wr_sel_perf_ctrl & wr_byte0 & axil_w_data[0];
+  wire perf_clear = wr_sel_perf_ctrl & wr_byte0 & axil_w_data[PERF_CLEAR_BIT];
   wire [RZF_PERF_COUNTERS-1:0] perf_event = {
     1'b0, perf_stall_wr, perf_stall_bank, perf_stall_q, perf_stall_kv, perf_out, perf_score, jq_busy
   };
@@ -572,8 +583,9 @@ module rzf_regs #(
   wire [AW-1:0] wr_perf_rel = wr_offset - RZF_R_PERF_BUSY_LO;
   wire rd_perf_hit = rd_perf_rel < PERF_SPAN;
   wire wr_perf_hit = wr_perf_rel < PERF_SPAN;
-  wire [2:0] rd_perf_index = rd_perf_rel[5:3];
-  wire [DW-1:0] rd_perf_value = rd_perf_rel[2] ? perf_hi[DW*rd_perf_index+:DW] : perf_lo[DW*rd_perf_index+:DW];
+  wire [PERF_INDEX_W-1:0] rd_perf_index = rd_perf_rel[PERF_INDEX_LSB+:PERF_INDEX_W];
+  wire [DW-1:0] rd_perf_value =
+      rd_perf_rel[PERF_HI_BIT] ? perf_hi[DW*rd_perf_index+:DW] : perf_lo[DW*rd_perf_index+:DW];
   reg [DW-1:0] rd_value_map;
   reg rd_mapped_map;
 
@@ -608,15 +620,22 @@ module rzf_regs #(
       RZF_R_LAST_ERR_ADDR_LO: rd_value_map = last_err_addr[DW-1:0];
       RZF_R_LAST_ERR_ADDR_HI: rd_value_map[ADDR_HI_W-1:0] = last_err_addr[RZF_ADDR_W-1:DW];
       RZF_R_FAULT_STATUS: rd_value_map[RZF_FS_W-1:0] = fault_status;
-      RZF_R_FAULT_CAUSE: rd_value_map = {8'd0, cause_unit, 4'd0, cause_fatal, 4'd0, cause_event};
+      RZF_R_FAULT_CAUSE: begin
+        rd_value_map[CAUSE_EVENT_LSB+:CLASS_W] = cause_event;
+        rd_value_map[CAUSE_FATAL_LSB+:CLASS_W] = cause_fatal;
+        rd_value_map[CAUSE_UNIT_LSB+:UNIT_W]   = cause_unit;
+      end
       RZF_R_FAULT_CORRECTED: rd_value_map = fault_corrected;
       RZF_R_FAULT_RECOVERED: rd_value_map = fault_recovered;
       RZF_R_FAULT_REFETCHED: rd_value_map = fault_refetched;
-      RZF_R_FAULT_ECC_ADDR: rd_value_map = {8'd0, ecc_region, ecc_word};
+      RZF_R_FAULT_ECC_ADDR: begin
+        rd_value_map[ECC_WORD_LSB+:WORD_ADDR_W] = ecc_word;
+        rd_value_map[ECC_REGION_LSB+:REGION_W]  = ecc_region;
+      end
       RZF_R_WATCHDOG_LIMIT: rd_value_map = watchdog_limit;
       RZF_R_DEADLINE_MARGIN: rd_value_map = deadline_margin;
       RZF_R_SCRUB_INTERVAL: rd_value_map = scrub_interval;
-      RZF_R_SELFTEST: rd_value_map[0] = selftest_run;
+      RZF_R_SELFTEST: rd_value_map[SELFTEST_START_BIT] = selftest_run;
       RZF_R_INJ_CTRL: rd_value_map = inj_ctrl;
       RZF_R_INJ_MASK: rd_value_map = inj_mask;
       RZF_R_INJ_ADDR: rd_value_map = inj_addr;
@@ -670,7 +689,7 @@ module rzf_regs #(
   assign reg_ring_base = {ring_base_hi, ring_base_lo, {BASE_LSB{1'b0}}};
   assign reg_ring_log2 = ring_log2;
   assign reg_ring_size_wr = wr_sel_size & wr_byte0 & ring_cfg_open;
-  assign reg_tail_wr = wr_sel_tail & (|axil_w_strb[1:0]);
+  assign reg_tail_wr = wr_sel_tail & (|axil_w_strb[TAIL_BYTES-1:0]);
   assign reg_tail_value = tail_merged;
 
   assign reg_watchdog_limit = SAFETY_ON ? watchdog_limit : {DW{1'b0}};

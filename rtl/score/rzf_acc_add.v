@@ -8,13 +8,11 @@ module rzf_acc_add (
     input wire [31:0] in_b,
     output reg [31:0] out_sum
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam EXP_W = 8;
   localparam FRAC_W = 23;
+  localparam SIGN_BIT = EXP_W + FRAC_W;
   localparam SIG_W = FRAC_W + 1;
   localparam EXT_W = SIG_W + 3;  // significand, guard, round, sticky
   localparam SUM_W = EXT_W + 1;
@@ -25,25 +23,29 @@ module rzf_acc_add (
   localparam [EXP_W-1:0] EXP_MAX = 8'hFF;
 
   // Operand decode
-  wire [EXP_W-1:0] add_exp_a = in_a[30:23];
-  wire [EXP_W-1:0] add_exp_b = in_b[30:23];
+  wire [EXP_W-1:0] add_exp_a = in_a[FRAC_W+:EXP_W];
+  wire [EXP_W-1:0] add_exp_b = in_b[FRAC_W+:EXP_W];
+  wire [FRAC_W-1:0] add_frac_a = in_a[FRAC_W-1:0];
+  wire [FRAC_W-1:0] add_frac_b = in_b[FRAC_W-1:0];
+  wire add_sign_a = in_a[SIGN_BIT];
+  wire add_sign_b = in_b[SIGN_BIT];
   wire add_zero_a = add_exp_a == {EXP_W{1'b0}};
   wire add_zero_b = add_exp_b == {EXP_W{1'b0}};
   wire add_max_a = add_exp_a == EXP_MAX;
   wire add_max_b = add_exp_b == EXP_MAX;
-  wire add_nan_a = add_max_a & (|in_a[22:0]);
-  wire add_nan_b = add_max_b & (|in_b[22:0]);
-  wire add_inf_a = add_max_a & ~(|in_a[22:0]);
-  wire add_inf_b = add_max_b & ~(|in_b[22:0]);
-  wire [SIG_W-1:0] add_sig_a = add_zero_a ? {SIG_W{1'b0}} : {1'b1, in_a[22:0]};
-  wire [SIG_W-1:0] add_sig_b = add_zero_b ? {SIG_W{1'b0}} : {1'b1, in_b[22:0]};
+  wire add_nan_a = add_max_a & (|add_frac_a);
+  wire add_nan_b = add_max_b & (|add_frac_b);
+  wire add_inf_a = add_max_a & ~(|add_frac_a);
+  wire add_inf_b = add_max_b & ~(|add_frac_b);
+  wire [SIG_W-1:0] add_sig_a = add_zero_a ? {SIG_W{1'b0}} : {1'b1, add_frac_a};
+  wire [SIG_W-1:0] add_sig_b = add_zero_b ? {SIG_W{1'b0}} : {1'b1, add_frac_b};
 
   // Order by exponent
   wire [EXP_W-1:0] add_exp_ab = add_exp_a - add_exp_b;
   wire [EXP_W:0] add_exp_ba = {1'b0, add_exp_b} - {1'b0, add_exp_a};
   wire add_a_above = add_exp_ba[EXP_W];
   wire add_same_exp = add_exp_a == add_exp_b;
-  wire add_subtract = in_a[31] ^ in_b[31];
+  wire add_subtract = add_sign_a ^ add_sign_b;
 
   // Different exponents: shift the smaller operand, keeping a sticky bit
   wire [EXP_W-1:0] add_exp_diff = add_a_above ? add_exp_ab : add_exp_ba[EXP_W-1:0];
@@ -74,7 +76,7 @@ module rzf_acc_add (
   wire [SUM_W-1:0] add_sum = ~add_same_exp ? add_far_wide[SUM_W:1]
       : (add_near_swap ? {1'b0, add_near_ba[SIG_W:1], 3'b000} : {add_near_ab[SIG_W+1:1], 3'b000});
   wire [EXP_W-1:0] add_big_exp = add_a_above ? add_exp_a : add_exp_b;
-  wire add_big_sign = add_same_exp ? (add_near_swap ? in_b[31] : in_a[31]) : (add_a_above ? in_a[31] : in_b[31]);
+  wire add_big_sign = add_same_exp ? (add_near_swap ? add_sign_b : add_sign_a) : (add_a_above ? add_sign_a : add_sign_b);
 
   reg [SUM_W-1:0] add_sum_s1;
   reg [EXP_W-1:0] add_exp_s1;
@@ -88,12 +90,11 @@ module rzf_acc_add (
     add_sum_s1 <= add_sum;
     add_exp_s1 <= add_big_exp;
     add_sign_s1 <= add_big_sign;
-    add_zero_sign_s1 <= in_a[31] & in_b[31];
+    add_zero_sign_s1 <= add_sign_a & add_sign_b;
     add_nan_s1 <= add_nan_a | add_nan_b | (add_inf_a & add_inf_b & add_subtract);
     add_inf_s1 <= add_inf_a | add_inf_b;
-    add_inf_sign_s1 <= add_inf_a ? in_a[31] : in_b[31];
+    add_inf_sign_s1 <= add_inf_a ? add_sign_a : add_sign_b;
   end
-
 
   // Carry, no shift or one left shift: round
   wire add_carry_s1 = add_sum_s1[SUM_W-1];

@@ -17,15 +17,13 @@ module rzf_dot4 #(
     input wire [4*PROD_W-1:0] in_sig,
     output reg [31:0] out_value
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam GUARD = RZF_DOT4_GUARD;
   localparam LANES = 4;
   localparam ALIGN_W = PROD_W + GUARD;
   localparam SUM_W = ALIGN_W + 2;  // magnitude of the four-term sum
+  localparam CARRY_W = 3;  // count of carry ins, 0 to 4
   localparam SHIFT_W = $clog2(ALIGN_W + 1);
   localparam [SHIFT_W-1:0] SHIFT_ALL = ALIGN_W[SHIFT_W-1:0];
   localparam ZCOUNT_W = $clog2(SUM_W + 1);
@@ -34,7 +32,8 @@ module rzf_dot4 #(
   localparam signed [EXP_W+2:0] HIGH_EXP = $signed(HIGH_W[EXP_W+2:0]);
   localparam FRAC_W = SIG_W - 1;
   localparam EXP_RES_W = EXP_W + 3;
-  localparam [7:0] EXP_MAX = 8'hFF;
+  localparam FIELD_EXP_W = 8;
+  localparam [FIELD_EXP_W-1:0] EXP_MAX = {FIELD_EXP_W{1'b1}};
   // Biased FP32 exponent of a sum whose leading one sits at the top of SUM_W
   localparam integer EXP_OFFSET_INT = RZF_FP32_BIAS - EXP_BIAS - GUARD + SUM_W - 1;
   localparam signed [EXP_RES_W-1:0] EXP_OFFSET = $signed(EXP_OFFSET_INT[EXP_RES_W-1:0]);
@@ -99,13 +98,13 @@ module rzf_dot4 #(
     end
   endgenerate
 
-  wire [2:0] dot_plus_carries = {2'b00, dot_sign_s1[0]} + {2'b00, dot_sign_s1[1]}
+  wire [CARRY_W-1:0] dot_plus_carries = {2'b00, dot_sign_s1[0]} + {2'b00, dot_sign_s1[1]}
       + {2'b00, dot_sign_s1[2]} + {2'b00, dot_sign_s1[3]};
-  wire [2:0] dot_minus_carries = 3'd4 - dot_plus_carries;
+  wire [CARRY_W-1:0] dot_minus_carries = LANES[CARRY_W-1:0] - dot_plus_carries;
   wire [SUM_W:0] dot_plus_sum = dot_plus_term[0] + dot_plus_term[1] + dot_plus_term[2]
-      + dot_plus_term[3] + {{(SUM_W - 2) {1'b0}}, dot_plus_carries};
+      + dot_plus_term[3] + {{(SUM_W + 1 - CARRY_W) {1'b0}}, dot_plus_carries};
   wire [SUM_W-1:0] dot_minus_sum = dot_minus_term[0] + dot_minus_term[1] + dot_minus_term[2]
-      + dot_minus_term[3] + {{(SUM_W - 3) {1'b0}}, dot_minus_carries};
+      + dot_minus_term[3] + {{(SUM_W - CARRY_W) {1'b0}}, dot_minus_carries};
   wire dot_negative = dot_plus_sum[SUM_W];
 
   reg [SUM_W-1:0] dot_mag_s2;
@@ -171,7 +170,7 @@ module rzf_dot4 #(
   wire signed [EXP_RES_W-1:0] dot_exp_res_s2 = dot_high_s2 ? dot_high_exp_s2 : dot_low_exp_s2;
   wire [FRAC_W-1:0] dot_frac_res_s2 = dot_high_s2 ? dot_rounded_s2[FRAC_W-1:0] : dot_low_frac_s2;
   wire dot_flush_s2 = dot_exp_res_s2 <= 0;
-  wire dot_over_s2 = dot_exp_res_s2 >= $signed({{(EXP_RES_W - 8) {1'b0}}, EXP_MAX});
+  wire dot_over_s2 = dot_exp_res_s2 >= $signed({{(EXP_RES_W - FIELD_EXP_W) {1'b0}}, EXP_MAX});
   wire dot_zero_s2 = dot_mag_s2 == {SUM_W{1'b0}};
 
   always @(posedge clk) begin
@@ -186,7 +185,7 @@ module rzf_dot4 #(
     end else if (dot_flush_s2) begin
       out_value <= {dot_sign_s2, 31'd0};
     end else begin
-      out_value <= {dot_sign_s2, dot_exp_res_s2[7:0], dot_frac_res_s2};
+      out_value <= {dot_sign_s2, dot_exp_res_s2[FIELD_EXP_W-1:0], dot_frac_res_s2};
     end
   end
 

@@ -1,9 +1,9 @@
-// Score array: S = Q_s K_t^T for one 16-row sub-block against one 16-key
-// tile per slice. Row drivers broadcast four Q elements of each row and
-// column drivers four K elements of each key every cycle to a 16 x 16 grid
-// of PEs, so a slice takes d/4 cycles. Both partial sums of every PE go to a
-// double-buffered score buffer, which drains one row of 16 FP32 scores a
-// cycle to the softmax.
+// Score array, computing S = Q_s K_t^T for one 16-row sub-block against one
+// 16-key tile per slice. Row drivers broadcast four Q elements of each row and
+// column drivers four K elements of each key every cycle to a 16 x 16 grid of
+// PEs, so a slice takes d/4 cycles. Both partial sums of every PE go to a
+// double-buffered score buffer, which drains one row of 16 FP32 scores a cycle
+// to the softmax.
 module rzf_score_array (
     clk,
     rst_n,
@@ -33,16 +33,19 @@ module rzf_score_array (
     sc_cmd,
     sa_busy
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = RZF_SUB_ROWS;
   localparam KEYS = RZF_TILE_KEYS;
   localparam FEED_W = 4 * RZF_BF16_W;
   localparam ACC_W = RZF_FP32_W;
+  localparam GROUP_W = 2;
+  localparam KEY_W = 4;
+  localparam KPAIR_W = 2;
+  localparam STEP_W = 2;
+  localparam ELEM_GROUP_W = 5;
+  localparam BANKS = 2;
 
   input wire clk;
   input wire rst_n;
@@ -74,18 +77,18 @@ module rzf_score_array (
 
   wire sa_land_valid;
   wire sa_land_buf;
-  wire [1:0] sa_land_group;
+  wire [GROUP_W-1:0] sa_land_group;
   wire sa_kland_valid;
   wire sa_kland_set;
-  wire [3:0] sa_kland_key;
-  wire [1:0] sa_kland_pair;
+  wire [KEY_W-1:0] sa_kland_key;
+  wire [KPAIR_W-1:0] sa_kland_pair;
   wire sa_fc_valid;
   wire sa_fc_first;
   wire sa_fc_buf;
-  wire [1:0] sa_fc_step;
+  wire [STEP_W-1:0] sa_fc_step;
   wire sa_fc_set;
-  wire [4:0] sa_fc_group;
-  wire [1:0] sa_bank_free;
+  wire [ELEM_GROUP_W-1:0] sa_fc_group;
+  wire [BANKS-1:0] sa_bank_free;
   wire sa_alloc_valid;
   wire sa_alloc_bank;
   wire [RZF_CMD_W-1:0] sa_alloc_cmd;

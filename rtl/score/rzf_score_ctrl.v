@@ -1,9 +1,9 @@
-// Score array control. Accepted slices wait in a four-entry queue. A read
-// cursor walks the queue and asks for one Q word a cycle (four rows of one
-// chunk) into a pair of staging buffers, and the feed starts a buffer once
-// all sixteen rows of its chunk have landed, spending four cycles on it, four
-// elements a row per cycle. A K tile command loads its operand set through
-// the K read port once no queued slice still needs the set's old tile.
+// Score array control. Accepted slices wait in a four-entry queue, and a read
+// cursor walks the queue asking for one Q word (four rows of one chunk) a
+// cycle into a pair of staging buffers. The feed starts a buffer once all
+// sixteen rows of its chunk have landed and spends four cycles on it. A K tile
+// command loads its operand set through the K read port once no queued slice
+// still needs the set's old tile.
 module rzf_score_ctrl (
     clk,
     rst_n,
@@ -45,15 +45,13 @@ module rzf_score_ctrl (
     sa_cap_second,
     sa_cap_bank
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam QUEUE_W = 2;
   localparam QUEUE = 1 << QUEUE_W;
   localparam CHUNK_W = 3;  // chunk of 16 elements within d
+  localparam CHUNK_SHIFT = 4;
   localparam GROUP_W = 2;  // four-row group within a sub-block
   localparam STEP_W = 2;  // four-element step within a chunk
   localparam ELEM_GROUP_W = CHUNK_W + STEP_W;
@@ -62,13 +60,19 @@ module rzf_score_ctrl (
   localparam [LAND_W-1:0] LAND_FULL = 3'd4;
   localparam KEY_W = 4;
   localparam KPAIR_W = 2;  // 32-element pair within a key
+  localparam KPAIR_SHIFT = 5;
   localparam KLOAD_W = KEY_W + KPAIR_W + 1;
+  localparam [1:0] K_PAIR_BASE = 2'b00;  // K key j starts at word pair 4j
+  localparam SETS = 2;
+  localparam STAGE_BUFS = 2;
+  localparam BANKS = 2;
   localparam LAT = RZF_SPAD_RD_LAT;
   // The PE shows a slice's two partial sums 5 and 6 cycles after its last
   // feed-control cycle (feed register, three dot4 stages, two adder stages).
   localparam CAP_FIRST = 5;
   localparam CAP_SECOND = 6;
-  localparam D_LSB = RZF_DW_FLAGS * 32 + RZF_DF_D_LSB;
+  localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
+  localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
 
   input wire clk;
   input wire rst_n;
@@ -105,7 +109,7 @@ module rzf_score_ctrl (
   output reg [STEP_W-1:0] sa_fc_step;
   output reg sa_fc_set;
   output wire [ELEM_GROUP_W-1:0] sa_fc_group;
-  input wire [1:0] sa_bank_free;
+  input wire [BANKS-1:0] sa_bank_free;
   output wire sa_alloc_valid;
   output wire sa_alloc_bank;
   output wire [RZF_CMD_W-1:0] sa_alloc_cmd;
@@ -116,8 +120,8 @@ module rzf_score_ctrl (
   // Chunks per slice from the head dimension
   wire [RZF_D_W-1:0] sa_d = job_desc[D_LSB+:RZF_D_W];
   // d / 16 - 1, where d = 128 wraps to 8 - 1 = 7 in three bits
-  wire [CHUNK_W-1:0] sa_last_chunk = sa_d[CHUNK_W+3:4] - 1'b1;
-  wire [KPAIR_W:0] sa_kpairs = sa_d[RZF_D_W-1:5] + {2'b00, |sa_d[4:0]};
+  wire [CHUNK_W-1:0] sa_last_chunk = sa_d[CHUNK_SHIFT+:CHUNK_W] - 1'b1;
+  wire [KPAIR_W:0] sa_kpairs = sa_d[RZF_D_W-1:KPAIR_SHIFT] + {{KPAIR_W{1'b0}}, |sa_d[KPAIR_SHIFT-1:0]};
   wire [KPAIR_W-1:0] sa_last_kpair = sa_kpairs[KPAIR_W-1:0] - 1'b1;
 
   // Slice queue
@@ -127,9 +131,9 @@ module rzf_score_ctrl (
   reg [QUEUE_W:0] sa_queue_head;
   reg [QUEUE_W:0] sa_queue_read;
   reg [QUEUE_W:0] sa_queue_tail;
-  reg [1:0] sa_set_gen;  // generation of the latest tile command per set
-  reg [1:0] sa_set_have;  // generation the set holds
-  reg [1:0] sa_set_ready;
+  reg [SETS-1:0] sa_set_gen;  // generation of the latest tile command per set
+  reg [SETS-1:0] sa_set_have;  // generation the set holds
+  reg [SETS-1:0] sa_set_ready;
 
   wire sa_queue_full = (sa_queue_tail[QUEUE_W-1:0] == sa_queue_head[QUEUE_W-1:0]) &
       (sa_queue_tail[QUEUE_W] != sa_queue_head[QUEUE_W]);
@@ -196,9 +200,9 @@ module rzf_score_ctrl (
   end
 
   // Staged chunk tags, written with the first read of the chunk
-  reg [QUEUE_W-1:0] sa_tag_entry[0:1];
-  reg [CHUNK_W-1:0] sa_tag_chunk[0:1];
-  reg [1:0] sa_tag_last;
+  reg [QUEUE_W-1:0] sa_tag_entry[0:STAGE_BUFS-1];
+  reg [CHUNK_W-1:0] sa_tag_chunk[0:STAGE_BUFS-1];
+  reg [STAGE_BUFS-1:0] sa_tag_last;
 
   always @(posedge clk) begin
     if (sa_rd_fire && sa_rd_group == {GROUP_W{1'b0}}) begin
@@ -234,7 +238,7 @@ module rzf_score_ctrl (
 
   // Feed
 
-  reg [LAND_W-1:0] sa_landed[0:1];
+  reg [LAND_W-1:0] sa_landed[0:STAGE_BUFS-1];
   reg sa_phase;
   reg [CHUNK_W-1:0] sa_fc_chunk;
   reg sa_fc_last;
@@ -380,7 +384,7 @@ module rzf_score_ctrl (
   assign ktile_ready = ~sa_kt_pending & sa_alive;
   assign k_rd_en = sa_kt_loading & ~sa_kt_issued;
   assign k_rd_slot = sa_kt_slot;
-  assign k_rd_pair = {2'b00, sa_kt_key, sa_kt_pair};
+  assign k_rd_pair = {K_PAIR_BASE, sa_kt_key, sa_kt_pair};
 
   // Loads in flight
   reg [LAT-1:0] sa_kland_pipe_valid;
@@ -415,9 +419,9 @@ module rzf_score_ctrl (
       sa_kt_key <= {KEY_W{1'b0}};
       sa_kt_pair <= {KPAIR_W{1'b0}};
       sa_kt_left <= {KLOAD_W{1'b0}};
-      sa_set_gen <= 2'b00;
-      sa_set_have <= 2'b00;
-      sa_set_ready <= 2'b00;
+      sa_set_gen <= {SETS{1'b0}};
+      sa_set_have <= {SETS{1'b0}};
+      sa_set_ready <= {SETS{1'b0}};
     end else if (eng_clear) begin
       sa_kt_pending <= 1'b0;
       sa_kt_loading <= 1'b0;
@@ -425,9 +429,9 @@ module rzf_score_ctrl (
       sa_kt_key <= {KEY_W{1'b0}};
       sa_kt_pair <= {KPAIR_W{1'b0}};
       sa_kt_left <= {KLOAD_W{1'b0}};
-      sa_set_gen <= 2'b00;
-      sa_set_have <= 2'b00;
-      sa_set_ready <= 2'b00;
+      sa_set_gen <= {SETS{1'b0}};
+      sa_set_have <= {SETS{1'b0}};
+      sa_set_ready <= {SETS{1'b0}};
     end else begin
       // The set keeps serving its old tile until the load starts
       if (sa_kt_fire) begin
@@ -489,7 +493,7 @@ module rzf_score_ctrl (
       if (sa_slc_fire) begin
         sa_queue_tail <= sa_queue_tail + 1'b1;
         // A slice accepted together with a tile command for its set belongs
-        // to the new tile: the old tile's slices all came before.
+        // to the new tile, because the sequencer sends the command first.
         sa_queue_gen[sa_queue_tail[QUEUE_W-1:0]] <=
             sa_set_gen[sa_slc_opset] ^ (sa_kt_fire & (ktile_opset == sa_slc_opset));
       end

@@ -22,10 +22,7 @@ module rzf_score_drain (
     sc_data,
     sc_cmd
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = RZF_SUB_ROWS;
   localparam KEYS = RZF_TILE_KEYS;
@@ -36,9 +33,11 @@ module rzf_score_drain (
   localparam [CREDIT_W-1:0] CREDITS = OUT_DEPTH;
   localparam ADD_STAGES = 2;
   localparam OUT_W = RZF_CMD_W + RZF_ROW_W + ROW_BITS;
-  localparam [1:0] BANK_FREE = 2'd0;
-  localparam [1:0] BANK_CLAIMED = 2'd1;
-  localparam [1:0] BANK_FULL = 2'd2;
+  localparam BANKS = 2;
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] BANK_FREE = 2'd0;
+  localparam [STATE_W-1:0] BANK_CLAIMED = 2'd1;
+  localparam [STATE_W-1:0] BANK_FULL = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -50,7 +49,7 @@ module rzf_score_drain (
   input wire sa_alloc_valid;
   input wire sa_alloc_bank;
   input wire [RZF_CMD_W-1:0] sa_alloc_cmd;
-  output wire [1:0] sa_bank_free;
+  output wire [BANKS-1:0] sa_bank_free;
   output wire sc_valid;
   input wire sc_ready;
   output wire [RZF_ROW_W-1:0] sc_row;
@@ -58,10 +57,10 @@ module rzf_score_drain (
   output wire [RZF_CMD_W-1:0] sc_cmd;
 
   // Banks
-  reg [ALL_BITS-1:0] sa_bank_even[0:1];
-  reg [ALL_BITS-1:0] sa_bank_odd[0:1];
-  reg [RZF_CMD_W-1:0] sa_bank_cmd[0:1];
-  reg [1:0] sa_bank_state[0:1];
+  reg [ ALL_BITS-1:0] sa_bank_even [0:BANKS-1];
+  reg [ ALL_BITS-1:0] sa_bank_odd  [0:BANKS-1];
+  reg [RZF_CMD_W-1:0] sa_bank_cmd  [0:BANKS-1];
+  reg [  STATE_W-1:0] sa_bank_state[0:BANKS-1];
 
   always @(posedge clk) begin
     if (sa_cap_first) begin
@@ -101,7 +100,7 @@ module rzf_score_drain (
       sa_dr_row <= {RZF_ROW_W{1'b0}};
       sa_dr_owed <= {CREDIT_W{1'b0}};
     end else begin
-      for (bank = 0; bank < 2; bank = bank + 1) begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (sa_alloc_valid && sa_alloc_bank == bank[0]) begin
           sa_bank_state[bank] <= BANK_CLAIMED;
         end else if (sa_cap_second && sa_cap_bank == bank[0]) begin

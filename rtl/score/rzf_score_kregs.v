@@ -1,4 +1,4 @@
-// K operand registers of the score array: two sets of one whole 16-key tile
+// K operand registers of the score array, two sets of one whole 16-key tile
 // each, written one word pair at a time by the tile load, and the column
 // drivers that pick four elements of every key per cycle for the feed.
 module rzf_score_kregs (
@@ -13,10 +13,7 @@ module rzf_score_kregs (
     sa_fc_group,
     sa_col_k
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam KEYS = RZF_TILE_KEYS;
   localparam KEY_W = 4;

@@ -1,7 +1,7 @@
-// One score PE: four BF16 products a cycle into dot4, and the dot4 terms
-// added alternately into two FP32 partial sums. The partial sums share one
-// two-stage adder whose output feeds back to its input, so each partial sum
-// is updated every second cycle. The array reads both final partial sums from
+// One score PE, which feeds four BF16 products a cycle into dot4 and adds the
+// dot4 terms alternately into two FP32 partial sums. The partial sums share one
+// two-stage adder whose output feeds back to its input, so each partial sum is
+// updated every second cycle. The array reads both final partial sums from
 // out_acc in the two cycles after the last term and adds them at drain time.
 module rzf_score_pe (
     input wire clk,

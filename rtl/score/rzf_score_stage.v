@@ -1,6 +1,6 @@
-// Q staging for the score array: two buffers of 16 rows by one 16-element
-// chunk. Q words land four rows at a time, and the feed drives four elements
-// of every row per cycle into the row feed registers.
+// Q staging for the score array, two buffers of 16 rows by one 16-element
+// chunk. Q words land four rows at a time, and the feed drives four elements of
+// every row per cycle into the row feed registers.
 module rzf_score_stage (
     clk,
     q_rd_data,
@@ -12,14 +12,12 @@ module rzf_score_stage (
     sa_fc_step,
     sa_row_q
 );
-  // Shared constants, each module uses a few of them
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = RZF_SUB_ROWS;
   localparam WORD_W = RZF_WORD_W;
   localparam GROUP_ROWS = RZF_Q_BANKS;
+  localparam GROUP_W = 2;
   localparam STEP_W = 2;
   localparam FEED_W = 4 * RZF_BF16_W;
 
@@ -27,7 +25,7 @@ module rzf_score_stage (
   input wire [RZF_Q_RD_W-1:0] q_rd_data;
   input wire sa_land_valid;
   input wire sa_land_buf;
-  input wire [1:0] sa_land_group;
+  input wire [GROUP_W-1:0] sa_land_group;
   input wire sa_fc_valid;
   input wire sa_fc_buf;
   input wire [STEP_W-1:0] sa_fc_step;
@@ -44,7 +42,7 @@ module rzf_score_stage (
 
       // Landing
       always @(posedge clk) begin
-        if (sa_land_valid && sa_land_group == GROUP[1:0]) begin
+        if (sa_land_valid && sa_land_group == GROUP[GROUP_W-1:0]) begin
           sa_stage_word[sa_land_buf][row] <= q_rd_data[WORD_W*LANE+:WORD_W];
         end
       end

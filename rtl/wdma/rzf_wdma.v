@@ -1,11 +1,10 @@
-// Write DMA: output rows, log-sum-exp groups and completion records
-//
+// Write DMA for output rows, log-sum-exp groups and completion records.
 // Normalizer beats get their addresses in rzf_wdma_addr, are packed into bus
-// beats in rzf_wdma_pack and collected into bursts in rzf_wdma_buf. This level
-// issues AW for complete bursts with at most eight unanswered, sends their
-// beats on W and matches responses in order. A completion record is taken
-// only when nothing else is buffered or outstanding and goes straight to the
-// AW and W registers as a one-beat burst.
+// beats in rzf_wdma_pack and are collected into bursts in rzf_wdma_buf. This
+// level issues AW for complete bursts with at most eight unanswered, sends
+// their beats on W and matches the responses in order. A completion record is
+// taken only when nothing else is buffered or outstanding, and goes straight to
+// the AW and W registers as a one-beat burst.
 module rzf_wdma (
     clk,
     rst_n,
@@ -51,15 +50,13 @@ module rzf_wdma (
     m_axi_bid,
     m_axi_bresp
 );
-  // Shared sizes, only a few used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam LANE_W = 6;
   localparam INDEX_W = RZF_ADDR_W - LANE_W;
-  localparam WORDS = RZF_AXI_DATA_W / 32;
+  localparam WORD_BYTES = 4;
+  localparam WORDS = RZF_AXI_STRB_W / WORD_BYTES;
   localparam LEN_W = 7;
   localparam BURST_W = 6;
   localparam BEAT_W = 3;
@@ -265,7 +262,7 @@ module rzf_wdma (
     end
   end
 
-  // W register; a record's beat goes in directly because W is empty then
+  // W register. A record's beat goes in directly, because W is empty then.
   wire w_free = ~wdma_w_valid_q | m_axi_wready;
   wire w_load_buf = buf_w_valid & w_free & ~cpl_fire;
   wire [RZF_AXI_STRB_W-1:0] buf_w_strb;
@@ -273,7 +270,7 @@ module rzf_wdma (
   genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_strobe
-      assign buf_w_strb[4*word+:4] = {4{buf_w_mask[word]}};
+      assign buf_w_strb[WORD_BYTES*word+:WORD_BYTES] = {WORD_BYTES{buf_w_mask[word]}};
     end
   endgenerate
 

@@ -1,11 +1,10 @@
-// Write DMA input stage: accepts normalizer beats and computes their addresses
-//
-// Beat data waits in a FIFO while its position (head, row, beat) runs through a
-// six-stage multiply-add pipeline that never stalls; nw_ready is granted only
-// while the data FIFO has room for every beat in flight, so the pipeline can
-// always hand its result to the metadata FIFO. Output rows start at
-// O_BASE + head * O_HEAD_STRIDE + row * O_ROW_STRIDE, log-sum-exp groups at
-// LSE_BASE + head * LSE_HEAD_STRIDE + 4 * row.
+// Write DMA input stage, which finds the address of every normalizer beat.
+// Output rows start at O_BASE + head * O_HEAD_STRIDE + row * O_ROW_STRIDE and
+// log-sum-exp groups at LSE_BASE + head * LSE_HEAD_STRIDE + 4 * row, and the
+// sum is formed in a six-stage multiply-add pipeline that never stalls. Beat
+// data waits in a FIFO alongside, and nw_ready is granted only while that FIFO
+// has room for every beat in flight, so the pipeline can always hand its result
+// to the metadata FIFO.
 module rzf_wdma_addr (
     clk,
     rst_n,
@@ -29,11 +28,8 @@ module rzf_wdma_addr (
     out_data,
     busy
 );
-  // Shared sizes and layouts, only part of them used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORD_W = 32;
   localparam HALF_W = 16;
@@ -48,6 +44,8 @@ module rzf_wdma_addr (
   localparam COUNT_W = 4;
   localparam META_W = RZF_ADDR_W + LEN_W + 1;
   localparam [WORD_W-1:0] LSE_ROW_BYTES = 4;
+  localparam LSE_ROW_SHIFT = 2;
+  localparam HALF_ROW_D_BIT = 4;  // set when d mod 32 = 16
   localparam [LEN_W-1:0] FULL_BEAT = 7'd64;
   localparam [LEN_W-1:0] HALF_BEAT = 7'd32;
 
@@ -89,7 +87,7 @@ module rzf_wdma_addr (
   wire [WORD_W-1:0] desc_lse_head_stride = job_desc[WORD_W*RZF_DW_LSE_HEAD_STRIDE+:WORD_W];
 
   // A BF16 row of d = 16 (mod 32) elements ends half way into its last beat.
-  wire addr_half_row = ~desc_flags[RZF_DF_OUT_FP32] & desc_flags[RZF_DF_D_LSB+4];
+  wire addr_half_row = ~desc_flags[RZF_DF_OUT_FP32] & desc_flags[RZF_DF_D_LSB+HALF_ROW_D_BIT];
 
   wire data_out_valid;
   wire [COUNT_W-1:0] data_count;
@@ -102,8 +100,8 @@ module rzf_wdma_addr (
   wire drop_fire = flush & meta_out_valid;
   wire pop = out_fire | drop_fire;
 
-  // Room check one cycle ahead: the entries held after this cycle plus the
-  // one that may arrive in the next must fit.
+  // Room check one cycle ahead. The entries held after this cycle, plus the
+  // one that may arrive in the next, must fit.
   wire [COUNT_W:0] data_next = {1'b0, data_count} + {{COUNT_W{1'b0}}, nw_fire} - {{COUNT_W{1'b0}}, pop};
 
   always @(posedge clk or negedge rst_n) begin
@@ -169,7 +167,7 @@ module rzf_wdma_addr (
   reg [LEN_W-1:0] addr_len_s6;
   reg [RZF_ADDR_W-1:0] addr_sum_s6;
 
-  wire [LEN_W-1:0] lse_len = {nw_rows, 2'b00};
+  wire [LEN_W-1:0] lse_len = {nw_rows, {LSE_ROW_SHIFT{1'b0}}};
   wire [LEN_W-1:0] row_len = (addr_half_row & nw_last) ? HALF_BEAT : FULL_BEAT;
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,12 +1,10 @@
-// Write DMA beat buffer and burst builder
-//
-// Beats are written in order into a 512-entry buffer of two one-port banks
-// (even and odd entries). Consecutive beat addresses join the open burst until
-// a gap, the end of a 4 KiB page (which also bounds a burst to 64 beats) or
-// the end of a drain closes it; a closed burst is offered for AW only once all
-// of its beats are in the buffer. The read side streams the beats of every
-// burst whose AW has been loaded. A read and a write that meet on one bank in
-// the same cycle give way to the read, so W never starves within a burst.
+// Write DMA beat buffer and burst builder. Beats are written in order into a
+// 512-entry buffer of two one-port banks (even and odd entries), and beats with
+// consecutive addresses join the open burst until a gap, the end of a 4 KiB
+// page or the end of a drain closes it. A closed burst is offered for AW once
+// all of its beats are in the buffer, and the read side streams the beats of
+// every burst whose AW has been loaded. A read and a write that meet on one
+// bank give way to the read, so W never starves within a burst.
 module rzf_wdma_buf (
     clk,
     rst_n,
@@ -29,15 +27,13 @@ module rzf_wdma_buf (
     w_last,
     busy
 );
-  // Shared sizes, only a few used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_prim.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam LANE_W = 6;
   localparam INDEX_W = RZF_ADDR_W - LANE_W;
-  localparam WORDS = RZF_AXI_DATA_W / 32;
+  localparam WORD_BITS = 32;
+  localparam WORDS = RZF_AXI_DATA_W / WORD_BITS;
   localparam BURST_W = 6;
   localparam BANKS = 2;
   localparam BANK_ADDR_W = ECC_BANK_ADDR_BITS;
@@ -47,10 +43,10 @@ module rzf_wdma_buf (
   localparam MASK_RAM_W = SRAM_MACRO_NARROW_BITS;
   localparam BQ_W = INDEX_W + BURST_W + 1;
   localparam BQ_DEPTH = 16;
-  localparam WL_DEPTH = 8;
-  localparam WF_DEPTH = 4;
-  localparam WF_W = RZF_AXI_DATA_W + WORDS + 1;
-  localparam WF_COUNT_W = 3;
+  localparam LENGTH_DEPTH = 8;
+  localparam W_FIFO_DEPTH = 4;
+  localparam W_FIFO_W = RZF_AXI_DATA_W + WORDS + 1;
+  localparam W_FIFO_COUNT_W = 3;
   localparam [BURST_W-1:0] PAGE_LAST = {BURST_W{1'b1}};
 
   input wire clk;
@@ -90,19 +86,19 @@ module rzf_wdma_buf (
   wire bq_in_ready;
   wire bq_out_valid;
   wire [BQ_W-1:0] bq_out;
-  wire wl_out_valid;
-  wire [BURST_W-1:0] wl_out;
-  wire wf_out_valid;
-  wire [WF_COUNT_W-1:0] wf_count;
-  wire [WF_W-1:0] wf_out;
+  wire length_out_valid;
+  wire [BURST_W-1:0] length_out;
+  wire w_fifo_valid;
+  wire [W_FIFO_COUNT_W-1:0] w_fifo_count;
+  wire [W_FIFO_W-1:0] w_fifo_out;
 
-  // Read side: one beat per cycle while the W FIFO has room for it
+  // Read side, one beat per cycle while the W FIFO has room for it
   wire [PTR_W-1:0] buf_used = buf_wr_ptr - buf_rd_ptr;
   wire buf_full = buf_used[PTR_W-1];
-  wire rd_credit = ({1'b0, wf_count} + {{WF_COUNT_W{1'b0}}, buf_rd_valid_s1}) < WF_DEPTH;
+  wire rd_credit = ({1'b0, w_fifo_count} + {{W_FIFO_COUNT_W{1'b0}}, buf_rd_valid_s1}) < W_FIFO_DEPTH;
   wire rd_do = buf_rd_active & rd_credit;
   wire rd_burst_end = rd_do & (buf_rd_left == {BURST_W{1'b0}});
-  wire wl_pop = wl_out_valid & (~buf_rd_active | rd_burst_end);
+  wire length_pop = length_out_valid & (~buf_rd_active | rd_burst_end);
 
   // Burst building
   wire in_join = buf_open_valid & (in_index == buf_open_next) & (in_index[BURST_W-1:0] != {BURST_W{1'b0}});
@@ -176,9 +172,9 @@ module rzf_wdma_buf (
         buf_rd_last_s1 <= rd_burst_end;
         buf_rd_left <= buf_rd_left - 1'b1;
       end
-      if (wl_pop) begin
+      if (length_pop) begin
         buf_rd_active <= 1'b1;
-        buf_rd_left   <= wl_out;
+        buf_rd_left   <= length_out;
       end else if (rd_burst_end) begin
         buf_rd_active <= 1'b0;
       end
@@ -255,7 +251,7 @@ module rzf_wdma_buf (
   // At most eight bursts are loaded and unanswered, so this FIFO never fills.
   rzf_fifo #(
       .WIDTH(BURST_W),
-      .DEPTH(WL_DEPTH)
+      .DEPTH(LENGTH_DEPTH)
   ) u_length_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -264,9 +260,9 @@ module rzf_wdma_buf (
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (bq_beats_m1),
-      .out_valid(wl_out_valid),
-      .out_ready(wl_pop),
-      .out_data (wl_out),
+      .out_valid(length_out_valid),
+      .out_ready(length_pop),
+      .out_data (length_out),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -274,8 +270,8 @@ module rzf_wdma_buf (
 
   // The read credit keeps this FIFO from filling.
   rzf_fifo #(
-      .WIDTH(WF_W),
-      .DEPTH(WF_DEPTH)
+      .WIDTH(W_FIFO_W),
+      .DEPTH(W_FIFO_DEPTH)
   ) u_w_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -284,10 +280,10 @@ module rzf_wdma_buf (
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  ({buf_rd_last_s1, rd_mask_s1, rd_data_s1}),
-      .out_valid(wf_out_valid),
+      .out_valid(w_fifo_valid),
       .out_ready(w_ready),
-      .out_data (wf_out),
-      .count    (wf_count)
+      .out_data (w_fifo_out),
+      .count    (w_fifo_count)
   );
 
   assign in_ready = flush | write_do;
@@ -295,11 +291,11 @@ module rzf_wdma_buf (
   assign bq_index = bq_out[BQ_W-1-:INDEX_W];
   assign bq_beats_m1 = bq_out[1+:BURST_W];
   assign bq_eod = bq_out[0];
-  assign w_valid = wf_out_valid;
-  assign w_data = wf_out[RZF_AXI_DATA_W-1:0];
-  assign w_mask = wf_out[RZF_AXI_DATA_W+:WORDS];
-  assign w_last = wf_out[WF_W-1];
-  assign busy = (buf_wr_ptr != buf_rd_ptr) | buf_open_valid | bq_out_valid | wl_out_valid |
-                buf_rd_active | buf_rd_valid_s1 | wf_out_valid;
+  assign w_valid = w_fifo_valid;
+  assign w_data = w_fifo_out[RZF_AXI_DATA_W-1:0];
+  assign w_mask = w_fifo_out[RZF_AXI_DATA_W+:WORDS];
+  assign w_last = w_fifo_out[W_FIFO_W-1];
+  assign busy = (buf_wr_ptr != buf_rd_ptr) | buf_open_valid | bq_out_valid | length_out_valid |
+                buf_rd_active | buf_rd_valid_s1 | w_fifo_valid;
 
 endmodule

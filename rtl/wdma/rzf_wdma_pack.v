@@ -1,11 +1,9 @@
-// Write DMA packer: turns addressed byte runs into 64-byte bus beats
-//
-// Each input carries up to 64 bytes for a 4-byte aligned start address.
-// Stage 1 rotates the bytes into bus lanes and flags whether the run starts
-// where the previous one ended. Stage 2 keeps one open, partly filled beat:
-// a contiguous run is merged into it, and the beat is sent once it is full,
-// once the next run is not contiguous, or at the end of a drain. Strobes are
-// kept per 4-byte word.
+// Write DMA packer, which turns runs of up to 64 bytes at 4-byte aligned
+// addresses into 64-byte bus beats with a strobe per 4-byte word. Stage 1
+// rotates the bytes into bus lanes and flags whether the run starts where the
+// previous one ended. Stage 2 keeps one open, partly filled beat, merges each
+// contiguous run into it and sends it once it is full, once the next run is not
+// contiguous, or at the end of a drain.
 module rzf_wdma_pack (
     clk,
     rst_n,
@@ -24,16 +22,14 @@ module rzf_wdma_pack (
     out_data,
     busy
 );
-  // Shared sizes, only a few used here
-  /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam LEN_W = 7;
   localparam LANE_W = 6;
-  localparam WORDS = RZF_AXI_DATA_W / 32;
-  localparam WORD_SEL_W = 4;
   localparam WORD_BITS = 32;
+  localparam WORD_SHIFT = 2;
+  localparam WORDS = RZF_AXI_DATA_W / WORD_BITS;
+  localparam WORD_SEL_W = 4;
   localparam INDEX_W = RZF_ADDR_W - LANE_W;
   localparam BEAT_OUT_W = INDEX_W + WORDS + 1 + RZF_AXI_DATA_W;
   localparam [LEN_W:0] BEAT_BYTES = 8'd64;
@@ -93,17 +89,17 @@ module rzf_wdma_pack (
   reg [RZF_AXI_DATA_W-1:0] emit_data;
   reg take_s1;
 
-  wire [WORD_SEL_W-1:0] in_first = in_addr[LANE_W-1:2];
+  wire [WORD_SEL_W-1:0] in_first = in_addr[LANE_W-1:WORD_SHIFT];
   wire [LEN_W:0] in_end = {2'b00, in_addr[LANE_W-1:0]} + {1'b0, in_len};
   wire in_fill = in_end >= BEAT_BYTES;
   wire in_spill = in_end > BEAT_BYTES;
   // Past the end of the beat, the spilled length is the low bits of the end.
-  wire [WORD_SEL_W-1:0] in_spill_words = in_end[LANE_W-1:2];
-  wire [WORD_SEL_W:0] in_words = in_len[LEN_W-1:2];
+  wire [WORD_SEL_W-1:0] in_spill_words = in_end[LANE_W-1:WORD_SHIFT];
+  wire [WORD_SEL_W:0] in_words = in_len[LEN_W-1:WORD_SHIFT];
   wire [WORD_SEL_W:0] in_head_words = in_fill ? ({1'b0, ~in_first} + 1'b1) : in_words;
   wire [RZF_AXI_DATA_W-1:0] in_rotated;
 
-  // Rotate left by whole words: byte b of the run lands on lane (start + b) mod 64
+  // Rotate left by whole words, so byte b of the run lands on lane (start + b) mod 64
   genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_rotate
@@ -192,20 +188,20 @@ module rzf_wdma_pack (
     end else if (pack_clear) begin
       pack_open_valid   <= 1'b0;
       pack_tail_pending <= 1'b0;
-    end else if (flush) begin
-      pack_open_valid <= pack_open_valid;
-    end else if (pack_tail_pending) begin
-      if (emit_fire) begin
-        pack_open_valid   <= 1'b0;
-        pack_tail_pending <= 1'b0;
+    end else if (~flush) begin
+      if (pack_tail_pending) begin
+        if (emit_fire) begin
+          pack_open_valid   <= 1'b0;
+          pack_tail_pending <= 1'b0;
+        end
+      end else if (pack_valid_s1 & pack_open_valid & ~pack_contig_s1) begin
+        if (emit_fire) begin
+          pack_open_valid <= 1'b0;
+        end
+      end else if (take_s1) begin
+        pack_open_valid   <= pack_spill_s1 | (~pack_fill_s1 & ~pack_eod_s1);
+        pack_tail_pending <= pack_spill_s1 & pack_eod_s1;
       end
-    end else if (pack_valid_s1 & pack_open_valid & ~pack_contig_s1) begin
-      if (emit_fire) begin
-        pack_open_valid <= 1'b0;
-      end
-    end else if (take_s1) begin
-      pack_open_valid   <= pack_spill_s1 | (~pack_fill_s1 & ~pack_eod_s1);
-      pack_tail_pending <= pack_spill_s1 & pack_eod_s1;
     end
   end
 
@@ -223,7 +219,7 @@ module rzf_wdma_pack (
     end
   end
 
-  // Output register pair; its input ready is a flop
+  // Output register pair, whose input ready is a flop
   wire [BEAT_OUT_W-1:0] skid_out;
   wire skid_out_valid;
 
