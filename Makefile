@@ -58,7 +58,8 @@ UNIT_TOPS := \
 	rzf_jobq \
 	rzf_jobq@RZF_HAS_FP8=0,RZF_HAS_BIAS=0 \
 	rzf_seq \
-	rzf_commit
+	rzf_commit \
+	rzf_top@RZF_HAS_FP8=1,RZF_HAS_BIAS=1
 BUILD_TOPS := \
 	rzf_top \
 	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0

@@ -4,9 +4,13 @@
 // this build yet, so the fault-collector port holds its healthy state and the
 // fault inputs of the register file see only the two status bits that the
 // memory system and the commit controller raise in every build.
+//
+// The FP8 converter and the bias datapath do not exist yet, so both options
+// default to off: the job queue then rejects such descriptors instead of
+// computing them without the conversion or the bias.
 module rzf_top #(
-    parameter RZF_HAS_FP8 = 1,
-    parameter RZF_HAS_BIAS = 1,
+    parameter RZF_HAS_FP8 = 0,
+    parameter RZF_HAS_BIAS = 0,
     parameter RZF_HAS_SAFETY = 1
 ) (
     clk,

@@ -1,0 +1,550 @@
+// Top-level testbench: host script, AXI memory, fault collector and watchdog around rzf_top
+module tb_rzf_top #(
+    parameter int RZF_HAS_FP8 = 1,
+    parameter int RZF_HAS_BIAS = 1,
+    parameter int RZF_HAS_SAFETY = 1
+);
+
+  localparam int HALF_PERIOD = 5;
+  localparam int DRIVE_SKEW = 1;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h018;
+  localparam logic [11:0] REG_RING_TAIL = 12'h030;
+  localparam logic [11:0] REG_PERF_FIRST = 12'h208;
+  localparam int PERF_COUNTERS = 8;
+  localparam int RESET_RELEASE_CYCLES = 2;
+  localparam int POWER_UP_EDGES = 4;
+
+  logic clk;
+  // The reset-window check samples rst_n on the clock while the design uses it asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  longint cycle;
+  int errors;
+  logic fault_free;
+
+  // AXI4-Lite
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [11:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [11:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  // AXI4 master
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [3:0] m_axi_rid;
+  logic [511:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [511:0] m_axi_wdata;
+  logic [63:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+
+  logic irq;
+  logic fc_event_valid;
+  logic [3:0] fc_event_class;
+  logic fc_fatal_p;
+  logic fc_fatal_n;
+
+  int mem_errors;
+  int fc_errors;
+  int fc_events;
+
+  rzf_top #(
+      .RZF_HAS_FP8   (RZF_HAS_FP8),
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .irq           (irq),
+      .fc_event_valid(fc_event_valid),
+      .fc_event_class(fc_event_class),
+      .fc_fatal_p    (fc_fatal_p),
+      .fc_fatal_n    (fc_fatal_n)
+  );
+
+  tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n && settled),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .errors (mem_errors)
+  );
+
+  tb_fc_mon u_fc (
+      .clk           (clk),
+      .active        (settled),
+      .fault_free    (fault_free),
+      .fc_event_valid(fc_event_valid),
+      .fc_event_class(fc_event_class),
+      .fc_fatal_p    (fc_fatal_p),
+      .fc_fatal_n    (fc_fatal_n),
+      .errors        (fc_errors),
+      .events        (fc_events)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("TB ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic int total_errors();
+    return errors + mem_errors + fc_errors;
+  endfunction
+
+  task automatic finish_test();
+    $display("TB SUMMARY reads=%0d writes=%0d fc_events=%0d", u_mem.ar_count, u_mem.aw_count,
+             fc_events);
+    if (total_errors() == 0) $display("TB RESULT PASS cycles=%0d", cycle);
+    else $display("TB RESULT FAIL errors=%0d cycles=%0d", total_errors(), cycle);
+    $finish;
+  endtask
+
+  // Reset window: ports quiet until the synchronized reset is released
+  int   edges_since_release;
+  logic settled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) edges_since_release <= 0;
+    else if (edges_since_release < RESET_RELEASE_CYCLES)
+      edges_since_release <= edges_since_release + 1;
+  end
+
+  always @(posedge clk) begin
+    if (settled && (!rst_n || edges_since_release < RESET_RELEASE_CYCLES)) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
+        fail("AXI4-Lite handshake output high inside the reset window");
+      if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready)
+        fail("AXI4 handshake output high inside the reset window");
+      if (irq || fc_event_valid || fc_fatal_p || !fc_fatal_n)
+        fail("irq or fault-collector output active inside the reset window");
+    end
+  end
+
+  // Watchdog
+  longint max_cycles = 1000000;
+
+  always @(posedge clk) begin
+    if (cycle == max_cycles) begin
+      fail($sformatf("watchdog: no finish after %0d cycles", max_cycles));
+      finish_test();
+    end
+  end
+
+  // Host: AXI4-Lite transfers, driven one skew after the edge
+  task automatic tick();
+    @(posedge clk);
+    #DRIVE_SKEW;
+  endtask
+
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    logic aw_done, w_done;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = addr;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = data;
+    s_axil_wstrb = strb;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      #DRIVE_SKEW;
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+    end
+    s_axil_bready = 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    #DRIVE_SKEW;
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    do @(posedge clk); while (!s_axil_arready);
+    #DRIVE_SKEW;
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    #DRIVE_SKEW;
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                           logic [1:0] want_resp = RESP_OKAY);
+    logic [1:0] resp;
+    axil_write(addr, data, strb, resp);
+    if (resp != want_resp)
+      fail($sformatf("write %03h: response %0d, expected %0d", addr, resp, want_resp));
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data,
+                          input logic [1:0] want_resp = RESP_OKAY);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    $display("TB READ %03h %08h %0d cycle=%0d", addr, data, resp, cycle);
+    if (resp != want_resp)
+      fail($sformatf("read %03h: response %0d, expected %0d", addr, resp, want_resp));
+  endtask
+
+  // Host script
+  string script_file;
+
+  // $sscanf returns -1 when the line ends early, so count the words instead
+  function automatic int count_words(string line);
+    int words;
+    bit in_word;
+    words   = 0;
+    in_word = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r") begin
+        in_word = 1'b0;
+      end else if (!in_word) begin
+        in_word = 1'b1;
+        words++;
+      end
+    end
+    return words;
+  endfunction
+
+  task automatic run_script(string path);
+    int fd, fields;
+    string line, op, text;
+    logic [63:0] arg[5];
+    logic [31:0] data;
+    logic [1:0] resp_unused;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open script %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      foreach (arg[i]) arg[i] = '0;
+      void'($sscanf(line, "%s %h %h %h %h %h", op, arg[0], arg[1], arg[2], arg[3], arg[4]));
+      fields = count_words(line);
+      case (op)
+        "write": begin
+          if (fields < 3) fail($sformatf("bad script line: %s", line));
+          reg_write(arg[0][11:0], arg[1][31:0], fields > 3 ? arg[2][3:0] : 4'hF,
+                    fields > 4 ? arg[3][1:0] : RESP_OKAY);
+        end
+        "read": begin
+          reg_read(arg[0][11:0], data, fields > 4 ? arg[3][1:0] : RESP_OKAY);
+          if (fields > 2) begin
+            logic [31:0] mask;
+            mask = fields > 3 ? arg[2][31:0] : 32'hFFFF_FFFF;
+            if ((data & mask) != (arg[1][31:0] & mask))
+              fail($sformatf(
+                   "read %03h: %08h, expected %08h under mask %08h",
+                   arg[0][11:0],
+                   data,
+                   arg[1][31:0],
+                   mask
+                   ));
+          end
+        end
+        "poll": begin
+          longint start;
+          start = cycle;
+          do begin
+            axil_read(arg[0][11:0], data, resp_unused);
+            if (cycle - start > longint'(arg[3])) begin
+              fail($sformatf(
+                   "poll %03h for %08h under %08h timed out",
+                   arg[0][11:0],
+                   arg[2][31:0],
+                   arg[1][31:0]
+                   ));
+              break;
+            end
+          end while ((data & arg[1][31:0]) != arg[2][31:0]);
+          $display("TB READ %03h %08h 0 cycle=%0d", arg[0][11:0], data, cycle);
+        end
+        "poll_ne": begin
+          longint start;
+          start = cycle;
+          do begin
+            axil_read(arg[0][11:0], data, resp_unused);
+            if (cycle - start > longint'(arg[3])) begin
+              fail($sformatf(
+                   "poll %03h away from %08h under %08h timed out",
+                   arg[0][11:0],
+                   arg[2][31:0],
+                   arg[1][31:0]
+                   ));
+              break;
+            end
+          end while ((data & arg[1][31:0]) == arg[2][31:0]);
+          $display("TB READ %03h %08h 0 cycle=%0d", arg[0][11:0], data, cycle);
+        end
+        "memw": begin
+          logic [ 39:0] line_addr;
+          logic [511:0] line_data;
+          void'($sscanf(line, "%s %h %h", op, line_addr, line_data));
+          if (fields != 3 || line_addr[5:0] != 0) fail($sformatf("bad script line: %s", line));
+          else u_mem.mem[line_addr[39:6]] = line_data;
+        end
+        "irq": begin
+          longint start;
+          start = cycle;
+          while (!irq && cycle - start <= longint'(arg[0])) tick();
+          if (!irq) fail($sformatf("no interrupt within %0d cycles", arg[0]));
+          reg_read(REG_IRQ_STATUS, data);
+          $display("TB IRQ %08h cycle=%0d", data, cycle);
+          if (fields > 2) begin
+            logic [31:0] mask;
+            mask = fields > 3 ? arg[2][31:0] : 32'hFFFF_FFFF;
+            if ((data & mask) != (arg[1][31:0] & mask))
+              fail($sformatf(
+                   "IRQ_STATUS %08h, expected %08h under mask %08h", data, arg[1][31:0], mask));
+          end
+          reg_write(REG_IRQ_STATUS, data);
+        end
+        "irq_level": begin
+          // irq is registered, so let the last register write settle first
+          repeat (3) tick();
+          if (irq != arg[0][0]) fail($sformatf("irq is %b, expected %b", irq, arg[0][0]));
+        end
+        "doorbell": begin
+          $display("TB DOORBELL %0h cycle=%0d", arg[0][31:0], cycle);
+          reg_write(REG_RING_TAIL, arg[0][31:0]);
+        end
+        "wait":   repeat (int'(arg[0])) tick();
+        "reset": begin
+          rst_n = 1'b0;
+          repeat (int'(arg[0])) tick();
+          rst_n = 1'b1;
+          $display("TB RESET released cycle=%0d", cycle);
+        end
+        "mark": begin
+          void'($sscanf(line, "%s %s", op, text));
+          $display("TB MARK %s cycle=%0d", text, cycle);
+        end
+        "perf": begin
+          logic [31:0] high;
+          for (int i = 0; i < PERF_COUNTERS; i++) begin
+            reg_read(REG_PERF_FIRST + 12'(8 * i), data);
+            reg_read(REG_PERF_FIRST + 12'(8 * i + 4), high);
+            $display("TB PERF %03h %0d cycle=%0d", REG_PERF_FIRST + 12'(8 * i), {high, data},
+                     cycle);
+          end
+        end
+        "wait_ar", "wait_w": begin
+          longint start;
+          start = cycle;
+          while ((op == "wait_ar" ? u_mem.ar_count : u_mem.w_beats) < longint'(arg[0]) &&
+                 cycle - start <= longint'(arg[1]))
+          tick();
+          if ((op == "wait_ar" ? u_mem.ar_count : u_mem.w_beats) < longint'(arg[0]))
+            fail($sformatf("%s %0d timed out", op, arg[0]));
+          $display("TB %s reads=%0d write_beats=%0d cycle=%0d", op, u_mem.ar_count, u_mem.w_beats,
+                   cycle);
+        end
+        "bus_idle": begin
+          if (!u_mem.idle())
+            fail($sformatf(
+                 "AXI traffic still in flight: %0d reads, %0d addresses, %0d beats",
+                 u_mem.rd_q.size(),
+                 u_mem.aw_q.size(),
+                 u_mem.w_q.size()
+                 ));
+        end
+        "faults": fault_free = !arg[0][0];
+        "finish": begin
+          repeat (4) tick();
+          finish_test();
+          break;
+        end
+        default:  fail($sformatf("bad script line: %s", line));
+      endcase
+    end
+    if (op != "finish") begin
+      fail("script ended without finish");
+      finish_test();
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    int reset_cycles;
+    errors = 0;
+    cycle = 0;
+    settled = 1'b0;
+    fault_free = 1'b1;
+    rst_n = 1'b1;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_awprot = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_arprot = '0;
+    s_axil_rready = 1'b0;
+    reset_cycles = 10;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if (!$value$plusargs("script=%s", script_file)) begin
+      fail("no +script= given");
+      finish_test();
+    end
+
+    // Power up: a reset flop whose random initial value already reads as reset sees no
+    // edge, and would keep a random state until its first clock. So we clock the
+    // synchronizer to its released state first, with assertions off and the memory
+    // held in reset, and only then assert rst_n, which every reset flop now sees.
+    $assertoff;
+    repeat (POWER_UP_EDGES) tick();
+    rst_n = 1'b0;
+    tick();
+    settled = 1'b1;
+    $asserton;
+    repeat (reset_cycles) tick();
+    rst_n = 1'b1;
+    run_script(script_file);
+  end
+
+endmodule

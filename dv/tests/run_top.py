@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench, run end-to-end cases against the reference model, and report."""
+
+import argparse
+import fcntl
+import fnmatch
+import json
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+CASE_DIR = ROOT / "dv" / "tests" / "cases"
+SUITES = {
+    "ci": ["top_directed.json", "top_perf_ci.json"],
+    "directed": ["top_directed.json"],
+    "perf": ["top_perf_ci.json"],
+    "perf-full": ["top_perf_full.json"],
+}
+TB_FILES = ["dv/tb/tb_axi_mem.sv", "dv/tb/tb_fc_mon.sv", "dv/tb/tb_rzf_top.sv"]
+TB_TOP = "tb_rzf_top"
+
+
+def load_cases(suite):
+    cases = []
+    for name in SUITES[suite]:
+        with open(CASE_DIR / name) as handle:
+            cases += json.load(handle)["cases"]
+    names = [case["name"] for case in cases]
+    duplicates = {name for name in names if names.count(name) > 1}
+    if duplicates:
+        raise ValueError(f"duplicate case names: {sorted(duplicates)}")
+    return cases
+
+
+# ----------------------------------------------------------------------------
+# Build
+
+
+def rtl_arguments():
+    """The design's file list, every RTL folder as a library and include path, and the bound checkers."""
+    dirs = sorted({path.parent for path in (ROOT / "rtl").glob("*/*.v")} - {ROOT / "rtl" / "include"})
+    arguments = ["-f", "rtl/rzf.f"] if (ROOT / "rtl" / "rzf.f").is_file() else []
+    arguments += ["+incdir+rtl/include"] + [f"+incdir+{path.relative_to(ROOT)}" for path in dirs]
+    for path in dirs:
+        arguments += ["-y", str(path.relative_to(ROOT))]
+    checkers = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
+    return arguments, dirs, checkers
+
+
+def build(config, build_dir, dut_files, verilator, log):
+    """Compile the testbench for one configuration once; later calls reuse it. Returns the binary."""
+    import top_jobs
+
+    flags = top_jobs.CONFIGS[config]
+    out = build_dir / (config + ("-stub" if dut_files else ""))
+    out.mkdir(parents=True, exist_ok=True)
+    binary = out / "obj" / f"V{TB_TOP}"
+
+    if dut_files:
+        sources = [str(pathlib.Path(name).resolve()) for name in dut_files]
+        arguments = ["+incdir+rtl/include"]
+        inputs = [pathlib.Path(name) for name in sources]
+    else:
+        arguments, dirs, checkers = rtl_arguments()
+        if not any((ROOT / "rtl").glob("*/rzf_top.v")):
+            raise RuntimeError("no rtl/*/rzf_top.v to build against")
+        sources = checkers
+        inputs = [path for folder in dirs for path in folder.glob("*.v*")] + [ROOT / name for name in checkers]
+        inputs += list((ROOT / "rtl" / "include").glob("*.vh")) + list((ROOT / "rtl").glob("*.f"))
+    inputs += [ROOT / name for name in TB_FILES]
+
+    command = [
+        verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
+        "-Wno-fatal", "--build-jobs", "2", "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
+        f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
+        f"-GRZF_HAS_SAFETY={flags['safety']}",
+    ] + arguments + sources + TB_FILES
+
+    with open(out / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = out / "command"
+        fresh = (
+            binary.is_file()
+            and stamp.is_file()
+            and stamp.read_text() == " ".join(command)
+            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)
+        )
+        if fresh:
+            return binary
+        start = time.monotonic()
+        with open(out / "build.log", "w") as build_log:
+            build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
+            build_log.flush()
+            code = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT).returncode
+        if code != 0 or not binary.is_file():
+            raise RuntimeError(f"testbench build for {config} failed, see {out / 'build.log'}")
+        stamp.write_text(" ".join(command))
+        log(f"built {config}{' (stub)' if dut_files else ''} in {time.monotonic() - start:.0f} s")
+    return binary
+
+
+# ----------------------------------------------------------------------------
+# Runs
+
+
+def run_case(entry, binary, work, args):
+    import top_flows
+
+    start = time.monotonic()
+    case = top_flows.make_case(entry)
+    case_dir = work / case.name
+    case_dir.mkdir(parents=True, exist_ok=True)
+    paths = {kind: case_dir / f"{kind}.txt" for kind in ("script", "image", "dump", "trace", "log")}
+    top_flows.write_inputs(case, paths)
+    model_seconds = time.monotonic() - start
+
+    plusargs = dict(case.plusargs)
+    if args.dut:
+        # A stand-in top replays the model's writes, which exercises the checks end to end
+        import rzf_model
+
+        with open(case_dir / "stub_expect.txt", "w") as handle:
+            for job in case.jobs:
+                if job.expected is not None:
+                    handle.write("J\n" + "\n".join(rzf_model.expected_lines(job.expected)) + "\n")
+        plusargs["stub_expect"] = case_dir / "stub_expect.txt"
+    if case.perf:
+        plusargs.update({"ar_ready_pct": 100, "r_valid_pct": 100, "aw_ready_pct": 100, "w_ready_pct": 100,
+                         "b_valid_pct": 100})
+    command = [
+        str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{case.seed % 1000000 + 1}",
+        f"+script={paths['script']}", f"+mem_image={paths['image']}", f"+mem_dump={paths['dump']}",
+        f"+mem_trace={paths['trace']}", f"+max_cycles={case.max_cycles}",
+    ] + [f"+{key}={value}" for key, value in plusargs.items()]
+    (case_dir / "command").write_text(" ".join(command) + "\n")
+    for stale in ("dump", "trace"):
+        paths[stale].unlink(missing_ok=True)
+
+    sim_start = time.monotonic()
+    try:
+        with open(paths["log"], "w") as log:
+            proc = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                  timeout=args.timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = None
+    sim_seconds = time.monotonic() - sim_start
+
+    outcome = top_flows.check_case(case, paths, code)
+    outcome.model_seconds = model_seconds
+    outcome.sim_seconds = sim_seconds
+    return case, outcome
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="*", help="case names or shell patterns (default: the whole suite)")
+    parser.add_argument("--suite", default="ci", choices=sorted(SUITES))
+    parser.add_argument("--list", action="store_true", help="print the case names of the suite and stop")
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "toptb"))
+    parser.add_argument("--dut", action="append", default=[], help="a file that stands in for rzf_top (stub runs)")
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
+    parser.add_argument("--result", help="write PASS or FAIL with a reason to this file (make hook)")
+    args = parser.parse_args()
+
+    entries = load_cases(args.suite)
+    if args.list:
+        print(" ".join(entry["name"] for entry in entries))
+        return 0
+
+    if args.cases:
+        chosen = [entry for entry in entries if any(fnmatch.fnmatchcase(entry["name"], pattern) for pattern in args.cases)]
+        if not chosen:
+            print(f"no case matches {' '.join(args.cases)}")
+            print("0 passed, 1 failed")
+            return 1
+        entries = chosen
+
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    build_dir = pathlib.Path(args.build_dir).resolve()
+    work = build_dir / "cases"
+
+    passed = failed = 0
+    binaries = {}
+    for entry in entries:
+        config = entry.get("config", "full")
+        name = entry["name"]
+        try:
+            if config not in binaries:
+                try:
+                    binaries[config] = build(config, build_dir, args.dut, args.verilator, print)
+                except RuntimeError as error:
+                    binaries[config] = error
+            if isinstance(binaries[config], Exception):
+                raise binaries[config]
+            case, outcome = run_case(entry, binaries[config], work, args)
+        except Exception as error:  # a case that cannot run fails
+            print(f"FAIL {name}: could not run: {type(error).__name__}: {error}", flush=True)
+            failed += 1
+            if args.result:
+                pathlib.Path(args.result).write_text(f"FAIL could not run: {error}\n")
+            continue
+        line = outcome.summary_line(case)
+        print(line, flush=True)
+        for detail in outcome.details[:12]:
+            print(f"    {detail}")
+        if outcome.passed:
+            passed += 1
+        else:
+            failed += 1
+        if args.result:
+            reason = "" if outcome.passed else outcome.details[0] if outcome.details else "failed"
+            pathlib.Path(args.result).write_text(("PASS " if outcome.passed else "FAIL ") + reason + "\n")
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

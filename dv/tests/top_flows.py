@@ -1,0 +1,885 @@
+"""Host flows of the top-level cases (scripts for the testbench) and the checks after a run."""
+
+import re
+import struct
+from dataclasses import dataclass, field
+
+import rzf_fp64
+import rzf_model as rm
+import top_jobs as tj
+
+# Registers (Interface, Register map)
+ID, BUILD_CFG, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x008, 0x010, 0x014, 0x018, 0x01C
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_HEAD, RING_TAIL = 0x020, 0x024, 0x028, 0x02C, 0x030
+JOBS_DONE, LAST_STATUS, LAST_ERR_LO, LAST_ERR_HI = 0x034, 0x038, 0x03C, 0x040
+PERF_CTRL, PERF_BUSY, PERF_MACS = 0x200, 0x208, 0x240
+ID_VALUE = 0x525A4641
+
+CTRL_ENABLE, CTRL_STOP, CTRL_RESET, CTRL_RESUME = 1, 2, 4, 8
+ST_BUSY, ST_HALTED, ST_RESETTING, ST_FATAL, ST_EMPTY = 1, 2, 4, 8, 16
+IRQ_DONE, IRQ_ERROR, IRQ_HALT, IRQ_FATAL, IRQ_FAULT, IRQ_DOORBELL = 1, 2, 4, 8, 16, 32
+IRQ_ALL = 0x3F
+SLVERR = 2
+
+READ_ERROR, WRITE_ERROR = 0x02, 0x03
+RING_BASE = 0xA5_4321_0000
+DATA_BASE = 0x3_0000_0000
+DESC_BYTES = 128
+BEAT = 64
+MULTIPLIERS = 2048
+CYCLES_WORD = 6
+
+
+@dataclass
+class Case:
+    name: str
+    config: str
+    flow: str
+    seed: int
+    image: tj.Image
+    jobs: list = field(default_factory=list)
+    script: list = field(default_factory=list)
+    plusargs: dict = field(default_factory=dict)
+    max_cycles: int = 100000
+    ring_base: int = RING_BASE
+    ring_log2: int = 3
+    perf: dict = None
+    checks: list = field(default_factory=list)  # callables (case, run) -> list of problems
+    error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte)
+
+
+@dataclass
+class Outcome:
+    passed: bool = True
+    details: list = field(default_factory=list)
+    cycles: int = 0
+    ulp_share: float = None
+    worst_ratio: float = None
+    perf_text: str = ""
+    model_seconds: float = 0.0
+    sim_seconds: float = 0.0
+
+    def fail(self, text):
+        self.passed = False
+        self.details.append(text)
+
+    def summary_line(self, case):
+        parts = [f"{'PASS' if self.passed else 'FAIL'} {case.name:<24}", f"{self.cycles:>9} cycles",
+                 f"sim {self.sim_seconds:6.1f} s", f"model {self.model_seconds:5.1f} s"]
+        if self.worst_ratio is not None:
+            parts.append(f"error {self.worst_ratio:5.3f} of bound")
+        if self.ulp_share is not None:
+            parts.append(f"within 1 ulp {100 * self.ulp_share:5.1f}%")
+        if self.perf_text:
+            parts.append(self.perf_text)
+        return "  ".join(parts)
+
+
+# ----------------------------------------------------------------------------
+# Script helpers
+
+
+class Script:
+    def __init__(self):
+        self.lines = []
+
+    def add(self, text):
+        self.lines.append(text)
+
+    def write(self, addr, value, strb=None, resp=None):
+        text = f"write {addr:03x} {value:x}"
+        if strb is not None or resp is not None:
+            text += f" {strb if strb is not None else 0xF:x}"
+        if resp is not None:
+            text += f" {resp:x}"
+        self.add(text)
+
+    def read(self, addr, value=None, mask=None, resp=None):
+        text = f"read {addr:03x}"
+        if value is not None:
+            text += f" {value & 0xFFFFFFFF:x}"
+            if mask is not None or resp is not None:
+                text += f" {mask if mask is not None else 0xFFFFFFFF:x}"
+            if resp is not None:
+                text += f" {resp:x}"
+        self.add(text)
+
+    def poll(self, addr, mask, value, timeout):
+        self.add(f"poll {addr:03x} {mask:x} {value:x} {timeout:x}")
+
+    def poll_ne(self, addr, mask, value, timeout):
+        self.add(f"poll_ne {addr:03x} {mask:x} {value:x} {timeout:x}")
+
+
+def ring_setup(script, case, ctrl=CTRL_ENABLE):
+    script.read(ID, ID_VALUE)
+    script.read(BUILD_CFG, build_cfg_value(case.config))
+    script.write(RING_BASE_LO, case.ring_base & 0xFFFFFFFF)
+    script.write(RING_BASE_HI, case.ring_base >> 32)
+    script.write(RING_SIZE, case.ring_log2)
+    script.read(RING_SIZE, case.ring_log2)
+    script.write(IRQ_ENABLE, IRQ_ALL)
+    script.write(CTRL, ctrl)
+
+
+def build_cfg_value(config):
+    # K/V slots in [11:8], largest head dimension / 16 in [23:16]
+    return tj.build_cfg_bits(config) | (4 << 8) | (8 << 16)
+
+
+def slot_addr(case, index):
+    return case.ring_base + (index % (1 << case.ring_log2)) * DESC_BYTES
+
+
+def place_descriptor(case, job, index):
+    case.image.write(slot_addr(case, index), job.desc_bytes)
+
+
+def memw_descriptor(script, case, job, index):
+    addr = slot_addr(case, index)
+    for half in range(2):
+        chunk = job.desc_bytes[half * BEAT : (half + 1) * BEAT]
+        script.add(f"memw {addr + half * BEAT:010x} {tj.line_hex(chunk)}")
+
+
+def ring_index(case, position):
+    return position % (1 << (case.ring_log2 + 1))
+
+
+def expected_irq(jobs):
+    """IRQ_STATUS value and mask after a list of completed jobs."""
+    value, mask = 0, IRQ_ALL
+    errors = [job for job in jobs if job_status(job) != rm.ST_OK]
+    done_ok = any(job.spec.irq for job in jobs if job_status(job) == rm.ST_OK)
+    if errors:
+        value |= IRQ_ERROR
+    if done_ok:
+        value |= IRQ_DONE
+    elif any(job.desc.irq_on_done for job in errors):
+        mask &= ~IRQ_DONE
+    return value, mask
+
+
+def job_status(job):
+    return job.expected_error if job.expected_error is not None else job.expected.status
+
+
+def last_status_check(job):
+    """LAST_STATUS value and mask for the last completed job."""
+    if job.expected_error is not None:
+        return job.expected_error, 0xFF
+    return struct.unpack_from("<I", job.expected.completion)[0], 0xFFFFFFFF
+
+
+def closing(script, case, completed, jobs_done, irq_served=False, irq_extra=0):
+    value, mask = (0, IRQ_ALL) if irq_served else expected_irq(completed)
+    value |= irq_extra
+    script.read(IRQ_STATUS, value, mask)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    script.read(JOBS_DONE, jobs_done)
+    last_value, last_mask = last_status_check(completed[-1])
+    script.read(LAST_STATUS, last_value, last_mask)
+    script.read(LAST_ERR_LO)
+    script.read(LAST_ERR_HI)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    script.add("bus_idle")
+    script.add("finish")
+
+
+# ----------------------------------------------------------------------------
+# Case construction
+
+
+def job_cycles(job):
+    """Generous cycle budget for one job under random backpressure."""
+    spec = job.spec
+    tiles = -(-spec.len_k // 16)
+    subs = spec.heads * -(-spec.len_q // 16)
+    period = max(spec.d // 4, 16)
+    blocks = spec.kv_heads * -(-spec.len_q // (128 // spec.group))
+    return 6 * subs * tiles * period + 1500 * blocks * max(tiles, 1) // 4 + 8000
+
+
+def make_jobs(case, entry, alloc):
+    jobs = []
+    for position, values in enumerate(entry.get("jobs", [])):
+        fields = {key: value for key, value in values.items() if key not in ("role", "random")}
+        if "random" in values:
+            spec = tj.random_spec(values["random"], case.config)
+        else:
+            spec = tj.JobSpec.from_dict(fields)
+        job = tj.build_job(f"{case.name}.{position}", spec, case.image, alloc, tag=0x7A00 + position)
+        job.role = values.get("role", "exact")
+        jobs.append(job)
+    return jobs
+
+
+def make_case(entry):
+    name = entry["name"]
+    config = entry.get("config", "full")
+    case = Case(
+        name=name,
+        config=config,
+        flow=entry.get("flow", "ring"),
+        seed=entry.get("seed", tj.case_seed(name)),
+        image=tj.Image(),
+        plusargs=dict(entry.get("plusargs", {})),
+        ring_log2=entry.get("ring_log2", 3),
+    )
+    alloc = tj.Allocator(DATA_BASE + (tj.case_seed(name) % 64) * 0x100_0000)
+    case.jobs = make_jobs(case, entry, alloc)
+    FLOWS[case.flow](case, entry)
+    case.max_cycles = entry.get("max_cycles", case.max_cycles)
+    return case
+
+
+def expect_jobs(case, jobs_with_index):
+    for job, index in jobs_with_index:
+        tj.expect(job, case.image, tj.build_cfg_bits(case.config), index)
+        if job.expected.check_failures:
+            raise RuntimeError(f"model checksum comparison failed for {job.name}: {job.expected.check_failures[:3]}")
+
+
+def budget(case, jobs):
+    case.max_cycles = 20000 + sum(job_cycles(job) for job in jobs)
+    return case.max_cycles
+
+
+def flow_ring(case, entry):
+    """Post every job with one doorbell and wait for the head to reach the tail."""
+    jobs = case.jobs
+    if len(jobs) > 1 << case.ring_log2:
+        raise ValueError("more jobs than ring slots")
+    for position, job in enumerate(jobs):
+        place_descriptor(case, job, position)
+    expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    timeout = budget(case, jobs)
+
+    script = Script()
+    ring_setup(script, case)
+    script.add(f"doorbell {len(jobs):x}")
+    only = jobs[0]
+    served = len(jobs) == 1 and only.spec.irq and job_status(only) == rm.ST_OK
+    if served:
+        value, mask = expected_irq(jobs)
+        script.add(f"irq {timeout:x} {value:x} {mask:x}")
+        script.read(RING_HEAD, 1)
+    else:
+        script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
+    closing(script, case, jobs, len(jobs), served)
+    case.script = script.lines
+
+
+def flow_stream(case, entry):
+    """A two-slot ring: each job is posted as soon as its slot is free, so the ring wraps."""
+    case.ring_log2 = 1
+    slots = 1 << case.ring_log2
+    jobs = case.jobs
+    expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    timeout = budget(case, jobs)
+
+    script = Script()
+    ring_setup(script, case)
+    for position, job in enumerate(jobs[:slots]):
+        place_descriptor(case, job, position)
+    script.add(f"doorbell {min(slots, len(jobs)):x}")
+    for position in range(slots, len(jobs)):
+        # Slot free once the head has left position - slots
+        script.poll_ne(RING_HEAD, 0x1FFF, ring_index(case, position - slots), timeout)
+        memw_descriptor(script, case, jobs[position], position)
+        script.add(f"doorbell {ring_index(case, position + 1):x}")
+    script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
+    closing(script, case, jobs, len(jobs))
+    case.script = script.lines
+
+
+def flow_stop_on_error(case, entry):
+    """The queue halts after the failing job and resumes on RESUME."""
+    jobs = case.jobs
+    failing = next(position for position, job in enumerate(jobs) if job.role == "desc_error")
+    for position, job in enumerate(jobs):
+        place_descriptor(case, job, position)
+    expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    if job_status(jobs[failing]) == rm.ST_OK:
+        raise ValueError("the failing job of a stop-on-error case is accepted by the model")
+    timeout = budget(case, jobs)
+
+    script = Script()
+    ring_setup(script, case, CTRL_ENABLE | CTRL_STOP)
+    script.add(f"doorbell {len(jobs):x}")
+    script.poll(STATUS, ST_HALTED, ST_HALTED, timeout)
+    script.read(RING_HEAD, failing + 1)
+    value, mask = expected_irq(jobs[: failing + 1])
+    script.read(IRQ_STATUS, value | IRQ_HALT, mask)
+    script.add("wait 3000")
+    script.read(RING_HEAD, failing + 1)
+    script.read(STATUS, ST_HALTED, ST_HALTED)
+    script.add("mark resume")
+    script.write(CTRL, CTRL_ENABLE | CTRL_STOP | CTRL_RESUME)
+    script.read(CTRL, CTRL_ENABLE | CTRL_STOP, 0xF)
+    script.poll(RING_HEAD, 0x1FFF, len(jobs), timeout)
+    script.read(STATUS, 0, ST_HALTED)
+    closing(script, case, jobs, len(jobs), irq_extra=IRQ_HALT)
+    case.script = script.lines
+    case.checks.append(lambda case, run: check_after_mark(case, run, "resume", jobs[failing + 1 :]))
+
+
+def flow_bus_error(case, entry):
+    """The first job meets SLVERR on a chosen range; the next job must run normally."""
+    jobs = case.jobs
+    side = entry["error"]["side"]
+    victim = jobs[0]
+    victim.expected_error = READ_ERROR if side == "R" else WRITE_ERROR
+    for position, job in enumerate(jobs):
+        place_descriptor(case, job, position)
+    expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    desc = victim.desc
+    if side == "R":
+        row = entry["error"].get("key", 16)
+        lo = desc.k_base + row * desc.k_row_stride
+        hi = lo + desc.d * 2 - 1
+    else:
+        row = entry["error"].get("row", 3)
+        lo = desc.o_base + row * desc.o_row_stride
+        hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
+    case.error_ranges = [(side, lo, hi)]
+    timeout = budget(case, jobs)
+
+    script = Script()
+    ring_setup(script, case)
+    script.add(f"doorbell {len(jobs):x}")
+    script.poll(RING_HEAD, 0x1FFF, len(jobs), timeout)
+    closing(script, case, jobs, len(jobs))
+    case.script = script.lines
+    case.checks.append(check_last_error_address)
+
+
+def flow_reset(case, entry):
+    """rst_n or engine reset, idle or in the middle of a job, then a clean job."""
+    kind = entry["reset"]  # rst_idle, rst_mid, engine_idle, engine_mid
+    first, second = case.jobs
+    mid = kind.endswith("_mid")
+    engine = kind.startswith("engine")
+    first.role = "abandoned" if mid else "exact"
+    second_base = case.ring_base + 0x10000 if not engine else case.ring_base
+    place_descriptor(case, first, 0)
+    # Either reset clears the ring pointers, so the second job is at index 0 again
+    expect_jobs(case, [(first, 0), (second, 0)])
+    timeout = budget(case, [first, second])
+
+    script = Script()
+    ring_setup(script, case)
+    script.add("doorbell 1")
+    if mid:
+        script.add(f"wait_ar {entry.get('reads_before', 6):x} {timeout:x}")
+    else:
+        script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+        script.read(JOBS_DONE, 1)
+
+    if not engine:
+        script.add(f"reset {entry.get('reset_cycles', 5):x}")
+        # Served once the synchronized reset is released
+        script.read(ID, ID_VALUE)
+        for addr, value in ((CTRL, 0), (STATUS, ST_EMPTY), (IRQ_STATUS, 0), (IRQ_ENABLE, 0), (RING_BASE_LO, 0),
+                            (RING_BASE_HI, 0), (RING_SIZE, 1), (RING_HEAD, 0), (RING_TAIL, 0), (JOBS_DONE, 0),
+                            (LAST_STATUS, 0)):
+            script.read(addr, value)
+        case.ring_base = second_base
+        place_descriptor(case, second, 0)
+        ring_setup(script, case)
+    else:
+        script.write(CTRL, CTRL_ENABLE | CTRL_RESET)
+        if mid:
+            script.read(STATUS, ST_RESETTING, ST_RESETTING)
+            # A doorbell during the reset is overwritten by the clear; other registers are served
+            script.add("doorbell 2")
+            script.write(IRQ_ENABLE, 0x2F)
+            script.read(IRQ_ENABLE, 0x2F)
+        script.poll(STATUS, ST_RESETTING, 0, timeout)
+        script.add("bus_idle")
+        for addr, value, mask in ((CTRL, CTRL_ENABLE, 0xF), (RING_HEAD, 0, None), (RING_TAIL, 0, None),
+                                  (RING_SIZE, case.ring_log2, None), (RING_BASE_LO, case.ring_base & 0xFFFFFFFF, None),
+                                  (RING_BASE_HI, case.ring_base >> 32, None), (STATUS, ST_EMPTY, 0x1F),
+                                  (IRQ_ENABLE, 0x2F if mid else IRQ_ALL, None), (JOBS_DONE, 0, None),
+                                  (LAST_STATUS, 0, None)):
+            script.read(addr, value, mask)
+        script.write(IRQ_ENABLE, IRQ_ALL)
+        memw_descriptor(script, case, second, 0)
+
+    script.add("doorbell 1")
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    completed = [second] if mid or not engine else [first, second]
+    value, mask = expected_irq(completed)
+    script.read(IRQ_STATUS, value, mask)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    last_value, last_mask = last_status_check(second)
+    script.read(LAST_STATUS, last_value, last_mask)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+    if not engine:
+        case.ring_base = RING_BASE
+
+
+def flow_regs_reset(case, entry):
+    """Reset values of every register, and SLVERR on unmapped offsets."""
+    safety = tj.CONFIGS[case.config]["safety"]
+    script = Script()
+    values = {
+        ID: ID_VALUE, 0x004: 0x00010000, BUILD_CFG: build_cfg_value(case.config), CTRL: 0, STATUS: ST_EMPTY,
+        IRQ_STATUS: 0, IRQ_ENABLE: 0, RING_BASE_LO: 0, RING_BASE_HI: 0, RING_SIZE: 1, RING_HEAD: 0,
+        RING_TAIL: 0, JOBS_DONE: 0, LAST_STATUS: 0, LAST_ERR_LO: 0, LAST_ERR_HI: 0,
+        0x100: 0, 0x104: 0, 0x108: 0, 0x10C: 0, 0x110: 0, 0x114: 0,
+        0x118: 0x100 if safety else 0, 0x11C: 0x100 if safety else 0, 0x120: 0x400 if safety else 0,
+        0x124: 0, 0x128: 0, 0x12C: 0, 0x130: 0, PERF_CTRL: 0,
+    }
+    for offset in range(0x208, 0x248, 4):
+        values[offset] = 0
+    for addr, value in values.items():
+        script.read(addr, value)
+    for addr in (0x00C, 0x044, 0x0FC, 0x134, 0x204, 0x248, 0xFFC):
+        script.read(addr, 0, None, SLVERR)
+    script.add("irq_level 0")
+    script.add("finish")
+    case.script = script.lines
+    case.max_cycles = 20000
+
+
+def flow_regs_access(case, entry):
+    """Byte strobes, read-only and unmapped writes, field masks, ring size rules, doorbell overflow."""
+    script = Script()
+    script.write(RING_BASE_LO, 0x12345680)
+    script.read(RING_BASE_LO, 0x12345680)
+    script.write(RING_BASE_LO, 0xAABBCCDD, 0x4)
+    script.read(RING_BASE_LO, 0x12BB5680)
+    script.write(RING_BASE_LO, 0xFFFFFFFF)
+    script.read(RING_BASE_LO, 0xFFFFFF80)
+    script.write(RING_BASE_HI, 0xFFFFFFFF)
+    script.read(RING_BASE_HI, 0xFF)
+    script.write(RING_SIZE, 0)
+    script.read(RING_SIZE, 1)
+    script.write(RING_SIZE, 13)
+    script.read(RING_SIZE, 12)
+    script.write(RING_SIZE, 5)
+    script.read(RING_SIZE, 5)
+    script.write(IRQ_ENABLE, 0xFFFFFFFF)
+    script.read(IRQ_ENABLE, IRQ_ALL)
+    script.write(IRQ_ENABLE, 0, 0x1)
+    script.read(IRQ_ENABLE, 0)
+    # Read-only and unmapped writes
+    script.write(ID, 0, None, 0)
+    script.read(ID, ID_VALUE)
+    script.write(RING_HEAD, 7, None, 0)
+    script.read(RING_HEAD, 0)
+    script.write(0x044, 0x1, None, SLVERR)
+    script.write(0x204, 0x1, None, SLVERR)
+    script.write(PERF_CTRL, 1)
+    script.read(PERF_CTRL, 0)
+    # Ring pointers with the queue disabled: a legal tail, then one that overfills
+    script.write(RING_SIZE, 1)
+    script.write(RING_TAIL, 2)
+    script.read(RING_TAIL, 2)
+    script.read(STATUS, 0, 0x1F)
+    script.write(IRQ_ENABLE, IRQ_DOORBELL)
+    script.write(RING_TAIL, 3)
+    script.read(RING_TAIL, 2)
+    script.add(f"irq 100 {IRQ_DOORBELL:x} {IRQ_ALL:x}")
+    script.add("irq_level 0")
+    # Ring writes ignored while enabled; RING_SIZE clears the pointers
+    script.write(RING_SIZE, 1)
+    script.read(RING_TAIL, 0)
+    script.read(RING_HEAD, 0)
+    script.write(CTRL, CTRL_ENABLE | CTRL_STOP)
+    script.read(CTRL, CTRL_ENABLE | CTRL_STOP)
+    script.write(RING_SIZE, 4)
+    script.read(RING_SIZE, 1)
+    script.write(RING_BASE_LO, 0x1000)
+    script.read(RING_BASE_LO, 0xFFFFFF80)
+    script.write(CTRL, 0)
+    script.read(CTRL, 0)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    if tj.CONFIGS[case.config]["safety"]:
+        script.write(0x118, 0x20)
+        script.read(0x118, 0x20)
+        script.write(0x11C, 0x1234)
+        script.read(0x11C, 0x1234)
+    script.add("finish")
+    case.script = script.lines
+    case.max_cycles = 20000
+
+
+def flow_perf(case, entry):
+    """One large job with an ideal memory; throughput from the counters and from the cycle count."""
+    jobs = case.jobs
+    place_descriptor(case, jobs[0], 0)
+    expect_jobs(case, [(jobs[0], 0)])
+    timeout = budget(case, jobs)
+    case.perf = {"target": entry["target"], "kind": entry.get("kind", "ci")}
+    case.plusargs.setdefault("rd_latency", 200)
+
+    script = Script()
+    ring_setup(script, case, 0)
+    script.write(PERF_CTRL, 1)
+    script.write(CTRL, CTRL_ENABLE)
+    script.add(f"doorbell 1")
+    value, mask = expected_irq(jobs)
+    script.add(f"irq {timeout:x} {value:x} {mask:x}")
+    script.write(CTRL, 0)
+    script.add("perf")
+    script.read(RING_HEAD, 1)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+
+
+FLOWS = {
+    "ring": flow_ring,
+    "stream": flow_stream,
+    "stop_on_error": flow_stop_on_error,
+    "bus_error": flow_bus_error,
+    "reset": flow_reset,
+    "regs_reset": flow_regs_reset,
+    "regs_access": flow_regs_access,
+    "perf": flow_perf,
+}
+
+
+def write_inputs(case, paths):
+    with open(paths["script"], "w") as handle:
+        handle.write(f"# {case.name}\n")
+        handle.write("\n".join(case.script) + "\n")
+    with open(paths["image"], "w") as handle:
+        for side, lo, hi in case.error_ranges:
+            handle.write(f"E {side} {lo:010x} {hi:010x}\n")
+        for addr, data in case.image.lines():
+            handle.write(f"M {addr:010x} {tj.line_hex(data)}\n")
+
+
+# ----------------------------------------------------------------------------
+# Results of a run
+
+
+@dataclass
+class Run:
+    code: int = None
+    result: str = None
+    lines: list = field(default_factory=list)
+    errors: list = field(default_factory=list)
+    reads: list = field(default_factory=list)  # (addr, data, resp, cycle)
+    marks: dict = field(default_factory=dict)
+    doorbells: list = field(default_factory=list)
+    perf: dict = field(default_factory=dict)
+    cycles: int = 0
+    beats: list = field(default_factory=list)  # (cycle, addr, strb, data, err)
+    ar: list = field(default_factory=list)  # (cycle, id, addr, beats, err)
+    aw: list = field(default_factory=list)
+    b: list = field(default_factory=list)  # (cycle, id, addr, resp)
+    image: dict = field(default_factory=dict)  # final value of every written byte
+    written_at: dict = field(default_factory=dict)  # line address -> cycles of writes
+
+
+def parse_run(paths, code):
+    run = Run(code=code)
+    if paths["log"].is_file():
+        run.lines = paths["log"].read_text(errors="replace").splitlines()
+    for line in run.lines:
+        if line.startswith("TB ERROR") or line.startswith("%Error") or line.startswith("%Fatal"):
+            run.errors.append(line)
+        elif line.startswith("TB RESULT"):
+            run.result = line
+            match = re.search(r"cycles=(\d+)", line)
+            run.cycles = int(match.group(1)) if match else 0
+        elif line.startswith("TB READ"):
+            _, _, addr, data, resp, cycle = line.split()
+            run.reads.append((int(addr, 16), int(data, 16), int(resp), int(cycle.split("=")[1])))
+        elif line.startswith("TB MARK"):
+            _, _, name, cycle = line.split()
+            run.marks[name] = int(cycle.split("=")[1])
+        elif line.startswith("TB DOORBELL"):
+            _, _, _, cycle = line.split()
+            run.doorbells.append(int(cycle.split("=")[1]))
+        elif line.startswith("TB PERF"):
+            _, _, addr, value, _ = line.split()
+            run.perf[int(addr, 16)] = int(value)
+
+    if paths["dump"].is_file():
+        for line in paths["dump"].read_text().splitlines():
+            fields = line.split()
+            if len(fields) != 6 or fields[0] != "W":
+                raise ValueError(f"unparsed dump line: {line}")
+            cycle, addr, strb, err = int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[5])
+            data = int(fields[4], 16).to_bytes(BEAT, "little")
+            run.beats.append((cycle, addr, strb, data, err))
+            if err:
+                continue
+            run.written_at.setdefault(addr, []).append(cycle)
+            for byte in range(BEAT):
+                if strb >> byte & 1:
+                    run.image[addr + byte] = data[byte]
+
+    if paths["trace"].is_file():
+        for line in paths["trace"].read_text().splitlines():
+            fields = line.split()
+            if fields[0] in ("AR", "AW"):
+                entry = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]), int(fields[5]))
+                (run.ar if fields[0] == "AR" else run.aw).append(entry)
+            elif fields[0] == "B":
+                run.b.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4])))
+            elif fields[0] == "RE":
+                pass
+            else:
+                raise ValueError(f"unparsed trace line: {line}")
+    return run
+
+
+def describe_byte(job, addr):
+    """Where an output byte sits: head, row, element."""
+    desc = job.desc
+    width = 4 if desc.out_fp32 else 2
+    for head in range(desc.kv_heads * desc.group):
+        base = desc.o_base + head * desc.o_head_stride
+        offset = addr - base
+        if offset < 0:
+            continue
+        row, within = divmod(offset, desc.o_row_stride)
+        if row < desc.len_q and within < desc.d * width:
+            return f"O head {head} row {row} element {within // width}"
+    if desc.lse:
+        for head in range(desc.kv_heads * desc.group):
+            offset = addr - (desc.lse_base + head * desc.lse_head_stride)
+            if 0 <= offset < 4 * desc.len_q:
+                return f"LSE head {head} row {offset // 4}"
+    return "?"
+
+
+def check_exact(job, run, outcome):
+    values, conflicts = rm.write_image(job.expected.writes)
+    missing, wrong = [], []
+    for addr, value in values.items():
+        if addr in conflicts:
+            continue
+        got = run.image.get(addr)
+        if got is None:
+            missing.append(addr)
+        elif got != value:
+            wrong.append((addr, got, value))
+    if missing:
+        outcome.fail(f"{job.name}: {len(missing)} output bytes never written, first at {missing[0]:010x} "
+                     f"({describe_byte(job, missing[0])})")
+    if wrong:
+        addr, got, value = wrong[0]
+        outcome.fail(f"{job.name}: {len(wrong)} output bytes differ from the model, first at {addr:010x} "
+                     f"({describe_byte(job, addr)}): {got:02x}, expected {value:02x}")
+    check_record(job, run, outcome, exact=True)
+
+
+def read_record(job, run):
+    addr = job.expected.completion_addr
+    record = [run.image.get(addr + byte) for byte in range(BEAT)]
+    if any(byte is None for byte in record):
+        return None
+    return struct.unpack("<16I", bytes(record))
+
+
+def check_record(job, run, outcome, exact):
+    record = read_record(job, run)
+    if record is None:
+        outcome.fail(f"{job.name}: no completion record at {job.expected.completion_addr:010x}")
+        return
+    want = struct.unpack("<16I", job.expected.completion)
+    names = ["STATUS", "TAG", "INDEX", "MASKED_COUNT", "ERR_ADDR_LO", "ERR_ADDR_HI", "CYCLES", "RECOVERIES"]
+    if exact:
+        for word in range(16):
+            if word == CYCLES_WORD:
+                continue
+            if record[word] != want[word]:
+                name = names[word] if word < len(names) else f"word {word}"
+                outcome.fail(f"{job.name}: completion {name} {record[word]:08x}, expected {want[word]:08x}")
+    else:
+        if record[0] & 0xFF != job.expected_error:
+            outcome.fail(f"{job.name}: completion status {record[0] & 0xFF:02x}, expected {job.expected_error:02x}")
+        for word in (1, 2):
+            if record[word] != want[word]:
+                outcome.fail(f"{job.name}: completion {names[word]} {record[word]:08x}, expected {want[word]:08x}")
+        if record[7] != 0 or any(record[8:]):
+            outcome.fail(f"{job.name}: RECOVERIES or reserved words of the completion record are non-zero")
+    if record[CYCLES_WORD] == 0:
+        outcome.fail(f"{job.name}: completion CYCLES is 0")
+    elif record[CYCLES_WORD] > run.cycles:
+        outcome.fail(f"{job.name}: completion CYCLES {record[CYCLES_WORD]} exceeds the simulated {run.cycles}")
+
+
+def check_bus_error(job, run, outcome):
+    check_record(job, run, outcome, exact=False)
+    record = read_record(job, run)
+    if record is None:
+        return
+    err_addr = record[4] | (record[5] & 0xFF) << 32
+    source = run.ar if job.expected_error == READ_ERROR else run.aw
+    failing = {addr for _, _, addr, _, err in source if err}
+    if not failing:
+        outcome.fail(f"{job.name}: no burst met the error range, so the case tested nothing")
+    elif err_addr not in failing:
+        outcome.fail(f"{job.name}: ERR_ADDR {err_addr:010x} is not the address of a failing burst "
+                     f"({', '.join(f'{addr:010x}' for addr in sorted(failing)[:4])})")
+
+
+def check_abandoned(job, run, outcome):
+    addr = job.expected.completion_addr
+    if any(addr + byte in run.image for byte in range(BEAT)):
+        outcome.fail(f"{job.name}: an abandoned job wrote its completion record")
+
+
+def check_writes(case, run, outcome):
+    possible = set()
+    for job in case.jobs:
+        if job.possible:
+            possible |= job.possible
+    stray = sorted(addr for addr in run.image if addr not in possible)
+    if stray:
+        outcome.fail(f"{len(stray)} bytes written outside every output, first at {stray[0]:010x}")
+
+
+def check_reads(case, run, outcome):
+    allowed = set()
+    for job in case.jobs:
+        allowed |= job.read_lines or set()
+    ring_bytes = max(1 << case.ring_log2, 2) * DESC_BYTES
+    rings = {RING_BASE, RING_BASE + 0x10000}
+    outside = []
+    for cycle, _, addr, beats, _ in run.ar:
+        first = addr - addr % BEAT
+        for beat in range(beats):
+            line = first + beat * BEAT
+            if line in allowed:
+                continue
+            if any(base <= line < base + ring_bytes for base in rings):
+                continue
+            outside.append((cycle, line))
+    if outside:
+        cycle, line = outside[0]
+        outcome.fail(f"{len(outside)} beats read outside the job inputs and the ring, first {line:010x} "
+                     f"at cycle {cycle}")
+
+
+def check_accuracy(case, job, run, outcome):
+    """The FP64 bound for every job with finite results; the share within one ulp for Gaussian data."""
+    spec = job.spec
+    if job_status(job) != rm.ST_OK or job.expected.nan or job.expected.overflow:
+        return
+    if any(isinstance(poke[4], str) for poke in spec.pokes):
+        return
+    values, _ = rm.write_image(job.expected.writes)
+    writes = []
+    for addr in sorted(values):
+        if addr in run.image:
+            if writes and writes[-1][0] + len(writes[-1][1]) == addr:
+                writes[-1][1].append(run.image[addr])
+            else:
+                writes.append((addr, bytearray([run.image[addr]])))
+    measured = rm.JobResult(rm.ST_OK, [(addr, bytes(data)) for addr, data in writes], 0, b"")
+    accuracy = rzf_fp64.job_accuracy(job.desc_bytes, case.image.memory, measured)
+    if accuracy["worst_ratio"] > 1.0:
+        outcome.fail(f"{job.name}: {accuracy['outside']} outputs outside 2^-8 of the weighted mean |V| "
+                     f"(worst {accuracy['worst_ratio']:.2f} of the bound)")
+    outcome.worst_ratio = max(outcome.worst_ratio or 0.0, accuracy["worst_ratio"])
+    if spec.data == "gauss" and not spec.pokes:
+        share = accuracy["within_ulp"]
+        outcome.ulp_share = share if outcome.ulp_share is None else min(outcome.ulp_share, share)
+
+
+def check_last_error_address(case, run):
+    victim = case.jobs[0]
+    record = read_record(victim, run)
+    reads = {addr: data for addr, data, _, _ in run.reads}
+    if record is None or LAST_ERR_LO not in reads:
+        return []
+    want = (record[4], record[5] & 0xFF)
+    got = (reads[LAST_ERR_LO], reads[LAST_ERR_HI])
+    if got != want:
+        return [f"LAST_ERR_ADDR {got[1]:02x}{got[0]:08x}, expected {want[1]:02x}{want[0]:08x} from the record"]
+    return []
+
+
+def check_after_mark(case, run, mark, jobs):
+    if mark not in run.marks:
+        return [f"mark '{mark}' missing from the log"]
+    problems = []
+    for job in jobs:
+        cycles = run.written_at.get(job.expected.completion_addr, [])
+        if any(cycle < run.marks[mark] for cycle in cycles):
+            problems.append(f"{job.name} completed while the queue was halted")
+    return problems
+
+
+def check_perf(case, run, outcome):
+    job = case.jobs[0]
+    desc = job.desc
+    busy = run.perf.get(PERF_BUSY)
+    macs = run.perf.get(PERF_MACS)
+    if busy is None or macs is None:
+        outcome.fail("performance counters missing from the log")
+        return
+    completions = [cycle for cycle, _, addr, _ in run.b if addr == job.expected.completion_addr]
+    if not run.doorbells or not completions:
+        outcome.fail("doorbell or completion missing, so the cycle count cannot be measured")
+        return
+    span = completions[0] - run.doorbells[-1]
+    useful = 2 * desc.kv_heads * desc.group * desc.len_q * desc.len_k * desc.d
+    counter_share = macs * 1024 / (MULTIPLIERS * busy) if busy else 0.0
+    cycle_share = useful / (MULTIPLIERS * span) if span > 0 else 0.0
+    target = case.perf["target"]
+    outcome.perf_text = (f"{case.perf['kind']}: counters {100 * counter_share:.1f}%, cycles {100 * cycle_share:.1f}% "
+                         f"(target {100 * target:.0f}%, {span} cycles, busy {busy})")
+    if counter_share < target:
+        outcome.fail(f"throughput from PERF_MACS/PERF_BUSY {100 * counter_share:.1f}% is below {100 * target:.0f}%")
+    if cycle_share < target:
+        outcome.fail(f"throughput from doorbell to completion {100 * cycle_share:.1f}% is below {100 * target:.0f}%")
+
+
+def check_case(case, paths, code):
+    outcome = Outcome()
+    try:
+        run = parse_run(paths, code)
+    except (ValueError, IndexError) as error:
+        outcome.fail(f"could not parse the run: {error}")
+        return outcome
+    outcome.cycles = run.cycles
+    if code is None:
+        outcome.fail(f"simulation timed out, see {paths['log']}")
+    elif code != 0:
+        outcome.fail(f"simulation exited {code}, see {paths['log']}")
+    if run.result is None:
+        outcome.fail(f"no TB RESULT line, see {paths['log']}")
+    elif "PASS" not in run.result:
+        outcome.fail(run.result)
+    for line in run.errors[:6]:
+        outcome.details.append(line)
+        outcome.passed = False
+
+    for job in case.jobs:
+        if job.expected is None:
+            continue
+        role = job.role
+        if job.expected_error is not None:
+            check_bus_error(job, run, outcome)
+        elif role == "abandoned":
+            check_abandoned(job, run, outcome)
+        else:
+            check_exact(job, run, outcome)
+            check_accuracy(case, job, run, outcome)
+    if case.jobs:
+        check_writes(case, run, outcome)
+        check_reads(case, run, outcome)
+    elif run.image:
+        outcome.fail(f"{len(run.image)} bytes written by a case without jobs")
+    for check in case.checks:
+        for problem in check(case, run):
+            outcome.fail(problem)
+    if case.perf:
+        check_perf(case, run, outcome)
+    return outcome
