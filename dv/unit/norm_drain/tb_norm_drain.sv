@@ -14,6 +14,7 @@ module tb_norm_drain;
   localparam int RS_LAT = 2;
   localparam int RD_LAT = 3;
   localparam int TIMEOUT = 100000;
+  localparam longint WATCHDOG_CYCLES = 36000;
 
   logic clk;
   logic rst_n;
@@ -450,6 +451,14 @@ module tb_norm_drain;
              lse, drains, beats_seen, cycles, gaps);
   endtask
 
+  // Cycle watchdog, +watchdog_cycles=N overrides
+  longint watchdog_cycles = WATCHDOG_CYCLES;
+  initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles)
+      $fatal(1, "FAIL norm_drain: watchdog, no finish after %0d cycles", watchdog_cycles);
+  end
+
   initial begin
     string dir;
     int dims[7];
@@ -482,7 +491,7 @@ module tb_norm_drain;
     end
     run_job(64, 0, 1, 5, 5, 2, 50, 30, 50);
 
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");
     $finish;

@@ -190,6 +190,15 @@ module tb_rdma_fill;
   longint cycle = 0;
   always @(posedge clk) cycle++;
 
+  // Cycle watchdog, +watchdog_cycles=N overrides
+  localparam longint WatchdogCycles = 190000;
+  longint watchdog_cycles = WatchdogCycles;
+  initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles)
+      $fatal(1, "FAIL rdma_fill: watchdog, no finish after %0d cycles", watchdog_cycles);
+  end
+
   task automatic fail(string what);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
@@ -854,6 +863,7 @@ module tb_rdma_fill;
       fail($sformatf("%0d beats read where the engine must not read", slave_errors));
     $display("%0d fills, %0d stale completions, %0d scratchpad words written", fills_done,
              stale_dones, words_written);
+    $display("finished after %0d cycles", cycle);
     if (errors == 0 && checks > 0) $display("PASS rdma_fill: %0d checks", checks);
     else $display("FAIL rdma_fill: %0d of %0d checks failed", errors, checks);
     $finish;

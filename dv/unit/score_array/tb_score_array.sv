@@ -11,6 +11,7 @@ module tb_score_array;
   localparam int PhaseStress = 2;
   localparam int ResetSlice = 4;  // the reset lands while this slice feeds
   localparam int StallLimit = 4000;
+  localparam int WatchdogCycles = 20000;
 
   logic clk = 0;
   always #1 clk = ~clk;
@@ -171,6 +172,14 @@ module tb_score_array;
 
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog, +watchdog_cycles=N overrides
+  int watchdog_cycles = WatchdogCycles;
+  initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles)
+      $fatal(1, "FAIL tb_score_array: watchdog, no finish after %0d cycles", watchdog_cycles);
+  end
 
   int pending[$];  // slices accepted and not yet fully drained
   int row_next;
@@ -428,7 +437,8 @@ module tb_score_array;
       end
     end
 
-    $display("checked %0d slices, %0d rows, %0d errors", slices_checked, rows_checked, errors);
+    $display("checked %0d slices, %0d rows, %0d errors in %0d cycles", slices_checked,
+             rows_checked, errors, cycle);
     if (errors == 0 && slices_checked > 0) $display("PASS tb_score_array");
     else $display("FAIL tb_score_array");
     $finish;
