@@ -107,7 +107,12 @@ tile or block boundaries once the pipeline is full.
 Slice ``(t, s)`` depends on ``(t-1, s)`` through the row state and ``O`` of
 sub-block ``s``. With eight active sub-blocks that dependency lies eight
 slices back and never stalls; with fewer, the sequencer interlocks on a
-per-sub-block scoreboard.
+per-sub-block scoreboard. A slice waits until the previous slice of its
+sub-block, in this block or the one before, has committed. That covers both
+read-after-write distances: the softmax needs one cycle between the last
+row-state write of ``(t, s)`` and the first read of ``(t+1, s)``, because the
+register file returns the old word to a read in the cycle of a write, and
+the output array needs every ``O`` write of ``(t, s)`` done.
 
 Unit interfaces
 ---------------
@@ -162,7 +167,9 @@ and pulses ``cpl_done`` (with ``cpl_err``) on its own response.
 Error reports to the job queue: ``rd_err`` and ``wr_err`` pulses with a
 40-bit address from the DMAs; ``spad_uncorrectable`` from the scratchpad;
 ``cmt_timeout`` from the commit controller; ``nrm_nan``, ``nrm_overflow``
-and ``nrm_masked`` (count increment, 5 bits) from the normalizer.
+and ``nrm_masked`` (count increment, 5 bits) from the normalizer, which
+pulses them once per drain, one cycle after the drain's last beat enters its
+output buffer. A BF16 output that rounds to infinity counts as overflow.
 
 Fills
 ~~~~~
@@ -329,8 +336,7 @@ the rows as fully masked without reading the bank). ``nw`` (normalizer to
 write DMA, handshake) carries output beats: ``nw_kind`` (0 output row, 1
 log-sum-exp group), ``nw_head``, ``nw_row`` (position), ``nw_beat`` (3 bits,
 64-byte beat of the row), ``nw_last`` (last beat of the row or group),
-``nw_eod`` (last beat of the drain), ``nw_rows`` (log-sum-exp: valid rows
-from ``nw_row``) and ``nw_data`` (512 bits, row bytes ``64b`` to
+``nw_eod`` (last beat of the drain), ``nw_rows`` (the drain's ``drn_rows``, on every beat) and ``nw_data`` (512 bits, row bytes ``64b`` to
 ``64b + 63``, or 16 FP32 log-sum-exp values). The write DMA turns rows into
 bursts at the addresses of the Interface chapter and pulses ``wr_drain_done``
 when the last write of a drain has its response; responses arrive in order,

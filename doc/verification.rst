@@ -321,6 +321,54 @@ Both must reach the target.
      - 75%
      - pass (counters 83.2%, cycles 81.3%)
 
+Planned cases for the safety layer
+----------------------------------
+
+These cases wait for the lockstep pairs, the checksum columns and the fault
+manager. Each comes from the design review and is to run as an injection on
+a fault-free job, which must then finish bit-exact with the fault counted as
+recovered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - injection and expected outcome
+   * - misdirected row-state write
+     - flip the main copy's row-state write index from sub-block 5 to 1
+       while slice ``(t, 5)`` is in the softmax and ``(t, 1)`` has committed;
+       the write is refused or lands in a working copy, and the job recovers
+   * - misdirected O write
+     - the same for an O bank write address; the job recovers instead of
+       going fatal after three failures
+   * - Q address flip
+     - flip a bit of the scratchpad's Q read address for one cycle during a
+       score slice; the address-qualified check bits report an
+       uncorrectable word and the rows are refetched
+   * - Q fill row flip and misplaced bias block
+     - flip the row index of a read-DMA tracker during a Q fill, and the
+       destination of a bias block; both are caught at the point of use
+   * - checksum failure during a drain
+     - fail a score check in block ``b+1`` while block ``b`` drains at
+       ``d = 128`` with a 64-beat write burst half sent; the burst completes,
+       the drain is not restarted by the compute rollback, and every row
+       lands at its own address
+   * - DMA mismatch with a fill half requested
+     - mismatch the read-DMA pair during a K/V fill; the fill is abandoned
+       with a new epoch, issued again, and the job finishes without the
+       watchdog
+   * - long sequence, late accumulator flip
+     - 16,384 keys at ``d = 128``; flip an output accumulator bit late in
+       the job so that one output moves by ``2^-7`` of the row's mean
+       ``|V|``; the output check fails and the slice re-runs
+   * - non-finite inputs
+     - E4M3 and BF16 NaN, infinite inputs, and ``V = 2^-110`` with a key 21
+       binades up; zero false alarms
+   * - FP8 converter flip
+     - flip the data converter's output register on an E4M3 job; the
+       duplicated checksum branch catches it
+
 What the testbench does not check
 ---------------------------------
 
