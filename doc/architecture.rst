@@ -358,7 +358,8 @@ Safety layer
 ------------
 
 The safety layer is a build option (``RZF_HAS_SAFETY``). This section states
-its rules; which of them the RTL implements today is listed in the README.
+its rules and the interfaces between its parts. Which parts the RTL has today
+is listed in the README.
 
 Delayed lockstep
    The sequencer with its commit controller, the DMA address generators, the
@@ -388,18 +389,182 @@ Address-qualified check bits
    parity from the sequencer's compared request to the scratchpad write.
 
 Rollback scope
-   A checksum failure, a deadline miss or a mismatch in the sequencer pair
-   squashes the uncommitted slices and reloads the sequencer pair from the
-   commit record, the protected descriptor copy and recomputed constants.
-   The DMA address generators and the normalizer are reloaded only on a
-   mismatch of their own pair. Then every incomplete fill is abandoned (its
-   epoch moves on) and issued again, and a drain restarts the sub-block from
-   its first row. Because the write DMA issues ``AW`` only once the whole
-   burst's data is buffered, a burst is never left half written, and a
-   restarted drain writes the same bytes to the same addresses again.
+   A checksum failure, a deadline miss or a mismatch in the sequencer or
+   softmax pair squashes the uncommitted slices and re-runs them. The DMA
+   address generators and the normalizer are reloaded only on a mismatch of
+   their own pair. Then every incomplete fill is abandoned (its epoch moves
+   on) and issued again, and a drain restarts the sub-block from its first
+   row. Because the write DMA issues ``AW`` only once the whole burst's data
+   is buffered, a burst is never left half written, and a restarted drain
+   writes the same bytes to the same addresses again. A compute rollback
+   never touches a drain in progress, because drains read committed state
+   only.
 
 Checksums
    The score and output checksums and their tolerances are in the Numerics
    chapter. The output checksum restarts from the observed row sums after
    every passing check, so its tolerance covers one slice's rounding however
    long the sequence is.
+
+Checks and completion
+~~~~~~~~~~~~~~~~~~~~~
+
+The score array checks every row of a slice as the row leaves its score
+buffer and reports the slice once, after its sixteenth row:
+
+================= ===== ==================================================
+signal            width meaning
+================= ===== ==================================================
+``sa_chk_valid``  1     pulse, the slice's sixteen rows are checked
+``sa_chk_tag``    4     the slice's tag
+``sa_chk_fail``   1     at least one row failed
+================= ===== ==================================================
+
+The output array extends ``oa_done`` with ``oa_done_fail``. With the safety
+layer, ``oa_done`` means that every ``O`` write and every checksum row-state
+write of the slice has been performed and every row has been checked, and
+``oa_done_fail`` is high when at least one row failed. A skipped row counts
+as passing in both reports. Without the safety layer there is no
+``sa_chk_valid`` and ``oa_done_fail`` is 0.
+
+Both arrays take the K/V tile's non-finite flag from the slot's flag word
+when they load the tile. The score array forms each Q row's non-finite flag
+itself from the Q elements it reads during the slice. The output array does
+not see the Q row flags. It needs none: a NaN or infinity in a Q row either
+makes the row's tolerance ``Ax`` non-finite, which suspends the comparison,
+or sends every score of the row to ``-inf``, which leaves ``O``, ``C`` and
+``A`` exactly zero, so the comparison passes.
+
+The commit controller counts a slice as complete when its ``oa_done`` has
+arrived without ``oa_done_fail`` and, with the safety layer, its
+``sa_chk_valid`` has arrived without ``sa_chk_fail``. A failing report is
+never counted as complete; the fault manager sees the same report and starts
+a rollback.
+
+Fault manager
+~~~~~~~~~~~~~
+
+The fault manager (``rzf_fault``) collects every error, holds it in two
+sticky flops whose OR stops commits, and runs the rollback. Its inputs are
+the check reports above, ``cmt_timeout``, ``ls_mismatch`` (one bit per pair,
+bit ``u - 1`` for unit ``u`` of the injection table), the scratchpad's error
+reports (``spad_err_single``, ``spad_err_double`` with region and address),
+``rd_sum_refetch`` from the read DMA and the activity used by the job
+watchdog (``cmt_valid`` and every AXI handshake).
+
+======================= ====== ===== =======================================================
+signal                  to     width meaning
+======================= ====== ===== =======================================================
+``flt_err_pending``     commit 1     an error is pending, nothing commits
+``flt_hold``            replay 1     the sequencer's slices and tile commands are held
+``flt_flush``           arrays 1     pulse: squash every slice in the score array, the
+                        commit               softmax pair and the output array
+``flt_refetch``         seq    1     pulse: fill the buffer again with a new epoch
+``flt_refetch_kind``    seq    1     0 Q buffer, 1 K/V slot
+``flt_refetch_buf``     seq    2     Q buffer or slot
+``seq_refetch_done``    fault  1     pulse from the sequencer: that fill is done
+``flt_replay``          replay 1     pulse: re-issue the uncommitted slices
+``rp_done``             fault  1     pulse from the replay unit: every re-issued slice and
+                                     tile command has been accepted
+``flt_fatal``           jobq   1     level: end the job with status FATAL, issue nothing
+======================= ====== ===== =======================================================
+
+A rollback runs in this order:
+
+1. An error event sets the pending flops and raises ``flt_hold`` in the
+   same cycle in which it is registered.
+2. One cycle later ``flt_flush`` pulses. The score array, both copies of
+   the softmax pair and the output array drop every slice they hold, their
+   operand sets included, and return to their idle state without clearing
+   the job's constants. The commit controller marks every uncommitted entry
+   as not issued and keeps the commands for the replay.
+3. The fault manager waits ``RZF_FLUSH_SETTLE`` (16) cycles, so that
+   scratchpad reads and writes already in flight have finished.
+4. If the escalation step asks for it, ``flt_refetch`` names the buffer, and
+   the fault manager waits for ``seq_refetch_done``.
+5. ``flt_replay`` pulses and the pending flops clear. The replay unit
+   re-issues every uncommitted slice in tag order, with the tile command of
+   each tile before its first slice, and then the sequencer's tile commands
+   that are still ahead of it.
+6. On ``rp_done`` the hold is released and the sequencer continues where it
+   stopped.
+
+An error during steps 2 to 6 starts again at step 1. This is the "fault
+during rollback" case, and it counts as a further failure.
+
+Escalation counts rollbacks since the last commit that released a K/V slot,
+that is, failures while the oldest uncommitted tile stays the same. The first
+re-runs. The second refetches the slot of the oldest uncommitted slice and
+re-runs. The third is fatal. A double-bit error read from a Q buffer or a
+K/V slot that a retained slice uses refetches that buffer at once and then
+re-runs. A double-bit error in ``O``, the row state or the commit record ends
+the job with the UNCORRECTABLE status without a rollback.
+
+The read DMA accumulates the tile sums twice, on two branches that leave the
+checked raw beat separately, and compares them when the tile is complete. On
+a mismatch it fetches the whole tile again before its ``fill_done`` and
+pulses ``rd_sum_refetch``, so a bad sum never reaches a check.
+
+Fatal means: ``flt_fatal`` rises and stays, nothing more is issued, every
+outstanding AXI transaction completes, the job completes with status FATAL,
+the dual-rail pair goes to ``p = 1, n = 0``, ``STATUS.FATAL`` and
+``IRQ_STATUS.FATAL`` are set, and the cause is logged. Only ``rst_n`` clears
+it; the job queue takes no further descriptor. The job watchdog and a
+configuration parity error are fatal at once.
+
+Every recovered or corrected fault produces one fault-collector event with its
+class. Events that meet in one cycle are queued and leave one per cycle in
+the order corrected ECC, checks, lockstep, deadline, refetch.
+
+Replay
+~~~~~~
+
+The replay unit (``rzf_replay``) sits on the ``slc``, ``ktile`` and
+``vtile`` channels between the sequencer and the arrays. While
+``flt_hold`` is high it accepts nothing from the sequencer and presents
+nothing to the arrays, so a command the sequencer offers simply waits. It
+reads the commands of the uncommitted slices from the commit controller's
+queue, which keeps the whole ``slc`` command with ``slc_entry``,
+``slc_tile_end`` and ``slc_block_end`` for every tag until its commit. The
+commit controller sees the re-issued slices on the same handshake as any
+other and re-arms their deadlines.
+
+The replay unit remembers the last two tile commands that each array has
+accepted from the sequencer. Future slices of the sequencer use one of
+those two tiles, and the slices being re-issued use those or the tile
+before. After the re-issued slices it therefore sends again those of the two
+that come after the last tile it re-issued, in their original order: none
+when that tile was the newer one, the newer one when it was the older one,
+and both otherwise (also when no slice was re-issued).
+
+Lockstep pairs
+~~~~~~~~~~~~~~
+
+A pair is a wrapper around two instances of the unit, ``rzf_ls_delay`` lines
+of ``RZF_LS_DELAY`` (2) cycles on every input of the shadow and every output
+of the main copy, and an ``rzf_ls_cmp`` comparator. The comparator XORs the
+two output vectors and reduces the result through a registered OR tree, so
+``ls_mismatch`` rises ``RZF_LS_CMP_LAT`` (2) cycles after the delayed
+outputs differ. Each pair takes three test inputs: ``ls_selftest`` forces a
+mismatch into its comparator for one cycle, ``ls_inject_cmp`` flips bit 0 of
+the comparator's main-side input for one cycle, and ``ls_inject_shadow``
+flips bit 0 of the shadow's first data input for one cycle.
+
+Self-test runs while the queue is idle: the fault manager pulses
+``ls_selftest`` of each built pair in turn, expects ``ls_mismatch`` within
+eight cycles, raises event class 8 for each one that fires, masks it from the
+error path, and ends with ``SELFTEST_PASS`` when every pair fired and
+``SELFTEST_FAIL`` otherwise.
+
+Injection
+~~~~~~~~~
+
+The injection registers of the Interface chapter drive these targets: the
+scratchpad write flip (target 1), a comparator input (target 2) and a shadow
+input (target 4) of the pair named by the unit field, and one failing
+checksum comparison (target 3) in the score array (unit 6) or the output
+array (unit 7). The fault manager waits for the next slice issue, then the
+delay of ``INJ_CTRL[31:16]`` cycles, and then sends a one-cycle request:
+``inj_chk_score`` or ``inj_chk_out`` makes the next row that the array checks
+fail, and the pair inputs are as above. ``INJ_CTRL.ARM`` clears when the
+request is sent.

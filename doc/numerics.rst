@@ -293,13 +293,22 @@ Tile checksums
 
 The read DMA computes per tile, on arrival and from the BF16 values:
 
-* ``ksum[k] = sum16(K[0][k] .. K[15][k])`` and
-  ``kabs[k] = sum16(|K[0][k]| .. |K[15][k]|)`` for every ``k < d``,
+* ``ksum[k]``, the sum of ``K[0][k] .. K[15][k]``, and ``kabs[k]``, the sum
+  of their magnitudes, for every ``k < d``,
 * ``vsum[j]`` and ``vabs[j]``, the sums of row ``j`` of V and of its absolute
-  values, for every key ``j`` of the tile, as ``sum16`` over each 16-element
-  chunk followed by ``(+)`` of the chunk sums in chunk order.
+  values, for every key ``j`` of the tile.
 
-Keys beyond the key length are zero rows and contribute zero.
+Keys beyond the key length are zero rows and contribute zero. ``ksum`` and
+``kabs`` are FP32 additions ``(+)`` of the keys in the order in which they
+arrive. ``vsum`` and ``vabs`` are ``sum16`` over each 16-element chunk,
+followed by ``(+)`` of the chunk sums in the order in which the chunks
+arrive. Beats of different keys, and the two bursts of a row split at a
+4 KiB boundary, can arrive in any order, so the bits of a tile sum are not
+fixed. Nothing observable depends on them: the tolerances below hold for
+every order, so a fault-free slice passes whatever the order, and a check
+can only fail through a fault. The reference model sums in key order
+(``sum16`` for ``ksum`` and ``kabs``, ``sum16`` per 16-element chunk and then
+the chunk sums in order for ``vsum`` and ``vabs``).
 
 Score checksum
 --------------
@@ -338,20 +347,26 @@ Tolerance derivation
    products to ``ss`` and to ``cs`` is bounded relative to
    ``A = sum_j sum_k |q_k| |K_jk|``: dot4 truncation ``12u``, dot4 rounding
    and partial sums ``(d/8 + 2) u``, ``sum16`` of the scores ``4u``, the key
-   sums ``4u``, the checksum products ``u`` and their own dot4 and partial
-   sums ``(d/8 + 2) u``. At ``d = 128`` that totals ``58u`` to first order,
-   and ``ca`` underestimates ``A`` by at most ``20u`` relative. The tolerance
-   ``2^-17 = 128u`` therefore covers every fault-free row with more than a
-   factor of two to spare. The output row is bounded the same way relative to
-   ``alpha * A_old + sum_j P16_j * vabs_j`` with a first-order total of
-   ``27u``. Every flush to zero loses at most ``2^-126``, and a row sees
+   sums ``15u`` (sixteen terms in any order), the checksum products ``u`` and
+   their own dot4 and partial sums ``(d/8 + 2) u``. At ``d = 128`` that
+   totals ``69u`` to first order, and ``ca`` underestimates ``A`` by at most
+   ``31u`` relative. The tolerance ``2^-17 = 128u`` therefore covers every
+   fault-free row with a factor of 1.8 to spare. The output row is bounded
+   the same way relative to ``alpha * A_old + sum_j P16_j * vabs_j`` with a
+   first-order total of ``27u``; the order of the chunk sums does not change
+   it, because a recursive sum of ``n`` terms in any order is within
+   ``(n - 1) u`` of the sum of their magnitudes. Every flush to zero loses at most ``2^-126``, and a row sees
    fewer than ``2^10`` of them, hence the absolute term ``2^-116``.
 
 Non-finite values
-   The read DMA flags every Q row and every K/V tile that holds a NaN or an
-   infinity. The score comparison of a row is skipped when its Q row or the
-   K tile is flagged, and the output comparison when its Q row, the K tile
-   or the V tile is flagged, or wherever the tolerance is not finite. The
+   A Q row, or a K/V tile, is flagged when it holds a NaN or an infinity
+   (the read DMA flags tiles in the slot's flag word, and the score array
+   flags Q rows from the elements it reads). The score comparison of a row is
+   skipped when its Q row or the K tile is flagged, and the output comparison
+   when the K tile or the V tile is flagged, or wherever the tolerance is not
+   finite. A flagged Q row needs no rule of its own in the output
+   comparison: it either makes ``Ax`` non-finite or leaves ``O``, ``C`` and
+   ``A`` of the row exactly zero, which passes. The
    job's NaN and overflow status come from the written outputs as the
    Interface chapter says, not from skipped checks. Where the tolerance is
    finite but the difference is not, the check fails, because finite inputs
