@@ -98,4 +98,15 @@ localparam RZF_CMD_W = 81;
 // Pipeline budgets
 localparam RZF_PE_STAGES = 4;
 localparam RZF_EXP_STAGES = 5;
+
+// Safety layer
+localparam RZF_FLUSH_SETTLE = 16;  // cycles from flt_flush until the scratchpad is quiet
+localparam RZF_LS_DELAY = 2;  // shadow lag of a lockstep pair
+localparam RZF_LS_CMP_LAT = 2;  // delayed outputs differ to ls_mismatch
+localparam RZF_LS_PAIRS = 5;  // ls_mismatch bit u-1 for injection unit u
+localparam RZF_LS_SEQ = 0;
+localparam RZF_LS_RDMA = 1;
+localparam RZF_LS_WDMA = 2;
+localparam RZF_LS_SOFTMAX = 3;
+localparam RZF_LS_NORM = 4;
 /* verilator lint_on UNUSEDPARAM */

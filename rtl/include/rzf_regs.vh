@@ -88,6 +88,32 @@ localparam RZF_FS_SELFTEST_PASS = 9;
 localparam RZF_FS_SELFTEST_FAIL = 10;
 localparam RZF_FS_REFETCH = 11;
 
+// INJ_CTRL and INJ_ADDR fields
+localparam RZF_INJ_ARM_BIT = 0;
+localparam RZF_INJ_TARGET_LSB = 1;
+localparam RZF_INJ_TARGET_W = 3;
+localparam RZF_INJ_UNIT_LSB = 8;
+localparam RZF_INJ_UNIT_W = 8;
+localparam RZF_INJ_DELAY_LSB = 16;
+localparam RZF_INJ_DELAY_W = 16;
+localparam [2:0] RZF_INJ_T_SPAD = 3'd1;
+localparam [2:0] RZF_INJ_T_CMP = 3'd2;
+localparam [2:0] RZF_INJ_T_CHECK = 3'd3;
+localparam [2:0] RZF_INJ_T_SHADOW = 3'd4;
+localparam [7:0] RZF_INJ_U_SEQ = 8'd1;
+localparam [7:0] RZF_INJ_U_RDMA = 8'd2;
+localparam [7:0] RZF_INJ_U_WDMA = 8'd3;
+localparam [7:0] RZF_INJ_U_SOFTMAX = 8'd4;
+localparam [7:0] RZF_INJ_U_NORM = 8'd5;
+localparam [7:0] RZF_INJ_U_SCORE = 8'd6;
+localparam [7:0] RZF_INJ_U_OUT = 8'd7;
+localparam RZF_INJ_ADDR_WORD_LSB = 0;
+localparam RZF_INJ_ADDR_WORD_W = 16;
+localparam RZF_INJ_ADDR_REGION_LSB = 16;
+localparam RZF_INJ_ADDR_REGION_W = 8;
+localparam RZF_INJ_ADDR_GROUP_LSB = 24;
+localparam RZF_INJ_ADDR_GROUP_W = 5;
+
 // Reset values
 localparam [31:0] RZF_WATCHDOG_RESET = 32'h0000_0100;
 localparam [31:0] RZF_DEADLINE_RESET = 32'h0000_0100;
