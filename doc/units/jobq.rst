@@ -138,7 +138,18 @@ cycle the record is offered, saturating) and ``RECOVERIES`` (``flt_rollback``
 pulses, saturating). ``NAN``, ``OVERFLOW`` and the masked count collect
 ``nrm_nan``, ``nrm_overflow`` and ``nrm_masked`` while the job is active or
 draining. ``CORRECTED`` is set by ``flt_corrected`` or by a corrected error
-in the running descriptor.
+in the running descriptor. Descriptor and record words are
+``RZF_DESC_WORD_W`` (32) bits wide.
+
+With the safety layer the fault manager owns two of the error inputs. A
+deadline miss is recovered by a rollback, and a double-bit error is
+refetched unless it is in ``O`` or the row state. In that build the top
+level must therefore tie ``cmt_timeout`` low here and drive
+``spad_uncorrectable`` from the fault manager's ``flt_uncorrectable`` (and
+the commit record's double error). ``flt_fatal`` closes the queue like a halt, ends the running job
+through the same drain as any error, which waits until the read DMA has no
+read ID outstanding and the write DMA has every response, and then writes
+the record with ``FATAL``.
 
 At most one record is out. When the write DMA answers it with ``cpl_done``,
 the head advances and ``jq_done`` carries the record's word 0 to the register

@@ -93,7 +93,12 @@ Build options
 -------------
 
 ``BUILD_CFG`` is a constant from the three top-level parameters, the K/V slot
-count and the largest head dimension. With ``RZF_HAS_SAFETY = 0`` the fault
+count and the largest head dimension. Its safety bit is 1 only with
+``RZF_HAS_SAFETY = 1``. The field positions of ``BUILD_CFG``,
+``FAULT_CAUSE``, ``FAULT_ECC_ADDR``, ``SELFTEST``, ``INJ_CTRL`` and
+``INJ_ADDR`` are the shared localparams (``RZF_BUILD_*``, ``RZF_CAUSE_*``,
+``RZF_ECC_ADDR_*``, ``RZF_SELFTEST_START``, ``RZF_INJ_*``), and the masks of
+the ``INJ_CTRL`` and ``INJ_ADDR`` bits that read back are built from them. With ``RZF_HAS_SAFETY = 0`` the fault
 and safety registers read 0, their writes are ignored with ``OKAY``, and
 their outputs to the fault manager are 0. ``FAULT_STATUS.UNCORRECTABLE`` and
 ``FAULT_STATUS.DEADLINE`` still follow ``flt_status_set`` and W1C in that
@@ -167,5 +172,6 @@ reads and writes, W1C and W1S bits, a set meeting a clear, a read and a write
 accepted in the same cycle, the ``_LO``/``_HI`` latch across a carry into the
 high word, an access in the first cycle after reset and a reset in the middle
 of a write. ``regs_header`` compares the C header with the shared
-localparams. ``rzf_axil_chk`` and ``rzf_regs_chk`` are bound to every
+localparams, the field positions and widths of the fault, self-test and
+injection registers included. ``rzf_axil_chk`` and ``rzf_regs_chk`` are bound to every
 instance.

@@ -6,6 +6,7 @@
 localparam RZF_DESC_BYTES = 128;
 localparam RZF_DESC_W = 1024;
 localparam RZF_DESC_WORDS = 32;
+localparam RZF_DESC_WORD_W = 32;  // descriptor and completion-record words
 
 localparam RZF_DW_FLAGS = 0;
 localparam RZF_DW_KV_HEADS = 1;

@@ -46,6 +46,15 @@ localparam RZF_PERF_COUNTERS = 8;
 localparam [31:0] RZF_ID_VALUE = 32'h525A_4641;
 localparam [31:0] RZF_VERSION_VALUE = 32'h0001_0000;
 
+// BUILD_CFG
+localparam RZF_BUILD_FP8 = 0;
+localparam RZF_BUILD_BIAS = 1;
+localparam RZF_BUILD_SAFETY = 2;
+localparam RZF_BUILD_KV_SLOTS_LSB = 8;
+localparam RZF_BUILD_KV_SLOTS_W = 4;
+localparam RZF_BUILD_D_MAX16_LSB = 16;
+localparam RZF_BUILD_D_MAX16_W = 8;
+
 // CTRL
 localparam RZF_CTRL_ENABLE = 0;
 localparam RZF_CTRL_STOP_ON_ERROR = 1;
@@ -87,6 +96,21 @@ localparam RZF_FS_FATAL = 8;
 localparam RZF_FS_SELFTEST_PASS = 9;
 localparam RZF_FS_SELFTEST_FAIL = 10;
 localparam RZF_FS_REFETCH = 11;
+
+// FAULT_CAUSE
+localparam RZF_CAUSE_EVENT_LSB = 0;
+localparam RZF_CAUSE_FATAL_CLASS_LSB = 8;
+localparam RZF_CAUSE_FATAL_UNIT_LSB = 16;
+localparam RZF_CAUSE_FATAL_UNIT_W = 8;
+
+// FAULT_ECC_ADDR
+localparam RZF_ECC_ADDR_WORD_LSB = 0;
+localparam RZF_ECC_ADDR_WORD_W = 16;
+localparam RZF_ECC_ADDR_REGION_LSB = 16;
+localparam RZF_ECC_ADDR_REGION_W = 8;
+
+// SELFTEST
+localparam RZF_SELFTEST_START = 0;
 
 // INJ_CTRL and INJ_ADDR fields
 localparam RZF_INJ_ARM_BIT = 0;

@@ -77,7 +77,7 @@ module rzf_jobq #(
 
   localparam IDX_W = RZF_RING_IDX_W;
   localparam LOG2_W = 4;
-  localparam WORD_W = 32;
+  localparam WORD_W = RZF_DESC_WORD_W;
   localparam ADDR_HI_W = RZF_ADDR_W - WORD_W;
   localparam DESC_SHIFT = 7;
   localparam CPL_ALIGN = 6;

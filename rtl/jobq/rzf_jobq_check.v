@@ -10,7 +10,7 @@ module rzf_jobq_check #(
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
 
-  localparam WORD_W = 32;
+  localparam WORD_W = RZF_DESC_WORD_W;
   localparam ADDR_HI_W = RZF_ADDR_W - WORD_W;
 
   // Rules

@@ -95,9 +95,9 @@ module rzf_regs #(
   localparam BASE_LSB = 7;
   localparam ADDR_HI_W = RZF_ADDR_W - DW;
   localparam CLASS_W = RZF_FCLASS_W;
-  localparam UNIT_W = 8;
-  localparam REGION_W = 8;
-  localparam WORD_ADDR_W = 16;
+  localparam UNIT_W = RZF_CAUSE_FATAL_UNIT_W;
+  localparam REGION_W = RZF_ECC_ADDR_REGION_W;
+  localparam WORD_ADDR_W = RZF_ECC_ADDR_WORD_W;
   localparam PERF_INC_W = 2;
   localparam [AW-1:0] PERF_STRIDE = 12'h008;
   localparam [AW-1:0] PERF_HI_OFFSET = 12'h004;
@@ -106,19 +106,6 @@ module rzf_regs #(
   localparam PERF_HI_BIT = 2;
   localparam TAIL_BYTES = (IDX_W + 7) / 8;
 
-  // Register fields not named in the shared header
-  localparam BUILD_CFG_FP8_BIT = 0;
-  localparam BUILD_CFG_BIAS_BIT = 1;
-  localparam BUILD_CFG_SAFETY_BIT = 2;
-  localparam BUILD_CFG_SLOTS_LSB = 8;
-  localparam BUILD_CFG_D_LSB = 16;
-  localparam CAUSE_EVENT_LSB = 0;
-  localparam CAUSE_FATAL_LSB = 8;
-  localparam CAUSE_UNIT_LSB = 16;
-  localparam ECC_WORD_LSB = 0;
-  localparam ECC_REGION_LSB = 16;
-  localparam SELFTEST_START_BIT = 0;
-  localparam INJ_ARM_BIT = 0;
   localparam PERF_CLEAR_BIT = 0;
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -127,14 +114,21 @@ module rzf_regs #(
   localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
   localparam [RZF_FS_W-1:0] FS_ALWAYS = (1 << RZF_FS_UNCORRECTABLE) | (1 << RZF_FS_DEADLINE);
   localparam [RZF_FS_W-1:0] FS_STORED = SAFETY_ON ? {RZF_FS_W{1'b1}} : FS_ALWAYS;
-  localparam [DW-1:0] INJ_CTRL_FIELDS = 32'hFFFF_FF0F;
-  localparam [DW-1:0] INJ_ADDR_FIELDS = 32'h1FFF_FFFF;
+  localparam [DW-1:0] INJ_CTRL_FIELDS =
+      (((1 << RZF_INJ_DELAY_W) - 1) << RZF_INJ_DELAY_LSB) |
+      (((1 << RZF_INJ_UNIT_W) - 1) << RZF_INJ_UNIT_LSB) |
+      (((1 << RZF_INJ_TARGET_W) - 1) << RZF_INJ_TARGET_LSB) |
+      (1 << RZF_INJ_ARM_BIT);
+  localparam [DW-1:0] INJ_ADDR_FIELDS =
+      (((1 << RZF_INJ_ADDR_GROUP_W) - 1) << RZF_INJ_ADDR_GROUP_LSB) |
+      (((1 << RZF_INJ_ADDR_REGION_W) - 1) << RZF_INJ_ADDR_REGION_LSB) |
+      (((1 << RZF_INJ_ADDR_WORD_W) - 1) << RZF_INJ_ADDR_WORD_LSB);
   localparam [DW-1:0] BUILD_CFG_VALUE =
-      ((RZF_D_MAX / RZF_D_STEP) << BUILD_CFG_D_LSB) |
-      (RZF_KV_SLOTS << BUILD_CFG_SLOTS_LSB) |
-      ((SAFETY_ON ? 1 : 0) << BUILD_CFG_SAFETY_BIT) |
-      (((RZF_HAS_BIAS != 0) ? 1 : 0) << BUILD_CFG_BIAS_BIT) |
-      (((RZF_HAS_FP8 != 0) ? 1 : 0) << BUILD_CFG_FP8_BIT);
+      ((RZF_D_MAX / RZF_D_STEP) << RZF_BUILD_D_MAX16_LSB) |
+      (RZF_KV_SLOTS << RZF_BUILD_KV_SLOTS_LSB) |
+      ((SAFETY_ON ? 1 : 0) << RZF_BUILD_SAFETY) |
+      (((RZF_HAS_BIAS != 0) ? 1 : 0) << RZF_BUILD_BIAS) |
+      (((RZF_HAS_FP8 != 0) ? 1 : 0) << RZF_BUILD_FP8);
   localparam [AW-1:0] PERF_SPAN = 2 * RZF_PERF_COUNTERS * PERF_HI_OFFSET;
 
   input wire clk;
@@ -530,7 +524,7 @@ module rzf_regs #(
         scrub_interval <= merge_bytes(scrub_interval, axil_w_data, axil_w_strb);
       end
 
-      if (wr_sel_selftest & wr_byte0 & axil_w_data[SELFTEST_START_BIT] & SAFETY_ON) begin
+      if (wr_sel_selftest & wr_byte0 & axil_w_data[RZF_SELFTEST_START] & SAFETY_ON) begin
         selftest_run <= 1'b1;
       end else if (flt_selftest_done) begin
         selftest_run <= 1'b0;
@@ -540,7 +534,7 @@ module rzf_regs #(
       if (wr_sel_inj_ctrl & SAFETY_ON) begin
         inj_ctrl <= merge_bytes(inj_ctrl, axil_w_data, axil_w_strb) & INJ_CTRL_FIELDS;
       end else if (flt_inj_done) begin
-        inj_ctrl[INJ_ARM_BIT] <= 1'b0;
+        inj_ctrl[RZF_INJ_ARM_BIT] <= 1'b0;
       end
       if (wr_sel_inj_mask & SAFETY_ON) begin
         inj_mask <= merge_bytes(inj_mask, axil_w_data, axil_w_strb);
@@ -621,21 +615,21 @@ module rzf_regs #(
       RZF_R_LAST_ERR_ADDR_HI: rd_value_map[ADDR_HI_W-1:0] = last_err_addr[RZF_ADDR_W-1:DW];
       RZF_R_FAULT_STATUS: rd_value_map[RZF_FS_W-1:0] = fault_status;
       RZF_R_FAULT_CAUSE: begin
-        rd_value_map[CAUSE_EVENT_LSB+:CLASS_W] = cause_event;
-        rd_value_map[CAUSE_FATAL_LSB+:CLASS_W] = cause_fatal;
-        rd_value_map[CAUSE_UNIT_LSB+:UNIT_W]   = cause_unit;
+        rd_value_map[RZF_CAUSE_EVENT_LSB+:CLASS_W] = cause_event;
+        rd_value_map[RZF_CAUSE_FATAL_CLASS_LSB+:CLASS_W] = cause_fatal;
+        rd_value_map[RZF_CAUSE_FATAL_UNIT_LSB+:UNIT_W] = cause_unit;
       end
       RZF_R_FAULT_CORRECTED: rd_value_map = fault_corrected;
       RZF_R_FAULT_RECOVERED: rd_value_map = fault_recovered;
       RZF_R_FAULT_REFETCHED: rd_value_map = fault_refetched;
       RZF_R_FAULT_ECC_ADDR: begin
-        rd_value_map[ECC_WORD_LSB+:WORD_ADDR_W] = ecc_word;
-        rd_value_map[ECC_REGION_LSB+:REGION_W]  = ecc_region;
+        rd_value_map[RZF_ECC_ADDR_WORD_LSB+:WORD_ADDR_W] = ecc_word;
+        rd_value_map[RZF_ECC_ADDR_REGION_LSB+:REGION_W]  = ecc_region;
       end
       RZF_R_WATCHDOG_LIMIT: rd_value_map = watchdog_limit;
       RZF_R_DEADLINE_MARGIN: rd_value_map = deadline_margin;
       RZF_R_SCRUB_INTERVAL: rd_value_map = scrub_interval;
-      RZF_R_SELFTEST: rd_value_map[SELFTEST_START_BIT] = selftest_run;
+      RZF_R_SELFTEST: rd_value_map[RZF_SELFTEST_START] = selftest_run;
       RZF_R_INJ_CTRL: rd_value_map = inj_ctrl;
       RZF_R_INJ_MASK: rd_value_map = inj_mask;
       RZF_R_INJ_ADDR: rd_value_map = inj_addr;

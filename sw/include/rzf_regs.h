@@ -184,6 +184,8 @@
 #define RZF_INJ_UNIT_WDMA              3u
 #define RZF_INJ_UNIT_SOFTMAX           4u
 #define RZF_INJ_UNIT_NORM              5u
+#define RZF_INJ_UNIT_SCORE             6u
+#define RZF_INJ_UNIT_OUT               7u
 
 /* INJ_ADDR */
 #define RZF_INJ_ADDR_WORD_SHIFT        0u

@@ -88,6 +88,14 @@ module tb_regs_header;
     same("RZF_PERF_COUNTERS", longint'(RZF_PERF_COUNTERS));
     same("RZF_ID_VALUE", longint'(RZF_ID_VALUE));
     same("RZF_VERSION_VALUE", longint'(RZF_VERSION_VALUE));
+    bit_field("RZF_BUILD_FP8", longint'(RZF_BUILD_FP8));
+    bit_field("RZF_BUILD_BIAS", longint'(RZF_BUILD_BIAS));
+    bit_field("RZF_BUILD_SAFETY", longint'(RZF_BUILD_SAFETY));
+    same("RZF_BUILD_KV_SLOTS_SHIFT", longint'(RZF_BUILD_KV_SLOTS_LSB));
+    field_width("RZF_BUILD_KV_SLOTS_MASK", "RZF_BUILD_KV_SLOTS_SHIFT",
+                longint'(RZF_BUILD_KV_SLOTS_W));
+    same("RZF_BUILD_D_MAX16_SHIFT", longint'(RZF_BUILD_D_MAX16_LSB));
+    field_width("RZF_BUILD_D_MAX16_MASK", "RZF_BUILD_D_MAX16_SHIFT", longint'(RZF_BUILD_D_MAX16_W));
     bit_field("RZF_CTRL_ENABLE", longint'(RZF_CTRL_ENABLE));
     bit_field("RZF_CTRL_STOP_ON_ERROR", longint'(RZF_CTRL_STOP_ON_ERROR));
     bit_field("RZF_CTRL_ENGINE_RESET", longint'(RZF_CTRL_ENGINE_RESET));
@@ -120,12 +128,52 @@ module tb_regs_header;
     bit_field("RZF_FS_SELFTEST_PASS", longint'(RZF_FS_SELFTEST_PASS));
     bit_field("RZF_FS_SELFTEST_FAIL", longint'(RZF_FS_SELFTEST_FAIL));
     bit_field("RZF_FS_REFETCH", longint'(RZF_FS_REFETCH));
+    same("RZF_CAUSE_EVENT_SHIFT", longint'(RZF_CAUSE_EVENT_LSB));
+    same("RZF_CAUSE_FATAL_CLASS_SHIFT", longint'(RZF_CAUSE_FATAL_CLASS_LSB));
+    field_width("RZF_CAUSE_FATAL_CLASS_MASK", "RZF_CAUSE_FATAL_CLASS_SHIFT",
+                longint'(RZF_FCLASS_W));
+    same("RZF_CAUSE_FATAL_UNIT_SHIFT", longint'(RZF_CAUSE_FATAL_UNIT_LSB));
+    field_width("RZF_CAUSE_FATAL_UNIT_MASK", "RZF_CAUSE_FATAL_UNIT_SHIFT",
+                longint'(RZF_CAUSE_FATAL_UNIT_W));
+    same("RZF_ECC_ADDR_WORD_SHIFT", longint'(RZF_ECC_ADDR_WORD_LSB));
+    field_width("RZF_ECC_ADDR_WORD_MASK", "RZF_ECC_ADDR_WORD_SHIFT", longint'(RZF_ECC_ADDR_WORD_W));
+    same("RZF_ECC_ADDR_REGION_SHIFT", longint'(RZF_ECC_ADDR_REGION_LSB));
+    field_width("RZF_ECC_ADDR_REGION_MASK", "RZF_ECC_ADDR_REGION_SHIFT",
+                longint'(RZF_ECC_ADDR_REGION_W));
+    bit_field("RZF_SELFTEST_START", longint'(RZF_SELFTEST_START));
+    bit_field("RZF_INJ_ARM", longint'(RZF_INJ_ARM_BIT));
+    same("RZF_INJ_TARGET_SHIFT", longint'(RZF_INJ_TARGET_LSB));
+    field_width("RZF_INJ_TARGET_MASK", "RZF_INJ_TARGET_SHIFT", longint'(RZF_INJ_TARGET_W));
+    same("RZF_INJ_UNIT_SHIFT", longint'(RZF_INJ_UNIT_LSB));
+    field_width("RZF_INJ_UNIT_MASK", "RZF_INJ_UNIT_SHIFT", longint'(RZF_INJ_UNIT_W));
+    same("RZF_INJ_DELAY_SHIFT", longint'(RZF_INJ_DELAY_LSB));
+    field_width("RZF_INJ_DELAY_MASK", "RZF_INJ_DELAY_SHIFT", longint'(RZF_INJ_DELAY_W));
+    same("RZF_INJ_TARGET_SPAD_WRITE", longint'(RZF_INJ_T_SPAD));
+    same("RZF_INJ_TARGET_COMPARATOR", longint'(RZF_INJ_T_CMP));
+    same("RZF_INJ_TARGET_CHECKSUM", longint'(RZF_INJ_T_CHECK));
+    same("RZF_INJ_TARGET_SHADOW", longint'(RZF_INJ_T_SHADOW));
+    same("RZF_INJ_UNIT_SEQ", longint'(RZF_INJ_U_SEQ));
+    same("RZF_INJ_UNIT_RDMA", longint'(RZF_INJ_U_RDMA));
+    same("RZF_INJ_UNIT_WDMA", longint'(RZF_INJ_U_WDMA));
+    same("RZF_INJ_UNIT_SOFTMAX", longint'(RZF_INJ_U_SOFTMAX));
+    same("RZF_INJ_UNIT_NORM", longint'(RZF_INJ_U_NORM));
+    same("RZF_INJ_UNIT_SCORE", longint'(RZF_INJ_U_SCORE));
+    same("RZF_INJ_UNIT_OUT", longint'(RZF_INJ_U_OUT));
+    same("RZF_INJ_ADDR_WORD_SHIFT", longint'(RZF_INJ_ADDR_WORD_LSB));
+    field_width("RZF_INJ_ADDR_WORD_MASK", "RZF_INJ_ADDR_WORD_SHIFT", longint'(RZF_INJ_ADDR_WORD_W));
+    same("RZF_INJ_ADDR_REGION_SHIFT", longint'(RZF_INJ_ADDR_REGION_LSB));
+    field_width("RZF_INJ_ADDR_REGION_MASK", "RZF_INJ_ADDR_REGION_SHIFT",
+                longint'(RZF_INJ_ADDR_REGION_W));
+    same("RZF_INJ_ADDR_GROUP_SHIFT", longint'(RZF_INJ_ADDR_GROUP_LSB));
+    field_width("RZF_INJ_ADDR_GROUP_MASK", "RZF_INJ_ADDR_GROUP_SHIFT",
+                longint'(RZF_INJ_ADDR_GROUP_W));
     same("RZF_WATCHDOG_RESET", longint'(RZF_WATCHDOG_RESET));
     same("RZF_DEADLINE_RESET", longint'(RZF_DEADLINE_RESET));
     same("RZF_SCRUB_RESET", longint'(RZF_SCRUB_RESET));
     same("RZF_DESC_BYTES", longint'(RZF_DESC_BYTES));
     same("RZF_DESC_BYTES", RZF_DESC_W / 8);
     same("RZF_DESC_WORDS", longint'(RZF_DESC_WORDS));
+    same("RZF_DESC_BYTES", longint'(RZF_DESC_WORDS * RZF_DESC_WORD_W / 8));
     same("RZF_DW_FLAGS", longint'(RZF_DW_FLAGS));
     same("RZF_DW_KV_HEADS", longint'(RZF_DW_KV_HEADS));
     same("RZF_DW_LEN_Q", longint'(RZF_DW_LEN_Q));

@@ -1,0 +1,360 @@
+Fault manager
+=============
+
+The fault manager (``rzf_fault``) takes every error report of the safety
+layer and decides what happens next. A failed check, a lockstep mismatch, a
+missed deadline or a double-bit error in a Q buffer or K/V slot starts a
+rollback: the sequencer is held, the arrays are flushed, buffers are
+refetched where needed, and the replay unit re-issues the uncommitted slices.
+Repeated failures on the same tile escalate to a refetch and then to fatal.
+Corrected and recovered faults are reported to the fault collector and the
+register file, and the unit also runs the job watchdog, the comparator
+self-test and the fault injection.
+
+The unit is split into the rollback sequencer with escalation, watchdog and
+status (``rzf_fault``), the fault-collector event queue
+(``rzf_fault_events``), the self-test (``rzf_fault_selftest``) and the
+injection sequencer (``rzf_fault_inject``).
+
+Rollback
+--------
+
+A failure is taken in the cycle its report is on the inputs (cycle ``t``
+below). Every step is a registered output, so the sequence has fixed cycle
+numbers:
+
+=========================== =============================================================
+cycle                       event
+=========================== =============================================================
+``t``                       failure report on the input
+``t + 1``                   ``flt_hold``, ``flt_err_pending`` and ``flt_rollback`` rise
+``t + 2``                   ``flt_flush`` pulses
+``t + 3`` to ``t + 18``     settle, ``RZF_FLUSH_SETTLE`` (16) cycles
+``t + 19``                  ``flt_refetch`` pulses if a buffer is due, otherwise
+                            ``flt_replay`` pulses and ``flt_err_pending`` falls
+``D + 1``                   after ``seq_refetch_done`` in cycle ``D``: the next
+                            refetch, or ``flt_replay``
+``P + 1``                   after ``rp_done`` in cycle ``P``: ``flt_hold`` falls
+=========================== =============================================================
+
+So ``flt_refetch`` or ``flt_replay`` comes exactly ``RZF_FLUSH_SETTLE + 1``
+cycles after ``flt_flush``. The two pending flops are set together in
+``t + 1`` and cleared together with the replay, and ``flt_err_pending`` is
+their OR. A flipped pending flop therefore either stops commits or is
+covered by the other one. The two flops have the same logic, so synthesis
+must be told not to merge them. If a pending flop is found set while no
+rollback runs, we take that as a failure of its own and run a rollback, so a
+flip costs a replay rather than stopping commits for good.
+
+A failure reported in ``t + 1``, the hold cycle, joins the rollback that is
+starting and is not counted again. This covers one upset that fails two
+checks a cycle apart. A failure reported later, up to and including the
+cycle of ``rp_done``, starts the sequence again at ``t + 1`` with a new flush
+and counts as a further failure. A refetch that is still owed its
+``seq_refetch_done`` when the sequence restarts is waited for before the next
+refetch or the replay, so a done is never matched to the wrong refetch.
+
+Rollbacks only start while ``job_active`` is high. Outside a job the failure
+is recorded in ``FAULT_STATUS`` and nothing else happens. ``eng_clear`` ends
+a rollback at once (hold and pending fall in the next cycle) and clears the
+escalation count and the buffers due for refetch, because the job queue has
+ended the job.
+
+Escalation
+----------
+
+The unit counts rollbacks since the last commit with ``cmt_slot_release``. A
+release in the same cycle as a failure counts first.
+
+===== ==================================================================
+count action
+===== ==================================================================
+1     re-run
+2     refetch the slot of the oldest uncommitted slice, then re-run
+3     fatal
+===== ==================================================================
+
+The slot is read from ``cmt_head_slot`` when the settle time ends, and only
+if ``cmt_head_valid`` is high then. With no uncommitted slice the second
+failure only re-runs. A double-bit error in a Q buffer or K/V slot adds its
+buffer to the refetch list at once, whatever the count. When several buffers
+are due, Q buffers go first, then slots in increasing order, one refetch at
+a time. The count is cleared whenever ``job_active`` is low.
+
+Failure sources
+---------------
+
+=============================== ===== ================== =======================================
+report                          class ``FAULT_STATUS``   action
+=============================== ===== ================== =======================================
+``sa_chk_valid & sa_chk_fail``  2     SCORE_CHECKSUM     rollback
+``oa_done & oa_done_fail``      3     OUT_CHECKSUM       rollback
+rising edge of ``ls_mismatch``  4     LOCKSTEP           rollback
+``cmt_timeout``                 5     DEADLINE           rollback
+``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
+``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
+``spad_err_single``             1     CORRECTED          one event per corrected word
+``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED`` only
+=============================== ===== ================== =======================================
+
+Every pair's mismatch is treated as a compute rollback. Today only the
+softmax pair is built. The DMA address generators and the normalizer will
+need their own reload when their pairs land, and that is not done here.
+``ls_mismatch`` is taken on its rising edge, so a comparator output that
+stays high counts once.
+
+A double-bit error in ``O`` or the row state is ended by the job queue with
+UNCORRECTABLE. The scratchpad raises ``spad_uncorrectable`` for every double
+error, in any region, so with the safety layer the top level must send
+``flt_uncorrectable`` (one cycle later, O and row-state regions only) to the
+job queue instead. A double error in a Q buffer or K/V slot outside a job
+sets UNCORRECTABLE and nothing else.
+
+Every single or double error is logged through ``flt_ecc_log`` with the
+region and word address of the scratchpad report, which is the
+``FAULT_ECC_ADDR`` format. The Q buffer is bit 10 of a Q word address and the
+K/V slot bits 10:9 of a K/V word address (Architecture, Scratchpad ports).
+When the scratchpad reports a Q and an O double error in the same cycle it
+names the Q word only, so the O error is then handled as a Q refetch.
+
+Fault-collector events
+----------------------
+
+Each class keeps a saturating count of the events it still owes (1,023 for
+corrected ECC, 7 for the others). In every cycle the highest-ranked class
+with an event owed, counting the reports of that cycle, sends one event on
+``fc_event_valid`` and ``fc_event_class`` in the next cycle. The rank is
+corrected ECC, score check, output check, lockstep, deadline, refetch, then
+uncorrectable data, self-test and fatal. Events that arrive together thus
+leave one per cycle in that order, and an event arriving later overtakes
+lower-ranked ones still waiting. ``flt_event_valid`` and ``flt_event_class``
+are the same signals for the register file, and ``flt_corrected_inc`` and
+``flt_refetched_inc`` pulse with the class 1 and class 6 events.
+
+For example, two corrected words, all four check and lockstep reports and a
+read DMA refetch in cycle ``t`` give classes 1, 1, 2, 3, 4, 5, 6 in cycles
+``t + 1`` to ``t + 7`` and one rollback.
+
+Class 2 to 5 events are sent for failures that start or join a rollback.
+Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``, and
+``FAULT_REFETCHED`` counts both. ``flt_rollback`` and ``flt_recovered_inc``
+pulse once per rollback in its hold cycle, which the job queue counts in
+``RECOVERIES``. ``flt_corrected`` pulses in the cycle after any corrected
+word, for the job's CORRECTED flag.
+
+Fatal
+-----
+
+The third failure, or the watchdog, raises ``flt_fatal`` one cycle after the
+report. ``flt_fatal``, ``fc_fatal_p = 1`` and ``fc_fatal_n = 0`` stay until
+``rst_n``, and ``flt_hold`` and ``flt_err_pending`` stay high with them.
+``eng_clear`` does not clear fatal. In the same cycle ``flt_fatal_event``
+pulses with the cause, and ``FAULT_STATUS.FATAL`` (and WATCHDOG) is set. A
+class 15 event follows through the queue. The failure that made the unit
+fatal sets its own ``FAULT_STATUS`` bit but sends no class 2 to 5 event and
+no ``flt_rollback``.
+
+The Interface chapter gives no class to the watchdog and no unit numbers
+beyond the injection table, so ``FAULT_CAUSE`` is filled as follows:
+
+================================ ================ ========================================
+cause                            class            unit
+================================ ================ ========================================
+score check                      2                6
+output check                     3                7
+lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
+deadline                         5                1 (commit controller, sequencer pair)
+double error in Q or K/V         7                8 (scratchpad)
+watchdog, or a flipped pending   15               0 (fault manager)
+================================ ================ ========================================
+
+With several reports in the fatal cycle the first row that applies is taken.
+
+The job queue, on ``flt_fatal``, stops taking descriptors, ends the running
+job with FATAL after every unit is idle (the read DMA's idle includes every
+outstanding read ID and the write DMA's every write response), and writes
+its record.
+
+Job watchdog
+------------
+
+While ``job_active`` is high, ``WATCHDOG_LIMIT`` is not 0 and the unit is
+not fatal, every cycle without ``cmt_valid`` and without ``axi_activity`` is
+counted, and any such cycle restarts the count. The count is kept as a
+10-bit prescaler and a down-counter of 1,024-cycle units loaded from
+``WATCHDOG_LIMIT`` in the first quiet cycle. With ``L = WATCHDOG_LIMIT`` and
+the last active cycle ``A``, ``flt_fatal`` rises in cycle
+``A + 1024 * L + 2``. A change of the limit takes effect at the next activity.
+``axi_activity`` is one bit that the top level forms as the OR of every AXI
+handshake of the master port. The watchdog keeps counting during a rollback.
+
+Self-test
+---------
+
+With ``SELFTEST.START`` set (``reg_selftest_run``) the unit waits until
+``jq_busy`` is low, then visits the five pairs in order. A pair that is not
+built in ``LS_BUILT`` takes one cycle. For a built pair ``ls_selftest`` pulses
+in the first cycle of the visit (``S``), the mismatch must arrive in ``S + 1``
+to ``S + 8``, and the visit ends in ``S + 11``. During its visit the pair's
+mismatch is masked from the error path, so it starts no rollback and no class
+4 event. Each pair that fires sends a class 8 event. After the last pair
+``flt_selftest_done`` pulses with ``SELFTEST_PASS`` if every built pair fired,
+otherwise ``SELFTEST_FAIL``, and the register file clears START. With
+``LS_BUILT = 5'b01000`` the softmax pair is pulsed four cycles after the
+cycle in which ``jq_busy`` is seen low, and ``flt_selftest_done`` pulses 17
+cycles after it.
+
+The self-test does not stop the job queue from taking a descriptor while it
+runs. A job started in that window sees its softmax mismatch masked for up to
+twelve cycles.
+
+Injection
+---------
+
+When ``INJ_CTRL.ARM`` is seen the unit waits for the next ``slc_fire``
+(issues in the cycle ARM is first seen do not count). With ``slc_fire`` in
+cycle ``X`` and delay ``D = INJ_CTRL[31:16]`` the request is made in cycle
+``X + 1 + D``:
+
+======= ============================================================ =============================
+target  request                                                      ``flt_inj_done``
+======= ============================================================ =============================
+1       ``spad_inj_arm`` with region ``INJ_ADDR[17:16]``, word        the cycle after
+        ``INJ_ADDR[15:0]``, group ``INJ_ADDR[28:24]`` and mask        ``spad_inj_done``
+        ``INJ_MASK``, held until ``spad_inj_done``
+2       ``ls_inject_cmp[u - 1]`` for one cycle, units 1 to 5          with the request
+3       ``inj_chk_score`` (unit 6) or ``inj_chk_out`` (unit 7) for    with the request
+        one cycle
+4       ``ls_inject_shadow[u - 1]`` for one cycle, units 1 to 5       with the request
+======= ============================================================ =============================
+
+``flt_inj_done`` clears ARM in the register file. Other targets and units
+send nothing but still end with ``flt_inj_done``. Clearing ARM before the
+request abandons the injection without a done, and for target 1 it also drops
+``spad_inj_arm``. The injection itself starts no rollback; the fault it
+plants does.
+
+Without the safety layer
+------------------------
+
+With ``RZF_HAS_SAFETY = 0`` every output rests: no hold, no pending, no
+event, ``fc_fatal_p = 0`` and ``fc_fatal_n = 1``, and no test request. The
+top level may also leave the unit out.
+
+Ports
+-----
+
+======================== ===== ===== ==============================================================
+port                     dir   width meaning
+======================== ===== ===== ==============================================================
+``clk``, ``rst_n``       in    1, 1  clock and synchronized reset
+``eng_clear``            in    1     job queue: ends a rollback, clears the count
+``job_active``           in    1     job queue: a job runs
+``jq_busy``              in    1     job queue ``STATUS.BUSY``, the self-test waits for it to fall
+``sa_chk_valid``,        in    1, 1  score array check report
+``sa_chk_fail``
+``oa_done``,             in    1, 1  output array slice done and its check result
+``oa_done_fail``
+``ls_mismatch``          in    5     pair mismatches, bit ``u - 1`` for unit ``u``
+``cmt_timeout``          in    1     commit controller deadline miss
+``cmt_valid``,           in    1, 1  a commit, and its slot release
+``cmt_slot_release``
+``cmt_head_valid``,      in    1, 2  oldest uncommitted slice exists, and its slot
+``cmt_head_slot``
+``spad_err_single``      in    6     corrected words this cycle
+``spad_err_double``      in    1     uncorrectable word this cycle
+``spad_err_region``,     in    2, 16 region and word address of the reported word
+``spad_err_addr``
+``rd_sum_refetch``       in    1     read DMA refetched a tile
+``axi_activity``         in    1     any AXI master handshake this cycle
+``slc_fire``             in    1     a slice was issued (``slc_valid & slc_ready``)
+``flt_err_pending``      out   1     error pending, nothing commits
+``flt_hold``             out   1     replay unit holds the sequencer
+``flt_flush``            out   1     pulse, arrays and commit controller drop uncommitted slices
+``flt_refetch``          out   1     pulse, refill ``flt_refetch_buf`` with a new epoch
+``flt_refetch_kind``     out   1     0 Q buffer, 1 K/V slot
+``flt_refetch_buf``      out   2     Q buffer or slot
+``seq_refetch_done``     in    1     pulse, the refetch fill is done
+``flt_replay``           out   1     pulse, re-issue the uncommitted slices
+``rp_done``              in    1     pulse, the replay is accepted
+``flt_fatal``            out   1     level, fatal until ``rst_n``
+``flt_rollback``         out   1     pulse per rollback, to the job queue
+``flt_corrected``        out   1     pulse, corrected ECC word, to the job queue
+``flt_uncorrectable``    out   1     pulse, double error in O or row state, to the job queue
+``fc_event_valid``,      out   1, 4  fault-collector event
+``fc_event_class``
+``fc_fatal_p``,          out   1, 1  dual-rail fatal, ``0, 1`` healthy
+``fc_fatal_n``
+``flt_status_set``       out   12    ``FAULT_STATUS`` set pulses
+``flt_event_valid``,     out   1, 4  the fault-collector event, to the register file
+``flt_event_class``
+``flt_fatal_event``,     out   1, 4, pulse with the fatal cause, to ``FAULT_CAUSE``
+``flt_fatal_class``,           8
+``flt_fatal_unit``
+``flt_corrected_inc``    out   1     ``FAULT_CORRECTED`` increment
+``flt_recovered_inc``    out   1     ``FAULT_RECOVERED`` increment
+``flt_refetched_inc``    out   1     ``FAULT_REFETCHED`` increment
+``flt_ecc_log``,         out   1, 8, ``FAULT_ECC_ADDR`` update
+``flt_ecc_region``,            16
+``flt_ecc_word``
+``flt_selftest_done``    out   1     pulse, self-test finished
+``flt_inj_done``         out   1     pulse, injection made, clears ARM
+``reg_watchdog_limit``   in    32    ``WATCHDOG_LIMIT``
+``reg_selftest_run``     in    1     ``SELFTEST.START``
+``reg_inj_ctrl``,        in    32 x3 ``INJ_CTRL``, ``INJ_MASK``, ``INJ_ADDR``
+``reg_inj_mask``,
+``reg_inj_addr``
+``spad_inj_arm``,        out   1, 2, scratchpad injection request
+``spad_inj_region``,           16,
+``spad_inj_addr``,             5,
+``spad_inj_group``,            32
+``spad_inj_mask``
+``spad_inj_done``        in    1     the scratchpad made the flip
+``ls_selftest``          out   5     self-test pulse per pair
+``ls_inject_cmp``        out   5     comparator input flip per pair
+``ls_inject_shadow``     out   5     shadow input flip per pair
+``inj_chk_score``        out   1     fail the next score-array row check
+``inj_chk_out``          out   1     fail the next output-array row check
+======================== ===== ===== ==============================================================
+
+Every output is a flop or a small decode of flops (``flt_hold``,
+``ls_selftest``, the counter increments), gated by the build parameter. The
+parameters are ``RZF_HAS_SAFETY`` and ``LS_BUILT`` (5 bits, one per pair,
+``5'b01000`` today).
+
+Checker
+-------
+
+``rzf_fault_chk`` is bound to every instance. It checks that the flush comes
+only under a hold that was already high, that refetch and replay come more
+than ``RZF_FLUSH_SETTLE`` cycles after the last flush, that the replay never
+comes with pending set or with a refetch still owed its done, that only one
+refetch is outstanding, that the hold falls only after ``rp_done`` or
+``eng_clear``, that the fatal pair is always complementary outside reset and
+follows ``flt_fatal``, that fatal is sticky and keeps hold and pending, that
+no step runs while fatal, and that event classes, self-test pulses and
+injection requests are valid and one-hot.
+
+Verification
+------------
+
+The ``fault_mgr`` unit test drives the unit as the arrays, the pairs, the
+scratchpad, the commit controller, the sequencer and the replay unit would,
+and checks cycle numbers written from this page: the rollback of each of the
+four sources, escalation to a head-slot refetch and to fatal with its cause,
+the count restarting at a slot release, a failure during the settle time and
+during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
+a rollback, reset in mid-rollback and in fatal, the event order with every
+source in one cycle and with later arrivals, ECC logging and the refetch
+target of Q and K/V double errors, the self-test passing, failing with a pair
+that never fires and with a mismatch at nine cycles, each injection target
+with its delay, and the watchdog at limits 1, 2 and 0 and without a job.
+``fault_mgr_nosafety`` checks that every output rests with
+``RZF_HAS_SAFETY = 0``, and ``fault_mgr_pairs`` runs the self-test with all
+five pairs built (twelve cycles per pair, one silent pair, and a mismatch of
+another pair during a visit that still starts a rollback). The checker was shown to fire on two planted errors
+(a broken fatal pair and a settle time one cycle short), applied to copies of
+the RTL.
+
+Not covered here: the unit in the top level (it is not wired yet) and the
+saturation of the event counts.

@@ -1,0 +1,99 @@
+// Bound checker for rzf_fault: rollback order, refetch handshake, fatal pair, requests
+module rzf_fault_chk #(
+    parameter int SETTLE = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic eng_clear,
+    input logic flt_err_pending,
+    input logic flt_hold,
+    input logic flt_flush,
+    input logic flt_refetch,
+    input logic flt_refetch_kind,
+    input logic [1:0] flt_refetch_buf,
+    input logic seq_refetch_done,
+    input logic flt_replay,
+    input logic rp_done,
+    input logic flt_fatal,
+    input logic flt_rollback,
+    input logic fc_event_valid,
+    input logic [3:0] fc_event_class,
+    input logic fc_fatal_p,
+    input logic fc_fatal_n,
+    input logic flt_fatal_event,
+    input logic [4:0] ls_selftest,
+    input logic [4:0] ls_inject_cmp,
+    input logic [4:0] ls_inject_shadow,
+    input logic inj_chk_score,
+    input logic inj_chk_out
+);
+
+  // Cycles since the last flush, and whether a refetch is still unanswered
+  int   since_flush;
+  logic refetch_owed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_flush  <= 0;
+      refetch_owed <= 1'b0;
+    end else begin
+      since_flush  <= flt_flush ? 1 : (since_flush < 1000 ? since_flush + 1 : since_flush);
+      refetch_owed <= eng_clear ? 1'b0 : flt_refetch | (refetch_owed & ~seq_refetch_done);
+    end
+  end
+
+  // Rollback order
+  a_flush_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush |-> flt_hold && $past(flt_hold));
+  a_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush |=> !flt_flush);
+  a_steps_under_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay || flt_rollback |-> flt_hold);
+  a_pending_under_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_err_pending |-> flt_hold);
+  a_refetch_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_refetch |-> since_flush > SETTLE);
+  a_replay_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_replay |-> since_flush > SETTLE);
+  a_replay_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_replay |-> !flt_err_pending);
+  a_replay_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_replay |=> !flt_replay);
+  a_replay_after_refetch_done :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_replay |-> !refetch_owed);
+  a_one_refetch :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_refetch |-> !refetch_owed);
+  a_refetch_q_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_refetch && !flt_refetch_kind |-> flt_refetch_buf < 2'd2);
+  a_release_on_rp_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      flt_hold
+  ) |-> $past(
+      rp_done || eng_clear
+  ));
+
+  // Fatal
+  a_fatal_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_fatal_p != fc_fatal_n);
+  a_fatal_pair_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_fatal_p == flt_fatal);
+  a_fatal_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |=> flt_fatal);
+  a_fatal_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> flt_hold && flt_err_pending);
+  a_fatal_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal_event |-> !$past(flt_fatal));
+  a_no_steps_when_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_flush && !flt_refetch && !flt_replay);
+
+  // Events and test requests
+  a_event_class :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_event_valid |->
+      (fc_event_class >= 4'd1 && fc_event_class <= 4'd8) || fc_event_class == 4'd15);
+  a_selftest_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ls_selftest));
+  a_inject_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ls_inject_cmp, ls_inject_shadow, inj_chk_score, inj_chk_out}
+  ));
+
+endmodule

@@ -1,0 +1,1095 @@
+// Directed testbench for rzf_fault: rollback order and timing, escalation, self-test, injection, events, watchdog
+module tb_fault_mgr #(
+    parameter int RZF_HAS_SAFETY = 1,
+    parameter logic [4:0] LS_BUILT = 5'b01000
+);
+  localparam int SETTLE = 16;
+  localparam int PAIR_SOFTMAX = 3;
+
+  // Fault classes and FAULT_STATUS bits of the Interface chapter
+  localparam int FC_CORRECTED = 1;
+  localparam int FC_SCORE = 2;
+  localparam int FC_OUT = 3;
+  localparam int FC_LOCKSTEP = 4;
+  localparam int FC_DEADLINE = 5;
+  localparam int FC_REFETCH = 6;
+  localparam int FC_UNCORRECTABLE = 7;
+  localparam int FC_SELFTEST = 8;
+  localparam int FC_FATAL = 15;
+  localparam int FS_CORRECTED = 0;
+  localparam int FS_UNCORRECTABLE = 1;
+  localparam int FS_SCORE = 2;
+  localparam int FS_OUT = 3;
+  localparam int FS_LOCKSTEP = 4;
+  localparam int FS_DEADLINE = 5;
+  localparam int FS_WATCHDOG = 6;
+  localparam int FS_FATAL = 8;
+  localparam int FS_ST_PASS = 9;
+  localparam int FS_ST_FAIL = 10;
+  localparam int FS_REFETCH = 11;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Inputs
+  logic eng_clear = 0, job_active = 0, jq_busy = 0;
+  logic sa_chk_valid = 0, sa_chk_fail = 0, oa_done = 0, oa_done_fail = 0;
+  logic [4:0] ls_mismatch = 0;
+  logic cmt_timeout = 0, cmt_valid = 0, cmt_slot_release = 0, cmt_head_valid = 0;
+  logic [1:0] cmt_head_slot = 0;
+  logic [5:0] spad_err_single = 0;
+  logic spad_err_double = 0;
+  logic [1:0] spad_err_region = 0;
+  logic [15:0] spad_err_addr = 0;
+  logic rd_sum_refetch = 0, axi_activity = 0, slc_fire = 0;
+  logic seq_refetch_done = 0, rp_done = 0, spad_inj_done = 0;
+  logic [31:0] reg_watchdog_limit = 0, reg_inj_ctrl = 0, reg_inj_mask = 0, reg_inj_addr = 0;
+  logic reg_selftest_run = 0;
+
+  // Outputs
+  logic flt_err_pending, flt_hold, flt_flush, flt_refetch, flt_refetch_kind, flt_replay, flt_fatal;
+  logic flt_rollback, flt_corrected, flt_uncorrectable;
+  logic [1:0] flt_refetch_buf;
+  logic fc_event_valid, fc_fatal_p, fc_fatal_n;
+  logic [ 3:0] fc_event_class;
+  logic [11:0] flt_status_set;
+  logic flt_event_valid, flt_fatal_event;
+  logic [3:0] flt_event_class, flt_fatal_class;
+  logic [7:0] flt_fatal_unit, flt_ecc_region;
+  logic flt_corrected_inc, flt_recovered_inc, flt_refetched_inc, flt_ecc_log;
+  logic [15:0] flt_ecc_word;
+  logic flt_selftest_done, flt_inj_done;
+  logic spad_inj_arm;
+  logic [1:0] spad_inj_region;
+  logic [15:0] spad_inj_addr;
+  logic [4:0] spad_inj_group;
+  logic [31:0] spad_inj_mask;
+  logic [4:0] ls_selftest, ls_inject_cmp, ls_inject_shadow;
+  logic inj_chk_score, inj_chk_out;
+
+  rzf_fault #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY),
+      .LS_BUILT      (LS_BUILT)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eng_clear         (eng_clear),
+      .job_active        (job_active),
+      .jq_busy           (jq_busy),
+      .sa_chk_valid      (sa_chk_valid),
+      .sa_chk_fail       (sa_chk_fail),
+      .oa_done           (oa_done),
+      .oa_done_fail      (oa_done_fail),
+      .ls_mismatch       (ls_mismatch),
+      .cmt_timeout       (cmt_timeout),
+      .cmt_valid         (cmt_valid),
+      .cmt_slot_release  (cmt_slot_release),
+      .cmt_head_valid    (cmt_head_valid),
+      .cmt_head_slot     (cmt_head_slot),
+      .spad_err_single   (spad_err_single),
+      .spad_err_double   (spad_err_double),
+      .spad_err_region   (spad_err_region),
+      .spad_err_addr     (spad_err_addr),
+      .rd_sum_refetch    (rd_sum_refetch),
+      .axi_activity      (axi_activity),
+      .slc_fire          (slc_fire),
+      .flt_err_pending   (flt_err_pending),
+      .flt_hold          (flt_hold),
+      .flt_flush         (flt_flush),
+      .flt_refetch       (flt_refetch),
+      .flt_refetch_kind  (flt_refetch_kind),
+      .flt_refetch_buf   (flt_refetch_buf),
+      .seq_refetch_done  (seq_refetch_done),
+      .flt_replay        (flt_replay),
+      .rp_done           (rp_done),
+      .flt_fatal         (flt_fatal),
+      .flt_rollback      (flt_rollback),
+      .flt_corrected     (flt_corrected),
+      .flt_uncorrectable (flt_uncorrectable),
+      .fc_event_valid    (fc_event_valid),
+      .fc_event_class    (fc_event_class),
+      .fc_fatal_p        (fc_fatal_p),
+      .fc_fatal_n        (fc_fatal_n),
+      .flt_status_set    (flt_status_set),
+      .flt_event_valid   (flt_event_valid),
+      .flt_event_class   (flt_event_class),
+      .flt_fatal_event   (flt_fatal_event),
+      .flt_fatal_class   (flt_fatal_class),
+      .flt_fatal_unit    (flt_fatal_unit),
+      .flt_corrected_inc (flt_corrected_inc),
+      .flt_recovered_inc (flt_recovered_inc),
+      .flt_refetched_inc (flt_refetched_inc),
+      .flt_ecc_log       (flt_ecc_log),
+      .flt_ecc_region    (flt_ecc_region),
+      .flt_ecc_word      (flt_ecc_word),
+      .flt_selftest_done (flt_selftest_done),
+      .flt_inj_done      (flt_inj_done),
+      .reg_watchdog_limit(reg_watchdog_limit),
+      .reg_selftest_run  (reg_selftest_run),
+      .reg_inj_ctrl      (reg_inj_ctrl),
+      .reg_inj_mask      (reg_inj_mask),
+      .reg_inj_addr      (reg_inj_addr),
+      .spad_inj_arm      (spad_inj_arm),
+      .spad_inj_region   (spad_inj_region),
+      .spad_inj_addr     (spad_inj_addr),
+      .spad_inj_group    (spad_inj_group),
+      .spad_inj_mask     (spad_inj_mask),
+      .spad_inj_done     (spad_inj_done),
+      .ls_selftest       (ls_selftest),
+      .ls_inject_cmp     (ls_inject_cmp),
+      .ls_inject_shadow  (ls_inject_shadow),
+      .inj_chk_score     (inj_chk_score),
+      .inj_chk_out       (inj_chk_out)
+  );
+
+  // Cycle count; inputs set just after a rising edge belong to that cycle
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int checks = 0;
+  int errors = 0;
+  string test_name = "";
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR [%s] cycle %0d: %s", test_name, cycle, what);
+    end
+  endfunction
+
+  function automatic void check_eq(int got, int want, string what);
+    check(got == want, $sformatf("%s: got %0d, expected %0d", what, got, want));
+  endfunction
+
+  task automatic step(int cycles = 1);
+    repeat (cycles) @(posedge clk);
+    #0.1;
+  endtask
+
+  // Output log, sampled on the falling edge
+  int hold_rise[$], hold_fall[$], flush_at[$], refetch_at[$], refetch_kind[$], refetch_buf[$];
+  int replay_at[$], pending_fall[$], rollback_at[$], recovered_at[$], event_at[$], event_class[$];
+  int fatal_at[$], fatal_event_at[$], fatal_class[$], fatal_unit[$], corrected_inc_at[$];
+  int
+      refetched_inc_at[$],
+      corrected_at[$],
+      uncorrectable_at[$],
+      ecc_log_at[$],
+      ecc_region[$],
+      ecc_word[$];
+  int selftest_at[$], selftest_pair[$], selftest_done_at[$], inj_done_at[$];
+  int status_at[12][$];
+  logic hold_prev = 0, pending_prev = 0;
+
+  task automatic clear_log();
+    hold_rise.delete();
+    hold_fall.delete();
+    flush_at.delete();
+    refetch_at.delete();
+    refetch_kind.delete();
+    refetch_buf.delete();
+    replay_at.delete();
+    pending_fall.delete();
+    rollback_at.delete();
+    recovered_at.delete();
+    event_at.delete();
+    event_class.delete();
+    fatal_at.delete();
+    fatal_event_at.delete();
+    fatal_class.delete();
+    fatal_unit.delete();
+    corrected_inc_at.delete();
+    refetched_inc_at.delete();
+    corrected_at.delete();
+    uncorrectable_at.delete();
+    ecc_log_at.delete();
+    ecc_region.delete();
+    ecc_word.delete();
+    selftest_at.delete();
+    selftest_pair.delete();
+    selftest_done_at.delete();
+    inj_done_at.delete();
+    for (int bit_index = 0; bit_index < 12; bit_index++) status_at[bit_index].delete();
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (flt_hold && !hold_prev) hold_rise.push_back(cycle);
+      if (!flt_hold && hold_prev) hold_fall.push_back(cycle);
+      if (!flt_err_pending && pending_prev) pending_fall.push_back(cycle);
+      if (flt_flush) flush_at.push_back(cycle);
+      if (flt_refetch) begin
+        refetch_at.push_back(cycle);
+        refetch_kind.push_back(int'(flt_refetch_kind));
+        refetch_buf.push_back(int'(flt_refetch_buf));
+      end
+      if (flt_replay) replay_at.push_back(cycle);
+      if (flt_rollback) rollback_at.push_back(cycle);
+      if (flt_recovered_inc) recovered_at.push_back(cycle);
+      if (fc_event_valid) begin
+        event_at.push_back(cycle);
+        event_class.push_back(int'(fc_event_class));
+      end
+      if (flt_fatal && fatal_at.size() == 0) fatal_at.push_back(cycle);
+      if (flt_fatal_event) begin
+        fatal_event_at.push_back(cycle);
+        fatal_class.push_back(int'(flt_fatal_class));
+        fatal_unit.push_back(int'(flt_fatal_unit));
+      end
+      if (flt_corrected_inc) corrected_inc_at.push_back(cycle);
+      if (flt_refetched_inc) refetched_inc_at.push_back(cycle);
+      if (flt_corrected) corrected_at.push_back(cycle);
+      if (flt_uncorrectable) uncorrectable_at.push_back(cycle);
+      if (flt_ecc_log) begin
+        ecc_log_at.push_back(cycle);
+        ecc_region.push_back(int'(flt_ecc_region));
+        ecc_word.push_back(int'(flt_ecc_word));
+      end
+      if (ls_selftest != 0) begin
+        selftest_at.push_back(cycle);
+        selftest_pair.push_back($clog2(ls_selftest));
+      end
+      if (flt_selftest_done) selftest_done_at.push_back(cycle);
+      if (flt_inj_done) inj_done_at.push_back(cycle);
+      for (int bit_index = 0; bit_index < 12; bit_index++) begin
+        if (flt_status_set[bit_index]) status_at[bit_index].push_back(cycle);
+      end
+      // The register file's side of the interface
+      check(flt_event_valid == fc_event_valid && flt_event_class == fc_event_class,
+            "register event copy");
+      check(flt_recovered_inc == flt_rollback, "FAULT_RECOVERED increment with the rollback");
+    end
+    hold_prev = rst_n & flt_hold;
+    pending_prev = rst_n & flt_err_pending;
+  end
+
+  // Models of the units around the fault manager
+  int refetch_latency = 5;
+  int replay_latency = 3;
+  bit auto_replay = 1;
+  int pair_latency[5] = '{3, 3, 3, 3, 3};
+  bit pair_fires[5] = '{1, 1, 1, 1, 1};
+  int spad_latency = 4;
+
+  always @(negedge clk) begin
+    if (rst_n && flt_refetch) begin
+      fork
+        begin
+          step(refetch_latency);
+          seq_refetch_done = 1;
+          step();
+          seq_refetch_done = 0;
+        end
+      join_none
+    end
+    if (rst_n && flt_replay && auto_replay) begin
+      fork
+        begin
+          step(replay_latency);
+          rp_done = 1;
+          step();
+          rp_done = 0;
+        end
+      join_none
+    end
+    for (int pair = 0; pair < 5; pair++) begin
+      if (rst_n && ls_selftest[pair] && pair_fires[pair]) begin
+        fork
+          automatic int fired = pair;
+          begin
+            step(pair_latency[fired]);
+            ls_mismatch[fired] = 1;
+            step();
+            ls_mismatch[fired] = 0;
+          end
+        join_none
+      end
+    end
+    if (rst_n && flt_selftest_done) begin
+      fork
+        begin
+          step();
+          reg_selftest_run = 0;
+        end
+      join_none
+    end
+    if (rst_n && flt_inj_done) begin
+      fork
+        begin
+          step();
+          reg_inj_ctrl[0] = 0;
+        end
+      join_none
+    end
+  end
+
+  // Scratchpad injection: the flip lands spad_latency cycles after the arm rises
+  logic spad_arm_prev = 0;
+  always @(negedge clk) begin
+    if (rst_n && spad_inj_arm && !spad_arm_prev) begin
+      fork
+        begin
+          step(spad_latency);
+          spad_inj_done = 1;
+          step();
+          spad_inj_done = 0;
+        end
+      join_none
+    end
+    spad_arm_prev = spad_inj_arm;
+  end
+
+  // Stimulus helpers: each drives its report for one cycle and returns the
+  // cycle it was in
+  typedef enum int {
+    E_SCORE,
+    E_OUT,
+    E_LOCKSTEP,
+    E_DEADLINE
+  } failure_t;
+
+  task automatic fail(failure_t kind, output int at, input int pair = PAIR_SOFTMAX);
+    at = cycle;
+    case (kind)
+      E_SCORE: begin
+        sa_chk_valid = 1;
+        sa_chk_fail  = 1;
+      end
+      E_OUT: begin
+        oa_done = 1;
+        oa_done_fail = 1;
+      end
+      E_LOCKSTEP: ls_mismatch[pair] = 1;
+      default: cmt_timeout = 1;
+    endcase
+    step();
+    sa_chk_valid = 0;
+    sa_chk_fail = 0;
+    oa_done = 0;
+    oa_done_fail = 0;
+    ls_mismatch = 0;
+    cmt_timeout = 0;
+  endtask
+
+  task automatic ecc(int single, bit double, int region, int addr, output int at);
+    at = cycle;
+    spad_err_single = 6'(single);
+    spad_err_double = double;
+    spad_err_region = 2'(region);
+    spad_err_addr = 16'(addr);
+    step();
+    spad_err_single = 0;
+    spad_err_double = 0;
+  endtask
+
+  task automatic slot_release();
+    cmt_valid = 1;
+    cmt_slot_release = 1;
+    step();
+    cmt_valid = 0;
+    cmt_slot_release = 0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 0;
+    eng_clear = 0;
+    job_active = 0;
+    jq_busy = 0;
+    reg_watchdog_limit = 0;
+    reg_inj_ctrl = 0;
+    reg_selftest_run = 0;
+    cmt_head_valid = 0;
+    auto_replay = 1;
+    pair_fires = '{1, 1, 1, 1, 1};
+    pair_latency = '{3, 3, 3, 3, 3};
+    step(3);
+    rst_n = 1;
+    step(2);
+    clear_log();
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    reset_dut();
+    job_active = 1;
+  endtask
+
+  function automatic int count_of(int queue[$], int value);
+    int found = 0;
+    foreach (queue[index]) if (queue[index] == value) found++;
+    return found;
+  endfunction
+
+  // One rollback from a failure in cycle t without refetch: hold and pending
+  // from t + 1, flush in t + 2, replay RZF_FLUSH_SETTLE + 1 cycles after the
+  // flush with pending clearing, release the cycle after rp_done
+  task automatic expect_plain_rollback(int t, int index);
+    check_eq(hold_rise.size() > index ? hold_rise[index] : -1, t + 1,
+             "hold rises the cycle after the report");
+    check_eq(rollback_at.size() > index ? rollback_at[index] : -1, t + 1,
+             "flt_rollback with the hold");
+    check_eq(flush_at.size() > index ? flush_at[index] : -1, t + 2,
+             "flush one cycle after the hold");
+    check_eq(replay_at.size() > index ? replay_at[index] : -1, t + 2 + SETTLE + 1,
+             "replay after the settle time");
+    check_eq(pending_fall.size() > index ? pending_fall[index] : -1, t + 2 + SETTLE + 1,
+             "pending clears with the replay");
+    check_eq(hold_fall.size() > index ? hold_fall[index] : -1,
+             t + 2 + SETTLE + 1 + replay_latency + 1, "hold released the cycle after rp_done");
+  endtask
+
+  // Tests
+  int t0, t1, t2, t3, unused;
+
+  task automatic test_rollback_timing();
+    begin_test("rollback timing");
+    step(3);
+    check(!flt_hold && !flt_err_pending && fc_fatal_n && !fc_fatal_p, "idle after reset");
+    fail(E_SCORE, t0);
+    #0;
+    check(flt_hold && flt_err_pending, "hold and pending in the cycle after the report");
+    step(40);
+    expect_plain_rollback(t0, 0);
+    check_eq(refetch_at.size(), 0, "no refetch at the first failure");
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(event_class.size(), 1, "one event");
+    check_eq(event_at.size() > 0 ? event_at[0] : -1, t0 + 1, "event in the hold cycle");
+    check_eq(event_class.size() > 0 ? event_class[0] : -1, FC_SCORE, "score checksum class");
+    check_eq(status_at[FS_SCORE].size() > 0 ? status_at[FS_SCORE][0] : -1, t0 + 1,
+             "SCORE_CHECKSUM set");
+    check(fatal_at.size() == 0, "not fatal");
+
+    // The same for the other three rollback sources, with a slot release in
+    // between so each is a first failure
+    slot_release();
+    fail(E_OUT, t1);
+    step(40);
+    slot_release();
+    fail(E_LOCKSTEP, t2, 0);
+    step(40);
+    slot_release();
+    fail(E_DEADLINE, t3);
+    step(40);
+    expect_plain_rollback(t1, 1);
+    expect_plain_rollback(t2, 2);
+    expect_plain_rollback(t3, 3);
+    check_eq(refetch_at.size(), 0, "first failures never refetch");
+    check_eq(event_class.size(), 4, "one event per failure");
+    if (event_class.size() == 4) begin
+      check_eq(event_class[1], FC_OUT, "output checksum class");
+      check_eq(event_class[2], FC_LOCKSTEP, "lockstep class");
+      check_eq(event_class[3], FC_DEADLINE, "deadline class");
+    end
+    check_eq(status_at[FS_OUT].size(), 1, "OUT_CHECKSUM set");
+    check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+    check_eq(status_at[FS_DEADLINE].size(), 1, "DEADLINE set");
+
+    // No job, no rollback
+    job_active = 0;
+    fail(E_SCORE, unused);
+    step(30);
+    check_eq(hold_rise.size(), 4, "no rollback without a job");
+    check_eq(status_at[FS_SCORE].size(), 2, "the failure is still recorded");
+  endtask
+
+  task automatic test_escalation();
+    begin_test("escalation");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 2;
+    fail(E_SCORE, t0);
+    step(40);
+    fail(E_OUT, t1);
+    step(60);
+    fail(E_LOCKSTEP, t2, 1);
+    step(40);
+
+    expect_plain_rollback(t0, 0);
+    check_eq(flush_at.size(), 2, "two flushes before fatal");
+    check_eq(refetch_at.size(), 1, "second failure refetches");
+    if (refetch_at.size() == 1 && flush_at.size() == 2 && replay_at.size() == 2) begin
+      check_eq(refetch_at[0], flush_at[1] + SETTLE + 1, "refetch after the settle time");
+      check_eq(refetch_kind[0], 1, "refetch of a K/V slot");
+      check_eq(refetch_buf[0], 2, "the head slot");
+      check_eq(replay_at[1], refetch_at[0] + refetch_latency + 1,
+               "replay the cycle after seq_refetch_done");
+    end
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1,
+             "third failure is fatal in the cycle after it");
+    check_eq(fatal_event_at.size(), 1, "one fatal event");
+    if (fatal_event_at.size() == 1) begin
+      check_eq(fatal_class[0], FC_LOCKSTEP, "fatal cause class");
+      check_eq(fatal_unit[0], 2, "fatal cause unit (read DMA pair)");
+    end
+    check_eq(rollback_at.size(), 2, "the fatal failure is no rollback");
+    check(fc_fatal_p && !fc_fatal_n, "dual rail fatal");
+    check(flt_hold && flt_err_pending, "fatal holds");
+    check_eq(count_of(event_class, FC_FATAL), 1, "class 15 event");
+    check_eq(count_of(event_class, FC_REFETCH), 1, "class 6 event for the refetch");
+    check_eq(refetched_inc_at.size(), 1, "FAULT_REFETCHED increment");
+    check_eq(status_at[FS_FATAL].size(), 1, "FAULT_STATUS.FATAL");
+    check_eq(status_at[FS_REFETCH].size(), 1, "FAULT_STATUS.REFETCH");
+
+    // Fatal is kept through engine reset and further failures
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    fail(E_SCORE, unused);
+    step(30);
+    check(flt_fatal && fc_fatal_p && !fc_fatal_n, "eng_clear keeps fatal");
+    check_eq(flush_at.size(), 2, "nothing runs after fatal");
+
+    // A slot-releasing commit restarts the count
+    begin_test("escalation reset by a slot release");
+    cmt_head_valid = 1;
+    fail(E_SCORE, t0);
+    step(40);
+    slot_release();
+    fail(E_SCORE, t1);
+    step(40);
+    fail(E_SCORE, t2);
+    step(60);
+    check_eq(refetch_at.size(), 1, "the count restarted at the release");
+    check_eq(flush_at.size(), 3, "three rollbacks");
+    check(!flt_fatal, "not fatal");
+
+    // Without a retained slice the second failure re-runs only
+    begin_test("escalation with no uncommitted slice");
+    cmt_head_valid = 0;
+    fail(E_SCORE, t0);
+    step(40);
+    fail(E_SCORE, t1);
+    step(40);
+    check_eq(refetch_at.size(), 0, "nothing to refetch");
+    check_eq(replay_at.size(), 2, "two replays");
+  endtask
+
+  task automatic test_error_during_rollback();
+    begin_test("error during rollback");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 1;
+    fail(E_SCORE, t0);
+    step(4);
+    fail(E_OUT, t1);
+    step(60);
+    check_eq(hold_rise.size(), 1, "hold stays high");
+    check_eq(flush_at.size(), 2, "flush again");
+    check_eq(rollback_at.size(), 2, "two rollbacks counted");
+    if (flush_at.size() == 2) begin
+      check_eq(flush_at[0], t0 + 2, "first flush");
+      check_eq(flush_at[1], t1 + 2, "second flush one cycle after the new hold");
+    end
+    check_eq(refetch_at.size(), 1, "the restart counts as the second failure");
+    check_eq(replay_at.size(), 1, "one replay");
+
+    // During the wait for rp_done
+    begin_test("error while waiting for rp_done");
+    auto_replay = 0;
+    fail(E_SCORE, t0);
+    step(25);
+    check(flt_hold && !flt_err_pending, "waiting for rp_done");
+    fail(E_DEADLINE, t1);
+    #0;
+    check(flt_err_pending, "pending set again");
+    auto_replay = 1;
+    step(60);
+    check_eq(flush_at.size(), 2, "flush again");
+    check_eq(replay_at.size(), 2, "replay again");
+    check(!flt_hold, "released");
+
+    // Reports in the hold cycle join the rollback
+    begin_test("reports in the hold cycle");
+    fail(E_SCORE, t0);
+    fail(E_OUT, t1);
+    step(40);
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(rollback_at.size(), 1, "one rollback");
+    check_eq(count_of(event_class, FC_SCORE) + count_of(event_class, FC_OUT), 2,
+             "both events reported");
+    expect_plain_rollback(t0, 0);
+
+    // Engine reset abandons a rollback
+    begin_test("eng_clear in a rollback");
+    fail(E_SCORE, t0);
+    step(8);
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    #0;
+    check(!flt_hold && !flt_err_pending, "eng_clear ends the rollback");
+    step(30);
+    check_eq(replay_at.size(), 0, "no replay after eng_clear");
+  endtask
+
+  task automatic test_reset_mid_rollback();
+    begin_test("reset in mid-rollback");
+    cmt_head_valid = 1;
+    fail(E_SCORE, t0);
+    step(10);
+    rst_n = 0;
+    #0.1;
+    check(!flt_hold && !flt_err_pending && !flt_flush && !flt_replay && fc_fatal_n && !fc_fatal_p,
+          "outputs idle in reset");
+    step(2);
+    rst_n = 1;
+    step(2);
+    clear_log();
+    step(30);
+    check_eq(replay_at.size(), 0, "no replay after reset");
+    check(!flt_hold, "no hold after reset");
+    fail(E_SCORE, t1);
+    step(40);
+    check_eq(refetch_at.size(), 0, "count cleared by reset");
+    expect_plain_rollback(t1, 0);
+
+    // Reset also clears fatal
+    fail(E_SCORE, unused);
+    step(40);
+    fail(E_SCORE, unused);
+    step(60);
+    check(flt_fatal, "fatal before reset");
+    rst_n = 0;
+    #0.1;
+    check(!fc_fatal_p && fc_fatal_n && !flt_fatal, "reset clears fatal");
+    step(2);
+    rst_n = 1;
+    step(2);
+  endtask
+
+  task automatic test_event_order();
+    // Every source in one cycle
+    begin_test("event order");
+    t0 = cycle;
+    spad_err_single = 2;
+    spad_err_region = 1;
+    spad_err_addr = 16'h0123;
+    rd_sum_refetch = 1;
+    sa_chk_valid = 1;
+    sa_chk_fail = 1;
+    oa_done = 1;
+    oa_done_fail = 1;
+    ls_mismatch[PAIR_SOFTMAX] = 1;
+    cmt_timeout = 1;
+    step();
+    spad_err_single = 0;
+    rd_sum_refetch = 0;
+    sa_chk_valid = 0;
+    sa_chk_fail = 0;
+    oa_done = 0;
+    oa_done_fail = 0;
+    ls_mismatch = 0;
+    cmt_timeout = 0;
+    step(40);
+    check_eq(event_class.size(), 7, "seven events");
+    if (event_class.size() == 7) begin
+      int want[7] = '{
+          FC_CORRECTED,
+          FC_CORRECTED,
+          FC_SCORE,
+          FC_OUT,
+          FC_LOCKSTEP,
+          FC_DEADLINE,
+          FC_REFETCH
+      };
+      for (int index = 0; index < 7; index++) begin
+        check_eq(event_class[index], want[index], $sformatf("event %0d class", index));
+        check_eq(event_at[index], t0 + 1 + index, $sformatf("event %0d one per cycle", index));
+      end
+    end
+    check_eq(rollback_at.size(), 1, "one rollback for reports in one cycle");
+    check_eq(corrected_inc_at.size(), 2, "FAULT_CORRECTED increments");
+    check_eq(refetched_inc_at.size(), 1, "FAULT_REFETCHED increment for the read DMA refetch");
+    check_eq(status_at[FS_REFETCH].size(), 1, "REFETCH for the read DMA refetch");
+    check_eq(refetch_at.size(), 0, "a read DMA refetch starts no refetch here");
+
+    // A later, lower class waits behind a queue of corrected events
+    begin_test("event queue with later arrivals");
+    t0 = cycle;
+    spad_err_single = 4;
+    step();
+    spad_err_single = 0;
+    rd_sum_refetch  = 1;
+    step();
+    rd_sum_refetch  = 0;
+    spad_err_single = 1;
+    step();
+    spad_err_single = 0;
+    step(10);
+    check_eq(event_class.size(), 6, "six events");
+    if (event_class.size() == 6) begin
+      int want[6] = '{
+          FC_CORRECTED,
+          FC_CORRECTED,
+          FC_CORRECTED,
+          FC_CORRECTED,
+          FC_CORRECTED,
+          FC_REFETCH
+      };
+      for (int index = 0; index < 6; index++) begin
+        check_eq(event_class[index], want[index], $sformatf("event %0d class", index));
+        check_eq(event_at[index], t0 + 1 + index, $sformatf("event %0d time", index));
+      end
+    end
+  endtask
+
+  task automatic test_ecc();
+    begin_test("ECC");
+    ecc(3, 0, 1, 16'h0345, t0);
+    step(6);
+    check_eq(ecc_log_at.size(), 1, "one ECC log");
+    if (ecc_log_at.size() == 1) begin
+      check_eq(ecc_log_at[0], t0 + 1, "logged the cycle after");
+      check_eq(ecc_region[0], 1, "region K/V");
+      check_eq(ecc_word[0], 16'h0345, "word address");
+    end
+    check_eq(corrected_at.size(), 1, "job CORRECTED flag");
+    check_eq(corrected_inc_at.size(), 3, "one FAULT_CORRECTED increment per word");
+    check_eq(count_of(event_class, FC_CORRECTED), 3, "one class 1 event per word");
+    check_eq(status_at[FS_CORRECTED].size(), 1, "FAULT_STATUS.CORRECTED");
+    check_eq(hold_rise.size(), 0, "no rollback for corrected errors");
+
+    // Committed state: no rollback, the job queue ends the job
+    ecc(0, 1, 2, 16'h1A05, t1);
+    step(30);
+    check_eq(hold_rise.size(), 0, "no rollback for an O double error");
+    check_eq(uncorrectable_at.size() > 0 ? uncorrectable_at[0] : -1, t1 + 1, "flt_uncorrectable");
+    check_eq(status_at[FS_UNCORRECTABLE].size(), 1, "FAULT_STATUS.UNCORRECTABLE");
+    check_eq(count_of(event_class, FC_UNCORRECTABLE), 1, "class 7 event");
+    check_eq(ecc_log_at.size(), 2, "logged");
+    if (ecc_log_at.size() == 2) begin
+      check_eq(ecc_region[1], 2, "region O");
+      check_eq(ecc_word[1], 16'h1A05, "O word address");
+    end
+    ecc(0, 1, 3, 16'h0255, unused);
+    step(10);
+    check_eq(uncorrectable_at.size(), 2, "row state double error ends the job");
+    check_eq(hold_rise.size(), 0, "no rollback for a row-state double error");
+
+    // Q buffer 1 ([10] of the word address) and K/V slot 3 ([10:9])
+    ecc(0, 1, 0, 16'h0400 | 16'h0207, t2);
+    step(50);
+    check_eq(uncorrectable_at.size(), 2, "a Q double error does not end the job");
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t2 + 1, "Q double error holds");
+    check_eq(refetch_at.size(), 1, "refetch at once");
+    if (refetch_at.size() == 1 && flush_at.size() == 1) begin
+      check_eq(refetch_at[0], flush_at[0] + SETTLE + 1, "refetch after the settle time");
+      check_eq(refetch_kind[0], 0, "Q buffer");
+      check_eq(refetch_buf[0], 1, "buffer 1");
+    end
+    slot_release();
+    ecc(0, 1, 1, (3 << 9) | 16'h0011, t3);
+    step(50);
+    check_eq(refetch_at.size(), 2, "K/V refetch");
+    if (refetch_at.size() == 2) begin
+      check_eq(refetch_kind[1], 1, "K/V slot");
+      check_eq(refetch_buf[1], 3, "slot 3");
+    end
+    check_eq(count_of(event_class, FC_REFETCH), 2, "class 6 per refetch");
+    check_eq(refetched_inc_at.size(), 2, "FAULT_REFETCHED per refetch");
+    check_eq(ecc_log_at.size(), 5, "every ECC error logged");
+
+    // Second failure with a double error: both buffers refetched, Q first
+    begin_test("double error as second failure");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 0;
+    fail(E_SCORE, unused);
+    step(40);
+    ecc(0, 1, 1, (2 << 9), unused);
+    step(70);
+    check_eq(refetch_at.size(), 2, "two refetches");
+    if (refetch_at.size() == 2 && replay_at.size() == 2) begin
+      check_eq(refetch_buf[0], 0, "head slot first (lower slot)");
+      check_eq(refetch_buf[1], 2, "then the slot of the error");
+      check_eq(refetch_at[1], refetch_at[0] + refetch_latency + 1, "next refetch after the done");
+      check_eq(replay_at[1], refetch_at[1] + refetch_latency + 1, "replay after the last done");
+    end
+  endtask
+
+  task automatic test_selftest();
+    begin_test("self-test pass");
+    job_active = 0;
+    jq_busy = 1;
+    reg_selftest_run = 1;
+    step(20);
+    check_eq(selftest_at.size(), 0, "waits while the queue is busy");
+    jq_busy = 0;
+    t0 = cycle;
+    step(60);
+    check_eq(selftest_at.size(), 1, "one built pair pulsed");
+    if (selftest_at.size() == 1) begin
+      check_eq(selftest_pair[0], PAIR_SOFTMAX, "softmax pair");
+      // The sequencer, read DMA and write DMA pairs are skipped, a cycle each
+      check_eq(selftest_at[0], t0 + 1 + 3, "pulse once the queue is idle");
+    end
+    check_eq(count_of(event_class, FC_SELFTEST), 1, "class 8 event");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 0, "no lockstep event");
+    check_eq(status_at[FS_LOCKSTEP].size(), 0, "no LOCKSTEP status");
+    check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
+    check_eq(status_at[FS_ST_FAIL].size(), 0, "no SELFTEST_FAIL");
+    check_eq(selftest_done_at.size(), 1, "one done");
+    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 17,
+             "done after the last pair");
+    check_eq(hold_rise.size(), 0, "no rollback");
+    check(!reg_selftest_run, "START cleared");
+
+    // During a job the expected mismatch is also masked
+    begin_test("self-test with a job flag");
+    reg_selftest_run = 1;
+    step(40);
+    check_eq(hold_rise.size(), 0, "masked from the error path");
+    check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
+
+    begin_test("self-test, pair never fires");
+    job_active = 0;
+    pair_fires[PAIR_SOFTMAX] = 0;
+    reg_selftest_run = 1;
+    step(40);
+    check_eq(status_at[FS_ST_FAIL].size(), 1, "SELFTEST_FAIL");
+    check_eq(status_at[FS_ST_PASS].size(), 0, "no SELFTEST_PASS");
+    check_eq(count_of(event_class, FC_SELFTEST), 0, "no class 8 event");
+    check_eq(selftest_done_at.size(), 1, "done");
+
+    begin_test("self-test, mismatch too late");
+    job_active = 0;
+    pair_latency[PAIR_SOFTMAX] = 9;
+    reg_selftest_run = 1;
+    step(40);
+    check_eq(status_at[FS_ST_FAIL].size(), 1, "nine cycles is too late");
+
+    begin_test("self-test, mismatch at eight cycles");
+    job_active = 0;
+    pair_latency[PAIR_SOFTMAX] = 8;
+    reg_selftest_run = 1;
+    step(40);
+    check_eq(status_at[FS_ST_PASS].size(), 1, "eight cycles is in time");
+  endtask
+
+  // Every pair built: twelve cycles per pair, and only the pair under test
+  // is masked
+  task automatic test_selftest_all_pairs();
+    begin_test("self-test, five pairs");
+    job_active = 0;
+    reg_selftest_run = 1;
+    t0 = cycle;
+    step(80);
+    check_eq(selftest_at.size(), 5, "five pulses");
+    for (int pair = 0; pair < 5 && pair < selftest_at.size(); pair++) begin
+      check_eq(selftest_pair[pair], pair, "pairs in order");
+      check_eq(selftest_at[pair], t0 + 1 + 12 * pair, "twelve cycles per pair");
+    end
+    check_eq(count_of(event_class, FC_SELFTEST), 5, "class 8 per pair");
+    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 61,
+             "done after the last pair");
+    check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
+
+    begin_test("self-test, five pairs, one silent");
+    job_active = 0;
+    pair_fires[2] = 0;
+    reg_selftest_run = 1;
+    step(80);
+    check_eq(count_of(event_class, FC_SELFTEST), 4, "four pairs fired");
+    check_eq(status_at[FS_ST_FAIL].size(), 1, "SELFTEST_FAIL");
+    check_eq(status_at[FS_ST_PASS].size(), 0, "no SELFTEST_PASS");
+
+    begin_test("self-test, other pair fails meanwhile");
+    reg_selftest_run = 1;
+    step(1 + 12 * 3 + 2);
+    check_eq(selftest_at.size(), 4, "pair 3 under test");
+    fail(E_LOCKSTEP, t1, 0);
+    step(40);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t1 + 1,
+             "a pair not under test still rolls back");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
+  endtask
+
+  task automatic inject(int target, int unit, int delay, output int fire_at);
+    reg_inj_ctrl = (32'(delay) << 16) | (32'(unit) << 8) | (32'(target) << 1) | 32'd1;
+    step(3);
+    // A slice issue long before counts as the next one only once ARM is held
+    fire_at  = cycle;
+    slc_fire = 1;
+    step();
+    slc_fire = 0;
+  endtask
+
+  task automatic test_injection();
+    int request_at;
+    begin_test("injection");
+    foreach (pair_fires[index]) pair_fires[index] = 0;
+
+    // Comparator input of the softmax pair, no delay
+    inject(2, 4, 0, t0);
+    request_at = -1;
+    for (int wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      if (ls_inject_cmp != 0 && request_at < 0) begin
+        request_at = cycle;
+        check_eq(ls_inject_cmp, 5'b01000, "comparator input of pair 4");
+      end
+      step();
+    end
+    check_eq(request_at, t0 + 1, "comparator request the cycle after the slice issue");
+    check_eq(inj_done_at.size() > 0 ? inj_done_at[0] : -1, t0 + 1, "done with the request");
+    check_eq(reg_inj_ctrl[0], 0, "ARM cleared");
+
+    // Shadow input of the read DMA pair, delay 5
+    inject(4, 2, 5, t1);
+    request_at = -1;
+    for (int wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      if (ls_inject_shadow != 0 && request_at < 0) begin
+        request_at = cycle;
+        check_eq(ls_inject_shadow, 5'b00010, "shadow input of pair 2");
+      end
+      step();
+    end
+    check_eq(request_at, t1 + 1 + 5, "shadow request after the delay");
+
+    // Checksum comparisons
+    inject(3, 6, 2, t2);
+    request_at = -1;
+    for (int wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      if (inj_chk_score && request_at < 0) request_at = cycle;
+      check(!inj_chk_out, "no output check request");
+      step();
+    end
+    check_eq(request_at, t2 + 3, "score check request");
+    inject(3, 7, 1, t3);
+    request_at = -1;
+    for (int wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      if (inj_chk_out && request_at < 0) request_at = cycle;
+      step();
+    end
+    check_eq(request_at, t3 + 2, "output check request");
+    check_eq(inj_done_at.size(), 4, "four done pulses");
+
+    // Scratchpad flip: arm held until the scratchpad reports it
+    reg_inj_addr = (32'd5 << 24) | (32'd1 << 16) | 32'h0155;
+    reg_inj_mask = 32'h0000_8001;
+    inject(1, 0, 3, t0);
+    request_at = -1;
+    for (int wait_cycles = 0; wait_cycles < 30; wait_cycles++) begin
+      if (spad_inj_arm && request_at < 0) begin
+        request_at = cycle;
+        check_eq(spad_inj_region, 1, "region");
+        check_eq(spad_inj_addr, 16'h0155, "word address");
+        check_eq(spad_inj_group, 5, "bit group");
+        check_eq(spad_inj_mask, 32'h0000_8001, "mask");
+      end
+      if (request_at >= 0 && cycle < request_at + spad_latency + 1) check(spad_inj_arm, "arm held");
+      if (cycle > request_at + spad_latency + 1 && request_at >= 0)
+        check(!spad_inj_arm, "arm dropped");
+      step();
+    end
+    check_eq(request_at, t0 + 1 + 3, "arm after the delay");
+    check_eq(inj_done_at.size(), 5, "done after the flip");
+    if (inj_done_at.size() == 5)
+      check_eq(inj_done_at[4], request_at + spad_latency + 1, "done the cycle after spad_inj_done");
+
+    // Disarmed before the slice issue: nothing is sent
+    reg_inj_ctrl = (32'd2 << 1) | (32'd4 << 8) | 32'd1;
+    step(3);
+    reg_inj_ctrl = 0;
+    step(2);
+    slc_fire = 1;
+    step();
+    slc_fire = 0;
+    step(5);
+    check_eq(inj_done_at.size(), 5, "no done after disarming");
+    check_eq(hold_rise.size(), 0, "injection requests alone start no rollback");
+  endtask
+
+  task automatic test_watchdog();
+    begin_test("watchdog");
+    reg_watchdog_limit = 1;
+    step(900);
+    axi_activity = 1;
+    step();
+    axi_activity = 0;
+    t0 = cycle - 1;
+    step(1000);
+    check(!flt_fatal, "activity restarted the watchdog");
+    cmt_valid = 1;
+    step();
+    cmt_valid = 0;
+    t0 = cycle - 1;
+    step(1030);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1024 + 2,
+             "fatal 1,024 quiet cycles after the last commit");
+    check_eq(status_at[FS_WATCHDOG].size(), 1, "FAULT_STATUS.WATCHDOG");
+    check_eq(status_at[FS_FATAL].size(), 1, "FAULT_STATUS.FATAL");
+    check_eq(fatal_event_at.size(), 1, "fatal event");
+    if (fatal_event_at.size() == 1) begin
+      check_eq(fatal_class[0], FC_FATAL, "watchdog cause class");
+      check_eq(fatal_unit[0], 0, "watchdog cause unit");
+    end
+    check_eq(count_of(event_class, FC_FATAL), 1, "class 15 event");
+    check(fc_fatal_p && !fc_fatal_n, "dual rail fatal");
+
+    begin_test("watchdog limit 2");
+    reg_watchdog_limit = 2;
+    t0 = cycle - 1;
+    step(2100);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 2048 + 2,
+             "fatal after 2,048 quiet cycles");
+
+    begin_test("watchdog disabled");
+    reg_watchdog_limit = 0;
+    step(3000);
+    check(!flt_fatal, "limit 0 disables");
+
+    begin_test("watchdog without a job");
+    job_active = 0;
+    reg_watchdog_limit = 1;
+    step(1500);
+    check(!flt_fatal, "no job, no watchdog");
+  endtask
+
+  // Without the safety layer every output rests
+  task automatic test_no_safety();
+    begin_test("no safety layer");
+    reg_watchdog_limit = 1;
+    reg_selftest_run = 1;
+    cmt_head_valid = 1;
+    fail(E_SCORE, unused);
+    fail(E_OUT, unused);
+    ecc(3, 1, 0, 0, unused);
+    inject(2, 4, 0, unused);
+    for (int cycles = 0; cycles < 1500; cycles++) begin
+      check(
+          !flt_hold && !flt_err_pending && !flt_flush && !flt_refetch && !flt_replay && !flt_fatal &&
+            !flt_rollback && !fc_event_valid && !fc_fatal_p && fc_fatal_n && flt_status_set == 0 &&
+            !flt_ecc_log && !flt_corrected && !flt_uncorrectable && ls_selftest == 0 && ls_inject_cmp == 0 &&
+            !spad_inj_arm && !flt_inj_done && !flt_selftest_done && !flt_fatal_event,
+          "outputs at rest");
+      step();
+    end
+  endtask
+
+  initial begin
+    if (RZF_HAS_SAFETY != 0 && LS_BUILT == 5'b11111) begin
+      test_selftest_all_pairs();
+    end else if (RZF_HAS_SAFETY != 0) begin
+      test_rollback_timing();
+      test_escalation();
+      test_error_during_rollback();
+      test_reset_mid_rollback();
+      test_event_order();
+      test_ecc();
+      test_selftest();
+      test_injection();
+      test_watchdog();
+    end else begin
+      test_no_safety();
+    end
+    if (errors == 0) $display("PASS tb_fault_mgr: %0d checks", checks);
+    else $display("FAIL tb_fault_mgr: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $display("FAIL tb_fault_mgr: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,609 @@
+// Fault manager. Every error report of the safety layer lands here: a check,
+// lockstep or deadline failure, or a double-bit error in a Q buffer or K/V
+// slot, sets the two pending flops and starts the rollback (hold, flush,
+// settle, refetches, replay, release on rp_done). Failures since the last
+// slot-releasing commit escalate from a re-run to a refetch of the oldest
+// slot and then to fatal, as does the job watchdog. Corrected and recovered
+// faults leave through the fault-collector queue one per cycle.
+module rzf_fault #(
+    parameter RZF_HAS_SAFETY = 1,
+    parameter [4:0] LS_BUILT = 5'b01000
+) (
+    clk,
+    rst_n,
+    eng_clear,
+    job_active,
+    jq_busy,
+    sa_chk_valid,
+    sa_chk_fail,
+    oa_done,
+    oa_done_fail,
+    ls_mismatch,
+    cmt_timeout,
+    cmt_valid,
+    cmt_slot_release,
+    cmt_head_valid,
+    cmt_head_slot,
+    spad_err_single,
+    spad_err_double,
+    spad_err_region,
+    spad_err_addr,
+    rd_sum_refetch,
+    axi_activity,
+    slc_fire,
+    flt_err_pending,
+    flt_hold,
+    flt_flush,
+    flt_refetch,
+    flt_refetch_kind,
+    flt_refetch_buf,
+    seq_refetch_done,
+    flt_replay,
+    rp_done,
+    flt_fatal,
+    flt_rollback,
+    flt_corrected,
+    flt_uncorrectable,
+    fc_event_valid,
+    fc_event_class,
+    fc_fatal_p,
+    fc_fatal_n,
+    flt_status_set,
+    flt_event_valid,
+    flt_event_class,
+    flt_fatal_event,
+    flt_fatal_class,
+    flt_fatal_unit,
+    flt_corrected_inc,
+    flt_recovered_inc,
+    flt_refetched_inc,
+    flt_ecc_log,
+    flt_ecc_region,
+    flt_ecc_word,
+    flt_selftest_done,
+    flt_inj_done,
+    reg_watchdog_limit,
+    reg_selftest_run,
+    reg_inj_ctrl,
+    reg_inj_mask,
+    reg_inj_addr,
+    spad_inj_arm,
+    spad_inj_region,
+    spad_inj_addr,
+    spad_inj_group,
+    spad_inj_mask,
+    spad_inj_done,
+    ls_selftest,
+    ls_inject_cmp,
+    ls_inject_shadow,
+    inj_chk_score,
+    inj_chk_out
+);
+  `include "rzf_params.vh"
+  `include "rzf_regs.vh"
+  `include "rzf_status.vh"
+
+  localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
+  localparam DW = RZF_AXIL_DATA_W;
+  localparam PAIR_W = RZF_LS_PAIRS;
+  localparam CLASS_W = RZF_FCLASS_W;
+  localparam UNIT_W = RZF_INJ_UNIT_W;
+  localparam ERR_COUNT_W = 6;
+  localparam ERR_ADDR_W = 16;
+  localparam ECC_REGION_W = 8;
+  localparam ESC_W = 2;
+  localparam SETTLE_W = 5;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = RZF_FLUSH_SETTLE - 1;
+  localparam WD_PRESCALE_W = 10;
+  localparam Q_BUF_BIT = RZF_BANK_ADDR_W + 2;  // Q word address [10]
+  localparam KV_SLOT_LSB = RZF_BANK_ADDR_W + 1;  // K/V word address [10:9]
+
+  // Escalation steps: failures since the last slot-releasing commit
+  localparam [ESC_W-1:0] ESC_REFETCH = 2'd1;
+  localparam [ESC_W-1:0] ESC_FATAL = 2'd2;
+
+  // Units named in FAULT_CAUSE beyond those of the injection table
+  localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
+  localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
+
+  // Rollback states, one-hot
+  localparam STATES = 9;
+  localparam S_IDLE = 0;
+  localparam S_HOLD = 1;
+  localparam S_FLUSH = 2;
+  localparam S_SETTLE = 3;
+  localparam S_REFETCH = 4;
+  localparam S_REFETCH_WAIT = 5;
+  localparam S_REPLAY = 6;
+  localparam S_REPLAY_WAIT = 7;
+  localparam S_FATAL = 8;
+  localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire job_active;
+  input wire jq_busy;
+  input wire sa_chk_valid;
+  input wire sa_chk_fail;
+  input wire oa_done;
+  input wire oa_done_fail;
+  input wire [PAIR_W-1:0] ls_mismatch;
+  input wire cmt_timeout;
+  input wire cmt_valid;
+  input wire cmt_slot_release;
+  input wire cmt_head_valid;
+  input wire [RZF_SLOT_W-1:0] cmt_head_slot;
+  input wire [ERR_COUNT_W-1:0] spad_err_single;
+  input wire spad_err_double;
+  input wire [RZF_REGION_W-1:0] spad_err_region;
+  input wire [ERR_ADDR_W-1:0] spad_err_addr;
+  input wire rd_sum_refetch;
+  input wire axi_activity;
+  input wire slc_fire;
+
+  output wire flt_err_pending;
+  output wire flt_hold;
+  output wire flt_flush;
+  output wire flt_refetch;
+  output wire flt_refetch_kind;
+  output wire [RZF_SLOT_W-1:0] flt_refetch_buf;
+  input wire seq_refetch_done;
+  output wire flt_replay;
+  input wire rp_done;
+  output wire flt_fatal;
+  output wire flt_rollback;
+  output wire flt_corrected;
+  output wire flt_uncorrectable;
+
+  output wire fc_event_valid;
+  output wire [CLASS_W-1:0] fc_event_class;
+  output wire fc_fatal_p;
+  output wire fc_fatal_n;
+
+  output wire [RZF_FS_W-1:0] flt_status_set;
+  output wire flt_event_valid;
+  output wire [CLASS_W-1:0] flt_event_class;
+  output wire flt_fatal_event;
+  output wire [CLASS_W-1:0] flt_fatal_class;
+  output wire [UNIT_W-1:0] flt_fatal_unit;
+  output wire flt_corrected_inc;
+  output wire flt_recovered_inc;
+  output wire flt_refetched_inc;
+  output wire flt_ecc_log;
+  output wire [ECC_REGION_W-1:0] flt_ecc_region;
+  output wire [ERR_ADDR_W-1:0] flt_ecc_word;
+  output wire flt_selftest_done;
+  output wire flt_inj_done;
+  input wire [DW-1:0] reg_watchdog_limit;
+  input wire reg_selftest_run;
+  input wire [DW-1:0] reg_inj_ctrl;
+  input wire [DW-1:0] reg_inj_mask;
+  input wire [DW-1:0] reg_inj_addr;
+
+  output wire spad_inj_arm;
+  output wire [RZF_REGION_W-1:0] spad_inj_region;
+  output wire [ERR_ADDR_W-1:0] spad_inj_addr;
+  output wire [RZF_INJ_ADDR_GROUP_W-1:0] spad_inj_group;
+  output wire [DW-1:0] spad_inj_mask;
+  input wire spad_inj_done;
+  output wire [PAIR_W-1:0] ls_selftest;
+  output wire [PAIR_W-1:0] ls_inject_cmp;
+  output wire [PAIR_W-1:0] ls_inject_shadow;
+  output wire inj_chk_score;
+  output wire inj_chk_out;
+
+  reg [STATES-1:0] flt_state;
+  // Two copies on purpose; synthesis must not merge them.
+  reg flt_pending_a;
+  reg flt_pending_b;
+  reg [ESC_W-1:0] flt_esc;
+  reg flt_esc_refetch;
+  reg [SETTLE_W-1:0] flt_settle;
+  reg [RZF_Q_BUFS-1:0] flt_q_due;
+  reg [RZF_KV_SLOTS-1:0] flt_kv_due;
+  reg flt_refetch_busy;
+  reg flt_refetch_kind_q;
+  reg [RZF_SLOT_W-1:0] flt_refetch_buf_q;
+  reg flt_fatal_q;
+  reg flt_fatal_p_q;
+  reg flt_fatal_n_q;
+  reg flt_fatal_event_q;
+  reg [CLASS_W-1:0] flt_fatal_class_q;
+  reg [UNIT_W-1:0] flt_fatal_unit_q;
+  reg [PAIR_W-1:0] flt_ls_prev;
+  reg flt_rollback_q;
+  reg [RZF_FS_W-1:0] flt_status_q;
+  reg flt_corrected_q;
+  reg flt_uncorrectable_q;
+  reg flt_ecc_log_q;
+  reg [RZF_REGION_W-1:0] flt_ecc_region_q;
+  reg [ERR_ADDR_W-1:0] flt_ecc_word_q;
+  reg wd_quiet_q;
+  reg [WD_PRESCALE_W-1:0] wd_prescale;
+  reg [DW-1:0] wd_units;
+  reg wd_fire_q;
+
+  wire [PAIR_W-1:0] st_mask;
+  wire st_fired;
+  wire st_pass;
+  wire st_fail;
+  wire st_done;
+  wire evq_valid;
+  wire [CLASS_W-1:0] evq_class;
+
+  // Failure reports of this cycle
+  wire [PAIR_W-1:0] ls_rise = ls_mismatch & ~flt_ls_prev & ~st_mask;
+  wire fail_score = sa_chk_valid & sa_chk_fail;
+  wire fail_out = oa_done & oa_done_fail;
+  wire fail_lockstep = |ls_rise;
+  wire fail_deadline = cmt_timeout;
+  wire dbl_q = spad_err_double & (spad_err_region == RZF_REGION_Q);
+  wire dbl_kv = spad_err_double & (spad_err_region == RZF_REGION_KV);
+  wire dbl_committed = spad_err_double & ((spad_err_region == RZF_REGION_O) | (spad_err_region == RZF_REGION_RS));
+  wire fail_double = dbl_q | dbl_kv;
+
+  // A pending flop set outside a rollback is taken as a failure of its own,
+  // so a flip in it costs a rollback rather than stopping commits for good.
+  wire pending_orphan = (flt_pending_a | flt_pending_b) & flt_state[S_IDLE];
+
+  wire fail_report = fail_score | fail_out | fail_lockstep | fail_deadline | fail_double;
+  wire recoverable = job_active & ~flt_fatal_q & ~eng_clear;
+  wire fail_taken = recoverable & (fail_report | pending_orphan);
+
+  // Failures in the hold cycle join the rollback that is starting; later ones
+  // start it again and count as further failures.
+  wire fail_new = fail_taken & ~flt_state[S_HOLD];
+  wire slot_released = cmt_valid & cmt_slot_release;
+  wire [ESC_W-1:0] esc_base = slot_released ? {ESC_W{1'b0}} : flt_esc;
+  wire wd_fire = wd_fire_q;
+  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | wd_fire);
+  wire rollback_start = fail_new & ~go_fatal;
+
+  // Refetch targets named by double-bit errors
+  wire [RZF_Q_BUFS-1:0] q_due_new = dbl_q ? ({{(RZF_Q_BUFS - 1) {1'b0}}, 1'b1} << spad_err_addr[Q_BUF_BIT]) :
+      {RZF_Q_BUFS{1'b0}};
+  wire [RZF_KV_SLOTS-1:0] kv_due_new = dbl_kv ?
+      ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << spad_err_addr[KV_SLOT_LSB+:RZF_SLOT_W]) : {RZF_KV_SLOTS{1'b0}};
+
+  // Escalation refetch of the oldest uncommitted slot, folded in when the
+  // settle time ends
+  wire settle_end = flt_state[S_SETTLE] & (flt_settle == SETTLE_LAST);
+  wire [RZF_KV_SLOTS-1:0] kv_head = (settle_end & flt_esc_refetch & cmt_head_valid) ?
+      ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << cmt_head_slot) : {RZF_KV_SLOTS{1'b0}};
+  wire [RZF_Q_BUFS-1:0] q_work = flt_q_due;
+  wire [RZF_KV_SLOTS-1:0] kv_work = flt_kv_due | kv_head;
+  wire work_any = (|q_work) | (|kv_work);
+  wire [RZF_Q_BUFS-1:0] q_pick = q_work & (~q_work + 1'b1);
+  wire [RZF_KV_SLOTS-1:0] kv_pick = (|q_work) ? {RZF_KV_SLOTS{1'b0}} : kv_work & (~kv_work + 1'b1);
+  wire pick_kind = ~(|q_work);
+  wire [RZF_SLOT_W-1:0] pick_buf = pick_kind ? {kv_pick[3] | kv_pick[2], kv_pick[3] | kv_pick[1]} :
+      {1'b0, q_pick[1]};
+
+  // A refetch whose done is still owed, also from an abandoned rollback
+  wire refetch_busy_now = flt_refetch_busy & ~seq_refetch_done;
+
+  // Next rollback state
+  reg [STATES-1:0] state_nxt;
+  always @(*) begin
+    state_nxt = flt_state;
+    if (flt_fatal_q | go_fatal) begin
+      state_nxt = ONE << S_FATAL;
+    end else if (eng_clear) begin
+      state_nxt = ONE << S_IDLE;
+    end else if (fail_new) begin
+      state_nxt = ONE << S_HOLD;
+    end else if (flt_state[S_HOLD]) begin
+      state_nxt = ONE << S_FLUSH;
+    end else if (flt_state[S_FLUSH]) begin
+      state_nxt = ONE << S_SETTLE;
+    end else if (settle_end | flt_state[S_REFETCH] | flt_state[S_REFETCH_WAIT]) begin
+      if (flt_state[S_REFETCH] | refetch_busy_now) begin
+        state_nxt = ONE << S_REFETCH_WAIT;
+      end else if (work_any) begin
+        state_nxt = ONE << S_REFETCH;
+      end else begin
+        state_nxt = ONE << S_REPLAY;
+      end
+    end else if (flt_state[S_REPLAY]) begin
+      state_nxt = ONE << S_REPLAY_WAIT;
+    end else if (flt_state[S_REPLAY_WAIT] & rp_done) begin
+      state_nxt = ONE << S_IDLE;
+    end
+  end
+
+  wire refetch_issue = state_nxt[S_REFETCH];
+
+  // Rollback sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_state <= ONE << S_IDLE;
+      flt_pending_a <= 1'b0;
+      flt_pending_b <= 1'b0;
+      flt_esc <= {ESC_W{1'b0}};
+      flt_esc_refetch <= 1'b0;
+      flt_settle <= {SETTLE_W{1'b0}};
+      flt_q_due <= {RZF_Q_BUFS{1'b0}};
+      flt_kv_due <= {RZF_KV_SLOTS{1'b0}};
+      flt_refetch_busy <= 1'b0;
+      flt_refetch_kind_q <= 1'b0;
+      flt_refetch_buf_q <= {RZF_SLOT_W{1'b0}};
+      flt_rollback_q <= 1'b0;
+    end else begin
+      flt_state <= state_nxt;
+      flt_rollback_q <= rollback_start;
+      flt_settle <= flt_state[S_SETTLE] ? flt_settle + 1'b1 : {SETTLE_W{1'b0}};
+
+      // Pending flops, each set and cleared on its own
+      if (state_nxt[S_HOLD] | state_nxt[S_FATAL]) begin
+        flt_pending_a <= 1'b1;
+        flt_pending_b <= 1'b1;
+      end else if (state_nxt[S_REPLAY] | state_nxt[S_IDLE]) begin
+        flt_pending_a <= 1'b0;
+        flt_pending_b <= 1'b0;
+      end
+
+      // Escalation count and the refetch it asks for
+      if (eng_clear | ~job_active) begin
+        flt_esc <= {ESC_W{1'b0}};
+        flt_esc_refetch <= 1'b0;
+      end else begin
+        flt_esc <= rollback_start ? esc_base + 1'b1 : esc_base;
+        if (rollback_start) begin
+          flt_esc_refetch <= esc_base == ESC_REFETCH;
+        end else if (settle_end) begin
+          flt_esc_refetch <= 1'b0;
+        end
+      end
+
+      // Buffers to refetch before the replay
+      if (eng_clear | ~job_active) begin
+        flt_q_due  <= {RZF_Q_BUFS{1'b0}};
+        flt_kv_due <= {RZF_KV_SLOTS{1'b0}};
+      end else begin
+        flt_q_due  <= (q_work & ~(refetch_issue ? q_pick : {RZF_Q_BUFS{1'b0}})) | (q_due_new & {RZF_Q_BUFS{recoverable}});
+        flt_kv_due <= (kv_work & ~(refetch_issue ? kv_pick : {RZF_KV_SLOTS{1'b0}})) |
+            (kv_due_new & {RZF_KV_SLOTS{recoverable}});
+      end
+      if (refetch_issue) begin
+        flt_refetch_kind_q <= pick_kind;
+        flt_refetch_buf_q  <= pick_buf;
+      end
+      if (eng_clear) begin
+        flt_refetch_busy <= 1'b0;
+      end else begin
+        flt_refetch_busy <= refetch_issue | refetch_busy_now;
+      end
+    end
+  end
+
+  // Fatal cause, with the unit that reported it
+  reg [CLASS_W-1:0] cause_class;
+  reg [UNIT_W-1:0] cause_unit;
+  reg [UNIT_W-1:0] ls_unit;
+  integer pair;
+  always @(*) begin
+    ls_unit = UNIT_FAULT;
+    for (pair = PAIR_W - 1; pair >= 0; pair = pair - 1) begin
+      if (ls_rise[pair]) begin
+        ls_unit = pair[UNIT_W-1:0] + RZF_INJ_U_SEQ;
+      end
+    end
+    cause_class = RZF_FC_FATAL;
+    cause_unit  = UNIT_FAULT;
+    if (wd_fire) begin
+      cause_class = RZF_FC_FATAL;
+      cause_unit  = UNIT_FAULT;
+    end else if (fail_score) begin
+      cause_class = RZF_FC_SCORE_CHECKSUM;
+      cause_unit  = RZF_INJ_U_SCORE;
+    end else if (fail_out) begin
+      cause_class = RZF_FC_OUT_CHECKSUM;
+      cause_unit  = RZF_INJ_U_OUT;
+    end else if (fail_lockstep) begin
+      cause_class = RZF_FC_LOCKSTEP;
+      cause_unit  = ls_unit;
+    end else if (fail_deadline) begin
+      cause_class = RZF_FC_DEADLINE;
+      cause_unit  = RZF_INJ_U_SEQ;
+    end else if (fail_double) begin
+      cause_class = RZF_FC_UNCORRECTABLE;
+      cause_unit  = UNIT_SPAD;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_fatal_q <= 1'b0;
+      flt_fatal_p_q <= 1'b0;
+      flt_fatal_n_q <= 1'b1;
+      flt_fatal_event_q <= 1'b0;
+      flt_fatal_class_q <= RZF_FC_NONE;
+      flt_fatal_unit_q <= UNIT_FAULT;
+    end else begin
+      flt_fatal_event_q <= go_fatal;
+      if (go_fatal) begin
+        flt_fatal_q <= 1'b1;
+        flt_fatal_p_q <= 1'b1;
+        flt_fatal_n_q <= 1'b0;
+        flt_fatal_class_q <= cause_class;
+        flt_fatal_unit_q <= cause_unit;
+      end
+    end
+  end
+
+  // Job watchdog, in units of 1,024 cycles without a commit or AXI handshake
+  wire wd_armed = SAFETY_ON & job_active & ~flt_fatal_q & (reg_watchdog_limit != {DW{1'b0}});
+  wire wd_quiet = wd_armed & ~cmt_valid & ~axi_activity;
+  wire wd_wrap = &wd_prescale;
+  localparam [DW-1:0] WD_LAST_UNIT = 1;
+
+  // The first quiet cycle, after activity or on arming, starts from the limit.
+  wire [DW-1:0] wd_units_now = wd_quiet_q ? wd_units : reg_watchdog_limit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_quiet_q <= 1'b0;
+      wd_prescale <= {WD_PRESCALE_W{1'b0}};
+      wd_units <= {DW{1'b0}};
+      wd_fire_q <= 1'b0;
+    end else begin
+      wd_quiet_q <= wd_quiet;
+      wd_fire_q  <= wd_quiet & wd_wrap & (wd_units_now == WD_LAST_UNIT);
+      if (~wd_quiet) begin
+        wd_prescale <= {WD_PRESCALE_W{1'b0}};
+      end else begin
+        wd_prescale <= wd_prescale + 1'b1;
+        wd_units <= wd_wrap ? wd_units_now - 1'b1 : wd_units_now;
+      end
+    end
+  end
+
+  // Status bits, ECC log and job flags
+  wire recovered = rollback_start | (fail_taken & flt_state[S_HOLD]);
+  wire [RZF_FS_W-1:0] status_nxt;
+  assign status_nxt[RZF_FS_CORRECTED] = |spad_err_single;
+  assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);
+  assign status_nxt[RZF_FS_SCORE_CHECKSUM] = fail_score;
+  assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out;
+  assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep;
+  assign status_nxt[RZF_FS_DEADLINE] = fail_deadline;
+  assign status_nxt[RZF_FS_WATCHDOG] = go_fatal & wd_fire;
+  assign status_nxt[RZF_FS_CONFIG_PARITY] = 1'b0;
+  assign status_nxt[RZF_FS_FATAL] = go_fatal;
+  assign status_nxt[RZF_FS_SELFTEST_PASS] = st_pass;
+  assign status_nxt[RZF_FS_SELFTEST_FAIL] = st_fail;
+  assign status_nxt[RZF_FS_REFETCH] = rd_sum_refetch | state_nxt[S_REFETCH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_ls_prev <= {PAIR_W{1'b0}};
+      flt_status_q <= {RZF_FS_W{1'b0}};
+      flt_corrected_q <= 1'b0;
+      flt_uncorrectable_q <= 1'b0;
+      flt_ecc_log_q <= 1'b0;
+      flt_ecc_region_q <= RZF_REGION_Q;
+      flt_ecc_word_q <= {ERR_ADDR_W{1'b0}};
+    end else begin
+      flt_ls_prev <= ls_mismatch;
+      flt_status_q <= status_nxt;
+      flt_corrected_q <= |spad_err_single;
+      flt_uncorrectable_q <= dbl_committed;
+      flt_ecc_log_q <= (|spad_err_single) | spad_err_double;
+      if ((|spad_err_single) | spad_err_double) begin
+        flt_ecc_region_q <= spad_err_region;
+        flt_ecc_word_q   <= spad_err_addr;
+      end
+    end
+  end
+
+  // Fault-collector events
+  rzf_fault_events u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arr_corrected    (spad_err_single),
+      .arr_score        (recovered & fail_score),
+      .arr_out          (recovered & fail_out),
+      .arr_lockstep     (recovered & fail_lockstep),
+      .arr_deadline     (recovered & fail_deadline),
+      .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),
+      .arr_uncorrectable(dbl_committed),
+      .arr_selftest     (st_fired),
+      .arr_fatal        (go_fatal),
+      .ev_valid         (evq_valid),
+      .ev_class         (evq_class)
+  );
+
+  // Comparator self-test
+  rzf_fault_selftest #(
+      .LS_BUILT(LS_BUILT)
+  ) u_selftest (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_selftest_run(reg_selftest_run & SAFETY_ON),
+      .jq_busy         (jq_busy),
+      .ls_mismatch     (ls_mismatch),
+      .ls_selftest     (ls_selftest),
+      .st_mask         (st_mask),
+      .st_fired        (st_fired),
+      .st_pass         (st_pass),
+      .st_fail         (st_fail),
+      .st_done         (st_done)
+  );
+
+  // Injection
+  wire inj_spad_arm;
+  wire [RZF_REGION_W-1:0] inj_spad_region;
+  wire [ERR_ADDR_W-1:0] inj_spad_addr;
+  wire [RZF_INJ_ADDR_GROUP_W-1:0] inj_spad_group;
+  wire [DW-1:0] inj_spad_mask;
+  wire [PAIR_W-1:0] inj_cmp;
+  wire [PAIR_W-1:0] inj_shadow;
+  wire inj_score;
+  wire inj_out;
+  wire inj_done;
+
+  rzf_fault_inject u_inject (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_inj_ctrl    (reg_inj_ctrl),
+      .reg_inj_mask    (reg_inj_mask),
+      .reg_inj_addr    (reg_inj_addr),
+      .slc_fire        (slc_fire),
+      .spad_inj_arm    (inj_spad_arm),
+      .spad_inj_region (inj_spad_region),
+      .spad_inj_addr   (inj_spad_addr),
+      .spad_inj_group  (inj_spad_group),
+      .spad_inj_mask   (inj_spad_mask),
+      .spad_inj_done   (spad_inj_done),
+      .ls_inject_cmp   (inj_cmp),
+      .ls_inject_shadow(inj_shadow),
+      .inj_chk_score   (inj_score),
+      .inj_chk_out     (inj_out),
+      .inj_done        (inj_done)
+  );
+
+  // Outputs; without the safety layer every one rests in its healthy state
+  assign flt_err_pending = SAFETY_ON & (flt_pending_a | flt_pending_b);
+  assign flt_hold = SAFETY_ON & ~flt_state[S_IDLE];
+  assign flt_flush = SAFETY_ON & flt_state[S_FLUSH];
+  assign flt_refetch = SAFETY_ON & flt_state[S_REFETCH];
+  assign flt_refetch_kind = SAFETY_ON & flt_refetch_kind_q;
+  assign flt_refetch_buf = SAFETY_ON ? flt_refetch_buf_q : {RZF_SLOT_W{1'b0}};
+  assign flt_replay = SAFETY_ON & flt_state[S_REPLAY];
+  assign flt_fatal = SAFETY_ON & flt_fatal_q;
+  assign flt_rollback = SAFETY_ON & flt_rollback_q;
+  assign flt_corrected = SAFETY_ON & flt_corrected_q;
+  assign flt_uncorrectable = SAFETY_ON & flt_uncorrectable_q;
+
+  assign fc_event_valid = SAFETY_ON & evq_valid;
+  assign fc_event_class = SAFETY_ON ? evq_class : RZF_FC_NONE;
+  assign fc_fatal_p = SAFETY_ON & flt_fatal_p_q;
+  assign fc_fatal_n = ~SAFETY_ON | flt_fatal_n_q;
+
+  assign flt_status_set = SAFETY_ON ? flt_status_q : {RZF_FS_W{1'b0}};
+  assign flt_event_valid = fc_event_valid;
+  assign flt_event_class = fc_event_class;
+  assign flt_fatal_event = SAFETY_ON & flt_fatal_event_q;
+  assign flt_fatal_class = SAFETY_ON ? flt_fatal_class_q : RZF_FC_NONE;
+  assign flt_fatal_unit = SAFETY_ON ? flt_fatal_unit_q : UNIT_FAULT;
+  assign flt_corrected_inc = fc_event_valid & (fc_event_class == RZF_FC_ECC_CORRECTED);
+  assign flt_recovered_inc = flt_rollback;
+  assign flt_refetched_inc = fc_event_valid & (fc_event_class == RZF_FC_REFETCH);
+  assign flt_ecc_log = SAFETY_ON & flt_ecc_log_q;
+  assign flt_ecc_region = SAFETY_ON ? {{(ECC_REGION_W - RZF_REGION_W) {1'b0}}, flt_ecc_region_q} : {ECC_REGION_W{1'b0}};
+  assign flt_ecc_word = SAFETY_ON ? flt_ecc_word_q : {ERR_ADDR_W{1'b0}};
+  assign flt_selftest_done = SAFETY_ON & st_done;
+  assign flt_inj_done = SAFETY_ON & inj_done;
+
+  assign spad_inj_arm = SAFETY_ON & inj_spad_arm;
+  assign spad_inj_region = SAFETY_ON ? inj_spad_region : RZF_REGION_Q;
+  assign spad_inj_addr = SAFETY_ON ? inj_spad_addr : {ERR_ADDR_W{1'b0}};
+  assign spad_inj_group = SAFETY_ON ? inj_spad_group : {RZF_INJ_ADDR_GROUP_W{1'b0}};
+  assign spad_inj_mask = SAFETY_ON ? inj_spad_mask : {DW{1'b0}};
+  assign ls_inject_cmp = SAFETY_ON ? inj_cmp : {PAIR_W{1'b0}};
+  assign ls_inject_shadow = SAFETY_ON ? inj_shadow : {PAIR_W{1'b0}};
+  assign inj_chk_score = SAFETY_ON & inj_score;
+  assign inj_chk_out = SAFETY_ON & inj_out;
+
+endmodule
