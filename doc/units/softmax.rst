@@ -14,17 +14,20 @@ holds only for the output skid buffer or for a row-state word that has not
 come back yet, so with ``p_ready`` high and row state on time it takes a new
 row in every cycle.
 
-==================== ==========================================================
-module               contents
-==================== ==========================================================
-``rzf_softmax``      stage valids, job constants, row-state queues, max,
-                     P16, output skid and command queue
-``rzf_softmax_mask`` key-tail and causal masks of a row, three stages
-``rzf_exp2``         one exp2 lane, five stages
-``rzf_softmax_sum``  ``sum16`` tree and ``(alpha (*) l_old) (+) sum16``
-``rzf_fp32_mul``     shared FP32 multiplier, three stages
-``rzf_fp32_add``     shared FP32 adder, three stages
-==================== ==========================================================
+===================== =========================================================
+module                contents
+===================== =========================================================
+``rzf_softmax``       stage valids, job constants, row-state queues, max,
+                      P16, output skid and command queue
+``rzf_softmax_queue`` flop FIFO with a synchronous clear, for the command and
+                      both row-state queues
+``rzf_softmax_skid``  two-entry output skid buffer with a synchronous clear
+``rzf_softmax_mask``  key-tail and causal masks of a row, three stages
+``rzf_exp2``          one exp2 lane, five stages
+``rzf_softmax_sum``   ``sum16`` tree and ``(alpha (*) l_old) (+) sum16``
+``rzf_fp32_mul``      shared FP32 multiplier, three stages
+``rzf_fp32_add``      shared FP32 adder, three stages
+===================== =========================================================
 
 Pipeline
 --------
@@ -68,7 +71,9 @@ At ``job_start`` the unit takes ``SCALE``, ``LEN_K``, ``CAUSAL_OFFSET`` and
 the CAUSAL flag from ``job_desc`` and computes ``c = scale (*) LOG2E``. A
 subnormal ``scale`` reads as a zero of its sign. ``sc_ready`` stays low for
 five cycles from ``job_start``, until ``c`` is in place. ``eng_clear`` drops the
-constants as well, so the unit waits for the next ``job_start``.
+constants as well, so the unit waits for the next ``job_start``. A flush
+keeps the constants and computes ``c`` again from the scale it holds (see
+Flush below).
 
 Masks
 -----
@@ -98,6 +103,36 @@ slice ``(t, s)``. In terms of ``sc`` that is 32 cycles in which the
 pipeline moves between row 15 of ``(t, s)`` and row 0 of ``(t+1, s)``. A
 sequencer that releases ``(t+1, s)`` once row 15 of ``(t, s)`` has shown on
 ``p`` always meets it, since the score array needs ``d/4`` more cycles.
+
+Flush
+-----
+
+``flt_flush`` is the rollback's one-cycle pulse from the fault manager. In
+its cycle ``sc_ready`` is low, and at its edge the unit drops every row in
+flight: the stage valids of the whole pipeline (the exp2 lanes and the sum
+tree included), the command queue, both row-state queues, the output skid
+and the pending-read shift register. A row-state write that would follow
+in the next cycle is not made. So from the cycle after the flush ``p``,
+``rs_wr_*`` and ``rs_rd_*`` stay idle until new ``sc`` rows arrive.
+
+A row-state read granted in the flush cycle or in the ``RZF_RS_RD_LAT``
+cycles before it returns its word in the flush cycle or later. That word
+never reaches the queue, because the flush empties the queue and clears the
+shift register that marks returning words, so the first read of the re-run
+gets its own word.
+
+Two things still happen in the flush cycle itself. A row-state write on
+``rs_wr_*`` in that cycle is performed, and it belongs to a working copy
+that the rollback discards. A P row on ``p`` can still be taken, and the
+output array, flushed in the same cycle, drops it.
+
+The scale, lengths, offset and CAUSAL flag are kept, and ``c`` is computed
+again from the held scale, so ``sc_ready`` stays low for five cycles from
+the flush, as after ``job_start``. Recomputing gives the same bits, and in
+a lockstep pair it also repairs a ``c`` flop that a fault has changed. The
+fault manager waits ``RZF_FLUSH_SETTLE`` (16) cycles before the replay, so
+the recompute costs nothing. A flush while no job constants are loaded
+(after reset or ``eng_clear``) leaves the unit waiting for ``job_start``.
 
 Exp2 lane
 ---------
@@ -153,6 +188,8 @@ Special cases
   read a zero exponent field as zero.
 * ``rst_n`` in the middle of a slice drops every row in flight and both row
   state queues; the next job starts from ``job_start``.
+* ``flt_flush`` in the middle of a slice drops the same, and the job goes on
+  without a new ``job_start``.
 
 Verification
 ------------
@@ -168,6 +205,13 @@ state: random scores with eight sub-blocks at full rate, causal masks with
 negative and positive offsets and a ragged key tail, a new maximum 130
 binades up, NaN and infinite scores, one sub-block over six tiles, a reset
 in mid-slice, and random stalls on ``p``, bubbles on ``sc`` and missing read
-grants. ``softmax_fp32`` checks the shared adder and multiplier against the
-model's FP32 operations. ``rzf_softmax_chk`` holds the handshake, row order,
-occupancy and write-before-P properties.
+grants. Two jobs are flushed in mid-slice, each in a cycle in which a
+row-state read is granted, and then run again in full without a new
+``job_start``; for 16 cycles after each flush nothing may show on ``p`` or
+the row-state ports. Engine clears fall between jobs. ``softmax_pair`` runs
+the same testbench on the lockstep pair (see the lockstep page).
+``softmax_fp32`` checks the shared adder and multiplier against the model's
+FP32 operations. ``rzf_softmax_chk`` holds the handshake, row order,
+occupancy, write-before-P and flush properties, and binds the queue checker
+to ``rzf_softmax_queue`` and ``rzf_softmax_skid`` with the clear treated as
+a reset.

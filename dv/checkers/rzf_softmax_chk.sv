@@ -1,11 +1,12 @@
-// Bound checker for rzf_softmax: handshakes, row order, occupancy and the
-// order of row-state traffic against P rows
+// Bound checker for rzf_softmax: handshakes, row order, occupancy, the order
+// of row-state traffic against P rows, and the flush
 module rzf_softmax_chk #(
     parameter int CMD_W = 81,
     parameter int DEPTH = 31
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flt_flush,
     input logic sc_valid,
     input logic sc_ready,
     input logic [3:0] sc_row,
@@ -37,11 +38,12 @@ module rzf_softmax_chk #(
   assign p_fire  = p_valid && p_ready;
   assign rd_fire = rs_rd_en && rs_rd_gnt;
 
-  // Running counts
+  // Running counts; a flush drops every row in flight, so it starts them over
   int unsigned accepted;
   int unsigned delivered;
   int unsigned written;
   int unsigned reads_owed;
+  logic flushed;
   logic [3:0] sc_next_row;
   logic [3:0] p_next_row;
   logic [CMD_W-1:0] sc_slice_cmd;
@@ -55,26 +57,41 @@ module rzf_softmax_chk #(
       reads_owed <= 0;
       sc_next_row <= '0;
       p_next_row <= '0;
+      flushed <= 1'b0;
+    end else if (flt_flush) begin
+      accepted <= 0;
+      delivered <= 0;
+      written <= 0;
+      reads_owed <= 0;
+      sc_next_row <= '0;
+      p_next_row <= '0;
+      flushed <= 1'b1;
     end else begin
       accepted <= accepted + int'(sc_fire);
       delivered <= delivered + int'(p_fire);
       written <= written + int'(rs_wr_en);
       reads_owed <= reads_owed + int'(sc_fire && !sc_cmd[FIRST_BIT]) - int'(rd_fire);
-      if (sc_fire) sc_next_row <= sc_row + 1'b1;
-      if (p_fire) p_next_row <= p_row + 1'b1;
+      flushed <= 1'b0;
+      if (sc_fire) sc_next_row <= sc_row + 4'd1;
+      if (p_fire) p_next_row <= p_row + 4'd1;
       if (sc_fire && sc_row == 0) sc_slice_cmd <= sc_cmd;
       if (p_fire && p_row == 0) p_slice_cmd <= p_cmd;
     end
   end
 
-  // Score side
+  // Score side; the sender drops its row at a flush
   a_sc_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid && !sc_ready |=> sc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sc_valid && !sc_ready && !flt_flush |=> sc_valid || flt_flush);
 
   a_sc_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid && !sc_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sc_valid && !sc_ready && !flt_flush |=> flt_flush || $stable(
       {sc_row, sc_data, sc_cmd}
   ));
+
+  a_no_sc_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush |-> !sc_ready);
 
   a_sc_row_order :
   assert property (@(posedge clk) disable iff (!rst_n) sc_fire |-> sc_row == sc_next_row);
@@ -82,14 +99,22 @@ module rzf_softmax_chk #(
   a_sc_cmd_per_slice :
   assert property (@(posedge clk) disable iff (!rst_n) sc_fire && sc_row != 0 |-> sc_cmd == sc_slice_cmd);
 
-  // Probability side
+  // Probability side; the flush empties the skid in the next cycle
   a_p_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) p_valid && !p_ready |=> p_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p_valid && !p_ready && !flt_flush |=> p_valid);
 
   a_p_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) p_valid && !p_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p_valid && !p_ready && !flt_flush |=> $stable(
       {p_row, p_data, p_alpha, p_cmd}
   ));
+
+  // Nothing of the flushed rows comes out after the flush: no P row, no
+  // row-state write and no read request
+  a_flush_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flushed |-> !p_valid && !rs_wr_en && !rs_rd_en);
 
   a_p_row_order :
   assert property (@(posedge clk) disable iff (!rst_n) p_fire |-> p_row == p_next_row);
@@ -127,7 +152,7 @@ module rzf_softmax_chk #(
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_rd_en && !rs_rd_gnt |=> rs_rd_en && $stable(
+    rs_rd_en && !rs_rd_gnt && !flt_flush |=> rs_rd_en && $stable(
       {rs_rd_copy, rs_rd_row}
   ));
 
@@ -145,6 +170,7 @@ bind rzf_softmax rzf_softmax_chk #(
 ) u_rzf_softmax_chk (
     .clk       (clk),
     .rst_n     (rst_n),
+    .flt_flush (flt_flush),
     .sc_valid  (sc_valid),
     .sc_ready  (sc_ready),
     .sc_row    (sc_row),
@@ -162,4 +188,40 @@ bind rzf_softmax rzf_softmax_chk #(
     .rs_rd_row (rs_rd_row),
     .rs_wr_en  (rs_wr_en),
     .rs_wr_copy(rs_wr_copy)
+);
+
+// Queue checks on the flushable queues of the unit, with rzf_prim_queue_chk.sv.
+// A clear restarts the checker as a reset would.
+bind rzf_softmax_queue rzf_prim_queue_chk #(
+    .WIDTH     (WIDTH),
+    .ENTRIES   (DEPTH),
+    .HAS_COUNT (1'b0),
+    .COUNT_BITS(1)
+) u_rzf_softmax_queue_chk (
+    .clk      (clk),
+    .rst_n    (rst_n && !clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (1'b0)
+);
+
+bind rzf_softmax_skid rzf_prim_queue_chk #(
+    .WIDTH     (WIDTH),
+    .ENTRIES   (2),
+    .HAS_COUNT (1'b0),
+    .COUNT_BITS(1)
+) u_rzf_softmax_skid_chk (
+    .clk      (clk),
+    .rst_n    (rst_n && !clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (1'b0)
 );

@@ -4,13 +4,16 @@
 // into the new l. The pipeline moves as one piece and stalls only for the
 // output skid or a late row-state read. A row's m and l are written in the
 // cycle its P row first shows, so the row state of a slice is always in place
-// before the output array has the slice's last row.
+// before the output array has the slice's last row. flt_flush drops every
+// row in flight, both row-state queues and the output skid, and recomputes c
+// from the scale it holds.
 module rzf_softmax (
     clk,
     rst_n,
     job_desc,
     job_start,
     eng_clear,
+    flt_flush,
     sc_valid,
     sc_ready,
     sc_row,
@@ -55,6 +58,7 @@ module rzf_softmax (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire job_start;
   input wire eng_clear;
+  input wire flt_flush;
 
   input wire sc_valid;
   output wire sc_ready;
@@ -132,6 +136,9 @@ module rzf_softmax (
     end else if (job_start) begin
       sm_cfg_ready <= 1'b0;
       sm_cfg_wait  <= CFG_WAIT[CFG_WAIT_W-1:0];
+    end else if (flt_flush && sm_cfg_ready) begin
+      sm_cfg_ready <= 1'b0;
+      sm_cfg_wait  <= CFG_WAIT[CFG_WAIT_W-1:0];
     end else if (sm_cfg_wait != {CFG_WAIT_W{1'b0}}) begin
       sm_cfg_wait <= sm_cfg_wait - 1'b1;
       if (sm_cfg_wait == 1) begin
@@ -176,12 +183,14 @@ module rzf_softmax (
   wire sm_starved = sm_valid[ST_X] & ~sm_first_x & ~sm_ml_valid;
   wire sm_adv = sm_skid_ready & ~sm_starved;
 
-  assign sc_ready = sm_adv & sm_cfg_ready & sm_req_ready & sm_cmd_ready;
+  assign sc_ready = sm_adv & sm_cfg_ready & sm_req_ready & sm_cmd_ready & ~flt_flush;
   wire sm_sc_fire = sc_valid & sc_ready;
   wire sm_sc_first = sc_cmd[RZF_CMD_FIRST_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sm_valid <= {(LAST + 1) {1'b0}};
+    end else if (flt_flush) begin
       sm_valid <= {(LAST + 1) {1'b0}};
     end else if (sm_adv) begin
       sm_valid <= {sm_valid[LAST-1:0], sm_sc_fire};
@@ -202,12 +211,13 @@ module rzf_softmax (
   // Slice commands wait here for their rows on p
   wire sm_p_fire = p_valid & p_ready;
 
-  rzf_fifo #(
+  rzf_softmax_queue #(
       .WIDTH(RZF_CMD_W),
       .DEPTH(CMD_FIFO_DEPTH)
   ) u_cmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (flt_flush),
       .in_valid (sm_sc_fire & (sc_row == {RZF_ROW_W{1'b0}})),
       .in_ready (sm_cmd_ready),
       .in_data  (sc_cmd),
@@ -216,10 +226,7 @@ module rzf_softmax (
       .out_valid(),
       /* verilator lint_on PINCONNECTEMPTY */
       .out_ready(sm_p_fire & (p_row == LAST_ROW)),
-      .out_data (p_cmd),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data (p_cmd)
   );
 
   // ---------------------------------------------------------------------------
@@ -231,38 +238,41 @@ module rzf_softmax (
   wire [ML_W-1:0] sm_ml_data;
   wire sm_ml_pop = sm_adv & sm_valid[ST_X] & ~sm_first_x;
 
-  rzf_fifo #(
+  rzf_softmax_queue #(
       .WIDTH(RS_REQ_W),
       .DEPTH(ML_FIFO_DEPTH)
   ) u_req_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (flt_flush),
       .in_valid (sm_req_push),
       .in_ready (sm_req_ready),
       .in_data  ({sc_cmd[RZF_CMD_RDBANK_LSB+:COPY_W], sc_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W], sc_row}),
       .out_valid(rs_rd_en),
       .out_ready(rs_rd_gnt),
-      .out_data ({rs_rd_copy, rs_rd_row}),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data ({rs_rd_copy, rs_rd_row})
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sm_rd_pending <= {RZF_RS_RD_LAT{1'b0}};
+    end else if (flt_flush) begin
       sm_rd_pending <= {RZF_RS_RD_LAT{1'b0}};
     end else begin
       sm_rd_pending <= {sm_rd_pending[RZF_RS_RD_LAT-2:0], sm_rd_fire};
     end
   end
 
-  // Never full, since a row holds at most one entry between acceptance and ST_X
-  rzf_fifo #(
+  // Never full, since a row holds at most one entry between acceptance and
+  // ST_X. A read granted before a flush returns into the cleared queue, so
+  // its word is not pushed: the flush also clears sm_rd_pending.
+  rzf_softmax_queue #(
       .WIDTH(ML_W),
       .DEPTH(ML_FIFO_DEPTH)
   ) u_ml_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (flt_flush),
       .in_valid (sm_rd_pending[RZF_RS_RD_LAT-1]),
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
@@ -270,10 +280,7 @@ module rzf_softmax (
       .in_data  (rs_rd_ml),
       .out_valid(sm_ml_valid),
       .out_ready(sm_ml_pop),
-      .out_data (sm_ml_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data (sm_ml_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -472,7 +479,7 @@ module rzf_softmax (
     if (!rst_n) begin
       rs_wr_en <= 1'b0;
     end else begin
-      rs_wr_en <= sm_leave;
+      rs_wr_en <= sm_leave & ~flt_flush;
     end
   end
 
@@ -484,11 +491,12 @@ module rzf_softmax (
     end
   end
 
-  rzf_skid #(
+  rzf_softmax_skid #(
       .WIDTH(PAYLOAD_W)
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (flt_flush),
       .in_valid (sm_leave),
       .in_ready (sm_skid_ready),
       .in_data  ({sm_tag_last[TAG_W-1-:RZF_ROW_W], sm_out[LAST]}),

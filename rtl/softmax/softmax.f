@@ -2,4 +2,6 @@
 rtl/softmax/rzf_exp2.v
 rtl/softmax/rzf_softmax_mask.v
 rtl/softmax/rzf_softmax_sum.v
+rtl/softmax/rzf_softmax_queue.v
+rtl/softmax/rzf_softmax_skid.v
 rtl/softmax/rzf_softmax.v

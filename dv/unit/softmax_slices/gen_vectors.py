@@ -2,12 +2,16 @@
 """Slice sequences for the softmax unit with expected rows from the model.
 
 softmax.hex holds, per job, a header line
-    scale len_k offset causal slices reset_after p_ready% sc_valid% grant%
+    scale len_k offset causal slices reset_after p_ready% sc_valid% grant% flush_after
 and per slice a command line
     tag sub first last rdbank wrbank key_base row_pos
 followed by 16 score lines (16 FP32 each) and 16 expected lines
     m_new l_new alpha p_0 .. p_15   (p as the top 24 bits of its FP32 P16).
 All fields are hex.
+
+inject.hex names the first slice and row of job 0 whose score at key 0, with
+bit 0 flipped, gives the model a different m, l, alpha or P row. The
+lockstep pair's test flips that bit on the shadow's input.
 """
 
 import argparse
@@ -35,7 +39,7 @@ def scores_normal(rng, spread):
 
 class Job:
     def __init__(self, scale, len_k, offset=0, causal=False, reset_after=0, p_ready=100,
-                 sc_valid=100, grant=100):
+                 sc_valid=100, grant=100, flush_after=0):
         self.scale = f32([scale])[0] if isinstance(scale, float) else np.uint32(scale)
         self.len_k = len_k
         self.offset = offset
@@ -44,7 +48,9 @@ class Job:
         self.p_ready = p_ready
         self.sc_valid = sc_valid
         self.grant = grant
+        self.flush_after = flush_after
         self.slices = []
+        self.inputs = []
         self.state = {}
 
     def add_slice(self, sub, tile, row_pos, scores, last=False, banks=3):
@@ -70,11 +76,26 @@ class Job:
         cmd = [tag, sub, int(first), int(last), rdbank, wrbank, key_base & 0xFFFFFFFF,
                row_pos & 0xFFFFFFFF]
         self.slices.append((cmd, scores, m_new, l_new, alpha, p >> 8))
+        self.inputs.append((c, masked, m_old, l_old))
+
+    def sensitive_row(self):
+        """The first slice and row whose outputs change with bit 0 of the key-0 score."""
+        for index, (_, scores, m_new, l_new, alpha, p24) in enumerate(self.slices):
+            c, masked, m_old, l_old = self.inputs[index]
+            for row in range(ROWS):
+                flipped = scores.copy()
+                flipped[row, 0] ^= np.uint32(1)
+                x = ra.softmax_x(flipped, c, masked)
+                m2, l2, a2, p2 = ra.softmax_step(x, m_old, l_old)
+                if (m2[row] != m_new[row] or l2[row] != l_new[row] or a2[row] != alpha[row]
+                        or np.any((p2[row] >> 8) != p24[row])):
+                    return index, row
+        return None
 
     def lines(self):
         header = [int(self.scale), self.len_k & 0xFFFFFFFF, self.offset & 0xFFFFFFFF,
                   int(self.causal), len(self.slices), self.reset_after, self.p_ready,
-                  self.sc_valid, self.grant]
+                  self.sc_valid, self.grant, self.flush_after]
         yield " ".join(f"{v:x}" for v in header)
         for cmd, scores, m_new, l_new, alpha, p24 in self.slices:
             yield " ".join(f"{v:x}" for v in cmd)
@@ -151,6 +172,16 @@ def build(rng):
     interleaved(job, rng, [0, 1, 2, 3], 2, 8.0)
     jobs.append(job)
 
+    # Flush in mid-slice with reads in flight: the job runs until the flush and
+    # then again in full, without a new job_start
+    job = Job(0.125, 4096, flush_after=45, p_ready=80, sc_valid=90, grant=70)
+    interleaved(job, rng, [0, 1, 2], 3, 8.0)
+    jobs.append(job)
+    job = Job(0.088388, 70, offset=-3, causal=True, flush_after=70, p_ready=60, sc_valid=80,
+              grant=50)
+    interleaved(job, rng, [1, 4], 4, 6.0)
+    jobs.append(job)
+
     # Subnormal scale (read as zero) and a negative one
     job = Job(0x00400000, 4096)
     interleaved(job, rng, [2], 2, 1e30)
@@ -174,7 +205,14 @@ def main():
         for job in jobs:
             for line in job.lines():
                 handle.write(line + "\n")
-    print(f"softmax: {len(jobs)} jobs, {sum(len(j.slices) for j in jobs)} slices")
+    # A row of the first job for the shadow-input flip
+    target = jobs[0].sensitive_row()
+    if target is None:
+        sys.exit("no row of job 0 reacts to a flip of its key-0 score")
+    with open(args.out / "inject.hex", "w") as handle:
+        handle.write(f"0 {target[0]:x} {target[1]:x}\n")
+    print(f"softmax: {len(jobs)} jobs, {sum(len(j.slices) for j in jobs)} slices, "
+          f"shadow flip at job 0, slice {target[0]}, row {target[1]}")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,7 @@
 // Softmax unit against model slices: P rows, alpha, commands, row-state
-// reads and writes, with stalls on every port and a reset in mid-slice
+// reads and writes, with stalls on every port, a reset and a flush in
+// mid-slice. Built with RZF_SOFTMAX_PAIR it drives the lockstep pair instead
+// and adds the test inputs, a shadow-input flip and a forced main-copy flop.
 module tb_softmax_slices;
 
   localparam int KEYS = 16;
@@ -9,6 +11,9 @@ module tb_softmax_slices;
   localparam int COPIES = 3;
   localparam int STATE_ROWS = 128;
   localparam int TIMEOUT = 200000;
+  localparam int FLUSH_SETTLE = 16;
+  localparam int FORCE_AFTER = 40;
+  localparam int MISMATCH_WAIT = 100;
 
   logic clk;
   logic rst_n;
@@ -21,6 +26,7 @@ module tb_softmax_slices;
   logic [1023:0] job_desc;
   logic job_start;
   logic eng_clear;
+  logic flt_flush;
   logic sc_valid;
   logic sc_ready;
   logic [3:0] sc_row;
@@ -43,12 +49,53 @@ module tb_softmax_slices;
   logic [6:0] rs_wr_row;
   logic [63:0] rs_wr_ml;
 
+`ifdef RZF_SOFTMAX_PAIR
+  logic ls_mismatch;
+  logic ls_selftest;
+  logic ls_inject_cmp;
+  logic ls_inject_shadow;
+
+  rzf_softmax_pair u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_desc        (job_desc),
+      .job_start       (job_start),
+      .eng_clear       (eng_clear),
+      .flt_flush       (flt_flush),
+      .sc_valid        (sc_valid),
+      .sc_ready        (sc_ready),
+      .sc_row          (sc_row),
+      .sc_data         (sc_data),
+      .sc_cmd          (sc_cmd),
+      .sc_bias         (sc_bias),
+      .p_valid         (p_valid),
+      .p_ready         (p_ready),
+      .p_row           (p_row),
+      .p_data          (p_data),
+      .p_alpha         (p_alpha),
+      .p_cmd           (p_cmd),
+      .rs_rd_en        (rs_rd_en),
+      .rs_rd_gnt       (rs_rd_gnt),
+      .rs_rd_copy      (rs_rd_copy),
+      .rs_rd_row       (rs_rd_row),
+      .rs_rd_ml        (rs_rd_ml),
+      .rs_wr_en        (rs_wr_en),
+      .rs_wr_copy      (rs_wr_copy),
+      .rs_wr_row       (rs_wr_row),
+      .rs_wr_ml        (rs_wr_ml),
+      .ls_mismatch     (ls_mismatch),
+      .ls_selftest     (ls_selftest),
+      .ls_inject_cmp   (ls_inject_cmp),
+      .ls_inject_shadow(ls_inject_shadow)
+  );
+`else
   rzf_softmax u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .job_desc  (job_desc),
       .job_start (job_start),
       .eng_clear (eng_clear),
+      .flt_flush (flt_flush),
       .sc_valid  (sc_valid),
       .sc_ready  (sc_ready),
       .sc_row    (sc_row),
@@ -71,6 +118,7 @@ module tb_softmax_slices;
       .rs_wr_row (rs_wr_row),
       .rs_wr_ml  (rs_wr_ml)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Vectors
@@ -94,6 +142,7 @@ module tb_softmax_slices;
     int p_ready_pct;
     int sc_valid_pct;
     int grant_pct;
+    int flush_after;
     int first_slice;
   } job_t;
 
@@ -122,7 +171,7 @@ module tb_softmax_slices;
   task automatic load_vectors(string path);
     int fd;
     int count;
-    logic [31:0] h[9];
+    logic [31:0] h[10];
     logic [31:0] c[8];
     logic [31:0] w[19];
     slice_t s;
@@ -136,8 +185,19 @@ module tb_softmax_slices;
     if ($fscanf(fd, "%h", count) != 1) count = 0;
     for (int job = 0; job < count; job++) begin
       if ($fscanf(
-              fd, "%h %h %h %h %h %h %h %h %h", h[0], h[1], h[2], h[3], h[4], h[5], h[6], h[7], h[8]
-          ) != 9) begin
+              fd,
+              "%h %h %h %h %h %h %h %h %h %h",
+              h[0],
+              h[1],
+              h[2],
+              h[3],
+              h[4],
+              h[5],
+              h[6],
+              h[7],
+              h[8],
+              h[9]
+          ) != 10) begin
         $display("ERROR bad job header %0d", job);
         errors++;
         break;
@@ -151,6 +211,7 @@ module tb_softmax_slices;
       j.p_ready_pct = h[6];
       j.sc_valid_pct = h[7];
       j.grant_pct = h[8];
+      j.flush_after = h[9];
       j.first_slice = slices.size();
       for (int n = 0; n < j.slices; n++) begin
         if ($fscanf(
@@ -234,6 +295,7 @@ module tb_softmax_slices;
   int p_ready_pct;
   int wr_count;
   int p_shown;
+  bit unchecked;
 
   task automatic check(bit ok, string what);
     checks++;
@@ -244,7 +306,9 @@ module tb_softmax_slices;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && p_valid && p_ready) begin
+    if (unchecked) begin
+      // Outputs of a copy with a forced flop until the flush
+    end else if (rst_n && p_valid && p_ready) begin
       if (p_expect.size() == 0) check(0, "p row with nothing expected");
       else begin
         p_exp_t e;
@@ -259,7 +323,7 @@ module tb_softmax_slices;
       end
       p_done++;
     end
-    if (rst_n && rs_wr_en) begin
+    if (!unchecked && rst_n && rs_wr_en) begin
       if (wr_expect.size() == 0) check(0, "row-state write with nothing expected");
       else begin
         ml_exp_t e;
@@ -272,7 +336,7 @@ module tb_softmax_slices;
         writes_pending[e.row[6:4]]--;
       end
     end
-    if (rst_n && rs_rd_en && rs_rd_gnt) begin
+    if (!unchecked && rst_n && rs_rd_en && rs_rd_gnt) begin
       if (rd_expect.size() == 0) check(0, "row-state read with nothing expected");
       else begin
         ml_exp_t e;
@@ -294,7 +358,7 @@ module tb_softmax_slices;
       wr_count = 0;
     end else begin
       if (rs_wr_en) wr_count++;
-      if (p_valid && (!p_valid_q || p_moved_q)) begin
+      if (!unchecked && p_valid && (!p_valid_q || p_moved_q)) begin
         p_shown++;
         check(wr_count >= p_shown, "P row shown before its row-state write");
       end
@@ -409,19 +473,139 @@ module tb_softmax_slices;
     for (int s = 0; s < 8; s++) writes_pending[s] = 0;
   endtask
 
-  // Returns 1 when the job was cut short by a reset
-  task automatic run_job(input int index, input bit allow_reset, output bit was_reset);
+  // ---------------------------------------------------------------------------
+  // Lockstep pair: mismatch monitor, shadow-input flip and forced flop
+
+  bit mismatch_allowed;
+  int mismatch_cycles;
+  int cycle_count;
+
+`ifdef RZF_SOFTMAX_PAIR
+  bit inject_armed;
+  int inject_cycle;
+  int inject_slice;
+  logic [3:0] inject_row;
+  logic [CMD_W-1:0] inject_cmd;
+  logic [31:0] forced_c;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (rst_n && ls_mismatch) begin
+      if (mismatch_allowed) mismatch_cycles++;
+      else check(0, "ls_mismatch in a fault-free run");
+    end
+    // The shadow takes the same row two edges later
+    if (inject_armed && sc_valid && sc_ready && sc_cmd == inject_cmd && sc_row == inject_row) begin
+      inject_armed = 0;
+      inject_cycle = cycle_count + 1;
+      mismatch_allowed = 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    ls_inject_shadow <= (cycle_count == inject_cycle);
+  end
+
+  task automatic load_inject(string path);
+    int fd;
+    int job;
+    fd = $fopen(path, "r");
+    if (fd == 0 || $fscanf(fd, "%h %h %h", job, inject_slice, inject_row) != 3 || job != 0) begin
+      $display("ERROR cannot read the shadow flip from %s", path);
+      errors++;
+      inject_slice = 0;
+      inject_row   = 0;
+    end
+    if (fd != 0) $fclose(fd);
+  endtask
+
+  // A one-cycle pulse of a test input while the pair is idle must give one
+  // cycle of ls_mismatch
+  task automatic pulse_test_input(bit flip, string what);
+    mismatch_allowed = 1;
+    mismatch_cycles  = 0;
+    if (flip) ls_inject_cmp = 1'b1;
+    else ls_selftest = 1'b1;
+    @(negedge clk);
+    ls_inject_cmp = 1'b0;
+    ls_selftest   = 1'b0;
+    repeat (6) @(negedge clk);
+    check(mismatch_cycles == 1, $sformatf("%s: %0d cycles of ls_mismatch", what, mismatch_cycles));
+    mismatch_allowed = 0;
+  endtask
+
+  task automatic force_main_c();
+    forced_c = u_dut.u_main.sm_cfg_c ^ 32'h0000_0400;
+    force u_dut.u_main.sm_cfg_c = forced_c;
+    @(negedge clk);
+    release u_dut.u_main.sm_cfg_c;
+  endtask
+`else
+  always @(posedge clk) cycle_count++;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+
+  typedef enum int {
+    RUN_CUT,     // with the job's reset or flush
+    RUN_PLAIN,   // from job_start to the end
+    RUN_AGAIN,   // after a flush, without a new job_start
+    RUN_INJECT,  // flip of the shadow's score input
+    RUN_FORCE    // one-cycle force of a main-copy flop, then a flush
+  } run_t;
+
+  localparam int CUT_NONE = 0;
+  localparam int CUT_RESET = 1;
+  localparam int CUT_FLUSH = 2;
+
+  int flushes;
+  int flushes_with_read;
+  int injections_caught;
+  int forces_caught;
+
+  // Drops the slices in flight as a rollback does: the score array stops
+  // offering its row in the cycle of flt_flush
+  task automatic flush_job(bit read_in_flight);
+    abort = 1;
+    flt_flush = 1'b1;
+    idle();
+    @(negedge clk);
+    flt_flush = 1'b0;
+    wait fork;
+    clear_expectations();
+    p_shown   = 0;
+    wr_count  = 0;
+    unchecked = 0;
+    flushes++;
+    flushes_with_read += int'(read_in_flight);
+    repeat (FLUSH_SETTLE) begin
+      @(negedge clk);
+      check(!p_valid && !rs_wr_en && !rs_rd_en, "output or row-state access after the flush");
+    end
+  endtask
+
+  task automatic run_job(input int index, input run_t mode, output int cut);
     job_t j;
     int   cycles;
+    int   forced_at;
     j = jobs[index];
-    was_reset = 0;
+    cut = CUT_NONE;
+    forced_at = 0;
     p_ready_pct = j.p_ready_pct;
     grant_pct = j.grant_pct;
     full_rate = (j.p_ready_pct == 100 && j.sc_valid_pct == 100 && j.grant_pct == 100);
     accepted_any = 0;
     abort = 0;
     p_done = 0;
-    start_job(j);
+    if (mode != RUN_AGAIN) start_job(j);
+`ifdef RZF_SOFTMAX_PAIR
+    if (mode == RUN_INJECT) begin
+      inject_cmd = slices[j.first_slice+inject_slice].cmd;
+      inject_armed = 1;
+      mismatch_cycles = 0;
+    end
+`endif
     driver_done = 0;
     fork
       begin
@@ -432,8 +616,9 @@ module tb_softmax_slices;
     cycles = 0;
     while (1) begin
       @(negedge clk);
+      #1;
       cycles++;
-      if (allow_reset && j.reset_after != 0 && p_done >= j.reset_after) begin
+      if (mode == RUN_CUT && j.reset_after != 0 && p_done >= j.reset_after) begin
         // Reset while rows of the job are in flight
         abort = 1;
         wait fork;
@@ -444,9 +629,41 @@ module tb_softmax_slices;
         rst_n <= 1'b1;
         @(negedge clk);
         $display("job %0d: reset after %0d P rows", index, p_done);
-        was_reset = 1;
+        cut = CUT_RESET;
         return;
       end
+      // Flush in a cycle in which a row-state read is granted, so that its
+      // word returns after the flush
+      if (mode == RUN_CUT && j.flush_after != 0 && p_done >= j.flush_after &&
+          ((rs_rd_en && rs_rd_gnt) || p_done >= j.flush_after + 64)) begin
+        $display("job %0d: flush after %0d P rows%s", index, p_done,
+                 rs_rd_en && rs_rd_gnt ? " with a read granted" : "");
+        flush_job(rs_rd_en && rs_rd_gnt);
+        cut = CUT_FLUSH;
+        return;
+      end
+`ifdef RZF_SOFTMAX_PAIR
+      if (mode == RUN_FORCE && forced_at == 0 && p_done >= FORCE_AFTER) begin
+        // The main copy's outputs are wrong from here until the flush
+        mismatch_allowed = 1;
+        mismatch_cycles = 0;
+        unchecked = 1;
+        force_main_c();
+        forced_at = cycles;
+      end
+      if (mode == RUN_FORCE && forced_at != 0 &&
+          (mismatch_cycles != 0 || cycles > forced_at + MISMATCH_WAIT)) begin
+        $display("job %0d: forced bit 10 of the main copy's c, ls_mismatch for %0d cycles", index,
+                 mismatch_cycles);
+        check(mismatch_cycles != 0, "no ls_mismatch after forcing a main-copy flop");
+        forces_caught += int'(mismatch_cycles != 0);
+        flush_job(0);
+        // The shadow flushes two cycles later and the comparator follows
+        mismatch_allowed = 0;
+        cut = CUT_FLUSH;
+        return;
+      end
+`endif
       // Done once every row is presented and everything it owes has come out
       if (driver_done && p_expect.size() == 0 && wr_expect.size() == 0 && rd_expect.size() == 0)
         break;
@@ -464,7 +681,27 @@ module tb_softmax_slices;
       end
     end
     wait fork;
+`ifdef RZF_SOFTMAX_PAIR
+    if (mode == RUN_INJECT) begin
+      // The flipped row has left the shadow long before the job ends
+      repeat (8) @(negedge clk);
+      check(!inject_armed, "the shadow flip found no row to flip");
+      check(mismatch_cycles != 0, "no ls_mismatch after the shadow-input flip");
+      injections_caught += int'(mismatch_cycles != 0);
+      $display("job %0d: shadow flip on slice %0d row %0d, ls_mismatch for %0d cycles", index,
+               inject_slice, inject_row, mismatch_cycles);
+      mismatch_allowed = 0;
+    end
+`endif
     $display("job %0d: %0d slices in %0d cycles", index, j.slices, cycles);
+  endtask
+
+  // An engine clear between jobs, while the unit is idle
+  task automatic clear_engine();
+    eng_clear = 1'b1;
+    @(negedge clk);
+    eng_clear = 1'b0;
+    repeat (4) @(negedge clk);
   endtask
 
   initial begin
@@ -472,9 +709,13 @@ module tb_softmax_slices;
     errors = 0;
     checks = 0;
     stalls_full_rate = 0;
-    rst_n = 0;
+    // A falling edge, so that the shadow's reset chain clears before the
+    // first clock edge whatever its initial state
+    rst_n = 1;
+    #1 rst_n = 0;
     job_start = 0;
     eng_clear = 0;
+    flt_flush = 0;
     sc_valid = 0;
     sc_row = 0;
     sc_data = 0;
@@ -483,17 +724,51 @@ module tb_softmax_slices;
     job_desc = 0;
     p_ready_pct = 100;
     grant_pct = 100;
+    unchecked = 0;
+    mismatch_allowed = 0;
+    mismatch_cycles = 0;
+    cycle_count = 0;
+    flushes = 0;
+    flushes_with_read = 0;
+    injections_caught = 0;
+    forces_caught = 0;
+`ifdef RZF_SOFTMAX_PAIR
+    ls_selftest = 0;
+    ls_inject_cmp = 0;
+    ls_inject_shadow = 0;
+    inject_armed = 0;
+    inject_cycle = -1;
+`endif
     for (int s = 0; s < 8; s++) writes_pending[s] = 0;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     load_vectors({dir, "/softmax.hex"});
+`ifdef RZF_SOFTMAX_PAIR
+    load_inject({dir, "/inject.hex"});
+`endif
     repeat (3) @(negedge clk);
     rst_n = 1;
     @(negedge clk);
     foreach (jobs[i]) begin
-      bit was_reset;
-      run_job(i, 1, was_reset);
-      if (was_reset) run_job(i, 0, was_reset);
+      int cut;
+      run_job(i, RUN_CUT, cut);
+      if (cut == CUT_RESET) run_job(i, RUN_PLAIN, cut);
+      if (cut == CUT_FLUSH) run_job(i, RUN_AGAIN, cut);
+      if (i % 3 == 2) clear_engine();
     end
+    check(flushes_with_read != 0, $sformatf(
+          "none of %0d flushes met a granted row-state read", flushes));
+`ifdef RZF_SOFTMAX_PAIR
+    begin
+      int cut;
+      pulse_test_input(0, "ls_selftest");
+      pulse_test_input(1, "ls_inject_cmp");
+      run_job(0, RUN_INJECT, cut);
+      run_job(0, RUN_FORCE, cut);
+      if (cut == CUT_FLUSH) run_job(0, RUN_AGAIN, cut);
+      else check(0, "the forced run ended without a flush");
+      check(injections_caught == 1 && forces_caught == 1, "pair faults not caught");
+    end
+`endif
     check(stalls_full_rate == 0, $sformatf("%0d sc stalls in a full-rate job", stalls_full_rate));
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
