@@ -47,6 +47,7 @@ UNIT_TOPS := \
 	rzf_dot4@PROD_W=24,EXP_BIAS=276 \
 	rzf_dot4@PROD_W=24,EXP_W=8,EXP_BIAS=150 \
 	rzf_score_array \
+	rzf_score_array@RZF_HAS_SAFETY=0 \
 	rzf_out_array \
 	rzf_softmax \
 	rzf_norm \

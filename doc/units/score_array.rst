@@ -13,17 +13,29 @@ read from the scratchpad.
 ==================== ==========================================================
 module               contents
 ==================== ==========================================================
-``rzf_score_array``  instances below and the 16 x 16 PE grid
-``rzf_score_ctrl``   slice queue, Q read cursor, feed, K tile loads, capture
+``rzf_score_array``  instances below, the 16 x 16 PE grid, the checksum columns
+                     and the Q row flags
+``rzf_score_ctrl``   slice queue, Q read cursor, feed, K tile loads, capture,
+                     flush
 ``rzf_score_stage``  two Q staging buffers and the row drivers
 ``rzf_score_kregs``  two K operand sets and the column drivers
+``rzf_score_sums``   ``ksum``, ``kabs`` and the tile flag of both operand sets
 ``rzf_score_drain``  score buffer, final adds, output FIFO
+``rzf_score_check``  row check of the score checksum and the slice report
 ``rzf_score_pe``     one PE: products, ``rzf_dot4``, accumulation
+``rzf_score_csum_pe`` one checksum PE: rounded BF16 x FP32 products,
+                     ``rzf_dot4``, accumulation
 ``rzf_bf16_mul4``    four exact BF16 products for ``rzf_dot4``
 ``rzf_dot4``         dot4 of the Numerics chapter, product width a parameter
 ``rzf_acc_add``      two-stage FP32 add with R32, used in loops
 ``rzf_lzc``          leading-zero count tree
 ==================== ==========================================================
+
+The parameter ``RZF_HAS_SAFETY`` (default 1) builds the checksum columns, the
+tile sum registers, the checksum part of the tile load and the row check.
+With 0 none of them exist, ``sa_chk_valid`` stays low, and the array reads,
+computes and drains exactly as it did before the safety layer. The flush
+works in both builds.
 
 Slices and Q
 ------------
@@ -69,6 +81,14 @@ tile's last slice, again because ``RZF_SPAD_RD_LAT`` is at least 3.
 At ``d = 48``, 80 and 112 the last pair of each key also holds the chunk
 beyond ``d``. It is loaded with the rest and never fed.
 
+With the safety layer the same load goes on through the tile sums of the
+slot (Architecture, Scratchpad ports): ``d/16`` pairs of ``ksum`` from pair
+192, ``d/16`` pairs of ``kabs`` from pair 200, and the flag pair 210, whose
+bit 0 is the tile's non-finite flag. Each pair holds 16 FP32 values, element
+``16i + n`` of pair ``i`` at bits ``32n + 31 .. 32n``. A load at ``d = 128``
+thus takes 81 reads instead of 64, and one at ``d = 32`` takes 21 instead of
+16. The set counts as loaded only after the flag pair has landed.
+
 PE pipeline
 -----------
 
@@ -104,9 +124,8 @@ there.
 Unit synthesis of the PE alone at 480 MHz on the ASAP7 slow corner (RVT, SS
 libraries, Yosys with ``abc`` mapping for 1,875 ps, OpenSTA at 2,083 ps,
 inputs and outputs timed as flop to flop) gives a worst setup slack of
-169 ps on the stage A path of the accumulation loop, for 659 um^2. The run is
-``make -f syn/pe/pe.mk synth-unit-pe`` with ``FLOW_HOME`` set. Placement and
-routing of the array were not run.
+233 ps for 661 um^2. The run is ``make -f syn/pe/pe.mk synth-unit-pe`` with
+``FLOW_HOME`` set. Placement and routing of the array were not run.
 
 Score buffer and drain
 ----------------------
@@ -128,6 +147,118 @@ Measured in the unit test with ideal neighbours, slices leave exactly
 ``max(d/4, 16)`` cycles apart, across tile changes too, at ``d`` of 32, 48,
 64 and 128.
 
+Checksum columns
+----------------
+
+Each row of the grid has two checksum PEs (``rzf_score_csum_pe``) beside its
+16 score PEs. The first computes ``cs = q . ksum``, the second
+``ca = |q| . kabs``, with the schedule of the score PE and each BF16 x FP32
+product rounded with R32 before dot4 (``W = 24``), as Numerics, Score
+checksum defines them. A BF16 times FP32 product needs an 8 x 24 multiply
+and its rounding before dot4 can compare exponents, which is more than the
+products stage of a score PE holds. We therefore give the checksum PE its
+operands one cycle early, from the selects in front of the row drivers and
+from an unregistered column select of ``ksum`` or ``kabs``, and let its first
+register hold the raw 32-bit significand products in place of a driver
+register:
+
+============ ========================================================================
+stage        work
+============ ========================================================================
+products     drivers' selects, four 8 x 24 significand products, exponent sums,
+             classes
+R32          R32 of each product (overflow to infinity, flush below
+             ``2^-126``), largest exponent and the shift of each product
+align        as in the score PE
+round        as in the score PE, giving the term
+add A, add B as in the score PE
+============ ========================================================================
+
+The partial sums therefore leave on the same cycles as those of the score
+PEs, and the same two capture cycles write them into the score buffer bank
+beside the scores. The drain reads them with the row and adds each pair in
+two more ``rzf_acc_add``. An FP32 ``ksum`` or ``kabs`` element with a zero
+exponent field reads as zero. The read DMA never writes such a value,
+because every tile sum is an R32 result.
+
+The same unit synthesis of ``rzf_score_csum_pe`` (``syn/pe/run_pe.sh`` with
+its four source files) gives a worst setup slack of 107 ps, on the R32
+stage, for 1,162 um^2. Its input ports are timed as flops there, and the
+paths from them to the product register have 486 ps of slack. That margin
+has to hold the driver selects in front of the PE (an 8:1 select of Q and a
+64:1 select of the tile sums driving 16 rows), which the unit run does not
+contain.
+
+The array forms each Q row's non-finite flag from the elements its row
+driver holds while the slice feeds, so exactly the ``d`` elements of the
+row take part. The flag of a slice is complete two cycles after its last
+feed cycle and is captured into the slice's bank then. The tile's flag is
+copied into the bank when the slice claims it, from the operand set the
+slice uses.
+
+Row check
+---------
+
+Every row that leaves the drain adders also enters the row check
+(``rzf_score_check``), in the same cycle in which it is pushed into the
+output FIFO. The check never stalls, so ``sc`` backpressure reaches it only
+through the drain, and the ``sc`` stream keeps its timing. One FP32 operation
+is done per stage:
+
+============ ========================================================================
+cycle        work
+============ ========================================================================
+0 to 8       ``sum16`` of the 16 scores (four levels of two-stage adds) into ``ss``
+1            ``ca (*) 2^-17``, an exponent decrement that flushes below ``2^-126``
+2 to 3       ``(+) 2^-116``, giving the tolerance
+8 to 10      ``ss (-) cs``
+10           comparison of ``|ss (-) cs|`` with the tolerance, as integers of
+             the magnitudes
+11           slice report after row 15
+============ ========================================================================
+
+A row passes when the difference is within the tolerance. It is skipped, and
+counts as passing, when its Q row or the K tile is flagged or the tolerance
+is infinite or NaN. With a finite tolerance a NaN or infinite difference
+fails, because its magnitude is above every finite value. A negative
+tolerance, which only a corrupted ``kabs`` can produce, fails every row.
+
+``sa_chk_valid`` pulses one cycle after row 15 of a slice is compared, with
+the slice's tag on ``sa_chk_tag`` and ``sa_chk_fail`` high when any of its 16
+rows failed. Both are only meaningful while ``sa_chk_valid`` is high. Slices
+are reported in the order they were accepted. With ``sc_ready`` always high
+the report comes 10 cycles after row 15 is first offered on ``sc``.
+
+``inj_chk_score`` (a one-cycle request) makes the next row that is compared
+fail, whatever its values and flags, so the slice holding that row reports a
+failure. A request in a cycle in which a row is compared applies to that row.
+Otherwise it waits for the next row, across a flush, and only ``rst_n`` and
+``eng_clear`` cancel it.
+
+Flush
+-----
+
+``flt_flush`` (one-cycle pulse) squashes every slice in the array and leaves
+it idle with the job's constants untouched. In the cycle after it:
+
+* the slice queue, the Q read cursor, the staging counts, the feed and the
+  capture pipe are empty, so no partial sum of a squashed slice is captured,
+* every pending tile command and load is dropped and both operand sets are
+  marked unloaded, so every slice after the flush needs a new ``ktile``,
+* the landing pipes of the Q and K ports are empty, so read data that
+  returns after the flush for a request made before it is never written,
+* both score buffer banks are free, the drain adders and the row check hold
+  no row, and no report is made for a squashed slice,
+* the rows still in the output FIFO are popped without being offered on
+  ``sc``, one per cycle.
+
+``slc_ready``, ``ktile_ready``, ``sc_valid`` and ``sa_chk_valid`` are low in
+the cycle of the flush, so nothing is transferred or reported in it, and a
+row on offer on ``sc`` is withdrawn. A report that was due in that cycle is
+dropped with its slice, which is then run again. The values inside the PEs are not cleared: a new slice starts
+both partial sums from ``+0``, and it cannot feed before a new tile load has
+finished, long after the PE pipelines have emptied.
+
 Ports beyond the contract
 -------------------------
 
@@ -138,17 +269,24 @@ port        dir width meaning
                       ``PERF_SCORE`` and ``PERF_MACS`` event)
 =========== === ===== ======================================================
 
+The safety layer adds these ports, from Architecture, Safety layer:
+
+================= === ===== ======================================================
+port              dir width meaning
+================= === ===== ======================================================
+``flt_flush``     in  1     pulse from the fault manager: squash every slice
+                            (Flush above)
+``inj_chk_score`` in  1     pulse from the fault manager: the next compared row
+                            fails
+``sa_chk_valid``  out 1     pulse: the slice's 16 rows are checked
+``sa_chk_tag``    out 4     the reported slice's tag
+``sa_chk_fail``   out 1     at least one row of the slice failed
+================= === ===== ======================================================
+
+Without the safety layer ``inj_chk_score`` is ignored and the three report
+outputs are 0.
+
 The Q and K read data ports are named ``q_rd_data`` and ``k_rd_data``.
-
-Checksum columns
-----------------
-
-The two checksum columns of the safety layer are not built yet. They are
-planned as two more PE columns fed from the row drivers, with ``rzf_dot4``
-built with ``PROD_W = 24`` and ``EXP_BIAS = 150`` behind a front end that
-rounds each BF16 x FP32 product with R32. Their partial sums would be
-captured beside the score buffer and added by two more drain adders, and the
-drain row would grow by two values.
 
 Corner cases
 ------------
@@ -159,6 +297,8 @@ Corner cases
 * ``eng_clear`` returns every control register, the operand set
   generations included, to its reset state. It must only come while the
   array is idle, because the output FIFO is not cleared by it.
+* A flush during a tile load abandons it. The load's remaining read data is
+  dropped on arrival, and the set stays unloaded until a new ``ktile``.
 * A score that is NaN, infinite or flushed follows the Numerics chapter
   bit for bit, including ``-0`` partial sums.
 
@@ -175,12 +315,43 @@ infinities, infinity times zero, overflow, values either side of
 ``2^-126``) are listed in ``dv/tests/cases/pe_directed.json``; their
 expected values come from the model as well.
 
+``pe_csum`` runs whole slices through ``rzf_score_csum_pe`` in the same
+way, with the model's ``score_checksum.txt`` vectors and directed cases of
+its own (product overflow and flush, rounding up to ``2^-126``, a rounding
+carry into the exponent, ties, NaN and infinite operands, infinity times
+zero or a denormal, cancellation, truncated small terms).
+
 The ``score_array`` test runs the whole array at ``d`` of 32, 48, 64 and 128
 with a behavioural scratchpad port (fixed ``RZF_SPAD_RD_LAT``, random missing
 grants) and checks every score row and command against the model. Each ``d``
 runs a reset in mid-slice, a clean run of four back-to-back tiles that
 measures the slice period at every tile change, and a stress run with
-missing grants, ``sc`` backpressure and gaps between slices. The bound
-checker ``rzf_score_array_chk`` checks the handshakes, slice order and row
-numbering, the queue, staging and credit bounds and the quiet ports in
-reset.
+missing grants, ``sc`` backpressure and gaps between slices.
+
+The slots also hold ``ksum``, ``kabs`` and the flag word, and every check
+report is compared with the model's ``score_check`` result for the slice.
+Slot 0 is clean, slot 1 has an infinite K element and is flagged, slot 2
+has a wrong ``ksum`` element but is flagged, and slot 3 has the same wrong
+element without a flag, so its slices fail where the model says so. A few Q
+rows hold a NaN or an infinity within ``d``. Tile sums beyond ``d`` hold
+values that would fail the check if they were fed. A check failure
+requested before the clean run must fail exactly its first slice. The
+stress run is cut by two flushes, one while its fourth slice feeds and one
+after its fifteenth slice is taken, in a cycle in which a score row waits on
+``sc``. The read data in flight at a flush is replaced by junk. Nothing may
+come out for 40 cycles after a flush, and the slices that had not left the
+array in full and been reported are then sent again and must be bit-exact. ``score_array_plain`` runs the same
+test on ``RZF_HAS_SAFETY = 0``, where no report may come and the K port may
+read only K words.
+
+The bound checker ``rzf_score_array_chk`` checks the handshakes, slice order
+and row numbering, one check report per accepted slice in order and none for
+a squashed slice, the queue, staging and credit bounds, the quiet ports in
+reset and in the cycle of a flush, and the K port addresses.
+
+Two properties of the design are not observable from the ports in these
+tests and were not checked on their own. A non-finite Q or K element always
+makes the row's ``ca`` infinite or NaN, so the Q row flag and the data-driven
+tile flag never decide a row that the tolerance would not already skip.
+Only the flag word of slot 2, set without any non-finite data, shows that
+the tile flag is used.

@@ -1,8 +1,13 @@
 // Bound checker for rzf_score_array
-module rzf_score_array_chk (
+module rzf_score_array_chk #(
+    parameter int SAFETY = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic eng_clear,
+    input logic flt_flush,
+    input logic sa_chk_valid,
+    input logic [3:0] sa_chk_tag,
     input logic [7:0] d,
     input logic slc_valid,
     input logic slc_ready,
@@ -38,28 +43,74 @@ module rzf_score_array_chk (
   localparam logic [2:0] QUEUE = 3'd4;
   localparam logic [3:0] OUT_CREDITS = 4'd8;
   localparam int ROWS = 16;
+  // Queue, two score buffer banks and the check pipeline
+  localparam int UNREPORTED_MAX = 7;
 
-  // Handshakes: payload held while valid waits
+  // Handshakes: payload held while valid waits. A rollback may withdraw a
+  // waiting slice or tile command, in the cycle of the flush or the one
+  // before it (when the hold rises).
+  logic slc_waited;
+  logic ktile_waited;
+  logic [80:0] slc_cmd_held;
+  logic [2:0] ktile_held;
+  logic slc_dropped;
+  logic ktile_dropped;
+  logic slc_dropped_q;
+  logic ktile_dropped_q;
+
+  assign slc_dropped   = slc_waited && !(slc_valid && slc_cmd == slc_cmd_held);
+  assign ktile_dropped = ktile_waited && !(ktile_valid && {ktile_slot, ktile_opset} == ktile_held);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slc_waited <= 1'b0;
+      ktile_waited <= 1'b0;
+      slc_dropped_q <= 1'b0;
+      ktile_dropped_q <= 1'b0;
+    end else begin
+      slc_waited <= slc_valid && !slc_ready;
+      ktile_waited <= ktile_valid && !ktile_ready;
+      slc_dropped_q <= slc_dropped && !flt_flush;
+      ktile_dropped_q <= ktile_dropped && !flt_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slc_cmd_held <= slc_cmd;
+    ktile_held   <= {ktile_slot, ktile_opset};
+  end
+
   a_slc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) slc_valid && !slc_ready |=> slc_valid && $stable(
-      slc_cmd
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) slc_dropped_q |-> flt_flush);
 
   a_ktile_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ktile_valid && !ktile_ready |=> ktile_valid && $stable(
-      {ktile_slot, ktile_opset}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ktile_dropped_q |-> flt_flush);
 
+  // A flush drops the row on offer
   a_sc_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sc_valid && !sc_ready |=> sc_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || flt_flush)
+      sc_valid && !sc_ready |=> flt_flush || (sc_valid && $stable(
       {sc_row, sc_data, sc_cmd}
-  ));
+  )));
+
+  // Nothing is taken or offered in the cycle of a flush
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush |-> !slc_ready && !ktile_ready && !sc_valid && !sa_chk_valid);
+
+  // The flush leaves no load and no queued slice behind
+  a_flush_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_flush |=> !kt_pending && queue_head == queue_tail && queue_read == queue_tail);
+
+  // Without the safety layer there are no check reports
+  a_no_reports :
+  assert property (@(posedge clk) disable iff (!rst_n) SAFETY == 0 |-> !sa_chk_valid);
 
   // Nothing moves in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !slc_ready && !ktile_ready && !sc_valid && !q_rd_en && !k_rd_en);
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !slc_ready && !ktile_ready && !sc_valid && !q_rd_en && !k_rd_en);
 
   // One tile load at a time
   a_ktile_busy :
@@ -72,8 +123,16 @@ module rzf_score_array_chk (
   a_q_chunk :
   assert property (@(posedge clk) disable iff (!rst_n) q_rd_en |-> {1'b0, q_rd_addr[2:0], 4'b0000} < d);
 
+  // With the safety layer also the d/16 pairs of ksum and of kabs and the flag pair
+  logic k_pair_key;
+  logic k_pair_sum;
+  assign k_pair_key = k_rd_pair < 8'd64 && {1'b0, k_rd_pair[1:0], 5'b00000} < d;
+  assign k_pair_sum = (k_rd_pair >= 8'd192 && k_rd_pair < 8'd200 && {1'b0, k_rd_pair[2:0], 4'b0000} < d) ||
+      (k_rd_pair >= 8'd200 && k_rd_pair < 8'd208 && {1'b0, k_rd_pair[2:0], 4'b0000} < d) ||
+      k_rd_pair == 8'd210;
+
   a_k_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) k_rd_en |-> k_rd_pair < 8'd64 && {1'b0, k_rd_pair[1:0], 5'b00000} < d);
+  assert property (@(posedge clk) disable iff (!rst_n) k_rd_en |-> k_pair_key || (SAFETY != 0 && k_pair_sum));
 
   // Queue and buffer bounds
   logic [2:0] queue_count;
@@ -97,19 +156,45 @@ module rzf_score_array_chk (
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> bank_free[alloc_bank]);
 
   // Slices leave in the order they came, sixteen rows each, nothing lost
-  // or duplicated
+  // or duplicated. Each accepted slice is reported once by the check, in the
+  // same order, and a flush drops every slice with its rows and report.
   logic [80:0] order[$];
+  logic [3:0] unreported[$];
   int row_expected;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order.delete();
+      unreported.delete();
       row_expected <= 0;
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       order.delete();
+      unreported.delete();
       row_expected <= 0;
     end else begin
-      if (slc_valid && slc_ready) order.push_back(slc_cmd);
+      if (slc_valid && slc_ready) begin
+        order.push_back(slc_cmd);
+        if (SAFETY != 0) unreported.push_back(slc_cmd[3:0]);
+      end
+      if (sa_chk_valid) begin
+        a_chk_expected :
+        assert (unreported.size() > 0)
+        else $error("check report for tag %0d with no unreported slice", sa_chk_tag);
+        if (unreported.size() > 0) begin
+          a_chk_order :
+          assert (sa_chk_tag == unreported[0])
+          else
+            $error(
+                "check report for tag %0d, the oldest unreported slice is %0d",
+                sa_chk_tag,
+                unreported[0]
+            );
+          void'(unreported.pop_front());
+        end
+      end
+      a_chk_bound :
+      assert (unreported.size() <= UNREPORTED_MAX)
+      else $error("%0d accepted slices without a check report", unreported.size());
       if (sc_valid && sc_ready) begin
         a_sc_expected :
         assert (order.size() > 0)
@@ -134,10 +219,15 @@ module rzf_score_array_chk (
 
 endmodule
 
-bind rzf_score_array rzf_score_array_chk u_rzf_score_array_chk (
+bind rzf_score_array rzf_score_array_chk #(
+    .SAFETY(RZF_HAS_SAFETY)
+) u_rzf_score_array_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .eng_clear    (eng_clear),
+    .flt_flush    (flt_flush),
+    .sa_chk_valid (sa_chk_valid),
+    .sa_chk_tag   (sa_chk_tag),
     .d            (u_ctrl.sa_d),
     .slc_valid    (slc_valid),
     .slc_ready    (slc_ready),

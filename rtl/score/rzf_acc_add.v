@@ -2,6 +2,15 @@
 // subnormal inputs read as zero. The first stage aligns and adds the
 // significands and the second normalizes and rounds, so a loop through the
 // adder closes in two cycles while a new pair enters every cycle.
+//
+// This is the same (+) as rzf_fp32_add, kept as a separate module on purpose.
+// A PE's accumulation loop runs through both stages, so stage 1 has to take
+// its operands straight from the loop register and finish the add in one
+// cycle. It therefore runs the equal-exponent and shifted paths side by side
+// and folds the carry in, where rzf_fp32_add spends a stage on the magnitude
+// compare first. rzf_fp32_add also has a stall enable, which here would put a
+// multiplexer into the loop, on the path with the least slack of the score PE.
+// Both are checked bit for bit against the model's (+) by their unit tests.
 module rzf_acc_add (
     input wire clk,
     input wire [31:0] in_a,

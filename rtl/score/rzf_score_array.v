@@ -3,11 +3,17 @@
 // column drivers four K elements of each key every cycle to a 16 x 16 grid of
 // PEs, so a slice takes d/4 cycles. Both partial sums of every PE go to a
 // double-buffered score buffer, which drains one row of 16 FP32 scores a cycle
-// to the softmax.
-module rzf_score_array (
+// to the softmax. With the safety layer two checksum columns per row compute
+// q . ksum and |q| . kabs beside the grid, and every drained row is checked
+// against them.
+module rzf_score_array #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
+    flt_flush,
+    inj_chk_score,
     job_desc,
     slc_valid,
     slc_ready,
@@ -31,6 +37,9 @@ module rzf_score_array (
     sc_row,
     sc_data,
     sc_cmd,
+    sa_chk_valid,
+    sa_chk_tag,
+    sa_chk_fail,
     sa_busy
 );
   `include "rzf_params.vh"
@@ -46,10 +55,19 @@ module rzf_score_array (
   localparam STEP_W = 2;
   localparam ELEM_GROUP_W = 5;
   localparam BANKS = 2;
+  localparam SETS = 2;
+  localparam PART_W = 2;
+  localparam INDEX_W = 3;
+  localparam SUM_FEED_W = 4 * RZF_FP32_W;
+  localparam COL_BITS = ROWS * ACC_W;
+  localparam BF16_FRAC_W = 7;
+  localparam BF16_EXP_W = 8;
 
   input wire clk;
   input wire rst_n;
   input wire eng_clear;
+  input wire flt_flush;
+  input wire inj_chk_score;
   input wire [RZF_DESC_W-1:0] job_desc;
   input wire slc_valid;
   output wire slc_ready;
@@ -73,6 +91,9 @@ module rzf_score_array (
   output wire [RZF_ROW_W-1:0] sc_row;
   output wire [KEYS*RZF_FP32_W-1:0] sc_data;
   output wire [RZF_CMD_W-1:0] sc_cmd;
+  output wire sa_chk_valid;
+  output wire [RZF_TAG_W-1:0] sa_chk_tag;
+  output wire sa_chk_fail;
   output wire sa_busy;
 
   wire sa_land_valid;
@@ -82,6 +103,9 @@ module rzf_score_array (
   wire sa_kland_set;
   wire [KEY_W-1:0] sa_kland_key;
   wire [KPAIR_W-1:0] sa_kland_pair;
+  wire sa_sland_valid;
+  wire [PART_W-1:0] sa_sland_kind;
+  wire [INDEX_W-1:0] sa_sland_index;
   wire sa_fc_valid;
   wire sa_fc_first;
   wire sa_fc_buf;
@@ -95,52 +119,63 @@ module rzf_score_array (
   wire sa_cap_first;
   wire sa_cap_second;
   wire sa_cap_bank;
+  wire sa_cap_flag;
+  wire sa_cap_flag_bank;
 
-  rzf_score_ctrl u_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .eng_clear     (eng_clear),
-      .job_desc      (job_desc),
-      .slc_valid     (slc_valid),
-      .slc_ready     (slc_ready),
-      .slc_cmd       (slc_cmd),
-      .ktile_valid   (ktile_valid),
-      .ktile_ready   (ktile_ready),
-      .ktile_slot    (ktile_slot),
-      .ktile_opset   (ktile_opset),
-      .q_rd_en       (q_rd_en),
-      .q_rd_buf      (q_rd_buf),
-      .q_rd_addr     (q_rd_addr),
-      .q_rd_gnt      (q_rd_gnt),
-      .k_rd_en       (k_rd_en),
-      .k_rd_slot     (k_rd_slot),
-      .k_rd_pair     (k_rd_pair),
-      .k_rd_gnt      (k_rd_gnt),
-      .sa_land_valid (sa_land_valid),
-      .sa_land_buf   (sa_land_buf),
-      .sa_land_group (sa_land_group),
-      .sa_kland_valid(sa_kland_valid),
-      .sa_kland_set  (sa_kland_set),
-      .sa_kland_key  (sa_kland_key),
-      .sa_kland_pair (sa_kland_pair),
-      .sa_fc_valid   (sa_fc_valid),
-      .sa_fc_first   (sa_fc_first),
-      .sa_fc_buf     (sa_fc_buf),
-      .sa_fc_step    (sa_fc_step),
-      .sa_fc_set     (sa_fc_set),
-      .sa_fc_group   (sa_fc_group),
-      .sa_bank_free  (sa_bank_free),
-      .sa_alloc_valid(sa_alloc_valid),
-      .sa_alloc_bank (sa_alloc_bank),
-      .sa_alloc_cmd  (sa_alloc_cmd),
-      .sa_cap_first  (sa_cap_first),
-      .sa_cap_second (sa_cap_second),
-      .sa_cap_bank   (sa_cap_bank)
+  rzf_score_ctrl #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eng_clear       (eng_clear),
+      .flt_flush       (flt_flush),
+      .job_desc        (job_desc),
+      .slc_valid       (slc_valid),
+      .slc_ready       (slc_ready),
+      .slc_cmd         (slc_cmd),
+      .ktile_valid     (ktile_valid),
+      .ktile_ready     (ktile_ready),
+      .ktile_slot      (ktile_slot),
+      .ktile_opset     (ktile_opset),
+      .q_rd_en         (q_rd_en),
+      .q_rd_buf        (q_rd_buf),
+      .q_rd_addr       (q_rd_addr),
+      .q_rd_gnt        (q_rd_gnt),
+      .k_rd_en         (k_rd_en),
+      .k_rd_slot       (k_rd_slot),
+      .k_rd_pair       (k_rd_pair),
+      .k_rd_gnt        (k_rd_gnt),
+      .sa_land_valid   (sa_land_valid),
+      .sa_land_buf     (sa_land_buf),
+      .sa_land_group   (sa_land_group),
+      .sa_kland_valid  (sa_kland_valid),
+      .sa_kland_set    (sa_kland_set),
+      .sa_kland_key    (sa_kland_key),
+      .sa_kland_pair   (sa_kland_pair),
+      .sa_sland_valid  (sa_sland_valid),
+      .sa_sland_kind   (sa_sland_kind),
+      .sa_sland_index  (sa_sland_index),
+      .sa_fc_valid     (sa_fc_valid),
+      .sa_fc_first     (sa_fc_first),
+      .sa_fc_buf       (sa_fc_buf),
+      .sa_fc_step      (sa_fc_step),
+      .sa_fc_set       (sa_fc_set),
+      .sa_fc_group     (sa_fc_group),
+      .sa_bank_free    (sa_bank_free),
+      .sa_alloc_valid  (sa_alloc_valid),
+      .sa_alloc_bank   (sa_alloc_bank),
+      .sa_alloc_cmd    (sa_alloc_cmd),
+      .sa_cap_first    (sa_cap_first),
+      .sa_cap_second   (sa_cap_second),
+      .sa_cap_bank     (sa_cap_bank),
+      .sa_cap_flag     (sa_cap_flag),
+      .sa_cap_flag_bank(sa_cap_flag_bank)
   );
 
   // Row and column drivers
   wire [ROWS*FEED_W-1:0] sa_row_q;
   wire [KEYS*FEED_W-1:0] sa_col_k;
+  wire [ROWS*FEED_W-1:0] sa_row_q_next;
 
   rzf_score_stage u_stage (
       .clk          (clk),
@@ -151,7 +186,8 @@ module rzf_score_array (
       .sa_fc_valid  (sa_fc_valid),
       .sa_fc_buf    (sa_fc_buf),
       .sa_fc_step   (sa_fc_step),
-      .sa_row_q     (sa_row_q)
+      .sa_row_q     (sa_row_q),
+      .sa_row_q_next(sa_row_q_next)
   );
 
   rzf_score_kregs u_kregs (
@@ -170,17 +206,21 @@ module rzf_score_array (
   // Slot flags beside the driver registers
   reg sa_pe_valid;
   reg sa_pe_first;
+  reg sa_pe_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sa_pe_valid <= 1'b0;
       sa_pe_first <= 1'b0;
-    end else if (eng_clear) begin
+      sa_pe_start <= 1'b0;
+    end else if (eng_clear || flt_flush) begin
       sa_pe_valid <= 1'b0;
       sa_pe_first <= 1'b0;
+      sa_pe_start <= 1'b0;
     end else begin
       sa_pe_valid <= sa_fc_valid;
       sa_pe_first <= sa_fc_valid & sa_fc_first;
+      sa_pe_start <= sa_fc_valid & sa_fc_first & (sa_fc_group[STEP_W-1:0] == {STEP_W{1'b0}});
     end
   end
 
@@ -191,11 +231,13 @@ module rzf_score_array (
 
   genvar row;
   genvar key;
+  genvar lane;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       for (key = 0; key < KEYS; key = key + 1) begin : g_key
         rzf_score_pe u_pe (
             .clk     (clk),
+            .rst_n   (rst_n),
             .in_q    (sa_row_q[FEED_W*row+:FEED_W]),
             .in_k    (sa_col_k[FEED_W*key+:FEED_W]),
             .in_valid(sa_pe_valid),
@@ -206,23 +248,164 @@ module rzf_score_array (
     end
   endgenerate
 
-  rzf_score_drain u_drain (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .eng_clear     (eng_clear),
-      .sa_pe_acc     (sa_pe_acc),
-      .sa_cap_first  (sa_cap_first),
-      .sa_cap_second (sa_cap_second),
-      .sa_cap_bank   (sa_cap_bank),
-      .sa_alloc_valid(sa_alloc_valid),
-      .sa_alloc_bank (sa_alloc_bank),
-      .sa_alloc_cmd  (sa_alloc_cmd),
-      .sa_bank_free  (sa_bank_free),
-      .sc_valid      (sc_valid),
-      .sc_ready      (sc_ready),
-      .sc_row        (sc_row),
-      .sc_data       (sc_data),
-      .sc_cmd        (sc_cmd)
+  // Checksum columns, Q row flags and the row check
+  wire [COL_BITS-1:0] sa_cs_acc;
+  wire [COL_BITS-1:0] sa_ca_acc;
+  wire [ROWS-1:0] sa_row_qflag;
+  wire [SETS-1:0] sa_set_kflag;
+  wire ck_valid;
+  wire [RZF_ROW_W-1:0] ck_row;
+  wire [RZF_TAG_W-1:0] ck_tag;
+  wire [KEYS*ACC_W-1:0] ck_scores;
+  wire [ACC_W-1:0] ck_cs;
+  wire [ACC_W-1:0] ck_ca;
+  wire ck_qflag;
+  wire ck_kflag;
+
+  generate
+    if (RZF_HAS_SAFETY != 0) begin : g_safety
+      wire [SUM_FEED_W-1:0] sa_col_ksum;
+      wire [SUM_FEED_W-1:0] sa_col_kabs;
+
+      rzf_score_sums u_sums (
+          .clk           (clk),
+          .k_rd_data     (k_rd_data),
+          .sa_sland_valid(sa_sland_valid),
+          .sa_sland_set  (sa_kland_set),
+          .sa_sland_kind (sa_sland_kind),
+          .sa_sland_index(sa_sland_index),
+          .sa_fc_set     (sa_fc_set),
+          .sa_fc_group   (sa_fc_group),
+          .sa_col_ksum   (sa_col_ksum),
+          .sa_col_kabs   (sa_col_kabs),
+          .sa_set_kflag  (sa_set_kflag)
+      );
+
+      reg [ROWS-1:0] sa_qflag;
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_csum
+        wire [FEED_W-1:0] sa_q = sa_row_q_next[FEED_W*row+:FEED_W];
+        // |q| clears the sign bit of every lane
+        wire [FEED_W-1:0] sa_q_abs = sa_q & {4{1'b0, {(RZF_BF16_W - 1) {1'b1}}}};
+
+        rzf_score_csum_pe u_cs (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .in_q    (sa_q),
+            .in_x    (sa_col_ksum),
+            .in_valid(sa_fc_valid),
+            .in_first(sa_fc_first),
+            .out_acc (sa_cs_acc[ACC_W*row+:ACC_W])
+        );
+
+        rzf_score_csum_pe u_ca (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .in_q    (sa_q_abs),
+            .in_x    (sa_col_kabs),
+            .in_valid(sa_fc_valid),
+            .in_first(sa_fc_first),
+            .out_acc (sa_ca_acc[ACC_W*row+:ACC_W])
+        );
+
+        // Q row flag over the elements the row driver holds during the slice
+        wire [3:0] sa_q_special;
+        for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
+          assign sa_q_special[lane] = &sa_row_q[FEED_W*row+RZF_BF16_W*lane+BF16_FRAC_W+:BF16_EXP_W];
+        end
+
+        always @(posedge clk) begin
+          if (sa_pe_valid) begin
+            sa_qflag[row] <= (|sa_q_special) | (sa_qflag[row] & ~sa_pe_start);
+          end
+        end
+      end
+
+      assign sa_row_qflag = sa_qflag;
+
+      rzf_score_check u_check (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .eng_clear    (eng_clear),
+          .flt_flush    (flt_flush),
+          .inj_chk_score(inj_chk_score),
+          .ck_valid     (ck_valid),
+          .ck_row       (ck_row),
+          .ck_tag       (ck_tag),
+          .ck_scores    (ck_scores),
+          .ck_cs        (ck_cs),
+          .ck_ca        (ck_ca),
+          .ck_qflag     (ck_qflag),
+          .ck_kflag     (ck_kflag),
+          .sa_chk_valid (sa_chk_valid),
+          .sa_chk_tag   (sa_chk_tag),
+          .sa_chk_fail  (sa_chk_fail)
+      );
+    end else begin : g_plain
+      // Without the safety layer these are left open
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sa_unused = ^{
+        inj_chk_score,
+        sa_sland_valid,
+        sa_sland_kind,
+        sa_sland_index,
+        sa_row_q_next,
+        sa_pe_start,
+        ck_valid,
+        ck_row,
+        ck_tag,
+        ck_scores,
+        ck_cs,
+        ck_ca,
+        ck_qflag,
+        ck_kflag
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sa_cs_acc = {COL_BITS{1'b0}};
+      assign sa_ca_acc = {COL_BITS{1'b0}};
+      assign sa_row_qflag = {ROWS{1'b0}};
+      assign sa_set_kflag = {SETS{1'b0}};
+      assign sa_chk_valid = 1'b0;
+      assign sa_chk_tag = {RZF_TAG_W{1'b0}};
+      assign sa_chk_fail = 1'b0;
+    end
+  endgenerate
+
+  rzf_score_drain #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_drain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eng_clear       (eng_clear),
+      .flt_flush       (flt_flush),
+      .sa_pe_acc       (sa_pe_acc),
+      .sa_cs_acc       (sa_cs_acc),
+      .sa_ca_acc       (sa_ca_acc),
+      .sa_row_qflag    (sa_row_qflag),
+      .sa_set_kflag    (sa_set_kflag),
+      .sa_cap_first    (sa_cap_first),
+      .sa_cap_second   (sa_cap_second),
+      .sa_cap_bank     (sa_cap_bank),
+      .sa_cap_flag     (sa_cap_flag),
+      .sa_cap_flag_bank(sa_cap_flag_bank),
+      .sa_alloc_valid  (sa_alloc_valid),
+      .sa_alloc_bank   (sa_alloc_bank),
+      .sa_alloc_cmd    (sa_alloc_cmd),
+      .sa_bank_free    (sa_bank_free),
+      .sc_valid        (sc_valid),
+      .sc_ready        (sc_ready),
+      .sc_row          (sc_row),
+      .sc_data         (sc_data),
+      .sc_cmd          (sc_cmd),
+      .ck_valid        (ck_valid),
+      .ck_row          (ck_row),
+      .ck_tag          (ck_tag),
+      .ck_scores       (ck_scores),
+      .ck_cs           (ck_cs),
+      .ck_ca           (ck_ca),
+      .ck_qflag        (ck_qflag),
+      .ck_kflag        (ck_kflag)
   );
 
 endmodule

@@ -3,11 +3,16 @@
 // cycle into a pair of staging buffers. The feed starts a buffer once all
 // sixteen rows of its chunk have landed and spends four cycles on it. A K tile
 // command loads its operand set through the K read port once no queued slice
-// still needs the set's old tile.
-module rzf_score_ctrl (
+// still needs the set's old tile, followed with the safety layer by the
+// tile's ksum, kabs and flag words. A flush drops every slice and tile command
+// and leaves both sets unloaded.
+module rzf_score_ctrl #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
+    flt_flush,
     job_desc,
     slc_valid,
     slc_ready,
@@ -31,6 +36,9 @@ module rzf_score_ctrl (
     sa_kland_set,
     sa_kland_key,
     sa_kland_pair,
+    sa_sland_valid,
+    sa_sland_kind,
+    sa_sland_index,
     sa_fc_valid,
     sa_fc_first,
     sa_fc_buf,
@@ -43,7 +51,9 @@ module rzf_score_ctrl (
     sa_alloc_cmd,
     sa_cap_first,
     sa_cap_second,
-    sa_cap_bank
+    sa_cap_bank,
+    sa_cap_flag,
+    sa_cap_flag_bank
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -71,12 +81,29 @@ module rzf_score_ctrl (
   // feed-control cycle (feed register, three dot4 stages, two adder stages).
   localparam CAP_FIRST = 5;
   localparam CAP_SECOND = 6;
+  // The row drivers hold a slice's last element group 1 cycle after the
+  // feed-control cycle, so its Q row flags are complete one cycle later.
+  localparam CAP_FLAG = 2;
+  // Tile load parts, the K words and then the tile sums and flag
+  localparam PART_W = 2;
+  localparam [PART_W-1:0] PART_K = 2'd0;
+  localparam [PART_W-1:0] PART_KSUM = 2'd1;
+  localparam [PART_W-1:0] PART_KABS = 2'd2;
+  localparam [PART_W-1:0] PART_FLAG = 2'd3;
+  localparam INDEX_W = 3;
+  localparam integer KSUM_PAIR_INT = RZF_SLOT_KSUM_WORD / 2;
+  localparam integer KABS_PAIR_INT = RZF_SLOT_KABS_WORD / 2;
+  localparam integer FLAG_PAIR_INT = RZF_SLOT_FLAG_WORD / 2;
+  localparam [RZF_SLOT_PAIR_W-1:0] KSUM_PAIR = KSUM_PAIR_INT[RZF_SLOT_PAIR_W-1:0];
+  localparam [RZF_SLOT_PAIR_W-1:0] KABS_PAIR = KABS_PAIR_INT[RZF_SLOT_PAIR_W-1:0];
+  localparam [RZF_SLOT_PAIR_W-1:0] FLAG_PAIR = FLAG_PAIR_INT[RZF_SLOT_PAIR_W-1:0];
   localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
   localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
 
   input wire clk;
   input wire rst_n;
   input wire eng_clear;
+  input wire flt_flush;
   // Only the head dimension is used
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [RZF_DESC_W-1:0] job_desc;
@@ -103,6 +130,9 @@ module rzf_score_ctrl (
   output wire sa_kland_set;
   output wire [KEY_W-1:0] sa_kland_key;
   output wire [KPAIR_W-1:0] sa_kland_pair;
+  output wire sa_sland_valid;
+  output wire [PART_W-1:0] sa_sland_kind;
+  output wire [INDEX_W-1:0] sa_sland_index;
   output reg sa_fc_valid;
   output reg sa_fc_first;
   output reg sa_fc_buf;
@@ -116,6 +146,8 @@ module rzf_score_ctrl (
   output wire sa_cap_first;
   output wire sa_cap_second;
   output wire sa_cap_bank;
+  output wire sa_cap_flag;
+  output wire sa_cap_flag_bank;
 
   // Chunks per slice from the head dimension
   wire [RZF_D_W-1:0] sa_d = job_desc[D_LSB+:RZF_D_W];
@@ -151,7 +183,9 @@ module rzf_score_ctrl (
     end
   end
 
-  assign slc_ready = ~sa_queue_full & sa_alive;
+  // Nothing is taken in the cycle of a flush, which drops every slice
+  wire sa_clear = eng_clear | flt_flush;
+  assign slc_ready = ~sa_queue_full & sa_alive & ~flt_flush;
 
   always @(posedge clk) begin
     if (sa_slc_fire) begin
@@ -186,7 +220,7 @@ module rzf_score_ctrl (
       sa_rd_chunk <= {CHUNK_W{1'b0}};
       sa_rd_group <= {GROUP_W{1'b0}};
       sa_rd_seq   <= {SEQ_W{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_rd_chunk <= {CHUNK_W{1'b0}};
       sa_rd_group <= {GROUP_W{1'b0}};
       sa_rd_seq   <= {SEQ_W{1'b0}};
@@ -220,7 +254,7 @@ module rzf_score_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sa_land_pipe_valid <= {LAT{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_land_pipe_valid <= {LAT{1'b0}};
     end else begin
       sa_land_pipe_valid <= {sa_land_pipe_valid[LAT-2:0], sa_rd_fire};
@@ -271,7 +305,7 @@ module rzf_score_ctrl (
       sa_alloc_ptr <= 1'b0;
       sa_landed[0] <= {LAND_W{1'b0}};
       sa_landed[1] <= {LAND_W{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_phase <= 1'b0;
       sa_feed_seq <= {SEQ_W{1'b0}};
       sa_fc_valid <= 1'b0;
@@ -334,7 +368,7 @@ module rzf_score_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sa_cap_pipe_valid <= {CAP_SECOND{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_cap_pipe_valid <= {CAP_SECOND{1'b0}};
     end else begin
       sa_cap_pipe_valid <= {sa_cap_pipe_valid[CAP_SECOND-2:0], sa_fc_end};
@@ -345,9 +379,11 @@ module rzf_score_ctrl (
     sa_cap_pipe_bank <= {sa_cap_pipe_bank[CAP_SECOND-2:0], sa_fc_bank};
   end
 
-  assign sa_cap_first  = sa_cap_pipe_valid[CAP_FIRST-1];
+  assign sa_cap_first = sa_cap_pipe_valid[CAP_FIRST-1];
   assign sa_cap_second = sa_cap_pipe_valid[CAP_SECOND-1];
-  assign sa_cap_bank   = sa_cap_pipe_bank[CAP_SECOND-1];
+  assign sa_cap_bank = sa_cap_pipe_bank[CAP_SECOND-1];
+  assign sa_cap_flag = sa_cap_pipe_valid[CAP_FLAG-1];
+  assign sa_cap_flag_bank = sa_cap_pipe_bank[CAP_FLAG-1];
 
   // K tile loads
 
@@ -359,6 +395,8 @@ module rzf_score_ctrl (
   reg [KPAIR_W-1:0] sa_kt_pair;
   reg sa_kt_issued;
   reg [KLOAD_W-1:0] sa_kt_left;
+  reg [PART_W-1:0] sa_kt_part;
+  reg [INDEX_W-1:0] sa_kt_index;
 
   wire sa_kt_fire = ktile_valid & ktile_ready;
 
@@ -379,22 +417,52 @@ module rzf_score_ctrl (
   end
 
   wire sa_kr_fire = k_rd_en & k_rd_gnt;
-  wire sa_kr_last = (sa_kt_key == {KEY_W{1'b1}}) & (sa_kt_pair == sa_last_kpair);
+  wire sa_kr_k_last = (sa_kt_key == {KEY_W{1'b1}}) & (sa_kt_pair == sa_last_kpair);
+  wire sa_kr_sum_last = sa_kt_index == sa_last_chunk;
 
-  assign ktile_ready = ~sa_kt_pending & sa_alive;
+  // Word pairs of a load: 16 x ceil(d/32) of K, then d/16 each of ksum and
+  // kabs and the flag pair
+  wire [KLOAD_W-1:0] sa_kt_words;
+  wire sa_kr_last;
+  reg [RZF_SLOT_PAIR_W-1:0] sa_kr_pair;
+
+  generate
+    if (RZF_HAS_SAFETY != 0) begin : g_sums
+      wire [KLOAD_W-1:0] sa_sum_words = {{(KLOAD_W - CHUNK_W - 1) {1'b0}}, sa_last_chunk, 1'b1} +
+          {{(KLOAD_W - 2) {1'b0}}, 2'd2};
+      assign sa_kt_words = {sa_kpairs, {KEY_W{1'b0}}} + sa_sum_words;
+      assign sa_kr_last  = sa_kt_part == PART_FLAG;
+    end else begin : g_plain
+      assign sa_kt_words = {sa_kpairs, {KEY_W{1'b0}}};
+      assign sa_kr_last  = sa_kr_k_last;
+    end
+  endgenerate
+
+  always @(*) begin
+    case (sa_kt_part)
+      PART_KSUM: sa_kr_pair = KSUM_PAIR + {{(RZF_SLOT_PAIR_W - INDEX_W) {1'b0}}, sa_kt_index};
+      PART_KABS: sa_kr_pair = KABS_PAIR + {{(RZF_SLOT_PAIR_W - INDEX_W) {1'b0}}, sa_kt_index};
+      PART_FLAG: sa_kr_pair = FLAG_PAIR;
+      default:   sa_kr_pair = {K_PAIR_BASE, sa_kt_key, sa_kt_pair};
+    endcase
+  end
+
+  assign ktile_ready = ~sa_kt_pending & sa_alive & ~flt_flush;
   assign k_rd_en = sa_kt_loading & ~sa_kt_issued;
   assign k_rd_slot = sa_kt_slot;
-  assign k_rd_pair = {K_PAIR_BASE, sa_kt_key, sa_kt_pair};
+  assign k_rd_pair = sa_kr_pair;
 
   // Loads in flight
   reg [LAT-1:0] sa_kland_pipe_valid;
   reg [KEY_W*LAT-1:0] sa_kland_pipe_key;
   reg [KPAIR_W*LAT-1:0] sa_kland_pipe_pair;
+  reg [PART_W*LAT-1:0] sa_kland_pipe_part;
+  wire [KEY_W-1:0] sa_kr_key = (sa_kt_part == PART_K) ? sa_kt_key : {1'b0, sa_kt_index};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sa_kland_pipe_valid <= {LAT{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_kland_pipe_valid <= {LAT{1'b0}};
     end else begin
       sa_kland_pipe_valid <= {sa_kland_pipe_valid[LAT-2:0], sa_kr_fire};
@@ -402,14 +470,21 @@ module rzf_score_ctrl (
   end
 
   always @(posedge clk) begin
-    sa_kland_pipe_key  <= {sa_kland_pipe_key[KEY_W*(LAT-1)-1:0], sa_kt_key};
+    sa_kland_pipe_key  <= {sa_kland_pipe_key[KEY_W*(LAT-1)-1:0], sa_kr_key};
     sa_kland_pipe_pair <= {sa_kland_pipe_pair[KPAIR_W*(LAT-1)-1:0], sa_kt_pair};
+    sa_kland_pipe_part <= {sa_kland_pipe_part[PART_W*(LAT-1)-1:0], sa_kt_part};
   end
 
-  assign sa_kland_valid = sa_kland_pipe_valid[LAT-1];
+  wire sa_kland_any = sa_kland_pipe_valid[LAT-1];
+  wire [PART_W-1:0] sa_kland_part = sa_kland_pipe_part[PART_W*LAT-1-:PART_W];
+
+  assign sa_kland_valid = sa_kland_any & (sa_kland_part == PART_K);
   assign sa_kland_set   = sa_kt_set;
   assign sa_kland_key   = sa_kland_pipe_key[KEY_W*LAT-1-:KEY_W];
   assign sa_kland_pair  = sa_kland_pipe_pair[KPAIR_W*LAT-1-:KPAIR_W];
+  assign sa_sland_valid = sa_kland_any & (sa_kland_part != PART_K);
+  assign sa_sland_kind  = sa_kland_part;
+  assign sa_sland_index = sa_kland_key[INDEX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,16 +494,20 @@ module rzf_score_ctrl (
       sa_kt_key <= {KEY_W{1'b0}};
       sa_kt_pair <= {KPAIR_W{1'b0}};
       sa_kt_left <= {KLOAD_W{1'b0}};
+      sa_kt_part <= PART_K;
+      sa_kt_index <= {INDEX_W{1'b0}};
       sa_set_gen <= {SETS{1'b0}};
       sa_set_have <= {SETS{1'b0}};
       sa_set_ready <= {SETS{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_kt_pending <= 1'b0;
       sa_kt_loading <= 1'b0;
       sa_kt_issued <= 1'b0;
       sa_kt_key <= {KEY_W{1'b0}};
       sa_kt_pair <= {KPAIR_W{1'b0}};
       sa_kt_left <= {KLOAD_W{1'b0}};
+      sa_kt_part <= PART_K;
+      sa_kt_index <= {INDEX_W{1'b0}};
       sa_set_gen <= {SETS{1'b0}};
       sa_set_have <= {SETS{1'b0}};
       sa_set_ready <= {SETS{1'b0}};
@@ -446,18 +525,30 @@ module rzf_score_ctrl (
         sa_kt_issued <= 1'b0;
         sa_kt_key <= {KEY_W{1'b0}};
         sa_kt_pair <= {KPAIR_W{1'b0}};
-        sa_kt_left <= {sa_kpairs, {KEY_W{1'b0}}};
+        sa_kt_left <= sa_kt_words;
+        sa_kt_part <= PART_K;
+        sa_kt_index <= {INDEX_W{1'b0}};
       end
 
-      // One pair of words a granted cycle, key by key
+      // One pair of words a granted cycle, key by key, then the sums
       if (sa_kr_fire) begin
         sa_kt_issued <= sa_kr_last;
-        sa_kt_pair <= (sa_kt_pair == sa_last_kpair) ? {KPAIR_W{1'b0}} : sa_kt_pair + 1'b1;
-        sa_kt_key <= sa_kt_key + {{(KEY_W - 1) {1'b0}}, sa_kt_pair == sa_last_kpair};
+        if (sa_kt_part == PART_K) begin
+          sa_kt_pair <= (sa_kt_pair == sa_last_kpair) ? {KPAIR_W{1'b0}} : sa_kt_pair + 1'b1;
+          sa_kt_key  <= sa_kt_key + {{(KEY_W - 1) {1'b0}}, sa_kt_pair == sa_last_kpair};
+          if (RZF_HAS_SAFETY != 0 && sa_kr_k_last) begin
+            sa_kt_part <= PART_KSUM;
+          end
+        end else begin
+          sa_kt_index <= sa_kr_sum_last ? {INDEX_W{1'b0}} : sa_kt_index + 1'b1;
+          if (sa_kt_part == PART_FLAG || sa_kr_sum_last) begin
+            sa_kt_part <= sa_kt_part + 1'b1;
+          end
+        end
       end
 
       // Done when the last word pair has landed
-      if (sa_kland_valid) begin
+      if (sa_kland_any) begin
         sa_kt_left <= sa_kt_left - 1'b1;
         if (sa_kt_left == {{(KLOAD_W - 1) {1'b0}}, 1'b1}) begin
           sa_kt_pending <= 1'b0;
@@ -484,7 +575,7 @@ module rzf_score_ctrl (
       sa_queue_read <= {(QUEUE_W + 1) {1'b0}};
       sa_queue_tail <= {(QUEUE_W + 1) {1'b0}};
       sa_queue_gen  <= {QUEUE{1'b0}};
-    end else if (eng_clear) begin
+    end else if (sa_clear) begin
       sa_queue_head <= {(QUEUE_W + 1) {1'b0}};
       sa_queue_read <= {(QUEUE_W + 1) {1'b0}};
       sa_queue_tail <= {(QUEUE_W + 1) {1'b0}};

@@ -3,15 +3,26 @@
 // chunk, filled by the two capture cycles, and drained one row a cycle
 // through sixteen adders that add the two partial sums. Rows wait for the
 // softmax in a FIFO, and a row is only read from its bank when the FIFO is
-// sure to have room for it.
-module rzf_score_drain (
+// sure to have room for it. With the safety layer the banks also hold the
+// checksum partial sums and flags of every row, and each drained row goes to
+// the row check beside the FIFO.
+module rzf_score_drain #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
+    flt_flush,
     sa_pe_acc,
+    sa_cs_acc,
+    sa_ca_acc,
+    sa_row_qflag,
+    sa_set_kflag,
     sa_cap_first,
     sa_cap_second,
     sa_cap_bank,
+    sa_cap_flag,
+    sa_cap_flag_bank,
     sa_alloc_valid,
     sa_alloc_bank,
     sa_alloc_cmd,
@@ -20,7 +31,15 @@ module rzf_score_drain (
     sc_ready,
     sc_row,
     sc_data,
-    sc_cmd
+    sc_cmd,
+    ck_valid,
+    ck_row,
+    ck_tag,
+    ck_scores,
+    ck_cs,
+    ck_ca,
+    ck_qflag,
+    ck_kflag
 );
   `include "rzf_params.vh"
 
@@ -38,14 +57,24 @@ module rzf_score_drain (
   localparam [STATE_W-1:0] BANK_FREE = 2'd0;
   localparam [STATE_W-1:0] BANK_CLAIMED = 2'd1;
   localparam [STATE_W-1:0] BANK_FULL = 2'd2;
+  localparam SETS = 2;
+  localparam COL_BITS = ROWS * RZF_FP32_W;
+  localparam COUNT_W = $clog2(OUT_DEPTH) + 1;
 
   input wire clk;
   input wire rst_n;
   input wire eng_clear;
+  input wire flt_flush;
   input wire [ALL_BITS-1:0] sa_pe_acc;
+  input wire [COL_BITS-1:0] sa_cs_acc;
+  input wire [COL_BITS-1:0] sa_ca_acc;
+  input wire [ROWS-1:0] sa_row_qflag;
+  input wire [SETS-1:0] sa_set_kflag;
   input wire sa_cap_first;
   input wire sa_cap_second;
   input wire sa_cap_bank;
+  input wire sa_cap_flag;
+  input wire sa_cap_flag_bank;
   input wire sa_alloc_valid;
   input wire sa_alloc_bank;
   input wire [RZF_CMD_W-1:0] sa_alloc_cmd;
@@ -55,6 +84,14 @@ module rzf_score_drain (
   output wire [RZF_ROW_W-1:0] sc_row;
   output wire [ROW_BITS-1:0] sc_data;
   output wire [RZF_CMD_W-1:0] sc_cmd;
+  output wire ck_valid;
+  output wire [RZF_ROW_W-1:0] ck_row;
+  output wire [RZF_TAG_W-1:0] ck_tag;
+  output wire [ROW_BITS-1:0] ck_scores;
+  output wire [RZF_FP32_W-1:0] ck_cs;
+  output wire [RZF_FP32_W-1:0] ck_ca;
+  output wire ck_qflag;
+  output wire ck_kflag;
 
   // Banks
   reg [ ALL_BITS-1:0] sa_bank_even [0:BANKS-1];
@@ -81,7 +118,12 @@ module rzf_score_drain (
   reg sa_dr_bank;
   reg [RZF_ROW_W-1:0] sa_dr_row;
   reg [CREDIT_W-1:0] sa_dr_owed;
-  wire sa_out_pop = sc_valid & sc_ready;
+  reg [CREDIT_W-1:0] sa_out_drop;
+  wire sa_out_valid;
+  wire sa_out_dropping = sa_out_drop != {CREDIT_W{1'b0}};
+  wire sa_out_ready = (sc_ready & ~flt_flush) | sa_out_dropping;
+  wire sa_out_pop = sa_out_valid & sa_out_ready;
+  wire [COUNT_W-1:0] sa_out_count;
   wire sa_dr_go = (sa_bank_state[sa_dr_bank] == BANK_FULL) & (sa_dr_owed != CREDITS);
   wire sa_dr_last = sa_dr_row == {RZF_ROW_W{1'b1}};
 
@@ -93,12 +135,23 @@ module rzf_score_drain (
       sa_dr_bank <= 1'b0;
       sa_dr_row <= {RZF_ROW_W{1'b0}};
       sa_dr_owed <= {CREDIT_W{1'b0}};
+      sa_out_drop <= {CREDIT_W{1'b0}};
     end else if (eng_clear) begin
       sa_bank_state[0] <= BANK_FREE;
       sa_bank_state[1] <= BANK_FREE;
       sa_dr_bank <= 1'b0;
       sa_dr_row <= {RZF_ROW_W{1'b0}};
       sa_dr_owed <= {CREDIT_W{1'b0}};
+      sa_out_drop <= {CREDIT_W{1'b0}};
+    end else if (flt_flush) begin
+      // Rows already in the FIFO are popped unseen, and the push of this
+      // cycle is refused
+      sa_bank_state[0] <= BANK_FREE;
+      sa_bank_state[1] <= BANK_FREE;
+      sa_dr_bank <= 1'b0;
+      sa_dr_row <= {RZF_ROW_W{1'b0}};
+      sa_dr_owed <= sa_out_count - {{(COUNT_W - 1) {1'b0}}, sa_out_pop};
+      sa_out_drop <= sa_out_count - {{(COUNT_W - 1) {1'b0}}, sa_out_pop};
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (sa_alloc_valid && sa_alloc_bank == bank[0]) begin
@@ -115,6 +168,7 @@ module rzf_score_drain (
         sa_dr_bank <= sa_dr_bank ^ sa_dr_last;
       end
       sa_dr_owed <= sa_dr_owed + {{(CREDIT_W - 1) {1'b0}}, sa_dr_go} - {{(CREDIT_W - 1) {1'b0}}, sa_out_pop};
+      sa_out_drop <= sa_out_drop - {{(CREDIT_W - 1) {1'b0}}, sa_out_pop & sa_out_dropping};
     end
   end
 
@@ -154,7 +208,7 @@ module rzf_score_drain (
     if (!rst_n) begin
       sa_dr_valid_s1   <= 1'b0;
       sa_dr_valid_pipe <= {ADD_STAGES{1'b0}};
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       sa_dr_valid_s1   <= 1'b0;
       sa_dr_valid_pipe <= {ADD_STAGES{1'b0}};
     end else begin
@@ -171,11 +225,11 @@ module rzf_score_drain (
 
   // Rows waiting for the softmax
   wire [OUT_W-1:0] sa_out_data;
-  // The credit count above keeps the FIFO from filling, so in_ready and the
-  // occupancy count are only watched by the checker.
+  wire sa_out_push = sa_dr_valid_pipe[ADD_STAGES-1] & ~flt_flush;
+  // The credit count above keeps the FIFO from filling, so in_ready is only
+  // watched by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire sa_out_in_ready;
-  wire [$clog2(OUT_DEPTH):0] sa_out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rzf_fifo #(
@@ -184,19 +238,98 @@ module rzf_score_drain (
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(sa_dr_valid_pipe[ADD_STAGES-1]),
+      .in_valid(sa_out_push),
       .in_ready(sa_out_in_ready),
       .in_data({
         sa_dr_cmd_pipe[ADD_STAGES-1], sa_dr_row_pipe[RZF_ROW_W*ADD_STAGES-1-:RZF_ROW_W], sa_dr_sum
       }),
-      .out_valid(sc_valid),
-      .out_ready(sc_ready),
+      .out_valid(sa_out_valid),
+      .out_ready(sa_out_ready),
       .out_data(sa_out_data),
       .count(sa_out_count)
   );
 
-  assign sc_cmd  = sa_out_data[OUT_W-1-:RZF_CMD_W];
-  assign sc_row  = sa_out_data[ROW_BITS+:RZF_ROW_W];
-  assign sc_data = sa_out_data[ROW_BITS-1:0];
+  assign sc_valid = sa_out_valid & ~sa_out_dropping & ~flt_flush;
+
+  assign sc_cmd   = sa_out_data[OUT_W-1-:RZF_CMD_W];
+  assign sc_row   = sa_out_data[ROW_BITS+:RZF_ROW_W];
+  assign sc_data  = sa_out_data[ROW_BITS-1:0];
+
+  // Checksum columns and flags beside the banks
+  generate
+    if (RZF_HAS_SAFETY != 0) begin : g_safety
+      reg [2*COL_BITS-1:0] sa_bank_sum_even[0:BANKS-1];
+      reg [2*COL_BITS-1:0] sa_bank_sum_odd [0:BANKS-1];
+      reg [      ROWS-1:0] sa_bank_qflag   [0:BANKS-1];
+      reg [     BANKS-1:0] sa_bank_kflag;
+
+      always @(posedge clk) begin
+        if (sa_cap_first) begin
+          sa_bank_sum_even[sa_cap_bank] <= {sa_ca_acc, sa_cs_acc};
+        end
+        if (sa_cap_second) begin
+          sa_bank_sum_odd[sa_cap_bank] <= {sa_ca_acc, sa_cs_acc};
+        end
+        if (sa_cap_flag) begin
+          sa_bank_qflag[sa_cap_flag_bank] <= sa_row_qflag;
+        end
+        if (sa_alloc_valid) begin
+          sa_bank_kflag[sa_alloc_bank] <= sa_set_kflag[sa_alloc_cmd[RZF_CMD_OPSET_BIT]];
+        end
+      end
+
+      // Row read beside the scores
+      reg [RZF_FP32_W-1:0] sa_dr_cs_even_s1;
+      reg [RZF_FP32_W-1:0] sa_dr_cs_odd_s1;
+      reg [RZF_FP32_W-1:0] sa_dr_ca_even_s1;
+      reg [RZF_FP32_W-1:0] sa_dr_ca_odd_s1;
+      reg [  ADD_STAGES:0] sa_dr_qflag_pipe;
+      reg [  ADD_STAGES:0] sa_dr_kflag_pipe;
+
+      always @(posedge clk) begin
+        sa_dr_cs_even_s1 <= sa_bank_sum_even[sa_dr_bank][RZF_FP32_W*sa_dr_row+:RZF_FP32_W];
+        sa_dr_cs_odd_s1 <= sa_bank_sum_odd[sa_dr_bank][RZF_FP32_W*sa_dr_row+:RZF_FP32_W];
+        sa_dr_ca_even_s1 <= sa_bank_sum_even[sa_dr_bank][COL_BITS+RZF_FP32_W*sa_dr_row+:RZF_FP32_W];
+        sa_dr_ca_odd_s1 <= sa_bank_sum_odd[sa_dr_bank][COL_BITS+RZF_FP32_W*sa_dr_row+:RZF_FP32_W];
+        sa_dr_qflag_pipe <= {
+          sa_dr_qflag_pipe[ADD_STAGES-1:0], sa_bank_qflag[sa_dr_bank][sa_dr_row]
+        };
+        sa_dr_kflag_pipe <= {sa_dr_kflag_pipe[ADD_STAGES-1:0], sa_bank_kflag[sa_dr_bank]};
+      end
+
+      // Final adds of the two checksum columns
+      rzf_acc_add u_final_cs (
+          .clk    (clk),
+          .in_a   (sa_dr_cs_even_s1),
+          .in_b   (sa_dr_cs_odd_s1),
+          .out_sum(ck_cs)
+      );
+
+      rzf_acc_add u_final_ca (
+          .clk    (clk),
+          .in_a   (sa_dr_ca_even_s1),
+          .in_b   (sa_dr_ca_odd_s1),
+          .out_sum(ck_ca)
+      );
+
+      assign ck_valid = sa_out_push;
+      assign ck_qflag = sa_dr_qflag_pipe[ADD_STAGES];
+      assign ck_kflag = sa_dr_kflag_pipe[ADD_STAGES];
+    end else begin : g_plain
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sa_unused = ^{sa_cs_acc, sa_ca_acc, sa_row_qflag, sa_set_kflag, sa_cap_flag, sa_cap_flag_bank};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign ck_valid = 1'b0;
+      assign ck_cs = {RZF_FP32_W{1'b0}};
+      assign ck_ca = {RZF_FP32_W{1'b0}};
+      assign ck_qflag = 1'b0;
+      assign ck_kflag = 1'b0;
+    end
+  endgenerate
+
+  assign ck_row = sa_dr_row_pipe[RZF_ROW_W*ADD_STAGES-1-:RZF_ROW_W];
+  assign ck_tag = sa_dr_cmd_pipe[ADD_STAGES-1][RZF_CMD_TAG_LSB+:RZF_TAG_W];
+  assign ck_scores = sa_dr_sum;
 
 endmodule

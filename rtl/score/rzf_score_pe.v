@@ -5,6 +5,7 @@
 // out_acc in the two cycles after the last term and adds them at drain time.
 module rzf_score_pe (
     input wire clk,
+    input wire rst_n,
     input wire [63:0] in_q,
     input wire [63:0] in_k,
     input wire in_valid,
@@ -55,14 +56,17 @@ module rzf_score_pe (
   );
 
   // Slot flags alongside dot4
-  // These flops have no reset. After a reset the array holds in_valid and
-  // in_first low, which flushes them before any result is used.
   reg [DOT_STAGES-1:0] pe_valid_pipe;
   reg [DOT_STAGES-1:0] pe_first_pipe;
 
-  always @(posedge clk) begin
-    pe_valid_pipe <= {pe_valid_pipe[DOT_STAGES-2:0], in_valid};
-    pe_first_pipe <= {pe_first_pipe[DOT_STAGES-2:0], in_first & in_valid};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_valid_pipe <= {DOT_STAGES{1'b0}};
+      pe_first_pipe <= {DOT_STAGES{1'b0}};
+    end else begin
+      pe_valid_pipe <= {pe_valid_pipe[DOT_STAGES-2:0], in_valid};
+      pe_first_pipe <= {pe_first_pipe[DOT_STAGES-2:0], in_first & in_valid};
+    end
   end
 
   // Accumulation loop

@@ -1,6 +1,7 @@
 // Q staging for the score array, two buffers of 16 rows by one 16-element
 // chunk. Q words land four rows at a time, and the feed drives four elements of
-// every row per cycle into the row feed registers.
+// every row per cycle into the row feed registers. The checksum columns take
+// the same elements from the select in front of those registers.
 module rzf_score_stage (
     clk,
     q_rd_data,
@@ -10,7 +11,8 @@ module rzf_score_stage (
     sa_fc_valid,
     sa_fc_buf,
     sa_fc_step,
-    sa_row_q
+    sa_row_q,
+    sa_row_q_next
 );
   `include "rzf_params.vh"
 
@@ -30,6 +32,7 @@ module rzf_score_stage (
   input wire sa_fc_buf;
   input wire [STEP_W-1:0] sa_fc_step;
   output wire [ROWS*FEED_W-1:0] sa_row_q;
+  output wire [ROWS*FEED_W-1:0] sa_row_q_next;
 
   reg [WORD_W-1:0] sa_stage_word[0:1][0:ROWS-1];
   reg [FEED_W-1:0] sa_feed_q[0:ROWS-1];
@@ -48,13 +51,16 @@ module rzf_score_stage (
       end
 
       // Row driver
+      wire [FEED_W-1:0] sa_pick = sa_stage_word[sa_fc_buf][row][FEED_W*sa_fc_step+:FEED_W];
+
       always @(posedge clk) begin
         if (sa_fc_valid) begin
-          sa_feed_q[row] <= sa_stage_word[sa_fc_buf][row][FEED_W*sa_fc_step+:FEED_W];
+          sa_feed_q[row] <= sa_pick;
         end
       end
 
       assign sa_row_q[FEED_W*row+:FEED_W] = sa_feed_q[row];
+      assign sa_row_q_next[FEED_W*row+:FEED_W] = sa_pick;
     end
   endgenerate
 

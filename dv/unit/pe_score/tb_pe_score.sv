@@ -7,6 +7,7 @@ module tb_pe_score;
   logic clk = 0;
   always #1 clk = ~clk;
 
+  logic rst_n;
   logic [63:0] in_q;
   logic [63:0] in_k;
   logic in_valid;
@@ -15,6 +16,7 @@ module tb_pe_score;
 
   rzf_score_pe u_pe (
       .clk     (clk),
+      .rst_n   (rst_n),
       .in_q    (in_q),
       .in_k    (in_k),
       .in_valid(in_valid),
@@ -132,13 +134,17 @@ module tb_pe_score;
     $display("%0d directed and %0d random vectors", directed, vec_d.size() - directed);
     if (directed == 0 || vec_d.size() == directed) $fatal(1, "FAIL a vector file is empty");
 
+    rst_n = 1;
+    #0.2 rst_n = 0;
     in_valid = 0;
     in_first = 0;
     in_q = '0;
     in_k = '0;
     final_a = '0;
     final_b = '0;
-    repeat (4) @(negedge clk);
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
 
     // Directed vectors run twice, without bubbles and with a bubble after
     // every element pair; random vectors get bubbles at random

@@ -6,10 +6,21 @@
 For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
     q.hex      two Q buffers of 128 rows, one row of 128 BF16 a line
     k.hex      four K/V slots of 16 keys, one key of 128 BF16 a line
+    ksum.hex, kabs.hex  one line a slot: 128 FP32, element k at bits 32k
+    flags.txt  one line a slot: bit 0 of the slot's non-finite flag word
     slices.txt one slice a line: phase tile slot opset sub qbuf cmd
     expected.txt  16 lines a slice in slice order: the 16 FP32 scores of a row
-Elements at and beyond d hold NaN, so a read past d shows up in the scores.
-Expected scores come from the reference model.
+    checks.txt one line a slice: fail (some row failed its score check) and
+               the number of rows whose comparison ran
+Elements at and beyond d hold NaN, so a read past d shows up in the scores,
+and tile sums at and beyond d hold values that fail the check if they are
+fed. Expected scores and check results come from the reference model.
+
+Slot 0 is clean. Slot 1 holds an infinity in K and is flagged, with its sums
+from the model. Slot 2 is clean with a wrong ksum element but flagged, so
+its comparisons are skipped. Slot 3 has the same wrong element and no flag,
+so its rows fail wherever the check catches it. A few Q rows hold a NaN or
+an infinity within d.
 """
 
 import argparse
@@ -30,6 +41,18 @@ ROWS = 128
 SLOTS = 4
 KEYS = 16
 BF16_NAN = 0x7FC0
+BF16_POS_INF = 0x7F80
+BF16_NEG_INF = 0xFF80
+F32_PAST_D_SUM = 0x7E000000
+F32_PAST_D_ABS = 0x3F800000
+F32_ONE = 0x3F800000
+
+# Slot of every tile; consecutive tiles use different slots
+TILE_SLOTS = [0, 1, 2, 0, 1, 0, 1, 0, 2, 1, 3, 0]
+SLOT_FLAGS = [0, 1, 1, 0]
+WRONG_ELEMENT = 1
+# (buffer, row, element, value) of the non-finite Q elements within d
+Q_SPECIALS = [(0, 5, 17, BF16_NEG_INF), (0, 21, 3, BF16_POS_INF), (1, 70, -1, BF16_NAN), (1, 100, 8, BF16_POS_INF)]
 
 
 def cmd_fields():
@@ -55,7 +78,7 @@ def scenario(rng):
     plans = [(0, [2, 3, 8]), (1, [8, 8, 8, 8]), (2, [int(n) for n in rng.integers(4, 9, 5)])]
     for phase, counts in plans:
         for count in counts:
-            slot = tile % SLOTS
+            slot = TILE_SLOTS[tile]
             opset = tile % 2
             qbuf = 0 if phase < 2 else int(rng.integers(0, 2))
             subs = list(range(8)) if phase < 2 else [int(s) for s in rng.permutation(8)]
@@ -66,15 +89,34 @@ def scenario(rng):
     return slices
 
 
+def tile_sums(k, d):
+    """ksum and kabs of every slot as the slot holds them, beyond-d values included."""
+    ksum = np.full((SLOTS, D_MAX), F32_PAST_D_SUM, dtype=np.uint32)
+    kabs = np.full((SLOTS, D_MAX), F32_PAST_D_ABS, dtype=np.uint32)
+    for slot in range(SLOTS):
+        ksum[slot, :d], kabs[slot, :d], _, _ = fa.tile_checksums(k[slot, :, :d], k[slot, :, :d])
+    for slot in (2, 3):
+        ksum[slot, WRONG_ELEMENT] = fa.fadd(ksum[slot, WRONG_ELEMENT], np.uint32(F32_ONE))
+    return ksum, kabs
+
+
 def write_case(out_dir, rng, d, fields):
     q = bf16_block(rng, (2, ROWS, D_MAX), d)
     k = bf16_block(rng, (SLOTS, KEYS, D_MAX), d)
+    for buf, row, element, value in Q_SPECIALS:
+        q[buf, row, element % d] = value
+    k[1, 6, 9] = BF16_POS_INF
+    ksum, kabs = tile_sums(k, d)
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "q.hex").write_text("".join(pack(row, 16) + "\n" for buf in q for row in buf))
     (out_dir / "k.hex").write_text("".join(pack(key, 16) + "\n" for slot in k for key in slot))
+    (out_dir / "ksum.hex").write_text("".join(pack(values, 32) + "\n" for values in ksum))
+    (out_dir / "kabs.hex").write_text("".join(pack(values, 32) + "\n" for values in kabs))
+    (out_dir / "flags.txt").write_text("".join(f"{flag}\n" for flag in SLOT_FLAGS))
 
     slice_lines = []
     expected_lines = []
+    check_lines = []
     for index, (phase, tile, slot, opset, sub, qbuf) in enumerate(scenario(rng)):
         cmd = index % 16
         cmd |= sub << fields["RZF_CMD_SUB_LSB"]
@@ -93,8 +135,15 @@ def write_case(out_dir, rng, d, fields):
         rows = q[qbuf, 16 * sub:16 * sub + 16, :d]
         s = fa.scores(rows, k[slot, :, :d])
         expected_lines += [pack(row, 32) + "\n" for row in s]
+
+        # The array takes the tile's flag from the slot's flag word
+        passes, finite = fa.score_check(rows, ksum[slot, :d], kabs[slot, :d], s)
+        q_flag = fa.bf16_non_finite(rows).any(axis=1)
+        run = ~q_flag & ~bool(SLOT_FLAGS[slot]) & finite
+        check_lines.append(f"{int((run & ~passes).any())} {int(run.sum())}\n")
     (out_dir / "slices.txt").write_text("".join(slice_lines))
     (out_dir / "expected.txt").write_text("".join(expected_lines))
+    (out_dir / "checks.txt").write_text("".join(check_lines))
 
 
 def main(argv):

@@ -1,5 +1,7 @@
-// Score array against model scores at four head dimensions
-module tb_score_array;
+// Score array against model scores and check results at four head dimensions
+module tb_score_array #(
+    parameter int Safety = 1
+);
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
 
@@ -11,13 +13,21 @@ module tb_score_array;
   localparam int PhaseStress = 2;
   localparam int ResetSlice = 4;  // the reset lands while this slice feeds
   localparam int StallLimit = 4000;
-  localparam int WatchdogCycles = 20000;
+  localparam int WatchdogCycles = 60000;
+  localparam int FlushSlice = 3;  // the first flush lands while this slice of the stress phase feeds
+  localparam int FlushLater = 14;  // and the second once this one is taken
+  localparam int KPairs = 64;
+  localparam int KsumPair = RZF_SLOT_KSUM_WORD / 2;
+  localparam int KabsPair = RZF_SLOT_KABS_WORD / 2;
+  localparam int FlagPair = RZF_SLOT_FLAG_WORD / 2;
 
   logic clk = 0;
   always #1 clk = ~clk;
 
   logic rst_n;
   logic eng_clear;
+  logic flt_flush;
+  logic inj_chk_score;
   logic [RZF_DESC_W-1:0] job_desc;
   logic slc_valid;
   logic slc_ready;
@@ -42,35 +52,45 @@ module tb_score_array;
   logic [16*32-1:0] sc_data;
   logic [RZF_CMD_W-1:0] sc_cmd;
   logic sa_busy;
+  logic sa_chk_valid;
+  logic [RZF_TAG_W-1:0] sa_chk_tag;
+  logic sa_chk_fail;
 
-  rzf_score_array u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .eng_clear  (eng_clear),
-      .job_desc   (job_desc),
-      .slc_valid  (slc_valid),
-      .slc_ready  (slc_ready),
-      .slc_cmd    (slc_cmd),
-      .ktile_valid(ktile_valid),
-      .ktile_ready(ktile_ready),
-      .ktile_slot (ktile_slot),
-      .ktile_opset(ktile_opset),
-      .q_rd_en    (q_rd_en),
-      .q_rd_buf   (q_rd_buf),
-      .q_rd_addr  (q_rd_addr),
-      .q_rd_gnt   (q_rd_gnt),
-      .q_rd_data  (q_rd_data),
-      .k_rd_en    (k_rd_en),
-      .k_rd_slot  (k_rd_slot),
-      .k_rd_pair  (k_rd_pair),
-      .k_rd_gnt   (k_rd_gnt),
-      .k_rd_data  (k_rd_data),
-      .sc_valid   (sc_valid),
-      .sc_ready   (sc_ready),
-      .sc_row     (sc_row),
-      .sc_data    (sc_data),
-      .sc_cmd     (sc_cmd),
-      .sa_busy    (sa_busy)
+  rzf_score_array #(
+      .RZF_HAS_SAFETY(Safety)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eng_clear    (eng_clear),
+      .flt_flush    (flt_flush),
+      .inj_chk_score(inj_chk_score),
+      .job_desc     (job_desc),
+      .slc_valid    (slc_valid),
+      .slc_ready    (slc_ready),
+      .slc_cmd      (slc_cmd),
+      .ktile_valid  (ktile_valid),
+      .ktile_ready  (ktile_ready),
+      .ktile_slot   (ktile_slot),
+      .ktile_opset  (ktile_opset),
+      .q_rd_en      (q_rd_en),
+      .q_rd_buf     (q_rd_buf),
+      .q_rd_addr    (q_rd_addr),
+      .q_rd_gnt     (q_rd_gnt),
+      .q_rd_data    (q_rd_data),
+      .k_rd_en      (k_rd_en),
+      .k_rd_slot    (k_rd_slot),
+      .k_rd_pair    (k_rd_pair),
+      .k_rd_gnt     (k_rd_gnt),
+      .k_rd_data    (k_rd_data),
+      .sc_valid     (sc_valid),
+      .sc_ready     (sc_ready),
+      .sc_row       (sc_row),
+      .sc_data      (sc_data),
+      .sc_cmd       (sc_cmd),
+      .sa_chk_valid (sa_chk_valid),
+      .sa_chk_tag   (sa_chk_tag),
+      .sa_chk_fail  (sa_chk_fail),
+      .sa_busy      (sa_busy)
   );
 
   // ---------------------------------------------------------------------
@@ -78,6 +98,10 @@ module tb_score_array;
 
   logic [2047:0] q_mem[0:2*128-1];
   logic [2047:0] k_mem[0:4*16-1];
+  logic [4095:0] ksum_mem[0:3];
+  logic [4095:0] kabs_mem[0:3];
+  logic slot_flag[4];
+  int bad_k_reads = 0;
   int grant_percent;
   logic [RZF_Q_RD_W-1:0] q_pipe[Lat];
   logic [RZF_KV_RD_W-1:0] k_pipe[Lat];
@@ -100,14 +124,34 @@ module tb_score_array;
     return word;
   endfunction
 
+  // The slot's K words, tile sums and flag word, by word pair
+  function automatic logic [RZF_KV_RD_W-1:0] k_pair_data(logic [1:0] slot, int pair);
+    logic [RZF_KV_RD_W-1:0] data;
+    if (pair < KPairs) return k_mem[16*slot+pair/4][512*(pair%4)+:512];
+    if (Safety != 0 && pair >= KsumPair && pair < KsumPair + 8)
+      return ksum_mem[slot][512*(pair-KsumPair)+:512];
+    if (Safety != 0 && pair >= KabsPair && pair < KabsPair + 8)
+      return kabs_mem[slot][512*(pair-KabsPair)+:512];
+    data = RZF_KV_RD_W'(junk(RZF_KV_RD_W));
+    if (Safety != 0 && pair == FlagPair) data[0] = slot_flag[slot];
+    else bad_k_reads++;
+    return data;
+  endfunction
+
+  // Data in flight at a flush is replaced by junk, which the array must drop
   always @(posedge clk) begin
     for (int stage = Lat - 1; stage > 0; stage--) begin
-      q_pipe[stage] <= q_pipe[stage-1];
-      k_pipe[stage] <= k_pipe[stage-1];
+      q_pipe[stage] <= flt_flush ? junk(RZF_Q_RD_W) : q_pipe[stage-1];
+      k_pipe[stage] <= flt_flush ? RZF_KV_RD_W'(junk(RZF_KV_RD_W)) : k_pipe[stage-1];
     end
-    q_pipe[0] <= (q_rd_en && q_rd_gnt) ? q_word(q_rd_buf, q_rd_addr) : junk(RZF_Q_RD_W);
-    k_pipe[0] <= (k_rd_en && k_rd_gnt && k_rd_pair < 64) ?
-        k_mem[16*k_rd_slot+k_rd_pair[5:2]][512*k_rd_pair[1:0]+:512] : RZF_KV_RD_W'(junk(
+    q_pipe[0] <= (q_rd_en && q_rd_gnt && !flt_flush) ? q_word(
+        q_rd_buf, q_rd_addr
+    ) : junk(
+        RZF_Q_RD_W
+    );
+    k_pipe[0] <= (k_rd_en && k_rd_gnt && !flt_flush) ? k_pair_data(
+        k_rd_slot, int'(k_rd_pair)
+    ) : RZF_KV_RD_W'(junk(
         RZF_KV_RD_W
     ));
   end
@@ -124,6 +168,7 @@ module tb_score_array;
   int sl_opset[$];
   logic [RZF_CMD_W-1:0] sl_cmd[$];
   logic [511:0] expected_row[$];
+  logic expected_fail[$];
 
   task automatic load_case(string dir);
     int fd;
@@ -137,8 +182,30 @@ module tb_score_array;
     sl_opset.delete();
     sl_cmd.delete();
     expected_row.delete();
+    expected_fail.delete();
     $readmemh({dir, "/q.hex"}, q_mem);
     $readmemh({dir, "/k.hex"}, k_mem);
+    $readmemh({dir, "/ksum.hex"}, ksum_mem);
+    $readmemh({dir, "/kabs.hex"}, kabs_mem);
+    fd = $fopen({dir, "/flags.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/flags.txt", dir);
+    for (int slot_index = 0; slot_index < 4; slot_index++) begin
+      int flag;
+      if ($fscanf(fd, "%d", flag) != 1) $fatal(1, "FAIL unparsed %s/flags.txt", dir);
+      slot_flag[slot_index] = flag[0];
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/checks.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL cannot open %s/checks.txt", dir);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      int fail, rows_run;
+      if ($sscanf(line, "%d %d", fail, rows_run) != 2)
+        $fatal(1, "FAIL unparsed line in %s/checks.txt: %s", dir, line);
+      expected_fail.push_back(fail[0]);
+    end
+    $fclose(fd);
     fd = $fopen({dir, "/slices.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL cannot open %s/slices.txt", dir);
     while ($fgets(
@@ -157,7 +224,8 @@ module tb_score_array;
     if (fd == 0) $fatal(1, "FAIL cannot open %s/expected.txt", dir);
     while ($fscanf(fd, "%h", row) == 1) expected_row.push_back(row);
     $fclose(fd);
-    if (sl_cmd.size() == 0 || expected_row.size() != Rows * sl_cmd.size())
+    if (sl_cmd.size() == 0 || expected_row.size() != Rows * sl_cmd.size() ||
+        expected_fail.size() != sl_cmd.size())
       $fatal(
           1,
           "FAIL %s holds %0d slices and %0d expected rows",
@@ -182,8 +250,15 @@ module tb_score_array;
   end
 
   int pending[$];  // slices accepted and not yet fully drained
+  int chk_pending[$];  // slices accepted and not yet reported by the check
+  int inj_slice = -1;  // the slice whose first checked row is made to fail
+  int chk_reports = 0;
+  int chk_fails = 0;
+  int chk_errors = 0;
   int row_next;
   int errors = 0;
+  int flushed_slices = 0;
+  int last_accepted = -1;
   int slices_checked = 0;
   int rows_checked = 0;
   int first_row_cycle[int];
@@ -224,6 +299,39 @@ module tb_score_array;
           row_next = 0;
           slices_checked++;
           void'(pending.pop_front());
+        end
+      end
+    end
+  end
+
+  // Check reports: one per accepted slice, in order, against the model
+  always @(posedge clk) begin
+    if (rst_n && sa_chk_valid) begin
+      if (Safety == 0) begin
+        errors++;
+        $display("ERROR check report without the safety layer");
+      end else if (chk_pending.size() == 0) begin
+        errors++;
+        $display("ERROR check report for tag %0d with no slice pending", sa_chk_tag);
+      end else begin
+        int   index;
+        logic fail;
+        index = chk_pending.pop_front();
+        fail  = expected_fail[index] | (index == inj_slice);
+        chk_reports++;
+        if (sa_chk_fail) chk_fails++;
+        if (sa_chk_tag !== sl_cmd[index][RZF_TAG_W-1:0] || sa_chk_fail !== fail) begin
+          errors++;
+          chk_errors++;
+          if (chk_errors <= 10)
+            $display(
+                "ERROR slice %0d check: tag %0d fail %0d, expected tag %0d fail %0d",
+                index,
+                sa_chk_tag,
+                sa_chk_fail,
+                sl_cmd[index][RZF_TAG_W-1:0],
+                fail
+            );
         end
       end
     end
@@ -274,6 +382,8 @@ module tb_score_array;
       #0.1;
       while (!slc_ready) @(negedge clk);
       pending.push_back(index);
+      last_accepted = index;
+      if (Safety != 0) chk_pending.push_back(index);
       slice_done[index] = 1;
       // Hold valid across the rising edge that takes it
       @(posedge clk);
@@ -297,11 +407,11 @@ module tb_score_array;
 
   task automatic wait_drained(string what);
     last_progress = cycle;
-    while (pending.size() > 0) begin
+    while (pending.size() > 0 || chk_pending.size() > 0) begin
       @(negedge clk);
       if (cycle - last_progress > StallLimit) begin
-        $display("FAIL %s: no score row for %0d cycles with %0d slices pending", what, StallLimit,
-                 pending.size());
+        $display("FAIL %s: no score row for %0d cycles with %0d slices pending, %0d unchecked",
+                 what, StallLimit, pending.size(), chk_pending.size());
         $finish;
       end
     end
@@ -338,6 +448,8 @@ module tb_score_array;
     rst_n = 1;
     #0.2 rst_n = 0;
     eng_clear = 0;
+    flt_flush = 0;
+    inj_chk_score = 0;
     job_desc = '0;
     slc_valid = 0;
     slc_cmd = '0;
@@ -356,6 +468,7 @@ module tb_score_array;
       int d;
       int first;
       int last;
+      int resume;
       int start_cycle;
       d = HeadDims[run];
       load_case($sformatf("%s/d%0d", dir, d));
@@ -389,6 +502,7 @@ module tb_score_array;
         end
       end
       pending.delete();
+      chk_pending.delete();
       row_next = 0;
       ktile_done.delete();
       slice_done.delete();
@@ -396,11 +510,18 @@ module tb_score_array;
       rst_n = 1;
 
       // Phase 1: clean back-to-back tiles, presented from the first cycle
-      // after the reset
+      // after the reset. A check failure requested while the array is idle
+      // lands on the first row of the phase's first slice.
       grant_percent = 100;
       backpressure_percent = 0;
       first = phase_start(PhaseClean);
       last = phase_end(PhaseClean);
+      if (Safety != 0) begin
+        inj_slice = first;
+        inj_chk_score = 1;
+        @(negedge clk);
+        inj_chk_score = 0;
+      end
       start_cycle = cycle;
       fork
         tile_sender(first, last);
@@ -410,15 +531,70 @@ module tb_score_array;
       clean_cycles[run] = cycle - start_cycle;
       measure_period(run, d, first, last);
 
-      // Phase 2: missing grants, backpressure and gaps
+      // Phase 2: missing grants, backpressure and gaps, and two flushes: one
+      // while slice FlushSlice feeds, one once slice FlushLater is taken and
+      // a score row waits on sc. After each, the slices that have not left
+      // the array in full and been reported are sent again, each tile after
+      // its tile command, as the replay does.
       grant_percent = 85;
       backpressure_percent = 35;
       gap_percent = 30;
       first = phase_start(PhaseStress);
       last = phase_end(PhaseStress);
+      inj_slice = -1;
+      resume = first;
+      for (int flush = 0; flush < 2; flush++) begin
+        int flush_slice;
+        flush_slice = (flush == 0) ? first + FlushSlice : first + FlushLater;
+        ktile_done.delete();
+        slice_done.delete();
+        fork
+          tile_sender(resume, last);
+          slice_sender(resume, last);
+        join_none
+        wait (slice_done.exists(flush_slice));
+        if (flush == 0) begin
+          wait (sa_busy);
+          repeat ($urandom_range(1, d / 8)) @(negedge clk);
+        end else begin
+          int waited;
+          waited = 0;
+          do begin
+            @(negedge clk);
+            #0.1 waited++;
+          end while (!(sc_valid && !sc_ready) && waited < StallLimit);
+          if (waited >= StallLimit) begin
+            errors++;
+            $display("ERROR d %0d: no score row waited on sc before the second flush", d);
+          end
+        end
+        disable fork;
+        slc_valid   = 0;
+        ktile_valid = 0;
+        flt_flush   = 1;
+        @(negedge clk);
+        flt_flush = 0;
+        resume = flush_slice;
+        if (pending.size() > 0 && pending[0] < resume) resume = pending[0];
+        if (chk_pending.size() > 0 && chk_pending[0] < resume) resume = chk_pending[0];
+        flushed_slices += last_accepted + 1 - resume;
+        pending.delete();
+        chk_pending.delete();
+        row_next = 0;
+        // Nothing of the squashed slices may come out
+        repeat (40) begin
+          @(negedge clk);
+          if (sc_valid || sa_chk_valid || q_rd_en || k_rd_en) begin
+            errors++;
+            $display("ERROR d %0d: the array is active after the flush", d);
+          end
+        end
+      end
+      ktile_done.delete();
+      slice_done.delete();
       fork
-        tile_sender(first, last);
-        slice_sender(first, last);
+        tile_sender(resume, last);
+        slice_sender(resume, last);
       join
       wait_drained($sformatf("d %0d stress phase", d));
 
@@ -439,6 +615,17 @@ module tb_score_array;
 
     $display("checked %0d slices, %0d rows, %0d errors in %0d cycles", slices_checked,
              rows_checked, errors, cycle);
+    $display("%0d check reports, %0d failing, %0d slices sent again after flushes", chk_reports,
+             chk_fails, flushed_slices);
+    if (bad_k_reads != 0) begin
+      errors++;
+      $display("ERROR %0d K port reads outside the slot's K words%s", bad_k_reads,
+               Safety != 0 ? ", tile sums and flag word" : "");
+    end
+    if (Safety != 0 && (chk_reports == 0 || chk_fails == 0)) begin
+      errors++;
+      $display("ERROR the check reports did not cover both outcomes");
+    end
     if (errors == 0 && slices_checked > 0) $display("PASS tb_score_array");
     else $display("FAIL tb_score_array");
     $finish;

@@ -1,15 +1,26 @@
+SCORE_ARRAY_RTL := rtl/score/rzf_bf16_mul4.v rtl/score/rzf_lzc.v rtl/score/rzf_dot4.v rtl/score/rzf_acc_add.v \
+	rtl/score/rzf_score_pe.v rtl/score/rzf_score_csum_pe.v rtl/score/rzf_score_ctrl.v rtl/score/rzf_score_stage.v \
+	rtl/score/rzf_score_kregs.v rtl/score/rzf_score_sums.v rtl/score/rzf_score_drain.v rtl/score/rzf_score_check.v \
+	rtl/score/rzf_score_array.v rtl/prim/rzf_fifo.v
+SCORE_ARRAY_DV := dv/checkers/rzf_prim_queue_chk.sv dv/checkers/rzf_fifo_chk.sv dv/checkers/rzf_score_array_chk.sv \
+	dv/unit/score_array/tb_score_array.sv
+
 UNIT_TESTS += score_array
 score_array_TOP := tb_score_array
-score_array_FILES := dv/unit/score_array/sim.vlt rtl/score/rzf_bf16_mul4.v rtl/score/rzf_lzc.v rtl/score/rzf_dot4.v \
-	rtl/score/rzf_acc_add.v rtl/score/rzf_score_pe.v rtl/score/rzf_score_ctrl.v rtl/score/rzf_score_stage.v \
-	rtl/score/rzf_score_kregs.v rtl/score/rzf_score_drain.v rtl/score/rzf_score_array.v rtl/prim/rzf_fifo.v \
-	dv/checkers/rzf_prim_queue_chk.sv dv/checkers/rzf_fifo_chk.sv dv/checkers/rzf_score_array_chk.sv \
-	dv/unit/score_array/tb_score_array.sv
+score_array_FILES := dv/unit/score_array/sim.vlt $(SCORE_ARRAY_RTL) $(SCORE_ARRAY_DV)
 score_array_ARGS := +incdir+rtl/include --hierarchical -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 score_array_PLUSARGS := +vectors=$(BUILD)/unit/score_array/vectors
 
-# Scenario and expected scores from the reference model
-$(BUILD)/unit/score_array/result: $(BUILD)/unit/score_array/vectors/d128/expected.txt
+# The same without the safety layer
+UNIT_TESTS += score_array_plain
+score_array_plain_TOP := tb_score_array
+score_array_plain_FILES := $(score_array_FILES)
+score_array_plain_ARGS := $(score_array_ARGS) -GSafety=0
+score_array_plain_PLUSARGS := +vectors=$(BUILD)/unit/score_array/vectors
+
+# Scenario, expected scores and check results from the reference model
+$(BUILD)/unit/score_array/result $(BUILD)/unit/score_array_plain/result: \
+		$(BUILD)/unit/score_array/vectors/d128/expected.txt
 $(BUILD)/unit/score_array/vectors/d128/expected.txt: dv/unit/score_array/gen_score_array.py dv/model/rzf_arith.py \
 		rtl/include/rzf_params.vh
 	@mkdir -p $(@D)
@@ -18,7 +29,10 @@ $(BUILD)/unit/score_array/vectors/d128/expected.txt: dv/unit/score_array/gen_sco
 # Start from an empty object folder: with --hierarchical, Verilator's own
 # makefile keeps remaking itself after a source edit that leaves the
 # generated makefile unchanged, until the wrapper stops it.
-.PHONY: score_array_fresh
+.PHONY: score_array_fresh score_array_plain_fresh
 $(BUILD)/unit/score_array/result: score_array_fresh
+$(BUILD)/unit/score_array_plain/result: score_array_plain_fresh
 score_array_fresh:
 	@rm -rf $(BUILD)/unit/score_array/obj
+score_array_plain_fresh:
+	@rm -rf $(BUILD)/unit/score_array_plain/obj

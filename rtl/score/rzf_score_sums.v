@@ -1,0 +1,66 @@
+// Tile sums of the score array's checksum columns: ksum, kabs and the tile's
+// non-finite flag in two operand sets beside the K registers, written by the
+// tile load one word pair (16 FP32) at a time. The column drivers of the
+// checksum PEs are the unregistered selects of four elements of each sum.
+module rzf_score_sums (
+    clk,
+    k_rd_data,
+    sa_sland_valid,
+    sa_sland_set,
+    sa_sland_kind,
+    sa_sland_index,
+    sa_fc_set,
+    sa_fc_group,
+    sa_col_ksum,
+    sa_col_kabs,
+    sa_set_kflag
+);
+  `include "rzf_params.vh"
+
+  localparam SETS = 2;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_KSUM = 2'd1;
+  localparam [KIND_W-1:0] KIND_KABS = 2'd2;
+  localparam [KIND_W-1:0] KIND_FLAG = 2'd3;
+  localparam INDEX_W = 3;
+  localparam GROUP_W = 5;
+  localparam SUM_W = RZF_D_MAX * RZF_FP32_W;
+  localparam FEED_W = 4 * RZF_FP32_W;
+
+  input wire clk;
+  // The flag word uses bit 0 of the pair only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RZF_KV_RD_W-1:0] k_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire sa_sland_valid;
+  input wire sa_sland_set;
+  input wire [KIND_W-1:0] sa_sland_kind;
+  input wire [INDEX_W-1:0] sa_sland_index;
+  input wire sa_fc_set;
+  input wire [GROUP_W-1:0] sa_fc_group;
+  output wire [FEED_W-1:0] sa_col_ksum;
+  output wire [FEED_W-1:0] sa_col_kabs;
+  output wire [SETS-1:0] sa_set_kflag;
+
+  reg [SUM_W-1:0] sa_ksum  [0:SETS-1];
+  reg [SUM_W-1:0] sa_kabs  [0:SETS-1];
+  reg [ SETS-1:0] sa_kflag;
+
+  // Tile load
+  always @(posedge clk) begin
+    if (sa_sland_valid) begin
+      case (sa_sland_kind)
+        KIND_KSUM: sa_ksum[sa_sland_set][RZF_KV_RD_W*sa_sland_index+:RZF_KV_RD_W] <= k_rd_data;
+        KIND_KABS: sa_kabs[sa_sland_set][RZF_KV_RD_W*sa_sland_index+:RZF_KV_RD_W] <= k_rd_data;
+        KIND_FLAG: sa_kflag[sa_sland_set] <= k_rd_data[0];
+        default:   ;
+      endcase
+    end
+  end
+
+  // Column drivers
+  assign sa_col_ksum  = sa_ksum[sa_fc_set][FEED_W*sa_fc_group+:FEED_W];
+  assign sa_col_kabs  = sa_kabs[sa_fc_set][FEED_W*sa_fc_group+:FEED_W];
+  assign sa_set_kflag = sa_kflag;
+
+endmodule
