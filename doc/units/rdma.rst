@@ -9,16 +9,28 @@ the AXI master rules of the Interface chapter.
 
 A fill enters a table of eight entries and the queue of its stream, K/V or
 Q. A planner per stream turns the fill into bursts, an address arbiter
-issues them, an unpacker cuts the returning beats into scratchpad units, and
-a finisher closes each fill with the words it did not fetch and
-``fill_done``.
+issues them, an unpacker cuts the returning beats into scratchpad units, an
+``rzf_fp8`` converter turns E4M3 units into BF16, and a finisher closes each
+fill with the words it did not fetch, the tile sums and ``fill_done``. With
+the safety layer a second unpacker and converter take the same beats and
+feed the tile-sum accumulators, which exist twice.
+
+======================= ======= ==================================================
+parameter               default meaning
+======================= ======= ==================================================
+``RZF_HAS_FP8``         1       E4M3 conversion in both branches; 0 removes both
+                                converters and E4M3 elements pass unconverted
+``RZF_HAS_SAFETY``      1       tile sums and ``rd_sum_refetch``; 0 writes the
+                                checksum words as zeros
+======================= ======= ==================================================
 
 Streams
 -------
 
 The address arbiter issues at most one burst per cycle, in this order:
 
-1. refetch (reserved; the fault manager will use this place),
+1. refetch (reserved; the fault manager will use this place; the tile-sum
+   refetch below goes through the K/V planner instead),
 2. the K/V fill the sequencer waits for, that is the K/V planner's fill when
    no older K/V fill is still open,
 3. descriptor fetches (``dsc_req``), one 128-byte burst of two beats each,
@@ -53,7 +65,10 @@ Segment start addresses come from a three-stage multiplier (the low 40 bits
 of a 32 x 32 product from four 16 x 16 products), two products for a Q fill
 and six for a K/V tile, then two additions per segment. Row addresses step
 by the row stride, and element sizes come from the E4M3 flags (one byte) or
-BF16 (two bytes), so only the conversion is missing for FP8 inputs.
+BF16 (two bytes). An E4M3 row is ``d`` bytes, and its units are 32 bytes
+(16 bytes for the tail of ``d = 48``, ``80``, ``112``), so ragged tails,
+the 4 KiB rule and the merging of contiguous rows work on bytes as they do
+for BF16. Bias blocks are always BF16.
 
 A walker then steps through a segment one row per cycle. A burst grows while
 rows are contiguous (row stride equal to the row size) and ends at the end
@@ -70,11 +85,12 @@ Unpacking
 
 The scratchpad takes 64-byte units: chunks ``c`` and ``c+1`` of a Q row, a
 K or V word pair, or one beat of a bias block. A unit starts at a 16-byte
-boundary and may span two beats. Each ID has a tracker that holds the
-position of its next unit relative to the next beat (in 16-byte granules,
-negative when the unit began in the previous beat), the unit and row
-counters and the destination address, and a 48-byte carry with the top of
-the ID's previous beat. A unit is cut out of the carry and the beat when its
+boundary and may span two beats. An E4M3 unit holds the same 32 elements in
+32 bytes, which the unpacker delivers in the low half of the unit. Each ID
+has a tracker that holds the position of its next unit relative to the next
+beat (in 16-byte granules, negative when the unit began in the previous
+beat), the unit and row counters and the destination address, and a 48-byte
+carry with the top of the ID's previous beat. A unit is cut out of the carry and the beat when its
 last byte arrives. The unpacker emits one unit per cycle and keeps a beat for
 as many cycles as units end in it, so aligned BF16 rows stream at one beat
 per cycle and a short row tail (``d = 48``, ``80``, ``112``) occasionally
@@ -85,37 +101,133 @@ stage           work
 =============== =============================================================
 R skid          two-entry buffer; ``m_axi_rready`` is its registered ready,
                 held low until the first cycle after reset
-unpacker        tracker read, unit extraction, non-finite check, epoch check
-write register  one unit to the scratchpad (``dw``), finisher units first
+unpacker        tracker read, unit extraction, E4M3 conversion, non-finite
+                check, drop of units of stale or stopped fills
+write register  one unit to the scratchpad (``dw``), finisher units first,
+                epoch check in the cycle of the write
 =============== =============================================================
 
-The non-finite check ORs the BF16 exponents of every Q unit into the flag
-of its row and of every K and V unit into the tile's flag. Bias values are
-not flagged.
+The conversion is chosen per unit from the tensor's flag (Q, K or V). The
+non-finite check ORs the BF16 exponents of every Q unit into the flag of
+its row and of every K and V unit into the tile's flag, after the
+conversion, so an E4M3 NaN flags its row or tile. Bias values are not
+flagged.
+
+A unit is taken only when the write register and the tile sums can both
+take it. Both unpackers see the same beats, the same ``unit_ready`` and the
+same drops, so they move in step and each keeps its own trackers and
+carries.
+
+Tile sums
+---------
+
+The sums of the Numerics chapter (Tile checksums) are formed from the
+converted BF16 units of the checksum branch, in the order in which the
+units are taken, which is the order of their writes to the slot. Every sum
+starts from ``+0``.
+
+* A K unit holds 32 elements of one key. Each is added with ``(+)`` to
+  ``ksum`` of its column, and its magnitude to ``kabs``, so every column
+  receives its keys in the order of their units.
+* A V unit holds chunks ``c`` and ``c+1`` of one key. Each chunk is reduced
+  with ``sum16`` (the tree of the Numerics chapter, magnitudes likewise),
+  and the two chunk sums are added to ``vsum`` and ``vabs`` of the key,
+  chunk ``c`` first.
+* Keys at or beyond ``L_k`` are not added. A tail unit's missing chunk adds
+  a ``sum16`` of zeros, and bias units are not summed. None of these
+  changes a sum, because a sum that starts from ``+0`` is never ``-0``.
+
+For example, with ``d = 64`` and the K units of keys 3, 0 and 1 arriving in
+that order, ``ksum[5] = ((+0 (+) K[3][5]) (+) K[0][5]) (+) K[1][5]``. The
+model sums in key order with ``sum16``, so the bits may differ from it by
+rounding and by the sign of a zero sum, never by more than the tolerances
+allow.
+
+Each K/V fill takes one of three accumulator sets when its planning starts
+and returns it at its ``fill_done``. A new K/V fill waits in its queue while
+all three are taken. Each set holds ``ksum`` and ``kabs`` for 128 columns and
+``vsum`` and ``vabs`` for 16 keys, 288 FP32 values. The accumulators exist
+twice (copies A and B), and both copies take every unit in the same cycle.
+
+=========== ==================================================================
+stage       work
+=========== ==================================================================
+input       unit, kind, set, key and unit position from the slot address
+stage 1     64 adders: K adds into ``ksum`` and ``kabs``; V forms the first
+            tree level of both chunks, sums and magnitudes
+stages 2-4  the other three tree levels of V, 28 adders
+chain       per key parity a 16-entry queue of chunk-sum pairs and two
+            adders that add one chunk per cycle into ``vsum`` and ``vabs``
+=========== ==================================================================
+
+Every accumulator loop is a single FP32 add (``rzf_rdma_add``, the rules of
+``rzf_fp32_add`` in one stage) with the set and column selection in front
+of it, so a column can take a key every cycle, as a ``d = 32`` K burst (one
+unit per key) needs. We expect the critical path of the unit in this loop.
+It has not been through synthesis yet. The two chains split V by key parity because a key's two chunk
+sums must be added one after the other. A V burst brings a key every
+``d/32`` cycles, so consecutive keys alternate between the chains and the
+pair keeps up with a unit per cycle. A unit is admitted only while both
+queues have room for every V unit still in the stages.
+
+Once the fill's units have all passed the accumulators, the finisher writes
+the 18 sum pairs from copy A and compares each with copy B. If any pair
+differs, the finisher does not answer the fill. It pulses
+``rd_sum_refetch``, the fill goes back to the K/V planner ahead of new
+fills with its set cleared and its non-finite flag reset, and the whole tile
+(K, V, bias, zero rows and sums) is fetched and written again under the
+same epoch. The first pass without a difference ends in ``fill_done``. A
+difference that does not go away therefore refetches the tile again and
+again, and the fault manager sees every ``rd_sum_refetch`` pulse.
+
+Area and rate
+~~~~~~~~~~~~~
+
+We keep up with a unit per cycle rather than buffer bursts. A ``d = 128``
+tile arrives as 128 units in about 128 cycles, and to sum at the
+average rate of a tile every 256 cycles with half the adders we would
+have to hold up to half a burst, 32 units of 512 bits (16 Kbit) per copy,
+which costs more than the 32 adders it saves. Full rate also keeps the sums
+off the fill latency. The sharing that the rate allows is between K and V:
+a unit is either, so the 64 adders that add a K unit into its columns form
+the first tree level of a V unit. Per copy this gives 96 single-stage FP32
+adders (64, then 16, 8 and 4 in the tree, and 4 in the chains), three sets
+of 288 FP32 values (27,648 bits) and two queues of 16 entries of 134 bits.
+The checksum branch adds a second unpacker (16 trackers with their 48-byte
+carries) and a second converter.
+
+Three sets rather than two are kept because a set is held from planning to
+``fill_done``, about 400 cycles at the memory latency of the testbench. With
+two sets the K/V stream was bound by that latency at 215 to 230 cycles per
+``d = 128`` tile, close to the 256 cycles a tile is used for; with three it
+runs at the rate of the write register.
 
 Finishing a fill
 ----------------
 
 Once every burst of a fill has come back, the finisher writes zeros into the
 rows the fill did not fetch, over the chunks that hold ``d`` elements
-(rounded up to a unit), and for a K/V tile the checksum words 384 to 419 and
-the flag word 420 with the non-finite flag in bit 0. The checksum words are
-written as zeros: the tile checksum computation is not built yet. Then
-``fill_done`` carries the kind, buffer, epoch and the non-finite flags (one
-per Q row, or bit 0 for a tile), after the fill's last write has been taken
-by the scratchpad.
+(rounded up to a unit). For a K/V tile it waits until the tile sums are
+complete, writes the sum words 384 to 419 (zeros without the safety layer)
+and the flag word 420 with the non-finite flag in bit 0. Then ``fill_done``
+carries the kind, buffer, epoch and the non-finite flags (one per Q row, or
+bit 0 for a tile), after the fill's last write has been taken by the
+scratchpad. A stale or stopped fill writes nothing but still waits for its
+units already in the accumulators, so that its set is empty when it is
+handed on.
 
 Epochs
 ------
 
-A unit is written only if its fill's epoch equals the buffer's epoch in
-``buf_epoch_q`` or ``buf_epoch_kv`` in the cycle the unit is formed. A fill
-whose epoch has moved on is planned no further, its remaining beats are
-accepted and dropped, the finisher writes nothing for it, and its
-``fill_done`` carries the old epoch. Note that the unit already waiting in
-the write register when the epoch moves on is still written, one cycle after
-the check. The buffer's new fill writes the same words later, in order, so
-this write never survives.
+A stale epoch never writes a live buffer. The write register keeps the epoch
+of its fill, and ``dw_valid`` is high only while that epoch equals the
+buffer's epoch in ``buf_epoch_q`` or ``buf_epoch_kv``, compared in the cycle
+of the handshake. A write that waits for ``dw_ready`` while its epoch moves
+on is withdrawn: ``dw_valid`` falls in the same cycle and the register is
+free for the next unit. This is the only case in which ``dw_valid`` falls
+without a handshake. A fill whose epoch has moved on is planned no further,
+its remaining beats are accepted and dropped, the finisher writes nothing for
+it, and its ``fill_done`` carries the old epoch.
 
 Errors and stops
 ----------------
@@ -135,7 +247,19 @@ Ports and naming
 The ports are those of the Unit interfaces section. Valid-only interfaces are
 named after the interface itself (``fill_done``, ``dsc_rsp``), and the job
 configuration is taken from ``job_desc`` in the cycle of ``job_start``, with
-fills accepted from two cycles later. The unit adds no ports.
+fills accepted from two cycles later. One port is added:
+
+===================== ===== ====== =============================================
+port                  width dir    meaning
+===================== ===== ====== =============================================
+``rd_sum_refetch``    1     out    pulse: the two accumulator copies of a tile
+                                   differed and the tile is being fetched again
+===================== ===== ====== =============================================
+
+Note that ``dw_valid`` depends combinationally on ``buf_epoch_q`` and
+``buf_epoch_kv`` (Epochs above), which makes the withdrawn write the one
+exception to the handshake rule of the Unit interfaces section that a
+``valid`` waits for ``ready``.
 
 Corner cases
 ------------
@@ -162,8 +286,43 @@ strided layouts, bases off 64-byte alignment with rows across 4 KiB
 boundaries, ragged key and query tails, bias, poisoned Inf and NaN values,
 descriptor fetches, epoch changes with reads outstanding, and SLVERR and
 DECERR, and a reset with reads in flight followed by a descriptor request
-in the first cycle after it. A head-major ``d = 128`` K/V stream of 64 tiles
-with no stalls sustains about 54 bytes per cycle (84% of the 64-byte port,
-53.4 to 54.3 over seeds 1 to 9), against the 32 bytes per cycle a
-``d = 128`` tile needs. The write register limits it,
-because a tile's 128 data units share it with 19 finisher writes.
+in the first cycle after it.
+
+The testbench redoes the tile sums itself. It records the slot's word pairs
+in the order of their writes and, when the first sum word is written, forms
+every sum with the rules above from its own image of the tile, with FP32
+additions computed in double precision and rounded to FP32 (exact for a
+single addition). Every sum and flag word is compared bit for bit. Further
+cases:
+
+* E4M3 Q, K and V at ``d = 128``, E4M3 Q and K at ``d = 48`` with rows
+  across 4 KiB boundaries and bias, and E4M3 V alone at ``d = 112`` with
+  strided rows, compared with the model's conversion table;
+* one bit of copy A flipped between two clock edges during a tile, which
+  must give exactly one ``rd_sum_refetch`` and correct final words;
+* a write held at the port by ``dw_ready`` while both epochs move on, which
+  must lose ``dw_valid`` in the same cycle.
+
+``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
+``RZF_HAS_SAFETY = 0``, with zero sum words and no refetch.
+
+A head-major ``d = 128`` K/V stream of 64 tiles with no stalls runs with
+beats of different IDs interleaved at random and again with bursts returned
+one after the other:
+
+=================================== ================= ====================
+build and order                     cycles per tile   bytes read per cycle
+=================================== ================= ====================
+BF16, interleaved, seeds 1 to 7     155.4 to 165.5    49.5 to 52.7
+E4M3, interleaved, seeds 1 to 7     154.9 to 159.2    25.7 to 26.4
+BF16 or E4M3, in order, seed 1      150.9             54.3 or 27.1
+no safety layer, BF16, seed 1       151.1             54.2
+=================================== ================= ====================
+
+A tile is used every 256 cycles at ``d = 128``. The write register limits
+the stream, because a tile's 128 data units share it with 19 finisher
+writes. In order, the tile sums cost nothing and an E4M3 tile takes exactly
+as long as a BF16 tile, since both are 128 units. Interleaved, the order of
+the units differs between the two runs and so does the time. On seeds 5 and
+6 the E4M3 run was 0.3% and 1.2% slower than the BF16 run, and the
+testbench reports that as a failure.

@@ -20,6 +20,10 @@ module rzf_rdma_chk (
 
     input logic         dw_valid,
     input logic         dw_ready,
+    input logic         dw_pending,
+    input logic [  3:0] dw_epoch,
+    input logic [  7:0] buf_epoch_q,
+    input logic [ 15:0] buf_epoch_kv,
     input logic [  1:0] dw_region,
     input logic [  1:0] dw_buf,
     input logic [ 10:0] dw_addr,
@@ -79,14 +83,32 @@ module rzf_rdma_chk (
   a_dsc_last_on_second :
   assert property (@(posedge clk) disable iff (!rst_n) dsc_rsp |-> dsc_rsp_last == dsc_second);
 
-  // Scratchpad writes
+  // Scratchpad writes. A waiting write is withdrawn only when the epoch of
+  // its buffer moves on.
+  logic [3:0] dw_buf_epoch;
+  assign dw_buf_epoch =
+      (dw_region == 2'd0) ? buf_epoch_q[4*dw_buf[0]+:4] : buf_epoch_kv[4*dw_buf+:4];
+
   a_dw_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dw_valid && !dw_ready |=> dw_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dw_valid && !dw_ready |=> dw_valid || $changed(
+      buf_epoch_q
+  ) || $changed(
+      buf_epoch_kv
+  ));
 
   a_dw_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) dw_valid && !dw_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid && !dw_ready |=>
+      !dw_valid || $stable(
       {dw_region, dw_buf, dw_addr, dw_data}
   ));
+
+  // A stale epoch never writes a live buffer
+  a_dw_live_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid |-> dw_epoch == dw_buf_epoch);
+
+  a_dw_valid_from_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid |-> dw_pending);
 
   a_dw_regions :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,6 +159,10 @@ bind rzf_rdma rzf_rdma_chk u_rzf_rdma_chk (
     .dsc_rsp_last  (dsc_rsp_last),
     .dw_valid      (dw_valid),
     .dw_ready      (dw_ready),
+    .dw_pending    (dw_pending),
+    .dw_epoch      (dw_epoch),
+    .buf_epoch_q   (buf_epoch_q),
+    .buf_epoch_kv  (buf_epoch_kv),
     .dw_region     (dw_region),
     .dw_buf        (dw_buf),
     .dw_addr       (dw_addr),

@@ -3,10 +3,16 @@
 // address arbiter serves the K/V fill the sequencer waits for, descriptor
 // fetches, further K/V fills and Q fills, in that order, on 16 IDs with one
 // burst each. Read data of any ID is cut into scratchpad units by the
-// unpacker, written through one output register, and the finisher closes
-// every fill with its zero rows, tile words and fill_done. A fill whose
-// buffer epoch moves on is planned no further and its beats are dropped.
-module rzf_rdma (
+// unpacker, converted from E4M3 where the tensor is E4M3, written through
+// one output register, and the finisher closes every fill with its zero
+// rows, tile words and fill_done. A second unpacker feeds the tile sums from
+// the same beats. A fill whose buffer epoch moves on is planned no further,
+// its beats are dropped, and a write already in the output register is
+// withdrawn.
+module rzf_rdma #(
+    parameter RZF_HAS_FP8 = 1,
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
@@ -45,6 +51,7 @@ module rzf_rdma (
     dw_data,
     rd_err,
     rd_err_addr,
+    rd_sum_refetch,
     m_axi_arvalid,
     m_axi_arready,
     m_axi_arid,
@@ -80,9 +87,11 @@ module rzf_rdma (
   localparam CFG_SETTLE = 2;
   localparam PLAN_IN_W = FILL_W + RZF_HEAD_W + BLOCK_W + TILE_W;
   localparam R_W = RZF_AXI_ID_W + RZF_AXI_DATA_W + 2 + 1;
-  localparam SUM_WORDS_W = 19 * 2 * RZF_WORD_W;
-  localparam [SUM_WORDS_W-1:0] NO_SUMS = 0;
+  localparam PAIR_W = 2 * RZF_WORD_W;
+  localparam UNIT_LANES = PAIR_W / RZF_BF16_W;
   localparam [1:0] KIND_Q = 2'd0;
+  localparam [1:0] KIND_K = 2'd1;
+  localparam [1:0] KIND_V = 2'd2;
   localparam [2:0] AR_SIZE_64 = 3'd6;
   localparam [1:0] AR_BURST_INCR = 2'b01;
   localparam [3:0] AR_CACHE = 4'b0011;
@@ -123,7 +132,7 @@ module rzf_rdma (
   output wire [RZF_BLOCK_ROWS-1:0] fill_done_nonfinite;
   input wire [RZF_Q_BUFS*EPOCH_W-1:0] buf_epoch_q;
   input wire [RZF_KV_SLOTS*EPOCH_W-1:0] buf_epoch_kv;
-  output reg dw_valid;
+  output wire dw_valid;
   input wire dw_ready;
   output reg [RZF_REGION_W-1:0] dw_region;
   output reg [RZF_SLOT_W-1:0] dw_buf;
@@ -131,6 +140,7 @@ module rzf_rdma (
   output reg [2*RZF_WORD_W-1:0] dw_data;
   output wire rd_err;
   output wire [RZF_ADDR_W-1:0] rd_err_addr;
+  output wire rd_sum_refetch;
   output reg m_axi_arvalid;
   input wire m_axi_arready;
   output reg [RZF_AXI_ID_W-1:0] m_axi_arid;
@@ -246,6 +256,9 @@ module rzf_rdma (
   wire kv_fifo_valid;
   wire kv_fifo_ready;
   wire [PLAN_IN_W-1:0] kv_fifo_data;
+  wire kv_plan_valid;
+  wire kv_plan_ready;
+  wire [PLAN_IN_W-1:0] kv_plan_data;
   wire q_fifo_valid;
   wire q_fifo_ready;
   wire [PLAN_IN_W-1:0] q_fifo_data;
@@ -376,12 +389,12 @@ module rzf_rdma (
       .cfg_q_byte          (cfg_q_byte),
       .cfg_k_byte          (cfg_k_byte),
       .cfg_v_byte          (cfg_v_byte),
-      .in_valid            (kv_fifo_valid),
-      .in_ready            (kv_fifo_ready),
-      .in_fill             (kv_fifo_data[PLAN_IN_W-1-:FILL_W]),
-      .in_kv_head          (kv_fifo_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
-      .in_block            (kv_fifo_data[TILE_W+:BLOCK_W]),
-      .in_tile             (kv_fifo_data[TILE_W-1:0]),
+      .in_valid            (kv_plan_valid),
+      .in_ready            (kv_plan_ready),
+      .in_fill             (kv_plan_data[PLAN_IN_W-1-:FILL_W]),
+      .in_kv_head          (kv_plan_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
+      .in_block            (kv_plan_data[TILE_W+:BLOCK_W]),
+      .in_tile             (kv_plan_data[TILE_W-1:0]),
       .fill_stale          (fill_stale),
       .busy                (kv_busy),
       .cur_fill            (kv_cur_fill),
@@ -613,13 +626,33 @@ module rzf_rdma (
   wire [FILL_W-1:0] unit_fill;
   wire [1:0] unit_kind;
   wire [DEST_W-1:0] unit_dest;
-  wire [2*RZF_WORD_W-1:0] unit_data;
+  wire [PAIR_W-1:0] unit_raw;
+  wire [PAIR_W-1:0] unit_data;
   wire [RZF_BROW_W-1:0] unit_qrow;
+  wire unit_raw_nonfinite;
   wire unit_nonfinite;
   wire burst_done;
   wire [RZF_AXI_ID_W-1:0] burst_done_id;
   wire [FILL_W-1:0] burst_done_fill;
   wire burst_done_chain;
+
+  // Tracker fields of the burst being issued, for both unpackers
+  wire init_valid = ar_free & ar_issue;
+  wire [RZF_ADDR_W-1:0] init_addr = ar_pick_kv ? kv_br_addr : ar_pick_q ? q_br_addr : dsc_fifo_addr;
+  wire init_chain_out = (ar_pick_kv & kv_br_chain_out) | (ar_pick_q & q_br_chain_out);
+  wire [FILL_W-1:0] init_fill = ar_pick_kv ? kv_br_fill : q_br_fill;
+  wire [1:0] init_kind = ar_pick_kv ? kv_br_kind : q_br_kind;
+  wire [2:0] init_pos = ar_pick_kv ? kv_br_pos : q_br_pos;
+  wire [2:0] init_unit = ar_pick_kv ? kv_br_unit : q_br_unit;
+  wire [3:0] init_upr = ar_pick_kv ? kv_br_upr : q_br_upr;
+  wire [2:0] init_full = ar_pick_kv ? kv_br_full : q_br_full;
+  wire [2:0] init_tail = ar_pick_kv ? kv_br_tail : q_br_tail;
+  wire [DEST_W-1:0] init_dest = ar_pick_kv ? kv_br_dest : q_br_dest;
+  wire [DEST_W-1:0] init_dest_row = ar_pick_kv ? kv_br_dest_row : q_br_dest_row;
+  wire [3:0] init_row_pitch = ar_pick_kv ? kv_br_row_pitch : q_br_row_pitch;
+  wire [1:0] init_unit_pitch = ar_pick_kv ? kv_br_unit_pitch : q_br_unit_pitch;
+  wire [ROWS_W-1:0] init_rows = ar_pick_kv ? kv_br_rows : q_br_rows;
+  wire [RZF_BROW_W-1:0] init_qrow = ar_pick_kv ? kv_br_qrow : q_br_qrow;
 
   rzf_rdma_unpack u_unpack (
       .clk             (clk),
@@ -631,34 +664,34 @@ module rzf_rdma (
       .in_data         (r_data[RZF_AXI_DATA_W-1:0]),
       .in_resp         (r_data[RZF_AXI_DATA_W+1+:2]),
       .in_last         (r_data[RZF_AXI_DATA_W]),
-      .init_valid      (ar_free & ar_issue),
+      .init_valid      (init_valid),
       .init_id         (ar_new_id),
       .init_chain_only (ar_chain_in),
-      .init_addr       (ar_pick_kv ? kv_br_addr : ar_pick_q ? q_br_addr : dsc_fifo_addr),
-      .init_chain_out  ((ar_pick_kv & kv_br_chain_out) | (ar_pick_q & q_br_chain_out)),
+      .init_addr       (init_addr),
+      .init_chain_out  (init_chain_out),
       .init_desc       (ar_pick_dsc),
-      .init_fill       (ar_pick_kv ? kv_br_fill : q_br_fill),
-      .init_kind       (ar_pick_kv ? kv_br_kind : q_br_kind),
-      .init_pos        (ar_pick_kv ? kv_br_pos : q_br_pos),
-      .init_unit       (ar_pick_kv ? kv_br_unit : q_br_unit),
-      .init_upr        (ar_pick_kv ? kv_br_upr : q_br_upr),
-      .init_full       (ar_pick_kv ? kv_br_full : q_br_full),
-      .init_tail       (ar_pick_kv ? kv_br_tail : q_br_tail),
-      .init_dest       (ar_pick_kv ? kv_br_dest : q_br_dest),
-      .init_dest_row   (ar_pick_kv ? kv_br_dest_row : q_br_dest_row),
-      .init_row_pitch  (ar_pick_kv ? kv_br_row_pitch : q_br_row_pitch),
-      .init_unit_pitch (ar_pick_kv ? kv_br_unit_pitch : q_br_unit_pitch),
-      .init_rows       (ar_pick_kv ? kv_br_rows : q_br_rows),
-      .init_qrow       (ar_pick_kv ? kv_br_qrow : q_br_qrow),
+      .init_fill       (init_fill),
+      .init_kind       (init_kind),
+      .init_pos        (init_pos),
+      .init_unit       (init_unit),
+      .init_upr        (init_upr),
+      .init_full       (init_full),
+      .init_tail       (init_tail),
+      .init_dest       (init_dest),
+      .init_dest_row   (init_dest_row),
+      .init_row_pitch  (init_row_pitch),
+      .init_unit_pitch (init_unit_pitch),
+      .init_rows       (init_rows),
+      .init_qrow       (init_qrow),
       .fill_drop       (fill_drop),
       .unit_valid      (unit_valid),
       .unit_ready      (unit_ready),
       .unit_fill       (unit_fill),
       .unit_kind       (unit_kind),
       .unit_dest       (unit_dest),
-      .unit_data       (unit_data),
+      .unit_data       (unit_raw),
       .unit_qrow       (unit_qrow),
-      .unit_nonfinite  (unit_nonfinite),
+      .unit_nonfinite  (unit_raw_nonfinite),
       .burst_done      (burst_done),
       .burst_done_id   (burst_done_id),
       .burst_done_fill (burst_done_fill),
@@ -671,6 +704,144 @@ module rzf_rdma (
       .dsc_rsp_err     (dsc_rsp_err)
   );
 
+  // E4M3 units carry 32 bytes in the low half and become 32 BF16 elements
+  wire unit_byte = (unit_kind == KIND_Q) ? cfg_q_byte : (unit_kind == KIND_K) ? cfg_k_byte :
+      (unit_kind == KIND_V) ? cfg_v_byte : 1'b0;
+  wire unit_bf16_nonfinite;
+
+  generate
+    if (RZF_HAS_FP8 != 0) begin : g_fp8
+      wire [PAIR_W-1:0] unit_bf16;
+      reg any_nonfinite;
+      integer lane;
+
+      rzf_fp8 #(
+          .LANES(UNIT_LANES)
+      ) u_fp8 (
+          .e4m3(unit_raw[PAIR_W/2-1:0]),
+          .bf16(unit_bf16)
+      );
+
+      assign unit_data = unit_byte ? unit_bf16 : unit_raw;
+
+      always @(*) begin
+        any_nonfinite = 1'b0;
+        for (lane = 0; lane < UNIT_LANES; lane = lane + 1) begin
+          any_nonfinite = any_nonfinite | (&unit_bf16[RZF_BF16_W*lane+7+:8]);
+        end
+      end
+
+      assign unit_bf16_nonfinite = any_nonfinite;
+    end else begin : g_no_fp8
+      assign unit_data = unit_raw;
+      assign unit_bf16_nonfinite = 1'b0;
+    end
+  endgenerate
+
+  assign unit_nonfinite = unit_raw_nonfinite | (unit_byte & unit_bf16_nonfinite);
+
+  // Tile sums, on a branch of their own from the skid output on
+  wire sum_ready;
+  wire sum_set_free;
+  wire sum_plan_valid;
+  wire [PLAN_IN_W-1:0] sum_plan_data;
+  wire sum_busy;
+  // Unused without the tile sums
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sum_plan_take;
+  wire [4:0] sum_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PAIR_W-1:0] sum_data;
+  wire sum_mismatch;
+  wire fin_refetch;
+  wire [FILL_W-1:0] fin_refetch_fill;
+  wire [FILL_W-1:0] fin_done_fill;
+
+  generate
+    if (RZF_HAS_SAFETY != 0) begin : g_sum
+      wire [FILL_W-1:0] plan_fill;
+      wire [RZF_HEAD_W-1:0] plan_kv_head;
+      wire [BLOCK_W-1:0] plan_block;
+      wire [TILE_W-1:0] plan_tile;
+
+      rzf_rdma_sum #(
+          .FP8(RZF_HAS_FP8)
+      ) u_sum (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .eng_clear      (eng_clear),
+          .cfg_k_byte     (cfg_k_byte),
+          .cfg_v_byte     (cfg_v_byte),
+          .in_valid       (r_valid),
+          .in_id          (r_data[R_W-1-:RZF_AXI_ID_W]),
+          .in_data        (r_data[RZF_AXI_DATA_W-1:0]),
+          .in_resp        (r_data[RZF_AXI_DATA_W+1+:2]),
+          .in_last        (r_data[RZF_AXI_DATA_W]),
+          .init_valid     (init_valid),
+          .init_id        (ar_new_id),
+          .init_chain_only(ar_chain_in),
+          .init_addr      (init_addr),
+          .init_chain_out (init_chain_out),
+          .init_desc      (ar_pick_dsc),
+          .init_fill      (init_fill),
+          .init_kind      (init_kind),
+          .init_pos       (init_pos),
+          .init_unit      (init_unit),
+          .init_upr       (init_upr),
+          .init_full      (init_full),
+          .init_tail      (init_tail),
+          .init_dest      (init_dest),
+          .init_dest_row  (init_dest_row),
+          .init_row_pitch (init_row_pitch),
+          .init_unit_pitch(init_unit_pitch),
+          .init_rows      (init_rows),
+          .init_qrow      (init_qrow),
+          .fill_drop      (fill_drop),
+          .unit_ready     (unit_ready),
+          .ready          (sum_ready),
+          .alloc          (kv_fifo_valid & kv_fifo_ready),
+          .alloc_fill     (kv_fifo_data[PLAN_IN_W-1-:FILL_W]),
+          .alloc_kv_head  (kv_fifo_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
+          .alloc_block    (kv_fifo_data[TILE_W+:BLOCK_W]),
+          .alloc_tile     (kv_fifo_data[TILE_W-1:0]),
+          .set_free       (sum_set_free),
+          .refetch        (fin_refetch),
+          .refetch_fill   (fin_refetch_fill),
+          .plan_valid     (sum_plan_valid),
+          .plan_take      (sum_plan_take),
+          .plan_fill      (plan_fill),
+          .plan_kv_head   (plan_kv_head),
+          .plan_block     (plan_block),
+          .plan_tile      (plan_tile),
+          .done           (fill_done),
+          .done_fill      (fin_done_fill),
+          .rd_fill        (fin_done_fill),
+          .rd_pair        (sum_pair),
+          .rd_busy        (sum_busy),
+          .rd_data        (sum_data),
+          .rd_mismatch    (sum_mismatch)
+      );
+
+      assign sum_plan_data = {plan_fill, plan_kv_head, plan_block, plan_tile};
+    end else begin : g_no_sum
+      assign sum_ready = 1'b1;
+      assign sum_set_free = 1'b1;
+      assign sum_plan_valid = 1'b0;
+      assign sum_plan_data = {PLAN_IN_W{1'b0}};
+      assign sum_busy = 1'b0;
+      assign sum_data = {PAIR_W{1'b0}};
+      assign sum_mismatch = 1'b0;
+    end
+  endgenerate
+
+  // A refetch goes to the K/V planner ahead of new fills, and a new fill
+  // waits for a free accumulator set
+  assign kv_plan_valid  = sum_plan_valid | (kv_fifo_valid & sum_set_free);
+  assign kv_plan_data   = sum_plan_valid ? sum_plan_data : kv_fifo_data;
+  assign kv_fifo_ready  = kv_plan_ready & ~sum_plan_valid & sum_set_free;
+  assign sum_plan_take  = kv_plan_ready & sum_plan_valid;
+  assign rd_sum_refetch = fin_refetch;
+
   // Finisher
   wire fin_req_ready;
   wire fin_out_valid;
@@ -679,21 +850,27 @@ module rzf_rdma (
   wire [RZF_SLOT_W-1:0] fin_out_buf;
   wire [DEST_W-1:0] fin_out_dest;
   wire [2*RZF_WORD_W-1:0] fin_out_data;
-  wire [FILL_W-1:0] fin_done_fill;
+  wire [EPOCH_W-1:0] fin_out_epoch;
   wire [FILLS-1:0] fill_writing;
+  wire [EPOCH_W-1:0] unit_epoch;
+  reg dw_pending;
   reg [FILL_W-1:0] dw_fill;
-  wire dw_free = ~dw_valid | dw_ready;
+  reg [EPOCH_W-1:0] dw_epoch;
+  wire dw_live;
+  wire dw_free = ~dw_pending | dw_ready | ~dw_live;
   wire fin_take = finish_any & fin_req_ready;
 
   genvar slot;
   generate
     for (slot = 0; slot < FILLS; slot = slot + 1) begin : g_writing
       localparam [FILL_W-1:0] FILL = slot;
-      assign fill_writing[slot] = dw_valid & (dw_fill == FILL);
+      assign fill_writing[slot] = dw_pending & (dw_fill == FILL);
     end
   endgenerate
 
-  rzf_rdma_fin u_fin (
+  rzf_rdma_fin #(
+      .SUMS(RZF_HAS_SAFETY)
+  ) u_fin (
       .clk                (clk),
       .rst_n              (rst_n),
       .eng_clear          (eng_clear),
@@ -709,12 +886,18 @@ module rzf_rdma (
       .req_nonfinite      (finish_nonfinite),
       .fill_drop          (fill_drop),
       .fill_writing       (fill_writing),
-      .sum_words          (NO_SUMS),
+      .sum_busy           (sum_busy),
+      .sum_pair           (sum_pair),
+      .sum_data           (sum_data),
+      .sum_mismatch       (sum_mismatch),
+      .refetch            (fin_refetch),
+      .refetch_fill       (fin_refetch_fill),
       .out_valid          (fin_out_valid),
       .out_ready          (dw_free),
       .out_fill           (fin_out_fill),
       .out_region         (fin_out_region),
       .out_buf            (fin_out_buf),
+      .out_epoch          (fin_out_epoch),
       .out_dest           (fin_out_dest),
       .out_data           (fin_out_data),
       .fill_done          (fill_done),
@@ -725,20 +908,28 @@ module rzf_rdma (
       .done_fill          (fin_done_fill)
   );
 
-  // Scratchpad write register, finisher writes first
+  // Scratchpad write register, finisher writes first. The buffer's epoch is
+  // compared again in the cycle of the write, and a write whose epoch has
+  // moved on while it waited is withdrawn rather than performed.
   wire unit_take = unit_valid & unit_ready;
+  wire [EPOCH_W-1:0] dw_buf_epoch = (dw_region == RZF_REGION_Q) ?
+      buf_epoch_q[dw_buf[0]*EPOCH_W+:EPOCH_W] : buf_epoch_kv[dw_buf*EPOCH_W+:EPOCH_W];
 
-  assign unit_ready = dw_free & ~fin_out_valid;
+  assign dw_live = dw_buf_epoch == dw_epoch;
+  assign dw_valid = dw_pending & dw_live;
+  assign unit_ready = dw_free & ~fin_out_valid & sum_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dw_valid <= 1'b0;
-      dw_fill  <= {FILL_W{1'b0}};
+      dw_pending <= 1'b0;
+      dw_fill <= {FILL_W{1'b0}};
+      dw_epoch <= {EPOCH_W{1'b0}};
     end else if (eng_clear) begin
-      dw_valid <= 1'b0;
+      dw_pending <= 1'b0;
     end else if (dw_free) begin
-      dw_valid <= fin_out_valid | unit_valid;
-      dw_fill  <= fin_out_valid ? fin_out_fill : unit_fill;
+      dw_pending <= fin_out_valid | unit_take;
+      dw_fill <= fin_out_valid ? fin_out_fill : unit_fill;
+      dw_epoch <= fin_out_valid ? fin_out_epoch : unit_epoch;
     end
   end
 
@@ -838,6 +1029,8 @@ module rzf_rdma (
       .burst_done      (burst_done & ~burst_done_desc),
       .burst_done_fill (burst_done_fill),
       .finish_take     (fin_take),
+      .refetch         (fin_refetch),
+      .refetch_fill    (fin_refetch_fill),
       .fill_done       (fill_done),
       .done_fill       (fin_done_fill),
       .unit_take       (unit_take),
@@ -858,7 +1051,8 @@ module rzf_rdma (
       .finish_rows     (finish_rows),
       .finish_nonfinite(finish_nonfinite),
       .kv_oldest       (kv_oldest),
-      .unit_buf        (unit_buf)
+      .unit_buf        (unit_buf),
+      .unit_epoch      (unit_epoch)
   );
 
   // Descriptor bursts carry no fill
@@ -882,7 +1076,7 @@ module rzf_rdma (
   end
 
   assign rd_idle =
-      ~|tbl_valid & ~|id_busy & ~m_axi_arvalid & ~r_valid & ~dw_valid & ~dsc_fifo_valid &
+      ~|tbl_valid & ~|id_busy & ~m_axi_arvalid & ~r_valid & ~dw_pending & ~dsc_fifo_valid &
       ~kv_busy & ~q_busy;
 
 endmodule

@@ -27,6 +27,8 @@ module rzf_rdma_fills (
     burst_done,
     burst_done_fill,
     finish_take,
+    refetch,
+    refetch_fill,
     fill_done,
     done_fill,
     unit_take,
@@ -47,7 +49,8 @@ module rzf_rdma_fills (
     finish_rows,
     finish_nonfinite,
     kv_oldest,
-    unit_buf
+    unit_buf,
+    unit_epoch
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -85,6 +88,8 @@ module rzf_rdma_fills (
   input wire burst_done;
   input wire [FILL_W-1:0] burst_done_fill;
   input wire finish_take;
+  input wire refetch;
+  input wire [FILL_W-1:0] refetch_fill;
   input wire fill_done;
   input wire [FILL_W-1:0] done_fill;
   input wire unit_take;
@@ -106,6 +111,7 @@ module rzf_rdma_fills (
   output wire [RZF_BLOCK_ROWS-1:0] finish_nonfinite;
   output wire kv_oldest;
   output wire [RZF_SLOT_W-1:0] unit_buf;
+  output wire [EPOCH_W-1:0] unit_epoch;
 
   reg [FILLS-1:0] tbl_kv;
   reg [FILLS-1:0] tbl_planned;
@@ -160,6 +166,7 @@ module rzf_rdma_fills (
   assign finish_rows = tbl_rows[finish_fill];
   assign finish_nonfinite = tbl_nonfinite[finish_fill];
   assign unit_buf = tbl_buf[unit_fill];
+  assign unit_epoch = tbl_epoch[unit_fill];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +192,10 @@ module rzf_rdma_fills (
       if (finish_take) begin
         tbl_finishing[finish_fill] <= 1'b1;
       end
+      if (refetch) begin
+        tbl_planned[refetch_fill]   <= 1'b0;
+        tbl_finishing[refetch_fill] <= 1'b0;
+      end
       if (fill_done) begin
         tbl_valid[done_fill] <= 1'b0;
       end
@@ -208,6 +219,9 @@ module rzf_rdma_fills (
     end
     if (q_setup_done) begin
       tbl_rows[q_cur_fill] <= q_setup_rows;
+    end
+    if (refetch) begin
+      tbl_nonfinite[refetch_fill] <= {RZF_BLOCK_ROWS{1'b0}};
     end
     if (unit_take && unit_nonfinite) begin
       if (unit_kind == KIND_Q) begin

@@ -2,8 +2,12 @@
 // into the rows the fill did not fetch (queries at or beyond L_q, keys at or
 // beyond L_k), then for a K/V tile the checksum words and the non-finite
 // flag word, and answer the fill with fill_done after its last write has
-// been taken by the scratchpad.
-module rzf_rdma_fin (
+// been taken by the scratchpad. With the tile sums, a K/V tile first waits
+// until its sums are complete, and if the two copies differ in any word the
+// fill is handed back for a refetch instead of being answered.
+module rzf_rdma_fin #(
+    parameter SUMS = 1
+) (
     clk,
     rst_n,
     eng_clear,
@@ -19,12 +23,18 @@ module rzf_rdma_fin (
     req_nonfinite,
     fill_drop,
     fill_writing,
-    sum_words,
+    sum_busy,
+    sum_pair,
+    sum_data,
+    sum_mismatch,
+    refetch,
+    refetch_fill,
     out_valid,
     out_ready,
     out_fill,
     out_region,
     out_buf,
+    out_epoch,
     out_dest,
     out_data,
     fill_done,
@@ -58,6 +68,7 @@ module rzf_rdma_fin (
   localparam [2:0] ST_TILE = 3'd2;
   localparam [2:0] ST_WAIT = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
+  localparam [2:0] ST_SUMS = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -74,12 +85,18 @@ module rzf_rdma_fin (
   input wire [RZF_BLOCK_ROWS-1:0] req_nonfinite;
   input wire [FILLS-1:0] fill_drop;
   input wire [FILLS-1:0] fill_writing;
-  input wire [(SUM_PAIRS+1)*PAIR_W-1:0] sum_words;
+  input wire sum_busy;
+  output wire [4:0] sum_pair;
+  input wire [PAIR_W-1:0] sum_data;
+  input wire sum_mismatch;
+  output reg refetch;
+  output wire [FILL_W-1:0] refetch_fill;
   output wire out_valid;
   input wire out_ready;
   output wire [FILL_W-1:0] out_fill;
   output wire [RZF_REGION_W-1:0] out_region;
   output wire [RZF_SLOT_W-1:0] out_buf;
+  output wire [EPOCH_W-1:0] out_epoch;
   output reg [DEST_W-1:0] out_dest;
   output reg [PAIR_W-1:0] out_data;
   output reg fill_done;
@@ -100,6 +117,7 @@ module rzf_rdma_fin (
   reg [ROWS_W-1:0] fin_row;
   reg [2:0] fin_unit;
   reg [4:0] fin_pair;
+  reg fin_mismatch;
 
   wire [2:0] units_per_row = cfg_chunks[3:1] + {2'b00, cfg_chunks[0]};
   wire [RZF_BROW_W-1:0] zero_q_row =
@@ -126,7 +144,7 @@ module rzf_rdma_fin (
     out_data = {PAIR_W{1'b0}};
     if (fin_state == ST_TILE) begin
       out_dest = SUM_FIRST + {6'b0, fin_pair};
-      out_data = sum_words[fin_pair*PAIR_W+:PAIR_W];
+      out_data = (SUMS != 0) ? sum_data : {PAIR_W{1'b0}};
       if (tile_last) begin
         out_dest = FLAG_PAIR;
         out_data = {{(PAIR_W - 1) {1'b0}}, fin_nonfinite[0]};
@@ -139,12 +157,15 @@ module rzf_rdma_fin (
       fin_state <= ST_IDLE;
       fin_fill  <= {FILL_W{1'b0}};
       fill_done <= 1'b0;
+      refetch   <= 1'b0;
     end else if (eng_clear) begin
       fin_state <= ST_IDLE;
       fin_fill  <= {FILL_W{1'b0}};
       fill_done <= 1'b0;
+      refetch   <= 1'b0;
     end else begin
       fill_done <= 1'b0;
+      refetch   <= 1'b0;
       case (fin_state)
         ST_IDLE: begin
           if (req_valid) begin
@@ -154,7 +175,14 @@ module rzf_rdma_fin (
         end
         ST_ZERO: begin
           if (!zero_needed || fin_drop || (out_ready && zero_last)) begin
-            fin_state <= fin_kv ? ST_TILE : ST_WAIT;
+            fin_state <= !fin_kv ? ST_WAIT : (SUMS != 0) ? ST_SUMS : ST_TILE;
+          end
+        end
+        ST_SUMS: begin
+          // Units already taken are summed even for a dropped fill, because
+          // the set is handed on at fill_done
+          if (!sum_busy) begin
+            fin_state <= ST_TILE;
           end
         end
         ST_TILE: begin
@@ -164,7 +192,12 @@ module rzf_rdma_fin (
         end
         ST_WAIT: begin
           if (!fill_writing[fin_fill]) begin
-            fin_state <= ST_DONE;
+            if (fin_mismatch && !fin_drop) begin
+              refetch   <= 1'b1;
+              fin_state <= ST_IDLE;
+            end else begin
+              fin_state <= ST_DONE;
+            end
           end
         end
         default: begin
@@ -186,6 +219,7 @@ module rzf_rdma_fin (
       fin_row <= req_rows;
       fin_unit <= 3'd0;
       fin_pair <= 5'd0;
+      fin_mismatch <= 1'b0;
     end
 
     if (fin_state == ST_ZERO && zero_needed && step) begin
@@ -200,6 +234,9 @@ module rzf_rdma_fin (
 
     if (fin_state == ST_TILE && step) begin
       fin_pair <= fin_pair + 1'b1;
+      if (SUMS != 0 && !tile_last && sum_mismatch) begin
+        fin_mismatch <= 1'b1;
+      end
     end
 
     if (fin_state == ST_DONE) begin
@@ -216,6 +253,9 @@ module rzf_rdma_fin (
   assign out_fill = fin_fill;
   assign out_region = fin_kv ? RZF_REGION_KV : RZF_REGION_Q;
   assign out_buf = fin_buf;
+  assign out_epoch = fin_epoch;
   assign done_fill = fin_fill;
+  assign sum_pair = fin_pair;
+  assign refetch_fill = fin_fill;
 
 endmodule

@@ -1,7 +1,11 @@
 // Read DMA against an AXI slave model: fills of every layout checked word by
 // word against an image built here from the memory contents and the layouts
-// of the Interface chapter and the Unit interfaces section
-module tb_rdma_fill;
+// of the Interface chapter and the Unit interfaces section, tile sums redone
+// here in the order the tile's units were written
+module tb_rdma_fill #(
+    parameter bit HasFp8 = 1,
+    parameter bit HasSafety = 1
+);
   import rdma_tb_pkg::*;
 
   localparam int Word = 256;
@@ -49,6 +53,7 @@ module tb_rdma_fill;
   logic [511:0] dw_data;
   logic rd_err;
   logic [39:0] rd_err_addr;
+  logic rd_sum_refetch;
   logic arvalid;
   logic arready;
   logic [3:0] arid;
@@ -65,7 +70,10 @@ module tb_rdma_fill;
   logic [1:0] rresp;
   logic rlast;
 
-  rzf_rdma u_dut (
+  rzf_rdma #(
+      .RZF_HAS_FP8   (HasFp8),
+      .RZF_HAS_SAFETY(HasSafety)
+  ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .eng_clear          (eng_clear),
@@ -104,6 +112,7 @@ module tb_rdma_fill;
       .dw_data            (dw_data),
       .rd_err             (rd_err),
       .rd_err_addr        (rd_err_addr),
+      .rd_sum_refetch     (rd_sum_refetch),
       .m_axi_arvalid      (arvalid),
       .m_axi_arready      (arready),
       .m_axi_arid         (arid),
@@ -212,6 +221,9 @@ module tb_rdma_fill;
   longint unsigned len_q;
   longint unsigned len_k;
   bit bias;
+  bit q_e4m3 = 0;
+  bit k_e4m3 = 0;
+  bit v_e4m3 = 0;
   longint unsigned q_base;
   longint unsigned k_base;
   longint unsigned v_base;
@@ -238,7 +250,8 @@ module tb_rdma_fill;
 
   function automatic logic [1023:0] make_desc();
     logic [1023:0] desc = '0;
-    desc[31:0] = 32'(d) | (32'(group) << 8) | (32'(bias) << 17);
+    desc[31:0] = 32'(d) | (32'(group) << 8) | (32'(bias) << 17) | (32'(q_e4m3) << 18) |
+        (32'(k_e4m3) << 19) | (32'(v_e4m3) << 20);
     desc[32+:32] = 32'(kv_heads);
     desc[64+:32] = 32'(len_q);
     desc[96+:32] = 32'(len_k);
@@ -271,8 +284,6 @@ module tb_rdma_fill;
   logic [3:0] kv_epoch[4];
   bit q_busy[2];
   bit kv_busy[4];
-  int q_exempt[2];
-  int kv_exempt[4];
   int stale_dones = 0;
   int fills_issued = 0;
   int fills_done = 0;
@@ -284,6 +295,130 @@ module tb_rdma_fill;
 
   function automatic bit nonfinite(logic [15:0] value);
     return value[14:7] == 8'hFF;
+  endfunction
+
+  // Elements of a tensor: BF16 at even addresses, or E4M3 bytes through the
+  // model's conversion table
+  logic [15:0] e4m3_table[256];
+  string e4m3_file;
+  initial begin
+    if (!$value$plusargs("e4m3_table=%s", e4m3_file))
+      $fatal(1, "FAIL rdma_fill: no +e4m3_table file");
+    $readmemh(e4m3_file, e4m3_table);
+    if (e4m3_table[8'h7F] !== 16'h7FC0 || e4m3_table[8'h38] !== 16'h3F80)
+      $fatal(1, "FAIL rdma_fill: E4M3 table %s not read", e4m3_file);
+  end
+
+  function automatic logic [15:0] tensor_elem(longint unsigned at, bit e4m3);
+    logic [15:0] pair;
+    if (!e4m3) return mem_elem(at & AddrMask);
+    pair = mem_elem((at & AddrMask) & ~64'd1);
+    return e4m3_table[at[0]?pair[15:8] : pair[7:0]];
+  endfunction
+
+  // FP32 (+) of the Numerics chapter, computed in double precision: the
+  // double sum of two FP32 values rounds to FP32 correctly
+  function automatic real f32_real(logic [31:0] x);
+    logic [10:0] e = 11'(x[30:23]) - 11'd127 + 11'd1023;
+    return $bitstoreal({x[31], e, x[22:0], 29'b0});
+  endfunction
+
+  function automatic logic [31:0] f32_of_real(real value);
+    logic [63:0] bits = $realtobits(value);
+    logic [52:0] sig = {1'b1, bits[51:0]};
+    logic [24:0] kept = {1'b0, sig[52:29]};
+    int e = int'(bits[62:52]) - 1023 + 127;
+    if (sig[28] && (|sig[27:0] || kept[0])) kept++;
+    if (kept[24]) begin
+      kept = kept >> 1;
+      e++;
+    end
+    if (e >= 255) return {bits[63], 8'hFF, 23'b0};
+    if (e <= 0) return {bits[63], 31'b0};
+    return {bits[63], 8'(e), kept[22:0]};
+  endfunction
+
+  function automatic logic [31:0] f32_add(logic [31:0] a, logic [31:0] b);
+    bit  a_zero = a[30:23] == 0;
+    bit  b_zero = b[30:23] == 0;
+    bit  a_nan = a[30:23] == 8'hFF && a[22:0] != 0;
+    bit  b_nan = b[30:23] == 8'hFF && b[22:0] != 0;
+    bit  a_inf = a[30:0] == 31'h7F80_0000;
+    bit  b_inf = b[30:0] == 31'h7F80_0000;
+    real sum;
+    if (a_nan || b_nan || (a_inf && b_inf && a[31] != b[31])) return 32'h7FC0_0000;
+    if (a_inf) return a;
+    if (b_inf) return b;
+    if (a_zero && b_zero) return {a[31] & b[31], 31'b0};
+    if (a_zero) return b;
+    if (b_zero) return a;
+    sum = f32_real(a) + f32_real(b);
+    if (sum == 0.0) return 32'h0;
+    return f32_of_real(sum);
+  endfunction
+
+  function automatic logic [31:0] sum16(logic [31:0] x[16]);
+    logic [31:0] level[16] = x;
+    for (int width = 8; width >= 1; width /= 2) begin
+      for (int k = 0; k < width; k++) level[k] = f32_add(level[2*k], level[2*k+1]);
+    end
+    return level[0];
+  endfunction
+
+  // Pairs of a slot in the order of their writes since the last flag word;
+  // rows the finisher zeroes come in too and add nothing
+  int kv_order[4][$];
+  bit kv_sum_lenient[4];
+  int refetches = 0;
+
+  function automatic void expect_sums(int s);
+    logic [31:0] ksum[128];
+    logic [31:0] kabs[128];
+    logic [31:0] vsum[ 16];
+    logic [31:0] vabs[ 16];
+    for (int k = 0; k < 128; k++) begin
+      ksum[k] = 0;
+      kabs[k] = 0;
+    end
+    for (int j = 0; j < 16; j++) begin
+      vsum[j] = 0;
+      vabs[j] = 0;
+    end
+    foreach (kv_order[s][n]) begin
+      int pair = kv_order[s][n];
+      int u = pair % 4;
+      if (pair < 64) begin
+        for (int i = 0; i < 32; i++) begin
+          logic [31:0] x = {kv_exp[s][2*pair+i/16][16*(i%16)+:16], 16'h0};
+          ksum[32*u+i] = f32_add(ksum[32*u+i], x);
+          kabs[32*u+i] = f32_add(kabs[32*u+i], {1'b0, x[30:0]});
+        end
+      end else begin
+        int j = (pair - 64) / 4;
+        for (int half = 0; half < 2; half++) begin
+          logic [31:0] x[16];
+          logic [31:0] m[16];
+          for (int i = 0; i < 16; i++) begin
+            x[i] = {kv_exp[s][2*pair+half][16*i+:16], 16'h0};
+            m[i] = {1'b0, x[i][30:0]};
+          end
+          vsum[j] = f32_add(vsum[j], sum16(x));
+          vabs[j] = f32_add(vabs[j], sum16(m));
+        end
+      end
+    end
+    for (int w = 0; w < 16; w++) begin
+      for (int i = 0; i < 8; i++) begin
+        kv_exp[s][384+w][32*i+:32] = HasSafety ? ksum[8*w+i] : 32'h0;
+        kv_exp[s][400+w][32*i+:32] = HasSafety ? kabs[8*w+i] : 32'h0;
+      end
+    end
+    for (int w = 0; w < 2; w++) begin
+      for (int i = 0; i < 8; i++) begin
+        kv_exp[s][416+w][32*i+:32] = HasSafety ? vsum[8*w+i] : 32'h0;
+        kv_exp[s][418+w][32*i+:32] = HasSafety ? vabs[8*w+i] : 32'h0;
+      end
+    end
   endfunction
 
   // Q block: row r belongs to head h_kv G + r div (128/G), query
@@ -301,7 +436,9 @@ module tb_rdma_fill;
         for (int k = 0; k < 16 && query < len_q; k++) begin
           int e = 16 * c + k;
           if (e < d) begin
-            logic [15:0] value = mem_elem((q_base + head * q_hs + query * q_rs + 2 * e) & AddrMask);
+            logic [15:0] value = tensor_elem(
+                q_base + head * q_hs + query * q_rs + (q_e4m3 ? 1 : 2) * e, q_e4m3
+            );
             word[16*k+:16] = value;
             if (nonfinite(value)) q_nf_exp[b][r] = 1;
           end
@@ -312,13 +449,15 @@ module tb_rdma_fill;
   endfunction
 
   // K/V tile: keys 16t to 16t+15, bias blocks of the active sub-blocks,
-  // checksum words (zero without the computation) and the flag word
+  // the flag word, and checksum words that are filled in when they are
+  // written (zero without the safety layer)
   function automatic void expect_kv(int s, int kv_head, longint unsigned block,
                                     longint unsigned tile);
     int chunks = 2 * units_per_row();
     int cap = q_rows_per_head();
     int per_head = 8 / group;
     kv_nf_exp[s] = 0;
+    kv_order[s].delete();
     for (int w = 0; w < 512; w++) begin
       kv_mask[s][w] = 0;
       kv_exp[s][w]  = '0;
@@ -331,11 +470,11 @@ module tb_rdma_fill;
         for (int k = 0; k < 16 && key < len_k; k++) begin
           int e = 16 * c + k;
           if (e < d) begin
-            logic [15:0] k_value = mem_elem(
-                (k_base + kv_head * k_hs + key * k_rs + 2 * e) & AddrMask
+            logic [15:0] k_value = tensor_elem(
+                k_base + kv_head * k_hs + key * k_rs + (k_e4m3 ? 1 : 2) * e, k_e4m3
             );
-            logic [15:0] v_value = mem_elem(
-                (v_base + kv_head * v_hs + key * v_rs + 2 * e) & AddrMask
+            logic [15:0] v_value = tensor_elem(
+                v_base + kv_head * v_hs + key * v_rs + (v_e4m3 ? 1 : 2) * e, v_e4m3
             );
             k_word[16*k+:16] = k_value;
             v_word[16*k+:16] = v_value;
@@ -383,9 +522,7 @@ module tb_rdma_fill;
           automatic int c = dw_addr[2:0] + i;
           q_img[b][r][c] = word;
           checks++;
-          if (q_exempt[b] > 0) begin
-            if (i == 1) q_exempt[b]--;
-          end else if (!q_mask[b][r][c]) begin
+          if (!q_mask[b][r][c]) begin
             fail($sformatf(
                  "write to Q buffer %0d row %0d chunk %0d, which its fill does not write", b, r, c
                  ));
@@ -402,10 +539,13 @@ module tb_rdma_fill;
         end else begin
           automatic int s = dw_buf;
           automatic int w = 2 * dw_addr[7:0] + i;
+          if (i == 0 && dw_addr[7:0] < 128) kv_order[s].push_back(int'(dw_addr[7:0]));
+          if (i == 0 && w == 384) expect_sums(s);
+          if (i == 0 && w == 420) kv_order[s].delete();
           kv_img[s][w] = word;
           checks++;
-          if (kv_exempt[s] > 0) begin
-            if (i == 1) kv_exempt[s]--;
+          if (kv_sum_lenient[s] && w >= 384 && w < 420) begin
+            // A pass with a disturbed copy writes its sums, then refetches
           end else if (!kv_mask[s][w]) begin
             fail($sformatf("write to slot %0d word %0d, which its fill does not write", s, w));
           end else if (word !== kv_exp[s][w]) begin
@@ -417,6 +557,10 @@ module tb_rdma_fill;
   end
 
   // Completions: a current one is checked against the whole image
+  always @(posedge clk) begin
+    if (rst_n && rd_sum_refetch) refetches++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && fill_done) begin
       fills_done++;
@@ -671,11 +815,11 @@ module tb_rdma_fill;
     longint unsigned k_row = k_base + len_k * k_rs;
     longint unsigned v_row = v_base + len_k * v_rs;
     forbid_lo[0] = (q_row + 63) & ~64'd63;
-    forbid_hi[0] = q_row + 2 * d;
+    forbid_hi[0] = q_row + (q_e4m3 ? 1 : 2) * d;
     forbid_lo[1] = (k_row + 63) & ~64'd63;
-    forbid_hi[1] = k_row + 2 * d;
+    forbid_hi[1] = k_row + (k_e4m3 ? 1 : 2) * d;
     forbid_lo[2] = (v_row + 63) & ~64'd63;
-    forbid_hi[2] = v_row + 2 * d;
+    forbid_hi[2] = v_row + (v_e4m3 ? 1 : 2) * d;
   endtask
 
   // One job: every Q block and K/V tile of the heads, with descriptor
@@ -700,14 +844,13 @@ module tb_rdma_fill;
     // Reset falls after time 0 so that every flop sees it
     #1 rst_n = 1'b0;
     for (int b = 0; b < 2; b++) begin
-      q_epoch[b]  = 4'(b);
-      q_busy[b]   = 0;
-      q_exempt[b] = 0;
+      q_epoch[b] = 4'(b);
+      q_busy[b]  = 0;
     end
     for (int s = 0; s < 4; s++) begin
-      kv_epoch[s]  = 4'(3 * s);
-      kv_busy[s]   = 0;
-      kv_exempt[s] = 0;
+      kv_epoch[s] = 4'(3 * s);
+      kv_busy[s] = 0;
+      kv_sum_lenient[s] = 0;
     end
     for (int b = 0; b < 2; b++)
     for (int r = 0; r < 128; r++) for (int c = 0; c < 8; c++) q_mask[b][r][c] = 0;
@@ -847,11 +990,27 @@ module tb_rdma_fill;
     forbid_tails();
     run_job("d=32 long Q", 2);
 
+    if (HasFp8) e4m3_jobs();
+
     reset_in_traffic();
     epoch_change();
     read_errors(2'b10);
     read_errors(2'b11);
-    bandwidth();
+    if (HasSafety) sum_fault();
+    checks++;
+    if (refetches != (HasSafety ? 1 : 0)) fail($sformatf("%0d tile refetches", refetches));
+    bandwidth(0, 1, bf16_cycles);
+    if (HasFp8) begin
+      longint e4m3_cycles;
+      bandwidth(1, 1, e4m3_cycles);
+      checks++;
+      if (e4m3_cycles > bf16_cycles) fail("an E4M3 K/V stream is slower than the same in BF16");
+      bandwidth(0, 0, bf16_cycles);
+      bandwidth(1, 0, e4m3_cycles);
+      checks++;
+      if (e4m3_cycles > bf16_cycles)
+        fail("an E4M3 K/V stream in burst order is slower than the same in BF16");
+    end
 
     $display(
         "covered: %0d chained bursts, %0d bursts ending at a page, %0d units from the carry, %0d beats holding two units, %0d interleaved beats",
@@ -870,8 +1029,12 @@ module tb_rdma_fill;
   end
 
   // ------------------------------------------------------------------------
-  // Epoch moves on while a fill's reads are outstanding: its beats must not
-  // be written, and a new fill of the same buffer lands intact
+  // Epoch moves on while a fill's reads are outstanding and one of its
+  // writes waits at the port: that write is withdrawn in the same cycle,
+  // none of its beats is written, and a new fill of the same buffer lands
+  // intact
+  int withdrawn = 0;
+
   task automatic epoch_change();
     clear_faults();
     d = 128;
@@ -898,11 +1061,17 @@ module tb_rdma_fill;
       while (kv_cmds.size() != 0 || q_cmds.size() != 0 || fill_port_busy) @(negedge clk);
       repeat (120 + 40 * round) @(negedge clk);
 
-      // Move both epochs on; a write already formed may still land once
-      kv_epoch[s]  = kv_epoch[s] + 1;
-      q_epoch[b]   = q_epoch[b] + 1;
-      kv_exempt[s] = (dw_valid && dw_region == RegionKv && dw_buf == 2'(s)) ? 1 : 0;
-      q_exempt[b]  = (dw_valid && dw_region == RegionQ && dw_buf[0] == 1'(b)) ? 1 : 0;
+      // Hold the port until a write waits, then move both epochs on
+      dw_stall_pct = 100;
+      @(negedge clk);
+      while (!dw_valid) @(negedge clk);
+      kv_epoch[s] = kv_epoch[s] + 1;
+      q_epoch[b]  = q_epoch[b] + 1;
+      #1;
+      checks++;
+      if (dw_valid) fail("a write waiting at the port kept its valid after its epoch moved on");
+      else withdrawn++;
+      dw_stall_pct = 20;
       kv_cmds.push_back('{b: s, kv_head: 0, block: 0, tile: 8 + round, no_wait: 1});
       q_cmds.push_back('{b: b, kv_head: 0, block: 1 - round % 2, tile: 0, no_wait: 1});
       wait_quiet();
@@ -910,7 +1079,8 @@ module tb_rdma_fill;
     end_job();
     checks++;
     if (stale_dones != 8) fail($sformatf("%0d stale completions, expected 8", stale_dones));
-    $display("epoch changes: %0d stale completions", stale_dones);
+    $display("epoch changes: %0d stale completions, %0d waiting writes withdrawn", stale_dones,
+             withdrawn);
   endtask
 
   // SLVERR or DECERR in one K tile: rd_err with the failing burst's address,
@@ -1030,26 +1200,34 @@ module tb_rdma_fill;
     run_job("after reset", 1);
   endtask
 
-  // Sustained bandwidth of a head-major d = 128 K/V stream, no stalls
-  task automatic bandwidth();
+  // Sustained bandwidth of a head-major d = 128 K/V stream, no stalls,
+  // beats of different IDs interleaved at random or returned burst by burst
+  longint bf16_cycles;
+
+  task automatic bandwidth(bit e4m3, bit mixed, output longint cycles);
+    string format_name = e4m3 ? "E4M3" : "BF16";
+    string order_name = mixed ? "interleaved" : "in order";
     longint start_cycle;
-    longint cycles;
     int tiles = 64;
+    int row = e4m3 ? 128 : 256;
     clear_faults();
     ar_stall_pct = 0;
     r_gap_pct = 0;
     jitter = 0;
     dw_stall_pct = 0;
+    interleave = mixed;
     d = 128;
     group = 1;
     kv_heads = 1;
     len_q = 128;
     len_k = 16 * tiles;
     bias = 0;
-    k_rs = 256;
-    k_hs = 256 * 16 * tiles;
-    v_rs = 256;
-    v_hs = 256 * 16 * tiles;
+    k_e4m3 = e4m3;
+    v_e4m3 = e4m3;
+    k_rs = row;
+    k_hs = row * 16 * tiles;
+    v_rs = row;
+    v_hs = row * 16 * tiles;
     k_base = 64'hA2_0000_0000;
     v_base = 64'hA3_0000_0000;
     start_job();
@@ -1058,10 +1236,145 @@ module tb_rdma_fill;
     wait_quiet();
     cycles = cycle - start_cycle;
     end_job();
+    k_e4m3 = 0;
+    v_e4m3 = 0;
+    interleave = 1;
     $display(
-        "bandwidth: %0d K/V tiles of 8 KiB in %0d cycles, %0.1f bytes per cycle (%0.1f%% of 64)",
-        tiles, cycles, real'(tiles * 8192) / real'(cycles),
-        100.0 * real'(tiles * 8192) / real'(cycles) / 64.0);
+        "bandwidth %s, %s: %0d K/V tiles of d = 128 in %0d cycles, %0.1f cycles per tile, %0.1f bytes read per cycle (%0.1f%% of 64)",
+        format_name, order_name, tiles, cycles, real'(cycles) / real'(tiles),
+        real'(tiles * 32 * row) / real'(cycles),
+        100.0 * real'(tiles * 32 * row) / real'(cycles) / 64.0);
+  endtask
+
+  // E4M3 tensors: rows of d bytes, strides in bytes, elements converted
+  // with the model's table before they are written and summed
+  task automatic e4m3_jobs();
+    clear_faults();
+    d = 128;
+    group = 2;
+    kv_heads = 2;
+    len_q = 200;
+    len_k = 70;
+    bias = 0;
+    q_e4m3 = 1;
+    k_e4m3 = 1;
+    v_e4m3 = 1;
+    q_rs = 128;
+    q_hs = 128 * 210;
+    k_rs = 128;
+    k_hs = 128 * 80;
+    v_rs = 128;
+    v_hs = 128 * 80;
+    q_base = 64'hC1_0000_0000;
+    k_base = 64'hC2_0000_0000;
+    v_base = 64'hC3_0000_0FC0;
+    forbid_tails();
+    run_job("E4M3 Q K V d=128 G=2", 2);
+
+    clear_faults();
+    d = 48;
+    group = 4;
+    kv_heads = 1;
+    len_q = 45;
+    len_k = 37;
+    bias = 1;
+    q_e4m3 = 1;
+    k_e4m3 = 1;
+    v_e4m3 = 0;
+    q_rs = 48;
+    q_hs = 48 * 50;
+    k_rs = 48;
+    k_hs = 48 * 40;
+    v_rs = 96;
+    v_hs = 96 * 40;
+    q_base = 64'hD1_0000_0FE0;
+    k_base = 64'hD2_0000_0FF0;
+    v_base = 64'hD3_0000_0F90;
+    b_base = 64'hD4_0000_0000;
+    b_hs = 512 * 3 * 2;
+    forbid_tails();
+    run_job("E4M3 Q K d=48 G=4 page crossings, BF16 V, bias", 1);
+
+    clear_faults();
+    d = 112;
+    group = 1;
+    kv_heads = 1;
+    len_q = 60;
+    len_k = 40;
+    bias = 0;
+    q_e4m3 = 0;
+    k_e4m3 = 0;
+    v_e4m3 = 1;
+    q_rs = 224;
+    q_hs = 224 * 70;
+    k_rs = 224;
+    k_hs = 224 * 50;
+    v_rs = 160;
+    v_hs = 160 * 50;
+    q_base = 64'hE1_0000_0000;
+    k_base = 64'hE2_0000_0FF0;
+    v_base = 64'hE3_0000_0F70;
+    forbid_tails();
+    run_job("E4M3 V d=112 strided", 1);
+    v_e4m3 = 0;
+  endtask
+
+  // One accumulator copy disturbed for a cycle: the tile is fetched again
+  // and its final words are the correct ones
+  bit sum_fault_arm = 0;
+  int sum_faults = 0;
+  logic [31:0] sum_fault_value;
+
+  generate
+    if (HasSafety) begin : g_fault
+      initial begin
+        forever begin
+          @(negedge clk);
+          if (sum_fault_arm && u_dut.g_sum.u_sum.u_copy_a.s0_valid &&
+              !u_dut.g_sum.u_sum.u_copy_a.s0_v && u_dut.g_sum.u_sum.u_copy_a.k_base == 9'd0) begin
+            // Force the sum just written to a wrong value for one cycle; an
+            // exponent bit, so that later keys cannot round it away
+            @(negedge clk);
+            sum_fault_value = u_dut.g_sum.u_sum.u_copy_a.ksum[5] ^ 32'h4000_0000;
+            force u_dut.g_sum.u_sum.u_copy_a.ksum[5] = sum_fault_value;
+            @(negedge clk);
+            release u_dut.g_sum.u_sum.u_copy_a.ksum[5];
+            sum_fault_arm = 0;
+            sum_faults++;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  task automatic sum_fault();
+    int refetches_before = refetches;
+    clear_faults();
+    d = 128;
+    group = 1;
+    kv_heads = 1;
+    len_q = 128;
+    len_k = 64;
+    bias = 0;
+    k_rs = 256;
+    k_hs = 256 * 70;
+    v_rs = 256;
+    v_hs = 256 * 70;
+    k_base = 64'hF2_0000_0000;
+    v_base = 64'hF3_0000_0000;
+    for (int i = 0; i < 4; i++) kv_sum_lenient[i] = 1;
+    start_job();
+    sum_fault_arm = 1;
+    queue_kv(0, 1, 0, 0, 4);
+    wait_quiet();
+    end_job();
+    for (int i = 0; i < 4; i++) kv_sum_lenient[i] = 0;
+    checks++;
+    if (sum_faults != 1) fail($sformatf("%0d accumulator faults placed, expected 1", sum_faults));
+    checks++;
+    if (refetches - refetches_before != 1)
+      fail($sformatf("%0d refetches after one disturbed sum", refetches - refetches_before));
+    $display("disturbed sum: %0d refetch", refetches - refetches_before);
   endtask
 
 endmodule

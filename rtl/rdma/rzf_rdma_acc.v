@@ -1,0 +1,371 @@
+// One copy of the tile-sum accumulators, for three tiles at a time (sets).
+// A K unit adds its 32 elements and their magnitudes into ksum and kabs in
+// one stage; the same 64 adders form the first level of the two sum16 trees
+// of a V unit, whose last three levels follow in three more stages. The
+// chunk sums of V then wait in a queue per key parity and are added into
+// vsum and vabs one chunk per cycle and chain, in arrival order. Every
+// accumulator loop is one FP32 add.
+module rzf_rdma_acc (
+    clk,
+    rst_n,
+    eng_clear,
+    in_valid,
+    in_ready,
+    in_v,
+    in_set,
+    in_row,
+    in_unit,
+    in_data,
+    clear,
+    busy,
+    rd_set,
+    rd_pair,
+    rd_data
+);
+  // Shared sizes, only part of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SETS = 3;
+  localparam SET_W = 2;
+  localparam LANES = 32;
+  localparam FP_W = 32;
+  localparam COLS = 128;
+  localparam KEYS = RZF_TILE_KEYS;
+  localparam CHAINS = 2;
+  localparam QUEUE_DEPTH = 16;
+  localparam QUEUE_W = SET_W + 4 + 4 * FP_W;
+  localparam COUNT_W = 7;
+  localparam PAIR_W = 2 * RZF_WORD_W;
+  localparam [COUNT_W-1:0] ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire in_valid;
+  output wire in_ready;
+  input wire in_v;
+  input wire [SET_W-1:0] in_set;
+  input wire [3:0] in_row;
+  input wire [1:0] in_unit;
+  input wire [LANES*RZF_BF16_W-1:0] in_data;
+  input wire [SETS-1:0] clear;
+  output wire [SETS-1:0] busy;
+  input wire [SET_W-1:0] rd_set;
+  input wire [4:0] rd_pair;
+  output reg [PAIR_W-1:0] rd_data;
+
+  // Accumulators, index {set, column} or {set, key}
+  reg [FP_W-1:0] ksum[0:SETS*COLS-1];
+  reg [FP_W-1:0] kabs[0:SETS*COLS-1];
+  reg [FP_W-1:0] vsum[0:SETS*KEYS-1];
+  reg [FP_W-1:0] vabs[0:SETS*KEYS-1];
+
+  // Input register
+  reg s0_valid;
+  reg s0_v;
+  reg [SET_W-1:0] s0_set;
+  reg [3:0] s0_row;
+  reg [1:0] s0_unit;
+  reg [LANES*RZF_BF16_W-1:0] s0_data;
+
+  wire in_take = in_valid & in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+    end else if (eng_clear) begin
+      s0_valid <= 1'b0;
+    end else begin
+      s0_valid <= in_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_take) begin
+      s0_v <= in_v;
+      s0_set <= in_set;
+      s0_row <= in_row;
+      s0_unit <= in_unit;
+      s0_data <= in_data;
+    end
+  end
+
+  // Stage 1: K accumulation or the first tree level of V
+  wire [8:0] k_base = {s0_set, s0_unit, 5'd0};
+  wire [LANES*FP_W-1:0] l1_sum;
+  wire [LANES*FP_W-1:0] l1_abs;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam PAIR_LANE = (2 * lane) % LANES;
+      wire [FP_W-1:0] element = {s0_data[RZF_BF16_W*lane+:RZF_BF16_W], 16'h0000};
+      wire [FP_W-1:0] even = {s0_data[RZF_BF16_W*PAIR_LANE+:RZF_BF16_W], 16'h0000};
+      wire [FP_W-1:0] odd = {s0_data[RZF_BF16_W*(PAIR_LANE+1)+:RZF_BF16_W], 16'h0000};
+      wire [8:0] k_index = k_base + lane;
+      wire [FP_W-1:0] sum_a = s0_v ? even : ksum[k_index];
+      wire [FP_W-1:0] sum_b = s0_v ? odd : element;
+      wire [FP_W-1:0] abs_a = s0_v ? {1'b0, even[30:0]} : kabs[k_index];
+      wire [FP_W-1:0] abs_b = s0_v ? {1'b0, odd[30:0]} : {1'b0, element[30:0]};
+
+      rzf_rdma_add u_sum (
+          .a     (sum_a),
+          .b     (sum_b),
+          .result(l1_sum[FP_W*lane+:FP_W])
+      );
+
+      rzf_rdma_add u_abs (
+          .a     (abs_a),
+          .b     (abs_b),
+          .result(l1_abs[FP_W*lane+:FP_W])
+      );
+    end
+  endgenerate
+
+  // Stages 2 to 4: the rest of the two sum16 trees, sums and magnitudes
+  reg s1_valid;
+  reg s2_valid;
+  reg s3_valid;
+  reg [SET_W-1:0] s1_set;
+  reg [SET_W-1:0] s2_set;
+  reg [SET_W-1:0] s3_set;
+  reg [3:0] s1_row;
+  reg [3:0] s2_row;
+  reg [3:0] s3_row;
+  reg [16*FP_W-1:0] s1_sum;
+  reg [16*FP_W-1:0] s1_abs;
+  reg [8*FP_W-1:0] s2_sum;
+  reg [8*FP_W-1:0] s2_abs;
+  reg [4*FP_W-1:0] s3_sum;
+  reg [4*FP_W-1:0] s3_abs;
+  wire [8*FP_W-1:0] l2_sum;
+  wire [8*FP_W-1:0] l2_abs;
+  wire [4*FP_W-1:0] l3_sum;
+  wire [4*FP_W-1:0] l3_abs;
+  wire [2*FP_W-1:0] l4_sum;
+  wire [2*FP_W-1:0] l4_abs;
+
+  genvar node;
+  generate
+    for (node = 0; node < 8; node = node + 1) begin : g_level2
+      rzf_rdma_add u_sum (
+          .a     (s1_sum[FP_W*(2*node)+:FP_W]),
+          .b     (s1_sum[FP_W*(2*node+1)+:FP_W]),
+          .result(l2_sum[FP_W*node+:FP_W])
+      );
+      rzf_rdma_add u_abs (
+          .a     (s1_abs[FP_W*(2*node)+:FP_W]),
+          .b     (s1_abs[FP_W*(2*node+1)+:FP_W]),
+          .result(l2_abs[FP_W*node+:FP_W])
+      );
+    end
+    for (node = 0; node < 4; node = node + 1) begin : g_level3
+      rzf_rdma_add u_sum (
+          .a     (s2_sum[FP_W*(2*node)+:FP_W]),
+          .b     (s2_sum[FP_W*(2*node+1)+:FP_W]),
+          .result(l3_sum[FP_W*node+:FP_W])
+      );
+      rzf_rdma_add u_abs (
+          .a     (s2_abs[FP_W*(2*node)+:FP_W]),
+          .b     (s2_abs[FP_W*(2*node+1)+:FP_W]),
+          .result(l3_abs[FP_W*node+:FP_W])
+      );
+    end
+    for (node = 0; node < 2; node = node + 1) begin : g_level4
+      rzf_rdma_add u_sum (
+          .a     (s3_sum[FP_W*(2*node)+:FP_W]),
+          .b     (s3_sum[FP_W*(2*node+1)+:FP_W]),
+          .result(l4_sum[FP_W*node+:FP_W])
+      );
+      rzf_rdma_add u_abs (
+          .a     (s3_abs[FP_W*(2*node)+:FP_W]),
+          .b     (s3_abs[FP_W*(2*node+1)+:FP_W]),
+          .result(l4_abs[FP_W*node+:FP_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else if (eng_clear) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid & s0_v;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_set <= s0_set;
+    s1_row <= s0_row;
+    s1_sum <= l1_sum[16*FP_W-1:0];
+    s1_abs <= l1_abs[16*FP_W-1:0];
+    s2_set <= s1_set;
+    s2_row <= s1_row;
+    s2_sum <= l2_sum;
+    s2_abs <= l2_abs;
+    s3_set <= s2_set;
+    s3_row <= s2_row;
+    s3_sum <= l3_sum;
+    s3_abs <= l3_abs;
+  end
+
+  // Chunk sums of V in arrival order, one queue and one chain per key
+  // parity: {set, key, abs c+1, sum c+1, abs c, sum c}. Consecutive keys of a
+  // V burst alternate between the chains, so together they take a unit per
+  // cycle although each adds one chunk per cycle.
+  wire [CHAINS-1:0] queue_valid;
+  wire [CHAINS-1:0] queue_pop;
+  wire [CHAINS*QUEUE_W-1:0] queue_data;
+  wire [CHAINS-1:0] queue_room;
+  wire [CHAINS*SET_W-1:0] chain_set;
+  wire [CHAINS*6-1:0] v_index;
+  wire [CHAINS*FP_W-1:0] chain_sum;
+  wire [CHAINS*FP_W-1:0] chain_abs;
+  reg [CHAINS-1:0] chain_phase;
+  wire [2:0] v_in_stages = {2'b00, s0_valid & s0_v} + {2'b00, s1_valid} + {2'b00, s2_valid} +
+      {2'b00, s3_valid};
+
+  genvar chain;
+  generate
+    for (chain = 0; chain < CHAINS; chain = chain + 1) begin : g_chain
+      wire [$clog2(QUEUE_DEPTH):0] count;
+      wire [QUEUE_W-1:0] entry = queue_data[QUEUE_W*chain+:QUEUE_W];
+      wire [3:0] row = entry[QUEUE_W-SET_W-1-:4];
+      wire [FP_W-1:0] sum_in = chain_phase[chain] ? entry[2*FP_W+:FP_W] : entry[0+:FP_W];
+      wire [FP_W-1:0] abs_in = chain_phase[chain] ? entry[3*FP_W+:FP_W] : entry[FP_W+:FP_W];
+
+      rzf_fifo #(
+          .WIDTH(QUEUE_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(s3_valid & (s3_row[0] == chain)),
+          /* verilator lint_off PINCONNECTEMPTY */
+          // in_ready admits a unit only when the queue has room for it.
+          .in_ready(),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .in_data({
+            s3_set, s3_row, l4_abs[FP_W+:FP_W], l4_sum[FP_W+:FP_W], l4_abs[0+:FP_W], l4_sum[0+:FP_W]
+          }),
+          .out_valid(queue_valid[chain]),
+          .out_ready(queue_pop[chain]),
+          .out_data(queue_data[QUEUE_W*chain+:QUEUE_W]),
+          .count(count)
+      );
+
+      // Room for every V unit still in the stages, whatever its key
+      assign queue_room[chain] = {{(COUNT_W - $clog2(
+          QUEUE_DEPTH
+      ) - 1) {1'b0}}, count} + {{(COUNT_W - 3) {1'b0}}, v_in_stages} < QUEUE_DEPTH;
+      assign chain_set[SET_W*chain+:SET_W] = entry[QUEUE_W-1-:SET_W];
+      assign v_index[6*chain+:6] = {entry[QUEUE_W-1-:SET_W], row};
+      assign queue_pop[chain] = queue_valid[chain] & chain_phase[chain];
+
+      rzf_rdma_add u_sum (
+          .a     (vsum[v_index[6*chain+:6]]),
+          .b     (sum_in),
+          .result(chain_sum[FP_W*chain+:FP_W])
+      );
+
+      rzf_rdma_add u_abs (
+          .a     (vabs[v_index[6*chain+:6]]),
+          .b     (abs_in),
+          .result(chain_abs[FP_W*chain+:FP_W])
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chain_phase[chain] <= 1'b0;
+        end else if (eng_clear) begin
+          chain_phase[chain] <= 1'b0;
+        end else if (queue_valid[chain]) begin
+          chain_phase[chain] <= ~chain_phase[chain];
+        end
+      end
+    end
+  endgenerate
+
+  assign in_ready = &queue_room;
+
+  // Accumulator writes; a set is cleared only while it has nothing in flight
+  integer index;
+
+  always @(posedge clk) begin
+    if (s0_valid && !s0_v) begin
+      for (index = 0; index < LANES; index = index + 1) begin
+        ksum[k_base+index[8:0]] <= l1_sum[FP_W*index+:FP_W];
+        kabs[k_base+index[8:0]] <= l1_abs[FP_W*index+:FP_W];
+      end
+    end
+    for (index = 0; index < CHAINS; index = index + 1) begin
+      if (queue_valid[index]) begin
+        vsum[v_index[6*index+:6]] <= chain_sum[FP_W*index+:FP_W];
+        vabs[v_index[6*index+:6]] <= chain_abs[FP_W*index+:FP_W];
+      end
+    end
+    for (index = 0; index < SETS * COLS; index = index + 1) begin
+      if (clear[index/COLS]) begin
+        ksum[index] <= {FP_W{1'b0}};
+        kabs[index] <= {FP_W{1'b0}};
+      end
+    end
+    for (index = 0; index < SETS * KEYS; index = index + 1) begin
+      if (clear[index/KEYS]) begin
+        vsum[index] <= {FP_W{1'b0}};
+        vabs[index] <= {FP_W{1'b0}};
+      end
+    end
+  end
+
+  // Units in flight per set, from acceptance until their last add
+  reg [COUNT_W-1:0] set_count[0:SETS-1];
+  genvar set;
+  generate
+    for (set = 0; set < SETS; set = set + 1) begin : g_count
+      wire up = in_take & (in_set == set);
+      wire k_down = s0_valid & ~s0_v & (s0_set == set);
+      wire v_down_even = queue_pop[0] & (chain_set[0+:SET_W] == set);
+      wire v_down_odd = queue_pop[1] & (chain_set[SET_W+:SET_W] == set);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          set_count[set] <= {COUNT_W{1'b0}};
+        end else if (eng_clear) begin
+          set_count[set] <= {COUNT_W{1'b0}};
+        end else begin
+          set_count[set] <= set_count[set] + (up ? ONE : {COUNT_W{1'b0}}) -
+              (k_down ? ONE : {COUNT_W{1'b0}}) - (v_down_even ? ONE : {COUNT_W{1'b0}}) -
+              (v_down_odd ? ONE : {COUNT_W{1'b0}});
+        end
+      end
+
+      assign busy[set] = set_count[set] != {COUNT_W{1'b0}};
+    end
+  endgenerate
+
+  // Tile words as pairs: ksum 0 to 7, kabs 8 to 15, vsum 16, vabs 17
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      if (rd_pair < 5'd8) begin
+        rd_data[FP_W*index+:FP_W] = ksum[{rd_set, rd_pair[2:0], index[3:0]}];
+      end else if (rd_pair < 5'd16) begin
+        rd_data[FP_W*index+:FP_W] = kabs[{rd_set, rd_pair[2:0], index[3:0]}];
+      end else if (rd_pair == 5'd16) begin
+        rd_data[FP_W*index+:FP_W] = vsum[{rd_set, index[3:0]}];
+      end else begin
+        rd_data[FP_W*index+:FP_W] = vabs[{rd_set, index[3:0]}];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,106 @@
+// FP32 add in one stage for the tile sums, with the same results as the
+// three-stage rzf_fp32_add: 24 bits nearest even, infinity at 2^128, a
+// signed zero below 2^-126, canonical NaN, +0 for an exact zero sum of
+// opposite signs, and operands with a zero exponent field read as zeros.
+module rzf_rdma_add (
+    input  wire [31:0] a,
+    input  wire [31:0] b,
+    output reg  [31:0] result
+);
+  localparam SIG_W = 24;
+  localparam EXT_W = SIG_W + 3;
+  localparam SUM_W = EXT_W + 1;
+  localparam SHIFT_W = 5;
+  localparam EXP_W = 10;
+  localparam LZC_W = 5;
+  localparam [7:0] EXP_MAX = 8'hFF;
+  localparam [31:0] QNAN = 32'h7FC00000;
+  localparam [30:0] INF_MAG = 31'h7F800000;
+  localparam signed [EXP_W-1:0] EXP_INF = 255;
+
+  // Order by magnitude and classify
+  wire a_zero = a[30:23] == 8'd0;
+  wire b_zero = b[30:23] == 8'd0;
+  wire a_nan = (a[30:23] == EXP_MAX) & (a[22:0] != 23'd0);
+  wire b_nan = (b[30:23] == EXP_MAX) & (b[22:0] != 23'd0);
+  wire a_inf = a[30:0] == INF_MAG;
+  wire b_inf = b[30:0] == INF_MAG;
+  wire [30:0] a_mag = a_zero ? 31'd0 : a[30:0];
+  wire [30:0] b_mag = b_zero ? 31'd0 : b[30:0];
+  wire a_big = a_mag >= b_mag;
+  wire [30:0] big_mag = a_big ? a_mag : b_mag;
+  wire [30:0] small_mag = a_big ? b_mag : a_mag;
+  wire [7:0] diff = big_mag[30:23] - small_mag[30:23];
+  wire [SHIFT_W-1:0] shift = (diff > EXT_W) ? EXT_W[SHIFT_W-1:0] : diff[SHIFT_W-1:0];
+  wire big_sign = a_big ? a[31] : b[31];
+  wire subtract = a[31] ^ b[31];
+  wire [SIG_W-1:0] big_sig = {~(a_zero & b_zero), big_mag[22:0]};
+  wire [SIG_W-1:0] small_sig = {small_mag[30:23] != 8'd0, small_mag[22:0]};
+
+  // Align with sticky, add or subtract
+  wire [EXT_W-1:0] small_ext = {small_sig, 3'b000};
+  wire [EXT_W-1:0] small_shifted = small_ext >> shift;
+  wire [EXT_W-1:0] lost_mask = ~({EXT_W{1'b1}} << shift);
+  wire lost = |(small_ext & lost_mask);
+  wire [EXT_W-1:0] small_aligned = {small_shifted[EXT_W-1:1], small_shifted[0] | lost};
+  wire [SUM_W-1:0] big_ext = {1'b0, big_sig, 3'b000};
+  wire [SUM_W-1:0] sum = subtract ? big_ext - {1'b0, small_aligned} :
+      big_ext + {1'b0, small_aligned};
+
+  // Far path: one bit of normalization at most, then rounding
+  wire top = sum[SUM_W-1];
+  wire mid = sum[SUM_W-2];
+  wire [SIG_W-1:0] far_kept = top ? sum[SUM_W-1:4] : mid ? sum[SUM_W-2:3] : sum[SUM_W-3:2];
+  wire far_guard = top ? sum[3] : mid ? sum[2] : sum[1];
+  wire far_sticky = top ? |sum[2:0] : mid ? |sum[1:0] : sum[0];
+  wire far_up = far_guard & (far_sticky | far_kept[0]);
+  wire [SIG_W:0] far_rounded = {1'b0, far_kept} + {{SIG_W{1'b0}}, far_up};
+  wire far_carry = far_rounded[SIG_W];
+  wire signed [EXP_W-1:0] far_exp = $signed(
+      {2'b00, big_mag[30:23]}
+  ) + (top ? 10'sd1 : mid ? 10'sd0 : -10'sd1) + (far_carry ? 10'sd1 : 10'sd0);
+  wire [22:0] far_fraction = far_carry ? 23'd0 : far_rounded[22:0];
+
+  // Near path: cancellation of two or more bits is exact
+  reg [LZC_W-1:0] lzc;
+  integer bit_index;
+  always @(*) begin
+    lzc = SUM_W[LZC_W-1:0];
+    for (bit_index = 0; bit_index < SUM_W; bit_index = bit_index + 1) begin
+      if (sum[bit_index]) begin
+        lzc = SUM_W[LZC_W-1:0] - 1'b1 - bit_index[LZC_W-1:0];
+      end
+    end
+  end
+  wire near = ~top & ~mid & ~sum[SUM_W-3];
+  // The top bits are the hidden one and the tail is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] near_shifted = sum << (lzc - 1'b1);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [EXP_W-1:0] near_exp = $signed(
+      {2'b00, big_mag[30:23]}
+  ) - $signed(
+      {{(EXP_W - LZC_W) {1'b0}}, lzc}
+  ) + 10'sd1;
+  wire signed [EXP_W-1:0] exp_final = near ? near_exp : far_exp;
+  wire [22:0] fraction_final = near ? near_shifted[SUM_W-3:3] : far_fraction;
+
+  always @(*) begin
+    if (a_nan | b_nan | (a_inf & b_inf & subtract)) begin
+      result = QNAN;
+    end else if (a_inf | b_inf) begin
+      result = {a_inf ? a[31] : b[31], INF_MAG};
+    end else if (a_zero & b_zero) begin
+      result = {a[31] & b[31], 31'd0};
+    end else if (sum == {SUM_W{1'b0}}) begin
+      result = 32'd0;
+    end else if (exp_final >= EXP_INF) begin
+      result = {big_sign, INF_MAG};
+    end else if (exp_final <= 0) begin
+      result = {big_sign, 31'd0};
+    end else begin
+      result = {big_sign, exp_final[7:0], fraction_final};
+    end
+  end
+
+endmodule
