@@ -12,18 +12,30 @@ The four groups take the word pairs in turn, and together they accept one O
 word and put one out every cycle. The chain of every column starts from
 ``alpha (*) O_old``, formed by 64 FP32 multipliers as the word arrives from
 the O bank ``rdbank``, or from ``+0`` in the first slice of a sub-block.
+With the safety layer (``RZF_HAS_SAFETY``, default 1) a checksum column
+forms ``Cx`` and ``Ax`` of every row, a row check compares them with the
+sums of the O rows as they are written, and the slice writes the observed
+sums ``C`` and ``A`` to its row-state copy.
 
-==================== ==========================================================
-module               contents
-==================== ==========================================================
-``rzf_out_array``    instances below, the 16 x 16 PE grid, O write register
-``rzf_out_ctrl``     P buffer states, V tile loads, word issue, pair timing
-``rzf_out_pbuf``     three P buffers with alphas, row drivers
-``rzf_out_vregs``    two V operand sets, pair registers, column drivers
-``rzf_out_base``     64 ``rzf_fp32_mul`` for ``alpha (*) O_old``, hold register
-``rzf_out_pe``       one PE: products, ``rzf_dot4``, add chain
-``rzf_p16_mul4``     four exact P16 x BF16 products for ``rzf_dot4``
-==================== ==========================================================
+======================== ======================================================
+module                   contents
+======================== ======================================================
+``rzf_out_array``        instances below, the 16 x 16 PE grid, O write register
+``rzf_out_ctrl``         P buffer states, V tile loads, word issue, pair timing,
+                         slice spacing
+``rzf_out_pbuf``         three P buffers with alphas, row drivers, checksum row
+                         read
+``rzf_out_vregs``        two V operand sets with their ``vsum``, ``vabs`` and
+                         flag, pair registers, column drivers
+``rzf_out_base``         64 ``rzf_fp32_mul`` for ``alpha (*) O_old``, hold
+                         register
+``rzf_out_pe``           one PE: products, ``rzf_dot4``, add chain
+``rzf_p16_mul4``         four exact P16 x BF16 products for ``rzf_dot4``
+``rzf_out_cksum``        checksum pass: CA reads, operand registers, checksum PE
+``rzf_out_checksum_pe``  ``Cx`` and ``Ax`` of one row a cycle
+``rzf_out_check``        row sums, row check, CA writes, ``oa_done``
+``rzf_out_rowsum``       sum of one O row over the slice's words
+======================== ======================================================
 
 ``rzf_dot4``, ``rzf_acc_add`` and ``rzf_lzc`` are shared with the score
 array, and ``rzf_fp32_mul`` is the shared FP32 multiplier.
@@ -101,7 +113,10 @@ V tiles
 
 A ``vtile`` command is taken whenever no other load is pending, and loads
 ``16 x ceil(d/32)`` word pairs through the V read port (pair ``64 + 4j + p``
-holds columns ``32p`` to ``32p + 31`` of key ``j``). The set must first be
+holds columns ``32p`` to ``32p + 31`` of key ``j``). With the safety layer
+three more pairs follow: ``vsum`` (pair 208, words ``RZF_SLOT_VSUM_WORD``
+and the next), ``vabs`` (pair 209) and the flag word (pair 210, bit 0 of word
+``RZF_SLOT_FLAG_WORD``), into the same operand set. The set must first be
 free of the tile it holds, two tiles back.
 
 Unlike the score array, the output array sees a tile's slices long after
@@ -118,26 +133,128 @@ load word lands after the last V copy of the old tile, because
 Ports beyond the contract
 -------------------------
 
-============= === ===== ====================================================
-port          dir width meaning
-============= === ===== ====================================================
-``job_start`` in  1     restarts the tile numbering (contract signal from
-                        the job queue)
-``oa_busy``   out 1     a PE group runs a pair this cycle (the ``PERF_OUT``
-                        and ``PERF_MACS`` event)
-============= === ===== ====================================================
+================== === ===== ===================================================
+port               dir width meaning
+================== === ===== ===================================================
+``job_start``      in  1     restarts the tile numbering (contract signal from
+                             the job queue)
+``oa_busy``        out 1     a PE group runs a pair this cycle (the
+                             ``PERF_OUT`` and ``PERF_MACS`` event)
+``flt_flush``      in  1     pulse from the fault manager: squash every slice
+``inj_chk_out``    in  1     pulse: the next row checked fails
+``ca_rd_en``       out 1     CA read request
+``ca_rd_copy``     out 2     row-state copy (``rdbank``)
+``ca_rd_row``      out 7     row ``16 s + r``
+``ca_rd_gnt``      in  1     grant, always equal to the request
+``ca_rd_data``     in  64    ``{A, C}``, ``RZF_RS_RD_LAT`` cycles after the
+                             request
+``ca_wr_en``       out 1     CA write
+``ca_wr_copy``     out 2     row-state copy (``wrbank``)
+``ca_wr_row``      out 7     row ``16 s + r``
+``ca_wr_data``     out 64    ``{A, C}`` = ``{Sa, So}``
+``oa_done_fail``   out 1     with ``oa_done``: a row of the slice failed
+================== === ===== ===================================================
 
-The V and O read data ports are named ``v_rd_data`` and ``o_rd_data``.
+The V and O read data ports are named ``v_rd_data`` and ``o_rd_data``. The
+parameter ``RZF_HAS_SAFETY`` (default 1) builds the checksum column and the
+row check. With 0 the CA outputs and ``oa_done_fail`` are 0, ``inj_chk_out``
+and the CA inputs are unused, no ``vsum``, ``vabs`` or flag word is loaded,
+slices are not spaced, and ``oa_done`` comes one cycle after the last O
+write as before.
 
-Checksum column
----------------
+Checksum column and row check
+-----------------------------
 
-The output checksum column of the safety layer is not built yet. It is
-planned as one more PE pair per row fed with ``vsum`` and ``vabs`` in place
-of V, with products rounded with R32 (``rzf_dot4`` with ``PROD_W = 24`` and
-``EXP_BIAS = 150``). Its bases ``alpha (*) C`` and ``alpha (*) A`` would come
-from the same alpha registers of the P buffer as the 64 multipliers of
-``rzf_out_base``.
+The checksum column and the row check work on one row per cycle, so each
+takes 16 cycles per slice. To keep them from overlapping, the control grants
+the first word of a slice at least 16 cycles after the first word of the
+slice before, and likewise for the last words. A slice period is at least 16
+cycles anyway (16 P rows), so this costs nothing in a steady stream. After
+a stall it can delay a slice by up to 16 cycles.
+
+The checksum pass of a slice begins three cycles after the grant of its
+first word (cycle ``f``), so that the O base multipliers have taken the
+slice's alphas first. Row ``r`` is handled as follows:
+
+============== ===============================================================
+cycle          step
+============== ===============================================================
+``f + 3 + r``  CA read of row ``16 s + r`` in copy ``rdbank`` (none for a first
+               slice)
+``f + 5 + r``  ``{A, C}`` returns; the row's P values and alpha are read from
+               the P buffer, and ``C`` and ``A`` (``+0`` for a first slice)
+               go into the PE operand registers
+``f + 6 + r``  checksum PE input, with ``vsum``, ``vabs`` and the flag of the
+               slice's operand set
+``f + 20 + r`` ``Cx`` and ``Ax`` stored in the slice's entry
+============== ===============================================================
+
+The P buffer row and the operand set are read long before they can change:
+a buffer is refilled from ``f + 16`` at the earliest (row ``r`` at
+``f + 16 + r``), and the checksum words of the next tile in the same set
+land at least 27 cycles after ``f``, behind its V words.
+
+The checksum PE multiplies each P16 value by ``vsum`` and ``vabs`` of its
+key with 32 ``rzf_fp32_mul`` (R32), feeds the rounded products to eight
+``rzf_dot4`` (``PROD_W = 24``, ``EXP_W = 8``, ``EXP_BIAS = 150``), and adds
+the four terms of each to ``alpha (*) C`` and ``alpha (*) A`` on an unrolled
+chain of four ``rzf_acc_add``, in the order of the output PE. A first slice
+multiplies alpha by ``+0``, as the model does, so a NaN alpha gives a NaN
+``Cx``. Two entries of 16 rows hold ``Cx``, ``Ax`` and the flag, because the
+next slice's pass can finish before this slice's check starts.
+
+Every O word written also goes into 32 row sums (``So`` and ``Sa`` of 16
+rows). A row sum adds the four elements of a word pairwise and then
+together (``b``), adds ``b`` of words ``4k`` and ``4k + 1`` and of words
+``4k + 2`` and ``4k + 3``, adds those two into the chunk's ``sum16``, and adds
+the chunks in order. This is the ``sum16`` tree of Numerics, and the first
+chunk's sum is taken as it is rather than added to zero, which would turn
+``-0`` into ``+0``. The adders run at their two-cycle latency from the write
+(``b`` after 4 cycles, the chunk after 8), so the slice's sums are complete
+10 cycles after its last O write (``w``).
+
+From ``w + 11`` the check takes one row per cycle. In cycle ``w + 11 + r`` it
+writes ``C = So`` and ``A = Sa`` of row ``r`` to copy ``wrbank`` (the port
+shows the write one cycle later), and computes
+``|So (-) Cx|`` and ``(Ax (*) 2^-17) (+) 2^-116`` in six cycles. A row fails
+when the tolerance is finite, the tile is not flagged and the difference is
+not at most the tolerance (a NaN difference fails). ``oa_done`` and
+``oa_done_fail`` follow the last row's result at ``w + 33``, which is 32
+cycles later than without the safety layer.
+
+The CA row-state ports rely on the timing of the row-state file: a read is
+always granted (``ca_rd_gnt`` equals ``ca_rd_en``) and returns ``{A, C}``
+(``A`` in bits 63 to 32) exactly ``RZF_RS_RD_LAT`` (2) cycles after the
+request, and a write is performed at the end of the cycle in which
+``ca_wr_en`` is high. The array reads copy ``rdbank`` and writes copy
+``wrbank``, which are never the same copy in a slice, and a slice's reads
+come after the previous slice of its sub-block has committed, so they never
+meet a write to the same row. The Scratchpad unit page names the word
+``{C, A}`` with ``C`` in bits 63 to 32, while the Scratchpad ports table of
+the Architecture chapter names it ``{A, C}``. We follow the Architecture
+chapter. The scratchpad stores the word as it is, so only the array depends
+on the order.
+
+``inj_chk_out`` makes the next row that enters the check fail, whatever its
+flag and tolerance. A request while a slice's rows are being checked fails
+that slice's next row. A request that arrives while no row is being checked
+stays armed until the next row, across a flush, and is cleared only by
+``rst_n`` and ``eng_clear``.
+
+Flush
+-----
+
+``flt_flush`` clears, in one cycle, the P buffer states and pointers, the
+word issue, the pair and group pipelines, the O write register, the V load
+state (a pending tile command is dropped and both operand sets count as
+unloaded), the tile numbering, the slice spacing counters, the checksum
+pass, the row sums and the row check. Data that returns from the scratchpad
+after the flush is ignored, because every read is tracked by a valid
+pipeline that the flush clears. ``p_ready`` and ``vtile_ready`` are low in
+the flush cycle, so nothing offered in that cycle is taken and lost. The
+job's constants come from ``job_desc`` and are not held in the array. The
+next tile command after a flush is tile 0 of the restarted numbering. The
+flush works the same without the safety layer.
 
 Corner cases
 ------------
@@ -148,6 +265,10 @@ Corner cases
   is asserted.
 * ``eng_clear`` returns every control register, the V set states included,
   to its reset state. It must only come while the array is idle.
+* A tile with its flag set skips the comparison of every row, and so does a
+  row whose tolerance is infinite or NaN. Both count as passing. An infinity
+  or NaN in V reaches ``C`` and ``A`` through ``So`` and ``Sa`` and keeps the
+  tolerance of the sub-block's rows non-finite until its next first slice.
 * The V columns beyond ``d`` that a word pair carries at ``d`` of 48, 80 and
   112 are loaded and never used.
 
@@ -156,14 +277,44 @@ Verification
 
 The ``pe_out`` test runs column pairs through ``rzf_out_pe`` with the base
 from ``rzf_fp32_mul``, alternating as in the array, against vectors from the
-reference model, random and directed. The ``out_array`` test runs the whole
-array at ``d`` of 32, 48, 64 and 128 with behavioural V and O ports (fixed
-``RZF_SPAD_RD_LAT``, random missing grants) and checks every O write and
-every ``oa_done`` against O states the model computes slice by slice. Tile
-commands go out as early as the sequencer may send them. Each ``d`` runs a
-reset in mid-slice, a clean run of four back-to-back tiles that measures
-the slice period at every tile change (0 extra cycles at every ``d``), and a
-stress run with missing grants and gaps in the P stream. The bound checker
-``rzf_out_array_chk`` checks the handshakes, the P row order, the O read
-and write streams of every slice, ``oa_done`` order and timing, the pair
-spacing and group use, and the quiet ports in reset.
+reference model, random and directed, after checking that the PE's chain
+start flags stay clear in reset. The ``pe_out_checksum`` test streams rows
+through ``rzf_out_checksum_pe`` with random gaps and compares ``Cx`` and
+``Ax`` bit for bit with the model's FP32 operations and dot4 in the order of
+Numerics, Output checksum, over 3,000 random rows and directed rows (all P
+zero, NaN and infinite sums, infinities of both signs, a NaN alpha on a first
+slice, ``-0`` state, overflow, flushed products, exact cancellation,
+truncation in dot4).
+
+The ``out_array`` test runs the whole array at ``d`` of 32, 48, 64 and 128
+with behavioural V, O and CA ports (fixed ``RZF_SPAD_RD_LAT`` and
+``RZF_RS_RD_LAT``, random missing V and O grants). Every tile has its own V
+data, ``vsum``, ``vabs`` and flag, and a slot serves the tile of the last
+tile command taken for it. Like the sequencer's scoreboard, the testbench
+sends the P rows of a slice only after the previous slice of its sub-block
+has reported ``oa_done``. The test checks every O write, every CA write
+(copy, row and ``{A, C}``) and every ``oa_done`` with its tag and
+``oa_done_fail`` against values the model computes slice by slice. Each
+``d`` runs a reset in mid-slice, a clean run of four back-to-back tiles that
+measures the slice period at every tile change (0 extra cycles at every
+``d``), a stress run with missing grants, gaps in the P stream, tiles with a
+NaN and an infinity in V, a tile flagged as a flagged K would flag it, and
+one ``inj_chk_out`` while a slice's rows are checked (exactly that slice must
+fail), then a flush in mid-slice followed by normal slices that must be bit
+exact. The generator prints how many rows are compared and how many skipped
+(about 1,400 and 600 per ``d``). ``out_array_nosafety`` runs the same
+scenario with ``RZF_HAS_SAFETY = 0`` and requires no CA traffic and no
+failure report.
+
+The bound checker ``rzf_out_array_chk`` checks the handshakes, the P row
+order, the O read and write streams of every slice, the CA read and write
+streams (16 rows in order, the right copies, reads without gaps), ``oa_done``
+order and timing, the pair spacing and group use, the quiet ports in reset
+and in the flush cycle, and, as ``a_same_alpha``, that the alpha the
+checksum column takes for a row equals the alpha the O base multipliers took
+for that row of the same P buffer. The history behind it is a register per
+buffer and row, written by the O multipliers and invalidated when the P
+buffer row is written again, so the property is a single implication over
+registered state. ``a_sums_steady`` checks that a tile's checksum words
+never land in an operand set whose ``vsum`` and ``vabs`` a checksum row has
+still to read. Both run in simulation only so far.

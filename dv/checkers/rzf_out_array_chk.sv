@@ -3,6 +3,8 @@ module rzf_out_array_chk (
     input logic clk,
     input logic rst_n,
     input logic eng_clear,
+    input logic flt_flush,
+    input logic safety,
     input logic [7:0] d,
     input logic vtile_valid,
     input logic vtile_ready,
@@ -23,8 +25,29 @@ module rzf_out_array_chk (
     input logic o_wr_en,
     input logic [1:0] o_wr_bank,
     input logic [7:0] o_wr_addr,
+    input logic ca_rd_en,
+    input logic ca_rd_gnt,
+    input logic [1:0] ca_rd_copy,
+    input logic [6:0] ca_rd_row,
+    input logic ca_wr_en,
+    input logic [1:0] ca_wr_copy,
+    input logic [6:0] ca_wr_row,
     input logic oa_done,
     input logic [3:0] oa_done_tag,
+    input logic oa_done_fail,
+    input logic fill_valid,
+    input logic [1:0] fill_buf,
+    input logic mul_valid,
+    input logic [1:0] mul_pbuf,
+    input logic [511:0] mul_alpha,
+    input logic ck_load,
+    input logic [1:0] ck_buf,
+    input logic [3:0] ck_row,
+    input logic [31:0] ck_alpha,
+    input logic vland_valid,
+    input logic vland_sum,
+    input logic vland_set,
+    input logic [1:0] ck_set_busy,
     input logic vt_pending,
     input logic vt_loading,
     input logic grant_second,
@@ -43,21 +66,80 @@ module rzf_out_array_chk (
   logic [5:0] words;
   assign words = d[7:2];
 
-  // Handshakes: payload held while valid waits
+  // Handshakes: payload held while valid waits, until a flush drops it
   a_vtile_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vtile_valid && !vtile_ready |=> vtile_valid && $stable(
+      vtile_valid && !vtile_ready && !flt_flush |=> flt_flush || vtile_valid && $stable(
       {vtile_slot, vtile_opset}
   ));
 
   a_p_held :
-  assert property (@(posedge clk) disable iff (!rst_n) p_valid && !p_ready |=> p_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p_valid && !p_ready && !flt_flush |=> flt_flush || p_valid && $stable(
       {p_row, p_data, p_alpha, p_cmd}
   ));
 
   // Nothing moves in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !p_ready && !vtile_ready && !o_rd_en && !o_wr_en && !v_rd_en && !oa_done);
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !p_ready && !vtile_ready && !o_rd_en && !o_wr_en && !v_rd_en && !ca_rd_en && !ca_wr_en &&
+      !oa_done);
+
+  // Nothing is taken in the cycle of a flush
+  a_flush_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush |-> !p_ready && !vtile_ready);
+
+  // Without the safety layer there is no row-state traffic and no failure
+  a_no_safety_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !safety |-> !ca_rd_en && !ca_wr_en && !oa_done_fail);
+
+  a_done_fail_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) oa_done_fail |-> oa_done);
+
+  // Row-state reads are always granted
+  a_ca_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_rd_en |-> ca_rd_gnt);
+
+  // O and its checksum rescale identically: the alpha that the checksum
+  // column takes for a row is the one the O base multipliers took for that
+  // row of the same buffer. The history of a row is dropped when the P buffer
+  // row is written again.
+  logic [31:0] o_alpha_hist[3][ROWS];
+  logic [ROWS-1:0] o_alpha_seen[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 3; b++) o_alpha_seen[b] <= '0;
+    end else begin
+      if (fill_valid) o_alpha_seen[fill_buf][p_row] <= 1'b0;
+      if (mul_valid) begin
+        for (int r = 0; r < ROWS; r++) o_alpha_hist[mul_pbuf][r] <= mul_alpha[32*r+:32];
+        o_alpha_seen[mul_pbuf] <= '1;
+      end
+    end
+  end
+
+  a_same_alpha :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ck_load |-> o_alpha_seen[ck_buf][ck_row] && ck_alpha == o_alpha_hist[ck_buf][ck_row]);
+
+  function automatic logic alpha_kept(logic [1:0] buffer, logic [511:0] alpha);
+    for (int r = 0; r < ROWS; r++) if (alpha[32*r+:32] != o_alpha_hist[buffer][r]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A tile's checksum words never land in an operand set whose vsum and
+  // vabs a checksum row still has to read
+  a_sums_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vland_valid && vland_sum |-> !ck_set_busy[vland_set]);
+
+  a_o_alpha_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_valid && o_alpha_seen[mul_pbuf] == '1 |-> alpha_kept(
+      mul_pbuf, mul_alpha
+  ));
 
   // One tile load at a time
   a_vtile_busy :
@@ -66,10 +148,12 @@ module rzf_out_array_chk (
   a_vload_pending :
   assert property (@(posedge clk) disable iff (!rst_n) vt_loading |-> vt_pending);
 
-  // V reads stay in the V words of the slot, inside d
+  // V reads stay in the V words of the slot, inside d, or read the tile's
+  // vsum, vabs and flag words with the safety layer
   a_v_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      v_rd_en |-> v_rd_pair[7:6] == 2'b01 && {1'b0, v_rd_pair[1:0], 5'b00000} < d);
+      v_rd_en |-> (v_rd_pair[7:6] == 2'b01 && {1'b0, v_rd_pair[1:0], 5'b00000} < d) ||
+      (safety && v_rd_pair >= 8'd208 && v_rd_pair <= 8'd210));
 
   // Pairs: at most every second cycle, and a group is free when it gets one
   a_pair_spacing :
@@ -84,9 +168,13 @@ module rzf_out_array_chk (
   logic [80:0] rd_order[$];
   logic [80:0] wr_order[$];
   logic [80:0] done_order[$];
+  logic [80:0] ca_rd_order[$];
+  logic [80:0] ca_wr_order[$];
   int p_next;
   int rd_next;
   int wr_next;
+  int ca_rd_next;
+  int ca_wr_next;
   logic [80:0] p_slice_cmd;
 
   always @(posedge clk or negedge rst_n) begin
@@ -94,16 +182,24 @@ module rzf_out_array_chk (
       rd_order.delete();
       wr_order.delete();
       done_order.delete();
-      p_next  <= 0;
+      ca_rd_order.delete();
+      ca_wr_order.delete();
+      p_next <= 0;
       rd_next <= 0;
       wr_next <= 0;
-    end else if (eng_clear) begin
+      ca_rd_next <= 0;
+      ca_wr_next <= 0;
+    end else if (eng_clear || flt_flush) begin
       rd_order.delete();
       wr_order.delete();
       done_order.delete();
-      p_next  <= 0;
+      ca_rd_order.delete();
+      ca_wr_order.delete();
+      p_next <= 0;
       rd_next <= 0;
       wr_next <= 0;
+      ca_rd_next <= 0;
+      ca_wr_next <= 0;
     end else begin
       if (p_valid && p_ready) begin
         a_p_row :
@@ -117,6 +213,10 @@ module rzf_out_array_chk (
           if (!p_slice_cmd[FIRST_BIT]) rd_order.push_back(p_slice_cmd);
           wr_order.push_back(p_slice_cmd);
           done_order.push_back(p_slice_cmd);
+          if (safety) begin
+            if (!p_slice_cmd[FIRST_BIT]) ca_rd_order.push_back(p_slice_cmd);
+            ca_wr_order.push_back(p_slice_cmd);
+          end
           p_next <= 0;
         end else begin
           p_next <= p_next + 1;
@@ -159,10 +259,50 @@ module rzf_out_array_chk (
         end
       end
 
+      // Row-state reads and writes: 16 rows in order, one a cycle
+      if (ca_rd_en) begin
+        a_ca_rd_expected :
+        assert (ca_rd_order.size() > 0)
+        else $error("row-state read with no continuing slice buffered");
+        if (ca_rd_order.size() > 0) begin
+          a_ca_rd_place :
+          assert (ca_rd_copy == ca_rd_order[0][RDBANK_LSB+:2] &&
+                  ca_rd_row == {ca_rd_order[0][SUB_LSB+:3], 4'(ca_rd_next)})
+          else $error("row-state read of copy %0d row %h out of order", ca_rd_copy, ca_rd_row);
+          if (ca_rd_next == ROWS - 1) begin
+            void'(ca_rd_order.pop_front());
+            ca_rd_next <= 0;
+          end else begin
+            ca_rd_next <= ca_rd_next + 1;
+          end
+        end
+      end
+      a_ca_rd_burst :
+      assert (ca_rd_next == 0 || ca_rd_en)
+      else $error("row-state reads of a slice with a gap");
+
+      if (ca_wr_en) begin
+        a_ca_wr_expected :
+        assert (ca_wr_order.size() > 0)
+        else $error("row-state write with no slice buffered");
+        if (ca_wr_order.size() > 0) begin
+          a_ca_wr_place :
+          assert (ca_wr_copy == ca_wr_order[0][WRBANK_LSB+:2] &&
+                  ca_wr_row == {ca_wr_order[0][SUB_LSB+:3], 4'(ca_wr_next)})
+          else $error("row-state write of copy %0d row %h out of order", ca_wr_copy, ca_wr_row);
+          if (ca_wr_next == ROWS - 1) begin
+            void'(ca_wr_order.pop_front());
+            ca_wr_next <= 0;
+          end else begin
+            ca_wr_next <= ca_wr_next + 1;
+          end
+        end
+      end
+
       if (oa_done) begin
         a_done_expected :
-        assert (done_order.size() > wr_order.size())
-        else $error("oa_done before the slice's last O write");
+        assert (done_order.size() > wr_order.size() && done_order.size() > ca_wr_order.size())
+        else $error("oa_done before the slice's last O or row-state write");
         if (done_order.size() > 0) begin
           a_done_tag :
           assert (oa_done_tag == done_order[0][TAG_LSB+:4])
@@ -184,6 +324,8 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .eng_clear   (eng_clear),
+    .flt_flush   (flt_flush),
+    .safety      (SAFETY),
     .d           (u_ctrl.oa_d),
     .vtile_valid (vtile_valid),
     .vtile_ready (vtile_ready),
@@ -204,8 +346,29 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .o_wr_en     (o_wr_en),
     .o_wr_bank   (o_wr_bank),
     .o_wr_addr   (o_wr_addr),
+    .ca_rd_en    (ca_rd_en),
+    .ca_rd_gnt   (ca_rd_gnt),
+    .ca_rd_copy  (ca_rd_copy),
+    .ca_rd_row   (ca_rd_row),
+    .ca_wr_en    (ca_wr_en),
+    .ca_wr_copy  (ca_wr_copy),
+    .ca_wr_row   (ca_wr_row),
     .oa_done     (oa_done),
     .oa_done_tag (oa_done_tag),
+    .oa_done_fail(oa_done_fail),
+    .fill_valid  (oa_fill_valid),
+    .fill_buf    (oa_fill_buf),
+    .mul_valid   (u_ctrl.oa_gr_valid[3]),
+    .mul_pbuf    (oa_mul_pbuf),
+    .mul_alpha   (oa_alpha),
+    .ck_load     (oa_ck_load),
+    .ck_buf      (oa_ck_p_buf),
+    .ck_row      (oa_ck_p_row),
+    .ck_alpha    (oa_ck_alpha),
+    .vland_valid (oa_vland_valid),
+    .vland_sum   (oa_vland_sum),
+    .vland_set   (oa_vland_set),
+    .ck_set_busy (oa_ck_set_busy),
     .vt_pending  (u_ctrl.oa_vt_pending),
     .vt_loading  (u_ctrl.oa_vt_loading),
     .grant_second(u_ctrl.oa_grant_second),

@@ -3,11 +3,17 @@
 // group runs two O words at a time, alternating them cycle by cycle, so the
 // array takes in and puts out one O word (16 rows by 4 columns) per cycle.
 // Every column's chain starts from alpha (*) O_old, formed by FP32 multipliers
-// as the word arrives from the O bank.
-module rzf_out_array (
+// as the word arrives from the O bank. With the safety layer a checksum
+// column forms Cx and Ax of every row and a row check compares them with the
+// sums of the O rows written, and oa_done waits for the check.
+module rzf_out_array #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
+    flt_flush,
+    inj_chk_out,
     job_start,
     job_desc,
     vtile_valid,
@@ -34,8 +40,18 @@ module rzf_out_array (
     o_wr_bank,
     o_wr_addr,
     o_wr_data,
+    ca_rd_en,
+    ca_rd_copy,
+    ca_rd_row,
+    ca_rd_gnt,
+    ca_rd_data,
+    ca_wr_en,
+    ca_wr_copy,
+    ca_wr_row,
+    ca_wr_data,
     oa_done,
     oa_done_tag,
+    oa_done_fail,
     oa_busy
 );
   `include "rzf_params.vh"
@@ -55,10 +71,14 @@ module rzf_out_array (
   localparam P_DRV_W = 4 * RZF_P16_W;
   localparam V_DRV_W = 4 * RZF_BF16_W;
   localparam ACC_W = RZF_FP32_W;
+  localparam CA_W = 2 * RZF_FP32_W;
+  localparam SAFETY = RZF_HAS_SAFETY != 0;
 
   input wire clk;
   input wire rst_n;
   input wire eng_clear;
+  input wire flt_flush;
+  input wire inj_chk_out;
   input wire job_start;
   input wire [RZF_DESC_W-1:0] job_desc;
   input wire vtile_valid;
@@ -85,8 +105,21 @@ module rzf_out_array (
   output reg [RZF_O_BANK_W-1:0] o_wr_bank;
   output reg [RZF_O_ADDR_W-1:0] o_wr_addr;
   output reg [RZF_O_WORD_W-1:0] o_wr_data;
+  output wire ca_rd_en;
+  output wire [RZF_O_BANK_W-1:0] ca_rd_copy;
+  output wire [RZF_BROW_W-1:0] ca_rd_row;
+  // Row-state reads are always granted; the grant is checked, not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ca_rd_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CA_W-1:0] ca_rd_data;
+  output wire ca_wr_en;
+  output wire [RZF_O_BANK_W-1:0] ca_wr_copy;
+  output wire [RZF_BROW_W-1:0] ca_wr_row;
+  output wire [CA_W-1:0] ca_wr_data;
   output wire oa_done;
   output wire [RZF_TAG_W-1:0] oa_done_tag;
+  output wire oa_done_fail;
   output wire oa_busy;
 
   wire oa_fill_valid;
@@ -111,11 +144,26 @@ module rzf_out_array (
   wire [GROUP_W-1:0] oa_wr_group;
   wire [RZF_O_BANK_W-1:0] oa_wr_bank;
   wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
+  wire oa_vland_sum;
+  wire [WORD_W-1:0] oa_last_word;
+  wire oa_ck_start;
+  wire [BUF_W-1:0] oa_ck_buf;
+  wire oa_ck_set;
+  wire [RZF_SUB_W-1:0] oa_ck_sub;
+  wire [RZF_O_BANK_W-1:0] oa_ck_rdbank;
+  wire oa_ck_first;
+  wire oa_wr_done;
+  wire [RZF_TAG_W-1:0] oa_wr_done_tag;
+  wire [RZF_SUB_W-1:0] oa_wr_done_sub;
+  wire [RZF_O_BANK_W-1:0] oa_wr_done_bank;
 
-  rzf_out_ctrl u_ctrl (
+  rzf_out_ctrl #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
       .eng_clear         (eng_clear),
+      .flt_flush         (flt_flush),
       .job_start         (job_start),
       .job_desc          (job_desc),
       .vtile_valid       (vtile_valid),
@@ -140,6 +188,7 @@ module rzf_out_array (
       .oa_vland_set      (oa_vland_set),
       .oa_vland_key      (oa_vland_key),
       .oa_vland_pair     (oa_vland_pair),
+      .oa_vland_sum      (oa_vland_sum),
       .oa_vbus_valid     (oa_vbus_valid),
       .oa_vbus_set       (oa_vbus_set),
       .oa_vbus_word      (oa_vbus_word),
@@ -156,14 +205,32 @@ module rzf_out_array (
       .oa_wr_group       (oa_wr_group),
       .oa_wr_bank        (oa_wr_bank),
       .oa_wr_addr        (oa_wr_addr),
-      .oa_done           (oa_done),
-      .oa_done_tag       (oa_done_tag),
+      .oa_last_word      (oa_last_word),
+      .oa_ck_start       (oa_ck_start),
+      .oa_ck_buf         (oa_ck_buf),
+      .oa_ck_set         (oa_ck_set),
+      .oa_ck_sub         (oa_ck_sub),
+      .oa_ck_rdbank      (oa_ck_rdbank),
+      .oa_ck_first       (oa_ck_first),
+      .oa_done           (oa_wr_done),
+      .oa_done_tag       (oa_wr_done_tag),
+      .oa_done_sub       (oa_wr_done_sub),
+      .oa_done_bank      (oa_wr_done_bank),
       .oa_busy           (oa_busy)
   );
 
   // Row drivers and alphas
   wire [ROWS*RZF_FP32_W-1:0] oa_alpha;
   wire [ROWS*GROUPS*P_DRV_W-1:0] oa_drv_p;
+  wire [BUF_W-1:0] oa_ck_p_buf;
+  wire [RZF_ROW_W-1:0] oa_ck_p_row;
+  // Checksum operand load and sets in use, observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire oa_ck_load;
+  wire [1:0] oa_ck_set_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RZF_TILE_KEYS*RZF_P16_W-1:0] oa_ck_p;
+  wire [RZF_FP32_W-1:0] oa_ck_alpha;
 
   rzf_out_pbuf u_pbuf (
       .clk          (clk),
@@ -177,19 +244,30 @@ module rzf_out_array (
       .oa_grp_active(oa_grp_active),
       .oa_grp_step  (oa_grp_step),
       .oa_grp_pbuf  (oa_grp_pbuf),
-      .oa_drv_p     (oa_drv_p)
+      .oa_drv_p     (oa_drv_p),
+      .oa_ck_buf    (oa_ck_p_buf),
+      .oa_ck_row    (oa_ck_p_row),
+      .oa_ck_p      (oa_ck_p),
+      .oa_ck_alpha  (oa_ck_alpha)
   );
 
   // Column drivers
   wire [COLS*V_DRV_W-1:0] oa_drv_v;
+  wire oa_ck_vset;
+  wire [RZF_KV_RD_W-1:0] oa_ck_vsum;
+  wire [RZF_KV_RD_W-1:0] oa_ck_vabs;
+  wire oa_ck_flag;
 
-  rzf_out_vregs u_vregs (
+  rzf_out_vregs #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_vregs (
       .clk           (clk),
       .v_rd_data     (v_rd_data),
       .oa_vland_valid(oa_vland_valid),
       .oa_vland_set  (oa_vland_set),
       .oa_vland_key  (oa_vland_key),
       .oa_vland_pair (oa_vland_pair),
+      .oa_vland_sum  (oa_vland_sum),
       .oa_vbus_valid (oa_vbus_valid),
       .oa_vbus_set   (oa_vbus_set),
       .oa_vbus_word  (oa_vbus_word),
@@ -197,7 +275,11 @@ module rzf_out_array (
       .oa_vbus_second(oa_vbus_second),
       .oa_grp_active (oa_grp_active),
       .oa_grp_step   (oa_grp_step),
-      .oa_drv_v      (oa_drv_v)
+      .oa_drv_v      (oa_drv_v),
+      .oa_ck_set     (oa_ck_vset),
+      .oa_ck_vsum    (oa_ck_vsum),
+      .oa_ck_vabs    (oa_ck_vabs),
+      .oa_ck_flag    (oa_ck_flag)
   );
 
   // Chain bases
@@ -222,7 +304,7 @@ module rzf_out_array (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           oa_drv_first[group] <= 1'b0;
-        end else if (eng_clear) begin
+        end else if (eng_clear || flt_flush) begin
           oa_drv_first[group] <= 1'b0;
         end else begin
           oa_drv_first[group] <= oa_grp_active[group] &
@@ -244,6 +326,7 @@ module rzf_out_array (
         localparam LANE = col % LANES;
         rzf_out_pe u_pe (
             .clk     (clk),
+            .rst_n   (rst_n),
             .in_p    (oa_drv_p[P_DRV_W*(GROUPS*row+GROUP)+:P_DRV_W]),
             .in_v    (oa_drv_v[V_DRV_W*col+:V_DRV_W]),
             .in_first(oa_drv_first[GROUP]),
@@ -277,7 +360,7 @@ module rzf_out_array (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       o_wr_en <= 1'b0;
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       o_wr_en <= 1'b0;
     end else begin
       o_wr_en <= oa_wr_valid;
@@ -289,5 +372,114 @@ module rzf_out_array (
     o_wr_addr <= oa_wr_addr;
     o_wr_data <= oa_wr_word;
   end
+
+  // Checksum column and row check
+  generate
+    if (SAFETY) begin : g_safety
+      wire oa_cx_valid;
+      wire [RZF_ROW_W-1:0] oa_cx_row;
+      wire oa_cx_entry;
+      wire oa_cx_flag;
+      wire [CA_W-1:0] oa_cx_value;
+
+      rzf_out_cksum u_cksum (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .eng_clear     (eng_clear),
+          .flt_flush     (flt_flush),
+          .oa_ck_start   (oa_ck_start),
+          .oa_ck_buf     (oa_ck_buf),
+          .oa_ck_set     (oa_ck_set),
+          .oa_ck_sub     (oa_ck_sub),
+          .oa_ck_rdbank  (oa_ck_rdbank),
+          .oa_ck_first   (oa_ck_first),
+          .ca_rd_en      (ca_rd_en),
+          .ca_rd_copy    (ca_rd_copy),
+          .ca_rd_row     (ca_rd_row),
+          .ca_rd_data    (ca_rd_data),
+          .oa_ck_p_buf   (oa_ck_p_buf),
+          .oa_ck_p_row   (oa_ck_p_row),
+          .oa_ck_load    (oa_ck_load),
+          .oa_ck_set_busy(oa_ck_set_busy),
+          .oa_ck_p       (oa_ck_p),
+          .oa_ck_alpha   (oa_ck_alpha),
+          .oa_ck_vset    (oa_ck_vset),
+          .oa_ck_vsum    (oa_ck_vsum),
+          .oa_ck_vabs    (oa_ck_vabs),
+          .oa_ck_flag    (oa_ck_flag),
+          .oa_cx_valid   (oa_cx_valid),
+          .oa_cx_row     (oa_cx_row),
+          .oa_cx_entry   (oa_cx_entry),
+          .oa_cx_flag    (oa_cx_flag),
+          .oa_cx_value   (oa_cx_value)
+      );
+
+      rzf_out_check u_check (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .eng_clear      (eng_clear),
+          .flt_flush      (flt_flush),
+          .inj_chk_out    (inj_chk_out),
+          .o_wr_en        (o_wr_en),
+          .o_wr_word      (o_wr_addr[WORD_W-1:0]),
+          .o_wr_data      (o_wr_data),
+          .oa_last_word   (oa_last_word),
+          .oa_wr_done     (oa_wr_done),
+          .oa_wr_done_tag (oa_wr_done_tag),
+          .oa_wr_done_sub (oa_wr_done_sub),
+          .oa_wr_done_bank(oa_wr_done_bank),
+          .oa_cx_valid    (oa_cx_valid),
+          .oa_cx_row      (oa_cx_row),
+          .oa_cx_entry    (oa_cx_entry),
+          .oa_cx_flag     (oa_cx_flag),
+          .oa_cx_value    (oa_cx_value),
+          .ca_wr_en       (ca_wr_en),
+          .ca_wr_copy     (ca_wr_copy),
+          .ca_wr_row      (ca_wr_row),
+          .ca_wr_data     (ca_wr_data),
+          .oa_done        (oa_done),
+          .oa_done_tag    (oa_done_tag),
+          .oa_done_fail   (oa_done_fail)
+      );
+    end else begin : g_no_safety
+      // No checksum hardware, so its inputs end here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire oa_unused = ^{
+        inj_chk_out,
+        ca_rd_data,
+        oa_last_word,
+        oa_ck_start,
+        oa_ck_buf,
+        oa_ck_set,
+        oa_ck_sub,
+        oa_ck_rdbank,
+        oa_ck_first,
+        oa_wr_done_sub,
+        oa_wr_done_bank,
+        oa_ck_p,
+        oa_ck_alpha,
+        oa_ck_vsum,
+        oa_ck_vabs,
+        oa_ck_flag
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign ca_rd_en = 1'b0;
+      assign ca_rd_copy = {RZF_O_BANK_W{1'b0}};
+      assign ca_rd_row = {RZF_BROW_W{1'b0}};
+      assign ca_wr_en = 1'b0;
+      assign ca_wr_copy = {RZF_O_BANK_W{1'b0}};
+      assign ca_wr_row = {RZF_BROW_W{1'b0}};
+      assign ca_wr_data = {CA_W{1'b0}};
+      assign oa_ck_p_buf = {BUF_W{1'b0}};
+      assign oa_ck_p_row = {RZF_ROW_W{1'b0}};
+      assign oa_ck_load = 1'b0;
+      assign oa_ck_set_busy = 2'b00;
+      assign oa_ck_vset = 1'b0;
+      assign oa_done = oa_wr_done;
+      assign oa_done_tag = oa_wr_done_tag;
+      assign oa_done_fail = 1'b0;
+    end
+  endgenerate
 
 endmodule

@@ -3,11 +3,16 @@
 // one a cycle, reading O unless the slice is a sub-block's first. Two
 // consecutive words form a pair that the next of four PE groups runs over
 // eight cycles, and every later step of a pair is timed from the grant of
-// its second word.
-module rzf_out_ctrl (
+// its second word. With the safety layer the first words of two slices, and
+// their last words, are granted at least 16 cycles apart, so that the
+// row-serial checksum column and row check keep up with the slices.
+module rzf_out_ctrl #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
+    flt_flush,
     job_start,
     job_desc,
     vtile_valid,
@@ -32,6 +37,7 @@ module rzf_out_ctrl (
     oa_vland_set,
     oa_vland_key,
     oa_vland_pair,
+    oa_vland_sum,
     oa_vbus_valid,
     oa_vbus_set,
     oa_vbus_word,
@@ -48,8 +54,17 @@ module rzf_out_ctrl (
     oa_wr_group,
     oa_wr_bank,
     oa_wr_addr,
+    oa_last_word,
+    oa_ck_start,
+    oa_ck_buf,
+    oa_ck_set,
+    oa_ck_sub,
+    oa_ck_rdbank,
+    oa_ck_first,
     oa_done,
     oa_done_tag,
+    oa_done_sub,
+    oa_done_bank,
     oa_busy
 );
   `include "rzf_params.vh"
@@ -82,6 +97,16 @@ module rzf_out_ctrl (
   localparam DONE_AT = 15;
   localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
   localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
+  localparam SAFETY = RZF_HAS_SAFETY != 0;
+  // Checksum words of the slot, loaded after the V words
+  localparam SUM_LOADS = 3;
+  localparam SUM_INDEX_W = 2;
+  localparam [RZF_SLOT_PAIR_W-1:0] SUM_PAIR = RZF_SLOT_VSUM_WORD[RZF_SLOT_PAIR_W:1];
+  localparam [VLOAD_W-1:0] EXTRA_LOADS = SAFETY ? SUM_LOADS : 0;
+  // The checksum column and the row check take one row a cycle, so slices
+  // are spaced by the 16 rows of a sub-block
+  localparam SPACE_W = 4;
+  localparam [SPACE_W-1:0] SPACE_START = {SPACE_W{1'b1}};
   localparam PB_STATE_W = 2;
   localparam [PB_STATE_W-1:0] PB_FREE = 2'd0;
   localparam [PB_STATE_W-1:0] PB_FILL = 2'd1;
@@ -91,6 +116,7 @@ module rzf_out_ctrl (
   input wire clk;
   input wire rst_n;
   input wire eng_clear;
+  input wire flt_flush;
   input wire job_start;
   // Only the head dimension is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,6 +144,7 @@ module rzf_out_ctrl (
   output wire oa_vland_set;
   output wire [KEY_W-1:0] oa_vland_key;
   output wire [VPAIR_W-1:0] oa_vland_pair;
+  output wire oa_vland_sum;
   output wire oa_vbus_valid;
   output wire oa_vbus_set;
   output wire [WORD_W-1:0] oa_vbus_word;
@@ -134,12 +161,21 @@ module rzf_out_ctrl (
   output wire [GROUP_W-1:0] oa_wr_group;
   output wire [RZF_O_BANK_W-1:0] oa_wr_bank;
   output wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
+  output wire [WORD_W-1:0] oa_last_word;
+  output wire oa_ck_start;
+  output wire [BUF_W-1:0] oa_ck_buf;
+  output wire oa_ck_set;
+  output wire [RZF_SUB_W-1:0] oa_ck_sub;
+  output wire [RZF_O_BANK_W-1:0] oa_ck_rdbank;
+  output wire oa_ck_first;
   output reg oa_done;
   output reg [RZF_TAG_W-1:0] oa_done_tag;
+  output reg [RZF_SUB_W-1:0] oa_done_sub;
+  output reg [RZF_O_BANK_W-1:0] oa_done_bank;
   output wire oa_busy;
 
   wire [RZF_D_W-1:0] oa_d = job_desc[D_LSB+:RZF_D_W];
-  wire [WORD_W-1:0] oa_last_word = oa_d[WORD_SHIFT+:WORD_W] - 1'b1;  // d = 128 wraps to 32 - 1
+  assign oa_last_word = oa_d[WORD_SHIFT+:WORD_W] - 1'b1;  // d = 128 wraps to 32 - 1
   wire [  VPAIR_W:0] oa_vpairs = oa_d[RZF_D_W-1:VPAIR_SHIFT] + {{VPAIR_W{1'b0}}, |oa_d[VPAIR_SHIFT-1:0]};
   wire [VPAIR_W-1:0] oa_last_vpair = oa_vpairs[VPAIR_W-1:0] - 1'b1;
 
@@ -183,7 +219,7 @@ module rzf_out_ctrl (
       !oa_st_any ? {TILE_W{1'b0}} : oa_st_tile + {{(TILE_W - 1) {1'b0}}, oa_p_opset != oa_st_opset};
   wire oa_fill_open = (oa_pb_state[oa_fill_ptr] == PB_FREE) | (oa_pb_state[oa_fill_ptr] == PB_FILL);
 
-  assign p_ready = oa_fill_open & oa_alive;
+  assign p_ready = oa_fill_open & oa_alive & ~flt_flush;
   assign oa_fill_valid = oa_p_fire;
   assign oa_fill_buf = oa_fill_ptr;
 
@@ -207,6 +243,8 @@ module rzf_out_ctrl (
   reg [RZF_SLOT_W-1:0] oa_vt_slot;
   reg [KEY_W-1:0] oa_vt_key;
   reg [VPAIR_W-1:0] oa_vt_pair;
+  reg oa_vt_sum;
+  reg [SUM_INDEX_W-1:0] oa_vt_sum_index;
   reg oa_vt_issued;
   reg [VLOAD_W-1:0] oa_vt_left;
 
@@ -229,21 +267,29 @@ module rzf_out_ctrl (
   wire oa_vt_clear = ~oa_set_valid[oa_vt_set] | (oa_vt_stream_past & ~oa_vt_old_held);
 
   wire oa_vr_fire = v_rd_en & v_rd_gnt;
-  wire oa_vr_last = (oa_vt_key == {KEY_W{1'b1}}) & (oa_vt_pair == oa_last_vpair);
+  wire oa_vr_last_word = ~oa_vt_sum & (oa_vt_key == {KEY_W{1'b1}}) & (oa_vt_pair == oa_last_vpair);
+  wire oa_vr_last_sum = oa_vt_sum & (oa_vt_sum_index == SUM_LOADS - 1);
+  wire oa_vr_last = SAFETY ? oa_vr_last_sum : oa_vr_last_word;
 
-  assign vtile_ready = ~oa_vt_pending & oa_alive;
+  assign vtile_ready = ~oa_vt_pending & oa_alive & ~flt_flush;
   assign v_rd_en = oa_vt_loading & ~oa_vt_issued;
   assign v_rd_slot = oa_vt_slot;
-  assign v_rd_pair = {V_PAIR_BASE, oa_vt_key, oa_vt_pair};
+  wire [RZF_SLOT_PAIR_W-1:0] oa_sum_pair =
+      SUM_PAIR + {{(RZF_SLOT_PAIR_W - SUM_INDEX_W) {1'b0}}, oa_vt_sum_index};
+  assign v_rd_pair = oa_vt_sum ? oa_sum_pair : {V_PAIR_BASE, oa_vt_key, oa_vt_pair};
+
+  // The pair field of a checksum word carries its index
+  wire [VPAIR_W-1:0] oa_vr_pair = oa_vt_sum ? oa_vt_sum_index : oa_vt_pair;
 
   reg [LAT-1:0] oa_vland_pipe_valid;
+  reg [LAT-1:0] oa_vland_pipe_sum;
   reg [KEY_W*LAT-1:0] oa_vland_pipe_key;
   reg [VPAIR_W*LAT-1:0] oa_vland_pipe_pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oa_vland_pipe_valid <= {LAT{1'b0}};
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       oa_vland_pipe_valid <= {LAT{1'b0}};
     end else begin
       oa_vland_pipe_valid <= {oa_vland_pipe_valid[LAT-2:0], oa_vr_fire};
@@ -251,12 +297,14 @@ module rzf_out_ctrl (
   end
 
   always @(posedge clk) begin
+    oa_vland_pipe_sum  <= {oa_vland_pipe_sum[LAT-2:0], oa_vt_sum};
     oa_vland_pipe_key  <= {oa_vland_pipe_key[KEY_W*(LAT-1)-1:0], oa_vt_key};
-    oa_vland_pipe_pair <= {oa_vland_pipe_pair[VPAIR_W*(LAT-1)-1:0], oa_vt_pair};
+    oa_vland_pipe_pair <= {oa_vland_pipe_pair[VPAIR_W*(LAT-1)-1:0], oa_vr_pair};
   end
 
   assign oa_vland_valid = oa_vland_pipe_valid[LAT-1];
   assign oa_vland_set   = oa_vt_set;
+  assign oa_vland_sum   = oa_vland_pipe_sum[LAT-1];
   assign oa_vland_key   = oa_vland_pipe_key[KEY_W*LAT-1-:KEY_W];
   assign oa_vland_pair  = oa_vland_pipe_pair[VPAIR_W*LAT-1-:VPAIR_W];
 
@@ -268,16 +316,20 @@ module rzf_out_ctrl (
       oa_vt_issued <= 1'b0;
       oa_vt_key <= {KEY_W{1'b0}};
       oa_vt_pair <= {VPAIR_W{1'b0}};
+      oa_vt_sum <= 1'b0;
+      oa_vt_sum_index <= {SUM_INDEX_W{1'b0}};
       oa_vt_left <= {VLOAD_W{1'b0}};
       oa_set_ready <= {SETS{1'b0}};
       oa_set_valid <= {SETS{1'b0}};
-    end else if (eng_clear || job_start) begin
+    end else if (eng_clear || flt_flush || job_start) begin
       oa_vt_count <= {TILE_W{1'b0}};
       oa_vt_pending <= 1'b0;
       oa_vt_loading <= 1'b0;
       oa_vt_issued <= 1'b0;
       oa_vt_key <= {KEY_W{1'b0}};
       oa_vt_pair <= {VPAIR_W{1'b0}};
+      oa_vt_sum <= 1'b0;
+      oa_vt_sum_index <= {SUM_INDEX_W{1'b0}};
       oa_vt_left <= {VLOAD_W{1'b0}};
       oa_set_ready <= {SETS{1'b0}};
       oa_set_valid <= {SETS{1'b0}};
@@ -292,14 +344,21 @@ module rzf_out_ctrl (
         oa_vt_issued <= 1'b0;
         oa_vt_key <= {KEY_W{1'b0}};
         oa_vt_pair <= {VPAIR_W{1'b0}};
-        oa_vt_left <= {oa_vpairs, {KEY_W{1'b0}}};
+        oa_vt_sum <= 1'b0;
+        oa_vt_sum_index <= {SUM_INDEX_W{1'b0}};
+        oa_vt_left <= {oa_vpairs, {KEY_W{1'b0}}} + EXTRA_LOADS;
         oa_set_ready[oa_vt_set] <= 1'b0;
       end
 
       if (oa_vr_fire) begin
         oa_vt_issued <= oa_vr_last;
-        oa_vt_pair <= (oa_vt_pair == oa_last_vpair) ? {VPAIR_W{1'b0}} : oa_vt_pair + 1'b1;
-        oa_vt_key <= oa_vt_key + {{(KEY_W - 1) {1'b0}}, oa_vt_pair == oa_last_vpair};
+        if (oa_vt_sum) begin
+          oa_vt_sum_index <= oa_vt_sum_index + 1'b1;
+        end else begin
+          oa_vt_pair <= (oa_vt_pair == oa_last_vpair) ? {VPAIR_W{1'b0}} : oa_vt_pair + 1'b1;
+          oa_vt_key  <= oa_vt_key + {{(KEY_W - 1) {1'b0}}, oa_vt_pair == oa_last_vpair};
+          oa_vt_sum  <= SAFETY & oa_vr_last_word;
+        end
       end
 
       if (oa_vland_valid) begin
@@ -333,12 +392,49 @@ module rzf_out_ctrl (
   wire [RZF_CMD_W-1:0] oa_run_cmd = oa_pb_cmd[oa_run_ptr];
   wire oa_run_set = oa_run_cmd[RZF_CMD_OPSET_BIT];
   wire oa_run_first = oa_run_cmd[RZF_CMD_FIRST_BIT];
+  // Slice spacing for the checksum column and the row check
+  reg [SPACE_W-1:0] oa_first_wait;
+  reg [SPACE_W-1:0] oa_last_wait;
+  wire oa_first_free = (oa_word != {WORD_W{1'b0}}) | (oa_first_wait == {SPACE_W{1'b0}});
+  wire oa_last_free = (oa_word != oa_last_word) | (oa_last_wait == {SPACE_W{1'b0}});
+  wire oa_space_ok = ~SAFETY | (oa_first_free & oa_last_free);
+
   wire oa_run_ok = (oa_pb_state[oa_run_ptr] == PB_FULL) & oa_set_ready[oa_run_set] &
-      (oa_set_tile[oa_run_set] == oa_pb_tile[oa_run_ptr]);
+      (oa_set_tile[oa_run_set] == oa_pb_tile[oa_run_ptr]) & oa_space_ok;
   // A first slice reads no state, so each of its words is granted at once
   wire oa_grant = oa_run_ok & (oa_run_first | o_rd_gnt);
   wire oa_grant_second = oa_grant & oa_word[0];
   wire oa_grant_last = oa_grant & (oa_word == oa_last_word);
+  wire oa_grant_first = oa_grant & (oa_word == {WORD_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oa_first_wait <= {SPACE_W{1'b0}};
+      oa_last_wait  <= {SPACE_W{1'b0}};
+    end else if (eng_clear || flt_flush || !SAFETY) begin
+      oa_first_wait <= {SPACE_W{1'b0}};
+      oa_last_wait  <= {SPACE_W{1'b0}};
+    end else begin
+      if (oa_grant_first) begin
+        oa_first_wait <= SPACE_START;
+      end else if (oa_first_wait != {SPACE_W{1'b0}}) begin
+        oa_first_wait <= oa_first_wait - 1'b1;
+      end
+      if (oa_grant_last) begin
+        oa_last_wait <= SPACE_START;
+      end else if (oa_last_wait != {SPACE_W{1'b0}}) begin
+        oa_last_wait <= oa_last_wait - 1'b1;
+      end
+    end
+  end
+
+  // Checksum pass of the slice, from the grant of its first word
+  assign oa_ck_start  = oa_grant_first;
+  assign oa_ck_buf    = oa_run_ptr;
+  assign oa_ck_set    = oa_run_set;
+  assign oa_ck_sub    = oa_run_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W];
+  assign oa_ck_rdbank = oa_run_cmd[RZF_CMD_RDBANK_LSB+:RZF_O_BANK_W];
+  assign oa_ck_first  = oa_run_first;
 
   assign o_rd_en   = oa_run_ok & ~oa_run_first;
   assign o_rd_bank = oa_run_cmd[RZF_CMD_RDBANK_LSB+:RZF_O_BANK_W];
@@ -358,7 +454,7 @@ module rzf_out_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oa_gr_valid <= {BASE_AT{1'b0}};
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       oa_gr_valid <= {BASE_AT{1'b0}};
     end else begin
       oa_gr_valid <= {oa_gr_valid[BASE_AT-1:1], oa_grant};
@@ -401,7 +497,7 @@ module rzf_out_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oa_pe_valid <= {DONE_AT{1'b0}};
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       oa_pe_valid <= {DONE_AT{1'b0}};
     end else begin
       oa_pe_valid <= {oa_pe_valid[DONE_AT-1:1], oa_grant_second};
@@ -443,12 +539,18 @@ module rzf_out_ctrl (
     if (!rst_n) begin
       oa_done <= 1'b0;
       oa_done_tag <= {RZF_TAG_W{1'b0}};
-    end else if (eng_clear) begin
+      oa_done_sub <= {RZF_SUB_W{1'b0}};
+      oa_done_bank <= {RZF_O_BANK_W{1'b0}};
+    end else if (eng_clear || flt_flush) begin
       oa_done <= 1'b0;
       oa_done_tag <= {RZF_TAG_W{1'b0}};
+      oa_done_sub <= {RZF_SUB_W{1'b0}};
+      oa_done_bank <= {RZF_O_BANK_W{1'b0}};
     end else begin
       oa_done <= oa_pe_valid[DONE_AT] & oa_pe_last[DONE_AT];
       oa_done_tag <= oa_pe_fields[DONE_AT][RZF_TAG_W-1:0];
+      oa_done_sub <= oa_pe_fields[DONE_AT][FIELDS_W-1-:RZF_SUB_W];
+      oa_done_bank <= oa_pe_fields[DONE_AT][RZF_TAG_W+:RZF_O_BANK_W];
     end
   end
 
@@ -463,7 +565,7 @@ module rzf_out_ctrl (
         if (!rst_n) begin
           oa_grp_active[group] <= 1'b0;
           oa_grp_step_r[group] <= {STEP_W{1'b0}};
-        end else if (eng_clear) begin
+        end else if (eng_clear || flt_flush) begin
           oa_grp_active[group] <= 1'b0;
           oa_grp_step_r[group] <= {STEP_W{1'b0}};
         end else if (oa_grant_second && oa_pair_group == group) begin
@@ -502,7 +604,7 @@ module rzf_out_ctrl (
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         oa_pb_state[buffer] <= PB_FREE;
       end
-    end else if (eng_clear) begin
+    end else if (eng_clear || flt_flush) begin
       oa_fill_ptr <= {BUF_W{1'b0}};
       oa_run_ptr <= {BUF_W{1'b0}};
       oa_word <= {WORD_W{1'b0}};

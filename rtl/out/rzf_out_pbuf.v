@@ -1,7 +1,8 @@
 // P buffers of the output array, three slices of 16 rows of 16 P16 values with
 // each row's alpha. The row drivers give each PE group four P values of every
 // row per cycle, the four keys of the pair step it is on, and the multipliers
-// read the alphas of the slice whose O word has just arrived.
+// read the alphas of the slice whose O word has just arrived. The checksum
+// column reads one whole row with its alpha a cycle.
 module rzf_out_pbuf (
     clk,
     p_row,
@@ -14,7 +15,11 @@ module rzf_out_pbuf (
     oa_grp_active,
     oa_grp_step,
     oa_grp_pbuf,
-    oa_drv_p
+    oa_drv_p,
+    oa_ck_buf,
+    oa_ck_row,
+    oa_ck_p,
+    oa_ck_alpha
 );
   `include "rzf_params.vh"
 
@@ -42,6 +47,10 @@ module rzf_out_pbuf (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [GROUPS*BUF_W-1:0] oa_grp_pbuf;
   output wire [ROWS*GROUPS*DRV_W-1:0] oa_drv_p;
+  input wire [BUF_W-1:0] oa_ck_buf;
+  input wire [RZF_ROW_W-1:0] oa_ck_row;
+  output wire [ROW_P_W-1:0] oa_ck_p;
+  output wire [RZF_FP32_W-1:0] oa_ck_alpha;
 
   reg [ROW_P_W-1:0] oa_pb_data[0:BUFS-1][0:ROWS-1];
   reg [RZF_FP32_W-1:0] oa_pb_alpha[0:BUFS-1][0:ROWS-1];
@@ -53,6 +62,9 @@ module rzf_out_pbuf (
       oa_pb_alpha[oa_fill_buf][p_row] <= p_alpha;
     end
   end
+
+  assign oa_ck_p = oa_pb_data[oa_ck_buf][oa_ck_row];
+  assign oa_ck_alpha = oa_pb_alpha[oa_ck_buf][oa_ck_row];
 
   genvar row;
   genvar group;

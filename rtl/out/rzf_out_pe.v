@@ -6,6 +6,7 @@
 // after the slot's operands, as the slot reaches the adder.
 module rzf_out_pe (
     input wire clk,
+    input wire rst_n,
     input wire [95:0] in_p,
     input wire [63:0] in_v,
     input wire in_first,
@@ -55,12 +56,14 @@ module rzf_out_pe (
   );
 
   // Chain start flag alongside dot4
-  // This flop chain has no reset. After a reset the array holds in_first low,
-  // which flushes it before any result is used.
   reg [DOT_STAGES-1:0] pe_first_pipe;
 
-  always @(posedge clk) begin
-    pe_first_pipe <= {pe_first_pipe[DOT_STAGES-2:0], in_first};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_first_pipe <= {DOT_STAGES{1'b0}};
+    end else begin
+      pe_first_pipe <= {pe_first_pipe[DOT_STAGES-2:0], in_first};
+    end
   end
 
   // Accumulation loop

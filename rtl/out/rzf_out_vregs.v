@@ -2,14 +2,18 @@
 // written one word pair at a time by the tile load. A granted O word copies its
 // four V columns of all 16 keys into its group's pair registers, which keep
 // them while the group runs the pair, and the column drivers take four keys of
-// one column per PE and cycle from there.
-module rzf_out_vregs (
+// one column per PE and cycle from there. With the safety layer each set also
+// holds the tile's vsum, vabs and non-finite flag for the checksum column.
+module rzf_out_vregs #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     v_rd_data,
     oa_vland_valid,
     oa_vland_set,
     oa_vland_key,
     oa_vland_pair,
+    oa_vland_sum,
     oa_vbus_valid,
     oa_vbus_set,
     oa_vbus_word,
@@ -17,7 +21,11 @@ module rzf_out_vregs (
     oa_vbus_second,
     oa_grp_active,
     oa_grp_step,
-    oa_drv_v
+    oa_drv_v,
+    oa_ck_set,
+    oa_ck_vsum,
+    oa_ck_vabs,
+    oa_ck_flag
 );
   `include "rzf_params.vh"
 
@@ -36,6 +44,9 @@ module rzf_out_vregs (
   localparam COLS_W = LANES * RZF_BF16_W;  // four columns of one key
   localparam BUS_W = KEYS * COLS_W;
   localparam DRV_W = DRV_KEYS * RZF_BF16_W;
+  localparam [PAIR_W-1:0] SUM_INDEX_VSUM = 2'd0;
+  localparam [PAIR_W-1:0] SUM_INDEX_VABS = 2'd1;
+  localparam [PAIR_W-1:0] SUM_INDEX_FLAG = 2'd2;
 
   input wire clk;
   input wire [RZF_KV_RD_W-1:0] v_rd_data;
@@ -43,6 +54,7 @@ module rzf_out_vregs (
   input wire oa_vland_set;
   input wire [KEY_W-1:0] oa_vland_key;
   input wire [PAIR_W-1:0] oa_vland_pair;
+  input wire oa_vland_sum;
   input wire oa_vbus_valid;
   input wire oa_vbus_set;
   input wire [WORD_W-1:0] oa_vbus_word;
@@ -51,6 +63,10 @@ module rzf_out_vregs (
   input wire [GROUPS-1:0] oa_grp_active;
   input wire [GROUPS*STEP_W-1:0] oa_grp_step;
   output wire [GROUPS*LANES*DRV_W-1:0] oa_drv_v;
+  input wire oa_ck_set;
+  output wire [RZF_KV_RD_W-1:0] oa_ck_vsum;
+  output wire [RZF_KV_RD_W-1:0] oa_ck_vabs;
+  output wire oa_ck_flag;
 
   reg [ROW_W-1:0] oa_vreg[0:SETS-1][0:KEYS-1];
   reg [BUS_W-1:0] oa_vpair[0:GROUPS-1][0:1];
@@ -63,11 +79,42 @@ module rzf_out_vregs (
   generate
     for (key = 0; key < KEYS; key = key + 1) begin : g_key
       always @(posedge clk) begin
-        if (oa_vland_valid && oa_vland_key == key) begin
+        if (oa_vland_valid && !oa_vland_sum && oa_vland_key == key) begin
           oa_vreg[oa_vland_set][key][RZF_KV_RD_W*oa_vland_pair+:RZF_KV_RD_W] <= v_rd_data;
         end
       end
       assign oa_vbus[COLS_W*key+:COLS_W] = oa_vreg[oa_vbus_set][key][COLS_W*oa_vbus_word+:COLS_W];
+    end
+  endgenerate
+
+  // Tile checksums and flag; the flag is bit 0 of the slot's flag word
+  generate
+    if (RZF_HAS_SAFETY != 0) begin : g_sums
+      reg [RZF_KV_RD_W-1:0] oa_vsum[0:SETS-1];
+      reg [RZF_KV_RD_W-1:0] oa_vabs[0:SETS-1];
+      reg oa_vflag[0:SETS-1];
+
+      always @(posedge clk) begin
+        if (oa_vland_valid && oa_vland_sum) begin
+          case (oa_vland_pair)
+            SUM_INDEX_VSUM: oa_vsum[oa_vland_set] <= v_rd_data;
+            SUM_INDEX_VABS: oa_vabs[oa_vland_set] <= v_rd_data;
+            SUM_INDEX_FLAG: oa_vflag[oa_vland_set] <= v_rd_data[0];
+            default: ;
+          endcase
+        end
+      end
+
+      assign oa_ck_vsum = oa_vsum[oa_ck_set];
+      assign oa_ck_vabs = oa_vabs[oa_ck_set];
+      assign oa_ck_flag = oa_vflag[oa_ck_set];
+    end else begin : g_no_sums
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire oa_unused = oa_ck_set;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign oa_ck_vsum = {RZF_KV_RD_W{1'b0}};
+      assign oa_ck_vabs = {RZF_KV_RD_W{1'b0}};
+      assign oa_ck_flag = 1'b0;
     end
   endgenerate
 

@@ -1,18 +1,26 @@
 #!/usr/bin/env python3
-"""Scenario and expected O writes for the output array testbench.
+"""Scenario and expected O writes, row-state writes and checks for the output
+array testbench.
 
     gen_out_array.py OUT_DIR [--seed S]
 
 For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
-    v.hex       four K/V slots of 16 keys, one key's V row of 128 BF16 a line
+    v.hex       16 lines a tile: one key's V row of 128 BF16 a line
+    sums.txt    one tile a line: vsum (16 FP32) vabs (16 FP32) flag
     o.hex       three O banks of 256 words (2048 bits a line), the state
                 before the first slice
-    slices.txt  one slice a line: phase tile slot opset cmd
+    ca.hex      three row-state copies of 128 rows, {A, C} a line, the state
+                before the first slice
+    slices.txt  one slice a line: phase tile slot opset cmd fail
     p.txt       16 lines a slice: row P (16 P16, 96 digits) alpha (FP32)
     writes.txt  d/4 lines a slice: bank addr data, the expected O writes
-Slices run in order; each reads its O words from the bank state left by
-the slices before it. V columns at and beyond d hold NaN. Expected values
-come from the reference model.
+    ca_writes.txt  16 lines a slice: copy row {A, C}, the expected
+                row-state writes
+Slices run in order; each reads its O words and its C and A from the state
+left by the slices before it. V columns at and beyond d hold NaN. A tile's
+flag is set when its V holds a NaN or an infinity, and on some finite tiles
+as a flagged K would set it. Expected values and the check outcome (fail,
+which is 0 in every fault-free slice) come from the reference model.
 """
 
 import argparse
@@ -36,6 +44,12 @@ SUBS = 8
 BANKS = 3
 BANK_WORDS = 256
 BF16_NAN = 0x7FC0
+BF16_POS_INF = 0x7F80
+PHASE_RESET = 0
+PHASE_CLEAN = 1
+PHASE_STRESS = 2
+PHASE_FLUSH = 3
+PHASE_AFTER_FLUSH = 4
 
 
 def cmd_fields():
@@ -76,32 +90,68 @@ def scenario(rng):
     """(phase, tile, sub) for every slice; every sub-block at most once a tile."""
     slices = []
     tile = 0
-    plans = [(0, [4, 5, 8]), (1, [8, 8, 8, 8]), (2, [int(n) for n in rng.integers(4, 9, 5)])]
+    plans = [
+        (PHASE_RESET, [4, 5, 8]),
+        (PHASE_CLEAN, [8, 8, 8, 8]),
+        (PHASE_STRESS, [int(n) for n in rng.integers(4, 9, 6)]),
+        (PHASE_FLUSH, [4, 5, 8]),
+        (PHASE_AFTER_FLUSH, [int(n) for n in rng.integers(4, 9, 4)]),
+    ]
     for phase, counts in plans:
         for count in counts:
-            subs = list(range(SUBS)) if phase < 2 else [int(s) for s in rng.permutation(SUBS)]
+            ordered = phase in (PHASE_RESET, PHASE_CLEAN, PHASE_FLUSH)
+            subs = list(range(SUBS)) if ordered else [int(s) for s in rng.permutation(SUBS)]
             for sub in subs[:count]:
                 slices.append((phase, tile, sub))
             tile += 1
     return slices
 
 
+def tile_flags(slices, tiles):
+    """Per tile: 'nan' or 'inf' for a non-finite V element, 'k' for a flagged K, or None."""
+    kinds = [None] * tiles
+    stress = sorted({tile for phase, tile, _ in slices if phase == PHASE_STRESS})
+    after = sorted({tile for phase, tile, _ in slices if phase == PHASE_AFTER_FLUSH})
+    kinds[stress[1]] = "nan"
+    kinds[stress[3]] = "k"
+    kinds[stress[4]] = "inf"
+    kinds[after[2]] = "nan"
+    return kinds
+
+
 def write_case(out_dir, rng, d, fields):
     words = d // 4
-    v = bf16_block(rng, (SLOTS, KEYS, D_MAX), d)
+    plan = scenario(rng)
+    tiles = plan[-1][1] + 1
+    kinds = tile_flags(plan, tiles)
+    v = bf16_block(rng, (tiles, KEYS, D_MAX), d)
+    sum_lines = []
+    v_sums = []
+    for tile in range(tiles):
+        if kinds[tile] in ("nan", "inf"):
+            key, column = int(rng.integers(0, KEYS)), int(rng.integers(0, d))
+            v[tile, key, column] = BF16_NAN if kinds[tile] == "nan" else BF16_POS_INF | (int(rng.integers(0, 2)) << 15)
+        _, _, vsum, vabs = fa.tile_checksums(np.zeros((KEYS, d), dtype=np.uint16), v[tile, :, :d])
+        flag = bool(fa.bf16_non_finite(v[tile, :, :d]).any()) or kinds[tile] == "k"
+        v_sums.append((vsum, vabs, flag))
+        sum_lines.append(f"{pack(vsum, 32)} {pack(vabs, 32)} {int(flag)}\n")
     o = np.zeros((BANKS, BANK_WORDS, ROWS, 4), dtype=np.uint32)
     o[:] = f32_block(rng, o.shape)
+    ca = f32_block(rng, (BANKS, SUBS * ROWS, 2))  # C, A
     out_dir.mkdir(parents=True, exist_ok=True)
-    (out_dir / "v.hex").write_text("".join(pack(key, 16) + "\n" for slot in v for key in slot))
+    (out_dir / "v.hex").write_text("".join(pack(key, 16) + "\n" for tile in v for key in tile))
+    (out_dir / "sums.txt").write_text("".join(sum_lines))
     (out_dir / "o.hex").write_text("".join(pack(word, 32) + "\n" for bank in o for word in bank))
+    (out_dir / "ca.hex").write_text("".join(f"{row[1]:08x}{row[0]:08x}\n" for copy in ca for row in copy))
 
-    slice_lines, p_lines, write_lines = [], [], []
+    slice_lines, p_lines, write_lines, ca_lines = [], [], [], []
+    compared = 0
     # Each sub-block keeps its committed bank; a slice reads it, writes the
     # next one round, and the sub-block moves there
     state_bank = [0] * SUBS
     started = [False] * SUBS
     previous_phase = 0
-    for index, (phase, tile, sub) in enumerate(scenario(rng)):
+    for index, (phase, tile, sub) in enumerate(plan):
         if phase != previous_phase:
             # A reset or a new phase starts every sub-block afresh
             started = [False] * SUBS
@@ -124,23 +174,38 @@ def write_case(out_dir, rng, d, fields):
         cmd |= wrbank << fields["RZF_CMD_WRBANK_LSB"]
         cmd |= (16 * tile) << fields["RZF_CMD_KEYBASE_LSB"]
         cmd |= int(rng.integers(0, 1 << 20)) << fields["RZF_CMD_ROWPOS_LSB"]
-        digits = (fields["RZF_CMD_W"] + 3) // 4
-        slice_lines.append(f"{phase} {tile} {slot} {opset} {cmd:0{digits}x}\n")
-
         p = probabilities(rng, (ROWS, KEYS))
         alpha = alphas(rng, ROWS)
         p_lines += [f"{pack(p16_field(p[row]), 24)} {alpha[row]:08x}\n" for row in range(ROWS)]
 
         # O_old as rows x columns from the words of this sub-block
         o_old = o[rdbank, 32 * sub:32 * sub + words].transpose(1, 0, 2).reshape(ROWS, d)
-        o_new = fa.output_pe(p, v[slot, :, :d], alpha, o_old, np.full(ROWS, first))
+        o_new = fa.output_pe(p, v[tile, :, :d], alpha, o_old, np.full(ROWS, first))
         new_words = o_new.reshape(ROWS, words, 4).transpose(1, 0, 2)
         o[wrbank, 32 * sub:32 * sub + words] = new_words
         write_lines += [f"{wrbank} {32 * sub + w:02x} {pack(new_words[w], 32)}\n" for w in range(words)]
+
+        # Output check of the rows, and the C and A the slice writes
+        rows = slice(ROWS * sub, ROWS * (sub + 1))
+        vsum, vabs, flag = v_sums[tile]
+        passes, finite, c_new, a_new = fa.output_check(
+            p, vsum, vabs, alpha, ca[rdbank, rows, 0], ca[rdbank, rows, 1], np.full(ROWS, first), o_new
+        )
+        fail = bool((~flag & finite & ~passes).any())
+        compared += int((~flag & finite).sum())
+        ca[wrbank, rows, 0] = c_new
+        ca[wrbank, rows, 1] = a_new
+        ca_lines += [f"{wrbank} {ROWS * sub + row:02x} {a_new[row]:08x}{c_new[row]:08x}\n" for row in range(ROWS)]
         state_bank[sub] = wrbank
+
+        digits = (fields["RZF_CMD_W"] + 3) // 4
+        slice_lines.append(f"{phase} {tile} {slot} {opset} {cmd:0{digits}x} {int(fail)}\n")
     (out_dir / "slices.txt").write_text("".join(slice_lines))
     (out_dir / "p.txt").write_text("".join(p_lines))
     (out_dir / "writes.txt").write_text("".join(write_lines))
+    (out_dir / "ca_writes.txt").write_text("".join(ca_lines))
+    failures = sum(int(line.split()[-1]) for line in slice_lines)
+    return failures, ROWS * len(plan) - compared, compared
 
 
 def main(argv):
@@ -151,7 +216,8 @@ def main(argv):
     fields = cmd_fields()
     for d in HEAD_DIMS:
         rng = np.random.default_rng([args.seed, d])
-        write_case(Path(args.out_dir) / f"d{d}", rng, d, fields)
+        failures, skipped, compared = write_case(Path(args.out_dir) / f"d{d}", rng, d, fields)
+        print(f"d {d}: {compared} rows compared, {skipped} skipped, {failures} slices failing in the model")
     return 0
 
 

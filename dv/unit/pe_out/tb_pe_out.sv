@@ -8,6 +8,7 @@ module tb_pe_out;
   logic clk = 0;
   always #1 clk = ~clk;
 
+  logic rst_n;
   logic [95:0] in_p;
   logic [63:0] in_v;
   logic in_first;
@@ -16,6 +17,7 @@ module tb_pe_out;
 
   rzf_out_pe u_pe (
       .clk     (clk),
+      .rst_n   (rst_n),
       .in_p    (in_p),
       .in_v    (in_v),
       .in_first(in_first),
@@ -127,13 +129,20 @@ module tb_pe_out;
     $display("%0d directed and %0d random vectors", directed, vec_first.size() - directed);
     if (directed == 0 || vec_first.size() == directed) $fatal(1, "FAIL a vector file is empty");
 
+    rst_n = 1;
+    #0.2 rst_n = 0;
     in_p = '0;
     in_v = '0;
-    in_first = 0;
+    in_first = 1;
     zero_base = 1;
     mul_alpha = '0;
     mul_old = '0;
+    // The chain start flags stay clear in reset whatever in_first does
     repeat (4) @(negedge clk);
+    if (u_pe.pe_first_pipe !== '0) $fatal(1, "FAIL chain start flags not held clear in reset");
+    in_first = 0;
+    rst_n = 1;
+    @(negedge clk);
 
     // Column pairs in file order; an odd last vector pairs with vector 0
     for (int pair = 0; pair < (vec_first.size() + 1) / 2; pair++) begin
