@@ -42,7 +42,7 @@ The row-state file is built of flops. A read registers the raw codeword in
 cycle 1 and the corrected word in cycle 2 (``RZF_RS_RD_LAT``). Its reports
 join the bank reports, so they also appear in cycle 3. A read in the cycle
 of a write to the same row returns the old word. The file has separate
-arrays for the ``{l, m}`` and ``{C, A}`` words, so the softmax, the
+arrays for the ``{l, m}`` and ``{A, C}`` words, so the softmax, the
 normalizer and the output checksum never wait for it, and its grants simply
 repeat the requests.
 
@@ -141,7 +141,7 @@ Q (0)   [10] buffer, [9:8] bank, [7:0] bank address
 K/V (1) [10:9] slot, [8:0] slot word ``w`` (bank ``w mod 2``, address
         ``w div 2``)
 O (2)   [12:11] O bank, [10:8] ECC bank, [7:0] address
-RS (3)  [9:8] copy, [7:1] row, [0] 0 for ``{l, m}``, 1 for ``{C, A}``
+RS (3)  [9:8] copy, [7:1] row, [0] 0 for ``{l, m}``, 1 for ``{A, C}``
 ======= ===============================================================
 
 For now every uncorrectable error, in any region, raises
@@ -172,9 +172,9 @@ port                dir   width meaning
 ``rs_rd_gnt``,      out   1     row-state read grants, equal to the requests
 ``n_rs_gnt``,
 ``ca_rd_gnt``
-``ca_rd_*``         in,   2, 7, ``{C, A}`` read (``C`` in bits 63:32), latency
+``ca_rd_*``         in,   2, 7, ``{A, C}`` read (``A`` in bits 63:32), latency
                     out   64    ``RZF_RS_RD_LAT``; copy, row, data
-``ca_wr_*``         in    1, 2, ``{C, A}`` write: enable, copy, row, data
+``ca_wr_*``         in    1, 2, ``{A, C}`` write: enable, copy, row, data
                           7, 64
 ``spad_inj_*``      in,   1, 2, arm, region, word address, group, mask and done
                     out   16,   of the injection
@@ -182,8 +182,8 @@ port                dir   width meaning
                           32, 1
 =================== ===== ===== ================================================
 
-The ``{C, A}`` ports are an addition to the Unit interfaces section, which
-names the ``{C, A}`` word but no port for it.
+The scratchpad stores the ``{A, C}`` word as it is given; only the output
+array reads and writes it.
 
 Verification
 ------------
