@@ -2,9 +2,9 @@ Fault manager
 =============
 
 The fault manager (``rzf_fault``) takes every error report of the safety
-layer and decides what happens next. A failed check, a lockstep mismatch, a
-missed deadline or a double-bit error in a Q buffer or K/V slot starts a
-rollback: the sequencer is held, the arrays are flushed, buffers are
+layer and decides what happens next. A failed check, a lockstep mismatch
+outside the normalizer pair, a missed deadline or a double-bit error in a Q
+buffer or K/V slot starts a rollback: the sequencer is held, the arrays are flushed, buffers are
 refetched where needed, and the replay unit re-issues the uncommitted slices.
 Repeated failures on the same tile escalate to a refetch and then to fatal.
 Corrected and recovered faults are reported to the fault collector and the
@@ -89,7 +89,8 @@ report                          class ``FAULT_STATUS``   action
 =============================== ===== ================== =======================================
 ``sa_chk_valid & sa_chk_fail``  2     SCORE_CHECKSUM     rollback
 ``oa_done & oa_done_fail``      3     OUT_CHECKSUM       rollback
-rising edge of ``ls_mismatch``  4     LOCKSTEP           rollback
+``ls_mismatch`` rise, bits 0-3  4     LOCKSTEP           rollback
+``ls_mismatch`` rise, bit 4     4     LOCKSTEP           one recovery counted, no rollback
 ``cmt_timeout``                 5     DEADLINE           rollback
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
@@ -97,11 +98,21 @@ rising edge of ``ls_mismatch``  4     LOCKSTEP           rollback
 ``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED`` only
 =============================== ===== ================== =======================================
 
-Every pair's mismatch is treated as a compute rollback. Today only the
-softmax pair is built. The DMA address generators and the normalizer will
-need their own reload when their pairs land, and that is not done here.
-``ls_mismatch`` is taken on its rising edge, so a comparator output that
-stays high counts once.
+A mismatch of the sequencer, DMA or softmax pair is treated as a compute
+rollback. The normalizer pair recovers by itself (see the Lockstep pairs
+page): it drops the beats it still holds, flushes both copies and drains the
+sub-block again from its first row, and then reports the mismatch. The fault
+manager only records it. It sets ``FAULT_STATUS.LOCKSTEP``, sends a class 4
+event and pulses ``flt_rollback`` and ``flt_recovered_inc`` once, so the job
+gets its RECOVERED flag and one more ``RECOVERIES``. It neither holds the
+sequencer nor counts towards escalation, and it never makes the unit fatal.
+During a job every rising edge counts, and outside a job only the status bit
+is set. When a rollback starts in the same cycle, the normalizer's
+``flt_rollback`` pulse follows one cycle later, so both are counted.
+
+The DMA address generators will need their own reload when their pairs land,
+and that is not done here. ``ls_mismatch`` is taken on its rising edge, so a
+comparator output that stays high counts once.
 
 A double-bit error in ``O`` or the row state is ended by the job queue with
 UNCORRECTABLE. The scratchpad raises ``spad_uncorrectable`` for every double
@@ -135,11 +146,13 @@ For example, two corrected words, all four check and lockstep reports and a
 read DMA refetch in cycle ``t`` give classes 1, 1, 2, 3, 4, 5, 6 in cycles
 ``t + 1`` to ``t + 7`` and one rollback.
 
-Class 2 to 5 events are sent for failures that start or join a rollback.
+Class 2 to 5 events are sent for failures that start or join a rollback,
+and class 4 for every normalizer recovery during a job. A normalizer
+recovery and a rollback lockstep failure in one cycle owe two class 4 events.
 Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``, and
 ``FAULT_REFETCHED`` counts both. ``flt_rollback`` and ``flt_recovered_inc``
-pulse once per rollback in its hold cycle, which the job queue counts in
-``RECOVERIES``. ``flt_corrected`` pulses in the cycle after any corrected
+pulse once per rollback in its hold cycle and once per normalizer recovery,
+which the job queue counts in ``RECOVERIES``. ``flt_corrected`` pulses in the cycle after any corrected
 word, for the job's CORRECTED flag.
 
 Fatal
@@ -200,13 +213,14 @@ mismatch is masked from the error path, so it starts no rollback and no class
 4 event. Each pair that fires sends a class 8 event. After the last pair
 ``flt_selftest_done`` pulses with ``SELFTEST_PASS`` if every built pair fired,
 otherwise ``SELFTEST_FAIL``, and the register file clears START. With
-``LS_BUILT = 5'b01000`` the softmax pair is pulsed four cycles after the
-cycle in which ``jq_busy`` is seen low, and ``flt_selftest_done`` pulses 17
-cycles after it.
+``LS_BUILT = 5'b11000`` the softmax pair is pulsed four cycles after the
+cycle in which ``jq_busy`` is seen low, the normalizer pair twelve cycles
+later, and ``flt_selftest_done`` pulses 28 cycles after that cycle.
 
 The self-test does not stop the job queue from taking a descriptor while it
-runs. A job started in that window sees its softmax mismatch masked for up to
-twelve cycles.
+runs. A job started in that window sees the mismatch of the pair under test
+masked for up to twelve cycles. The normalizer pair also runs its own
+recovery on the self-test mismatch, which while idle drops nothing.
 
 Injection
 ---------
@@ -320,7 +334,7 @@ port                     dir   width meaning
 Every output is a flop or a small decode of flops (``flt_hold``,
 ``ls_selftest``, the counter increments), gated by the build parameter. The
 parameters are ``RZF_HAS_SAFETY`` and ``LS_BUILT`` (5 bits, one per pair,
-``5'b01000`` today).
+``5'b11000`` for the softmax and normalizer pairs).
 
 Checker
 -------
@@ -332,8 +346,9 @@ comes with pending set or with a refetch still owed its done, that only one
 refetch is outstanding, that the hold falls only after ``rp_done`` or
 ``eng_clear``, that the fatal pair is always complementary outside reset and
 follows ``flt_fatal``, that fatal is sticky and keeps hold and pending, that
-no step runs while fatal, and that event classes, self-test pulses and
-injection requests are valid and one-hot.
+no step runs while fatal, that a ``flt_rollback`` outside a hold (a
+normalizer recovery) comes with no error pending, and that event classes,
+self-test pulses and injection requests are valid and one-hot.
 
 Verification
 ------------
@@ -346,9 +361,13 @@ the count restarting at a slot release, a failure during the settle time and
 during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
 a rollback, reset in mid-rollback and in fatal, the event order with every
 source in one cycle and with later arrivals, ECC logging and the refetch
-target of Q and K/V double errors, the self-test passing, failing with a pair
-that never fires and with a mismatch at nine cycles, each injection target
-with its delay, and the watchdog at limits 1, 2 and 0 and without a job.
+target of Q and K/V double errors, the self-test of both built pairs passing,
+failing with a pair that never fires and with a mismatch at nine cycles,
+normalizer mismatches (one count, event and status each, no hold, no
+escalation after five of them, one in the cycle of a rollback start counted a
+cycle later, one during a rollback that leaves its timing alone, none
+counted without a job), each injection target with its delay, and the
+watchdog at limits 1, 2 and 0 and without a job.
 ``fault_mgr_nosafety`` checks that every output rests with
 ``RZF_HAS_SAFETY = 0``, and ``fault_mgr_pairs`` runs the self-test with all
 five pairs built (twelve cycles per pair, one silent pair, and a mismatch of

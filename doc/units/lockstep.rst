@@ -165,19 +165,6 @@ the pair. Taking the writes from compared outputs would delay them by
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles, and the output array would
 have to hold a slice until its last row-state write is compared.
 
-Normalizer pair
-~~~~~~~~~~~~~~~
-
-The normalizer pair is not built. Its beats to the write DMA are
-irreversible, so ``nw`` must be driven from compared outputs. The pair would
-hold the main copy's ``nw`` beats in a queue of ``RZF_LS_DELAY +
-RZF_LS_CMP_LAT`` (4) entries plus the round trip of ``nw_ready`` and release
-a beat to the write DMA only once the comparator has passed the cycle in
-which the beat left the main copy. ``nw_ready`` of both copies then comes
-from the queue's room rather than from the write DMA. On a mismatch the
-queue is dropped and the normalizer reloaded, and the drain restarts from
-its first row.
-
 Verification
 ------------
 
@@ -207,3 +194,170 @@ flushes the pair and runs the job again, bit-exact and without a mismatch.
 ``RZF_LS_CMP_LAT`` cycles before, which also keeps it low while the two
 sides agree. That the shadow drives nothing is structural: its outputs
 reach only the comparator.
+
+Normalizer pair
+---------------
+
+``rzf_norm_pair`` holds two ``rzf_norm``, their delay lines, a comparator, a
+queue for the beats of the main copy and a log of the drains that are not yet
+written in full. The normalizer's beats to the write DMA and its status
+pulses are irreversible, so the pair takes them from compared outputs only.
+A beat leaves the pair once the comparator has passed the cycle in which it
+left the main copy and the cycle after it, which carries the drain's status.
+On a mismatch the pair recovers by itself. It drops what it holds, flushes
+both copies, tells the write DMA to drop the open part of the drain and
+drains every sub-block that is not yet written in full again from its first
+row. Then it reports the mismatch to the fault manager, which only counts it
+(see the fault manager's page). The scratchpad reads come from the main copy
+directly, because a read changes nothing.
+
+With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone with
+``ls_flush`` tied low, ``nw_drop`` and ``ls_mismatch`` are 0, and the test
+inputs are unused.
+
+Ports
+~~~~~
+
+The pair has the ports of ``rzf_norm`` without ``ls_flush``, and five
+more.
+
+==================== ===== ===== ================================================
+port                 dir   width meaning
+==================== ===== ===== ================================================
+``nw_drop``          out   1     pulse to the write DMA, drop the part of the
+                                 drain in progress that is not yet in a closed
+                                 burst
+``ls_mismatch``      out   1     one-cycle pulse in the first cycle of a
+                                 recovery
+``ls_selftest``      in    1     one-cycle pulse, force a mismatch
+``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
+                                 comparator's main-side input (``nrm_masked``
+                                 bit 0)
+``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 0 of the shadow's
+                                 ``n_rd_data`` (row 0, column ``4g``, mantissa
+                                 bit 0 of the returning O word ``g``)
+==================== ===== ===== ================================================
+
+The other ports keep their meaning, with two changes in timing. A beat on
+``nw`` comes six cycles after the main copy produced it, and the status
+pulses (``nrm_nan``, ``nrm_overflow``, ``nrm_masked``) come one cycle after
+the write DMA takes the drain's last beat. ``drn_ready`` is low while the
+pair recovers or presents logged drains again, and while the log is full.
+
+Shadow inputs and compared outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input delay line carries ``n_rd_data`` first, then ``job_desc``,
+``job_start``, ``eng_clear``, the main copy's ``ls_flush``, the main copy's
+``drn_valid`` and drain command, ``n_rs_gnt``, ``n_rs_ml``, ``n_rd_gnt`` and
+the main copy's ``nw_ready``, 3203 bits. The main copy's drain command is the
+one the pair presents to it, from the sequencer or from the log, so the
+shadow sees the same replays two cycles late.
+
+The compared outputs are ``drn_ready``, ``n_rs_en``, ``n_rs_copy``,
+``n_rs_row``, ``n_rd_en``, ``n_rd_bank``, ``n_rd_addr``, ``nw_valid``, the
+571 bits of the ``nw`` payload, ``nrm_nan``, ``nrm_overflow`` and
+``nrm_masked``, 601 bits in ten comparator groups. Each payload is ANDed with
+its valid or enable, and reset is handled as in the softmax pair: the shadow
+leaves reset ``RZF_LS_DELAY`` edges late through ``rzf_reset_sync``, and
+``cmp_enable`` rises through a delay line of the same depth.
+
+Beat queue
+~~~~~~~~~~
+
+The main copy's ``nw_ready`` is a flop of the pair, high while the staging
+register and the eight-entry queue have room for one more beat. A beat taken
+from the main copy in cycle ``t`` moves as follows.
+
+=========== ================================================================
+cycle       step
+=========== ================================================================
+``t``       the beat leaves the main copy
+``t + 1``   staging register; a status pulse of the main copy in this cycle
+            belongs to this beat, the drain's last
+``t + 2``   in the queue
+``t + 5``   ``ls_mismatch`` of the comparator is low, so cycles ``t`` and
+            ``t + 1`` compared equal; the beat may move to the output register
+``t + 6``   offered on ``nw``
+=========== ================================================================
+
+Five beats are in the staging register and the queue at one beat per cycle,
+so ``nw_ready`` of the main copy stays high and the pair keeps one beat per
+cycle. Once in the output register a beat is offered until the write DMA
+takes it, as the handshake requires. Its status, if it is a drain's last
+beat, is pulsed one cycle after it is taken. The wait of five cycles rather
+than ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) is needed because the main copy
+pulses the status one cycle after the drain's last beat, and the last beat
+must not leave before its status has been compared.
+
+Recovery
+~~~~~~~~
+
+The drain log has 16 entries. A drain is written to it when the main copy
+accepts it from the sequencer, and it is retired when the write DMA takes
+its last beat. A mismatch seen by the comparator in cycle ``M`` starts a
+recovery:
+
+1. In cycle ``M`` the pair raises ``ls_flush`` of the main copy, empties the
+   staging register and the queue, and stops presenting drains. The shadow
+   sees the flush two cycles later. ``ls_mismatch`` pulses in cycle ``M``.
+2. The pair waits until the comparator has been low for three cycles after
+   its last high cycle, so that the comparisons of the cycles before the
+   flush are over, and until the output register is empty. A beat that is
+   already in the output register has been compared and is handed over.
+3. In the cycle ``G`` in which both hold, the flush ends. ``nw_drop`` pulses
+   in ``G + 1``, and the pair presents every drain still in the log again, in
+   order, before it takes any new drain from the sequencer.
+
+The oldest drain in the log is the one whose beats were leaving. Its beats
+that were already handed over are dropped by the write DMA, or written a
+second time with the same bytes if they were already closed into a burst.
+The later drains in the log had not handed over any beat. Each drain's last
+beat, and with it its status, is handed over exactly once, so the status
+counts once per drain however often the drain is attempted. The drain's O
+bank and row-state copy stay live throughout, because the sequencer releases
+them only on the drain's ``wr_drain_done``.
+
+For example, take drains A and B in the log, A's first 20 beats handed over
+and B's state reads under way, when a forced flop of the main copy changes a
+drain read address in cycle ``M - 4``. The pair flushes both copies in
+cycle ``M``, hands over the beat waiting in the output register (one of A's
+beats, which was compared), and from cycle ``G`` (``M + 4`` at the earliest,
+later while the difference lasts) presents A again, then B. The write DMA
+drops A's beats that are not yet in a closed burst. A is drained again from
+its first row, state reads included, and B from the start.
+
+A fault that makes every attempt mismatch, such as a flip in a copy's job
+constants, is not ended by the pair. Each attempt pulses ``ls_mismatch`` and
+is counted, and the job is ended only by the job watchdog or by software.
+
+Verification of the normalizer pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``norm_pair`` drives the pair with the sub-blocks of ``norm_drain``, from
+the model's normalizer rows, into a write DMA model that checks every beat
+in drain order and, on ``nw_drop``, goes back to the first beat of the drain
+in progress. Every status pulse must come the cycle after a drain's last
+beat is taken and match the model in drain order. Jobs without a fault, for
+every head dimension in BF16 and FP32 with log-sum-exp on and off, partial
+and empty drains and random stalls, must show no mismatch and no drop and a
+beat in every cycle at full rate. Jobs with back-to-back drains then take one
+fault each: a one-cycle force of the main copy's pass word index in
+mid-drain, a shadow input flip in mid-drain (FP32 output, repeated on the
+next words of pass 0 until one changes an output), a comparator flip at the
+cycle of a drain's last beat and at the cycle of its status, and a one-cycle
+force of the main copy's ``nrm_masked`` in the status cycle. Each must give
+exactly one ``ls_mismatch`` pulse, at least one drop, and every drain
+delivered once and bit-exact with its status counted once. Last, a self-test
+pulse and a comparator flip while idle must each give one report and one
+drop and no beat. ``norm_pair_single`` runs the jobs without faults on the
+pair built with ``RZF_HAS_SAFETY = 0``. The write DMA's side of the drop is
+verified in ``wdma_write``.
+
+``rzf_norm_pair_chk`` is bound to every pair. It requires that a beat on
+``nw`` is never withdrawn and stays stable while it waits, that ``nw_drop``
+never comes with a beat on offer, that status pulses follow a drain's last
+beat by one cycle, and that ``ls_mismatch`` is a one-cycle pulse with
+``drn_ready`` low. Two planted errors, applied to copies of the RTL, made
+``norm_pair`` fail: a release one cycle early (caught by the forced status)
+and a missing ``nw_drop``.

@@ -121,12 +121,36 @@ full.
 Status
 ------
 
-One cycle after a drain's last beat enters the skid buffer, the unit pulses
-``nrm_nan`` if any element of its rows or any of its log-sum-exp values was
-NaN, ``nrm_overflow`` if any output element was infinite, and sets
-``nrm_masked`` to the number of its fully masked rows below ``drn_rows``, an
-empty drain counting every row. BF16 overflow to infinity counts as an
-infinite output.
+The unit pulses ``nrm_nan`` if any element of a drain's rows or any of its
+log-sum-exp values was NaN, ``nrm_overflow`` if any output element was
+infinite, and sets ``nrm_masked`` to the number of its fully masked rows
+below ``drn_rows``, an empty drain counting every row. BF16 overflow to
+infinity counts as an infinite output.
+
+The status is collected as the beats enter the skid buffer and travels with
+the drain's last beat, so it is pulsed one cycle after that beat leaves on
+``nw``. The Unit interfaces section of the Architecture chapter places the
+pulse one cycle after the last beat enters the skid buffer. We pulse it when
+the beat leaves instead, because the lockstep pair must tie every status
+pulse to its drain's last beat, and with one-beat drains two drains can end
+inside the skid buffer before the first of them has left. The job queue only
+counts the pulses, so it sees no difference.
+
+Flush
+-----
+
+``ls_flush`` returns the unit to idle in the next cycle and keeps the job's
+constants, so no ``job_start`` is needed before the next drain. Every slot,
+state read, pass, buffer and the beat in stage e1 are dropped, read data
+still on its way is ignored, and the status of the drain in progress is
+lost. While ``ls_flush`` is high ``drn_ready``, ``n_rs_en``, ``n_rd_en`` and
+``nw_valid`` are low, so an offer on ``nw`` can be withdrawn. The skid
+buffer is emptied rather than cleared. It is read out with its output
+forced ready, and a beat still waiting in stage e1 is pushed into it and
+read out too, because the skid buffer has no clear. Everything stays held
+until the skid buffer is empty, which takes at most three cycles after
+``ls_flush`` falls. The lockstep pair drives ``ls_flush`` to recover from a
+mismatch, and a unit without a pair ties it low.
 
 Special cases
 -------------
@@ -153,6 +177,7 @@ port           width meaning
 ``n_rd_en``    1     drain read request
 ``n_rd_gnt``   1     drain read grant; a missing grant repeats the request
 ``n_rd_data``  2048  the O word of the drain read
+``ls_flush``   1     drop every drain and return to idle (see Flush)
 ============== ===== ========================================================
 
 Verification
@@ -166,5 +191,8 @@ and checks every beat, group and status pulse: every head dimension from 32
 to 128 in BF16 and FP32, with and without log-sum-exp, partial and empty
 drains, NaN, masked and overflowing rows, and random stalls on ``nw`` and
 both read ports. At full rate it requires a beat in every cycle from the
-first beat on. ``rzf_norm_chk`` holds the handshake, beat order, slot and
-buffer properties.
+first beat on. It ties ``ls_flush`` low. The flush is exercised through the
+lockstep pair in ``norm_pair`` (see the Lockstep pairs page).
+``rzf_norm_chk`` holds the handshake, beat order, slot and buffer
+properties. A flush may withdraw an offer and restarts its beat order, and a
+status pulse must follow a drain's last beat on ``nw`` by one cycle.

@@ -122,10 +122,41 @@ beat the packer has already offered to its output register is taken before
 the packer clears, so that the offer is never withdrawn. A completion record
 is not affected.
 
+Drop
+----
+
+``nw_drop`` (one-cycle pulse) discards the part of the drain in progress that
+has not yet been closed into a burst. The normalizer pair sends it when it
+restarts a drain from its first row after a mismatch. Every beat it has
+passed on was compared, so nothing wrong is ever written, but without the
+drop the partial beat and the open burst of the old attempt would be written
+and then written again by the restarted drain.
+
+The drop applies to the beats taken before the pulse. It marks the next beat
+taken (in the same cycle or later) and travels with it through the address
+pipeline, so beats of an earlier drain that are still on their way are
+written as usual. When the marked run reaches the packer, the open bus beat
+is discarded instead of being sent, and the next bus beat sent carries the
+mark on. When that beat reaches the buffer, the write pointer goes back to
+the first beat of the open burst, and the open burst is discarded. This takes
+one cycle. Bursts that were closed before the marked beat arrived stay
+queued and are written, and so are bursts already loaded into ``AW``. Their
+beats are written again, with the same bytes, by the restarted drain.
+
+Because a drain's last beat closes its burst and flushes the packer's open
+beat, the open beat and the open burst always belong to the drain in
+progress. For example, with BF16 rows of ``d = 64`` at a 4 KiB page start, a
+drop after eleven beats of a drain discards all eleven from the open burst,
+and the restarted drain writes every byte once. With rows that cross a page
+end, the burst that closed at the page end is written twice.
+
+A drop while nothing is open changes nothing, and a drop still waiting for
+its next beat is cleared by ``job_abort`` and ``eng_clear``.
+
 Ports beyond the contract
 -------------------------
 
-None. The write DMA uses ``O_BASE``, ``O_ROW_STRIDE``, ``O_HEAD_STRIDE``,
+``nw_drop`` (see Drop). The write DMA uses ``O_BASE``, ``O_ROW_STRIDE``, ``O_HEAD_STRIDE``,
 ``LSE_BASE``, ``LSE_HEAD_STRIDE``, ``d`` and ``OUT_FP32`` from ``job_desc``,
 and ``nw_last`` to find the half beat that ends a BF16 row with
 ``d mod 32 = 16``.
@@ -136,9 +167,10 @@ Corner cases
 * Rows merge only when exactly contiguous. Rows with gaps between them go in
   separate runs, but consecutive bus beats of such rows still join one burst,
   with strobes marking the gaps.
-* A drain restarted from its first row (after a normalizer rollback) is not
-  contiguous with what was sent before, so the open burst is closed and the
-  rows are written again.
+* A drain restarted from its first row after a normalizer mismatch is
+  announced by ``nw_drop``. Without it the restarted rows would not be
+  contiguous with what was sent before, so the open burst would be closed,
+  written, and written again.
 * Rows of two heads that overlap in memory are written in the order they
   arrive.
 
@@ -156,7 +188,15 @@ starts, twelve random layouts, ``SLVERR`` on data and on a record, aborts in
 the middle of a drain (only bytes of the image may be written), a reset in
 the middle of traffic, record ordering (a record's ``AW`` only after every
 data response) and ``wr_drain_done`` (every byte of the drain in memory when
-it pulses). On 512 beats of head-major ``d = 128`` rows with the bus always
-ready and 40 cycles of response latency, the input stalled for 7 cycles and
+it pulses). It also drops drains in mid-drain and sends them again from
+the first beat, with ``AW`` accepted 30 % of the time so that earlier drains
+are still queued: four drains of 2 KiB at page starts, where every byte must
+be written exactly once, four layouts crossing page ends with log-sum-exp
+groups, and four random layouts. Memory must equal the image,
+``wr_drain_done`` must pulse once per drain, and the completion record must
+follow every data response. A copy of the buffer that ignores the drop,
+planted for the purpose, fails the page-start cases with bytes written
+twice. On 512 beats of head-major ``d = 128`` rows with
+the bus always ready and 40 cycles of response latency, the input stalled for 7 cycles and
 the last ``W`` beat came 597 cycles after the first input beat.
 ``rzf_axi_wr_chk`` and ``rzf_wdma_chk`` are bound to every instance.

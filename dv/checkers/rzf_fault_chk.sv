@@ -47,7 +47,11 @@ module rzf_fault_chk #(
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_flush |=> !flt_flush);
   a_steps_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay || flt_rollback |-> flt_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay |-> flt_hold);
+  // A recovery count outside a hold is a normalizer recovery, which leaves
+  // commits running
+  a_recovery_outside_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_rollback && !flt_hold |-> !flt_err_pending);
   a_pending_under_hold :
   assert property (@(posedge clk) disable iff (!rst_n) flt_err_pending |-> flt_hold);
   a_refetch_after_settle :

@@ -1,11 +1,13 @@
 // Bound checker for rzf_norm: handshakes, read requests, beat order within a
-// drain, slot and buffer bookkeeping, status pulses
+// drain, slot and buffer bookkeeping, status pulses. A flush may withdraw an
+// offer and restarts the beat order.
 module rzf_norm_chk #(
     parameter int SLOTS   = 8,
     parameter int BUFFERS = 3
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic drn_valid,
     input logic drn_ready,
     input logic [1:0] drn_bank,
@@ -39,8 +41,7 @@ module rzf_norm_chk #(
     input logic buf_wr_en,
     input logic [1:0] buf_wr_sel,
     input logic buf_rd_en,
-    input logic [1:0] buf_rd_sel,
-    input logic push_eod
+    input logic [1:0] buf_rd_sel
 );
 
   localparam int COPIES = 3;
@@ -63,6 +64,11 @@ module rzf_norm_chk #(
       finished <= 0;
       in_row <= 1'b0;
       beat_next <= '0;
+    end else if (flush) begin
+      accepted <= 0;
+      finished <= 0;
+      in_row <= 1'b0;
+      beat_next <= '0;
     end else begin
       accepted <= accepted + int'(drn_fire);
       finished <= finished + int'(nw_fire && nw_eod);
@@ -76,10 +82,10 @@ module rzf_norm_chk #(
 
   // Drain side
   a_drn_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_valid && !drn_ready |=> drn_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) drn_valid && !drn_ready |=> drn_valid || flush);
 
   a_drn_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_valid && !drn_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) drn_valid && !drn_ready && !flush |=> flush || $stable(
       {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty}
   ));
 
@@ -91,12 +97,12 @@ module rzf_norm_chk #(
 
   // Read requests wait for their grant unchanged
   a_rs_held :
-  assert property (@(posedge clk) disable iff (!rst_n) n_rs_en && !n_rs_gnt |=> n_rs_en && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) n_rs_en && !n_rs_gnt |=> flush || n_rs_en && $stable(
       {n_rs_copy, n_rs_row}
   ));
 
   a_rd_held :
-  assert property (@(posedge clk) disable iff (!rst_n) n_rd_en && !n_rd_gnt |=> n_rd_en && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) n_rd_en && !n_rd_gnt |=> flush || n_rd_en && $stable(
       {n_rd_bank, n_rd_addr}
   ));
 
@@ -105,10 +111,10 @@ module rzf_norm_chk #(
 
   // Write side
   a_nw_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> nw_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> nw_valid || flush);
 
   a_nw_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> flush || $stable(
       {nw_kind, nw_head, nw_row, nw_beat, nw_last, nw_eod, nw_rows, nw_data}
   ));
 
@@ -148,11 +154,11 @@ module rzf_norm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (!buf_wr_en || buf_wr_sel < 2'(BUFFERS)) && (!buf_rd_en || buf_rd_sel < 2'(BUFFERS)));
 
-  // Status pulses only follow the last beat of a drain
+  // Status pulses only follow the last beat of a drain, once it has left
   a_status_after_eod :
   assert property (@(posedge clk) disable iff (!rst_n)
     nrm_nan || nrm_overflow || nrm_masked != 0 |-> $past(
-      push_eod
+      nw_fire && nw_eod
   ));
 
   a_masked_bound :
@@ -166,6 +172,7 @@ bind rzf_norm rzf_norm_chk #(
 ) u_rzf_norm_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .flush       (ls_flush),
     .drn_valid   (drn_valid),
     .drn_ready   (drn_ready),
     .drn_bank    (drn_bank),
@@ -199,6 +206,74 @@ bind rzf_norm rzf_norm_chk #(
     .buf_wr_en   (nrm_wr_en),
     .buf_wr_sel  (nrm_wr_buf),
     .buf_rd_en   (nrm_emit_row_go),
-    .buf_rd_sel  (nrm_emit_buf),
-    .push_eod    (nrm_push & nrm_eod_e1)
+    .buf_rd_sel  (nrm_emit_buf)
+);
+
+// Bound checker for rzf_norm_pair: the beats and status pulses it hands to
+// the write DMA, and its drop and mismatch pulses
+module rzf_norm_pair_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic drn_ready,
+    input logic nw_valid,
+    input logic nw_ready,
+    input logic nw_eod,
+    input logic [570:0] nw_payload,
+    input logic nw_drop,
+    input logic nrm_nan,
+    input logic nrm_overflow,
+    input logic [4:0] nrm_masked,
+    input logic ls_mismatch
+);
+
+  logic nw_fire;
+  assign nw_fire = nw_valid && nw_ready;
+
+  // Compared beats are never withdrawn, not even by a recovery
+  a_pair_nw_held :
+  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> nw_valid);
+
+  a_pair_nw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> $stable(
+      nw_payload
+  ));
+
+  // The drop comes between beats, never with one on offer
+  a_pair_drop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) nw_drop |-> !nw_valid);
+
+  // Status once per drain, the cycle after its last beat is taken
+  a_pair_status_after_eod :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nrm_nan || nrm_overflow || nrm_masked != 0 |-> $past(
+      nw_fire && nw_eod
+  ));
+
+  // One report per recovery, and no drain taken from the sequencer meanwhile
+  a_pair_mismatch_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
+
+  a_pair_no_drain_in_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |-> !drn_ready);
+
+  a_pair_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {drn_ready, nw_valid, nw_drop, ls_mismatch}
+  ));
+
+endmodule
+
+bind rzf_norm_pair rzf_norm_pair_chk u_rzf_norm_pair_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .drn_ready   (drn_ready),
+    .nw_valid    (nw_valid),
+    .nw_ready    (nw_ready),
+    .nw_eod      (nw_eod),
+    .nw_payload  ({nw_kind, nw_head, nw_row, nw_beat, nw_last, nw_eod, nw_rows, nw_data}),
+    .nw_drop     (nw_drop),
+    .nrm_nan     (nrm_nan),
+    .nrm_overflow(nrm_overflow),
+    .nrm_masked  (nrm_masked),
+    .ls_mismatch (ls_mismatch)
 );

@@ -3,11 +3,13 @@
 // slot, sets the two pending flops and starts the rollback (hold, flush,
 // settle, refetches, replay, release on rp_done). Failures since the last
 // slot-releasing commit escalate from a re-run to a refetch of the oldest
-// slot and then to fatal, as does the job watchdog. Corrected and recovered
-// faults leave through the fault-collector queue one per cycle.
+// slot and then to fatal, as does the job watchdog. The normalizer pair
+// recovers from its own mismatches, so those are only reported and counted.
+// Corrected and recovered faults leave through the fault-collector queue one
+// per cycle.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
-    parameter [4:0] LS_BUILT = 5'b01000
+    parameter [4:0] LS_BUILT = 5'b11000
 ) (
     clk,
     rst_n,
@@ -213,6 +215,7 @@ module rzf_fault #(
   reg [UNIT_W-1:0] flt_fatal_unit_q;
   reg [PAIR_W-1:0] flt_ls_prev;
   reg flt_rollback_q;
+  reg flt_norm_owed;
   reg [RZF_FS_W-1:0] flt_status_q;
   reg flt_corrected_q;
   reg flt_uncorrectable_q;
@@ -234,9 +237,11 @@ module rzf_fault #(
 
   // Failure reports of this cycle
   wire [PAIR_W-1:0] ls_rise = ls_mismatch & ~flt_ls_prev & ~st_mask;
+  wire [PAIR_W-1:0] ls_rollback_pairs = ~({{(PAIR_W - 1) {1'b0}}, 1'b1} << RZF_LS_NORM);
   wire fail_score = sa_chk_valid & sa_chk_fail;
   wire fail_out = oa_done & oa_done_fail;
-  wire fail_lockstep = |ls_rise;
+  wire fail_lockstep = |(ls_rise & ls_rollback_pairs);
+  wire norm_mismatch = ls_rise[RZF_LS_NORM];
   wire fail_deadline = cmt_timeout;
   wire dbl_q = spad_err_double & (spad_err_region == RZF_REGION_Q);
   wire dbl_kv = spad_err_double & (spad_err_region == RZF_REGION_KV);
@@ -259,6 +264,12 @@ module rzf_fault #(
   wire wd_fire = wd_fire_q;
   wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | wd_fire);
   wire rollback_start = fail_new & ~go_fatal;
+
+  // A normalizer recovery counts like a rollback, one cycle late when a
+  // rollback starts in the same cycle
+  wire norm_recovered = norm_mismatch & job_active & ~eng_clear;
+  wire norm_due = norm_recovered | flt_norm_owed;
+  wire norm_count = norm_due & ~rollback_start;
 
   // Refetch targets named by double-bit errors
   wire [RZF_Q_BUFS-1:0] q_due_new = dbl_q ? ({{(RZF_Q_BUFS - 1) {1'b0}}, 1'b1} << spad_err_addr[Q_BUF_BIT]) :
@@ -329,9 +340,11 @@ module rzf_fault #(
       flt_refetch_kind_q <= 1'b0;
       flt_refetch_buf_q <= {RZF_SLOT_W{1'b0}};
       flt_rollback_q <= 1'b0;
+      flt_norm_owed <= 1'b0;
     end else begin
       flt_state <= state_nxt;
-      flt_rollback_q <= rollback_start;
+      flt_rollback_q <= rollback_start | norm_count;
+      flt_norm_owed <= norm_due & rollback_start;
       flt_settle <= flt_state[S_SETTLE] ? flt_settle + 1'b1 : {SETTLE_W{1'b0}};
 
       // Pending flops, each set and cleared on its own
@@ -466,7 +479,7 @@ module rzf_fault #(
   assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);
   assign status_nxt[RZF_FS_SCORE_CHECKSUM] = fail_score;
   assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out;
-  assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep;
+  assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep | norm_mismatch;
   assign status_nxt[RZF_FS_DEADLINE] = fail_deadline;
   assign status_nxt[RZF_FS_WATCHDOG] = go_fatal & wd_fire;
   assign status_nxt[RZF_FS_CONFIG_PARITY] = 1'b0;
@@ -504,7 +517,7 @@ module rzf_fault #(
       .arr_corrected    (spad_err_single),
       .arr_score        (recovered & fail_score),
       .arr_out          (recovered & fail_out),
-      .arr_lockstep     (recovered & fail_lockstep),
+      .arr_lockstep     ({1'b0, recovered & fail_lockstep} + {1'b0, norm_recovered}),
       .arr_deadline     (recovered & fail_deadline),
       .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),
       .arr_uncorrectable(dbl_committed),

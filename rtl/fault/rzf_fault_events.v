@@ -24,6 +24,7 @@ module rzf_fault_events (
   localparam CORR_CNT_W = 10;
   localparam CNT_W = 3;
   localparam REFETCH_ARR_W = 2;
+  localparam LOCKSTEP_ARR_W = 2;
   localparam CLASSES = 9;
   localparam [CORR_CNT_W-1:0] CORR_MAX = {CORR_CNT_W{1'b1}};
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
@@ -46,7 +47,7 @@ module rzf_fault_events (
   input wire [CORR_ARR_W-1:0] arr_corrected;
   input wire arr_score;
   input wire arr_out;
-  input wire arr_lockstep;
+  input wire [LOCKSTEP_ARR_W-1:0] arr_lockstep;
   input wire arr_deadline;
   input wire [REFETCH_ARR_W-1:0] arr_refetch;
   input wire arr_uncorrectable;
@@ -70,7 +71,7 @@ module rzf_fault_events (
     arr_refetch,
     {(CNT_W - 1) {1'b0}},
     arr_deadline,
-    {(CNT_W - 1) {1'b0}},
+    {(CNT_W - LOCKSTEP_ARR_W) {1'b0}},
     arr_lockstep,
     {(CNT_W - 1) {1'b0}},
     arr_out,

@@ -4,12 +4,15 @@
 // four rows (FP32). Every word is scaled by the pass's reciprocals, rounded and
 // written into one of three transpose buffers, from which the rows leave in
 // row order, one 64-byte beat per cycle, followed by the log-sum-exp group.
+// ls_flush drops every drain and returns the unit to idle with the job's
+// constants kept.
 module rzf_norm (
     clk,
     rst_n,
     job_desc,
     job_start,
     eng_clear,
+    ls_flush,
     drn_valid,
     drn_ready,
     drn_bank,
@@ -83,6 +86,7 @@ module rzf_norm (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire job_start;
   input wire eng_clear;
+  input wire ls_flush;
 
   input wire drn_valid;
   output wire drn_ready;
@@ -120,7 +124,7 @@ module rzf_norm (
   output reg nrm_overflow;
   output reg [ROWS_W-1:0] nrm_masked;
 
-  integer index;
+  integer item;
   genvar unit;
 
   // ---------------------------------------------------------------------------
@@ -169,8 +173,13 @@ module rzf_norm (
   reg [SLOTS-1:0] nrm_slot_empty;
   reg [ROWS_W-1:0] nrm_slot_done[0:SLOTS-1];
 
+  // Flush. Control state stays cleared until the output skid buffer is empty,
+  // so a beat that waits in stage e1 is pushed and purged rather than withdrawn.
+  reg nrm_purge;
+  wire nrm_clear = ls_flush | nrm_purge;
+
   wire [SLOT_W:0] nrm_slots_used = nrm_alloc_ptr - nrm_free_ptr;
-  assign drn_ready = nrm_cfg_ready & (nrm_slots_used < SLOTS);
+  assign drn_ready = nrm_cfg_ready & (nrm_slots_used < SLOTS) & ~nrm_clear;
   wire nrm_drn_fire = drn_valid & drn_ready;
   wire [SLOT_W-1:0] nrm_alloc_slot = nrm_alloc_ptr[SLOT_W-1:0];
 
@@ -205,13 +214,16 @@ module rzf_norm (
   wire nrm_st_pending = nrm_st_ptr != nrm_alloc_ptr;
   wire nrm_st_skip = nrm_slot_empty[nrm_st_slot];
 
-  assign n_rs_en   = nrm_st_pending & ~nrm_st_skip;
+  assign n_rs_en   = nrm_st_pending & ~nrm_st_skip & ~nrm_clear;
   assign n_rs_copy = nrm_slot_bank[nrm_st_slot];
   assign n_rs_row  = {nrm_slot_sub[nrm_st_slot], nrm_st_row};
   wire nrm_rs_fire = n_rs_en & n_rs_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      nrm_st_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_st_row <= {RZF_ROW_W{1'b0}};
+    end else if (nrm_clear) begin
       nrm_st_ptr <= {(SLOT_W + 1) {1'b0}};
       nrm_st_row <= {RZF_ROW_W{1'b0}};
     end else if (nrm_st_pending && nrm_st_skip) begin
@@ -231,13 +243,17 @@ module rzf_norm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < ST_TAG_LAT; index = index + 1) begin
-        nrm_st_tag[index] <= {ST_TAG_W{1'b0}};
+      for (item = 0; item < ST_TAG_LAT; item = item + 1) begin
+        nrm_st_tag[item] <= {ST_TAG_W{1'b0}};
+      end
+    end else if (nrm_clear) begin
+      for (item = 0; item < ST_TAG_LAT; item = item + 1) begin
+        nrm_st_tag[item] <= {ST_TAG_W{1'b0}};
       end
     end else begin
       nrm_st_tag[0] <= {nrm_rs_fire, nrm_st_slot, nrm_st_row};
-      for (index = 1; index < ST_TAG_LAT; index = index + 1) begin
-        nrm_st_tag[index] <= nrm_st_tag[index-1];
+      for (item = 1; item < ST_TAG_LAT; item = item + 1) begin
+        nrm_st_tag[item] <= nrm_st_tag[item-1];
       end
     end
   end
@@ -279,15 +295,19 @@ module rzf_norm (
   // A slot is ready for its passes once all 16 rows are in (or it is empty)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < SLOTS; index = index + 1) begin
-        nrm_slot_done[index] <= {ROWS_W{1'b0}};
+      for (item = 0; item < SLOTS; item = item + 1) begin
+        nrm_slot_done[item] <= {ROWS_W{1'b0}};
+      end
+    end else if (nrm_clear) begin
+      for (item = 0; item < SLOTS; item = item + 1) begin
+        nrm_slot_done[item] <= {ROWS_W{1'b0}};
       end
     end else begin
-      for (index = 0; index < SLOTS; index = index + 1) begin
-        if (nrm_drn_fire && nrm_alloc_slot == index[SLOT_W-1:0]) begin
-          nrm_slot_done[index] <= drn_empty ? ROWS[ROWS_W-1:0] : {ROWS_W{1'b0}};
-        end else if (nrm_st_out_valid && nrm_st_out_slot == index[SLOT_W-1:0]) begin
-          nrm_slot_done[index] <= nrm_slot_done[index] + 1'b1;
+      for (item = 0; item < SLOTS; item = item + 1) begin
+        if (nrm_drn_fire && nrm_alloc_slot == item[SLOT_W-1:0]) begin
+          nrm_slot_done[item] <= drn_empty ? ROWS[ROWS_W-1:0] : {ROWS_W{1'b0}};
+        end else if (nrm_st_out_valid && nrm_st_out_slot == item[SLOT_W-1:0]) begin
+          nrm_slot_done[item] <= nrm_slot_done[item] + 1'b1;
         end
       end
     end
@@ -321,7 +341,7 @@ module rzf_norm (
                                                                : {WORD_INDEX_W{1'b0}};
   wire nrm_fill_last_word = {1'b0, nrm_fill_word_now} == nrm_words - 1'b1;
 
-  assign n_rd_en   = nrm_fill_active | (nrm_fill_claim & ~nrm_fill_empty);
+  assign n_rd_en   = (nrm_fill_active | (nrm_fill_claim & ~nrm_fill_empty)) & ~nrm_clear;
   assign n_rd_bank = nrm_slot_bank[nrm_fill_slot];
   assign n_rd_addr = {nrm_slot_sub[nrm_fill_slot], nrm_fill_word_now};
   wire nrm_rd_fire = n_rd_en & n_rd_gnt;
@@ -331,6 +351,12 @@ module rzf_norm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      nrm_fill_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_fill_pass <= {PASS_W{1'b0}};
+      nrm_fill_buf <= {BUF_W{1'b0}};
+      nrm_fill_word <= {WORD_INDEX_W{1'b0}};
+      nrm_fill_active <= 1'b0;
+    end else if (nrm_clear) begin
       nrm_fill_ptr <= {(SLOT_W + 1) {1'b0}};
       nrm_fill_pass <= {PASS_W{1'b0}};
       nrm_fill_buf <= {BUF_W{1'b0}};
@@ -362,13 +388,17 @@ module rzf_norm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < RZF_SPAD_RD_LAT; index = index + 1) begin
-        nrm_rd_tag[index] <= {RD_TAG_W{1'b0}};
+      for (item = 0; item < RZF_SPAD_RD_LAT; item = item + 1) begin
+        nrm_rd_tag[item] <= {RD_TAG_W{1'b0}};
+      end
+    end else if (nrm_clear) begin
+      for (item = 0; item < RZF_SPAD_RD_LAT; item = item + 1) begin
+        nrm_rd_tag[item] <= {RD_TAG_W{1'b0}};
       end
     end else begin
       nrm_rd_tag[0] <= {nrm_rd_fire, nrm_fill_buf, nrm_fill_word_now};
-      for (index = 1; index < RZF_SPAD_RD_LAT; index = index + 1) begin
-        nrm_rd_tag[index] <= nrm_rd_tag[index-1];
+      for (item = 1; item < RZF_SPAD_RD_LAT; item = item + 1) begin
+        nrm_rd_tag[item] <= nrm_rd_tag[item-1];
       end
     end
   end
@@ -384,17 +414,17 @@ module rzf_norm (
   reg [RZF_ROW_W-1:0] nrm_pick_row;
 
   always @(*) begin
-    for (index = 0; index < UNITS; index = index + 1) begin
+    for (item = 0; item < UNITS; item = item + 1) begin
       if (nrm_cfg_fp32) begin
-        nrm_pick_row = {nrm_rd_back_pass, index[2:1]};
-        nrm_o_pick[4*FP_W*index+:4*FP_W] = {
-          {2 * FP_W{1'b0}}, n_rd_data[4*FP_W*nrm_pick_row+2*FP_W*index[0]+:2*FP_W]
+        nrm_pick_row = {nrm_rd_back_pass, item[2:1]};
+        nrm_o_pick[4*FP_W*item+:4*FP_W] = {
+          {2 * FP_W{1'b0}}, n_rd_data[4*FP_W*nrm_pick_row+2*FP_W*item[0]+:2*FP_W]
         };
       end else begin
-        nrm_pick_row = {nrm_rd_back_pass[0], index[2:0]};
-        nrm_o_pick[4*FP_W*index+:4*FP_W] = n_rd_data[4*FP_W*nrm_pick_row+:4*FP_W];
+        nrm_pick_row = {nrm_rd_back_pass[0], item[2:0]};
+        nrm_o_pick[4*FP_W*item+:4*FP_W] = n_rd_data[4*FP_W*nrm_pick_row+:4*FP_W];
       end
-      nrm_recip_pick[FP_W*index+:FP_W] = nrm_tab_recip[{nrm_rd_back_slot, nrm_pick_row}];
+      nrm_recip_pick[FP_W*item+:FP_W] = nrm_tab_recip[{nrm_rd_back_slot, nrm_pick_row}];
     end
   end
 
@@ -404,6 +434,8 @@ module rzf_norm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      nrm_tag_n0 <= {RD_TAG_W{1'b0}};
+    end else if (nrm_clear) begin
       nrm_tag_n0 <= {RD_TAG_W{1'b0}};
     end else begin
       nrm_tag_n0 <= nrm_rd_back;
@@ -429,13 +461,17 @@ module rzf_norm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 1; index <= SCALE_LAT; index = index + 1) begin
-        nrm_tag_n[index] <= {RD_TAG_W{1'b0}};
+      for (item = 1; item <= SCALE_LAT; item = item + 1) begin
+        nrm_tag_n[item] <= {RD_TAG_W{1'b0}};
+      end
+    end else if (nrm_clear) begin
+      for (item = 1; item <= SCALE_LAT; item = item + 1) begin
+        nrm_tag_n[item] <= {RD_TAG_W{1'b0}};
       end
     end else begin
       nrm_tag_n[1] <= nrm_tag_n0;
-      for (index = 2; index <= SCALE_LAT; index = index + 1) begin
-        nrm_tag_n[index] <= nrm_tag_n[index-1];
+      for (item = 2; item <= SCALE_LAT; item = item + 1) begin
+        nrm_tag_n[item] <= nrm_tag_n[item-1];
       end
     end
   end
@@ -491,6 +527,11 @@ module rzf_norm (
       nrm_emit_index <= {RZF_ROW_W{1'b0}};
       nrm_emit_beat  <= {BEAT_W{1'b0}};
       nrm_emit_lse   <= 1'b0;
+    end else if (nrm_clear) begin
+      nrm_emit_buf   <= {BUF_W{1'b0}};
+      nrm_emit_index <= {RZF_ROW_W{1'b0}};
+      nrm_emit_beat  <= {BEAT_W{1'b0}};
+      nrm_emit_lse   <= 1'b0;
     end else if (nrm_emit_lse_go) begin
       nrm_emit_lse <= 1'b0;
     end else if (nrm_emit_row_go) begin
@@ -518,22 +559,27 @@ module rzf_norm (
   // Buffer states
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < BUFFERS; index = index + 1) begin
-        nrm_buf_state[index] <= BUF_FREE;
-        nrm_buf_count[index] <= {WORDS_W{1'b0}};
+      for (item = 0; item < BUFFERS; item = item + 1) begin
+        nrm_buf_state[item] <= BUF_FREE;
+        nrm_buf_count[item] <= {WORDS_W{1'b0}};
+      end
+    end else if (nrm_clear) begin
+      for (item = 0; item < BUFFERS; item = item + 1) begin
+        nrm_buf_state[item] <= BUF_FREE;
+        nrm_buf_count[item] <= {WORDS_W{1'b0}};
       end
     end else begin
-      for (index = 0; index < BUFFERS; index = index + 1) begin
-        if (nrm_fill_claim && nrm_fill_buf == index[BUF_W-1:0]) begin
-          nrm_buf_state[index] <= nrm_fill_empty ? BUF_FULL : BUF_FILL;
-          nrm_buf_count[index] <= {WORDS_W{1'b0}};
-        end else if (nrm_wr_en && nrm_wr_buf == index[BUF_W-1:0]) begin
-          nrm_buf_count[index] <= nrm_buf_count[index] + 1'b1;
-          if (nrm_buf_count[index] == nrm_words - 1'b1) begin
-            nrm_buf_state[index] <= BUF_FULL;
+      for (item = 0; item < BUFFERS; item = item + 1) begin
+        if (nrm_fill_claim && nrm_fill_buf == item[BUF_W-1:0]) begin
+          nrm_buf_state[item] <= nrm_fill_empty ? BUF_FULL : BUF_FILL;
+          nrm_buf_count[item] <= {WORDS_W{1'b0}};
+        end else if (nrm_wr_en && nrm_wr_buf == item[BUF_W-1:0]) begin
+          nrm_buf_count[item] <= nrm_buf_count[item] + 1'b1;
+          if (nrm_buf_count[item] == nrm_words - 1'b1) begin
+            nrm_buf_state[item] <= BUF_FULL;
           end
-        end else if (nrm_buf_done && nrm_emit_buf == index[BUF_W-1:0]) begin
-          nrm_buf_state[index] <= BUF_FREE;
+        end else if (nrm_buf_done && nrm_emit_buf == item[BUF_W-1:0]) begin
+          nrm_buf_state[item] <= BUF_FREE;
         end
       end
     end
@@ -578,6 +624,8 @@ module rzf_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nrm_valid_e1 <= 1'b0;
+    end else if (nrm_clear) begin
+      nrm_valid_e1 <= nrm_valid_e1 & ~nrm_skid_ready;
     end else if (nrm_e1_free) begin
       nrm_valid_e1 <= nrm_emit_row_go | nrm_emit_lse_go;
     end
@@ -619,50 +667,61 @@ module rzf_norm (
   reg [RZF_D_W+1:0] nrm_piece_col;
 
   always @(*) begin
-    for (index = 0; index < UNITS; index = index + 1) begin
-      nrm_piece_col = nrm_cfg_fp32 ? {3'b000, nrm_beat_e1, 4'd0} + {1'b0, index[7:0], 1'b0}
-                                   : {2'b00, nrm_beat_e1, 5'd0} + {index[7:0], 2'b00};
+    for (item = 0; item < UNITS; item = item + 1) begin
+      nrm_piece_col = nrm_cfg_fp32 ? {3'b000, nrm_beat_e1, 4'd0} + {1'b0, item[7:0], 1'b0}
+                                   : {2'b00, nrm_beat_e1, 5'd0} + {item[7:0], 2'b00};
       if (nrm_piece_col >= {2'b00, nrm_cfg_d}) begin
-        nrm_row_data[UNIT_W*index+:UNIT_W] = {UNIT_W{1'b0}};
+        nrm_row_data[UNIT_W*item+:UNIT_W] = {UNIT_W{1'b0}};
       end else if (nrm_nan_rows[nrm_row_e1]) begin
-        nrm_row_data[UNIT_W*index+:UNIT_W] = nrm_cfg_fp32 ? {2{RZF_FP32_QNAN}} : {4{RZF_BF16_QNAN}};
+        nrm_row_data[UNIT_W*item+:UNIT_W] = nrm_cfg_fp32 ? {2{RZF_FP32_QNAN}} : {4{RZF_BF16_QNAN}};
       end else if (nrm_masked_rows[nrm_row_e1]) begin
-        nrm_row_data[UNIT_W*index+:UNIT_W] = {UNIT_W{1'b0}};
+        nrm_row_data[UNIT_W*item+:UNIT_W] = {UNIT_W{1'b0}};
       end else begin
-        nrm_row_data[UNIT_W*index+:UNIT_W] = nrm_beat_data[UNIT_W*index+:UNIT_W];
+        nrm_row_data[UNIT_W*item+:UNIT_W] = nrm_beat_data[UNIT_W*item+:UNIT_W];
       end
     end
 
     nrm_beat_nan = 1'b0;
     nrm_beat_inf = 1'b0;
-    for (index = 0; index < DATA_W / RZF_BF16_W; index = index + 1) begin
+    for (item = 0; item < DATA_W / RZF_BF16_W; item = item + 1) begin
       if (nrm_cfg_fp32) begin
-        if (index < DATA_W / FP_W) begin
-          nrm_beat_nan = nrm_beat_nan | fp32_is_nan(nrm_row_data[FP_W*index+:FP_W-1]);
-          nrm_beat_inf = nrm_beat_inf | fp32_is_inf(nrm_row_data[FP_W*index+:FP_W-1]);
+        if (item < DATA_W / FP_W) begin
+          nrm_beat_nan = nrm_beat_nan | fp32_is_nan(nrm_row_data[FP_W*item+:FP_W-1]);
+          nrm_beat_inf = nrm_beat_inf | fp32_is_inf(nrm_row_data[FP_W*item+:FP_W-1]);
         end
       end else begin
-        nrm_beat_nan = nrm_beat_nan | bf16_is_nan(nrm_row_data[RZF_BF16_W*index+:RZF_BF16_W-1]);
-        nrm_beat_inf = nrm_beat_inf | bf16_is_inf(nrm_row_data[RZF_BF16_W*index+:RZF_BF16_W-1]);
+        nrm_beat_nan = nrm_beat_nan | bf16_is_nan(nrm_row_data[RZF_BF16_W*item+:RZF_BF16_W-1]);
+        nrm_beat_inf = nrm_beat_inf | bf16_is_inf(nrm_row_data[RZF_BF16_W*item+:RZF_BF16_W-1]);
       end
     end
 
     nrm_lse_nan = 1'b0;
     nrm_masked_count = {ROWS_W{1'b0}};
-    for (index = 0; index < ROWS; index = index + 1) begin
-      if (index < nrm_rows_e1) begin
-        nrm_lse_data[FP_W*index+:FP_W] = nrm_empty_e1 ? RZF_FP32_NEG_INF
-                                                      : nrm_tab_lse[{nrm_slot_e1, index[3:0]}];
-        nrm_lse_nan = nrm_lse_nan | nrm_nan_rows[index];
-        nrm_masked_count = nrm_masked_count + {{(ROWS_W - 1) {1'b0}}, nrm_masked_rows[index]};
+    for (item = 0; item < ROWS; item = item + 1) begin
+      if (item < nrm_rows_e1) begin
+        nrm_lse_data[FP_W*item+:FP_W] = nrm_empty_e1 ? RZF_FP32_NEG_INF
+                                                      : nrm_tab_lse[{nrm_slot_e1, item[3:0]}];
+        nrm_lse_nan = nrm_lse_nan | nrm_nan_rows[item];
+        nrm_masked_count = nrm_masked_count + {{(ROWS_W - 1) {1'b0}}, nrm_masked_rows[item]};
       end else begin
-        nrm_lse_data[FP_W*index+:FP_W] = FP32_ZERO;
+        nrm_lse_data[FP_W*item+:FP_W] = FP32_ZERO;
       end
     end
   end
 
+  // The drain's status travels with its last beat
+  reg nrm_drain_nan;
+  reg nrm_drain_inf;
+  wire nrm_push_nan = nrm_kind_e1 ? nrm_lse_nan : nrm_beat_nan;
+  wire nrm_push_inf = ~nrm_kind_e1 & nrm_beat_inf;
+
+  wire nrm_skid_valid;
+  wire nrm_out_nan;
+  wire nrm_out_inf;
+  wire [ROWS_W-1:0] nrm_out_masked;
+
   rzf_skid #(
-      .WIDTH(1 + RZF_HEAD_W + RZF_POS_W + BEAT_W + 1 + 1 + ROWS_W + DATA_W)
+      .WIDTH(1 + RZF_HEAD_W + RZF_POS_W + BEAT_W + 1 + 1 + ROWS_W + DATA_W + 2 + ROWS_W)
   ) u_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -676,20 +735,42 @@ module rzf_norm (
         nrm_last_e1,
         nrm_eod_e1,
         nrm_rows_e1,
-        nrm_kind_e1 ? nrm_lse_data : nrm_row_data
+        nrm_kind_e1 ? nrm_lse_data : nrm_row_data,
+        nrm_drain_nan | nrm_push_nan,
+        nrm_drain_inf | nrm_push_inf,
+        nrm_masked_count
       }),
-      .out_valid(nw_valid),
-      .out_ready(nw_ready),
-      .out_data({nw_kind, nw_head, nw_row, nw_beat, nw_last, nw_eod, nw_rows, nw_data})
+      .out_valid(nrm_skid_valid),
+      .out_ready(nw_ready | nrm_clear),
+      .out_data({
+        nw_kind,
+        nw_head,
+        nw_row,
+        nw_beat,
+        nw_last,
+        nw_eod,
+        nw_rows,
+        nw_data,
+        nrm_out_nan,
+        nrm_out_inf,
+        nrm_out_masked
+      })
   );
 
-  // ---------------------------------------------------------------------------
-  // Slot release and status, once the drain's last beat has left
+  assign nw_valid = nrm_skid_valid & ~nrm_clear;
+  wire nrm_nw_fire = nw_valid & nw_ready;
 
-  reg  nrm_drain_nan;
-  reg  nrm_drain_inf;
-  wire nrm_push_nan = nrm_kind_e1 ? nrm_lse_nan : nrm_beat_nan;
-  wire nrm_push_inf = ~nrm_kind_e1 & nrm_beat_inf;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrm_purge <= 1'b0;
+    end else begin
+      nrm_purge <= ls_flush | (nrm_purge & (nrm_valid_e1 | nrm_skid_valid | ~nrm_skid_ready));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot release once the drain's last beat is in the skid buffer, status once
+  // it has left
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -700,21 +781,27 @@ module rzf_norm (
       nrm_nan <= 1'b0;
       nrm_overflow <= 1'b0;
       nrm_masked <= {ROWS_W{1'b0}};
+    end else if (nrm_clear) begin
+      // A beat waiting in stage e1 keeps its status bits until it is pushed
+      nrm_alloc_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_free_ptr <= {(SLOT_W + 1) {1'b0}};
+      nrm_drain_nan <= nrm_drain_nan & nrm_valid_e1;
+      nrm_drain_inf <= nrm_drain_inf & nrm_valid_e1;
+      nrm_nan <= 1'b0;
+      nrm_overflow <= 1'b0;
+      nrm_masked <= {ROWS_W{1'b0}};
     end else begin
       if (nrm_drn_fire) begin
         nrm_alloc_ptr <= nrm_alloc_ptr + 1'b1;
       end
-      nrm_nan <= 1'b0;
-      nrm_overflow <= 1'b0;
-      nrm_masked <= {ROWS_W{1'b0}};
+      nrm_nan <= nrm_nw_fire & nw_eod & nrm_out_nan;
+      nrm_overflow <= nrm_nw_fire & nw_eod & nrm_out_inf;
+      nrm_masked <= (nrm_nw_fire & nw_eod) ? nrm_out_masked : {ROWS_W{1'b0}};
       if (nrm_push) begin
         if (nrm_eod_e1) begin
-          nrm_free_ptr <= nrm_free_ptr + 1'b1;
+          nrm_free_ptr  <= nrm_free_ptr + 1'b1;
           nrm_drain_nan <= 1'b0;
           nrm_drain_inf <= 1'b0;
-          nrm_nan <= nrm_drain_nan | nrm_push_nan;
-          nrm_overflow <= nrm_drain_inf | nrm_push_inf;
-          nrm_masked <= nrm_masked_count;
         end else begin
           nrm_drain_nan <= nrm_drain_nan | nrm_push_nan;
           nrm_drain_inf <= nrm_drain_inf | nrm_push_inf;

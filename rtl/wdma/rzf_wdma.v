@@ -21,6 +21,7 @@ module rzf_wdma (
     nw_eod,
     nw_rows,
     nw_data,
+    nw_drop,
     cpl_valid,
     cpl_ready,
     cpl_addr,
@@ -87,6 +88,7 @@ module rzf_wdma (
   input wire nw_eod;
   input wire [ROWS_W-1:0] nw_rows;
   input wire [RZF_AXI_DATA_W-1:0] nw_data;
+  input wire nw_drop;
   input wire cpl_valid;
   output wire cpl_ready;
   input wire [RZF_ADDR_W-1:0] cpl_addr;
@@ -127,6 +129,7 @@ module rzf_wdma (
   wire [RZF_ADDR_W-1:0] addr_addr;
   wire [LEN_W-1:0] addr_len;
   wire addr_eod;
+  wire addr_drop;
   wire [RZF_AXI_DATA_W-1:0] addr_data;
   wire addr_busy;
   wire pack_valid;
@@ -134,6 +137,7 @@ module rzf_wdma (
   wire [INDEX_W-1:0] pack_index;
   wire [WORDS-1:0] pack_mask;
   wire pack_eod;
+  wire pack_drop;
   wire [RZF_AXI_DATA_W-1:0] pack_data;
   wire pack_busy;
   wire bq_valid;
@@ -163,11 +167,13 @@ module rzf_wdma (
       .nw_eod   (nw_eod),
       .nw_rows  (nw_rows),
       .nw_data  (nw_data),
+      .nw_drop  (nw_drop),
       .out_valid(addr_valid),
       .out_ready(addr_ready),
       .out_addr (addr_addr),
       .out_len  (addr_len),
       .out_eod  (addr_eod),
+      .out_drop (addr_drop),
       .out_data (addr_data),
       .busy     (addr_busy)
   );
@@ -181,12 +187,14 @@ module rzf_wdma (
       .in_addr  (addr_addr),
       .in_len   (addr_len),
       .in_eod   (addr_eod),
+      .in_drop  (addr_drop),
       .in_data  (addr_data),
       .out_valid(pack_valid),
       .out_ready(pack_ready),
       .out_index(pack_index),
       .out_mask (pack_mask),
       .out_eod  (pack_eod),
+      .out_drop (pack_drop),
       .out_data (pack_data),
       .busy     (pack_busy)
   );
@@ -200,6 +208,7 @@ module rzf_wdma (
       .in_index   (pack_index),
       .in_mask    (pack_mask),
       .in_eod     (pack_eod),
+      .in_drop    (pack_drop),
       .in_data    (pack_data),
       .bq_valid   (bq_valid),
       .bq_ready   (bq_ready),

@@ -4,7 +4,8 @@
 // sum is formed in a six-stage multiply-add pipeline that never stalls. Beat
 // data waits in a FIFO alongside, and nw_ready is granted only while that FIFO
 // has room for every beat in flight, so the pipeline can always hand its result
-// to the metadata FIFO.
+// to the metadata FIFO. An nw_drop pulse marks the next beat, and the stages
+// behind discard the open part of the drain when that beat reaches them.
 module rzf_wdma_addr (
     clk,
     rst_n,
@@ -20,11 +21,13 @@ module rzf_wdma_addr (
     nw_eod,
     nw_rows,
     nw_data,
+    nw_drop,
     out_valid,
     out_ready,
     out_addr,
     out_len,
     out_eod,
+    out_drop,
     out_data,
     busy
 );
@@ -42,7 +45,7 @@ module rzf_wdma_addr (
   localparam BEAT_SHIFT = 6;
   localparam FIFO_DEPTH = 8;
   localparam COUNT_W = 4;
-  localparam META_W = RZF_ADDR_W + LEN_W + 1;
+  localparam META_W = RZF_ADDR_W + LEN_W + 2;
   localparam [WORD_W-1:0] LSE_ROW_BYTES = 4;
   localparam LSE_ROW_SHIFT = 2;
   localparam HALF_ROW_D_BIT = 4;  // set when d mod 32 = 16
@@ -66,11 +69,13 @@ module rzf_wdma_addr (
   input wire nw_eod;
   input wire [ROWS_W-1:0] nw_rows;
   input wire [RZF_AXI_DATA_W-1:0] nw_data;
+  input wire nw_drop;
   output wire out_valid;
   input wire out_ready;
   output wire [RZF_ADDR_W-1:0] out_addr;
   output wire [LEN_W-1:0] out_len;
   output wire out_eod;
+  output wire out_drop;
   output wire [RZF_AXI_DATA_W-1:0] out_data;
   output wire busy;
 
@@ -112,8 +117,23 @@ module rzf_wdma_addr (
     end
   end
 
+  // A drop applies to the beats taken before it, so it marks the next beat
+  reg  addr_drop_pending;
+  wire addr_drop_now = nw_drop | addr_drop_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_drop_pending <= 1'b0;
+    end else if (flush) begin
+      addr_drop_pending <= 1'b0;
+    end else begin
+      addr_drop_pending <= addr_drop_now & ~nw_fire;
+    end
+  end
+
   // Stage 1: operands
   reg addr_valid_s1;
+  reg addr_drop_s1;
   reg addr_eod_s1;
   reg [LEN_W-1:0] addr_len_s1;
   reg [BEAT_W-1:0] addr_beat_s1;
@@ -125,6 +145,7 @@ module rzf_wdma_addr (
 
   // Stage 2: partial products
   reg addr_valid_s2;
+  reg addr_drop_s2;
   reg addr_eod_s2;
   reg [LEN_W-1:0] addr_len_s2;
   reg [BEAT_W-1:0] addr_beat_s2;
@@ -138,6 +159,7 @@ module rzf_wdma_addr (
 
   // Stage 3: first sums
   reg addr_valid_s3;
+  reg addr_drop_s3;
   reg addr_eod_s3;
   reg [LEN_W-1:0] addr_len_s3;
   reg [RZF_ADDR_W-1:0] addr_base_s3;
@@ -148,6 +170,7 @@ module rzf_wdma_addr (
 
   // Stage 4: row offset upper part, base plus head offset
   reg addr_valid_s4;
+  reg addr_drop_s4;
   reg addr_eod_s4;
   reg [LEN_W-1:0] addr_len_s4;
   reg [PART_W-1:0] addr_upper_s4;
@@ -156,6 +179,7 @@ module rzf_wdma_addr (
 
   // Stage 5: row offset
   reg addr_valid_s5;
+  reg addr_drop_s5;
   reg addr_eod_s5;
   reg [LEN_W-1:0] addr_len_s5;
   reg [RZF_ADDR_W-1:0] addr_row_off_s5;
@@ -163,6 +187,7 @@ module rzf_wdma_addr (
 
   // Stage 6: beat address
   reg addr_valid_s6;
+  reg addr_drop_s6;
   reg addr_eod_s6;
   reg [LEN_W-1:0] addr_len_s6;
   reg [RZF_ADDR_W-1:0] addr_sum_s6;
@@ -190,6 +215,7 @@ module rzf_wdma_addr (
 
   always @(posedge clk) begin
     if (nw_fire) begin
+      addr_drop_s1 <= addr_drop_now;
       addr_eod_s1 <= nw_eod;
       addr_len_s1 <= nw_kind ? lse_len : row_len;
       addr_beat_s1 <= nw_kind ? {BEAT_W{1'b0}} : nw_beat;
@@ -202,6 +228,7 @@ module rzf_wdma_addr (
 
     // Only address bits below 40 are kept, so the high partial products are
     // cut to the bits that land there.
+    addr_drop_s2 <= addr_drop_s1;
     addr_eod_s2 <= addr_eod_s1;
     addr_len_s2 <= addr_len_s1;
     addr_beat_s2 <= addr_beat_s1;
@@ -213,6 +240,7 @@ module rzf_wdma_addr (
     addr_q0_s2 <= addr_head_s1 * addr_head_stride_s1[HALF_W-1:0];
     addr_q1_s2 <= addr_head_s1 * addr_head_stride_s1[WORD_W-1:HALF_W];
 
+    addr_drop_s3 <= addr_drop_s2;
     addr_eod_s3 <= addr_eod_s2;
     addr_len_s3 <= addr_len_s2;
     addr_base_s3 <= addr_base_s2;
@@ -221,17 +249,20 @@ module rzf_wdma_addr (
     addr_low_s3 <= {1'b0, addr_p0_s2} + {{(WORD_W + 1 - BEAT_W - BEAT_SHIFT) {1'b0}}, addr_beat_s2, {BEAT_SHIFT{1'b0}}};
     addr_head_off_s3 <= {addr_q1_s2, {HALF_W{1'b0}}} + {{ADDR_HI_W{1'b0}}, addr_q0_s2};
 
+    addr_drop_s4 <= addr_drop_s3;
     addr_eod_s4 <= addr_eod_s3;
     addr_len_s4 <= addr_len_s3;
     addr_upper_s4 <= addr_cross_s3 + {addr_p3_s3, {HALF_W{1'b0}}};
     addr_low_s4 <= addr_low_s3;
     addr_base_head_s4 <= addr_base_s3 + addr_head_off_s3;
 
+    addr_drop_s5 <= addr_drop_s4;
     addr_eod_s5 <= addr_eod_s4;
     addr_len_s5 <= addr_len_s4;
     addr_row_off_s5 <= {addr_upper_s4, {HALF_W{1'b0}}} + {{(ADDR_HI_W - 1) {1'b0}}, addr_low_s4};
     addr_base_head_s5 <= addr_base_head_s4;
 
+    addr_drop_s6 <= addr_drop_s5;
     addr_eod_s6 <= addr_eod_s5;
     addr_len_s6 <= addr_len_s5;
     addr_sum_s6 <= addr_base_head_s5 + addr_row_off_s5;
@@ -266,7 +297,7 @@ module rzf_wdma_addr (
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  ({addr_eod_s6, addr_len_s6, addr_sum_s6}),
+      .in_data  ({addr_drop_s6, addr_eod_s6, addr_len_s6, addr_sum_s6}),
       .out_valid(meta_out_valid),
       .out_ready(pop),
       .out_data (meta_out),
@@ -279,7 +310,8 @@ module rzf_wdma_addr (
   assign out_valid = meta_out_valid & ~flush;
   assign out_addr = meta_out[RZF_ADDR_W-1:0];
   assign out_len = meta_out[RZF_ADDR_W+:LEN_W];
-  assign out_eod = meta_out[META_W-1];
+  assign out_eod = meta_out[META_W-2];
+  assign out_drop = meta_out[META_W-1];
   assign busy = data_out_valid | addr_valid_s1 | addr_valid_s2 | addr_valid_s3 |
                 addr_valid_s4 | addr_valid_s5 | addr_valid_s6;
 

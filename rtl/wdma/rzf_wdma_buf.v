@@ -4,7 +4,9 @@
 // page or the end of a drain closes it. A closed burst is offered for AW once
 // all of its beats are in the buffer, and the read side streams the beats of
 // every burst whose AW has been loaded. A read and a write that meet on one
-// bank give way to the read, so W never starves within a burst.
+// bank give way to the read, so W never starves within a burst. A beat marked
+// with a drop first takes the write pointer back to the start of the open
+// burst, which is discarded.
 module rzf_wdma_buf (
     clk,
     rst_n,
@@ -14,6 +16,7 @@ module rzf_wdma_buf (
     in_index,
     in_mask,
     in_eod,
+    in_drop,
     in_data,
     bq_valid,
     bq_ready,
@@ -57,6 +60,7 @@ module rzf_wdma_buf (
   input wire [INDEX_W-1:0] in_index;
   input wire [WORDS-1:0] in_mask;
   input wire in_eod;
+  input wire in_drop;
   input wire [RZF_AXI_DATA_W-1:0] in_data;
   output wire bq_valid;
   input wire bq_ready;
@@ -74,6 +78,7 @@ module rzf_wdma_buf (
   reg [PTR_W-1:0] buf_rd_ptr;
   reg [PTR_W-1:0] buf_load_ptr;
   reg buf_open_valid;
+  reg [PTR_W-1:0] buf_open_start;
   reg [INDEX_W-1:0] buf_open_index;
   reg [INDEX_W-1:0] buf_open_next;
   reg [BURST_W-1:0] buf_open_beats_m1;
@@ -107,8 +112,10 @@ module rzf_wdma_buf (
   wire close_both = close_old & in_close;
   wire bank_conflict = rd_do & (buf_rd_ptr[0] == buf_wr_ptr[0]);
   wire push_needed = close_old | in_close;
-  wire write_do = in_valid & ~flush & ~close_both & ~buf_full & ~bank_conflict & (~push_needed | bq_in_ready);
-  wire old_only = in_valid & ~flush & close_both & bq_in_ready;
+  wire drop_open = in_valid & in_drop & ~flush & buf_open_valid;
+  wire write_do = in_valid & ~flush & ~drop_open & ~close_both & ~buf_full & ~bank_conflict &
+                  (~push_needed | bq_in_ready);
+  wire old_only = in_valid & ~flush & ~drop_open & close_both & bq_in_ready;
   wire bq_push = old_only | (write_do & push_needed);
 
   wire [BQ_W-1:0] bq_in =
@@ -129,13 +136,15 @@ module rzf_wdma_buf (
       buf_wr_ptr <= buf_load_ptr;
       buf_open_valid <= 1'b0;
     end else begin
-      if (write_do) begin
+      if (drop_open) begin
+        buf_wr_ptr <= buf_open_start;
+      end else if (write_do) begin
         buf_wr_ptr <= buf_wr_ptr + 1'b1;
       end
       if (bq_fire) begin
         buf_load_ptr <= buf_load_ptr + {{(PTR_W - BURST_W) {1'b0}}, bq_beats_m1} + 1'b1;
       end
-      if (old_only) begin
+      if (old_only | drop_open) begin
         buf_open_valid <= 1'b0;
       end else if (write_do) begin
         buf_open_valid <= ~in_close;
@@ -148,6 +157,7 @@ module rzf_wdma_buf (
       if (in_join) begin
         buf_open_beats_m1 <= buf_open_beats_m1 + 1'b1;
       end else begin
+        buf_open_start <= buf_wr_ptr;
         buf_open_index <= in_index;
         buf_open_beats_m1 <= {BURST_W{1'b0}};
       end

@@ -3,7 +3,8 @@
 // rotates the bytes into bus lanes and flags whether the run starts where the
 // previous one ended. Stage 2 keeps one open, partly filled beat, merges each
 // contiguous run into it and sends it once it is full, once the next run is not
-// contiguous, or at the end of a drain.
+// contiguous, or at the end of a drain. A run marked with a drop discards the
+// open beat, and the next beat sent carries the drop on to the buffer.
 module rzf_wdma_pack (
     clk,
     rst_n,
@@ -13,12 +14,14 @@ module rzf_wdma_pack (
     in_addr,
     in_len,
     in_eod,
+    in_drop,
     in_data,
     out_valid,
     out_ready,
     out_index,
     out_mask,
     out_eod,
+    out_drop,
     out_data,
     busy
 );
@@ -31,7 +34,7 @@ module rzf_wdma_pack (
   localparam WORDS = RZF_AXI_DATA_W / WORD_BITS;
   localparam WORD_SEL_W = 4;
   localparam INDEX_W = RZF_ADDR_W - LANE_W;
-  localparam BEAT_OUT_W = INDEX_W + WORDS + 1 + RZF_AXI_DATA_W;
+  localparam BEAT_OUT_W = INDEX_W + WORDS + 2 + RZF_AXI_DATA_W;
   localparam [LEN_W:0] BEAT_BYTES = 8'd64;
 
   input wire clk;
@@ -42,12 +45,14 @@ module rzf_wdma_pack (
   input wire [RZF_ADDR_W-1:0] in_addr;
   input wire [LEN_W-1:0] in_len;
   input wire in_eod;
+  input wire in_drop;
   input wire [RZF_AXI_DATA_W-1:0] in_data;
   output wire out_valid;
   input wire out_ready;
   output wire [INDEX_W-1:0] out_index;
   output wire [WORDS-1:0] out_mask;
   output wire out_eod;
+  output wire out_drop;
   output wire [RZF_AXI_DATA_W-1:0] out_data;
   output wire busy;
 
@@ -69,6 +74,7 @@ module rzf_wdma_pack (
   reg pack_fill_s1;
   reg pack_spill_s1;
   reg pack_eod_s1;
+  reg pack_drop_s1;
   reg pack_contig_s1;
   reg [RZF_AXI_DATA_W-1:0] pack_data_s1;
   reg pack_end_valid;
@@ -80,12 +86,14 @@ module rzf_wdma_pack (
   reg [WORDS-1:0] pack_open_mask;
   reg [RZF_AXI_DATA_W-1:0] pack_open_data;
   reg pack_tail_pending;
+  reg pack_drop_owed;
 
   wire skid_in_ready;
   reg emit_valid;
   reg [INDEX_W-1:0] emit_index;
   reg [WORDS-1:0] emit_mask;
   reg emit_eod;
+  reg emit_drop;
   reg [RZF_AXI_DATA_W-1:0] emit_data;
   reg take_s1;
 
@@ -140,7 +148,8 @@ module rzf_wdma_pack (
       pack_fill_s1 <= in_fill;
       pack_spill_s1 <= in_spill;
       pack_eod_s1 <= in_eod;
-      pack_contig_s1 <= pack_end_valid & (in_addr == pack_end_addr);
+      pack_drop_s1 <= in_drop;
+      pack_contig_s1 <= ~in_drop & pack_end_valid & (in_addr == pack_end_addr);
       pack_data_s1 <= in_rotated;
       pack_end_addr <= in_addr + {{(RZF_ADDR_W - LEN_W) {1'b0}}, in_len};
     end
@@ -162,24 +171,41 @@ module rzf_wdma_pack (
     emit_index = pack_open_index;
     emit_mask = pack_open_mask;
     emit_eod = 1'b0;
+    emit_drop = pack_drop_owed;
     emit_data = pack_open_data;
     take_s1 = 1'b0;
     if (pack_tail_pending) begin
       emit_valid = 1'b1;
       emit_eod   = 1'b1;
-    end else if (pack_valid_s1 & pack_open_valid & ~pack_contig_s1) begin
+    end else if (pack_valid_s1 & pack_open_valid & ~pack_contig_s1 & ~pack_drop_s1) begin
       emit_valid = 1'b1;
     end else if (pack_valid_s1) begin
       emit_index = pack_index_s1;
       emit_mask = merged_mask;
       emit_data = merged_data;
       emit_eod = pack_eod_s1 & ~pack_spill_s1;
+      emit_drop = pack_drop_owed | pack_drop_s1;
       emit_valid = pack_fill_s1 | pack_eod_s1;
       take_s1 = ~emit_valid | skid_in_ready;
     end
   end
 
   wire emit_fire = emit_valid & skid_in_ready;
+
+  // A dropped run that sends no beat of its own leaves the drop owed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_drop_owed <= 1'b0;
+    end else if (pack_clear) begin
+      pack_drop_owed <= 1'b0;
+    end else if (~flush) begin
+      if (emit_fire) begin
+        pack_drop_owed <= 1'b0;
+      end else if (take_s1 & pack_drop_s1) begin
+        pack_drop_owed <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +220,7 @@ module rzf_wdma_pack (
           pack_open_valid   <= 1'b0;
           pack_tail_pending <= 1'b0;
         end
-      end else if (pack_valid_s1 & pack_open_valid & ~pack_contig_s1) begin
+      end else if (pack_valid_s1 & pack_open_valid & ~pack_contig_s1 & ~pack_drop_s1) begin
         if (emit_fire) begin
           pack_open_valid <= 1'b0;
         end
@@ -230,7 +256,7 @@ module rzf_wdma_pack (
       .rst_n    (rst_n),
       .in_valid (emit_valid),
       .in_ready (skid_in_ready),
-      .in_data  ({emit_index, emit_mask, emit_eod, emit_data}),
+      .in_data  ({emit_index, emit_mask, emit_eod, emit_drop, emit_data}),
       .out_valid(skid_out_valid),
       .out_ready(out_ready | flush),
       .out_data (skid_out)
@@ -239,8 +265,9 @@ module rzf_wdma_pack (
   assign in_ready = s1_free | flush;
   assign out_valid = skid_out_valid & ~flush;
   assign out_data = skid_out[RZF_AXI_DATA_W-1:0];
-  assign out_eod = skid_out[RZF_AXI_DATA_W];
-  assign out_mask = skid_out[RZF_AXI_DATA_W+1+:WORDS];
+  assign out_drop = skid_out[RZF_AXI_DATA_W];
+  assign out_eod = skid_out[RZF_AXI_DATA_W+1];
+  assign out_mask = skid_out[RZF_AXI_DATA_W+2+:WORDS];
   assign out_index = skid_out[BEAT_OUT_W-1-:INDEX_W];
   assign busy = pack_valid_s1 | pack_open_valid | pack_tail_pending | skid_out_valid;
 

@@ -1,10 +1,11 @@
 // Directed testbench for rzf_fault: rollback order and timing, escalation, self-test, injection, events, watchdog
 module tb_fault_mgr #(
     parameter int RZF_HAS_SAFETY = 1,
-    parameter logic [4:0] LS_BUILT = 5'b01000
+    parameter logic [4:0] LS_BUILT = 5'b11000
 );
   localparam int SETTLE = 16;
   localparam int PAIR_SOFTMAX = 3;
+  localparam int PAIR_NORM = 4;
 
   // Fault classes and FAULT_STATUS bits of the Interface chapter
   localparam int FC_CORRECTED = 1;
@@ -816,21 +817,24 @@ module tb_fault_mgr #(
     jq_busy = 0;
     t0 = cycle;
     step(60);
-    check_eq(selftest_at.size(), 1, "one built pair pulsed");
-    if (selftest_at.size() == 1) begin
+    check_eq(selftest_at.size(), 2, "both built pairs pulsed");
+    if (selftest_at.size() == 2) begin
       check_eq(selftest_pair[0], PAIR_SOFTMAX, "softmax pair");
+      check_eq(selftest_pair[1], PAIR_NORM, "normalizer pair");
       // The sequencer, read DMA and write DMA pairs are skipped, a cycle each
       check_eq(selftest_at[0], t0 + 1 + 3, "pulse once the queue is idle");
+      check_eq(selftest_at[1], selftest_at[0] + 12, "twelve cycles per pair");
     end
-    check_eq(count_of(event_class, FC_SELFTEST), 1, "class 8 event");
+    check_eq(count_of(event_class, FC_SELFTEST), 2, "class 8 per pair");
     check_eq(count_of(event_class, FC_LOCKSTEP), 0, "no lockstep event");
     check_eq(status_at[FS_LOCKSTEP].size(), 0, "no LOCKSTEP status");
     check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
     check_eq(status_at[FS_ST_FAIL].size(), 0, "no SELFTEST_FAIL");
     check_eq(selftest_done_at.size(), 1, "one done");
-    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 17,
+    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 1 + 3 + 2 * 12,
              "done after the last pair");
     check_eq(hold_rise.size(), 0, "no rollback");
+    check_eq(rollback_at.size(), 0, "no recovery counted");
     check(!reg_selftest_run, "START cleared");
 
     // During a job the expected mismatch is also masked
@@ -847,7 +851,7 @@ module tb_fault_mgr #(
     step(40);
     check_eq(status_at[FS_ST_FAIL].size(), 1, "SELFTEST_FAIL");
     check_eq(status_at[FS_ST_PASS].size(), 0, "no SELFTEST_PASS");
-    check_eq(count_of(event_class, FC_SELFTEST), 0, "no class 8 event");
+    check_eq(count_of(event_class, FC_SELFTEST), 1, "class 8 for the normalizer pair only");
     check_eq(selftest_done_at.size(), 1, "done");
 
     begin_test("self-test, mismatch too late");
@@ -901,6 +905,82 @@ module tb_fault_mgr #(
     check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t1 + 1,
              "a pair not under test still rolls back");
     check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
+  endtask
+
+  // A normalizer pair mismatch: the pair recovers on its own, so the fault
+  // manager only reports and counts it
+  task automatic test_norm_recovery();
+    begin_test("normalizer mismatch");
+    fail(E_LOCKSTEP, t0, PAIR_NORM);
+    step(40);
+    check_eq(hold_rise.size(), 0, "no hold");
+    check_eq(flush_at.size(), 0, "no flush");
+    check_eq(replay_at.size(), 0, "no replay");
+    check_eq(rollback_at.size() > 0 ? rollback_at[0] : -1, t0 + 1, "one recovery counted");
+    check_eq(rollback_at.size(), 1, "counted once");
+    check_eq(event_class.size(), 1, "one event");
+    check_eq(event_class.size() > 0 ? event_class[0] : -1, FC_LOCKSTEP, "lockstep class");
+    check_eq(event_at.size() > 0 ? event_at[0] : -1, t0 + 1, "event the cycle after");
+    check_eq(status_at[FS_LOCKSTEP].size() > 0 ? status_at[FS_LOCKSTEP][0] : -1, t0 + 1,
+             "LOCKSTEP set");
+    check(!flt_err_pending && !flt_fatal, "commits go on");
+
+    // Mismatches without a slot release never escalate
+    for (int i = 0; i < 4; i++) begin
+      fail(E_LOCKSTEP, unused, PAIR_NORM);
+      step(5);
+    end
+    check_eq(rollback_at.size(), 5, "one recovery each");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 5, "one event each");
+    check_eq(fatal_at.size(), 0, "never fatal");
+    fail(E_SCORE, t1);
+    step(40);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t1 + 1, "hold for a score failure");
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t1 + 2, "flush for a score failure");
+    check_eq(rollback_at.size() > 5 ? rollback_at[5] : -1, t1 + 1, "its rollback counted");
+    check_eq(refetch_at.size(), 0, "a later failure is still a first failure");
+
+    // In the cycle in which a rollback starts, the count follows a cycle later
+    begin_test("normalizer mismatch with a rollback");
+    at_once(t0);
+    step(40);
+    expect_plain_rollback(t0, 0);
+    check_eq(rollback_at.size(), 2, "both recoveries counted");
+    if (rollback_at.size() == 2) check_eq(rollback_at[1], t0 + 2, "the second one cycle later");
+    check_eq(count_of(event_class, FC_SCORE), 1, "score event");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
+    check_eq(flush_at.size(), 1, "one flush");
+
+    // During a rollback it neither restarts nor extends it
+    begin_test("normalizer mismatch during a rollback");
+    fail(E_OUT, t0);
+    step(5);
+    fail(E_LOCKSTEP, t1, PAIR_NORM);
+    step(40);
+    expect_plain_rollback(t0, 0);
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(rollback_at.size(), 2, "both counted");
+    if (rollback_at.size() == 2) check_eq(rollback_at[1], t1 + 1, "the cycle after the mismatch");
+
+    // Without a job only the status is kept
+    begin_test("normalizer mismatch without a job");
+    job_active = 0;
+    fail(E_LOCKSTEP, t0, PAIR_NORM);
+    step(20);
+    check_eq(rollback_at.size(), 0, "no count");
+    check_eq(event_class.size(), 0, "no event");
+    check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+  endtask
+
+  task automatic at_once(output int at);
+    at = cycle;
+    sa_chk_valid = 1;
+    sa_chk_fail = 1;
+    ls_mismatch[PAIR_NORM] = 1;
+    step();
+    sa_chk_valid = 0;
+    sa_chk_fail  = 0;
+    ls_mismatch  = 0;
   endtask
 
   task automatic inject(int target, int unit, int delay, output int fire_at);
@@ -1076,6 +1156,7 @@ module tb_fault_mgr #(
       test_event_order();
       test_ecc();
       test_selftest();
+      test_norm_recovery();
       test_injection();
       test_watchdog();
     end else begin

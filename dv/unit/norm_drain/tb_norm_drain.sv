@@ -65,6 +65,7 @@ module tb_norm_drain;
       .job_desc    (job_desc),
       .job_start   (job_start),
       .eng_clear   (eng_clear),
+      .ls_flush    (1'b0),
       .drn_valid   (drn_valid),
       .drn_ready   (drn_ready),
       .drn_bank    (drn_bank),

@@ -36,6 +36,7 @@ module tb_wdma_write;
   logic nw_eod = 1'b0;
   logic [4:0] nw_rows = '0;
   logic [511:0] nw_data = '0;
+  logic nw_drop = 1'b0;
   logic cpl_valid = 1'b0;
   logic cpl_ready;
   logic [39:0] cpl_addr = '0;
@@ -80,6 +81,7 @@ module tb_wdma_write;
       .nw_eod       (nw_eod),
       .nw_rows      (nw_rows),
       .nw_data      (nw_data),
+      .nw_drop      (nw_drop),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_addr     (cpl_addr),
@@ -135,6 +137,7 @@ module tb_wdma_write;
   } b_entry_t;
 
   byte unsigned mem[longint];
+  int write_count[longint];
   aw_entry_t aw_queue[$];
   logic [511:0] w_data_queue[$];
   logic [63:0] w_strb_queue[$];
@@ -224,7 +227,10 @@ module tb_wdma_write;
           beat_addr = entry.addr + 64 * i;
           if (beat_addr >= bad_lo && beat_addr < bad_hi) bad = 1;
           for (int j = 0; j < BEAT; j++) begin
-            if (strb[j]) mem[(beat_addr+longint'(j))&ADDR_MASK] = data[8*j+:8];
+            if (strb[j]) begin
+              mem[(beat_addr+longint'(j))&ADDR_MASK] = data[8*j+:8];
+              write_count[(beat_addr+longint'(j))&ADDR_MASK]++;
+            end
           end
         end
         response.due = cycle + $urandom_range(b_max, b_min);
@@ -394,8 +400,11 @@ module tb_wdma_write;
 
   // Drive the queued beats; a ready seen at the falling edge means the
   // transfer happens at the next rising edge.
-  task automatic send_beats(int abort_after);
+  // With drop_after set, the beats of the drain in progress after that many
+  // beats are dropped and sent again from the drain's first beat.
+  task automatic send_beats(int abort_after, int drop_after = -1);
     int sent = 0;
+    beat_t drain_sent[$];
     @(negedge clk);
     while (beats.size() > 0) begin
       beat_t beat;
@@ -403,6 +412,17 @@ module tb_wdma_write;
         nw_valid = 1'b0;
         beats.delete();
         return;
+      end
+      if (drop_after >= 0 && sent == drop_after) begin
+        nw_valid = 1'b0;
+        nw_drop  = 1'b1;
+        @(negedge clk);
+        nw_drop = 1'b0;
+        for (int i = drain_sent.size() - 1; i >= 0; i--) beats.push_front(drain_sent[i]);
+        drops_sent++;
+        $display("drop after %0d beats, %0d of them in the drain", sent, drain_sent.size());
+        drain_sent.delete();
+        drop_after = -1;
       end
       while ($urandom_range(
           99
@@ -424,7 +444,11 @@ module tb_wdma_write;
       if (stop_sending) continue;
       @(negedge clk);
       sent++;
-      if (beat.eod) drains_sent++;
+      drain_sent.push_back(beat);
+      if (beat.eod) begin
+        drains_sent++;
+        drain_sent.delete();
+      end
     end
     nw_valid = 1'b0;
   endtask
@@ -480,8 +504,16 @@ module tb_wdma_write;
     $display("%s: %0d bytes expected, %0d written", what, expected.size(), mem.size());
   endfunction
 
+  // Every byte of the image written exactly once
+  function automatic void check_once(string what);
+    int twice = 0;
+    foreach (expected[addr]) if (write_count.exists(addr) && write_count[addr] != 1) twice++;
+    check(twice == 0, $sformatf("%s: %0d bytes written more than once", what, twice));
+  endfunction
+
   function automatic void reset_images();
     mem.delete();
+    write_count.delete();
     expected.delete();
     drain_addr_list.delete();
     drain_first.delete();
@@ -514,7 +546,9 @@ module tb_wdma_write;
     PLAIN,
     ABORT,
     RESET,
-    THROUGHPUT
+    THROUGHPUT,
+    DROP,
+    DROP_ONCE
   } mode_t;
 
   typedef struct {
@@ -530,6 +564,7 @@ module tb_wdma_write;
     int gap_pct;
     longint bad_lo;
     longint bad_hi;
+    int drop_drain;
   } scenario_t;
 
   typedef struct {
@@ -548,6 +583,8 @@ module tb_wdma_write;
   longint plan_bad_lo = -1;
   longint plan_bad_hi = -1;
   int expected_cpl_errs = 0;
+  int plan_drop_drain = -1;
+  int drops_sent = 0;
 
   function automatic void plan_drain(int head, int row_pos, int rows);
     drain_plan_t entry;
@@ -572,6 +609,7 @@ module tb_wdma_write;
     entry.gap_pct = plan_gap_pct;
     entry.bad_lo = plan_bad_lo;
     entry.bad_hi = plan_bad_hi;
+    entry.drop_drain = plan_drop_drain;
     scenarios.push_back(entry);
   endfunction
 
@@ -639,6 +677,7 @@ module tb_wdma_write;
 
   task automatic run_scenario(scenario_t sc);
     string what = sc.name;
+    int drop_after = -1;
     aw_pct  = sc.aw_pct;
     w_pct   = sc.w_pct;
     b_min   = sc.b_min;
@@ -652,13 +691,17 @@ module tb_wdma_write;
              sc.drain_count);
     set_job(sc.cfg);
     for (int i = sc.first_drain; i < sc.first_drain + sc.drain_count; i++) begin
+      int first_beat = beats.size();
       add_drain(sc.cfg, plan[i].head, plan[i].row_pos, plan[i].rows);
+      // The drop falls anywhere in the chosen drain before its last beat
+      if (i - sc.first_drain == sc.drop_drain)
+        drop_after = first_beat + $urandom_range(beats.size() - first_beat - 1);
     end
     w_beats_seen  = 0;
     first_w_cycle = -1;
     stop_sending  = 0;
     fork
-      send_beats(sc.mode == ABORT ? $urandom_range(beats.size() - 1) : -1);
+      send_beats(sc.mode == ABORT ? $urandom_range(beats.size() - 1) : -1, drop_after);
       disturb(sc.mode);
     join
     stop_sending = 0;
@@ -691,6 +734,7 @@ module tb_wdma_write;
       end
       send_record(CPL_REGION + 64 * ($urandom_range(1000)));
       compare_memory(what, 0);
+      if (sc.mode == DROP_ONCE) check_once(what);
       check(drain_done_count == drains_sent, $sformatf(
             "%s: %0d wr_drain_done for %0d drains", what, drain_done_count, drains_sent));
       check(seen_err_addrs.size() == expected_err_addrs.size(), $sformatf(
@@ -788,6 +832,40 @@ module tb_wdma_write;
     plan_random("reset in mid-traffic", RESET, 2, 32);
     plan_random("after reset", PLAIN, 2, 32);
 
+    // Drops in mid-drain, the drain then sent again from its first beat. With
+    // 2 KiB drains at page starts the dropped beats are all in the open burst,
+    // so every byte is written once; in the other layouts closed bursts of the
+    // drain stay and are written twice with the same bytes. The bus is slow,
+    // so earlier drains are still queued when the drop comes.
+    plan_aw_pct  = 30;
+    plan_w_pct   = 60;
+    plan_b_min   = 1;
+    plan_b_max   = 60;
+    plan_gap_pct = 0;
+    for (int i = 0; i < 4; i++) begin
+      plan_drop_drain = 1 + i % 2;
+      first = plan.size();
+      for (int g = 0; g < 4; g++) plan_drain(g % 2, 16 * (g / 2), 16);
+      plan_scenario($sformatf("drop in open burst %0d", i), DROP_ONCE, make_config(
+                    64, 0, 0, 64'h01_0000_0000, 128, 128 * 32, 0, 0), first);
+    end
+    for (int i = 0; i < 4; i++) begin
+      plan_drop_drain = i % 3;
+      first = plan.size();
+      plan_drain(0, 0, 16);
+      plan_drain(0, 16, 16);
+      plan_drain(1, 48, 16);
+      plan_scenario($sformatf("drop across pages %0d", i), DROP, make_config(
+                    128, 0, 1, 64'h01_0000_0FA0, 256, 256 * 64, 64'h02_0000_0FF4, 4 * 80), first);
+    end
+    plan_gap_pct = 20;
+    for (int i = 0; i < 4; i++) begin
+      plan_drop_drain = $urandom_range(1);
+      plan_random($sformatf("drop random %0d", i), DROP, 1 + $urandom_range(2), 17 + $urandom_range(
+                  30));
+    end
+    plan_drop_drain = -1;
+
     // Throughput: head-major d = 128 rows with the bus always ready
     plan_aw_pct = 100;
     plan_w_pct = 100;
@@ -806,6 +884,7 @@ module tb_wdma_write;
     foreach (scenarios[i]) run_scenario(scenarios[i]);
     check(cpl_err_count == expected_cpl_errs, $sformatf(
           "%0d cpl_err for %0d failing records", cpl_err_count, expected_cpl_errs));
+    check(drops_sent == 12, $sformatf("%0d drops sent for 12 drop scenarios", drops_sent));
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS tb_wdma_write: %0d checks", checks);
