@@ -18,7 +18,7 @@ module            contents
 ================= ===================================================================
 ``rzf_seq``       block ring, job end and idle, instances below
 ``rzf_seq_plan``  descriptor decode and block planner
-``rzf_seq_fill``  Q and K/V fill cursors, buffer states and epochs
+``rzf_seq_fill``  Q and K/V fill cursors, buffer states and epochs, refetch
 ``rzf_seq_issue`` slice issue, tile commands, scoreboard, pacing, stall events
 ``rzf_seq_drain`` drain cursor
 ================= ===================================================================
@@ -122,6 +122,35 @@ The tile commands for tile ``m`` go out together on ``ktile`` and ``vtile``
 once tile ``m`` is filled and the first slice of tile ``m - 1`` has been
 issued. Slices of tile ``m`` wait until both commands have been taken.
 
+Refetch
+-------
+
+In step 4 of a rollback the fault manager can ask for a buffer to be filled
+again: ``flt_refetch`` (one cycle) with ``flt_refetch_kind`` (0 Q buffer,
+1 K/V slot) and ``flt_refetch_buf``. The fill module remembers the contents
+of each buffer's last fill (K/V head, block and tile for a slot, K/V head and
+block for a Q buffer), so the refetch needs nothing else from the cursors.
+
+In the cycle the request arrives, the buffer's epoch moves on and the buffer
+goes back to filling, so it is not ready and a late answer of the old fill
+is ignored. The refetch fill is the next one asked for: the cursors wait
+while it is pending, and only a request already on ``fill`` goes out first.
+It carries the buffer's new epoch. When its ``fill_done`` arrives with that
+epoch, the buffer is full again and ``seq_refetch_done`` pulses one cycle
+later. A stale answer in between changes nothing.
+
+Two cases have no fill. A buffer that is free when the request arrives (or
+is released by a commit in that cycle) holds nothing a slice needs, so
+``seq_refetch_done`` pulses in the next cycle and the epoch stays. A commit
+that releases the buffer while the refetch waits ends it the same way,
+without asking for the fill if it has not been asked for yet. In a rollback
+neither happens, because commits are blocked from step 1 to step 5.
+
+Issue, scoreboards and drains are not affected. Slices do not look at the
+slot's state, only tile commands do, which is why the refetch must run while
+the replay unit holds the slices. A Q refetch stalls the issue of the block's
+slices on its own.
+
 Drains
 ------
 
@@ -185,6 +214,10 @@ port                 dir   width meaning
 ``seq_stall_kv``     out   1     stall event, see above
 ``seq_stall_q``      out   1     stall event
 ``seq_stall_bank``   out   1     stall event
+``flt_refetch``      in    1     pulse: fill the buffer again with a new epoch
+``flt_refetch_kind`` in    1     0 Q buffer, 1 K/V slot
+``flt_refetch_buf``  in    2     Q buffer or slot
+``seq_refetch_done`` out   1     pulse: the refetch fill is done
 ==================== ===== ===== ===============================================
 
 Corner cases
@@ -217,3 +250,19 @@ three blocks, ``L_q = 900, L_k = 1000`` over two heads and a reset in mid-job. W
 neighbours the measured issue interval is exactly ``P`` (16 at ``d = 64``, 32
 at ``d = 128``) over 384 slices across sub-block, tile and block boundaries.
 ``rzf_seq_chk`` is bound into the sequencer during the test.
+
+Two jobs add refetches, 16 over two K/V heads and 8 with the causal mask and
+``G = 2``, of a slot still used by a slice or a Q buffer of an uncommitted
+slice, taken when no fill request waits. As in a rollback, slices are held
+(``slc_ready`` low) from the request to the done pulse, while tile commands
+are not, so a tile command for the refilling slot would show. The testbench
+checks that the next fill asked for is the refetch with the contents of the
+buffer's last fill and the old epoch plus one, that the buffer's epoch has
+moved on a cycle after the request, that a late answer with the old epoch
+(injected in the request cycle) fills nothing, and that ``seq_refetch_done``
+comes exactly two cycles after the refetch fill is answered, and never
+otherwise. With the test's seed, 4 of the 24 refetches are ended by a commit
+that releases the buffer (the stand-in lets slices already in the arrays
+commit during a refetch, which a rollback would not), and a fill request
+already on offer goes out ahead of the refetch. A refetch of a free slot
+between jobs gets its done pulse without a fill.

@@ -1,8 +1,12 @@
-// Commit-side checker: in-order commit, releases, O region ownership and the
-// three invariants of the design. Each invariant is written twice, as
-// concurrent SVA for simulation and as one immediate expression over
-// registered history for SymbiYosys, which reads this file with FORMAL set.
-module rzf_commit_chk (
+// Commit-side checker: in-order commit, releases, O region ownership, check
+// reports and flushes, and the three invariants of the design. Each invariant
+// is written twice, as concurrent SVA for simulation and as one immediate
+// expression over registered history for SymbiYosys, which reads this file
+// with FORMAL set. The safety-layer inputs default to idle.
+module rzf_commit_chk #(
+    parameter bit HAS_SAFETY = 1'b1,
+    parameter bit HAS_HEAD   = 1'b0   // the head outputs are connected
+) (
     input logic clk,
     input logic rst_n,
     input logic eng_clear,
@@ -45,7 +49,15 @@ module rzf_commit_chk (
     input logic dw_valid,
     input logic dw_ready,
     input logic [1:0] dw_region,
-    input logic [1:0] dw_buf
+    input logic [1:0] dw_buf,
+    input logic oa_done_fail = 1'b0,
+    input logic sa_chk_valid = 1'b0,
+    input logic [3:0] sa_chk_tag = 4'd0,
+    input logic sa_chk_fail = 1'b0,
+    input logic flt_flush = 1'b0,
+    input logic cmt_head_valid = 1'b0,
+    input logic [1:0] cmt_head_slot = 2'd0,
+    input logic cmt_head_qbuf = 1'b0
 );
 
   localparam int TAG_LSB = 0;
@@ -86,6 +98,8 @@ module rzf_commit_chk (
   logic fill_fire;
   logic dw_fire;
   logic [3:0] slc_tag;
+  logic slc_new;
+  logic flush;
   slice_t slc_now;
   assign slc_fire = slc_valid && slc_ready;
   assign drn_fire = drn_valid && drn_ready;
@@ -102,16 +116,26 @@ module rzf_commit_chk (
           wrbank: slc_cmd[WRBANK_LSB+:2]
       };
 
-  // Slices in flight, indexed by tag; tags are unique while in flight
+  // Uncommitted slices, indexed by tag; tags are unique while uncommitted. An
+  // entry is kept from its first issue to its commit, and a flush clears its
+  // issue, so a re-issue of a kept tag is not a new slice.
   slice_t slices[TAGS];
+  logic [80:0] commands[TAGS];
   logic [TAGS-1:0] in_flight;
+  logic [TAGS-1:0] issued_tags;
   logic [TAGS-1:0] done_tags;
+  logic [TAGS-1:0] checked_tags;
   logic [3:0] head_tag;
+  logic [3:0] issue_tag;
   logic [3:0] tail_tag;
   slice_t head_slice;
   logic committing;
+  logic [3:0] head_after;
   assign head_slice = slices[head_tag];
+  assign head_after = committing ? head_tag + 1'b1 : head_tag;
   assign committing = cmt_valid && in_flight[head_tag];
+  assign slc_new = slc_fire && !in_flight[slc_tag];
+  assign flush = HAS_SAFETY && flt_flush;
 
   // Region readers and final O waiting for its drain, slot and Q users
   logic [COUNT_W-1:0] readers[3][8];
@@ -141,8 +165,11 @@ module rzf_commit_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= '0;
+      issued_tags <= '0;
       done_tags <= '0;
+      checked_tags <= '0;
       head_tag <= '0;
+      issue_tag <= '0;
       tail_tag <= '0;
       drain_wr <= '0;
       drain_rd <= '0;
@@ -164,12 +191,18 @@ module rzf_commit_chk (
         qbuf_users[k]   <= '0;
         open_epoch_q[k] <= '0;
       end
-      for (int t = 0; t < TAGS; t++) slices[t] <= '0;
+      for (int t = 0; t < TAGS; t++) begin
+        slices[t]   <= '0;
+        commands[t] <= '0;
+      end
       for (int d = 0; d < DRAIN_DEPTH; d++) drains[d] <= '0;
     end else if (eng_clear) begin
       in_flight <= '0;
+      issued_tags <= '0;
       done_tags <= '0;
+      checked_tags <= '0;
       head_tag <= '0;
+      issue_tag <= '0;
       tail_tag <= '0;
       drain_wr <= '0;
       drain_rd <= '0;
@@ -186,8 +219,11 @@ module rzf_commit_chk (
       for (int k = 0; k < 2; k++) qbuf_users[k] <= '0;
     end else if (job_start) begin
       in_flight <= '0;
+      issued_tags <= '0;
       done_tags <= '0;
+      checked_tags <= '0;
       head_tag <= tail_tag;
+      issue_tag <= tail_tag;
       drain_wr <= '0;
       drain_rd <= '0;
       fill_open_kv <= '0;
@@ -202,32 +238,46 @@ module rzf_commit_chk (
       // Commit of the oldest, issue of the newest
       if (committing) begin
         in_flight[head_tag] <= 1'b0;
+        issued_tags[head_tag] <= 1'b0;
         done_tags[head_tag] <= 1'b0;
+        checked_tags[head_tag] <= 1'b0;
         head_tag <= head_tag + 1'b1;
       end
-      if (oa_done) done_tags[oa_done_tag] <= 1'b1;
+      if (oa_done && !oa_done_fail && issued_tags[oa_done_tag]) done_tags[oa_done_tag] <= 1'b1;
+      if (HAS_SAFETY && sa_chk_valid && !sa_chk_fail && issued_tags[sa_chk_tag])
+        checked_tags[sa_chk_tag] <= 1'b1;
       if (slc_fire) begin
         slices[slc_tag] <= slc_now;
+        commands[slc_tag] <= slc_cmd;
         in_flight[slc_tag] <= 1'b1;
+        issued_tags[slc_tag] <= 1'b1;
         done_tags[slc_tag] <= 1'b0;
-        tail_tag <= slc_tag + 1'b1;
+        checked_tags[slc_tag] <= 1'b0;
+        issue_tag <= slc_tag + 1'b1;
         if (slc_now.last) final_held[slc_now.wrbank][slc_now.sub] <= 1'b1;
+      end
+      if (slc_new) tail_tag <= slc_tag + 1'b1;
+      if (flush) begin
+        issued_tags <= '0;
+        done_tags <= '0;
+        checked_tags <= '0;
+        issue_tag <= committing ? head_tag + 1'b1 : head_tag;
       end
       for (int k = 0; k < 3; k++) begin
         for (int s = 0; s < 8; s++) begin
           readers[k][s] <= readers[k][s] +
-              COUNT_W'(slc_fire && !slc_now.first && slc_now.rdbank == 2'(k) &&
+              COUNT_W'(slc_new && !slc_now.first && slc_now.rdbank == 2'(k) &&
                        slc_now.sub == 3'(s)) -
               COUNT_W'(committing && !head_slice.first && head_slice.rdbank == 2'(k) &&
                        head_slice.sub == 3'(s));
         end
       end
       for (int k = 0; k < 4; k++) begin
-        slot_users[k] <= slot_users[k] + COUNT_W'(slc_fire && slc_now.slot == 2'(k)) -
+        slot_users[k] <= slot_users[k] + COUNT_W'(slc_new && slc_now.slot == 2'(k)) -
             COUNT_W'(committing && head_slice.slot == 2'(k));
       end
       for (int k = 0; k < 2; k++) begin
-        qbuf_users[k] <= qbuf_users[k] + COUNT_W'(slc_fire && slc_now.qbuf == 1'(k)) -
+        qbuf_users[k] <= qbuf_users[k] + COUNT_W'(slc_new && slc_now.qbuf == 1'(k)) -
             COUNT_W'(committing && head_slice.qbuf == 1'(k));
       end
 
@@ -280,11 +330,20 @@ module rzf_commit_chk (
   logic region_ok;
   logic drain_release_ok;
   logic dw_live;
+  logic reissue_ok;
+  logic head_ok;
   always_comb begin
-    commit_ok = !cmt_valid || (in_flight[head_tag] && cmt_tag == head_tag && done_tags[head_tag]);
+    commit_ok = !cmt_valid || (in_flight[head_tag] && issued_tags[head_tag] &&
+                               cmt_tag == head_tag && done_tags[head_tag] &&
+                               (checked_tags[head_tag] || !HAS_SAFETY));
+    reissue_ok = !slc_fire || slc_tag == issue_tag && (slc_new || commands[slc_tag] == slc_cmd);
+    // The commit controller's head moves one cycle ahead of cmt_valid
+    head_ok = cmt_head_valid == in_flight[head_after] &&
+        (!cmt_head_valid || (cmt_head_slot == slices[head_after].slot &&
+                             cmt_head_qbuf == slices[head_after].qbuf));
     release_ok = (!cmt_slot_release || (committing && slot_users[cmt_slot] == 1)) &&
         (!cmt_q_release || (committing && qbuf_users[cmt_qbuf] == 1));
-    region_ok = !slc_fire ||
+    region_ok = !slc_new ||
         (readers[slc_now.wrbank][slc_now.sub] == 0 && !final_held[slc_now.wrbank][slc_now.sub]);
     drain_release_ok = cmt_bank_release == expect_release &&
         (!cmt_bank_release || cmt_bank == expect_bank);
@@ -303,12 +362,22 @@ module rzf_commit_chk (
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear) cmt_valid |-> !$past(
       cmt_halted
   ));
-  a_timeout_halts :
+  a_timeout_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
-    cmt_timeout |-> cmt_halted);
+    cmt_timeout |=> !cmt_timeout);
   a_oa_done_issued :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear || cmt_halted)
-    oa_done |-> in_flight[oa_done_tag]);
+    oa_done |-> issued_tags[oa_done_tag]);
+
+  // Slices issue in tag order, and a re-issue carries the stored command
+  a_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) reissue_ok);
+
+  // Oldest uncommitted slice for a refetch
+  if (HAS_HEAD) begin : g_head
+    a_head_outputs :
+    assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) head_ok);
+  end
 
   // A slot or Q buffer is released by the commit of its last user
   a_release_last_user :
@@ -327,6 +396,13 @@ module rzf_commit_chk (
   // final O has been drained
   a_region_owner :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) region_ok);
+
+  // Without the safety layer a missed deadline halts commits
+  if (!HAS_SAFETY) begin : g_plain
+    a_timeout_halts :
+    assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+      cmt_timeout |-> cmt_halted);
+  end
 
   // Invariant: no commit with an error pending
   a_no_commit_with_error :

@@ -1,4 +1,5 @@
-// Bound checker for rzf_seq: handshakes, tags, epochs and buffer ownership
+// Bound checker for rzf_seq: handshakes, tags, epochs, buffer ownership and
+// refetches. The refetch inputs default to idle.
 module rzf_seq_chk (
     input logic clk,
     input logic rst_n,
@@ -49,7 +50,11 @@ module rzf_seq_chk (
     input logic [1:0] cmt_slot,
     input logic cmt_q_release,
     input logic cmt_qbuf,
-    input logic cmt_drain_room
+    input logic cmt_drain_room,
+    input logic flt_refetch = 1'b0,
+    input logic flt_refetch_kind = 1'b0,
+    input logic [1:0] flt_refetch_buf = 2'd0,
+    input logic seq_refetch_done = 1'b0
 );
 
   localparam int TAG_LSB = 0;
@@ -83,8 +88,48 @@ module rzf_seq_chk (
   logic [1:0] qbuf_held;
   logic [1:0] qbuf_loaded;
 
+  // Refetch: the buffer, whether its fill has been asked for, and the epoch
+  logic refetch_open;
+  logic refetch_asked;
+  logic refetch_kv;
+  logic [1:0] refetch_buf;
+  logic [3:0] refetch_epoch;
+  logic refetch_held;
+  logic refetch_fill;
+  logic refetch_answer;
+  logic refetch_release;
+  // A refetch fill on offer when a release ended its refetch
+  logic refetch_dropped;
+  always_comb begin
+    // A buffer counts as held from its fill request until its release
+    if (flt_refetch_kind) begin
+      refetch_held = (slot_held[flt_refetch_buf] ||
+                      (fill_valid && fill_kind == KIND_KV && fill_buf == flt_refetch_buf)) &&
+          !(cmt_valid && cmt_slot_release && cmt_slot == flt_refetch_buf);
+    end else begin
+      refetch_held = (qbuf_held[flt_refetch_buf[0]] ||
+                      (fill_valid && fill_kind == KIND_Q && fill_buf[0] == flt_refetch_buf[0])) &&
+          !(cmt_valid && cmt_q_release && cmt_qbuf == flt_refetch_buf[0]);
+    end
+    refetch_fill = refetch_open && !refetch_asked && fill_valid &&
+        fill_kind == (refetch_kv ? KIND_KV : KIND_Q) &&
+        (refetch_kv ? fill_buf == refetch_buf : fill_buf[0] == refetch_buf[0]);
+    refetch_answer = refetch_open && refetch_asked && fill_done &&
+        fill_done_kind == (refetch_kv ? KIND_KV : KIND_Q) &&
+        (refetch_kv ? fill_done_buf == refetch_buf : fill_done_buf[0] == refetch_buf[0]) &&
+        fill_done_epoch == refetch_epoch;
+    refetch_release = refetch_open && cmt_valid && (refetch_kv ?
+        cmt_slot_release && cmt_slot == refetch_buf : cmt_q_release && cmt_qbuf == refetch_buf[0]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      refetch_dropped <= 1'b0;
+      refetch_open <= 1'b0;
+      refetch_asked <= 1'b0;
+      refetch_kv <= 1'b0;
+      refetch_buf <= '0;
+      refetch_epoch <= '0;
       next_tag <= '0;
       sub_pending <= '0;
       inflight <= 0;
@@ -93,6 +138,9 @@ module rzf_seq_chk (
       qbuf_held <= '0;
       qbuf_loaded <= '0;
     end else if (eng_clear) begin
+      refetch_dropped <= 1'b0;
+      refetch_open <= 1'b0;
+      refetch_asked <= 1'b0;
       next_tag <= '0;
       sub_pending <= '0;
       inflight <= 0;
@@ -101,6 +149,9 @@ module rzf_seq_chk (
       qbuf_held <= '0;
       qbuf_loaded <= '0;
     end else if (job_start) begin
+      refetch_dropped <= 1'b0;
+      refetch_open <= 1'b0;
+      refetch_asked <= 1'b0;
       sub_pending <= '0;
       inflight <= 0;
       slot_held <= '0;
@@ -114,12 +165,31 @@ module rzf_seq_chk (
         else if (cmt_valid && cmt_sub == 3'(s)) sub_pending[s] <= 1'b0;
       end
       inflight <= inflight + int'(slc_fire) - int'(cmt_valid);
+      if (fill_fire) refetch_dropped <= 1'b0;
+      else if (refetch_release && refetch_fill) refetch_dropped <= 1'b1;
+      if (flt_refetch) begin
+        refetch_open <= refetch_held;
+        refetch_asked <= 1'b0;
+        refetch_kv <= flt_refetch_kind;
+        refetch_buf <= flt_refetch_buf;
+      end else if (refetch_fill && fill_ready) begin
+        refetch_asked <= 1'b1;
+        refetch_epoch <= fill_epoch;
+      end else if (refetch_answer || refetch_release) begin
+        refetch_open <= 1'b0;
+      end
+      // A release goes first: a regular fill never meets the release of its
+      // slot, and a refetch fill that meets it, or goes out after it, fills a
+      // free slot
       for (int k = 0; k < 4; k++) begin
-        if (fill_fire && fill_kind == KIND_KV && fill_buf == 2'(k)) begin
-          slot_held[k]   <= 1'b1;
-          slot_loaded[k] <= 1'b0;
-        end else if (cmt_valid && cmt_slot_release && cmt_slot == 2'(k)) begin
+        if (cmt_valid && cmt_slot_release && cmt_slot == 2'(k)) begin
           slot_held[k]   <= 1'b0;
+          slot_loaded[k] <= 1'b0;
+        end else if (flt_refetch && flt_refetch_kind && flt_refetch_buf == 2'(k) && slot_held[k]) begin
+          slot_loaded[k] <= 1'b0;
+        end else if (fill_fire && fill_kind == KIND_KV && fill_buf == 2'(k) &&
+                     !(refetch_dropped && refetch_kv && refetch_buf == 2'(k))) begin
+          slot_held[k]   <= 1'b1;
           slot_loaded[k] <= 1'b0;
         end else if (fill_done && fill_done_kind == KIND_KV && fill_done_buf == 2'(k) &&
                      fill_done_epoch == buf_epoch_kv[4*k+:4] && slot_held[k]) begin
@@ -127,11 +197,15 @@ module rzf_seq_chk (
         end
       end
       for (int k = 0; k < 2; k++) begin
-        if (fill_fire && fill_kind == KIND_Q && fill_buf == 2'(k)) begin
-          qbuf_held[k]   <= 1'b1;
-          qbuf_loaded[k] <= 1'b0;
-        end else if (cmt_valid && cmt_q_release && cmt_qbuf == 1'(k)) begin
+        if (cmt_valid && cmt_q_release && cmt_qbuf == 1'(k)) begin
           qbuf_held[k]   <= 1'b0;
+          qbuf_loaded[k] <= 1'b0;
+        end else if (flt_refetch && !flt_refetch_kind && flt_refetch_buf[0] == 1'(k) &&
+                     qbuf_held[k]) begin
+          qbuf_loaded[k] <= 1'b0;
+        end else if (fill_fire && fill_kind == KIND_Q && fill_buf == 2'(k) &&
+                     !(refetch_dropped && !refetch_kv && refetch_buf[0] == 1'(k))) begin
+          qbuf_held[k]   <= 1'b1;
           qbuf_loaded[k] <= 1'b0;
         end else if (fill_done && fill_done_kind == KIND_Q && fill_done_buf == 2'(k) &&
                      fill_done_epoch == buf_epoch_q[4*k+:4] && qbuf_held[k]) begin
@@ -244,11 +318,32 @@ module rzf_seq_chk (
   a_fill_kv_free :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
       fill_valid
-  ) && fill_kind == KIND_KV |-> !slot_held[fill_buf]);
+  ) && fill_kind == KIND_KV && !refetch_fill |-> !slot_held[fill_buf]);
   a_fill_q_free :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
       fill_valid
-  ) && fill_kind == KIND_Q |-> !qbuf_held[fill_buf[0]]);
+  ) && fill_kind == KIND_Q && !refetch_fill |-> !qbuf_held[fill_buf[0]]);
+
+  // A refetch moves the epoch on at once, its fill is the next one asked
+  // for, and its done pulse follows the answer with the new epoch or the
+  // release of the buffer
+  a_refetch_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+    flt_refetch && refetch_held |=> (flt_refetch_kind ?
+      buf_epoch_kv[4*flt_refetch_buf+:4] != $past(
+      buf_epoch_kv[4*flt_refetch_buf+:4]
+  ) : buf_epoch_q[4*flt_refetch_buf[0]+:4] != $past(
+      buf_epoch_q[4*flt_refetch_buf[0]+:4]
+  )));
+  a_refetch_first :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) $rose(
+      fill_valid
+  ) && refetch_open && !refetch_asked |-> refetch_fill);
+  a_refetch_done :
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+    seq_refetch_done |-> $past(
+      refetch_answer || refetch_release || (flt_refetch && !refetch_held)
+  ));
 
   // Drains only with room to track them
   a_drn_room :

@@ -23,6 +23,7 @@ module rzf_commit_rec (
   /* verilator lint_off UNUSEDPARAM */
   `include "rzf_params.vh"
   `include "rzf_prim.vh"
+  `include "rzf_seq.vh"
   `include "rzf_commit.vh"
   /* verilator lint_on UNUSEDPARAM */
 

@@ -26,6 +26,10 @@ module rzf_seq (
     fill_done_buf,
     fill_done_epoch,
     fill_done_nonfinite,
+    flt_refetch,
+    flt_refetch_kind,
+    flt_refetch_buf,
+    seq_refetch_done,
     buf_epoch_q,
     buf_epoch_kv,
     slc_valid,
@@ -102,6 +106,10 @@ module rzf_seq (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SEQ_NONFINITE_W-1:0] fill_done_nonfinite;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire flt_refetch;
+  input wire flt_refetch_kind;
+  input wire [SEQ_FILL_BUF_W-1:0] flt_refetch_buf;
+  output wire seq_refetch_done;
   output wire [RZF_Q_BUFS*SEQ_EPOCH_W-1:0] buf_epoch_q;
   output wire [RZF_KV_SLOTS*SEQ_EPOCH_W-1:0] buf_epoch_kv;
   output wire slc_valid;
@@ -351,6 +359,10 @@ module rzf_seq (
       .fill_done_kind      (fill_done_kind),
       .fill_done_buf       (fill_done_buf),
       .fill_done_epoch     (fill_done_epoch),
+      .flt_refetch         (flt_refetch),
+      .flt_refetch_kind    (flt_refetch_kind),
+      .flt_refetch_buf     (flt_refetch_buf),
+      .refetch_done        (seq_refetch_done),
       .buf_epoch_q         (buf_epoch_q),
       .buf_epoch_kv        (buf_epoch_kv),
       .kvfill_tile_seq     (kvfill_tile_seq),

@@ -2,7 +2,8 @@
 // asks for each query block's Q into the idle Q buffer, the other asks for
 // key tiles up to two ahead of the issuing tile into the four K/V slots. We
 // own the epoch of every buffer and move it on with each new fill, so a
-// fill_done or a data beat of an older fill never counts.
+// fill_done or a data beat of an older fill never counts. A refetch moves a
+// buffer's epoch on and asks for its last contents again ahead of any new fill.
 module rzf_seq_fill (
     clk,
     rst_n,
@@ -39,6 +40,10 @@ module rzf_seq_fill (
     fill_done_kind,
     fill_done_buf,
     fill_done_epoch,
+    flt_refetch,
+    flt_refetch_kind,
+    flt_refetch_buf,
+    refetch_done,
     buf_epoch_q,
     buf_epoch_kv,
     kvfill_tile_seq,
@@ -87,6 +92,10 @@ module rzf_seq_fill (
   input wire [SEQ_FILL_KIND_W-1:0] fill_done_kind;
   input wire [SEQ_FILL_BUF_W-1:0] fill_done_buf;
   input wire [SEQ_EPOCH_W-1:0] fill_done_epoch;
+  input wire flt_refetch;
+  input wire flt_refetch_kind;
+  input wire [SEQ_FILL_BUF_W-1:0] flt_refetch_buf;
+  output reg refetch_done;
   output wire [RZF_Q_BUFS*SEQ_EPOCH_W-1:0] buf_epoch_q;
   output wire [RZF_KV_SLOTS*SEQ_EPOCH_W-1:0] buf_epoch_kv;
   output reg [SEQ_TILE_SEQ_W-1:0] kvfill_tile_seq;
@@ -100,18 +109,51 @@ module rzf_seq_fill (
   reg [SEQ_EPOCH_W-1:0] qbuf_epoch[0:RZF_Q_BUFS-1];
   reg [SEQ_Q_SEQ_W-1:0] qbuf_owner[0:RZF_Q_BUFS-1];
 
+  // Contents of each buffer's last fill, for a refetch
+  reg [RZF_HEAD_W-1:0] slot_kv_head[0:RZF_KV_SLOTS-1];
+  reg [RZF_POS_W-1:0] slot_block[0:RZF_KV_SLOTS-1];
+  reg [SEQ_FILL_TILE_W-1:0] slot_tile[0:RZF_KV_SLOTS-1];
+  reg [RZF_HEAD_W-1:0] qbuf_kv_head[0:RZF_Q_BUFS-1];
+  reg [RZF_POS_W-1:0] qbuf_block[0:RZF_Q_BUFS-1];
+
+  // Refetch in progress
+  reg refetch_req;
+  reg refetch_wait;
+  reg refetch_kv;
+  reg [SEQ_FILL_BUF_W-1:0] refetch_buf;
+
   reg [SEQ_TILES_W-1:0] kvfill_tile;
   reg [SEQ_TILES_W-1:0] kvfill_left;
   reg kvfill_loaded;
 
   integer i;
 
+  // Refetch request. A free buffer holds nothing that a slice still needs,
+  // so it is reported done at once and left to the cursors.
+  wire [RZF_SLOT_W-1:0] refetch_slot_in = flt_refetch_buf[RZF_SLOT_W-1:0];
+  wire refetch_qbuf_in = flt_refetch_buf[0];
+  wire refetch_slot_freed = cmt_valid && cmt_slot_release && (cmt_slot == refetch_slot_in);
+  wire refetch_qbuf_freed = cmt_valid && cmt_q_release && (cmt_qbuf == refetch_qbuf_in);
+  wire refetch_kv_go = flt_refetch && flt_refetch_kind &&
+      (slot_state[refetch_slot_in] != SEQ_BUF_FREE) && !refetch_slot_freed;
+  wire refetch_q_go = flt_refetch && !flt_refetch_kind &&
+      (qbuf_state[refetch_qbuf_in] != SEQ_BUF_FREE) && !refetch_qbuf_freed;
+  wire [RZF_SLOT_W-1:0] refetch_slot = refetch_buf[RZF_SLOT_W-1:0];
+  wire refetch_qbuf = refetch_buf[0];
+
+  // A commit that releases the buffer ends the refetch, since no slice needs
+  // its contents any more
+  wire refetch_released = refetch_wait && cmt_valid && (refetch_kv ?
+      cmt_slot_release && (cmt_slot == refetch_slot) : cmt_q_release && (cmt_qbuf == refetch_qbuf));
+  wire refetch_issue = refetch_req && !refetch_released && !fill_valid && !job_abort;
+  wire fill_hold = refetch_req || flt_refetch;
+
   // K/V cursor
   wire [RZF_SLOT_W-1:0] kvfill_slot = kvfill_tile_seq[RZF_SLOT_W-1:0];
   wire [SEQ_TILE_SEQ_W-1:0] kvfill_ahead = kvfill_tile_seq - issue_tile_seq;
   wire kvfill_empty_entry = kvfill_entry_tiles == {SEQ_TILES_W{1'b0}};
   wire kvfill_want = kvfill_entry_valid && kvfill_loaded;
-  wire kvfill_go = kvfill_want && !fill_valid && !job_abort &&
+  wire kvfill_go = kvfill_want && !fill_valid && !job_abort && !fill_hold &&
       (slot_state[kvfill_slot] == SEQ_BUF_FREE) && (kvfill_ahead <= SEQ_KV_AHEAD);
 
   // Q cursor
@@ -120,6 +162,7 @@ module rzf_seq_fill (
   wire qfill_empty_entry = qfill_entry_tiles == {SEQ_TILES_W{1'b0}};
   wire qfill_skip = qfill_entry_valid && qfill_empty_entry;
   wire qfill_go = qfill_entry_valid && !qfill_empty_entry && !fill_valid && !job_abort &&
+      !fill_hold &&
       !kvfill_go && (qbuf_state[qfill_buf] == SEQ_BUF_FREE) && (qfill_ahead <= SEQ_Q_AHEAD);
 
   // Returning fills
@@ -127,6 +170,10 @@ module rzf_seq_fill (
   wire done_q = fill_done && (fill_done_kind == SEQ_FILL_Q);
   wire [RZF_SLOT_W-1:0] done_slot = fill_done_buf[RZF_SLOT_W-1:0];
   wire done_qbuf = fill_done_buf[0];
+  wire done_refetch = refetch_wait && !refetch_req && fill_done &&
+      (fill_done_kind == (refetch_kv ? SEQ_FILL_KV : SEQ_FILL_Q)) && (refetch_kv ?
+      (done_slot == refetch_slot) && (fill_done_epoch == slot_epoch[refetch_slot]) :
+      (done_qbuf == refetch_qbuf) && (fill_done_epoch == qbuf_epoch[refetch_qbuf]));
 
   // Cursors and request register
   always @(posedge clk or negedge rst_n) begin
@@ -174,7 +221,23 @@ module rzf_seq_fill (
         qfill_ptr <= qfill_ptr + 1'b1;
       end
 
-      if (kvfill_go) begin
+      if (refetch_issue) begin
+        fill_valid <= 1'b1;
+        fill_buf   <= refetch_buf;
+        if (refetch_kv) begin
+          fill_kind <= SEQ_FILL_KV;
+          fill_kv_head <= slot_kv_head[refetch_slot];
+          fill_block <= slot_block[refetch_slot];
+          fill_tile <= slot_tile[refetch_slot];
+          fill_epoch <= slot_epoch[refetch_slot];
+        end else begin
+          fill_kind <= SEQ_FILL_Q;
+          fill_kv_head <= qbuf_kv_head[refetch_qbuf];
+          fill_block <= qbuf_block[refetch_qbuf];
+          fill_tile <= {SEQ_FILL_TILE_W{1'b0}};
+          fill_epoch <= qbuf_epoch[refetch_qbuf];
+        end
+      end else if (kvfill_go) begin
         fill_valid <= 1'b1;
         fill_kind <= SEQ_FILL_KV;
         fill_buf <= {{(SEQ_FILL_BUF_W - RZF_SLOT_W) {1'b0}}, kvfill_slot};
@@ -208,11 +271,17 @@ module rzf_seq_fill (
       for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
         slot_state[i] <= SEQ_BUF_FREE;
         slot_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
+        slot_kv_head[i] <= {RZF_HEAD_W{1'b0}};
+        slot_block[i] <= {RZF_POS_W{1'b0}};
+        slot_tile[i] <= {SEQ_FILL_TILE_W{1'b0}};
       end
     end else if (eng_clear) begin
       for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
         slot_state[i] <= SEQ_BUF_FREE;
         slot_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
+        slot_kv_head[i] <= {RZF_HEAD_W{1'b0}};
+        slot_block[i] <= {RZF_POS_W{1'b0}};
+        slot_tile[i] <= {SEQ_FILL_TILE_W{1'b0}};
       end
     end else if (job_start) begin
       // Any fill still out from an aborted job turns stale here
@@ -223,6 +292,12 @@ module rzf_seq_fill (
     end else begin
       for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
         if (kvfill_go && kvfill_slot == i[RZF_SLOT_W-1:0]) begin
+          slot_state[i] <= SEQ_BUF_FILLING;
+          slot_epoch[i] <= slot_epoch[i] + 1'b1;
+          slot_kv_head[i] <= kvfill_entry_kv_head;
+          slot_block[i] <= kvfill_entry_block;
+          slot_tile[i] <= kvfill_tile[SEQ_FILL_TILE_W-1:0];
+        end else if (refetch_kv_go && refetch_slot_in == i[RZF_SLOT_W-1:0]) begin
           slot_state[i] <= SEQ_BUF_FILLING;
           slot_epoch[i] <= slot_epoch[i] + 1'b1;
         end else if (done_kv && done_slot == i[RZF_SLOT_W-1:0] &&
@@ -240,15 +315,19 @@ module rzf_seq_fill (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
-        qbuf_state[i] <= SEQ_BUF_FREE;
-        qbuf_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
-        qbuf_owner[i] <= {SEQ_Q_SEQ_W{1'b0}};
+        qbuf_state[i]   <= SEQ_BUF_FREE;
+        qbuf_epoch[i]   <= {SEQ_EPOCH_W{1'b0}};
+        qbuf_owner[i]   <= {SEQ_Q_SEQ_W{1'b0}};
+        qbuf_kv_head[i] <= {RZF_HEAD_W{1'b0}};
+        qbuf_block[i]   <= {RZF_POS_W{1'b0}};
       end
     end else if (eng_clear) begin
       for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
-        qbuf_state[i] <= SEQ_BUF_FREE;
-        qbuf_epoch[i] <= {SEQ_EPOCH_W{1'b0}};
-        qbuf_owner[i] <= {SEQ_Q_SEQ_W{1'b0}};
+        qbuf_state[i]   <= SEQ_BUF_FREE;
+        qbuf_epoch[i]   <= {SEQ_EPOCH_W{1'b0}};
+        qbuf_owner[i]   <= {SEQ_Q_SEQ_W{1'b0}};
+        qbuf_kv_head[i] <= {RZF_HEAD_W{1'b0}};
+        qbuf_block[i]   <= {RZF_POS_W{1'b0}};
       end
     end else if (job_start) begin
       for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
@@ -258,14 +337,53 @@ module rzf_seq_fill (
     end else begin
       for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
         if (qfill_go && qfill_buf == i[0]) begin
+          qbuf_state[i]   <= SEQ_BUF_FILLING;
+          qbuf_epoch[i]   <= qbuf_epoch[i] + 1'b1;
+          qbuf_owner[i]   <= qfill_entry_q_seq;
+          qbuf_kv_head[i] <= qfill_entry_kv_head;
+          qbuf_block[i]   <= qfill_entry_block;
+        end else if (refetch_q_go && refetch_qbuf_in == i[0]) begin
           qbuf_state[i] <= SEQ_BUF_FILLING;
           qbuf_epoch[i] <= qbuf_epoch[i] + 1'b1;
-          qbuf_owner[i] <= qfill_entry_q_seq;
         end else if (done_q && done_qbuf == i[0] && qbuf_state[i] == SEQ_BUF_FILLING &&
                      fill_done_epoch == qbuf_epoch[i]) begin
           qbuf_state[i] <= SEQ_BUF_FULL;
         end else if (cmt_valid && cmt_q_release && cmt_qbuf == i[0]) begin
           qbuf_state[i] <= SEQ_BUF_FREE;
+        end
+      end
+    end
+  end
+
+  // Refetch progress
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_req  <= 1'b0;
+      refetch_wait <= 1'b0;
+      refetch_kv   <= 1'b0;
+      refetch_buf  <= {SEQ_FILL_BUF_W{1'b0}};
+      refetch_done <= 1'b0;
+    end else if (eng_clear || job_start) begin
+      refetch_req  <= 1'b0;
+      refetch_wait <= 1'b0;
+      refetch_done <= 1'b0;
+    end else begin
+      refetch_done <= 1'b0;
+      if (flt_refetch) begin
+        refetch_req <= refetch_kv_go || refetch_q_go;
+        refetch_wait <= refetch_kv_go || refetch_q_go;
+        refetch_kv <= flt_refetch_kind;
+        refetch_buf <= flt_refetch_kind ? flt_refetch_buf :
+            {{(SEQ_FILL_BUF_W - 1) {1'b0}}, refetch_qbuf_in};
+        refetch_done <= !(refetch_kv_go || refetch_q_go);
+      end else begin
+        if (refetch_issue) begin
+          refetch_req <= 1'b0;
+        end
+        if (done_refetch || refetch_released) begin
+          refetch_req  <= 1'b0;
+          refetch_wait <= 1'b0;
+          refetch_done <= 1'b1;
         end
       end
     end

@@ -1,4 +1,5 @@
-// Sequencer and commit controller against an independent schedule model
+// Sequencer and commit controller against an independent schedule model,
+// with refetches of Q buffers and K/V slots
 module tb_seq_sched;
 
   localparam int CMD_W = 81;
@@ -31,6 +32,7 @@ module tb_seq_sched;
     bit stale_dones;
     bit check_bubble;
     longint reset_at;
+    longint refetches;
   } job_t;
 
   typedef struct {
@@ -158,6 +160,10 @@ module tb_seq_sched;
   logic oa_done;
   logic [3:0] oa_done_tag;
   logic wr_drain_done;
+  logic flt_refetch;
+  logic flt_refetch_kind;
+  logic [1:0] flt_refetch_buf;
+  logic seq_refetch_done;
   logic seq_stall_kv;
   logic seq_stall_q;
   logic seq_stall_bank;
@@ -185,6 +191,10 @@ module tb_seq_sched;
       .fill_done_buf      (fill_done_buf),
       .fill_done_epoch    (fill_done_epoch),
       .fill_done_nonfinite(fill_done_nonfinite),
+      .flt_refetch        (flt_refetch),
+      .flt_refetch_kind   (flt_refetch_kind),
+      .flt_refetch_buf    (flt_refetch_buf),
+      .seq_refetch_done   (seq_refetch_done),
       .buf_epoch_q        (buf_epoch_q),
       .buf_epoch_kv       (buf_epoch_kv),
       .slc_valid          (slc_valid),
@@ -227,51 +237,69 @@ module tb_seq_sched;
       .seq_stall_bank     (seq_stall_bank)
   );
 
-  rzf_commit u_commit (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .job_desc           (job_desc),
-      .job_start          (job_start),
-      .eng_clear          (eng_clear),
-      .cfg_deadline_margin(32'h0000_0100),
-      .err_pending        (1'b0),
-      .slc_valid          (slc_valid),
-      .slc_ready          (slc_ready),
-      .slc_cmd            (slc_cmd),
-      .slc_entry          (slc_entry),
-      .slc_tile_end       (slc_tile_end),
-      .slc_block_end      (slc_block_end),
-      .oa_done            (oa_done),
-      .oa_done_tag        (oa_done_tag),
-      .drn_valid          (drn_valid),
-      .drn_ready          (drn_ready),
-      .drn_bank           (drn_bank),
-      .drn_block_last     (drn_block_last),
-      .wr_drain_done      (wr_drain_done),
-      .rec_flip           ('0),
-      .rec_rd_idx         (4'd0),
-      .rec_rd_data        (rec_rd_data),
-      .cmt_valid          (cmt_valid),
-      .cmt_tag            (cmt_tag),
-      .cmt_sub            (cmt_sub),
-      .cmt_entry          (cmt_entry),
-      .cmt_last           (cmt_last),
-      .cmt_wrbank         (cmt_wrbank),
-      .cmt_slot_release   (cmt_slot_release),
-      .cmt_slot           (cmt_slot),
-      .cmt_q_release      (cmt_q_release),
-      .cmt_qbuf           (cmt_qbuf),
-      .cmt_bank_release   (cmt_bank_release),
-      .cmt_bank           (cmt_bank),
-      .cmt_drain_room     (cmt_drain_room),
-      .cmt_drains_idle    (cmt_drains_idle),
-      .cmt_halted         (cmt_halted),
-      .cmt_timeout        (cmt_timeout),
-      .cmt_uncorrectable  (cmt_uncorrectable),
-      .cmt_rec_corrected  (cmt_rec_corrected)
+  // The sequencer's view of commits does not depend on the safety layer
+  rzf_commit #(
+      .RZF_HAS_SAFETY(0)
+  ) u_commit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_desc            (job_desc),
+      .job_start           (job_start),
+      .eng_clear           (eng_clear),
+      .cfg_deadline_margin (32'h0000_0100),
+      .err_pending         (1'b0),
+      .slc_valid           (slc_valid),
+      .slc_ready           (slc_ready),
+      .slc_cmd             (slc_cmd),
+      .slc_entry           (slc_entry),
+      .slc_tile_end        (slc_tile_end),
+      .slc_block_end       (slc_block_end),
+      .oa_done             (oa_done),
+      .oa_done_tag         (oa_done_tag),
+      .oa_done_fail        (1'b0),
+      .sa_chk_valid        (1'b0),
+      .sa_chk_tag          (4'd0),
+      .sa_chk_fail         (1'b0),
+      .flt_flush           (1'b0),
+      .drn_valid           (drn_valid),
+      .drn_ready           (drn_ready),
+      .drn_bank            (drn_bank),
+      .drn_block_last      (drn_block_last),
+      .wr_drain_done       (wr_drain_done),
+      .rec_flip            ('0),
+      .rec_rd_idx          (4'd0),
+      .rec_rd_data         (rec_rd_data),
+      .cmt_valid           (cmt_valid),
+      .cmt_tag             (cmt_tag),
+      .cmt_sub             (cmt_sub),
+      .cmt_entry           (cmt_entry),
+      .cmt_last            (cmt_last),
+      .cmt_wrbank          (cmt_wrbank),
+      .cmt_slot_release    (cmt_slot_release),
+      .cmt_slot            (cmt_slot),
+      .cmt_q_release       (cmt_q_release),
+      .cmt_qbuf            (cmt_qbuf),
+      .cmt_bank_release    (cmt_bank_release),
+      .cmt_bank            (cmt_bank),
+      .cmt_drain_room      (cmt_drain_room),
+      .cmt_drains_idle     (cmt_drains_idle),
+      .cmt_halted          (cmt_halted),
+      .cmt_timeout         (cmt_timeout),
+      .cmt_uncorrectable   (cmt_uncorrectable),
+      .cmt_rec_corrected   (cmt_rec_corrected),
+      .cmt_head_valid      (),
+      .cmt_head_slot       (),
+      .cmt_head_qbuf       (),
+      .cmt_replay_valid    (),
+      .cmt_replay_cmd      (),
+      .cmt_replay_entry    (),
+      .cmt_replay_tile_end (),
+      .cmt_replay_block_end()
   );
 
-  rzf_commit_chk u_commit_chk (
+  rzf_commit_chk #(
+      .HAS_SAFETY(1'b0)
+  ) u_commit_chk (
       .clk             (clk),
       .rst_n           (rst_n),
       .eng_clear       (eng_clear),
@@ -360,6 +388,26 @@ module tb_seq_sched;
   pending_drain_t drains_out[$];
   longint last_drain_due;
   longint stall_counts[3];
+
+  // Refetch stand-in of the fault manager: the buffer, the contents and epoch
+  // its fill must carry, and when the done pulse is due
+  bit rf_active;
+  bit rf_moves;
+  bit rf_free_req;
+  bit rf_kv;
+  logic [1:0] rf_buf;
+  bit rf_fill_seen;
+  bit rf_pending_first;
+  fill_t rf_want;
+  logic [3:0] rf_epoch;
+  longint rf_done_due;
+  longint rf_next;
+  longint rf_count;
+  longint rf_stale;
+  longint rf_free_count;
+  int q_pending[2];
+  fill_t last_kv_fill[4];
+  fill_t last_q_fill[2];
 
   initial begin
     clk = 1'b0;
@@ -524,6 +572,16 @@ module tb_seq_sched;
     for (int k = 0; k < 3; k++) stall_counts[k] = 0;
     ktile_count = 0;
     vtile_count = 0;
+    q_pending[0] = 0;
+    q_pending[1] = 0;
+    rf_active = 1'b0;
+    rf_fill_seen = 1'b0;
+    rf_pending_first = 1'b0;
+    rf_done_due = -1;
+    rf_next = cycle + 500;
+    rf_count = 0;
+    rf_stale = 0;
+    rf_free_count = 0;
     tiles_fully_fired = 0;
     last_drain_due = 0;
   endtask
@@ -544,7 +602,8 @@ module tb_seq_sched;
     end else begin
       // A K/V request may run two tiles ahead of the tile being issued, which
       // counts as issued once its last slice is on slc
-      if (fill_valid && !fill_valid_seen && fill_kind == KIND_KV && exp_kv_fills.size() > 0) begin
+      if (fill_valid && !fill_valid_seen && fill_kind == KIND_KV && exp_kv_fills.size() > 0 &&
+          !(rf_active && !rf_fill_seen)) begin
         longint issued_tiles;
         issued_tiles = tiles_fully_fired + longint'(slc_valid && slc_tile_end);
         if (exp_kv_fills[0].index > issued_tiles + 2)
@@ -553,9 +612,37 @@ module tb_seq_sched;
       end
       fill_valid_seen <= fill_valid && !fill_ready;
 
-      // Read DMA: fills come back after a random delay, in any order
-      if (fill_valid && fill_ready) begin
+      // Read DMA: fills come back after a random delay, in any order. The
+      // first fill after a refetch is the refetch, unless a request was
+      // already on offer when the refetch arrived.
+      if (flt_refetch && rf_active) rf_pending_first = fill_valid;
+      if (fill_valid && fill_ready && rf_active && !rf_fill_seen && !rf_pending_first) begin
+        rf_fill_seen = 1'b1;
+        if (fill_kind != rf_want.kind || fill_buf != rf_want.buffer ||
+            fill_kv_head != rf_want.kv_head || fill_block != rf_want.block ||
+            (rf_kv && fill_tile != rf_want.tile))
+          fail($sformatf(
+               "refetch fill: got kind %0d buffer %0d head %0d block %0d tile %0d, expected %0d %0d %0d %0d %0d",
+               fill_kind,
+               fill_buf,
+               fill_kv_head,
+               fill_block,
+               fill_tile,
+               rf_want.kind,
+               rf_want.buffer,
+               rf_want.kv_head,
+               rf_want.block,
+               rf_want.tile
+               ));
+        if (fill_epoch != rf_epoch)
+          fail($sformatf("refetch fill epoch %0d, expected %0d", fill_epoch, rf_epoch));
+        if (rf_kv) slot_epoch[fill_buf] = fill_epoch;
+        else qbuf_epoch[fill_buf[0]] = fill_epoch;
+        fills_out.push_back('{fill_kind, fill_buf, fill_epoch,
+                            cycle + rand_range(job.fill_lat_min, job.fill_lat_max)});
+      end else if (fill_valid && fill_ready) begin
         fill_t e;
+        rf_pending_first = 1'b0;
         if (fill_kind == KIND_KV) begin
           if (exp_kv_fills.size() == 0) begin
             fail("unexpected K/V fill");
@@ -581,8 +668,9 @@ module tb_seq_sched;
             if (e.index >= 4 && tile_committed[e.index-4] != tile_slices[e.index-4])
               fail($sformatf("K/V fill %0d into a slot still used by tile %0d", e.index, e.index - 4
                    ));
-            slot_tile[fill_buf]  = e.index;
+            slot_tile[fill_buf] = e.index;
             slot_epoch[fill_buf] = fill_epoch;
+            last_kv_fill[fill_buf] = e;
           end
         end else begin
           if (exp_q_fills.size() == 0) begin
@@ -597,8 +685,9 @@ module tb_seq_sched;
                    fill_kv_head,
                    fill_block
                    ));
-            qbuf_seq[fill_buf[0]]   = e.index;
+            qbuf_seq[fill_buf[0]] = e.index;
             qbuf_epoch[fill_buf[0]] = fill_epoch;
+            last_q_fill[fill_buf[0]] = e;
           end
         end
         fills_out.push_back('{fill_kind, fill_buf, fill_epoch,
@@ -615,9 +704,27 @@ module tb_seq_sched;
           fill_done_kind <= fills_out[pick].kind;
           fill_done_buf <= fills_out[pick].buffer;
           fill_done_epoch <= fills_out[pick].epoch;
-          if (fills_out[pick].kind == KIND_KV) kv_filled[slot_tile[fills_out[pick].buffer]] = 1'b1;
-          else q_filled[qbuf_seq[fills_out[pick].buffer[0]]] = 1'b1;
+          // An answer to a fill that a refetch abandoned fills nothing
+          if (fills_out[pick].kind == KIND_KV) begin
+            if (fills_out[pick].epoch == slot_epoch[fills_out[pick].buffer])
+              kv_filled[slot_tile[fills_out[pick].buffer]] = 1'b1;
+            else rf_stale++;
+          end else begin
+            if (fills_out[pick].epoch == qbuf_epoch[fills_out[pick].buffer[0]])
+              q_filled[qbuf_seq[fills_out[pick].buffer[0]]] = 1'b1;
+            else rf_stale++;
+          end
+          if (rf_active && rf_fill_seen && fills_out[pick].kind == rf_want.kind &&
+              fills_out[pick].buffer == rf_want.buffer && fills_out[pick].epoch == rf_epoch)
+            rf_done_due = cycle + 2;
           fills_out.delete(pick);
+        end else if (flt_refetch) begin
+          // The old fill of the refetched buffer answers late
+          fill_done <= 1'b1;
+          fill_done_kind <= flt_refetch_kind ? KIND_KV : KIND_Q;
+          fill_done_buf <= flt_refetch_buf;
+          fill_done_epoch <= rf_epoch - 4'd1;
+          rf_stale++;
         end else if (job.stale_dones && fills_out.size() > 0 && chance(5)) begin
           // A late answer to an abandoned fill must be ignored
           fill_done <= 1'b1;
@@ -628,7 +735,7 @@ module tb_seq_sched;
       end
 
       // Arrays: accept slices and complete them after a fixed latency
-      slc_ready   <= chance(job.slc_ready_pct);
+      slc_ready   <= chance(job.slc_ready_pct) && !rf_active;
       ktile_ready <= chance(job.tile_ready_pct);
       vtile_ready <= chance(job.tile_ready_pct);
       if (ktile_valid && ktile_ready) begin
@@ -654,6 +761,18 @@ module tb_seq_sched;
         oa_done_tag <= p.tag;
       end
 
+      // A commit that releases the buffer ends the refetch: the done pulse
+      // follows, and a fill not yet asked for is not asked for. Released in
+      // the cycle the refetch arrives, the buffer keeps its epoch.
+      if (rf_active && rf_done_due < 0 &&
+          ((rf_kv && cmt_valid && cmt_slot_release && cmt_slot == rf_buf) ||
+           (!rf_kv && cmt_valid && cmt_q_release && cmt_qbuf == rf_buf[0]))) begin
+        rf_fill_seen = 1'b1;
+        rf_done_due  = cycle + 1;
+        rf_free_count++;
+        if (flt_refetch) rf_moves = 1'b0;
+      end
+
       // Commits in order
       if (cmt_valid) check_commit();
 
@@ -668,11 +787,102 @@ module tb_seq_sched;
         wr_drain_done <= 1'b1;
       end
 
+      // Refetch done exactly when its fill is answered
+      if (seq_refetch_done) begin
+        if (!rf_active || cycle != rf_done_due)
+          fail($sformatf("seq_refetch_done at %0d, expected at %0d", cycle, rf_done_due));
+        rf_active = 1'b0;
+        rf_count++;
+        rf_next = cycle + rand_range(100, 600);
+      end else if (rf_active && rf_done_due >= 0 && cycle > rf_done_due) begin
+        fail("no seq_refetch_done after the refetch fill answered");
+        rf_active = 1'b0;
+      end
+
       if (seq_stall_kv) stall_counts[0]++;
       if (seq_stall_q) stall_counts[1]++;
       if (seq_stall_bank) stall_counts[2]++;
+
+      drive_refetch();
+      if (rf_active) slc_ready <= 1'b0;
     end
   end
+
+  // A refetch of a held buffer moves its epoch on at once
+  logic flt_refetch_q;
+  always @(posedge clk) begin
+    flt_refetch_q <= rst_n && flt_refetch;
+    if (rst_n && flt_refetch_q && rf_moves &&
+        (rf_kv ? buf_epoch_kv[4*rf_buf+:4] != rf_epoch : buf_epoch_q[4*rf_buf[0]+:4] != rf_epoch))
+      fail("buffer epoch not moved on by the refetch");
+  end
+
+  // Refetch requests during a job: a buffer still used by a slice, taken when
+  // no fill request is waiting. Slices are held from the request to the done
+  // pulse, as the replay unit holds them in a rollback.
+  task automatic drive_refetch();
+    flt_refetch <= 1'b0;
+    if (rst_n && rf_free_req) begin
+      // A free slot: no fill, the epoch stays, and done follows at once
+      rf_free_req = 1'b0;
+      flt_refetch <= 1'b1;
+      flt_refetch_kind <= 1'b1;
+      flt_refetch_buf <= 2'd0;
+      rf_active = 1'b1;
+      rf_kv = 1'b1;
+      rf_buf = 2'd0;
+      rf_moves = 1'b0;
+      rf_fill_seen = 1'b1;
+      rf_done_due = cycle + 2;
+      rf_epoch = buf_epoch_kv[3:0] + 4'd1;
+    end else if (rst_n && job_active && job.refetches > rf_count && !rf_active && cycle >= rf_next &&
+        !fill_valid && !flt_refetch && !cmt_valid) begin
+      int pick;
+      bit kv;
+      kv   = chance(60);
+      pick = -1;
+      if (kv) begin
+        for (int k = 0; k < 4; k++) begin
+          if (pick < 0 && slot_tile[k] >= 0 && tile_slices.exists(
+                  slot_tile[k]
+              ) && tile_committed[slot_tile[k]] < tile_slices[slot_tile[k]] && chance(
+                  50
+              ))
+            pick = k;
+        end
+      end else begin
+        for (int k = 0; k < 2; k++) begin
+          if (pick < 0 && qbuf_seq[k] >= 0 && q_filled.exists(
+                  qbuf_seq[k]
+              ) && chance(
+                  50
+              ) && q_pending[k] > 0)
+            pick = k;
+        end
+      end
+      if (pick >= 0) begin
+        flt_refetch <= 1'b1;
+        flt_refetch_kind <= kv;
+        flt_refetch_buf <= 2'(pick);
+        rf_active = 1'b1;
+        rf_kv = kv;
+        rf_buf = 2'(pick);
+        rf_fill_seen = 1'b0;
+        rf_pending_first = 1'b0;
+        rf_moves = 1'b1;
+        rf_done_due = -1;
+        if (kv) begin
+          rf_want  = last_kv_fill[pick];
+          rf_epoch = buf_epoch_kv[4*pick+:4] + 4'd1;
+          kv_filled.delete(slot_tile[pick]);
+        end else begin
+          rf_want  = last_q_fill[pick];
+          rf_epoch = buf_epoch_q[4*pick+:4] + 4'd1;
+          q_filled.delete(qbuf_seq[pick]);
+        end
+      end
+    end
+  endtask
 
   task automatic check_slice();
     slice_t e;
@@ -748,6 +958,7 @@ module tb_seq_sched;
            "bank %0d sub-block %0d written while an uncommitted slice reads it", e.wrbank, e.sub));
 
     fired[tag] = e;
+    q_pending[e.qbuf]++;
     sub_pending[e.sub]++;
     if (!e.first) readers[e.rdbank][e.sub]++;
     tile_fired[e.tile_seq]++;
@@ -758,6 +969,7 @@ module tb_seq_sched;
   task automatic check_commit();
     slice_t e;
     e = fired[cmt_tag];
+    q_pending[e.qbuf]--;
     sub_pending[e.sub]--;
     if (!e.first) readers[e.rdbank][e.sub]--;
     tile_committed[e.tile_seq]++;
@@ -869,6 +1081,12 @@ module tb_seq_sched;
     if (exp_kv_fills.size() != 0) fail($sformatf("%0d K/V fills never asked", exp_kv_fills.size()));
     if (exp_q_fills.size() != 0) fail($sformatf("%0d Q fills never asked", exp_q_fills.size()));
     if (!seq_idle) fail("not idle after the job");
+    if (j.refetches > 0) begin
+      if (rf_count < j.refetches)
+        fail($sformatf("%0d of %0d refetches done", rf_count, j.refetches));
+      $display("%-28s %0d refetches (%0d ended by a release), %0d stale answers", j.name, rf_count,
+               rf_free_count, rf_stale);
+    end
     if (j.check_bubble) begin
       longint widest;
       longint narrowest;
@@ -914,6 +1132,7 @@ module tb_seq_sched;
     j.stale_dones = 1'b1;
     j.check_bubble = 1'b0;
     j.reset_at = 0;
+    j.refetches = 0;
     return j;
   endfunction
 
@@ -932,6 +1151,10 @@ module tb_seq_sched;
     job_abort = 1'b0;
     eng_clear = 1'b0;
     fill_done_nonfinite = '0;
+    flt_refetch = 1'b0;
+    flt_refetch_kind = 1'b0;
+    flt_refetch_buf = '0;
+    rf_free_req = 1'b0;
     fill_done_kind = '0;
     fill_done_buf = '0;
     fill_done_epoch = '0;
@@ -1034,6 +1257,30 @@ module tb_seq_sched;
     j.fill_lat_max = 120;
     run_job(j);
 
+    // Refetches of Q buffers and K/V slots during a job, with slices held
+    // while a slot refills
+    j = base_job("refetch");
+    j.kv_heads = 2;
+    j.len_q = 384;
+    j.len_k = 400;
+    j.refetches = 16;
+    run_job(j);
+    j = base_job("refetch_causal_g2");
+    j.g = 2;
+    j.causal = 1'b1;
+    j.len_q = 300;
+    j.len_k = 300;
+    j.refetches = 8;
+    run_job(j);
+
+    // A free slot between jobs: done at once, no fill
+    rf_count = 0;
+    @(posedge clk);
+    rf_free_req = 1'b1;
+    repeat (10) @(posedge clk);
+    if (rf_count != 1 || rf_active) fail("refetch of a free slot not done at once");
+    else $display("%-28s done after %0d cycles without a fill", "refetch_free_slot", 2);
+
     // Reset in mid-job, then a full job again
     j = base_job("reset_mid_job");
     j.len_q = 256;
@@ -1104,5 +1351,9 @@ bind rzf_seq rzf_seq_chk u_seq_chk (
     .cmt_slot        (cmt_slot),
     .cmt_q_release   (cmt_q_release),
     .cmt_qbuf        (cmt_qbuf),
-    .cmt_drain_room  (cmt_drain_room)
+    .cmt_drain_room  (cmt_drain_room),
+    .flt_refetch     (flt_refetch),
+    .flt_refetch_kind(flt_refetch_kind),
+    .flt_refetch_buf (flt_refetch_buf),
+    .seq_refetch_done(seq_refetch_done)
 );
