@@ -40,7 +40,8 @@ LINT_TOPS := \
 	rzf_fifo@WIDTH=8,DEPTH=2 \
 	rzf_skid
 
-# Units, each alone, and both shipped builds of the top
+# Units, each alone, and every combination of the three build options of the
+# top; the two shipped builds are also elaborated
 UNIT_TOPS := \
 	rzf_fp32_add \
 	rzf_fp32_mul \
@@ -49,10 +50,19 @@ UNIT_TOPS := \
 	rzf_score_array \
 	rzf_score_array@RZF_HAS_SAFETY=0 \
 	rzf_out_array \
+	rzf_out_array@RZF_HAS_SAFETY=0 \
 	rzf_softmax \
+	rzf_softmax_pair \
+	rzf_softmax_pair@RZF_HAS_SAFETY=0 \
 	rzf_norm \
+	rzf_norm_pair \
+	rzf_norm_pair@RZF_HAS_SAFETY=0 \
+	rzf_ls_delay \
+	rzf_ls_cmp \
 	rzf_spad \
+	rzf_fp8 \
 	rzf_rdma \
+	rzf_rdma@RZF_HAS_FP8=0,RZF_HAS_SAFETY=0 \
 	rzf_wdma \
 	rzf_regs \
 	rzf_regs@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0 \
@@ -60,7 +70,17 @@ UNIT_TOPS := \
 	rzf_jobq@RZF_HAS_FP8=0,RZF_HAS_BIAS=0 \
 	rzf_seq \
 	rzf_commit \
-	rzf_top@RZF_HAS_FP8=1,RZF_HAS_BIAS=1
+	rzf_commit@RZF_HAS_SAFETY=0 \
+	rzf_replay \
+	rzf_replay@RZF_HAS_SAFETY=0 \
+	rzf_fault \
+	rzf_fault@RZF_HAS_SAFETY=0 \
+	rzf_top@RZF_HAS_FP8=0 \
+	rzf_top@RZF_HAS_BIAS=1 \
+	rzf_top@RZF_HAS_SAFETY=0 \
+	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=1 \
+	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=1,RZF_HAS_SAFETY=0 \
+	rzf_top@RZF_HAS_BIAS=1,RZF_HAS_SAFETY=0
 BUILD_TOPS := \
 	rzf_top \
 	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0
@@ -203,3 +223,25 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# Formal proofs, one SymbiYosys job per file in syn/formal, run one at a time.
+# A proof passes only when its job ends in PASS, so a failed, undecided or
+# timed-out proof fails the target.
+SBY ?= sby
+FORMAL_PROOFS := $(basename $(notdir $(wildcard syn/formal/*.sby)))
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  rm -rf $(BUILD)/formal/$$proof; \
+	  $(SBY) -f -d $(BUILD)/formal/$$proof syn/formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1; \
+	  if [ -f $(BUILD)/formal/$$proof/PASS ]; then \
+	    echo "formal ok: $$proof ($$(cut -d' ' -f3 $(BUILD)/formal/$$proof/status) s)"; \
+	  else \
+	    echo "formal FAILED: $$proof ($$(cut -d' ' -f1 $(BUILD)/formal/$$proof/status 2>/dev/null || echo no result))"; \
+	    failed="$$failed $$proof"; \
+	  fi; \
+	done; \
+	test -z "$$failed"

@@ -1,6 +1,4 @@
 +incdir+rtl/include
-+incdir+rtl/seq
-+incdir+rtl/commit
 rtl/prim/rzf_secded72_enc.v
 rtl/prim/rzf_secded72_dec.v
 rtl/prim/rzf_ecc256_enc.v
@@ -23,6 +21,9 @@ rtl/score/rzf_score_kregs.v
 rtl/score/rzf_score_pe.v
 rtl/score/rzf_score_stage.v
 rtl/score/rzf_score_array.v
+rtl/score/rzf_score_check.v
+rtl/score/rzf_score_csum_pe.v
+rtl/score/rzf_score_sums.v
 rtl/out/rzf_out_base.v
 rtl/out/rzf_out_ctrl.v
 rtl/out/rzf_out_pbuf.v
@@ -30,9 +31,15 @@ rtl/out/rzf_out_pe.v
 rtl/out/rzf_out_vregs.v
 rtl/out/rzf_p16_mul4.v
 rtl/out/rzf_out_array.v
+rtl/out/rzf_out_check.v
+rtl/out/rzf_out_checksum_pe.v
+rtl/out/rzf_out_cksum.v
+rtl/out/rzf_out_rowsum.v
 rtl/softmax/rzf_exp2.v
 rtl/softmax/rzf_softmax_mask.v
 rtl/softmax/rzf_softmax_sum.v
+rtl/softmax/rzf_softmax_queue.v
+rtl/softmax/rzf_softmax_skid.v
 rtl/softmax/rzf_softmax.v
 rtl/norm/rzf_norm_buffer.v
 rtl/norm/rzf_norm_log2.v
@@ -41,17 +48,25 @@ rtl/norm/rzf_norm_recip.v
 rtl/norm/rzf_norm_scale.v
 rtl/norm/rzf_norm_state.v
 rtl/norm/rzf_norm.v
+rtl/lockstep/rzf_ls_cmp.v
+rtl/lockstep/rzf_ls_delay.v
+rtl/lockstep/rzf_norm_pair.v
+rtl/lockstep/rzf_softmax_pair.v
 rtl/spad/rzf_spad_arb.v
 rtl/spad/rzf_spad_banks.v
 rtl/spad/rzf_spad_err.v
 rtl/spad/rzf_spad_rs.v
 rtl/spad/rzf_spad_scrub.v
 rtl/spad/rzf_spad.v
+rtl/fp8/rzf_fp8.v
 rtl/rdma/rzf_rdma_fills.v
 rtl/rdma/rzf_rdma_fin.v
 rtl/rdma/rzf_rdma_mul.v
 rtl/rdma/rzf_rdma_plan.v
 rtl/rdma/rzf_rdma_unpack.v
+rtl/rdma/rzf_rdma_acc.v
+rtl/rdma/rzf_rdma_add.v
+rtl/rdma/rzf_rdma_sum.v
 rtl/rdma/rzf_rdma.v
 rtl/wdma/rzf_wdma_addr.v
 rtl/wdma/rzf_wdma_buf.v
@@ -69,4 +84,9 @@ rtl/seq/rzf_seq_plan.v
 rtl/seq/rzf_seq.v
 rtl/commit/rzf_commit_rec.v
 rtl/commit/rzf_commit.v
+rtl/commit/rzf_replay.v
+rtl/fault/rzf_fault_events.v
+rtl/fault/rzf_fault_inject.v
+rtl/fault/rzf_fault_selftest.v
+rtl/fault/rzf_fault.v
 rtl/top/rzf_top.v

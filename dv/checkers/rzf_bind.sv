@@ -5,6 +5,10 @@
 bind rzf_seq rzf_seq_chk u_rzf_seq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .flt_refetch     (flt_refetch),
+    .flt_refetch_kind(flt_refetch_kind),
+    .flt_refetch_buf (flt_refetch_buf),
+    .seq_refetch_done(seq_refetch_done),
     .eng_clear       (eng_clear),
     .job_start       (job_start),
     .seq_done        (seq_done),
@@ -57,7 +61,10 @@ bind rzf_seq rzf_seq_chk u_rzf_seq_chk (
 
 // The commit rules and invariants span the sequencer, the commit controller,
 // the arrays, the read DMA and the write DMA, so they watch the top level
-bind rzf_top rzf_commit_chk u_rzf_commit_chk (
+bind rzf_top rzf_commit_chk #(
+    .HAS_SAFETY(RZF_HAS_SAFETY != 0),
+    .HAS_HEAD  (1'b1)
+) u_rzf_commit_chk (
     .clk             (clk),
     .rst_n           (rst_sync_n),
     .eng_clear       (eng_clear),
@@ -100,5 +107,76 @@ bind rzf_top rzf_commit_chk u_rzf_commit_chk (
     .dw_valid        (dw_valid),
     .dw_ready        (dw_ready),
     .dw_region       (dw_region),
-    .dw_buf          (dw_buf)
+    .dw_buf          (dw_buf),
+    .oa_done_fail    (oa_done_fail),
+    .sa_chk_valid    (sa_chk_valid),
+    .sa_chk_tag      (sa_chk_tag),
+    .sa_chk_fail     (sa_chk_fail),
+    .flt_flush       (flt_flush),
+    .cmt_head_valid  (cmt_head_valid),
+    .cmt_head_slot   (cmt_head_slot),
+    .cmt_head_qbuf   (cmt_head_qbuf)
+);
+
+bind rzf_fault rzf_fault_chk #(
+    .SETTLE(RZF_FLUSH_SETTLE)
+) u_rzf_fault_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .eng_clear       (eng_clear),
+    .flt_err_pending (flt_err_pending),
+    .flt_hold        (flt_hold),
+    .flt_flush       (flt_flush),
+    .flt_refetch     (flt_refetch),
+    .flt_refetch_kind(flt_refetch_kind),
+    .flt_refetch_buf (flt_refetch_buf),
+    .seq_refetch_done(seq_refetch_done),
+    .flt_replay      (flt_replay),
+    .rp_done         (rp_done),
+    .flt_fatal       (flt_fatal),
+    .flt_rollback    (flt_rollback),
+    .fc_event_valid  (fc_event_valid),
+    .fc_event_class  (fc_event_class),
+    .fc_fatal_p      (fc_fatal_p),
+    .fc_fatal_n      (fc_fatal_n),
+    .flt_fatal_event (flt_fatal_event),
+    .ls_selftest     (ls_selftest),
+    .ls_inject_cmp   (ls_inject_cmp),
+    .ls_inject_shadow(ls_inject_shadow),
+    .inj_chk_score   (inj_chk_score),
+    .inj_chk_out     (inj_chk_out)
+);
+
+// The replay rules also watch the commits, so they bind at the top level
+bind rzf_top rzf_replay_chk u_rzf_replay_chk (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .eng_clear      (eng_clear),
+    .job_start      (job_start),
+    .flt_hold       (flt_hold),
+    .flt_flush      (flt_flush),
+    .flt_replay     (flt_replay),
+    .rp_done        (rp_done),
+    .seq_slc_valid  (seq_slc_valid),
+    .seq_slc_ready  (seq_slc_ready),
+    .seq_ktile_valid(seq_ktile_valid),
+    .seq_ktile_ready(seq_ktile_ready),
+    .seq_vtile_valid(seq_vtile_valid),
+    .seq_vtile_ready(seq_vtile_ready),
+    .slc_valid      (slc_valid),
+    .slc_ready      (slc_ready),
+    .slc_cmd        (slc_cmd),
+    .slc_entry      (slc_entry),
+    .slc_tile_end   (slc_tile_end),
+    .slc_block_end  (slc_block_end),
+    .ktile_valid    (ktile_valid),
+    .ktile_ready    (ktile_ready),
+    .ktile_slot     (ktile_slot),
+    .ktile_opset    (ktile_opset),
+    .vtile_valid    (vtile_valid),
+    .vtile_ready    (vtile_ready),
+    .vtile_slot     (vtile_slot),
+    .vtile_opset    (vtile_opset),
+    .cmt_valid      (cmt_valid),
+    .cmt_tag        (cmt_tag)
 );

@@ -1,15 +1,14 @@
 // Ruzizi-FA top level. Every unit is connected by name over the unit
 // interfaces, and all of them run on the reset released by the two-flop
-// synchronizer. The fault manager, lockstep pairs and FP8 converter are not in
-// this build yet, so the fault-collector port holds its healthy state and the
-// fault inputs of the register file see only the two status bits that the
-// memory system and the commit controller raise in every build.
+// synchronizer. The replay unit sits on the slice and tile-command channels
+// between the sequencer and the arrays, and the fault manager collects every
+// check, lockstep and memory error and runs the rollback.
 //
-// The FP8 converter and the bias datapath do not exist yet, so both options
-// default to off: the job queue then rejects such descriptors instead of
-// computing them without the conversion or the bias.
+// The bias datapath does not exist yet, so that option defaults to off: the
+// job queue then rejects such descriptors instead of computing them without
+// the bias.
 module rzf_top #(
-    parameter RZF_HAS_FP8 = 0,
+    parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_BIAS = 0,
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -110,6 +109,7 @@ module rzf_top #(
   localparam REC_FLIP_W = 9 * 72;
   localparam REC_IDX_W = 4;
   localparam REC_DATA_W = 64;
+  localparam [RZF_LS_PAIRS-1:0] LS_BUILT = (1 << RZF_LS_SOFTMAX) | (1 << RZF_LS_NORM);
 
   input wire clk;
   input wire rst_n;
@@ -166,10 +166,10 @@ module rzf_top #(
   input wire [RZF_AXI_ID_W-1:0] m_axi_bid;
   input wire [1:0] m_axi_bresp;
   output wire irq;
-  output reg fc_event_valid;
-  output reg [RZF_FCLASS_W-1:0] fc_event_class;
-  output reg fc_fatal_p;
-  output reg fc_fatal_n;
+  output wire fc_event_valid;
+  output wire [RZF_FCLASS_W-1:0] fc_event_class;
+  output wire fc_fatal_p;
+  output wire fc_fatal_n;
 
   // Reset
   wire rst_sync_n;
@@ -201,16 +201,62 @@ module rzf_top #(
   wire [RZF_FS_W-1:0] flt_status_set;
   wire [WORD_W-1:0] reg_deadline_margin;
   wire [WORD_W-1:0] reg_scrub_interval;
-  // Watchdog, self-test and injection settings go to the fault manager
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_W-1:0] reg_watchdog_limit;
   wire reg_selftest_run;
   wire [WORD_W-1:0] reg_inj_ctrl;
   wire [WORD_W-1:0] reg_inj_mask;
   wire [WORD_W-1:0] reg_inj_addr;
+  // Descriptor ECC reports of the job queue are not collected yet
+  /* verilator lint_off UNUSEDSIGNAL */
   wire jq_ecc_corrected;
   wire jq_ecc_uncorrectable;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fault manager
+  wire flt_err_pending;
+  wire flt_hold;
+  wire flt_flush;
+  wire flt_refetch;
+  wire flt_refetch_kind;
+  wire [RZF_SLOT_W-1:0] flt_refetch_buf;
+  wire seq_refetch_done;
+  wire flt_replay;
+  wire rp_done;
+  wire flt_fatal;
+  wire flt_rollback;
+  wire flt_corrected;
+  wire flt_uncorrectable;
+  wire [RZF_FS_W-1:0] flt_fault_status;
+  wire [RZF_FS_W-1:0] flt_base_status;
+  wire flt_event_valid;
+  wire [RZF_FCLASS_W-1:0] flt_event_class;
+  wire flt_fatal_event;
+  wire [RZF_FCLASS_W-1:0] flt_fatal_class;
+  wire [FLT_UNIT_W-1:0] flt_fatal_unit;
+  wire flt_corrected_inc;
+  wire flt_recovered_inc;
+  wire flt_refetched_inc;
+  wire flt_ecc_log;
+  wire [FLT_REGION_W-1:0] flt_ecc_region;
+  wire [FLT_WORD_W-1:0] flt_ecc_word;
+  wire flt_selftest_done;
+  wire flt_inj_done;
+  wire spad_inj_arm;
+  wire [RZF_REGION_W-1:0] spad_inj_region;
+  wire [ERR_ADDR_W-1:0] spad_inj_addr;
+  wire [INJ_GROUP_W-1:0] spad_inj_group;
+  wire [INJ_MASK_W-1:0] spad_inj_mask;
+  wire [RZF_LS_PAIRS-1:0] ls_mismatch;
+  wire [RZF_LS_PAIRS-1:0] ls_selftest;
+  wire [RZF_LS_PAIRS-1:0] ls_inject_cmp;
+  wire [RZF_LS_PAIRS-1:0] ls_inject_shadow;
+  wire inj_chk_score;
+  wire inj_chk_out;
+  wire axi_activity;
+  wire slc_fire;
+  wire rd_sum_refetch;
+  wire job_uncorrectable;
+  wire job_timeout;
 
   // Job configuration
   wire [RZF_DESC_W-1:0] job_desc;
@@ -266,7 +312,23 @@ module rzf_top #(
   wire [RZF_Q_BUFS*EPOCH_W-1:0] buf_epoch_q;
   wire [RZF_KV_SLOTS*EPOCH_W-1:0] buf_epoch_kv;
 
-  // Slices, tile commands and completions
+  // Slices and tile commands from the sequencer, ahead of the replay unit
+  wire seq_slc_valid;
+  wire seq_slc_ready;
+  wire [RZF_CMD_W-1:0] seq_slc_cmd;
+  wire [ENTRY_W-1:0] seq_slc_entry;
+  wire seq_slc_tile_end;
+  wire seq_slc_block_end;
+  wire seq_ktile_valid;
+  wire seq_ktile_ready;
+  wire [RZF_SLOT_W-1:0] seq_ktile_slot;
+  wire seq_ktile_opset;
+  wire seq_vtile_valid;
+  wire seq_vtile_ready;
+  wire [RZF_SLOT_W-1:0] seq_vtile_slot;
+  wire seq_vtile_opset;
+
+  // Slices, tile commands and completions as the arrays see them
   wire slc_valid;
   wire slc_ready;
   wire [RZF_CMD_W-1:0] slc_cmd;
@@ -294,6 +356,10 @@ module rzf_top #(
   wire [RZF_CMD_W-1:0] p_cmd;
   wire oa_done;
   wire [RZF_TAG_W-1:0] oa_done_tag;
+  wire oa_done_fail;
+  wire sa_chk_valid;
+  wire [RZF_TAG_W-1:0] sa_chk_tag;
+  wire sa_chk_fail;
   wire sa_busy;
   wire oa_busy;
 
@@ -317,6 +383,13 @@ module rzf_top #(
   wire cmt_drains_idle;
   wire cmt_halted;
   wire cmt_uncorrectable;
+  wire cmt_head_valid;
+  wire [RZF_SLOT_W-1:0] cmt_head_slot;
+  wire cmt_replay_valid;
+  wire [RZF_CMD_W-1:0] cmt_replay_cmd;
+  wire [ENTRY_W-1:0] cmt_replay_entry;
+  wire cmt_replay_tile_end;
+  wire cmt_replay_block_end;
   // Tag, bank and record reports are for checkers and the later rollback
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RZF_TAG_W-1:0] cmt_tag;
@@ -324,6 +397,7 @@ module rzf_top #(
   wire [RZF_O_BANK_W-1:0] cmt_bank;
   wire cmt_rec_corrected;
   wire [REC_DATA_W-1:0] cmt_rec_data;
+  wire cmt_head_qbuf;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Drains and output beats
@@ -338,6 +412,7 @@ module rzf_top #(
   wire drn_block_last;
   wire nw_valid;
   wire nw_ready;
+  wire nw_drop;
   wire nw_kind;
   wire [RZF_HEAD_W-1:0] nw_head;
   wire [RZF_POS_W-1:0] nw_row;
@@ -398,16 +473,23 @@ module rzf_top #(
   wire [RZF_SLOT_W-1:0] dw_buf;
   wire [DW_ADDR_W-1:0] dw_addr;
   wire [DW_DATA_W-1:0] dw_data;
-  // Checksum row state, error log and injection belong to the safety layer
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire ca_rd_en;
+  wire [RZF_O_BANK_W-1:0] ca_rd_copy;
+  wire [RZF_BROW_W-1:0] ca_rd_row;
   wire ca_rd_gnt;
   wire [ML_W-1:0] ca_rd_data;
-  wire spad_init_busy;
+  wire ca_wr_en;
+  wire [RZF_O_BANK_W-1:0] ca_wr_copy;
+  wire [RZF_BROW_W-1:0] ca_wr_row;
+  wire [ML_W-1:0] ca_wr_data;
   wire [ERR_COUNT_W-1:0] spad_err_single;
   wire spad_err_double;
   wire [RZF_REGION_W-1:0] spad_err_region;
   wire [ERR_ADDR_W-1:0] spad_err_addr;
   wire spad_inj_done;
+  // The init sweep is seen by the units through their grants
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire spad_init_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rzf_reset_sync #(
@@ -470,19 +552,19 @@ module rzf_top #(
       .jq_halt            (jq_halt),
       .jq_cleared         (jq_cleared),
       .flt_status_set     (flt_status_set),
-      .flt_event_valid    (1'b0),
-      .flt_event_class    (RZF_FC_NONE),
-      .flt_fatal_event    (1'b0),
-      .flt_fatal_class    (RZF_FC_NONE),
-      .flt_fatal_unit     ({FLT_UNIT_W{1'b0}}),
-      .flt_corrected_inc  (1'b0),
-      .flt_recovered_inc  (1'b0),
-      .flt_refetched_inc  (1'b0),
-      .flt_ecc_log        (1'b0),
-      .flt_ecc_region     ({FLT_REGION_W{1'b0}}),
-      .flt_ecc_word       ({FLT_WORD_W{1'b0}}),
-      .flt_selftest_done  (1'b0),
-      .flt_inj_done       (1'b0),
+      .flt_event_valid    (flt_event_valid),
+      .flt_event_class    (flt_event_class),
+      .flt_fatal_event    (flt_fatal_event),
+      .flt_fatal_class    (flt_fatal_class),
+      .flt_fatal_unit     (flt_fatal_unit),
+      .flt_corrected_inc  (flt_corrected_inc),
+      .flt_recovered_inc  (flt_recovered_inc),
+      .flt_refetched_inc  (flt_refetched_inc),
+      .flt_ecc_log        (flt_ecc_log),
+      .flt_ecc_region     (flt_ecc_region),
+      .flt_ecc_word       (flt_ecc_word),
+      .flt_selftest_done  (flt_selftest_done),
+      .flt_inj_done       (flt_inj_done),
       .reg_watchdog_limit (reg_watchdog_limit),
       .reg_deadline_margin(reg_deadline_margin),
       .reg_scrub_interval (reg_scrub_interval),
@@ -554,20 +636,23 @@ module rzf_top #(
       .rd_err_addr         (rd_err_addr),
       .wr_err              (wr_err),
       .wr_err_addr         (wr_err_addr),
-      .spad_uncorrectable  (spad_uncorrectable || cmt_uncorrectable),
-      .cmt_timeout         (cmt_timeout),
+      .spad_uncorrectable  (job_uncorrectable),
+      .cmt_timeout         (job_timeout),
       .nrm_nan             (nrm_nan),
       .nrm_overflow        (nrm_overflow),
       .nrm_masked          (nrm_masked),
-      .flt_fatal           (1'b0),
-      .flt_rollback        (1'b0),
-      .flt_corrected       (1'b0),
+      .flt_fatal           (flt_fatal),
+      .flt_rollback        (flt_rollback),
+      .flt_corrected       (flt_corrected),
       .jq_ecc_corrected    (jq_ecc_corrected),
       .jq_ecc_uncorrectable(jq_ecc_uncorrectable)
   );
 
   // Read DMA
-  rzf_rdma u_rdma (
+  rzf_rdma #(
+      .RZF_HAS_FP8   (RZF_HAS_FP8),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_rdma (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .job_desc           (job_desc),
@@ -606,6 +691,7 @@ module rzf_top #(
       .rd_err             (rd_err),
       .rd_err_addr        (rd_err_addr),
       .rd_idle            (rd_idle),
+      .rd_sum_refetch     (rd_sum_refetch),
       .m_axi_arvalid      (m_axi_arvalid),
       .m_axi_arready      (m_axi_arready),
       .m_axi_arid         (m_axi_arid),
@@ -640,6 +726,7 @@ module rzf_top #(
       .nw_eod       (nw_eod),
       .nw_rows      (nw_rows),
       .nw_data      (nw_data),
+      .nw_drop      (nw_drop),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_addr     (cpl_addr),
@@ -720,15 +807,15 @@ module rzf_top #(
       .n_rs_row          (n_rs_row),
       .n_rs_gnt          (n_rs_gnt),
       .n_rs_ml           (n_rs_ml),
-      .ca_rd_en          (1'b0),
-      .ca_rd_copy        ({RZF_O_BANK_W{1'b0}}),
-      .ca_rd_row         ({RZF_BROW_W{1'b0}}),
+      .ca_rd_en          (ca_rd_en),
+      .ca_rd_copy        (ca_rd_copy),
+      .ca_rd_row         (ca_rd_row),
       .ca_rd_gnt         (ca_rd_gnt),
       .ca_rd_data        (ca_rd_data),
-      .ca_wr_en          (1'b0),
-      .ca_wr_copy        ({RZF_O_BANK_W{1'b0}}),
-      .ca_wr_row         ({RZF_BROW_W{1'b0}}),
-      .ca_wr_data        ({ML_W{1'b0}}),
+      .ca_wr_en          (ca_wr_en),
+      .ca_wr_copy        (ca_wr_copy),
+      .ca_wr_row         (ca_wr_row),
+      .ca_wr_data        (ca_wr_data),
       .dw_valid          (dw_valid),
       .dw_ready          (dw_ready),
       .dw_region         (dw_region),
@@ -740,11 +827,11 @@ module rzf_top #(
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
       .spad_uncorrectable(spad_uncorrectable),
-      .spad_inj_arm      (1'b0),
-      .spad_inj_region   ({RZF_REGION_W{1'b0}}),
-      .spad_inj_addr     ({ERR_ADDR_W{1'b0}}),
-      .spad_inj_group    ({INJ_GROUP_W{1'b0}}),
-      .spad_inj_mask     ({INJ_MASK_W{1'b0}}),
+      .spad_inj_arm      (spad_inj_arm),
+      .spad_inj_region   (spad_inj_region),
+      .spad_inj_addr     (spad_inj_addr),
+      .spad_inj_group    (spad_inj_group),
+      .spad_inj_mask     (spad_inj_mask),
       .spad_inj_done     (spad_inj_done)
   );
 
@@ -772,22 +859,26 @@ module rzf_top #(
       .fill_done_buf      (fill_done_buf),
       .fill_done_epoch    (fill_done_epoch),
       .fill_done_nonfinite(fill_done_nonfinite),
+      .flt_refetch        (flt_refetch),
+      .flt_refetch_kind   (flt_refetch_kind),
+      .flt_refetch_buf    (flt_refetch_buf),
+      .seq_refetch_done   (seq_refetch_done),
       .buf_epoch_q        (buf_epoch_q),
       .buf_epoch_kv       (buf_epoch_kv),
-      .slc_valid          (slc_valid),
-      .slc_ready          (slc_ready),
-      .slc_cmd            (slc_cmd),
-      .slc_entry          (slc_entry),
-      .slc_tile_end       (slc_tile_end),
-      .slc_block_end      (slc_block_end),
-      .ktile_valid        (ktile_valid),
-      .ktile_ready        (ktile_ready),
-      .ktile_slot         (ktile_slot),
-      .ktile_opset        (ktile_opset),
-      .vtile_valid        (vtile_valid),
-      .vtile_ready        (vtile_ready),
-      .vtile_slot         (vtile_slot),
-      .vtile_opset        (vtile_opset),
+      .slc_valid          (seq_slc_valid),
+      .slc_ready          (seq_slc_ready),
+      .slc_cmd            (seq_slc_cmd),
+      .slc_entry          (seq_slc_entry),
+      .slc_tile_end       (seq_slc_tile_end),
+      .slc_block_end      (seq_slc_block_end),
+      .ktile_valid        (seq_ktile_valid),
+      .ktile_ready        (seq_ktile_ready),
+      .ktile_slot         (seq_ktile_slot),
+      .ktile_opset        (seq_ktile_opset),
+      .vtile_valid        (seq_vtile_valid),
+      .vtile_ready        (seq_vtile_ready),
+      .vtile_slot         (seq_vtile_slot),
+      .vtile_opset        (seq_vtile_opset),
       .drn_valid          (drn_valid),
       .drn_ready          (drn_ready),
       .drn_bank           (drn_bank),
@@ -814,22 +905,76 @@ module rzf_top #(
       .seq_stall_bank     (seq_stall_bank)
   );
 
-  rzf_commit u_commit (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .job_desc           (job_desc),
-      .job_start          (job_start),
-      .eng_clear          (eng_clear),
-      .cfg_deadline_margin(reg_deadline_margin),
-      .err_pending        (1'b0),
-      .slc_valid          (slc_valid),
-      .slc_ready          (slc_ready),
-      .slc_cmd            (slc_cmd),
-      .slc_entry          (slc_entry),
-      .slc_tile_end       (slc_tile_end),
-      .slc_block_end      (slc_block_end),
-      .oa_done            (oa_done),
-      .oa_done_tag        (oa_done_tag),
+  // Replay unit between the sequencer and the arrays
+  rzf_replay #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_replay (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .job_start           (job_start),
+      .eng_clear           (eng_clear),
+      .flt_hold            (flt_hold),
+      .flt_flush           (flt_flush),
+      .flt_replay          (flt_replay),
+      .rp_done             (rp_done),
+      .seq_slc_valid       (seq_slc_valid),
+      .seq_slc_ready       (seq_slc_ready),
+      .seq_slc_cmd         (seq_slc_cmd),
+      .seq_slc_entry       (seq_slc_entry),
+      .seq_slc_tile_end    (seq_slc_tile_end),
+      .seq_slc_block_end   (seq_slc_block_end),
+      .seq_ktile_valid     (seq_ktile_valid),
+      .seq_ktile_ready     (seq_ktile_ready),
+      .seq_ktile_slot      (seq_ktile_slot),
+      .seq_ktile_opset     (seq_ktile_opset),
+      .seq_vtile_valid     (seq_vtile_valid),
+      .seq_vtile_ready     (seq_vtile_ready),
+      .seq_vtile_slot      (seq_vtile_slot),
+      .seq_vtile_opset     (seq_vtile_opset),
+      .slc_valid           (slc_valid),
+      .slc_ready           (slc_ready),
+      .slc_cmd             (slc_cmd),
+      .slc_entry           (slc_entry),
+      .slc_tile_end        (slc_tile_end),
+      .slc_block_end       (slc_block_end),
+      .ktile_valid         (ktile_valid),
+      .ktile_ready         (ktile_ready),
+      .ktile_slot          (ktile_slot),
+      .ktile_opset         (ktile_opset),
+      .vtile_valid         (vtile_valid),
+      .vtile_ready         (vtile_ready),
+      .vtile_slot          (vtile_slot),
+      .vtile_opset         (vtile_opset),
+      .cmt_replay_valid    (cmt_replay_valid),
+      .cmt_replay_cmd      (cmt_replay_cmd),
+      .cmt_replay_entry    (cmt_replay_entry),
+      .cmt_replay_tile_end (cmt_replay_tile_end),
+      .cmt_replay_block_end(cmt_replay_block_end)
+  );
+
+  rzf_commit #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_commit (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .job_desc            (job_desc),
+      .job_start           (job_start),
+      .eng_clear           (eng_clear),
+      .cfg_deadline_margin (reg_deadline_margin),
+      .err_pending         (flt_err_pending),
+      .slc_valid           (slc_valid),
+      .slc_ready           (slc_ready),
+      .slc_cmd             (slc_cmd),
+      .slc_entry           (slc_entry),
+      .slc_tile_end        (slc_tile_end),
+      .slc_block_end       (slc_block_end),
+      .oa_done             (oa_done),
+      .oa_done_tag         (oa_done_tag),
+      .oa_done_fail        (oa_done_fail),
+      .sa_chk_valid        (sa_chk_valid),
+      .sa_chk_tag          (sa_chk_tag),
+      .sa_chk_fail         (sa_chk_fail),
+      .flt_flush           (flt_flush),
       .drn_valid          (drn_valid),
       .drn_ready          (drn_ready),
       .drn_bank           (drn_bank),
@@ -855,14 +1000,26 @@ module rzf_top #(
       .cmt_halted         (cmt_halted),
       .cmt_timeout        (cmt_timeout),
       .cmt_uncorrectable  (cmt_uncorrectable),
-      .cmt_rec_corrected  (cmt_rec_corrected)
+      .cmt_rec_corrected  (cmt_rec_corrected),
+      .cmt_head_valid     (cmt_head_valid),
+      .cmt_head_slot      (cmt_head_slot),
+      .cmt_head_qbuf      (cmt_head_qbuf),
+      .cmt_replay_valid   (cmt_replay_valid),
+      .cmt_replay_cmd     (cmt_replay_cmd),
+      .cmt_replay_entry   (cmt_replay_entry),
+      .cmt_replay_tile_end(cmt_replay_tile_end),
+      .cmt_replay_block_end(cmt_replay_block_end)
   );
 
   // Score array
-  rzf_score_array u_score (
+  rzf_score_array #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_score (
       .clk        (clk),
       .rst_n      (rst_sync_n),
       .eng_clear  (eng_clear),
+      .flt_flush  (flt_flush),
+      .inj_chk_score(inj_chk_score),
       .job_desc   (job_desc),
       .slc_valid  (slc_valid),
       .slc_ready  (slc_ready),
@@ -886,16 +1043,22 @@ module rzf_top #(
       .sc_row     (sc_row),
       .sc_data    (sc_data),
       .sc_cmd     (sc_cmd),
+      .sa_chk_valid(sa_chk_valid),
+      .sa_chk_tag (sa_chk_tag),
+      .sa_chk_fail(sa_chk_fail),
       .sa_busy    (sa_busy)
   );
 
-  // Softmax statistics unit, bias rows tied off until the bias stream lands
-  rzf_softmax u_softmax (
+  // Softmax lockstep pair, bias rows tied off until the bias stream lands
+  rzf_softmax_pair #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_softmax (
       .clk       (clk),
       .rst_n     (rst_sync_n),
       .job_desc  (job_desc),
       .job_start (job_start),
       .eng_clear (eng_clear),
+      .flt_flush (flt_flush),
       .sc_valid  (sc_valid),
       .sc_ready  (sc_ready),
       .sc_row    (sc_row),
@@ -916,14 +1079,22 @@ module rzf_top #(
       .rs_wr_en  (rs_wr_en),
       .rs_wr_copy(rs_wr_copy),
       .rs_wr_row (rs_wr_row),
-      .rs_wr_ml  (rs_wr_ml)
+      .rs_wr_ml  (rs_wr_ml),
+      .ls_mismatch(ls_mismatch[RZF_LS_SOFTMAX]),
+      .ls_selftest(ls_selftest[RZF_LS_SOFTMAX]),
+      .ls_inject_cmp(ls_inject_cmp[RZF_LS_SOFTMAX]),
+      .ls_inject_shadow(ls_inject_shadow[RZF_LS_SOFTMAX])
   );
 
   // Output array
-  rzf_out_array u_out (
+  rzf_out_array #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_out (
       .clk        (clk),
       .rst_n      (rst_sync_n),
       .eng_clear  (eng_clear),
+      .flt_flush  (flt_flush),
+      .inj_chk_out(inj_chk_out),
       .job_start  (job_start),
       .job_desc   (job_desc),
       .p_valid    (p_valid),
@@ -950,13 +1121,25 @@ module rzf_top #(
       .o_wr_bank  (o_wr_bank),
       .o_wr_addr  (o_wr_addr),
       .o_wr_data  (o_wr_data),
+      .ca_rd_en   (ca_rd_en),
+      .ca_rd_copy (ca_rd_copy),
+      .ca_rd_row  (ca_rd_row),
+      .ca_rd_gnt  (ca_rd_gnt),
+      .ca_rd_data (ca_rd_data),
+      .ca_wr_en   (ca_wr_en),
+      .ca_wr_copy (ca_wr_copy),
+      .ca_wr_row  (ca_wr_row),
+      .ca_wr_data (ca_wr_data),
       .oa_done    (oa_done),
       .oa_done_tag(oa_done_tag),
+      .oa_done_fail(oa_done_fail),
       .oa_busy    (oa_busy)
   );
 
-  // Normalizer
-  rzf_norm u_norm (
+  // Normalizer lockstep pair
+  rzf_norm_pair #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_norm (
       .clk         (clk),
       .rst_n       (rst_sync_n),
       .eng_clear   (eng_clear),
@@ -992,12 +1175,111 @@ module rzf_top #(
       .nw_data     (nw_data),
       .nrm_nan     (nrm_nan),
       .nrm_overflow(nrm_overflow),
-      .nrm_masked  (nrm_masked)
+      .nrm_masked  (nrm_masked),
+      .nw_drop     (nw_drop),
+      .ls_mismatch (ls_mismatch[RZF_LS_NORM]),
+      .ls_selftest (ls_selftest[RZF_LS_NORM]),
+      .ls_inject_cmp(ls_inject_cmp[RZF_LS_NORM]),
+      .ls_inject_shadow(ls_inject_shadow[RZF_LS_NORM])
   );
 
-  // Status bits raised in every build
-  assign flt_status_set = ({{(RZF_FS_W - 1) {1'b0}}, spad_uncorrectable || cmt_uncorrectable}
-      << RZF_FS_UNCORRECTABLE) | ({{(RZF_FS_W - 1) {1'b0}}, cmt_timeout} << RZF_FS_DEADLINE);
+  // Pairs not built yet report no mismatch
+  assign ls_mismatch[RZF_LS_SEQ] = 1'b0;
+  assign ls_mismatch[RZF_LS_RDMA] = 1'b0;
+  assign ls_mismatch[RZF_LS_WDMA] = 1'b0;
+
+  // Activity for the job watchdog and the injection timer
+  assign axi_activity = (m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready) ||
+      (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+      (m_axi_bvalid && m_axi_bready);
+  assign slc_fire = slc_valid && slc_ready;
+
+  // Fault manager
+  rzf_fault #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY),
+      .LS_BUILT      (LS_BUILT)
+  ) u_fault (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .eng_clear         (eng_clear),
+      .job_active        (job_active),
+      .jq_busy           (jq_busy),
+      .sa_chk_valid      (sa_chk_valid),
+      .sa_chk_fail       (sa_chk_fail),
+      .oa_done           (oa_done),
+      .oa_done_fail      (oa_done_fail),
+      .ls_mismatch       (ls_mismatch),
+      .cmt_timeout       (cmt_timeout),
+      .cmt_valid         (cmt_valid),
+      .cmt_slot_release  (cmt_slot_release),
+      .cmt_head_valid    (cmt_head_valid),
+      .cmt_head_slot     (cmt_head_slot),
+      .spad_err_single   (spad_err_single),
+      .spad_err_double   (spad_err_double),
+      .spad_err_region   (spad_err_region),
+      .spad_err_addr     (spad_err_addr),
+      .rd_sum_refetch    (rd_sum_refetch),
+      .axi_activity      (axi_activity),
+      .slc_fire          (slc_fire),
+      .flt_err_pending   (flt_err_pending),
+      .flt_hold          (flt_hold),
+      .flt_flush         (flt_flush),
+      .flt_refetch       (flt_refetch),
+      .flt_refetch_kind  (flt_refetch_kind),
+      .flt_refetch_buf   (flt_refetch_buf),
+      .seq_refetch_done  (seq_refetch_done),
+      .flt_replay        (flt_replay),
+      .rp_done           (rp_done),
+      .flt_fatal         (flt_fatal),
+      .flt_rollback      (flt_rollback),
+      .flt_corrected     (flt_corrected),
+      .flt_uncorrectable (flt_uncorrectable),
+      .fc_event_valid    (fc_event_valid),
+      .fc_event_class    (fc_event_class),
+      .fc_fatal_p        (fc_fatal_p),
+      .fc_fatal_n        (fc_fatal_n),
+      .flt_status_set    (flt_fault_status),
+      .flt_event_valid   (flt_event_valid),
+      .flt_event_class   (flt_event_class),
+      .flt_fatal_event   (flt_fatal_event),
+      .flt_fatal_class   (flt_fatal_class),
+      .flt_fatal_unit    (flt_fatal_unit),
+      .flt_corrected_inc (flt_corrected_inc),
+      .flt_recovered_inc (flt_recovered_inc),
+      .flt_refetched_inc (flt_refetched_inc),
+      .flt_ecc_log       (flt_ecc_log),
+      .flt_ecc_region    (flt_ecc_region),
+      .flt_ecc_word      (flt_ecc_word),
+      .flt_selftest_done (flt_selftest_done),
+      .flt_inj_done      (flt_inj_done),
+      .reg_watchdog_limit(reg_watchdog_limit),
+      .reg_selftest_run  (reg_selftest_run),
+      .reg_inj_ctrl      (reg_inj_ctrl),
+      .reg_inj_mask      (reg_inj_mask),
+      .reg_inj_addr      (reg_inj_addr),
+      .spad_inj_arm      (spad_inj_arm),
+      .spad_inj_region   (spad_inj_region),
+      .spad_inj_addr     (spad_inj_addr),
+      .spad_inj_group    (spad_inj_group),
+      .spad_inj_mask     (spad_inj_mask),
+      .spad_inj_done     (spad_inj_done),
+      .ls_selftest       (ls_selftest),
+      .ls_inject_cmp     (ls_inject_cmp),
+      .ls_inject_shadow  (ls_inject_shadow),
+      .inj_chk_score     (inj_chk_score),
+      .inj_chk_out       (inj_chk_out)
+  );
+
+  // Job endings. With the safety layer a missed deadline is rolled back and
+  // a double-bit error ends the job only where it hit committed state, which
+  // the fault manager sorts out; without it both end the job.
+  assign job_uncorrectable = cmt_uncorrectable || (RZF_HAS_SAFETY != 0 ? flt_uncorrectable : spad_uncorrectable);
+  assign job_timeout = (RZF_HAS_SAFETY == 0) && cmt_timeout;
+
+  // Status bits raised in every build, and those of the fault manager
+  assign flt_base_status = ({{(RZF_FS_W - 1) {1'b0}}, cmt_uncorrectable || (RZF_HAS_SAFETY == 0 && spad_uncorrectable)}
+      << RZF_FS_UNCORRECTABLE) | ({{(RZF_FS_W - 1) {1'b0}}, job_timeout} << RZF_FS_DEADLINE);
+  assign flt_status_set = flt_base_status | flt_fault_status;
 
   // Normalizer held up by the write DMA
   always @(posedge clk or negedge rst_sync_n) begin
@@ -1005,21 +1287,6 @@ module rzf_top #(
       perf_stall_wr <= 1'b0;
     end else begin
       perf_stall_wr <= nw_valid && !nw_ready;
-    end
-  end
-
-  // Fault-collector port, healthy until the fault manager lands
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      fc_event_valid <= 1'b0;
-      fc_event_class <= RZF_FC_NONE;
-      fc_fatal_p <= 1'b0;
-      fc_fatal_n <= 1'b1;
-    end else begin
-      fc_event_valid <= 1'b0;
-      fc_event_class <= RZF_FC_NONE;
-      fc_fatal_p <= 1'b0;
-      fc_fatal_n <= 1'b1;
     end
   end
 
