@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 1
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top rzf_formal_secded --map-keyword-version 1364-2005+*.v rzf_secded72_enc.v rzf_secded72_dec.v rzf_formal_secded.sv
+prep -top rzf_formal_secded
+
+[files]
+rtl/include/rzf_prim.vh
+rtl/prim/rzf_secded72_enc.v
+rtl/prim/rzf_secded72_dec.v
+syn/formal/rzf_formal_secded.sv
