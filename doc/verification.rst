@@ -46,9 +46,19 @@ from a random initial state (``+verilator+rand+reset+2``).
        ready and valid output, ``irq`` and ``fc_event_valid`` must be low
        and the fatal pair must read ``p = 0, n = 1``.
    * - fault collector
-     - Checks that the fatal pair is always complementary and that the
-       event class is defined. In fault-free runs any event or fatal
-       indication fails the run.
+     - Logs every event with its class and cycle, and the first cycle of
+       the fatal indication. Checks that the fatal pair is always
+       complementary, that it stays at ``p = 1, n = 0`` once there until
+       ``rst_n``, and that the event class is defined. In fault-free runs
+       any event or fatal indication fails the run.
+   * - slice counter
+     - Counts handshakes on the sequencer's ``slc`` interface, so that a
+       script can time an injection to a given slice. The count only
+       times injections and never decides a result.
+   * - bit-flip injector
+     - Only in the ``full_flip`` build. Flips one bit of a flop from a
+       generated list for one cycle, at a chosen cycle after the first
+       doorbell (see `Bit flips`_).
    * - watchdog
      - Fails the run when the script has not finished after a cycle budget
        that the driver derives from the job sizes.
@@ -77,6 +87,8 @@ plusarg                             default     meaning
 ``+slverr_rd_lo=``, ``_hi=``        none        read error range (also ``slverr_wr_*``)
 ``+poison=``                        ``ff``      value of bytes never loaded
 ``+max_cycles=``                    1,000,000   watchdog
+``+flip_index=``                    none        flop of the flip list to flip (``full_flip`` only)
+``+flip_bit=``, ``+flip_delay=``    0, 1,000    bit to flip, and cycles from the first doorbell
 =================================== =========== ==================================================
 
 Bytes that the image does not load read as the poison value, so a beat
@@ -105,8 +117,26 @@ A case then passes only if all of these hold:
 
 * the simulation finished with no testbench error;
 * every output and log-sum-exp byte equals the model's, bit for bit;
-* every completion record equals the model's, except ``CYCLES``, which must
-  be non-zero and no larger than the simulated cycles;
+* every completion record equals the model's, with ``RECOVERED``,
+  ``CORRECTED`` and ``RECOVERIES`` as the case expects (zero unless a
+  fault is injected);
+* ``CYCLES`` fits the port events that enclose its two instants: the
+  descriptor is taken after the doorbell and the descriptor's last read
+  beat and before the job's first data read, and the record is issued
+  after the job's last data write response and no later than its ``AW``.
+  One cycle of margin is allowed at each end;
+* the fault-collector events, counted per class, ``FAULT_STATUS``,
+  ``FAULT_CORRECTED``, ``FAULT_RECOVERED``, ``FAULT_REFETCHED`` and the
+  fatal pair are as the case expects, and ``FAULT_CAUSE[3:0]`` is the class
+  of the last event seen on the port. A case without an expectation must
+  see none of them, which makes every fault-free case a check for false
+  alarms;
+* after a bus error, ``ERR_ADDR`` is the address of the burst that received
+  the first error response, and no ``AR`` or ``AW`` whose valid rises more
+  than three cycles after that response is issued before the completion
+  record, apart from descriptor reads. The three cycles are the register
+  stages from the response through ``rd_err`` or ``wr_err`` to
+  ``job_abort``;
 * no byte outside the outputs and completion records of the case's jobs was
   written (the gaps between output rows stay untouched);
 * every read beat lies on a line around a row that the job needs, a bias
@@ -128,9 +158,11 @@ Running
 ============================ ===============================================================
 command                      runs
 ============================ ===============================================================
-``make test``                every directed and CI throughput case as its own test
+``make test``                every directed, safety and CI throughput case as its own test
                              (``top_<case>``), next to the unit tests
 ``make top-test``            the directed cases in one run, one line each
+``make top-safety``          the safety cases in one run
+``make top-inject``          the bit-flip cases on the ``full_flip`` build (not part of CI)
 ``make top-perf``            the short throughput runs
 ``make top-perf-full``       the full-size throughput runs (long; not part of CI)
 ``run_top.py NAME ...``      chosen cases; names may be shell patterns
@@ -321,13 +353,185 @@ Both must reach the target.
      - 75%
      - pass (counters 83.2%, cycles 81.3%)
 
-Planned cases for the safety layer
-----------------------------------
+Safety cases
+------------
 
-These cases wait for the lockstep pairs, the checksum columns and the fault
-manager. Each comes from the design review and is to run as an injection on
-a fault-free job, which must then finish bit-exact with the fault counted as
-recovered.
+These cases run in CI with the directed ones (``top_safety.json``). The
+first six are fault-free jobs chosen for non-finite and extreme values, so
+they check that the checksum comparisons raise no false alarm, and the
+model confirms that none of its own comparisons fails on them. The others
+inject one fault or more through the registers into a fault-free job. An
+injection case turns the scrubber off (``SCRUB_INTERVAL = 0``), so that a
+planted ECC error is found by its reader alone and counted once, and it
+programs ``INJ_MASK``, ``INJ_ADDR`` and ``INJ_CTRL`` before the doorbell.
+The delay in ``INJ_CTRL`` counts from the next slice issue. A later
+injection is armed once a number of fault-collector events has been seen,
+or once a number of slices has been issued, and a re-arm with an unchanged
+mask and address writes only ``INJ_CTRL``, which takes four cycles. Every
+case reads the fault registers at the end and ``INJ_CTRL.ARM`` must have
+cleared.
+
+Unless the table says otherwise the job must still finish bit-exact, with
+``RECOVERED`` set and ``RECOVERIES`` equal to ``FAULT_RECOVERED``. The
+status column is the result against the top level before the safety layer
+was connected: every injection case then fails, because the injection
+registers have no effect and ``INJ_CTRL.ARM`` never clears.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 30 10
+
+   * - case
+     - job and injection
+     - expected
+     - status
+   * - ``nan_inf_qkv``
+     - NaN and both infinities in Q, K and V, in different tiles
+     - no event, bit-exact
+     - pass
+   * - ``inf_q_causal_ragged``
+     - an infinite Q element and an infinite V element, causal, ragged
+       query and key tails
+     - no event, bit-exact
+     - pass
+   * - ``underflow_v_d128``
+     - ``V`` near ``2^-110`` with one key 21 binades up, ``d = 128``, three
+       tiles
+     - no event, bit-exact
+     - pass
+   * - ``alpha_underflow_late``
+     - the row maximum rises by about 130.6 binades in the fourth tile,
+       causal with a ragged tail
+     - no event, bit-exact
+     - pass
+   * - ``causal_ragged_g2``, ``causal_ragged_neg``
+     - causal ragged tails with ``G = 2``, and with offset -9 so that the
+       first rows see no key
+     - no event, bit-exact
+     - pass
+   * - ``inj_score_check``
+     - target 3, unit 6, delay 0: the first checked score row fails
+     - one class 2 event, one rollback
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_out_check``
+     - target 3, unit 7, delay 0
+     - one class 3 event, one rollback
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_softmax_cmp``, ``inj_softmax_shadow``
+     - target 2 and target 4, unit 4, mask 1, delay 30 (while the first
+       slice's scores enter the softmax)
+     - one class 4 event, one rollback
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_spad_single_kv``
+     - target 1, K/V word 0 of slot 0, one bit; 8 tiles, so the slot is
+       written again after the first slice issue
+     - one class 1 event, ``FAULT_CORRECTED = 1``, ``CORRECTED`` in the
+       record, ``FAULT_ECC_ADDR = 0x00010000``, no rollback
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_spad_double_kv``
+     - as above with bits 0 and 4, two bits of codeword 0
+     - one class 6 event, one refetch and one rollback
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_spad_double_o``
+     - target 1, O bank 0 word 0, bits 0 and 4
+     - status ``UNCORRECTABLE``, one class 7 event, no rollback,
+       ``FAULT_ECC_ADDR = 0x00020000``
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_last_tile_norm``, ``inj_drain_score_check``
+     - ``d = 128``, 144 queries, so the last block has one sub-block; the
+       output or score check of the job's last slice fails while the
+       first block drains
+     - one class 3 or class 2 event, one rollback, and no output byte
+       written twice (the drain is not restarted)
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_rollback_fault``
+     - a failing score check, then a softmax comparator flip armed on
+       the first event, so that it lands while the replay re-issues
+       slices
+     - class 2 and class 4 events, two rollbacks, the second with a
+       refetch of the oldest slot
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``inj_third_fatal``
+     - three failing score checks of the oldest tile, each armed on the
+       previous event, and a second job behind it
+     - status ``FATAL``, two rollbacks and one refetch, fatal pair at
+       ``p = 1, n = 0``, ``STATUS.FATAL``, ``IRQ_STATUS.FATAL``; no
+       request after the fatal indication but the record, and the second
+       job never read nor completed
+     - fail: no safety layer in ``rzf_top`` yet
+   * - ``selftest_idle``
+     - ``SELFTEST.START`` while idle, then a clean job
+     - five class 8 events (one per pair), ``FAULT_STATUS`` exactly
+       ``SELFTEST_PASS``, no rollback
+     - fail: no safety layer in ``rzf_top`` yet
+
+A few outcomes are not fixed by the Architecture and Interface chapters,
+and the cases accept either reading:
+
+* whether the refetch that escalation adds to the second rollback raises
+  its own class 6 event;
+* whether the third failure of a tile raises its class 2 event and a class
+  15 event besides the fatal pair;
+* whether a double-bit error in a K/V slot, which is refetched, also sets
+  ``FAULT_STATUS.UNCORRECTABLE``.
+
+Every other count is exact.
+
+Bit flips
+~~~~~~~~~
+
+The ``inject`` suite (``top_inject.json``) flips a flop inside the engine
+with a SystemVerilog ``force``. ``dv/tb/gen_flip_list.py`` reads the
+design's hierarchy from Verilator's JSON dump and writes
+``dv/tb/tb_flip_list.svh`` with the chosen flops: a score PE accumulator,
+an output PE accumulator, and the row maximum register of the softmax main
+and shadow copies. The list is regenerated whenever the hierarchy changes,
+and the generator fails when a chosen flop is missing. The flip is made
+just after a clock edge and released just before the next, so the next
+edge samples the flipped value and the flop then updates as usual, which
+is a single-event upset.
+
+Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
+when the flip is caught with one event of the expected class and the job
+finishes bit-exact, or when it is not caught and the outputs are unchanged
+(for the low accumulator bits, within the ``2^-8`` bound). A case marked
+live must also show an effect, either an event or a changed output, so
+that a flip into an idle cycle cannot pass. Every other outcome is
+reported as a miss with the flop's name. The flip cycles of the live cases
+were chosen on the top level without the safety layer, where those flips
+change the outputs; they must be checked again whenever the pipeline
+timing changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - flop, bit and cycle after the doorbell
+     - status
+   * - ``flip_score_acc_exp``, ``flip_score_acc_low``
+     - score PE (row 3, key 5) accumulator, bits 29 and 2, cycle 900
+     - pass, but the flips change nothing: no cycle between 600 and 3,000
+       was found at which this flop reaches the outputs
+   * - ``flip_out_acc_exp`` (live)
+     - output PE (row 2, column 7) accumulator, bit 30, cycle 2,300
+     - fail without the safety layer: two output bytes change
+   * - ``flip_out_acc_low``
+     - the same flop, bit 1, cycle 900
+     - pass (no change)
+   * - ``flip_softmax_main`` (live)
+     - softmax row maximum, main copy, bit 30, cycle 1,100
+     - fail without the safety layer: 132 output bytes change
+   * - ``flip_softmax_shadow`` (live)
+     - the same in the shadow copy
+     - fail: the shadow copy is not in the flip list until the pair is in
+       ``rzf_top``
+
+Planned cases
+~~~~~~~~~~~~~
+
+These cases from the design review still wait for flips of internal
+addresses, which the flip list does not reach yet.
 
 .. list-table::
    :header-rows: 1
@@ -349,11 +553,6 @@ recovered.
    * - Q fill row flip and misplaced bias block
      - flip the row index of a read-DMA tracker during a Q fill, and the
        destination of a bias block; both are caught at the point of use
-   * - checksum failure during a drain
-     - fail a score check in block ``b+1`` while block ``b`` drains at
-       ``d = 128`` with a 64-beat write burst half sent; the burst completes,
-       the drain is not restarted by the compute rollback, and every row
-       lands at its own address
    * - DMA mismatch with a fill half requested
      - mismatch the read-DMA pair during a K/V fill; the fill is abandoned
        with a new epoch, issued again, and the job finishes without the
@@ -362,23 +561,25 @@ recovered.
      - 16,384 keys at ``d = 128``; flip an output accumulator bit late in
        the job so that one output moves by ``2^-7`` of the row's mean
        ``|V|``; the output check fails and the slice re-runs
-   * - non-finite inputs
-     - E4M3 and BF16 NaN, infinite inputs, and ``V = 2^-110`` with a key 21
-       binades up; zero false alarms
    * - FP8 converter flip
      - flip the data converter's output register on an E4M3 job; the
        duplicated checksum branch catches it
 
+FP8 converter
+-------------
+
+The unit test ``fp8_conv`` drives every one of the 256 E4M3 codes into
+every lane of ``rzf_fp8`` at 64 lanes (one beat) and at 3 lanes, each lane
+seeing the codes in a different order, and compares each BF16 result with
+the model's conversion table. It fails with a missing source until
+``rtl/fp8/rzf_fp8.v`` exists.
+
 What the testbench does not check
 ---------------------------------
 
-* After a bus error, the rule that the engine issues no new request for
-  the job is not checked. ``ERR_ADDR`` is only checked to be the address of
-  a burst that received the error.
-* ``CYCLES`` in the completion record is only checked for being non-zero
-  and within the run.
 * ``INDEX`` is compared with the ring index modulo ``2^(n+1)``, the value
   that ``RING_HEAD`` and ``RING_TAIL`` use.
-* The safety layer's injection, self-test, scrubbing and watchdog are not
-  exercised by these cases. Every case runs fault-free and fails on any
-  fault-collector event.
+* ``CYCLES`` is checked against the port events around the two instants
+  it is defined by, not to the cycle.
+* The scrubber and the job watchdog are not exercised, and the deadline
+  and read-DMA tile-sum paths are only reached through the planned cases.

@@ -54,10 +54,41 @@ BLOCK_ROWS = 128
 
 ST_OK = 0x00
 ST_DESC_ERROR = 0x01
+ST_READ_ERROR = 0x02
+ST_WRITE_ERROR = 0x03
+ST_UNCORRECTABLE = 0x04
+ST_TIMEOUT = 0x05
+ST_FATAL = 0x06
 
 CPL_NAN = 1 << 8
 CPL_MASKED_ROWS = 1 << 9
 CPL_OVERFLOW = 1 << 10
+CPL_RECOVERED = 1 << 11
+CPL_CORRECTED = 1 << 12
+CPL_RECOVERIES_WORD = 7
+
+# Fault-collector classes and the FAULT_STATUS bit each one sets
+FC_CORRECTED = 1
+FC_SCORE_CHECKSUM = 2
+FC_OUT_CHECKSUM = 3
+FC_LOCKSTEP = 4
+FC_DEADLINE = 5
+FC_REFETCH = 6
+FC_UNCORRECTABLE = 7
+FC_SELFTEST = 8
+FC_FATAL = 15
+FAULT_STATUS_BIT = {
+    FC_CORRECTED: 0,
+    FC_UNCORRECTABLE: 1,
+    FC_SCORE_CHECKSUM: 2,
+    FC_OUT_CHECKSUM: 3,
+    FC_LOCKSTEP: 4,
+    FC_DEADLINE: 5,
+    FC_FATAL: 8,
+    FC_REFETCH: 11,
+}
+FS_SELFTEST_PASS = 1 << 9
+FS_SELFTEST_FAIL = 1 << 10
 
 BUILD_FP8 = 1 << 0
 BUILD_BIAS = 1 << 1
@@ -303,7 +334,8 @@ class JobResult:
     checks_run: int = 0
 
 
-def completion_record(status, desc, index, masked_count=0, nan=False, overflow=False):
+def completion_record(status, desc, index, masked_count=0, nan=False, overflow=False, recoveries=0,
+                      corrected=False):
     word0 = status
     if nan:
         word0 |= CPL_NAN
@@ -311,8 +343,38 @@ def completion_record(status, desc, index, masked_count=0, nan=False, overflow=F
         word0 |= CPL_MASKED_ROWS
     if overflow:
         word0 |= CPL_OVERFLOW
+    if recoveries:
+        word0 |= CPL_RECOVERED
+    if corrected:
+        word0 |= CPL_CORRECTED
     words = [word0, desc.tag, index & 0x1FFF, min(masked_count, 0xFFFFFFFF)] + [0] * 12
+    words[CPL_RECOVERIES_WORD] = min(recoveries, 0xFFFFFFFF)
     return struct.pack("<16I", *words)
+
+
+def with_recovery(record, recoveries=0, corrected=False, status=None):
+    """A completion record as a job that recovered from faults writes it: the same outputs,
+    RECOVERED and RECOVERIES from the rollbacks, CORRECTED from ECC corrections, and
+    optionally another status code."""
+    words = list(struct.unpack("<16I", record))
+    if status is not None:
+        words[0] = (words[0] & ~0xFF) | status
+    words[0] &= ~(CPL_RECOVERED | CPL_CORRECTED)
+    if recoveries:
+        words[0] |= CPL_RECOVERED
+    if corrected:
+        words[0] |= CPL_CORRECTED
+    words[CPL_RECOVERIES_WORD] = min(recoveries, 0xFFFFFFFF)
+    return struct.pack("<16I", *words)
+
+
+def fault_status(classes):
+    """FAULT_STATUS bits that a set of fault-collector classes sets."""
+    value = 0
+    for fault_class in classes:
+        if fault_class in FAULT_STATUS_BIT:
+            value |= 1 << FAULT_STATUS_BIT[fault_class]
+    return value
 
 
 def _read_rows(memory, base, stride, count, width):

@@ -509,3 +509,35 @@ def test_job_loops_against_a_row_by_row_restatement():
             row, row_lse, _ = fa.normalize(m, l, o)
             assert (out[i] == fa.bf16_to_f32(fa.f32_to_bf16(row[0]))).all(), (head, i)
             assert lse[i] == row_lse[0], (head, i)
+
+
+# Completion record and fault status of recovered jobs
+
+
+def test_record_recovery_fields():
+    desc = rm.Descriptor(d=64, kv_heads=1, len_q=16, len_k=16, tag=0x55)
+    clean = rm.completion_record(rm.ST_OK, desc, 3, masked_count=2, nan=True)
+    words = struct.unpack("<16I", clean)
+    assert words[0] == rm.CPL_NAN | rm.CPL_MASKED_ROWS and words[7] == 0
+
+    recovered = struct.unpack("<16I", rm.with_recovery(clean, recoveries=2))
+    assert recovered[0] == words[0] | rm.CPL_RECOVERED
+    assert recovered[7] == 2 and recovered[1:7] == words[1:7] and not any(recovered[8:])
+
+    corrected = struct.unpack("<16I", rm.with_recovery(clean, corrected=True))
+    assert corrected[0] == words[0] | rm.CPL_CORRECTED and corrected[7] == 0
+
+    fatal = struct.unpack("<16I", rm.with_recovery(clean, recoveries=2, status=rm.ST_FATAL))
+    assert fatal[0] & 0xFF == rm.ST_FATAL and fatal[0] & rm.CPL_RECOVERED
+
+    direct = rm.completion_record(rm.ST_OK, desc, 3, 2, True, recoveries=2)
+    assert direct == rm.with_recovery(clean, recoveries=2)
+
+
+def test_fault_status_bits():
+    assert rm.fault_status([]) == 0
+    assert rm.fault_status([rm.FC_CORRECTED]) == 1 << 0
+    assert rm.fault_status([rm.FC_SCORE_CHECKSUM, rm.FC_OUT_CHECKSUM]) == 0b1100
+    assert rm.fault_status([rm.FC_LOCKSTEP, rm.FC_REFETCH]) == (1 << 4) | (1 << 11)
+    assert rm.fault_status([rm.FC_UNCORRECTABLE, rm.FC_FATAL]) == (1 << 1) | (1 << 8)
+    assert rm.fault_status([rm.FC_SELFTEST]) == 0

@@ -118,6 +118,7 @@ module tb_axi_mem (
 
   // Monitor state
   logic ar_hold, aw_hold, w_hold, w_in_burst;
+  longint ar_since, aw_since;
   logic [ 56:0] ar_held;
   logic [ 56:0] aw_held;
   logic [576:0] w_held;
@@ -270,8 +271,9 @@ module tb_axi_mem (
       rresp <= '0;
       rlast <= 1'b0;
       rd_q.delete();
-      rd_busy = '0;
-      ar_hold = 1'b0;
+      rd_busy  = '0;
+      ar_hold  = 1'b0;
+      ar_since = 0;
     end else begin
       int pick;
       int eligible[$];
@@ -294,9 +296,17 @@ module tb_axi_mem (
         if (err) rd_err_count++;
         if (trace_fd != 0)
           $fdisplay(
-              trace_fd, "AR %0d %0d %010h %0d %0d", cycle, arid, araddr, int'(arlen) + 1, err
+              trace_fd,
+              "AR %0d %0d %010h %0d %0d %0d",
+              cycle,
+              arid,
+              araddr,
+              int'(arlen) + 1,
+              err,
+              ar_hold ? ar_since : cycle
           );
       end
+      if (arvalid && !ar_hold) ar_since = cycle;
       ar_hold = arvalid && !arready;
       ar_held = {arid, araddr, arlen, arsize, arburst};
       arready <= ($urandom_range(99) < ar_ready_pct);
@@ -308,6 +318,8 @@ module tb_axi_mem (
             if (rd_q[i].err && trace_fd != 0)
               $fdisplay(trace_fd, "RE %0d %0d %010h", cycle, rd_q[i].id, rd_q[i].addr);
             rd_q[i].sent++;
+            if (rd_q[i].sent == rd_q[i].beats && trace_fd != 0)
+              $fdisplay(trace_fd, "RL %0d %0d %010h", cycle, rd_q[i].id, rd_q[i].addr);
             if (rd_q[i].sent == rd_q[i].beats) begin
               rd_busy[rd_q[i].id] = 1'b0;
               rd_q.delete(i);
@@ -356,6 +368,7 @@ module tb_axi_mem (
       b_q.delete();
       wr_outstanding = 0;
       aw_hold = 1'b0;
+      aw_since = 0;
       w_hold = 1'b0;
       w_in_burst = 1'b0;
     end else begin
@@ -374,9 +387,17 @@ module tb_axi_mem (
         if (err) wr_err_count++;
         if (trace_fd != 0)
           $fdisplay(
-              trace_fd, "AW %0d %0d %010h %0d %0d", cycle, awid, awaddr, int'(awlen) + 1, err
+              trace_fd,
+              "AW %0d %0d %010h %0d %0d %0d",
+              cycle,
+              awid,
+              awaddr,
+              int'(awlen) + 1,
+              err,
+              aw_hold ? aw_since : cycle
           );
       end
+      if (awvalid && !aw_hold) aw_since = cycle;
       aw_hold = awvalid && !awready;
       aw_held = {awid, awaddr, awlen, awsize, awburst};
       awready <= ($urandom_range(99) < aw_ready_pct);

@@ -197,8 +197,10 @@ module tb_rzf_top #(
 
   tb_fc_mon u_fc (
       .clk           (clk),
+      .rst_n         (rst_n),
       .active        (settled),
       .fault_free    (fault_free),
+      .cycle         (cycle),
       .fc_event_valid(fc_event_valid),
       .fc_event_class(fc_event_class),
       .fc_fatal_p    (fc_fatal_p),
@@ -224,8 +226,8 @@ module tb_rzf_top #(
   endfunction
 
   task automatic finish_test();
-    $display("TB SUMMARY reads=%0d writes=%0d fc_events=%0d", u_mem.ar_count, u_mem.aw_count,
-             fc_events);
+    $display("TB SUMMARY reads=%0d writes=%0d fc_events=%0d slices=%0d", u_mem.ar_count,
+             u_mem.aw_count, fc_events, slices_issued);
     if (total_errors() == 0) $display("TB RESULT PASS cycles=%0d", cycle);
     else $display("TB RESULT FAIL errors=%0d cycles=%0d", total_errors(), cycle);
     $finish;
@@ -324,6 +326,41 @@ module tb_rzf_top #(
     if (resp != want_resp)
       fail($sformatf("read %03h: response %0d, expected %0d", addr, resp, want_resp));
   endtask
+
+  // Slice issues on the sequencer's slc handshake, for timing injections only
+  longint slices_issued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slices_issued <= 0;
+    else if (u_dut.slc_valid && u_dut.slc_ready) slices_issued <= slices_issued + 1;
+  end
+
+  // Bit-flip injector: one flop of the generated list, flipped for one cycle at a chosen
+  // cycle after the first doorbell
+  longint first_doorbell = -1;
+
+`ifdef RZF_TB_FLIP
+  `include "tb_flip_list.svh"
+
+  initial begin
+    int flip_index, flip_bit;
+    longint flip_delay;
+    if ($value$plusargs("flip_index=%d", flip_index)) begin
+      flip_bit   = 0;
+      flip_delay = 1000;
+      void'($value$plusargs("flip_bit=%d", flip_bit));
+      void'($value$plusargs("flip_delay=%d", flip_delay));
+      if (flip_index >= FLIP_FLOPS || flip_bit >= flip_width(flip_index)) begin
+        fail($sformatf("flip %0d bit %0d is not in the flip list", flip_index, flip_bit));
+      end else begin
+        wait (first_doorbell >= 0);
+        while (cycle < first_doorbell + flip_delay) tick();
+        $display("TB FLIP %s bit %0d cycle=%0d", flip_name(flip_index), flip_bit, cycle);
+        flip_force(flip_index, flip_bit);
+      end
+    end
+  end
+`endif
 
   // Host script
   string script_file;
@@ -448,7 +485,23 @@ module tb_rzf_top #(
         end
         "doorbell": begin
           $display("TB DOORBELL %0h cycle=%0d", arg[0][31:0], cycle);
+          if (first_doorbell < 0) first_doorbell = cycle;
           reg_write(REG_RING_TAIL, arg[0][31:0]);
+        end
+        "wait_slices": begin
+          longint start;
+          start = cycle;
+          while (slices_issued < longint'(arg[0]) && cycle - start <= longint'(arg[1])) tick();
+          if (slices_issued < longint'(arg[0]))
+            fail($sformatf("wait_slices %0d timed out", arg[0]));
+          $display("TB wait_slices slices=%0d cycle=%0d", slices_issued, cycle);
+        end
+        "wait_fc": begin
+          longint start;
+          start = cycle;
+          while (fc_events < int'(arg[0]) && cycle - start <= longint'(arg[1])) tick();
+          if (fc_events < int'(arg[0])) fail($sformatf("wait_fc %0d timed out", arg[0]));
+          $display("TB wait_fc events=%0d cycle=%0d", fc_events, cycle);
         end
         "wait":   repeat (int'(arg[0])) tick();
         "reset": begin

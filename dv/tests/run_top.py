@@ -15,8 +15,10 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
 SUITES = {
-    "ci": ["top_directed.json", "top_perf_ci.json"],
+    "ci": ["top_directed.json", "top_safety.json", "top_perf_ci.json"],
     "directed": ["top_directed.json"],
+    "safety": ["top_safety.json"],
+    "inject": ["top_inject.json"],
     "perf": ["top_perf_ci.json"],
     "perf-full": ["top_perf_full.json"],
 }
@@ -73,9 +75,15 @@ def build(config, build_dir, dut_files, verilator, log):
         inputs += list((ROOT / "rtl" / "include").glob("*.vh")) + list((ROOT / "rtl").glob("*.f"))
     inputs += [ROOT / name for name in TB_FILES]
 
+    if flags.get("flip"):
+        arguments += ["+define+RZF_TB_FLIP", "+incdir+dv/tb"]
+        inputs.append(ROOT / "dv" / "tb" / "tb_flip_list.svh")
+    elif not dut_files:
+        arguments += ["--hierarchical", "dv/tb/tb_hier.vlt"]
+        inputs.append(ROOT / "dv" / "tb" / "tb_hier.vlt")
     command = [
         verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
-        "-Wno-fatal", "--build-jobs", "2", "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
+        "--build-jobs", "3", "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
         f"-GRZF_HAS_SAFETY={flags['safety']}",
     ] + arguments + sources + TB_FILES

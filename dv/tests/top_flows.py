@@ -13,7 +13,12 @@ ID, BUILD_CFG, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x008, 0x010, 0x014
 RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_HEAD, RING_TAIL = 0x020, 0x024, 0x028, 0x02C, 0x030
 JOBS_DONE, LAST_STATUS, LAST_ERR_LO, LAST_ERR_HI = 0x034, 0x038, 0x03C, 0x040
 PERF_CTRL, PERF_BUSY, PERF_MACS = 0x200, 0x208, 0x240
+FAULT_STATUS, FAULT_CAUSE, FAULT_CORRECTED, FAULT_RECOVERED, FAULT_REFETCHED = 0x100, 0x104, 0x108, 0x10C, 0x110
+FAULT_ECC_ADDR, SCRUB_INTERVAL, SELFTEST, INJ_CTRL, INJ_MASK, INJ_ADDR = 0x114, 0x120, 0x124, 0x128, 0x12C, 0x130
+SAFETY_READS = (FAULT_STATUS, FAULT_CAUSE, FAULT_CORRECTED, FAULT_RECOVERED, FAULT_REFETCHED, FAULT_ECC_ADDR,
+                INJ_CTRL, SELFTEST)
 ID_VALUE = 0x525A4641
+LS_PAIRS = 5  # lockstep pairs of the full build: sequencer, read DMA, write DMA, softmax, normalizer
 
 CTRL_ENABLE, CTRL_STOP, CTRL_RESET, CTRL_RESUME = 1, 2, 4, 8
 ST_BUSY, ST_HALTED, ST_RESETTING, ST_FATAL, ST_EMPTY = 1, 2, 4, 8, 16
@@ -21,7 +26,11 @@ IRQ_DONE, IRQ_ERROR, IRQ_HALT, IRQ_FATAL, IRQ_FAULT, IRQ_DOORBELL = 1, 2, 4, 8, 
 IRQ_ALL = 0x3F
 SLVERR = 2
 
-READ_ERROR, WRITE_ERROR = 0x02, 0x03
+READ_ERROR, WRITE_ERROR = rm.ST_READ_ERROR, rm.ST_WRITE_ERROR
+STATUS_NAMES = {"ok": rm.ST_OK, "uncorrectable": rm.ST_UNCORRECTABLE, "fatal": rm.ST_FATAL}
+# Register stages between an error response and the request logic: the DMA's error flop, the
+# rd_err or wr_err pulse and job_abort (Architecture, Job configuration)
+ABORT_CYCLES = 3
 RING_BASE = 0xA5_4321_0000
 DATA_BASE = 0x3_0000_0000
 DESC_BYTES = 128
@@ -46,6 +55,75 @@ class Case:
     perf: dict = None
     checks: list = field(default_factory=list)  # callables (case, run) -> list of problems
     error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte)
+    safety: "Safety" = None
+    write_once: bool = False  # no output byte may be written twice
+
+
+@dataclass
+class Safety:
+    """What the fault collector, the fault registers and the victim job's record must show."""
+
+    events: dict = field(default_factory=dict)  # class -> (least, most)
+    corrected: tuple = (0, 0)
+    recovered: tuple = (0, 0)
+    refetched: tuple = (0, 0)
+    status: int = rm.ST_OK
+    fatal: bool = False
+    selftest: int = 0  # FAULT_STATUS self-test bits
+    ecc_addr: int = None
+    dont_care: int = 0  # FAULT_STATUS bits the specification leaves open for the case
+    injections: list = field(default_factory=list)
+    victim: int = 0
+    flip: dict = None
+
+    def least(self, fault_class):
+        return self.events.get(fault_class, (0, 0))[0]
+
+    def fault_status(self):
+        value = rm.fault_status(fault_class for fault_class, (least, _) in self.events.items() if least > 0)
+        if self.corrected[0] > 0:
+            value |= rm.fault_status([rm.FC_CORRECTED])
+        if self.refetched[0] > 0:
+            value |= rm.fault_status([rm.FC_REFETCH])
+        if self.fatal:
+            value |= rm.fault_status([rm.FC_FATAL])
+        return value | self.selftest
+
+    def open_bits(self):
+        """Bits that may read either way: those of classes that may or may not raise an event, unless
+        a fatal end or a counter already requires them, and the case's own."""
+        value = 0
+        for fault_class, (least, most) in self.events.items():
+            if least == 0 and most > 0:
+                value |= rm.fault_status([fault_class])
+        if self.refetched[0] != self.refetched[1]:
+            value |= rm.fault_status([rm.FC_REFETCH])
+        return value & ~self.fault_status() | self.dont_care
+
+    def any_event(self):
+        return any(least > 0 for least, _ in self.events.values())
+
+
+def span(value):
+    return tuple(value) if isinstance(value, (list, tuple)) else (value, value)
+
+
+def make_safety(values):
+    safety = Safety()
+    if not values:
+        return safety
+    safety.events = {int(key): span(count) for key, count in values.get("events", {}).items()}
+    for name in ("corrected", "recovered", "refetched"):
+        setattr(safety, name, span(values.get(name, 0)))
+    safety.status = STATUS_NAMES[values.get("status", "ok")]
+    safety.fatal = safety.status == rm.ST_FATAL
+    safety.selftest = values.get("selftest", 0)
+    safety.ecc_addr = values.get("ecc_addr")
+    safety.dont_care = values.get("dont_care", 0)
+    safety.injections = values.get("inject", [])
+    safety.victim = values.get("victim", 0)
+    safety.flip = values.get("flip")
+    return safety
 
 
 @dataclass
@@ -132,11 +210,13 @@ def slot_addr(case, index):
 
 
 def place_descriptor(case, job, index):
-    case.image.write(slot_addr(case, index), job.desc_bytes)
+    job.desc_addr = slot_addr(case, index)
+    case.image.write(job.desc_addr, job.desc_bytes)
 
 
 def memw_descriptor(script, case, job, index):
     addr = slot_addr(case, index)
+    job.desc_addr = addr
     for half in range(2):
         chunk = job.desc_bytes[half * BEAT : (half + 1) * BEAT]
         script.add(f"memw {addr + half * BEAT:010x} {tj.line_hex(chunk)}")
@@ -161,19 +241,42 @@ def expected_irq(jobs):
 
 
 def job_status(job):
-    return job.expected_error if job.expected_error is not None else job.expected.status
+    if job.expected_error is not None:
+        return job.expected_error
+    if job.expected_status is not None:
+        return job.expected_status
+    return job.expected.status
 
 
 def last_status_check(job):
     """LAST_STATUS value and mask for the last completed job."""
-    if job.expected_error is not None:
-        return job.expected_error, 0xFF
+    if job.expected_error is not None or job.expected_status is not None:
+        return job_status(job), 0xFF
     return struct.unpack_from("<I", job.expected.completion)[0], 0xFFFFFFFF
+
+
+def safety_irq(case):
+    """IRQ_STATUS bits and don't-care mask from the case's fault expectation."""
+    safety = case.safety
+    value = IRQ_FAULT if safety.any_event() or safety.selftest else 0
+    open_mask = 0
+    if not value and any(most > 0 for _, most in safety.events.values()):
+        open_mask |= IRQ_FAULT
+    if safety.fatal:
+        value |= IRQ_FATAL
+    return value, open_mask
+
+
+def safety_reads(script):
+    for addr in SAFETY_READS:
+        script.read(addr)
 
 
 def closing(script, case, completed, jobs_done, irq_served=False, irq_extra=0):
     value, mask = (0, IRQ_ALL) if irq_served else expected_irq(completed)
-    value |= irq_extra
+    fault_value, fault_open = safety_irq(case)
+    value |= irq_extra | fault_value
+    mask &= ~fault_open
     script.read(IRQ_STATUS, value, mask)
     script.write(IRQ_STATUS, IRQ_ALL)
     script.add("irq_level 0")
@@ -183,6 +286,7 @@ def closing(script, case, completed, jobs_done, irq_served=False, irq_extra=0):
     script.read(LAST_ERR_LO)
     script.read(LAST_ERR_HI)
     script.read(STATUS, ST_EMPTY, 0x1F)
+    safety_reads(script)
     script.add("bus_idle")
     script.add("finish")
 
@@ -227,6 +331,8 @@ def make_case(entry):
         plusargs=dict(entry.get("plusargs", {})),
         ring_log2=entry.get("ring_log2", 3),
     )
+    case.safety = make_safety(entry.get("safety"))
+    case.write_once = entry.get("write_once", False)
     alloc = tj.Allocator(DATA_BASE + (tj.case_seed(name) % 64) * 0x100_0000)
     case.jobs = make_jobs(case, entry, alloc)
     FLOWS[case.flow](case, entry)
@@ -258,9 +364,11 @@ def flow_ring(case, entry):
 
     script = Script()
     ring_setup(script, case)
+    if case.safety.flip:
+        script.add("faults 1")
     script.add(f"doorbell {len(jobs):x}")
     only = jobs[0]
-    served = len(jobs) == 1 and only.spec.irq and job_status(only) == rm.ST_OK
+    served = len(jobs) == 1 and only.spec.irq and job_status(only) == rm.ST_OK and not case.safety.flip
     if served:
         value, mask = expected_irq(jobs)
         script.add(f"irq {timeout:x} {value:x} {mask:x}")
@@ -417,6 +525,7 @@ def flow_reset(case, entry):
     last_value, last_mask = last_status_check(second)
     script.read(LAST_STATUS, last_value, last_mask)
     script.read(STATUS, ST_EMPTY, 0x1F)
+    safety_reads(script)
     script.add("bus_idle")
     script.add("finish")
     case.script = script.lines
@@ -506,6 +615,7 @@ def flow_regs_access(case, entry):
         script.read(0x118, 0x20)
         script.write(0x11C, 0x1234)
         script.read(0x11C, 0x1234)
+    safety_reads(script)
     script.add("finish")
     case.script = script.lines
     case.max_cycles = 20000
@@ -531,12 +641,128 @@ def flow_perf(case, entry):
     script.add("perf")
     script.read(RING_HEAD, 1)
     script.read(STATUS, ST_EMPTY, 0x1F)
+    safety_reads(script)
     script.add("bus_idle")
     script.add("finish")
     case.script = script.lines
 
 
+def slice_count(desc):
+    """Slices the job issues in a fault-free run, from the model's schedule."""
+    total = 0
+    for kv_head in range(desc.kv_heads):
+        for subs in rm._query_blocks(desc, kv_head):
+            tiles = max((sub.tiles for sub in subs), default=0)
+            total += sum(1 for tile in range(tiles) for sub in subs if tile < sub.tiles)
+    return total
+
+
+def inj_ctrl(target, unit, delay):
+    return 1 | (target & 0x7) << 1 | (unit & 0xFF) << 8 | (delay & 0xFFFF) << 16
+
+
+def arm(script, injection, previous=None):
+    """Program one injection; a re-arm writes only INJ_CTRL when mask and address are unchanged, so that
+    it lands within a rollback."""
+    addr = injection.get("word", 0) | injection.get("region", 0) << 16 | injection.get("group", 0) << 24
+    mask = injection.get("mask", 0)
+    if previous is None or (previous.get("mask", 0), previous.get("addr")) != (mask, addr):
+        script.write(INJ_MASK, mask)
+        script.write(INJ_ADDR, addr)
+    injection["addr"] = addr
+    script.write(INJ_CTRL, inj_ctrl(injection["target"], injection.get("unit", 0), injection.get("delay", 0)))
+
+
+def flow_inject(case, entry):
+    """Injections through the registers into a job that must still finish as the model says, or end
+    with the expected status; a job behind a fatal one must never run."""
+    jobs = case.jobs
+    safety = case.safety
+    victim = jobs[safety.victim]
+    for position, job in enumerate(jobs):
+        place_descriptor(case, job, position)
+    expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    timeout = budget(case, jobs) * 2
+    case.max_cycles = timeout + 10000
+    if safety.status != rm.ST_OK:
+        victim.role = "status_error"
+        victim.expected_status = safety.status
+    for job in jobs[safety.victim + 1 :] if safety.fatal else []:
+        job.role = "untouched"
+        job.possible = set()
+        job.read_lines = set()
+
+    script = Script()
+    ring_setup(script, case)
+    script.add("faults 1")
+    script.write(SCRUB_INTERVAL, 0)
+    pending = [dict(injection) for injection in safety.injections]
+    previous = None
+    if pending and "after_events" not in pending[0] and "after_slices" not in pending[0]:
+        previous = pending.pop(0)
+        arm(script, previous)
+    script.add(f"doorbell {len(jobs):x}")
+    # An event or slice count that never comes ends the wait within one job's time
+    wait_limit = job_cycles(victim)
+    for injection in pending:
+        if "after_events" in injection:
+            script.add(f"wait_fc {injection['after_events']:x} {wait_limit:x}")
+        elif "after_slices" in injection:
+            after = injection["after_slices"]
+            if after < 0:
+                after += slice_count(victim.desc)
+            script.add(f"wait_slices {after:x} {wait_limit:x}")
+        arm(script, injection, previous)
+        previous = injection
+
+    if safety.fatal:
+        done = safety.victim + 1
+        script.poll_ne(RING_HEAD, 0x1FFF, ring_index(case, safety.victim), timeout)
+        script.add("mark fatal_done")
+        script.add("wait 4000")
+        script.read(RING_HEAD, ring_index(case, done))
+        script.read(JOBS_DONE, done)
+        script.read(STATUS, ST_FATAL, ST_FATAL | ST_RESETTING)
+        script.read(LAST_STATUS, rm.ST_FATAL, 0xFF)
+        value, mask = expected_irq(jobs[:done])
+        fault_value, fault_open = safety_irq(case)
+        script.read(IRQ_STATUS, value | fault_value, mask & ~fault_open)
+        safety_reads(script)
+        script.add("bus_idle")
+        script.add("finish")
+        case.checks.append(check_fatal_quiet)
+    else:
+        script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
+        closing(script, case, jobs, len(jobs))
+    case.script = script.lines
+
+
+def flow_selftest(case, entry):
+    """Self-test while idle, then a clean job."""
+    jobs = case.jobs
+    for position, job in enumerate(jobs):
+        place_descriptor(case, job, position)
+    expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    timeout = budget(case, jobs)
+
+    script = Script()
+    ring_setup(script, case)
+    script.add("faults 1")
+    script.write(SCRUB_INTERVAL, 0)
+    script.write(SELFTEST, 1)
+    script.poll(SELFTEST, 1, 0, 2000)
+    script.read(FAULT_STATUS, case.safety.selftest)
+    script.read(FAULT_RECOVERED, 0)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    script.add(f"doorbell {len(jobs):x}")
+    script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
+    closing(script, case, jobs, len(jobs))
+    case.script = script.lines
+
+
 FLOWS = {
+    "inject": flow_inject,
+    "selftest": flow_selftest,
     "ring": flow_ring,
     "stream": flow_stream,
     "stop_on_error": flow_stop_on_error,
@@ -580,6 +806,12 @@ class Run:
     b: list = field(default_factory=list)  # (cycle, id, addr, resp)
     image: dict = field(default_factory=dict)  # final value of every written byte
     written_at: dict = field(default_factory=dict)  # line address -> cycles of writes
+    byte_writes: dict = field(default_factory=dict)  # byte address -> number of writes
+    events: list = field(default_factory=list)  # (cycle, class) from the fault collector
+    fatal_cycle: int = None
+    flips: list = field(default_factory=list)
+    read_errors: list = field(default_factory=list)  # (cycle, burst address)
+    read_ends: list = field(default_factory=list)  # (cycle, burst address) of every last read beat
 
 
 def parse_run(paths, code):
@@ -605,6 +837,13 @@ def parse_run(paths, code):
         elif line.startswith("TB PERF"):
             _, _, addr, value, _ = line.split()
             run.perf[int(addr, 16)] = int(value)
+        elif line.startswith("TB FC_EVENT"):
+            _, _, fault_class, cycle = line.split()
+            run.events.append((int(cycle.split("=")[1]), int(fault_class.split("=")[1])))
+        elif line.startswith("TB FC_FATAL"):
+            run.fatal_cycle = int(line.split()[2].split("=")[1])
+        elif line.startswith("TB FLIP"):
+            run.flips.append(line[len("TB FLIP ") :])
 
     if paths["dump"].is_file():
         for line in paths["dump"].read_text().splitlines():
@@ -620,17 +859,22 @@ def parse_run(paths, code):
             for byte in range(BEAT):
                 if strb >> byte & 1:
                     run.image[addr + byte] = data[byte]
+                    run.byte_writes[addr + byte] = run.byte_writes.get(addr + byte, 0) + 1
 
     if paths["trace"].is_file():
         for line in paths["trace"].read_text().splitlines():
             fields = line.split()
-            if fields[0] in ("AR", "AW"):
-                entry = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]), int(fields[5]))
+            if fields[0] in ("AR", "AW") and len(fields) == 7:
+                # cycle, id, address, beats, error range, cycle at which valid rose
+                entry = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]), int(fields[5]),
+                         int(fields[6]))
                 (run.ar if fields[0] == "AR" else run.aw).append(entry)
-            elif fields[0] == "B":
+            elif fields[0] == "B" and len(fields) == 5:
                 run.b.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4])))
-            elif fields[0] == "RE":
-                pass
+            elif fields[0] == "RE" and len(fields) == 4:
+                run.read_errors.append((int(fields[1]), int(fields[3], 16)))
+            elif fields[0] == "RL" and len(fields) == 4:
+                run.read_ends.append((int(fields[1]), int(fields[3], 16)))
             else:
                 raise ValueError(f"unparsed trace line: {line}")
     return run
@@ -656,7 +900,7 @@ def describe_byte(job, addr):
     return "?"
 
 
-def check_exact(job, run, outcome):
+def check_exact(case, job, run, outcome):
     values, conflicts = rm.write_image(job.expected.writes)
     missing, wrong = [], []
     for addr, value in values.items():
@@ -674,7 +918,7 @@ def check_exact(job, run, outcome):
         addr, got, value = wrong[0]
         outcome.fail(f"{job.name}: {len(wrong)} output bytes differ from the model, first at {addr:010x} "
                      f"({describe_byte(job, addr)}): {got:02x}, expected {value:02x}")
-    check_record(job, run, outcome, exact=True)
+    check_record(case, job, run, outcome, exact=True)
 
 
 def read_record(job, run):
@@ -685,47 +929,120 @@ def read_record(job, run):
     return struct.unpack("<16I", bytes(record))
 
 
-def check_record(job, run, outcome, exact):
+RECORD_NAMES = ["STATUS", "TAG", "INDEX", "MASKED_COUNT", "ERR_ADDR_LO", "ERR_ADDR_HI", "CYCLES", "RECOVERIES"]
+RECOVERY_BITS = rm.CPL_RECOVERED | rm.CPL_CORRECTED
+
+
+def job_recovery(case, job):
+    """RECOVERIES range and CORRECTED bit the job's record must carry."""
+    safety = case.safety
+    if safety is None or case.jobs.index(job) != safety.victim:
+        return (0, 0), False
+    return safety.recovered, safety.corrected[0] > 0
+
+
+def check_record(case, job, run, outcome, exact):
     record = read_record(job, run)
     if record is None:
         outcome.fail(f"{job.name}: no completion record at {job.expected.completion_addr:010x}")
         return
     want = struct.unpack("<16I", job.expected.completion)
-    names = ["STATUS", "TAG", "INDEX", "MASKED_COUNT", "ERR_ADDR_LO", "ERR_ADDR_HI", "CYCLES", "RECOVERIES"]
+    (least, most), corrected = job_recovery(case, job)
     if exact:
         for word in range(16):
-            if word == CYCLES_WORD:
+            if word in (CYCLES_WORD, rm.CPL_RECOVERIES_WORD):
                 continue
-            if record[word] != want[word]:
-                name = names[word] if word < len(names) else f"word {word}"
+            mask = ~RECOVERY_BITS & 0xFFFFFFFF if word == 0 else 0xFFFFFFFF
+            if record[word] & mask != want[word] & mask:
+                name = RECORD_NAMES[word] if word < len(RECORD_NAMES) else f"word {word}"
                 outcome.fail(f"{job.name}: completion {name} {record[word]:08x}, expected {want[word]:08x}")
     else:
-        if record[0] & 0xFF != job.expected_error:
-            outcome.fail(f"{job.name}: completion status {record[0] & 0xFF:02x}, expected {job.expected_error:02x}")
+        status = job.expected_error if job.expected_error is not None else job.expected_status
+        if record[0] & 0xFF != status:
+            outcome.fail(f"{job.name}: completion status {record[0] & 0xFF:02x}, expected {status:02x}")
         for word in (1, 2):
             if record[word] != want[word]:
-                outcome.fail(f"{job.name}: completion {names[word]} {record[word]:08x}, expected {want[word]:08x}")
-        if record[7] != 0 or any(record[8:]):
-            outcome.fail(f"{job.name}: RECOVERIES or reserved words of the completion record are non-zero")
-    if record[CYCLES_WORD] == 0:
-        outcome.fail(f"{job.name}: completion CYCLES is 0")
-    elif record[CYCLES_WORD] > run.cycles:
-        outcome.fail(f"{job.name}: completion CYCLES {record[CYCLES_WORD]} exceeds the simulated {run.cycles}")
+                outcome.fail(f"{job.name}: completion {RECORD_NAMES[word]} {record[word]:08x}, expected {want[word]:08x}")
+        if job.expected_error is None and (record[4] or record[5]):
+            outcome.fail(f"{job.name}: ERR_ADDR {record[5]:02x}{record[4]:08x} in a record without a bus error")
+        if any(record[8:]):
+            outcome.fail(f"{job.name}: reserved words of the completion record are non-zero")
+
+    # Recovery fields
+    recoveries = record[rm.CPL_RECOVERIES_WORD]
+    if not least <= recoveries <= most:
+        outcome.fail(f"{job.name}: completion RECOVERIES {recoveries}, expected "
+                     f"{least if least == most else f'{least} to {most}'}")
+    if bool(record[0] & rm.CPL_RECOVERED) != (recoveries > 0):
+        outcome.fail(f"{job.name}: completion RECOVERED is {int(bool(record[0] & rm.CPL_RECOVERED))} "
+                     f"with RECOVERIES {recoveries}")
+    if bool(record[0] & rm.CPL_CORRECTED) != corrected:
+        outcome.fail(f"{job.name}: completion CORRECTED is {int(bool(record[0] & rm.CPL_CORRECTED))}, "
+                     f"expected {int(corrected)}")
+    check_cycles(job, run, outcome, record[CYCLES_WORD])
 
 
-def check_bus_error(job, run, outcome):
-    check_record(job, run, outcome, exact=False)
+def check_cycles(job, run, outcome, cycles):
+    """CYCLES runs from taking the descriptor to issuing the record. The take lies after the doorbell
+    and the descriptor's arrival and before the job's first data read, and the issue between the
+    job's last data write response and the record's AW, so CYCLES is bounded by those port events
+    (one cycle either side for the register stages at both ends)."""
+    record_aw = [cycle for cycle, _, addr, _, _, _ in run.aw if addr == job.expected.completion_addr]
+    if not record_aw:
+        outcome.fail(f"{job.name}: no AW for the completion record, so CYCLES cannot be checked")
+        return
+    issue_late = record_aw[-1]
+    reads = [cycle for cycle, _, addr, _, _, _ in run.ar if addr == job.desc_addr and cycle < issue_late]
+    doorbells = [cycle for cycle in run.doorbells if reads and cycle <= reads[-1]]
+    if not reads or not doorbells:
+        outcome.fail(f"{job.name}: descriptor read or doorbell missing from the trace, so CYCLES cannot be checked")
+        return
+    arrivals = [cycle for cycle, addr in run.read_ends if addr == job.desc_addr and reads[-1] < cycle < issue_late]
+    take_early = max([doorbells[-1]] + arrivals[-1:])
+    lines = job.read_lines or set()
+    data_ar = [cycle for cycle, _, addr, _, _, _ in run.ar
+               if reads[-1] < cycle < issue_late and addr - addr % BEAT in lines]
+    take_late = data_ar[0] if data_ar else issue_late
+    data_b = [cycle for cycle, _, addr, resp in run.b
+              if take_early < cycle < issue_late and addr in job.possible and addr != job.expected.completion_addr]
+    issue_early = data_b[-1] if data_b else take_early
+    least, most = issue_early - take_late - 1, issue_late - take_early + 1
+    if not max(least, 1) <= cycles <= most:
+        outcome.fail(f"{job.name}: completion CYCLES {cycles} outside {max(least, 1)} to {most} "
+                     f"(take between {take_early} and {take_late}, issue between {issue_early} and {issue_late})")
+
+
+def check_bus_error(case, job, run, outcome):
+    check_record(case, job, run, outcome, exact=False)
     record = read_record(job, run)
     if record is None:
         return
     err_addr = record[4] | (record[5] & 0xFF) << 32
-    source = run.ar if job.expected_error == READ_ERROR else run.aw
-    failing = {addr for _, _, addr, _, err in source if err}
+    if job.expected_error == READ_ERROR:
+        failing = [(cycle, addr) for cycle, addr in run.read_errors]
+    else:
+        failing = [(cycle, addr) for cycle, _, addr, resp in run.b if resp != 0]
     if not failing:
         outcome.fail(f"{job.name}: no burst met the error range, so the case tested nothing")
-    elif err_addr not in failing:
-        outcome.fail(f"{job.name}: ERR_ADDR {err_addr:010x} is not the address of a failing burst "
-                     f"({', '.join(f'{addr:010x}' for addr in sorted(failing)[:4])})")
+        return
+    first_cycle, first_addr = failing[0]
+    if err_addr != first_addr:
+        outcome.fail(f"{job.name}: ERR_ADDR {err_addr:010x}, expected {first_addr:010x}, the burst of the first "
+                     f"error response (cycle {first_cycle})")
+
+    # No new request for the job after the error, apart from the completion record
+    record_aw = [cycle for cycle, _, addr, _, _, _ in run.aw if addr == job.expected.completion_addr]
+    end = record_aw[-1] if record_aw else run.cycles
+    ring_bytes = (1 << case.ring_log2) * DESC_BYTES
+    late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
+            for cycle, _, addr, _, _, since in trace
+            if first_cycle + ABORT_CYCLES < since and cycle < end
+            and addr != job.expected.completion_addr
+            and not (kind == "AR" and case.ring_base <= addr < case.ring_base + ring_bytes)]
+    if late:
+        kind, cycle, addr = late[0]
+        outcome.fail(f"{job.name}: {len(late)} requests issued after the error response at cycle {first_cycle}, "
+                     f"first {kind} {addr:010x} at cycle {cycle}")
 
 
 def check_abandoned(job, run, outcome):
@@ -751,7 +1068,7 @@ def check_reads(case, run, outcome):
     ring_bytes = max(1 << case.ring_log2, 2) * DESC_BYTES
     rings = {RING_BASE, RING_BASE + 0x10000}
     outside = []
-    for cycle, _, addr, beats, _ in run.ar:
+    for cycle, _, addr, beats, _, _ in run.ar:
         first = addr - addr % BEAT
         for beat in range(beats):
             line = first + beat * BEAT
@@ -790,6 +1107,137 @@ def check_accuracy(case, job, run, outcome):
     if spec.data == "gauss" and not spec.pokes:
         share = accuracy["within_ulp"]
         outcome.ulp_share = share if outcome.ulp_share is None else min(outcome.ulp_share, share)
+
+
+def last_reads(run):
+    reads = {}
+    for addr, data, _, _ in run.reads:
+        reads[addr] = data
+    return reads
+
+
+def check_safety(case, run, outcome):
+    """Fault-collector events, fault registers and the fatal pair against the case's expectation."""
+    safety = case.safety
+    counts = {}
+    for _, fault_class in run.events:
+        counts[fault_class] = counts.get(fault_class, 0) + 1
+    for fault_class in sorted(set(counts) | set(safety.events)):
+        least, most = safety.events.get(fault_class, (0, 0))
+        seen = counts.get(fault_class, 0)
+        if not least <= seen <= most:
+            want = least if least == most else f"{least} to {most}"
+            outcome.fail(f"fault collector: {seen} events of class {fault_class}, expected {want}")
+    if safety.fatal and run.fatal_cycle is None:
+        outcome.fail("fault collector: no fatal indication (p = 1, n = 0)")
+    if not safety.fatal and run.fatal_cycle is not None:
+        outcome.fail(f"fault collector: fatal indication at cycle {run.fatal_cycle}")
+
+    if not tj.CONFIGS[case.config]["safety"]:
+        return
+    reads = last_reads(run)
+    missing = [f"{addr:03x}" for addr in SAFETY_READS if addr not in reads]
+    if missing:
+        outcome.fail(f"fault registers not read back: {', '.join(missing)}")
+        return
+    status = reads[FAULT_STATUS]
+    care = ~safety.open_bits() & 0xFFF
+    if status & care != safety.fault_status() & care or status >> 12:
+        outcome.fail(f"FAULT_STATUS {status:03x}, expected {safety.fault_status():03x} under {care:03x}")
+    for name, addr, (least, most) in (("FAULT_CORRECTED", FAULT_CORRECTED, safety.corrected),
+                                      ("FAULT_RECOVERED", FAULT_RECOVERED, safety.recovered),
+                                      ("FAULT_REFETCHED", FAULT_REFETCHED, safety.refetched)):
+        if not least <= reads[addr] <= most:
+            outcome.fail(f"{name} {reads[addr]}, expected {least if least == most else f'{least} to {most}'}")
+    cause = reads[FAULT_CAUSE]
+    last_class = run.events[-1][1] if run.events else 0
+    if cause & 0xF != last_class:
+        outcome.fail(f"FAULT_CAUSE class {cause & 0xF}, expected {last_class}, the last event's class")
+    if not safety.fatal and cause >> 8 & 0xFFFF:
+        outcome.fail(f"FAULT_CAUSE {cause:08x} names a fatal fault in a case without one")
+    if safety.fatal and not cause >> 8 & 0xF:
+        outcome.fail(f"FAULT_CAUSE {cause:08x} names no fatal class")
+    if safety.ecc_addr is not None and reads[FAULT_ECC_ADDR] != safety.ecc_addr:
+        outcome.fail(f"FAULT_ECC_ADDR {reads[FAULT_ECC_ADDR]:08x}, expected {safety.ecc_addr:08x}")
+    if safety.ecc_addr is None and not safety.events and reads[FAULT_ECC_ADDR]:
+        outcome.fail(f"FAULT_ECC_ADDR {reads[FAULT_ECC_ADDR]:08x} in a fault-free case")
+    if reads[INJ_CTRL] & 1:
+        outcome.fail("INJ_CTRL.ARM still set: the injection was never made")
+    if reads[SELFTEST] & 1:
+        outcome.fail("SELFTEST.START still reads 1")
+
+
+def check_fatal_quiet(case, run):
+    """After a fatal fault nothing but the victim's own completion record is issued."""
+    if run.fatal_cycle is None:
+        return []
+    victim = case.jobs[case.safety.victim]
+    problems = []
+    late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
+            for cycle, _, addr, _, _, since in trace
+            if since > run.fatal_cycle + ABORT_CYCLES and addr != victim.expected.completion_addr]
+    if late:
+        kind, cycle, addr = late[0]
+        problems.append(f"{len(late)} requests issued after the fatal indication at cycle {run.fatal_cycle}, "
+                        f"first {kind} {addr:010x} at cycle {cycle}")
+    for job in case.jobs[case.safety.victim + 1 :]:
+        if read_record(job, run) is not None or any(job.expected.completion_addr + byte in run.image
+                                                    for byte in range(BEAT)):
+            problems.append(f"{job.name}: a job behind the fatal one wrote its completion record")
+        data = allowed_reads(job)
+        used = [cycle for cycle, _, addr, beats, _, _ in run.ar
+                if any(addr - addr % BEAT + beat * BEAT in data for beat in range(beats))]
+        if used:
+            problems.append(f"{job.name}: a job behind the fatal one read its inputs (cycle {used[0]})")
+    return problems
+
+
+def allowed_reads(job):
+    return tj.allowed_reads(job.desc)
+
+
+def check_write_once(case, run, outcome):
+    twice = sorted(addr for addr, count in run.byte_writes.items() if count > 1)
+    if twice:
+        owner = next((job for job in case.jobs if twice[0] in (job.possible or ())), None)
+        where = describe_byte(owner, twice[0]) if owner else "?"
+        outcome.fail(f"{len(twice)} output bytes written more than once, first at {twice[0]:010x} ({where})")
+
+
+def check_flip(case, job, run, outcome):
+    """A flop flip must be caught and recovered bit-exact, or leave the outputs within the bound."""
+    flip = case.safety.flip
+    name = run.flips[0] if run.flips else "(no flip made)"
+    if not run.flips:
+        outcome.fail("the bit flip was never made")
+        return
+    probe = Outcome()
+    values, conflicts = rm.write_image(job.expected.writes)
+    differ = [addr for addr, value in values.items() if addr not in conflicts and run.image.get(addr) != value]
+    recovered = len(run.events)
+    allowed = set(flip.get("classes", []))
+    wrong = [fault_class for _, fault_class in run.events if fault_class not in allowed]
+    if wrong:
+        outcome.fail(f"miss: {name}: event of class {wrong[0]}, expected one of {sorted(allowed)}")
+    if recovered > 1:
+        outcome.fail(f"miss: {name}: {recovered} events for one flip")
+    if flip.get("live") and not differ and not recovered:
+        outcome.fail(f"miss: {name}: no event and no output change, so the flop was not live at that cycle")
+    if differ and recovered:
+        outcome.fail(f"miss: {name}: recovered, but {len(differ)} output bytes differ from the model "
+                     f"(first {describe_byte(job, differ[0])})")
+    elif differ and not flip.get("bounded", False):
+        outcome.fail(f"miss: {name}: not caught, and {len(differ)} output bytes differ from the model "
+                     f"(first {describe_byte(job, differ[0])})")
+    elif differ:
+        check_accuracy(case, job, run, probe)
+        if not probe.passed:
+            outcome.fail(f"miss: {name}: not caught, and the outputs moved past the bound: {probe.details[0]}")
+        else:
+            outcome.details.append(f"{name}: not caught; {len(differ)} output bytes differ, within the bound")
+    case.safety.recovered = (recovered, recovered)
+    case.safety.events = {fault_class: (1, 1) for _, fault_class in run.events}
+    check_record(case, job, run, outcome, exact=True)
 
 
 def check_last_error_address(case, run):
@@ -866,12 +1314,21 @@ def check_case(case, paths, code):
             continue
         role = job.role
         if job.expected_error is not None:
-            check_bus_error(job, run, outcome)
+            check_bus_error(case, job, run, outcome)
         elif role == "abandoned":
             check_abandoned(job, run, outcome)
+        elif role == "status_error":
+            check_record(case, job, run, outcome, exact=False)
+        elif role == "untouched":
+            pass
+        elif case.safety.flip and job is case.jobs[case.safety.victim]:
+            check_flip(case, job, run, outcome)
         else:
-            check_exact(job, run, outcome)
+            check_exact(case, job, run, outcome)
             check_accuracy(case, job, run, outcome)
+    check_safety(case, run, outcome)
+    if case.write_once:
+        check_write_once(case, run, outcome)
     if case.jobs:
         check_writes(case, run, outcome)
         check_reads(case, run, outcome)

@@ -20,6 +20,8 @@ TILE = 16
 CONFIGS = {
     "full": {"fp8": 1, "bias": 1, "safety": 1},
     "lean": {"fp8": 0, "bias": 0, "safety": 0},
+    # The full build with the testbench's bit-flip injector compiled in
+    "full_flip": {"fp8": 1, "bias": 1, "safety": 1, "flip": 1},
 }
 
 
@@ -220,12 +222,13 @@ def make_values(spec, rng):
         q[:] = 0.0
         k[:] = 0.0
         v[:] = 3.3895314e38
-    elif spec.data == "alpha_underflow":
-        # Tile 0 scores 0, then one key of tile 1 lifts the row maximum by about 130.6 binades
+    elif spec.data in ("alpha_underflow", "alpha_underflow_late"):
+        # Early tiles score 0, then one key lifts the row maximum by about 130.6 binades
+        lift = TILE if spec.data == "alpha_underflow" else 3 * TILE + 5
         q[:] = 1.0
         k[:] = 0.0
-        k[:, TILE, :45] = 2.0
-        k[:, TILE, 45] = 0.5
+        k[:, lift, :45] = 2.0
+        k[:, lift, 45] = 0.5
     else:
         raise ValueError(f"unknown data kind '{spec.data}'")
 
@@ -284,11 +287,13 @@ class Job:
     desc: rm.Descriptor
     desc_bytes: bytes
     index: int = 0
-    role: str = "exact"  # exact, desc_error or abandoned
+    role: str = "exact"  # exact, desc_error, abandoned, status_error or untouched
     expected: rm.JobResult = None
     expected_error: int = None  # READ_ERROR or WRITE_ERROR for bus-error jobs
+    expected_status: int = None  # UNCORRECTABLE or FATAL for a job ended by a fault
     possible: set = None  # bytes the job may write
     read_lines: set = None  # 64-byte lines the job may read
+    desc_addr: int = None  # where the descriptor was placed in the ring
 
 
 def build_job(name, spec, image, alloc, tag):

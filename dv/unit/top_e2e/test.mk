@@ -10,7 +10,7 @@ $(addprefix $(BUILD)/unit/top_,$(addsuffix /result,$(TOP_CASES))): $(BUILD)/unit
 	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --result $@ $* > $(@D)/run.log 2>&1 || true
 	@if [ -f $@ ]; then sed 's/^/top_$*: /' $@; else echo "top_$*: no result, see $(@D)/run.log"; fi
 
-# The same cases in one run with a line each, and the throughput runs
+# The directed cases in one run with a line each, and the throughput runs
 .PHONY: top-test top-perf top-perf-full
 top-test:
 	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --suite directed
@@ -20,3 +20,11 @@ top-perf:
 
 top-perf-full:
 	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --suite perf-full --timeout 36000
+
+# Safety cases alone, and the bit-flip runs on their own build (not part of CI)
+.PHONY: top-safety top-inject
+top-safety:
+	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --suite safety
+
+top-inject:
+	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --suite inject
