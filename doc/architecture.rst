@@ -58,9 +58,13 @@ Units
    * - normalizer
      - ``rzf_norm``
      - ``O / l``, output rounding, log-sum-exp
+   * - replay unit
+     - ``rzf_replay``
+     - re-issue of the uncommitted slices after a rollback
    * - lockstep shadow and comparator
-     - ``rzf_lockstep``
-     - delayed shadow copies and comparators
+     - ``rzf_ls_delay``, ``rzf_ls_cmp``, ``rzf_softmax_pair``,
+       ``rzf_norm_pair``
+     - delay lines, comparators and the pairs built from them
    * - fault manager
      - ``rzf_fault``
      - error collection, retry, escalation, watchdogs, injection, fault
