@@ -5,8 +5,7 @@ The plan was reviewed before design work started, by reviewers who had only
 the requirements and the plan, and a second time later from the plan alone.
 Each row below is a fault that a reviewer showed with a concrete case, the
 fix now in the specification, and the test or run that covers it. Rows
-whose test does not exist yet (most of them wait for the safety layer) are
-listed in the README's known issues.
+whose test does not exist yet are listed in the README's known issues.
 
 Plan review
 -----------
@@ -80,8 +79,10 @@ Plan review
        inputs are flagged or the tolerance is not finite; failure where only
        the difference is not finite; tolerances rounded up with an absolute
        term (Numerics, Non-finite values).
-     - top-level NaN, infinity and underflow cases with zero false alarms;
-       injection campaign (safety layer)
+     - top-level NaN, infinity and underflow cases (``nan_inputs``,
+       ``inf_inputs``, ``underflow_v``, ``nan_inf_qkv``,
+       ``inf_q_causal_ragged``, ``underflow_v_d128``) with zero fault events;
+       the exponent-flip injection waits for the injection campaign
    * - 7
      - A flip in the main sequencer's bank bit at a commit writes a wrong
        commit record before the comparator fires; a flip in per-job state
@@ -91,7 +92,9 @@ Plan review
        entry is kept until the comparison passes; on a mismatch both copies
        reload from the record, the protected descriptor and recomputed
        constants.
-     - formal proof on the commit controller; injection runs (safety layer)
+     - proof of no commit with an error pending (``make formal``); the
+       compared record updates and the reload wait for the sequencer pair,
+       which is not built
    * - 8
      - FP8 job: a flip in the converter's output register turns 0.5 into
        2^127 in both the data and the tile sums, so the checksum passes.
@@ -99,7 +102,9 @@ Plan review
      - Two converter copies from the checked raw word, one for data and one
        for the tile-checksum branch; checksum accumulators duplicated and
        compared.
-     - injection runs on FP8 jobs (FP8 path)
+     - ``rdma_fill`` (a forced difference between the two branches
+       refetches the tile); the converter-flip injection on an E4M3 job is not
+       written yet
    * - 9
      - A double-bit error in committed O or row state, or in a drain bank,
        cannot be recovered: a block restart costs 8,000 to 16,000 cycles.
@@ -109,7 +114,8 @@ Plan review
        UNCORRECTABLE status, the one detected error rollback does not
        recover.
      - SECDED unit tests (adjacent 2- to 4-bit upsets); scratchpad unit test;
-       SECDED proof (formal)
+       SECDED and interleaved-word proofs (``make formal``); top-level case
+       ``inj_spad_double_o``
    * - 10
      - K/V operand registers and tile-checksum accumulators survive a re-run,
        so one flip fails the re-run too and escalates to a refetch of up to
@@ -118,7 +124,9 @@ Plan review
      - Operand registers reloaded from their slots on every re-run;
        accumulators duplicated; a second failure refetches only the failing
        tile, ahead of queued prefetch.
-     - injection campaign lost-cycle figures (safety layer)
+     - ``replay`` unit test (tile commands sent again before every re-run,
+       so the operand registers reload); ``rdma_fill`` (duplicated sums);
+       the lost-cycle figures wait for the injection campaign
 
 Second review
 -------------
@@ -151,7 +159,7 @@ Second review
      - O and row-state writes only with compared addresses and enables,
        protected up to the storage, and refused for committed regions
        (Architecture, Safety layer).
-     - injection runs on the row-state and O write addresses (safety layer)
+     - injection runs on the row-state and O write addresses; not built yet
    * - 13
      - A flip in the Q address selects another sub-block's word; the score
        PEs and both checksum columns see the same wrong Q, so the check
@@ -161,7 +169,7 @@ Second review
      - The intended word address is folded into the check bits of Q and
        bias words and checked at the point of use; DMA tracker destinations
        carry parity (Architecture, Safety layer).
-     - injection runs on Q and bias addressing (safety layer)
+     - injection runs on Q and bias addressing; not built yet
    * - 14
      - A checksum failure reloads every lockstep pair, including the write
        DMA in the middle of a burst; restarting the drain at row 0 writes
@@ -173,7 +181,10 @@ Second review
        (new epoch) and restarts the drain of the sub-block; AW is issued only
        with the whole burst buffered, so bursts are atomic and a restarted
        drain rewrites the same bytes (Architecture, Safety layer).
-     - injection runs during drains and fills (safety layer)
+     - ``norm_pair`` and ``wdma_write`` unit tests (re-drain after a
+       mismatch, dropped partial burst); top-level cases
+       ``inj_last_tile_norm`` and ``inj_drain_score_check``; the read-DMA
+       pair is not built
    * - 15
      - 16,384 keys at d = 128 with a running output checksum: the rigorous
        bound grows by a few roundings per tile and ends four times above the
@@ -182,4 +193,4 @@ Second review
      - After every passing check the row's C and A restart from the observed
        sums of the committed O, so the tolerance covers one slice
        (Numerics, Output checksum).
-     - long-sequence injection run (safety layer)
+     - long-sequence injection run; not written yet
