@@ -552,7 +552,9 @@ two output vectors and reduces the result through a registered OR tree, so
 outputs differ. Each pair takes three test inputs: ``ls_selftest`` forces a
 mismatch into its comparator for one cycle, ``ls_inject_cmp`` flips bit 0 of
 the comparator's main-side input for one cycle, and ``ls_inject_shadow``
-flips bit 0 of the shadow's first data input for one cycle.
+flips bit 23, the lowest exponent bit, of the first FP32 element of the
+shadow's first data input for one cycle (a mantissa flip there is often
+absorbed by rounding and would test nothing).
 
 Self-test runs while the queue is idle: the fault manager pulses
 ``ls_selftest`` of each built pair in turn, expects ``ls_mismatch`` within

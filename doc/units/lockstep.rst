@@ -105,8 +105,8 @@ port                 dir   width meaning
 ``ls_selftest``      in    1     one-cycle pulse, force a mismatch
 ``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
                                  comparator's main-side input
-``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 0 of the shadow's
-                                 ``sc_data`` (key 0, mantissa bit 0)
+``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 23 of the shadow's
+                                 ``sc_data`` (key 0, lowest exponent bit)
 ==================== ===== ===== ============================================
 
 Shadow inputs
@@ -233,9 +233,9 @@ port                 dir   width meaning
 ``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
                                  comparator's main-side input (``nrm_masked``
                                  bit 0)
-``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 0 of the shadow's
-                                 ``n_rd_data`` (row 0, column ``4g``, mantissa
-                                 bit 0 of the returning O word ``g``)
+``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 23 of the shadow's
+                                 ``n_rd_data`` (row 0, column ``4g``, lowest
+                                 exponent bit of the returning O word ``g``)
 ==================== ===== ===== ================================================
 
 The other ports keep their meaning, with two changes in timing. A beat on

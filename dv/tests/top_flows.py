@@ -248,11 +248,21 @@ def job_status(job):
     return job.expected.status
 
 
-def last_status_check(job):
-    """LAST_STATUS value and mask for the last completed job."""
+def last_status_check(case, job):
+    """LAST_STATUS value and mask for the last completed job, with the
+    RECOVERED and CORRECTED bits that the case's faults put into its record."""
     if job.expected_error is not None or job.expected_status is not None:
         return job_status(job), 0xFF
-    return struct.unpack_from("<I", job.expected.completion)[0], 0xFFFFFFFF
+    value = struct.unpack_from("<I", job.expected.completion)[0] & ~RECOVERY_BITS
+    mask = 0xFFFFFFFF
+    (least, most), corrected = job_recovery(case, job)
+    if least > 0:
+        value |= rm.CPL_RECOVERED
+    elif most > 0:
+        mask &= ~rm.CPL_RECOVERED
+    if corrected:
+        value |= rm.CPL_CORRECTED
+    return value, mask
 
 
 def safety_irq(case):
@@ -281,7 +291,7 @@ def closing(script, case, completed, jobs_done, irq_served=False, irq_extra=0):
     script.write(IRQ_STATUS, IRQ_ALL)
     script.add("irq_level 0")
     script.read(JOBS_DONE, jobs_done)
-    last_value, last_mask = last_status_check(completed[-1])
+    last_value, last_mask = last_status_check(case, completed[-1])
     script.read(LAST_STATUS, last_value, last_mask)
     script.read(LAST_ERR_LO)
     script.read(LAST_ERR_HI)
@@ -522,7 +532,7 @@ def flow_reset(case, entry):
     script.read(IRQ_STATUS, value, mask)
     script.write(IRQ_STATUS, IRQ_ALL)
     script.add("irq_level 0")
-    last_value, last_mask = last_status_check(second)
+    last_value, last_mask = last_status_check(case, second)
     script.read(LAST_STATUS, last_value, last_mask)
     script.read(STATUS, ST_EMPTY, 0x1F)
     safety_reads(script)

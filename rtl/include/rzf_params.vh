@@ -19,6 +19,7 @@ localparam RZF_AXIL_DATA_W = 32;
 // Number formats
 localparam RZF_BF16_W = 16;
 localparam RZF_FP32_W = 32;
+localparam RZF_FP32_FRAC_W = 23;  // fraction field, so bit 23 is the exponent LSB
 localparam RZF_E4M3_W = 8;
 localparam RZF_P16_W = 24;  // top 24 bits of an FP32 with 16 significant bits
 

@@ -261,8 +261,10 @@ module rzf_jobq #(
       wr_err ? wr_err_addr :
       {RZF_ADDR_W{1'b0}};
 
-  // Record leaving the running slot, with or without a beat on the bus
-  wire run_all_idle = seq_idle & rd_idle & wr_idle;
+  // Record leaving the running slot, with or without a beat on the bus. After
+  // a fatal fault the sequencer keeps its uncommitted slices, because nothing
+  // commits any more, so only the AXI side has to drain.
+  wire run_all_idle = (seq_idle | flt_fatal) & rd_idle & wr_idle;
   wire record_direct = (run_state == RUN_RECORD) & run_no_record & ~queue_resetting;
   wire record_leave = cpl_fire | record_direct;
   wire record_halts = reg_stop_on_error & (run_status != RZF_ST_OK);

@@ -65,6 +65,8 @@ module rzf_norm_pair #(
   localparam NW_W = 1 + RZF_HEAD_W + RZF_POS_W + BEAT_W + 1 + 1 + ROWS_W + DATA_W;
   localparam STATUS_W = 2 + ROWS_W;
 
+  localparam INJECT_BIT = RZF_FP32_FRAC_W;
+
   input wire clk;
   input wire rst_n;
 
@@ -481,9 +483,9 @@ module rzf_norm_pair #(
         sh_nw_ready
       } = ls_in_delayed;
 
-      wire [WORD_W-1:0] sh_rd_data = {
-        sh_rd_data_delayed[WORD_W-1:1], sh_rd_data_delayed[0] ^ ls_inject_shadow
-      };
+      // The injected flip hits the lowest exponent bit of the first FP32
+      // element, because a mantissa flip is often absorbed by rounding
+      wire [WORD_W-1:0] sh_rd_data = sh_rd_data_delayed ^ ({{(WORD_W - 1) {1'b0}}, ls_inject_shadow} << INJECT_BIT);
 
       // The shadow leaves reset as many cycles late as its inputs, and the
       // comparator starts once both sides show the state after reset

@@ -52,6 +52,8 @@ module rzf_softmax_pair #(
   localparam SC_DATA_W = KEYS * FP_W;
   localparam SC_BIAS_W = KEYS * RZF_BF16_W;
 
+  localparam INJECT_BIT = RZF_FP32_FRAC_W;
+
   input wire clk;
   input wire rst_n;
 
@@ -190,9 +192,9 @@ module rzf_softmax_pair #(
         sh_rs_rd_ml
       } = ls_in_delayed;
 
-      wire [SC_DATA_W-1:0] sh_sc_data = {
-        sh_sc_data_delayed[SC_DATA_W-1:1], sh_sc_data_delayed[0] ^ ls_inject_shadow
-      };
+      // The injected flip hits the lowest exponent bit of the first FP32
+      // element, because a mantissa flip is often absorbed by rounding
+      wire [SC_DATA_W-1:0] sh_sc_data = sh_sc_data_delayed ^ ({{(SC_DATA_W - 1) {1'b0}}, ls_inject_shadow} << INJECT_BIT);
 
       // The shadow leaves reset as many cycles late as its inputs, and the
       // comparator starts once both sides show the state after reset
