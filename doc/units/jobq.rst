@@ -146,10 +146,13 @@ deadline miss is recovered by a rollback, and a double-bit error is
 refetched unless it is in ``O`` or the row state. In that build the top
 level must therefore tie ``cmt_timeout`` low here and drive
 ``spad_uncorrectable`` from the fault manager's ``flt_uncorrectable`` (and
-the commit record's double error). ``flt_fatal`` closes the queue like a halt, ends the running job
-through the same drain as any error, which waits until the read DMA has no
-read ID outstanding and the write DMA has every response, and then writes
-the record with ``FATAL``.
+the commit record's double error). ``flt_fatal`` closes the queue like a
+halt and ends the running job through the same drain as any error, which
+waits until the read DMA has no read ID outstanding and the write DMA has
+every response, and then writes the record with ``FATAL``. After a fatal
+fault nothing commits any more, so the sequencer never becomes idle: the
+drain waits for the two DMAs only, and no ``eng_clear`` follows, which leaves
+the engine as it stopped until ``rst_n``.
 
 At most one record is out. When the write DMA answers it with ``cpl_done``,
 the head advances and ``jq_done`` carries the record's word 0 to the register

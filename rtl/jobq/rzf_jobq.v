@@ -537,7 +537,8 @@ module rzf_jobq #(
             RUN_DRAIN: begin
               if (run_all_idle & ~out_pending) begin
                 run_state   <= RUN_CLEAR;
-                eng_clear_q <= 1'b1;
+                // A fatal engine is left as it stopped until rst_n
+                eng_clear_q <= ~flt_fatal;
               end
             end
             RUN_CLEAR: begin
