@@ -480,7 +480,9 @@ module rzf_fault #(
   assign status_nxt[RZF_FS_SCORE_CHECKSUM] = fail_score;
   assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out;
   assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep | norm_mismatch;
-  assign status_nxt[RZF_FS_DEADLINE] = fail_deadline;
+  // Once fatal, nothing commits, so the head slice's deadline runs out as a
+  // consequence of the stop; that is not recorded as a fault of its own.
+  assign status_nxt[RZF_FS_DEADLINE] = fail_deadline & ~flt_fatal_q;
   assign status_nxt[RZF_FS_WATCHDOG] = go_fatal & wd_fire;
   assign status_nxt[RZF_FS_CONFIG_PARITY] = 1'b0;
   assign status_nxt[RZF_FS_FATAL] = go_fatal;
