@@ -168,12 +168,16 @@ command                      runs
 ``run_top.py NAME ...``      chosen cases; names may be shell patterns
 ============================ ===============================================================
 
-A build of the testbench with the RTL takes about 13 minutes per
-configuration with two build jobs, and the full and lean configurations
-are both needed. Most cases then run in under two seconds of simulation;
-``lq900_lk1000`` takes about 45 seconds and the CI throughput runs 9 to 13
-seconds. The full-size throughput runs take about 7 minutes (``d = 128``)
-and 4 minutes (``d = 64``) of simulation, plus 1 to 2 minutes in the model.
+The testbench is built with each score PE, output PE, FP32 multiplier and
+output row sum as a Verilator hierarchical block, so each is compiled once;
+a build then takes 4 to 6 minutes per configuration with three build jobs,
+against over 20 minutes flattened, and the full and lean configurations are
+both needed. The bit-flip build flattens them, because a force cannot reach
+into a hierarchical block. Most cases run in two to four seconds of
+simulation; ``lq900_lk1000`` takes about 140 seconds and the CI throughput
+runs 25 to 35 seconds. The full-size throughput runs take about 22 minutes
+(``d = 128``) and 15 minutes (``d = 64``) of simulation on a loaded
+machine, plus 1.5 to 3 minutes in the model.
 
 The driver keeps each case's script, image, log, dump and trace under
 ``build/toptb/cases/<case>/`` together with the simulator command line, so
@@ -349,11 +353,11 @@ Both must reach the target.
      - 1,024 queries, 1,024 keys, eight query heads, ``G = 2``,
        ``d = 128``
      - 85%
-     - pass (counters 93.6%, cycles 92.5%)
+     - pass (counters 93.3%, cycles 92.3%)
    * - ``perf_full_d64``
      - as above, ``d = 64``
      - 75%
-     - pass (counters 83.2%, cycles 81.3%)
+     - pass (counters 77.3%, cycles 75.5%)
 
 Safety cases
 ------------
@@ -461,7 +465,7 @@ safety layer, in the full test configuration.
        ``p = 1, n = 0``, ``STATUS.FATAL``, ``IRQ_STATUS.FATAL``; no
        request after the fatal indication but the record, and the second
        job never read nor completed
-     - THIRD_FATAL_STATUS
+     - pass
    * - ``selftest_idle``
      - ``SELFTEST.START`` while idle, then a clean job
      - two class 8 events (one per built pair: the softmax unit and the

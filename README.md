@@ -70,17 +70,21 @@ page per unit in `doc/units/`.
 
 Every figure below was measured on this tree by the make target named
 beside it, with the safety layer in the build unless the row says otherwise.
+The throughput figures therefore include the checksum columns, the output
+check and the softmax and normalizer pairs, but not the delay that the
+sequencer and DMA pairs, which are not built, will add to the request and
+commit paths.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | PERF_FULL_D128 | 85% | `make top-perf-full` |
-| the same at d = 64 | PERF_FULL_D64 | 75% | `make top-perf-full` |
+| sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.3% / 92.3% | 85% | `make top-perf-full` |
+| the same at d = 64 | 77.3% / 75.5% | 75% | `make top-perf-full` |
 | steady-state throughput, d = 128, short CI case | 87.3% / 86.3% | 85% | `make top-perf` (also in `make test`) |
-| the same at d = 64 | 72.0% / 70.3% (missed) | 75% | `make top-perf` (also in `make test`) |
+| the same at d = 64 | 72.1% / 70.3% (missed) | 75% | `make top-perf` (also in `make test`) |
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| top-level cases bit-exact against the model with every fault expectation met | TOP_PASS | all | `make test` |
+| top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 113 of 122 | all | `make test` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA) | no failure in 30 cycles (bounded) | proved | `make formal` |
@@ -151,7 +155,15 @@ target, or a weakness found by a test, a review or by reasoning.
   events allow (about 70 cycles for one job).
 - `make elab` flattens the whole design in Yosys and takes about 10 to 20
   minutes per build of the top, so CI runs it beside the tests.
-- Mutants: MUTANT_SUMMARY
+- Mutants: 29 rows are drawn (row 10 left the table because its line was
+  rewritten; rows 25 to 31 were drawn for the fault manager, the lockstep
+  comparator, the replay unit and the FP8 converter), and the 26 that their
+  unit tests kill run in CI. Rows 11 (`rzf_seq_fill.v`), 18
+  (`rzf_out_ctrl.v`) and 29 (`rzf_replay.v`) survive. Reading the RTL shows
+  that 11 and 18 change a value that is overwritten before it is first
+  read, and 29 changes a flag after `eng_clear` that is only read while the
+  hold is high, which the fault manager drops with `eng_clear`. No eqy or
+  mcy proof has been run, and at most two may be waived.
 ## Build and test
 
 The test command, which CI runs through `.ci/run`, is
