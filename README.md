@@ -180,7 +180,7 @@ make lint elab test mutants
 | `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` (one-line RTL faults drawn by `scripts/mutants.py`) against each row's unit test |
 | `make model-test` | the reference model's tests alone |
 | `make synth-unit` | Yosys and OpenSTA on the score PE, output PE and exp2 lane alone at 480 MHz, ASAP7 slow corner (needs `FLOW_HOME`, not in CI) |
-| `make top-perf`, `make top-perf-full` | throughput cases (short, and the full-size target condition, which takes about 15 minutes) |
+| `make top-perf`, `make top-perf-full` | throughput cases (short, and the full-size target condition, which takes about 40 minutes) |
 | `make top-safety` | the injection, self-test and numeric corner cases alone (also in `make test`) |
 | `make top-inject` | bit-flip cases with the testbench's one-cycle force, on a flattened build that takes 15 to 25 minutes (not in CI) |
 | `make formal` | SymbiYosys proofs of `syn/formal` (about four minutes, not in CI) |
