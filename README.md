@@ -156,8 +156,8 @@ target, or a weakness found by a test, a review or by reasoning.
 - `make elab` flattens the whole design in Yosys and takes about 15
   minutes for the two builds of the top, so CI runs it beside the tests.
   `.ci/run` on a clean clone took 25 minutes on an 8-core machine (lint 3,
-  test 13, mutants 9, elaboration 16 in parallel); on two cores it will take
-  about three times as long.
+  test 13, mutants 9, elaboration 16 in parallel); it has not been run on a
+  two-core machine.
 - Mutants: 29 rows are drawn (row 10 left the table because its line was
   rewritten; rows 25 to 31 were drawn for the fault manager, the lockstep
   comparator, the replay unit and the FP8 converter), and the 26 that their
