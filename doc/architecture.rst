@@ -241,12 +241,21 @@ Scores, probabilities and completions
 
 ``sc`` (score array to softmax, handshake): one row per transfer, rows 0 to
 15 in order, ``sc_row`` (4 bits), ``sc_data`` (16 FP32 scores, key ``j`` at
-bits ``32j+31 .. 32j``) and ``sc_cmd``.
+bits ``32j+31 .. 32j``) and ``sc_cmd``. With the bias stream, ``sc_bias``
+carries the row's 16 BF16 bias values beside the scores (key ``j`` at bits
+``16j+15 .. 16j``); it is zero for a job without ``BIAS``. The score array
+reads the bias rows of slice ``(t, s)`` from the tile's slot through its K
+read port, two rows per pair read (pair address ``128 + 8s + r/2`` holds rows
+``r`` and ``r+1``), after the slice is issued and before its first row
+drains. The K read port serves the tile loads and these reads. A job without
+``BIAS`` makes no bias reads.
 
 ``p`` (softmax to output array, handshake): one row per transfer, rows 0 to
 15 in order, ``p_row``, ``p_data`` (16 P16 values of 24 bits, the top 24 bits
 of their FP32 encoding, key ``j`` at bits ``24j+23 .. 24j``), ``p_alpha``
-(FP32) and ``p_cmd``.
+(FP32), ``p_cmd`` and, with the safety layer, ``p_par`` (17 bits: bit ``j``
+is the XOR of the 24 bits of P value ``j``, bit 16 the XOR of the 32 bits of
+``p_alpha``).
 
 The score array keeps a double-buffered score buffer that holds both
 partial sums of every PE; the final ``acc[0] (+) acc[1]`` is done by 16
@@ -278,7 +287,9 @@ port             user          request and data
 ================ ============= ============================================================
 Q read           score array   ``q_rd_buf``, ``q_rd_addr`` (8 bits); 1024 bits: rows
                                ``4g .. 4g+3`` of one chunk, row ``4g+i`` at bits
-                               ``256i+255 .. 256i``
+                               ``256i+255 .. 256i``; with the safety layer
+                               ``q_rd_par`` (16 bits, bit ``k`` the XOR of data
+                               bits ``64k+63 .. 64k``)
 K read           score array   ``k_rd_slot``, ``k_rd_pair`` (8 bits); 512 bits, word
                                ``2p`` low, ``2p+1`` high
 V read           output array  ``v_rd_slot``, ``v_rd_pair``; as K read
@@ -512,9 +523,15 @@ pulses ``rd_sum_refetch``, so a bad sum never reaches a check.
 Fatal means: ``flt_fatal`` rises and stays, nothing more is issued, every
 outstanding AXI transaction completes, the job completes with status FATAL,
 the dual-rail pair goes to ``p = 1, n = 0``, ``STATUS.FATAL`` and
-``IRQ_STATUS.FATAL`` are set, and the cause is logged. Only ``rst_n`` clears
-it; the job queue takes no further descriptor. The job watchdog and a
-configuration parity error are fatal at once.
+``IRQ_STATUS.FATAL`` are set, and the cause is logged. The job queue takes
+no further descriptor until ``rst_n`` or an engine reset clears the fatal
+state; the engine reset waits for the outstanding AXI transactions like any
+other. The job watchdog and a configuration parity error are fatal at once.
+
+The read DMA escalates a tile-sum mismatch like a rollback: the third
+refetch of one fill without a passing comparison in between raises
+``rd_sum_fatal``, which is fatal. The normalizer pair likewise raises
+``nrm_redrain_fatal`` on the third re-drain of one drain.
 
 Every recovered or corrected fault produces one fault-collector event with its
 class. Events that meet in one cycle are queued and leave one per cycle in
@@ -554,13 +571,76 @@ mismatch into its comparator for one cycle, ``ls_inject_cmp`` flips bit 0 of
 the comparator's main-side input for one cycle, and ``ls_inject_shadow``
 flips bit 23, the lowest exponent bit, of the first FP32 element of the
 shadow's first data input for one cycle (a mantissa flip there is often
-absorbed by rounding and would test nothing).
+absorbed by rounding and would test nothing). The sequencer and DMA pairs
+have no FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of
+the first input that their unit page names.
 
 Self-test runs while the queue is idle: the fault manager pulses
 ``ls_selftest`` of each built pair in turn, expects ``ls_mismatch`` within
 eight cycles, raises event class 8 for each one that fires, masks it from the
 error path, and ends with ``SELFTEST_PASS`` when every pair fired and
 ``SELFTEST_FAIL`` otherwise.
+
+Operand and configuration parity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Values that feed an array and its checksum column alike would pass the check
+however they were disturbed, so they carry parity from their checked source
+to their point of use. The scratchpad forms ``q_rd_par`` from the corrected Q
+word, and the score array checks each four-element group where it enters a PE
+row. The softmax pair forms ``p_par`` in the main copy's output register (the
+comparator covers it), and the output array keeps it with each row in the P
+buffer and checks every P value where it enters a PE row and ``alpha`` where
+the rescale takes it. A parity error fails the row check of its slice
+(``sa_chk_fail`` or ``oa_done_fail``), so it is recovered by the rollback like
+a checksum failure.
+
+The register file keeps one parity bit per configuration register (every RW
+register of the register map except ``INJ_CTRL``, ``INJ_MASK`` and
+``INJ_ADDR``, whose values are meant to change the datapath), written with the
+register and checked every cycle. A mismatch raises ``reg_par_err`` to the
+fault manager, which is fatal with class CONFIG_PARITY. The job queue's
+running descriptor copy carries parity per 32-bit word in the same way and
+reports into the same input.
+
+Sequencer pair
+~~~~~~~~~~~~~~
+
+``rzf_seq_pair`` holds two copies of the sequencer with its commit
+controller (``rzf_seq`` and ``rzf_commit``) in the pair structure below. The
+pair passes ``seq_done`` to the job queue only from the compared stream,
+``RZF_LS_DELAY + RZF_LS_CMP_LAT`` cycles late and only without a mismatch, so
+no completion record is written for a job whose copies disagree.
+
+A mismatch of this pair is recovered by restarting the job. The fault
+manager raises ``flt_hold`` and ``flt_flush`` as for a rollback and pulses
+``flt_restart``. The job queue stops issuing, waits until every outstanding
+AXI transaction has completed, pulses ``eng_clear``, waits for the
+scratchpad's sweep and starts the running job again from its descriptor
+copy, with the same job number and without a completion for the first run.
+It then pulses ``jq_restarted``, and the fault manager clears the pending
+flops and the hold. Output rows already written are written again with the
+same bytes. The restart counts as one recovered lockstep fault. It costs the
+work done so far in the job, so this recovery does not meet the limit of
+1,200 lost cycles for a long job.
+
+DMA pairs
+~~~~~~~~~
+
+The read DMA's request planner (``rzf_rdma_plan``) and the write DMA's
+address generator (``rzf_wdma_addr``) each run as a pair inside their DMA.
+An ``AR`` or ``AW`` request leaves only from the compared stream, so it
+waits ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` cycles beyond the main copy, and a
+request whose comparison failed is never issued. A read-DMA pair mismatch
+abandons every incomplete fill: the beats of requests already issued are
+dropped when they return, and each such fill is planned again from its first
+request. A write-DMA pair mismatch drops every burst of the current drain
+that has not been issued and pulses ``wr_redrain``, on which the normalizer
+pair restarts that drain from its first row as after a mismatch of its own.
+Neither starts a rollback; the fault manager counts the event. The
+destination fields of every read tracker (region, buffer, word address)
+carry parity from the planner's compared request to the scratchpad write. A
+parity error there drops the beat and abandons the fill as above.
 
 Injection
 ~~~~~~~~~

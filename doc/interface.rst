@@ -494,4 +494,4 @@ class  event
 A fatal fault stops slice issue, drains every outstanding AXI transaction,
 asserts the dual-rail fatal pair, sets ``STATUS.FATAL`` and
 ``IRQ_STATUS.FATAL``, and completes the running job with status ``FATAL``.
-Only ``rst_n`` clears it.
+``rst_n`` or an engine reset clears it.
