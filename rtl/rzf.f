@@ -32,6 +32,7 @@ rtl/out/rzf_out_vregs.v
 rtl/out/rzf_p16_mul4.v
 rtl/out/rzf_out_array.v
 rtl/out/rzf_out_check.v
+rtl/out/rzf_out_parity.v
 rtl/out/rzf_out_checksum_pe.v
 rtl/out/rzf_out_cksum.v
 rtl/out/rzf_out_rowsum.v

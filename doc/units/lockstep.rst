@@ -91,11 +91,13 @@ parameter     default  meaning
 Softmax pair
 ------------
 
-``rzf_softmax_pair`` has the ports of ``rzf_softmax`` and four more.
-With ``RZF_HAS_SAFETY = 1`` it holds the main copy ``u_main``, the shadow
-copy ``u_shadow``, one delay line on the shadow's inputs, one on the main
-copy's outputs and one comparator. With ``RZF_HAS_SAFETY = 0`` it holds the
-main copy alone, ``ls_mismatch`` is 0 and the three test inputs are unused.
+``rzf_softmax_pair`` has the ports and parameters of ``rzf_softmax``
+(``RZF_HAS_BIAS``, default 0, and ``RZF_HAS_SAFETY``, default 1) and four
+more ports. Both parameters pass to every copy. With ``RZF_HAS_SAFETY = 1``
+it holds the main copy ``u_main``, the shadow copy ``u_shadow``, one delay
+line on the shadow's inputs, one on the main copy's outputs and one
+comparator. With ``RZF_HAS_SAFETY = 0`` it holds the main copy alone,
+``ls_mismatch`` and ``p_par`` are 0 and the three test inputs are unused.
 
 ==================== ===== ===== ============================================
 port                 dir   width meaning
@@ -127,14 +129,20 @@ Reset
    the output delay line still holds its reset zeros.
 
 Compared outputs
-   All outputs of the main copy, 587 bits: ``sc_ready``, ``p_valid``,
-   ``p_row``, ``p_data``, ``p_alpha``, ``p_cmd``, ``rs_rd_en``,
+   All outputs of the main copy, 604 bits: ``sc_ready``, ``p_valid``,
+   ``p_row``, ``p_data``, ``p_alpha``, ``p_cmd``, ``p_par``, ``rs_rd_en``,
    ``rs_rd_copy``, ``rs_rd_row``, ``rs_wr_en``, ``rs_wr_copy``,
    ``rs_wr_row`` and ``rs_wr_ml``. Each payload is ANDed with its valid or
    enable before it is delayed or compared. The data flops of the unit carry
    no reset and hold whatever the last row left, which differs between the
    copies after reset although no receiver ever reads it. Ten groups of the
    comparator are used.
+
+``p_par`` is formed inside each copy ahead of its output register and
+leaves the pair from the main copy. Because the comparator sees it together
+with ``p_data`` and ``p_alpha``, a fault in the main copy's P row or its
+parity raises ``ls_mismatch``, and a fault after the pair's output reaches
+the parity check of the output array.
 
 For example, a flop of the main copy that flips in cycle ``t`` and changes
 ``p_data`` from edge ``t`` shows on the delayed side after edge ``t + 2``
@@ -145,9 +153,13 @@ The unit needs no state restore after a mismatch. The rollback's
 ``flt_flush`` reaches both copies, the shadow two cycles later, and returns
 both to idle with ``c`` recomputed from the scale they hold (see the
 softmax unit's page). A fault in a main-copy pipeline flop or in ``c`` is
-therefore gone after the flush. A fault in the held scale, lengths or
+therefore gone after the flush. A fault in the held scale, lengths, flags or
 offset of one copy stays until the next ``job_start``, and every re-run
 raises ``ls_mismatch`` again until escalation ends the job.
+
+``softmax_pair_bias`` runs the softmax pair test on a build with
+``RZF_HAS_BIAS = 1``, with the jobs with ``BIAS`` of the softmax unit's
+page added, and with the same fault-free and fault checks.
 
 Irreversible actions
 ~~~~~~~~~~~~~~~~~~~~
@@ -212,13 +224,14 @@ row. Then it reports the mismatch to the fault manager, which only counts it
 directly, because a read changes nothing.
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone with
-``ls_flush`` tied low, ``nw_drop`` and ``ls_mismatch`` are 0, and the test
-inputs are unused.
+``ls_flush`` tied low, ``nw_drop``, ``ls_mismatch`` and
+``nrm_redrain_fatal`` are 0, and ``wr_redrain`` and the test inputs are
+unused.
 
 Ports
 ~~~~~
 
-The pair has the ports of ``rzf_norm`` without ``ls_flush``, and five
+The pair has the ports of ``rzf_norm`` without ``ls_flush``, and seven
 more.
 
 ==================== ===== ===== ================================================
@@ -227,6 +240,10 @@ port                 dir   width meaning
 ``nw_drop``          out   1     pulse to the write DMA, drop the part of the
                                  drain in progress that is not yet in a closed
                                  burst
+``wr_redrain``       in    1     pulse from the write DMA, recover as after a
+                                 mismatch of the pair, without a report
+``nrm_redrain_fatal`` out  1     pulse with the ``nw_drop`` of the third
+                                 recovery that presents the same drain again
 ``ls_mismatch``      out   1     one-cycle pulse in the first cycle of a
                                  recovery
 ``ls_selftest``      in    1     one-cycle pulse, force a mismatch
@@ -295,15 +312,19 @@ Recovery
 
 The drain log has 16 entries. A drain is written to it when the main copy
 accepts it from the sequencer, and it is retired when the write DMA takes
-its last beat. A mismatch seen by the comparator in cycle ``M`` starts a
-recovery:
+its last beat. A mismatch seen by the comparator in cycle ``M``, or a
+``wr_redrain`` pulse in cycle ``M``, starts a recovery:
 
 1. In cycle ``M`` the pair raises ``ls_flush`` of the main copy, empties the
    staging register and the queue, and stops presenting drains. The shadow
-   sees the flush two cycles later. ``ls_mismatch`` pulses in cycle ``M``.
-2. The pair waits until the comparator has been low for three cycles after
-   its last high cycle, so that the comparisons of the cycles before the
-   flush are over, and until the output register is empty. A beat that is
+   sees the flush two cycles later. ``ls_mismatch`` pulses in cycle ``M``
+   if the comparator reports, and not for ``wr_redrain`` alone, which the
+   write DMA reports itself. A comparator report that comes while a
+   recovery on ``wr_redrain`` is pending still pulses ``ls_mismatch`` once.
+2. The pair waits until the comparator has been low and ``wr_redrain``
+   absent for three cycles after the last of them, so that the comparisons
+   of the cycles before the flush are over, and until the output register
+   is empty. A beat that is
    already in the output register has been compared and is handed over.
 3. In the cycle ``G`` in which both hold, the flush ends. ``nw_drop`` pulses
    in ``G + 1``, and the pair presents every drain still in the log again, in
@@ -329,7 +350,12 @@ its first row, state reads included, and B from the start.
 
 A fault that makes every attempt mismatch, such as a flip in a copy's job
 constants, is not ended by the pair. Each attempt pulses ``ls_mismatch`` and
-is counted, and the job is ended only by the job watchdog or by software.
+is counted. The pair counts the recoveries that present the oldest drain in
+the log again (a recovery with an empty log presents nothing and is not
+counted) and clears the count when that drain's last beat is handed over.
+The third such recovery, and every later one, pulses ``nrm_redrain_fatal``
+together with its ``nw_drop``, and the fault manager ends the job. The pair
+itself goes on presenting the drain.
 
 Verification of the normalizer pair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -348,7 +374,13 @@ next words of pass 0 until one changes an output), a comparator flip at the
 cycle of a drain's last beat and at the cycle of its status, and a one-cycle
 force of the main copy's ``nrm_masked`` in the status cycle. Each must give
 exactly one ``ls_mismatch`` pulse, at least one drop, and every drain
-delivered once and bit-exact with its status counted once. Last, a self-test
+delivered once and bit-exact with its status counted once. Two jobs take a
+``wr_redrain`` pulse three beats into a drain, which must give no
+``ls_mismatch``, at least one drop and every drain delivered once. Two jobs
+take a comparator flip on the first beat of the main copy in each of three
+attempts of a drain, which must give three ``ls_mismatch`` pulses, one
+``nrm_redrain_fatal`` pulse and every drain delivered once, the stuck drain
+on its fourth attempt. No other job may raise ``nrm_redrain_fatal``. Last, a self-test
 pulse and a comparator flip while idle must each give one report and one
 drop and no beat. ``norm_pair_single`` runs the jobs without faults on the
 pair built with ``RZF_HAS_SAFETY = 0``. The write DMA's side of the drop is

@@ -15,7 +15,9 @@ the O bank ``rdbank``, or from ``+0`` in the first slice of a sub-block.
 With the safety layer (``RZF_HAS_SAFETY``, default 1) a checksum column
 forms ``Cx`` and ``Ax`` of every row, a row check compares them with the
 sums of the O rows as they are written, and the slice writes the observed
-sums ``C`` and ``A`` to its row-state copy.
+sums ``C`` and ``A`` to its row-state copy. The safety layer also checks the
+parity ``p_par`` that comes with every P row on every P value where it
+enters a PE row and on every ``alpha`` where the O base multipliers take it.
 
 ======================== ======================================================
 module                   contents
@@ -23,8 +25,8 @@ module                   contents
 ``rzf_out_array``        instances below, the 16 x 16 PE grid, O write register
 ``rzf_out_ctrl``         P buffer states, V tile loads, word issue, pair timing,
                          slice spacing
-``rzf_out_pbuf``         three P buffers with alphas, row drivers, checksum row
-                         read
+``rzf_out_pbuf``         three P buffers with alphas and parity, row drivers,
+                         checksum row read
 ``rzf_out_vregs``        two V operand sets with their ``vsum``, ``vabs`` and
                          flag, pair registers, column drivers
 ``rzf_out_base``         64 ``rzf_fp32_mul`` for ``alpha (*) O_old``, hold
@@ -35,6 +37,8 @@ module                   contents
 ``rzf_out_checksum_pe``  ``Cx`` and ``Ax`` of one row a cycle
 ``rzf_out_check``        row sums, row check, CA writes, ``oa_done``
 ``rzf_out_rowsum``       sum of one O row over the slice's words
+``rzf_out_parity``       parity checks of the row drivers and alphas, one
+                         mark per P buffer
 ======================== ======================================================
 
 ``rzf_dot4``, ``rzf_acc_add`` and ``rzf_lzc`` are shared with the score
@@ -44,7 +48,8 @@ P buffers
 ---------
 
 Rows of ``p`` fill three buffers, one slice each, 16 P16 values and the
-``alpha`` of every row. The command is taken from row 0. ``p_ready`` is high
+``alpha`` of every row, and with the safety layer the row's 17 bits of
+``p_par``. The command is taken from row 0. ``p_ready`` is high
 while the buffer being filled is free or partly filled. A full buffer runs
 once its V tile is loaded and the buffer before it has issued all its words.
 A buffer is free again once the drivers have read it for the last time,
@@ -159,8 +164,8 @@ The V and O read data ports are named ``v_rd_data`` and ``o_rd_data``. The
 parameter ``RZF_HAS_SAFETY`` (default 1) builds the checksum column and the
 row check. With 0 the CA outputs and ``oa_done_fail`` are 0, ``inj_chk_out``
 and the CA inputs are unused, no ``vsum``, ``vabs`` or flag word is loaded,
-slices are not spaced, and ``oa_done`` comes one cycle after the last O
-write as before.
+slices are not spaced, ``p_par`` is neither stored nor checked, and
+``oa_done`` comes one cycle after the last O write as before.
 
 Checksum column and row check
 -----------------------------
@@ -241,6 +246,41 @@ that slice's next row. A request that arrives while no row is being checked
 stays armed until the next row, across a flush, and is cleared only by
 ``rst_n`` and ``eng_clear``.
 
+P and alpha parity
+------------------
+
+A P value or an ``alpha`` that changes after the softmax has formed it
+feeds the PEs and the checksum column alike, so the row check would pass
+it. It is therefore checked against ``p_par`` (bit ``j`` the XOR of the 24
+bits of P value ``j``, bit 16 the XOR of the 32 bits of ``alpha``), which
+the buffer keeps beside the row.
+
+* Each row driver register holds four P values of its row for one PE group,
+  and a parity register beside it takes the four matching bits in the same
+  cycle. In the cycle after every load (``x + 2`` to ``x + 9`` of a pair) the
+  16 rows x 4 values of each group are checked, which covers every P value
+  of every row twice in each pair, once for each of its words.
+* The 16 alphas that the O base multipliers take for a granted word
+  (``RZF_SPAD_RD_LAT`` cycles after its grant, also in a first slice, whose
+  base is ``+0``) are checked against bit 16 of their rows.
+
+Each check reduces to one bit per group (or one for the alphas) in a
+register, tagged with the P buffer it read. The bit sets the buffer's mark,
+and the mark clears when the buffer's next slice is granted its first word.
+The control's write completion of a slice (its internal ``oa_done``) carries
+the buffer, and the mark of that buffer goes with it into the row check,
+where it makes every row of the slice fail. ``oa_done_fail`` of the slice
+is then high. The last P value of a slice is checked at ``x + 9`` of its last
+pair and marked at ``x + 11``, five cycles before the completion at
+``x + 16``. The buffer is released at ``x + 9`` and must take 16 P rows
+before its next first word, so the mark still holds when it is read. The
+bound checker holds this order as ``a_par_mark_held``.
+
+The checksum column reads the P values and ``alpha`` of its row through its
+own port of the buffer without a parity check. A fault there changes only
+``Cx`` and ``Ax``, and the row check catches it like any other difference
+between ``O`` and its checksum.
+
 Flush
 -----
 
@@ -248,7 +288,8 @@ Flush
 word issue, the pair and group pipelines, the O write register, the V load
 state (a pending tile command is dropped and both operand sets count as
 unloaded), the tile numbering, the slice spacing counters, the checksum
-pass, the row sums and the row check. Data that returns from the scratchpad
+pass, the row sums, the row check and the parity marks. Data that returns
+from the scratchpad
 after the flush is ignored, because every read is tracked by a valid
 pipeline that the flush clears. ``p_ready`` and ``vtile_ready`` are low in
 the flush cycle, so nothing offered in that cycle is taken and lost. The
@@ -302,7 +343,18 @@ NaN and an infinity in V, a tile flagged as a flagged K would flag it, and
 one ``inj_chk_out`` while a slice's rows are checked (exactly that slice must
 fail), then a flush in mid-slice followed by normal slices that must be bit
 exact. The generator prints how many rows are compared and how many skipped
-(about 1,400 and 600 per ``d``). ``out_array_nosafety`` runs the same
+(about 1,400 and 600 per ``d``).
+
+Two slices of each ``d`` carry a parity fault: one fraction bit of one
+non-zero P value is flipped on ``p_data`` in a stress-phase slice, and one
+fraction bit of one non-zero ``alpha`` on ``p_alpha`` in an after-flush slice
+that is not a sub-block's first, while ``p_par`` stays that of the correct
+values. The expected O writes and row-state writes are the model's for the
+flipped value, and the generator reports that the output checksum passes
+every one of these slices, so only the parity check can fail them. Each
+must fail, and every other slice except the injected one must pass. The
+test requires the 8 parity failures and the 4 injected ones.
+``out_array_nosafety`` runs the same
 scenario with ``RZF_HAS_SAFETY = 0`` and requires no CA traffic and no
 failure report.
 
@@ -310,7 +362,10 @@ The bound checker ``rzf_out_array_chk`` checks the handshakes, the P row
 order, the O read and write streams of every slice, the CA read and write
 streams (16 rows in order, the right copies, reads without gaps), ``oa_done``
 order and timing, the pair spacing and group use, the quiet ports in reset
-and in the flush cycle, and, as ``a_same_alpha``, that the alpha the
+and in the flush cycle, the stability of ``p_par`` with the rest of
+``p``, that no P buffer starts its next slice before the write completion
+of its last one (``a_par_mark_held``) and that every completion names a
+buffer that awaits one (``a_done_pbuf_awaited``), and, as ``a_same_alpha``, that the alpha the
 checksum column takes for a row equals the alpha the O base multipliers took
 for that row of the same P buffer. The history behind it is a register per
 buffer and row, written by the O multipliers and invalidated when the P

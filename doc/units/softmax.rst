@@ -4,15 +4,23 @@ Softmax statistics unit
 The softmax unit (``rzf_softmax``) takes one row of 16 scores per cycle from
 the score array and sends one row of 16 P16 probabilities with its rescale
 factor ``alpha`` to the output array. On the way it scales the scores by
-``c``, masks them, finds the new row maximum together with the row's old
+``c``, adds the scaled bias in a job with ``BIAS``, masks them, finds the new row maximum together with the row's old
 ``m``, runs 16 exp2 lanes for ``p`` and a 17th for ``alpha``, rounds to P16
 and sums the row into the new ``l``, which it writes back to the row state.
 Every step follows the Softmax and Exp2 sections of the Numerics chapter.
 
-The datapath is one pipeline of 31 register stages that moves as a whole. It
-holds only for the output skid buffer or for a row-state word that has not
-come back yet, so with ``p_ready`` high and row state on time it takes a new
-row in every cycle.
+The datapath is one pipeline of 31 register stages (34 with the bias
+hardware) that moves as a whole. It holds only for the output skid buffer or
+for a row-state word that has not come back yet, so with ``p_ready`` high and
+row state on time it takes a new row in every cycle.
+
+=================== ======= ==================================================
+parameter           default meaning
+=================== ======= ==================================================
+``RZF_HAS_BIAS``    0       builds the bias add; with 0 ``sc_bias`` is unused
+                            and the BIAS flag is not decoded
+``RZF_HAS_SAFETY``  1       builds the ``p_par`` parity; with 0 ``p_par`` is 0
+=================== ======= ==================================================
 
 ===================== =========================================================
 module                contents
@@ -25,20 +33,30 @@ module                contents
 ``rzf_softmax_mask``  key-tail and causal masks of a row, three stages
 ``rzf_exp2``          one exp2 lane, five stages
 ``rzf_softmax_sum``   ``sum16`` tree and ``(alpha (*) l_old) (+) sum16``
-``rzf_fp32_mul``      shared FP32 multiplier, three stages
-``rzf_fp32_add``      shared FP32 adder, three stages
+``rzf_fp32_mul``      shared FP32 multiplier, three stages (``s (*) c`` and,
+                      with the bias hardware, ``b (*) LOG2E``)
+``rzf_fp32_add``      shared FP32 adder, three stages (the bias add,
+                      ``x (-) m_new`` and the sum tree)
 ===================== =========================================================
 
 Pipeline
 --------
 
-A row enters stage 0 in the cycle after its ``sc`` transfer.
+A row enters stage 0 in the cycle after its ``sc`` transfer. The table
+gives the stages without the bias hardware. With it, stages 4 to 6 are the
+bias add and every later stage moves up by three, so masking is stage 7 and
+``l_new`` leaves stage 33.
 
 ========== ================================================================
 stage      work
 ========== ================================================================
-0          scores, row, sub-block, write copy, ``key_base``, ``row_pos``
-1 to 3     ``s (*) c`` in 16 multipliers; the masks beside them
+0          scores, row, sub-block, write copy, ``key_base``, ``row_pos``;
+           with the bias hardware the bias row, or zeros for a job without
+           ``BIAS``
+1 to 3     ``s (*) c`` in 16 multipliers, ``b (*) LOG2E`` in 16 more with the
+           bias hardware; the masks beside them
+(4 to 6)   bias hardware only: ``(s (*) c) (+) (b (*) LOG2E)`` in 16 adders,
+           the masks delayed beside them
 4          masked keys to ``-inf``, ``-0`` to ``+0``
 5          maxima of four groups of four (every pair compared at once);
            old ``m`` and ``l`` from the row-state queue
@@ -58,22 +76,52 @@ up. So a row's write is on ``rs_wr_*`` in the cycle its P row first shows on
 ``p``. Since the output array fills a whole P buffer before it starts a
 slice, the row-state writes of a slice are done before its output slice
 starts, and before ``oa_done``. Without stalls a row is on ``p`` 32 cycles
-after its ``sc`` transfer.
+after its ``sc`` transfer, 35 with the bias hardware.
 
-The slice command travels in a four-entry queue rather than with every row:
-row 0 pushes it on ``sc`` and row 15 pops it on ``p``. Four entries cover the
-33 rows that the pipeline and the skid can hold.
+The slice command travels in a queue rather than with every row: row 0
+pushes it on ``sc`` and row 15 pops it on ``p``. The queue needs one entry for
+every slice that has a row in the pipeline or the skid, and one for the slice
+whose row 0 arrives. Four entries cover the 33 rows of the pipeline and the
+skid. The bias hardware raises that to 36 rows, which can span four slices
+(for example 1 + 16 + 16 + 3 rows), so that build has eight entries. With
+four it would refuse ``sc`` for two cycles in every third slice.
+
+The mask and the row-state word stay in step with the bias add. The masks
+are formed in stages 1 to 3 as before and wait three stages in a delay line,
+and the row-state word is taken at the masking stage, so the eight-entry
+row-state queues still suffice: at most eight rows (stages 0 to 7) hold an
+entry.
 
 Job constants
 -------------
 
-At ``job_start`` the unit takes ``SCALE``, ``LEN_K``, ``CAUSAL_OFFSET`` and
-the CAUSAL flag from ``job_desc`` and computes ``c = scale (*) LOG2E``. A
+At ``job_start`` the unit takes ``SCALE``, ``LEN_K``, ``CAUSAL_OFFSET``, the
+CAUSAL flag and, with the bias hardware, the BIAS flag from ``job_desc`` and
+computes ``c = scale (*) LOG2E``. A
 subnormal ``scale`` reads as a zero of its sign. ``sc_ready`` stays low for
 five cycles from ``job_start``, until ``c`` is in place. ``eng_clear`` drops the
 constants as well, so the unit waits for the next ``job_start``. A flush
 keeps the constants and computes ``c`` again from the scale it holds (see
 Flush below).
+
+Bias
+----
+
+With the bias hardware each key's score gets its BF16 bias ``b`` from
+``sc_bias`` as Numerics, Softmax step 1 defines it:
+``x = (s (*) c) (+) (b (*) LOG2E)``. The bias is widened to FP32 by
+appending 16 zero bits, and the multiplier reads a zero exponent field as a
+zero of its sign, which is the BF16 denormals-are-zero rule. The product
+runs in parallel with ``s (*) c`` and the sum takes one adder of three
+stages, so no stage holds both a multiply and an add. A NaN of either
+product becomes the canonical NaN in the adder.
+
+A job without ``BIAS`` uses the same pipeline with ``b`` forced to ``+0`` at
+stage 0, whatever ``sc_bias`` carries. Then ``b (*) LOG2E = +0`` and the
+adder returns ``s (*) c`` bit for bit, except that ``-0 (+) +0 = +0``. Step
+3 turns that ``-0`` into ``+0`` anyway, so every result equals that of the
+unit without the bias hardware, and only the latency differs. The
+throughput stays at one row a cycle.
 
 Masks
 -----
@@ -99,8 +147,9 @@ first-slice row reads nothing and takes ``m = -inf``, ``l = +0``.
 Because a request is made from the ``sc`` transfer, and the register file
 returns the old word to a read in the cycle of a write, the first read of
 slice ``(t+1, s)`` must come at least one cycle after the last write of
-slice ``(t, s)``. In terms of ``sc`` that is 32 cycles in which the
-pipeline moves between row 15 of ``(t, s)`` and row 0 of ``(t+1, s)``. A
+slice ``(t, s)``. In terms of ``sc`` that is 32 cycles (35 with the bias
+hardware) in which the pipeline moves between row 15 of ``(t, s)`` and
+row 0 of ``(t+1, s)``. A
 sequencer that releases ``(t+1, s)`` once row 15 of ``(t, s)`` has shown on
 ``p`` always meets it, since the score array needs ``d/4`` more cycles.
 
@@ -126,13 +175,26 @@ Two things still happen in the flush cycle itself. A row-state write on
 that the rollback discards. A P row on ``p`` can still be taken, and the
 output array, flushed in the same cycle, drops it.
 
-The scale, lengths, offset and CAUSAL flag are kept, and ``c`` is computed
+The scale, lengths, offset and flags are kept, and ``c`` is computed
 again from the held scale, so ``sc_ready`` stays low for five cycles from
 the flush, as after ``job_start``. Recomputing gives the same bits, and in
 a lockstep pair it also repairs a ``c`` flop that a fault has changed. The
 fault manager waits ``RZF_FLUSH_SETTLE`` (16) cycles before the replay, so
 the recompute costs nothing. A flush while no job constants are loaded
 (after reset or ``eng_clear``) leaves the unit waiting for ``job_start``.
+
+P and alpha parity
+------------------
+
+With the safety layer the unit forms ``p_par`` as the row leaves the last
+stage and stores it in the output skid beside the row: bit ``j`` is the XOR
+of the 24 bits of P value ``j`` on ``p_data``, and bit 16 the XOR of the 32
+bits of ``p_alpha``. In the lockstep pair both copies form it and the
+comparator covers it with the rest of ``p``, so a fault between the
+comparator's view and the output array's point of use is caught by the
+array's parity check. For example, a row with ``p_0 = 0x3F8000`` (1.0) and
+every other P value and ``alpha`` zero has ``p_par = 0x00001``, because
+``0x3F8000`` has seven one bits. Without the safety layer ``p_par`` is 0.
 
 Exp2 lane
 ---------
@@ -165,8 +227,9 @@ Ports beyond the contract
 ================ ===== =========================================================
 port             width meaning
 ================ ===== =========================================================
-``sc_bias``      256   the row's 16 BF16 bias values beside ``sc_data``; read by
-                       nothing until the bias stream lands
+``sc_bias``      256   the row's 16 BF16 bias values beside ``sc_data``, key
+                       ``j`` at bits ``16j+15 .. 16j``; read only with the bias
+                       hardware and in a job with ``BIAS``
 ``rs_rd_gnt``    1     grant of the ML read; a missing grant delays the row,
                        which is safe although the port is always granted
 ``rs_rd_ml``     64    ``{l, m}`` of the ML read
@@ -175,7 +238,13 @@ port             width meaning
 Special cases
 -------------
 
-* A masked key is ``-inf`` whatever its score, NaN included.
+* A masked key is ``-inf`` whatever its score and bias, NaN included.
+* A NaN bias on a visible key makes ``x`` NaN and so the row NaN. An
+  infinite bias makes ``x`` infinite of its sign unless the scaled score is
+  the opposite infinity, which gives NaN. A BF16 bias that is subnormal
+  reads as a zero of its sign.
+* A sum ``(s (*) c) (+) (b (*) LOG2E)`` below ``2^-126`` flushes to a zero of
+  its sign, and a ``-0`` sum becomes ``+0`` at the masking stage.
 * A row with a NaN score, or a NaN old ``m``, gets ``m_new`` canonical NaN and
   so NaN ``p``, ``alpha`` and ``l``.
 * A ``+inf`` score makes ``m_new = +inf``; ``+inf (-) +inf`` is NaN, so the
@@ -209,7 +278,23 @@ grants. Two jobs are flushed in mid-slice, each in a cycle in which a
 row-state read is granted, and then run again in full without a new
 ``job_start``; for 16 cycles after each flush nothing may show on ``p`` or
 the row-state ports. Engine clears fall between jobs. ``softmax_pair`` runs
-the same testbench on the lockstep pair (see the lockstep page).
+the same testbench on the lockstep pair (see the lockstep page). Every P
+row's ``p_par`` is checked against the parity of the model's P values and
+``alpha``.
+
+``softmax_bias`` and ``softmax_pair_bias`` run the same testbench on builds
+with ``RZF_HAS_BIAS = 1`` and add four jobs with ``BIAS``: random scores and
+biases over eight sub-blocks at full rate, a job of special biases (NaN of
+both signs, infinities, ``-0``, BF16 subnormals, values that overflow once
+scaled, and NaN biases on keys hidden by the key tail and the causal mask),
+a job of scores and biases near ``2^-126`` whose sums flush to zeros of
+either sign, and a job with stalls and a flush in mid-slice. Every job
+without ``BIAS``, in every build, carries random bias bit patterns (NaN
+included) on ``sc_bias`` that must have no effect, so these jobs check that
+the bias build gives exactly the results of the plain unit. The vector
+generator fails unless the bias jobs contain masked and visible NaN biases,
+flushed sums and ``-0`` sums. The full-rate jobs must see no stall on
+``sc``.
 ``softmax_fp32`` checks the shared adder and multiplier against the model's
 FP32 operations. ``rzf_softmax_chk`` holds the handshake, row order,
 occupancy, write-before-P and flush properties, and binds the queue checker

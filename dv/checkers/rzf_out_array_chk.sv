@@ -16,6 +16,7 @@ module rzf_out_array_chk (
     input logic [383:0] p_data,
     input logic [31:0] p_alpha,
     input logic [80:0] p_cmd,
+    input logic [16:0] p_par,
     input logic v_rd_en,
     input logic [7:0] v_rd_pair,
     input logic o_rd_en,
@@ -53,7 +54,12 @@ module rzf_out_array_chk (
     input logic grant_second,
     input logic [1:0] pair_group,
     input logic [3:0] grp_active,
-    input logic [11:0] grp_step
+    input logic [11:0] grp_step,
+    input logic issue_first,
+    input logic issue_last,
+    input logic [1:0] issue_buf,
+    input logic wr_done,
+    input logic [1:0] wr_done_pbuf
 );
 
   localparam int ROWS = 16;
@@ -76,8 +82,31 @@ module rzf_out_array_chk (
   a_p_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       p_valid && !p_ready && !flt_flush |=> flt_flush || p_valid && $stable(
-      {p_row, p_data, p_alpha, p_cmd}
+      {p_row, p_data, p_alpha, p_cmd, p_par}
   ));
+
+  // A P buffer's parity mark is cleared at the first word of its next slice,
+  // so that must never come before the write completion of its last slice
+  logic [2:0] par_awaiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_awaiting <= '0;
+    end else if (eng_clear || flt_flush) begin
+      par_awaiting <= '0;
+    end else begin
+      for (int buffer = 0; buffer < 3; buffer++) begin
+        if (issue_last && issue_buf == 2'(buffer)) par_awaiting[buffer] <= 1'b1;
+        else if (wr_done && wr_done_pbuf == 2'(buffer)) par_awaiting[buffer] <= 1'b0;
+      end
+    end
+  end
+
+  a_par_mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_first |-> !par_awaiting[issue_buf]);
+
+  a_done_pbuf_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> par_awaiting[wr_done_pbuf]);
 
   // Nothing moves in reset
   a_quiet_in_reset :
@@ -337,6 +366,7 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .p_data      (p_data),
     .p_alpha     (p_alpha),
     .p_cmd       (p_cmd),
+    .p_par       (p_par),
     .v_rd_en     (v_rd_en),
     .v_rd_pair   (v_rd_pair),
     .o_rd_en     (o_rd_en),
@@ -358,7 +388,7 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .oa_done_fail(oa_done_fail),
     .fill_valid  (oa_fill_valid),
     .fill_buf    (oa_fill_buf),
-    .mul_valid   (u_ctrl.oa_gr_valid[3]),
+    .mul_valid   (oa_mul_valid),
     .mul_pbuf    (oa_mul_pbuf),
     .mul_alpha   (oa_alpha),
     .ck_load     (oa_ck_load),
@@ -374,5 +404,10 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .grant_second(u_ctrl.oa_grant_second),
     .pair_group  (u_ctrl.oa_pair_group),
     .grp_active  (oa_grp_active),
-    .grp_step    (oa_grp_step)
+    .grp_step    (oa_grp_step),
+    .issue_first (u_ctrl.oa_grant_first),
+    .issue_last  (u_ctrl.oa_grant_last),
+    .issue_buf   (u_ctrl.oa_run_ptr),
+    .wr_done     (oa_wr_done),
+    .wr_done_pbuf(oa_wr_done_pbuf)
 );

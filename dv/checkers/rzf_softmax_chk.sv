@@ -18,6 +18,7 @@ module rzf_softmax_chk #(
     input logic [16*24-1:0] p_data,
     input logic [31:0] p_alpha,
     input logic [CMD_W-1:0] p_cmd,
+    input logic [16:0] p_par,
     input logic rs_rd_en,
     input logic rs_rd_gnt,
     input logic [1:0] rs_rd_copy,
@@ -107,7 +108,7 @@ module rzf_softmax_chk #(
   a_p_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     p_valid && !p_ready && !flt_flush |=> $stable(
-      {p_row, p_data, p_alpha, p_cmd}
+      {p_row, p_data, p_alpha, p_cmd, p_par}
   ));
 
   // Nothing of the flushed rows comes out after the flush: no P row, no
@@ -182,6 +183,7 @@ bind rzf_softmax rzf_softmax_chk #(
     .p_data    (p_data),
     .p_alpha   (p_alpha),
     .p_cmd     (p_cmd),
+    .p_par     (p_par),
     .rs_rd_en  (rs_rd_en),
     .rs_rd_gnt (rs_rd_gnt),
     .rs_rd_copy(rs_rd_copy),

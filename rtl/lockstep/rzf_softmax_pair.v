@@ -4,6 +4,7 @@
 // outputs delayed by the same two cycles. Payloads are compared only while
 // their valid or enable is high, because their flops carry no reset.
 module rzf_softmax_pair #(
+    parameter RZF_HAS_BIAS   = 0,
     parameter RZF_HAS_SAFETY = 1
 ) (
     clk,
@@ -24,6 +25,7 @@ module rzf_softmax_pair #(
     p_data,
     p_alpha,
     p_cmd,
+    p_par,
     rs_rd_en,
     rs_rd_gnt,
     rs_rd_copy,
@@ -51,6 +53,7 @@ module rzf_softmax_pair #(
   localparam COPY_W = RZF_O_BANK_W;
   localparam SC_DATA_W = KEYS * FP_W;
   localparam SC_BIAS_W = KEYS * RZF_BF16_W;
+  localparam PAR_W = KEYS + 1;
 
   localparam INJECT_BIT = RZF_FP32_FRAC_W;
 
@@ -75,6 +78,7 @@ module rzf_softmax_pair #(
   output wire [KEYS*P_W-1:0] p_data;
   output wire [FP_W-1:0] p_alpha;
   output wire [RZF_CMD_W-1:0] p_cmd;
+  output wire [PAR_W-1:0] p_par;
 
   output wire rs_rd_en;
   input wire rs_rd_gnt;
@@ -93,7 +97,10 @@ module rzf_softmax_pair #(
   input wire ls_inject_shadow;
 
   // Main copy
-  rzf_softmax u_main (
+  rzf_softmax #(
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_main (
       .clk       (clk),
       .rst_n     (rst_n),
       .job_desc  (job_desc),
@@ -112,6 +119,7 @@ module rzf_softmax_pair #(
       .p_data    (p_data),
       .p_alpha   (p_alpha),
       .p_cmd     (p_cmd),
+      .p_par     (p_par),
       .rs_rd_en  (rs_rd_en),
       .rs_rd_gnt (rs_rd_gnt),
       .rs_rd_copy(rs_rd_copy),
@@ -134,8 +142,8 @@ module rzf_softmax_pair #(
 
     end else begin : g_pair
       localparam IN_W = SC_DATA_W + RZF_DESC_W + 4 + RZF_ROW_W + RZF_CMD_W + SC_BIAS_W + 2 + ML_W;
-      localparam OUT_W = 1 + 1 + RZF_ROW_W + KEYS * P_W + FP_W + RZF_CMD_W + 1 + COPY_W + RS_ROW_W
-          + 1 + COPY_W + RS_ROW_W + ML_W;
+      localparam P_OUT_W = RZF_ROW_W + KEYS * P_W + FP_W + RZF_CMD_W + PAR_W;
+      localparam OUT_W = 1 + 1 + P_OUT_W + 1 + COPY_W + RS_ROW_W + 1 + COPY_W + RS_ROW_W + ML_W;
 
       // Shadow inputs, score data first
       wire [IN_W-1:0] ls_in_main = {
@@ -226,6 +234,7 @@ module rzf_softmax_pair #(
       wire [KEYS*P_W-1:0] sh_p_data;
       wire [FP_W-1:0] sh_p_alpha;
       wire [RZF_CMD_W-1:0] sh_p_cmd;
+      wire [PAR_W-1:0] sh_p_par;
       wire sh_rs_rd_en;
       wire [COPY_W-1:0] sh_rs_rd_copy;
       wire [RS_ROW_W-1:0] sh_rs_rd_row;
@@ -234,7 +243,10 @@ module rzf_softmax_pair #(
       wire [RS_ROW_W-1:0] sh_rs_wr_row;
       wire [ML_W-1:0] sh_rs_wr_ml;
 
-      rzf_softmax u_shadow (
+      rzf_softmax #(
+          .RZF_HAS_BIAS  (RZF_HAS_BIAS),
+          .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+      ) u_shadow (
           .clk       (clk),
           .rst_n     (sh_rst_n),
           .job_desc  (sh_job_desc),
@@ -253,6 +265,7 @@ module rzf_softmax_pair #(
           .p_data    (sh_p_data),
           .p_alpha   (sh_p_alpha),
           .p_cmd     (sh_p_cmd),
+          .p_par     (sh_p_par),
           .rs_rd_en  (sh_rs_rd_en),
           .rs_rd_gnt (sh_rs_rd_gnt),
           .rs_rd_copy(sh_rs_rd_copy),
@@ -268,7 +281,7 @@ module rzf_softmax_pair #(
       wire [OUT_W-1:0] ls_out_main = {
         sc_ready,
         p_valid,
-        {RZF_ROW_W + KEYS * P_W + FP_W + RZF_CMD_W{p_valid}} & {p_row, p_data, p_alpha, p_cmd},
+        {P_OUT_W{p_valid}} & {p_row, p_data, p_alpha, p_cmd, p_par},
         rs_rd_en,
         {COPY_W + RS_ROW_W{rs_rd_en}} & {rs_rd_copy, rs_rd_row},
         rs_wr_en,
@@ -277,8 +290,7 @@ module rzf_softmax_pair #(
       wire [OUT_W-1:0] ls_out_shadow = {
         sh_sc_ready,
         sh_p_valid,
-        {RZF_ROW_W + KEYS * P_W + FP_W + RZF_CMD_W{sh_p_valid}}
-            & {sh_p_row, sh_p_data, sh_p_alpha, sh_p_cmd},
+        {P_OUT_W{sh_p_valid}} & {sh_p_row, sh_p_data, sh_p_alpha, sh_p_cmd, sh_p_par},
         sh_rs_rd_en,
         {COPY_W + RS_ROW_W{sh_rs_rd_en}} & {sh_rs_rd_copy, sh_rs_rd_row},
         sh_rs_wr_en,

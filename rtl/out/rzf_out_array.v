@@ -5,7 +5,9 @@
 // Every column's chain starts from alpha (*) O_old, formed by FP32 multipliers
 // as the word arrives from the O bank. With the safety layer a checksum
 // column forms Cx and Ax of every row and a row check compares them with the
-// sums of the O rows written, and oa_done waits for the check.
+// sums of the O rows written, and oa_done waits for the check. The P values and
+// alphas carry parity from the softmax to their points of use, and a parity
+// error fails the slice's row check.
 module rzf_out_array #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -26,6 +28,7 @@ module rzf_out_array #(
     p_data,
     p_alpha,
     p_cmd,
+    p_par,
     v_rd_en,
     v_rd_slot,
     v_rd_pair,
@@ -73,6 +76,8 @@ module rzf_out_array #(
   localparam ACC_W = RZF_FP32_W;
   localparam CA_W = 2 * RZF_FP32_W;
   localparam SAFETY = RZF_HAS_SAFETY != 0;
+  localparam PAR_W = RZF_TILE_KEYS + 1;
+  localparam DRV_KEYS = 4;
 
   input wire clk;
   input wire rst_n;
@@ -91,6 +96,7 @@ module rzf_out_array #(
   input wire [RZF_TILE_KEYS*RZF_P16_W-1:0] p_data;
   input wire [RZF_FP32_W-1:0] p_alpha;
   input wire [RZF_CMD_W-1:0] p_cmd;
+  input wire [PAR_W-1:0] p_par;
   output wire v_rd_en;
   output wire [RZF_SLOT_W-1:0] v_rd_slot;
   output wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
@@ -136,6 +142,7 @@ module rzf_out_array #(
   wire [GROUPS-1:0] oa_grp_active;
   wire [GROUPS*STEP_W-1:0] oa_grp_step;
   wire [GROUPS*BUF_W-1:0] oa_grp_pbuf;
+  wire oa_mul_valid;
   wire [BUF_W-1:0] oa_mul_pbuf;
   wire oa_base_valid;
   wire oa_base_zero;
@@ -156,6 +163,7 @@ module rzf_out_array #(
   wire [RZF_TAG_W-1:0] oa_wr_done_tag;
   wire [RZF_SUB_W-1:0] oa_wr_done_sub;
   wire [RZF_O_BANK_W-1:0] oa_wr_done_bank;
+  wire [BUF_W-1:0] oa_wr_done_pbuf;
 
   rzf_out_ctrl #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
@@ -197,6 +205,7 @@ module rzf_out_array #(
       .oa_grp_active     (oa_grp_active),
       .oa_grp_step       (oa_grp_step),
       .oa_grp_pbuf       (oa_grp_pbuf),
+      .oa_mul_valid      (oa_mul_valid),
       .oa_mul_pbuf       (oa_mul_pbuf),
       .oa_base_valid     (oa_base_valid),
       .oa_base_zero      (oa_base_zero),
@@ -216,12 +225,15 @@ module rzf_out_array #(
       .oa_done_tag       (oa_wr_done_tag),
       .oa_done_sub       (oa_wr_done_sub),
       .oa_done_bank      (oa_wr_done_bank),
+      .oa_done_pbuf      (oa_wr_done_pbuf),
       .oa_busy           (oa_busy)
   );
 
   // Row drivers and alphas
   wire [ROWS*RZF_FP32_W-1:0] oa_alpha;
+  wire [ROWS-1:0] oa_alpha_par;
   wire [ROWS*GROUPS*P_DRV_W-1:0] oa_drv_p;
+  wire [ROWS*GROUPS*DRV_KEYS-1:0] oa_drv_par;
   wire [BUF_W-1:0] oa_ck_p_buf;
   wire [RZF_ROW_W-1:0] oa_ck_p_row;
   // Checksum operand load and sets in use, observed by the bound checker only
@@ -232,19 +244,24 @@ module rzf_out_array #(
   wire [RZF_TILE_KEYS*RZF_P16_W-1:0] oa_ck_p;
   wire [RZF_FP32_W-1:0] oa_ck_alpha;
 
-  rzf_out_pbuf u_pbuf (
+  rzf_out_pbuf #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_pbuf (
       .clk          (clk),
       .p_row        (p_row),
       .p_data       (p_data),
       .p_alpha      (p_alpha),
+      .p_par        (p_par),
       .oa_fill_valid(oa_fill_valid),
       .oa_fill_buf  (oa_fill_buf),
       .oa_mul_pbuf  (oa_mul_pbuf),
       .oa_alpha     (oa_alpha),
+      .oa_alpha_par (oa_alpha_par),
       .oa_grp_active(oa_grp_active),
       .oa_grp_step  (oa_grp_step),
       .oa_grp_pbuf  (oa_grp_pbuf),
       .oa_drv_p     (oa_drv_p),
+      .oa_drv_par   (oa_drv_par),
       .oa_ck_buf    (oa_ck_p_buf),
       .oa_ck_row    (oa_ck_p_row),
       .oa_ck_p      (oa_ck_p),
@@ -381,6 +398,26 @@ module rzf_out_array #(
       wire oa_cx_entry;
       wire oa_cx_flag;
       wire [CA_W-1:0] oa_cx_value;
+      wire oa_par_fail;
+
+      rzf_out_parity u_parity (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .eng_clear     (eng_clear),
+          .flt_flush     (flt_flush),
+          .oa_grp_active (oa_grp_active),
+          .oa_grp_pbuf   (oa_grp_pbuf),
+          .oa_drv_p      (oa_drv_p),
+          .oa_drv_par    (oa_drv_par),
+          .oa_mul_valid  (oa_mul_valid),
+          .oa_mul_pbuf   (oa_mul_pbuf),
+          .oa_alpha      (oa_alpha),
+          .oa_alpha_par  (oa_alpha_par),
+          .oa_issue_start(oa_ck_start),
+          .oa_issue_buf  (oa_ck_buf),
+          .oa_done_pbuf  (oa_wr_done_pbuf),
+          .oa_par_fail   (oa_par_fail)
+      );
 
       rzf_out_cksum u_cksum (
           .clk           (clk),
@@ -428,6 +465,7 @@ module rzf_out_array #(
           .oa_wr_done_tag (oa_wr_done_tag),
           .oa_wr_done_sub (oa_wr_done_sub),
           .oa_wr_done_bank(oa_wr_done_bank),
+          .oa_wr_done_par (oa_par_fail),
           .oa_cx_valid    (oa_cx_valid),
           .oa_cx_row      (oa_cx_row),
           .oa_cx_entry    (oa_cx_entry),
@@ -456,6 +494,11 @@ module rzf_out_array #(
         oa_ck_first,
         oa_wr_done_sub,
         oa_wr_done_bank,
+        oa_wr_done_pbuf,
+        oa_mul_valid,
+        oa_alpha_par,
+        oa_drv_par,
+        p_par,
         oa_ck_p,
         oa_ck_alpha,
         oa_ck_vsum,

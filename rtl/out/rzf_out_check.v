@@ -3,7 +3,8 @@
 // word the row check runs one row a cycle: it writes C = So and A = Sa to
 // row-state copy wrbank and compares So with the row's Cx against the
 // tolerance from Ax. oa_done follows the last row's result, with oa_done_fail
-// when any row failed.
+// when any row failed. A slice whose P values or alphas failed their parity
+// check fails every row.
 module rzf_out_check (
     clk,
     rst_n,
@@ -18,6 +19,7 @@ module rzf_out_check (
     oa_wr_done_tag,
     oa_wr_done_sub,
     oa_wr_done_bank,
+    oa_wr_done_par,
     oa_cx_valid,
     oa_cx_row,
     oa_cx_entry,
@@ -71,6 +73,7 @@ module rzf_out_check (
   input wire [RZF_TAG_W-1:0] oa_wr_done_tag;
   input wire [RZF_SUB_W-1:0] oa_wr_done_sub;
   input wire [RZF_O_BANK_W-1:0] oa_wr_done_bank;
+  input wire oa_wr_done_par;
   input wire oa_cx_valid;
   input wire [RZF_ROW_W-1:0] oa_cx_row;
   input wire oa_cx_entry;
@@ -192,12 +195,14 @@ module rzf_out_check (
   reg [RZF_TAG_W-1:0] ck_wait_tag;
   reg [RZF_SUB_W-1:0] ck_wait_sub;
   reg [RZF_O_BANK_W-1:0] ck_wait_bank;
+  reg ck_wait_par;
 
   always @(posedge clk) begin
     if (oa_wr_done) begin
       ck_wait_tag  <= oa_wr_done_tag;
       ck_wait_sub  <= oa_wr_done_sub;
       ck_wait_bank <= oa_wr_done_bank;
+      ck_wait_par  <= oa_wr_done_par;
     end
   end
 
@@ -208,10 +213,11 @@ module rzf_out_check (
   reg [RZF_TAG_W-1:0] ck_tag;
   reg [RZF_SUB_W-1:0] ck_sub;
   reg [RZF_O_BANK_W-1:0] ck_bank;
+  reg ck_par;
   reg ck_inj_armed;
 
   wire ck_last_row = ck_row == {RZF_ROW_W{1'b1}};
-  wire ck_force = ck_active & (ck_inj_armed | inj_chk_out);
+  wire ck_force = ck_active & (ck_inj_armed | inj_chk_out | ck_par);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +243,7 @@ module rzf_out_check (
       ck_tag  <= ck_wait_tag;
       ck_sub  <= ck_wait_sub;
       ck_bank <= ck_wait_bank;
+      ck_par  <= ck_wait_par;
     end
   end
 

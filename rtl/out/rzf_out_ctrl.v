@@ -46,6 +46,7 @@ module rzf_out_ctrl #(
     oa_grp_active,
     oa_grp_step,
     oa_grp_pbuf,
+    oa_mul_valid,
     oa_mul_pbuf,
     oa_base_valid,
     oa_base_zero,
@@ -65,6 +66,7 @@ module rzf_out_ctrl #(
     oa_done_tag,
     oa_done_sub,
     oa_done_bank,
+    oa_done_pbuf,
     oa_busy
 );
   `include "rzf_params.vh"
@@ -153,6 +155,7 @@ module rzf_out_ctrl #(
   output reg [GROUPS-1:0] oa_grp_active;
   output wire [GROUPS*STEP_W-1:0] oa_grp_step;
   output wire [GROUPS*BUF_W-1:0] oa_grp_pbuf;
+  output wire oa_mul_valid;
   output wire [BUF_W-1:0] oa_mul_pbuf;
   output wire oa_base_valid;
   output wire oa_base_zero;
@@ -172,6 +175,7 @@ module rzf_out_ctrl #(
   output reg [RZF_TAG_W-1:0] oa_done_tag;
   output reg [RZF_SUB_W-1:0] oa_done_sub;
   output reg [RZF_O_BANK_W-1:0] oa_done_bank;
+  output reg [BUF_W-1:0] oa_done_pbuf;
   output wire oa_busy;
 
   wire [RZF_D_W-1:0] oa_d = job_desc[D_LSB+:RZF_D_W];
@@ -478,6 +482,7 @@ module rzf_out_ctrl #(
   assign oa_vbus_word = oa_gr_word_s1;
   assign oa_vbus_group = oa_gr_group_s1;
   assign oa_vbus_second = ~oa_gr_first_word[1];
+  assign oa_mul_valid = oa_gr_valid[LAT];
   assign oa_mul_pbuf = oa_gr_pbuf[LAT];
   assign oa_base_valid = oa_gr_valid[BASE_AT];
   assign oa_base_zero = oa_gr_zero[BASE_AT];
@@ -541,16 +546,19 @@ module rzf_out_ctrl #(
       oa_done_tag <= {RZF_TAG_W{1'b0}};
       oa_done_sub <= {RZF_SUB_W{1'b0}};
       oa_done_bank <= {RZF_O_BANK_W{1'b0}};
+      oa_done_pbuf <= {BUF_W{1'b0}};
     end else if (eng_clear || flt_flush) begin
       oa_done <= 1'b0;
       oa_done_tag <= {RZF_TAG_W{1'b0}};
       oa_done_sub <= {RZF_SUB_W{1'b0}};
       oa_done_bank <= {RZF_O_BANK_W{1'b0}};
+      oa_done_pbuf <= {BUF_W{1'b0}};
     end else begin
       oa_done <= oa_pe_valid[DONE_AT] & oa_pe_last[DONE_AT];
       oa_done_tag <= oa_pe_fields[DONE_AT][RZF_TAG_W-1:0];
       oa_done_sub <= oa_pe_fields[DONE_AT][FIELDS_W-1-:RZF_SUB_W];
       oa_done_bank <= oa_pe_fields[DONE_AT][RZF_TAG_W+:RZF_O_BANK_W];
+      oa_done_pbuf <= oa_pe_pbuf[DONE_AT];
     end
   end
 

@@ -1,13 +1,16 @@
-// Softmax statistics unit. Each accepted score row is scaled by c, masked,
-// reduced to the new row maximum together with the row's old m, turned into
-// 16 probabilities and a rescale factor alpha by 17 exp2 lanes, and summed
-// into the new l. The pipeline moves as one piece and stalls only for the
-// output skid or a late row-state read. A row's m and l are written in the
-// cycle its P row first shows, so the row state of a slice is always in place
-// before the output array has the slice's last row. flt_flush drops every
-// row in flight, both row-state queues and the output skid, and recomputes c
-// from the scale it holds.
-module rzf_softmax (
+// Softmax statistics unit. Each accepted score row is scaled by c, given its
+// bias in a BIAS job, masked, reduced to the new row maximum together with
+// the row's old m, turned into 16 probabilities and a rescale factor alpha by
+// 17 exp2 lanes, and summed into the new l. The pipeline moves as one piece
+// and stalls only for the output skid or a late row-state read. A row's m and
+// l are written in the cycle its P row first shows, so the row state of a
+// slice is always in place before the output array has the slice's last row.
+// flt_flush drops every row in flight, both row-state queues and the output
+// skid, and recomputes c from the scale it holds.
+module rzf_softmax #(
+    parameter RZF_HAS_BIAS   = 0,
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     job_desc,
@@ -26,6 +29,7 @@ module rzf_softmax (
     p_data,
     p_alpha,
     p_cmd,
+    p_par,
     rs_rd_en,
     rs_rd_gnt,
     rs_rd_copy,
@@ -48,11 +52,14 @@ module rzf_softmax (
   localparam COPY_W = RZF_O_BANK_W;
   localparam [RZF_ROW_W-1:0] LAST_ROW = {RZF_ROW_W{1'b1}};
   localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
+  localparam PAR_W = KEYS + 1;
+  localparam BIAS = RZF_HAS_BIAS != 0;
+  localparam SAFETY = RZF_HAS_SAFETY != 0;
 
   input wire clk;
   input wire rst_n;
 
-  // Only the scale, lengths, offset and causal flag are decoded here
+  // Only the scale, lengths, offset and the causal and bias flags are decoded
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [RZF_DESC_W-1:0] job_desc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -65,7 +72,7 @@ module rzf_softmax (
   input wire [RZF_ROW_W-1:0] sc_row;
   input wire [KEYS*FP_W-1:0] sc_data;
   input wire [RZF_CMD_W-1:0] sc_cmd;
-  // The bias row waits for the bias stream
+  // Read only with the bias hardware
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [KEYS*RZF_BF16_W-1:0] sc_bias;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -76,6 +83,7 @@ module rzf_softmax (
   output wire [KEYS*P_W-1:0] p_data;
   output wire [FP_W-1:0] p_alpha;
   output wire [RZF_CMD_W-1:0] p_cmd;
+  output wire [PAR_W-1:0] p_par;
 
   output wire rs_rd_en;
   input wire rs_rd_gnt;
@@ -91,10 +99,11 @@ module rzf_softmax (
   // Pipeline map (register stages)
   localparam MUL_LAT = 3;
   localparam ADD_LAT = 3;
+  localparam BIAS_LAT = BIAS ? ADD_LAT : 0;
   localparam EXP_LAT = RZF_EXP_STAGES;
   localparam SUM_LAT = 5 * ADD_LAT;
   localparam ST_IN = 0;
-  localparam ST_X = ST_IN + MUL_LAT + 1;  // masked x
+  localparam ST_X = ST_IN + MUL_LAT + BIAS_LAT + 1;  // masked x
   localparam ST_GROUP = ST_X + 1;  // maxima of four, old m and l
   localparam ST_MAX = ST_GROUP + 1;  // new m
   localparam ST_DIFF = ST_MAX + ADD_LAT;  // x - m
@@ -107,7 +116,8 @@ module rzf_softmax (
   localparam PAYLOAD_W = RZF_ROW_W + KEYS * P_W + FP_W;
   localparam RS_REQ_W = COPY_W + RS_ROW_W;
   localparam ML_FIFO_DEPTH = 8;
-  localparam CMD_FIFO_DEPTH = 4;
+  // Slices with a row in the pipeline or the skid, and one more arriving
+  localparam CMD_FIFO_DEPTH = BIAS ? 8 : 4;
   localparam CFG_WAIT = MUL_LAT + 1;
   localparam CFG_WAIT_W = 3;
 
@@ -284,7 +294,7 @@ module rzf_softmax (
   );
 
   // ---------------------------------------------------------------------------
-  // x = s * c, masks, -0 to +0
+  // x = (s * c) + (b * LOG2E), masks, -0 to +0
 
   reg [KEYS*FP_W-1:0] sm_score_s0;
   reg [RZF_POS_W-1:0] sm_key_base_s0;
@@ -298,7 +308,7 @@ module rzf_softmax (
     end
   end
 
-  wire [KEYS-1:0] sm_visible;
+  wire [KEYS-1:0] sm_mask_visible;
 
   rzf_softmax_mask u_mask (
       .clk          (clk),
@@ -309,11 +319,13 @@ module rzf_softmax (
       .mask_key_base(sm_key_base_s0),
       .mask_row_pos (sm_row_pos_s0),
       .mask_row     (sm_tag[ST_IN][TAG_W-1-:RZF_ROW_W]),
-      .mask_visible (sm_visible)
+      .mask_visible (sm_mask_visible)
   );
 
   wire [KEYS*FP_W-1:0] sm_scaled;
-  reg  [KEYS*FP_W-1:0] sm_x_s4;
+  wire [KEYS*FP_W-1:0] sm_sum;
+  wire [KEYS-1:0] sm_visible;
+  reg [KEYS*FP_W-1:0] sm_x_s4;
 
   generate
     for (key = 0; key < KEYS; key = key + 1) begin : g_scale
@@ -325,18 +337,64 @@ module rzf_softmax (
           .result(sm_scaled[FP_W*key+:FP_W])
       );
 
-      // A masked position is -inf whatever the score was
+      // A masked position is -inf whatever the score and bias were
       always @(posedge clk) begin
         if (sm_adv) begin
           if (!sm_visible[key]) begin
             sm_x_s4[FP_W*key+:FP_W] <= RZF_FP32_NEG_INF;
-          end else if (sm_scaled[FP_W*key+:FP_W] == NEG_ZERO) begin
+          end else if (sm_sum[FP_W*key+:FP_W] == NEG_ZERO) begin
             sm_x_s4[FP_W*key+:FP_W] <= {FP_W{1'b0}};
           end else begin
-            sm_x_s4[FP_W*key+:FP_W] <= sm_scaled[FP_W*key+:FP_W];
+            sm_x_s4[FP_W*key+:FP_W] <= sm_sum[FP_W*key+:FP_W];
           end
         end
       end
+    end
+
+    if (BIAS) begin : g_bias
+      // A job without BIAS adds b = +0, which leaves every s * c as it is
+      // apart from -0, and -0 becomes +0 in the next stage anyway
+      reg sm_cfg_bias;
+      reg [KEYS*RZF_BF16_W-1:0] sm_bias_s0;
+      reg [KEYS*BIAS_LAT-1:0] sm_visible_delay;
+      wire [KEYS*FP_W-1:0] sm_bias_log2;
+
+      always @(posedge clk) begin
+        if (job_start) begin
+          sm_cfg_bias <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_BIAS];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (sm_adv) begin
+          sm_bias_s0 <= sm_cfg_bias ? sc_bias : {KEYS * RZF_BF16_W{1'b0}};
+          sm_visible_delay <= {sm_visible_delay[KEYS*(BIAS_LAT-1)-1:0], sm_mask_visible};
+        end
+      end
+
+      for (key = 0; key < KEYS; key = key + 1) begin : g_key
+        rzf_fp32_mul u_mul (
+            .clk   (clk),
+            .en    (sm_adv),
+            .a     ({sm_bias_s0[RZF_BF16_W*key+:RZF_BF16_W], {(FP_W - RZF_BF16_W) {1'b0}}}),
+            .b     (RZF_FP32_LOG2E),
+            .result(sm_bias_log2[FP_W*key+:FP_W])
+        );
+
+        rzf_fp32_add u_add (
+            .clk   (clk),
+            .en    (sm_adv),
+            .a     (sm_scaled[FP_W*key+:FP_W]),
+            .b     (sm_bias_log2[FP_W*key+:FP_W]),
+            .result(sm_sum[FP_W*key+:FP_W])
+        );
+      end
+
+      assign sm_visible = sm_visible_delay[KEYS*BIAS_LAT-1-:KEYS];
+
+    end else begin : g_no_bias
+      assign sm_sum = sm_scaled;
+      assign sm_visible = sm_mask_visible;
     end
   endgenerate
 
@@ -491,19 +549,51 @@ module rzf_softmax (
     end
   end
 
-  rzf_softmax_skid #(
-      .WIDTH(PAYLOAD_W)
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flt_flush),
-      .in_valid (sm_leave),
-      .in_ready (sm_skid_ready),
-      .in_data  ({sm_tag_last[TAG_W-1-:RZF_ROW_W], sm_out[LAST]}),
-      .out_valid(p_valid),
-      .out_ready(p_ready),
-      .out_data ({p_row, p_data, p_alpha})
-  );
+  wire [PAYLOAD_W-1:0] sm_payload = {sm_tag_last[TAG_W-1-:RZF_ROW_W], sm_out[LAST]};
+
+  generate
+    if (SAFETY) begin : g_parity
+      // Parity of every P value and of alpha, formed ahead of the output
+      // register so that the pair's comparator covers it
+      wire [PAR_W-1:0] sm_par;
+
+      for (key = 0; key < KEYS; key = key + 1) begin : g_key
+        assign sm_par[key] = ^sm_out[LAST][FP_W+P_W*key+:P_W];
+      end
+      assign sm_par[KEYS] = ^sm_out[LAST][FP_W-1:0];
+
+      rzf_softmax_skid #(
+          .WIDTH(PAYLOAD_W + PAR_W)
+      ) u_skid (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (flt_flush),
+          .in_valid (sm_leave),
+          .in_ready (sm_skid_ready),
+          .in_data  ({sm_payload, sm_par}),
+          .out_valid(p_valid),
+          .out_ready(p_ready),
+          .out_data ({p_row, p_data, p_alpha, p_par})
+      );
+
+    end else begin : g_no_parity
+      rzf_softmax_skid #(
+          .WIDTH(PAYLOAD_W)
+      ) u_skid (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (flt_flush),
+          .in_valid (sm_leave),
+          .in_ready (sm_skid_ready),
+          .in_data  (sm_payload),
+          .out_valid(p_valid),
+          .out_ready(p_ready),
+          .out_data ({p_row, p_data, p_alpha})
+      );
+
+      assign p_par = {PAR_W{1'b0}};
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Functions

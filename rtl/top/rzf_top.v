@@ -354,6 +354,7 @@ module rzf_top #(
   wire [P_W-1:0] p_data;
   wire [RZF_FP32_W-1:0] p_alpha;
   wire [RZF_CMD_W-1:0] p_cmd;
+  wire [RZF_TILE_KEYS:0] p_par;
   wire oa_done;
   wire [RZF_TAG_W-1:0] oa_done_tag;
   wire oa_done_fail;
@@ -1051,6 +1052,7 @@ module rzf_top #(
 
   // Softmax lockstep pair, bias rows tied off until the bias stream lands
   rzf_softmax_pair #(
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
   ) u_softmax (
       .clk             (clk),
@@ -1071,6 +1073,7 @@ module rzf_top #(
       .p_data          (p_data),
       .p_alpha         (p_alpha),
       .p_cmd           (p_cmd),
+      .p_par           (p_par),
       .rs_rd_en        (rs_rd_en),
       .rs_rd_gnt       (rs_rd_gnt),
       .rs_rd_copy      (rs_rd_copy),
@@ -1103,6 +1106,7 @@ module rzf_top #(
       .p_data      (p_data),
       .p_alpha     (p_alpha),
       .p_cmd       (p_cmd),
+      .p_par       (p_par),
       .vtile_valid (vtile_valid),
       .vtile_ready (vtile_ready),
       .vtile_slot  (vtile_slot),

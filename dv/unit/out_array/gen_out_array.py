@@ -11,8 +11,10 @@ For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
                 before the first slice
     ca.hex      three row-state copies of 128 rows, {A, C} a line, the state
                 before the first slice
-    slices.txt  one slice a line: phase tile slot opset cmd fail
+    slices.txt  one slice a line: phase tile slot opset cmd fail fault
     p.txt       16 lines a slice: row P (16 P16, 96 digits) alpha (FP32)
+                parity (17 bits, bit j that of P value j, bit 16 that of
+                alpha)
     writes.txt  d/4 lines a slice: bank addr data, the expected O writes
     ca_writes.txt  16 lines a slice: copy row {A, C}, the expected
                 row-state writes
@@ -21,6 +23,13 @@ left by the slices before it. V columns at and beyond d hold NaN. A tile's
 flag is set when its V holds a NaN or an infinity, and on some finite tiles
 as a flagged K would set it. Expected values and the check outcome (fail,
 which is 0 in every fault-free slice) come from the reference model.
+
+Two slices of each d carry a parity fault: one bit of one P value (fault 1,
+a stress-phase slice) or of one alpha (fault 2, an after-flush slice that is
+not a sub-block's first) is flipped on its way into the array, while the
+parity still belongs to the correct value. The expected O writes and
+row-state writes are the model's for the flipped value, and the slice must
+fail (fail is 1).
 """
 
 import argparse
@@ -50,6 +59,9 @@ PHASE_CLEAN = 1
 PHASE_STRESS = 2
 PHASE_FLUSH = 3
 PHASE_AFTER_FLUSH = 4
+FAULT_NONE = 0
+FAULT_P = 1
+FAULT_ALPHA = 2
 
 
 def cmd_fields():
@@ -119,9 +131,21 @@ def tile_flags(slices, tiles):
     return kinds
 
 
-def write_case(out_dir, rng, d, fields):
+def parity(p, alpha):
+    """Parity bits of one row: bit j over the 24 bits of P value j, bit 16 over alpha."""
+    bits = [bin(int(value)).count("1") & 1 for value in p16_field(p)]
+    bits.append(bin(int(alpha)).count("1") & 1)
+    return sum(bit << index for index, bit in enumerate(bits))
+
+
+def write_case(out_dir, rng, d, fields, fault_rng):
     words = d // 4
     plan = scenario(rng)
+    stress = [index for index, (phase, _, _) in enumerate(plan) if phase == PHASE_STRESS]
+    after = [index for index, (phase, _, _) in enumerate(plan) if phase == PHASE_AFTER_FLUSH]
+    p_fault_at = int(fault_rng.choice(stress))
+    alpha_fault_from = int(fault_rng.choice(after[: len(after) // 2]))
+    alpha_fault_done = False
     tiles = plan[-1][1] + 1
     kinds = tile_flags(plan, tiles)
     v = bf16_block(rng, (tiles, KEYS, D_MAX), d)
@@ -146,6 +170,7 @@ def write_case(out_dir, rng, d, fields):
 
     slice_lines, p_lines, write_lines, ca_lines = [], [], [], []
     compared = 0
+    hidden = 0  # parity faults that the output checksum alone passes
     # Each sub-block keeps its committed bank; a slice reads it, writes the
     # next one round, and the sub-block moves there
     state_bank = [0] * SUBS
@@ -176,7 +201,22 @@ def write_case(out_dir, rng, d, fields):
         cmd |= int(rng.integers(0, 1 << 20)) << fields["RZF_CMD_ROWPOS_LSB"]
         p = probabilities(rng, (ROWS, KEYS))
         alpha = alphas(rng, ROWS)
-        p_lines += [f"{pack(p16_field(p[row]), 24)} {alpha[row]:08x}\n" for row in range(ROWS)]
+        par = [parity(p[row], alpha[row]) for row in range(ROWS)]
+
+        # A parity fault flips one fraction bit of a non-zero value
+        fault = FAULT_NONE
+        if index == p_fault_at:
+            fault = FAULT_P
+            row, key = [int(v) for v in fault_rng.choice(np.argwhere(p != 0))]
+            p = p.copy()
+            p[row, key] ^= np.uint32(1 << (8 + int(fault_rng.integers(0, 15))))
+        elif phase == PHASE_AFTER_FLUSH and index >= alpha_fault_from and not first and not alpha_fault_done:
+            fault = FAULT_ALPHA
+            alpha_fault_done = True
+            row = int(fault_rng.choice(np.flatnonzero(alpha != 0)))
+            alpha = alpha.copy()
+            alpha[row] ^= np.uint32(1 << int(fault_rng.integers(0, 23)))
+        p_lines += [f"{pack(p16_field(p[row]), 24)} {alpha[row]:08x} {par[row]:05x}\n" for row in range(ROWS)]
 
         # O_old as rows x columns from the words of this sub-block
         o_old = o[rdbank, 32 * sub:32 * sub + words].transpose(1, 0, 2).reshape(ROWS, d)
@@ -191,7 +231,9 @@ def write_case(out_dir, rng, d, fields):
         passes, finite, c_new, a_new = fa.output_check(
             p, vsum, vabs, alpha, ca[rdbank, rows, 0], ca[rdbank, rows, 1], np.full(ROWS, first), o_new
         )
-        fail = bool((~flag & finite & ~passes).any())
+        checksum_fail = bool((~flag & finite & ~passes).any())
+        fail = checksum_fail or fault != FAULT_NONE
+        hidden += int(fault != FAULT_NONE and not checksum_fail)
         compared += int((~flag & finite).sum())
         ca[wrbank, rows, 0] = c_new
         ca[wrbank, rows, 1] = a_new
@@ -199,13 +241,15 @@ def write_case(out_dir, rng, d, fields):
         state_bank[sub] = wrbank
 
         digits = (fields["RZF_CMD_W"] + 3) // 4
-        slice_lines.append(f"{phase} {tile} {slot} {opset} {cmd:0{digits}x} {int(fail)}\n")
+        slice_lines.append(f"{phase} {tile} {slot} {opset} {cmd:0{digits}x} {int(fail)} {fault}\n")
     (out_dir / "slices.txt").write_text("".join(slice_lines))
     (out_dir / "p.txt").write_text("".join(p_lines))
     (out_dir / "writes.txt").write_text("".join(write_lines))
     (out_dir / "ca_writes.txt").write_text("".join(ca_lines))
-    failures = sum(int(line.split()[-1]) for line in slice_lines)
-    return failures, ROWS * len(plan) - compared, compared
+    if not alpha_fault_done:
+        sys.exit(f"d {d}: no after-flush slice takes the alpha fault")
+    failures = sum(int(line.split()[-2]) for line in slice_lines)
+    return failures, ROWS * len(plan) - compared, compared, hidden
 
 
 def main(argv):
@@ -216,8 +260,10 @@ def main(argv):
     fields = cmd_fields()
     for d in HEAD_DIMS:
         rng = np.random.default_rng([args.seed, d])
-        failures, skipped, compared = write_case(Path(args.out_dir) / f"d{d}", rng, d, fields)
-        print(f"d {d}: {compared} rows compared, {skipped} skipped, {failures} slices failing in the model")
+        fault_rng = np.random.default_rng([args.seed, d, 1])
+        failures, skipped, compared, hidden = write_case(Path(args.out_dir) / f"d{d}", rng, d, fields, fault_rng)
+        print(f"d {d}: {compared} rows compared, {skipped} skipped, {failures} slices failing in the model, "
+              f"{hidden} of 2 parity faults passing the output checksum")
     return 0
 
 

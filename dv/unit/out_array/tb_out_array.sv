@@ -39,6 +39,7 @@ module tb_out_array #(
   logic [16*24-1:0] p_data;
   logic [31:0] p_alpha;
   logic [RZF_CMD_W-1:0] p_cmd;
+  logic [16:0] p_par;
   logic v_rd_en;
   logic [RZF_SLOT_W-1:0] v_rd_slot;
   logic [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
@@ -87,6 +88,7 @@ module tb_out_array #(
       .p_data      (p_data),
       .p_alpha     (p_alpha),
       .p_cmd       (p_cmd),
+      .p_par       (p_par),
       .v_rd_en     (v_rd_en),
       .v_rd_slot   (v_rd_slot),
       .v_rd_pair   (v_rd_pair),
@@ -178,12 +180,14 @@ module tb_out_array #(
   int sl_slot[$];
   int sl_opset[$];
   int sl_fail[$];
+  int sl_fault[$];
   logic [RZF_CMD_W-1:0] sl_cmd[$];
   int ca_copy_expected[$];
   int ca_row_expected[$];
   logic [63:0] ca_data_expected[$];
   logic [16*24-1:0] p_rows[$];
   logic [31:0] p_alphas[$];
+  logic [16:0] p_pars[$];
   int wr_bank_expected[$];
   int wr_addr_expected[$];
   logic [RZF_O_WORD_W-1:0] wr_data_expected[$];
@@ -191,12 +195,13 @@ module tb_out_array #(
 
   task automatic load_case(string dir);
     int fd;
-    int phase, tile, slot, opset, bank, addr, fail, flag, tiles;
+    int phase, tile, slot, opset, bank, addr, fail, fault, flag, tiles;
     logic [511:0] vsum, vabs;
     logic [63:0] state;
     logic [RZF_CMD_W-1:0] cmd;
     logic [16*24-1:0] row;
     logic [31:0] alpha;
+    logic [16:0] par;
     logic [RZF_O_WORD_W-1:0] data;
     string line;
     sl_phase.delete();
@@ -204,12 +209,14 @@ module tb_out_array #(
     sl_slot.delete();
     sl_opset.delete();
     sl_fail.delete();
+    sl_fault.delete();
     sl_cmd.delete();
     ca_copy_expected.delete();
     ca_row_expected.delete();
     ca_data_expected.delete();
     p_rows.delete();
     p_alphas.delete();
+    p_pars.delete();
     wr_bank_expected.delete();
     wr_addr_expected.delete();
     wr_data_expected.delete();
@@ -234,7 +241,7 @@ module tb_out_array #(
     while ($fgets(
         line, fd
     ) > 0) begin
-      if ($sscanf(line, "%d %d %d %d %h %d", phase, tile, slot, opset, cmd, fail) != 6)
+      if ($sscanf(line, "%d %d %d %d %h %d %d", phase, tile, slot, opset, cmd, fail, fault) != 7)
         $fatal(1, "FAIL unparsed line in %s/slices.txt: %s", dir, line);
       if (tile >= tiles) $fatal(1, "FAIL %s/slices.txt names tile %0d beyond sums.txt", dir, tile);
       sl_phase.push_back(phase);
@@ -243,15 +250,17 @@ module tb_out_array #(
       sl_opset.push_back(opset);
       sl_cmd.push_back(cmd);
       sl_fail.push_back(fail);
+      sl_fault.push_back(fault);
     end
     $fclose(fd);
     fd = $fopen({dir, "/p.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL cannot open %s/p.txt", dir);
     while ($fscanf(
-        fd, "%h %h", row, alpha
-    ) == 2) begin
+        fd, "%h %h %h", row, alpha, par
+    ) == 3) begin
       p_rows.push_back(row);
       p_alphas.push_back(alpha);
+      p_pars.push_back(par);
     end
     $fclose(fd);
     fd = $fopen({dir, "/writes.txt"}, "r");
@@ -305,6 +314,9 @@ module tb_out_array #(
   int words_checked = 0;
   int ca_checked = 0;
   int fails_seen = 0;
+  int inj_fails_seen = 0;
+  int parity_fails_seen = 0;
+  int parity_faults_run = 0;
   int first_write_cycle[int];
   int last_progress = 0;
 
@@ -404,6 +416,11 @@ module tb_out_array #(
                    expected_fail);
         end
         if (oa_done_fail) fails_seen++;
+        if (oa_done_fail && pending[0] == inj_slice) inj_fails_seen++;
+        if (sl_fault[pending[0]] != 0) begin
+          parity_faults_run++;
+          if (oa_done_fail) parity_fails_seen++;
+        end
         void'(pending.pop_front());
         done_ready--;
         if (Safety != 0) ca_ready--;
@@ -458,6 +475,7 @@ module tb_out_array #(
         p_row   = RZF_ROW_W'(row);
         p_data  = p_rows[Rows*index+row];
         p_alpha = p_alphas[Rows*index+row];
+        p_par   = p_pars[Rows*index+row];
         p_cmd   = sl_cmd[index];
         p_valid = 1;
         #0.1;
@@ -568,6 +586,7 @@ module tb_out_array #(
     p_row = '0;
     p_data = '0;
     p_alpha = '0;
+    p_par = '0;
     p_cmd = '0;
     grant_percent = 100;
     gap_percent = 0;
@@ -699,9 +718,15 @@ module tb_out_array #(
     $display(
         "checked %0d slices, %0d O words, %0d row-state writes, %0d failing reports, %0d errors",
         slices_checked, words_checked, ca_checked, fails_seen, errors);
-    if (Safety != 0 && fails_seen != 4) begin
+    $display("%0d slices with a parity fault, %0d of them failing; %0d injected failures seen",
+             parity_faults_run, parity_fails_seen, inj_fails_seen);
+    if (parity_faults_run != 8) begin
       errors++;
-      $display("ERROR %0d failing reports, expected exactly the 4 injected ones", fails_seen);
+      $display("ERROR %0d slices with a parity fault ran, expected 8", parity_faults_run);
+    end
+    if (Safety != 0 && (inj_fails_seen != 4 || parity_fails_seen != 8)) begin
+      errors++;
+      $display("ERROR expected the 4 injected failures and 8 parity failures");
     end
     if (errors == 0 && slices_checked > 0 && (Safety == 0 || ca_checked > 0))
       $display("PASS tb_out_array");

@@ -2,12 +2,15 @@
 """Slice sequences for the softmax unit with expected rows from the model.
 
 softmax.hex holds, per job, a header line
-    scale len_k offset causal slices reset_after p_ready% sc_valid% grant% flush_after
+    scale len_k offset causal slices reset_after p_ready% sc_valid% grant% flush_after bias
 and per slice a command line
     tag sub first last rdbank wrbank key_base row_pos
-followed by 16 score lines (16 FP32 each) and 16 expected lines
+followed by 16 score lines (16 FP32 each), 16 bias lines (16 BF16 each) and
+16 expected lines
     m_new l_new alpha p_0 .. p_15   (p as the top 24 bits of its FP32 P16).
-All fields are hex.
+All fields are hex. A job without the bias flag still carries bias lines, of
+random bit patterns that the unit must ignore. With --bias, jobs with the
+bias stream follow the others.
 
 inject.hex names the first slice and row of job 0 whose score at key 0, with
 bit 0 flipped, gives the model a different m, l, alpha or P row. The
@@ -38,8 +41,12 @@ def scores_normal(rng, spread):
 
 
 class Job:
+    # Bias patterns of jobs without the bias flag come from their own
+    # generator, so that the other vectors do not depend on them
+    noise = np.random.default_rng(0)
+
     def __init__(self, scale, len_k, offset=0, causal=False, reset_after=0, p_ready=100,
-                 sc_valid=100, grant=100, flush_after=0):
+                 sc_valid=100, grant=100, flush_after=0, bias=False):
         self.scale = f32([scale])[0] if isinstance(scale, float) else np.uint32(scale)
         self.len_k = len_k
         self.offset = offset
@@ -49,11 +56,12 @@ class Job:
         self.sc_valid = sc_valid
         self.grant = grant
         self.flush_after = flush_after
+        self.bias = bias
         self.slices = []
         self.inputs = []
         self.state = {}
 
-    def add_slice(self, sub, tile, row_pos, scores, last=False, banks=3):
+    def add_slice(self, sub, tile, row_pos, scores, last=False, banks=3, bias=None):
         first = tile == 0
         key_base = 16 * tile
         rdbank = (tile - 1) % banks if not first else 0
@@ -64,7 +72,9 @@ class Job:
         if self.causal:
             masked = masked | (keys > row_pos + rows + self.offset)
         c = ra.scale_constant(np.uint32(rm.scale_operand(int(self.scale))))
-        x = ra.softmax_x(scores, c, masked)
+        if bias is None:
+            bias = self.noise.integers(0, 1 << 16, (ROWS, KEYS), dtype=np.uint32).astype(np.uint16)
+        x = ra.softmax_x(scores, c, masked, bias if self.bias else None)
         if first:
             m_old = np.full(ROWS, ra.F32_NEG_INF, dtype=np.uint32)
             l_old = np.zeros(ROWS, dtype=np.uint32)
@@ -75,17 +85,17 @@ class Job:
         tag = len(self.slices) % 16
         cmd = [tag, sub, int(first), int(last), rdbank, wrbank, key_base & 0xFFFFFFFF,
                row_pos & 0xFFFFFFFF]
-        self.slices.append((cmd, scores, m_new, l_new, alpha, p >> 8))
+        self.slices.append((cmd, scores, bias, m_new, l_new, alpha, p >> 8))
         self.inputs.append((c, masked, m_old, l_old))
 
     def sensitive_row(self):
         """The first slice and row whose outputs change with bit 0 of the key-0 score."""
-        for index, (_, scores, m_new, l_new, alpha, p24) in enumerate(self.slices):
+        for index, (_, scores, bias, m_new, l_new, alpha, p24) in enumerate(self.slices):
             c, masked, m_old, l_old = self.inputs[index]
             for row in range(ROWS):
                 flipped = scores.copy()
                 flipped[row, 0] ^= np.uint32(1)
-                x = ra.softmax_x(flipped, c, masked)
+                x = ra.softmax_x(flipped, c, masked, bias if self.bias else None)
                 m2, l2, a2, p2 = ra.softmax_step(x, m_old, l_old)
                 if (m2[row] != m_new[row] or l2[row] != l_new[row] or a2[row] != alpha[row]
                         or np.any((p2[row] >> 8) != p24[row])):
@@ -95,23 +105,99 @@ class Job:
     def lines(self):
         header = [int(self.scale), self.len_k & 0xFFFFFFFF, self.offset & 0xFFFFFFFF,
                   int(self.causal), len(self.slices), self.reset_after, self.p_ready,
-                  self.sc_valid, self.grant, self.flush_after]
+                  self.sc_valid, self.grant, self.flush_after, int(self.bias)]
         yield " ".join(f"{v:x}" for v in header)
-        for cmd, scores, m_new, l_new, alpha, p24 in self.slices:
+        for cmd, scores, bias, m_new, l_new, alpha, p24 in self.slices:
             yield " ".join(f"{v:x}" for v in cmd)
             for row in range(ROWS):
                 yield " ".join(f"{int(v):08x}" for v in scores[row])
+            for row in range(ROWS):
+                yield " ".join(f"{int(v):04x}" for v in bias[row])
             for row in range(ROWS):
                 fields = [m_new[row], l_new[row], alpha[row]] + list(p24[row])
                 yield " ".join(f"{int(v):x}" for v in fields)
 
 
-def interleaved(job, rng, subs, tiles, spread, row_base=0, scores=None):
+def bf16(values):
+    """Round to BF16 bits, nearest even."""
+    return ra.f32_to_bf16(f32(values))
+
+
+def interleaved(job, rng, subs, tiles, spread, row_base=0, scores=None, bias=None):
     """Tiles outer, sub-blocks inner, as the sequencer issues them."""
     for tile in range(tiles):
         for sub in subs:
             s = scores(tile, sub) if scores else scores_normal(rng, spread)
-            job.add_slice(sub, tile, row_base + 16 * sub, s, last=tile == tiles - 1)
+            b = bias(tile, sub) if bias else None
+            job.add_slice(sub, tile, row_base + 16 * sub, s, last=tile == tiles - 1, bias=b)
+
+
+def build_bias(rng):
+    """Jobs with the bias stream."""
+    jobs = []
+
+    # Random scores and biases, eight sub-blocks at full rate
+    job = Job(0.125, 4096, bias=True)
+    interleaved(job, rng, range(8), 3, 8.0, bias=lambda t, s: bf16(rng.normal(0.0, 4.0, (ROWS, KEYS))))
+    jobs.append(job)
+
+    # Special biases: NaN, infinities, -0, BF16 subnormals (read as zero),
+    # values that overflow once scaled, and NaN bias on masked keys of the
+    # key tail and the causal mask
+    def special_bias(tile, sub):
+        b = bf16(rng.normal(0.0, 2.0, (ROWS, KEYS)))
+        b[0, 0] = 0x7FC0
+        b[0, 1] = 0xFFC1
+        b[1, 2] = 0x7F80
+        b[1, 3] = 0xFF80
+        b[2, :] = 0x8000
+        b[3, :] = rng.choice([0x0001, 0x007F, 0x8001, 0x807F, 0x0080, 0x8080], KEYS)
+        b[4, 4] = 0x7F7F
+        b[4, 5] = 0xFF7F
+        b[5, 6] = 0x7F80
+        b[6, :] = 0xFFC0
+        b[7, 8] = 0x7F80
+        b[7, 9] = 0xFF80
+        b[8:, 12:] = 0x7FC0
+        b[9, :] = 0x8000
+        b[10, :] = 0x0000
+        return b
+
+    def special_scores(tile, sub):
+        s = scores_normal(rng, 4.0)
+        s[2, :] = 0x80000000
+        s[4, 4] = ra.F32_NEG_INF
+        s[5, 6] = ra.F32_NEG_INF
+        s[7, 8] = 0x7F000000
+        s[9, :] = 0x80000000
+        s[10, :] = 0
+        return s
+
+    job = Job(0.5, 16 * 2 + 11, offset=3, causal=True, p_ready=70, sc_valid=80, grant=80, bias=True)
+    interleaved(job, rng, [0, 2, 5], 3, 0.0, scores=special_scores, bias=special_bias)
+    jobs.append(job)
+
+    # Scores and biases near 2^-126, so that some sums fall below the normal
+    # range and flush to zeros of either sign
+    def tiny_scores(tile, sub):
+        mag = rng.uniform(1.0, 2.0, (ROWS, KEYS)) * 2.0 ** rng.integers(-126, -118, (ROWS, KEYS))
+        return f32(mag * rng.choice([-1.0, 1.0], (ROWS, KEYS)))
+
+    def tiny_bias(tile, sub):
+        mag = rng.uniform(1.0, 2.0, (ROWS, KEYS)) * 2.0 ** rng.integers(-127, -119, (ROWS, KEYS))
+        return bf16(mag * rng.choice([-1.0, 1.0], (ROWS, KEYS)))
+
+    job = Job(1.0, 4096, bias=True)
+    interleaved(job, rng, [1, 3], 2, 0.0, scores=tiny_scores, bias=tiny_bias)
+    jobs.append(job)
+
+    # Bias that dominates the scores, a flush in mid-slice and stalls
+    job = Job(0.088388, 70, offset=-3, causal=True, flush_after=40, p_ready=60, sc_valid=80, grant=60,
+              bias=True)
+    interleaved(job, rng, [1, 4, 6], 3, 2.0,
+                bias=lambda t, s: bf16(rng.normal(0.0, 30.0, (ROWS, KEYS))))
+    jobs.append(job)
+    return jobs
 
 
 def build(rng):
@@ -196,10 +282,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out", type=pathlib.Path)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--bias", action="store_true", help="add the jobs with the bias stream")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
+    Job.noise = np.random.default_rng(args.seed + 1)
     jobs = build(rng)
+    if args.bias:
+        jobs += build_bias(rng)
     with open(args.out / "softmax.hex", "w") as handle:
         handle.write(f"{len(jobs):x}\n")
         for job in jobs:
@@ -211,8 +301,28 @@ def main():
         sys.exit("no row of job 0 reacts to a flip of its key-0 score")
     with open(args.out / "inject.hex", "w") as handle:
         handle.write(f"0 {target[0]:x} {target[1]:x}\n")
+    bias_jobs = [job for job in jobs if job.bias]
     print(f"softmax: {len(jobs)} jobs, {sum(len(j.slices) for j in jobs)} slices, "
-          f"shadow flip at job 0, slice {target[0]}, row {target[1]}")
+          f"{len(bias_jobs)} jobs with bias, shadow flip at job 0, slice {target[0]}, row {target[1]}")
+    if args.bias:
+        # How the bias jobs exercise the special cases, from the model's x
+        counts = {"nan_bias_masked": 0, "nan_bias_visible": 0, "flushed_sum": 0, "neg_zero_x": 0}
+        for job in bias_jobs:
+            for (cmd, scores, bias, *_), (c, masked, _, _) in zip(job.slices, job.inputs):
+                b32 = ra.bf16_to_f32(bias)
+                nan_bias = ra.f32_is_nan(b32)
+                counts["nan_bias_masked"] += int(np.sum(nan_bias & masked))
+                counts["nan_bias_visible"] += int(np.sum(nan_bias & ~masked))
+                sx = ra.fmul(scores, c)
+                bx = ra.fmul(b32, ra.LOG2E)
+                total = ra.fadd(sx, bx)
+                exact = ra.f32_value(sx).astype(np.float64) + ra.f32_value(bx).astype(np.float64)
+                tiny = (np.abs(exact) < 2.0 ** -126) & (exact != 0)
+                counts["flushed_sum"] += int(np.sum(tiny & ~masked))
+                counts["neg_zero_x"] += int(np.sum((total == ra.F32_SIGN) & ~masked))
+        print("bias cases: " + ", ".join(f"{k} {v}" for k, v in counts.items()))
+        if min(counts.values()) == 0:
+            sys.exit("a bias case is missing from the vectors")
 
 
 if __name__ == "__main__":

@@ -2,7 +2,10 @@
 // reads and writes, with stalls on every port, a reset and a flush in
 // mid-slice. Built with RZF_SOFTMAX_PAIR it drives the lockstep pair instead
 // and adds the test inputs, a shadow-input flip and a forced main-copy flop.
-module tb_softmax_slices;
+// Bias = 1 builds the bias hardware and runs the jobs with the bias stream.
+module tb_softmax_slices #(
+    parameter int Bias = 0
+);
 
   localparam int KEYS = 16;
   localparam int ROWS = 16;
@@ -39,6 +42,7 @@ module tb_softmax_slices;
   logic [KEYS*24-1:0] p_data;
   logic [31:0] p_alpha;
   logic [CMD_W-1:0] p_cmd;
+  logic [KEYS:0] p_par;
   logic rs_rd_en;
   logic rs_rd_gnt;
   logic [1:0] rs_rd_copy;
@@ -55,7 +59,9 @@ module tb_softmax_slices;
   logic ls_inject_cmp;
   logic ls_inject_shadow;
 
-  rzf_softmax_pair u_dut (
+  rzf_softmax_pair #(
+      .RZF_HAS_BIAS(Bias)
+  ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .job_desc        (job_desc),
@@ -74,6 +80,7 @@ module tb_softmax_slices;
       .p_data          (p_data),
       .p_alpha         (p_alpha),
       .p_cmd           (p_cmd),
+      .p_par           (p_par),
       .rs_rd_en        (rs_rd_en),
       .rs_rd_gnt       (rs_rd_gnt),
       .rs_rd_copy      (rs_rd_copy),
@@ -89,7 +96,9 @@ module tb_softmax_slices;
       .ls_inject_shadow(ls_inject_shadow)
   );
 `else
-  rzf_softmax u_dut (
+  rzf_softmax #(
+      .RZF_HAS_BIAS(Bias)
+  ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .job_desc  (job_desc),
@@ -108,6 +117,7 @@ module tb_softmax_slices;
       .p_data    (p_data),
       .p_alpha   (p_alpha),
       .p_cmd     (p_cmd),
+      .p_par     (p_par),
       .rs_rd_en  (rs_rd_en),
       .rs_rd_gnt (rs_rd_gnt),
       .rs_rd_copy(rs_rd_copy),
@@ -126,6 +136,7 @@ module tb_softmax_slices;
   typedef struct {
     logic [CMD_W-1:0] cmd;
     logic [KEYS*32-1:0] scores[ROWS];
+    logic [KEYS*16-1:0] bias[ROWS];
     logic [31:0] m_new[ROWS];
     logic [31:0] l_new[ROWS];
     logic [31:0] alpha[ROWS];
@@ -137,6 +148,7 @@ module tb_softmax_slices;
     logic [31:0] len_k;
     logic [31:0] offset;
     bit causal;
+    bit bias;
     int slices;
     int reset_after;
     int p_ready_pct;
@@ -171,7 +183,7 @@ module tb_softmax_slices;
   task automatic load_vectors(string path);
     int fd;
     int count;
-    logic [31:0] h[10];
+    logic [31:0] h[11];
     logic [31:0] c[8];
     logic [31:0] w[19];
     slice_t s;
@@ -186,7 +198,7 @@ module tb_softmax_slices;
     for (int job = 0; job < count; job++) begin
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h",
               h[0],
               h[1],
               h[2],
@@ -196,8 +208,9 @@ module tb_softmax_slices;
               h[6],
               h[7],
               h[8],
-              h[9]
-          ) != 10) begin
+              h[9],
+              h[10]
+          ) != 11) begin
         $display("ERROR bad job header %0d", job);
         errors++;
         break;
@@ -212,6 +225,11 @@ module tb_softmax_slices;
       j.sc_valid_pct = h[7];
       j.grant_pct = h[8];
       j.flush_after = h[9];
+      j.bias = h[10][0];
+      if (j.bias && Bias == 0) begin
+        $display("ERROR job %0d has the bias flag in a build without bias hardware", job);
+        errors++;
+      end
       j.first_slice = slices.size();
       for (int n = 0; n < j.slices; n++) begin
         if ($fscanf(
@@ -226,6 +244,12 @@ module tb_softmax_slices;
           for (int k = 0; k < KEYS; k++) begin
             if ($fscanf(fd, "%h", w[0]) != 1) errors++;
             s.scores[r][32*k+:32] = w[0];
+          end
+        end
+        for (int r = 0; r < ROWS; r++) begin
+          for (int k = 0; k < KEYS; k++) begin
+            if ($fscanf(fd, "%h", w[0]) != 1) errors++;
+            s.bias[r][16*k+:16] = w[0][15:0];
           end
         end
         for (int r = 0; r < ROWS; r++) begin
@@ -297,6 +321,12 @@ module tb_softmax_slices;
   int p_shown;
   bit unchecked;
 
+  // Bit j the parity of P value j, bit 16 that of alpha
+  function automatic logic [KEYS:0] parity(logic [KEYS*24-1:0] p, logic [31:0] alpha);
+    for (int k = 0; k < KEYS; k++) parity[k] = ^p[24*k+:24];
+    parity[KEYS] = ^alpha;
+  endfunction
+
   task automatic check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -320,6 +350,8 @@ module tb_softmax_slices;
         check(p_alpha == e.alpha, $sformatf(
               "p_alpha of row %0d: %h, expected %h", e.row, p_alpha, e.alpha));
         check(p_cmd == e.cmd, $sformatf("p_cmd of row %0d: %h, expected %h", e.row, p_cmd, e.cmd));
+        check(p_par == parity(e.p, e.alpha), $sformatf(
+              "p_par of row %0d: %h, expected %h", e.row, p_par, parity(e.p, e.alpha)));
       end
       p_done++;
     end
@@ -384,8 +416,8 @@ module tb_softmax_slices;
   end
 
   // Leaves sc_valid high after the transfer; the next row or idle() follows
-  task automatic present_row(logic [3:0] row, logic [KEYS*32-1:0] data, logic [CMD_W-1:0] cmd,
-                             int valid_pct);
+  task automatic present_row(logic [3:0] row, logic [KEYS*32-1:0] data, logic [KEYS*16-1:0] bias,
+                             logic [CMD_W-1:0] cmd, int valid_pct);
     while ($urandom_range(
         99
     ) >= valid_pct) begin
@@ -397,7 +429,7 @@ module tb_softmax_slices;
     sc_row   = row;
     sc_data  = data;
     sc_cmd   = cmd;
-    sc_bias  = {8{$urandom}};
+    sc_bias  = bias;
     do begin
       @(posedge clk);
       if (abort) return;
@@ -446,7 +478,7 @@ module tb_softmax_slices;
       end
       writes_pending[sub] += ROWS;
       for (int r = 0; r < ROWS; r++) begin
-        present_row(4'(r), s.scores[r], s.cmd, j.sc_valid_pct);
+        present_row(4'(r), s.scores[r], s.bias[r], s.cmd, j.sc_valid_pct);
         if (abort) return;
       end
     end
@@ -455,7 +487,7 @@ module tb_softmax_slices;
 
   task automatic start_job(job_t j);
     job_desc = {32{$urandom}};
-    job_desc[31:0] = {15'd0, j.causal, 16'h0040};
+    job_desc[31:0] = {14'd0, j.bias, j.causal, 16'h0040};
     job_desc[32*3+:32] = j.len_k;
     job_desc[32*4+:32] = j.offset;
     job_desc[32*5+:32] = j.scale;
