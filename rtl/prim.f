@@ -3,6 +3,7 @@ rtl/prim/rzf_secded72_enc.v
 rtl/prim/rzf_secded72_dec.v
 rtl/prim/rzf_ecc256_enc.v
 rtl/prim/rzf_ecc256_dec.v
+rtl/prim/rzf_ecc256_addr.v
 rtl/prim/rzf_sram_1p_model.v
 rtl/prim/rzf_sram_1p.v
 rtl/prim/rzf_ecc_bank.v

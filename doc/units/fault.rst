@@ -2,11 +2,15 @@ Fault manager
 =============
 
 The fault manager (``rzf_fault``) takes every error report of the safety
-layer and decides what happens next. A failed check, a lockstep mismatch
-outside the normalizer pair, a missed deadline or a double-bit error in a Q
-buffer or K/V slot starts a rollback: the sequencer is held, the arrays are flushed, buffers are
-refetched where needed, and the replay unit re-issues the uncommitted slices.
-Repeated failures on the same tile escalate to a refetch and then to fatal.
+layer and decides what happens next. A failed check, a softmax-pair
+mismatch, a missed deadline or a double-bit error in a Q buffer or K/V slot
+starts a rollback: the sequencer is held, the arrays are flushed, buffers
+are refetched where needed, and the replay unit re-issues the uncommitted
+slices. Repeated failures on the same tile escalate to a refetch and then to
+fatal. A sequencer-pair mismatch restarts the whole job through the job
+queue, and the DMA and normalizer pairs recover by themselves, so their
+mismatches are only counted. The watchdog, a configuration parity error and
+the fatal reports of the read DMA and the normalizer pair are fatal at once.
 Corrected and recovered faults are reported to the fault collector and the
 register file, and the unit also runs the job watchdog, the comparator
 self-test and the fault injection.
@@ -60,6 +64,49 @@ a rollback at once (hold and pending fall in the next cycle) and clears the
 escalation count and the buffers due for refetch, because the job queue has
 ended the job.
 
+Job restart
+-----------
+
+A rising ``ls_mismatch`` bit 0 (the sequencer pair) during a job starts the
+restart sequence instead of a rollback. The hold and the flush come as in a
+rollback, and the job queue does the rest:
+
+=========================== =============================================================
+cycle                       event
+=========================== =============================================================
+``t``                       mismatch on the input
+``t + 1``                   ``flt_hold``, ``flt_err_pending`` and ``flt_rollback`` rise
+``t + 2``                   ``flt_flush`` pulses
+``t + 3``                   ``flt_restart`` pulses
+``R``                       ``jq_restarted`` from the job queue
+``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
+=========================== =============================================================
+
+No settle time, refetch or replay is needed, because the job queue waits for
+every outstanding AXI transaction, pulses ``eng_clear``, waits for the
+scratchpad sweep and starts the job again from its descriptor copy. That
+``eng_clear`` comes between ``flt_restart`` and ``jq_restarted``, and it
+does not end the restart: from ``flt_restart`` on the unit waits for
+``jq_restarted`` alone. It still clears the escalation count and the
+buffers due for refetch, which suits a job that starts from scratch. An
+``eng_clear`` before ``flt_restart`` (in ``t + 1`` or ``t + 2``) ends the
+restart like a rollback, since the job queue is then ending the job anyway.
+The job queue must answer every ``flt_restart`` with ``jq_restarted``,
+otherwise the hold stays.
+
+The restart counts as one recovered lockstep fault: one class 4 event,
+``FAULT_STATUS.LOCKSTEP`` and one ``flt_rollback`` pulse in ``t + 1``. It
+does not count towards escalation. A mismatch in the hold cycle of a
+rollback joins it, so that rollback becomes a restart after its flush, and a
+mismatch later in a rollback starts the sequence again at ``t + 1``, which
+drops the rollback's replay. A report of another failure in the cycle of the
+mismatch or in its hold cycle sends its own class 2 to 5 event and starts
+nothing more. Failures between the flush and ``R + 1``, a second sequencer
+mismatch included, only set their ``FAULT_STATUS`` bits, because the job
+starts again anyway. Repeated restarts are not escalated: a sequencer pair
+that keeps failing restarts the job every time, and only the watchdog can
+stop a job that makes no progress at all.
+
 Escalation
 ----------
 
@@ -89,30 +136,35 @@ report                          class ``FAULT_STATUS``   action
 =============================== ===== ================== =======================================
 ``sa_chk_valid & sa_chk_fail``  2     SCORE_CHECKSUM     rollback
 ``oa_done & oa_done_fail``      3     OUT_CHECKSUM       rollback
-``ls_mismatch`` rise, bits 0-3  4     LOCKSTEP           rollback
-``ls_mismatch`` rise, bit 4     4     LOCKSTEP           one recovery counted, no rollback
+``ls_mismatch`` rise, bit 3     4     LOCKSTEP           rollback
+``ls_mismatch`` rise, bit 0     4     LOCKSTEP           job restart
+``ls_mismatch`` rise, bits 1,   4     LOCKSTEP           one recovery counted, no rollback
+2 and 4
 ``cmt_timeout``                 5     DEADLINE           rollback
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
 ``spad_err_single``             1     CORRECTED          one event per corrected word
 ``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED`` only
+``rd_sum_fatal``                15    FATAL              fatal at once
+``nrm_redrain_fatal``           15    FATAL              fatal at once
+``reg_par_err``                 15    FATAL,             fatal at once
+                                      CONFIG_PARITY
 =============================== ===== ================== =======================================
 
-A mismatch of the sequencer, DMA or softmax pair is treated as a compute
-rollback. The normalizer pair recovers by itself (see the Lockstep pairs
-page): it drops the beats it still holds, flushes both copies and drains the
-sub-block again from its first row, and then reports the mismatch. The fault
-manager only records it. It sets ``FAULT_STATUS.LOCKSTEP``, sends a class 4
+A mismatch of the softmax pair is treated as a compute rollback. The read
+DMA, write DMA and normalizer pairs recover by themselves (Architecture, DMA
+pairs, and the Lockstep pairs page): the read DMA abandons and replans its
+incomplete fills, the write DMA drops its unissued bursts and has the
+normalizer pair drain the sub-block again, and the normalizer drains again
+from the first row. The fault manager only records their mismatches. It sets ``FAULT_STATUS.LOCKSTEP``, sends a class 4
 event and pulses ``flt_rollback`` and ``flt_recovered_inc`` once, so the job
 gets its RECOVERED flag and one more ``RECOVERIES``. It neither holds the
 sequencer nor counts towards escalation, and it never makes the unit fatal.
 During a job every rising edge counts, and outside a job only the status bit
-is set. When a rollback starts in the same cycle, the normalizer's
-``flt_rollback`` pulse follows one cycle later, so both are counted.
-
-The DMA address generators will need their own reload when their pairs land,
-and that is not done here. ``ls_mismatch`` is taken on its rising edge, so a
-comparator output that stays high counts once.
+is set. Recoveries that meet in one cycle (up to three of these pairs and a
+rollback or restart) are kept in a small count and pulse ``flt_rollback``
+one per cycle, so every one is counted. ``ls_mismatch`` is taken on its
+rising edge, so a comparator output that stays high counts once.
 
 A double-bit error in ``O`` or the row state is ended by the job queue with
 UNCORRECTABLE. The scratchpad raises ``spad_uncorrectable`` for every double
@@ -146,26 +198,43 @@ For example, two corrected words, all four check and lockstep reports and a
 read DMA refetch in cycle ``t`` give classes 1, 1, 2, 3, 4, 5, 6 in cycles
 ``t + 1`` to ``t + 7`` and one rollback.
 
-Class 2 to 5 events are sent for failures that start or join a rollback,
-and class 4 for every normalizer recovery during a job. A normalizer
-recovery and a rollback lockstep failure in one cycle owe two class 4 events.
+Class 2 to 5 events are sent for failures that start or join a rollback or
+restart, and class 4 for every restart and every DMA or normalizer recovery
+during a job. A normalizer recovery and a rollback lockstep failure in one
+cycle owe two class 4 events.
 Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``, and
 ``FAULT_REFETCHED`` counts both. ``flt_rollback`` and ``flt_recovered_inc``
-pulse once per rollback in its hold cycle and once per normalizer recovery,
+pulse once per rollback or restart in its hold cycle and once per DMA or
+normalizer recovery,
 which the job queue counts in ``RECOVERIES``. ``flt_corrected`` pulses in the cycle after any corrected
 word, for the job's CORRECTED flag.
 
 Fatal
 -----
 
-The third failure, or the watchdog, raises ``flt_fatal`` one cycle after the
-report. ``flt_fatal``, ``fc_fatal_p = 1`` and ``fc_fatal_n = 0`` stay until
-``rst_n``, and ``flt_hold`` and ``flt_err_pending`` stay high with them.
-``eng_clear`` does not clear fatal. In the same cycle ``flt_fatal_event``
-pulses with the cause, and ``FAULT_STATUS.FATAL`` (and WATCHDOG) is set. A
-class 15 event follows through the queue. The failure that made the unit
-fatal sets its own ``FAULT_STATUS`` bit but sends no class 2 to 5 event and
-no ``flt_rollback``.
+The third failure, the watchdog, ``rd_sum_fatal`` (the read DMA's third
+tile-sum refetch of one fill), ``nrm_redrain_fatal`` (the normalizer pair's
+third re-drain of one drain) or ``reg_par_err`` (configuration parity of the
+register file or of the job queue's descriptor copy) raises ``flt_fatal``
+one cycle after the report. The three inputs are levels and are fatal with
+or without a job. ``flt_fatal``, ``fc_fatal_p = 1`` and ``fc_fatal_n = 0``
+stay, and ``flt_hold`` and ``flt_err_pending`` stay high with them, until
+``rst_n`` or ``eng_clear``: an engine reset after a fatal fault brings the
+unit back to idle in the next cycle, with the escalation count and the
+refetch list cleared. The one exception is the first ``eng_clear`` after a
+``flt_restart``, which belongs to that restart and leaves fatal alone. The
+logs and counters in the register file are not touched. A fatal input that
+is still high after the engine reset makes the unit fatal again in the next
+cycle, with a new fatal event, while one that stays high during fatal is
+not reported again.
+
+In the fatal cycle ``flt_fatal_event`` pulses with the cause, and
+``FAULT_STATUS.FATAL`` (and WATCHDOG) is set. ``FAULT_STATUS.CONFIG_PARITY``
+is set when ``reg_par_err`` rises, also while the unit is already fatal for
+another cause, and with every fatal event it causes. A class 15 event
+follows through the queue. The failure that made the unit fatal sets its own
+``FAULT_STATUS`` bit but sends no class 2 to 5 event and no
+``flt_rollback``.
 
 The Interface chapter gives no class to the watchdog and no unit numbers
 beyond the injection table, so ``FAULT_CAUSE`` is filled as follows:
@@ -173,12 +242,15 @@ beyond the injection table, so ``FAULT_CAUSE`` is filled as follows:
 ================================ ================ ========================================
 cause                            class            unit
 ================================ ================ ========================================
+configuration parity             15               9 (register file or job queue)
+watchdog, or a flipped pending   15               0 (fault manager)
+tile-sum refetch fatal           6                2 (read DMA)
+re-drain fatal                   4                5 (normalizer pair)
 score check                      2                6
 output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
 deadline                         5                1 (commit controller, sequencer pair)
 double error in Q or K/V         7                8 (scratchpad)
-watchdog, or a flipped pending   15               0 (fault manager)
 ================================ ================ ========================================
 
 With several reports in the fatal cycle the first row that applies is taken.
@@ -262,7 +334,7 @@ Ports
 port                     dir   width meaning
 ======================== ===== ===== ==============================================================
 ``clk``, ``rst_n``       in    1, 1  clock and synchronized reset
-``eng_clear``            in    1     job queue: ends a rollback, clears the count
+``eng_clear``            in    1     job queue: ends a rollback or fatal, clears the count
 ``job_active``           in    1     job queue: a job runs
 ``jq_busy``              in    1     job queue ``STATUS.BUSY``, the self-test waits for it to fall
 ``sa_chk_valid``,        in    1, 1  score array check report
@@ -280,6 +352,9 @@ port                     dir   width meaning
 ``spad_err_region``,     in    2, 16 region and word address of the reported word
 ``spad_err_addr``
 ``rd_sum_refetch``       in    1     read DMA refetched a tile
+``rd_sum_fatal``         in    1     level: read DMA, third tile-sum refetch of one fill
+``nrm_redrain_fatal``    in    1     level: normalizer pair, third re-drain of one drain
+``reg_par_err``          in    1     level: configuration parity error (register file OR job queue)
 ``axi_activity``         in    1     any AXI master handshake this cycle
 ``slc_fire``             in    1     a slice was issued (``slc_valid & slc_ready``)
 ``flt_err_pending``      out   1     error pending, nothing commits
@@ -291,7 +366,9 @@ port                     dir   width meaning
 ``seq_refetch_done``     in    1     pulse, the refetch fill is done
 ``flt_replay``           out   1     pulse, re-issue the uncommitted slices
 ``rp_done``              in    1     pulse, the replay is accepted
-``flt_fatal``            out   1     level, fatal until ``rst_n``
+``flt_restart``          out   1     pulse, to the job queue: restart the running job
+``jq_restarted``         in    1     pulse from the job queue: the job runs again
+``flt_fatal``            out   1     level, fatal until ``rst_n`` or ``eng_clear``
 ``flt_rollback``         out   1     pulse per rollback, to the job queue
 ``flt_corrected``        out   1     pulse, corrected ECC word, to the job queue
 ``flt_uncorrectable``    out   1     pulse, double error in O or row state, to the job queue
@@ -343,10 +420,13 @@ Checker
 only under a hold that was already high, that refetch and replay come more
 than ``RZF_FLUSH_SETTLE`` cycles after the last flush, that the replay never
 comes with pending set or with a refetch still owed its done, that only one
-refetch is outstanding, that the hold falls only after ``rp_done`` or
-``eng_clear``, that the fatal pair is always complementary outside reset and
-follows ``flt_fatal``, that fatal is sticky and keeps hold and pending, that
-no step runs while fatal, that a ``flt_rollback`` outside a hold (a
+refetch is outstanding, that the hold falls only after ``rp_done``,
+``jq_restarted`` or ``eng_clear``, that ``flt_restart`` is a single pulse
+right after a flush with none still unanswered, that hold and pending stay
+and no refetch or replay comes while a restart is unanswered, that the fatal
+pair is always complementary outside reset and follows ``flt_fatal``, that
+fatal stays until ``eng_clear`` and keeps hold and pending, that no step runs
+while fatal, that a ``flt_rollback`` outside a hold (a
 normalizer recovery) comes with no error pending, and that event classes,
 self-test pulses and injection requests are valid and one-hot.
 
@@ -367,11 +447,26 @@ normalizer mismatches (one count, event and status each, no hold, no
 escalation after five of them, one in the cycle of a rollback start counted a
 cycle later, one during a rollback that leaves its timing alone, none
 counted without a job), each injection target with its delay, and the
-watchdog at limits 1, 2 and 0 and without a job.
+watchdog at limits 1, 2 and 0 and without a job. For the sequencer pair it
+checks the restart timing against a job-queue model that pulses
+``eng_clear`` six cycles and ``jq_restarted`` twelve cycles after
+``flt_restart``, failures during a restart, a restart that waits 200 cycles
+for ``jq_restarted`` through an ``eng_clear``, a restart during a rollback
+and one joining a rollback in its hold cycle, a fatal input during a restart
+(kept through the restart's ``eng_clear``, cleared by the next one) and a
+mismatch without a job. It checks read-DMA and write-DMA mismatches (counted,
+no hold, never fatal) and three self-recovering pairs with the softmax pair
+in one cycle (four counts in four cycles). Each fatal input is checked
+during a job and without one, with its cause, the class 15 event, the
+``FAULT_STATUS`` bits, the fatal state cleared by ``eng_clear``, fatal again
+while the level stays, and a plain rollback afterwards. The escalation test
+also checks that ``eng_clear`` ends the fatal state and that the next failure
+is a first failure again.
 ``fault_mgr_nosafety`` checks that every output rests with
 ``RZF_HAS_SAFETY = 0``, and ``fault_mgr_pairs`` runs the self-test with all
 five pairs built (twelve cycles per pair, one silent pair, and a mismatch of
-another pair during a visit that still starts a rollback). The checker was shown to fire on two planted errors
+another pair during a visit, the sequencer pair, that still restarts the
+job). The checker was shown to fire on two planted errors
 (a broken fatal pair and a settle time one cycle short), applied to copies of
 the RTL.
 

@@ -76,6 +76,41 @@ implementation.
   ``INJ_CTRL`` and ``INJ_ADDR`` outside their fields read 0.
 * ``STATUS.FATAL`` is set by ``flt_fatal_event`` and cleared only by reset.
 
+Configuration parity
+--------------------
+
+With the safety layer every stored configuration register has one even
+parity bit, written in the same cycle as the register from the value it
+takes. Every cycle the stored bits are compared with the parity of the
+registers, and a mismatch is registered into ``reg_par_err``, one cycle
+later. The output stays high for as long as the register holds the wrong
+value, so a write of a fresh value clears it again. The fault manager makes
+it fatal with the cause CONFIG_PARITY.
+
+=================== ===================================== =================
+register            bits covered                          reset parity
+=================== ===================================== =================
+``CTRL``            ``ENABLE``, ``STOP_ON_ERROR``         0
+``IRQ_ENABLE``      [5:0]                                 0
+``RING_BASE_LO``    [31:7]                                0
+``RING_BASE_HI``    [7:0]                                 0
+``RING_SIZE``       [3:0], after the clamp                1
+``WATCHDOG_LIMIT``  [31:0]                                1
+``DEADLINE_MARGIN`` [31:0]                                1
+``SCRUB_INTERVAL``  [31:0]                                1
+``SELFTEST``        ``START``                             0
+=================== ===================================== =================
+
+``SELFTEST.START`` is also cleared by ``flt_selftest_done``, and its parity
+bit is cleared with it. ``INJ_CTRL``, ``INJ_MASK`` and ``INJ_ADDR`` have no
+parity, because their values are meant to disturb the datapath, and
+``RING_TAIL`` is kept (and protected) by the job queue. The W1C, RO and
+counter registers are status, not configuration. Without the safety layer
+there are no parity bits and ``reg_par_err`` is 0.
+
+The top level ORs ``reg_par_err`` with the job queue's parity error of its
+descriptor copy into the fault manager's ``reg_par_err`` input.
+
 Performance counters
 --------------------
 
@@ -152,6 +187,7 @@ port                     dir   width meaning
 ``reg_inj_ctrl``         out   32    ``INJ_CTRL``
 ``reg_inj_mask``         out   32    ``INJ_MASK``
 ``reg_inj_addr``         out   32    ``INJ_ADDR``
+``reg_par_err``          out   1     level: a configuration register disagrees with its parity bit
 ``perf_score``           in    1     score array computes
 ``perf_out``             in    1     output array computes
 ``perf_stall_kv``        in    1     issue cycle lost waiting for a K/V tile
@@ -171,7 +207,14 @@ covers every register's reset value and access type, byte strobes, unmapped
 reads and writes, W1C and W1S bits, a set meeting a clear, a read and a write
 accepted in the same cycle, the ``_LO``/``_HI`` latch across a carry into the
 high word, an access in the first cycle after reset and a reset in the middle
-of a write. ``regs_header`` compares the C header with the shared
+of a write. It counts every cycle with ``reg_par_err`` high during all of
+these accesses and expects none. It then flips one stored bit of each of the
+nine covered registers with a force in the testbench (two different bits of
+``RING_BASE_LO``), expects ``reg_par_err`` within four cycles and still five
+cycles after that, and expects it low again after a register write of a new
+value (for ``SELFTEST``, after ``flt_selftest_done``). A changed ``INJ_MASK``
+must raise nothing. In ``regs_map_min`` the same flips must leave
+``reg_par_err`` at 0. ``regs_header`` compares the C header with the shared
 localparams, the field positions and widths of the fault, self-test and
 injection registers included. ``rzf_axil_chk`` and ``rzf_regs_chk`` are bound to every
 instance.

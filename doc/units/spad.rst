@@ -38,6 +38,13 @@ cycle bank ports
       registered; error report registered
 ===== ========================================================================
 
+With the safety layer, each Q bank forms the parity of every 64 bits of its
+corrected word in cycle 2, from the word the bank has just registered, and
+the four parity bits of a bank are rotated with its word. So ``q_rd_par``
+is registered with ``q_rd_data`` in cycle 3, and bit ``k`` is the XOR of
+data bits ``64k+63 .. 64k`` (row ``k div 4``). Without the safety layer
+``q_rd_par`` is 0.
+
 The row-state file is built of flops. A read registers the raw codeword in
 cycle 1 and the corrected word in cycle 2 (``RZF_RS_RD_LAT``). Its reports
 join the bank reports, so they also appear in cycle 3. A read in the cycle
@@ -148,6 +155,71 @@ For now every uncorrectable error, in any region, raises
 ``spad_uncorrectable`` and so ends the job. Refetching a Q or K/V word with
 a double error belongs to the fault manager and is not built yet.
 
+Address-qualified check bits
+----------------------------
+
+With the safety layer, Q words and bias words are encoded with the address
+that the requester meant, folded into their check bits. We form an 11-bit
+tag from that address and add it to each of the four codewords of the word
+as 11 more data bits that are not stored. Their columns of the check matrix
+are taken from the free weight-5 and weight-7 bytes:
+
+========= ======== ========= ======== ========= ======== ========= ========
+tag bit   column   tag bit   column   tag bit   column   tag bit   column
+========= ======== ========= ======== ========= ======== ========= ========
+0         ``37``   3         ``75``   6         ``7F``   9         ``E5``
+1         ``57``   4         ``76``   7         ``B6``   10        ``FB``
+2         ``6E``   5         ``79``   8         ``DF``
+========= ======== ========= ======== ========= ======== ========= ========
+
+The tag of a Q word is ``{buffer, row, chunk}`` (bit 10 the buffer, bits 9:3
+the row, bits 2:0 the chunk). The tag of a K/V slot word ``w`` from 256 to
+383 (a bias row) is ``{0, 1, slot, w mod 128}``, and every other K/V word and
+every O word has the tag 0, so nothing is folded. The constant 1 keeps the
+tag of the first bias word of slot 0 from being 0.
+
+Each bank computes the tag of the request it performs in cycle 0 and folds
+it into the check word it writes, or registers it and folds it into the check
+word it reads in cycle 1, before the syndrome. The tag comes from the
+requester's view of the address:
+
+================== =========================================================
+access             tag
+================== =========================================================
+DMA write, Q       ``dw_buf``, the row and the chunk of ``dw_addr``, the
+                   second word with chunk ``c+1``
+DMA write, K/V     ``dw_buf`` and the word of ``dw_addr`` and the bank
+Q read             ``q_rd_buf``, row ``4 (a div 8) + ((j - a) mod 4)`` for
+                   bank ``j`` at address ``a``, chunk ``a mod 8``
+K read, V read     ``k_rd_slot`` or ``v_rd_slot`` and the word of the pair
+                   and the bank
+write-back         the buffer, bank and address of the read it corrects
+scrub read, scrub  the scrubbed buffer, the bank and the address
+write, sweep
+================== =========================================================
+
+So the initialization sweep writes a valid codeword for every tag, the
+scrubber reads and writes back Q and bias words with their own tags, and the
+V port may read a bias word without an error. A word read at another place
+than the one it was written for, or written to another place than intended,
+decodes with a syndrome that is the XOR of the columns of the tag bits that
+differ. A difference in one tag bit gives a weight-5 or weight-7 syndrome,
+which matches no stored column, so it is reported as uncorrectable in every
+codeword of the word and never corrected. Because every column has odd
+weight and the XORs of any two of them are distinct, a difference in two or
+four tag bits gives a non-zero even syndrome, which is uncorrectable as well.
+
+An odd number of differing tag bits, three or more, gives an odd syndrome,
+which can equal a stored column. For the columns above, 83 of the 165
+three-bit differences do. The decoder then takes the word for a single-bit
+error: it flips one data or check bit, reports a corrected error and returns
+the wrong word. Differences of six or more bits can also cancel to a zero
+syndrome. The tag follows the word layout, so a wrong bank at the same
+address changes the two low row bits and a wrong bank address changes row
+and chunk bits together; several tag bits differing at once is therefore
+common, and the scheme is a strong but not a complete check of the address
+path.
+
 Injection
 ---------
 
@@ -176,6 +248,9 @@ port                dir   width meaning
                     out   64    ``RZF_RS_RD_LAT``; copy, row, data
 ``ca_wr_*``         in    1, 2, ``{A, C}`` write: enable, copy, row, data
                           7, 64
+``q_rd_par``        out   16    Q read parity, bit ``k`` over data bits
+                                ``64k+63 .. 64k``; 0 without the safety
+                                layer
 ``spad_inj_*``      in,   1, 2, arm, region, word address, group, mask and done
                     out   16,   of the injection
                           5,
@@ -183,7 +258,8 @@ port                dir   width meaning
 =================== ===== ===== ================================================
 
 The scratchpad stores the ``{A, C}`` word as it is given; only the output
-array reads and writes it.
+array reads and writes it. The parameter ``RZF_HAS_SAFETY`` (default 1)
+selects ``q_rd_par`` and the address-qualified check bits.
 
 Verification
 ------------
@@ -197,4 +273,25 @@ in a row-state word, and two flips of one codeword) with exact checks of the
 reports and of the write-back, a planted error in a Q buffer, a K/V slot and
 an O bank that the scrubber must report and correct, and 8,000 cycles of
 traffic with correctable flips injected into waiting DMA writes. It prints
-the longest wait seen at each port.
+the longest wait seen at each port. Every Q read has its ``q_rd_par``
+compared with the parity of the expected data. The random traffic writes and
+reads bias words and runs the scrubber over them with the exact report
+checks above, so a tag that disagreed between writer, reader and scrubber
+would show as a false report or wrong data. At the end, ten reads are sent
+to a wrong address by forcing the address input of one ECC bank in the
+request cycle: Q reads with one row bit, the top row bit, one chunk bit, two
+row bits, four row bits and a row and a chunk bit changed, and K reads of
+bias words with one word bit, one sub-block bit and two word bits changed
+and one that lands on a K word. The testbench models the syndrome from the
+column table above and expects exactly one uncorrectable and no corrected
+report for each (the model must also call each case detected). Run with the
+tags forced to 0 in a copy of ``rzf_spad_banks``, the test fails on these
+reads. ``spad_traffic_nosafety`` runs the same sequence with
+``RZF_HAS_SAFETY = 0`` and expects ``q_rd_par`` at 0 and the ten reads to
+return the word at the forced address without any report, since nothing is
+folded. The ``prim_ecc_bank`` test gives every address its own fold, the
+same on writes and reads, and expects the results of an unfolded bank.
+
+``rzf_spad_chk`` also asserts that ``q_rd_par`` is the parity of
+``q_rd_data`` (0 without the safety layer) in every cycle after the first Q
+read has returned.

@@ -133,6 +133,8 @@ bind rzf_fault rzf_fault_chk #(
     .seq_refetch_done(seq_refetch_done),
     .flt_replay      (flt_replay),
     .rp_done         (rp_done),
+    .flt_restart     (flt_restart),
+    .jq_restarted    (jq_restarted),
     .flt_fatal       (flt_fatal),
     .flt_rollback    (flt_rollback),
     .fc_event_valid  (fc_event_valid),

@@ -1,4 +1,4 @@
-// Bound checker for rzf_fault: rollback order, refetch handshake, fatal pair, requests
+// Bound checker for rzf_fault: rollback and restart order, refetch handshake, fatal pair, requests
 module rzf_fault_chk #(
     parameter int SETTLE = 16
 ) (
@@ -14,6 +14,8 @@ module rzf_fault_chk #(
     input logic seq_refetch_done,
     input logic flt_replay,
     input logic rp_done,
+    input logic flt_restart,
+    input logic jq_restarted,
     input logic flt_fatal,
     input logic flt_rollback,
     input logic fc_event_valid,
@@ -31,13 +33,16 @@ module rzf_fault_chk #(
   // Cycles since the last flush, and whether a refetch is still unanswered
   int   since_flush;
   logic refetch_owed;
+  logic restart_owed;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_flush  <= 0;
       refetch_owed <= 1'b0;
+      restart_owed <= 1'b0;
     end else begin
       since_flush  <= flt_flush ? 1 : (since_flush < 1000 ? since_flush + 1 : since_flush);
       refetch_owed <= eng_clear ? 1'b0 : flt_refetch | (refetch_owed & ~seq_refetch_done);
+      restart_owed <= flt_fatal ? 1'b0 : flt_restart | (restart_owed & ~jq_restarted);
     end
   end
 
@@ -47,7 +52,7 @@ module rzf_fault_chk #(
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_flush |=> !flt_flush);
   a_steps_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay |-> flt_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay || flt_restart |-> flt_hold);
   // A recovery count outside a hold is a normalizer recovery, which leaves
   // commits running
   a_recovery_outside_hold :
@@ -72,8 +77,20 @@ module rzf_fault_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       flt_hold
   ) |-> $past(
-      rp_done || eng_clear
+      rp_done || eng_clear || jq_restarted
   ));
+
+  // Restart
+  a_restart_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_restart |-> $past(flt_flush));
+  a_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_restart |=> !flt_restart);
+  a_one_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_restart |-> !restart_owed);
+  a_restart_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_owed |-> flt_hold && flt_err_pending);
+  a_no_replay_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_owed |-> !flt_replay && !flt_refetch);
 
   // Fatal
   a_fatal_pair :
@@ -81,13 +98,13 @@ module rzf_fault_chk #(
   a_fatal_pair_follows :
   assert property (@(posedge clk) disable iff (!rst_n) fc_fatal_p == flt_fatal);
   a_fatal_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |=> flt_fatal);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal && !eng_clear |=> flt_fatal);
   a_fatal_holds :
   assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> flt_hold && flt_err_pending);
   a_fatal_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) flt_fatal_event |-> !$past(flt_fatal));
   a_no_steps_when_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_flush && !flt_refetch && !flt_replay);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_flush && !flt_refetch && !flt_replay && !flt_restart);
 
   // Events and test requests
   a_event_class :

@@ -1,5 +1,7 @@
 // Bound checker for rzf_spad
-module rzf_spad_chk (
+module rzf_spad_chk #(
+    parameter int SAFETY = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic init_busy,
@@ -7,6 +9,8 @@ module rzf_spad_chk (
     input logic       q_rd_en,
     input logic       q_rd_buf,
     input logic       q_rd_gnt,
+    input logic [1023:0] q_rd_data,
+    input logic [15:0] q_rd_par,
     input logic       k_rd_en,
     input logic [1:0] k_rd_slot,
     input logic       k_rd_gnt,
@@ -67,6 +71,27 @@ module rzf_spad_chk (
   localparam int DmaWait = 1;
   localparam logic [1:0] RegionQ = 2'd0;
   localparam logic [1:0] RegionKv = 2'd1;
+
+  // Q parity: the data and parity registers load together, so once the first
+  // read has returned they always agree
+  logic [2:0] q_gnt_d;
+  logic q_loaded;
+  logic [15:0] q_par_want;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_gnt_d  <= '0;
+      q_loaded <= 1'b0;
+    end else begin
+      q_gnt_d  <= {q_gnt_d[1:0], q_rd_gnt};
+      q_loaded <= q_loaded | q_gnt_d[2];
+    end
+  end
+  always_comb begin
+    for (int k = 0; k < 16; k++) q_par_want[k] = (SAFETY != 0) && (^q_rd_data[64*k+:64]);
+  end
+
+  a_q_rd_par :
+  assert property (@(posedge clk) disable iff (!rst_n) q_loaded |-> q_rd_par == q_par_want);
 
   // Request legality
   a_o_write_not_in_init :
@@ -228,13 +253,17 @@ module rzf_spad_chk (
 
 endmodule
 
-bind rzf_spad rzf_spad_chk u_rzf_spad_chk (
+bind rzf_spad rzf_spad_chk #(
+    .SAFETY(RZF_HAS_SAFETY)
+) u_rzf_spad_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .init_busy         (spad_init_busy),
     .q_rd_en           (q_rd_en),
     .q_rd_buf          (q_rd_buf),
     .q_rd_gnt          (q_rd_gnt),
+    .q_rd_data         (q_rd_data),
+    .q_rd_par          (q_rd_par),
     .k_rd_en           (k_rd_en),
     .k_rd_slot         (k_rd_slot),
     .k_rd_gnt          (k_rd_gnt),

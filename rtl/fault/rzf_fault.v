@@ -1,12 +1,12 @@
 // Fault manager. Every error report of the safety layer lands here: a check,
-// lockstep or deadline failure, or a double-bit error in a Q buffer or K/V
+// softmax-pair or deadline failure, or a double-bit error in a Q buffer or K/V
 // slot, sets the two pending flops and starts the rollback (hold, flush,
-// settle, refetches, replay, release on rp_done). Failures since the last
-// slot-releasing commit escalate from a re-run to a refetch of the oldest
-// slot and then to fatal, as does the job watchdog. The normalizer pair
-// recovers from its own mismatches, so those are only reported and counted.
-// Corrected and recovered faults leave through the fault-collector queue one
-// per cycle.
+// settle, refetches, replay, release on rp_done). A sequencer-pair mismatch
+// instead flushes and asks the job queue to restart the job. Failures since
+// the last slot-releasing commit escalate from a re-run to a refetch of the
+// oldest slot and then to fatal; the watchdog and the fatal inputs are fatal
+// at once. The DMA and normalizer pairs recover by themselves, so their
+// mismatches are only reported and counted.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
     parameter [4:0] LS_BUILT = 5'b11000
@@ -31,6 +31,9 @@ module rzf_fault #(
     spad_err_region,
     spad_err_addr,
     rd_sum_refetch,
+    rd_sum_fatal,
+    nrm_redrain_fatal,
+    reg_par_err,
     axi_activity,
     slc_fire,
     flt_err_pending,
@@ -42,6 +45,8 @@ module rzf_fault #(
     seq_refetch_done,
     flt_replay,
     rp_done,
+    flt_restart,
+    jq_restarted,
     flt_fatal,
     flt_rollback,
     flt_corrected,
@@ -107,9 +112,17 @@ module rzf_fault #(
   // Units named in FAULT_CAUSE beyond those of the injection table
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
   localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
+  localparam [UNIT_W-1:0] UNIT_CONFIG = 8'd9;
+
+  // Pairs that recover by themselves, and the one whose mismatch restarts
+  localparam [PAIR_W-1:0] PAIR_ONE = {{(PAIR_W - 1) {1'b0}}, 1'b1};
+  localparam [PAIR_W-1:0] SELF_PAIRS = (PAIR_ONE << RZF_LS_RDMA) | (PAIR_ONE << RZF_LS_WDMA) |
+      (PAIR_ONE << RZF_LS_NORM);
+  localparam [PAIR_W-1:0] ROLLBACK_PAIRS = ~(SELF_PAIRS | (PAIR_ONE << RZF_LS_SEQ));
+  localparam RECOV_W = 3;
 
   // Rollback states, one-hot
-  localparam STATES = 9;
+  localparam STATES = 11;
   localparam S_IDLE = 0;
   localparam S_HOLD = 1;
   localparam S_FLUSH = 2;
@@ -119,6 +132,8 @@ module rzf_fault #(
   localparam S_REPLAY = 6;
   localparam S_REPLAY_WAIT = 7;
   localparam S_FATAL = 8;
+  localparam S_RESTART = 9;
+  localparam S_RESTART_WAIT = 10;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -141,6 +156,9 @@ module rzf_fault #(
   input wire [RZF_REGION_W-1:0] spad_err_region;
   input wire [ERR_ADDR_W-1:0] spad_err_addr;
   input wire rd_sum_refetch;
+  input wire rd_sum_fatal;
+  input wire nrm_redrain_fatal;
+  input wire reg_par_err;
   input wire axi_activity;
   input wire slc_fire;
 
@@ -153,6 +171,8 @@ module rzf_fault #(
   input wire seq_refetch_done;
   output wire flt_replay;
   input wire rp_done;
+  output wire flt_restart;
+  input wire jq_restarted;
   output wire flt_fatal;
   output wire flt_rollback;
   output wire flt_corrected;
@@ -214,8 +234,11 @@ module rzf_fault #(
   reg [CLASS_W-1:0] flt_fatal_class_q;
   reg [UNIT_W-1:0] flt_fatal_unit_q;
   reg [PAIR_W-1:0] flt_ls_prev;
+  reg flt_par_prev;
   reg flt_rollback_q;
-  reg flt_norm_owed;
+  reg [RECOV_W-1:0] flt_recov_owed;
+  reg flt_restart_due;
+  reg flt_restart_clear_owed;
   reg [RZF_FS_W-1:0] flt_status_q;
   reg flt_corrected_q;
   reg flt_uncorrectable_q;
@@ -237,11 +260,13 @@ module rzf_fault #(
 
   // Failure reports of this cycle
   wire [PAIR_W-1:0] ls_rise = ls_mismatch & ~flt_ls_prev & ~st_mask;
-  wire [PAIR_W-1:0] ls_rollback_pairs = ~({{(PAIR_W - 1) {1'b0}}, 1'b1} << RZF_LS_NORM);
   wire fail_score = sa_chk_valid & sa_chk_fail;
   wire fail_out = oa_done & oa_done_fail;
-  wire fail_lockstep = |(ls_rise & ls_rollback_pairs);
-  wire norm_mismatch = ls_rise[RZF_LS_NORM];
+  wire fail_lockstep = |(ls_rise & ROLLBACK_PAIRS);
+  wire fail_seq = ls_rise[RZF_LS_SEQ];
+  wire [PAIR_W-1:0] self_rise = ls_rise & SELF_PAIRS;
+  wire self_mismatch = |self_rise;
+  wire fatal_input = reg_par_err | rd_sum_fatal | nrm_redrain_fatal;
   wire fail_deadline = cmt_timeout;
   wire dbl_q = spad_err_double & (spad_err_region == RZF_REGION_Q);
   wire dbl_kv = spad_err_double & (spad_err_region == RZF_REGION_KV);
@@ -256,20 +281,37 @@ module rzf_fault #(
   wire recoverable = job_active & ~flt_fatal_q & ~eng_clear;
   wire fail_taken = recoverable & (fail_report | pending_orphan);
 
+  // A restart, once asked for, runs to jq_restarted; the job queue's own
+  // eng_clear in between must not end it. Other failures meanwhile are moot,
+  // because the job starts again from its descriptor.
+  wire restart_busy = flt_restart_due | flt_state[S_RESTART] | flt_state[S_RESTART_WAIT];
+  wire restart_taken = recoverable & fail_seq & ~restart_busy;
+  wire restart_new = restart_taken & ~flt_state[S_HOLD];
+
   // Failures in the hold cycle join the rollback that is starting; later ones
   // start it again and count as further failures.
-  wire fail_new = fail_taken & ~flt_state[S_HOLD];
+  wire fail_new = fail_taken & ~flt_state[S_HOLD] & ~restart_busy & ~restart_taken;
   wire slot_released = cmt_valid & cmt_slot_release;
   wire [ESC_W-1:0] esc_base = slot_released ? {ESC_W{1'b0}} : flt_esc;
   wire wd_fire = wd_fire_q;
-  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | wd_fire);
+  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | wd_fire | fatal_input);
   wire rollback_start = fail_new & ~go_fatal;
+  wire restart_start = restart_new & ~go_fatal;
+  wire hold_start = rollback_start | restart_start;
 
-  // A normalizer recovery counts like a rollback, one cycle late when a
-  // rollback starts in the same cycle
-  wire norm_recovered = norm_mismatch & job_active & ~eng_clear;
-  wire norm_due = norm_recovered | flt_norm_owed;
-  wire norm_count = norm_due & ~rollback_start;
+  // eng_clear ends the fatal state, except the first one after flt_restart,
+  // which belongs to that restart
+  wire fatal_clear = flt_fatal_q & eng_clear & ~flt_restart_clear_owed;
+
+  // A self-recovering pair's mismatch counts like a rollback. Recoveries that
+  // meet in one cycle are counted one per cycle.
+  wire self_live = job_active & ~eng_clear;
+  wire [RECOV_W-1:0] self_count = self_live ? ({{(RECOV_W - 1) {1'b0}}, self_rise[RZF_LS_RDMA]} +
+      {{(RECOV_W - 1) {1'b0}}, self_rise[RZF_LS_WDMA]} + {{(RECOV_W - 1) {1'b0}}, self_rise[RZF_LS_NORM]}) :
+      {RECOV_W{1'b0}};
+  wire [RECOV_W:0] recov_sum = {1'b0, flt_recov_owed} + {1'b0, self_count} + {{RECOV_W{1'b0}}, hold_start};
+  wire [RECOV_W-1:0] recov_total = recov_sum[RECOV_W] ? {RECOV_W{1'b1}} : recov_sum[RECOV_W-1:0];
+  wire recov_pulse = recov_total != {RECOV_W{1'b0}};
 
   // Refetch targets named by double-bit errors
   wire [RZF_Q_BUFS-1:0] q_due_new = dbl_q ? ({{(RZF_Q_BUFS - 1) {1'b0}}, 1'b1} << spad_err_addr[Q_BUF_BIT]) :
@@ -298,16 +340,24 @@ module rzf_fault #(
   reg [STATES-1:0] state_nxt;
   always @(*) begin
     state_nxt = flt_state;
-    if (flt_fatal_q | go_fatal) begin
+    if (fatal_clear) begin
+      state_nxt = ONE << S_IDLE;
+    end else if (flt_fatal_q | go_fatal) begin
       state_nxt = ONE << S_FATAL;
+    end else if (flt_state[S_RESTART]) begin
+      state_nxt = ONE << S_RESTART_WAIT;
+    end else if (flt_state[S_RESTART_WAIT]) begin
+      if (jq_restarted) begin
+        state_nxt = ONE << S_IDLE;
+      end
     end else if (eng_clear) begin
       state_nxt = ONE << S_IDLE;
-    end else if (fail_new) begin
+    end else if (hold_start) begin
       state_nxt = ONE << S_HOLD;
     end else if (flt_state[S_HOLD]) begin
       state_nxt = ONE << S_FLUSH;
     end else if (flt_state[S_FLUSH]) begin
-      state_nxt = ONE << S_SETTLE;
+      state_nxt = flt_restart_due ? (ONE << S_RESTART) : (ONE << S_SETTLE);
     end else if (settle_end | flt_state[S_REFETCH] | flt_state[S_REFETCH_WAIT]) begin
       if (flt_state[S_REFETCH] | refetch_busy_now) begin
         state_nxt = ONE << S_REFETCH_WAIT;
@@ -340,12 +390,26 @@ module rzf_fault #(
       flt_refetch_kind_q <= 1'b0;
       flt_refetch_buf_q <= {RZF_SLOT_W{1'b0}};
       flt_rollback_q <= 1'b0;
-      flt_norm_owed <= 1'b0;
+      flt_recov_owed <= {RECOV_W{1'b0}};
+      flt_restart_due <= 1'b0;
+      flt_restart_clear_owed <= 1'b0;
     end else begin
       flt_state <= state_nxt;
-      flt_rollback_q <= rollback_start | norm_count;
-      flt_norm_owed <= norm_due & rollback_start;
+      flt_rollback_q <= recov_pulse;
+      flt_recov_owed <= recov_total - {{(RECOV_W - 1) {1'b0}}, recov_pulse};
       flt_settle <= flt_state[S_SETTLE] ? flt_settle + 1'b1 : {SETTLE_W{1'b0}};
+
+      // Restart request, kept from the hold until flt_restart
+      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART]) begin
+        flt_restart_due <= 1'b0;
+      end else if (restart_taken) begin
+        flt_restart_due <= 1'b1;
+      end
+      if (state_nxt[S_RESTART]) begin
+        flt_restart_clear_owed <= 1'b1;
+      end else if (eng_clear | jq_restarted) begin
+        flt_restart_clear_owed <= 1'b0;
+      end
 
       // Pending flops, each set and cleared on its own
       if (state_nxt[S_HOLD] | state_nxt[S_FATAL]) begin
@@ -404,9 +468,18 @@ module rzf_fault #(
     end
     cause_class = RZF_FC_FATAL;
     cause_unit  = UNIT_FAULT;
-    if (wd_fire) begin
+    if (reg_par_err) begin
+      cause_class = RZF_FC_FATAL;
+      cause_unit  = UNIT_CONFIG;
+    end else if (wd_fire) begin
       cause_class = RZF_FC_FATAL;
       cause_unit  = UNIT_FAULT;
+    end else if (rd_sum_fatal) begin
+      cause_class = RZF_FC_REFETCH;
+      cause_unit  = RZF_INJ_U_RDMA;
+    end else if (nrm_redrain_fatal) begin
+      cause_class = RZF_FC_LOCKSTEP;
+      cause_unit  = RZF_INJ_U_NORM;
     end else if (fail_score) begin
       cause_class = RZF_FC_SCORE_CHECKSUM;
       cause_unit  = RZF_INJ_U_SCORE;
@@ -435,7 +508,11 @@ module rzf_fault #(
       flt_fatal_unit_q <= UNIT_FAULT;
     end else begin
       flt_fatal_event_q <= go_fatal;
-      if (go_fatal) begin
+      if (fatal_clear) begin
+        flt_fatal_q   <= 1'b0;
+        flt_fatal_p_q <= 1'b0;
+        flt_fatal_n_q <= 1'b1;
+      end else if (go_fatal) begin
         flt_fatal_q <= 1'b1;
         flt_fatal_p_q <= 1'b1;
         flt_fatal_n_q <= 1'b0;
@@ -473,18 +550,19 @@ module rzf_fault #(
   end
 
   // Status bits, ECC log and job flags
-  wire recovered = rollback_start | (fail_taken & flt_state[S_HOLD]);
+  wire recovered = rollback_start | (fail_taken & (flt_state[S_HOLD] | restart_start));
+  wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD]);
   wire [RZF_FS_W-1:0] status_nxt;
   assign status_nxt[RZF_FS_CORRECTED] = |spad_err_single;
   assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);
   assign status_nxt[RZF_FS_SCORE_CHECKSUM] = fail_score;
   assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out;
-  assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep | norm_mismatch;
+  assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep | fail_seq | self_mismatch;
   // Once fatal, nothing commits, so the head slice's deadline runs out as a
   // consequence of the stop; that is not recorded as a fault of its own.
   assign status_nxt[RZF_FS_DEADLINE] = fail_deadline & ~flt_fatal_q;
   assign status_nxt[RZF_FS_WATCHDOG] = go_fatal & wd_fire;
-  assign status_nxt[RZF_FS_CONFIG_PARITY] = 1'b0;
+  assign status_nxt[RZF_FS_CONFIG_PARITY] = reg_par_err & (~flt_par_prev | go_fatal);
   assign status_nxt[RZF_FS_FATAL] = go_fatal;
   assign status_nxt[RZF_FS_SELFTEST_PASS] = st_pass;
   assign status_nxt[RZF_FS_SELFTEST_FAIL] = st_fail;
@@ -493,6 +571,7 @@ module rzf_fault #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flt_ls_prev <= {PAIR_W{1'b0}};
+      flt_par_prev <= 1'b0;
       flt_status_q <= {RZF_FS_W{1'b0}};
       flt_corrected_q <= 1'b0;
       flt_uncorrectable_q <= 1'b0;
@@ -501,6 +580,7 @@ module rzf_fault #(
       flt_ecc_word_q <= {ERR_ADDR_W{1'b0}};
     end else begin
       flt_ls_prev <= ls_mismatch;
+      flt_par_prev <= reg_par_err;
       flt_status_q <= status_nxt;
       flt_corrected_q <= |spad_err_single;
       flt_uncorrectable_q <= dbl_committed;
@@ -519,7 +599,7 @@ module rzf_fault #(
       .arr_corrected    (spad_err_single),
       .arr_score        (recovered & fail_score),
       .arr_out          (recovered & fail_out),
-      .arr_lockstep     ({1'b0, recovered & fail_lockstep} + {1'b0, norm_recovered}),
+      .arr_lockstep     ({2'b00, recovered & fail_lockstep} + {2'b00, restart_event} + self_count),
       .arr_deadline     (recovered & fail_deadline),
       .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),
       .arr_uncorrectable(dbl_committed),
@@ -586,6 +666,7 @@ module rzf_fault #(
   assign flt_refetch_kind = SAFETY_ON & flt_refetch_kind_q;
   assign flt_refetch_buf = SAFETY_ON ? flt_refetch_buf_q : {RZF_SLOT_W{1'b0}};
   assign flt_replay = SAFETY_ON & flt_state[S_REPLAY];
+  assign flt_restart = SAFETY_ON & flt_state[S_RESTART];
   assign flt_fatal = SAFETY_ON & flt_fatal_q;
   assign flt_rollback = SAFETY_ON & flt_rollback_q;
   assign flt_corrected = SAFETY_ON & flt_corrected_q;

@@ -24,7 +24,7 @@ module rzf_fault_events (
   localparam CORR_CNT_W = 10;
   localparam CNT_W = 3;
   localparam REFETCH_ARR_W = 2;
-  localparam LOCKSTEP_ARR_W = 2;
+  localparam LOCKSTEP_ARR_W = 3;
   localparam CLASSES = 9;
   localparam [CORR_CNT_W-1:0] CORR_MAX = {CORR_CNT_W{1'b1}};
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};

@@ -30,6 +30,15 @@ localparam ECC_DATA_BITS = ECC_CODEWORDS * SECDED_DATA_BITS;
 localparam ECC_CHECK_BITS = ECC_CODEWORDS * SECDED_CHECK_BITS;
 localparam ECC_STORED_BITS = ECC_DATA_BITS + ECC_CHECK_BITS;
 
+// Address-qualified check bits: column of address bit k is byte k, lowest
+// byte first. All are free weight-5 and weight-7 columns, and the XORs of
+// any two of them are distinct, so no difference of one to five address
+// bits gives a zero syndrome.
+localparam ECC_ADDR_BITS = 11;
+localparam [ECC_ADDR_BITS*SECDED_CHECK_BITS-1:0] ECC_ADDR_COLUMNS = {
+  8'hfb, 8'he5, 8'hdf, 8'hb6, 8'h7f, 8'h79, 8'h76, 8'h75, 8'h6e, 8'h57, 8'h37
+};
+
 // ECC bank
 localparam ECC_BANK_DEPTH = 256;
 localparam ECC_BANK_ADDR_BITS = 8;

@@ -1,7 +1,10 @@
 // One scratchpad ECC bank: a 256x256 data RAM and a 256x32 check RAM at the
 // same address. Writes are encoded on the way in and reads are corrected on
 // the way out, with the corrected word registered two cycles after the
-// request. One read or write can be accepted every cycle.
+// request. One read or write can be accepted every cycle. A word address can
+// be folded into the check bits (afold, from rzf_ecc256_addr) on the write and
+// again on the read, so a word read at another address than it was written
+// for fails the check.
 module rzf_ecc_bank (
     clk,
     rst_n,
@@ -10,6 +13,7 @@ module rzf_ecc_bank (
     addr,
     wdata,
     wflip,
+    afold,
     rvalid,
     rdata,
     rsingle,
@@ -24,6 +28,7 @@ module rzf_ecc_bank (
   input wire [ECC_BANK_ADDR_BITS-1:0] addr;
   input wire [ECC_DATA_BITS-1:0] wdata;
   input wire [ECC_STORED_BITS-1:0] wflip;
+  input wire [ECC_CHECK_BITS-1:0] afold;
   output wire rvalid;
   output wire [ECC_DATA_BITS-1:0] rdata;
   output wire [ECC_CODEWORDS-1:0] rsingle;
@@ -37,6 +42,7 @@ module rzf_ecc_bank (
   wire [ECC_CODEWORDS-1:0] bank_double_s1;
 
   reg bank_read_s1;
+  reg [ECC_CHECK_BITS-1:0] bank_afold_s1;
   reg bank_rvalid_s2;
   reg [ECC_DATA_BITS-1:0] bank_rdata_s2;
   reg [ECC_CODEWORDS-1:0] bank_single_s2;
@@ -69,14 +75,14 @@ module rzf_ecc_bank (
       .ce   (req),
       .we   (we),
       .addr (addr),
-      .wdata(bank_wcheck ^ wflip[ECC_STORED_BITS-1:ECC_DATA_BITS]),
+      .wdata(bank_wcheck ^ afold ^ wflip[ECC_STORED_BITS-1:ECC_DATA_BITS]),
       .rdata(bank_rcheck_s1)
   );
 
   // Read correct
   rzf_ecc256_dec u_dec (
       .data      (bank_rdata_s1),
-      .check     (bank_rcheck_s1),
+      .check     (bank_rcheck_s1 ^ bank_afold_s1),
       .corrected (bank_corrected_s1),
       .single_err(bank_single_s1),
       .double_err(bank_double_s1)
@@ -98,6 +104,7 @@ module rzf_ecc_bank (
   end
 
   always @(posedge clk) begin
+    bank_afold_s1 <= afold;
     if (bank_read_s1) begin
       bank_rdata_s2 <= bank_corrected_s1;
     end

@@ -3,7 +3,9 @@
 // address and data are held and a read in the cycle after its address is held,
 // so a read executing together with a write returns the value before the write.
 // The queue state lives in the job queue, and this block keeps the
-// configuration, interrupt, fault and safety registers and the counters.
+// configuration, interrupt, fault and safety registers and the counters. With
+// the safety layer every configuration register has a parity bit, written
+// with it and checked every cycle.
 module rzf_regs #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_BIAS = 1,
@@ -75,6 +77,7 @@ module rzf_regs #(
     reg_inj_ctrl,
     reg_inj_mask,
     reg_inj_addr,
+    reg_par_err,
     perf_score,
     perf_out,
     perf_stall_kv,
@@ -107,6 +110,18 @@ module rzf_regs #(
   localparam TAIL_BYTES = (IDX_W + 7) / 8;
 
   localparam PERF_CLEAR_BIT = 0;
+
+  // Parity bits, one per configuration register
+  localparam PAR_CTRL = 0;
+  localparam PAR_IRQ_ENABLE = 1;
+  localparam PAR_BASE_LO = 2;
+  localparam PAR_BASE_HI = 3;
+  localparam PAR_SIZE = 4;
+  localparam PAR_WATCHDOG = 5;
+  localparam PAR_DEADLINE = 6;
+  localparam PAR_SCRUB = 7;
+  localparam PAR_SELFTEST = 8;
+  localparam PAR_W = 9;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -208,6 +223,7 @@ module rzf_regs #(
   output wire [DW-1:0] reg_inj_ctrl;
   output wire [DW-1:0] reg_inj_mask;
   output wire [DW-1:0] reg_inj_addr;
+  output wire reg_par_err;
 
   input wire perf_score;
   input wire perf_out;
@@ -354,6 +370,8 @@ module rzf_regs #(
   reg [DW-1:0] inj_ctrl;
   reg [DW-1:0] inj_mask;
   reg [DW-1:0] inj_addr;
+  reg [PAR_W-1:0] par_bits;
+  reg par_err_q;
 
   // Write decode
   wire wr_sel_ctrl = axil_wr_do & (wr_offset == RZF_R_CTRL);
@@ -398,6 +416,19 @@ module rzf_regs #(
       (ring_base_hi & ~wr_strobe_mask[ADDR_HI_W-1:0]) | (axil_w_data[ADDR_HI_W-1:0] & wr_strobe_mask[ADDR_HI_W-1:0]);
   wire [IDX_W-1:0] tail_merged = (jq_tail & ~wr_strobe_mask[IDX_W-1:0]) | (axil_w_data[IDX_W-1:0] & wr_strobe_mask[IDX_W-1:0]);
 
+  // Configuration writes, shared by the registers and their parity bits
+  wire irq_enable_wr = wr_sel_irq_enable & wr_byte0;
+  wire base_lo_wr = wr_sel_base_lo & ring_cfg_open;
+  wire base_hi_wr = wr_sel_base_hi & ring_cfg_open;
+  wire size_wr = wr_sel_size & wr_byte0 & ring_cfg_open;
+  wire watchdog_wr = wr_sel_watchdog & SAFETY_ON;
+  wire deadline_wr = wr_sel_deadline & SAFETY_ON;
+  wire scrub_wr = wr_sel_scrub & SAFETY_ON;
+  wire selftest_set = wr_sel_selftest & wr_byte0 & axil_w_data[RZF_SELFTEST_START] & SAFETY_ON;
+  wire [DW-1:0] watchdog_merged = merge_bytes(watchdog_limit, axil_w_data, axil_w_strb);
+  wire [DW-1:0] deadline_merged = merge_bytes(deadline_margin, axil_w_data, axil_w_strb);
+  wire [DW-1:0] scrub_merged = merge_bytes(scrub_interval, axil_w_data, axil_w_strb);
+
   // Hardware events, where fault inputs count only with the safety layer
   wire done_error = jq_done & (jq_done_word0[RZF_STATUS_W-1:0] != RZF_ST_OK);
   wire safe_event = SAFETY_ON & flt_event_valid;
@@ -438,18 +469,18 @@ module rzf_regs #(
       end
 
       irq_status <= irq_status_nxt;
-      if (wr_sel_irq_enable & wr_byte0) begin
+      if (irq_enable_wr) begin
         irq_enable <= axil_w_data[RZF_IRQ_W-1:0];
       end
       irq_q <= |(irq_status & irq_enable);
 
-      if (wr_sel_base_lo & ring_cfg_open) begin
+      if (base_lo_wr) begin
         ring_base_lo <= base_lo_merged;
       end
-      if (wr_sel_base_hi & ring_cfg_open) begin
+      if (base_hi_wr) begin
         ring_base_hi <= base_hi_merged;
       end
-      if (wr_sel_size & wr_byte0 & ring_cfg_open) begin
+      if (size_wr) begin
         ring_log2 <= size_clamped;
       end
 
@@ -514,17 +545,17 @@ module rzf_regs #(
         ecc_word   <= flt_ecc_word;
       end
 
-      if (wr_sel_watchdog & SAFETY_ON) begin
-        watchdog_limit <= merge_bytes(watchdog_limit, axil_w_data, axil_w_strb);
+      if (watchdog_wr) begin
+        watchdog_limit <= watchdog_merged;
       end
-      if (wr_sel_deadline & SAFETY_ON) begin
-        deadline_margin <= merge_bytes(deadline_margin, axil_w_data, axil_w_strb);
+      if (deadline_wr) begin
+        deadline_margin <= deadline_merged;
       end
-      if (wr_sel_scrub & SAFETY_ON) begin
-        scrub_interval <= merge_bytes(scrub_interval, axil_w_data, axil_w_strb);
+      if (scrub_wr) begin
+        scrub_interval <= scrub_merged;
       end
 
-      if (wr_sel_selftest & wr_byte0 & axil_w_data[RZF_SELFTEST_START] & SAFETY_ON) begin
+      if (selftest_set) begin
         selftest_run <= 1'b1;
       end else if (flt_selftest_done) begin
         selftest_run <= 1'b0;
@@ -542,6 +573,65 @@ module rzf_regs #(
       if (wr_sel_inj_addr & SAFETY_ON) begin
         inj_addr <= merge_bytes(inj_addr, axil_w_data, axil_w_strb) & INJ_ADDR_FIELDS;
       end
+    end
+  end
+
+  // Configuration parity
+  localparam [DW-1:0] WATCHDOG_RESET = RZF_WATCHDOG_RESET;
+  localparam [DW-1:0] DEADLINE_RESET = RZF_DEADLINE_RESET;
+  localparam [DW-1:0] SCRUB_RESET = RZF_SCRUB_RESET;
+  localparam [LOG2_W-1:0] SIZE_RESET = RZF_RING_LOG2_MIN;
+  // Parity of the reset values, bit PAR_SELFTEST down to PAR_CTRL
+  localparam [PAR_W-1:0] PAR_RESET = {
+    1'b0, ^SCRUB_RESET, ^DEADLINE_RESET, ^WATCHDOG_RESET, ^SIZE_RESET, 1'b0, 1'b0, 1'b0, 1'b0
+  };
+
+  wire [PAR_W-1:0] par_now;
+  assign par_now[PAR_CTRL] = ctrl_enable ^ ctrl_stop;
+  assign par_now[PAR_IRQ_ENABLE] = ^irq_enable;
+  assign par_now[PAR_BASE_LO] = ^ring_base_lo;
+  assign par_now[PAR_BASE_HI] = ^ring_base_hi;
+  assign par_now[PAR_SIZE] = ^ring_log2;
+  assign par_now[PAR_WATCHDOG] = ^watchdog_limit;
+  assign par_now[PAR_DEADLINE] = ^deadline_margin;
+  assign par_now[PAR_SCRUB] = ^scrub_interval;
+  assign par_now[PAR_SELFTEST] = selftest_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_bits  <= PAR_RESET;
+      par_err_q <= 1'b0;
+    end else begin
+      if (ctrl_wr) begin
+        par_bits[PAR_CTRL] <= axil_w_data[RZF_CTRL_ENABLE] ^ axil_w_data[RZF_CTRL_STOP_ON_ERROR];
+      end
+      if (irq_enable_wr) begin
+        par_bits[PAR_IRQ_ENABLE] <= ^axil_w_data[RZF_IRQ_W-1:0];
+      end
+      if (base_lo_wr) begin
+        par_bits[PAR_BASE_LO] <= ^base_lo_merged;
+      end
+      if (base_hi_wr) begin
+        par_bits[PAR_BASE_HI] <= ^base_hi_merged;
+      end
+      if (size_wr) begin
+        par_bits[PAR_SIZE] <= ^size_clamped;
+      end
+      if (watchdog_wr) begin
+        par_bits[PAR_WATCHDOG] <= ^watchdog_merged;
+      end
+      if (deadline_wr) begin
+        par_bits[PAR_DEADLINE] <= ^deadline_merged;
+      end
+      if (scrub_wr) begin
+        par_bits[PAR_SCRUB] <= ^scrub_merged;
+      end
+      if (selftest_set) begin
+        par_bits[PAR_SELFTEST] <= 1'b1;
+      end else if (flt_selftest_done) begin
+        par_bits[PAR_SELFTEST] <= 1'b0;
+      end
+      par_err_q <= SAFETY_ON & (par_now != par_bits);
     end
   end
 
@@ -693,5 +783,6 @@ module rzf_regs #(
   assign reg_inj_ctrl = SAFETY_ON ? inj_ctrl : {DW{1'b0}};
   assign reg_inj_mask = SAFETY_ON ? inj_mask : {DW{1'b0}};
   assign reg_inj_addr = SAFETY_ON ? inj_addr : {DW{1'b0}};
+  assign reg_par_err = SAFETY_ON & par_err_q;
 
 endmodule

@@ -6,7 +6,11 @@
 // one cycle taken from that buffer, and the scrubber rewrites corrected words
 // it finds in idle cycles. After reset and engine clear every bank is swept
 // with zeros, so every word holds a valid codeword before it is first read.
-module rzf_spad (
+// With the safety layer, Q and bias words carry their address in their check
+// bits, and every Q read returns one parity bit per 64 corrected data bits.
+module rzf_spad #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     eng_clear,
@@ -17,6 +21,7 @@ module rzf_spad (
     q_rd_addr,
     q_rd_gnt,
     q_rd_data,
+    q_rd_par,
     k_rd_en,
     k_rd_slot,
     k_rd_pair,
@@ -109,6 +114,10 @@ module rzf_spad (
   localparam SCRUB_BANK_W = 3;
   localparam SCRUB_KV_UNIT0 = RZF_Q_BUFS;
   localparam SCRUB_O_UNIT0 = SCRUB_KV_UNIT0 + RZF_KV_SLOTS;
+  localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
+  localparam PAR_GROUP_W = 64;
+  localparam WORD_PAR_W = RZF_WORD_W / PAR_GROUP_W;
+  localparam Q_PAR_W = RZF_Q_RD_W / PAR_GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -121,6 +130,7 @@ module rzf_spad (
   input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   output wire q_rd_gnt;
   output reg [RZF_Q_RD_W-1:0] q_rd_data;
+  output wire [Q_PAR_W-1:0] q_rd_par;
 
   input wire k_rd_en;
   input wire [RZF_SLOT_W-1:0] k_rd_slot;
@@ -338,7 +348,9 @@ module rzf_spad (
   reg spad_inj_taken;
   wire inj_armed = spad_inj_arm & ~spad_inj_taken & ~spad_init_q;
 
-  rzf_spad_banks u_banks (
+  rzf_spad_banks #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_banks (
       .clk           (clk),
       .rst_n         (rst_n),
       .init_busy     (spad_init_q),
@@ -356,18 +368,24 @@ module rzf_spad (
       .o_sel_rd      (o_sel_rd),
       .o_sel_n       (o_sel_n),
       .o_sel_scrub   (o_sel_scrub),
+      .q_rd_buf      (q_rd_buf),
       .q_rd_addr     (q_rd_addr),
+      .k_rd_slot     (k_rd_slot),
       .k_rd_pair     (k_rd_pair),
+      .v_rd_slot     (v_rd_slot),
       .v_rd_pair     (v_rd_pair),
       .o_rd_addr     (o_rd_addr),
       .o_wr_addr     (o_wr_addr),
       .o_wr_data     (o_wr_data),
       .n_rd_addr     (n_rd_addr),
+      .dw_buf        (dw_buf),
       .dw_addr       (dw_addr),
       .dw_data       (dw_data),
+      .wbq_buf       (wbq_buf),
       .wbq_bank      (wbq_bank),
       .wbq_addr      (wbq_addr),
       .wbq_data      (wbq_data),
+      .wbk_slot      (wbk_slot),
       .wbk_bank      (wbk_bank),
       .wbk_addr      (wbk_addr),
       .wbk_data      (wbk_data),
@@ -578,20 +596,34 @@ module rzf_spad (
   wire [KV_SLOT_BANKS-1:0] v_bank_single =
       bank_single[KV_BANK0+v_slot_s2*KV_SLOT_BANKS+:KV_SLOT_BANKS];
   reg [RZF_Q_RD_W-1:0] q_rotated;
+  reg [Q_PAR_W-1:0] q_par_rotated;
   reg [1:0] q_source;
+  reg [RZF_Q_BANKS*WORD_PAR_W-1:0] q_bank_par;
+  reg [Q_PAR_W-1:0] q_rd_par_q;
   integer row;
+  integer group;
+
+  // Parity of every 64 corrected bits, taken per bank so that it passes the
+  // rotation with its data
+  always @(*) begin
+    for (group = 0; group < RZF_Q_BANKS * WORD_PAR_W; group = group + 1) begin
+      q_bank_par[group] = SAFETY_ON & (^q_bank_words[group*PAR_GROUP_W+:PAR_GROUP_W]);
+    end
+  end
 
   // Row 4g+i of chunk c sits in bank (i + c) mod 4
   always @(*) begin
     for (row = 0; row < RZF_Q_BANKS; row = row + 1) begin
       q_source = row[1:0] + q_addr_s2[1:0];
       q_rotated[row*RZF_WORD_W+:RZF_WORD_W] = q_bank_words[q_source*RZF_WORD_W+:RZF_WORD_W];
+      q_par_rotated[row*WORD_PAR_W+:WORD_PAR_W] = q_bank_par[q_source*WORD_PAR_W+:WORD_PAR_W];
     end
   end
 
   always @(posedge clk) begin
     if (q_valid_s2) begin
-      q_rd_data <= q_rotated;
+      q_rd_data  <= q_rotated;
+      q_rd_par_q <= q_par_rotated;
     end
     if (k_valid_s2) begin
       k_rd_data <= k_bank_words;
@@ -781,6 +813,7 @@ module rzf_spad (
       .err_addr  (rs_err_addr)
   );
 
+  assign q_rd_par  = SAFETY_ON ? q_rd_par_q : {Q_PAR_W{1'b0}};
   assign rs_rd_gnt = rs_rd_en;
   assign n_rs_gnt  = n_rs_en;
   assign ca_rd_gnt = ca_rd_en;

@@ -3,7 +3,11 @@
 // request, address and write data of its banks. We also report every write
 // by buffer and address, so pending write-backs of the same word can be
 // cancelled, and fold an armed injection into the named word's next write.
-module rzf_spad_banks (
+// With the safety layer, Q and bias words also get the address that the
+// requester meant folded into their check bits.
+module rzf_spad_banks #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     init_busy,
@@ -21,18 +25,24 @@ module rzf_spad_banks (
     o_sel_rd,
     o_sel_n,
     o_sel_scrub,
+    q_rd_buf,
     q_rd_addr,
+    k_rd_slot,
     k_rd_pair,
+    v_rd_slot,
     v_rd_pair,
     o_rd_addr,
     o_wr_addr,
     o_wr_data,
     n_rd_addr,
+    dw_buf,
     dw_addr,
     dw_data,
+    wbq_buf,
     wbq_bank,
     wbq_addr,
     wbq_data,
+    wbk_slot,
     wbk_bank,
     wbk_addr,
     wbk_data,
@@ -81,6 +91,11 @@ module rzf_spad_banks (
   localparam INJ_MASK_W = 32;
   localparam INJ_BANK_GROUPS = STORED_W / INJ_MASK_W;
   localparam SCRUB_BANK_W = 3;
+  localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
+  localparam TAG_W = ECC_ADDR_BITS;
+  localparam KV_WORD_W = RZF_SLOT_PAIR_W + 1;
+  localparam BIAS_ROW_W = 7;
+  localparam [1:0] BIAS_WORD_TOP = 2'b10;  // words 256 to 383
 
   input wire clk;
   input wire rst_n;
@@ -99,8 +114,11 @@ module rzf_spad_banks (
   input wire [RZF_O_BANKS-1:0] o_sel_rd;
   input wire [RZF_O_BANKS-1:0] o_sel_n;
   input wire [RZF_O_BANKS-1:0] o_sel_scrub;
+  input wire q_rd_buf;
   input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
+  input wire [RZF_SLOT_W-1:0] k_rd_slot;
   input wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
+  input wire [RZF_SLOT_W-1:0] v_rd_slot;
   input wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
   input wire [RZF_O_ADDR_W-1:0] o_rd_addr;
   input wire [RZF_O_ADDR_W-1:0] o_wr_addr;
@@ -111,9 +129,12 @@ module rzf_spad_banks (
   input wire [DW_ADDR_W-1:0] dw_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [DW_DATA_W-1:0] dw_data;
+  input wire [RZF_SLOT_W-1:0] dw_buf;
+  input wire wbq_buf;
   input wire [1:0] wbq_bank;
   input wire [RZF_BANK_ADDR_W-1:0] wbq_addr;
   input wire [RZF_WORD_W-1:0] wbq_data;
+  input wire [RZF_SLOT_W-1:0] wbk_slot;
   input wire wbk_bank;
   input wire [RZF_BANK_ADDR_W-1:0] wbk_addr;
   input wire [RZF_WORD_W-1:0] wbk_data;
@@ -152,11 +173,43 @@ module rzf_spad_banks (
   wire [RZF_BANK_ADDR_W-1:0] dw_q_addr_hi = {dw_q_row[RZF_BROW_W-1:2], dw_q_chunk[2:1], 1'b1};
   wire [RZF_SLOT_PAIR_W-1:0] dw_kv_pair = dw_addr[RZF_SLOT_PAIR_W-1:0];
 
+  // Folded address of a Q word: {buffer, row, chunk}. Bank j at address a
+  // holds chunk a mod 8 of row 4 (a div 8) + ((j - a) mod 4).
+  function [TAG_W-1:0] q_tag;
+    input buf_index;
+    input [1:0] bank_index;
+    input [RZF_BANK_ADDR_W-1:0] addr;
+    reg [1:0] row_low;
+    begin
+      row_low = bank_index - addr[1:0];
+      q_tag   = {buf_index, addr[RZF_BANK_ADDR_W-1:Q_CHUNK_W], row_low, addr[Q_CHUNK_W-1:0]};
+    end
+  endfunction
+
+  // Folded address of a bias word: {0, 1, slot, word mod 128}; other K/V
+  // words are not qualified and fold nothing. The constant 1 keeps the tag of
+  // slot 0 word 256 away from zero.
+  function [TAG_W-1:0] kv_tag;
+    input [RZF_SLOT_W-1:0] slot;
+    input bank_index;
+    input [RZF_SLOT_PAIR_W-1:0] pair;
+    reg [KV_WORD_W-1:0] word;
+    begin
+      word = {pair, bank_index};
+      kv_tag = (word[KV_WORD_W-1:BIAS_ROW_W] == BIAS_WORD_TOP) ?
+          {1'b0, 1'b1, slot, word[BIAS_ROW_W-1:0]} : {TAG_W{1'b0}};
+    end
+  endfunction
+
+  wire [TAG_W-1:0] dw_q_tag_lo = {dw_buf[0], dw_q_row, dw_q_chunk};
+  wire [TAG_W-1:0] dw_q_tag_hi = {dw_buf[0], dw_q_row, dw_q_chunk[2:1], 1'b1};
+
   // Bank ports
   reg [BANKS-1:0] bank_req;
   reg [BANKS-1:0] bank_we;
   reg [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr;
   reg [BANKS*RZF_WORD_W-1:0] bank_wdata;
+  reg [BANKS*TAG_W-1:0] bank_tag;
   wire [BANKS*STORED_W-1:0] bank_wflip;
   wire [BANKS-1:0] bank_rvalid;
   wire [BANKS*ECC_CODEWORDS-1:0] bank_rsingle;
@@ -176,6 +229,7 @@ module rzf_spad_banks (
       for (bank = 0; bank < RZF_Q_BANKS; bank = bank + 1) begin : g_bank
         localparam INDEX = Q_BANK0 + unit * RZF_Q_BANKS + bank;
         localparam [1:0] LOCAL = bank;
+        localparam [0:0] UNIT = unit;
         wire dma_lo = dw_q_bank_lo == LOCAL;
         wire dma_hi = dw_q_bank_hi == LOCAL;
 
@@ -184,15 +238,18 @@ module rzf_spad_banks (
           bank_we[INDEX] = 1'b0;
           bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = q_rd_addr;
           bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
+          bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(q_rd_buf, LOCAL, q_rd_addr);
           if (init_busy) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
+            bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, init_addr);
           end else if (q_sel_wb[unit]) begin
             bank_req[INDEX] = wbq_bank == LOCAL;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbq_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbq_data;
+            bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(wbq_buf, LOCAL, wbq_addr);
           end else if (q_sel_rd[unit]) begin
             bank_req[INDEX] = 1'b1;
           end else if (q_sel_dma[unit]) begin
@@ -202,11 +259,13 @@ module rzf_spad_banks (
                 dma_hi ? dw_q_addr_hi : dw_q_addr_lo;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] =
                 dma_hi ? dw_data[RZF_WORD_W+:RZF_WORD_W] : dw_data[RZF_WORD_W-1:0];
+            bank_tag[INDEX*TAG_W+:TAG_W] = dma_hi ? dw_q_tag_hi : dw_q_tag_lo;
           end else if (q_sel_scrub[unit]) begin
             bank_req[INDEX] = ~scrub_write | (scrub_bank == {1'b0, LOCAL});
             bank_we[INDEX] = scrub_write;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
+            bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, scrub_addr);
           end
         end
       end
@@ -221,36 +280,43 @@ module rzf_spad_banks (
       for (bank = 0; bank < KV_SLOT_BANKS; bank = bank + 1) begin : g_bank
         localparam INDEX = KV_BANK0 + unit * KV_SLOT_BANKS + bank;
         localparam [0:0] LOCAL = bank;
+        localparam [RZF_SLOT_W-1:0] UNIT = unit;
 
         always @(*) begin
           bank_req[INDEX] = 1'b0;
           bank_we[INDEX] = 1'b0;
           bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = k_rd_pair;
           bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
+          bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(k_rd_slot, LOCAL, k_rd_pair);
           if (init_busy) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
+            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, init_addr);
           end else if (kv_sel_wb[unit]) begin
             bank_req[INDEX] = wbk_bank == LOCAL;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbk_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbk_data;
+            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(wbk_slot, LOCAL, wbk_addr);
           end else if (kv_sel_k[unit]) begin
             bank_req[INDEX] = 1'b1;
           end else if (kv_sel_v[unit]) begin
             bank_req[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = v_rd_pair;
+            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(v_rd_slot, LOCAL, v_rd_pair);
           end else if (kv_sel_dma[unit]) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = dw_kv_pair;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = dw_data[bank*RZF_WORD_W+:RZF_WORD_W];
+            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(dw_buf, LOCAL, dw_kv_pair);
           end else if (kv_sel_scrub[unit]) begin
             bank_req[INDEX] = ~scrub_write | (scrub_bank == {2'b00, LOCAL});
             bank_we[INDEX] = scrub_write;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
+            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, scrub_addr);
           end
         end
       end
@@ -270,6 +336,7 @@ module rzf_spad_banks (
           bank_we[INDEX] = 1'b0;
           bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = o_rd_addr;
           bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = o_wr_data[bank*RZF_WORD_W+:RZF_WORD_W];
+          bank_tag[INDEX*TAG_W+:TAG_W] = {TAG_W{1'b0}};
           if (init_busy) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
@@ -329,8 +396,15 @@ module rzf_spad_banks (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_ecc
       localparam [BANK_INDEX_W-1:0] INDEX = bank;
 
+      wire [ECC_CHECK_BITS-1:0] afold;
+
       assign bank_wflip[bank*STORED_W+:STORED_W] =
           (inj_bank_hit & (inj_bank == INDEX)) ? inj_flip : {STORED_W{1'b0}};
+
+      rzf_ecc256_addr u_fold (
+          .addr(SAFETY_ON ? bank_tag[bank*TAG_W+:TAG_W] : {TAG_W{1'b0}}),
+          .fold(afold)
+      );
 
       rzf_ecc_bank u_bank (
           .clk    (clk),
@@ -340,6 +414,7 @@ module rzf_spad_banks (
           .addr   (bank_addr[bank*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W]),
           .wdata  (bank_wdata[bank*RZF_WORD_W+:RZF_WORD_W]),
           .wflip  (bank_wflip[bank*STORED_W+:STORED_W]),
+          .afold  (afold),
           .rvalid (bank_rvalid[bank]),
           .rdata  (bank_rdata[bank*RZF_WORD_W+:RZF_WORD_W]),
           .rsingle(bank_rsingle[bank*ECC_CODEWORDS+:ECC_CODEWORDS]),

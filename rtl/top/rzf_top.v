@@ -247,6 +247,12 @@ module rzf_top #(
   wire [INJ_GROUP_W-1:0] spad_inj_group;
   wire [INJ_MASK_W-1:0] spad_inj_mask;
   wire [RZF_LS_PAIRS-1:0] ls_mismatch;
+  wire rd_sum_fatal;
+  wire nrm_redrain_fatal;
+  wire reg_par_err;
+  wire jq_par_err;
+  wire flt_restart;
+  wire jq_restarted;
   wire [RZF_LS_PAIRS-1:0] ls_selftest;
   wire [RZF_LS_PAIRS-1:0] ls_inject_cmp;
   wire [RZF_LS_PAIRS-1:0] ls_inject_shadow;
@@ -430,6 +436,7 @@ module rzf_top #(
   wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   wire q_rd_gnt;
   wire [RZF_Q_RD_W-1:0] q_rd_data;
+  wire [RZF_Q_RD_W/64-1:0] q_rd_par;
   wire k_rd_en;
   wire [RZF_SLOT_W-1:0] k_rd_slot;
   wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
@@ -567,6 +574,7 @@ module rzf_top #(
       .flt_selftest_done  (flt_selftest_done),
       .flt_inj_done       (flt_inj_done),
       .reg_watchdog_limit (reg_watchdog_limit),
+      .reg_par_err        (reg_par_err),
       .reg_deadline_margin(reg_deadline_margin),
       .reg_scrub_interval (reg_scrub_interval),
       .reg_selftest_run   (reg_selftest_run),
@@ -759,7 +767,9 @@ module rzf_top #(
   );
 
   // Scratchpad
-  rzf_spad u_spad (
+  rzf_spad #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_spad (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .eng_clear         (eng_clear),
@@ -770,6 +780,7 @@ module rzf_top #(
       .q_rd_addr         (q_rd_addr),
       .q_rd_gnt          (q_rd_gnt),
       .q_rd_data         (q_rd_data),
+      .q_rd_par          (q_rd_par),
       .k_rd_en           (k_rd_en),
       .k_rd_slot         (k_rd_slot),
       .k_rd_pair         (k_rd_pair),
@@ -1189,6 +1200,10 @@ module rzf_top #(
 
   // Pairs not built yet report no mismatch
   assign ls_mismatch[RZF_LS_SEQ] = 1'b0;
+  assign rd_sum_fatal = 1'b0;
+  assign nrm_redrain_fatal = 1'b0;
+  assign jq_par_err = 1'b0;
+  assign jq_restarted = 1'b0;
   assign ls_mismatch[RZF_LS_RDMA] = 1'b0;
   assign ls_mismatch[RZF_LS_WDMA] = 1'b0;
 
@@ -1223,6 +1238,9 @@ module rzf_top #(
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch),
+      .rd_sum_fatal      (rd_sum_fatal),
+      .nrm_redrain_fatal (nrm_redrain_fatal),
+      .reg_par_err       (reg_par_err | jq_par_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),
       .flt_err_pending   (flt_err_pending),
@@ -1234,6 +1252,8 @@ module rzf_top #(
       .seq_refetch_done  (seq_refetch_done),
       .flt_replay        (flt_replay),
       .rp_done           (rp_done),
+      .flt_restart       (flt_restart),
+      .jq_restarted      (jq_restarted),
       .flt_fatal         (flt_fatal),
       .flt_rollback      (flt_rollback),
       .flt_corrected     (flt_corrected),

@@ -4,6 +4,9 @@ module tb_fault_mgr #(
     parameter logic [4:0] LS_BUILT = 5'b11000
 );
   localparam int SETTLE = 16;
+  localparam int PAIR_SEQ = 0;
+  localparam int PAIR_RDMA = 1;
+  localparam int PAIR_WDMA = 2;
   localparam int PAIR_SOFTMAX = 3;
   localparam int PAIR_NORM = 4;
 
@@ -24,6 +27,7 @@ module tb_fault_mgr #(
   localparam int FS_LOCKSTEP = 4;
   localparam int FS_DEADLINE = 5;
   localparam int FS_WATCHDOG = 6;
+  localparam int FS_CONFIG_PARITY = 7;
   localparam int FS_FATAL = 8;
   localparam int FS_ST_PASS = 9;
   localparam int FS_ST_FAIL = 10;
@@ -44,13 +48,14 @@ module tb_fault_mgr #(
   logic [1:0] spad_err_region = 0;
   logic [15:0] spad_err_addr = 0;
   logic rd_sum_refetch = 0, axi_activity = 0, slc_fire = 0;
+  logic rd_sum_fatal = 0, nrm_redrain_fatal = 0, reg_par_err = 0, jq_restarted = 0;
   logic seq_refetch_done = 0, rp_done = 0, spad_inj_done = 0;
   logic [31:0] reg_watchdog_limit = 0, reg_inj_ctrl = 0, reg_inj_mask = 0, reg_inj_addr = 0;
   logic reg_selftest_run = 0;
 
   // Outputs
   logic flt_err_pending, flt_hold, flt_flush, flt_refetch, flt_refetch_kind, flt_replay, flt_fatal;
-  logic flt_rollback, flt_corrected, flt_uncorrectable;
+  logic flt_rollback, flt_corrected, flt_uncorrectable, flt_restart;
   logic [1:0] flt_refetch_buf;
   logic fc_event_valid, fc_fatal_p, fc_fatal_n;
   logic [ 3:0] fc_event_class;
@@ -93,6 +98,9 @@ module tb_fault_mgr #(
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch),
+      .rd_sum_fatal      (rd_sum_fatal),
+      .nrm_redrain_fatal (nrm_redrain_fatal),
+      .reg_par_err       (reg_par_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),
       .flt_err_pending   (flt_err_pending),
@@ -104,6 +112,8 @@ module tb_fault_mgr #(
       .seq_refetch_done  (seq_refetch_done),
       .flt_replay        (flt_replay),
       .rp_done           (rp_done),
+      .flt_restart       (flt_restart),
+      .jq_restarted      (jq_restarted),
       .flt_fatal         (flt_fatal),
       .flt_rollback      (flt_rollback),
       .flt_corrected     (flt_corrected),
@@ -180,7 +190,7 @@ module tb_fault_mgr #(
       ecc_log_at[$],
       ecc_region[$],
       ecc_word[$];
-  int selftest_at[$], selftest_pair[$], selftest_done_at[$], inj_done_at[$];
+  int selftest_at[$], selftest_pair[$], selftest_done_at[$], inj_done_at[$], restart_at[$];
   int status_at[12][$];
   logic hold_prev = 0, pending_prev = 0;
 
@@ -212,6 +222,7 @@ module tb_fault_mgr #(
     selftest_pair.delete();
     selftest_done_at.delete();
     inj_done_at.delete();
+    restart_at.delete();
     for (int bit_index = 0; bit_index < 12; bit_index++) status_at[bit_index].delete();
   endtask
 
@@ -227,6 +238,7 @@ module tb_fault_mgr #(
         refetch_buf.push_back(int'(flt_refetch_buf));
       end
       if (flt_replay) replay_at.push_back(cycle);
+      if (flt_restart) restart_at.push_back(cycle);
       if (flt_rollback) rollback_at.push_back(cycle);
       if (flt_recovered_inc) recovered_at.push_back(cycle);
       if (fc_event_valid) begin
@@ -273,6 +285,27 @@ module tb_fault_mgr #(
   int pair_latency[5] = '{3, 3, 3, 3, 3};
   bit pair_fires[5] = '{1, 1, 1, 1, 1};
   int spad_latency = 4;
+  int restart_clear_latency = 6;
+  int restart_latency = 12;
+  bit auto_restart = 1;
+
+  // Job queue restart: eng_clear, then jq_restarted, as the job queue sends them
+  always @(negedge clk) begin
+    if (rst_n && flt_restart && auto_restart) begin
+      fork
+        begin
+          step(restart_clear_latency);
+          eng_clear = 1;
+          step();
+          eng_clear = 0;
+          step(restart_latency - restart_clear_latency - 1);
+          jq_restarted = 1;
+          step();
+          jq_restarted = 0;
+        end
+      join_none
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && flt_refetch) begin
@@ -396,6 +429,11 @@ module tb_fault_mgr #(
   task automatic reset_dut();
     rst_n = 0;
     eng_clear = 0;
+    jq_restarted = 0;
+    auto_restart = 1;
+    rd_sum_fatal = 0;
+    nrm_redrain_fatal = 0;
+    reg_par_err = 0;
     job_active = 0;
     jq_busy = 0;
     reg_watchdog_limit = 0;
@@ -468,7 +506,7 @@ module tb_fault_mgr #(
     fail(E_OUT, t1);
     step(40);
     slot_release();
-    fail(E_LOCKSTEP, t2, 0);
+    fail(E_LOCKSTEP, t2, PAIR_SOFTMAX);
     step(40);
     slot_release();
     fail(E_DEADLINE, t3);
@@ -503,7 +541,7 @@ module tb_fault_mgr #(
     step(40);
     fail(E_OUT, t1);
     step(60);
-    fail(E_LOCKSTEP, t2, 1);
+    fail(E_LOCKSTEP, t2, PAIR_SOFTMAX);
     step(40);
 
     expect_plain_rollback(t0, 0);
@@ -521,7 +559,7 @@ module tb_fault_mgr #(
     check_eq(fatal_event_at.size(), 1, "one fatal event");
     if (fatal_event_at.size() == 1) begin
       check_eq(fatal_class[0], FC_LOCKSTEP, "fatal cause class");
-      check_eq(fatal_unit[0], 2, "fatal cause unit (read DMA pair)");
+      check_eq(fatal_unit[0], 4, "fatal cause unit (softmax pair)");
     end
     check_eq(rollback_at.size(), 2, "the fatal failure is no rollback");
     check(fc_fatal_p && !fc_fatal_n, "dual rail fatal");
@@ -532,14 +570,24 @@ module tb_fault_mgr #(
     check_eq(status_at[FS_FATAL].size(), 1, "FAULT_STATUS.FATAL");
     check_eq(status_at[FS_REFETCH].size(), 1, "FAULT_STATUS.REFETCH");
 
-    // Fatal is kept through engine reset and further failures
+    // Fatal is kept through further failures, and an engine reset ends it
+    fail(E_SCORE, unused);
+    step(30);
+    check(flt_fatal && fc_fatal_p && !fc_fatal_n, "fatal kept");
+    check_eq(flush_at.size(), 2, "nothing runs after fatal");
     eng_clear = 1;
     step();
     eng_clear = 0;
-    fail(E_SCORE, unused);
-    step(30);
-    check(flt_fatal && fc_fatal_p && !fc_fatal_n, "eng_clear keeps fatal");
-    check_eq(flush_at.size(), 2, "nothing runs after fatal");
+    #0;
+    check(!flt_fatal && !fc_fatal_p && fc_fatal_n, "eng_clear ends fatal");
+    check(!flt_hold && !flt_err_pending, "hold and pending fall with fatal");
+    step();
+    clear_log();
+    fail(E_SCORE, t3);
+    step(40);
+    expect_plain_rollback(t3, 0);
+    check_eq(refetch_at.size(), 0, "the count starts again after the engine reset");
+    check(!flt_fatal, "a first failure after the engine reset is no longer fatal");
 
     // A slot-releasing commit restarts the count
     begin_test("escalation reset by a slot release");
@@ -900,10 +948,11 @@ module tb_fault_mgr #(
     reg_selftest_run = 1;
     step(1 + 12 * 3 + 2);
     check_eq(selftest_at.size(), 4, "pair 3 under test");
-    fail(E_LOCKSTEP, t1, 0);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
     step(40);
     check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t1 + 1,
-             "a pair not under test still rolls back");
+             "a pair not under test still recovers");
+    check_eq(restart_at.size(), 1, "the sequencer pair restarts the job");
     check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
   endtask
 
@@ -1124,6 +1173,239 @@ module tb_fault_mgr #(
     check(!flt_fatal, "no job, no watchdog");
   endtask
 
+
+  // Sequencer pair: hold and flush as for a rollback, then flt_restart, and
+  // hold and pending until jq_restarted; the job queue's eng_clear between
+  // the two must not end the restart
+  task automatic test_restart();
+    begin_test("sequencer pair restart");
+    cmt_head_valid = 1;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "hold the cycle after the mismatch");
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "flush one cycle after the hold");
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(restart_at.size() > 0 ? restart_at[0] : -1, t0 + 3, "flt_restart after the flush");
+    check_eq(restart_at.size(), 1, "one restart");
+    check_eq(replay_at.size(), 0, "no replay");
+    check_eq(refetch_at.size(), 0, "no refetch");
+    check_eq(pending_fall.size() > 0 ? pending_fall[0] : -1, t0 + 3 + restart_latency + 1,
+             "pending clears after jq_restarted");
+    check_eq(hold_fall.size() > 0 ? hold_fall[0] : -1, t0 + 3 + restart_latency + 1,
+             "hold released after jq_restarted, not at eng_clear");
+    check_eq(rollback_at.size(), 1, "one recovery counted");
+    check_eq(rollback_at.size() > 0 ? rollback_at[0] : -1, t0 + 1, "counted in the hold cycle");
+    check_eq(event_class.size(), 1, "one event");
+    check_eq(event_class.size() > 0 ? event_class[0] : -1, FC_LOCKSTEP, "lockstep class");
+    check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+    check(!flt_fatal, "not fatal");
+
+    // Failures while the restart waits are moot and start nothing
+    begin_test("failures during a restart");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(5);
+    fail(E_SCORE, unused);
+    step(2);
+    fail(E_LOCKSTEP, unused, PAIR_SEQ);
+    step(40);
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(restart_at.size(), 1, "one restart");
+    check_eq(hold_fall.size() > 0 ? hold_fall[0] : -1, t0 + 3 + restart_latency + 1,
+             "released after jq_restarted");
+    check_eq(rollback_at.size(), 1, "one recovery counted");
+
+    // No answer from the job queue keeps the hold, eng_clear or not
+    begin_test("restart waits for jq_restarted");
+    auto_restart = 0;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(10);
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    step(200);
+    check(flt_hold && flt_err_pending, "held until jq_restarted");
+    check_eq(restart_at.size(), 1, "one restart");
+    jq_restarted = 1;
+    t1 = cycle;
+    step();
+    jq_restarted = 0;
+    #0;
+    check(!flt_hold && !flt_err_pending, "released the cycle after jq_restarted");
+
+    // A sequencer mismatch during a rollback turns it into a restart
+    begin_test("restart during a rollback");
+    auto_restart = 1;
+    fail(E_SCORE, t0);
+    step(8);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(60);
+    check_eq(flush_at.size(), 2, "a second flush");
+    if (flush_at.size() == 2) check_eq(flush_at[1], t1 + 2, "flush for the restart");
+    check_eq(restart_at.size() > 0 ? restart_at[0] : -1, t1 + 3, "flt_restart");
+    check_eq(replay_at.size(), 0, "the rollback's replay is dropped");
+    check_eq(rollback_at.size(), 2, "both counted");
+    check(!flt_hold, "released");
+
+    // A mismatch in the hold cycle of a rollback joins it as a restart
+    begin_test("restart joining a rollback");
+    fail(E_OUT, t0);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(restart_at.size() > 0 ? restart_at[0] : -1, t0 + 3, "flt_restart after that flush");
+    check_eq(replay_at.size(), 0, "no replay");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
+    check_eq(count_of(event_class, FC_OUT), 1, "output check event");
+
+    // A fatal fault during the wait: the restart's own eng_clear keeps it,
+    // a later engine reset ends it
+    begin_test("fatal during a restart");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(2);
+    rd_sum_fatal = 1;
+    step();
+    rd_sum_fatal = 0;
+    step(30);
+    check(flt_fatal && fc_fatal_p, "fatal kept through the restart's eng_clear");
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    #0;
+    check(!flt_fatal && fc_fatal_n && !flt_hold, "the next engine reset ends fatal");
+
+    // Without a job a mismatch only sets the status
+    begin_test("sequencer mismatch without a job");
+    job_active = 0;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(20);
+    check_eq(hold_rise.size(), 0, "no hold");
+    check_eq(restart_at.size(), 0, "no restart");
+    check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+  endtask
+
+  // DMA pairs recover by themselves: counted, no hold
+  task automatic test_dma_pairs();
+    begin_test("DMA pair mismatches");
+    fail(E_LOCKSTEP, t0, PAIR_RDMA);
+    step(5);
+    fail(E_LOCKSTEP, t1, PAIR_WDMA);
+    step(20);
+    check_eq(hold_rise.size(), 0, "no hold");
+    check_eq(flush_at.size(), 0, "no flush");
+    check_eq(restart_at.size(), 0, "no restart");
+    check_eq(rollback_at.size(), 2, "one recovery each");
+    if (rollback_at.size() == 2) begin
+      check_eq(rollback_at[0], t0 + 1, "read DMA recovery counted");
+      check_eq(rollback_at[1], t1 + 1, "write DMA recovery counted");
+    end
+    check_eq(count_of(event_class, FC_LOCKSTEP), 2, "two lockstep events");
+    check_eq(status_at[FS_LOCKSTEP].size(), 2, "LOCKSTEP set each time");
+    check(!flt_err_pending, "commits go on");
+
+    // Never escalate
+    for (int i = 0; i < 4; i++) begin
+      fail(E_LOCKSTEP, unused, PAIR_RDMA);
+      step(3);
+    end
+    check(!flt_fatal, "never fatal");
+
+    // Three self-recovering pairs and a rollback in one cycle: four counts,
+    // one per cycle, and four events
+    begin_test("all pairs in one cycle");
+    t0 = cycle;
+    ls_mismatch = 5'b11110;
+    step();
+    ls_mismatch = 0;
+    step(40);
+    check_eq(rollback_at.size(), 4, "four recoveries");
+    for (int index = 0; index < 4 && index < rollback_at.size(); index++) begin
+      check_eq(rollback_at[index], t0 + 1 + index, "one per cycle");
+    end
+    check_eq(count_of(event_class, FC_LOCKSTEP), 4, "four lockstep events");
+    expect_plain_rollback(t0, 0);
+  endtask
+
+  // Fatal inputs: each fatal the cycle after it rises, also while held high,
+  // and again after an engine reset while the level stays
+  task automatic fatal_input(int which, int want_class, int want_unit, string name);
+    begin_test(name);
+    cmt_head_valid = 1;
+    t0 = cycle;
+    case (which)
+      0: reg_par_err = 1;
+      1: rd_sum_fatal = 1;
+      default: nrm_redrain_fatal = 1;
+    endcase
+    step(20);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal the cycle after");
+    check_eq(fatal_event_at.size(), 1, "one fatal event while the level stays");
+    if (fatal_event_at.size() > 0) begin
+      check_eq(fatal_class[0], want_class, "FAULT_CAUSE class");
+      check_eq(fatal_unit[0], want_unit, "FAULT_CAUSE unit");
+    end
+    check_eq(count_of(event_class, FC_FATAL), 1, "class 15 event");
+    check_eq(status_at[FS_FATAL].size(), 1, "FATAL set");
+    check_eq(status_at[FS_CONFIG_PARITY].size(), which == 0 ? 1 : 0, "CONFIG_PARITY");
+    check(fc_fatal_p && !fc_fatal_n && flt_hold && flt_err_pending, "fatal state");
+    check_eq(flush_at.size(), 0, "no rollback");
+
+    // The level is still high at the engine reset: fatal again
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    #0;
+    check(!flt_fatal, "the engine reset ends fatal");
+    step(2);
+    check(flt_fatal, "fatal again while the input stays high");
+    check_eq(fatal_event_at.size(), 2, "a second fatal event");
+    reg_par_err = 0;
+    rd_sum_fatal = 0;
+    nrm_redrain_fatal = 0;
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    step(20);
+    check(!flt_fatal && !flt_hold && fc_fatal_n, "healthy once the input is low");
+    clear_log();
+    fail(E_SCORE, t1);
+    step(40);
+    expect_plain_rollback(t1, 0);
+
+    // Outside a job as well
+    begin_test({name, " without a job"});
+    job_active = 0;
+    t0 = cycle;
+    case (which)
+      0: reg_par_err = 1;
+      1: rd_sum_fatal = 1;
+      default: nrm_redrain_fatal = 1;
+    endcase
+    step();
+    reg_par_err = 0;
+    rd_sum_fatal = 0;
+    nrm_redrain_fatal = 0;
+    step(5);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal without a job");
+  endtask
+
+  task automatic test_fatal_inputs();
+    fatal_input(0, FC_FATAL, 9, "configuration parity");
+    fatal_input(1, FC_REFETCH, 2, "tile-sum refetch fatal");
+    fatal_input(2, FC_LOCKSTEP, 5, "re-drain fatal");
+
+    // A parity error while already fatal still sets CONFIG_PARITY
+    begin_test("configuration parity while fatal");
+    rd_sum_fatal = 1;
+    step(3);
+    reg_par_err = 1;
+    step(3);
+    check_eq(status_at[FS_CONFIG_PARITY].size(), 1, "CONFIG_PARITY set");
+    check_eq(fatal_event_at.size(), 1, "no second fatal event");
+    rd_sum_fatal = 0;
+    reg_par_err  = 0;
+    step();
+  endtask
+
   // Without the safety layer every output rests
   task automatic test_no_safety();
     begin_test("no safety layer");
@@ -1133,13 +1415,17 @@ module tb_fault_mgr #(
     fail(E_SCORE, unused);
     fail(E_OUT, unused);
     ecc(3, 1, 0, 0, unused);
+    fail(E_LOCKSTEP, unused, PAIR_SEQ);
+    reg_par_err = 1;
+    rd_sum_fatal = 1;
+    nrm_redrain_fatal = 1;
     inject(2, 4, 0, unused);
     for (int cycles = 0; cycles < 1500; cycles++) begin
       check(
           !flt_hold && !flt_err_pending && !flt_flush && !flt_refetch && !flt_replay && !flt_fatal &&
             !flt_rollback && !fc_event_valid && !fc_fatal_p && fc_fatal_n && flt_status_set == 0 &&
             !flt_ecc_log && !flt_corrected && !flt_uncorrectable && ls_selftest == 0 && ls_inject_cmp == 0 &&
-            !spad_inj_arm && !flt_inj_done && !flt_selftest_done && !flt_fatal_event,
+            !spad_inj_arm && !flt_inj_done && !flt_selftest_done && !flt_fatal_event && !flt_restart,
           "outputs at rest");
       step();
     end
@@ -1159,6 +1445,9 @@ module tb_fault_mgr #(
       test_norm_recovery();
       test_injection();
       test_watchdog();
+      test_restart();
+      test_dma_pairs();
+      test_fatal_inputs();
     end else begin
       test_no_safety();
     end

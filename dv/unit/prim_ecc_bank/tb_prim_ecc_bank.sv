@@ -1,4 +1,4 @@
-// ECC bank against a scoreboard, with injected flips and a reset mid-traffic
+// ECC bank against a scoreboard, with injected flips, a folded address per word and a reset mid-traffic
 module tb_prim_ecc_bank;
 
   localparam int Codewords = 4;
@@ -31,6 +31,7 @@ module tb_prim_ecc_bank;
   logic [7:0] addr;
   data_t wdata;
   stored_t wflip;
+  logic [CheckBits-1:0] afold;
   logic rvalid;
   data_t rdata;
   logic [Codewords-1:0] rsingle;
@@ -44,6 +45,7 @@ module tb_prim_ecc_bank;
       .addr   (addr),
       .wdata  (wdata),
       .wflip  (wflip),
+      .afold  (afold),
       .rvalid (rvalid),
       .rdata  (rdata),
       .rsingle(rsingle),
@@ -57,6 +59,7 @@ module tb_prim_ecc_bank;
 
   // Scoreboard: what each address was written with, and how it was flipped
   data_t ref_data[Depth];
+  logic [CheckBits-1:0] addr_fold[Depth];
   stored_t ref_flip[Depth];
   read_t pending[$];
   int cycle = 0;
@@ -164,6 +167,7 @@ module tb_prim_ecc_bank;
     req = request;
     we = write;
     addr = where;
+    afold = addr_fold[where];
     wdata = random_data();
     wflip = flipped ? random_flip() : random_stored();
     if (request && write) begin
@@ -191,7 +195,10 @@ module tb_prim_ecc_bank;
     end
   endtask
 
+  // Every address has its own fold, the same on writes and reads, so it
+  // must cancel
   initial begin
+    foreach (addr_fold[where]) addr_fold[where] = (where % 5 == 0) ? '0 : CheckBits'($urandom);
     rst_n = 1'b0;
     issue(1'b0, 1'b0, '0, 1'b0);
     repeat (3) next_cycle();

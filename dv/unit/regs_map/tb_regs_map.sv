@@ -189,6 +189,7 @@ module tb_regs_map #(
   logic [31:0] reg_inj_ctrl;
   logic [31:0] reg_inj_mask;
   logic [31:0] reg_inj_addr;
+  logic reg_par_err;
 
   // Performance events
   logic perf_score = 1'b0;
@@ -269,6 +270,7 @@ module tb_regs_map #(
       .reg_inj_ctrl       (reg_inj_ctrl),
       .reg_inj_mask       (reg_inj_mask),
       .reg_inj_addr       (reg_inj_addr),
+      .reg_par_err        (reg_par_err),
       .perf_score         (perf_score),
       .perf_out           (perf_out),
       .perf_stall_kv      (perf_stall_kv),
@@ -409,6 +411,98 @@ module tb_regs_map #(
     read_reg(R_PERF_BUSY + 8 * index + 4, high, resp);
     check(resp == OKAY, "counter HI read answered an error");
     value = {high, low};
+  endtask
+
+  // Configuration parity: no error in any cycle of the normal accesses
+  bit par_watch = 1'b1;
+  int par_err_cycles = 0;
+  always @(posedge clk) begin
+    if (par_watch && ext_rst_n && reg_par_err) par_err_cycles++;
+  end
+
+  // Flip one stored bit of a configuration register with a force, then put
+  // it right with a register write
+  task automatic parity_flip(string name, int index, int bit_index);
+    logic [31:0] value;
+    @(negedge clk);
+    case (index)
+      0: begin
+        value = 32'(u_dut.ctrl_stop);
+        force u_dut.ctrl_stop = ~value[0];
+      end
+      1: begin
+        value = 32'(u_dut.irq_enable);
+        value[bit_index] = ~value[bit_index];
+        force u_dut.irq_enable = value[5:0];
+      end
+      2: begin
+        value = 32'(u_dut.ring_base_lo);
+        value[bit_index] = ~value[bit_index];
+        force u_dut.ring_base_lo = value[24:0];
+      end
+      3: begin
+        value = 32'(u_dut.ring_base_hi);
+        value[bit_index] = ~value[bit_index];
+        force u_dut.ring_base_hi = value[7:0];
+      end
+      4: begin
+        value = 32'(u_dut.ring_log2);
+        value[bit_index] = ~value[bit_index];
+        force u_dut.ring_log2 = value[3:0];
+      end
+      5: begin
+        value = u_dut.watchdog_limit;
+        value[bit_index] = ~value[bit_index];
+        force u_dut.watchdog_limit = value;
+      end
+      6: begin
+        value = u_dut.deadline_margin;
+        value[bit_index] = ~value[bit_index];
+        force u_dut.deadline_margin = value;
+      end
+      7: begin
+        value = u_dut.scrub_interval;
+        value[bit_index] = ~value[bit_index];
+        force u_dut.scrub_interval = value;
+      end
+      default: begin
+        value = 32'(u_dut.selftest_run);
+        force u_dut.selftest_run = ~value[0];
+      end
+    endcase
+    @(negedge clk);
+    case (index)
+      0: release u_dut.ctrl_stop;
+      1: release u_dut.irq_enable;
+      2: release u_dut.ring_base_lo;
+      3: release u_dut.ring_base_hi;
+      4: release u_dut.ring_log2;
+      5: release u_dut.watchdog_limit;
+      6: release u_dut.deadline_margin;
+      7: release u_dut.scrub_interval;
+      default: release u_dut.selftest_run;
+    endcase
+    repeat (3) @(negedge clk);
+    check(reg_par_err === SAFE, $sformatf("%s bit %0d flipped: reg_par_err %b", name, bit_index, reg_par_err));
+    repeat (5) @(negedge clk);
+    check(reg_par_err === SAFE, $sformatf("%s: reg_par_err stays while the bit is wrong", name));
+
+    // A write recomputes the parity
+    case (index)
+      0: do_write(R_CTRL, 0);
+      1: do_write(R_IRQ_ENABLE, 0);
+      2: do_write(R_RING_BASE_LO, 0);
+      3: do_write(R_RING_BASE_HI, 0);
+      4: do_write(R_RING_SIZE, 1);
+      5: do_write(R_WATCHDOG, 32'h100);
+      6: do_write(R_DEADLINE, 32'h100);
+      7: do_write(R_SCRUB, 32'h400);
+      default: pulse_event(flt_selftest_done);
+    endcase
+    repeat (3) @(negedge clk);
+    if (SAFE || index < 5) begin
+      check(reg_par_err === 1'b0, $sformatf("%s: a write clears the error", name));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -798,6 +892,32 @@ module tb_regs_map #(
       if (regs[i].offset == R_RING_TAIL || regs[i].offset == R_STATUS) continue;
       expect_read(regs[i].offset, regs[i].reset, "reset value after a reset in mid-transfer");
     end
+
+    // Configuration parity
+    stage = "configuration parity";
+    repeat (3) @(negedge clk);
+    check(par_err_cycles == 0, $sformatf("reg_par_err in %0d cycles of normal accesses", par_err_cycles));
+    par_watch = 1'b0;
+    parity_flip("CTRL", 0, 1);
+    parity_flip("IRQ_ENABLE", 1, 4);
+    parity_flip("RING_BASE_LO", 2, 0);
+    parity_flip("RING_BASE_LO", 2, 24);
+    parity_flip("RING_BASE_HI", 3, 7);
+    parity_flip("RING_SIZE", 4, 2);
+    parity_flip("WATCHDOG_LIMIT", 5, 31);
+    parity_flip("DEADLINE_MARGIN", 6, 8);
+    parity_flip("SCRUB_INTERVAL", 7, 3);
+    parity_flip("SELFTEST", 8, 0);
+
+    // Injection registers carry no parity
+    par_watch = 1'b1;
+    par_err_cycles = 0;
+    force u_dut.inj_mask = 32'h0000_0010;
+    @(negedge clk);
+    release u_dut.inj_mask;
+    repeat (5) @(negedge clk);
+    check(par_err_cycles == 0, "a changed INJ_MASK raises no parity error");
+    do_write(R_INJ_MASK, 0);
 
     repeat (5) @(negedge clk);
     if (errors == 0) $display("PASS tb_regs_map: %0d checks", checks);

@@ -1,6 +1,8 @@
 // Scratchpad under traffic on every port, against a scoreboard built from the
 // word layouts of the Unit interfaces section
-module tb_spad_traffic;
+module tb_spad_traffic #(
+    parameter int RZF_HAS_SAFETY = 1
+);
 
   localparam int RdLat = 3;
   localparam int RsLat = 2;
@@ -29,6 +31,7 @@ module tb_spad_traffic;
   logic [7:0] q_rd_addr = '0;
   logic q_rd_gnt;
   logic [1023:0] q_rd_data;
+  logic [15:0] q_rd_par;
   logic k_rd_en = 1'b0;
   logic [1:0] k_rd_slot = '0;
   logic [7:0] k_rd_pair = '0;
@@ -94,7 +97,9 @@ module tb_spad_traffic;
   logic [31:0] spad_inj_mask = '0;
   logic spad_inj_done;
 
-  rzf_spad u_dut (
+  rzf_spad #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .eng_clear         (eng_clear),
@@ -105,6 +110,7 @@ module tb_spad_traffic;
       .q_rd_addr         (q_rd_addr),
       .q_rd_gnt          (q_rd_gnt),
       .q_rd_data         (q_rd_data),
+      .q_rd_par          (q_rd_par),
       .k_rd_en           (k_rd_en),
       .k_rd_slot         (k_rd_slot),
       .k_rd_pair         (k_rd_pair),
@@ -262,6 +268,23 @@ module tb_spad_traffic;
       if (got[Word*p+:Word] !== e.data[Word*p+:Word]) begin
         fail($sformatf(
              "%s word %0d: got %h, expected %h", port, p, got[Word*p+:Word], e.data[Word*p+:Word]));
+      end
+    end
+  endtask
+
+  // Q parity: bit k is the XOR of data bits 64k+63 .. 64k of the expected word
+  task automatic compare_q_par(expect_t e, logic [15:0] got);
+    if (!e.valid) return;
+    if (RZF_HAS_SAFETY == 0) begin
+      checks++;
+      if (got !== '0) fail($sformatf("Q parity %h without the safety layer", got));
+      return;
+    end
+    for (int k = 0; k < 16; k++) begin
+      if (e.skip[k/4]) continue;
+      checks++;
+      if (got[k] !== ^e.data[64*k+:64]) begin
+        fail($sformatf("Q parity bit %0d: got %b, expected %b", k, got[k], ^e.data[64*k+:64]));
       end
     end
   endtask
@@ -558,6 +581,7 @@ module tb_spad_traffic;
   task automatic check_outputs();
     int slot = int'(cycle % 8);
     compare("Q read", q_expect[slot], {1024'b0, q_rd_data}, 4);
+    compare_q_par(q_expect[slot], q_rd_par);
     compare("K read", k_expect[slot], {1536'b0, k_rd_data}, 2);
     compare("V read", v_expect[slot], {1536'b0, v_rd_data}, 2);
     compare("O read", o_expect[slot], o_rd_data, 8);
@@ -1006,6 +1030,148 @@ module tb_spad_traffic;
   endtask
 
   // ------------------------------------------------------------------------
+
+  // ------------------------------------------------------------------------
+  // Address-qualified check bits, modelled from the column table of the
+  // scratchpad page: address bit k of the folded tag has column ADDR_COLUMN[k]
+  localparam logic [7:0] ADDR_COLUMN[11] = '{
+      8'h37, 8'h57, 8'h6e, 8'h75, 8'h76, 8'h79, 8'h7f, 8'hb6, 8'hdf, 8'he5, 8'hfb
+  };
+
+  // Address override of the Q and K/V ECC banks (0 to 15), for the reads below
+  logic [15:0] addr_force = '0;
+  logic [7:0] addr_forced = '0;
+  for (genvar n = 0; n < 16; n++) begin : g_addr_force
+    always @(addr_force[n] or addr_forced) begin
+      if (addr_force[n]) force u_dut.u_banks.g_ecc[n].u_bank.addr = addr_forced;
+      else release u_dut.u_banks.g_ecc[n].u_bank.addr;
+    end
+  end
+
+  function automatic logic [10:0] q_tag_of(int b, int bank, int addr);
+    int row = 4 * (addr / 8) + ((bank - addr) & 3);
+    return 11'((b << 10) | (row << 3) | (addr % 8));
+  endfunction
+
+  function automatic logic [10:0] kv_tag_of(int slot, int word);
+    if (word < 256 || word >= 384) return '0;
+    return 11'((1 << 9) | (slot << 7) | (word % 128));
+  endfunction
+
+  // Syndrome of a word written for tag `stored` and read for tag `wanted`,
+  // and whether the decoder finds no stored column for it
+  function automatic bit fold_detected(logic [10:0] wanted, logic [10:0] stored);
+    logic [7:0] syndrome = '0;
+    logic [10:0] diff = wanted ^ stored;
+    bit stored_column;
+    for (int k = 0; k < 11; k++) if (diff[k]) syndrome ^= ADDR_COLUMN[k];
+    stored_column = $countones(syndrome) == 1 || $countones(syndrome) == 3;
+    for (int k = 0; k < 8; k++) if (syndrome == 8'((8'h1f << k) | (8'h1f >> (8 - k)))) stored_column = 1;
+    return syndrome != 0 && !stored_column;
+  endfunction
+
+  // One Q read whose bank `bank` is sent to address `addr ^ flip` in the
+  // request cycle, as a broken address path would. The other banks read
+  // normally.
+  task automatic wrong_q_read(int b, int addr, int bank, int flip, string what);
+    int c = addr % 8;
+    int lane = (bank - c) & 3;
+    int wrong = addr ^ flip;
+    int due;
+    logic [10:0] wanted = q_tag_of(b, bank, addr);
+    logic [10:0] stored = q_tag_of(b, bank, wrong);
+    int wrong_row = 4 * (wrong / 8) + ((bank - wrong) & 3);
+    checks++;
+    if (!fold_detected(wanted, stored)) begin
+      fail($sformatf("%s: the column model does not detect this difference", what));
+      return;
+    end
+    clear_seen();
+    q_rd_buf  = 1'(b);
+    q_rd_addr = 8'(addr);
+    q_rd_en   = 1;
+    addr_forced = 8'(wrong);
+    addr_force[4*b+bank] = 1;
+    settle();
+    if (!q_rd_gnt) fail($sformatf("%s: read not granted", what));
+    due = int'((cycle + RdLat) % 8);
+    if (RZF_HAS_SAFETY != 0) begin
+      q_expect[due].skip[lane] = 1;
+      exp_double[due] = exp_double[due] + 1;
+    end else begin
+      q_expect[due].data[Word*lane+:Word] = q_ref[b][wrong_row][wrong%8];
+    end
+    @(negedge clk);
+    addr_force = '0;
+    q_rd_en = 0;
+    steps(6);
+    checks++;
+    if (RZF_HAS_SAFETY == 0) begin
+      if (seen_double != 0 || seen_single != 0) fail($sformatf("%s: report without the safety layer", what));
+    end else if (seen_double != 1 || seen_single != 0) begin
+      fail($sformatf("%s: %0d uncorrectable and %0d corrected reported, expected 1 and 0", what,
+                     seen_double, seen_single));
+    end
+  endtask
+
+  // The same for a K read of a bias word, on bank `bank` of the slot
+  task automatic wrong_k_read(int slot, int pair, int bank, int flip, string what);
+    int wrong = pair ^ flip;
+    int due;
+    logic [10:0] wanted = kv_tag_of(slot, 2 * pair + bank);
+    logic [10:0] stored = kv_tag_of(slot, 2 * wrong + bank);
+    checks++;
+    if (!fold_detected(wanted, stored)) begin
+      fail($sformatf("%s: the column model does not detect this difference", what));
+      return;
+    end
+    clear_seen();
+    k_rd_slot = 2'(slot);
+    k_rd_pair = 8'(pair);
+    k_rd_en   = 1;
+    addr_forced = 8'(wrong);
+    addr_force[8+2*slot+bank] = 1;
+    settle();
+    if (!k_rd_gnt) fail($sformatf("%s: read not granted", what));
+    due = int'((cycle + RdLat) % 8);
+    if (RZF_HAS_SAFETY != 0) begin
+      k_expect[due].skip[bank] = 1;
+      exp_double[due] = exp_double[due] + 1;
+    end else begin
+      k_expect[due].data[Word*bank+:Word] = kv_ref[slot][2*wrong+bank];
+    end
+    @(negedge clk);
+    addr_force = '0;
+    k_rd_en = 0;
+    steps(6);
+    checks++;
+    if (RZF_HAS_SAFETY == 0) begin
+      if (seen_double != 0 || seen_single != 0) fail($sformatf("%s: report without the safety layer", what));
+    end else if (seen_double != 1 || seen_single != 0) begin
+      fail($sformatf("%s: %0d uncorrectable and %0d corrected reported, expected 1 and 0", what,
+                     seen_double, seen_single));
+    end
+  endtask
+
+  task automatic wrong_address_reads();
+    // Fresh, clean words on both sides of every difference used below
+    for (int r = 0; r < 128; r++) for (int c = 0; c < 8; c += 2) dma_write(RegionQ, 1, 8 * r + c);
+    for (int pair = 128; pair < 192; pair++) dma_write(RegionKv, 2, pair);
+    for (int pair = 0; pair < 8; pair++) dma_write(RegionKv, 2, pair);
+    steps(5);
+
+    wrong_q_read(1, 8'h2b, 1, 8'h08, "Q, one row bit");
+    wrong_q_read(1, 8'h2b, 2, 8'h80, "Q, top row bit");
+    wrong_q_read(1, 8'h45, 0, 8'h04, "Q, one chunk bit");
+    wrong_q_read(1, 8'h45, 3, 8'h18, "Q, two row bits");
+    wrong_q_read(1, 8'h9e, 2, 8'h78, "Q, four row bits");
+    wrong_q_read(1, 8'h9e, 1, 8'h24, "Q, a row and a chunk bit");
+    wrong_k_read(2, 8'h85, 0, 8'h01, "bias, one word bit");
+    wrong_k_read(2, 8'h85, 1, 8'h10, "bias, one sub-block bit");
+    wrong_k_read(2, 8'h9a, 0, 8'h0c, "bias, two word bits");
+    wrong_k_read(2, 8'h9a, 1, 8'h9a ^ 8'h03, "bias word read from a K word");
+  endtask
+
   initial begin
     int directed;
 
@@ -1085,6 +1251,9 @@ module tb_spad_traffic;
     single_rule = 1;
     for (int region = 0; region < 3; region++) scrub_plant(2'(region));
     single_rule = 0;
+
+    // Reads at a wrong address
+    wrong_address_reads();
 
     // Traffic with correctable injections and the scrubber on, data only
     single_rule = 1;
