@@ -54,12 +54,16 @@ UNIT_TOPS := \
 	rzf_softmax \
 	rzf_softmax_pair \
 	rzf_softmax_pair@RZF_HAS_SAFETY=0 \
+	rzf_softmax@RZF_HAS_BIAS=1 \
+	rzf_softmax_pair@RZF_HAS_BIAS=1 \
 	rzf_norm \
 	rzf_norm_pair \
 	rzf_norm_pair@RZF_HAS_SAFETY=0 \
 	rzf_ls_delay \
 	rzf_ls_cmp \
 	rzf_spad \
+	rzf_spad@RZF_HAS_SAFETY=0 \
+	rzf_ecc256_addr \
 	rzf_fp8 \
 	rzf_rdma \
 	rzf_rdma@RZF_HAS_FP8=0,RZF_HAS_SAFETY=0 \
@@ -71,6 +75,8 @@ UNIT_TOPS := \
 	rzf_seq \
 	rzf_commit \
 	rzf_commit@RZF_HAS_SAFETY=0 \
+	rzf_seq_pair \
+	rzf_seq_pair@RZF_HAS_SAFETY=0 \
 	rzf_replay \
 	rzf_replay@RZF_HAS_SAFETY=0 \
 	rzf_fault \

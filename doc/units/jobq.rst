@@ -14,6 +14,7 @@ module                contents
 ===================== ============================================================
 ``rzf_jobq``          ring pointers, fetch, job states, errors, record, events
 ``rzf_jobq_store``    prefetched and running descriptors with SECDED check bits
+                      and word parity
 ``rzf_jobq_check``    descriptor validation, two register stages
 ===================== ============================================================
 
@@ -87,6 +88,10 @@ state               meaning
                     and the previous record's answer
 ``RUN_CLEAR``       ``eng_clear`` pulse, ``job_abort`` still high
 ``RUN_RECORD``      ``cpl_valid`` until the write DMA takes the record
+``RUN_RESTART``     ``job_abort``, waiting for ``rd_idle``, ``wr_idle``, the
+                    descriptor fetch and the previous record's answer
+``RUN_SWEEP``       ``job_abort``, waiting for the scratchpad sweep after the
+                    restart's ``eng_clear``
 =================== =========================================================
 
 When a descriptor that passes the check is taken, ``job_active`` rises and
@@ -152,7 +157,7 @@ waits until the read DMA has no read ID outstanding and the write DMA has
 every response, and then writes the record with ``FATAL``. After a fatal
 fault nothing commits any more, so the sequencer never becomes idle: the
 drain waits for the two DMAs only, and no ``eng_clear`` follows, which leaves
-the engine as it stopped until ``rst_n``.
+the engine as it stopped until ``rst_n`` or an engine reset.
 
 At most one record is out. When the write DMA answers it with ``cpl_done``,
 the head advances and ``jq_done`` carries the record's word 0 to the register
@@ -169,6 +174,44 @@ halt pending. No further descriptor is taken or fetched, and the prefetched
 one is dropped. When the record is answered the head advances, ``HALTED``
 rises and ``jq_halt`` pulses. ``reg_resume`` clears ``HALTED``.
 
+Restart
+-------
+
+The fault manager pulses ``flt_restart`` when the sequencer pair's copies
+disagree (see the fault manager's page). A job that has started and has not
+yet offered its record, that is in ``RUN_ACTIVE`` or in ``RUN_WAIT_WR``
+after its ``seq_done``, is then run again:
+
+1. ``job_abort`` rises and the queue stops fetching. The sequencer keeps its
+   uncommitted slices, because the fault manager's hold lets nothing commit.
+2. Once ``rd_idle``, ``wr_idle``, the descriptor fetch and the previous
+   record's answer allow it, the queue pulses ``eng_clear``.
+3. It waits until ``spad_init_busy`` has fallen after the clear.
+4. It pulses ``job_start`` for the same running descriptor and, in the same
+   cycle, ``jq_restarted``. ``job_active`` stays high throughout.
+
+A prefetched descriptor stays where it is and is taken after the restarted
+job. No record is written for the first run. ``NAN``, ``OVERFLOW`` and the
+masked count start over at the restart, because the drains are written
+again. ``CYCLES``, ``CORRECTED`` and ``RECOVERIES`` cover the whole job, and
+the restart itself is counted in ``RECOVERIES`` through the fault manager's
+``flt_rollback`` pulse. Errors reported while the queue waits are not
+collected, since they belong to the abandoned run, except ``flt_fatal``,
+which ends the job through the error drain with ``FATAL``.
+
+Any other ``flt_restart`` (no job, a job already draining after an error or
+offering its record, a job that never started, an engine reset in progress,
+or an error in the same cycle) is answered with ``jq_restarted`` in the next
+cycle and changes nothing else, because the fault manager keeps its hold
+until the answer. A restart in progress is answered when it ends, also when
+an engine reset or a fatal fault ends it.
+
+The Unit interfaces section allows ``eng_clear`` only while every unit is
+idle. After a restart request or a fatal fault the sequencer stays busy until
+the clear, so the queue then waits for the AXI side only and clears the
+sequencer as it stands. This is the same rule as for the drain after a fatal
+fault.
+
 Engine reset
 ------------
 
@@ -181,6 +224,11 @@ descriptors, clears ``HALTED`` and the pending halt, and pulses
 ``jq_cleared``. The running job gets no record. A doorbell written during the
 reset is overwritten by the clear.
 
+After a fatal fault the sequencer is not idle, so the engine reset waits for
+the two DMAs, the descriptor fetch and the record only, as the fatal drain
+did. Its ``eng_clear`` also ends the fault manager's fatal state, and the
+queue takes descriptors again once ``flt_fatal`` has fallen.
+
 Descriptor protection
 ---------------------
 
@@ -190,6 +238,21 @@ at the output and written back in the next cycle, with the check bit fixed
 when the error was in a check bit, and raises ``jq_ecc_corrected``. A
 double-bit error ends the running job with ``UNCORRECTABLE`` and raises
 ``jq_ecc_uncorrectable``.
+
+Each of the 32 descriptor words also carries a parity bit (Architecture,
+Operand and configuration parity). It is formed from the response beat, like
+the check bits, and moves into the running copy with the descriptor. While a
+descriptor is loaded, the parity of every corrected word of ``job_desc`` is
+compared with its stored bit in one register stage and the results are ORed
+in a second, so ``jq_par_err`` is high two cycles after a word goes wrong and
+for as long as it stays wrong. The check sits behind the decoder rather than
+on the stored bits, so that a single-bit upset, which the decoder corrects,
+is not also reported as a parity error. What it catches is a wrong word on
+``job_desc`` with the stored bits intact or miscorrected: a fault in the
+decoder or the correction, an upset of three or more bits in one codeword,
+or an upset of the stored parity bit itself. The job queue does not act on
+``jq_par_err``. The top level ORs it into the fault manager's configuration
+parity input, which makes it fatal.
 
 Ports beyond the contract
 -------------------------
@@ -204,8 +267,13 @@ port                     dir   width meaning
                                      ends the job and closes the queue
 ``flt_rollback``         in    1     pulse per rollback, counted in ``RECOVERIES``
 ``flt_corrected``        in    1     pulse for a corrected error during the job
+``flt_restart``          in    1     pulse, restart the running job
+``jq_restarted``         out   1     pulse, the restart request is answered (with
+                                     the new ``job_start`` when the job restarts)
+``spad_init_busy``       in    1     the scratchpad's sweep after ``eng_clear``
 ``jq_ecc_corrected``     out   1     a single-bit error in the running descriptor
 ``jq_ecc_uncorrectable`` out   1     a double-bit error in the running descriptor
+``jq_par_err``           out   1     level, a word of ``job_desc`` fails its parity
 ======================== ===== ===== ==============================================
 
 Corner cases
@@ -233,7 +301,34 @@ refused doorbell, a doorbell in the same cycle as a head advance, prefetch
 record), every error input, a fetch error, a record error, stop-on-error with
 halt and resume, ``ENABLE`` cleared in mid-job, an engine reset in mid-job,
 single- and double-bit flips in the running descriptor, and a fatal fault.
+The sequencer stand-in stays busy from a restart request or a fatal fault to
+the next ``eng_clear``, a fault-manager stand-in clears ``flt_fatal`` on
+``eng_clear``, and a scratchpad stand-in sweeps for 25 cycles after every
+clear.
+
+Later cases cover an engine reset after a fatal fault (the clear comes with
+the sequencer busy, and two new jobs then complete) and restarts: once in
+mid-job with masked, NaN and IRQ flags set before the restart, twice in one
+job, once in the cycles after ``seq_done``, with the next job prefetched and
+the DMAs kept busy for 30 and 40 cycles after the request. Each restarted job
+must start again only after the sweep, with its own descriptor, and write
+one record whose flags and masked count are those of one run and whose
+``RECOVERIES`` counts the restarts. ``CYCLES`` is not checked for these
+jobs. A restart request while idle must be answered without a
+clear or a start. For the parity, a corrected single-bit flip must not raise
+``jq_par_err``, and a forced stored parity bit and a forced decoder output
+bit must each raise it after two cycles and for as long as they last.
+``jq_par_err`` must stay low in every other case.
 For the descriptor check, ``gen_desc_cases.py`` writes several hundred
 descriptors, each rule alone and next to its passing neighbour plus random
 ones, with the status the reference model gives for each build.
-``rzf_jobq_chk`` is bound to every instance.
+``rzf_jobq_chk`` is bound to every instance. It also requires every
+``flt_restart`` to be answered once by ``jq_restarted``, a ``job_start``
+during a restart to come with the answer, and ``eng_clear`` to come only
+when the DMAs are idle and the sequencer is idle or stopped by a restart
+request or a fatal fault since the last clear. Its descriptor stability
+assertion is switched off while the decoder output is forced. Three planted
+errors, applied to copies of the RTL, made ``jobq_ring`` fail: a restart
+that does not wait for the DMAs (caught by the checker), flags not cleared
+at the restart (masked count doubled) and a restart that does not wait for
+the sweep.

@@ -1,10 +1,13 @@
 // Checker binds for the sequencer and the commit rules. The other unit
 // checkers bind themselves in their own files, so compile every file of
-// dv/checkers with the design.
+// dv/checkers with the design. The sequencer checker watches the top-level
+// nets, which carry the main copy of the sequencer pair; the shadow copy is
+// checked only by the pair's comparator, so an injected shadow fault does
+// not trip a protocol assertion.
 
-bind rzf_seq rzf_seq_chk u_rzf_seq_chk (
+bind rzf_top rzf_seq_chk u_rzf_seq_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_sync_n),
     .flt_refetch     (flt_refetch),
     .flt_refetch_kind(flt_refetch_kind),
     .flt_refetch_buf (flt_refetch_buf),
@@ -27,20 +30,20 @@ bind rzf_seq rzf_seq_chk u_rzf_seq_chk (
     .fill_done_epoch (fill_done_epoch),
     .buf_epoch_q     (buf_epoch_q),
     .buf_epoch_kv    (buf_epoch_kv),
-    .slc_valid       (slc_valid),
-    .slc_ready       (slc_ready),
-    .slc_cmd         (slc_cmd),
-    .slc_entry       (slc_entry),
-    .slc_tile_end    (slc_tile_end),
-    .slc_block_end   (slc_block_end),
-    .ktile_valid     (ktile_valid),
-    .ktile_ready     (ktile_ready),
-    .ktile_slot      (ktile_slot),
-    .ktile_opset     (ktile_opset),
-    .vtile_valid     (vtile_valid),
-    .vtile_ready     (vtile_ready),
-    .vtile_slot      (vtile_slot),
-    .vtile_opset     (vtile_opset),
+    .slc_valid       (seq_slc_valid),
+    .slc_ready       (seq_slc_ready),
+    .slc_cmd         (seq_slc_cmd),
+    .slc_entry       (seq_slc_entry),
+    .slc_tile_end    (seq_slc_tile_end),
+    .slc_block_end   (seq_slc_block_end),
+    .ktile_valid     (seq_ktile_valid),
+    .ktile_ready     (seq_ktile_ready),
+    .ktile_slot      (seq_ktile_slot),
+    .ktile_opset     (seq_ktile_opset),
+    .vtile_valid     (seq_vtile_valid),
+    .vtile_ready     (seq_vtile_ready),
+    .vtile_slot      (seq_vtile_slot),
+    .vtile_opset     (seq_vtile_opset),
     .drn_valid       (drn_valid),
     .drn_ready       (drn_ready),
     .drn_bank        (drn_bank),

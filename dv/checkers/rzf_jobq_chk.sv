@@ -1,4 +1,5 @@
-// Bound checker for rzf_jobq: fetch and record handshakes, job signals, ring
+// Bound checker for rzf_jobq: fetch and record handshakes, job signals, ring,
+// restarts
 module rzf_jobq_chk (
     input logic clk,
     input logic rst_n,
@@ -23,7 +24,10 @@ module rzf_jobq_chk (
     input logic [12:0] head,
     input logic [12:0] tail,
     input logic resetting,
-    input logic desc_uncorrectable
+    input logic desc_uncorrectable,
+    input logic flt_fatal,
+    input logic flt_restart,
+    input logic jq_restarted
 );
 
   logic [12:0] index_mask;
@@ -31,16 +35,23 @@ module rzf_jobq_chk (
   assign index_mask = ~(13'h1FFF << (ring_log2 + 4'd1));
   assign capacity   = 14'd1 << ring_log2;
 
-  // Requests and responses in flight
-  int fetches;
-  int records;
+  // Requests and responses in flight, restarts not yet answered, and whether
+  // the engine has stopped with uncommitted slices since the last clear
+  int   fetches;
+  int   records;
+  int   restarts;
+  logic stopped;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetches <= 0;
-      records <= 0;
+      fetches  <= 0;
+      records  <= 0;
+      restarts <= 0;
+      stopped  <= 1'b0;
     end else begin
       fetches <= fetches + int'(dsc_req_valid && dsc_req_ready) - int'(dsc_rsp_valid && dsc_rsp_last);
       records <= records + int'(cpl_valid && cpl_ready) - int'(cpl_done);
+      restarts <= restarts + int'(flt_restart) - int'(jq_restarted);
+      stopped <= !eng_clear && (stopped || flt_fatal || flt_restart);
     end
   end
 
@@ -83,12 +94,23 @@ module rzf_jobq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> job_active || resetting || eng_clear);
   a_clear_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> job_abort);
+  // After a fatal fault or a restart request the sequencer keeps its slices
+  // until the clear, so only the AXI side must be idle
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> $past(
-      seq_idle && rd_idle && wr_idle
+      (seq_idle || stopped || flt_fatal) && rd_idle && wr_idle
   ));
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |=> !eng_clear);
+
+  // Every restart request is answered once, and a restarted job starts again
+  // in the cycle of the answer or not at all
+  a_restart_one :
+  assert property (@(posedge clk) disable iff (!rst_n) restarts >= 0 && restarts <= 1);
+  a_restart_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) jq_restarted |-> restarts == 1);
+  a_restart_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start && restarts == 1 |-> jq_restarted);
 
   // Ring indices stay in range and the ring never holds more than its size
   a_head_range :
@@ -125,5 +147,8 @@ bind rzf_jobq rzf_jobq_chk u_rzf_jobq_chk (
     .head              (jq_head),
     .tail              (jq_tail),
     .resetting         (jq_resetting),
-    .desc_uncorrectable(jq_ecc_uncorrectable)
+    .desc_uncorrectable(jq_ecc_uncorrectable),
+    .flt_fatal         (flt_fatal),
+    .flt_restart       (flt_restart),
+    .jq_restarted      (jq_restarted)
 );

@@ -2,8 +2,10 @@
 // while the running job proceeds, then moves it into the running slot in the
 // cycle the previous completion record is handed to the write DMA, so jobs
 // follow each other without a gap. A job ends with seq_done and wr_idle, or
-// with the first error, which raises job_abort until every unit is idle. The
-// ring head advances when the record has its write response.
+// with the first error, which raises job_abort until every unit is idle. A
+// restart aborts the running job, clears the engine and runs the job again
+// from its stored descriptor. The ring head advances when the record has its
+// write response.
 module rzf_jobq #(
     parameter RZF_HAS_FP8  = 1,
     parameter RZF_HAS_BIAS = 1
@@ -67,8 +69,12 @@ module rzf_jobq #(
     flt_fatal,
     flt_rollback,
     flt_corrected,
+    flt_restart,
+    jq_restarted,
+    spad_init_busy,
     jq_ecc_corrected,
-    jq_ecc_uncorrectable
+    jq_ecc_uncorrectable,
+    jq_par_err
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -94,6 +100,8 @@ module rzf_jobq #(
   localparam [STATE_W-1:0] RUN_DRAIN = 3'd3;
   localparam [STATE_W-1:0] RUN_CLEAR = 3'd4;
   localparam [STATE_W-1:0] RUN_RECORD = 3'd5;
+  localparam [STATE_W-1:0] RUN_RESTART = 3'd6;
+  localparam [STATE_W-1:0] RUN_SWEEP = 3'd7;
 
   input wire clk;
   input wire rst_n;
@@ -160,8 +168,12 @@ module rzf_jobq #(
   input wire flt_fatal;
   input wire flt_rollback;
   input wire flt_corrected;
+  input wire flt_restart;
+  output wire jq_restarted;
+  input wire spad_init_busy;
   output wire jq_ecc_corrected;
   output wire jq_ecc_uncorrectable;
+  output wire jq_par_err;
 
   // Ring pointers and queue flags
   reg [IDX_W-1:0] ring_head;
@@ -201,6 +213,10 @@ module rzf_jobq #(
   reg reset_clear_q;
   reg eng_clear_q;
   reg cpl_valid_q;
+  reg run_stopped;
+  reg restarted_q;
+  reg [RZF_DESC_WORDS-1:0] par_bad_s1;
+  reg par_err_s2;
 
   // Record awaiting its response
   reg out_pending;
@@ -224,6 +240,7 @@ module rzf_jobq #(
   wire next_bad;
   wire run_single;
   wire run_double;
+  wire [RZF_DESC_WORDS-1:0] run_par_bad;
 
   // Ring geometry
   wire [IDX_W-1:0] ring_slot_mask = ~({IDX_W{1'b1}} << reg_ring_log2);
@@ -239,7 +256,8 @@ module rzf_jobq #(
   wire run_collect = (run_state == RUN_ACTIVE) | ((run_state == RUN_WAIT_WR) & run_started);
   wire run_loaded = run_state != RUN_IDLE;
   wire queue_open = reg_enable & ~queue_halted & ~queue_halt_pending & ~queue_resetting & ~flt_fatal;
-  wire job_abort_now = (run_state == RUN_DRAIN) | (run_state == RUN_CLEAR) |
+  wire run_restarting = (run_state == RUN_RESTART) | (run_state == RUN_SWEEP);
+  wire job_abort_now = (run_state == RUN_DRAIN) | (run_state == RUN_CLEAR) | run_restarting |
                       (queue_resetting & ~cpl_valid_q) | reset_clear_q;
   wire fetch_start = queue_open & ~job_abort_now & ~next_valid & ~fetch_busy & (fetch_idx != ring_tail);
   wire dsc_req_fire = dsc_req_valid_q & dsc_req_ready;
@@ -262,9 +280,10 @@ module rzf_jobq #(
       {RZF_ADDR_W{1'b0}};
 
   // Record leaving the running slot, with or without a beat on the bus. After
-  // a fatal fault the sequencer keeps its uncommitted slices, because nothing
-  // commits any more, so only the AXI side has to drain.
-  wire run_all_idle = (seq_idle | flt_fatal) & rd_idle & wr_idle;
+  // a fatal fault or a restart request the sequencer keeps its uncommitted
+  // slices, because nothing commits any more, so only the AXI side has to
+  // drain. That holds until the next eng_clear.
+  wire run_all_idle = (seq_idle | run_stopped | flt_fatal) & rd_idle & wr_idle;
   wire record_direct = (run_state == RUN_RECORD) & run_no_record & ~queue_resetting;
   wire record_leave = cpl_fire | record_direct;
   wire record_halts = reg_stop_on_error & (run_status != RZF_ST_OK);
@@ -280,6 +299,19 @@ module rzf_jobq #(
   // Engine reset waits for a presented record to be taken and answered.
   wire reset_quiet = run_all_idle & ~fetch_busy & ~cpl_valid_q & ~out_pending;
   wire reset_finish = queue_resetting & reset_quiet & ~eng_clear_q;
+
+  // Restart of a job that has started and not yet offered its record. Any
+  // other flt_restart is answered at once, because the fault manager holds
+  // the engine until jq_restarted.
+  wire restart_take = flt_restart & run_started & ~queue_resetting & ~err_any &
+                      ((run_state == RUN_ACTIVE) | (run_state == RUN_WAIT_WR));
+  wire restart_quiet = (run_state == RUN_RESTART) & run_all_idle & ~fetch_busy & ~out_pending &
+                       ~eng_clear_q;
+  wire restart_fatal = run_restarting & flt_fatal & ~queue_resetting;
+  wire restart_go = (run_state == RUN_SWEEP) & ~spad_init_busy & ~eng_clear_q & ~queue_resetting &
+                    ~flt_fatal;
+  wire restart_answer = (flt_restart & ~restart_take) | restart_go | restart_fatal |
+                        (run_restarting & reset_finish);
 
   // Record contents
   wire [WORD_W-1:0] desc_flags = job_desc[WORD_W*RZF_DW_FLAGS+:WORD_W];
@@ -307,16 +339,17 @@ module rzf_jobq #(
 
   // Descriptor storage and check
   rzf_jobq_store u_store (
-      .clk       (clk),
-      .beat_valid(dsc_rsp_valid & fetch_busy),
-      .beat_high (dsc_rsp_last),
-      .beat_data (dsc_rsp_data),
-      .load      (take),
-      .scrub     (run_loaded),
-      .next_desc (next_desc),
-      .run_desc  (job_desc),
-      .run_single(run_single),
-      .run_double(run_double)
+      .clk        (clk),
+      .beat_valid (dsc_rsp_valid & fetch_busy),
+      .beat_high  (dsc_rsp_last),
+      .beat_data  (dsc_rsp_data),
+      .load       (take),
+      .scrub      (run_loaded),
+      .next_desc  (next_desc),
+      .run_desc   (job_desc),
+      .run_single (run_single),
+      .run_double (run_double),
+      .run_par_bad(run_par_bad)
   );
 
   rzf_jobq_check #(
@@ -463,10 +496,19 @@ module rzf_jobq #(
       reset_clear_q <= 1'b0;
       eng_clear_q <= 1'b0;
       cpl_valid_q <= 1'b0;
+      run_stopped <= 1'b0;
+      restarted_q <= 1'b0;
     end else begin
       job_start_q   <= 1'b0;
       eng_clear_q   <= 1'b0;
       reset_clear_q <= reset_finish;
+      restarted_q   <= restart_answer;
+
+      if (eng_clear_q) begin
+        run_stopped <= 1'b0;
+      end else if (flt_fatal | restart_take) begin
+        run_stopped <= 1'b1;
+      end
 
       if (reset_finish) begin
         // The running job is abandoned without a record.
@@ -517,6 +559,12 @@ module rzf_jobq #(
             job_active_q <= 1'b0;
             cpl_valid_q <= 1'b0;
           end
+        end else if (restart_take) begin
+          run_state <= RUN_RESTART;
+        end else if (restart_fatal) begin
+          // A fatal fault ends the job being restarted like any other
+          run_state  <= RUN_DRAIN;
+          run_status <= RZF_ST_FATAL;
         end else begin
           case (run_state)
             RUN_ACTIVE: begin
@@ -532,6 +580,24 @@ module rzf_jobq #(
               end else if (wr_idle & ~out_pending) begin
                 run_state   <= RUN_RECORD;
                 cpl_valid_q <= ~run_no_record;
+              end
+            end
+            RUN_RESTART: begin
+              if (restart_quiet) begin
+                run_state   <= RUN_SWEEP;
+                eng_clear_q <= 1'b1;
+              end
+            end
+            RUN_SWEEP: begin
+              // The drains of the first run are written again, so their
+              // flags and counts start over. The cycle and recovery counts
+              // and CORRECTED cover the whole job.
+              if (restart_go) begin
+                run_state <= RUN_ACTIVE;
+                job_start_q <= 1'b1;
+                run_nan <= 1'b0;
+                run_overflow <= 1'b0;
+                run_masked <= {WORD_W{1'b0}};
               end
             end
             RUN_DRAIN: begin
@@ -605,6 +671,17 @@ module rzf_jobq #(
     end
   end
 
+  // Descriptor parity, compared in one stage and reduced in the next
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_bad_s1 <= {RZF_DESC_WORDS{1'b0}};
+      par_err_s2 <= 1'b0;
+    end else begin
+      par_bad_s1 <= run_loaded ? run_par_bad : {RZF_DESC_WORDS{1'b0}};
+      par_err_s2 <= |par_bad_s1;
+    end
+  end
+
   // Outputs
   assign jq_head = ring_head;
   assign jq_tail = ring_tail;
@@ -645,5 +722,7 @@ module rzf_jobq #(
 
   assign jq_ecc_corrected = run_loaded & run_single;
   assign jq_ecc_uncorrectable = run_loaded & run_double;
+  assign jq_par_err = par_err_s2;
+  assign jq_restarted = restarted_q;
 
 endmodule

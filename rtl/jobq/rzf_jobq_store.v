@@ -1,7 +1,9 @@
 // Prefetched and running descriptors, both held as SECDED(72,64) codewords
 // that are encoded as the beats arrive. The running copy is corrected on its
 // way out to job_desc, and a corrected single-bit error is written back so that
-// a second upset in the same codeword stays correctable.
+// a second upset in the same codeword stays correctable. Each 32-bit word also
+// keeps a parity bit from the beat, which is checked against the corrected
+// word, so a fault in the decoder or a miscorrection shows as well.
 module rzf_jobq_store (
     clk,
     beat_valid,
@@ -12,7 +14,8 @@ module rzf_jobq_store (
     next_desc,
     run_desc,
     run_single,
-    run_double
+    run_double,
+    run_par_bad
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -22,6 +25,7 @@ module rzf_jobq_store (
   localparam BEAT_CODEWORDS = RZF_AXI_DATA_W / SECDED_DATA_BITS;
   localparam CHECK_W = CODEWORDS * SECDED_CHECK_BITS;
   localparam BEAT_CHECK_W = BEAT_CODEWORDS * SECDED_CHECK_BITS;
+  localparam BEAT_WORDS = RZF_AXI_DATA_W / RZF_DESC_WORD_W;
 
   input wire clk;
   input wire beat_valid;
@@ -33,17 +37,22 @@ module rzf_jobq_store (
   output wire [RZF_DESC_W-1:0] run_desc;
   output wire run_single;
   output wire run_double;
+  output wire [RZF_DESC_WORDS-1:0] run_par_bad;
 
   reg [RZF_DESC_W-1:0] store_next_data;
   reg [CHECK_W-1:0] store_next_check;
   reg [RZF_DESC_W-1:0] store_run_data;
   reg [CHECK_W-1:0] store_run_check;
+  reg [RZF_DESC_WORDS-1:0] store_next_par;
+  reg [RZF_DESC_WORDS-1:0] store_run_par;
 
   wire [BEAT_CHECK_W-1:0] store_beat_check;
+  wire [BEAT_WORDS-1:0] store_beat_par;
   wire [CODEWORDS-1:0] store_single;
   wire [CODEWORDS-1:0] store_double;
 
   genvar codeword;
+  genvar word;
 
   // Encode on arrival
   generate
@@ -55,14 +64,25 @@ module rzf_jobq_store (
     end
   endgenerate
 
+  generate
+    for (word = 0; word < BEAT_WORDS; word = word + 1) begin : g_beat_parity
+      assign store_beat_par[word] = ^beat_data[RZF_DESC_WORD_W*word+:RZF_DESC_WORD_W];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (beat_valid & ~beat_high) begin
       store_next_data[RZF_AXI_DATA_W-1:0] <= beat_data;
-      store_next_check[BEAT_CHECK_W-1:0]  <= store_beat_check;
+      store_next_check[BEAT_CHECK_W-1:0] <= store_beat_check;
+      store_next_par[BEAT_WORDS-1:0] <= store_beat_par;
     end
     if (beat_valid & beat_high) begin
       store_next_data[RZF_DESC_W-1:RZF_AXI_DATA_W] <= beat_data;
       store_next_check[CHECK_W-1:BEAT_CHECK_W] <= store_beat_check;
+      store_next_par[RZF_DESC_WORDS-1:BEAT_WORDS] <= store_beat_par;
+    end
+    if (load) begin
+      store_run_par <= store_next_par;
     end
   end
 
@@ -99,6 +119,13 @@ module rzf_jobq_store (
       end
 
       assign run_desc[SECDED_DATA_BITS*codeword+:SECDED_DATA_BITS] = corrected;
+    end
+  endgenerate
+
+  // Parity of the words on their way out
+  generate
+    for (word = 0; word < RZF_DESC_WORDS; word = word + 1) begin : g_run_parity
+      assign run_par_bad[word] = (^run_desc[RZF_DESC_WORD_W*word+:RZF_DESC_WORD_W]) ^ store_run_par[word];
     end
   endgenerate
 

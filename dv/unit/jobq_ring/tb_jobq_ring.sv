@@ -99,8 +99,12 @@ module tb_jobq_ring #(
   logic flt_fatal = 1'b0;
   logic flt_rollback = 1'b0;
   logic flt_corrected = 1'b0;
+  logic flt_restart = 1'b0;
+  logic jq_restarted;
+  logic spad_init_busy = 1'b0;
   logic jq_ecc_corrected;
   logic jq_ecc_uncorrectable;
+  logic jq_par_err;
 
   rzf_jobq #(
       .RZF_HAS_FP8 (RZF_HAS_FP8),
@@ -165,8 +169,12 @@ module tb_jobq_ring #(
       .flt_fatal           (flt_fatal),
       .flt_rollback        (flt_rollback),
       .flt_corrected       (flt_corrected),
+      .flt_restart         (flt_restart),
+      .jq_restarted        (jq_restarted),
+      .spad_init_busy      (spad_init_busy),
       .jq_ecc_corrected    (jq_ecc_corrected),
-      .jq_ecc_uncorrectable(jq_ecc_uncorrectable)
+      .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
+      .jq_par_err          (jq_par_err)
   );
 
   int checks = 0;
@@ -198,6 +206,8 @@ module tb_jobq_ring #(
     bit overflow;
     int rollbacks;
     bit corrected;
+    int restart_at;
+    int restarts;
     logic [7:0] status;
     bit has_record;
   } job_t;
@@ -239,6 +249,8 @@ module tb_jobq_ring #(
     job.overflow = 0;
     job.rollbacks = 0;
     job.corrected = 0;
+    job.restart_at = 0;
+    job.restarts = 0;
     job.status = check_status;
     job.has_record = 1;
     return job;
@@ -312,6 +324,17 @@ module tb_jobq_ring #(
   bit expect_no_gap = 0;
   int gap_first_start = 0;
 
+  // Fault manager and scratchpad stand-ins. A restart is asked for two cycles
+  // after its rollback pulse, the sequencer keeps its slices (not idle) from
+  // a restart or fatal fault to the next eng_clear, and the sweep after a
+  // clear lasts SWEEP_CYCLES.
+  localparam int SWEEP_CYCLES = 25;
+  int restarts_done[int];
+  int restart_due = -1;
+  int read_until = 0;
+  int sweep_until = 0;
+  bit seq_held = 0;
+
   function automatic int tag_of(logic [1023:0] desc);
     return int'(desc[32*W_TAG+:32]);
   endfunction
@@ -331,8 +354,28 @@ module tb_jobq_ring #(
       cpl_ready <= 1'b0;
       auto_done <= 1'b0;
       flt_fatal <= 1'b0;
+      flt_restart <= 1'b0;
+      spad_init_busy <= 1'b0;
+      seq_held = 0;
+      restart_due = -1;
     end else begin
       cycle++;
+
+      // The fault manager leaves the fatal state on eng_clear, and the
+      // scratchpad sweeps after it
+      if (eng_clear) begin
+        flt_fatal <= 1'b0;
+        seq_held = 0;
+        sweep_until = cycle + SWEEP_CYCLES;
+      end
+      spad_init_busy <= cycle < sweep_until;
+      flt_restart <= 1'b0;
+      if (cycle == restart_due) begin
+        flt_restart <= 1'b1;
+        seq_held = 1;
+        read_until = cycle + 30;
+        write_until = cycle + 40;
+      end
 
       // Descriptor fetches: two beats after a latency
       if (dsc_req_valid && dsc_req_ready) begin
@@ -358,7 +401,8 @@ module tb_jobq_ring #(
         fetch_phase = 1;
       end
       dsc_req_ready <= ($urandom_range(99) < 70);
-      rd_idle <= (fetches.size() == 0) && (fetch_phase == 0) && !(seq_busy && !job_abort);
+      rd_idle <= (fetches.size() == 0) && (fetch_phase == 0) && !(seq_busy && !job_abort) &&
+          cycle >= read_until;
 
       // Sequencer: done after the job's cycles, or idle soon after an abort
       seq_done <= 1'b0;
@@ -386,6 +430,9 @@ module tb_jobq_ring #(
                 ));
           gaps_checked++;
         end
+        if (!restarts_done.exists(seq_tag)) restarts_done[seq_tag] = 0;
+        if (restarts_done[seq_tag] > 0)
+          check(cycle >= sweep_until && !spad_init_busy, "restart during the scratchpad sweep");
         seq_busy   = 1;
         seq_time   = 0;
         abort_wait = 0;
@@ -395,7 +442,7 @@ module tb_jobq_ring #(
         abort_wait++;
         if (abort_wait == 3) begin
           seq_busy = 0;
-          write_until = cycle + 4;
+          if (write_until < cycle + 4) write_until = cycle + 4;
         end
       end else if (seq_busy && jobs.exists(seq_tag)) begin
         automatic job_t job = jobs[seq_tag];
@@ -412,7 +459,10 @@ module tb_jobq_ring #(
             end
             E_SPAD: spad_uncorrectable <= 1'b1;
             E_TIMEOUT: cmt_timeout <= 1'b1;
-            E_FATAL: flt_fatal <= 1'b1;
+            E_FATAL: begin
+              flt_fatal <= 1'b1;
+              seq_held = 1;
+            end
             default: ;
           endcase
         end
@@ -421,13 +471,18 @@ module tb_jobq_ring #(
         if (seq_time == 4 && job.overflow) nrm_overflow <= 1'b1;
         if (seq_time >= 5 && seq_time < 5 + job.rollbacks) flt_rollback <= 1'b1;
         if (seq_time == 6 && job.corrected) flt_corrected <= 1'b1;
+        if (seq_time == job.restart_at && restarts_done[seq_tag] < job.restarts) begin
+          flt_rollback <= 1'b1;
+          restart_due = cycle + 2;
+          restarts_done[seq_tag]++;
+        end
         if (seq_time == job.run_cycles) begin
           seq_done <= 1'b1;
           seq_busy = 0;
           write_until = cycle + 6;
         end
       end
-      seq_idle <= !seq_busy;
+      seq_idle <= !seq_busy && !seq_held;
 
       // Write DMA: busy while the job writes and until its record has its response
       if (cpl_valid && cpl_ready) begin
@@ -458,6 +513,11 @@ module tb_jobq_ring #(
   int clears = 0;
   int eng_clears = 0;
   int ecc_corrected_pulses = 0;
+  int restarted_pulses = 0;
+  int restart_requests = 0;
+  int par_err_cycles = 0;
+  bit par_err_allowed = 0;
+  int clears_while_busy = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -469,6 +529,13 @@ module tb_jobq_ring #(
         check(job_abort, "eng_clear without job_abort");
       end
       if (jq_ecc_corrected) ecc_corrected_pulses++;
+      if (jq_restarted) restarted_pulses++;
+      if (flt_restart) restart_requests++;
+      if (eng_clear && !seq_idle) clears_while_busy++;
+      if (jq_par_err) begin
+        par_err_cycles++;
+        check(par_err_allowed, "jq_par_err without a parity fault");
+      end
 
       // The record beat
       if (cpl_valid && cpl_ready) begin
@@ -493,9 +560,14 @@ module tb_jobq_ring #(
                 $sformatf(
                 "job %0d masked count %0d, expected %0d", tag, cpl_data[96+:32], job.masked));
           check(
-              word0[RECOVERED_BIT] == (job.rollbacks != 0) && cpl_data[224+:32] == 32'(job.rollbacks),
+              word0[RECOVERED_BIT] == (job.rollbacks + job.restarts != 0) &&
+                    cpl_data[224+:32] == 32'(job.rollbacks + job.restarts),
               $sformatf(
-              "job %0d recoveries %0d, expected %0d", tag, cpl_data[224+:32], job.rollbacks));
+              "job %0d recoveries %0d, expected %0d",
+              tag,
+              cpl_data[224+:32],
+              job.rollbacks + job.restarts
+              ));
           check(word0[CORRECTED_BIT] == job.corrected, $sformatf("job %0d CORRECTED flag", tag));
           check(word0[31:13] == 0 && cpl_data[511:256] == 0, $sformatf(
                 "job %0d reserved record bits", tag));
@@ -504,7 +576,7 @@ module tb_jobq_ring #(
                                                          job.err_addr : 40'd0),
               $sformatf("job %0d ERR_ADDR %h", tag, {cpl_data[160+:8], cpl_data[128+:32]}));
           check(cpl_data[168+:24] == 0, "ERR_ADDR high word reserved bits");
-          if (job.starts && job.err_kind == E_NONE) begin
+          if (job.starts && job.err_kind == E_NONE && job.restarts == 0) begin
             check(
                 int'(cpl_data[192+:32]) >= job.run_cycles && int'(cpl_data[192+:32]) < job.run_cycles + 200,
                 $sformatf(
@@ -649,6 +721,7 @@ module tb_jobq_ring #(
     job_t job;
     int   mark;
     int   fetches_before;
+    logic par_bit;
 
     #1 rst_n = 1'b0;
     cycles(3);
@@ -943,6 +1016,200 @@ module tb_jobq_ring #(
     cycles(200);
     check(starts == mark && order.size() == 1, "nothing starts after a fatal fault");
     reset_all();
+
+    // Fatal, then an engine reset: the reset waits for the AXI side only,
+    // because the sequencer keeps its slices, and the queue runs jobs again
+    stage = "Engine reset after a fatal fault";
+    $display("%0t: Engine reset after a fatal fault", $time);
+    reg_enable = 1'b1;
+    set_ring(2);
+    job = new_job(good_descriptor(0, 0), ST_FATAL);
+    job.err_kind = E_FATAL;
+    job.err_at = 10;
+    post(job);
+    post_good(1);
+    while (order.size() > 1) @(negedge clk);
+    mark = starts;
+    cycles(100);
+    check(starts == mark && !seq_idle && flt_fatal, "engine stopped after the fatal job");
+    fetches_before = clears;
+    mark = clears_while_busy;
+    @(negedge clk);
+    reg_eng_reset = 1'b1;
+    @(negedge clk);
+    reg_eng_reset = 1'b0;
+    while (jq_resetting) @(negedge clk);
+    cycles(2);
+    check(clears == fetches_before + 1 && clears_while_busy == mark + 1 && !flt_fatal,
+          "engine reset after a fatal fault clears with the sequencer stopped");
+    check(jq_head == 0 && jq_tail == 0 && jq_queue_empty && !job_active,
+          "engine reset after a fatal fault empties the queue");
+    order.delete();
+    ring_tail = 0;
+    mark = starts;
+    post_good(2);
+    wait_for("after the fatal fault and the engine reset");
+    check(starts == mark + 2, "jobs run again after the engine reset");
+    wait_quiet("after the fatal fault and the engine reset");
+
+    // Restart: the job runs again from its stored descriptor, once in mid-job,
+    // twice in another, once after its seq_done, with the next job prefetched
+    stage = "Restart";
+    $display("%0t: Restart", $time);
+    set_ring(3);
+    begin
+      int restarts_before;
+      int clears_before;
+      int records_before;
+      restarts_before = restarted_pulses;
+      clears_before = eng_clears;
+      records_before = records;
+      mark = starts;
+      job = new_job(good_descriptor(0, 1), ST_OK);
+      job.run_cycles = 120;
+      job.restart_at = 40;
+      job.restarts = 1;
+      job.masked = 5;
+      job.nan = 1;
+      post(job);
+      job = new_job(good_descriptor(0, 0), ST_OK);
+      job.run_cycles = 90;
+      job.restart_at = 15;
+      job.restarts = 2;
+      post(job);
+      job = new_job(good_descriptor(0, 0), ST_OK);
+      job.run_cycles = 60;
+      job.restart_at = 60;
+      job.restarts = 1;
+      post(job);
+      post_good(1);
+      wait_for("restarts");
+      check(restarted_pulses == restarts_before + 4, $sformatf(
+            "%0d jq_restarted pulses for 4 restarts", restarted_pulses - restarts_before));
+      check(eng_clears == clears_before + 4, $sformatf(
+            "%0d eng_clear pulses for 4 restarts", eng_clears - clears_before));
+      check(starts == mark + 8, $sformatf("%0d job starts for 4 jobs and 4 restarts", starts - mark
+            ));
+      check(records == records_before + 4, "one record per restarted job");
+      wait_quiet("restarts");
+
+      // A restart request outside a job is answered and does nothing else
+      restarts_before = restarted_pulses;
+      clears_before = eng_clears;
+      mark = starts;
+      @(negedge clk);
+      flt_restart = 1'b1;
+      @(negedge clk);
+      flt_restart = 1'b0;
+      cycles(40);
+      check(
+          restarted_pulses == restarts_before + 1 && eng_clears == clears_before && starts == mark,
+          "restart request while idle only answered");
+
+      // A fatal fault while the restart waits for the DMAs ends the job with
+      // FATAL and answers the restart, and an engine reset then recovers
+      stage = "Fatal fault during a restart";
+      $display("%0t: Fatal fault during a restart", $time);
+      restarts_before = restarted_pulses;
+      records_before = records;
+      mark = starts;
+      job = new_job(good_descriptor(0, 0), ST_FATAL);
+      job.run_cycles = 100;
+      job.restart_at = 20;
+      job.restarts = 1;
+      post(job);
+      clears_before = restart_requests;
+      while (restart_requests == clears_before) @(negedge clk);
+      cycles(5);
+      flt_fatal = 1'b1;
+      wait_for("fatal fault during a restart");
+      check(
+          restarted_pulses == restarts_before + 1 && starts == mark + 1 &&
+                records == records_before + 1,
+          "fatal fault during a restart ends the job");
+      @(negedge clk);
+      reg_eng_reset = 1'b1;
+      @(negedge clk);
+      reg_eng_reset = 1'b0;
+      while (jq_resetting) @(negedge clk);
+      cycles(2);
+      check(!flt_fatal, "engine reset after the fatal restart");
+      ring_tail = 0;
+
+      // An engine reset while a restart waits abandons the job and answers
+      // the restart
+      stage = "Engine reset during a restart";
+      $display("%0t: Engine reset during a restart", $time);
+      restarts_before = restarted_pulses;
+      records_before = records;
+      job = new_job(good_descriptor(0, 0), ST_OK);
+      job.run_cycles = 100;
+      job.restart_at = 20;
+      job.restarts = 1;
+      post(job);
+      clears_before = restart_requests;
+      while (restart_requests == clears_before) @(negedge clk);
+      cycles(5);
+      @(negedge clk);
+      reg_eng_reset = 1'b1;
+      @(negedge clk);
+      reg_eng_reset = 1'b0;
+      while (jq_resetting) @(negedge clk);
+      cycles(2);
+      check(restarted_pulses == restarts_before + 1 && records == records_before && !job_active,
+            "engine reset during a restart abandons the job and answers the restart");
+      order.delete();
+      ring_tail = 0;
+      post_good(1);
+      wait_for("after the engine reset during a restart");
+      wait_quiet("after the engine reset during a restart");
+    end
+
+    // Descriptor parity: a corrected flip keeps the parity, a flipped parity
+    // bit or a wrong decoder output raises jq_par_err while it lasts
+    stage = "Descriptor parity";
+    $display("%0t: Descriptor parity", $time);
+    job = new_job(good_descriptor(0, 0), ST_OK);
+    job.run_cycles = 300;
+    job.corrected = 1;
+    post(job);
+    while (!job_active) @(negedge clk);
+    cycles(10);
+    u_dut.u_store.store_run_data[300] = ~u_dut.u_store.store_run_data[300];
+    cycles(4);
+    check(!jq_par_err, "corrected single-bit flip raises no parity error");
+    par_err_allowed = 1;
+    mark = par_err_cycles;
+    par_bit = u_dut.u_store.store_run_par[9];
+    force u_dut.u_store.store_run_par[9] = ~par_bit;
+    @(negedge clk);
+    check(!jq_par_err, "parity error registered twice");
+    @(negedge clk);
+    @(negedge clk);
+    check(jq_par_err, "flipped parity bit raises jq_par_err");
+    cycles(10);
+    check(jq_par_err && par_err_cycles == mark + 11, "jq_par_err stays while the bit is wrong");
+    release u_dut.u_store.store_run_par[9];
+    u_dut.u_store.store_run_par[9] = par_bit;
+    cycles(3);
+    check(!jq_par_err, "jq_par_err falls once the bit is right again");
+    // A wrong decoder output changes job_desc, which the checker flags as
+    // well, so its stability assertion is off while the output is forced
+    $assertoff(0, u_dut.u_rzf_jobq_chk.a_desc_stable);
+    par_bit = u_dut.u_store.store_run_data[133];
+    force u_dut.u_store.g_decode[2].corrected[5] = ~par_bit;
+    cycles(3);
+    check(jq_par_err, "wrong decoder output raises jq_par_err");
+    release u_dut.u_store.g_decode[2].corrected[5];
+    cycles(3);
+    check(!jq_par_err, "jq_par_err falls with the decoder output right again");
+    $asserton(0, u_dut.u_rzf_jobq_chk.a_desc_stable);
+    par_err_allowed = 0;
+    wait_for("descriptor parity");
+    wait_quiet("descriptor parity");
+    u_dut.u_store.store_run_par[0] = ~u_dut.u_store.store_run_par[0];
+    cycles(4);
+    check(!jq_par_err, "no parity check without a job");
 
     cycles(5);
     if (errors == 0) $display("PASS tb_jobq_ring: %0d checks", checks);

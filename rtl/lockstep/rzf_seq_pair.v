@@ -1,0 +1,910 @@
+// Sequencer lockstep pair. Each copy is a sequencer with its own commit
+// controller, wired as in the top level, and the shadow copy runs two cycles
+// behind the main one on delayed inputs. The main copy's outputs are delayed
+// and compared with the shadow's, and seq_done leaves only from the compared
+// stream, so a job whose copies disagree never completes.
+module rzf_seq_pair #(
+    parameter RZF_HAS_SAFETY = 1
+) (
+    clk,
+    rst_n,
+    job_desc,
+    job_active,
+    job_start,
+    job_abort,
+    eng_clear,
+    seq_done,
+    seq_idle,
+    fill_valid,
+    fill_ready,
+    fill_kind,
+    fill_buf,
+    fill_kv_head,
+    fill_block,
+    fill_tile,
+    fill_epoch,
+    fill_done,
+    fill_done_kind,
+    fill_done_buf,
+    fill_done_epoch,
+    fill_done_nonfinite,
+    flt_refetch,
+    flt_refetch_kind,
+    flt_refetch_buf,
+    seq_refetch_done,
+    buf_epoch_q,
+    buf_epoch_kv,
+    seq_slc_valid,
+    seq_slc_ready,
+    seq_slc_cmd,
+    seq_slc_entry,
+    seq_slc_tile_end,
+    seq_slc_block_end,
+    seq_ktile_valid,
+    seq_ktile_ready,
+    seq_ktile_slot,
+    seq_ktile_opset,
+    seq_vtile_valid,
+    seq_vtile_ready,
+    seq_vtile_slot,
+    seq_vtile_opset,
+    drn_valid,
+    drn_ready,
+    drn_bank,
+    drn_sub,
+    drn_head,
+    drn_row_pos,
+    drn_rows,
+    drn_empty,
+    drn_block_last,
+    seq_stall_kv,
+    seq_stall_q,
+    seq_stall_bank,
+    cfg_deadline_margin,
+    err_pending,
+    slc_valid,
+    slc_ready,
+    slc_cmd,
+    slc_entry,
+    slc_tile_end,
+    slc_block_end,
+    oa_done,
+    oa_done_tag,
+    oa_done_fail,
+    sa_chk_valid,
+    sa_chk_tag,
+    sa_chk_fail,
+    flt_flush,
+    wr_drain_done,
+    rec_flip,
+    rec_rd_idx,
+    rec_rd_data,
+    cmt_valid,
+    cmt_tag,
+    cmt_sub,
+    cmt_entry,
+    cmt_last,
+    cmt_wrbank,
+    cmt_slot_release,
+    cmt_slot,
+    cmt_q_release,
+    cmt_qbuf,
+    cmt_bank_release,
+    cmt_bank,
+    cmt_drain_room,
+    cmt_drains_idle,
+    cmt_halted,
+    cmt_timeout,
+    cmt_uncorrectable,
+    cmt_rec_corrected,
+    cmt_head_valid,
+    cmt_head_slot,
+    cmt_head_qbuf,
+    cmt_replay_valid,
+    cmt_replay_cmd,
+    cmt_replay_entry,
+    cmt_replay_tile_end,
+    cmt_replay_block_end,
+    ls_mismatch,
+    ls_selftest,
+    ls_inject_cmp,
+    ls_inject_shadow
+);
+  // Shared constants, each module uses a few of them
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  `include "rzf_desc.vh"
+  `include "rzf_prim.vh"
+  `include "rzf_seq.vh"
+  `include "rzf_commit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam EPOCH_Q_W = RZF_Q_BUFS * SEQ_EPOCH_W;
+  localparam EPOCH_KV_W = RZF_KV_SLOTS * SEQ_EPOCH_W;
+  localparam REC_FLIP_W = CMT_REC_WORDS * SECDED_CODE_BITS;
+  localparam DONE_DELAY = RZF_LS_DELAY + RZF_LS_CMP_LAT;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Job
+  input wire [RZF_DESC_W-1:0] job_desc;
+  input wire job_active;
+  input wire job_start;
+  input wire job_abort;
+  input wire eng_clear;
+  output wire seq_done;
+  output wire seq_idle;
+
+  // Fills
+  output wire fill_valid;
+  input wire fill_ready;
+  output wire [SEQ_FILL_KIND_W-1:0] fill_kind;
+  output wire [SEQ_FILL_BUF_W-1:0] fill_buf;
+  output wire [RZF_HEAD_W-1:0] fill_kv_head;
+  output wire [RZF_POS_W-1:0] fill_block;
+  output wire [SEQ_FILL_TILE_W-1:0] fill_tile;
+  output wire [SEQ_EPOCH_W-1:0] fill_epoch;
+  input wire fill_done;
+  input wire [SEQ_FILL_KIND_W-1:0] fill_done_kind;
+  input wire [SEQ_FILL_BUF_W-1:0] fill_done_buf;
+  input wire [SEQ_EPOCH_W-1:0] fill_done_epoch;
+  input wire [SEQ_NONFINITE_W-1:0] fill_done_nonfinite;
+  input wire flt_refetch;
+  input wire flt_refetch_kind;
+  input wire [SEQ_FILL_BUF_W-1:0] flt_refetch_buf;
+  output wire seq_refetch_done;
+  output wire [EPOCH_Q_W-1:0] buf_epoch_q;
+  output wire [EPOCH_KV_W-1:0] buf_epoch_kv;
+
+  // Slices and tile commands from the sequencer, towards the replay unit
+  output wire seq_slc_valid;
+  input wire seq_slc_ready;
+  output wire [RZF_CMD_W-1:0] seq_slc_cmd;
+  output wire [SEQ_RING_IDX_W-1:0] seq_slc_entry;
+  output wire seq_slc_tile_end;
+  output wire seq_slc_block_end;
+  output wire seq_ktile_valid;
+  input wire seq_ktile_ready;
+  output wire [RZF_SLOT_W-1:0] seq_ktile_slot;
+  output wire seq_ktile_opset;
+  output wire seq_vtile_valid;
+  input wire seq_vtile_ready;
+  output wire [RZF_SLOT_W-1:0] seq_vtile_slot;
+  output wire seq_vtile_opset;
+
+  // Drains
+  output wire drn_valid;
+  input wire drn_ready;
+  output wire [RZF_O_BANK_W-1:0] drn_bank;
+  output wire [RZF_SUB_W-1:0] drn_sub;
+  output wire [RZF_HEAD_W-1:0] drn_head;
+  output wire [RZF_POS_W-1:0] drn_row_pos;
+  output wire [SEQ_ROWS_W-1:0] drn_rows;
+  output wire drn_empty;
+  output wire drn_block_last;
+  output wire seq_stall_kv;
+  output wire seq_stall_q;
+  output wire seq_stall_bank;
+
+  // Commit controller inputs, with the slices as the arrays take them
+  input wire [31:0] cfg_deadline_margin;
+  input wire err_pending;
+  input wire slc_valid;
+  input wire slc_ready;
+  input wire [RZF_CMD_W-1:0] slc_cmd;
+  input wire [CMT_ENTRY_W-1:0] slc_entry;
+  input wire slc_tile_end;
+  input wire slc_block_end;
+  input wire oa_done;
+  input wire [RZF_TAG_W-1:0] oa_done_tag;
+  input wire oa_done_fail;
+  input wire sa_chk_valid;
+  input wire [RZF_TAG_W-1:0] sa_chk_tag;
+  input wire sa_chk_fail;
+  input wire flt_flush;
+  input wire wr_drain_done;
+  input wire [REC_FLIP_W-1:0] rec_flip;
+  input wire [CMT_REC_IDX_W-1:0] rec_rd_idx;
+  output wire [SECDED_DATA_BITS-1:0] rec_rd_data;
+
+  // Commits
+  output wire cmt_valid;
+  output wire [RZF_TAG_W-1:0] cmt_tag;
+  output wire [RZF_SUB_W-1:0] cmt_sub;
+  output wire [CMT_ENTRY_W-1:0] cmt_entry;
+  output wire cmt_last;
+  output wire [RZF_O_BANK_W-1:0] cmt_wrbank;
+  output wire cmt_slot_release;
+  output wire [RZF_SLOT_W-1:0] cmt_slot;
+  output wire cmt_q_release;
+  output wire cmt_qbuf;
+  output wire cmt_bank_release;
+  output wire [RZF_O_BANK_W-1:0] cmt_bank;
+  output wire cmt_drain_room;
+  output wire cmt_drains_idle;
+  output wire cmt_halted;
+  output wire cmt_timeout;
+  output wire cmt_uncorrectable;
+  output wire cmt_rec_corrected;
+  output wire cmt_head_valid;
+  output wire [RZF_SLOT_W-1:0] cmt_head_slot;
+  output wire cmt_head_qbuf;
+  output wire cmt_replay_valid;
+  output wire [RZF_CMD_W-1:0] cmt_replay_cmd;
+  output wire [CMT_ENTRY_W-1:0] cmt_replay_entry;
+  output wire cmt_replay_tile_end;
+  output wire cmt_replay_block_end;
+
+  // Lockstep
+  output wire ls_mismatch;
+  input wire ls_selftest;
+  input wire ls_inject_cmp;
+  input wire ls_inject_shadow;
+
+  // Main copy
+  wire main_seq_done;
+
+  rzf_seq u_main_seq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_desc           (job_desc),
+      .job_active         (job_active),
+      .job_start          (job_start),
+      .job_abort          (job_abort),
+      .eng_clear          (eng_clear),
+      .seq_done           (main_seq_done),
+      .seq_idle           (seq_idle),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_kind          (fill_kind),
+      .fill_buf           (fill_buf),
+      .fill_kv_head       (fill_kv_head),
+      .fill_block         (fill_block),
+      .fill_tile          (fill_tile),
+      .fill_epoch         (fill_epoch),
+      .fill_done          (fill_done),
+      .fill_done_kind     (fill_done_kind),
+      .fill_done_buf      (fill_done_buf),
+      .fill_done_epoch    (fill_done_epoch),
+      .fill_done_nonfinite(fill_done_nonfinite),
+      .flt_refetch        (flt_refetch),
+      .flt_refetch_kind   (flt_refetch_kind),
+      .flt_refetch_buf    (flt_refetch_buf),
+      .seq_refetch_done   (seq_refetch_done),
+      .buf_epoch_q        (buf_epoch_q),
+      .buf_epoch_kv       (buf_epoch_kv),
+      .slc_valid          (seq_slc_valid),
+      .slc_ready          (seq_slc_ready),
+      .slc_cmd            (seq_slc_cmd),
+      .slc_entry          (seq_slc_entry),
+      .slc_tile_end       (seq_slc_tile_end),
+      .slc_block_end      (seq_slc_block_end),
+      .ktile_valid        (seq_ktile_valid),
+      .ktile_ready        (seq_ktile_ready),
+      .ktile_slot         (seq_ktile_slot),
+      .ktile_opset        (seq_ktile_opset),
+      .vtile_valid        (seq_vtile_valid),
+      .vtile_ready        (seq_vtile_ready),
+      .vtile_slot         (seq_vtile_slot),
+      .vtile_opset        (seq_vtile_opset),
+      .drn_valid          (drn_valid),
+      .drn_ready          (drn_ready),
+      .drn_bank           (drn_bank),
+      .drn_sub            (drn_sub),
+      .drn_head           (drn_head),
+      .drn_row_pos        (drn_row_pos),
+      .drn_rows           (drn_rows),
+      .drn_empty          (drn_empty),
+      .drn_block_last     (drn_block_last),
+      .cmt_valid          (cmt_valid),
+      .cmt_sub            (cmt_sub),
+      .cmt_entry          (cmt_entry),
+      .cmt_last           (cmt_last),
+      .cmt_slot_release   (cmt_slot_release),
+      .cmt_slot           (cmt_slot),
+      .cmt_q_release      (cmt_q_release),
+      .cmt_qbuf           (cmt_qbuf),
+      .cmt_bank_release   (cmt_bank_release),
+      .cmt_drain_room     (cmt_drain_room),
+      .cmt_drains_idle    (cmt_drains_idle),
+      .cmt_halted         (cmt_halted),
+      .seq_stall_kv       (seq_stall_kv),
+      .seq_stall_q        (seq_stall_q),
+      .seq_stall_bank     (seq_stall_bank)
+  );
+
+  rzf_commit #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_main_commit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_desc            (job_desc),
+      .job_start           (job_start),
+      .eng_clear           (eng_clear),
+      .cfg_deadline_margin (cfg_deadline_margin),
+      .err_pending         (err_pending),
+      .slc_valid           (slc_valid),
+      .slc_ready           (slc_ready),
+      .slc_cmd             (slc_cmd),
+      .slc_entry           (slc_entry),
+      .slc_tile_end        (slc_tile_end),
+      .slc_block_end       (slc_block_end),
+      .oa_done             (oa_done),
+      .oa_done_tag         (oa_done_tag),
+      .oa_done_fail        (oa_done_fail),
+      .sa_chk_valid        (sa_chk_valid),
+      .sa_chk_tag          (sa_chk_tag),
+      .sa_chk_fail         (sa_chk_fail),
+      .flt_flush           (flt_flush),
+      .drn_valid           (drn_valid),
+      .drn_ready           (drn_ready),
+      .drn_bank            (drn_bank),
+      .drn_block_last      (drn_block_last),
+      .wr_drain_done       (wr_drain_done),
+      .rec_flip            (rec_flip),
+      .rec_rd_idx          (rec_rd_idx),
+      .rec_rd_data         (rec_rd_data),
+      .cmt_valid           (cmt_valid),
+      .cmt_tag             (cmt_tag),
+      .cmt_sub             (cmt_sub),
+      .cmt_entry           (cmt_entry),
+      .cmt_last            (cmt_last),
+      .cmt_wrbank          (cmt_wrbank),
+      .cmt_slot_release    (cmt_slot_release),
+      .cmt_slot            (cmt_slot),
+      .cmt_q_release       (cmt_q_release),
+      .cmt_qbuf            (cmt_qbuf),
+      .cmt_bank_release    (cmt_bank_release),
+      .cmt_bank            (cmt_bank),
+      .cmt_drain_room      (cmt_drain_room),
+      .cmt_drains_idle     (cmt_drains_idle),
+      .cmt_halted          (cmt_halted),
+      .cmt_timeout         (cmt_timeout),
+      .cmt_uncorrectable   (cmt_uncorrectable),
+      .cmt_rec_corrected   (cmt_rec_corrected),
+      .cmt_head_valid      (cmt_head_valid),
+      .cmt_head_slot       (cmt_head_slot),
+      .cmt_head_qbuf       (cmt_head_qbuf),
+      .cmt_replay_valid    (cmt_replay_valid),
+      .cmt_replay_cmd      (cmt_replay_cmd),
+      .cmt_replay_entry    (cmt_replay_entry),
+      .cmt_replay_tile_end (cmt_replay_tile_end),
+      .cmt_replay_block_end(cmt_replay_block_end)
+  );
+
+  generate
+    if (RZF_HAS_SAFETY == 0) begin : g_single
+      assign seq_done = main_seq_done;
+      assign ls_mismatch = 1'b0;
+
+      // Test inputs of an absent pair
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+    end else begin : g_pair
+      localparam IN_W = 5 + RZF_DESC_W + 1 + SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + SEQ_EPOCH_W
+          + SEQ_NONFINITE_W + 2 + SEQ_FILL_BUF_W + 4 + 32 + 3 + RZF_CMD_W + CMT_ENTRY_W + 3
+          + RZF_TAG_W + 2 + RZF_TAG_W + 3 + REC_FLIP_W + CMT_REC_IDX_W;
+      localparam FILL_W = SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + RZF_HEAD_W + RZF_POS_W
+          + SEQ_FILL_TILE_W + SEQ_EPOCH_W;
+      localparam SLC_W = RZF_CMD_W + SEQ_RING_IDX_W + 2;
+      localparam TILE_W = RZF_SLOT_W + 1;
+      localparam DRN_W = RZF_O_BANK_W + RZF_SUB_W + RZF_HEAD_W + RZF_POS_W + SEQ_ROWS_W + 2;
+      localparam CMT_W = RZF_TAG_W + RZF_SUB_W + CMT_ENTRY_W + 1 + RZF_O_BANK_W + 1 + RZF_SLOT_W
+          + 2;
+      localparam REPLAY_W = RZF_CMD_W + CMT_ENTRY_W + 2;
+      localparam SEQ_OUT_W = 3 + FILL_W + 1 + EPOCH_Q_W + EPOCH_KV_W + 1 + SLC_W + 2 * (1 + TILE_W)
+          + 1 + DRN_W + 3;
+      localparam CMT_OUT_W = SECDED_DATA_BITS + 1 + CMT_W + 1 + RZF_O_BANK_W + 6 + 1 + RZF_SLOT_W
+          + 1 + 1 + REPLAY_W;
+      localparam OUT_W = SEQ_OUT_W + CMT_OUT_W;
+
+      // Shadow inputs, job_start first
+      wire [IN_W-1:0] ls_in_main = {
+        job_start,
+        job_active,
+        job_abort,
+        eng_clear,
+        fill_ready,
+        job_desc,
+        fill_done,
+        fill_done_kind,
+        fill_done_buf,
+        fill_done_epoch,
+        fill_done_nonfinite,
+        flt_refetch,
+        flt_refetch_kind,
+        flt_refetch_buf,
+        seq_slc_ready,
+        seq_ktile_ready,
+        seq_vtile_ready,
+        drn_ready,
+        cfg_deadline_margin,
+        err_pending,
+        slc_valid,
+        slc_ready,
+        slc_cmd,
+        slc_entry,
+        slc_tile_end,
+        slc_block_end,
+        oa_done,
+        oa_done_tag,
+        oa_done_fail,
+        sa_chk_valid,
+        sa_chk_tag,
+        sa_chk_fail,
+        flt_flush,
+        wr_drain_done,
+        rec_flip,
+        rec_rd_idx
+      };
+      wire [IN_W-1:0] ls_in_delayed;
+
+      rzf_ls_delay #(
+          .WIDTH(IN_W),
+          .DEPTH(RZF_LS_DELAY)
+      ) u_in_delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in (ls_in_main),
+          .delay_out(ls_in_delayed)
+      );
+
+      wire sh_job_start_delayed;
+      wire sh_job_active;
+      wire sh_job_abort;
+      wire sh_eng_clear;
+      wire sh_fill_ready;
+      wire [RZF_DESC_W-1:0] sh_job_desc;
+      wire sh_fill_done;
+      wire [SEQ_FILL_KIND_W-1:0] sh_fill_done_kind;
+      wire [SEQ_FILL_BUF_W-1:0] sh_fill_done_buf;
+      wire [SEQ_EPOCH_W-1:0] sh_fill_done_epoch;
+      wire [SEQ_NONFINITE_W-1:0] sh_fill_done_nonfinite;
+      wire sh_flt_refetch;
+      wire sh_flt_refetch_kind;
+      wire [SEQ_FILL_BUF_W-1:0] sh_flt_refetch_buf;
+      wire sh_seq_slc_ready;
+      wire sh_seq_ktile_ready;
+      wire sh_seq_vtile_ready;
+      wire sh_drn_ready;
+      wire [31:0] sh_cfg_deadline_margin;
+      wire sh_err_pending;
+      wire sh_slc_valid;
+      wire sh_slc_ready;
+      wire [RZF_CMD_W-1:0] sh_slc_cmd;
+      wire [CMT_ENTRY_W-1:0] sh_slc_entry;
+      wire sh_slc_tile_end;
+      wire sh_slc_block_end;
+      wire sh_oa_done;
+      wire [RZF_TAG_W-1:0] sh_oa_done_tag;
+      wire sh_oa_done_fail;
+      wire sh_sa_chk_valid;
+      wire [RZF_TAG_W-1:0] sh_sa_chk_tag;
+      wire sh_sa_chk_fail;
+      wire sh_flt_flush;
+      wire sh_wr_drain_done;
+      wire [REC_FLIP_W-1:0] sh_rec_flip;
+      wire [CMT_REC_IDX_W-1:0] sh_rec_rd_idx;
+
+      assign {
+        sh_job_start_delayed,
+        sh_job_active,
+        sh_job_abort,
+        sh_eng_clear,
+        sh_fill_ready,
+        sh_job_desc,
+        sh_fill_done,
+        sh_fill_done_kind,
+        sh_fill_done_buf,
+        sh_fill_done_epoch,
+        sh_fill_done_nonfinite,
+        sh_flt_refetch,
+        sh_flt_refetch_kind,
+        sh_flt_refetch_buf,
+        sh_seq_slc_ready,
+        sh_seq_ktile_ready,
+        sh_seq_vtile_ready,
+        sh_drn_ready,
+        sh_cfg_deadline_margin,
+        sh_err_pending,
+        sh_slc_valid,
+        sh_slc_ready,
+        sh_slc_cmd,
+        sh_slc_entry,
+        sh_slc_tile_end,
+        sh_slc_block_end,
+        sh_oa_done,
+        sh_oa_done_tag,
+        sh_oa_done_fail,
+        sh_sa_chk_valid,
+        sh_sa_chk_tag,
+        sh_sa_chk_fail,
+        sh_flt_flush,
+        sh_wr_drain_done,
+        sh_rec_flip,
+        sh_rec_rd_idx
+      } = ls_in_delayed;
+
+      // The injected flip lands on job_start, which restarts the shadow's
+      // planner in any state, so every injection shows on the outputs
+      wire sh_job_start = sh_job_start_delayed ^ ls_inject_shadow;
+
+      // The shadow leaves reset as many cycles late as its inputs, and the
+      // comparator starts once both sides show the state after reset
+      wire sh_rst_n;
+      wire ls_cmp_enable;
+
+      rzf_reset_sync #(
+          .STAGES(RZF_LS_DELAY)
+      ) u_shadow_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .sync_rst_n(sh_rst_n)
+      );
+
+      rzf_ls_delay #(
+          .WIDTH(1),
+          .DEPTH(RZF_LS_DELAY)
+      ) u_enable_delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in (1'b1),
+          .delay_out(ls_cmp_enable)
+      );
+
+      // Shadow copy
+      wire sh_seq_done;
+      wire sh_seq_idle;
+      wire sh_fill_valid;
+      wire [SEQ_FILL_KIND_W-1:0] sh_fill_kind;
+      wire [SEQ_FILL_BUF_W-1:0] sh_fill_buf;
+      wire [RZF_HEAD_W-1:0] sh_fill_kv_head;
+      wire [RZF_POS_W-1:0] sh_fill_block;
+      wire [SEQ_FILL_TILE_W-1:0] sh_fill_tile;
+      wire [SEQ_EPOCH_W-1:0] sh_fill_epoch;
+      wire sh_seq_refetch_done;
+      wire [EPOCH_Q_W-1:0] sh_buf_epoch_q;
+      wire [EPOCH_KV_W-1:0] sh_buf_epoch_kv;
+      wire sh_seq_slc_valid;
+      wire [RZF_CMD_W-1:0] sh_seq_slc_cmd;
+      wire [SEQ_RING_IDX_W-1:0] sh_seq_slc_entry;
+      wire sh_seq_slc_tile_end;
+      wire sh_seq_slc_block_end;
+      wire sh_seq_ktile_valid;
+      wire [RZF_SLOT_W-1:0] sh_seq_ktile_slot;
+      wire sh_seq_ktile_opset;
+      wire sh_seq_vtile_valid;
+      wire [RZF_SLOT_W-1:0] sh_seq_vtile_slot;
+      wire sh_seq_vtile_opset;
+      wire sh_drn_valid;
+      wire [RZF_O_BANK_W-1:0] sh_drn_bank;
+      wire [RZF_SUB_W-1:0] sh_drn_sub;
+      wire [RZF_HEAD_W-1:0] sh_drn_head;
+      wire [RZF_POS_W-1:0] sh_drn_row_pos;
+      wire [SEQ_ROWS_W-1:0] sh_drn_rows;
+      wire sh_drn_empty;
+      wire sh_drn_block_last;
+      wire sh_seq_stall_kv;
+      wire sh_seq_stall_q;
+      wire sh_seq_stall_bank;
+      wire [SECDED_DATA_BITS-1:0] sh_rec_rd_data;
+      wire sh_cmt_valid;
+      wire [RZF_TAG_W-1:0] sh_cmt_tag;
+      wire [RZF_SUB_W-1:0] sh_cmt_sub;
+      wire [CMT_ENTRY_W-1:0] sh_cmt_entry;
+      wire sh_cmt_last;
+      wire [RZF_O_BANK_W-1:0] sh_cmt_wrbank;
+      wire sh_cmt_slot_release;
+      wire [RZF_SLOT_W-1:0] sh_cmt_slot;
+      wire sh_cmt_q_release;
+      wire sh_cmt_qbuf;
+      wire sh_cmt_bank_release;
+      wire [RZF_O_BANK_W-1:0] sh_cmt_bank;
+      wire sh_cmt_drain_room;
+      wire sh_cmt_drains_idle;
+      wire sh_cmt_halted;
+      wire sh_cmt_timeout;
+      wire sh_cmt_uncorrectable;
+      wire sh_cmt_rec_corrected;
+      wire sh_cmt_head_valid;
+      wire [RZF_SLOT_W-1:0] sh_cmt_head_slot;
+      wire sh_cmt_head_qbuf;
+      wire sh_cmt_replay_valid;
+      wire [RZF_CMD_W-1:0] sh_cmt_replay_cmd;
+      wire [CMT_ENTRY_W-1:0] sh_cmt_replay_entry;
+      wire sh_cmt_replay_tile_end;
+      wire sh_cmt_replay_block_end;
+
+      rzf_seq u_shadow_seq (
+          .clk                (clk),
+          .rst_n              (sh_rst_n),
+          .job_desc           (sh_job_desc),
+          .job_active         (sh_job_active),
+          .job_start          (sh_job_start),
+          .job_abort          (sh_job_abort),
+          .eng_clear          (sh_eng_clear),
+          .seq_done           (sh_seq_done),
+          .seq_idle           (sh_seq_idle),
+          .fill_valid         (sh_fill_valid),
+          .fill_ready         (sh_fill_ready),
+          .fill_kind          (sh_fill_kind),
+          .fill_buf           (sh_fill_buf),
+          .fill_kv_head       (sh_fill_kv_head),
+          .fill_block         (sh_fill_block),
+          .fill_tile          (sh_fill_tile),
+          .fill_epoch         (sh_fill_epoch),
+          .fill_done          (sh_fill_done),
+          .fill_done_kind     (sh_fill_done_kind),
+          .fill_done_buf      (sh_fill_done_buf),
+          .fill_done_epoch    (sh_fill_done_epoch),
+          .fill_done_nonfinite(sh_fill_done_nonfinite),
+          .flt_refetch        (sh_flt_refetch),
+          .flt_refetch_kind   (sh_flt_refetch_kind),
+          .flt_refetch_buf    (sh_flt_refetch_buf),
+          .seq_refetch_done   (sh_seq_refetch_done),
+          .buf_epoch_q        (sh_buf_epoch_q),
+          .buf_epoch_kv       (sh_buf_epoch_kv),
+          .slc_valid          (sh_seq_slc_valid),
+          .slc_ready          (sh_seq_slc_ready),
+          .slc_cmd            (sh_seq_slc_cmd),
+          .slc_entry          (sh_seq_slc_entry),
+          .slc_tile_end       (sh_seq_slc_tile_end),
+          .slc_block_end      (sh_seq_slc_block_end),
+          .ktile_valid        (sh_seq_ktile_valid),
+          .ktile_ready        (sh_seq_ktile_ready),
+          .ktile_slot         (sh_seq_ktile_slot),
+          .ktile_opset        (sh_seq_ktile_opset),
+          .vtile_valid        (sh_seq_vtile_valid),
+          .vtile_ready        (sh_seq_vtile_ready),
+          .vtile_slot         (sh_seq_vtile_slot),
+          .vtile_opset        (sh_seq_vtile_opset),
+          .drn_valid          (sh_drn_valid),
+          .drn_ready          (sh_drn_ready),
+          .drn_bank           (sh_drn_bank),
+          .drn_sub            (sh_drn_sub),
+          .drn_head           (sh_drn_head),
+          .drn_row_pos        (sh_drn_row_pos),
+          .drn_rows           (sh_drn_rows),
+          .drn_empty          (sh_drn_empty),
+          .drn_block_last     (sh_drn_block_last),
+          .cmt_valid          (sh_cmt_valid),
+          .cmt_sub            (sh_cmt_sub),
+          .cmt_entry          (sh_cmt_entry),
+          .cmt_last           (sh_cmt_last),
+          .cmt_slot_release   (sh_cmt_slot_release),
+          .cmt_slot           (sh_cmt_slot),
+          .cmt_q_release      (sh_cmt_q_release),
+          .cmt_qbuf           (sh_cmt_qbuf),
+          .cmt_bank_release   (sh_cmt_bank_release),
+          .cmt_drain_room     (sh_cmt_drain_room),
+          .cmt_drains_idle    (sh_cmt_drains_idle),
+          .cmt_halted         (sh_cmt_halted),
+          .seq_stall_kv       (sh_seq_stall_kv),
+          .seq_stall_q        (sh_seq_stall_q),
+          .seq_stall_bank     (sh_seq_stall_bank)
+      );
+
+      rzf_commit #(
+          .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+      ) u_shadow_commit (
+          .clk                 (clk),
+          .rst_n               (sh_rst_n),
+          .job_desc            (sh_job_desc),
+          .job_start           (sh_job_start),
+          .eng_clear           (sh_eng_clear),
+          .cfg_deadline_margin (sh_cfg_deadline_margin),
+          .err_pending         (sh_err_pending),
+          .slc_valid           (sh_slc_valid),
+          .slc_ready           (sh_slc_ready),
+          .slc_cmd             (sh_slc_cmd),
+          .slc_entry           (sh_slc_entry),
+          .slc_tile_end        (sh_slc_tile_end),
+          .slc_block_end       (sh_slc_block_end),
+          .oa_done             (sh_oa_done),
+          .oa_done_tag         (sh_oa_done_tag),
+          .oa_done_fail        (sh_oa_done_fail),
+          .sa_chk_valid        (sh_sa_chk_valid),
+          .sa_chk_tag          (sh_sa_chk_tag),
+          .sa_chk_fail         (sh_sa_chk_fail),
+          .flt_flush           (sh_flt_flush),
+          .drn_valid           (sh_drn_valid),
+          .drn_ready           (sh_drn_ready),
+          .drn_bank            (sh_drn_bank),
+          .drn_block_last      (sh_drn_block_last),
+          .wr_drain_done       (sh_wr_drain_done),
+          .rec_flip            (sh_rec_flip),
+          .rec_rd_idx          (sh_rec_rd_idx),
+          .rec_rd_data         (sh_rec_rd_data),
+          .cmt_valid           (sh_cmt_valid),
+          .cmt_tag             (sh_cmt_tag),
+          .cmt_sub             (sh_cmt_sub),
+          .cmt_entry           (sh_cmt_entry),
+          .cmt_last            (sh_cmt_last),
+          .cmt_wrbank          (sh_cmt_wrbank),
+          .cmt_slot_release    (sh_cmt_slot_release),
+          .cmt_slot            (sh_cmt_slot),
+          .cmt_q_release       (sh_cmt_q_release),
+          .cmt_qbuf            (sh_cmt_qbuf),
+          .cmt_bank_release    (sh_cmt_bank_release),
+          .cmt_bank            (sh_cmt_bank),
+          .cmt_drain_room      (sh_cmt_drain_room),
+          .cmt_drains_idle     (sh_cmt_drains_idle),
+          .cmt_halted          (sh_cmt_halted),
+          .cmt_timeout         (sh_cmt_timeout),
+          .cmt_uncorrectable   (sh_cmt_uncorrectable),
+          .cmt_rec_corrected   (sh_cmt_rec_corrected),
+          .cmt_head_valid      (sh_cmt_head_valid),
+          .cmt_head_slot       (sh_cmt_head_slot),
+          .cmt_head_qbuf       (sh_cmt_head_qbuf),
+          .cmt_replay_valid    (sh_cmt_replay_valid),
+          .cmt_replay_cmd      (sh_cmt_replay_cmd),
+          .cmt_replay_entry    (sh_cmt_replay_entry),
+          .cmt_replay_tile_end (sh_cmt_replay_tile_end),
+          .cmt_replay_block_end(sh_cmt_replay_block_end)
+      );
+
+      // Compared outputs, seq_done first
+      wire [OUT_W-1:0] ls_out_main = {
+        main_seq_done,
+        seq_idle,
+        fill_valid,
+        {FILL_W{fill_valid}} & {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch},
+        seq_refetch_done,
+        buf_epoch_q,
+        buf_epoch_kv,
+        seq_slc_valid,
+        {SLC_W{seq_slc_valid}} & {seq_slc_cmd, seq_slc_entry, seq_slc_tile_end, seq_slc_block_end},
+        seq_ktile_valid,
+        {TILE_W{seq_ktile_valid}} & {seq_ktile_slot, seq_ktile_opset},
+        seq_vtile_valid,
+        {TILE_W{seq_vtile_valid}} & {seq_vtile_slot, seq_vtile_opset},
+        drn_valid,
+        {DRN_W{drn_valid}}
+            & {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last},
+        seq_stall_kv,
+        seq_stall_q,
+        seq_stall_bank,
+        rec_rd_data,
+        cmt_valid,
+        {CMT_W{cmt_valid}} & {
+          cmt_tag,
+          cmt_sub,
+          cmt_entry,
+          cmt_last,
+          cmt_wrbank,
+          cmt_slot_release,
+          cmt_slot,
+          cmt_q_release,
+          cmt_qbuf
+        },
+        cmt_bank_release,
+        {RZF_O_BANK_W{cmt_bank_release}} & cmt_bank,
+        cmt_drain_room,
+        cmt_drains_idle,
+        cmt_halted,
+        cmt_timeout,
+        cmt_uncorrectable,
+        cmt_rec_corrected,
+        cmt_head_valid,
+        {RZF_SLOT_W + 1{cmt_head_valid}} & {cmt_head_slot, cmt_head_qbuf},
+        cmt_replay_valid,
+        {REPLAY_W{cmt_replay_valid}}
+            & {cmt_replay_cmd, cmt_replay_entry, cmt_replay_tile_end, cmt_replay_block_end}
+      };
+      wire [OUT_W-1:0] ls_out_shadow = {
+        sh_seq_done,
+        sh_seq_idle,
+        sh_fill_valid,
+        {FILL_W{sh_fill_valid}} & {
+          sh_fill_kind, sh_fill_buf, sh_fill_kv_head, sh_fill_block, sh_fill_tile, sh_fill_epoch
+        },
+        sh_seq_refetch_done,
+        sh_buf_epoch_q,
+        sh_buf_epoch_kv,
+        sh_seq_slc_valid,
+        {SLC_W{sh_seq_slc_valid}}
+            & {sh_seq_slc_cmd, sh_seq_slc_entry, sh_seq_slc_tile_end, sh_seq_slc_block_end},
+        sh_seq_ktile_valid,
+        {TILE_W{sh_seq_ktile_valid}} & {sh_seq_ktile_slot, sh_seq_ktile_opset},
+        sh_seq_vtile_valid,
+        {TILE_W{sh_seq_vtile_valid}} & {sh_seq_vtile_slot, sh_seq_vtile_opset},
+        sh_drn_valid,
+        {DRN_W{sh_drn_valid}} & {
+          sh_drn_bank,
+          sh_drn_sub,
+          sh_drn_head,
+          sh_drn_row_pos,
+          sh_drn_rows,
+          sh_drn_empty,
+          sh_drn_block_last
+        },
+        sh_seq_stall_kv,
+        sh_seq_stall_q,
+        sh_seq_stall_bank,
+        sh_rec_rd_data,
+        sh_cmt_valid,
+        {CMT_W{sh_cmt_valid}} & {
+          sh_cmt_tag,
+          sh_cmt_sub,
+          sh_cmt_entry,
+          sh_cmt_last,
+          sh_cmt_wrbank,
+          sh_cmt_slot_release,
+          sh_cmt_slot,
+          sh_cmt_q_release,
+          sh_cmt_qbuf
+        },
+        sh_cmt_bank_release,
+        {RZF_O_BANK_W{sh_cmt_bank_release}} & sh_cmt_bank,
+        sh_cmt_drain_room,
+        sh_cmt_drains_idle,
+        sh_cmt_halted,
+        sh_cmt_timeout,
+        sh_cmt_uncorrectable,
+        sh_cmt_rec_corrected,
+        sh_cmt_head_valid,
+        {RZF_SLOT_W + 1{sh_cmt_head_valid}} & {sh_cmt_head_slot, sh_cmt_head_qbuf},
+        sh_cmt_replay_valid,
+        {REPLAY_W{sh_cmt_replay_valid}} & {
+          sh_cmt_replay_cmd, sh_cmt_replay_entry, sh_cmt_replay_tile_end, sh_cmt_replay_block_end
+        }
+      };
+      wire [OUT_W-1:0] ls_out_delayed;
+
+      rzf_ls_delay #(
+          .WIDTH(OUT_W),
+          .DEPTH(RZF_LS_DELAY)
+      ) u_out_delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in (ls_out_main),
+          .delay_out(ls_out_delayed)
+      );
+
+      rzf_ls_cmp #(
+          .WIDTH(OUT_W)
+      ) u_cmp (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .cmp_enable   (ls_cmp_enable),
+          .cmp_main     (ls_out_delayed),
+          .cmp_shadow   (ls_out_shadow),
+          .ls_selftest  (ls_selftest),
+          .ls_inject_cmp(ls_inject_cmp),
+          .ls_mismatch  (ls_mismatch)
+      );
+
+      // Compared completion. A mismatch also blocks every later seq_done
+      // until the next job_start or eng_clear, because the copies may agree
+      // again by the time the main copy finishes.
+      wire done_delayed;
+      reg  done_blocked;
+
+      rzf_ls_delay #(
+          .WIDTH(1),
+          .DEPTH(DONE_DELAY)
+      ) u_done_delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in (main_seq_done),
+          .delay_out(done_delayed)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          done_blocked <= 1'b0;
+        end else if (ls_mismatch) begin
+          done_blocked <= 1'b1;
+        end else if (eng_clear | job_start) begin
+          done_blocked <= 1'b0;
+        end
+      end
+
+      assign seq_done = done_delayed & ~ls_mismatch & ~done_blocked;
+    end
+  endgenerate
+
+endmodule
