@@ -81,12 +81,13 @@ UNIT_TOPS := \
 	rzf_replay@RZF_HAS_SAFETY=0 \
 	rzf_fault \
 	rzf_fault@RZF_HAS_SAFETY=0 \
+	rzf_score_array@RZF_HAS_BIAS=0 \
 	rzf_top@RZF_HAS_FP8=0 \
-	rzf_top@RZF_HAS_BIAS=1 \
+	rzf_top@RZF_HAS_BIAS=0 \
 	rzf_top@RZF_HAS_SAFETY=0 \
-	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=1 \
-	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=1,RZF_HAS_SAFETY=0 \
-	rzf_top@RZF_HAS_BIAS=1,RZF_HAS_SAFETY=0
+	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0 \
+	rzf_top@RZF_HAS_FP8=0,RZF_HAS_SAFETY=0 \
+	rzf_top@RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0
 BUILD_TOPS := \
 	rzf_top \
 	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0

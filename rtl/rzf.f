@@ -21,6 +21,7 @@ rtl/score/rzf_score_drain.v
 rtl/score/rzf_score_kregs.v
 rtl/score/rzf_score_pe.v
 rtl/score/rzf_score_stage.v
+rtl/score/rzf_score_bias.v
 rtl/score/rzf_score_array.v
 rtl/score/rzf_score_check.v
 rtl/score/rzf_score_csum_pe.v

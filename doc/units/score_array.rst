@@ -10,32 +10,39 @@ builds the score of query row ``r`` against key ``j`` four products at a
 time. The K tile sits in operand registers, and while slices run only Q is
 read from the scratchpad.
 
-==================== ==========================================================
-module               contents
-==================== ==========================================================
-``rzf_score_array``  instances below, the 16 x 16 PE grid, the checksum columns
-                     and the Q row flags
-``rzf_score_ctrl``   slice queue, Q read cursor, feed, K tile loads, capture,
-                     flush
-``rzf_score_stage``  two Q staging buffers and the row drivers
-``rzf_score_kregs``  two K operand sets and the column drivers
-``rzf_score_sums``   ``ksum``, ``kabs`` and the tile flag of both operand sets
-``rzf_score_drain``  score buffer, final adds, output FIFO
-``rzf_score_check``  row check of the score checksum and the slice report
-``rzf_score_pe``     one PE: products, ``rzf_dot4``, accumulation
+===================== ==========================================================
+module                contents
+===================== ==========================================================
+``rzf_score_array``   instances below, the 16 x 16 PE grid, the checksum columns,
+                      the Q row flags and parity checks, the K port arbiter
+``rzf_score_ctrl``    slice queue, Q read cursor, feed, K tile loads, capture,
+                      flush
+``rzf_score_stage``   two Q staging buffers and the row drivers, with parity
+``rzf_score_kregs``   two K operand sets and the column drivers
+``rzf_score_bias``    bias read queue, three bias row buffers
+``rzf_score_sums``    ``ksum``, ``kabs`` and the tile flag of both operand sets,
+                      the tile-sum column registers
+``rzf_score_drain``   score buffer, final adds, output FIFO
+``rzf_score_check``   row check of the score checksum and the slice report
+``rzf_score_pe``      one PE: products, ``rzf_dot4``, accumulation
 ``rzf_score_csum_pe`` one checksum PE: rounded BF16 x FP32 products,
-                     ``rzf_dot4``, accumulation
-``rzf_bf16_mul4``    four exact BF16 products for ``rzf_dot4``
-``rzf_dot4``         dot4 of the Numerics chapter, product width a parameter
-``rzf_acc_add``      two-stage FP32 add with R32, used in loops
-``rzf_lzc``          leading-zero count tree
-==================== ==========================================================
+                      ``rzf_dot4``, accumulation
+``rzf_bf16_mul4``     four exact BF16 products for ``rzf_dot4``
+``rzf_dot4``          dot4 of the Numerics chapter, product width a parameter
+``rzf_acc_add``       two-stage FP32 add with R32, used in loops
+``rzf_lzc``           leading-zero count tree
+===================== ==========================================================
 
 The parameter ``RZF_HAS_SAFETY`` (default 1) builds the checksum columns, the
 tile sum registers, the checksum part of the tile load and the row check.
 With 0 none of them exist, ``sa_chk_valid`` stays low, and the array reads,
 computes and drains exactly as it did before the safety layer. The flush
 works in both builds.
+
+The parameter ``RZF_HAS_BIAS`` (default 1) builds the bias reads, the bias
+row buffers and the bias field of the output FIFO. With 0 none of them
+exist, the K port carries only tile loads, and ``sc_bias`` is 0 whatever
+the job asks for.
 
 Slices and Q
 ------------
@@ -127,6 +134,45 @@ inputs and outputs timed as flop to flop) gives a worst setup slack of
 233 ps for 661 um^2. The run is ``make -f syn/pe/pe.mk synth-unit-pe`` with
 ``FLOW_HOME`` set. Placement and routing of the array were not run.
 
+Bias rows
+---------
+
+On a job whose descriptor has the ``BIAS`` flag set (``RZF_DF_BIAS`` in the
+FLAGS word, read from ``job_desc`` like ``d``), every slice brings 16 rows
+of 16 BF16 bias values. They sit in the slice's slot (the slot field of the
+slice command), row ``r`` of sub-block ``s`` in word ``256 + 16s + r``, so
+the eight word pairs ``128 + 8s`` to ``128 + 8s + 7`` hold the slice's rows,
+pair ``128 + 8s + i`` with row ``2i`` in its low word and row ``2i + 1`` in
+its high word.
+
+``rzf_score_bias`` keeps the slot and sub-block of every accepted slice in
+an eight-entry queue, in slice order, and reads the head slice's eight pairs
+into the next free one of three row buffers. A buffer counts as used from
+the slice's last read until the drain has read its row 15. The drain takes
+a slice's first row only once all eight pairs of its buffer have landed, and
+then reads the bias row from the buffer in the same cycle as the score row
+from the bank. The bias row goes through the two drain adder stages beside
+the scores and enters the output FIFO with them, so ``sc_bias`` belongs to
+the row on ``sc_data`` in every cycle.
+
+We use three buffers because with two, the reads of slice ``n`` could start
+only once slice ``n - 2`` has drained, which is also when slice ``n`` may
+claim its score bank, and the eight reads would then often delay its drain.
+With three, the reads of slice ``n`` start as soon as slice ``n - 3`` has
+drained, at least two slice periods before slice ``n`` drains. The queue never holds more than six slices (four in the
+slice queue and two in the score banks).
+
+The K read port serves the tile loads and the bias reads. When both ask in
+one cycle they take turns, and the turn changes only with a granted read,
+so a refused read stays on the port and is asked for again in the next
+cycle. Without ``BIAS`` the bias side never asks, and the arbiter passes
+the port and its grant straight to the tile loads. In the unit test with bias, ideal grants and ideal
+neighbours, the slice period is unchanged at every ``d`` and tile change
+(Verification below).
+
+On a job without ``BIAS`` no slice is queued for bias reads, the drain
+does not wait, and ``sc_bias`` is 0.
+
 Score buffer and drain
 ----------------------
 
@@ -157,16 +203,25 @@ product rounded with R32 before dot4 (``W = 24``), as Numerics, Score
 checksum defines them. A BF16 times FP32 product needs an 8 x 24 multiply
 and its rounding before dot4 can compare exponents, which is more than the
 products stage of a score PE holds. We therefore give the checksum PE its
-operands one cycle early, from the selects in front of the row drivers and
-from an unregistered column select of ``ksum`` or ``kabs``, and let its first
-register hold the raw 32-bit significand products in place of a driver
-register:
+operands one cycle early, Q from the selects in front of the row drivers and
+``ksum`` or ``kabs`` from a column register, and let its first register hold
+the raw 32-bit significand products in place of a driver register.
+
+The column registers take their four elements of ``ksum`` and ``kabs`` one
+cycle before the elements are fed, selected by the operand set and element
+group of the next feed cycle (``sa_fc_set_next``, ``sa_fc_group_next`` from
+the control). This keeps the 64:1 select of the tile sums out of the
+multiplier's cycle. The sums are never written in the cycle in which they
+are selected for a feed, because a slice feeds only after its set's flag
+pair has landed and a new load's sums land long after the last feed cycle
+of the set's old tile. The results are therefore those of a select in the
+feed cycle itself.
 
 ============ ========================================================================
 stage        work
 ============ ========================================================================
-products     drivers' selects, four 8 x 24 significand products, exponent sums,
-             classes
+products     Q drivers' selects and the column registers, four 8 x 24
+             significand products, exponent sums, classes
 R32          R32 of each product (overflow to infinity, flush below
              ``2^-126``), largest exponent and the shift of each product
 align        as in the score PE
@@ -185,9 +240,10 @@ The same unit synthesis of ``rzf_score_csum_pe`` (``syn/pe/run_pe.sh`` with
 its four source files) gives a worst setup slack of 107 ps, on the R32
 stage, for 1,162 um^2. Its input ports are timed as flops there, and the
 paths from them to the product register have 486 ps of slack. That margin
-has to hold the driver selects in front of the PE (an 8:1 select of Q and a
-64:1 select of the tile sums driving 16 rows), which the unit run does not
-contain.
+has to hold the 8:1 select of Q in front of the PE, which the unit run does
+not contain. The tile-sum select has its own cycle in front of the column
+registers, which drive 16 rows each. Neither path was timed in an array
+run.
 
 The array forms each Q row's non-finite flag from the elements its row
 driver holds while the slice feeds, so exactly the ``d`` elements of the
@@ -195,6 +251,26 @@ row take part. The flag of a slice is complete two cycles after its last
 feed cycle and is captured into the slice's bank then. The tile's flag is
 copied into the bank when the slice claims it, from the operand set the
 slice uses.
+
+Q parity
+--------
+
+The checksum columns take Q from the same staging buffers as the PE rows,
+so a Q element disturbed between the scratchpad and the grid would change
+scores and checksums alike and pass the row check. The scratchpad therefore
+sends ``q_rd_par`` with every Q word, bit ``k`` the XOR of data bits
+``64k + 63 .. 64k``, which is one four-element group of one row. The staging
+buffers keep the four parity bits of each row beside its chunk, and the row
+driver register takes the group's bit with the group. In the next cycle
+the array compares the XOR of the 64 driver bits with the stored bit, for
+every row and every valid element group.
+
+A mismatch sets the row's parity error flag, which collects the slice like
+the Q row flag, is captured into the slice's bank at the same time, and
+travels with the drained row to the row check. A row with a parity error
+fails there whatever its flags and values, so the slice reports
+``sa_chk_fail``. Without the safety layer ``q_rd_par`` is ignored and no
+parity bit is stored.
 
 Row check
 ---------
@@ -219,7 +295,8 @@ cycle        work
 
 A row passes when the difference is within the tolerance. It is skipped, and
 counts as passing, when its Q row or the K tile is flagged or the tolerance
-is infinite or NaN. With a finite tolerance a NaN or infinite difference
+is infinite or NaN. A row with a Q parity error (Q parity above) fails,
+skipped or not. With a finite tolerance a NaN or infinite difference
 fails, because its magnitude is above every finite value. A negative
 tolerance, which only a corrupted ``kabs`` can produce, fails every row.
 
@@ -249,13 +326,16 @@ it idle with the job's constants untouched. In the cycle after it:
   returns after the flush for a request made before it is never written,
 * both score buffer banks are free, the drain adders and the row check hold
   no row, and no report is made for a squashed slice,
+* the bias read queue, the bias reads in flight and all three bias row
+  buffers are empty, so the slices sent again read their bias rows anew,
 * the rows still in the output FIFO are popped without being offered on
   ``sc``, one per cycle.
 
 ``slc_ready``, ``ktile_ready``, ``sc_valid`` and ``sa_chk_valid`` are low in
 the cycle of the flush, so nothing is transferred or reported in it, and a
 row on offer on ``sc`` is withdrawn. A report that was due in that cycle is
-dropped with its slice, which is then run again. The values inside the PEs are not cleared: a new slice starts
+dropped with its slice, which is then run again. The values inside the PEs
+are not cleared: a new slice starts
 both partial sums from ``+0``, and it cannot feed before a new tile load has
 finished, long after the PE pipelines have emptied.
 
@@ -286,7 +366,22 @@ port              dir width meaning
 Without the safety layer ``inj_chk_score`` is ignored and the three report
 outputs are 0.
 
-The Q and K read data ports are named ``q_rd_data`` and ``k_rd_data``.
+The bias rows and the Q parity add these ports, from Architecture, Unit
+interfaces:
+
+============ === ===== ======================================================
+port         dir width meaning
+============ === ===== ======================================================
+``q_rd_par`` in  16    with ``q_rd_data``: bit ``k`` the XOR of data bits
+                       ``64k + 63 .. 64k``; ignored without the safety layer
+``sc_bias``  out 256   with ``sc_data``: BF16 bias of key ``j`` at bits
+                       ``16j + 15 .. 16j``; 0 on a job without ``BIAS`` and
+                       without ``RZF_HAS_BIAS``
+============ === ===== ======================================================
+
+``k_rd_slot`` and ``k_rd_pair`` also address bias pairs 128 to 191 on a job
+with ``BIAS``. The Q and K read data ports are named ``q_rd_data`` and
+``k_rd_data``.
 
 Corner cases
 ------------
@@ -340,14 +435,50 @@ stress run is cut by two flushes, one while its fourth slice feeds and one
 after its fifteenth slice is taken, in a cycle in which a score row waits on
 ``sc``. The read data in flight at a flush is replaced by junk. Nothing may
 come out for 40 cycles after a flush, and the slices that had not left the
-array in full and been reported are then sent again and must be bit-exact. ``score_array_plain`` runs the same
-test on ``RZF_HAS_SAFETY = 0``, where no report may come and the K port may
-read only K words.
+array in full and been reported are then sent again and must be bit-exact.
+
+In the clean run one Q read of the sixth slice has the low significand bit
+of one element flipped at the port, with ``q_rd_par`` formed from the word
+before the flip. That slice's report must fail and every other report must
+match the model. Its scores are not compared, because they are wrong by
+design. With the parity comparison removed in a copy of the array, the
+flipped slice passes its check at every ``d``, so only the parity catches
+this flip.
+
+The test is built four times:
+
+========================== ====== ================ ====== ==============================
+test                       safety ``RZF_HAS_BIAS`` job    bias check
+========================== ====== ================ ====== ==============================
+``score_array``            1      1                no     ``sc_bias`` 0, no bias reads
+``score_array_plain``      0      0                BIAS   ``sc_bias`` 0, no bias reads
+``score_array_bias``       1      1                BIAS   every row against the slot
+``score_array_bias_plain`` 0      1                BIAS   every row against the slot
+========================== ====== ================ ====== ==============================
+
+The slot model holds random bias rows for every slot and sub-block. With
+bias, every ``sc_bias`` row is compared with the row of its slice's slot
+and sub-block, through the missing grants, backpressure and flushes of the
+run, with the next tile's load sharing the K port. The stress run's slices
+take the sub-blocks in random order across all four slots. A K read of any
+word the test does not expect (bias pairs included, on a run without bias
+rows) fails the test. Without the safety layer no report may come and the
+K port may read only K words and bias rows.
+
+With bias and ideal grants the slice period is unchanged at every ``d``
+and tile change. The clean run then takes 16 to 24 cycles longer than
+without bias, because the first slice drains only after its bias rows and
+the first tile load share the K port.
 
 The bound checker ``rzf_score_array_chk`` checks the handshakes, slice order
 and row numbering, one check report per accepted slice in order and none for
 a squashed slice, the queue, staging and credit bounds, the quiet ports in
-reset and in the cycle of a flush, and the K port addresses.
+reset and in the cycle of a flush, the K port addresses (bias pairs only on
+a job with ``BIAS``), and a zero ``sc_bias`` without bias rows.
+``rzf_score_bias_chk``, bound to ``rzf_score_bias``, checks that at most six
+slices wait for bias reads, that reads go only into a free buffer, that the
+drain takes rows only from a full buffer, and that a job without ``BIAS``
+makes no bias reads.
 
 Two properties of the design are not observable from the ports in these
 tests and were not checked on their own. A non-finite Q or K element always

@@ -1,6 +1,7 @@
 // Bound checker for rzf_score_array
 module rzf_score_array_chk #(
-    parameter int SAFETY = 1
+    parameter int SAFETY = 1,
+    parameter int BIAS   = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,6 +10,7 @@ module rzf_score_array_chk #(
     input logic sa_chk_valid,
     input logic [3:0] sa_chk_tag,
     input logic [7:0] d,
+    input logic job_bias,
     input logic slc_valid,
     input logic slc_ready,
     input logic [80:0] slc_cmd,
@@ -25,6 +27,7 @@ module rzf_score_array_chk #(
     input logic [3:0] sc_row,
     input logic [511:0] sc_data,
     input logic [80:0] sc_cmd,
+    input logic [255:0] sc_bias,
     input logic [2:0] queue_head,
     input logic [2:0] queue_read,
     input logic [2:0] queue_tail,
@@ -90,8 +93,12 @@ module rzf_score_array_chk #(
   a_sc_held :
   assert property (@(posedge clk) disable iff (!rst_n || flt_flush)
       sc_valid && !sc_ready |=> flt_flush || (sc_valid && $stable(
-      {sc_row, sc_data, sc_cmd}
+      {sc_row, sc_data, sc_cmd, sc_bias}
   )));
+
+  // Bias rows only with the hardware and the job's BIAS flag
+  a_bias_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_valid && !(BIAS != 0 && job_bias) |-> sc_bias == '0);
 
   // Nothing is taken or offered in the cycle of a flush
   a_flush_quiet :
@@ -123,16 +130,19 @@ module rzf_score_array_chk #(
   a_q_chunk :
   assert property (@(posedge clk) disable iff (!rst_n) q_rd_en |-> {1'b0, q_rd_addr[2:0], 4'b0000} < d);
 
-  // With the safety layer also the d/16 pairs of ksum and of kabs and the flag pair
+  // With the safety layer also the d/16 pairs of ksum and of kabs and the flag
+  // pair, and on a job with bias rows the bias pairs of every sub-block
   logic k_pair_key;
   logic k_pair_sum;
+  logic k_pair_bias;
   assign k_pair_key = k_rd_pair < 8'd64 && {1'b0, k_rd_pair[1:0], 5'b00000} < d;
   assign k_pair_sum = (k_rd_pair >= 8'd192 && k_rd_pair < 8'd200 && {1'b0, k_rd_pair[2:0], 4'b0000} < d) ||
       (k_rd_pair >= 8'd200 && k_rd_pair < 8'd208 && {1'b0, k_rd_pair[2:0], 4'b0000} < d) ||
       k_rd_pair == 8'd210;
+  assign k_pair_bias = BIAS != 0 && job_bias && k_rd_pair >= 8'd128 && k_rd_pair < 8'd192;
 
   a_k_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) k_rd_en |-> k_pair_key || (SAFETY != 0 && k_pair_sum));
+  assert property (@(posedge clk) disable iff (!rst_n) k_rd_en |-> k_pair_key || (SAFETY != 0 && k_pair_sum) || k_pair_bias);
 
   // Queue and buffer bounds
   logic [2:0] queue_count;
@@ -220,7 +230,8 @@ module rzf_score_array_chk #(
 endmodule
 
 bind rzf_score_array rzf_score_array_chk #(
-    .SAFETY(RZF_HAS_SAFETY)
+    .SAFETY(RZF_HAS_SAFETY),
+    .BIAS  (RZF_HAS_BIAS)
 ) u_rzf_score_array_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -229,6 +240,7 @@ bind rzf_score_array rzf_score_array_chk #(
     .sa_chk_valid (sa_chk_valid),
     .sa_chk_tag   (sa_chk_tag),
     .d            (u_ctrl.sa_d),
+    .job_bias     (job_desc[BIAS_BIT]),
     .slc_valid    (slc_valid),
     .slc_ready    (slc_ready),
     .slc_cmd      (slc_cmd),
@@ -245,6 +257,7 @@ bind rzf_score_array rzf_score_array_chk #(
     .sc_row       (sc_row),
     .sc_data      (sc_data),
     .sc_cmd       (sc_cmd),
+    .sc_bias      (sc_bias),
     .queue_head   (u_ctrl.sa_queue_head),
     .queue_read   (u_ctrl.sa_queue_read),
     .queue_tail   (u_ctrl.sa_queue_tail),
@@ -258,4 +271,60 @@ bind rzf_score_array rzf_score_array_chk #(
     .alloc_bank   (sa_alloc_bank),
     .kt_pending   (u_ctrl.sa_kt_pending),
     .kt_loading   (u_ctrl.sa_kt_loading)
+);
+
+// Bound checker for the bias reads of rzf_score_array
+module rzf_score_bias_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic job_bias,
+    input logic [3:0] pend_head,
+    input logic [3:0] pend_tail,
+    input logic [1:0] used,
+    input logic [2:0] full,
+    input logic [1:0] out_buf,
+    input logic [1:0] read_buf,
+    input logic rd_en,
+    input logic dr_take,
+    input logic ready
+);
+
+  // Four slices in the slice queue and two in the score banks
+  localparam logic [3:0] PENDING_MAX = 4'd6;
+
+  logic [3:0] pending;
+  assign pending = pend_tail - pend_head;
+
+  a_bias_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending <= PENDING_MAX);
+
+  a_bias_buffer_index :
+  assert property (@(posedge clk) disable iff (!rst_n) out_buf <= 2'd2 && read_buf <= 2'd2);
+
+  a_bias_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_bias |-> !rd_en && pending == 4'd0 && ready);
+
+  // The drain never takes a row whose buffer has not landed in full
+  a_bias_take_full :
+  assert property (@(posedge clk) disable iff (!rst_n) dr_take && job_bias |-> full[out_buf]);
+
+  // Reads go only into a buffer that is neither full nor waiting to drain
+  a_bias_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !full[read_buf] && used != 2'd3);
+
+endmodule
+
+bind rzf_score_bias rzf_score_bias_chk u_rzf_score_bias_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .job_bias (sa_job_bias),
+    .pend_head(sa_bq_head),
+    .pend_tail(sa_bq_tail),
+    .used     (sa_b_used),
+    .full     (sa_b_full),
+    .out_buf  (sa_bo_buf),
+    .read_buf (sa_br_buf),
+    .rd_en    (sa_bias_rd_en),
+    .dr_take  (sa_dr_take),
+    .ready    (sa_bias_ready)
 );

@@ -5,8 +5,10 @@
 // double-buffered score buffer, which drains one row of 16 FP32 scores a cycle
 // to the softmax. With the safety layer two checksum columns per row compute
 // q . ksum and |q| . kabs beside the grid, and every drained row is checked
-// against them.
+// against them. On a job with BIAS the slice's bias rows are read through the
+// K port, which the tile loads share, and leave beside the scores.
 module rzf_score_array #(
+    parameter RZF_HAS_BIAS   = 1,
     parameter RZF_HAS_SAFETY = 1
 ) (
     clk,
@@ -27,6 +29,7 @@ module rzf_score_array #(
     q_rd_addr,
     q_rd_gnt,
     q_rd_data,
+    q_rd_par,
     k_rd_en,
     k_rd_slot,
     k_rd_pair,
@@ -37,6 +40,7 @@ module rzf_score_array #(
     sc_row,
     sc_data,
     sc_cmd,
+    sc_bias,
     sa_chk_valid,
     sa_chk_tag,
     sa_chk_fail,
@@ -62,6 +66,10 @@ module rzf_score_array #(
   localparam COL_BITS = ROWS * ACC_W;
   localparam BF16_FRAC_W = 7;
   localparam BF16_EXP_W = 8;
+  localparam Q_PAR_W = RZF_Q_RD_W / FEED_W;
+  localparam BIAS_BITS = KEYS * RZF_BF16_W;
+  localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
+  localparam BIAS_BIT = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_BIAS;
 
   input wire clk;
   input wire rst_n;
@@ -81,6 +89,7 @@ module rzf_score_array #(
   output wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   input wire q_rd_gnt;
   input wire [RZF_Q_RD_W-1:0] q_rd_data;
+  input wire [Q_PAR_W-1:0] q_rd_par;
   output wire k_rd_en;
   output wire [RZF_SLOT_W-1:0] k_rd_slot;
   output wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
@@ -91,6 +100,7 @@ module rzf_score_array #(
   output wire [RZF_ROW_W-1:0] sc_row;
   output wire [KEYS*RZF_FP32_W-1:0] sc_data;
   output wire [RZF_CMD_W-1:0] sc_cmd;
+  output wire [BIAS_BITS-1:0] sc_bias;
   output wire sa_chk_valid;
   output wire [RZF_TAG_W-1:0] sa_chk_tag;
   output wire sa_chk_fail;
@@ -112,6 +122,8 @@ module rzf_score_array #(
   wire [STEP_W-1:0] sa_fc_step;
   wire sa_fc_set;
   wire [ELEM_GROUP_W-1:0] sa_fc_group;
+  wire sa_fc_set_next;
+  wire [ELEM_GROUP_W-1:0] sa_fc_group_next;
   wire [BANKS-1:0] sa_bank_free;
   wire sa_alloc_valid;
   wire sa_alloc_bank;
@@ -121,6 +133,10 @@ module rzf_score_array #(
   wire sa_cap_bank;
   wire sa_cap_flag;
   wire sa_cap_flag_bank;
+  wire sa_kt_rd_en;
+  wire [RZF_SLOT_W-1:0] sa_kt_rd_slot;
+  wire [RZF_SLOT_PAIR_W-1:0] sa_kt_rd_pair;
+  wire sa_kt_rd_gnt;
 
   rzf_score_ctrl #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
@@ -141,10 +157,10 @@ module rzf_score_array #(
       .q_rd_buf        (q_rd_buf),
       .q_rd_addr       (q_rd_addr),
       .q_rd_gnt        (q_rd_gnt),
-      .k_rd_en         (k_rd_en),
-      .k_rd_slot       (k_rd_slot),
-      .k_rd_pair       (k_rd_pair),
-      .k_rd_gnt        (k_rd_gnt),
+      .k_rd_en         (sa_kt_rd_en),
+      .k_rd_slot       (sa_kt_rd_slot),
+      .k_rd_pair       (sa_kt_rd_pair),
+      .k_rd_gnt        (sa_kt_rd_gnt),
       .sa_land_valid   (sa_land_valid),
       .sa_land_buf     (sa_land_buf),
       .sa_land_group   (sa_land_group),
@@ -161,6 +177,8 @@ module rzf_score_array #(
       .sa_fc_step      (sa_fc_step),
       .sa_fc_set       (sa_fc_set),
       .sa_fc_group     (sa_fc_group),
+      .sa_fc_set_next  (sa_fc_set_next),
+      .sa_fc_group_next(sa_fc_group_next),
       .sa_bank_free    (sa_bank_free),
       .sa_alloc_valid  (sa_alloc_valid),
       .sa_alloc_bank   (sa_alloc_bank),
@@ -176,10 +194,14 @@ module rzf_score_array #(
   wire [ROWS*FEED_W-1:0] sa_row_q;
   wire [KEYS*FEED_W-1:0] sa_col_k;
   wire [ROWS*FEED_W-1:0] sa_row_q_next;
+  wire [ROWS-1:0] sa_row_par;
 
-  rzf_score_stage u_stage (
+  rzf_score_stage #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_stage (
       .clk          (clk),
       .q_rd_data    (q_rd_data),
+      .q_rd_par     (q_rd_par),
       .sa_land_valid(sa_land_valid),
       .sa_land_buf  (sa_land_buf),
       .sa_land_group(sa_land_group),
@@ -187,7 +209,8 @@ module rzf_score_array #(
       .sa_fc_buf    (sa_fc_buf),
       .sa_fc_step   (sa_fc_step),
       .sa_row_q     (sa_row_q),
-      .sa_row_q_next(sa_row_q_next)
+      .sa_row_q_next(sa_row_q_next),
+      .sa_row_par   (sa_row_par)
   );
 
   rzf_score_kregs u_kregs (
@@ -202,6 +225,73 @@ module rzf_score_array #(
       .sa_fc_group   (sa_fc_group),
       .sa_col_k      (sa_col_k)
   );
+
+  // Bias rows and the K port shared with the tile loads
+  wire sa_bias_ready;
+  wire [BIAS_BITS-1:0] sa_bias_row;
+  wire sa_dr_take;
+  wire [RZF_ROW_W-1:0] sa_dr_take_row;
+
+  generate
+    if (RZF_HAS_BIAS != 0) begin : g_bias
+      wire sa_job_bias = job_desc[BIAS_BIT];
+      wire sa_bias_rd_en;
+      wire [RZF_SLOT_W-1:0] sa_bias_rd_slot;
+      wire [RZF_SLOT_PAIR_W-1:0] sa_bias_rd_pair;
+      reg sa_kr_bias_turn;
+
+      // The two requesters take turns after each granted read. A refused
+      // request keeps the port, so the same read is asked for again.
+      wire sa_kr_bias = sa_bias_rd_en & (~sa_kt_rd_en | sa_kr_bias_turn);
+      wire sa_bias_rd_gnt = k_rd_gnt & sa_kr_bias;
+      wire sa_slc_fire = slc_valid & slc_ready;
+
+      rzf_score_bias u_bias (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .eng_clear      (eng_clear),
+          .flt_flush      (flt_flush),
+          .sa_job_bias    (sa_job_bias),
+          .sa_slc_fire    (sa_slc_fire),
+          .sa_slc_cmd     (slc_cmd),
+          .sa_bias_rd_en  (sa_bias_rd_en),
+          .sa_bias_rd_slot(sa_bias_rd_slot),
+          .sa_bias_rd_pair(sa_bias_rd_pair),
+          .sa_bias_rd_gnt (sa_bias_rd_gnt),
+          .k_rd_data      (k_rd_data),
+          .sa_dr_take     (sa_dr_take),
+          .sa_dr_take_row (sa_dr_take_row),
+          .sa_bias_ready  (sa_bias_ready),
+          .sa_bias_row    (sa_bias_row)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sa_kr_bias_turn <= 1'b0;
+        end else if (eng_clear || flt_flush) begin
+          sa_kr_bias_turn <= 1'b0;
+        end else if (k_rd_en && k_rd_gnt) begin
+          sa_kr_bias_turn <= ~sa_kr_bias;
+        end
+      end
+
+      assign k_rd_en = sa_kt_rd_en | sa_bias_rd_en;
+      assign k_rd_slot = sa_kr_bias ? sa_bias_rd_slot : sa_kt_rd_slot;
+      assign k_rd_pair = sa_kr_bias ? sa_bias_rd_pair : sa_kt_rd_pair;
+      assign sa_kt_rd_gnt = k_rd_gnt & ~sa_kr_bias;
+    end else begin : g_no_bias
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sa_unused_bias = ^{sa_dr_take, sa_dr_take_row};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sa_bias_ready = 1'b1;
+      assign sa_bias_row = {BIAS_BITS{1'b0}};
+      assign k_rd_en = sa_kt_rd_en;
+      assign k_rd_slot = sa_kt_rd_slot;
+      assign k_rd_pair = sa_kt_rd_pair;
+      assign sa_kt_rd_gnt = k_rd_gnt;
+    end
+  endgenerate
 
   // Slot flags beside the driver registers
   reg sa_pe_valid;
@@ -252,6 +342,7 @@ module rzf_score_array #(
   wire [COL_BITS-1:0] sa_cs_acc;
   wire [COL_BITS-1:0] sa_ca_acc;
   wire [ROWS-1:0] sa_row_qflag;
+  wire [ROWS-1:0] sa_row_perr;
   wire [SETS-1:0] sa_set_kflag;
   wire ck_valid;
   wire [RZF_ROW_W-1:0] ck_row;
@@ -261,6 +352,7 @@ module rzf_score_array #(
   wire [ACC_W-1:0] ck_ca;
   wire ck_qflag;
   wire ck_kflag;
+  wire ck_perr;
 
   generate
     if (RZF_HAS_SAFETY != 0) begin : g_safety
@@ -268,20 +360,21 @@ module rzf_score_array #(
       wire [SUM_FEED_W-1:0] sa_col_kabs;
 
       rzf_score_sums u_sums (
-          .clk           (clk),
-          .k_rd_data     (k_rd_data),
-          .sa_sland_valid(sa_sland_valid),
-          .sa_sland_set  (sa_kland_set),
-          .sa_sland_kind (sa_sland_kind),
-          .sa_sland_index(sa_sland_index),
-          .sa_fc_set     (sa_fc_set),
-          .sa_fc_group   (sa_fc_group),
-          .sa_col_ksum   (sa_col_ksum),
-          .sa_col_kabs   (sa_col_kabs),
-          .sa_set_kflag  (sa_set_kflag)
+          .clk             (clk),
+          .k_rd_data       (k_rd_data),
+          .sa_sland_valid  (sa_sland_valid),
+          .sa_sland_set    (sa_kland_set),
+          .sa_sland_kind   (sa_sland_kind),
+          .sa_sland_index  (sa_sland_index),
+          .sa_fc_set_next  (sa_fc_set_next),
+          .sa_fc_group_next(sa_fc_group_next),
+          .sa_col_ksum     (sa_col_ksum),
+          .sa_col_kabs     (sa_col_kabs),
+          .sa_set_kflag    (sa_set_kflag)
       );
 
       reg [ROWS-1:0] sa_qflag;
+      reg [ROWS-1:0] sa_perr;
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_csum
         wire [FEED_W-1:0] sa_q = sa_row_q_next[FEED_W*row+:FEED_W];
@@ -314,14 +407,20 @@ module rzf_score_array #(
           assign sa_q_special[lane] = &sa_row_q[FEED_W*row+RZF_BF16_W*lane+BF16_FRAC_W+:BF16_EXP_W];
         end
 
+        // Parity of the group entering the PE row against the bit that came
+        // with it from the scratchpad
+        wire sa_q_perr = (^sa_row_q[FEED_W*row+:FEED_W]) ^ sa_row_par[row];
+
         always @(posedge clk) begin
           if (sa_pe_valid) begin
             sa_qflag[row] <= (|sa_q_special) | (sa_qflag[row] & ~sa_pe_start);
+            sa_perr[row]  <= sa_q_perr | (sa_perr[row] & ~sa_pe_start);
           end
         end
       end
 
       assign sa_row_qflag = sa_qflag;
+      assign sa_row_perr  = sa_perr;
 
       rzf_score_check u_check (
           .clk          (clk),
@@ -337,6 +436,7 @@ module rzf_score_array #(
           .ck_ca        (ck_ca),
           .ck_qflag     (ck_qflag),
           .ck_kflag     (ck_kflag),
+          .ck_perr      (ck_perr),
           .sa_chk_valid (sa_chk_valid),
           .sa_chk_tag   (sa_chk_tag),
           .sa_chk_fail  (sa_chk_fail)
@@ -350,6 +450,8 @@ module rzf_score_array #(
         sa_sland_kind,
         sa_sland_index,
         sa_row_q_next,
+        sa_fc_set_next,
+        sa_fc_group_next,
         sa_pe_start,
         ck_valid,
         ck_row,
@@ -358,13 +460,16 @@ module rzf_score_array #(
         ck_cs,
         ck_ca,
         ck_qflag,
-        ck_kflag
+        ck_kflag,
+        ck_perr,
+        sa_row_par
       };
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign sa_cs_acc = {COL_BITS{1'b0}};
       assign sa_ca_acc = {COL_BITS{1'b0}};
       assign sa_row_qflag = {ROWS{1'b0}};
+      assign sa_row_perr = {ROWS{1'b0}};
       assign sa_set_kflag = {SETS{1'b0}};
       assign sa_chk_valid = 1'b0;
       assign sa_chk_tag = {RZF_TAG_W{1'b0}};
@@ -373,6 +478,7 @@ module rzf_score_array #(
   endgenerate
 
   rzf_score_drain #(
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
   ) u_drain (
       .clk             (clk),
@@ -383,6 +489,7 @@ module rzf_score_array #(
       .sa_cs_acc       (sa_cs_acc),
       .sa_ca_acc       (sa_ca_acc),
       .sa_row_qflag    (sa_row_qflag),
+      .sa_row_perr     (sa_row_perr),
       .sa_set_kflag    (sa_set_kflag),
       .sa_cap_first    (sa_cap_first),
       .sa_cap_second   (sa_cap_second),
@@ -393,11 +500,16 @@ module rzf_score_array #(
       .sa_alloc_bank   (sa_alloc_bank),
       .sa_alloc_cmd    (sa_alloc_cmd),
       .sa_bank_free    (sa_bank_free),
+      .sa_bias_ready   (sa_bias_ready),
+      .sa_bias_row     (sa_bias_row),
+      .sa_dr_take      (sa_dr_take),
+      .sa_dr_take_row  (sa_dr_take_row),
       .sc_valid        (sc_valid),
       .sc_ready        (sc_ready),
       .sc_row          (sc_row),
       .sc_data         (sc_data),
       .sc_cmd          (sc_cmd),
+      .sc_bias         (sc_bias),
       .ck_valid        (ck_valid),
       .ck_row          (ck_row),
       .ck_tag          (ck_tag),
@@ -405,7 +517,8 @@ module rzf_score_array #(
       .ck_cs           (ck_cs),
       .ck_ca           (ck_ca),
       .ck_qflag        (ck_qflag),
-      .ck_kflag        (ck_kflag)
+      .ck_kflag        (ck_kflag),
+      .ck_perr         (ck_perr)
   );
 
 endmodule

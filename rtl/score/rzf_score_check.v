@@ -2,7 +2,7 @@
 // with the sum16 tree into ss while the tolerance (ca (*) 2^-17) (+) 2^-116 is
 // formed beside it, then ss (-) cs is compared with the tolerance. The
 // pipeline has no stall, one FP32 operation per stage, and reports each slice
-// once, after its row 15.
+// once, after its row 15. A Q parity error fails its row whatever the flags.
 module rzf_score_check (
     clk,
     rst_n,
@@ -17,6 +17,7 @@ module rzf_score_check (
     ck_ca,
     ck_qflag,
     ck_kflag,
+    ck_perr,
     sa_chk_valid,
     sa_chk_tag,
     sa_chk_fail
@@ -36,7 +37,7 @@ module rzf_score_check (
   localparam [FIELD_EXP_W-1:0] EXP_MAX = {FIELD_EXP_W{1'b1}};
   localparam [FIELD_EXP_W-1:0] TOL_SHIFT = 8'd17;
   localparam [FP32_W-1:0] TOL_ABS = 32'h0580_0000;  // 2^-116
-  localparam META_W = RZF_TAG_W + 3;  // tag, last row, Q flag, K flag
+  localparam META_W = RZF_TAG_W + 4;  // tag, last row, parity error, Q flag, K flag
 
   input wire clk;
   input wire rst_n;
@@ -51,6 +52,7 @@ module rzf_score_check (
   input wire [FP32_W-1:0] ck_ca;
   input wire ck_qflag;
   input wire ck_kflag;
+  input wire ck_perr;
   output wire sa_chk_valid;
   output reg [RZF_TAG_W-1:0] sa_chk_tag;
   output reg sa_chk_fail;
@@ -150,7 +152,7 @@ module rzf_score_check (
   end
 
   always @(posedge clk) begin
-    ck_meta_pipe[0] <= {ck_tag, ck_row == {RZF_ROW_W{1'b1}}, ck_qflag, ck_kflag};
+    ck_meta_pipe[0] <= {ck_tag, ck_row == {RZF_ROW_W{1'b1}}, ck_perr, ck_qflag, ck_kflag};
     for (stage = 1; stage < CMP_LAT; stage = stage + 1) begin
       ck_meta_pipe[stage] <= ck_meta_pipe[stage-1];
     end
@@ -163,7 +165,8 @@ module rzf_score_check (
   wire [FP32_W-1:0] ck_tol_late = ck_tol_pipe[CMP_LAT-TOL_LAT-1];
   wire ck_row_valid = ck_valid_pipe[CMP_LAT-1];
   wire [META_W-1:0] ck_row_meta = ck_meta_pipe[CMP_LAT-1];
-  wire ck_row_last = ck_row_meta[2];
+  wire ck_row_last = ck_row_meta[3];
+  wire ck_row_perr = ck_row_meta[2];
   wire ck_tol_finite = ck_tol_late[FRAC_W+:FIELD_EXP_W] != EXP_MAX;
   wire ck_within = ~ck_tol_late[FP32_W-1] & (ck_diff[FP32_W-2:0] <= ck_tol_late[FP32_W-2:0]);
   wire ck_skip = ck_row_meta[1] | ck_row_meta[0] | ~ck_tol_finite;
@@ -172,7 +175,7 @@ module rzf_score_check (
   // else to the next one, and survives a flush.
   reg ck_inj_armed;
   wire ck_inj = ck_inj_armed | inj_chk_score;
-  wire ck_row_fail = (~ck_skip & ~ck_within) | ck_inj;
+  wire ck_row_fail = (~ck_skip & ~ck_within) | ck_row_perr | ck_inj;
 
   // Slice report, withheld in the cycle of a flush like every other output
   reg ck_slice_fail;

@@ -45,6 +45,8 @@ module rzf_score_ctrl #(
     sa_fc_step,
     sa_fc_set,
     sa_fc_group,
+    sa_fc_set_next,
+    sa_fc_group_next,
     sa_bank_free,
     sa_alloc_valid,
     sa_alloc_bank,
@@ -139,6 +141,8 @@ module rzf_score_ctrl #(
   output reg [STEP_W-1:0] sa_fc_step;
   output reg sa_fc_set;
   output wire [ELEM_GROUP_W-1:0] sa_fc_group;
+  output wire sa_fc_set_next;
+  output wire [ELEM_GROUP_W-1:0] sa_fc_group_next;
   input wire [BANKS-1:0] sa_bank_free;
   output wire sa_alloc_valid;
   output wire sa_alloc_bank;
@@ -352,6 +356,12 @@ module rzf_score_ctrl #(
   always @(*) begin
     sa_fc_first = (sa_fc_chunk == {CHUNK_W{1'b0}}) & ~sa_fc_step[1];
   end
+
+  // Set and element group of the next cycle's feed, for the registered
+  // tile-sum selects. They are only right when that cycle feeds.
+  assign sa_fc_set_next = sa_feed_start ? sa_next_set : sa_fc_set;
+  assign sa_fc_group_next = sa_feed_start ? {sa_tag_chunk[sa_next_buf], {STEP_W{1'b0}}} :
+      {sa_fc_chunk, sa_fc_step + 1'b1};
 
   // Capture timing, counted from the slice's last feed-control cycle
   reg [CAP_SECOND-1:0] sa_cap_pipe_valid;

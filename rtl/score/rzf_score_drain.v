@@ -5,8 +5,10 @@
 // softmax in a FIFO, and a row is only read from its bank when the FIFO is
 // sure to have room for it. With the safety layer the banks also hold the
 // checksum partial sums and flags of every row, and each drained row goes to
-// the row check beside the FIFO.
+// the row check beside the FIFO. With bias rows a slice drains only once its
+// bias rows have landed, and each row carries its bias through the FIFO.
 module rzf_score_drain #(
+    parameter RZF_HAS_BIAS   = 1,
     parameter RZF_HAS_SAFETY = 1
 ) (
     clk,
@@ -17,6 +19,7 @@ module rzf_score_drain #(
     sa_cs_acc,
     sa_ca_acc,
     sa_row_qflag,
+    sa_row_perr,
     sa_set_kflag,
     sa_cap_first,
     sa_cap_second,
@@ -27,11 +30,16 @@ module rzf_score_drain #(
     sa_alloc_bank,
     sa_alloc_cmd,
     sa_bank_free,
+    sa_bias_ready,
+    sa_bias_row,
+    sa_dr_take,
+    sa_dr_take_row,
     sc_valid,
     sc_ready,
     sc_row,
     sc_data,
     sc_cmd,
+    sc_bias,
     ck_valid,
     ck_row,
     ck_tag,
@@ -39,7 +47,8 @@ module rzf_score_drain #(
     ck_cs,
     ck_ca,
     ck_qflag,
-    ck_kflag
+    ck_kflag,
+    ck_perr
 );
   `include "rzf_params.vh"
 
@@ -51,7 +60,9 @@ module rzf_score_drain #(
   localparam CREDIT_W = 4;
   localparam [CREDIT_W-1:0] CREDITS = OUT_DEPTH;
   localparam ADD_STAGES = 2;
-  localparam OUT_W = RZF_CMD_W + RZF_ROW_W + ROW_BITS;
+  localparam BIAS_BITS = KEYS * RZF_BF16_W;
+  localparam BASE_W = RZF_CMD_W + RZF_ROW_W + ROW_BITS;
+  localparam OUT_W = BASE_W + ((RZF_HAS_BIAS != 0) ? BIAS_BITS : 0);
   localparam BANKS = 2;
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] BANK_FREE = 2'd0;
@@ -69,6 +80,7 @@ module rzf_score_drain #(
   input wire [COL_BITS-1:0] sa_cs_acc;
   input wire [COL_BITS-1:0] sa_ca_acc;
   input wire [ROWS-1:0] sa_row_qflag;
+  input wire [ROWS-1:0] sa_row_perr;
   input wire [SETS-1:0] sa_set_kflag;
   input wire sa_cap_first;
   input wire sa_cap_second;
@@ -79,11 +91,16 @@ module rzf_score_drain #(
   input wire sa_alloc_bank;
   input wire [RZF_CMD_W-1:0] sa_alloc_cmd;
   output wire [BANKS-1:0] sa_bank_free;
+  input wire sa_bias_ready;
+  input wire [BIAS_BITS-1:0] sa_bias_row;
+  output wire sa_dr_take;
+  output wire [RZF_ROW_W-1:0] sa_dr_take_row;
   output wire sc_valid;
   input wire sc_ready;
   output wire [RZF_ROW_W-1:0] sc_row;
   output wire [ROW_BITS-1:0] sc_data;
   output wire [RZF_CMD_W-1:0] sc_cmd;
+  output wire [BIAS_BITS-1:0] sc_bias;
   output wire ck_valid;
   output wire [RZF_ROW_W-1:0] ck_row;
   output wire [RZF_TAG_W-1:0] ck_tag;
@@ -92,6 +109,7 @@ module rzf_score_drain #(
   output wire [RZF_FP32_W-1:0] ck_ca;
   output wire ck_qflag;
   output wire ck_kflag;
+  output wire ck_perr;
 
   // Banks
   reg [ ALL_BITS-1:0] sa_bank_even [0:BANKS-1];
@@ -124,8 +142,11 @@ module rzf_score_drain #(
   wire sa_out_ready = (sc_ready & ~flt_flush) | sa_out_dropping;
   wire sa_out_pop = sa_out_valid & sa_out_ready;
   wire [COUNT_W-1:0] sa_out_count;
-  wire sa_dr_go = (sa_bank_state[sa_dr_bank] == BANK_FULL) & (sa_dr_owed != CREDITS);
+  wire sa_dr_go = (sa_bank_state[sa_dr_bank] == BANK_FULL) & (sa_dr_owed != CREDITS) & sa_bias_ready;
   wire sa_dr_last = sa_dr_row == {RZF_ROW_W{1'b1}};
+
+  assign sa_dr_take = sa_dr_go;
+  assign sa_dr_take_row = sa_dr_row;
 
   integer bank;
   always @(posedge clk or negedge rst_n) begin
@@ -223,8 +244,33 @@ module rzf_score_drain #(
     sa_dr_cmd_pipe[1] <= sa_dr_cmd_pipe[0];
   end
 
-  // Rows waiting for the softmax
+  // Rows waiting for the softmax, bias on top
+  wire [OUT_W-1:0] sa_out_in;
   wire [OUT_W-1:0] sa_out_data;
+  wire [BASE_W-1:0] sa_out_base = {
+    sa_dr_cmd_pipe[ADD_STAGES-1], sa_dr_row_pipe[RZF_ROW_W*ADD_STAGES-1-:RZF_ROW_W], sa_dr_sum
+  };
+
+  generate
+    if (RZF_HAS_BIAS != 0) begin : g_bias
+      reg [BIAS_BITS-1:0] sa_dr_bias_pipe[0:ADD_STAGES-1];
+
+      always @(posedge clk) begin
+        sa_dr_bias_pipe[0] <= sa_bias_row;
+        sa_dr_bias_pipe[1] <= sa_dr_bias_pipe[0];
+      end
+
+      assign sa_out_in = {sa_dr_bias_pipe[ADD_STAGES-1], sa_out_base};
+      assign sc_bias   = sa_out_data[OUT_W-1-:BIAS_BITS];
+    end else begin : g_no_bias
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sa_unused_bias = ^sa_bias_row;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sa_out_in = sa_out_base;
+      assign sc_bias   = {BIAS_BITS{1'b0}};
+    end
+  endgenerate
   wire sa_out_push = sa_dr_valid_pipe[ADD_STAGES-1] & ~flt_flush;
   // The credit count above keeps the FIFO from filling, so in_ready is only
   // watched by the checker.
@@ -240,9 +286,7 @@ module rzf_score_drain #(
       .rst_n(rst_n),
       .in_valid(sa_out_push),
       .in_ready(sa_out_in_ready),
-      .in_data({
-        sa_dr_cmd_pipe[ADD_STAGES-1], sa_dr_row_pipe[RZF_ROW_W*ADD_STAGES-1-:RZF_ROW_W], sa_dr_sum
-      }),
+      .in_data(sa_out_in),
       .out_valid(sa_out_valid),
       .out_ready(sa_out_ready),
       .out_data(sa_out_data),
@@ -251,7 +295,7 @@ module rzf_score_drain #(
 
   assign sc_valid = sa_out_valid & ~sa_out_dropping & ~flt_flush;
 
-  assign sc_cmd   = sa_out_data[OUT_W-1-:RZF_CMD_W];
+  assign sc_cmd   = sa_out_data[BASE_W-1-:RZF_CMD_W];
   assign sc_row   = sa_out_data[ROW_BITS+:RZF_ROW_W];
   assign sc_data  = sa_out_data[ROW_BITS-1:0];
 
@@ -261,6 +305,7 @@ module rzf_score_drain #(
       reg [2*COL_BITS-1:0] sa_bank_sum_even[0:BANKS-1];
       reg [2*COL_BITS-1:0] sa_bank_sum_odd [0:BANKS-1];
       reg [      ROWS-1:0] sa_bank_qflag   [0:BANKS-1];
+      reg [      ROWS-1:0] sa_bank_perr    [0:BANKS-1];
       reg [     BANKS-1:0] sa_bank_kflag;
 
       always @(posedge clk) begin
@@ -272,6 +317,7 @@ module rzf_score_drain #(
         end
         if (sa_cap_flag) begin
           sa_bank_qflag[sa_cap_flag_bank] <= sa_row_qflag;
+          sa_bank_perr[sa_cap_flag_bank]  <= sa_row_perr;
         end
         if (sa_alloc_valid) begin
           sa_bank_kflag[sa_alloc_bank] <= sa_set_kflag[sa_alloc_cmd[RZF_CMD_OPSET_BIT]];
@@ -285,6 +331,7 @@ module rzf_score_drain #(
       reg [RZF_FP32_W-1:0] sa_dr_ca_odd_s1;
       reg [  ADD_STAGES:0] sa_dr_qflag_pipe;
       reg [  ADD_STAGES:0] sa_dr_kflag_pipe;
+      reg [  ADD_STAGES:0] sa_dr_perr_pipe;
 
       always @(posedge clk) begin
         sa_dr_cs_even_s1 <= sa_bank_sum_even[sa_dr_bank][RZF_FP32_W*sa_dr_row+:RZF_FP32_W];
@@ -295,6 +342,7 @@ module rzf_score_drain #(
           sa_dr_qflag_pipe[ADD_STAGES-1:0], sa_bank_qflag[sa_dr_bank][sa_dr_row]
         };
         sa_dr_kflag_pipe <= {sa_dr_kflag_pipe[ADD_STAGES-1:0], sa_bank_kflag[sa_dr_bank]};
+        sa_dr_perr_pipe <= {sa_dr_perr_pipe[ADD_STAGES-1:0], sa_bank_perr[sa_dr_bank][sa_dr_row]};
       end
 
       // Final adds of the two checksum columns
@@ -315,9 +363,12 @@ module rzf_score_drain #(
       assign ck_valid = sa_out_push;
       assign ck_qflag = sa_dr_qflag_pipe[ADD_STAGES];
       assign ck_kflag = sa_dr_kflag_pipe[ADD_STAGES];
+      assign ck_perr  = sa_dr_perr_pipe[ADD_STAGES];
     end else begin : g_plain
       /* verilator lint_off UNUSEDSIGNAL */
-      wire sa_unused = ^{sa_cs_acc, sa_ca_acc, sa_row_qflag, sa_set_kflag, sa_cap_flag, sa_cap_flag_bank};
+      wire sa_unused = ^{
+        sa_cs_acc, sa_ca_acc, sa_row_qflag, sa_row_perr, sa_set_kflag, sa_cap_flag, sa_cap_flag_bank
+      };
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign ck_valid = 1'b0;
@@ -325,6 +376,7 @@ module rzf_score_drain #(
       assign ck_ca = {RZF_FP32_W{1'b0}};
       assign ck_qflag = 1'b0;
       assign ck_kflag = 1'b0;
+      assign ck_perr = 1'b0;
     end
   endgenerate
 

@@ -1,7 +1,8 @@
 // Tile sums of the score array's checksum columns: ksum, kabs and the tile's
 // non-finite flag in two operand sets beside the K registers, written by the
 // tile load one word pair (16 FP32) at a time. The column drivers of the
-// checksum PEs are the unregistered selects of four elements of each sum.
+// checksum PEs are registers holding four elements of each sum, selected a
+// cycle ahead from the next feed position.
 module rzf_score_sums (
     clk,
     k_rd_data,
@@ -9,8 +10,8 @@ module rzf_score_sums (
     sa_sland_set,
     sa_sland_kind,
     sa_sland_index,
-    sa_fc_set,
-    sa_fc_group,
+    sa_fc_set_next,
+    sa_fc_group_next,
     sa_col_ksum,
     sa_col_kabs,
     sa_set_kflag
@@ -36,10 +37,10 @@ module rzf_score_sums (
   input wire sa_sland_set;
   input wire [KIND_W-1:0] sa_sland_kind;
   input wire [INDEX_W-1:0] sa_sland_index;
-  input wire sa_fc_set;
-  input wire [GROUP_W-1:0] sa_fc_group;
-  output wire [FEED_W-1:0] sa_col_ksum;
-  output wire [FEED_W-1:0] sa_col_kabs;
+  input wire sa_fc_set_next;
+  input wire [GROUP_W-1:0] sa_fc_group_next;
+  output reg [FEED_W-1:0] sa_col_ksum;
+  output reg [FEED_W-1:0] sa_col_kabs;
   output wire [SETS-1:0] sa_set_kflag;
 
   reg [SUM_W-1:0] sa_ksum  [0:SETS-1];
@@ -58,9 +59,15 @@ module rzf_score_sums (
     end
   end
 
-  // Column drivers
-  assign sa_col_ksum  = sa_ksum[sa_fc_set][FEED_W*sa_fc_group+:FEED_W];
-  assign sa_col_kabs  = sa_kabs[sa_fc_set][FEED_W*sa_fc_group+:FEED_W];
+  // Column drivers, selected a cycle before the feed. The sums of a set are
+  // never written in that cycle, because a slice feeds only after its flag
+  // pair has landed and a new load's sums land long after the old tile's
+  // last feed.
+  always @(posedge clk) begin
+    sa_col_ksum <= sa_ksum[sa_fc_set_next][FEED_W*sa_fc_group_next+:FEED_W];
+    sa_col_kabs <= sa_kabs[sa_fc_set_next][FEED_W*sa_fc_group_next+:FEED_W];
+  end
+
   assign sa_set_kflag = sa_kflag;
 
 endmodule

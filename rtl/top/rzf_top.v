@@ -3,13 +3,9 @@
 // synchronizer. The replay unit sits on the slice and tile-command channels
 // between the sequencer and the arrays, and the fault manager collects every
 // check, lockstep and memory error and runs the rollback.
-//
-// The bias datapath does not exist yet, so that option defaults to off: the
-// job queue then rejects such descriptors instead of computing them without
-// the bias.
 module rzf_top #(
     parameter RZF_HAS_FP8 = 1,
-    parameter RZF_HAS_BIAS = 0,
+    parameter RZF_HAS_BIAS = 1,
     parameter RZF_HAS_SAFETY = 1
 ) (
     clk,
@@ -354,6 +350,7 @@ module rzf_top #(
   wire [RZF_ROW_W-1:0] sc_row;
   wire [SC_W-1:0] sc_data;
   wire [RZF_CMD_W-1:0] sc_cmd;
+  wire [BIAS_W-1:0] sc_bias;
   wire p_valid;
   wire p_ready;
   wire [RZF_ROW_W-1:0] p_row;
@@ -1009,6 +1006,7 @@ module rzf_top #(
 
   // Score array
   rzf_score_array #(
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
   ) u_score (
       .clk          (clk),
@@ -1029,6 +1027,7 @@ module rzf_top #(
       .q_rd_addr    (q_rd_addr),
       .q_rd_gnt     (q_rd_gnt),
       .q_rd_data    (q_rd_data),
+      .q_rd_par     (q_rd_par),
       .k_rd_en      (k_rd_en),
       .k_rd_slot    (k_rd_slot),
       .k_rd_pair    (k_rd_pair),
@@ -1039,13 +1038,14 @@ module rzf_top #(
       .sc_row       (sc_row),
       .sc_data      (sc_data),
       .sc_cmd       (sc_cmd),
+      .sc_bias      (sc_bias),
       .sa_chk_valid (sa_chk_valid),
       .sa_chk_tag   (sa_chk_tag),
       .sa_chk_fail  (sa_chk_fail),
       .sa_busy      (sa_busy)
   );
 
-  // Softmax lockstep pair, bias rows tied off until the bias stream lands
+  // Softmax lockstep pair
   rzf_softmax_pair #(
       .RZF_HAS_BIAS  (RZF_HAS_BIAS),
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
@@ -1061,7 +1061,7 @@ module rzf_top #(
       .sc_row          (sc_row),
       .sc_data         (sc_data),
       .sc_cmd          (sc_cmd),
-      .sc_bias         ({BIAS_W{1'b0}}),
+      .sc_bias         (sc_bias),
       .p_valid         (p_valid),
       .p_ready         (p_ready),
       .p_row           (p_row),

@@ -1,6 +1,8 @@
 // Score array against model scores and check results at four head dimensions
 module tb_score_array #(
-    parameter int Safety = 1
+    parameter int Safety  = 1,
+    parameter int HasBias = 1,
+    parameter int Bias    = 0
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -20,6 +22,10 @@ module tb_score_array #(
   localparam int KsumPair = RZF_SLOT_KSUM_WORD / 2;
   localparam int KabsPair = RZF_SLOT_KABS_WORD / 2;
   localparam int FlagPair = RZF_SLOT_FLAG_WORD / 2;
+  localparam int BiasPair = RZF_SLOT_BIAS_WORD / 2;
+  localparam int BiasPairs = 64;
+  localparam int ParSlice = 5;  // the clean phase's slice that gets a flipped Q bit
+  localparam bit BiasRows = HasBias != 0 && Bias != 0;
 
   logic clk = 0;
   always #1 clk = ~clk;
@@ -41,6 +47,7 @@ module tb_score_array #(
   logic [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   logic q_rd_gnt;
   logic [RZF_Q_RD_W-1:0] q_rd_data;
+  logic [RZF_Q_RD_W/64-1:0] q_rd_par;
   logic k_rd_en;
   logic [RZF_SLOT_W-1:0] k_rd_slot;
   logic [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
@@ -51,12 +58,14 @@ module tb_score_array #(
   logic [RZF_ROW_W-1:0] sc_row;
   logic [16*32-1:0] sc_data;
   logic [RZF_CMD_W-1:0] sc_cmd;
+  logic [16*16-1:0] sc_bias;
   logic sa_busy;
   logic sa_chk_valid;
   logic [RZF_TAG_W-1:0] sa_chk_tag;
   logic sa_chk_fail;
 
   rzf_score_array #(
+      .RZF_HAS_BIAS  (HasBias),
       .RZF_HAS_SAFETY(Safety)
   ) u_dut (
       .clk          (clk),
@@ -77,6 +86,7 @@ module tb_score_array #(
       .q_rd_addr    (q_rd_addr),
       .q_rd_gnt     (q_rd_gnt),
       .q_rd_data    (q_rd_data),
+      .q_rd_par     (q_rd_par),
       .k_rd_en      (k_rd_en),
       .k_rd_slot    (k_rd_slot),
       .k_rd_pair    (k_rd_pair),
@@ -87,6 +97,7 @@ module tb_score_array #(
       .sc_row       (sc_row),
       .sc_data      (sc_data),
       .sc_cmd       (sc_cmd),
+      .sc_bias      (sc_bias),
       .sa_chk_valid (sa_chk_valid),
       .sa_chk_tag   (sa_chk_tag),
       .sa_chk_fail  (sa_chk_fail),
@@ -101,9 +112,15 @@ module tb_score_array #(
   logic [4095:0] ksum_mem[0:3];
   logic [4095:0] kabs_mem[0:3];
   logic slot_flag[4];
+  logic [255:0] bias_mem[4][8][16];  // slot, sub-block, row
   int bad_k_reads = 0;
+  int bias_reads = 0;
   int grant_percent;
+  int q_fires = 0;
+  int flip_fire = -1;
+  int flip_bit;
   logic [RZF_Q_RD_W-1:0] q_pipe[Lat];
+  logic [RZF_Q_RD_W/64-1:0] q_par_pipe[Lat];
   logic [RZF_KV_RD_W-1:0] k_pipe[Lat];
 
   always @(negedge clk) begin
@@ -118,6 +135,12 @@ module tb_score_array #(
     return word;
   endfunction
 
+  function automatic logic [RZF_Q_RD_W/64-1:0] q_parity(logic [RZF_Q_RD_W-1:0] word);
+    logic [RZF_Q_RD_W/64-1:0] parity;
+    for (int group = 0; group < RZF_Q_RD_W / 64; group++) parity[group] = ^word[64*group+:64];
+    return parity;
+  endfunction
+
   function automatic logic [RZF_Q_RD_W-1:0] junk(int bits);
     logic [RZF_Q_RD_W-1:0] word;
     for (int i = 0; i < RZF_Q_RD_W / 32; i++) word[32*i+:32] = $urandom();
@@ -128,6 +151,13 @@ module tb_score_array #(
   function automatic logic [RZF_KV_RD_W-1:0] k_pair_data(logic [1:0] slot, int pair);
     logic [RZF_KV_RD_W-1:0] data;
     if (pair < KPairs) return k_mem[16*slot+pair/4][512*(pair%4)+:512];
+    if (BiasRows && pair >= BiasPair && pair < BiasPair + BiasPairs) begin
+      bias_reads++;
+      return {
+        bias_mem[slot][(pair-BiasPair)/8][2*((pair-BiasPair)%8)+1],
+        bias_mem[slot][(pair-BiasPair)/8][2*((pair-BiasPair)%8)]
+      };
+    end
     if (Safety != 0 && pair >= KsumPair && pair < KsumPair + 8)
       return ksum_mem[slot][512*(pair-KsumPair)+:512];
     if (Safety != 0 && pair >= KabsPair && pair < KabsPair + 8)
@@ -138,17 +168,24 @@ module tb_score_array #(
     return data;
   endfunction
 
-  // Data in flight at a flush is replaced by junk, which the array must drop
+  // Data in flight at a flush is replaced by junk, which the array must drop.
+  // Parity is formed from the word as read, so the one bit flipped at the
+  // port for the parity test keeps its old parity.
   always @(posedge clk) begin
+    logic [RZF_Q_RD_W-1:0] word;
     for (int stage = Lat - 1; stage > 0; stage--) begin
-      q_pipe[stage] <= flt_flush ? junk(RZF_Q_RD_W) : q_pipe[stage-1];
+      word = junk(RZF_Q_RD_W);
+      q_pipe[stage] <= flt_flush ? word : q_pipe[stage-1];
+      q_par_pipe[stage] <= flt_flush ? q_parity(word) : q_par_pipe[stage-1];
       k_pipe[stage] <= flt_flush ? RZF_KV_RD_W'(junk(RZF_KV_RD_W)) : k_pipe[stage-1];
     end
-    q_pipe[0] <= (q_rd_en && q_rd_gnt && !flt_flush) ? q_word(
-        q_rd_buf, q_rd_addr
-    ) : junk(
-        RZF_Q_RD_W
-    );
+    word = (q_rd_en && q_rd_gnt && !flt_flush) ? q_word(q_rd_buf, q_rd_addr) : junk(RZF_Q_RD_W);
+    q_par_pipe[0] <= q_parity(word);
+    if (q_rd_en && q_rd_gnt && !flt_flush) begin
+      if (q_fires == flip_fire) word[flip_bit] = ~word[flip_bit];
+      q_fires++;
+    end
+    q_pipe[0] <= word;
     k_pipe[0] <= (k_rd_en && k_rd_gnt && !flt_flush) ? k_pair_data(
         k_rd_slot, int'(k_rd_pair)
     ) : RZF_KV_RD_W'(junk(
@@ -157,6 +194,7 @@ module tb_score_array #(
   end
 
   assign q_rd_data = q_pipe[Lat-1];
+  assign q_rd_par  = q_par_pipe[Lat-1];
   assign k_rd_data = k_pipe[Lat-1];
 
   // ---------------------------------------------------------------------
@@ -187,6 +225,8 @@ module tb_score_array #(
     $readmemh({dir, "/k.hex"}, k_mem);
     $readmemh({dir, "/ksum.hex"}, ksum_mem);
     $readmemh({dir, "/kabs.hex"}, kabs_mem);
+    foreach (bias_mem[slot, sub, row])
+      for (int part = 0; part < 8; part++) bias_mem[slot][sub][row][32*part+:32] = $urandom();
     fd = $fopen({dir, "/flags.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL cannot open %s/flags.txt", dir);
     for (int slot_index = 0; slot_index < 4; slot_index++) begin
@@ -252,6 +292,8 @@ module tb_score_array #(
   int pending[$];  // slices accepted and not yet fully drained
   int chk_pending[$];  // slices accepted and not yet reported by the check
   int inj_slice = -1;  // the slice whose first checked row is made to fail
+  int par_slice = -1;  // the slice that takes a Q bit flipped at the port
+  int bias_rows_checked = 0;
   int chk_reports = 0;
   int chk_fails = 0;
   int chk_errors = 0;
@@ -275,14 +317,19 @@ module tb_score_array #(
         $display("ERROR row %0d out with no slice pending", sc_row);
       end else begin
         int index;
+        logic [255:0] bias;
         index = pending[0];
         if (row_next == 0) first_row_cycle[index] = cycle;
-        if (sc_row !== RZF_ROW_W'(row_next) || sc_cmd !== sl_cmd[index] ||
-            sc_data !== expected_row[Rows*index+row_next]) begin
+        bias = BiasRows ? bias_mem[sl_slot[index]][sl_cmd[index][RZF_CMD_SUB_LSB+:RZF_SUB_W]][row_next] : '0;
+        if (BiasRows) bias_rows_checked++;
+        // The flipped slice's scores are wrong by design; only its check is compared
+        if (sc_row !== RZF_ROW_W'(row_next) || sc_cmd !== sl_cmd[index] || sc_bias !== bias ||
+            (index != par_slice && sc_data !== expected_row[Rows*index+row_next])) begin
           errors++;
           if (errors <= 10) begin
             $display("ERROR slice %0d row %0d: got row %0d cmd %h", index, row_next, sc_row,
                      sc_cmd);
+            if (sc_bias !== bias) $display("  bias got %h expected %h", sc_bias, bias);
             for (int key = 0; key < 16; key++)
             if (sc_data[32*key+:32] !== expected_row[Rows*index+row_next][32*key+:32])
               $display(
@@ -317,7 +364,7 @@ module tb_score_array #(
         int   index;
         logic fail;
         index = chk_pending.pop_front();
-        fail  = expected_fail[index] | (index == inj_slice);
+        fail  = expected_fail[index] | (index == inj_slice) | (index == par_slice);
         chk_reports++;
         if (sa_chk_fail) chk_fails++;
         if (sa_chk_tag !== sl_cmd[index][RZF_TAG_W-1:0] || sa_chk_fail !== fail) begin
@@ -473,6 +520,8 @@ module tb_score_array #(
       d = HeadDims[run];
       load_case($sformatf("%s/d%0d", dir, d));
       job_desc[RZF_DW_FLAGS*32+RZF_DF_D_LSB+:RZF_DF_D_W] = RZF_DF_D_W'(d);
+      job_desc[RZF_DW_FLAGS*32+RZF_DF_BIAS] = Bias != 0;
+      par_slice = -1;
       ktile_done.delete();
       slice_done.delete();
 
@@ -511,7 +560,10 @@ module tb_score_array #(
 
       // Phase 1: clean back-to-back tiles, presented from the first cycle
       // after the reset. A check failure requested while the array is idle
-      // lands on the first row of the phase's first slice.
+      // lands on the first row of the phase's first slice. One Q read of
+      // slice ParSlice has the low significand bit of one element flipped at
+      // the port, which the check alone would pass, so only the parity check
+      // fails that slice.
       grant_percent = 100;
       backpressure_percent = 0;
       first = phase_start(PhaseClean);
@@ -521,6 +573,10 @@ module tb_score_array #(
         inj_chk_score = 1;
         @(negedge clk);
         inj_chk_score = 0;
+        par_slice = first + ParSlice;
+        q_fires = 0;
+        flip_fire = ParSlice * (d / 4) + $urandom_range(0, d / 4 - 1);
+        flip_bit = 16 * $urandom_range(0, RZF_Q_RD_W / 16 - 1);
       end
       start_cycle = cycle;
       fork
@@ -528,6 +584,7 @@ module tb_score_array #(
         slice_sender(first, last);
       join
       wait_drained($sformatf("d %0d clean phase", d));
+      flip_fire = -1;
       clean_cycles[run] = cycle - start_cycle;
       measure_period(run, d, first, last);
 
@@ -617,10 +674,21 @@ module tb_score_array #(
              rows_checked, errors, cycle);
     $display("%0d check reports, %0d failing, %0d slices sent again after flushes", chk_reports,
              chk_fails, flushed_slices);
+    if (BiasRows)
+      $display(
+          "%0d bias pair reads, %0d bias rows checked against the slots",
+          bias_reads,
+          bias_rows_checked
+      );
+    else $display("no bias pair reads expected, every sc_bias row checked for zero");
+    if (BiasRows && (bias_reads == 0 || bias_rows_checked == 0)) begin
+      errors++;
+      $display("ERROR no bias rows were read or checked");
+    end
     if (bad_k_reads != 0) begin
       errors++;
-      $display("ERROR %0d K port reads outside the slot's K words%s", bad_k_reads,
-               Safety != 0 ? ", tile sums and flag word" : "");
+      $display("ERROR %0d K port reads outside the slot's K words%s%s", bad_k_reads,
+               Safety != 0 ? ", tile sums and flag word" : "", BiasRows ? " and bias rows" : "");
     end
     if (Safety != 0 && (chk_reports == 0 || chk_fails == 0)) begin
       errors++;
