@@ -184,7 +184,8 @@ offset      name                   access reset        fields
 ``BUSY`` is 1 from the moment the queue takes a descriptor until its
 completion record has its write response, and while a prefetched descriptor
 is waiting. ``QUEUE_EMPTY`` is 1 when ``RING_HEAD = RING_TAIL`` and nothing
-is running. ``FATAL`` is sticky until ``rst_n``.
+is running. ``FATAL`` is sticky until ``rst_n`` or the end of an engine
+reset.
 
 Descriptor ring
 ~~~~~~~~~~~~~~~

@@ -466,6 +466,8 @@ module rzf_regs #(
       end
       if (safe_fatal) begin
         status_fatal <= 1'b1;
+      end else if (jq_cleared) begin
+        status_fatal <= 1'b0;
       end
 
       irq_status <= irq_status_nxt;
