@@ -373,19 +373,9 @@ module rzf_top #(
   wire seq_stall_bank;
   reg perf_stall_wr;
 
-  // Commit controller to sequencer
+  // Commit reports used at the top
   wire cmt_valid;
-  wire [RZF_SUB_W-1:0] cmt_sub;
-  wire [ENTRY_W-1:0] cmt_entry;
-  wire cmt_last;
   wire cmt_slot_release;
-  wire [RZF_SLOT_W-1:0] cmt_slot;
-  wire cmt_q_release;
-  wire cmt_qbuf;
-  wire cmt_bank_release;
-  wire cmt_drain_room;
-  wire cmt_drains_idle;
-  wire cmt_halted;
   wire cmt_uncorrectable;
   wire cmt_head_valid;
   wire [RZF_SLOT_W-1:0] cmt_head_slot;
@@ -394,8 +384,20 @@ module rzf_top #(
   wire [ENTRY_W-1:0] cmt_replay_entry;
   wire cmt_replay_tile_end;
   wire cmt_replay_block_end;
-  // Tag, bank and record reports are for checkers and the later rollback
+  // The commit controller talks to the sequencer inside their lockstep pair;
+  // the pair still drives these nets so that the bound checkers can watch them
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [RZF_SUB_W-1:0] cmt_sub;
+  wire [ENTRY_W-1:0] cmt_entry;
+  wire cmt_last;
+  wire [RZF_SLOT_W-1:0] cmt_slot;
+  wire cmt_q_release;
+  wire cmt_qbuf;
+  wire cmt_bank_release;
+  wire cmt_drain_room;
+  wire cmt_drains_idle;
+  wire cmt_halted;
+  wire drn_block_last;
   wire [RZF_TAG_W-1:0] cmt_tag;
   wire [RZF_O_BANK_W-1:0] cmt_wrbank;
   wire [RZF_O_BANK_W-1:0] cmt_bank;
@@ -413,7 +415,6 @@ module rzf_top #(
   wire [RZF_POS_W-1:0] drn_row_pos;
   wire [ROWS_W-1:0] drn_rows;
   wire drn_empty;
-  wire drn_block_last;
   wire nw_valid;
   wire nw_ready;
   wire nw_drop;
