@@ -70,6 +70,9 @@ rtl/rdma/rzf_rdma_unpack.v
 rtl/rdma/rzf_rdma_acc.v
 rtl/rdma/rzf_rdma_add.v
 rtl/rdma/rzf_rdma_sum.v
+rtl/rdma/rzf_rdma_req.v
+rtl/lockstep/rzf_rdma_plan_pair.v
+rtl/rdma/rzf_rdma_stream.v
 rtl/rdma/rzf_rdma.v
 rtl/wdma/rzf_wdma_addr.v
 rtl/wdma/rzf_wdma_buf.v

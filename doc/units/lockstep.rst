@@ -234,26 +234,26 @@ Ports
 The pair has the ports of ``rzf_norm`` without ``ls_flush``, and seven
 more.
 
-==================== ===== ===== ================================================
-port                 dir   width meaning
-==================== ===== ===== ================================================
-``nw_drop``          out   1     pulse to the write DMA, drop the part of the
-                                 drain in progress that is not yet in a closed
-                                 burst
-``wr_redrain``       in    1     pulse from the write DMA, recover as after a
-                                 mismatch of the pair, without a report
-``nrm_redrain_fatal`` out  1     pulse with the ``nw_drop`` of the third
-                                 recovery that presents the same drain again
-``ls_mismatch``      out   1     one-cycle pulse in the first cycle of a
-                                 recovery
-``ls_selftest``      in    1     one-cycle pulse, force a mismatch
-``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
-                                 comparator's main-side input (``nrm_masked``
-                                 bit 0)
-``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 23 of the shadow's
-                                 ``n_rd_data`` (row 0, column ``4g``, lowest
-                                 exponent bit of the returning O word ``g``)
-==================== ===== ===== ================================================
+===================== ===== ===== ================================================
+port                  dir   width meaning
+===================== ===== ===== ================================================
+``nw_drop``           out   1     pulse to the write DMA, drop the part of the
+                                  drain in progress that is not yet in a closed
+                                  burst
+``wr_redrain``        in    1     pulse from the write DMA, recover as after a
+                                  mismatch of the pair, without a report
+``nrm_redrain_fatal`` out   1     pulse with the ``nw_drop`` of the third
+                                  recovery that presents the same drain again
+``ls_mismatch``       out   1     one-cycle pulse in the first cycle of a
+                                  recovery
+``ls_selftest``       in    1     one-cycle pulse, force a mismatch
+``ls_inject_cmp``     in    1     one-cycle pulse, flip bit 0 of the
+                                  comparator's main-side input (``nrm_masked``
+                                  bit 0)
+``ls_inject_shadow``  in    1     one-cycle pulse, flip bit 23 of the shadow's
+                                  ``n_rd_data`` (row 0, column ``4g``, lowest
+                                  exponent bit of the returning O word ``g``)
+===================== ===== ===== ================================================
 
 The other ports keep their meaning, with two changes in timing. A beat on
 ``nw`` comes six cycles after the main copy produced it, and the status

@@ -8,12 +8,16 @@ read master on IDs 0 to 15 with one burst per ID, and every burst follows
 the AXI master rules of the Interface chapter.
 
 A fill enters a table of eight entries and the queue of its stream, K/V or
-Q. A planner per stream turns the fill into bursts, an address arbiter
-issues them, an unpacker cuts the returning beats into scratchpad units, an
-``rzf_fp8`` converter turns E4M3 units into BF16, and a finisher closes each
-fill with the words it did not fetch, the tile sums and ``fill_done``. With
-the safety layer a second unpacker and converter take the same beats and
-feed the tile-sum accumulators, which exist twice.
+Q. A planner per stream turns the fill into bursts, a request queue per
+stream holds them, an address arbiter issues them, an unpacker cuts the
+returning beats into scratchpad units, an ``rzf_fp8`` converter turns E4M3
+units into BF16, and a finisher closes each fill with the words it did not
+fetch, the tile sums and ``fill_done``. With the safety layer a second
+unpacker and converter take the same beats and feed the tile-sum
+accumulators, which exist twice, and each planner runs as a lockstep pair
+whose bursts reach the request queue only once they have been compared.
+The pairs, the request queues and the recovery from a pair mismatch are
+described on the DMA pairs page.
 
 ======================= ======= ==================================================
 parameter               default meaning
@@ -31,8 +35,8 @@ The address arbiter issues at most one burst per cycle, in this order:
 
 1. refetch (reserved; the fault manager will use this place; the tile-sum
    refetch below goes through the K/V planner instead),
-2. the K/V fill the sequencer waits for, that is the K/V planner's fill when
-   no older K/V fill is still open,
+2. the K/V fill the sequencer waits for, that is the fill of the burst at
+   the head of the K/V request queue when no older K/V fill is still open,
 3. descriptor fetches (``dsc_req``), one 128-byte burst of two beats each,
    and only one at a time,
 4. further K/V fills,
@@ -41,10 +45,13 @@ The address arbiter issues at most one burst per cycle, in this order:
 Descriptors are read one at a time because ``dsc_rsp`` carries no tag, so
 two descriptors on different IDs could otherwise come back in the wrong
 order or with their beats mixed. The planners work through their queues in
-order, so a fill is planned only
-once the one before it in its stream has issued its last burst. A burst takes
-the lowest free ID. A fill's table entry counts its bursts in flight and is
-handed to the finisher once it is planned and that count is zero.
+order, so a fill is planned only once the one before it in its stream has
+handed over its last burst. The arbiter takes bursts from the heads of the
+two request queues, and a burst takes the lowest free ID when it is issued.
+A fill's table entry counts its bursts in flight and is handed to the
+finisher once the end marker of the fill has left its request queue, which
+happens after the fill's last burst has been issued, and that count is
+zero.
 
 Planning
 --------
@@ -63,12 +70,19 @@ K/V tile   K and V, 16 rows from key ``16 t``, keys at or beyond ``L_k`` left
 
 Segment start addresses come from a three-stage multiplier (the low 40 bits
 of a 32 x 32 product from four 16 x 16 products), two products for a Q fill
-and six for a K/V tile, then two additions per segment. Row addresses step
-by the row stride, and element sizes come from the E4M3 flags (one byte) or
-BF16 (two bytes). An E4M3 row is ``d`` bytes, and its units are 32 bytes
-(16 bytes for the tail of ``d = 48``, ``80``, ``112``), so ragged tails,
-the 4 KiB rule and the merging of contiguous rows work on bytes as they do
-for BF16. Bias blocks are always BF16.
+and six for a K/V tile, then two additions per segment. The multiplier takes
+one product per cycle, and the first segment starts as soon as its two
+products are in, five cycles after the fill was taken. A later segment
+whose products are still in the multiplier (V, or the first bias block,
+when K has no rows) waits at its start. Walking therefore starts six
+cycles earlier than it would once all six products are in, which makes up
+for the four cycles that the planner pair adds to every request.
+
+Row addresses step by the row stride, and element sizes come from the E4M3
+flags (one byte) or BF16 (two bytes). An E4M3 row is ``d`` bytes, and its
+units are 32 bytes (16 bytes for the tail of ``d = 48``, ``80``, ``112``),
+so ragged tails, the 4 KiB rule and the merging of contiguous rows work on
+bytes as they do for BF16. Bias blocks are always BF16.
 
 A walker then steps through a segment one row per cycle. A burst grows while
 rows are contiguous (row stride equal to the row size) and ends at the end
@@ -101,8 +115,9 @@ stage           work
 =============== =============================================================
 R skid          two-entry buffer; ``m_axi_rready`` is its registered ready,
                 held low until the first cycle after reset
-unpacker        tracker read, unit extraction, E4M3 conversion, non-finite
-                check, drop of units of stale or stopped fills
+unpacker        tracker read and destination parity check, unit
+                extraction, E4M3 conversion, non-finite check, drop of units
+                of stale, stopped or abandoned fills
 write register  one unit to the scratchpad (``dw``), finisher units first,
                 epoch check in the cycle of the write
 =============== =============================================================
@@ -177,8 +192,11 @@ differs, the finisher does not answer the fill. It pulses
 fills with its set cleared and its non-finite flag reset, and the whole tile
 (K, V, bias, zero rows and sums) is fetched and written again under the
 same epoch. The first pass without a difference ends in ``fill_done``. A
-difference that does not go away therefore refetches the tile again and
-again, and the fault manager sees every ``rd_sum_refetch`` pulse.
+difference that does not go away refetches the tile again and again, and
+the fault manager sees every ``rd_sum_refetch`` pulse. The third refetch
+of one fill, and every later one, also pulses ``rd_sum_fatal``. A fill
+counts its refetches from the cycle the DMA takes it, which is the count
+without a passing comparison in between, because a fill passes only once.
 
 Area and rate
 ~~~~~~~~~~~~~
@@ -226,8 +244,9 @@ of the handshake. A write that waits for ``dw_ready`` while its epoch moves
 on is withdrawn: ``dw_valid`` falls in the same cycle and the register is
 free for the next unit. This is the only case in which ``dw_valid`` falls
 without a handshake. A fill whose epoch has moved on is planned no further,
-its remaining beats are accepted and dropped, the finisher writes nothing for
-it, and its ``fill_done`` carries the old epoch.
+its bursts still queued are discarded, its remaining beats are accepted and
+dropped, the finisher writes nothing for it, and its ``fill_done`` carries
+the old epoch.
 
 Errors and stops
 ----------------
@@ -236,7 +255,8 @@ A data beat with ``SLVERR`` or ``DECERR`` is not written. The first such
 beat of a burst pulses ``rd_err`` with the burst's address, and the DMA stops
 issuing for the job until the next ``job_start``. ``job_abort`` and a low
 ``job_active`` stop it in the same way. While stopped, the planners abandon
-their fills, outstanding bursts drain, and every fill still gets its
+their fills, the bursts still in the request queues are discarded,
+outstanding bursts drain, and every fill still gets its
 ``fill_done``, so ``rd_idle`` is reached. A descriptor beat with an error
 response raises ``dsc_rsp_err`` on that beat and does not stop data reads,
 since the descriptor belongs to the queue rather than to the running job.
@@ -247,14 +267,29 @@ Ports and naming
 The ports are those of the Unit interfaces section. Valid-only interfaces are
 named after the interface itself (``fill_done``, ``dsc_rsp``), and the job
 configuration is taken from ``job_desc`` in the cycle of ``job_start``, with
-fills accepted from two cycles later. One port is added:
+fills accepted from two cycles later. Six ports are added:
 
 ===================== ===== ====== =============================================
 port                  width dir    meaning
 ===================== ===== ====== =============================================
 ``rd_sum_refetch``    1     out    pulse: the two accumulator copies of a tile
                                    differed and the tile is being fetched again
+``rd_sum_fatal``      1     out    pulse with the third ``rd_sum_refetch`` of
+                                   one fill and every later one
+``rd_par_err``        1     out    pulse: a read tracker failed its destination
+                                   parity and a recovery starts
+``ls_mismatch``       1     out    pulse: a planner pair mismatched and a
+                                   recovery starts (bit ``RZF_LS_RDMA``)
+``ls_selftest``       1     in     one-cycle pulse, force a mismatch in both
+                                   planner comparators
+``ls_inject_cmp``     1     in     one-cycle pulse, flip bit 0 of both
+                                   comparators' main-side input
+``ls_inject_shadow``  1     in     one-cycle pulse, flip ``halt`` of both
+                                   shadow planners
 ===================== ===== ====== =============================================
+
+Without the safety layer ``rd_sum_fatal``, ``rd_par_err`` and
+``ls_mismatch`` are 0 and the three test inputs are unused.
 
 Note that ``dw_valid`` depends combinationally on ``buf_epoch_q`` and
 ``buf_epoch_kv`` (Epochs above), which makes the withdrawn write the one
@@ -303,8 +338,19 @@ cases:
 * a write held at the port by ``dw_ready`` while both epochs move on, which
   must lose ``dw_valid`` in the same cycle.
 
+* a tile whose copy-A sum stays wrong on every pass, which must give
+  ``rd_sum_fatal`` with the third ``rd_sum_refetch`` and not before;
+* the planner-pair faults and the self-test of the DMA pairs page;
+* 512 Q rows of 256 bytes with a row stride of 512 bytes, one four-beat
+  burst per row, without stalls or jitter, which must reach 16 reads in
+  flight.
+
+``ls_mismatch`` must pulse once for each placed planner-pair fault and never
+otherwise.
+
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
-``RZF_HAS_SAFETY = 0``, with zero sum words and no refetch.
+``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and
+no pair report.
 
 A head-major ``d = 128`` K/V stream of 64 tiles with no stalls runs with
 beats of different IDs interleaved at random and again with bursts returned
@@ -313,16 +359,29 @@ one after the other:
 =================================== ================= ====================
 build and order                     cycles per tile   bytes read per cycle
 =================================== ================= ====================
-BF16, interleaved, seeds 1 to 7     155.4 to 165.5    49.5 to 52.7
-E4M3, interleaved, seeds 1 to 7     154.9 to 159.2    25.7 to 26.4
-BF16 or E4M3, in order, seed 1      150.9             54.3 or 27.1
+BF16, interleaved, seeds 1 to 7     156.9 to 163.2    50.2 to 52.2
+E4M3, interleaved, seeds 1 to 7     156.3 to 168.0    24.4 to 26.2
+BF16 or E4M3, in order, seed 1      150.9             54.3 or 27.2
 no safety layer, BF16, seed 1       151.1             54.2
 =================================== ================= ====================
 
 A tile is used every 256 cycles at ``d = 128``. The write register limits
 the stream, because a tile's 128 data units share it with 19 finisher
 writes. In order, the tile sums cost nothing and an E4M3 tile takes exactly
-as long as a BF16 tile, since both are 128 units. Interleaved, the order of
-the units differs between the two runs and so does the time. On seeds 5 and
-6 the E4M3 run was 0.3% and 1.2% slower than the BF16 run, and the
-testbench reports that as a failure.
+as long as a BF16 tile, since both are 128 units, and the stream takes
+9,655 cycles with the planner pairs against 9,657 with single planners and
+the longer setup. Interleaved, the order of the units differs between the
+two runs and so does the time. On seeds 3, 6 and 7 the E4M3 run was 5.9%,
+4.7% and 6.9% slower than the BF16 run, and the testbench reports that as
+a failure.
+
+Over seeds 1 to 14 the interleaved E4M3 run averaged 161.5 cycles per tile
+with the pairs and 158.0 with the single planners and longer setup of the
+earlier design, and the interleaved BF16 run 158.9 and 158.7. The pairs
+failed the comparison on 8 of the 14 seeds, the single planners on 6 (5, 6,
+9, 12, 13 and 14). We have not found why the interleaved E4M3 stream is
+about 2% slower with the pairs while the in-order streams are not.
+
+The outstanding-read case reaches 16 reads in flight on seeds 1 to 7 and
+moves 0.30 beats per cycle, which is the rate that 16 bursts of four beats
+at the 200-cycle latency allow.

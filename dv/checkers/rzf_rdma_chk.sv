@@ -1,5 +1,7 @@
 // Bound checker for rzf_rdma
-module rzf_rdma_chk (
+module rzf_rdma_chk #(
+    parameter int CmpDelay = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -41,7 +43,15 @@ module rzf_rdma_chk (
     input logic [15:0] id_chain_ready,
     input logic        m_axi_arvalid,
     input logic        burst_done,
-    input logic [ 3:0] burst_done_id
+    input logic [ 3:0] burst_done_id,
+
+    input logic kv_plan_take,
+    input logic q_plan_take,
+    input logic ar_pick_kv,
+    input logic ar_pick_q,
+    input logic cmp_mismatch,
+    input logic rec_flush,
+    input logic ls_mismatch
 );
 
   // Fill requests
@@ -136,12 +146,69 @@ module rzf_rdma_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_idle |-> !dw_valid && !m_axi_arvalid && tbl_valid == '0 && id_busy == '0);
 
+  // Planner requests. A burst reaches AR only from the compared stream, so
+  // the bursts issued of a stream never outnumber the bursts that the main
+  // planner handed over CmpDelay cycles or more before, and none is issued
+  // while a comparator reports a mismatch or a recovery flushes the queues.
+  int unsigned kv_taken;
+  int unsigned q_taken;
+  int unsigned kv_issued;
+  int unsigned q_issued;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_taken  <= 0;
+      q_taken   <= 0;
+      kv_issued <= 0;
+      q_issued  <= 0;
+    end else begin
+      kv_taken  <= kv_taken + 32'(kv_plan_take);
+      q_taken   <= q_taken + 32'(q_plan_take);
+      kv_issued <= kv_issued + 32'(ar_pick_kv);
+      q_issued  <= q_issued + 32'(ar_pick_q);
+    end
+  end
+
+  // Counts up to and including this cycle
+  int unsigned kv_taken_now;
+  int unsigned q_taken_now;
+  assign kv_taken_now = kv_taken + 32'(kv_plan_take);
+  assign q_taken_now  = q_taken + 32'(q_plan_take);
+
+  generate
+    if (CmpDelay == 0) begin : g_direct
+      a_kv_ar_compared :
+      assert property (@(posedge clk) disable iff (!rst_n) ar_pick_kv |-> kv_issued < kv_taken_now);
+
+      a_q_ar_compared :
+      assert property (@(posedge clk) disable iff (!rst_n) ar_pick_q |-> q_issued < q_taken_now);
+    end else begin : g_compared
+      a_kv_ar_compared :
+      assert property (@(posedge clk) disable iff (!rst_n) ar_pick_kv |-> kv_issued < $past(
+          kv_taken_now, CmpDelay
+      ));
+
+      a_q_ar_compared :
+      assert property (@(posedge clk) disable iff (!rst_n) ar_pick_q |-> q_issued < $past(
+          q_taken_now, CmpDelay
+      ));
+    end
+  endgenerate
+
+  a_no_ar_on_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_mismatch || rec_flush |-> !ar_pick_kv && !ar_pick_q);
+
+  a_one_report_per_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
+
   a_fill_done_from_table :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> tbl_valid != '0);
 
 endmodule
 
-bind rzf_rdma rzf_rdma_chk u_rzf_rdma_chk (
+bind rzf_rdma rzf_rdma_chk #(
+    .CmpDelay((RZF_HAS_SAFETY != 0) ? RZF_LS_DELAY + RZF_LS_CMP_LAT : 0)
+) u_rzf_rdma_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .fill_valid    (fill_valid),
@@ -178,5 +245,12 @@ bind rzf_rdma rzf_rdma_chk u_rzf_rdma_chk (
     .id_chain_ready(id_chain_ready),
     .m_axi_arvalid (m_axi_arvalid),
     .burst_done    (burst_done),
-    .burst_done_id (burst_done_id)
+    .burst_done_id (burst_done_id),
+    .kv_plan_take  (kv_plan_take),
+    .q_plan_take   (q_plan_take),
+    .ar_pick_kv    (ar_pick_kv),
+    .ar_pick_q     (ar_pick_q),
+    .cmp_mismatch  (cmp_mismatch),
+    .rec_flush     (rec_flush),
+    .ls_mismatch   (ls_mismatch)
 );

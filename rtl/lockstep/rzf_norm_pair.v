@@ -42,6 +42,8 @@ module rzf_norm_pair #(
     nw_rows,
     nw_data,
     nw_drop,
+    wr_redrain,
+    nrm_redrain_fatal,
     nrm_nan,
     nrm_overflow,
     nrm_masked,
@@ -106,6 +108,8 @@ module rzf_norm_pair #(
   output wire [ROWS_W-1:0] nw_rows;
   output wire [DATA_W-1:0] nw_data;
   output wire nw_drop;
+  input wire wr_redrain;
+  output wire nrm_redrain_fatal;
 
   output wire nrm_nan;
   output wire nrm_overflow;
@@ -120,10 +124,12 @@ module rzf_norm_pair #(
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign nw_drop = 1'b0;
       assign ls_mismatch = 1'b0;
+      assign nrm_redrain_fatal = 1'b0;
 
-      // Test inputs of an absent pair
+      // Test inputs of an absent pair, and wr_redrain, which only a pair
+      // acts on
       /* verilator lint_off UNUSEDSIGNAL */
-      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow;
+      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | wr_redrain;
       /* verilator lint_on UNUSEDSIGNAL */
 
       rzf_norm u_main (
@@ -175,30 +181,36 @@ module rzf_norm_pair #(
       localparam ENTRY_W = NW_W + STATUS_W;
       localparam SETTLE_W = 2;
       localparam [SETTLE_W-1:0] SETTLE = LAG - 1;
+      localparam [1:0] REDRAIN_LAST = 2'd2;
       localparam IN_W = WORD_W + RZF_DESC_W + 4 + CMD_W + 1 + ML_W + 2;
       localparam OUT_W = 1 + 1 + COPY_W + RZF_BROW_W + 1 + COPY_W + RZF_O_ADDR_W + 1 + NW_W + STATUS_W;
 
       wire ls_raw;
 
-      // Recovery. It ends once the comparator has stayed low for LAG - 1
+      // Recovery, after a mismatch of the pair or on wr_redrain from the
+      // write DMA. It ends once the comparator has stayed low for LAG - 1
       // cycles, which covers the outputs from before the flush, and the
       // output register, whose beat was compared, has handed it over.
       reg rec_pending;
       reg [SETTLE_W-1:0] rec_settle;
       reg out_valid_q;
       reg drop_q;
+      reg rec_reported;
+      wire rec_cause = ls_raw | wr_redrain;
 
-      wire rec_busy = rec_pending | ls_raw;
-      wire rec_go = rec_pending & ~ls_raw & (rec_settle == {SETTLE_W{1'b0}}) & ~out_valid_q;
+      wire rec_busy = rec_pending | rec_cause;
+      wire rec_go = rec_pending & ~rec_cause & (rec_settle == {SETTLE_W{1'b0}}) & ~out_valid_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rec_pending <= 1'b0;
           rec_settle <= {SETTLE_W{1'b0}};
           drop_q <= 1'b0;
+          rec_reported <= 1'b0;
         end else begin
-          rec_pending <= ls_raw | (rec_pending & ~rec_go);
-          if (ls_raw) begin
+          rec_pending  <= rec_cause | (rec_pending & ~rec_go);
+          rec_reported <= (rec_reported | ls_raw) & ~rec_go;
+          if (rec_cause) begin
             rec_settle <= SETTLE;
           end else if (rec_settle != {SETTLE_W{1'b0}}) begin
             rec_settle <= rec_settle - 1'b1;
@@ -208,7 +220,8 @@ module rzf_norm_pair #(
       end
 
       assign nw_drop = drop_q;
-      assign ls_mismatch = ls_raw & ~rec_pending;
+      // A recovery on wr_redrain alone is the write DMA's to report
+      assign ls_mismatch = ls_raw & ~rec_reported;
 
       // Drain log, every accepted drain until its last beat is handed over
       reg [CMD_W-1:0] log_mem[0:LOG_DEPTH-1];
@@ -271,6 +284,30 @@ module rzf_norm_pair #(
           log_mem[log_tail[LOG_W-1:0]] <= seq_cmd;
         end
       end
+
+      // Re-drains of the oldest drain in the log; the third is fatal
+      reg [1:0] redrain_count;
+      reg redrain_fatal_q;
+      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          redrain_count   <= 2'd0;
+          redrain_fatal_q <= 1'b0;
+        end else if (eng_clear) begin
+          redrain_count   <= 2'd0;
+          redrain_fatal_q <= 1'b0;
+        end else begin
+          redrain_fatal_q <= redrain & (redrain_count == REDRAIN_LAST);
+          if (log_retire) begin
+            redrain_count <= 2'd0;
+          end else if (redrain && redrain_count != REDRAIN_LAST) begin
+            redrain_count <= redrain_count + 2'd1;
+          end
+        end
+      end
+
+      assign nrm_redrain_fatal = redrain_fatal_q;
 
       // Main copy
       wire mn_nw_valid;

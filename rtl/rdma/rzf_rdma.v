@@ -8,7 +8,9 @@
 // rows, tile words and fill_done. A second unpacker feeds the tile sums from
 // the same beats. A fill whose buffer epoch moves on is planned no further,
 // its beats are dropped, and a write already in the output register is
-// withdrawn.
+// withdrawn. With the safety layer each planner runs as a lockstep pair
+// whose bursts reach AR only once compared, and a pair mismatch or a
+// tracker parity error abandons every fill in progress and plans it again.
 module rzf_rdma #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_SAFETY = 1
@@ -52,6 +54,12 @@ module rzf_rdma #(
     rd_err,
     rd_err_addr,
     rd_sum_refetch,
+    rd_sum_fatal,
+    rd_par_err,
+    ls_mismatch,
+    ls_selftest,
+    ls_inject_cmp,
+    ls_inject_shadow,
     m_axi_arvalid,
     m_axi_arready,
     m_axi_arid,
@@ -98,6 +106,13 @@ module rzf_rdma #(
   localparam [2:0] AR_PROT = 3'b000;
   localparam [RZF_AXI_LEN_W-1:0] DSC_LEN = 8'd1;
   localparam [1:0] FILL_KIND_KV = 2'd1;
+  localparam [1:0] REC_IDLE = 2'd0;
+  localparam [1:0] REC_DRAIN = 2'd1;
+  localparam [1:0] REC_REPLAN = 2'd2;
+  localparam REC_QUIET_W = 3;
+  // Comparator-quiet cycles before a recovery plans again: the flush has
+  // reached the shadow and both copies have compared idle
+  localparam [REC_QUIET_W-1:0] REC_QUIET = RZF_LS_DELAY + RZF_LS_CMP_LAT + 2;
 
   input wire clk;
   input wire rst_n;
@@ -141,6 +156,12 @@ module rzf_rdma #(
   output wire rd_err;
   output wire [RZF_ADDR_W-1:0] rd_err_addr;
   output wire rd_sum_refetch;
+  output wire rd_sum_fatal;
+  output wire rd_par_err;
+  output wire ls_mismatch;
+  input wire ls_selftest;
+  input wire ls_inject_cmp;
+  input wire ls_inject_shadow;
   output reg m_axi_arvalid;
   input wire m_axi_arready;
   output reg [RZF_AXI_ID_W-1:0] m_axi_arid;
@@ -303,22 +324,51 @@ module rzf_rdma #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Planners
+  // Planner pairs and their request queues. Every request and every end
+  // of a fill reaches the address arbiter from the compared stream, and
+  // only while the comparators report no mismatch.
+
+  reg [RZF_AXI_ID_W-1:0] ar_new_id;
+  wire rec_flush;
+  wire rec_replan;
+  wire rec_start;
+  wire rec_hold;
+  wire cmp_mismatch;
+  wire lost_kv;
+  wire [FILL_W-1:0] lost_kv_fill;
+  wire lost_q;
+  wire [FILL_W-1:0] lost_q_fill;
+  wire [RZF_HEAD_W-1:0] lost_q_kv_head;
+  wire [BLOCK_W-1:0] lost_q_block;
+  wire [TILE_W-1:0] lost_q_tile;
+  wire tbl_refetch;
+  wire [FILL_W-1:0] tbl_refetch_fill;
+  wire kv_plan_in_ready;
+  wire q_plan_in_ready;
+  wire q_plan_valid;
+  wire q_plan_ready;
+  wire [PLAN_IN_W-1:0] q_plan_data;
+
+  // K/V stream
   wire kv_busy;
-  wire [FILL_W-1:0] kv_cur_fill;
+  // Seen by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire kv_plan_take;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire kv_setup_done;
   wire [ROWS_W-1:0] kv_setup_rows;
-  wire kv_planned;
-  wire kv_chain_drop;
-  wire [RZF_AXI_ID_W-1:0] kv_chain_drop_id;
-  wire kv_br_valid;
-  wire kv_br_ready;
+  wire [FILL_W-1:0] kv_setup_fill;
+  wire kv_head_valid;
+  wire kv_head_end;
+  wire kv_head_chain_drop;
+  wire [FILL_W-1:0] kv_head_fill;
+  wire kv_pop;
+  wire kv_req_idle;
+  wire kv_ls_mismatch;
   wire [RZF_ADDR_W-1:0] kv_br_addr;
   wire [RZF_AXI_LEN_W-1:0] kv_br_len;
   wire kv_br_chain_in;
-  wire [RZF_AXI_ID_W-1:0] kv_br_chain_id;
   wire kv_br_chain_out;
-  wire [FILL_W-1:0] kv_br_fill;
   wire [1:0] kv_br_kind;
   wire [2:0] kv_br_pos;
   wire [2:0] kv_br_unit;
@@ -332,21 +382,96 @@ module rzf_rdma #(
   wire [ROWS_W-1:0] kv_br_rows;
   wire [RZF_BROW_W-1:0] kv_br_qrow;
 
+  rzf_rdma_stream #(
+      .Q_STREAM      (0),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_kv_stream (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .eng_clear           (eng_clear),
+      .flush               (rec_flush),
+      .drop                (cmp_mismatch),
+      .halt                (halt),
+      .cfg_d               (cfg_d),
+      .cfg_group_log       (cfg_group_log),
+      .cfg_bias            (cfg_bias),
+      .cfg_len_q           (cfg_len_q),
+      .cfg_len_k           (cfg_len_k),
+      .cfg_nkb             (cfg_nkb),
+      .cfg_q_base          (cfg_q_base),
+      .cfg_k_base          (cfg_k_base),
+      .cfg_v_base          (cfg_v_base),
+      .cfg_bias_base       (cfg_bias_base),
+      .cfg_q_row_stride    (cfg_q_row_stride),
+      .cfg_q_head_stride   (cfg_q_head_stride),
+      .cfg_k_row_stride    (cfg_k_row_stride),
+      .cfg_k_head_stride   (cfg_k_head_stride),
+      .cfg_v_row_stride    (cfg_v_row_stride),
+      .cfg_v_head_stride   (cfg_v_head_stride),
+      .cfg_bias_head_stride(cfg_bias_head_stride),
+      .cfg_q_byte          (cfg_q_byte),
+      .cfg_k_byte          (cfg_k_byte),
+      .cfg_v_byte          (cfg_v_byte),
+      .in_valid            (kv_plan_valid & ~rec_flush),
+      .in_ready            (kv_plan_in_ready),
+      .in_fill             (kv_plan_data[PLAN_IN_W-1-:FILL_W]),
+      .in_kv_head          (kv_plan_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
+      .in_block            (kv_plan_data[TILE_W+:BLOCK_W]),
+      .in_tile             (kv_plan_data[TILE_W-1:0]),
+      .fill_stale          (fill_stale),
+      .busy                (kv_busy),
+      .plan_take           (kv_plan_take),
+      .setup_done          (kv_setup_done),
+      .setup_rows          (kv_setup_rows),
+      .setup_fill          (kv_setup_fill),
+      .head_valid          (kv_head_valid),
+      .head_end            (kv_head_end),
+      .head_chain_drop     (kv_head_chain_drop),
+      .head_fill           (kv_head_fill),
+      .head_addr           (kv_br_addr),
+      .head_len            (kv_br_len),
+      .head_chain_in       (kv_br_chain_in),
+      .head_chain_out      (kv_br_chain_out),
+      .head_kind           (kv_br_kind),
+      .head_pos            (kv_br_pos),
+      .head_unit           (kv_br_unit),
+      .head_upr            (kv_br_upr),
+      .head_full           (kv_br_full),
+      .head_tail           (kv_br_tail),
+      .head_dest           (kv_br_dest),
+      .head_dest_row       (kv_br_dest_row),
+      .head_row_pitch      (kv_br_row_pitch),
+      .head_unit_pitch     (kv_br_unit_pitch),
+      .head_rows           (kv_br_rows),
+      .head_qrow           (kv_br_qrow),
+      .pop                 (kv_pop),
+      .idle                (kv_req_idle),
+      .ls_mismatch         (kv_ls_mismatch),
+      .ls_selftest         (ls_selftest),
+      .ls_inject_cmp       (ls_inject_cmp),
+      .ls_inject_shadow    (ls_inject_shadow)
+  );
+
+  // Q stream
   wire q_busy;
-  wire [FILL_W-1:0] q_cur_fill;
+  // Seen by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire q_plan_take;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire q_setup_done;
   wire [ROWS_W-1:0] q_setup_rows;
-  wire q_planned;
-  wire q_chain_drop;
-  wire [RZF_AXI_ID_W-1:0] q_chain_drop_id;
-  wire q_br_valid;
-  wire q_br_ready;
+  wire [FILL_W-1:0] q_setup_fill;
+  wire q_head_valid;
+  wire q_head_end;
+  wire q_head_chain_drop;
+  wire [FILL_W-1:0] q_head_fill;
+  wire q_pop;
+  wire q_req_idle;
+  wire q_ls_mismatch;
   wire [RZF_ADDR_W-1:0] q_br_addr;
   wire [RZF_AXI_LEN_W-1:0] q_br_len;
   wire q_br_chain_in;
-  wire [RZF_AXI_ID_W-1:0] q_br_chain_id;
   wire q_br_chain_out;
-  wire [FILL_W-1:0] q_br_fill;
   wire [1:0] q_br_kind;
   wire [2:0] q_br_pos;
   wire [2:0] q_br_unit;
@@ -360,14 +485,15 @@ module rzf_rdma #(
   wire [ROWS_W-1:0] q_br_rows;
   wire [RZF_BROW_W-1:0] q_br_qrow;
 
-  reg [RZF_AXI_ID_W-1:0] ar_new_id;
-
-  rzf_rdma_plan #(
-      .Q_STREAM(0)
-  ) u_kv_plan (
+  rzf_rdma_stream #(
+      .Q_STREAM      (1),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_q_stream (
       .clk                 (clk),
       .rst_n               (rst_n),
       .eng_clear           (eng_clear),
+      .flush               (rec_flush),
+      .drop                (cmp_mismatch),
       .halt                (halt),
       .cfg_d               (cfg_d),
       .cfg_group_log       (cfg_group_log),
@@ -389,106 +515,51 @@ module rzf_rdma #(
       .cfg_q_byte          (cfg_q_byte),
       .cfg_k_byte          (cfg_k_byte),
       .cfg_v_byte          (cfg_v_byte),
-      .in_valid            (kv_plan_valid),
-      .in_ready            (kv_plan_ready),
-      .in_fill             (kv_plan_data[PLAN_IN_W-1-:FILL_W]),
-      .in_kv_head          (kv_plan_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
-      .in_block            (kv_plan_data[TILE_W+:BLOCK_W]),
-      .in_tile             (kv_plan_data[TILE_W-1:0]),
-      .fill_stale          (fill_stale),
-      .busy                (kv_busy),
-      .cur_fill            (kv_cur_fill),
-      .setup_done          (kv_setup_done),
-      .setup_rows          (kv_setup_rows),
-      .planned             (kv_planned),
-      .chain_drop          (kv_chain_drop),
-      .chain_drop_id       (kv_chain_drop_id),
-      .br_valid            (kv_br_valid),
-      .br_ready            (kv_br_ready),
-      .br_id               (ar_new_id),
-      .br_addr             (kv_br_addr),
-      .br_len              (kv_br_len),
-      .br_chain_in         (kv_br_chain_in),
-      .br_chain_id         (kv_br_chain_id),
-      .br_chain_out        (kv_br_chain_out),
-      .br_fill             (kv_br_fill),
-      .br_kind             (kv_br_kind),
-      .br_pos              (kv_br_pos),
-      .br_unit             (kv_br_unit),
-      .br_upr              (kv_br_upr),
-      .br_full             (kv_br_full),
-      .br_tail             (kv_br_tail),
-      .br_dest             (kv_br_dest),
-      .br_dest_row         (kv_br_dest_row),
-      .br_row_pitch        (kv_br_row_pitch),
-      .br_unit_pitch       (kv_br_unit_pitch),
-      .br_rows             (kv_br_rows),
-      .br_qrow             (kv_br_qrow)
-  );
-
-  rzf_rdma_plan #(
-      .Q_STREAM(1)
-  ) u_q_plan (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .eng_clear           (eng_clear),
-      .halt                (halt),
-      .cfg_d               (cfg_d),
-      .cfg_group_log       (cfg_group_log),
-      .cfg_bias            (cfg_bias),
-      .cfg_len_q           (cfg_len_q),
-      .cfg_len_k           (cfg_len_k),
-      .cfg_nkb             (cfg_nkb),
-      .cfg_q_base          (cfg_q_base),
-      .cfg_k_base          (cfg_k_base),
-      .cfg_v_base          (cfg_v_base),
-      .cfg_bias_base       (cfg_bias_base),
-      .cfg_q_row_stride    (cfg_q_row_stride),
-      .cfg_q_head_stride   (cfg_q_head_stride),
-      .cfg_k_row_stride    (cfg_k_row_stride),
-      .cfg_k_head_stride   (cfg_k_head_stride),
-      .cfg_v_row_stride    (cfg_v_row_stride),
-      .cfg_v_head_stride   (cfg_v_head_stride),
-      .cfg_bias_head_stride(cfg_bias_head_stride),
-      .cfg_q_byte          (cfg_q_byte),
-      .cfg_k_byte          (cfg_k_byte),
-      .cfg_v_byte          (cfg_v_byte),
-      .in_valid            (q_fifo_valid),
-      .in_ready            (q_fifo_ready),
-      .in_fill             (q_fifo_data[PLAN_IN_W-1-:FILL_W]),
-      .in_kv_head          (q_fifo_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
-      .in_block            (q_fifo_data[TILE_W+:BLOCK_W]),
-      .in_tile             (q_fifo_data[TILE_W-1:0]),
+      .in_valid            (q_plan_valid & ~rec_flush),
+      .in_ready            (q_plan_in_ready),
+      .in_fill             (q_plan_data[PLAN_IN_W-1-:FILL_W]),
+      .in_kv_head          (q_plan_data[BLOCK_W+TILE_W+:RZF_HEAD_W]),
+      .in_block            (q_plan_data[TILE_W+:BLOCK_W]),
+      .in_tile             (q_plan_data[TILE_W-1:0]),
       .fill_stale          (fill_stale),
       .busy                (q_busy),
-      .cur_fill            (q_cur_fill),
+      .plan_take           (q_plan_take),
       .setup_done          (q_setup_done),
       .setup_rows          (q_setup_rows),
-      .planned             (q_planned),
-      .chain_drop          (q_chain_drop),
-      .chain_drop_id       (q_chain_drop_id),
-      .br_valid            (q_br_valid),
-      .br_ready            (q_br_ready),
-      .br_id               (ar_new_id),
-      .br_addr             (q_br_addr),
-      .br_len              (q_br_len),
-      .br_chain_in         (q_br_chain_in),
-      .br_chain_id         (q_br_chain_id),
-      .br_chain_out        (q_br_chain_out),
-      .br_fill             (q_br_fill),
-      .br_kind             (q_br_kind),
-      .br_pos              (q_br_pos),
-      .br_unit             (q_br_unit),
-      .br_upr              (q_br_upr),
-      .br_full             (q_br_full),
-      .br_tail             (q_br_tail),
-      .br_dest             (q_br_dest),
-      .br_dest_row         (q_br_dest_row),
-      .br_row_pitch        (q_br_row_pitch),
-      .br_unit_pitch       (q_br_unit_pitch),
-      .br_rows             (q_br_rows),
-      .br_qrow             (q_br_qrow)
+      .setup_fill          (q_setup_fill),
+      .head_valid          (q_head_valid),
+      .head_end            (q_head_end),
+      .head_chain_drop     (q_head_chain_drop),
+      .head_fill           (q_head_fill),
+      .head_addr           (q_br_addr),
+      .head_len            (q_br_len),
+      .head_chain_in       (q_br_chain_in),
+      .head_chain_out      (q_br_chain_out),
+      .head_kind           (q_br_kind),
+      .head_pos            (q_br_pos),
+      .head_unit           (q_br_unit),
+      .head_upr            (q_br_upr),
+      .head_full           (q_br_full),
+      .head_tail           (q_br_tail),
+      .head_dest           (q_br_dest),
+      .head_dest_row       (q_br_dest_row),
+      .head_row_pitch      (q_br_row_pitch),
+      .head_unit_pitch     (q_br_unit_pitch),
+      .head_rows           (q_br_rows),
+      .head_qrow           (q_br_qrow),
+      .pop                 (q_pop),
+      .idle                (q_req_idle),
+      .ls_mismatch         (q_ls_mismatch),
+      .ls_selftest         (ls_selftest),
+      .ls_inject_cmp       (ls_inject_cmp),
+      .ls_inject_shadow    (ls_inject_shadow)
   );
+
+  assign kv_plan_ready = kv_plan_in_ready & ~rec_flush;
+  assign q_plan_ready  = q_plan_in_ready & ~rec_flush;
+  assign cmp_mismatch  = kv_ls_mismatch | q_ls_mismatch;
+  wire [FILL_W-1:0] kv_br_fill = kv_head_fill;
+  wire [FILL_W-1:0] q_br_fill = q_head_fill;
 
   // Descriptor requests
   wire dsc_fifo_valid;
@@ -540,8 +611,24 @@ module rzf_rdma #(
 
   // Address arbitration: the K/V fill the sequencer waits for, descriptors,
   // other K/V fills, Q fills. A refetch stream from the fault manager would
-  // go ahead of all of them.
+  // go ahead of all of them. A queued burst of a halted or stale fill is
+  // discarded rather than issued, and so is a burst that would continue a
+  // chain that is no longer open.
   wire ar_free = ~m_axi_arvalid | m_axi_arready;
+  reg kv_chain_open;
+  reg q_chain_open;
+  reg [RZF_AXI_ID_W-1:0] kv_br_chain_id;
+  reg [RZF_AXI_ID_W-1:0] q_br_chain_id;
+  wire kv_head_live = kv_head_valid & ~rec_flush;
+  wire q_head_live = q_head_valid & ~rec_flush;
+  wire kv_discard = kv_head_live & ~kv_head_end &
+      (halt | fill_drop[kv_head_fill] | (kv_br_chain_in & ~kv_chain_open));
+  wire q_discard = q_head_live & ~q_head_end &
+      (halt | fill_drop[q_head_fill] | (q_br_chain_in & ~q_chain_open));
+  wire kv_end_pop = kv_head_live & kv_head_end;
+  wire q_end_pop = q_head_live & q_head_end;
+  wire kv_br_valid = kv_head_live & ~kv_head_end & ~kv_discard;
+  wire q_br_valid = q_head_live & ~q_head_end & ~q_discard;
   wire kv_id_ok = kv_br_chain_in ? id_chain_ready[kv_br_chain_id] : id_free_any;
   wire q_id_ok = q_br_chain_in ? id_chain_ready[q_br_chain_id] : id_free_any;
   wire kv_can = ar_free & kv_br_valid & kv_id_ok;
@@ -562,9 +649,45 @@ module rzf_rdma #(
     end
   end
 
-  assign kv_br_ready = ar_pick_kv;
-  assign q_br_ready = ar_pick_q;
+  assign kv_pop = ar_pick_kv | kv_discard | kv_end_pop;
+  assign q_pop = ar_pick_q | q_discard | q_end_pop;
   assign dsc_fifo_ready = ar_pick_dsc;
+
+  // End of a fill, and an open chain given up by a fill's end or by a
+  // discarded continuation
+  wire kv_planned = kv_end_pop;
+  wire q_planned = q_end_pop;
+  wire kv_chain_drop = kv_chain_open & ((kv_end_pop & kv_head_chain_drop) |
+      (kv_discard & kv_br_chain_in));
+  wire q_chain_drop = q_chain_open & ((q_end_pop & q_head_chain_drop) |
+      (q_discard & q_br_chain_in));
+  wire [RZF_AXI_ID_W-1:0] kv_chain_drop_id = kv_br_chain_id;
+  wire [RZF_AXI_ID_W-1:0] q_chain_drop_id = q_br_chain_id;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_chain_open  <= 1'b0;
+      q_chain_open   <= 1'b0;
+      kv_br_chain_id <= {RZF_AXI_ID_W{1'b0}};
+      q_br_chain_id  <= {RZF_AXI_ID_W{1'b0}};
+    end else if (eng_clear | rec_flush) begin
+      kv_chain_open <= 1'b0;
+      q_chain_open  <= 1'b0;
+    end else begin
+      if (ar_pick_kv) begin
+        kv_chain_open  <= kv_br_chain_out;
+        kv_br_chain_id <= ar_new_id;
+      end else if (kv_chain_drop) begin
+        kv_chain_open <= 1'b0;
+      end
+      if (ar_pick_q) begin
+        q_chain_open  <= q_br_chain_out;
+        q_br_chain_id <= ar_new_id;
+      end else if (q_chain_drop) begin
+        q_chain_open <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,6 +758,7 @@ module rzf_rdma #(
   wire [RZF_AXI_ID_W-1:0] burst_done_id;
   wire [FILL_W-1:0] burst_done_fill;
   wire burst_done_chain;
+  wire unpack_par_err;
 
   // Tracker fields of the burst being issued, for both unpackers
   wire init_valid = ar_free & ar_issue;
@@ -654,7 +778,9 @@ module rzf_rdma #(
   wire [ROWS_W-1:0] init_rows = ar_pick_kv ? kv_br_rows : q_br_rows;
   wire [RZF_BROW_W-1:0] init_qrow = ar_pick_kv ? kv_br_qrow : q_br_qrow;
 
-  rzf_rdma_unpack u_unpack (
+  rzf_rdma_unpack #(
+      .DEST_PARITY(RZF_HAS_SAFETY)
+  ) u_unpack (
       .clk             (clk),
       .rst_n           (rst_n),
       .eng_clear       (eng_clear),
@@ -701,7 +827,8 @@ module rzf_rdma #(
       .dsc_rsp         (dsc_rsp),
       .dsc_rsp_data    (dsc_rsp_data),
       .dsc_rsp_last    (dsc_rsp_last),
-      .dsc_rsp_err     (dsc_rsp_err)
+      .dsc_rsp_err     (dsc_rsp_err),
+      .par_err         (unpack_par_err)
   );
 
   // E4M3 units carry 32 bytes in the low half and become 32 BF16 elements
@@ -753,6 +880,8 @@ module rzf_rdma #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PAIR_W-1:0] sum_data;
   wire sum_mismatch;
+  wire sum_idle;
+  wire sum_par_err;
   wire fin_refetch;
   wire [FILL_W-1:0] fin_refetch_fill;
   wire [FILL_W-1:0] fin_done_fill;
@@ -805,8 +934,8 @@ module rzf_rdma #(
           .alloc_block    (kv_fifo_data[TILE_W+:BLOCK_W]),
           .alloc_tile     (kv_fifo_data[TILE_W-1:0]),
           .set_free       (sum_set_free),
-          .refetch        (fin_refetch),
-          .refetch_fill   (fin_refetch_fill),
+          .refetch        (tbl_refetch),
+          .refetch_fill   (tbl_refetch_fill),
           .plan_valid     (sum_plan_valid),
           .plan_take      (sum_plan_take),
           .plan_fill      (plan_fill),
@@ -819,7 +948,9 @@ module rzf_rdma #(
           .rd_pair        (sum_pair),
           .rd_busy        (sum_busy),
           .rd_data        (sum_data),
-          .rd_mismatch    (sum_mismatch)
+          .rd_mismatch    (sum_mismatch),
+          .idle           (sum_idle),
+          .par_err        (sum_par_err)
       );
 
       assign sum_plan_data = {plan_fill, plan_kv_head, plan_block, plan_tile};
@@ -831,16 +962,31 @@ module rzf_rdma #(
       assign sum_busy = 1'b0;
       assign sum_data = {PAIR_W{1'b0}};
       assign sum_mismatch = 1'b0;
+      assign sum_idle = 1'b1;
+      assign sum_par_err = 1'b0;
     end
   endgenerate
 
   // A refetch goes to the K/V planner ahead of new fills, and a new fill
-  // waits for a free accumulator set
+  // waits for a free accumulator set. An abandoned K/V fill goes back the
+  // same way, and an abandoned Q fill goes to the Q planner ahead of new
+  // fills from the table's copy of its command.
   assign kv_plan_valid  = sum_plan_valid | (kv_fifo_valid & sum_set_free);
   assign kv_plan_data   = sum_plan_valid ? sum_plan_data : kv_fifo_data;
   assign kv_fifo_ready  = kv_plan_ready & ~sum_plan_valid & sum_set_free;
   assign sum_plan_take  = kv_plan_ready & sum_plan_valid;
   assign rd_sum_refetch = fin_refetch;
+
+  wire lost_q_go = rec_replan & lost_q;
+  assign q_plan_valid = lost_q_go | q_fifo_valid;
+  assign q_plan_data = lost_q_go ? {lost_q_fill, lost_q_kv_head, lost_q_block, lost_q_tile} :
+      q_fifo_data;
+  assign q_fifo_ready = q_plan_ready & ~lost_q_go;
+  wire q_replan = lost_q_go & q_plan_ready;
+
+  wire kv_replan = rec_replan & lost_kv & ~sum_plan_valid & ~fin_refetch;
+  assign tbl_refetch = fin_refetch | kv_replan;
+  assign tbl_refetch_fill = fin_refetch ? fin_refetch_fill : lost_kv_fill;
 
   // Finisher
   wire fin_req_ready;
@@ -993,6 +1139,14 @@ module rzf_rdma #(
       if (q_chain_drop & ~id_chain_ready[q_chain_drop_id]) begin
         id_orphan[q_chain_drop_id] <= 1'b1;
       end
+
+      // A recovery frees every ID held for a continuation and lets the
+      // bursts in flight end without holding their ID for one
+      if (rec_start) begin
+        id_busy <= (id_busy | id_set) & ~id_clear & ~id_chain_ready;
+        id_chain_ready <= {IDS{1'b0}};
+        id_orphan <= (id_orphan | (id_busy & ~id_chain_ready)) & ~id_clear;
+      end
       if (job_start) begin
         err_stop <= 1'b0;
       end else if (rd_err) begin
@@ -1018,19 +1172,35 @@ module rzf_rdma #(
       .take_epoch      (fill_epoch),
       .kv_setup_done   (kv_setup_done),
       .kv_setup_rows   (kv_setup_rows),
+      .kv_setup_fill   (kv_setup_fill),
       .kv_planned      (kv_planned),
-      .kv_cur_fill     (kv_cur_fill),
+      .kv_planned_fill (kv_head_fill),
+      .kv_head_fill    (kv_head_fill),
       .q_setup_done    (q_setup_done),
       .q_setup_rows    (q_setup_rows),
+      .q_setup_fill    (q_setup_fill),
       .q_planned       (q_planned),
-      .q_cur_fill      (q_cur_fill),
+      .q_planned_fill  (q_head_fill),
+      .kv_start        (kv_plan_valid & kv_plan_ready),
+      .kv_start_fill   (kv_plan_data[PLAN_IN_W-1-:FILL_W]),
+      .q_start         (q_plan_valid & q_plan_ready),
+      .q_start_fill    (q_plan_data[PLAN_IN_W-1-:FILL_W]),
+      .take_kv_head    (fill_kv_head),
+      .take_block      (fill_block),
+      .take_tile       (fill_tile),
       .issue           (ar_fill_issue),
       .issue_fill      (ar_fill),
       .burst_done      (burst_done & ~burst_done_desc),
       .burst_done_fill (burst_done_fill),
       .finish_take     (fin_take),
-      .refetch         (fin_refetch),
-      .refetch_fill    (fin_refetch_fill),
+      .refetch         (tbl_refetch),
+      .refetch_fill    (tbl_refetch_fill),
+      .sum_refetch     (fin_refetch),
+      .sum_fatal       (rd_sum_fatal),
+      .abandon         (rec_start),
+      .finish_hold     (rec_hold),
+      .replan          (q_replan),
+      .replan_fill     (lost_q_fill),
       .fill_done       (fill_done),
       .done_fill       (fin_done_fill),
       .unit_take       (unit_take),
@@ -1052,8 +1222,75 @@ module rzf_rdma #(
       .finish_nonfinite(finish_nonfinite),
       .kv_oldest       (kv_oldest),
       .unit_buf        (unit_buf),
-      .unit_epoch      (unit_epoch)
+      .unit_epoch      (unit_epoch),
+      .lost_kv         (lost_kv),
+      .lost_kv_fill    (lost_kv_fill),
+      .lost_q          (lost_q),
+      .lost_q_fill     (lost_q_fill),
+      .lost_q_kv_head  (lost_q_kv_head),
+      .lost_q_block    (lost_q_block),
+      .lost_q_tile     (lost_q_tile)
   );
+
+  // Recovery from a planner mismatch or a tracker parity error. Both
+  // planner pairs are flushed and their queues emptied, every fill a
+  // planner has taken is abandoned, and the bursts already issued return
+  // with their units dropped. Once no fill burst is in flight, the
+  // accumulators and the finisher are idle and the comparators have been
+  // quiet long enough for the flush to have reached both shadows, the
+  // abandoned fills are planned again, oldest first in each stream. No fill
+  // is handed to the finisher meanwhile.
+  reg [1:0] rec_state;
+  reg [REC_QUIET_W-1:0] rec_quiet;
+  wire rec_par = unpack_par_err | sum_par_err;
+  wire rec_cause = cmp_mismatch | rec_par;
+  wire rec_drained = ~|(id_busy & ~id_desc) & sum_idle & fin_req_ready & (rec_quiet == REC_QUIET);
+
+  assign rec_start = rec_cause & (rec_state != REC_DRAIN);
+  assign rec_flush = rec_cause | (rec_state == REC_DRAIN);
+  assign rec_replan = rec_state == REC_REPLAN;
+  assign rec_hold = rec_flush | rec_replan;
+  assign ls_mismatch = cmp_mismatch & (rec_state != REC_DRAIN);
+  assign rd_par_err = rec_par & (rec_state != REC_DRAIN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_state <= REC_IDLE;
+      rec_quiet <= {REC_QUIET_W{1'b0}};
+    end else if (eng_clear) begin
+      rec_state <= REC_IDLE;
+      rec_quiet <= {REC_QUIET_W{1'b0}};
+    end else begin
+      if (cmp_mismatch) begin
+        rec_quiet <= {REC_QUIET_W{1'b0}};
+      end else if (rec_quiet != REC_QUIET) begin
+        rec_quiet <= rec_quiet + 1'b1;
+      end
+
+      case (rec_state)
+        REC_IDLE: begin
+          if (rec_cause) begin
+            rec_state <= REC_DRAIN;
+          end
+        end
+        REC_DRAIN: begin
+          if (!rec_cause && rec_drained) begin
+            rec_state <= REC_REPLAN;
+          end
+        end
+        REC_REPLAN: begin
+          if (rec_cause) begin
+            rec_state <= REC_DRAIN;
+          end else if (!lost_kv && !lost_q && !sum_plan_valid) begin
+            rec_state <= REC_IDLE;
+          end
+        end
+        default: begin
+          rec_state <= REC_IDLE;
+        end
+      endcase
+    end
+  end
 
   // Descriptor bursts carry no fill
   always @(posedge clk or negedge rst_n) begin
@@ -1077,6 +1314,6 @@ module rzf_rdma #(
 
   assign rd_idle =
       ~|tbl_valid & ~|id_busy & ~m_axi_arvalid & ~r_valid & ~dw_pending & ~dsc_fifo_valid &
-      ~kv_busy & ~q_busy;
+      ~kv_busy & ~q_busy & kv_req_idle & q_req_idle & (rec_state == REC_IDLE);
 
 endmodule

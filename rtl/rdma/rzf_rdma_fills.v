@@ -1,8 +1,9 @@
 // Fill table of the read DMA: one entry per fill from acceptance to
 // fill_done. An entry counts its bursts in flight, turns stale when its
 // buffer's epoch moves on, and is handed to the finisher once it is planned
-// and has nothing in flight. An age matrix tells whether the K/V fill being
-// planned is the oldest one still open.
+// and has nothing in flight. An age matrix tells whether the K/V fill at the
+// head of the request queue is the oldest one still open, and picks the
+// oldest abandoned fill of each stream after a planner mismatch.
 module rzf_rdma_fills (
     clk,
     rst_n,
@@ -16,12 +17,22 @@ module rzf_rdma_fills (
     take_epoch,
     kv_setup_done,
     kv_setup_rows,
+    kv_setup_fill,
     kv_planned,
-    kv_cur_fill,
+    kv_planned_fill,
+    kv_head_fill,
     q_setup_done,
     q_setup_rows,
+    q_setup_fill,
     q_planned,
-    q_cur_fill,
+    q_planned_fill,
+    kv_start,
+    kv_start_fill,
+    q_start,
+    q_start_fill,
+    take_kv_head,
+    take_block,
+    take_tile,
     issue,
     issue_fill,
     burst_done,
@@ -29,6 +40,12 @@ module rzf_rdma_fills (
     finish_take,
     refetch,
     refetch_fill,
+    sum_refetch,
+    sum_fatal,
+    abandon,
+    finish_hold,
+    replan,
+    replan_fill,
     fill_done,
     done_fill,
     unit_take,
@@ -50,7 +67,14 @@ module rzf_rdma_fills (
     finish_nonfinite,
     kv_oldest,
     unit_buf,
-    unit_epoch
+    unit_epoch,
+    lost_kv,
+    lost_kv_fill,
+    lost_q,
+    lost_q_fill,
+    lost_q_kv_head,
+    lost_q_block,
+    lost_q_tile
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -62,6 +86,9 @@ module rzf_rdma_fills (
   localparam EPOCH_W = 4;
   localparam ROWS_W = 8;
   localparam OUTSTANDING_W = 5;
+  localparam BLOCK_W = 32;
+  localparam TILE_W = 28;
+  localparam [1:0] SUM_TRIES_LAST = 2'd2;
   localparam [1:0] KIND_Q = 2'd0;
   localparam [1:0] KIND_BIAS = 2'd3;
 
@@ -77,12 +104,22 @@ module rzf_rdma_fills (
   input wire [EPOCH_W-1:0] take_epoch;
   input wire kv_setup_done;
   input wire [ROWS_W-1:0] kv_setup_rows;
+  input wire [FILL_W-1:0] kv_setup_fill;
   input wire kv_planned;
-  input wire [FILL_W-1:0] kv_cur_fill;
+  input wire [FILL_W-1:0] kv_planned_fill;
+  input wire [FILL_W-1:0] kv_head_fill;
   input wire q_setup_done;
   input wire [ROWS_W-1:0] q_setup_rows;
+  input wire [FILL_W-1:0] q_setup_fill;
   input wire q_planned;
-  input wire [FILL_W-1:0] q_cur_fill;
+  input wire [FILL_W-1:0] q_planned_fill;
+  input wire kv_start;
+  input wire [FILL_W-1:0] kv_start_fill;
+  input wire q_start;
+  input wire [FILL_W-1:0] q_start_fill;
+  input wire [RZF_HEAD_W-1:0] take_kv_head;
+  input wire [BLOCK_W-1:0] take_block;
+  input wire [TILE_W-1:0] take_tile;
   input wire issue;
   input wire [FILL_W-1:0] issue_fill;
   input wire burst_done;
@@ -90,6 +127,12 @@ module rzf_rdma_fills (
   input wire finish_take;
   input wire refetch;
   input wire [FILL_W-1:0] refetch_fill;
+  input wire sum_refetch;
+  output wire sum_fatal;
+  input wire abandon;
+  input wire finish_hold;
+  input wire replan;
+  input wire [FILL_W-1:0] replan_fill;
   input wire fill_done;
   input wire [FILL_W-1:0] done_fill;
   input wire unit_take;
@@ -112,10 +155,24 @@ module rzf_rdma_fills (
   output wire kv_oldest;
   output wire [RZF_SLOT_W-1:0] unit_buf;
   output wire [EPOCH_W-1:0] unit_epoch;
+  output reg lost_kv;
+  output reg [FILL_W-1:0] lost_kv_fill;
+  output reg lost_q;
+  output reg [FILL_W-1:0] lost_q_fill;
+  output wire [RZF_HEAD_W-1:0] lost_q_kv_head;
+  output wire [BLOCK_W-1:0] lost_q_block;
+  output wire [TILE_W-1:0] lost_q_tile;
 
   reg [FILLS-1:0] tbl_kv;
   reg [FILLS-1:0] tbl_planned;
   reg [FILLS-1:0] tbl_finishing;
+  reg [FILLS-1:0] tbl_started;
+  reg [FILLS-1:0] tbl_lost;
+  reg [1:0] tbl_sum_tries[0:FILLS-1];
+  reg [RZF_HEAD_W-1:0] tbl_kv_head[0:FILLS-1];
+  reg [BLOCK_W-1:0] tbl_block[0:FILLS-1];
+  reg [TILE_W-1:0] tbl_tile[0:FILLS-1];
+  reg [FILLS-1:0] lost_has_older;
   reg [RZF_SLOT_W-1:0] tbl_buf[0:FILLS-1];
   reg [EPOCH_W-1:0] tbl_epoch[0:FILLS-1];
   reg [OUTSTANDING_W-1:0] tbl_outstanding[0:FILLS-1];
@@ -133,9 +190,9 @@ module rzf_rdma_fills (
       wire [EPOCH_W-1:0] current = tbl_kv[slot] ? buf_epoch_kv[tbl_buf[slot]*EPOCH_W+:EPOCH_W] :
           buf_epoch_q[tbl_buf[slot][0]*EPOCH_W+:EPOCH_W];
       assign fill_stale[slot] = tbl_valid[slot] & (current != tbl_epoch[slot]);
-      assign fill_drop[slot] = fill_stale[slot] | halt;
+      assign fill_drop[slot] = fill_stale[slot] | halt | tbl_lost[slot];
       assign fill_finish_ready[slot] = tbl_valid[slot] & tbl_planned[slot] & ~tbl_finishing[slot] &
-          (tbl_outstanding[slot] == {OUTSTANDING_W{1'b0}});
+          (tbl_outstanding[slot] == {OUTSTANDING_W{1'b0}}) & ~finish_hold;
     end
   endgenerate
 
@@ -155,7 +212,37 @@ module rzf_rdma_fills (
       end
     end
     for (entry = 0; entry < FILLS; entry = entry + 1) begin
-      kv_older_pending[entry] = tbl_older[entry][kv_cur_fill];
+      kv_older_pending[entry] = tbl_older[entry][kv_head_fill];
+    end
+  end
+
+  // Oldest abandoned fill of each stream: no other abandoned fill of the
+  // same stream is older
+  integer other;
+
+  always @(*) begin
+    lost_kv = 1'b0;
+    lost_kv_fill = {FILL_W{1'b0}};
+    lost_q = 1'b0;
+    lost_q_fill = {FILL_W{1'b0}};
+    for (entry = 0; entry < FILLS; entry = entry + 1) begin
+      lost_has_older[entry] = 1'b0;
+      for (other = 0; other < FILLS; other = other + 1) begin
+        if (tbl_lost[other] && tbl_kv[other] == tbl_kv[entry] && tbl_older[other][entry]) begin
+          lost_has_older[entry] = 1'b1;
+        end
+      end
+    end
+    for (entry = FILLS - 1; entry >= 0; entry = entry - 1) begin
+      if (tbl_lost[entry] && !lost_has_older[entry]) begin
+        if (tbl_kv[entry]) begin
+          lost_kv = 1'b1;
+          lost_kv_fill = entry[FILL_W-1:0];
+        end else begin
+          lost_q = 1'b1;
+          lost_q_fill = entry[FILL_W-1:0];
+        end
+      end
     end
   end
 
@@ -167,40 +254,84 @@ module rzf_rdma_fills (
   assign finish_nonfinite = tbl_nonfinite[finish_fill];
   assign unit_buf = tbl_buf[unit_fill];
   assign unit_epoch = tbl_epoch[unit_fill];
+  assign lost_q_kv_head = tbl_kv_head[lost_q_fill];
+  assign lost_q_block = tbl_block[lost_q_fill];
+  assign lost_q_tile = tbl_tile[lost_q_fill];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_valid <= {FILLS{1'b0}};
       tbl_planned <= {FILLS{1'b0}};
       tbl_finishing <= {FILLS{1'b0}};
+      tbl_started <= {FILLS{1'b0}};
+      tbl_lost <= {FILLS{1'b0}};
     end else if (eng_clear) begin
       tbl_valid <= {FILLS{1'b0}};
       tbl_planned <= {FILLS{1'b0}};
       tbl_finishing <= {FILLS{1'b0}};
+      tbl_started <= {FILLS{1'b0}};
+      tbl_lost <= {FILLS{1'b0}};
     end else begin
+      // Every fill that a planner has taken and the finisher has not is
+      // abandoned, and none of it is finished until it is planned again
+      if (abandon) begin
+        for (entry = 0; entry < FILLS; entry = entry + 1) begin
+          if (tbl_valid[entry] && tbl_started[entry] && !tbl_finishing[entry]) begin
+            tbl_lost[entry] <= 1'b1;
+            tbl_planned[entry] <= 1'b0;
+            tbl_started[entry] <= 1'b0;
+          end
+        end
+      end
       if (take) begin
         tbl_valid[free_fill] <= 1'b1;
         tbl_planned[free_fill] <= 1'b0;
         tbl_finishing[free_fill] <= 1'b0;
+        tbl_started[free_fill] <= 1'b0;
+        tbl_lost[free_fill] <= 1'b0;
+      end
+      if (kv_start) begin
+        tbl_started[kv_start_fill] <= 1'b1;
+      end
+      if (q_start) begin
+        tbl_started[q_start_fill] <= 1'b1;
       end
       if (kv_planned) begin
-        tbl_planned[kv_cur_fill] <= 1'b1;
+        tbl_planned[kv_planned_fill] <= 1'b1;
       end
       if (q_planned) begin
-        tbl_planned[q_cur_fill] <= 1'b1;
+        tbl_planned[q_planned_fill] <= 1'b1;
       end
       if (finish_take) begin
         tbl_finishing[finish_fill] <= 1'b1;
       end
       if (refetch) begin
-        tbl_planned[refetch_fill]   <= 1'b0;
+        tbl_planned[refetch_fill] <= 1'b0;
         tbl_finishing[refetch_fill] <= 1'b0;
+        tbl_started[refetch_fill] <= 1'b0;
+        tbl_lost[refetch_fill] <= 1'b0;
+      end
+      if (replan) begin
+        tbl_lost[replan_fill] <= 1'b0;
       end
       if (fill_done) begin
         tbl_valid[done_fill] <= 1'b0;
       end
     end
   end
+
+  // Tile-sum refetches of a fill since it was taken; from the third on each
+  // one is reported as fatal
+  always @(posedge clk) begin
+    if (take) begin
+      tbl_sum_tries[free_fill] <= 2'd0;
+    end
+    if (sum_refetch && tbl_sum_tries[refetch_fill] != SUM_TRIES_LAST) begin
+      tbl_sum_tries[refetch_fill] <= tbl_sum_tries[refetch_fill] + 2'd1;
+    end
+  end
+
+  assign sum_fatal = sum_refetch & (tbl_sum_tries[refetch_fill] == SUM_TRIES_LAST);
 
   // Entry contents, meaningful while the entry is valid
   always @(posedge clk) begin
@@ -214,14 +345,22 @@ module rzf_rdma_fills (
       end
       tbl_older[free_fill] <= {FILLS{1'b0}};
     end
+    if (take) begin
+      tbl_kv_head[free_fill] <= take_kv_head;
+      tbl_block[free_fill] <= take_block;
+      tbl_tile[free_fill] <= take_tile;
+    end
     if (kv_setup_done) begin
-      tbl_rows[kv_cur_fill] <= kv_setup_rows;
+      tbl_rows[kv_setup_fill] <= kv_setup_rows;
     end
     if (q_setup_done) begin
-      tbl_rows[q_cur_fill] <= q_setup_rows;
+      tbl_rows[q_setup_fill] <= q_setup_rows;
     end
     if (refetch) begin
       tbl_nonfinite[refetch_fill] <= {RZF_BLOCK_ROWS{1'b0}};
+    end
+    if (replan) begin
+      tbl_nonfinite[replan_fill] <= {RZF_BLOCK_ROWS{1'b0}};
     end
     if (unit_take && unit_nonfinite) begin
       if (unit_kind == KIND_Q) begin

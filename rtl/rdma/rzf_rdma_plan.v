@@ -5,7 +5,9 @@
 // segment, at every row when rows are not contiguous, and at every 4 KiB
 // boundary. A burst that starts inside a 64-byte unit of a row continues on
 // the ID of the burst before it, after that burst has completed, so the
-// unpacker keeps the partial unit in that ID's carry.
+// unpacker keeps the partial unit in that ID's carry. Walking starts as soon
+// as the products of the first segment are in, and a segment whose products
+// are still in the multiplier waits at its start.
 module rzf_rdma_plan (
     clk,
     rst_n,
@@ -116,6 +118,9 @@ module rzf_rdma_plan (
   localparam PRODUCTS = 6;
   localparam STEP_W = 4;
   localparam MUL_LATENCY = 3;
+  // Products 0 and 1 are in once step 1 has passed the multiplier, in time
+  // for the segment start that follows ST_COUNT
+  localparam [STEP_W-1:0] SETUP_STEPS = 1 + MUL_LATENCY - 1;
 
   input wire clk;
   input wire rst_n;
@@ -301,7 +306,7 @@ module rzf_rdma_plan (
   reg [STEP_W-1:0] plan_result_step;
 
   always @(*) begin
-    mul_in_valid = (plan_state == ST_SETUP) & (plan_step < PRODUCTS);
+    mul_in_valid = (plan_state != ST_IDLE) & (plan_step < PRODUCTS);
     mul_a = {{(32 - RZF_HEAD_W) {1'b0}}, plan_kv_head};
     mul_b = cfg_k_head_stride;
     if (Q_STREAM != 0) begin
@@ -351,6 +356,27 @@ module rzf_rdma_plan (
   always @(posedge clk) begin
     if (mul_out_valid) begin
       plan_product[plan_result_step[2:0]] <= mul_product;
+    end
+  end
+
+  // Products that a segment start needs: K or the first Q head 0 and 1,
+  // V 2 and 3, the first bias block 4 and the offset formed from 5; the
+  // other segments step from the one before
+  reg seg_products_ready;
+  reg plan_bias_ready;
+
+  always @(*) begin
+    seg_products_ready = 1'b1;
+    if (Q_STREAM != 0) begin
+      if (seg_index == 0) begin
+        seg_products_ready = plan_result_step >= 4'd2;
+      end
+    end else if (seg_index == SEG_K) begin
+      seg_products_ready = plan_result_step >= 4'd2;
+    end else if (seg_index == SEG_V) begin
+      seg_products_ready = plan_result_step >= 4'd4;
+    end else begin
+      seg_products_ready = plan_bias_ready;
     end
   end
 
@@ -424,6 +450,7 @@ module rzf_rdma_plan (
       plan_fill <= {FILL_W{1'b0}};
       plan_step <= {STEP_W{1'b0}};
       plan_result_step <= {STEP_W{1'b0}};
+      plan_bias_ready <= 1'b0;
       seg_index <= {SEG_W{1'b0}};
       walk_chained <= 1'b0;
       walk_chain_id <= {RZF_AXI_ID_W{1'b0}};
@@ -436,6 +463,7 @@ module rzf_rdma_plan (
       plan_fill <= {FILL_W{1'b0}};
       plan_step <= {STEP_W{1'b0}};
       plan_result_step <= {STEP_W{1'b0}};
+      plan_bias_ready <= 1'b0;
       seg_index <= {SEG_W{1'b0}};
       walk_chained <= 1'b0;
       walk_chain_id <= {RZF_AXI_ID_W{1'b0}};
@@ -450,21 +478,27 @@ module rzf_rdma_plan (
       if (mul_out_valid) begin
         plan_result_step <= plan_result_step + 1'b1;
       end
+      if (plan_state != ST_IDLE && plan_step < PRODUCTS) begin
+        plan_step <= plan_step + 1'b1;
+      end
+      if (plan_result_step == PRODUCTS) begin
+        plan_bias_ready <= 1'b1;
+      end
 
       case (plan_state)
         ST_IDLE: begin
-          if (in_valid) begin
+          if (in_valid && plan_result_step == plan_step) begin
             plan_state <= ST_SETUP;
             plan_fill <= in_fill;
             plan_step <= {STEP_W{1'b0}};
             plan_result_step <= {STEP_W{1'b0}};
+            plan_bias_ready <= 1'b0;
             walk_chained <= 1'b0;
           end
         end
 
         ST_SETUP: begin
-          plan_step <= plan_step + 1'b1;
-          if (plan_step == PRODUCTS + MUL_LATENCY) begin
+          if (plan_step == SETUP_STEPS) begin
             plan_state <= ST_COUNT;
           end
         end
@@ -478,6 +512,8 @@ module rzf_rdma_plan (
         ST_SEG_A: begin
           if (plan_cancel) begin
             plan_state <= ST_DONE;
+          end else if (!seg_products_ready) begin
+            plan_state <= ST_SEG_A;
           end else if (!seg_active) begin
             plan_state <= seg_last ? ST_DONE : ST_SEG_A;
             seg_index  <= seg_index + 1'b1;
@@ -552,6 +588,9 @@ module rzf_rdma_plan (
 
     if (plan_state == ST_COUNT) begin
       setup_rows <= (Q_STREAM != 0) ? plan_q_rows : plan_k_rows;
+    end
+
+    if (plan_result_step == PRODUCTS) begin
       plan_bias_offset <= (plan_product[5] + {12'b0, plan_tile}) << BIAS_SHIFT;
     end
 
@@ -621,7 +660,9 @@ module rzf_rdma_plan (
     end
   end
 
-  assign in_ready = plan_state == ST_IDLE;
+  // A new fill waits for the products of a cancelled one to leave the
+  // multiplier
+  assign in_ready = (plan_state == ST_IDLE) & (plan_result_step == plan_step);
   assign busy = plan_state != ST_IDLE;
   assign cur_fill = plan_fill;
   assign br_valid = (plan_state == ST_ISSUE) & ~plan_cancel;

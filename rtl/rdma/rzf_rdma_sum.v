@@ -61,7 +61,9 @@ module rzf_rdma_sum #(
     rd_pair,
     rd_busy,
     rd_data,
-    rd_mismatch
+    rd_mismatch,
+    idle,
+    par_err
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -134,6 +136,8 @@ module rzf_rdma_sum #(
   output wire rd_busy;
   output wire [PAIR_W-1:0] rd_data;
   output wire rd_mismatch;
+  output wire idle;
+  output wire par_err;
 
   // Unpacker of the branch
   wire unit_valid;
@@ -195,7 +199,8 @@ module rzf_rdma_sum #(
       .dsc_rsp         (),
       .dsc_rsp_data    (),
       .dsc_rsp_last    (),
-      .dsc_rsp_err     ()
+      .dsc_rsp_err     (),
+      .par_err         (par_err)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -352,5 +357,6 @@ module rzf_rdma_sum #(
   assign ready = ready_a & ready_b;
   assign rd_busy = busy_a[rd_set] | busy_b[rd_set];
   assign rd_mismatch = rd_data != data_b;
+  assign idle = ~|busy_a & ~|busy_b;
 
 endmodule

@@ -4,8 +4,12 @@
 // cut out of {beat, carry} when its last byte arrives, one unit per cycle, so
 // a beat is held for as many cycles as units end in it and released in the
 // cycle of its last one. Beats of stale or failed fills are consumed with the
-// same bookkeeping and no write.
-module rzf_rdma_unpack (
+// same bookkeeping and no write. The destination fields of a tracker carry a
+// parity bit from the compared request on, and a unit whose tracker fails it
+// is not written, nor is any later unit of that burst.
+module rzf_rdma_unpack #(
+    parameter DEST_PARITY = 1
+) (
     clk,
     rst_n,
     eng_clear,
@@ -52,7 +56,8 @@ module rzf_rdma_unpack (
     dsc_rsp,
     dsc_rsp_data,
     dsc_rsp_last,
-    dsc_rsp_err
+    dsc_rsp_err,
+    par_err
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -123,6 +128,7 @@ module rzf_rdma_unpack (
   output reg [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
   output reg dsc_rsp_last;
   output reg dsc_rsp_err;
+  output reg par_err;
 
   // Trackers
   reg [RZF_ADDR_W-1:0] tk_addr[0:IDS-1];
@@ -143,6 +149,8 @@ module rzf_rdma_unpack (
   reg [ROWS_W-1:0] tk_rows[0:IDS-1];
   reg [RZF_BROW_W-1:0] tk_qrow[0:IDS-1];
   reg [CARRY_W-1:0] tk_carry[0:IDS-1];
+  reg tk_par[0:IDS-1];
+  reg tk_bad[0:IDS-1];
 
   // Tracker of the beat in hand
   wire [RZF_ADDR_W-1:0] cur_addr = tk_addr[in_id];
@@ -180,6 +188,16 @@ module rzf_rdma_unpack (
   wire [DEST_W-1:0] next_dest =
       cur_row_end ? next_dest_row : cur_dest + {{(DEST_W - 2) {1'b0}}, cur_unit_pitch};
 
+  // Destination parity: fill (and with it the buffer), kind (the region),
+  // unit and row word addresses
+  wire [DEST_W-1:0] keep_dest_row = cur_row_end ? next_dest_row : cur_dest_row;
+  wire cur_par_fail = (^{cur_fill, cur_kind, cur_dest, cur_dest_row}) != tk_par[in_id];
+  wire dest_fail = (DEST_PARITY != 0) & (cur_par_fail | tk_bad[in_id]);
+  wire next_par = ^{cur_fill, cur_kind, next_dest, keep_dest_row};
+
+  // A unit that fails the parity is taken only with unit_ready, as a
+  // written one would be, so that the checksum branch's unpacker, which
+  // keeps its own trackers, stays in step
   wire beat_error = in_resp[1];
   wire unit_drop = fill_drop[cur_fill] | beat_error;
   wire take_unit = in_valid & ~cur_desc & cur_fits & (unit_drop | unit_ready);
@@ -219,7 +237,7 @@ module rzf_rdma_unpack (
     end
   end
 
-  assign unit_valid = in_valid & ~cur_desc & cur_fits & ~unit_drop;
+  assign unit_valid = in_valid & ~cur_desc & cur_fits & ~unit_drop & ~dest_fail;
   assign unit_fill = cur_fill;
   assign unit_kind = cur_kind;
   assign unit_dest = cur_dest;
@@ -248,6 +266,8 @@ module rzf_rdma_unpack (
         tk_unit_pitch[init_id] <= init_unit_pitch;
         tk_rows[init_id] <= init_rows;
         tk_qrow[init_id] <= init_qrow;
+        tk_par[init_id] <= ^{init_fill, init_kind, init_dest, init_dest_row};
+        tk_bad[init_id] <= 1'b0;
       end
     end
 
@@ -258,6 +278,10 @@ module rzf_rdma_unpack (
     if (take_unit) begin
       tk_unit[in_id] <= next_unit;
       tk_dest[in_id] <= next_dest;
+      tk_par[in_id]  <= next_par;
+      if (dest_fail) begin
+        tk_bad[in_id] <= 1'b1;
+      end
       if (cur_row_end) begin
         tk_dest_row[in_id] <= next_dest_row;
         tk_rows[in_id] <= cur_rows - 1'b1;
@@ -287,6 +311,7 @@ module rzf_rdma_unpack (
       dsc_rsp <= 1'b0;
       dsc_rsp_last <= 1'b0;
       dsc_rsp_err <= 1'b0;
+      par_err <= 1'b0;
     end else if (eng_clear) begin
       burst_done <= 1'b0;
       burst_done_id <= {RZF_AXI_ID_W{1'b0}};
@@ -297,7 +322,9 @@ module rzf_rdma_unpack (
       dsc_rsp <= 1'b0;
       dsc_rsp_last <= 1'b0;
       dsc_rsp_err <= 1'b0;
+      par_err <= 1'b0;
     end else begin
+      par_err <= take_unit & dest_fail & ~unit_drop;
       burst_done <= release_beat & in_last;
       burst_done_id <= in_id;
       burst_done_fill <= cur_fill;

@@ -105,7 +105,7 @@ module rzf_top #(
   localparam REC_FLIP_W = 9 * 72;
   localparam REC_IDX_W = 4;
   localparam REC_DATA_W = 64;
-  localparam [RZF_LS_PAIRS-1:0] LS_BUILT = (1 << RZF_LS_SEQ) | (1 << RZF_LS_SOFTMAX) | (1 << RZF_LS_NORM);
+  localparam [RZF_LS_PAIRS-1:0] LS_BUILT = (1 << RZF_LS_SEQ) | (1 << RZF_LS_RDMA) | (1 << RZF_LS_SOFTMAX) | (1 << RZF_LS_NORM);
 
   input wire clk;
   input wire rst_n;
@@ -257,6 +257,7 @@ module rzf_top #(
   wire axi_activity;
   wire slc_fire;
   wire rd_sum_refetch;
+  wire rd_par_err;
   wire job_uncorrectable;
   wire job_timeout;
 
@@ -703,6 +704,12 @@ module rzf_top #(
       .rd_err_addr        (rd_err_addr),
       .rd_idle            (rd_idle),
       .rd_sum_refetch     (rd_sum_refetch),
+      .rd_sum_fatal       (rd_sum_fatal),
+      .rd_par_err         (rd_par_err),
+      .ls_mismatch        (ls_mismatch[RZF_LS_RDMA]),
+      .ls_selftest        (ls_selftest[RZF_LS_RDMA]),
+      .ls_inject_cmp      (ls_inject_cmp[RZF_LS_RDMA]),
+      .ls_inject_shadow   (ls_inject_shadow[RZF_LS_RDMA]),
       .m_axi_arvalid      (m_axi_arvalid),
       .m_axi_arready      (m_axi_arready),
       .m_axi_arid         (m_axi_arid),
@@ -1177,6 +1184,8 @@ module rzf_top #(
       .nrm_overflow    (nrm_overflow),
       .nrm_masked      (nrm_masked),
       .nw_drop         (nw_drop),
+      .wr_redrain      (1'b0),
+      .nrm_redrain_fatal(nrm_redrain_fatal),
       .ls_mismatch     (ls_mismatch[RZF_LS_NORM]),
       .ls_selftest     (ls_selftest[RZF_LS_NORM]),
       .ls_inject_cmp   (ls_inject_cmp[RZF_LS_NORM]),
@@ -1184,9 +1193,6 @@ module rzf_top #(
   );
 
   // Pairs not built yet report no mismatch
-  assign rd_sum_fatal = 1'b0;
-  assign nrm_redrain_fatal = 1'b0;
-  assign ls_mismatch[RZF_LS_RDMA] = 1'b0;
   assign ls_mismatch[RZF_LS_WDMA] = 1'b0;
 
   // Activity for the job watchdog and the injection timer
@@ -1219,7 +1225,7 @@ module rzf_top #(
       .spad_err_double   (spad_err_double),
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
-      .rd_sum_refetch    (rd_sum_refetch),
+      .rd_sum_refetch    (rd_sum_refetch | rd_par_err),
       .rd_sum_fatal      (rd_sum_fatal),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .reg_par_err       (reg_par_err | jq_par_err),

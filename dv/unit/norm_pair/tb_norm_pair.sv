@@ -58,6 +58,8 @@ module tb_norm_pair #(
   logic [4:0] nw_rows;
   logic [511:0] nw_data;
   logic nw_drop;
+  logic wr_redrain;
+  logic nrm_redrain_fatal;
   logic nrm_nan;
   logic nrm_overflow;
   logic [4:0] nrm_masked;
@@ -69,47 +71,49 @@ module tb_norm_pair #(
   rzf_norm_pair #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .job_desc        (job_desc),
-      .job_start       (job_start),
-      .eng_clear       (eng_clear),
-      .drn_valid       (drn_valid),
-      .drn_ready       (drn_ready),
-      .drn_bank        (drn_bank),
-      .drn_sub         (drn_sub),
-      .drn_head        (drn_head),
-      .drn_row_pos     (drn_row_pos),
-      .drn_rows        (drn_rows),
-      .drn_empty       (drn_empty),
-      .n_rs_en         (n_rs_en),
-      .n_rs_gnt        (n_rs_gnt),
-      .n_rs_copy       (n_rs_copy),
-      .n_rs_row        (n_rs_row),
-      .n_rs_ml         (n_rs_ml),
-      .n_rd_en         (n_rd_en),
-      .n_rd_gnt        (n_rd_gnt),
-      .n_rd_bank       (n_rd_bank),
-      .n_rd_addr       (n_rd_addr),
-      .n_rd_data       (n_rd_data),
-      .nw_valid        (nw_valid),
-      .nw_ready        (nw_ready),
-      .nw_kind         (nw_kind),
-      .nw_head         (nw_head),
-      .nw_row          (nw_row),
-      .nw_beat         (nw_beat),
-      .nw_last         (nw_last),
-      .nw_eod          (nw_eod),
-      .nw_rows         (nw_rows),
-      .nw_data         (nw_data),
-      .nw_drop         (nw_drop),
-      .nrm_nan         (nrm_nan),
-      .nrm_overflow    (nrm_overflow),
-      .nrm_masked      (nrm_masked),
-      .ls_mismatch     (ls_mismatch),
-      .ls_selftest     (ls_selftest),
-      .ls_inject_cmp   (ls_inject_cmp),
-      .ls_inject_shadow(ls_inject_shadow)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_desc         (job_desc),
+      .job_start        (job_start),
+      .eng_clear        (eng_clear),
+      .drn_valid        (drn_valid),
+      .drn_ready        (drn_ready),
+      .drn_bank         (drn_bank),
+      .drn_sub          (drn_sub),
+      .drn_head         (drn_head),
+      .drn_row_pos      (drn_row_pos),
+      .drn_rows         (drn_rows),
+      .drn_empty        (drn_empty),
+      .n_rs_en          (n_rs_en),
+      .n_rs_gnt         (n_rs_gnt),
+      .n_rs_copy        (n_rs_copy),
+      .n_rs_row         (n_rs_row),
+      .n_rs_ml          (n_rs_ml),
+      .n_rd_en          (n_rd_en),
+      .n_rd_gnt         (n_rd_gnt),
+      .n_rd_bank        (n_rd_bank),
+      .n_rd_addr        (n_rd_addr),
+      .n_rd_data        (n_rd_data),
+      .nw_valid         (nw_valid),
+      .nw_ready         (nw_ready),
+      .nw_kind          (nw_kind),
+      .nw_head          (nw_head),
+      .nw_row           (nw_row),
+      .nw_beat          (nw_beat),
+      .nw_last          (nw_last),
+      .nw_eod           (nw_eod),
+      .nw_rows          (nw_rows),
+      .nw_data          (nw_data),
+      .nw_drop          (nw_drop),
+      .wr_redrain       (wr_redrain),
+      .nrm_redrain_fatal(nrm_redrain_fatal),
+      .nrm_nan          (nrm_nan),
+      .nrm_overflow     (nrm_overflow),
+      .nrm_masked       (nrm_masked),
+      .ls_mismatch      (ls_mismatch),
+      .ls_selftest      (ls_selftest),
+      .ls_inject_cmp    (ls_inject_cmp),
+      .ls_inject_shadow (ls_inject_shadow)
   );
 
   // ---------------------------------------------------------------------------
@@ -211,6 +215,7 @@ module tb_norm_pair #(
   int drains_done;
   int drops;
   int mismatches;
+  int fatals;
   int beats_seen;
   int gaps;
   bit count_gaps;
@@ -281,6 +286,7 @@ module tb_norm_pair #(
     if (rst_n && count_gaps && beats_seen > 0 && beat_index < beat_expect.size() && !nw_valid)
       gaps++;
     if (rst_n && ls_mismatch) mismatches++;
+    if (rst_n && nrm_redrain_fatal) fatals++;
   end
 
   // ---------------------------------------------------------------------------
@@ -383,7 +389,9 @@ module tb_norm_pair #(
     F_SHADOW,
     F_LAST,
     F_STATUS,
-    F_MASKED
+    F_MASKED,
+    F_REDRAIN,
+    F_STUCK
   } fault_t;
 
   string fault_name[fault_t] = '{
@@ -392,7 +400,9 @@ module tb_norm_pair #(
       F_SHADOW: "shadow input flip",
       F_LAST: "last beat",
       F_STATUS: "status cycle",
-      F_MASKED: "forced status"
+      F_MASKED: "forced status",
+      F_REDRAIN: "write DMA re-drain",
+      F_STUCK: "comparator flip on every attempt"
   };
 
 `ifndef RZF_NORM_SINGLE
@@ -431,6 +441,29 @@ module tb_norm_pair #(
           end
         end
         check(mismatches != 0, "no shadow input flip reached an output");
+      end
+      F_REDRAIN: begin
+        // A write-DMA mismatch in mid-drain, a few beats after the drain's
+        // first one was handed over
+        while (beat_index < drain_start + 3) @(negedge clk);
+        wr_redrain = 1;
+        @(negedge clk);
+        wr_redrain = 0;
+      end
+      F_STUCK: begin
+        // A comparator flip on the first main-copy beat of each of four
+        // attempts: the third re-drain of the oldest drain is fatal, the
+        // fourth attempt gets through
+        for (int attempt = 0; attempt < 4; attempt++) begin
+          seen = drops;
+          while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
+          if (attempt < 3) begin
+            ls_inject_cmp = 1;
+            @(negedge clk);
+            ls_inject_cmp = 0;
+            while (drops == seen) @(negedge clk);
+          end
+        end
       end
       F_MASKED: begin
         // The main copy's masked count in the cycle after a drain's last
@@ -521,6 +554,7 @@ module tb_norm_pair #(
     drains_done = 0;
     drops = 0;
     mismatches = 0;
+    fatals = 0;
     job_desc = {32{$urandom}};
     job_desc[31:0] = {8'd0, 1'b0, lse, fp32, 5'd0, 4'd0, 4'd1, 8'(d)};
     job_start = 1;
@@ -578,16 +612,21 @@ module tb_norm_pair #(
       check(mismatches == 0, $sformatf("%0d mismatches without a fault", mismatches));
       check(drops == 0, $sformatf("%0d drops without a fault", drops));
     end else begin
-      check(mismatches == 1, $sformatf(
-            "%s: %0d mismatch reports, expected one", fault_name[fault], mismatches));
+      int reports;
+      reports = (fault == F_REDRAIN) ? 0 : (fault == F_STUCK) ? 3 : 1;
+      check(mismatches == reports, $sformatf(
+            "%s: %0d mismatch reports, expected %0d", fault_name[fault], mismatches, reports));
       check(drops >= 1, $sformatf("%s: no drop", fault_name[fault]));
     end
+    check(fatals == (fault == F_STUCK ? 1 : 0), $sformatf(
+          "%s: %0d re-drain escalations", fault_name[fault], fatals));
     if (count_gaps)
       check(gaps == 0, $sformatf("d %0d fp32 %0d: %0d idle write cycles at full rate", d, fp32, gaps
             ));
     $display(
         "job d %0d fp32 %0d lse %0d fault %s: %0d drains, %0d beats taken in %0d cycles, %0d idle, %0d drops, %0d mismatches",
         d, fp32, lse, fault_name[fault], drains, beats_seen, cycles, gaps, drops, mismatches);
+    if (fault == F_STUCK) $display("  re-drain escalations: %0d", fatals);
   endtask
 
   // Cycle watchdog, +watchdog_cycles=N overrides
@@ -635,6 +674,7 @@ module tb_norm_pair #(
     ls_selftest = 0;
     ls_inject_cmp = 0;
     ls_inject_shadow = 0;
+    wr_redrain = 0;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     load({dir, "/normalizer_row.txt"});
     repeat (3) @(negedge clk);
@@ -663,6 +703,10 @@ module tb_norm_pair #(
     run_job(48, 0, 1, 6, 2, 1, 100, 50, 100, F_STATUS, 4);
     run_job(32, 0, 1, 8, 1, 2, 100, 100, 100, F_MASKED, 2);
     run_job(64, 1, 0, 6, 1, 1, 100, 60, 100, F_MASKED, 0);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_REDRAIN, 2);
+    run_job(128, 1, 1, 6, 0, 1, 100, 70, 90, F_REDRAIN, 4);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_STUCK, 2);
+    run_job(96, 1, 0, 6, 0, 1, 100, 60, 100, F_STUCK, 1);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
     idle_pulse(1);
     idle_pulse(0);

@@ -54,6 +54,12 @@ module tb_rdma_fill #(
   logic rd_err;
   logic [39:0] rd_err_addr;
   logic rd_sum_refetch;
+  logic rd_sum_fatal;
+  logic rd_par_err;
+  logic ls_mismatch;
+  logic ls_selftest = 0;
+  logic ls_inject_cmp = 0;
+  logic ls_inject_shadow = 0;
   logic arvalid;
   logic arready;
   logic [3:0] arid;
@@ -113,6 +119,12 @@ module tb_rdma_fill #(
       .rd_err             (rd_err),
       .rd_err_addr        (rd_err_addr),
       .rd_sum_refetch     (rd_sum_refetch),
+      .rd_sum_fatal       (rd_sum_fatal),
+      .rd_par_err         (rd_par_err),
+      .ls_mismatch        (ls_mismatch),
+      .ls_selftest        (ls_selftest),
+      .ls_inject_cmp      (ls_inject_cmp),
+      .ls_inject_shadow   (ls_inject_shadow),
       .m_axi_arvalid      (arvalid),
       .m_axi_arready      (arready),
       .m_axi_arid         (arid),
@@ -204,8 +216,12 @@ module tb_rdma_fill #(
   longint watchdog_cycles = WatchdogCycles;
   initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
   always @(posedge clk) begin
-    if (cycle > watchdog_cycles)
+    if (cycle > watchdog_cycles) begin
+      $display("table %b planned %b lost %b, IDs busy %b, queues %0d %0d, recovery %0d",
+               u_dut.tbl_valid, u_dut.u_fills.tbl_planned, u_dut.u_fills.tbl_lost, u_dut.id_busy,
+               u_dut.u_kv_stream.u_req.used, u_dut.u_q_stream.u_req.used, u_dut.rec_state);
       $fatal(1, "FAIL rdma_fill: watchdog, no finish after %0d cycles", watchdog_cycles);
+    end
   end
 
   task automatic fail(string what);
@@ -374,8 +390,10 @@ module tb_rdma_fill #(
   function automatic void expect_sums(int s);
     logic [31:0] ksum[128];
     logic [31:0] kabs[128];
-    logic [31:0] vsum[ 16];
-    logic [31:0] vabs[ 16];
+    logic [31:0] vsum[16];
+    logic [31:0] vabs[16];
+    bit seen[128];
+    int order[$];
     for (int k = 0; k < 128; k++) begin
       ksum[k] = 0;
       kabs[k] = 0;
@@ -384,8 +402,18 @@ module tb_rdma_fill #(
       vsum[j] = 0;
       vabs[j] = 0;
     end
-    foreach (kv_order[s][n]) begin
-      int pair = kv_order[s][n];
+    // A fill abandoned or refetched writes its pairs again; the sums are
+    // those of the last pass, which writes every pair once, so each pair
+    // counts at its last write
+    for (int k = 0; k < 128; k++) seen[k] = 0;
+    for (int n = kv_order[s].size() - 1; n >= 0; n--) begin
+      if (!seen[kv_order[s][n]]) begin
+        seen[kv_order[s][n]] = 1;
+        order.push_front(kv_order[s][n]);
+      end
+    end
+    foreach (order[n]) begin
+      int pair = order[n];
       int u = pair % 4;
       if (pair < 64) begin
         for (int i = 0; i < 32; i++) begin
@@ -557,8 +585,25 @@ module tb_rdma_fill #(
   end
 
   // Completions: a current one is checked against the whole image
+  int sum_fatals = 0;
+  int fatal_refetch = 0;
   always @(posedge clk) begin
     if (rst_n && rd_sum_refetch) refetches++;
+    if (rst_n && rd_sum_fatal) begin
+      sum_fatals++;
+      fatal_refetch = refetches;
+    end
+  end
+
+  // Planner-pair reports and tile-sum escalations, each counted against
+  // the faults placed
+  int ls_reports = 0;
+  int ls_expected = 0;
+  int par_reports = 0;
+  int par_expected = 0;
+  always @(posedge clk) begin
+    if (rst_n && ls_mismatch) ls_reports++;
+    if (rst_n && rd_par_err) par_reports++;
   end
 
   always @(posedge clk) begin
@@ -1012,6 +1057,23 @@ module tb_rdma_fill #(
         fail("an E4M3 K/V stream in burst order is slower than the same in BF16");
     end
 
+    // Fault cases after the measurements, so that the figures do not depend
+    // on the random draws that the fault cases use
+    if (HasSafety) begin
+      pair_faults();
+      sum_fatal();
+    end
+    outstanding_reads();
+
+    checks++;
+    if (ls_reports != ls_expected)
+      fail($sformatf("%0d planner-pair reports, expected %0d", ls_reports, ls_expected));
+    checks++;
+    if (par_reports != par_expected)
+      fail($sformatf("%0d tracker parity reports, expected %0d", par_reports, par_expected));
+    checks++;
+    if (sum_fatals != (HasSafety ? 1 : 0))
+      fail($sformatf("%0d tile-sum escalations, expected %0d", sum_fatals, HasSafety ? 1 : 0));
     $display(
         "covered: %0d chained bursts, %0d bursts ending at a page, %0d units from the carry, %0d beats holding two units, %0d interleaved beats",
         cover_chained, cover_split, cover_carry, cover_held, cover_interleave);
@@ -1027,6 +1089,338 @@ module tb_rdma_fill #(
     else $display("FAIL rdma_fill: %0d of %0d checks failed", errors, checks);
     $finish;
   end
+
+
+  // ------------------------------------------------------------------------
+  // Planner-pair faults. Each job takes one fault while its traffic runs:
+  // a comparator flip or a shadow halt flip while a K/V or Q fill is half
+  // requested, a comparator flip while a fill is still in setup, a
+  // self-test, and a comparator flip on a chained burst. Each must give
+  // exactly one report, and every fill must still land word for word with
+  // one fill_done.
+  int ar_kv_seen = 0;
+  int ar_q_seen = 0;
+  int replans = 0;
+  bit count_ar = 0;
+  always @(posedge clk) begin
+    if (rst_n && count_ar && arvalid && arready) begin
+      if (araddr >= 40'(k_base) && araddr < 40'(k_base + 64'h1_0000_0000)) ar_kv_seen++;
+      if (araddr >= 40'(q_base) && araddr < 40'(q_base + 64'h1_0000_0000)) ar_q_seen++;
+    end
+  end
+
+  int shadow_arm = 0;
+  int shadow_flips = 0;
+  bit sum_stuck = 0;
+  bit tracker_arm = 0;
+  logic [10:0] tracker_value;
+
+  generate
+    if (HasSafety) begin : g_pair_faults
+      // The shadow's halt is flipped in a cycle in which the shadow holds a
+      // burst to issue, so that the flip always changes its outputs
+      initial begin
+        forever begin
+          @(negedge clk);
+          if (shadow_arm == 1 && u_dut.u_kv_stream.u_plan.g_pair.sh_br_valid ||
+              shadow_arm == 2 && u_dut.u_q_stream.u_plan.g_pair.sh_br_valid) begin
+            ls_inject_shadow = 1;
+            @(negedge clk);
+            ls_inject_shadow = 0;
+            shadow_arm = 0;
+            shadow_flips++;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n && (u_dut.kv_replan || u_dut.q_replan)) replans++;
+      end
+
+      // One tracker's unit address flipped in bit 0 for the cycle in which
+      // one of its K or V units is presented
+      initial begin
+        forever begin
+          @(negedge clk);
+          if (tracker_arm && u_dut.u_unpack.in_valid && u_dut.u_unpack.in_id == 4'd1 &&
+              u_dut.unit_valid && u_dut.unit_kind != 2'd0) begin
+            tracker_value = u_dut.u_unpack.tk_dest[1] ^ 11'd1;
+            force u_dut.u_unpack.tk_dest[1] = tracker_value;
+            @(negedge clk);
+            release u_dut.u_unpack.tk_dest[1];
+            tracker_arm = 0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  task automatic pulse_cmp();
+    ls_inject_cmp = 1;
+    @(negedge clk);
+    ls_inject_cmp = 0;
+  endtask
+
+  task automatic pulse_selftest();
+    ls_selftest = 1;
+    @(negedge clk);
+    ls_selftest = 0;
+  endtask
+
+  task automatic pair_fault(string name, int kind, int at);
+    int replans_before = replans;
+    int reports_before = ls_reports;
+    int done_before = fills_done;
+    start_job();
+    ar_kv_seen = 0;
+    ar_q_seen  = 0;
+    count_ar   = 1;
+    queue_q(0, 1, 0, 2);
+    queue_kv(0, 1, 0, 0, 6);
+    case (kind)
+      0: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        pulse_cmp();
+      end
+      1: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        shadow_arm = 1;
+        while (shadow_arm != 0) @(negedge clk);
+      end
+      2: begin
+        while (ar_q_seen < at) @(negedge clk);
+        pulse_cmp();
+      end
+      3: begin
+        while (ar_q_seen < at) @(negedge clk);
+        shadow_arm = 2;
+        while (shadow_arm != 0) @(negedge clk);
+      end
+      4: begin
+        while (!u_dut.kv_busy || u_dut.u_kv_stream.plan_br_valid) @(negedge clk);
+        pulse_cmp();
+      end
+      5: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        pulse_selftest();
+      end
+      default: begin
+        while (!(arvalid && araddr[11:0] + (arlen + 1) * 64 == 4096 && ar_kv_seen >= at))
+        @(negedge clk);
+        pulse_cmp();
+      end
+    endcase
+    ls_expected++;
+    end_job();
+    count_ar = 0;
+    checks++;
+    if (ls_reports != reports_before + 1)
+      fail($sformatf("%s: %0d reports, expected 1", name, ls_reports - reports_before));
+    checks++;
+    if (kind != 4 && replans == replans_before)
+      fail($sformatf("%s: no fill was planned again", name));
+    $display("planner fault %s: %0d report, %0d fills planned again, %0d fills done", name,
+             ls_reports - reports_before, replans - replans_before, fills_done - done_before);
+  endtask
+
+  task automatic pair_faults();
+    // Stalls and jitter as in the jobs before the measurements
+    ar_stall_pct = 20;
+    r_gap_pct = 20;
+    jitter = 60;
+    dw_stall_pct = 20;
+    clear_faults();
+    d = 128;
+    group = 2;
+    kv_heads = 1;
+    len_q = 256;
+    len_k = 96;
+    bias = 0;
+    // K rows apart, one burst per key; V and Q contiguous across pages
+    q_rs = 256;
+    q_hs = 256 * 300;
+    k_rs = 512;
+    k_hs = 512 * 100;
+    v_rs = 256;
+    v_hs = 256 * 100;
+    q_base = 64'h17_0000_0000;
+    k_base = 64'h27_0000_0000;
+    v_base = 64'h37_0000_0000;
+    pair_fault("comparator, K/V fill half requested", 0, 8);
+    pair_fault("comparator, later K/V fill half requested", 0, 40);
+    pair_fault("shadow, K/V fill half requested", 1, 8);
+    pair_fault("shadow, later K/V fill half requested", 1, 60);
+    pair_fault("comparator, Q fill half requested", 2, 4);
+    pair_fault("shadow, Q fill half requested", 3, 4);
+    pair_fault("comparator, K/V planner in setup", 4, 0);
+    pair_fault("self-test in traffic", 5, 20);
+
+    // Rows across 4 KiB boundaries inside a unit, so that chained bursts
+    // are in flight
+    clear_faults();
+    d = 48;
+    group = 8;
+    kv_heads = 1;
+    len_q = 21;
+    len_k = 96;
+    k_rs = 96;
+    k_hs = 96 * 100;
+    v_rs = 96;
+    v_hs = 96 * 100;
+    q_rs = 96;
+    q_hs = 96 * 40;
+    q_base = 64'h47_0000_0FF0;
+    k_base = 64'h57_0000_0FE0;
+    v_base = 64'h67_0000_0F90;
+    pair_fault("comparator, chained burst", 6, 2);
+
+    // A tracker's destination disturbed while its K/V burst returns: the
+    // unit is not written, the fills are planned again and land intact
+    clear_faults();
+    d = 128;
+    group = 2;
+    kv_heads = 1;
+    len_q = 256;
+    len_k = 96;
+    bias = 0;
+    q_rs = 256;
+    q_hs = 256 * 300;
+    k_rs = 512;
+    k_hs = 512 * 100;
+    v_rs = 256;
+    v_hs = 256 * 100;
+    q_base = 64'h18_0000_0000;
+    k_base = 64'h28_0000_0000;
+    v_base = 64'h38_0000_0000;
+    begin
+      int replans_before = replans;
+      int par_before = par_reports;
+      int reports_before = ls_reports;
+      start_job();
+      queue_q(0, 1, 0, 2);
+      queue_kv(0, 1, 0, 0, 6);
+      repeat (300) @(negedge clk);
+      tracker_arm = 1;
+      while (tracker_arm) @(negedge clk);
+      par_expected++;
+      end_job();
+      checks++;
+      if (par_reports != par_before + 1 || ls_reports != reports_before)
+        fail($sformatf(
+             "tracker parity: %0d parity and %0d pair reports, expected 1 and 0",
+             par_reports - par_before,
+             ls_reports - reports_before
+             ));
+      checks++;
+      if (replans == replans_before) fail("tracker parity: no fill was planned again");
+      $display("tracker parity: %0d report, %0d fills planned again", par_reports - par_before,
+               replans - replans_before);
+    end
+
+    // Idle: one report, nothing planned
+    begin
+      int reports_before = ls_reports;
+      pulse_selftest();
+      ls_expected++;
+      repeat (20) @(negedge clk);
+      checks++;
+      if (ls_reports != reports_before + 1 || !rd_idle) fail("self-test while idle");
+    end
+  endtask
+
+  // A stuck tile-sum fault: every pass of the tile mismatches, and the third
+  // refetch is reported as fatal
+  task automatic sum_fatal();
+    int refetches_before = refetches;
+    int fatals_before = sum_fatals;
+    int refetches_at_fatal = 0;
+    clear_faults();
+    d = 128;
+    group = 1;
+    kv_heads = 1;
+    len_q = 128;
+    len_k = 16;
+    bias = 0;
+    k_rs = 256;
+    k_hs = 256 * 20;
+    v_rs = 256;
+    v_hs = 256 * 20;
+    k_base = 64'hF6_0000_0000;
+    v_base = 64'hF7_0000_0000;
+    for (int i = 0; i < 4; i++) kv_sum_lenient[i] = 1;
+    image_checks = 0;
+    start_job();
+    sum_stuck = 1;
+    queue_kv(0, 1, 0, 0, 1);
+    while (sum_fatals == fatals_before && cycle < 300000) @(negedge clk);
+    refetches_at_fatal = fatal_refetch - refetches_before;
+    repeat (3) @(negedge clk);
+    job_abort = 1;
+    stop_issuing = 1;
+    sum_stuck = 0;
+    wait_quiet();
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    stop_issuing = 0;
+    image_checks = 1;
+    end_job();
+    for (int i = 0; i < 4; i++) kv_sum_lenient[i] = 0;
+    checks++;
+    if (refetches_at_fatal != 3)
+      fail($sformatf("tile-sum escalation with the refetch numbered %0d", refetches_at_fatal));
+    $display("stuck sum fault: escalation at refetch %0d, %0d refetches in all",
+             refetches_at_fatal, refetches - refetches_before);
+  endtask
+
+  // Q rows apart, one four-beat burst per row, no stalls and no jitter: the
+  // read port must reach all 16 IDs in flight at the 200-cycle latency
+  int in_flight = 0;
+  int in_flight_peak = 0;
+  always @(posedge clk) begin
+    automatic int change = 0;
+    if (rst_n && arvalid && arready) change++;
+    if (rst_n && rvalid && rready && rlast) change--;
+    in_flight = in_flight + change;
+    if (in_flight > in_flight_peak) in_flight_peak = in_flight;
+  end
+
+  task automatic outstanding_reads();
+    longint start_cycle;
+    longint cycles;
+    int beats_before = slave_beats;
+    clear_faults();
+    ar_stall_pct = 0;
+    r_gap_pct = 0;
+    jitter = 0;
+    dw_stall_pct = 0;
+    d = 128;
+    group = 1;
+    kv_heads = 1;
+    len_q = 512;
+    len_k = 16;
+    bias = 0;
+    q_rs = 512;
+    q_hs = 512 * 600;
+    q_base = 64'h19_0000_0000;
+    // A reset earlier in the run leaves reads the count never saw end
+    in_flight = 0;
+    in_flight_peak = 0;
+    start_job();
+    start_cycle = cycle;
+    queue_q(0, 1, 0, 4);
+    wait_quiet();
+    cycles = cycle - start_cycle;
+    end_job();
+    ar_stall_pct = 20;
+    r_gap_pct = 20;
+    jitter = 60;
+    dw_stall_pct = 20;
+    checks++;
+    if (in_flight_peak != 16)
+      fail($sformatf("%0d reads in flight at most, expected 16", in_flight_peak));
+    $display(
+        "outstanding reads: peak %0d, 512 Q rows of 4 beats in %0d cycles, %0.2f beats per cycle",
+        in_flight_peak, cycles, real'(slave_beats - beats_before) / real'(cycles));
+  endtask
 
   // ------------------------------------------------------------------------
   // Epoch moves on while a fill's reads are outstanding and one of its
@@ -1327,6 +1721,18 @@ module tb_rdma_fill #(
 
   generate
     if (HasSafety) begin : g_fault
+      // A stuck sum: one column of copy A held at 2.0 while sum_stuck is set
+      initial begin
+        forever begin
+          @(negedge clk);
+          if (sum_stuck) begin
+            force u_dut.g_sum.u_sum.u_copy_a.ksum[5] = 32'h4000_0000;
+            while (sum_stuck) @(negedge clk);
+            release u_dut.g_sum.u_sum.u_copy_a.ksum[5];
+          end
+        end
+      end
+
       initial begin
         forever begin
           @(negedge clk);

@@ -1,0 +1,264 @@
+DMA pairs
+=========
+
+The read DMA runs each of its two burst planners (``rzf_rdma_plan``, one for
+K/V tiles and one for Q blocks) as a lockstep pair, ``rzf_rdma_plan_pair``.
+The main copy works with the read DMA as a single planner did, and its
+requests reach the ``AR`` channel only through the compared stream: the
+main copy's outputs, delayed by ``RZF_LS_DELAY`` (2) cycles for the
+comparator, wait ``RZF_LS_CMP_LAT`` (2) more cycles in a request queue
+(``rzf_rdma_req``) and enter it only while neither comparator reports a
+mismatch. A request therefore leaves at least four cycles after the main
+copy made it, and a request whose comparison failed is never issued.
+
+A mismatch is recovered inside the read DMA. Every fill that a planner has
+taken and the finisher has not is abandoned, the beats of its bursts that
+are already in flight are dropped as they return, and the fill is planned
+again from its first request. The fault manager only counts the report. A
+parity error in a read tracker's destination fields is recovered in the
+same way.
+
+With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the
+request queue has no comparator wait, and ``ls_mismatch`` is 0.
+
+Read-DMA planner pair
+---------------------
+
+``rzf_rdma_stream`` holds one planner pair and its request queue, and the
+read DMA has one for each stream. ``rzf_rdma_plan_pair`` has the inputs of
+``rzf_rdma_plan`` except ``br_id``. Of the main copy's outputs, ``in_ready``
+and ``busy`` leave directly, ``br_valid`` and ``planned`` leave directly as
+well but only for the request queue's count of places, and all outputs
+leave again as the compared stream, ``RZF_LS_DELAY`` cycles late.
+
+==================== ===== ===== ================================================
+port                 dir   width meaning
+==================== ===== ===== ================================================
+``ls_flush``         in    1     level, hold both copies idle (the shadow sees it
+                                 two cycles later)
+``br_valid``         out   1     the main copy offers a burst
+``br_ready``         in    1     the request queue has room
+``planned``          out   1     the main copy ends a fill
+``cmp_take``         out   1     a burst taken from the main copy two cycles ago
+``cmp_*``            out         the main copy's ``setup_done``, ``setup_rows``,
+                                 ``planned``, ``chain_drop``, ``cur_fill`` and
+                                 burst fields, two cycles late
+``ls_mismatch``      out   1     the comparator's output
+``ls_selftest``      in    1     one-cycle pulse, force a mismatch
+``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
+                                 comparator's main-side input (bit 0 of the
+                                 burst's Q row)
+``ls_inject_shadow`` in    1     one-cycle pulse, flip the shadow's ``halt``
+==================== ===== ===== ================================================
+
+The delayed main outputs that feed the comparator are the same flops that
+feed the request queue, so a burst is passed on exactly as it was compared.
+The chain IDs that the planner keeps for a burst continued across a 4 KiB
+boundary are not used. The address arbiter keeps the ID of the last burst
+of each stream that left a chain open instead, because the planner no
+longer learns a burst's ID when it hands the burst over. The planner's ``br_id`` input is
+tied to zero in both copies.
+
+Shadow inputs
+   ``halt`` first, then the main copy's ``eng_clear`` ORed with
+   ``ls_flush``, the job configuration (``cfg_d`` to ``cfg_v_byte``),
+   ``in_valid``, the fill command, ``fill_stale`` and ``br_ready``, 585 bits.
+   ``ls_inject_shadow`` flips ``halt`` of the shadow, which cancels its fill
+   when it is starting a segment or holds a burst to issue, and changes
+   nothing while it is idle or walking rows. The fault manager's injection
+   may therefore find the planner in a state where the flip has no effect.
+
+Reset
+   As in the softmax pair: the shadow leaves reset ``RZF_LS_DELAY`` edges
+   late through ``rzf_reset_sync``, and ``cmp_enable`` rises through a delay
+   line of the same depth.
+
+Compared outputs
+   ``in_ready``, ``busy``, ``cur_fill``, ``setup_done``, ``setup_rows``,
+   ``planned``, ``chain_drop``, ``br_valid`` and the 111 bits of burst
+   fields (address, length, chain flags, kind, unit position and counts,
+   destination word and row, pitches, rows and Q row), 128 bits in two
+   comparator groups. ``setup_rows`` is ANDed with ``setup_done`` and the
+   burst fields with ``br_valid``, because their flops carry no reset.
+
+Request queue
+-------------
+
+``rzf_rdma_req`` takes the compared stream of one planner pair. An entry is
+either a burst or the end of a fill. The end marker carries the planner's
+``chain_drop`` and is queued behind the fill's last burst, so the fill
+table marks a fill as planned only once every burst of it has been issued,
+and a fill is never handed to the finisher with a burst still waiting.
+``setup_done`` and ``setup_rows`` go to the fill table as they leave the
+comparator wait.
+
+=========== =================================================================
+cycle       step
+=========== =================================================================
+``t``       the main planner's burst is taken (``br_valid`` and ``br_ready``)
+``t + 2``   on the compared stream, and at the comparator
+``t + 4``   leaves the comparator wait; ``ls_mismatch`` is low, so cycle
+            ``t`` compared equal, and the burst enters the queue, or is
+            offered to the arbiter at once if the queue is empty
+``t + 5``   earliest ``m_axi_arvalid``
+=========== =================================================================
+
+The queue has eight places. ``br_ready`` is high while at most six are
+taken, counting every entry from the planner's handshake on (in the delay
+line, in the comparator wait and in the queue), so the end marker that can
+follow a burst always finds a place. The planner makes at most one burst
+every three cycles, so the queue keeps the arbiter supplied.
+
+The arbiter works on the queue heads as it did on the planners' outputs. It
+also discards a queued burst instead of issuing it when its fill is stale
+or the DMA is stopped, as the planner would have cancelled it, and a burst
+that would continue a chain that is no longer open. Discarding the
+continuation of an open chain frees the chain's ID as ``chain_drop`` does.
+
+Recovery
+--------
+
+The two comparators are ORed. A mismatch seen in cycle ``M``, or a tracker
+parity error reported in cycle ``M``, starts a recovery:
+
+1. In cycle ``M`` both planner pairs are flushed (``ls_flush``), their
+   request queues and comparator waits are emptied, the arbiter issues no
+   fill burst, and every fill in the table that a planner has taken and the
+   finisher has not is marked as abandoned. An abandoned fill loses its
+   planned flag, and its units are dropped by both unpackers as for a stale
+   fill. Every ID held for a continuation is freed, and the bursts in
+   flight are marked so that they free their ID when they end.
+   ``ls_mismatch`` (for a mismatch) or ``rd_par_err`` (for a parity error)
+   of the read DMA pulses in cycle ``M``.
+2. The flush is held until no fill burst is in flight, the tile-sum
+   accumulators are empty, the finisher is idle, and both comparators have
+   been low for ``RZF_LS_DELAY + RZF_LS_CMP_LAT + 2`` (6) cycles, which
+   covers the flush reaching the shadows and both sides comparing idle.
+   Descriptor reads go on meanwhile.
+3. The flush ends, and the abandoned fills are planned again, the oldest of
+   each stream first. A K/V fill goes back through the tile-sum refetch path
+   (its accumulator set is cleared and its non-finite flag reset when the
+   planner takes it) and a Q fill to the Q planner ahead of new fills, from
+   the command that the fill table keeps for every entry. Once none is left
+   and the last has been taken by its planner, the recovery ends.
+
+No fill is handed to the finisher from cycle ``M`` until the recovery ends.
+``fill_done`` therefore comes only for a fill whose every burst was
+compared and whose every unit came from the last pass. A mismatch during
+step 3 starts again at step 1 and abandons the fills that have been taken
+again. A planner fault that makes every attempt mismatch is not ended by
+the DMA. Each attempt is reported, and the job ends by the watchdog or
+software.
+
+For example, take a K/V tile half requested and a Q block waiting in its
+stream when a comparator flip arrives. The pair flushes both planners, the
+K/V tile is abandoned (the Q block has not been taken, so it stays in its
+queue), the bursts of the tile already issued return and are dropped, and
+about 200 cycles later, once the last one has ended, the tile is planned
+again from its K rows. The Q block is planned as soon as the flush ends.
+
+Tracker parity
+--------------
+
+Each read tracker keeps one parity bit over its destination fields: the
+fill number (which selects the buffer in the fill table), the unit kind
+(which selects the region), the unit word address and the row word
+address. The bit is formed from the request at the queue head, that is
+from the compared request, when the burst is issued, and formed again from
+the new fields whenever a unit advances them. Every unit that the tracker
+presents is checked first.
+
+A unit whose tracker fails the check is not written, and neither is any
+later unit of the same burst, because the tracker is marked as bad until
+its ID is issued again. The failing unit is taken only together with
+``unit_ready``, as a written unit would be, so the unpacker of the checksum
+branch, which checks its own trackers, stays in step. The first failure of
+a fill that is not already dropped pulses ``rd_par_err`` and starts the
+same recovery as a planner mismatch, without ``ls_mismatch``. The failing
+fill still has bursts in flight, so it is never with the finisher and is
+always among the abandoned fills.
+
+The check covers the tracker's storage from the compared request to the
+unit. The unit's address is then formed by the unpacker's adders and held
+in the scratchpad write register without parity, and the buffer number is
+read from the fill table, so a fault there is not detected by the read DMA.
+
+Without the safety layer the trackers form no parity and ``rd_par_err`` is
+0.
+
+Write DMA and normalizer
+------------------------
+
+The write DMA's address generator (``rzf_wdma_addr``) is not yet built as
+a pair, and the write DMA has no ``wr_redrain`` output. The normalizer
+pair already takes ``wr_redrain`` and restarts on it as after a mismatch of
+its own (see the normalizer pair on the lockstep page).
+
+Escalation
+----------
+
+===================== ====== ================================================
+signal                dir    meaning
+===================== ====== ================================================
+``rd_sum_fatal``      out    read DMA, pulse with the third
+                             ``rd_sum_refetch`` of one fill and with every
+                             later one
+``nrm_redrain_fatal`` out    normalizer pair, pulse with the ``nw_drop`` of
+                             the third re-drain of one drain
+===================== ====== ================================================
+
+A fill counts its tile-sum refetches from the cycle the read DMA takes it.
+Because a fill passes its comparison only once, at its ``fill_done``, this
+is the count without a passing comparison in between. A lockstep recovery
+is not counted. The normalizer pair counts the recoveries that re-present
+the oldest drain in its log, whether caused by its own comparator or by
+``wr_redrain``, and clears the count when that drain's last beat is handed
+over. Both are pulses, and the fault manager is expected to hold the fatal
+state. Neither unit stops on its own: the tile is fetched again and the
+drain presented again until the job ends.
+
+Verification
+------------
+
+``rdma_fill`` runs the pair in every job of the read DMA's testbench and
+requires that ``ls_mismatch`` pulses exactly once per placed fault and never
+otherwise. Nine jobs of two Q blocks and six K/V tiles (K rows apart, so a
+K segment is 16 bursts) each take one fault: a comparator flip when 8 and
+when 40 K/V bursts have been issued, a shadow flip at the same points in a
+cycle in which the shadow holds a burst to issue, a comparator flip and a
+shadow flip when 4 Q bursts have been issued, a comparator flip while the
+K/V planner is in setup, a self-test in traffic, and a comparator flip on a
+burst that ends at a 4 KiB boundary inside a unit of ``d = 48`` rows. In
+every job each scratchpad write must match the testbench's image of its
+address, every fill must end with one ``fill_done`` and a complete image,
+and the DMA must return to idle. All but the setup case must plan at least
+one fill again. A self-test while idle must give one report and leave the
+DMA idle. A tenth job has bit 0 of one tracker's unit address flipped for
+the cycle in which it presents a K or V unit, which must give one
+``rd_par_err``, no ``ls_mismatch``, at least one fill planned again and
+every fill intact.
+
+A stuck tile-sum fault (copy A's ``ksum`` of one column held at 2.0) must
+give ``rd_sum_fatal`` together with the third ``rd_sum_refetch`` and not
+before. The same testbench, built without the safety layer
+(``rdma_fill_min``), must show no report and no escalation.
+
+The bound checker of the read DMA requires, for each stream, that the
+bursts issued never outnumber the bursts that the main copy handed over
+four or more cycles before (up to the same cycle without the safety
+layer), that no fill burst is issued while a comparator reports a mismatch
+or a recovery flushes, and that ``ls_mismatch`` is a one-cycle pulse.
+``rzf_rdma_req_chk`` bounds the request queue, requires that nothing
+enters it in a cycle with a mismatch and that no entry is taken from an
+empty queue or during a flush, and that an end marker always finds a place.
+The comparators carry ``rzf_lockstep_chk`` like every pair. Two planted
+errors, applied to copies of the RTL, made ``rdma_fill`` fail: requests
+issued without the comparator wait (caught by the checker in cycle 42) and
+a recovery that abandons no fill (the first planner fault never completes
+and the testbench's watchdog ends the run).
+
+``norm_pair`` adds two jobs with a ``wr_redrain`` pulse in mid-drain, which
+must give no report, at least one drop and every drain delivered once and
+bit-exact, and two jobs with a comparator flip on the first beat of each of
+three attempts of a drain, which must give three reports, one
+``nrm_redrain_fatal`` and the drain delivered on the fourth attempt.
