@@ -77,6 +77,7 @@ rtl/rdma/rzf_rdma.v
 rtl/wdma/rzf_wdma_addr.v
 rtl/wdma/rzf_wdma_buf.v
 rtl/wdma/rzf_wdma_pack.v
+rtl/lockstep/rzf_wdma_addr_pair.v
 rtl/wdma/rzf_wdma.v
 rtl/regs/rzf_perf_counter.v
 rtl/regs/rzf_regs.v

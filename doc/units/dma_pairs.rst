@@ -186,13 +186,76 @@ read from the fill table, so a fault there is not detected by the read DMA.
 Without the safety layer the trackers form no parity and ``rd_par_err`` is
 0.
 
-Write DMA and normalizer
-------------------------
+Write-DMA address generator pair
+--------------------------------
 
-The write DMA's address generator (``rzf_wdma_addr``) is not yet built as
-a pair, and the write DMA has no ``wr_redrain`` output. The normalizer
-pair already takes ``wr_redrain`` and restarts on it as after a mismatch of
-its own (see the normalizer pair on the lockstep page).
+The write DMA runs its address generator (``rzf_wdma_addr``) as a lockstep
+pair, ``rzf_wdma_addr_pair``. The main copy takes the normalizer's beats on
+``nw`` as a single generator did, and the shadow runs ``RZF_LS_DELAY``
+cycles behind on delayed copies of every input, the 512 bits of beat data
+included. The main copy's outputs, delayed by the same two cycles, are the
+comparator's main side and the compared stream. The write DMA holds each
+beat of that stream ``RZF_LS_CMP_LAT`` cycles more and puts it into an
+eight-entry compared queue only while the comparator is low, and the packer
+reads from that queue. A beat therefore reaches the packer at least five
+cycles after the main copy produced it, the bursts built from it go to
+``AW`` and ``W`` only after that, and a beat whose comparison failed never
+reaches the bus. The main copy's ``out_ready`` counts every beat from its
+handshake to the packer, as ``br_ready`` does in the read DMA, and the write
+port keeps one beat per cycle with eight bursts outstanding.
+
+=================== ===== ===== ================================================
+port                dir   width meaning
+=================== ===== ===== ================================================
+``ls_flush``        in    1     level, hold both copies flushed (the shadow
+                                sees it two cycles later)
+``out_valid``       out   1     the main copy offers a beat
+``out_ready``       in    1     the compared queue has room
+``busy``            out   1     the main copy holds a beat
+``cmp_take``        out   1     a beat taken from the main copy two cycles ago
+``cmp_*``           out         the beat's address, run length, ``eod``, drop
+                                mark and data, two cycles late
+``ls_mismatch``     out   1     the comparator's output
+=================== ===== ===== ================================================
+
+The shadow's inputs are ``nw_valid`` first, then ``job_desc``, the flush,
+the other ``nw`` fields, ``nw_drop`` and ``out_ready``, 1599 bits.
+``ls_inject_shadow`` flips the shadow's ``nw_valid``. The compared outputs
+are ``nw_ready``, ``busy``, ``out_valid`` and the beat fields ANDed with
+``out_valid``, 564 bits in nine comparator groups. Reset is as in the
+planner pair.
+
+A mismatch is recovered by the write DMA together with the normalizer pair.
+The write DMA flushes both copies, discards the beats that are still
+between the main copy and the compared queue, pulses ``ls_mismatch`` and
+``wr_redrain`` once, and takes and discards every beat offered on ``nw``
+until the normalizer pair's ``nw_drop``. The normalizer pair recovers on
+``wr_redrain`` as after a mismatch of its own. It waits until ``wr_held``
+shows that the write DMA holds no beat that it has neither compared nor
+discarded, pulses ``nw_drop`` and presents again every drain still in its
+log. The beats already in the compared queue go on, the open part of the
+oldest drain is discarded by the drop mark, and closed bursts of that drain
+are written and then written again with the same bytes. The write DMA's
+page gives the steps and the cycles.
+
+The normalizer pair used to retire a drain from its log when the write DMA
+took the drain's last beat. That beat now waits at least four cycles for the
+comparison, and a mismatch in that time discards it, so the drain would be
+lost. The write DMA therefore reports ``wr_drain_taken`` when a drain's last
+beat enters the compared queue, and the normalizer pair retires the drain
+only then. Its status pulse still goes out with the first hand-over of the
+drain's last beat, and a drain presented again does not pulse it a second
+time.
+
+Compared with the specification's wording, a write-DMA mismatch does not
+drop every burst of the current drain that has not been issued. Bursts that
+were closed from compared beats before the mismatch are still issued, and
+the restarted drain writes them again. Only beats that were not compared
+are dropped, so no burst leaves without its comparison.
+
+With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the packer
+takes its outputs with no delay, and ``ls_mismatch``, ``wr_redrain`` and
+``wr_held`` are 0.
 
 Escalation
 ----------
@@ -209,13 +272,13 @@ signal                dir    meaning
 
 A fill counts its tile-sum refetches from the cycle the read DMA takes it.
 Because a fill passes its comparison only once, at its ``fill_done``, this
-is the count without a passing comparison in between. A lockstep recovery
-is not counted. The normalizer pair counts the recoveries that re-present
-the oldest drain in its log, whether caused by its own comparator or by
-``wr_redrain``, and clears the count when that drain's last beat is handed
-over. Both are pulses, and the fault manager is expected to hold the fatal
-state. Neither unit stops on its own: the tile is fetched again and the
-drain presented again until the job ends.
+is the count without a passing comparison in between. A lockstep recovery is
+not counted. The normalizer pair counts the recoveries that re-present the
+oldest drain in its log, whether caused by its own comparator or by
+``wr_redrain``, and clears the count when that drain is retired on
+``wr_drain_taken``. Both are pulses, and the fault manager is expected to
+hold the fatal state. Neither unit stops on its own: the tile is fetched
+again and the drain presented again until the job ends.
 
 Verification
 ------------
@@ -256,6 +319,18 @@ errors, applied to copies of the RTL, made ``rdma_fill`` fail: requests
 issued without the comparator wait (caught by the checker in cycle 42) and
 a recovery that abandons no fill (the first planner fault never completes
 and the testbench's watchdog ends the run).
+
+``wdma_write`` runs the write-DMA pair in every job of the write DMA's
+testbench, which answers ``wr_redrain`` as the normalizer pair does. Two
+comparator flips and two shadow flips, each while a 64-beat burst is half
+sent on ``W``, must each give one ``ls_mismatch`` and one ``wr_redrain``,
+every row at its own address and one ``wr_drain_done`` per drain, and no
+other job may report. ``rzf_wdma_chk`` requires that no beat enters the
+compared queue in a cycle with a mismatch or during a recovery, that the
+compared beats never outnumber those that the main copy handed over four or
+more cycles before, and that the packer, and so the buffer and ``AW``, takes
+nothing that did not pass the compared queue. ``wdma_write_single`` runs
+the build without the safety layer. The write DMA's page gives the details.
 
 ``norm_pair`` adds two jobs with a ``wr_redrain`` pulse in mid-drain, which
 must give no report, at least one drop and every drain delivered once and

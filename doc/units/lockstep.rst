@@ -211,27 +211,28 @@ Normalizer pair
 ---------------
 
 ``rzf_norm_pair`` holds two ``rzf_norm``, their delay lines, a comparator, a
-queue for the beats of the main copy and a log of the drains that are not yet
-written in full. The normalizer's beats to the write DMA and its status
-pulses are irreversible, so the pair takes them from compared outputs only.
-A beat leaves the pair once the comparator has passed the cycle in which it
-left the main copy and the cycle after it, which carries the drain's status.
-On a mismatch the pair recovers by itself. It drops what it holds, flushes
-both copies, tells the write DMA to drop the open part of the drain and
-drains every sub-block that is not yet written in full again from its first
-row. Then it reports the mismatch to the fault manager, which only counts it
-(see the fault manager's page). The scratchpad reads come from the main copy
-directly, because a read changes nothing.
+queue for the beats of the main copy and a log of the drains whose last beat
+the write DMA has not yet passed through its own comparison. The
+normalizer's beats to the write DMA and its status pulses are irreversible,
+so the pair takes them from compared outputs only. A beat leaves the pair
+once the comparator has passed the cycle in which it left the main copy and
+the cycle after it, which carries the drain's status. On a mismatch the pair
+recovers by itself. It drops what it holds, flushes both copies, tells the
+write DMA to drop the open part of the drain and drains every sub-block
+still in the log again from its first row. Then it reports the mismatch to
+the fault manager, which only counts it (see the fault manager's page). The
+scratchpad reads come from the main copy directly, because a read changes
+nothing.
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone with
 ``ls_flush`` tied low, ``nw_drop``, ``ls_mismatch`` and
-``nrm_redrain_fatal`` are 0, and ``wr_redrain`` and the test inputs are
-unused.
+``nrm_redrain_fatal`` are 0, and ``wr_redrain``, ``wr_drain_taken``,
+``wr_held`` and the test inputs are unused.
 
 Ports
 ~~~~~
 
-The pair has the ports of ``rzf_norm`` without ``ls_flush``, and seven
+The pair has the ports of ``rzf_norm`` without ``ls_flush``, and nine
 more.
 
 ===================== ===== ===== ================================================
@@ -242,6 +243,10 @@ port                  dir   width meaning
                                   burst
 ``wr_redrain``        in    1     pulse from the write DMA, recover as after a
                                   mismatch of the pair, without a report
+``wr_drain_taken``    in    1     pulse from the write DMA, the oldest drain's
+                                  last beat has passed its comparison
+``wr_held``           in    1     level from the write DMA, it holds a beat
+                                  that it has neither compared nor discarded
 ``nrm_redrain_fatal`` out   1     pulse with the ``nw_drop`` of the third
                                   recovery that presents the same drain again
 ``ls_mismatch``       out   1     one-cycle pulse in the first cycle of a
@@ -258,8 +263,9 @@ port                  dir   width meaning
 The other ports keep their meaning, with two changes in timing. A beat on
 ``nw`` comes six cycles after the main copy produced it, and the status
 pulses (``nrm_nan``, ``nrm_overflow``, ``nrm_masked``) come one cycle after
-the write DMA takes the drain's last beat. ``drn_ready`` is low while the
-pair recovers or presents logged drains again, and while the log is full.
+the write DMA first takes the drain's last beat. ``drn_ready`` is low while
+the pair recovers or presents logged drains again, and while the log is
+full.
 
 Shadow inputs and compared outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -311,9 +317,13 @@ Recovery
 ~~~~~~~~
 
 The drain log has 16 entries. A drain is written to it when the main copy
-accepts it from the sequencer, and it is retired when the write DMA takes
-its last beat. A mismatch seen by the comparator in cycle ``M``, or a
-``wr_redrain`` pulse in cycle ``M``, starts a recovery:
+accepts it from the sequencer, and it is retired on ``wr_drain_taken``, when
+its last beat has passed the write DMA's comparison. Retiring it when the
+write DMA takes the last beat would be too early: the write DMA holds beats
+for four cycles or more before its comparison, and a mismatch there discards
+them, so the tail of a drain already retired would be lost. A mismatch seen
+by the comparator in cycle ``M``, or a ``wr_redrain`` pulse in cycle ``M``,
+starts a recovery:
 
 1. In cycle ``M`` the pair raises ``ls_flush`` of the main copy, empties the
    staging register and the queue, and stops presenting drains. The shadow
@@ -323,19 +333,29 @@ its last beat. A mismatch seen by the comparator in cycle ``M``, or a
    recovery on ``wr_redrain`` is pending still pulses ``ls_mismatch`` once.
 2. The pair waits until the comparator has been low and ``wr_redrain``
    absent for three cycles after the last of them, so that the comparisons
-   of the cycles before the flush are over, and until the output register
-   is empty. A beat that is
+   of the cycles before the flush are over, until the output register
+   is empty, and until ``wr_held`` is low. A beat that is
    already in the output register has been compared and is handed over.
-3. In the cycle ``G`` in which both hold, the flush ends. ``nw_drop`` pulses
+   Waiting for ``wr_held`` makes every beat handed over either compared by
+   the write DMA, with its drain's ``wr_drain_taken`` already seen, or
+   discarded there, so the oldest drain in the log is exactly the first
+   one with a beat that was not written.
+3. In the cycle ``G`` in which all hold, the flush ends. ``nw_drop`` pulses
    in ``G + 1``, and the pair presents every drain still in the log again, in
-   order, before it takes any new drain from the sequencer.
+   order, before it takes any new drain from the sequencer. A
+   ``wr_drain_taken`` in cycle ``G`` retires its drain before the log is
+   read again.
 
 The oldest drain in the log is the one whose beats were leaving. Its beats
 that were already handed over are dropped by the write DMA, or written a
 second time with the same bytes if they were already closed into a burst.
-The later drains in the log had not handed over any beat. Each drain's last
-beat, and with it its status, is handed over exactly once, so the status
-counts once per drain however often the drain is attempted. The drain's O
+After a recovery on the pair's own mismatch the later drains in the log had
+not handed over any beat. After a ``wr_redrain`` they may have, and the
+write DMA has discarded those beats, so they are presented again in full.
+A drain's status is pulsed only with the first hand-over of its last beat,
+so it counts once per drain however often the drain is presented. The pair
+keeps a second pointer into the log for this, the drain after the last one
+whose status went out. The drain's O
 bank and row-state copy stay live throughout, because the sequencer releases
 them only on the drain's ``wr_drain_done``.
 
@@ -352,7 +372,7 @@ A fault that makes every attempt mismatch, such as a flip in a copy's job
 constants, is not ended by the pair. Each attempt pulses ``ls_mismatch`` and
 is counted. The pair counts the recoveries that present the oldest drain in
 the log again (a recovery with an empty log presents nothing and is not
-counted) and clears the count when that drain's last beat is handed over.
+counted) and clears the count when that drain is retired.
 The third such recovery, and every later one, pulses ``nrm_redrain_fatal``
 together with its ``nw_drop``, and the fault manager ends the job. The pair
 itself goes on presenting the drain.
@@ -363,28 +383,31 @@ Verification of the normalizer pair
 ``norm_pair`` drives the pair with the sub-blocks of ``norm_drain``, from
 the model's normalizer rows, into a write DMA model that checks every beat
 in drain order and, on ``nw_drop``, goes back to the first beat of the drain
-in progress. Every status pulse must come the cycle after a drain's last
-beat is taken and match the model in drain order. Jobs without a fault, for
-every head dimension in BF16 and FP32 with log-sum-exp on and off, partial
-and empty drains and random stalls, must show no mismatch and no drop and a
-beat in every cycle at full rate. Jobs with back-to-back drains then take one
-fault each: a one-cycle force of the main copy's pass word index in
-mid-drain, a shadow input flip in mid-drain (FP32 output, repeated on the
-next words of pass 0 until one changes an output), a comparator flip at the
-cycle of a drain's last beat and at the cycle of its status, and a one-cycle
-force of the main copy's ``nrm_masked`` in the status cycle. Each must give
-exactly one ``ls_mismatch`` pulse, at least one drop, and every drain
-delivered once and bit-exact with its status counted once. Two jobs take a
-``wr_redrain`` pulse three beats into a drain, which must give no
-``ls_mismatch``, at least one drop and every drain delivered once. Two jobs
-take a comparator flip on the first beat of the main copy in each of three
-attempts of a drain, which must give three ``ls_mismatch`` pulses, one
-``nrm_redrain_fatal`` pulse and every drain delivered once, the stuck drain
-on its fourth attempt. No other job may raise ``nrm_redrain_fatal``. Last, a self-test
-pulse and a comparator flip while idle must each give one report and one
-drop and no beat. ``norm_pair_single`` runs the jobs without faults on the
-pair built with ``RZF_HAS_SAFETY = 0``. The write DMA's side of the drop is
-verified in ``wdma_write``.
+in progress. The model reports ``wr_drain_taken`` four cycles after it takes
+a drain's last beat and holds ``wr_held`` high for three cycles after every
+beat, as the write DMA's comparison does. Every status pulse must come the
+cycle after a drain's last beat is taken and match the model in drain order.
+Jobs without a fault, for every head dimension in BF16 and FP32 with
+log-sum-exp on and off, partial and empty drains and random stalls, must
+show no mismatch and no drop and a beat in every cycle at full rate. Jobs
+with back-to-back drains then take one fault each: a one-cycle force of the
+main copy's pass word index in mid-drain, a shadow input flip in mid-drain
+(FP32 output, repeated on the next words of pass 0 until one changes an
+output), a comparator flip at the cycle of a drain's last beat and at the
+cycle of its status, and a one-cycle force of the main copy's ``nrm_masked``
+in the status cycle. Each must give exactly one ``ls_mismatch`` pulse, at
+least one drop, and every drain delivered once and bit-exact with its status
+counted once. Two jobs take a ``wr_redrain`` pulse three beats into a drain,
+which must give no ``ls_mismatch``, at least one drop and every drain
+delivered once. Two jobs take a comparator flip on the first beat of the
+main copy in each of three attempts of a drain, which must give three
+``ls_mismatch`` pulses, one ``nrm_redrain_fatal`` pulse and every drain
+delivered once, the stuck drain on its fourth attempt. No other job may
+raise ``nrm_redrain_fatal``. Last, a self-test pulse and a comparator flip
+while idle must each give one report and one drop and no beat.
+``norm_pair_single`` runs the jobs without faults on the pair built with
+``RZF_HAS_SAFETY = 0``. The write DMA's side of the drop is verified in
+``wdma_write``.
 
 ``rzf_norm_pair_chk`` is bound to every pair. It requires that a beat on
 ``nw`` is never withdrawn and stays stable while it waits, that ``nw_drop``

@@ -7,17 +7,21 @@ the job queue's completion records. A beat's address is computed first, then
 its bytes are rotated into bus lanes and merged with the bytes before it,
 and the resulting 64-byte bus beats are collected into bursts in a buffer. A
 burst goes to ``AW`` only when all of its beats are in the buffer, so ``W``
-never waits on the normalizer once a burst has started.
+never waits on the normalizer once a burst has started. With the safety
+layer the address generator runs as a lockstep pair, and the packer takes
+only beats that the pair's comparator has passed (see Lockstep pair).
 
-==================== ===============================================================
-module               contents
-==================== ===============================================================
-``rzf_wdma_addr``    ``nw`` input, beat data FIFO, six-stage address pipeline
-``rzf_wdma_pack``    lane rotation, open partial beat, output register pair
-``rzf_wdma_buf``     burst building, 512-beat buffer, burst queue, ``W`` read side
-``rzf_wdma``         ``AW`` and ``W`` registers, outstanding count, responses,
-                     completion records, ``wr_idle``
-==================== ===============================================================
+====================== =============================================================
+module                 contents
+====================== =============================================================
+``rzf_wdma_addr``      ``nw`` input, beat data FIFO, six-stage address pipeline
+``rzf_wdma_addr_pair`` main and shadow address generator, delay lines, comparator
+``rzf_wdma_pack``      lane rotation, open partial beat, output register pair
+``rzf_wdma_buf``       burst building, 512-beat buffer, burst queue, ``W`` read side
+``rzf_wdma``           comparator wait, compared queue, pair recovery, ``AW`` and
+                       ``W`` registers, outstanding count, responses, completion
+                       records, ``wr_idle``
+====================== =============================================================
 
 Addresses
 ---------
@@ -114,9 +118,9 @@ Abort and clear
 ---------------
 
 From the cycle after ``job_abort`` or ``eng_clear`` rises, and for as long
-as either is high, ``nw_ready`` is low. The input FIFOs and the packer are
-emptied, queued bursts are dropped, and the buffer's write pointer goes back
-to the end of the last loaded burst. Bursts already
+as either is high, ``nw_ready`` is low. The input FIFOs, the compared queue
+and the packer are emptied, queued bursts are dropped, and the buffer's
+write pointer goes back to the end of the last loaded burst. Bursts already
 loaded are sent in full and answered, so no burst is left half written. A
 beat the packer has already offered to its output register is taken before
 the packer clears, so that the offer is never withdrawn. A completion record
@@ -153,10 +157,113 @@ end, the burst that closed at the page end is written twice.
 A drop while nothing is open changes nothing, and a drop still waiting for
 its next beat is cleared by ``job_abort`` and ``eng_clear``.
 
+Lockstep pair
+-------------
+
+With ``RZF_HAS_SAFETY = 1`` (the default) ``rzf_wdma_addr_pair`` holds two
+address generators. The main copy takes the ``nw`` beats, and the shadow
+runs two cycles behind on delayed copies of every input, the beat data
+included. The main copy's outputs, delayed by the same two cycles, feed both
+the comparator and the rest of the write DMA, so a beat is passed on exactly
+as it was compared. The beat then waits ``RZF_LS_CMP_LAT`` cycles more and
+enters an eight-entry compared queue only if the comparator is low in that
+cycle. The packer reads from that queue, so the buffer, ``AW`` and ``W`` see
+nothing that was not compared, and a burst whose comparison failed is never
+issued.
+
+=========== ================================================================
+cycle       step
+=========== ================================================================
+``t``       the beat leaves the main copy
+``t + 2``   on the compared stream, and at the comparator
+``t + 4``   leaves the comparator wait; ``ls_mismatch`` of the comparator is
+            low, so the beat enters the compared queue
+``t + 5``   earliest cycle in which the packer takes it
+=========== ================================================================
+
+The main copy's ``out_ready`` is a flop, high while fewer than eight beats
+are counted from the main copy's handshake to the packer (in the delay line,
+the wait and the queue). The queue therefore never overflows, and with four
+beats in flight at one beat per cycle it keeps the packer supplied. On the
+throughput case of the testbench the last ``W`` beat comes five cycles
+later than without the pair, the latency of the comparison, and the input
+stalls no more often (see Verification).
+
+The compared outputs are the main copy's ``nw_ready``, ``busy``,
+``out_valid`` and the 561 bits of the beat (address, run length, ``eod``,
+the drop mark and the data), ANDed with ``out_valid``, 564 bits in nine
+comparator groups. The shadow's inputs are ``nw_valid`` first, then
+``job_desc``, the flush, the other ``nw`` fields, ``nw_drop`` and
+``out_ready``. Reset is handled as in the other pairs: the shadow leaves
+reset ``RZF_LS_DELAY`` edges late through ``rzf_reset_sync``, and
+``cmp_enable`` rises through a delay line of the same depth.
+
+=====================  ===== ================================================
+port                   dir   meaning
+=====================  ===== ================================================
+``ls_mismatch``        out   one-cycle pulse, the cycle after the comparator
+                             first reports
+``ls_selftest``        in    one-cycle pulse, force a mismatch
+``ls_inject_cmp``      in    one-cycle pulse, flip bit 0 of the comparator's
+                             main-side input (bit 0 of the beat data)
+``ls_inject_shadow``   in    one-cycle pulse, flip the shadow's ``nw_valid``
+``wr_redrain``         out   pulse with ``ls_mismatch``, to the normalizer
+                             pair, present the drain again
+``wr_drain_taken``     out   pulse, a drain's last beat has entered the
+                             compared queue
+``wr_held``            out   level, a beat taken on ``nw`` has not yet been
+                             compared or discarded, or a recovery is under
+                             way
+=====================  ===== ================================================
+
+A flip of the shadow's ``nw_valid`` adds a beat to the shadow or takes one
+away while the shadow is ready, and changes nothing while it is not, so the
+fault manager's injection may find a cycle in which the flip has no effect.
+
+Recovery
+~~~~~~~~
+
+A mismatch seen in cycle ``M`` starts a recovery inside the write DMA:
+
+1. From cycle ``M`` both copies are flushed (the shadow two cycles later),
+   no beat enters the compared queue, and the beats still in the delay line
+   and the wait are discarded as they arrive. ``ls_mismatch`` and
+   ``wr_redrain`` pulse in ``M + 1``. Every beat offered on ``nw`` from
+   ``M`` on is taken and discarded, until ``nw_drop`` comes.
+2. The flush is held until the comparator has been low for
+   ``RZF_LS_DELAY + RZF_LS_CMP_LAT + 2`` (6) cycles and the main copy is
+   empty. ``wr_held`` stays high until then.
+3. The normalizer pair, which started its own recovery on ``wr_redrain``,
+   waits for ``wr_held`` to fall, pulses ``nw_drop`` and presents again
+   every drain that ``wr_drain_taken`` has not reported, from its first
+   row. The discard ends with that ``nw_drop``, and the drop mark travels
+   with the first beat as described in Drop.
+
+Beats in the compared queue were compared before ``M`` and go on. Closed
+bursts among them, and bursts already in the buffer's queue, are written,
+and the restarted drain writes them again with the same bytes at the same
+addresses. The open part of the oldest drain is discarded by the drop mark.
+No burst is half written, because ``AW`` is loaded only with the whole
+burst in the buffer. A drain is reported taken only once its last beat has
+passed the comparison, and every beat after that one belongs to a later
+drain, so no drain's tail is lost and none is completed twice.
+``wr_drain_done`` and ``cpl_done`` come from the bus responses of bursts
+that were compared, and ``wr_idle`` is low throughout a recovery.
+
+Note that the discard of step 1 ends only with ``nw_drop``. The write DMA
+therefore relies on the normalizer pair to answer every ``wr_redrain``, and
+the two must be built and connected together.
+
+With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the packer
+takes its outputs directly with no delay, ``ls_mismatch``, ``wr_redrain`` and
+``wr_held`` are 0, and ``wr_drain_taken`` pulses when a drain's last beat
+leaves the address generator.
+
 Ports beyond the contract
 -------------------------
 
-``nw_drop`` (see Drop). The write DMA uses ``O_BASE``, ``O_ROW_STRIDE``, ``O_HEAD_STRIDE``,
+``nw_drop`` (see Drop), and the ports of the lockstep pair (see Lockstep
+pair). The write DMA uses ``O_BASE``, ``O_ROW_STRIDE``, ``O_HEAD_STRIDE``,
 ``LSE_BASE``, ``LSE_HEAD_STRIDE``, ``d`` and ``OUT_FP32`` from ``job_desc``,
 and ``nw_last`` to find the half beat that ends a BF16 row with
 ``d mod 32 = 16``.
@@ -196,7 +303,29 @@ groups, and four random layouts. Memory must equal the image,
 ``wr_drain_done`` must pulse once per drain, and the completion record must
 follow every data response. A copy of the buffer that ignores the drop,
 planted for the purpose, fails the page-start cases with bytes written
-twice. On 512 beats of head-major ``d = 128`` rows with
-the bus always ready and 40 cycles of response latency, the input stalled for 7 cycles and
-the last ``W`` beat came 597 cycles after the first input beat.
-``rzf_axi_wr_chk`` and ``rzf_wdma_chk`` are bound to every instance.
+twice. On 512 beats of head-major ``d = 128`` rows with the bus always
+ready and 40 cycles of response latency, the input stalled for 5 cycles and
+the last ``W`` beat came 602 cycles after the first input beat (7 and 597
+without the safety layer).
+
+The testbench acts as the normalizer pair on ``wr_redrain``: it stops,
+waits for ``wr_held`` to fall, pulses ``nw_drop`` and sends again every
+drain that ``wr_drain_taken`` has not reported. Four jobs of six 4 KiB
+drains at page starts (each drain one 64-beat burst, ``AW`` ready 80 % and
+``W`` 70 % of the time) take one fault each, a comparator flip or a shadow
+flip, in the cycle in which 32 beats of a 64-beat burst have been sent on
+``W`` and beats are still to come. Each must give exactly one
+``ls_mismatch`` and one ``wr_redrain``, memory must equal the image (every
+row at its own address), and ``wr_drain_done`` must pulse once per drain.
+Every other job must show no ``ls_mismatch`` and no ``wr_redrain``.
+``wdma_write_single`` runs the same testbench on the build without the
+safety layer, where the fault jobs must show no report.
+
+``rzf_axi_wr_chk`` and ``rzf_wdma_chk`` are bound to every instance, and
+``rzf_lockstep_chk`` to the comparator. ``rzf_wdma_chk`` also requires that
+a beat enters the compared queue only with the comparator low and outside a
+recovery, that the beats entering it never outnumber the beats that the main
+copy handed over four or more cycles before, that the packer takes no more
+beats than entered the compared queue, that ``AW`` loads a data burst only
+after the packer has taken a beat, and that ``ls_mismatch`` is a one-cycle
+pulse (always 0 without the safety layer).

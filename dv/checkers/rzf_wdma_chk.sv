@@ -1,5 +1,8 @@
-// Bound checker for rzf_wdma: input handshakes, buffer and queue invariants
-module rzf_wdma_chk (
+// Bound checker for rzf_wdma: input handshakes, buffer and queue invariants,
+// and the compared stream of the address generator pair
+module rzf_wdma_chk #(
+    parameter int HasSafety = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic job_abort,
@@ -25,7 +28,14 @@ module rzf_wdma_chk (
     input logic length_push,
     input logic length_room,
     input logic wf_push,
-    input logic wf_room
+    input logic wf_room,
+    input logic main_take,
+    input logic gate_push,
+    input logic pack_take,
+    input logic pair_mismatch,
+    input logic rec_busy,
+    input logic ls_mismatch,
+    input logic aw_load_burst
 );
 
   localparam int BUFFER_BEATS = 512;
@@ -79,9 +89,56 @@ module rzf_wdma_chk (
   a_w_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) wf_push |-> wf_room);
 
+  // Compared stream. A beat enters the compared queue only with the
+  // comparator low and outside a recovery, never more beats than the main
+  // copy handed over four or more cycles before, and the packer, and so the
+  // buffer and AW, take nothing that did not pass that queue.
+  localparam int LAG = 4;
+  longint main_takes;
+  longint gate_pushes;
+  longint pack_takes;
+  longint main_takes_lag[LAG];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_takes  <= 0;
+      gate_pushes <= 0;
+      pack_takes  <= 0;
+      for (int i = 0; i < LAG; i++) main_takes_lag[i] <= 0;
+    end else begin
+      main_takes <= main_takes + longint'(main_take);
+      gate_pushes <= gate_pushes + longint'(gate_push);
+      pack_takes <= pack_takes + longint'(pack_take);
+      main_takes_lag[0] <= main_takes + longint'(main_take);
+      for (int i = 1; i < LAG; i++) main_takes_lag[i] <= main_takes_lag[i-1];
+    end
+  end
+
+  if (HasSafety != 0) begin : g_pair_checks
+    a_push_compared :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_push |-> !pair_mismatch && !rec_busy);
+    a_push_after_lag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gate_pushes + longint'(gate_push) <= main_takes_lag[LAG-1]);
+    a_pack_after_push :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pack_takes + longint'(pack_take) <= gate_pushes);
+    a_mismatch_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
+  end else begin : g_single_checks
+    a_no_mismatch :
+    assert property (@(posedge clk) disable iff (!rst_n) !ls_mismatch);
+  end
+
+  // Every burst loaded into AW follows at least one compared beat
+  a_aw_after_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load_burst |-> pack_takes > 0);
+
 endmodule
 
-bind rzf_wdma rzf_wdma_chk u_rzf_wdma_chk (
+bind rzf_wdma rzf_wdma_chk #(
+    .HasSafety(RZF_HAS_SAFETY)
+) u_rzf_wdma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .job_abort    (job_abort),
@@ -100,12 +157,19 @@ bind rzf_wdma rzf_wdma_chk u_rzf_wdma_chk (
     .buf_load_ptr (u_buf.buf_load_ptr),
     .bq_fire      (u_buf.bq_fire),
     .bq_beats_m1  (u_buf.bq_beats_m1),
-    .meta_push    (u_addr.addr_valid_s6),
-    .meta_room    (u_addr.u_meta_fifo.in_ready),
+    .meta_push    (u_addr_pair.u_main.addr_valid_s6),
+    .meta_room    (u_addr_pair.u_main.u_meta_fifo.in_ready),
     .track_push   (aw_load),
     .track_room   (u_track_fifo.in_ready),
     .length_push  (u_buf.bq_fire),
     .length_room  (u_buf.u_length_fifo.in_ready),
     .wf_push      (u_buf.buf_rd_valid_s1),
-    .wf_room      (u_buf.u_w_fifo.in_ready)
+    .wf_room      (u_buf.u_w_fifo.in_ready),
+    .main_take    (u_addr_pair.out_valid & u_addr_pair.out_ready),
+    .gate_push    (wdma_gate_push),
+    .pack_take    (u_pack.in_valid & u_pack.in_ready & ~u_pack.flush),
+    .pair_mismatch(u_addr_pair.ls_mismatch),
+    .rec_busy     (wdma_rec_busy),
+    .ls_mismatch  (ls_mismatch),
+    .aw_load_burst(aw_load_burst)
 );

@@ -4,7 +4,8 @@
 // in a queue until the comparator has passed the cycle they left in, so only
 // compared beats and status pulses reach the write DMA. A mismatch drops the
 // queue, flushes both copies, tells the write DMA to drop the open part of the
-// drain and presents every drain not yet written in full again.
+// drain and presents again every drain whose last beat the write DMA has not
+// passed through its own comparison.
 module rzf_norm_pair #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -43,6 +44,8 @@ module rzf_norm_pair #(
     nw_data,
     nw_drop,
     wr_redrain,
+    wr_drain_taken,
+    wr_held,
     nrm_redrain_fatal,
     nrm_nan,
     nrm_overflow,
@@ -109,6 +112,8 @@ module rzf_norm_pair #(
   output wire [DATA_W-1:0] nw_data;
   output wire nw_drop;
   input wire wr_redrain;
+  input wire wr_drain_taken;
+  input wire wr_held;
   output wire nrm_redrain_fatal;
 
   output wire nrm_nan;
@@ -129,7 +134,7 @@ module rzf_norm_pair #(
       // Test inputs of an absent pair, and wr_redrain, which only a pair
       // acts on
       /* verilator lint_off UNUSEDSIGNAL */
-      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | wr_redrain;
+      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | wr_redrain | wr_drain_taken | wr_held;
       /* verilator lint_on UNUSEDSIGNAL */
 
       rzf_norm u_main (
@@ -189,8 +194,9 @@ module rzf_norm_pair #(
 
       // Recovery, after a mismatch of the pair or on wr_redrain from the
       // write DMA. It ends once the comparator has stayed low for LAG - 1
-      // cycles, which covers the outputs from before the flush, and the
-      // output register, whose beat was compared, has handed it over.
+      // cycles, which covers the outputs from before the flush, the output
+      // register, whose beat was compared, has handed it over, and the write
+      // DMA holds no beat that it has neither compared nor discarded.
       reg rec_pending;
       reg [SETTLE_W-1:0] rec_settle;
       reg out_valid_q;
@@ -199,7 +205,7 @@ module rzf_norm_pair #(
       wire rec_cause = ls_raw | wr_redrain;
 
       wire rec_busy = rec_pending | rec_cause;
-      wire rec_go = rec_pending & ~rec_cause & (rec_settle == {SETTLE_W{1'b0}}) & ~out_valid_q;
+      wire rec_go = rec_pending & ~rec_cause & (rec_settle == {SETTLE_W{1'b0}}) & ~out_valid_q & ~wr_held;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -223,7 +229,9 @@ module rzf_norm_pair #(
       // A recovery on wr_redrain alone is the write DMA's to report
       assign ls_mismatch = ls_raw & ~rec_reported;
 
-      // Drain log, every accepted drain until its last beat is handed over
+      // Drain log. A drain stays until its last beat has passed the write
+      // DMA's comparison, because a mismatch there loses every beat that has
+      // not passed it.
       reg [CMD_W-1:0] log_mem[0:LOG_DEPTH-1];
       reg [LOG_W:0] log_head;
       reg [LOG_W:0] log_tail;
@@ -253,18 +261,38 @@ module rzf_norm_pair #(
       assign {mn_drn_bank, mn_drn_sub, mn_drn_head, mn_drn_row_pos, mn_drn_rows, mn_drn_empty} = mn_cmd;
 
       wire out_fire = out_valid_q & nw_ready;
-      wire log_retire = out_fire & nw_eod;
+      wire out_last = out_fire & nw_eod;
+
+      // Status goes out with the first hand-over of a drain's last beat only.
+      // A wr_redrain can discard that beat in the write DMA after the status
+      // went out, and the drain's second hand-over must not count it again.
+      reg [LOG_W:0] log_out;
+      reg [LOG_W:0] log_status;
+      wire status_new = out_last & (log_out == log_status);
+      wire log_retire = wr_drain_taken & (log_used != {(LOG_W + 1) {1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          log_head  <= {(LOG_W + 1) {1'b0}};
-          log_tail  <= {(LOG_W + 1) {1'b0}};
-          log_issue <= {(LOG_W + 1) {1'b0}};
+          log_head   <= {(LOG_W + 1) {1'b0}};
+          log_tail   <= {(LOG_W + 1) {1'b0}};
+          log_issue  <= {(LOG_W + 1) {1'b0}};
+          log_out    <= {(LOG_W + 1) {1'b0}};
+          log_status <= {(LOG_W + 1) {1'b0}};
         end else if (eng_clear) begin
-          log_head  <= {(LOG_W + 1) {1'b0}};
-          log_tail  <= {(LOG_W + 1) {1'b0}};
-          log_issue <= {(LOG_W + 1) {1'b0}};
+          log_head   <= {(LOG_W + 1) {1'b0}};
+          log_tail   <= {(LOG_W + 1) {1'b0}};
+          log_issue  <= {(LOG_W + 1) {1'b0}};
+          log_out    <= {(LOG_W + 1) {1'b0}};
+          log_status <= {(LOG_W + 1) {1'b0}};
         end else begin
+          if (rec_go) begin
+            log_out <= log_head + {{LOG_W{1'b0}}, log_retire};
+          end else if (out_last) begin
+            log_out <= log_out + 1'b1;
+          end
+          if (status_new) begin
+            log_status <= log_status + 1'b1;
+          end
           if (log_retire) begin
             log_head <= log_head + 1'b1;
           end
@@ -272,7 +300,7 @@ module rzf_norm_pair #(
             log_tail <= log_tail + 1'b1;
           end
           if (rec_go) begin
-            log_issue <= log_head;
+            log_issue <= log_head + {{LOG_W{1'b0}}, log_retire};
           end else if (mn_drn_fire) begin
             log_issue <= log_issue + 1'b1;
           end
@@ -439,9 +467,9 @@ module rzf_norm_pair #(
           if (out_free) begin
             out_valid_q <= queue_pop;
           end
-          out_nan_q <= log_retire & out_nan;
-          out_overflow_q <= log_retire & out_overflow;
-          out_masked_q <= log_retire ? out_masked : {ROWS_W{1'b0}};
+          out_nan_q <= status_new & out_nan;
+          out_overflow_q <= status_new & out_overflow;
+          out_masked_q <= status_new ? out_masked : {ROWS_W{1'b0}};
         end
       end
 

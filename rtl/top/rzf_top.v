@@ -105,7 +105,7 @@ module rzf_top #(
   localparam REC_FLIP_W = 9 * 72;
   localparam REC_IDX_W = 4;
   localparam REC_DATA_W = 64;
-  localparam [RZF_LS_PAIRS-1:0] LS_BUILT = (1 << RZF_LS_SEQ) | (1 << RZF_LS_RDMA) | (1 << RZF_LS_SOFTMAX) | (1 << RZF_LS_NORM);
+  localparam [RZF_LS_PAIRS-1:0] LS_BUILT = {RZF_LS_PAIRS{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -258,6 +258,9 @@ module rzf_top #(
   wire slc_fire;
   wire rd_sum_refetch;
   wire rd_par_err;
+  wire wr_redrain;
+  wire wr_drain_taken;
+  wire wr_held;
   wire job_uncorrectable;
   wire job_timeout;
 
@@ -728,7 +731,9 @@ module rzf_top #(
   );
 
   // Write DMA
-  rzf_wdma u_wdma (
+  rzf_wdma #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_wdma (
       .clk          (clk),
       .rst_n        (rst_sync_n),
       .job_desc     (job_desc),
@@ -755,6 +760,13 @@ module rzf_top #(
       .wr_err_addr  (wr_err_addr),
       .wr_drain_done(wr_drain_done),
       .wr_idle      (wr_idle),
+      .wr_redrain   (wr_redrain),
+      .wr_drain_taken(wr_drain_taken),
+      .wr_held      (wr_held),
+      .ls_mismatch  (ls_mismatch[RZF_LS_WDMA]),
+      .ls_selftest  (ls_selftest[RZF_LS_WDMA]),
+      .ls_inject_cmp(ls_inject_cmp[RZF_LS_WDMA]),
+      .ls_inject_shadow(ls_inject_shadow[RZF_LS_WDMA]),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid   (m_axi_awid),
@@ -1184,7 +1196,9 @@ module rzf_top #(
       .nrm_overflow    (nrm_overflow),
       .nrm_masked      (nrm_masked),
       .nw_drop         (nw_drop),
-      .wr_redrain      (1'b0),
+      .wr_redrain      (wr_redrain),
+      .wr_drain_taken  (wr_drain_taken),
+      .wr_held         (wr_held),
       .nrm_redrain_fatal(nrm_redrain_fatal),
       .ls_mismatch     (ls_mismatch[RZF_LS_NORM]),
       .ls_selftest     (ls_selftest[RZF_LS_NORM]),
@@ -1193,7 +1207,6 @@ module rzf_top #(
   );
 
   // Pairs not built yet report no mismatch
-  assign ls_mismatch[RZF_LS_WDMA] = 1'b0;
 
   // Activity for the job watchdog and the injection timer
   assign axi_activity = (m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready) ||

@@ -4,8 +4,12 @@
 // level issues AW for complete bursts with at most eight unanswered, sends
 // their beats on W and matches the responses in order. A completion record is
 // taken only when nothing else is buffered or outstanding, and goes straight to
-// the AW and W registers as a one-beat burst.
-module rzf_wdma (
+// the AW and W registers as a one-beat burst. With the safety layer the
+// address generator runs as a lockstep pair, and only its compared stream
+// reaches the packer, so a burst and its beats leave only once compared.
+module rzf_wdma #(
+    parameter RZF_HAS_SAFETY = 1
+) (
     clk,
     rst_n,
     job_desc,
@@ -22,6 +26,9 @@ module rzf_wdma (
     nw_rows,
     nw_data,
     nw_drop,
+    wr_redrain,
+    wr_drain_taken,
+    wr_held,
     cpl_valid,
     cpl_ready,
     cpl_addr,
@@ -32,6 +39,10 @@ module rzf_wdma (
     wr_err_addr,
     wr_drain_done,
     wr_idle,
+    ls_mismatch,
+    ls_selftest,
+    ls_inject_cmp,
+    ls_inject_shadow,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -59,6 +70,7 @@ module rzf_wdma (
   localparam WORD_BYTES = 4;
   localparam WORDS = RZF_AXI_STRB_W / WORD_BYTES;
   localparam LEN_W = 7;
+  localparam BEAT_FIELDS_W = RZF_ADDR_W + LEN_W + 2 + RZF_AXI_DATA_W;
   localparam BURST_W = 6;
   localparam BEAT_W = 3;
   localparam ROWS_W = 5;
@@ -89,6 +101,9 @@ module rzf_wdma (
   input wire [ROWS_W-1:0] nw_rows;
   input wire [RZF_AXI_DATA_W-1:0] nw_data;
   input wire nw_drop;
+  output wire wr_redrain;
+  output wire wr_drain_taken;
+  output wire wr_held;
   input wire cpl_valid;
   output wire cpl_ready;
   input wire [RZF_ADDR_W-1:0] cpl_addr;
@@ -99,6 +114,10 @@ module rzf_wdma (
   output wire [RZF_ADDR_W-1:0] wr_err_addr;
   output wire wr_drain_done;
   output wire wr_idle;
+  output wire ls_mismatch;
+  input wire ls_selftest;
+  input wire ls_inject_cmp;
+  input wire ls_inject_shadow;
 
   output wire m_axi_awvalid;
   input wire m_axi_awready;
@@ -131,7 +150,6 @@ module rzf_wdma (
   wire addr_eod;
   wire addr_drop;
   wire [RZF_AXI_DATA_W-1:0] addr_data;
-  wire addr_busy;
   wire pack_valid;
   wire pack_ready;
   wire [INDEX_W-1:0] pack_index;
@@ -152,31 +170,213 @@ module rzf_wdma (
   wire buf_w_last;
   wire buf_busy;
 
-  rzf_wdma_addr u_addr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .job_desc (job_desc),
-      .flush    (wdma_flush),
-      .nw_valid (nw_valid),
-      .nw_ready (nw_ready),
-      .nw_kind  (nw_kind),
-      .nw_head  (nw_head),
-      .nw_row   (nw_row),
-      .nw_beat  (nw_beat),
-      .nw_last  (nw_last),
-      .nw_eod   (nw_eod),
-      .nw_rows  (nw_rows),
-      .nw_data  (nw_data),
-      .nw_drop  (nw_drop),
-      .out_valid(addr_valid),
-      .out_ready(addr_ready),
-      .out_addr (addr_addr),
-      .out_len  (addr_len),
-      .out_eod  (addr_eod),
-      .out_drop (addr_drop),
-      .out_data (addr_data),
-      .busy     (addr_busy)
+  // Address generator pair
+  wire pair_nw_valid;
+  wire pair_nw_ready;
+  wire pair_ls_flush;
+  wire pair_out_valid;
+  wire pair_out_ready;
+  wire pair_busy;
+  wire pair_take;
+  wire [BEAT_FIELDS_W-1:0] pair_beat;
+  wire pair_mismatch;
+
+  rzf_wdma_addr_pair #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_addr_pair (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_desc        (job_desc),
+      .flush           (wdma_flush),
+      .ls_flush        (pair_ls_flush),
+      .nw_valid        (pair_nw_valid),
+      .nw_ready        (pair_nw_ready),
+      .nw_kind         (nw_kind),
+      .nw_head         (nw_head),
+      .nw_row          (nw_row),
+      .nw_beat         (nw_beat),
+      .nw_last         (nw_last),
+      .nw_eod          (nw_eod),
+      .nw_rows         (nw_rows),
+      .nw_data         (nw_data),
+      .nw_drop         (nw_drop),
+      .out_valid       (pair_out_valid),
+      .out_ready       (pair_out_ready),
+      .busy            (pair_busy),
+      .cmp_take        (pair_take),
+      .cmp_addr        (pair_beat[BEAT_FIELDS_W-1-:RZF_ADDR_W]),
+      .cmp_len         (pair_beat[RZF_AXI_DATA_W+2+:LEN_W]),
+      .cmp_eod         (pair_beat[RZF_AXI_DATA_W+1]),
+      .cmp_drop        (pair_beat[RZF_AXI_DATA_W]),
+      .cmp_data        (pair_beat[RZF_AXI_DATA_W-1:0]),
+      .ls_mismatch     (pair_mismatch),
+      .ls_selftest     (ls_selftest),
+      .ls_inject_cmp   (ls_inject_cmp),
+      .ls_inject_shadow(ls_inject_shadow)
   );
+
+  reg  wdma_taken_q;
+  wire gate_busy;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wdma_gate_push;
+  wire wdma_rec_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (RZF_HAS_SAFETY == 0) begin : g_single
+      // The main copy feeds the packer directly
+      assign pair_nw_valid = nw_valid;
+      assign nw_ready = pair_nw_ready;
+      assign pair_ls_flush = 1'b0;
+      assign pair_out_ready = addr_ready;
+      assign addr_valid = pair_out_valid;
+      assign {addr_addr, addr_len, addr_eod, addr_drop, addr_data} = pair_beat;
+      assign gate_busy = pair_busy;
+      assign wdma_gate_push = pair_take;
+      assign wdma_rec_busy = 1'b0;
+      assign ls_mismatch = 1'b0;
+      assign wr_redrain = 1'b0;
+      assign wr_held = 1'b0;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wdma_taken_q <= 1'b0;
+        end else begin
+          wdma_taken_q <= pair_take & addr_eod & ~wdma_flush;
+        end
+      end
+
+      // The comparator's signals of an absent pair
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire gate_unused = pair_mismatch;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+    end else begin : g_pair
+      localparam LAG = RZF_LS_DELAY + RZF_LS_CMP_LAT;
+      localparam SETTLE_W = 3;
+      localparam [SETTLE_W-1:0] SETTLE = LAG + 2;
+      localparam GATE_DEPTH = 8;
+      localparam GATE_W = 4;
+
+      // Comparator wait. A beat leaves it when the comparator has passed the
+      // cycle that it was compared in.
+      wire wait_take;
+      wire [BEAT_FIELDS_W-1:0] wait_beat;
+
+      rzf_ls_delay #(
+          .WIDTH(1 + BEAT_FIELDS_W),
+          .DEPTH(RZF_LS_CMP_LAT)
+      ) u_cmp_wait (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in ({pair_take, pair_beat}),
+          .delay_out({wait_take, wait_beat})
+      );
+
+      // Recovery. It holds the pair flushed and passes no beat on until the
+      // comparator has stayed low for LAG + 2 cycles and the main copy is
+      // empty. From the mismatch to the normalizer's nw_drop every beat
+      // offered is taken and discarded, because the normalizer presents the
+      // drain again behind that drop.
+      reg rec_q;
+      reg [SETTLE_W-1:0] rec_settle;
+      reg rec_discard_q;
+      reg rec_report_q;
+      wire rec_busy = rec_q | pair_mismatch;
+      wire rec_start = pair_mismatch & ~rec_q;
+      wire rec_end = rec_q & ~pair_mismatch & (rec_settle == {SETTLE_W{1'b0}}) & ~pair_busy;
+      wire rec_discard = rec_discard_q & ~nw_drop;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_q <= 1'b0;
+          rec_settle <= {SETTLE_W{1'b0}};
+          rec_discard_q <= 1'b0;
+          rec_report_q <= 1'b0;
+        end else begin
+          rec_q <= rec_busy & ~rec_end;
+          if (pair_mismatch) begin
+            rec_settle <= SETTLE;
+          end else if (rec_settle != {SETTLE_W{1'b0}}) begin
+            rec_settle <= rec_settle - 1'b1;
+          end
+          rec_discard_q <= ~wdma_flush & (rec_start | rec_discard);
+          rec_report_q  <= rec_start;
+        end
+      end
+
+      assign pair_ls_flush = rec_busy;
+      assign pair_nw_valid = nw_valid & ~rec_discard;
+      assign nw_ready = pair_nw_ready | rec_discard;
+      assign ls_mismatch = rec_report_q;
+      assign wr_redrain = rec_report_q;
+
+      // Compared beats wait for the packer here. The count runs from the
+      // main copy's handshake to the packer, so the queue never overflows.
+      wire gate_push = wait_take & ~rec_busy;
+      wire gate_lost = wait_take & rec_busy;
+      wire gate_out_valid;
+      wire [BEAT_FIELDS_W-1:0] gate_out;
+      wire gate_pop = gate_out_valid & addr_ready;
+      wire main_take = pair_out_valid & pair_out_ready;
+      reg [GATE_W-1:0] gate_count;
+      reg [GATE_W-1:0] gate_open;
+      reg gate_ready_q;
+      reg gate_held_q;
+      wire [GATE_W-1:0] gate_count_next = gate_count + {{(GATE_W - 1) {1'b0}}, main_take} -
+          {{(GATE_W - 1) {1'b0}}, gate_pop} - {{(GATE_W - 1) {1'b0}}, gate_lost};
+      wire [GATE_W-1:0] gate_open_next = gate_open + {{(GATE_W - 1) {1'b0}}, main_take} -
+          {{(GATE_W - 1) {1'b0}}, wait_take};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gate_count <= {GATE_W{1'b0}};
+          gate_open <= {GATE_W{1'b0}};
+          gate_ready_q <= 1'b0;
+          gate_held_q <= 1'b0;
+          wdma_taken_q <= 1'b0;
+        end else begin
+          gate_count <= gate_count_next;
+          gate_open <= gate_open_next;
+          gate_ready_q <= gate_count_next < GATE_DEPTH;
+          gate_held_q <= rec_busy | pair_busy | (pair_nw_valid & pair_nw_ready) |
+              (gate_open_next != {GATE_W{1'b0}});
+          wdma_taken_q <= gate_push & wait_beat[RZF_AXI_DATA_W+1] & ~wdma_flush;
+        end
+      end
+
+      rzf_fifo #(
+          .WIDTH(BEAT_FIELDS_W),
+          .DEPTH(GATE_DEPTH)
+      ) u_gate_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (gate_push),
+          /* verilator lint_off PINCONNECTEMPTY */
+          // The count above keeps the queue from filling up.
+          .in_ready (),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .in_data  (wait_beat),
+          .out_valid(gate_out_valid),
+          .out_ready(addr_ready),
+          .out_data (gate_out),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .count    ()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+
+      assign pair_out_ready = gate_ready_q;
+      assign addr_valid = gate_out_valid;
+      assign {addr_addr, addr_len, addr_eod, addr_drop, addr_data} = gate_out;
+      assign gate_busy = rec_q | rec_discard_q | gate_held_q | (gate_count != {GATE_W{1'b0}});
+      assign wr_held = gate_held_q;
+      assign wdma_gate_push = gate_push;
+      assign wdma_rec_busy = rec_busy;
+    end
+  endgenerate
+
+  assign wr_drain_taken = wdma_taken_q;
 
   rzf_wdma_pack u_pack (
       .clk      (clk),
@@ -335,7 +535,7 @@ module rzf_wdma (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire idle_now = ~addr_busy & ~pack_busy & ~buf_busy & ~wdma_aw_valid_q & ~wdma_w_valid_q &
+  wire idle_now = ~gate_busy & ~pack_busy & ~buf_busy & ~wdma_aw_valid_q & ~wdma_w_valid_q &
                   (wdma_outstanding == {COUNT_W{1'b0}}) & ~(nw_valid & nw_ready);
 
   always @(posedge clk or negedge rst_n) begin

@@ -59,6 +59,8 @@ module tb_norm_pair #(
   logic [511:0] nw_data;
   logic nw_drop;
   logic wr_redrain;
+  logic wr_drain_taken;
+  logic wr_held;
   logic nrm_redrain_fatal;
   logic nrm_nan;
   logic nrm_overflow;
@@ -106,6 +108,8 @@ module tb_norm_pair #(
       .nw_data          (nw_data),
       .nw_drop          (nw_drop),
       .wr_redrain       (wr_redrain),
+      .wr_drain_taken   (wr_drain_taken),
+      .wr_held          (wr_held),
       .nrm_redrain_fatal(nrm_redrain_fatal),
       .nrm_nan          (nrm_nan),
       .nrm_overflow     (nrm_overflow),
@@ -178,6 +182,24 @@ module tb_norm_pair #(
   assign n_rs_ml   = rs_pipe[RS_LAT-1];
   assign n_rd_data = rd_pipe[RD_LAT-1];
 
+  // The write DMA's comparison: a beat passes four cycles after it is taken,
+  // and a drain is reported taken when its last beat passes
+  localparam int WR_LAG = 4;
+  logic [WR_LAG-1:0] wr_fire_pipe;
+  logic [WR_LAG-1:0] wr_eod_pipe;
+
+  always @(posedge clk) begin
+    if (!rst_n || eng_clear) begin
+      wr_fire_pipe <= '0;
+      wr_eod_pipe  <= '0;
+    end else begin
+      wr_fire_pipe <= {wr_fire_pipe[WR_LAG-2:0], nw_valid && nw_ready};
+      wr_eod_pipe  <= {wr_eod_pipe[WR_LAG-2:0], nw_valid && nw_ready && nw_eod};
+    end
+  end
+  assign wr_drain_taken = wr_eod_pipe[WR_LAG-1];
+  assign wr_held = |wr_fire_pipe[WR_LAG-2:0];
+
   always @(negedge clk) begin
     n_rs_gnt <= ($urandom_range(99) < grant_pct);
     n_rd_gnt <= ($urandom_range(99) < grant_pct);
@@ -186,9 +208,10 @@ module tb_norm_pair #(
 
   // ---------------------------------------------------------------------------
   // Write DMA model. Beats are checked in order against the expected list; a
-  // drop takes the position back to the first beat of the drain in progress,
-  // as the write DMA discards what it has not issued. Status pulses must come
-  // in drain order, each the cycle after a drain's last beat was taken.
+  // drop takes the position back to the first beat of the oldest drain that
+  // wr_drain_taken has not reported, as the write DMA discards what it has
+  // not issued. Status pulses must come in drain order, each the cycle after
+  // a drain's last beat was taken for the first time.
 
   typedef struct {
     logic kind;
@@ -211,6 +234,7 @@ module tb_norm_pair #(
   status_t status_expect[$];
   int beat_index;
   int drain_start;
+  int taken_starts[$];
   int status_index;
   int drains_done;
   int drops;
@@ -224,9 +248,15 @@ module tb_norm_pair #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && wr_drain_taken) begin
+      if (taken_starts.size() == 0) check(0, "wr_drain_taken model without a drain");
+      else drain_start = taken_starts.pop_front();
+      drains_done++;
+    end
     if (rst_n && nw_drop) begin
       drops++;
       beat_index = drain_start;
+      taken_starts.delete();
     end
     if (rst_n && (nrm_nan || nrm_overflow || nrm_masked != 0)) begin
       check(eod_taken, "status pulse not the cycle after a drain's last beat");
@@ -276,8 +306,7 @@ module tb_norm_pair #(
         check(nw_data == e.data, $sformatf(
               "beat data of row %0d beat %0d kind %0d", e.row, e.beat, e.kind));
         if (e.eod) begin
-          drain_start = beat_index;
-          drains_done++;
+          taken_starts.push_back(beat_index);
           eod_taken = 1;
         end
       end
@@ -550,6 +579,7 @@ module tb_norm_pair #(
     beats_seen = 0;
     beat_index = 0;
     drain_start = 0;
+    taken_starts.delete();
     status_index = 0;
     drains_done = 0;
     drops = 0;

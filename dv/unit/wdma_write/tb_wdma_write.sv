@@ -1,5 +1,7 @@
 // Write DMA against an AXI write slave with latency, backpressure and errors
-module tb_wdma_write;
+module tb_wdma_write #(
+    parameter int HasSafety = 1
+);
 
   // Layout constants from the Interface chapter
   localparam int BEAT = 64;
@@ -37,6 +39,13 @@ module tb_wdma_write;
   logic [4:0] nw_rows = '0;
   logic [511:0] nw_data = '0;
   logic nw_drop = 1'b0;
+  logic wr_redrain;
+  logic wr_drain_taken;
+  logic wr_held;
+  logic ls_mismatch;
+  logic ls_selftest = 1'b0;
+  logic ls_inject_cmp = 1'b0;
+  logic ls_inject_shadow = 1'b0;
   logic cpl_valid = 1'b0;
   logic cpl_ready;
   logic [39:0] cpl_addr = '0;
@@ -65,51 +74,60 @@ module tb_wdma_write;
   logic bready;
   logic [1:0] bresp = RESP_OKAY;
 
-  rzf_wdma u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_desc     (job_desc),
-      .job_abort    (job_abort),
-      .eng_clear    (eng_clear),
-      .nw_valid     (nw_valid),
-      .nw_ready     (nw_ready),
-      .nw_kind      (nw_kind),
-      .nw_head      (nw_head),
-      .nw_row       (nw_row),
-      .nw_beat      (nw_beat),
-      .nw_last      (nw_last),
-      .nw_eod       (nw_eod),
-      .nw_rows      (nw_rows),
-      .nw_data      (nw_data),
-      .nw_drop      (nw_drop),
-      .cpl_valid    (cpl_valid),
-      .cpl_ready    (cpl_ready),
-      .cpl_addr     (cpl_addr),
-      .cpl_data     (cpl_data),
-      .cpl_done     (cpl_done),
-      .cpl_err      (cpl_err),
-      .wr_err       (wr_err),
-      .wr_err_addr  (wr_err_addr),
-      .wr_drain_done(wr_drain_done),
-      .wr_idle      (wr_idle),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_bid    (4'd0),
-      .m_axi_bresp  (bresp)
+  rzf_wdma #(
+      .RZF_HAS_SAFETY(HasSafety)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_desc        (job_desc),
+      .job_abort       (job_abort),
+      .eng_clear       (eng_clear),
+      .nw_valid        (nw_valid),
+      .nw_ready        (nw_ready),
+      .nw_kind         (nw_kind),
+      .nw_head         (nw_head),
+      .nw_row          (nw_row),
+      .nw_beat         (nw_beat),
+      .nw_last         (nw_last),
+      .nw_eod          (nw_eod),
+      .nw_rows         (nw_rows),
+      .nw_data         (nw_data),
+      .nw_drop         (nw_drop),
+      .wr_redrain      (wr_redrain),
+      .wr_drain_taken  (wr_drain_taken),
+      .wr_held         (wr_held),
+      .cpl_valid       (cpl_valid),
+      .cpl_ready       (cpl_ready),
+      .cpl_addr        (cpl_addr),
+      .cpl_data        (cpl_data),
+      .cpl_done        (cpl_done),
+      .cpl_err         (cpl_err),
+      .wr_err          (wr_err),
+      .wr_err_addr     (wr_err_addr),
+      .wr_drain_done   (wr_drain_done),
+      .wr_idle         (wr_idle),
+      .ls_mismatch     (ls_mismatch),
+      .ls_selftest     (ls_selftest),
+      .ls_inject_cmp   (ls_inject_cmp),
+      .ls_inject_shadow(ls_inject_shadow),
+      .m_axi_awvalid   (awvalid),
+      .m_axi_awready   (awready),
+      .m_axi_awid      (awid),
+      .m_axi_awaddr    (awaddr),
+      .m_axi_awlen     (awlen),
+      .m_axi_awsize    (awsize),
+      .m_axi_awburst   (awburst),
+      .m_axi_awcache   (awcache),
+      .m_axi_awprot    (awprot),
+      .m_axi_wvalid    (wvalid),
+      .m_axi_wready    (wready),
+      .m_axi_wdata     (wdata),
+      .m_axi_wstrb     (wstrb),
+      .m_axi_wlast     (wlast),
+      .m_axi_bvalid    (bvalid),
+      .m_axi_bready    (bready),
+      .m_axi_bid       (4'd0),
+      .m_axi_bresp     (bresp)
   );
 
   int checks = 0;
@@ -266,6 +284,9 @@ module tb_wdma_write;
 
   longint seen_err_addrs[$];
   int drain_done_count = 0;
+  int drain_taken_count = 0;
+  int mismatch_count = 0;
+  int redrain_count = 0;
   int cpl_done_count = 0;
   int cpl_err_count = 0;
 
@@ -282,6 +303,9 @@ module tb_wdma_write;
       if (wr_err) seen_err_addrs.push_back(longint'(wr_err_addr));
       if (cpl_done) cpl_done_count++;
       if (cpl_err) cpl_err_count++;
+      if (wr_drain_taken) drain_taken_count++;
+      if (ls_mismatch) mismatch_count++;
+      if (wr_redrain) redrain_count++;
       if (wr_drain_done) begin
         if (drain_done_count < drain_first.size()) begin
           automatic int missing = 0;
@@ -402,12 +426,46 @@ module tb_wdma_write;
   // transfer happens at the next rising edge.
   // With drop_after set, the beats of the drain in progress after that many
   // beats are dropped and sent again from the drain's first beat.
+  // On wr_redrain the driver acts as the normalizer pair: it stops, waits
+  // until the write DMA holds no uncompared beat, pulses nw_drop and sends
+  // again every drain whose last beat wr_drain_taken has not yet reported.
   task automatic send_beats(int abort_after, int drop_after = -1);
     int sent = 0;
+    int redrains_handled = redrain_count;
+    int taken_handled = drain_taken_count;
     beat_t drain_sent[$];
+    beat_t untaken[$];
+    int untaken_sizes[$];
     @(negedge clk);
-    while (beats.size() > 0) begin
+    while (beats.size() > 0 || redrains_handled != redrain_count) begin
       beat_t beat;
+      while (taken_handled != drain_taken_count && untaken_sizes.size() > 0) begin
+        int size = untaken_sizes.pop_front();
+        repeat (size) void'(untaken.pop_front());
+        taken_handled++;
+      end
+      if (redrains_handled != redrain_count) begin
+        nw_valid = 1'b0;
+        @(negedge clk);
+        while (wr_held) @(negedge clk);
+        while (taken_handled != drain_taken_count && untaken_sizes.size() > 0) begin
+          int size = untaken_sizes.pop_front();
+          repeat (size) void'(untaken.pop_front());
+          taken_handled++;
+        end
+        redrains_handled = redrain_count;
+        nw_drop = 1'b1;
+        @(negedge clk);
+        nw_drop = 1'b0;
+        drains_sent -= untaken_sizes.size();
+        $display("wr_redrain: %0d beats sent again, %0d of them in %0d whole drains",
+                 untaken.size(), untaken.size() - drain_sent.size(), untaken_sizes.size());
+        for (int i = untaken.size() - 1; i >= 0; i--) beats.push_front(untaken[i]);
+        untaken.delete();
+        untaken_sizes.delete();
+        drain_sent.delete();
+        continue;
+      end
       if (stop_sending || (abort_after >= 0 && sent == abort_after)) begin
         nw_valid = 1'b0;
         beats.delete();
@@ -419,6 +477,7 @@ module tb_wdma_write;
         @(negedge clk);
         nw_drop = 1'b0;
         for (int i = drain_sent.size() - 1; i >= 0; i--) beats.push_front(drain_sent[i]);
+        repeat (drain_sent.size()) void'(untaken.pop_back());
         drops_sent++;
         $display("drop after %0d beats, %0d of them in the drain", sent, drain_sent.size());
         drain_sent.delete();
@@ -445,9 +504,18 @@ module tb_wdma_write;
       @(negedge clk);
       sent++;
       drain_sent.push_back(beat);
+      untaken.push_back(beat);
       if (beat.eod) begin
         drains_sent++;
+        untaken_sizes.push_back(drain_sent.size());
         drain_sent.delete();
+      end
+      if (beats.size() == 0) begin
+        // A redrain may still come while the last beats are compared
+        nw_valid = 1'b0;
+        @(negedge clk);
+        while (wr_held) @(negedge clk);
+        repeat (2) @(negedge clk);
       end
     end
     nw_valid = 1'b0;
@@ -548,7 +616,9 @@ module tb_wdma_write;
     RESET,
     THROUGHPUT,
     DROP,
-    DROP_ONCE
+    DROP_ONCE,
+    FAULT_CMP,
+    FAULT_SHADOW
   } mode_t;
 
   typedef struct {
@@ -654,8 +724,28 @@ module tb_wdma_write;
   int start_cycle = -1;
 
   // Runs next to the beat driver: a reset in mid-traffic, or the input count
+  int faults_placed = 0;
+
   task automatic disturb(mode_t mode);
-    if (mode == RESET) begin
+    if (mode == FAULT_CMP || mode == FAULT_SHADOW) begin
+      // Half of a 64-beat burst on W, with beats still to come from the
+      // normalizer
+      int waited = 0;
+      @(negedge clk);
+      while (!(w_current == 32 && beats.size() > 0) && waited < TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < TIMEOUT, "no 64-beat burst half sent for the fault");
+      $display("fault %s with %0d beats still to send", mode == FAULT_CMP ? "cmp" : "shadow",
+               beats.size());
+      if (mode == FAULT_CMP) ls_inject_cmp = 1'b1;
+      else ls_inject_shadow = 1'b1;
+      @(negedge clk);
+      ls_inject_cmp = 1'b0;
+      ls_inject_shadow = 1'b0;
+      faults_placed++;
+    end else if (mode == RESET) begin
       repeat (40 + $urandom_range(40)) @(negedge clk);
       stop_sending = 1;
       rst_n = 1'b0;
@@ -678,6 +768,8 @@ module tb_wdma_write;
   task automatic run_scenario(scenario_t sc);
     string what = sc.name;
     int drop_after = -1;
+    int mismatches_before = mismatch_count;
+    int redrains_before = redrain_count;
     aw_pct  = sc.aw_pct;
     w_pct   = sc.w_pct;
     b_min   = sc.b_min;
@@ -735,6 +827,17 @@ module tb_wdma_write;
       send_record(CPL_REGION + 64 * ($urandom_range(1000)));
       compare_memory(what, 0);
       if (sc.mode == DROP_ONCE) check_once(what);
+      if (HasSafety != 0 && (sc.mode == FAULT_CMP || sc.mode == FAULT_SHADOW)) begin
+        check(mismatch_count == mismatches_before + 1, $sformatf(
+              "%s: %0d ls_mismatch for one fault", what, mismatch_count - mismatches_before));
+        check(redrain_count == redrains_before + 1, $sformatf(
+              "%s: %0d wr_redrain for one fault", what, redrain_count - redrains_before));
+      end else begin
+        check(mismatch_count == mismatches_before, $sformatf(
+              "%s: %0d ls_mismatch without a fault", what, mismatch_count - mismatches_before));
+        check(redrain_count == redrains_before, $sformatf(
+              "%s: %0d wr_redrain without a fault", what, redrain_count - redrains_before));
+      end
       check(drain_done_count == drains_sent, $sformatf(
             "%s: %0d wr_drain_done for %0d drains", what, drain_done_count, drains_sent));
       check(seen_err_addrs.size() == expected_err_addrs.size(), $sformatf(
@@ -866,6 +969,22 @@ module tb_wdma_write;
     end
     plan_drop_drain = -1;
 
+    // Pair faults while a 64-beat burst is half sent: page-aligned drains of
+    // 4 KiB, so each drain is one full burst. Every row must end at its own
+    // address and every drain complete once.
+    plan_aw_pct = 80;
+    plan_w_pct = 70;
+    plan_b_min = 1;
+    plan_b_max = 30;
+    plan_gap_pct = 10;
+    for (int i = 0; i < 4; i++) begin
+      first = plan.size();
+      for (int h = 0; h < 6; h++) plan_drain(h, 0, 16);
+      plan_scenario($sformatf("fault %s %0d", i % 2 == 0 ? "cmp" : "shadow", i / 2),
+                    i % 2 == 0 ? FAULT_CMP : FAULT_SHADOW, make_config(
+                    128, 0, 0, 64'h04_0000_0000, 256, 256 * 16, 0, 0), first);
+    end
+
     // Throughput: head-major d = 128 rows with the bus always ready
     plan_aw_pct = 100;
     plan_w_pct = 100;
@@ -885,6 +1004,10 @@ module tb_wdma_write;
     check(cpl_err_count == expected_cpl_errs, $sformatf(
           "%0d cpl_err for %0d failing records", cpl_err_count, expected_cpl_errs));
     check(drops_sent == 12, $sformatf("%0d drops sent for 12 drop scenarios", drops_sent));
+    check(faults_placed == 4, $sformatf(
+          "%0d pair faults placed for 4 fault scenarios", faults_placed));
+    check(mismatch_count == (HasSafety != 0 ? faults_placed : 0), $sformatf(
+          "%0d ls_mismatch in the run for %0d faults", mismatch_count, faults_placed));
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS tb_wdma_write: %0d checks", checks);
