@@ -138,8 +138,10 @@ Units decode the fields they need with the positions in ``rzf_desc.vh``.
 ``job_abort`` (level) asks every unit to stop starting work for the running
 job: the sequencer issues no slice, fill or drain, the read DMA issues no
 read, and the write DMA accepts no new beat. Outstanding AXI transactions
-complete. ``eng_clear`` (one-cycle pulse, only while every unit is idle)
-returns every datapath unit to its reset state.
+complete. ``eng_clear`` (one-cycle pulse) returns every datapath unit to its
+reset state. It comes only once every AXI transaction has completed. The
+other units are idle then, except after a job restart or a fatal fault, when
+the sequencer may still hold uncommitted slices that the clear discards.
 
 ==================== ====== ===== ==============================================
 signal               from   width meaning
@@ -610,7 +612,12 @@ Sequencer pair
 controller (``rzf_seq`` and ``rzf_commit``) in the pair structure below. The
 pair passes ``seq_done`` to the job queue only from the compared stream,
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` cycles late and only without a mismatch, so
-no completion record is written for a job whose copies disagree.
+no completion record is written for a job whose copies disagree. The pair's
+other outputs (slices, tile commands, fills, drains, commits and releases)
+leave from the main copy as they are made. This departs from the rule on
+irreversible actions: a fault in the main copy can send one wrong drain or
+release before the comparison stops the job, and the restart then writes
+every output row again.
 
 A mismatch of this pair is recovered by restarting the job. The fault
 manager raises ``flt_hold`` and ``flt_flush`` as for a rollback and pulses
@@ -634,13 +641,17 @@ waits ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` cycles beyond the main copy, and a
 request whose comparison failed is never issued. A read-DMA pair mismatch
 abandons every incomplete fill: the beats of requests already issued are
 dropped when they return, and each such fill is planned again from its first
-request. A write-DMA pair mismatch drops every burst of the current drain
-that has not been issued and pulses ``wr_redrain``, on which the normalizer
-pair restarts that drain from its first row as after a mismatch of its own.
-Neither starts a rollback; the fault manager counts the event. The
+request. A write-DMA pair mismatch discards every beat that has not passed
+the comparison and pulses ``wr_redrain``, on which the normalizer pair
+restarts that drain from its first row as after a mismatch of its own. Bursts
+already formed from compared beats are still written, and the restarted drain
+writes them again with the same bytes. The normalizer pair retires a drain
+only once its last beat has passed the comparison (``wr_drain_taken``).
+Neither pair starts a rollback; the fault manager counts the event. The
 destination fields of every read tracker (region, buffer, word address)
 carry parity from the planner's compared request to the scratchpad write. A
-parity error there drops the beat and abandons the fill as above.
+parity error there drops the beat, abandons the fill as above and counts as
+a refetch (class 6).
 
 Injection
 ~~~~~~~~~
