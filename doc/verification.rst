@@ -534,6 +534,168 @@ timing changes.
      - fail: the shadow copy is not in the flip list until the pair is in
        ``rzf_top``
 
+Fault-injection campaign
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The campaign (``make top-campaign``, not part of CI) measures the safety
+layer against random single-event upsets instead of chosen ones. Each run
+is one short job with one flip, and its outcome is compared with the same
+job run without a fault on the same build. Every draw comes from one seed,
+so a campaign can be repeated run for run.
+
+Flop flips are drawn uniformly over the stored bits of every flop of the
+full build (``RZF_HAS_FP8 = 1``, ``RZF_HAS_BIAS = 1``,
+``RZF_HAS_SAFETY = 1``). The flop list comes from the flip list generator
+(``gen_flip_list.py --all``), which lists every variable that a module
+writes whole with a non-blocking assignment, together with its width.
+Unpacked arrays (the SRAM models and register files) and flops written only
+through a bit or part select are not in that list. The campaign writes a
+flip list with the drawn flops only and compiles its own flattened flip
+build of the testbench, so a new seed or count means a new build (32
+minutes with two compile jobs on a loaded machine). A run takes 3 to 12
+seconds. The bound checkers are left out of that build, because a flip
+breaks the invariants they assert and they would stop the simulation.
+The flip is made a random number of cycles after the doorbell, drawn over
+the fault-free job's span from doorbell to completion record.
+
+Scratchpad flips go through the injection registers (``INJ_CTRL`` target 1,
+``INJ_ADDR``, ``INJ_MASK``). A flip first picks one of the four regions (Q,
+K/V, O and row state), then a word that the job writes, from the word
+layouts of the Architecture chapter, and one stored bit of that word (288
+bits for a bank word, 72 for a row-state word). The injection is armed
+before the doorbell with a random delay after the first slice issue, and it
+lands on the next write to that word. When that word is not written again
+after the delay, the run ends with ``INJ_CTRL.ARM`` still set and no flip
+was made. Such an attempt is replaced by the next one drawn for the same
+region (a new word, bit and delay), up to eight attempts per flip, and a
+flip that none of its attempts makes is counted as not injected. The
+summary gives the attempts per region, because they show which regions a
+random arm cycle can reach at all.
+
+===================== ======================================================
+job                   used for
+===================== ======================================================
+``campaign_flop``     flop flips: ``d = 64``, 32 queries, 96 keys (6 key
+                      tiles)
+``campaign_sram``     scratchpad flips: ``d = 32``, 272 queries, 32 keys, so
+                      that the third query block refills a Q buffer and
+                      every block refills K/V slots while the job runs
+===================== ======================================================
+
+Both jobs run against a memory without backpressure, so that a run and its
+fault-free run differ only by the fault. The script sets ``WATCHDOG_LIMIT``
+to 8 (8,192 cycles), so that the engine's own job watchdog fires well
+before the testbench gives up. The testbench polls ``RING_HEAD`` for four
+times the fault-free span plus twice the watchdog limit, and its cycle
+watchdog stops the run 20,000 cycles after that.
+
+Every run is put in exactly one class:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 64 12
+
+   * - class
+     - rule
+     - fails
+   * - masked
+     - no event, and every output and record byte as the model
+     - no
+   * - corrected
+     - class 1 events only, outputs exact
+     - no
+   * - recovered
+     - events of classes 2 to 6, outputs exact
+     - no
+   * - fatal or uncorrectable
+     - status FATAL or UNCORRECTABLE, a class 7 or 15 event, the fatal
+       indication, or a broken dual-rail pair
+     - no
+   * - other error status
+     - the job ended with another error status (a descriptor error, for
+       example)
+     - no
+   * - not injected
+     - no attempt of a scratchpad flip was made
+     - no
+   * - silent corruption
+     - an output or record byte wrong, missing or written outside the
+       outputs, and no event
+     - yes
+   * - corrupt after event
+     - the same, with an event
+     - yes
+   * - hang
+     - the ``RING_HEAD`` poll timed out, the cycle watchdog fired, or the
+       simulation ran out of wall-clock time
+     - yes
+   * - unclassified
+     - any other testbench error, a crash, a flop flip that was not made, or
+       a log that cannot be parsed
+     - yes
+
+The record's ``CYCLES`` and ``RECOVERIES`` words and its ``RECOVERED`` and
+``CORRECTED`` bits are left out of the comparison, because a recovered
+fault changes them legitimately. Note that a flip in a low accumulator bit
+can move an output by less than the checksum tolerance. Such a run is a
+silent corruption like any other, and the summary adds how far the worst
+output lies from the ``2^-8`` accuracy bound.
+
+Lost cycles are the run's ``CYCLES`` minus the fault-free job's. The
+fault-to-recovery distance in key tiles is the time from the flip to the
+first fault-collector event plus the lost cycles, divided by the fault-free
+cycles per key tile. For a scratchpad flip the flip cycle is not visible at
+the ports, so only the lost cycles count there. A recovery of more than
+1,200 lost cycles or two key tiles is listed as a miss of that target, but
+it does not fail the campaign.
+
+================== ======= ===========================
+make variable      default meaning
+================== ======= ===========================
+``CAMPAIGN_FLOPS`` 2000    flop flips
+``CAMPAIGN_SRAMS`` 500     scratchpad flips
+``CAMPAIGN_SEED``  1       seed of every draw
+``CAMPAIGN_JOBS``  2       simulations in parallel
+================== ======= ===========================
+
+The summary (``summary.txt`` in ``$(BUILD)/campaign``) gives the counts per
+class and per unit (the top-level instance that owns the flop, or the
+scratchpad region), the worst lost cycles and the worst distance in key
+tiles with the runs over either target, and every failing run with its flop
+or scratchpad word, its flip cycle or delay, and the first wrong output
+element next to the model's value. ``results_seedN.json`` holds every run.
+A failing run keeps its script, log, memory dump and trace in
+``runs_seedN``, and its ``command`` file replays it alone.
+
+A sample of seed 1 with 150 flop flips and 50 scratchpad flips was run on
+the snapshot that predates the read-DMA lockstep pairs. It fails with three
+silent corruptions and no hang:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - flip
+     - outcome
+   * - ``u_seq.u_fill.kvfill_tile`` bit 14, cycle 652
+     - the K/V fill's tile number is wrong and 3,404 output bytes change
+       (O head 0 row 0 element 0 reads ``3dd3`` instead of ``3c3e``); the
+       sequencer pair that would catch it is not built
+   * - ``u_jobq.run_masked`` bit 2, cycle 307
+     - the record's ``STATUS`` reads ``00000200`` (``MASKED_ROWS``) instead
+       of ``00000000``; no pair or check covers the job queue
+   * - ``u_score.g_row[13].g_key[10].u_pe.u_acc.out_sum`` bit 10, cycle
+       1,637
+     - LSE head 0 row 29 reads ``40a0bc39`` instead of ``40a0bc3b``, inside
+       the score checksum's tolerance (0.42 of the accuracy bound)
+
+Of the other flop flips, 142 were masked, 4 recovered with 171 to 354 lost
+cycles (at most 1.47 key tiles from flip to recovery) and one was corrected.
+Of the scratchpad flips, 31 were corrected with at most one lost cycle, 11
+were masked and 8 were not made in eight attempts. Every Q flip that was
+made landed in rows of the third block's refill beyond its 16 valid rows,
+which no slice reads, so the sample does not reach a Q read correction.
+
 Planned cases
 ~~~~~~~~~~~~~
 

@@ -28,3 +28,5 @@ top-safety:
 
 top-inject:
 	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --suite inject
+
+include dv/unit/top_e2e/campaign.mk

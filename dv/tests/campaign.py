@@ -1,0 +1,719 @@
+#!/usr/bin/env python3
+"""Fault-injection campaign at the top level: random flop flips and scratchpad flips, classified per run."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+import rzf_model as rm  # noqa: E402
+import run_top  # noqa: E402
+import top_flows as tf  # noqa: E402
+import top_jobs as tj  # noqa: E402
+
+CASE_FILE = ROOT / "dv" / "tests" / "cases" / "campaign_jobs.json"
+FLIP_LIST_GENERATOR = ROOT / "dv" / "tb" / "gen_flip_list.py"
+CONFIG = "full_flip"
+BUILD_JOBS = 2
+
+# Requirements, Safety targets
+LOST_CYCLE_LIMIT = 1200
+TILE_LIMIT = 2
+
+# Registers the campaign programs beyond those of the host flows (Interface, Faults and safety)
+WATCHDOG_LIMIT = 0x118
+WATCHDOG_UNIT = 1024
+INJ_TARGET_SPAD = 1
+INJ_DELAY_MAX = 0xFFFF
+INJ_ARM = 1
+
+# Scratchpad regions and word layouts (Scratchpad, word address table)
+REGION_Q, REGION_KV, REGION_O, REGION_RS = 0, 1, 2, 3
+REGION_NAMES = {REGION_Q: "Q", REGION_KV: "K/V", REGION_O: "O", REGION_RS: "RS"}
+BANK_WORD_BITS = 288
+RS_WORD_BITS = 72
+GROUP_BITS = 32
+KV_SLOTS = 4
+KV_V_FIRST = 128
+KV_KSUM_FIRST, KV_KABS_FIRST, KV_VSUM_FIRST, KV_VABS_FIRST, KV_FLAG_WORD = 384, 400, 416, 418, 420
+KV_VSUM_WORDS = 2
+Q_BANKS = 4
+Q_BUFFERS = 2
+O_BANKS = 3
+O_ECC_BANKS = 8
+FP32_PER_WORD = 8
+COLUMNS_PER_O_WORD = 4
+ROWS = 16
+CHUNK = 16
+BLOCK_ROWS = 128
+
+# Outcome classes; the last four fail the campaign
+MASKED, RECOVERED, CORRECTED, FATAL = "masked", "recovered", "corrected", "fatal or uncorrectable"
+ERROR_STATUS, NOT_INJECTED = "other error status", "not injected"
+SDC, HANG, CORRUPT_AFTER_EVENT, UNCLASSIFIED = "silent corruption", "hang", "corrupt after event", "unclassified"
+CLASSES = [MASKED, CORRECTED, RECOVERED, FATAL, ERROR_STATUS, NOT_INJECTED, SDC, CORRUPT_AFTER_EVENT, HANG,
+           UNCLASSIFIED]
+FAILING = {SDC, CORRUPT_AFTER_EVENT, HANG, UNCLASSIFIED}
+FATAL_STATUSES = {rm.ST_FATAL, rm.ST_UNCORRECTABLE}
+
+# Hang limits: the design's job watchdog first, then the testbench's poll and cycle watchdog
+CAMPAIGN_WATCHDOG_LIMIT = 8
+HANG_FACTOR = 4
+HANG_MARGIN = 20000
+
+# A scratchpad injection lands on the next write of its word after the arm, which may never come;
+# such an attempt is replaced by the next one drawn for the same region
+SRAM_ATTEMPTS = 8
+
+
+def log(text):
+    print(text, flush=True)
+
+
+# ----------------------------------------------------------------------------
+# Flop list and draws
+
+
+def flop_list(build_dir):
+    """Every flop of the full build with its width, regenerated when an RTL file is newer than the list."""
+    path = build_dir / "all_flops.txt"
+    sources = [file for file in (ROOT / "rtl").rglob("*") if file.suffix in (".v", ".vh", ".f")]
+    if not path.is_file() or any(file.stat().st_mtime > path.stat().st_mtime for file in sources):
+        command = [sys.executable, str(FLIP_LIST_GENERATOR), "--all", str(path),
+                   "--out", str(build_dir / "picks_unused.svh")]
+        subprocess.run(command, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    flops = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2:
+            raise ValueError(f"unparsed flop list line: {line}")
+        flops.append((fields[0], int(fields[1])))
+    if not flops:
+        raise ValueError(f"{path} lists no flop")
+    return flops
+
+
+def draw_flops(flops, count, seed):
+    """Flop bits drawn uniformly over every stored bit of the design, without repeats, each with the
+    fraction of the job after which it is flipped."""
+    rng = np.random.default_rng([seed, 0])
+    widths = np.array([width for _, width in flops], dtype=np.int64)
+    ends = np.cumsum(widths)
+    picks = rng.choice(int(ends[-1]), size=min(count, int(ends[-1])), replace=False)
+    fractions = rng.random(len(picks))
+    draws = []
+    for number, (bit_number, fraction) in enumerate(zip(picks, fractions)):
+        index = int(np.searchsorted(ends, bit_number, side="right"))
+        first = int(ends[index] - widths[index])
+        name, width = flops[index]
+        draws.append({"kind": "flop", "id": f"F{number:04d}", "flop": name, "width": width,
+                      "bit": int(bit_number) - first, "fraction": float(fraction)})
+    return draws
+
+
+def job_words(desc):
+    """Scratchpad words the job writes, per region, from the word layouts of the Architecture chapter.
+    Query block b is taken to use Q buffer b mod 2, O bank and row-state copy b mod 3."""
+    chunks = desc.d // CHUNK
+    blocks = [min(BLOCK_ROWS, desc.len_q - start) for start in range(0, desc.len_q, BLOCK_ROWS)]
+    words = {REGION_Q: set(), REGION_KV: set(), REGION_O: set(), REGION_RS: set()}
+    for block, rows in enumerate(blocks):
+        buffer, bank = block % Q_BUFFERS, block % O_BANKS
+        for row in range(rows):
+            for chunk in range(chunks):
+                words[REGION_Q].add(buffer << 10 | (row + chunk) % Q_BANKS << 8 | 8 * (row // 4) + chunk)
+        sub_blocks = -(-rows // ROWS)
+        for sub_block in range(sub_blocks):
+            for group in range(desc.d // COLUMNS_PER_O_WORD):
+                for ecc_bank in range(O_ECC_BANKS):
+                    words[REGION_O].add(bank << 11 | ecc_bank << 8 | 32 * sub_block + group)
+        for row in range(sub_blocks * ROWS):
+            for half in range(2):
+                words[REGION_RS].add(bank << 8 | row << 1 | half)
+    kv_words = [8 * key + chunk for key in range(ROWS) for chunk in range(chunks)]
+    kv_words += [KV_V_FIRST + word for word in kv_words]
+    kv_words += [first + word for first in (KV_KSUM_FIRST, KV_KABS_FIRST) for word in range(desc.d // FP32_PER_WORD)]
+    kv_words += [first + word for first in (KV_VSUM_FIRST, KV_VABS_FIRST) for word in range(KV_VSUM_WORDS)]
+    kv_words.append(KV_FLAG_WORD)
+    tiles = -(-desc.len_k // ROWS)
+    for slot in range(min(KV_SLOTS, tiles * len(blocks))):
+        words[REGION_KV] |= {slot << 9 | word for word in kv_words}
+    return {region: sorted(found) for region, found in words.items()}
+
+
+def draw_srams(desc, count, seed):
+    """Single-bit scratchpad flips: a region, then for each of its attempts a word that the job writes,
+    one stored bit of it and the fraction of the job after which the injection is armed."""
+    rng = np.random.default_rng([seed, 1])
+    words = job_words(desc)
+    regions = [region for region in (REGION_Q, REGION_KV, REGION_O, REGION_RS) if words[region]]
+    draws = []
+    for number in range(count):
+        region = regions[int(rng.integers(len(regions)))]
+        attempts = []
+        for _ in range(SRAM_ATTEMPTS):
+            word = int(words[region][int(rng.integers(len(words[region])))])
+            bit = int(rng.integers(RS_WORD_BITS if region == REGION_RS else BANK_WORD_BITS))
+            attempts.append({"word": word, "group": bit // GROUP_BITS, "mask": 1 << bit % GROUP_BITS,
+                             "fraction": float(rng.random())})
+        draws.append(dict(attempts[0], kind="sram", id=f"S{number:04d}", region=region, attempts=attempts))
+    return draws
+
+
+# ----------------------------------------------------------------------------
+# Flip build
+
+
+def write_flip_list(flops, path):
+    """The testbench's flip list for the drawn flops, in the format of the flip list generator."""
+    lines = [
+        "// Generated by dv/tests/campaign.py from the drawn flops; do not edit",
+        f"localparam int FLIP_FLOPS = {len(flops)};",
+        "",
+        "function automatic string flip_name(int index);",
+        "  case (index)",
+    ]
+    lines += [f'    {index}: return "{name}";' for index, (name, _) in enumerate(flops)]
+    lines += ['    default: return "";', "  endcase", "endfunction", "",
+              "function automatic int flip_width(int index);", "  case (index)"]
+    lines += [f"    {index}: return {width};" for index, (_, width) in enumerate(flops)]
+    lines += ["    default: return 0;", "  endcase", "endfunction", ""]
+    lines += [f"logic [{width - 1}:0] flip_value_{index};" for index, (_, width) in enumerate(flops)]
+    lines += ["", "task automatic flip_force(int index, int bit_index);", "  case (index)"]
+    for index, (name, width) in enumerate(flops):
+        target = f"u_dut.{name}"
+        lines += [f"    {index}: begin",
+                  f"      flip_value_{index} = {target} ^ ({width}'(1) << bit_index);",
+                  f"      force {target} = flip_value_{index};",
+                  "      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);",
+                  f"      release {target};",
+                  "    end"]
+    lines += ["    default: fail($sformatf(\"no flop %0d in the flip list\", index));", "  endcase", "endtask", ""]
+    text = "\n".join(lines) + "\n"
+    if not path.is_file() or path.read_text() != text:
+        path.write_text(text)
+
+
+def build(build_dir, flops, verilator):
+    """The flattened flip build of the full configuration, with the drawn flops as its flip list.
+    The bound checkers stay out: a flip legitimately breaks the invariants they assert."""
+    key = hashlib.sha1("\n".join(f"{name} {width}" for name, width in flops).encode()).hexdigest()[:12]
+    out = build_dir / f"flip_{key}"
+    out.mkdir(parents=True, exist_ok=True)
+    write_flip_list(flops, out / "tb_flip_list.svh")
+    binary = out / "obj" / f"V{run_top.TB_TOP}"
+    arguments, dirs, _ = run_top.rtl_arguments()
+    flags = tj.CONFIGS[CONFIG]
+    command = [
+        verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
+        "--build-jobs", str(BUILD_JOBS), "--Mdir", str(out / "obj"), "--top-module", run_top.TB_TOP,
+        f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}", f"-GRZF_HAS_SAFETY={flags['safety']}",
+        "+define+RZF_TB_FLIP", f"+incdir+{out}",
+    ] + arguments + run_top.TB_FILES
+    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + list((ROOT / "rtl" / "include").glob("*.vh"))
+    inputs += list((ROOT / "rtl").glob("*.f"))
+    inputs += [ROOT / name for name in run_top.TB_FILES] + [out / "tb_flip_list.svh"]
+    stamp = out / "command"
+    if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command)
+            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)):
+        return binary
+    log(f"building the flip testbench for {len(flops)} flops in {out} (about 15 to 25 minutes)")
+    start = time.monotonic()
+    with open(out / "build.log", "w") as build_log:
+        build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
+        build_log.flush()
+        code = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT).returncode
+    if code != 0 or not binary.is_file():
+        raise RuntimeError(f"flip testbench build failed, see {out / 'build.log'}")
+    stamp.write_text(" ".join(command))
+    log(f"built in {time.monotonic() - start:.0f} s")
+    return binary
+
+
+# ----------------------------------------------------------------------------
+# Jobs and scripts
+
+
+def flow_campaign(case, entry):
+    """One job on a one-job ring; the per-run script is made by run_script."""
+    job = case.jobs[0]
+    tf.place_descriptor(case, job, 0)
+    tf.expect_jobs(case, [(job, 0)])
+    case.max_cycles = tf.budget(case, [job])
+
+
+tf.FLOWS["campaign"] = flow_campaign
+
+
+def load_templates():
+    with open(CASE_FILE) as handle:
+        entries = {entry["name"]: entry for entry in json.load(handle)["cases"]}
+    templates = {}
+    for kind in ("flop", "sram"):
+        entry = entries[f"campaign_{kind}"]
+        case = tf.make_case(entry)
+        if len(case.jobs) != 1:
+            raise ValueError(f"{case.name}: a campaign case runs exactly one job")
+        templates[kind] = case
+    return templates
+
+
+def run_script(case, poll_timeout, injection=None, faults=True):
+    script = tf.Script()
+    tf.ring_setup(script, case)
+    if faults:
+        script.add("faults 1")
+    script.write(WATCHDOG_LIMIT, CAMPAIGN_WATCHDOG_LIMIT)
+    if injection is not None:
+        script.write(tf.INJ_MASK, injection["mask"])
+        script.write(tf.INJ_ADDR, injection["word"] | injection["region"] << 16 | injection["group"] << 24)
+        script.write(tf.INJ_CTRL, tf.inj_ctrl(INJ_TARGET_SPAD, 0, injection["delay"]))
+    script.add("doorbell 1")
+    script.poll(tf.RING_HEAD, 0x1FFF, 1, poll_timeout)
+    for addr in (tf.LAST_STATUS, tf.STATUS, tf.IRQ_STATUS, tf.JOBS_DONE):
+        script.read(addr)
+    tf.safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+    return script.lines
+
+
+# ----------------------------------------------------------------------------
+# Runs
+
+
+class Simulator:
+    def __init__(self, binary, work, wall_timeout):
+        self.binary = binary
+        self.work = work
+        self.wall_timeout = wall_timeout
+
+    def run(self, case, name, lines, plusargs, max_cycles):
+        folder = self.work / name
+        folder.mkdir(parents=True, exist_ok=True)
+        paths = {kind: folder / f"{kind}.txt" for kind in ("script", "dump", "trace", "log")}
+        paths["image"] = self.work / f"{case.name}.image.txt"
+        paths["script"].write_text(f"# {name}\n" + "\n".join(lines) + "\n")
+        for stale in ("dump", "trace"):
+            paths[stale].unlink(missing_ok=True)
+        arguments = dict(tf_memory_plusargs())
+        arguments.update(plusargs)
+        command = [
+            str(self.binary), "+verilator+rand+reset+2", f"+verilator+seed+{case.seed % 1000000 + 1}",
+            f"+script={paths['script']}", f"+mem_image={paths['image']}", f"+mem_dump={paths['dump']}",
+            f"+mem_trace={paths['trace']}", f"+max_cycles={max_cycles}",
+        ] + [f"+{key}={value}" for key, value in arguments.items()]
+        (folder / "command").write_text(" ".join(command) + "\n")
+        start = time.monotonic()
+        try:
+            with open(paths["log"], "w") as handle:
+                code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                      timeout=self.wall_timeout).returncode
+        except subprocess.TimeoutExpired:
+            code = None
+        seconds = time.monotonic() - start
+        return tf.parse_run(paths, code), paths, seconds
+
+
+def tf_memory_plusargs():
+    # Memory without backpressure, so that a run and its fault-free run differ only by the fault
+    return {"ar_ready_pct": 100, "r_valid_pct": 100, "aw_ready_pct": 100, "w_ready_pct": 100, "b_valid_pct": 100}
+
+
+def element_at(job, addr):
+    """Label, first byte and width of the output element or record word holding a byte."""
+    desc = job.desc
+    width = 4 if desc.out_fp32 else 2
+    for head in range(desc.kv_heads * desc.group):
+        offset = addr - (desc.o_base + head * desc.o_head_stride)
+        if offset < 0:
+            continue
+        row, within = divmod(offset, desc.o_row_stride)
+        if row < desc.len_q and within < desc.d * width:
+            return f"O head {head} row {row} element {within // width}", addr - within % width, width
+    if desc.lse:
+        for head in range(desc.kv_heads * desc.group):
+            offset = addr - (desc.lse_base + head * desc.lse_head_stride)
+            if 0 <= offset < 4 * desc.len_q:
+                return f"LSE head {head} row {offset // 4}", addr - offset % 4, 4
+    record = job.expected.completion_addr
+    if record <= addr < record + tf.BEAT:
+        word = (addr - record) // 4
+        name = tf.RECORD_NAMES[word] if word < len(tf.RECORD_NAMES) else f"word {word}"
+        return f"completion {name}", record + 4 * word, 4
+    return "outside every output", addr, 1
+
+
+def value_hex(image, start, width):
+    data = [image.get(start + byte) for byte in range(width)]
+    if any(byte is None for byte in data):
+        return "unwritten"
+    return f"{int.from_bytes(bytes(data), 'little'):0{2 * width}x}"
+
+
+def expected_bytes(job):
+    """The model's final image of the job's outputs and completion record, with the record bytes that
+    a fault may change legitimately (CYCLES, RECOVERIES and the recovery bits) as masks."""
+    values, conflicts = rm.write_image(job.expected.writes)
+    values = {addr: value for addr, value in values.items() if addr not in conflicts}
+    masks = {}
+    record = job.expected.completion_addr
+    for offset, value in enumerate(job.expected.completion):
+        values[record + offset] = value
+    for word in (tf.CYCLES_WORD, rm.CPL_RECOVERIES_WORD):
+        for byte in range(4):
+            masks[record + 4 * word + byte] = 0
+    masks[record + 1] = ~(tf.RECOVERY_BITS >> 8) & 0xFF
+    return values, masks
+
+
+def compare_outputs(job, run):
+    """Addresses of every output and record byte that is wrong or missing, and of bytes written
+    outside the job's outputs."""
+    values, masks = expected_bytes(job)
+    differ = []
+    for addr in sorted(values):
+        mask = masks.get(addr, 0xFF)
+        got = run.image.get(addr)
+        if got is None and mask or got is not None and (got ^ values[addr]) & mask:
+            differ.append(addr)
+    stray = sorted(addr for addr in run.image if addr not in job.possible)
+    return differ, stray, values
+
+
+def flip_cycle(run):
+    if not run.flips:
+        return None
+    match = re.search(r"cycle=(\d+)", run.flips[0])
+    return int(match.group(1)) if match else None
+
+
+def classify(draw, case, run, baseline):
+    """Class of one run and the facts behind it."""
+    job = case.jobs[0]
+    result = {"class": None, "events": [fault_class for _, fault_class in run.events], "lost": None,
+              "tiles": None, "detail": ""}
+    record = tf.read_record(job, run)
+    status = record[0] & 0xFF if record is not None else None
+    result["status"] = status
+    if record is not None:
+        result["lost"] = record[tf.CYCLES_WORD] - baseline["cycles"]
+    result["flip_cycle"] = flip_cycle(run) if draw["kind"] == "flop" else None
+
+    reads = tf.last_reads(run)
+    hang_lines = [line for line in run.errors if "watchdog" in line or "timed out" in line]
+    alarm_lines = [line for line in run.errors if "not complementary" in line or "after the fatal indication" in line]
+    other_lines = [line for line in run.errors if line not in hang_lines and line not in alarm_lines]
+    fatal = run.fatal_cycle is not None or rm.FC_FATAL in result["events"] or status in FATAL_STATUSES
+    fatal = fatal or rm.FC_UNCORRECTABLE in result["events"] or bool(alarm_lines)
+
+    if run.code is None or hang_lines or run.result is None and run.code == 0:
+        result["class"] = HANG
+        result["detail"] = hang_lines[0] if hang_lines else "no finish within the wall-clock limit"
+        return result
+    if run.result is None or other_lines and not fatal:
+        result["class"] = UNCLASSIFIED
+        result["detail"] = (other_lines or [f"simulation exited {run.code} without a result"])[0]
+        return result
+    if draw["kind"] == "flop" and result["flip_cycle"] is None:
+        result["class"] = UNCLASSIFIED
+        result["detail"] = "the flip was never made"
+        return result
+    if fatal:
+        result["class"] = FATAL
+        result["detail"] = (f"status {status:02x}" if status is not None else "no record") + (
+            f", fatal indication at cycle {run.fatal_cycle}" if run.fatal_cycle is not None else "") + (
+            f", {alarm_lines[0]}" if alarm_lines else "")
+        return result
+    if status is not None and status != rm.ST_OK and status != job.expected.status:
+        result["class"] = ERROR_STATUS
+        result["detail"] = f"status {status:02x}, events {result['events']}"
+        return result
+
+    injected = draw["kind"] == "flop" or (tf.INJ_CTRL in reads and not reads[tf.INJ_CTRL] & INJ_ARM)
+    differ, stray, expected_image = compare_outputs(job, run)
+    if differ or stray:
+        addr = differ[0] if differ else stray[0]
+        label, start, width = element_at(job, addr)
+        result["first_wrong"] = {"where": label, "addr": start, "got": value_hex(run.image, start, width),
+                                 "expected": value_hex(expected_image, start, width)}
+        result["detail"] = (f"{len(differ)} bytes differ, first {label} at {start:010x}: "
+                            f"{result['first_wrong']['got']}, expected {result['first_wrong']['expected']}")
+        if stray:
+            result["detail"] += f"; {len(stray)} bytes written outside the outputs, first at {stray[0]:010x}"
+        result["class"] = CORRUPT_AFTER_EVENT if result["events"] else SDC
+        # The class stays; the accuracy figure only tells a low-bit drift from a gross error
+        probe = tf.Outcome()
+        tf.check_accuracy(case, job, run, probe)
+        if probe.worst_ratio is not None:
+            result["bound_ratio"] = probe.worst_ratio
+            result["detail"] += f"; worst output {probe.worst_ratio:.3f} of the accuracy bound"
+        return result
+    if not result["events"]:
+        result["class"] = MASKED if injected else NOT_INJECTED
+    elif all(fault_class == rm.FC_CORRECTED for fault_class in result["events"]):
+        result["class"] = CORRECTED
+    else:
+        result["class"] = RECOVERED
+    if result["events"] and result["lost"] is not None:
+        span = result["lost"]
+        first_event = run.events[0][0]
+        if result["flip_cycle"] is not None:
+            span += max(first_event - result["flip_cycle"], 0)
+        result["tiles"] = span / baseline["tile_cycles"]
+    return result
+
+
+def baseline_run(simulator, case):
+    """The job without a fault on the same build: its CYCLES, its span from doorbell to record and the
+    cycles per key tile."""
+    job = case.jobs[0]
+    lines = run_script(case, case.max_cycles, faults=False)
+    run, paths, seconds = simulator.run(case, f"{case.name}.baseline", lines, {}, case.max_cycles + HANG_MARGIN)
+    outcome = tf.Outcome()
+    tf.check_exact(case, job, run, outcome)
+    differ, stray, _ = compare_outputs(job, run)
+    problems = list(run.errors) + outcome.details
+    if run.result is None or "PASS" not in run.result or run.code != 0:
+        problems.append(run.result or f"simulation exited {run.code}")
+    if run.events or differ or stray:
+        problems.append(f"{len(run.events)} fault-collector events, {len(differ)} differing bytes and "
+                        f"{len(stray)} bytes outside the outputs")
+    record = tf.read_record(job, run)
+    record_aw = [cycle for cycle, _, addr, _, _, _ in run.aw if addr == job.expected.completion_addr]
+    if problems or record is None or not record_aw or not run.doorbells:
+        raise RuntimeError(f"fault-free run of {case.name} failed, see {paths['log']}: "
+                           f"{problems[0] if problems else 'no record'}")
+    desc = job.desc
+    blocks = -(-desc.len_q // (BLOCK_ROWS // desc.group))
+    tiles = desc.kv_heads * blocks * -(-desc.len_k // ROWS)
+    return {"cycles": record[tf.CYCLES_WORD], "span": record_aw[-1] - run.doorbells[0], "total": run.cycles,
+            "tile_cycles": record[tf.CYCLES_WORD] / tiles, "tiles": tiles, "seconds": seconds}
+
+
+def run_one(simulator, draw, case, baseline, flip_index, name):
+    poll_timeout = HANG_FACTOR * baseline["span"] + 2 * CAMPAIGN_WATCHDOG_LIMIT * WATCHDOG_UNIT
+    max_cycles = baseline["total"] + poll_timeout + HANG_MARGIN
+    delay = int(draw["fraction"] * baseline["span"])
+    if draw["kind"] == "flop":
+        draw["delay"] = delay
+        plusargs = {"flip_index": flip_index, "flip_bit": draw["bit"], "flip_delay": delay}
+        lines = run_script(case, poll_timeout)
+    else:
+        draw["delay"] = min(delay, INJ_DELAY_MAX)
+        plusargs = {}
+        lines = run_script(case, poll_timeout, injection=draw)
+    try:
+        run, paths, seconds = simulator.run(case, name, lines, plusargs, max_cycles)
+        result = classify(draw, case, run, baseline)
+    except (ValueError, IndexError, OSError) as error:
+        result = {"class": UNCLASSIFIED, "events": [], "lost": None, "tiles": None,
+                  "detail": f"could not parse the run: {type(error).__name__}: {error}"}
+        seconds = 0.0
+        paths = None
+    result["seconds"] = seconds
+    if paths is not None and result["class"] not in FAILING:
+        for kind in ("dump", "trace"):
+            paths[kind].unlink(missing_ok=True)
+    return result
+
+
+def run_draw(simulator, draw, case, baseline, flip_index):
+    if draw["kind"] == "flop":
+        return run_one(simulator, draw, case, baseline, flip_index, draw["id"])
+    seconds = 0.0
+    for number, attempt in enumerate(draw["attempts"]):
+        draw.update(attempt)
+        result = run_one(simulator, draw, case, baseline, None, f"{draw['id']}.{number}")
+        seconds += result["seconds"]
+        if result["class"] != NOT_INJECTED:
+            break
+    result["attempts"] = number + 1
+    result["seconds"] = seconds
+    return result
+
+
+def unit_of(draw):
+    if draw["kind"] == "sram":
+        return f"scratchpad {REGION_NAMES[draw['region']]}"
+    return draw["flop"].split(".")[0] if "." in draw["flop"] else "rzf_top"
+
+
+def where_of(draw):
+    if draw["kind"] == "flop":
+        return f"{draw['flop']}[{draw['bit']}]"
+    return (f"{REGION_NAMES[draw['region']]} word {draw['word']:04x} group {draw['group']} "
+            f"mask {draw['mask']:08x}")
+
+
+def write_summary(path, arguments, templates, baselines, draws, results):
+    lines = [f"Fault-injection campaign: seed {arguments.seed}, {arguments.flops} flop flips, "
+             f"{arguments.srams} scratchpad flips", ""]
+    for kind, case in templates.items():
+        spec = case.jobs[0].spec
+        base = baselines.get(kind)
+        if base is None:
+            continue
+        lines.append(f"{kind} job {case.jobs[0].name}: d {spec.d}, len_q {spec.len_q}, len_k {spec.len_k}; "
+                     f"fault-free CYCLES {base['cycles']}, {base['tiles']} key tiles, "
+                     f"{base['tile_cycles']:.0f} cycles per key tile")
+    lines.append("")
+
+    counts = {}
+    for draw, result in zip(draws, results):
+        unit = unit_of(draw)
+        counts.setdefault(unit, {name: 0 for name in CLASSES})[result["class"]] += 1
+    width = max([len(unit) for unit in counts] + [len("scratchpad flips")])
+    header = f"{'unit':<{width}}  " + "  ".join(f"{name:>{max(len(name), 5)}}" for name in CLASSES)
+    lines += ["Runs per class", header]
+    for unit in sorted(counts):
+        lines.append(f"{unit:<{width}}  " + "  ".join(f"{counts[unit][name]:>{max(len(name), 5)}}"
+                                                       for name in CLASSES))
+    for label, kind in (("flop flips", "flop"), ("scratchpad flips", "sram"), ("total", None)):
+        row = {name: sum(1 for draw, result in zip(draws, results)
+                         if result["class"] == name and kind in (None, draw["kind"])) for name in CLASSES}
+        lines.append(f"{label:<{width}}  " + "  ".join(f"{row[name]:>{max(len(name), 5)}}" for name in CLASSES))
+    lines.append("")
+
+    detected = [(draw, result) for draw, result in zip(draws, results)
+                if result["class"] in (RECOVERED, CORRECTED) and result["lost"] is not None]
+    if detected:
+        worst_draw, worst = max(detected, key=lambda pair: pair[1]["lost"])
+        lines.append(f"Worst lost cycles: {worst['lost']} ({worst_draw['id']} {where_of(worst_draw)})")
+        tiles = [(draw, result) for draw, result in detected if result["tiles"] is not None]
+        if tiles:
+            tile_draw, tile = max(tiles, key=lambda pair: pair[1]["tiles"])
+            lines.append(f"Worst fault-to-recovery distance: {tile['tiles']:.2f} key tiles "
+                         f"({tile_draw['id']} {where_of(tile_draw)})")
+    else:
+        lines.append("Worst lost cycles: no detected and recovered run")
+    misses = [(draw, result) for draw, result in detected if result["lost"] > LOST_CYCLE_LIMIT]
+    tile_misses = [(draw, result) for draw, result in detected
+                   if result["tiles"] is not None and result["tiles"] > TILE_LIMIT]
+    lines.append(f"Recoveries over {LOST_CYCLE_LIMIT} lost cycles: {len(misses)} of {len(detected)}")
+    for draw, result in misses:
+        lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}: {result['lost']} cycles, "
+                     f"events {result['events']}")
+    lines.append(f"Recoveries beyond {TILE_LIMIT} key tiles: {len(tile_misses)} of "
+                 f"{sum(1 for _, result in detected if result['tiles'] is not None)}")
+    for draw, result in tile_misses:
+        lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}: {result['tiles']:.2f} key tiles")
+    lines.append("")
+
+    listed = [(draw, result) for draw, result in zip(draws, results) if result["class"] in FAILING]
+    lines.append(f"Failing runs: {len(listed)}")
+    for draw, result in listed:
+        cycle = result.get("flip_cycle")
+        when = f"cycle {cycle}" if cycle is not None else f"delay {draw.get('delay')}"
+        lines.append(f"  {draw['id']} {result['class']}: {where_of(draw)} at {when}, job "
+                     f"{templates[draw['kind']].jobs[0].name}: {result['detail']}")
+    errors = [(draw, result) for draw, result in zip(draws, results) if result["class"] == ERROR_STATUS]
+    if errors:
+        lines.append(f"Jobs ended with another error status: {len(errors)}")
+        for draw, result in errors:
+            lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}: {result['detail']}")
+    sram = [(draw, result) for draw, result in zip(draws, results) if draw["kind"] == "sram"]
+    if sram:
+        lines.append(f"Scratchpad injections: {sum(result.get('attempts', 1) for _, result in sram)} attempts for "
+                     f"{len(sram)} flips, at most {SRAM_ATTEMPTS} each")
+        for region in sorted({draw["region"] for draw, _ in sram}):
+            chosen = [result for draw, result in sram if draw["region"] == region]
+            made = sum(1 for result in chosen if result["class"] != NOT_INJECTED)
+            lines.append(f"  {REGION_NAMES[region]}: {made} of {len(chosen)} flips made in "
+                         f"{sum(result.get('attempts', 1) for result in chosen)} attempts")
+    not_injected = [draw for draw, result in zip(draws, results) if result["class"] == NOT_INJECTED]
+    if not_injected:
+        lines.append(f"Scratchpad flips not made in any attempt (INJ_CTRL.ARM still set at the end): "
+                     f"{len(not_injected)}, last attempt shown")
+        for draw in not_injected:
+            lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}")
+    path.write_text("\n".join(lines) + "\n")
+    return lines, len(listed)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--flops", type=int, default=2000, help="flop flips")
+    parser.add_argument("--srams", type=int, default=500, help="scratchpad flips")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2, help="simulations in parallel")
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "campaign"))
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
+    parser.add_argument("--only", choices=("flop", "sram"), help="run one kind of the drawn flips only")
+    parser.add_argument("--summary", help="summary file (default: summary.txt in the build folder)")
+    arguments = parser.parse_args()
+
+    build_dir = pathlib.Path(arguments.build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    summary = pathlib.Path(arguments.summary) if arguments.summary else build_dir / "summary.txt"
+    summary.unlink(missing_ok=True)
+    try:
+        flops = flop_list(build_dir)
+        templates = load_templates()
+        flop_draws = draw_flops(flops, arguments.flops, arguments.seed)
+        sram_draws = draw_srams(templates["sram"].jobs[0].desc, arguments.srams, arguments.seed)
+        listed = sorted({(draw["flop"], draw["width"]) for draw in flop_draws})
+        index_of = {name: index for index, (name, _) in enumerate(listed)}
+        binary = build(build_dir, listed or flops[:1], arguments.verilator)
+        work = build_dir / f"runs_seed{arguments.seed}"
+        work.mkdir(exist_ok=True)
+        for case in templates.values():
+            tf.write_inputs(case, {"script": work / f"{case.name}.script.txt",
+                                   "image": work / f"{case.name}.image.txt"})
+        simulator = Simulator(binary, work, None)
+        baselines = {kind: baseline_run(simulator, case) for kind, case in templates.items()}
+    except (RuntimeError, ValueError, OSError, KeyError, subprocess.CalledProcessError) as error:
+        log(f"campaign could not run: {type(error).__name__}: {error}")
+        log("0 passed, 1 failed")
+        return 1
+    for kind, base in baselines.items():
+        log(f"fault-free {kind} job: CYCLES {base['cycles']}, {base['total']} simulated cycles, "
+            f"{base['seconds']:.1f} s")
+    simulator.wall_timeout = max(HANG_FACTOR * 4 * max(base["seconds"] for base in baselines.values()), 120)
+
+    draws = [draw for draw in flop_draws + sram_draws if arguments.only in (None, draw["kind"])]
+    results = [None] * len(draws)
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        futures = {}
+        for number, draw in enumerate(draws):
+            flip_index = index_of.get(draw.get("flop"))
+            futures[pool.submit(run_draw, simulator, draw, templates[draw["kind"]], baselines[draw["kind"]],
+                                flip_index)] = number
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            number = futures[future]
+            try:
+                results[number] = future.result()
+            except Exception as error:  # a run that cannot be made is a run that cannot be classified
+                results[number] = {"class": UNCLASSIFIED, "events": [], "lost": None, "tiles": None,
+                                   "detail": f"could not run: {type(error).__name__}: {error}"}
+            draw, result = draws[number], results[number]
+            log(f"[{done}/{len(draws)}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
+                f" {result['class']}" + (f" ({result['detail']})" if result["class"] in FAILING else "")
+                + (f" lost {result['lost']}" if result["events"] and result["lost"] is not None else ""))
+    log(f"{len(draws)} runs in {time.monotonic() - start:.0f} s")
+
+    with open(build_dir / f"results_seed{arguments.seed}.json", "w") as handle:
+        json.dump([dict(draw, **result) for draw, result in zip(draws, results)], handle)
+    lines, failing = write_summary(summary, arguments, templates, baselines, draws, results)
+    print("\n".join(lines))
+    log(f"summary in {summary}")
+    log(f"{len(draws) - failing} passed, {failing} failed")
+    return 0 if failing == 0 and draws else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
