@@ -8,5 +8,8 @@ rtl/prim/rzf_sram_1p_model.v
 rtl/prim/rzf_sram_1p.v
 rtl/prim/rzf_ecc_bank.v
 rtl/prim/rzf_reset_sync.v
+rtl/prim/rzf_fifo_clear.v
 rtl/prim/rzf_fifo.v
+rtl/prim/rzf_skid_clear.v
 rtl/prim/rzf_skid.v
+rtl/prim/rzf_tile_loader.v

@@ -8,8 +8,11 @@ rtl/prim/rzf_sram_1p_model.v
 rtl/prim/rzf_sram_1p.v
 rtl/prim/rzf_ecc_bank.v
 rtl/prim/rzf_reset_sync.v
+rtl/prim/rzf_fifo_clear.v
 rtl/prim/rzf_fifo.v
+rtl/prim/rzf_skid_clear.v
 rtl/prim/rzf_skid.v
+rtl/prim/rzf_tile_loader.v
 rtl/fp/rzf_fp32_add.v
 rtl/fp/rzf_fp32_mul.v
 rtl/score/rzf_acc_add.v
@@ -41,8 +44,6 @@ rtl/out/rzf_out_rowsum.v
 rtl/softmax/rzf_exp2.v
 rtl/softmax/rzf_softmax_mask.v
 rtl/softmax/rzf_softmax_sum.v
-rtl/softmax/rzf_softmax_queue.v
-rtl/softmax/rzf_softmax_skid.v
 rtl/softmax/rzf_softmax.v
 rtl/norm/rzf_norm_buffer.v
 rtl/norm/rzf_norm_log2.v

@@ -23,8 +23,10 @@ enters a PE row and on every ``alpha`` where the O base multipliers take it.
 module                   contents
 ======================== ======================================================
 ``rzf_out_array``        instances below, the 16 x 16 PE grid, O write register
-``rzf_out_ctrl``         P buffer states, V tile loads, word issue, pair timing,
-                         slice spacing
+``rzf_out_ctrl``         P buffer states, V tile numbers, word issue, pair
+                         timing, slice spacing
+``rzf_tile_loader``      V tile command, pair reads of the load, landing pipe
+                         (the same module loads K in the score array)
 ``rzf_out_pbuf``         three P buffers with alphas and parity, row drivers,
                          checksum row read
 ``rzf_out_vregs``        two V operand sets with their ``vsum``, ``vabs`` and

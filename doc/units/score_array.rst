@@ -15,8 +15,10 @@ module                contents
 ===================== ==========================================================
 ``rzf_score_array``   instances below, the 16 x 16 PE grid, the checksum columns,
                       the Q row flags and parity checks, the K port arbiter
-``rzf_score_ctrl``    slice queue, Q read cursor, feed, K tile loads, capture,
-                      flush
+``rzf_score_ctrl``    slice queue, Q read cursor, feed, set generations,
+                      capture, flush
+``rzf_tile_loader``   K tile command, pair reads of the load, landing pipe
+                      (the same module loads V in the output array)
 ``rzf_score_stage``   two Q staging buffers and the row drivers, with parity
 ``rzf_score_kregs``   two K operand sets and the column drivers
 ``rzf_score_bias``    bias read queue, three bias row buffers

@@ -27,9 +27,9 @@ module                contents
 ===================== =========================================================
 ``rzf_softmax``       stage valids, job constants, row-state queues, max,
                       P16, output skid and command queue
-``rzf_softmax_queue`` flop FIFO with a synchronous clear, for the command and
+``rzf_fifo_clear``    flop FIFO with a synchronous clear, for the command and
                       both row-state queues
-``rzf_softmax_skid``  two-entry output skid buffer with a synchronous clear
+``rzf_skid_clear``    two-entry output skid buffer with a synchronous clear
 ``rzf_softmax_mask``  key-tail and causal masks of a row, three stages
 ``rzf_exp2``          one exp2 lane, five stages
 ``rzf_softmax_sum``   ``sum16`` tree and ``(alpha (*) l_old) (+) sum16``
@@ -38,6 +38,12 @@ module                contents
 ``rzf_fp32_add``      shared FP32 adder, three stages (the bias add,
                       ``x (-) m_new`` and the sum tree)
 ===================== =========================================================
+
+The two queue modules are primitives. ``rzf_fifo`` and ``rzf_skid`` are
+built on them with the clear tied low, so that their other users keep their
+port lists. We chose this over a clear port on ``rzf_fifo`` and ``rzf_skid``
+themselves, because Verilog-2005 has no default value for an input port and
+every existing instance would have had to connect it.
 
 Pipeline
 --------
@@ -298,5 +304,5 @@ flushed sums and ``-0`` sums. The full-rate jobs must see no stall on
 ``softmax_fp32`` checks the shared adder and multiplier against the model's
 FP32 operations. ``rzf_softmax_chk`` holds the handshake, row order,
 occupancy, write-before-P and flush properties, and binds the queue checker
-to ``rzf_softmax_queue`` and ``rzf_softmax_skid`` with the clear treated as
-a reset.
+to ``rzf_fifo_clear`` and ``rzf_skid_clear`` with the clear treated as a
+reset.

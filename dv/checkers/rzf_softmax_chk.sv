@@ -192,14 +192,13 @@ bind rzf_softmax rzf_softmax_chk #(
     .rs_wr_copy(rs_wr_copy)
 );
 
-// Queue checks on the flushable queues of the unit, with rzf_prim_queue_chk.sv.
-// A clear restarts the checker as a reset would.
-bind rzf_softmax_queue rzf_prim_queue_chk #(
-    .WIDTH     (WIDTH),
-    .ENTRIES   (DEPTH),
-    .HAS_COUNT (1'b0),
-    .COUNT_BITS(1)
-) u_rzf_softmax_queue_chk (
+// Queue checks on the clearable primitives, with rzf_prim_queue_chk.sv. A
+// clear restarts the checker as a reset would. The primitives without a clear
+// are built on these, so their queues are checked here a second time.
+bind rzf_fifo_clear rzf_prim_queue_chk #(
+    .WIDTH  (WIDTH),
+    .ENTRIES(DEPTH)
+) u_rzf_fifo_clear_chk (
     .clk      (clk),
     .rst_n    (rst_n && !clear),
     .in_valid (in_valid),
@@ -208,15 +207,15 @@ bind rzf_softmax_queue rzf_prim_queue_chk #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
-    .count    (1'b0)
+    .count    (count)
 );
 
-bind rzf_softmax_skid rzf_prim_queue_chk #(
+bind rzf_skid_clear rzf_prim_queue_chk #(
     .WIDTH     (WIDTH),
     .ENTRIES   (2),
     .HAS_COUNT (1'b0),
     .COUNT_BITS(1)
-) u_rzf_softmax_skid_chk (
+) u_rzf_skid_clear_chk (
     .clk      (clk),
     .rst_n    (rst_n && !clear),
     .in_valid (in_valid),

@@ -3,6 +3,10 @@
 // zero sum of opposite signs. The result appears three cycles after the
 // operands, and the stages move only while en is high. An operand with a zero
 // exponent field reads as a zero of its sign. Subtract by flipping b's sign.
+//
+// rzf_acc_add (two stages) and rzf_rdma_add (no stage) compute the same sum
+// but split the work differently, and neither has the stall enable, so we
+// keep the three as separate modules.
 module rzf_fp32_add (
     input wire clk,
     input wire en,

@@ -83,7 +83,6 @@ module rzf_out_ctrl #(
   localparam KEY_W = 4;
   localparam VPAIR_W = 2;
   localparam VPAIR_SHIFT = 5;  // 32 columns per word pair
-  localparam VLOAD_W = KEY_W + VPAIR_W + 1;
   localparam SETS = 2;
   localparam [1:0] V_PAIR_BASE = 2'b01;  // V key j starts at word pair 64 + 4j
   localparam LAT = RZF_SPAD_RD_LAT;
@@ -101,10 +100,11 @@ module rzf_out_ctrl #(
   localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
   localparam SAFETY = RZF_HAS_SAFETY != 0;
   // Checksum words of the slot, loaded after the V words
-  localparam SUM_LOADS = 3;
   localparam SUM_INDEX_W = 2;
+  localparam [SUM_INDEX_W-1:0] SUM_LAST = 2'd2;
   localparam [RZF_SLOT_PAIR_W-1:0] SUM_PAIR = RZF_SLOT_VSUM_WORD[RZF_SLOT_PAIR_W:1];
-  localparam [VLOAD_W-1:0] EXTRA_LOADS = SAFETY ? SUM_LOADS : 0;
+  localparam PART_W = 1;
+  localparam [PART_W-1:0] PART_V = 1'b0;
   // The checksum column and the row check take one row a cycle, so slices
   // are spaced by the 16 rows of a sub-block
   localparam SPACE_W = 4;
@@ -181,7 +181,6 @@ module rzf_out_ctrl #(
   wire [RZF_D_W-1:0] oa_d = job_desc[D_LSB+:RZF_D_W];
   assign oa_last_word = oa_d[WORD_SHIFT+:WORD_W] - 1'b1;  // d = 128 wraps to 32 - 1
   wire [  VPAIR_W:0] oa_vpairs = oa_d[RZF_D_W-1:VPAIR_SHIFT] + {{VPAIR_W{1'b0}}, |oa_d[VPAIR_SHIFT-1:0]};
-  wire [VPAIR_W-1:0] oa_last_vpair = oa_vpairs[VPAIR_W-1:0] - 1'b1;
 
   function [BUF_W-1:0] next_buf;
     input [BUF_W-1:0] index;
@@ -236,23 +235,21 @@ module rzf_out_ctrl #(
 
   // V operand sets and tile loads
 
-  reg [SETS-1:0] oa_set_ready;
+  wire [SETS-1:0] oa_set_ready;
   reg [SETS-1:0] oa_set_valid;
   reg [TILE_W-1:0] oa_set_tile[0:SETS-1];
   reg [TILE_W-1:0] oa_vt_count;
-  reg oa_vt_pending;
-  reg oa_vt_loading;
-  reg oa_vt_set;
   reg [TILE_W-1:0] oa_vt_tile;
-  reg [RZF_SLOT_W-1:0] oa_vt_slot;
-  reg [KEY_W-1:0] oa_vt_key;
-  reg [VPAIR_W-1:0] oa_vt_pair;
-  reg oa_vt_sum;
-  reg [SUM_INDEX_W-1:0] oa_vt_sum_index;
-  reg oa_vt_issued;
-  reg [VLOAD_W-1:0] oa_vt_left;
+  // Load state for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire oa_vt_pending;
+  wire oa_vt_loading;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire oa_vt_set;
+  wire oa_vt_done;
 
   wire oa_vt_fire = vtile_valid & vtile_ready;
+  wire oa_vt_restart = eng_clear | flt_flush | job_start;
 
   // The set's previous tile is two back. Its users are gone once the P
   // stream has reached the tile after it and no buffer still holds one.
@@ -270,120 +267,76 @@ module rzf_out_ctrl #(
   wire oa_vt_stream_past = oa_st_any & (oa_st_tile == oa_vt_tile - 1'b1);
   wire oa_vt_clear = ~oa_set_valid[oa_vt_set] | (oa_vt_stream_past & ~oa_vt_old_held);
 
-  wire oa_vr_fire = v_rd_en & v_rd_gnt;
-  wire oa_vr_last_word = ~oa_vt_sum & (oa_vt_key == {KEY_W{1'b1}}) & (oa_vt_pair == oa_last_vpair);
-  wire oa_vr_last_sum = oa_vt_sum & (oa_vt_sum_index == SUM_LOADS - 1);
-  wire oa_vr_last = SAFETY ? oa_vr_last_sum : oa_vr_last_word;
+  // The checksum words follow the V words, and their landings carry the
+  // word index in the pair field
+  wire [PART_W-1:0] oa_vl_part;
+  wire [VPAIR_W-1:0] oa_vl_pair;
+  wire [SUM_INDEX_W-1:0] oa_vl_index;
 
-  assign vtile_ready = ~oa_vt_pending & oa_alive & ~flt_flush;
-  assign v_rd_en = oa_vt_loading & ~oa_vt_issued;
-  assign v_rd_slot = oa_vt_slot;
-  wire [RZF_SLOT_PAIR_W-1:0] oa_sum_pair =
-      SUM_PAIR + {{(RZF_SLOT_PAIR_W - SUM_INDEX_W) {1'b0}}, oa_vt_sum_index};
-  assign v_rd_pair = oa_vt_sum ? oa_sum_pair : {V_PAIR_BASE, oa_vt_key, oa_vt_pair};
+  rzf_tile_loader #(
+      .KEY_W    (KEY_W),
+      .PAIR_W   (VPAIR_W),
+      .PART_W   (PART_W),
+      .INDEX_W  (SUM_INDEX_W),
+      .WORD_BASE(V_PAIR_BASE),
+      .SUMS     (RZF_HAS_SAFETY)
+  ) u_loader (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tl_clear     (eng_clear | flt_flush),
+      .tl_restart   (job_start),
+      .tl_open      (oa_alive & ~flt_flush),
+      .tile_valid   (vtile_valid),
+      .tile_ready   (vtile_ready),
+      .tile_slot    (vtile_slot),
+      .tile_opset   (vtile_opset),
+      .tl_start_ok  (oa_vt_clear),
+      .tl_pairs     (oa_vpairs),
+      .tl_sum_last  (SUM_LAST),
+      .tl_sum_base  (SUM_PAIR),
+      .rd_en        (v_rd_en),
+      .rd_slot      (v_rd_slot),
+      .rd_pair      (v_rd_pair),
+      .rd_gnt       (v_rd_gnt),
+      .tl_pending   (oa_vt_pending),
+      .tl_loading   (oa_vt_loading),
+      .tl_set       (oa_vt_set),
+      .tl_set_ready (oa_set_ready),
+      .tl_done      (oa_vt_done),
+      .tl_land_valid(oa_vland_valid),
+      .tl_land_part (oa_vl_part),
+      .tl_land_key  (oa_vland_key),
+      .tl_land_pair (oa_vl_pair),
+      .tl_land_index(oa_vl_index)
+  );
 
-  // The pair field of a checksum word carries its index
-  wire [VPAIR_W-1:0] oa_vr_pair = oa_vt_sum ? oa_vt_sum_index : oa_vt_pair;
+  assign oa_vland_set  = oa_vt_set;
+  assign oa_vland_sum  = oa_vl_part != PART_V;
+  assign oa_vland_pair = oa_vland_sum ? oa_vl_index : oa_vl_pair;
 
-  reg [LAT-1:0] oa_vland_pipe_valid;
-  reg [LAT-1:0] oa_vland_pipe_sum;
-  reg [KEY_W*LAT-1:0] oa_vland_pipe_key;
-  reg [VPAIR_W*LAT-1:0] oa_vland_pipe_pair;
-
+  // Tile numbers of the loads and the sets
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oa_vland_pipe_valid <= {LAT{1'b0}};
-    end else if (eng_clear || flt_flush) begin
-      oa_vland_pipe_valid <= {LAT{1'b0}};
-    end else begin
-      oa_vland_pipe_valid <= {oa_vland_pipe_valid[LAT-2:0], oa_vr_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    oa_vland_pipe_sum  <= {oa_vland_pipe_sum[LAT-2:0], oa_vt_sum};
-    oa_vland_pipe_key  <= {oa_vland_pipe_key[KEY_W*(LAT-1)-1:0], oa_vt_key};
-    oa_vland_pipe_pair <= {oa_vland_pipe_pair[VPAIR_W*(LAT-1)-1:0], oa_vr_pair};
-  end
-
-  assign oa_vland_valid = oa_vland_pipe_valid[LAT-1];
-  assign oa_vland_set   = oa_vt_set;
-  assign oa_vland_sum   = oa_vland_pipe_sum[LAT-1];
-  assign oa_vland_key   = oa_vland_pipe_key[KEY_W*LAT-1-:KEY_W];
-  assign oa_vland_pair  = oa_vland_pipe_pair[VPAIR_W*LAT-1-:VPAIR_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oa_vt_count <= {TILE_W{1'b0}};
-      oa_vt_pending <= 1'b0;
-      oa_vt_loading <= 1'b0;
-      oa_vt_issued <= 1'b0;
-      oa_vt_key <= {KEY_W{1'b0}};
-      oa_vt_pair <= {VPAIR_W{1'b0}};
-      oa_vt_sum <= 1'b0;
-      oa_vt_sum_index <= {SUM_INDEX_W{1'b0}};
-      oa_vt_left <= {VLOAD_W{1'b0}};
-      oa_set_ready <= {SETS{1'b0}};
+      oa_vt_count  <= {TILE_W{1'b0}};
       oa_set_valid <= {SETS{1'b0}};
-    end else if (eng_clear || flt_flush || job_start) begin
-      oa_vt_count <= {TILE_W{1'b0}};
-      oa_vt_pending <= 1'b0;
-      oa_vt_loading <= 1'b0;
-      oa_vt_issued <= 1'b0;
-      oa_vt_key <= {KEY_W{1'b0}};
-      oa_vt_pair <= {VPAIR_W{1'b0}};
-      oa_vt_sum <= 1'b0;
-      oa_vt_sum_index <= {SUM_INDEX_W{1'b0}};
-      oa_vt_left <= {VLOAD_W{1'b0}};
-      oa_set_ready <= {SETS{1'b0}};
+    end else if (oa_vt_restart) begin
+      oa_vt_count  <= {TILE_W{1'b0}};
       oa_set_valid <= {SETS{1'b0}};
     end else begin
       if (oa_vt_fire) begin
-        oa_vt_count   <= oa_vt_count + 1'b1;
-        oa_vt_pending <= 1'b1;
+        oa_vt_count <= oa_vt_count + 1'b1;
       end
-
-      if (oa_vt_pending && !oa_vt_loading && oa_vt_clear) begin
-        oa_vt_loading <= 1'b1;
-        oa_vt_issued <= 1'b0;
-        oa_vt_key <= {KEY_W{1'b0}};
-        oa_vt_pair <= {VPAIR_W{1'b0}};
-        oa_vt_sum <= 1'b0;
-        oa_vt_sum_index <= {SUM_INDEX_W{1'b0}};
-        oa_vt_left <= {oa_vpairs, {KEY_W{1'b0}}} + EXTRA_LOADS;
-        oa_set_ready[oa_vt_set] <= 1'b0;
-      end
-
-      if (oa_vr_fire) begin
-        oa_vt_issued <= oa_vr_last;
-        if (oa_vt_sum) begin
-          oa_vt_sum_index <= oa_vt_sum_index + 1'b1;
-        end else begin
-          oa_vt_pair <= (oa_vt_pair == oa_last_vpair) ? {VPAIR_W{1'b0}} : oa_vt_pair + 1'b1;
-          oa_vt_key  <= oa_vt_key + {{(KEY_W - 1) {1'b0}}, oa_vt_pair == oa_last_vpair};
-          oa_vt_sum  <= SAFETY & oa_vr_last_word;
-        end
-      end
-
-      if (oa_vland_valid) begin
-        oa_vt_left <= oa_vt_left - 1'b1;
-        if (oa_vt_left == {{(VLOAD_W - 1) {1'b0}}, 1'b1}) begin
-          oa_vt_pending <= 1'b0;
-          oa_vt_loading <= 1'b0;
-          oa_set_ready[oa_vt_set] <= 1'b1;
-          oa_set_valid[oa_vt_set] <= 1'b1;
-        end
+      if (oa_vt_done) begin
+        oa_set_valid[oa_vt_set] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (oa_vt_fire) begin
-      oa_vt_set  <= vtile_opset;
-      oa_vt_slot <= vtile_slot;
       oa_vt_tile <= oa_vt_count;
     end
-    if (oa_vland_valid && oa_vt_left == {{(VLOAD_W - 1) {1'b0}}, 1'b1}) begin
+    if (oa_vt_done) begin
       oa_set_tile[oa_vt_set] <= oa_vt_tile;
     end
   end

@@ -2,6 +2,12 @@
 // three-stage rzf_fp32_add: 24 bits nearest even, infinity at 2^128, a
 // signed zero below 2^-126, canonical NaN, +0 for an exact zero sum of
 // opposite signs, and operands with a zero exponent field read as zeros.
+//
+// We keep this adder apart from rzf_fp32_add and rzf_acc_add. It has no clock
+// and sits between the registers of rzf_rdma_acc, and it rounds through a near
+// and a far path that the other two do not have. A shared adder with the stage
+// split as a parameter would hold three different bodies behind generate
+// branches, so it would only move the duplication.
 module rzf_rdma_add (
     input  wire [31:0] a,
     input  wire [31:0] b,

@@ -73,7 +73,6 @@ module rzf_score_ctrl #(
   localparam KEY_W = 4;
   localparam KPAIR_W = 2;  // 32-element pair within a key
   localparam KPAIR_SHIFT = 5;
-  localparam KLOAD_W = KEY_W + KPAIR_W + 1;
   localparam [1:0] K_PAIR_BASE = 2'b00;  // K key j starts at word pair 4j
   localparam SETS = 2;
   localparam STAGE_BUFS = 2;
@@ -86,12 +85,10 @@ module rzf_score_ctrl #(
   // The row drivers hold a slice's last element group 1 cycle after the
   // feed-control cycle, so its Q row flags are complete one cycle later.
   localparam CAP_FLAG = 2;
-  // Tile load parts, the K words and then the tile sums and flag
+  // Tile load parts, the K words and then the ksum, kabs and flag words
   localparam PART_W = 2;
+  localparam SUM_PARTS = 3;
   localparam [PART_W-1:0] PART_K = 2'd0;
-  localparam [PART_W-1:0] PART_KSUM = 2'd1;
-  localparam [PART_W-1:0] PART_KABS = 2'd2;
-  localparam [PART_W-1:0] PART_FLAG = 2'd3;
   localparam INDEX_W = 3;
   localparam integer KSUM_PAIR_INT = RZF_SLOT_KSUM_WORD / 2;
   localparam integer KABS_PAIR_INT = RZF_SLOT_KABS_WORD / 2;
@@ -158,7 +155,6 @@ module rzf_score_ctrl #(
   // d / 16 - 1, where d = 128 wraps to 8 - 1 = 7 in three bits
   wire [CHUNK_W-1:0] sa_last_chunk = sa_d[CHUNK_SHIFT+:CHUNK_W] - 1'b1;
   wire [KPAIR_W:0] sa_kpairs = sa_d[RZF_D_W-1:KPAIR_SHIFT] + {{KPAIR_W{1'b0}}, |sa_d[KPAIR_SHIFT-1:0]};
-  wire [KPAIR_W-1:0] sa_last_kpair = sa_kpairs[KPAIR_W-1:0] - 1'b1;
 
   // Slice queue
 
@@ -169,7 +165,7 @@ module rzf_score_ctrl #(
   reg [QUEUE_W:0] sa_queue_tail;
   reg [SETS-1:0] sa_set_gen;  // generation of the latest tile command per set
   reg [SETS-1:0] sa_set_have;  // generation the set holds
-  reg [SETS-1:0] sa_set_ready;
+  wire [SETS-1:0] sa_set_ready;
 
   wire sa_queue_full = (sa_queue_tail[QUEUE_W-1:0] == sa_queue_head[QUEUE_W-1:0]) &
       (sa_queue_tail[QUEUE_W] != sa_queue_head[QUEUE_W]);
@@ -397,18 +393,15 @@ module rzf_score_ctrl #(
 
   // K tile loads
 
-  reg sa_kt_pending;
-  reg sa_kt_loading;
-  reg sa_kt_set;
-  reg [RZF_SLOT_W-1:0] sa_kt_slot;
-  reg [KEY_W-1:0] sa_kt_key;
-  reg [KPAIR_W-1:0] sa_kt_pair;
-  reg sa_kt_issued;
-  reg [KLOAD_W-1:0] sa_kt_left;
-  reg [PART_W-1:0] sa_kt_part;
-  reg [INDEX_W-1:0] sa_kt_index;
-
   wire sa_kt_fire = ktile_valid & ktile_ready;
+  // Load state for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sa_kt_pending;
+  wire sa_kt_loading;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sa_kt_set;
+  wire sa_kt_done;
+  wire sa_kland_any;
 
   // A queued slice of the set's previous generation still needs its tile
   wire [QUEUE_W:0] sa_queue_count = sa_queue_tail - sa_queue_head;
@@ -426,154 +419,72 @@ module rzf_score_ctrl #(
     end
   end
 
-  wire sa_kr_fire = k_rd_en & k_rd_gnt;
-  wire sa_kr_k_last = (sa_kt_key == {KEY_W{1'b1}}) & (sa_kt_pair == sa_last_kpair);
-  wire sa_kr_sum_last = sa_kt_index == sa_last_chunk;
+  // After the K words come d/16 pairs each of ksum and kabs and the flag pair
+  wire [SUM_PARTS*INDEX_W-1:0] sa_sum_last = {{INDEX_W{1'b0}}, sa_last_chunk, sa_last_chunk};
+  wire [SUM_PARTS*RZF_SLOT_PAIR_W-1:0] sa_sum_base = {FLAG_PAIR, KABS_PAIR, KSUM_PAIR};
+  wire [PART_W-1:0] sa_kl_part;
+  wire [KEY_W-1:0] sa_kl_key;
+  wire [INDEX_W-1:0] sa_kl_index;
 
-  // Word pairs of a load: 16 x ceil(d/32) of K, then d/16 each of ksum and
-  // kabs and the flag pair
-  wire [KLOAD_W-1:0] sa_kt_words;
-  wire sa_kr_last;
-  reg [RZF_SLOT_PAIR_W-1:0] sa_kr_pair;
+  rzf_tile_loader #(
+      .KEY_W    (KEY_W),
+      .PAIR_W   (KPAIR_W),
+      .PART_W   (PART_W),
+      .INDEX_W  (INDEX_W),
+      .WORD_BASE(K_PAIR_BASE),
+      .SUMS     (RZF_HAS_SAFETY)
+  ) u_loader (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tl_clear     (sa_clear),
+      .tl_restart   (1'b0),
+      .tl_open      (sa_alive & ~flt_flush),
+      .tile_valid   (ktile_valid),
+      .tile_ready   (ktile_ready),
+      .tile_slot    (ktile_slot),
+      .tile_opset   (ktile_opset),
+      .tl_start_ok  (~sa_kt_old_user),
+      .tl_pairs     (sa_kpairs),
+      .tl_sum_last  (sa_sum_last),
+      .tl_sum_base  (sa_sum_base),
+      .rd_en        (k_rd_en),
+      .rd_slot      (k_rd_slot),
+      .rd_pair      (k_rd_pair),
+      .rd_gnt       (k_rd_gnt),
+      .tl_pending   (sa_kt_pending),
+      .tl_loading   (sa_kt_loading),
+      .tl_set       (sa_kt_set),
+      .tl_set_ready (sa_set_ready),
+      .tl_done      (sa_kt_done),
+      .tl_land_valid(sa_kland_any),
+      .tl_land_part (sa_kl_part),
+      .tl_land_key  (sa_kl_key),
+      .tl_land_pair (sa_kland_pair),
+      .tl_land_index(sa_kl_index)
+  );
 
-  generate
-    if (RZF_HAS_SAFETY != 0) begin : g_sums
-      wire [KLOAD_W-1:0] sa_sum_words = {{(KLOAD_W - CHUNK_W - 1) {1'b0}}, sa_last_chunk, 1'b1} +
-          {{(KLOAD_W - 2) {1'b0}}, 2'd2};
-      assign sa_kt_words = {sa_kpairs, {KEY_W{1'b0}}} + sa_sum_words;
-      assign sa_kr_last  = sa_kt_part == PART_FLAG;
-    end else begin : g_plain
-      assign sa_kt_words = {sa_kpairs, {KEY_W{1'b0}}};
-      assign sa_kr_last  = sa_kr_k_last;
-    end
-  endgenerate
-
-  always @(*) begin
-    case (sa_kt_part)
-      PART_KSUM: sa_kr_pair = KSUM_PAIR + {{(RZF_SLOT_PAIR_W - INDEX_W) {1'b0}}, sa_kt_index};
-      PART_KABS: sa_kr_pair = KABS_PAIR + {{(RZF_SLOT_PAIR_W - INDEX_W) {1'b0}}, sa_kt_index};
-      PART_FLAG: sa_kr_pair = FLAG_PAIR;
-      default:   sa_kr_pair = {K_PAIR_BASE, sa_kt_key, sa_kt_pair};
-    endcase
-  end
-
-  assign ktile_ready = ~sa_kt_pending & sa_alive & ~flt_flush;
-  assign k_rd_en = sa_kt_loading & ~sa_kt_issued;
-  assign k_rd_slot = sa_kt_slot;
-  assign k_rd_pair = sa_kr_pair;
-
-  // Loads in flight
-  reg [LAT-1:0] sa_kland_pipe_valid;
-  reg [KEY_W*LAT-1:0] sa_kland_pipe_key;
-  reg [KPAIR_W*LAT-1:0] sa_kland_pipe_pair;
-  reg [PART_W*LAT-1:0] sa_kland_pipe_part;
-  wire [KEY_W-1:0] sa_kr_key = (sa_kt_part == PART_K) ? sa_kt_key : {1'b0, sa_kt_index};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sa_kland_pipe_valid <= {LAT{1'b0}};
-    end else if (sa_clear) begin
-      sa_kland_pipe_valid <= {LAT{1'b0}};
-    end else begin
-      sa_kland_pipe_valid <= {sa_kland_pipe_valid[LAT-2:0], sa_kr_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    sa_kland_pipe_key  <= {sa_kland_pipe_key[KEY_W*(LAT-1)-1:0], sa_kr_key};
-    sa_kland_pipe_pair <= {sa_kland_pipe_pair[KPAIR_W*(LAT-1)-1:0], sa_kt_pair};
-    sa_kland_pipe_part <= {sa_kland_pipe_part[PART_W*(LAT-1)-1:0], sa_kt_part};
-  end
-
-  wire sa_kland_any = sa_kland_pipe_valid[LAT-1];
-  wire [PART_W-1:0] sa_kland_part = sa_kland_pipe_part[PART_W*LAT-1-:PART_W];
-
-  assign sa_kland_valid = sa_kland_any & (sa_kland_part == PART_K);
+  assign sa_kland_valid = sa_kland_any & (sa_kl_part == PART_K);
   assign sa_kland_set   = sa_kt_set;
-  assign sa_kland_key   = sa_kland_pipe_key[KEY_W*LAT-1-:KEY_W];
-  assign sa_kland_pair  = sa_kland_pipe_pair[KPAIR_W*LAT-1-:KPAIR_W];
-  assign sa_sland_valid = sa_kland_any & (sa_kland_part != PART_K);
-  assign sa_sland_kind  = sa_kland_part;
+  assign sa_kland_key   = (sa_kl_part == PART_K) ? sa_kl_key : {1'b0, sa_kl_index};
+  assign sa_sland_valid = sa_kland_any & (sa_kl_part != PART_K);
+  assign sa_sland_kind  = sa_kl_part;
   assign sa_sland_index = sa_kland_key[INDEX_W-1:0];
 
+  // Tile generations of the two sets
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sa_kt_pending <= 1'b0;
-      sa_kt_loading <= 1'b0;
-      sa_kt_issued <= 1'b0;
-      sa_kt_key <= {KEY_W{1'b0}};
-      sa_kt_pair <= {KPAIR_W{1'b0}};
-      sa_kt_left <= {KLOAD_W{1'b0}};
-      sa_kt_part <= PART_K;
-      sa_kt_index <= {INDEX_W{1'b0}};
-      sa_set_gen <= {SETS{1'b0}};
+      sa_set_gen  <= {SETS{1'b0}};
       sa_set_have <= {SETS{1'b0}};
-      sa_set_ready <= {SETS{1'b0}};
     end else if (sa_clear) begin
-      sa_kt_pending <= 1'b0;
-      sa_kt_loading <= 1'b0;
-      sa_kt_issued <= 1'b0;
-      sa_kt_key <= {KEY_W{1'b0}};
-      sa_kt_pair <= {KPAIR_W{1'b0}};
-      sa_kt_left <= {KLOAD_W{1'b0}};
-      sa_kt_part <= PART_K;
-      sa_kt_index <= {INDEX_W{1'b0}};
-      sa_set_gen <= {SETS{1'b0}};
+      sa_set_gen  <= {SETS{1'b0}};
       sa_set_have <= {SETS{1'b0}};
-      sa_set_ready <= {SETS{1'b0}};
     end else begin
-      // The set keeps serving its old tile until the load starts
       if (sa_kt_fire) begin
-        sa_kt_pending <= 1'b1;
         sa_set_gen[ktile_opset] <= ~sa_set_gen[ktile_opset];
       end
-
-      // Start once the old users have left the queue
-      if (sa_kt_pending && !sa_kt_loading && !sa_kt_old_user) begin
-        sa_kt_loading <= 1'b1;
-        sa_set_ready[sa_kt_set] <= 1'b0;
-        sa_kt_issued <= 1'b0;
-        sa_kt_key <= {KEY_W{1'b0}};
-        sa_kt_pair <= {KPAIR_W{1'b0}};
-        sa_kt_left <= sa_kt_words;
-        sa_kt_part <= PART_K;
-        sa_kt_index <= {INDEX_W{1'b0}};
+      if (sa_kt_done) begin
+        sa_set_have[sa_kt_set] <= sa_set_gen[sa_kt_set];
       end
-
-      // One pair of words a granted cycle, key by key, then the sums
-      if (sa_kr_fire) begin
-        sa_kt_issued <= sa_kr_last;
-        if (sa_kt_part == PART_K) begin
-          sa_kt_pair <= (sa_kt_pair == sa_last_kpair) ? {KPAIR_W{1'b0}} : sa_kt_pair + 1'b1;
-          sa_kt_key  <= sa_kt_key + {{(KEY_W - 1) {1'b0}}, sa_kt_pair == sa_last_kpair};
-          if (RZF_HAS_SAFETY != 0 && sa_kr_k_last) begin
-            sa_kt_part <= PART_KSUM;
-          end
-        end else begin
-          sa_kt_index <= sa_kr_sum_last ? {INDEX_W{1'b0}} : sa_kt_index + 1'b1;
-          if (sa_kt_part == PART_FLAG || sa_kr_sum_last) begin
-            sa_kt_part <= sa_kt_part + 1'b1;
-          end
-        end
-      end
-
-      // Done when the last word pair has landed
-      if (sa_kland_any) begin
-        sa_kt_left <= sa_kt_left - 1'b1;
-        if (sa_kt_left == {{(KLOAD_W - 1) {1'b0}}, 1'b1}) begin
-          sa_kt_pending <= 1'b0;
-          sa_kt_loading <= 1'b0;
-          sa_set_ready[sa_kt_set] <= 1'b1;
-          sa_set_have[sa_kt_set] <= sa_set_gen[sa_kt_set];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sa_kt_fire) begin
-      sa_kt_set  <= ktile_opset;
-      sa_kt_slot <= ktile_slot;
     end
   end
 

@@ -221,7 +221,7 @@ module rzf_softmax #(
   // Slice commands wait here for their rows on p
   wire sm_p_fire = p_valid & p_ready;
 
-  rzf_softmax_queue #(
+  rzf_fifo_clear #(
       .WIDTH(RZF_CMD_W),
       .DEPTH(CMD_FIFO_DEPTH)
   ) u_cmd_fifo (
@@ -236,7 +236,10 @@ module rzf_softmax #(
       .out_valid(),
       /* verilator lint_on PINCONNECTEMPTY */
       .out_ready(sm_p_fire & (p_row == LAST_ROW)),
-      .out_data (p_cmd)
+      .out_data (p_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------
@@ -248,7 +251,7 @@ module rzf_softmax #(
   wire [ML_W-1:0] sm_ml_data;
   wire sm_ml_pop = sm_adv & sm_valid[ST_X] & ~sm_first_x;
 
-  rzf_softmax_queue #(
+  rzf_fifo_clear #(
       .WIDTH(RS_REQ_W),
       .DEPTH(ML_FIFO_DEPTH)
   ) u_req_fifo (
@@ -260,7 +263,10 @@ module rzf_softmax #(
       .in_data  ({sc_cmd[RZF_CMD_RDBANK_LSB+:COPY_W], sc_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W], sc_row}),
       .out_valid(rs_rd_en),
       .out_ready(rs_rd_gnt),
-      .out_data ({rs_rd_copy, rs_rd_row})
+      .out_data ({rs_rd_copy, rs_rd_row}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -276,7 +282,7 @@ module rzf_softmax #(
   // Never full, since a row holds at most one entry between acceptance and
   // ST_X. A read granted before a flush returns into the cleared queue, so
   // its word is not pushed: the flush also clears sm_rd_pending.
-  rzf_softmax_queue #(
+  rzf_fifo_clear #(
       .WIDTH(ML_W),
       .DEPTH(ML_FIFO_DEPTH)
   ) u_ml_fifo (
@@ -290,7 +296,10 @@ module rzf_softmax #(
       .in_data  (rs_rd_ml),
       .out_valid(sm_ml_valid),
       .out_ready(sm_ml_pop),
-      .out_data (sm_ml_data)
+      .out_data (sm_ml_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------
@@ -562,7 +571,7 @@ module rzf_softmax #(
       end
       assign sm_par[KEYS] = ^sm_out[LAST][FP_W-1:0];
 
-      rzf_softmax_skid #(
+      rzf_skid_clear #(
           .WIDTH(PAYLOAD_W + PAR_W)
       ) u_skid (
           .clk      (clk),
@@ -577,7 +586,7 @@ module rzf_softmax #(
       );
 
     end else begin : g_no_parity
-      rzf_softmax_skid #(
+      rzf_skid_clear #(
           .WIDTH(PAYLOAD_W)
       ) u_skid (
           .clk      (clk),

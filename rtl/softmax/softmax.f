@@ -2,6 +2,4 @@
 rtl/softmax/rzf_exp2.v
 rtl/softmax/rzf_softmax_mask.v
 rtl/softmax/rzf_softmax_sum.v
-rtl/softmax/rzf_softmax_queue.v
-rtl/softmax/rzf_softmax_skid.v
 rtl/softmax/rzf_softmax.v

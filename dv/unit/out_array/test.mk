@@ -1,5 +1,5 @@
 OUT_ARRAY_FILES := dv/unit/out_array/sim.vlt rtl/out/rzf_p16_mul4.v rtl/score/rzf_lzc.v \
-	rtl/score/rzf_dot4.v rtl/score/rzf_acc_add.v rtl/out/rzf_out_pe.v rtl/fp/rzf_fp32_mul.v rtl/out/rzf_out_ctrl.v \
+	rtl/score/rzf_dot4.v rtl/score/rzf_acc_add.v rtl/out/rzf_out_pe.v rtl/fp/rzf_fp32_mul.v rtl/prim/rzf_tile_loader.v rtl/out/rzf_out_ctrl.v \
 	rtl/out/rzf_out_pbuf.v rtl/out/rzf_out_vregs.v rtl/out/rzf_out_base.v rtl/out/rzf_out_checksum_pe.v \
 	rtl/out/rzf_out_cksum.v rtl/out/rzf_out_rowsum.v rtl/out/rzf_out_check.v rtl/out/rzf_out_parity.v rtl/out/rzf_out_array.v \
 	dv/checkers/rzf_out_array_chk.sv dv/unit/out_array/tb_out_array.sv

@@ -1,7 +1,8 @@
 SCORE_ARRAY_RTL := rtl/score/rzf_bf16_mul4.v rtl/score/rzf_lzc.v rtl/score/rzf_dot4.v rtl/score/rzf_acc_add.v \
 	rtl/score/rzf_score_pe.v rtl/score/rzf_score_csum_pe.v rtl/score/rzf_score_ctrl.v rtl/score/rzf_score_stage.v \
 	rtl/score/rzf_score_kregs.v rtl/score/rzf_score_sums.v rtl/score/rzf_score_drain.v rtl/score/rzf_score_check.v \
-	rtl/score/rzf_score_bias.v rtl/score/rzf_score_array.v rtl/prim/rzf_fifo.v
+	rtl/score/rzf_score_bias.v rtl/score/rzf_score_array.v rtl/prim/rzf_fifo_clear.v rtl/prim/rzf_fifo.v \
+	rtl/prim/rzf_tile_loader.v
 SCORE_ARRAY_DV := dv/checkers/rzf_prim_queue_chk.sv dv/checkers/rzf_fifo_chk.sv dv/checkers/rzf_score_array_chk.sv \
 	dv/unit/score_array/tb_score_array.sv
 

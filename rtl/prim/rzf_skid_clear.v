@@ -1,6 +1,9 @@
-// Output skid buffer of the softmax unit: rzf_skid with a synchronous clear
-// for flt_flush. in_ready stays a register and never depends on out_ready.
-module rzf_softmax_skid #(
+// Two-entry skid buffer with a synchronous clear. The output side is a
+// register, and a spare register catches the one word that can arrive in the
+// cycle the output stalls, so in_ready is a register too and never depends on
+// out_ready. It is held low in reset and until the first clock edge after it.
+// A clear empties both registers and leaves in_ready high.
+module rzf_skid_clear #(
     parameter WIDTH = 32
 ) (
     input wire clk,
