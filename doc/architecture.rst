@@ -465,8 +465,10 @@ The fault manager (``rzf_fault``) collects every error, holds it in two
 sticky flops whose OR stops commits, and runs the rollback. Its inputs are
 the check reports above, ``cmt_timeout``, ``ls_mismatch`` (one bit per pair,
 bit ``u - 1`` for unit ``u`` of the injection table), the scratchpad's error
-reports (``spad_err_single``, ``spad_err_double`` with region and address),
-``rd_sum_refetch`` from the read DMA and the activity used by the job
+reports (``spad_err_single``, ``spad_err_double`` with region and address,
+and ``spad_wr_refused`` for a write refused by the guard of committed
+regions, which starts a rollback with class 4), ``rd_sum_refetch`` from the
+read DMA (its tracker parity errors included) and the activity used by the job
 watchdog (``cmt_valid`` and every AXI handshake).
 
 ======================= ====== ===== =======================================================

@@ -141,6 +141,7 @@ report                          class ``FAULT_STATUS``   action
 ``ls_mismatch`` rise, bits 1,   4     LOCKSTEP           one recovery counted, no rollback
 2 and 4
 ``cmt_timeout``                 5     DEADLINE           rollback
+``spad_wr_refused``             4     LOCKSTEP           rollback (cause unit 8, scratchpad)
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
 ``spad_err_single``             1     CORRECTED          one event per corrected word
@@ -352,6 +353,7 @@ port                     dir   width meaning
 ``spad_err_region``,     in    2, 16 region and word address of the reported word
 ``spad_err_addr``
 ``rd_sum_refetch``       in    1     read DMA refetched a tile
+``spad_wr_refused``      in    1     scratchpad refused a write into a committed region
 ``rd_sum_fatal``         in    1     level: read DMA, third tile-sum refetch of one fill
 ``nrm_redrain_fatal``    in    1     level: normalizer pair, third re-drain of one drain
 ``reg_par_err``          in    1     level: configuration parity error (register file OR job queue)

@@ -58,7 +58,7 @@ Arbitration
 
 Each buffer serves its requesters in this order: a pending write-back, the
 arrays, DMA writes, normalizer reads, the scrubber. Within the arrays an O
-write is always performed (it has no grant), an O read yields to an O write
+write always wins its bank (it has no grant), an O read yields to an O write
 of the same bank, and K and V reads of the same slot take turns, the loser
 of one collision winning the next. A write-back only takes a cycle that
 follows a cycle in which no requester of that buffer was refused, which
@@ -220,6 +220,90 @@ and chunk bits together; several tag bits differing at once is therefore
 common, and the scheme is a strong but not a complete check of the address
 path.
 
+Write guard
+-----------
+
+With the safety layer the scratchpad keeps a map of the regions that hold
+committed state, one bit per O bank ``k`` and sub-block ``s``, and refuses
+every O, ML or CA write into a marked region. Row-state copy ``k`` belongs
+to O bank ``k``, so bit ``(k, s)`` covers O words ``32s`` to ``32s + 31`` of
+bank ``k`` and rows ``16s`` to ``16s + 15`` of copy ``k``, both the
+``{l, m}`` and the ``{A, C}`` word. The sub-block of a write is bits 7:5 of
+``o_wr_addr`` or bits 6:4 of ``rs_wr_row`` and ``ca_wr_row``.
+
+The map follows the commit controller's outputs, which the guard takes from
+the same nets as the sequencer:
+
+=============================== ================================================
+event                           effect on the map
+=============================== ================================================
+``cmt_valid``, ``cmt_sub = s``, sets ``(k, s)``; clears ``(j, s)`` when the
+``cmt_wrbank = k``              previous commit of ``s`` was in bank ``j != k``
+                                and did not carry ``cmt_last``
+``cmt_bank_release``,           clears ``(k, s)`` for every ``s``
+``cmt_bank = k``
+``eng_clear``                   clears every bit
+=============================== ================================================
+
+For this the guard remembers, per sub-block, the bank of its last commit and
+whether that commit was the sub-block's last slice in its block. Within a
+block the committed copy of a sub-block moves between the block's two banks
+with every commit, and the old bank becomes the working copy of the next
+slice. The last slice of a sub-block ends the chain, so the first commit of
+that sub-block in a later block clears nothing, and the final copy, which
+always lands in the block's drain bank ``D``, stays protected until the bank
+is released.
+
+We clear a drained region on the bank release and not when the normalizer
+has read it. The release comes one cycle after ``wr_drain_done`` of the
+block's last drain, and until then a drain can still be restarted from its
+first row after a mismatch in the write DMA pair, which reads the region
+again. The release is also the rule by which the sequencer hands the bank to
+a later block (block ``n`` writes ``D`` once block ``n - 3`` has been
+released and ``X`` once block ``n - 2`` has), so a fault-free job never
+writes a region between the end of its drain and the release.
+
+A fault-free job meets no refusal, because every legitimate write follows
+the event that frees its region:
+
+* Slice ``(t + 1, s)`` writes the copy that ``(t - 1, s)`` committed. The
+  commit of ``(t, s)`` frees it, and ``(t + 1, s)`` passes the softmax gate
+  in the cycle of that ``cmt_valid`` at the earliest, so its first row-state
+  write comes at least 32 cycles later.
+* The first slice of ``s`` in block ``n + 1`` writes ``D_(n+1) = X_n`` or
+  ``X_(n+1) = D_(n-1)``. The last commit of ``s`` in block ``n``, for which
+  that slice waits at the gate, has moved the committed copy out of ``X_n``,
+  and ``D_(n-1)`` is written only after block ``n - 1`` has been released.
+* The final copies of block ``n`` in ``D_n`` are read by the drains while
+  block ``n + 1`` works in the other two banks.
+
+The map is a register, and a write is compared with the map or'ed with the
+region that a commit in the same cycle sets. So a region counts as protected
+from the cycle of the commit that sets it through the cycle of the event
+that clears it. For example, with ``cmt_valid`` for ``(t, s)`` in cycle
+``c``, a write into the copy that ``(t - 1, s)`` held is refused in cycle
+``c`` and performed from cycle ``c + 1``. A misdirected write into the copy
+that ``(t, s)`` commits is refused in cycle ``c`` as well.
+
+A refused O write is dropped after arbitration, so its bank stays idle for
+that cycle and an O read of that bank is still refused, as for any O write.
+A refused ML or CA write leaves the row alone. In the next cycle
+``spad_wr_refused`` pulses with the bank (or copy) and sub-block of the
+refused write, the O write first, then ML, then CA when several are refused
+together. The pulse goes to the fault manager as an error that starts a
+rollback. An injection armed for the word of a refused write waits
+for the next write to that word.
+
+The scratchpad has no flush input. A rollback never undoes a commit, so the
+map is the same after ``flt_flush`` as before. Only ``eng_clear`` and
+``rst_n`` clear it, and ``job_start`` does not: a job that completes leaves
+the map empty, because every block's drain bank is released and every
+in-block copy has been superseded by its sub-block's last slice, and a job
+that ends on an error is followed by ``eng_clear``, or after a fatal fault
+by ``rst_n`` or the ``eng_clear`` of an engine reset. Without the safety layer
+the guard is not built, every write is performed and ``spad_wr_refused`` is
+0.
+
 Injection
 ---------
 
@@ -234,32 +318,42 @@ made once per arming, however long the arm stays high.
 Ports beyond the contract
 -------------------------
 
-=================== ===== ===== ================================================
-port                dir   width meaning
-=================== ===== ===== ================================================
-``eng_clear``       in    1     clears the pipelines, write-back, scrubber and
-                                starts the sweep
-``scrub_interval``  in    32    ``SCRUB_INTERVAL`` register
-``spad_init_busy``  out   1     initialization sweep running
-``rs_rd_gnt``,      out   1     row-state read grants, equal to the requests
+======================== ===== ===== ================================================
+port                     dir   width meaning
+======================== ===== ===== ================================================
+``eng_clear``            in    1     clears the pipelines, write-back, scrubber and
+                                     write guard, and starts the sweep
+``scrub_interval``       in    32    ``SCRUB_INTERVAL`` register
+``spad_init_busy``       out   1     initialization sweep running
+``rs_rd_gnt``,           out   1     row-state read grants, equal to the requests
 ``n_rs_gnt``,
 ``ca_rd_gnt``
-``ca_rd_*``         in,   2, 7, ``{A, C}`` read (``A`` in bits 63:32), latency
-                    out   64    ``RZF_RS_RD_LAT``; copy, row, data
-``ca_wr_*``         in    1, 2, ``{A, C}`` write: enable, copy, row, data
-                          7, 64
-``q_rd_par``        out   16    Q read parity, bit ``k`` over data bits
-                                ``64k+63 .. 64k``; 0 without the safety
-                                layer
-``spad_inj_*``      in,   1, 2, arm, region, word address, group, mask and done
-                    out   16,   of the injection
-                          5,
-                          32, 1
-=================== ===== ===== ================================================
+``ca_rd_*``              in,   2, 7, ``{A, C}`` read (``A`` in bits 63:32), latency
+                         out   64    ``RZF_RS_RD_LAT``; copy, row, data
+``ca_wr_*``              in    1, 2, ``{A, C}`` write: enable, copy, row, data
+                               7, 64
+``q_rd_par``             out   16    Q read parity, bit ``k`` over data bits
+                                     ``64k+63 .. 64k``; 0 without the safety
+                                     layer
+``spad_inj_*``           in,   1, 2, arm, region, word address, group, mask and done
+                         out   16,   of the injection
+                               5,
+                               32, 1
+``cmt_valid``,           in    1, 3, a slice committed, its sub-block, whether it
+``cmt_sub``,                   1, 2  was the sub-block's last in the block, and its
+``cmt_last``,                        write bank
+``cmt_wrbank``
+``cmt_bank_release``,    in    1, 2  every drain of a block answered, and its drain
+``cmt_bank``                         bank
+``spad_wr_refused``      out   1     pulse: a write was refused in the cycle before
+``spad_wr_refused_bank`` out   2     its O bank or row-state copy
+``spad_wr_refused_sub``  out   3     its sub-block
+======================== ===== ===== ================================================
 
 The scratchpad stores the ``{A, C}`` word as it is given; only the output
 array reads and writes it. The parameter ``RZF_HAS_SAFETY`` (default 1)
-selects ``q_rd_par`` and the address-qualified check bits.
+selects ``q_rd_par``, the address-qualified check bits and the write guard.
+The ``cmt_*`` inputs are the commit controller's outputs of the same names.
 
 Verification
 ------------
@@ -291,6 +385,58 @@ reads. ``spad_traffic_nosafety`` runs the same sequence with
 return the word at the forced address without any report, since nothing is
 folded. The ``prim_ecc_bank`` test gives every address its own fold, the
 same on writes and reads, and expects the results of an unfolded bank.
+
+The test ends with the write guard. The testbench plays the sequencer, the
+commit controller, the normalizer and the write DMA over eleven blocks in
+the three-bank rotation: ``n_s = 3`` in every sub-block (twice), the causal
+patterns of ``G = 1`` (``n_s = s + 1``) and ``G = 2`` (1 to 4 for each
+head), a single active sub-block with five tiles, a ragged block, two blocks
+without slices and two random ones (``n_s`` from 0 to 4). A slice writes
+four O words and its sixteen ML and CA rows into its working copy. It
+commits in the first cycle of the next slice, or in a cycle of its own when
+the next slice belongs to the same sub-block, which then writes in the
+cycle right after the commit. A slice waits for the release of its write
+bank as the sequencer does. The drains read each final copy from the drain
+bank once the sub-block's last slice has committed, and the bank is released
+30 to 60 cycles after the block's last drain read. Every read is compared
+with the scoreboard and every cycle with the expected refusal report, and
+this sequence must run without a refusal. It is then repeated four times
+with one misdirected slice. In each, one O write, two ML writes and two CA
+writes of that slice are sent elsewhere:
+
+=============================================== ======================== ==========
+misdirected slice                               writes land in           expected
+=============================================== ======================== ==========
+``(1, 5)`` of block 1, after ``(1, 1)`` has     sub-block 1, same bank   refused
+committed into the same bank
+``(1, 2)`` of block 1, the O write in the cycle sub-block 1, same bank   refused
+of the commit of ``(1, 1)``
+``(0, 1)`` of block 2                           O bank 1, the final copy refused
+                                                of block 1 before its
+                                                release
+``(0, 5)`` of block 7 (``n_1 = 2``,             sub-block 1, its working performed
+``n_5 = 3``)                                    copy
+=============================================== ======================== ==========
+
+A refused case expects five refused writes and three reports, and the words
+read back unchanged; the performed case expects no report and the new data.
+Last, a commit protects a region, an O and an ML write into it are refused,
+and after ``eng_clear`` and the sweep the same writes are performed. Without
+the safety layer every one of these writes is performed and nothing is
+reported.
+
+``rzf_spad_chk`` rebuilds the map from the same inputs and asserts that no
+O, ML or CA write into a protected region is performed, that every other
+write is performed, and that each refused write, and nothing else, is
+reported in the next cycle with its bank and sub-block.
+
+Four copies of ``rzf_spad_guard`` with one planted bug each were run
+through ``spad_traffic``: without the clear when a commit moves the copy,
+without the clear on the bank release, with O writes never refused, and
+without the protection in the cycle of the commit. Each run fails on an
+assertion of ``rzf_spad_chk``. The last two were also run without the
+checker, and the testbench alone reports the missing refusal or the changed
+word.
 
 ``rzf_spad_chk`` also asserts that ``q_rd_par`` is the parity of
 ``q_rd_data`` (0 without the safety layer) in every cycle after the first Q

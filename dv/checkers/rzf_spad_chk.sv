@@ -4,6 +4,7 @@ module rzf_spad_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic eng_clear,
     input logic init_busy,
 
     input logic       q_rd_en,
@@ -59,7 +60,23 @@ module rzf_spad_chk #(
     input logic [2:0] o_sel_wr,
     input logic [2:0] o_sel_rd,
     input logic [2:0] o_sel_n,
-    input logic [2:0] o_sel_scrub
+    input logic [2:0] o_sel_scrub,
+
+    input logic       cmt_valid,
+    input logic [2:0] cmt_sub,
+    input logic       cmt_last,
+    input logic [1:0] cmt_wrbank,
+    input logic       cmt_bank_release,
+    input logic [1:0] cmt_bank,
+    input logic [7:0] o_wr_addr,
+    input logic [6:0] rs_wr_row,
+    input logic [6:0] ca_wr_row,
+    input logic [2:0] o_sel_write,
+    input logic       rs_ml_write,
+    input logic       rs_ca_write,
+    input logic       spad_wr_refused,
+    input logic [1:0] spad_wr_refused_bank,
+    input logic [2:0] spad_wr_refused_sub
 );
 
   // Stated worst-case waits (cycles refused, not counting cycles in which a
@@ -244,6 +261,93 @@ module rzf_spad_chk #(
   a_dma_wait :
   assert property (@(posedge clk) disable iff (!rst_n) dma_wait + int'(dma_refused) <= DmaWait);
 
+  // Committed regions, rebuilt from the commit and release events: a commit
+  // protects its region and frees the one its chain in the block held before,
+  // a bank release frees the whole bank, eng_clear frees everything
+  logic [2:0][7:0] committed;
+  logic [2:0][7:0] committed_next;
+  logic [7:0] chain_open;
+  logic [7:0][1:0] chain_bank;
+
+  always_comb begin
+    committed_next = committed;
+    if (cmt_bank_release && cmt_bank < 3) committed_next[cmt_bank] = '0;
+    if (cmt_valid && cmt_wrbank < 3) begin
+      if (chain_open[cmt_sub] && chain_bank[cmt_sub] != cmt_wrbank)
+        committed_next[chain_bank[cmt_sub]][cmt_sub] = 1'b0;
+      committed_next[cmt_wrbank][cmt_sub] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed  <= '0;
+      chain_open <= '0;
+      chain_bank <= '0;
+    end else if (eng_clear) begin
+      committed  <= '0;
+      chain_open <= '0;
+      chain_bank <= '0;
+    end else begin
+      committed <= committed_next;
+      if (cmt_valid) begin
+        chain_open[cmt_sub] <= !cmt_last;
+        chain_bank[cmt_sub] <= cmt_wrbank;
+      end
+    end
+  end
+
+  // Protected in this cycle: committed, or being committed now
+  function automatic logic held(logic [1:0] bank, logic [2:0] sub);
+    if (SAFETY == 0 || bank >= 3) return 1'b0;
+    return committed[bank][sub] || (cmt_valid && cmt_wrbank == bank && cmt_sub == sub);
+  endfunction
+
+  logic o_held;
+  logic ml_held;
+  logic ca_held;
+  logic any_refused;
+  logic [1:0] first_bank;
+  logic [2:0] first_sub;
+  assign o_held = o_wr_en && held(o_wr_bank, o_wr_addr[7:5]);
+  assign ml_held = rs_wr_en && held(rs_wr_copy, rs_wr_row[6:4]);
+  assign ca_held = ca_wr_en && held(ca_wr_copy, ca_wr_row[6:4]);
+  assign any_refused = o_held || ml_held || ca_held;
+  assign first_bank = o_held ? o_wr_bank : ml_held ? rs_wr_copy : ca_wr_copy;
+  assign first_sub = o_held ? o_wr_addr[7:5] : ml_held ? rs_wr_row[6:4] : ca_wr_row[6:4];
+
+  // No write into a protected region is performed, every other one is
+  for (genvar unit = 0; unit < 3; unit++) begin : g_o_guard
+    a_no_write_into_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      o_sel_write[unit] |-> !held(2'(unit), o_wr_addr[7:5]));
+
+    a_free_write_performed :
+    assert property (@(posedge clk) disable iff (!rst_n || init_busy)
+      o_wr_en && o_wr_bank == unit && !o_held |-> o_sel_write[unit]);
+  end
+
+  a_no_ml_write_into_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_ml_write |-> rs_wr_en && !held(rs_wr_copy, rs_wr_row[6:4]));
+
+  a_no_ca_write_into_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_ca_write |-> ca_wr_en && !held(ca_wr_copy, ca_wr_row[6:4]));
+
+  a_free_rs_writes_performed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!rs_wr_en || ml_held || rs_ml_write) && (!ca_wr_en || ca_held || rs_ca_write));
+
+  // Every refusal is reported in the next cycle, the O write first
+  a_refusal_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    any_refused && !eng_clear |=> spad_wr_refused && spad_wr_refused_bank == $past(first_bank) &&
+      spad_wr_refused_sub == $past(first_sub));
+
+  a_report_needs_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_wr_refused |-> $past(any_refused));
+
   // Error report
   a_uncorrectable_with_double :
   assert property (@(posedge clk) disable iff (!rst_n) spad_uncorrectable == spad_err_double);
@@ -258,6 +362,7 @@ bind rzf_spad rzf_spad_chk #(
 ) u_rzf_spad_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .eng_clear         (eng_clear),
     .init_busy         (spad_init_busy),
     .q_rd_en           (q_rd_en),
     .q_rd_buf          (q_rd_buf),
@@ -309,5 +414,20 @@ bind rzf_spad rzf_spad_chk #(
     .o_sel_wr          (o_sel_wr),
     .o_sel_rd          (o_sel_rd),
     .o_sel_n           (o_sel_n),
-    .o_sel_scrub       (o_sel_scrub)
+    .o_sel_scrub       (o_sel_scrub),
+    .cmt_valid         (cmt_valid),
+    .cmt_sub           (cmt_sub),
+    .cmt_last          (cmt_last),
+    .cmt_wrbank        (cmt_wrbank),
+    .cmt_bank_release  (cmt_bank_release),
+    .cmt_bank          (cmt_bank),
+    .o_wr_addr         (o_wr_addr),
+    .rs_wr_row         (rs_wr_row),
+    .ca_wr_row         (ca_wr_row),
+    .o_sel_write       (o_sel_write),
+    .rs_ml_write       (rs_ml_write),
+    .rs_ca_write       (rs_ca_write),
+    .spad_wr_refused   (spad_wr_refused),
+    .spad_wr_refused_bank(spad_wr_refused_bank),
+    .spad_wr_refused_sub(spad_wr_refused_sub)
 );

@@ -32,6 +32,7 @@ module rzf_fault #(
     spad_err_addr,
     rd_sum_refetch,
     rd_sum_fatal,
+    spad_wr_refused,
     nrm_redrain_fatal,
     reg_par_err,
     axi_activity,
@@ -157,6 +158,7 @@ module rzf_fault #(
   input wire [ERR_ADDR_W-1:0] spad_err_addr;
   input wire rd_sum_refetch;
   input wire rd_sum_fatal;
+  input wire spad_wr_refused;
   input wire nrm_redrain_fatal;
   input wire reg_par_err;
   input wire axi_activity;
@@ -262,7 +264,9 @@ module rzf_fault #(
   wire [PAIR_W-1:0] ls_rise = ls_mismatch & ~flt_ls_prev & ~st_mask;
   wire fail_score = sa_chk_valid & sa_chk_fail;
   wire fail_out = oa_done & oa_done_fail;
-  wire fail_lockstep = |(ls_rise & ROLLBACK_PAIRS);
+  wire fail_pair = |(ls_rise & ROLLBACK_PAIRS);
+  wire fail_refused = SAFETY_ON & spad_wr_refused;
+  wire fail_lockstep = fail_pair | fail_refused;
   wire fail_seq = ls_rise[RZF_LS_SEQ];
   wire [PAIR_W-1:0] self_rise = ls_rise & SELF_PAIRS;
   wire self_mismatch = |self_rise;
@@ -488,7 +492,7 @@ module rzf_fault #(
       cause_unit  = RZF_INJ_U_OUT;
     end else if (fail_lockstep) begin
       cause_class = RZF_FC_LOCKSTEP;
-      cause_unit  = ls_unit;
+      cause_unit  = fail_pair ? ls_unit : UNIT_SPAD;
     end else if (fail_deadline) begin
       cause_class = RZF_FC_DEADLINE;
       cause_unit  = RZF_INJ_U_SEQ;

@@ -7,7 +7,8 @@
 // it finds in idle cycles. After reset and engine clear every bank is swept
 // with zeros, so every word holds a valid codeword before it is first read.
 // With the safety layer, Q and bias words carry their address in their check
-// bits, and every Q read returns one parity bit per 64 corrected data bits.
+// bits, every Q read returns one parity bit per 64 corrected data bits, and a
+// guard refuses O and row-state writes into regions holding committed state.
 module rzf_spad #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -85,7 +86,16 @@ module rzf_spad #(
     spad_inj_addr,
     spad_inj_group,
     spad_inj_mask,
-    spad_inj_done
+    spad_inj_done,
+    cmt_valid,
+    cmt_sub,
+    cmt_last,
+    cmt_wrbank,
+    cmt_bank_release,
+    cmt_bank,
+    spad_wr_refused,
+    spad_wr_refused_bank,
+    spad_wr_refused_sub
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -213,6 +223,16 @@ module rzf_spad #(
   input wire [INJ_MASK_W-1:0] spad_inj_mask;
   output reg spad_inj_done;
 
+  input wire cmt_valid;
+  input wire [RZF_SUB_W-1:0] cmt_sub;
+  input wire cmt_last;
+  input wire [RZF_O_BANK_W-1:0] cmt_wrbank;
+  input wire cmt_bank_release;
+  input wire [RZF_O_BANK_W-1:0] cmt_bank;
+  output wire spad_wr_refused;
+  output wire [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
+  output wire [RZF_SUB_W-1:0] spad_wr_refused_sub;
+
   // Init sweep
   reg spad_init_q;
   reg [RZF_BANK_ADDR_W-1:0] spad_init_addr;
@@ -331,6 +351,61 @@ module rzf_spad #(
       .o_sel_scrub (o_sel_scrub)
   );
 
+  // Write guard
+  wire guard_o_refuse;
+  wire guard_ml_refuse;
+  wire guard_ca_refuse;
+
+  generate
+    if (SAFETY_ON) begin : g_guard
+      rzf_spad_guard u_guard (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .eng_clear           (eng_clear),
+          .cmt_valid           (cmt_valid),
+          .cmt_sub             (cmt_sub),
+          .cmt_last            (cmt_last),
+          .cmt_wrbank          (cmt_wrbank),
+          .cmt_bank_release    (cmt_bank_release),
+          .cmt_bank            (cmt_bank),
+          .o_wr_en             (o_wr_en),
+          .o_wr_bank           (o_wr_bank),
+          .o_wr_sub            (o_wr_addr[RZF_O_ADDR_W-1-:RZF_SUB_W]),
+          .ml_wr_en            (rs_wr_en),
+          .ml_wr_copy          (rs_wr_copy),
+          .ml_wr_sub           (rs_wr_row[RZF_BROW_W-1-:RZF_SUB_W]),
+          .ca_wr_en            (ca_wr_en),
+          .ca_wr_copy          (ca_wr_copy),
+          .ca_wr_sub           (ca_wr_row[RZF_BROW_W-1-:RZF_SUB_W]),
+          .o_wr_refuse         (guard_o_refuse),
+          .ml_wr_refuse        (guard_ml_refuse),
+          .ca_wr_refuse        (guard_ca_refuse),
+          .spad_wr_refused     (spad_wr_refused),
+          .spad_wr_refused_bank(spad_wr_refused_bank),
+          .spad_wr_refused_sub (spad_wr_refused_sub)
+      );
+    end else begin : g_no_guard
+      assign guard_o_refuse = 1'b0;
+      assign guard_ml_refuse = 1'b0;
+      assign guard_ca_refuse = 1'b0;
+      assign spad_wr_refused = 1'b0;
+      assign spad_wr_refused_bank = {RZF_O_BANK_W{1'b0}};
+      assign spad_wr_refused_sub = {RZF_SUB_W{1'b0}};
+
+      // Commit inputs of an absent guard
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire guard_unused = cmt_valid | (|cmt_sub) | cmt_last | (|cmt_wrbank) | cmt_bank_release |
+          (|cmt_bank);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // A refused O write keeps its arbitration slot, so the bank stays idle in
+  // that cycle.
+  wire [RZF_O_BANKS-1:0] o_sel_write = o_sel_wr & {RZF_O_BANKS{~guard_o_refuse}};
+  wire rs_ml_write = rs_wr_en & ~guard_ml_refuse;
+  wire rs_ca_write = ca_wr_en & ~guard_ca_refuse;
+
   // Banks
   wire [RZF_Q_BUFS-1:0] q_write_any;
   wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_a;
@@ -364,7 +439,7 @@ module rzf_spad #(
       .kv_sel_v      (kv_sel_v),
       .kv_sel_dma    (kv_sel_dma),
       .kv_sel_scrub  (kv_sel_scrub),
-      .o_sel_wr      (o_sel_wr),
+      .o_sel_wr      (o_sel_write),
       .o_sel_rd      (o_sel_rd),
       .o_sel_n       (o_sel_n),
       .o_sel_scrub   (o_sel_scrub),
@@ -793,11 +868,11 @@ module rzf_spad #(
       .ca_rd_copy(ca_rd_copy),
       .ca_rd_row (ca_rd_row),
       .ca_rd_data(ca_rd_data),
-      .ml_wr_en  (rs_wr_en),
+      .ml_wr_en  (rs_ml_write),
       .ml_wr_copy(rs_wr_copy),
       .ml_wr_row (rs_wr_row),
       .ml_wr_data(rs_wr_ml),
-      .ca_wr_en  (ca_wr_en),
+      .ca_wr_en  (rs_ca_write),
       .ca_wr_copy(ca_wr_copy),
       .ca_wr_row (ca_wr_row),
       .ca_wr_data(ca_wr_data),

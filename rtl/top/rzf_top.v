@@ -261,6 +261,12 @@ module rzf_top #(
   wire wr_redrain;
   wire wr_drain_taken;
   wire wr_held;
+  wire spad_wr_refused;
+  // The bank and sub-block of a refusal are for checkers and the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
+  wire [RZF_SUB_W-1:0] spad_wr_refused_sub;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire job_uncorrectable;
   wire job_timeout;
 
@@ -389,7 +395,8 @@ module rzf_top #(
   wire cmt_replay_tile_end;
   wire cmt_replay_block_end;
   // The commit controller talks to the sequencer inside their lockstep pair;
-  // the pair still drives these nets so that the bound checkers can watch them
+  // the pair still drives these nets for the bound checkers, and the
+  // scratchpad's write guard takes the commits and bank releases
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RZF_SUB_W-1:0] cmt_sub;
   wire [ENTRY_W-1:0] cmt_entry;
@@ -802,6 +809,15 @@ module rzf_top #(
       .q_rd_gnt          (q_rd_gnt),
       .q_rd_data         (q_rd_data),
       .q_rd_par          (q_rd_par),
+      .cmt_valid         (cmt_valid),
+      .cmt_sub           (cmt_sub),
+      .cmt_last          (cmt_last),
+      .cmt_wrbank        (cmt_wrbank),
+      .cmt_bank_release  (cmt_bank_release),
+      .cmt_bank          (cmt_bank),
+      .spad_wr_refused   (spad_wr_refused),
+      .spad_wr_refused_bank(spad_wr_refused_bank),
+      .spad_wr_refused_sub(spad_wr_refused_sub),
       .k_rd_en           (k_rd_en),
       .k_rd_slot         (k_rd_slot),
       .k_rd_pair         (k_rd_pair),
@@ -1240,6 +1256,7 @@ module rzf_top #(
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch | rd_par_err),
       .rd_sum_fatal      (rd_sum_fatal),
+      .spad_wr_refused   (spad_wr_refused),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .reg_par_err       (reg_par_err | jq_par_err),
       .axi_activity      (axi_activity),

@@ -99,6 +99,7 @@ module tb_fault_mgr #(
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch),
       .rd_sum_fatal      (rd_sum_fatal),
+      .spad_wr_refused   (1'b0),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .reg_par_err       (reg_par_err),
       .axi_activity      (axi_activity),

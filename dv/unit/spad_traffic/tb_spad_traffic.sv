@@ -96,6 +96,15 @@ module tb_spad_traffic #(
   logic [4:0] spad_inj_group = '0;
   logic [31:0] spad_inj_mask = '0;
   logic spad_inj_done;
+  logic cmt_valid = 1'b0;
+  logic [2:0] cmt_sub = '0;
+  logic cmt_last = 1'b0;
+  logic [1:0] cmt_wrbank = '0;
+  logic cmt_bank_release = 1'b0;
+  logic [1:0] cmt_bank = '0;
+  logic spad_wr_refused;
+  logic [1:0] spad_wr_refused_bank;
+  logic [2:0] spad_wr_refused_sub;
 
   rzf_spad #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
@@ -174,7 +183,16 @@ module tb_spad_traffic #(
       .spad_inj_addr     (spad_inj_addr),
       .spad_inj_group    (spad_inj_group),
       .spad_inj_mask     (spad_inj_mask),
-      .spad_inj_done     (spad_inj_done)
+      .spad_inj_done     (spad_inj_done),
+      .cmt_valid         (cmt_valid),
+      .cmt_sub           (cmt_sub),
+      .cmt_last          (cmt_last),
+      .cmt_wrbank        (cmt_wrbank),
+      .cmt_bank_release  (cmt_bank_release),
+      .cmt_bank          (cmt_bank),
+      .spad_wr_refused   (spad_wr_refused),
+      .spad_wr_refused_bank(spad_wr_refused_bank),
+      .spad_wr_refused_sub(spad_wr_refused_sub)
   );
 
   // ------------------------------------------------------------------------
@@ -303,6 +321,42 @@ module tb_spad_traffic #(
   endtask
 
   // ------------------------------------------------------------------------
+  // Write guard expectations. The sequence below raises a flag for a write
+  // of this cycle that it has sent into a committed region, and the flagged
+  // write must be refused and reported in the next cycle, the O write first.
+  bit refuse_o = 0;
+  bit refuse_ml = 0;
+  bit refuse_ca = 0;
+  bit exp_refused[8];
+  logic [1:0] exp_refused_bank[8];
+  logic [2:0] exp_refused_sub[8];
+  int refusals_expected = 0;
+  int refusals_seen = 0;
+
+  task automatic note_refusal(int slot, logic [1:0] bank, logic [2:0] sub);
+    refusals_expected++;
+    if (exp_refused[slot]) return;
+    exp_refused[slot] = 1;
+    exp_refused_bank[slot] = bank;
+    exp_refused_sub[slot] = sub;
+  endtask
+
+  task automatic check_refusal();
+    int slot = int'(cycle % 8);
+    checks++;
+    if (spad_wr_refused) refusals_seen++;
+    if (spad_wr_refused !== exp_refused[slot]) begin
+      fail($sformatf("write refusal %b, expected %b", spad_wr_refused, exp_refused[slot]));
+    end else if (spad_wr_refused && (spad_wr_refused_bank !== exp_refused_bank[slot] ||
+                                     spad_wr_refused_sub !== exp_refused_sub[slot])) begin
+      fail($sformatf("refusal reported for bank %0d sub-block %0d, expected %0d and %0d",
+                     spad_wr_refused_bank, spad_wr_refused_sub, exp_refused_bank[slot],
+                     exp_refused_sub[slot]));
+    end
+    exp_refused[slot] = 0;
+  endtask
+
+  // ------------------------------------------------------------------------
   // Traffic generator state
   bit traffic = 0;
   int rate = 90;
@@ -421,6 +475,7 @@ module tb_spad_traffic #(
   task automatic account();
     int due = int'((cycle + RdLat) % 8);
     int due_rs = int'((cycle + RsLat) % 8);
+    int next = int'((cycle + 1) % 8);
     int waits[6];
     logic [1:0] rs_region = RegionRs;
 
@@ -475,6 +530,7 @@ module tb_spad_traffic #(
     ml_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
     st_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
     ca_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
+    exp_refused[next] = 0;
 
     // Reads granted this cycle (banks report at RdLat - 1, the file at RsLat)
     if (q_rd_gnt) begin
@@ -558,19 +614,22 @@ module tb_spad_traffic #(
         end
       end
     end
-    if (o_wr_en) begin
+    if (o_wr_en && refuse_o) note_refusal(next, o_wr_bank, o_wr_addr[7:5]);
+    if (rs_wr_en && refuse_ml) note_refusal(next, rs_wr_copy, rs_wr_row[6:4]);
+    if (ca_wr_en && refuse_ca) note_refusal(next, ca_wr_copy, ca_wr_row[6:4]);
+    if (o_wr_en && !refuse_o) begin
       o_ref[o_wr_bank][o_wr_addr] = o_wr_data;
       for (int e = 0; e < 8; e++) begin
         o_flip[o_wr_bank][e][o_wr_addr] =
             apply_write_flip(RegionO, (o_wr_bank << 11) | (e << 8) | o_wr_addr);
       end
     end
-    if (rs_wr_en) begin
+    if (rs_wr_en && !refuse_ml) begin
       ml_ref[rs_wr_copy][rs_wr_row] = rs_wr_ml;
       ml_flip[rs_wr_copy][rs_wr_row] =
           apply_write_flip(rs_region, (rs_wr_copy << 8) | (rs_wr_row << 1));
     end
-    if (ca_wr_en) begin
+    if (ca_wr_en && !refuse_ca) begin
       ca_ref[ca_wr_copy][ca_wr_row] = ca_wr_data;
       ca_flip[ca_wr_copy][ca_wr_row] =
           apply_write_flip(rs_region, (ca_wr_copy << 8) | (ca_wr_row << 1) | 1);
@@ -650,6 +709,7 @@ module tb_spad_traffic #(
       cycle++;
       check_outputs();
       check_report();
+      check_refusal();
       if (traffic) drive_traffic();
       if (random_inject) maybe_inject();
       #1;
@@ -1172,6 +1232,314 @@ module tb_spad_traffic #(
     wrong_k_read(2, 8'h9a, 1, 8'h9a ^ 8'h03, "bias word read from a K word");
   endtask
 
+  // ------------------------------------------------------------------------
+  // Write guard under the sequencer's order of commits, writes and drains.
+  // Block n drains bank n mod 3 and works in it and in bank (n + 1) mod 3.
+  // Slice (t, s) writes the drain bank when n_s - 1 - t is even, and in each
+  // tile the sub-blocks with an even n_s go first. A slice writes four O
+  // words and its sixteen ML and CA rows, and commits in the first cycle of
+  // the next slice, or in a cycle of its own when the next slice belongs to
+  // the same sub-block, which then writes in the cycle after the commit.
+  localparam int GuardBlocks = 11;
+  localparam int GuardWords = 4;
+
+  int guard_tiles[GuardBlocks][8] = '{
+      '{3, 3, 3, 3, 3, 3, 3, 3},
+      '{3, 3, 3, 3, 3, 3, 3, 3},
+      '{1, 2, 3, 4, 5, 6, 7, 8},
+      '{1, 2, 3, 4, 1, 2, 3, 4},
+      '{0, 0, 0, 5, 0, 0, 0, 0},
+      '{2, 1, 0, 3, 0, 0, 0, 0},
+      '{0, 0, 0, 0, 0, 0, 0, 0},
+      '{3, 2, 3, 3, 3, 3, 3, 3},
+      '{4, 4, 4, 4, 4, 4, 4, 4},
+      '{0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 0, 0, 0, 0, 0, 0, 0}
+  };
+  int guard_word[GuardBlocks][8][GuardWords];
+  bit guard_final[GuardBlocks][8];
+  bit guard_released[GuardBlocks];
+  int guard_slices = 0;
+
+  // Commit of the last slice, made at the start of the next one
+  bit pend_valid = 0;
+  int pend_block;
+  int pend_sub;
+  int pend_bank;
+  bit pend_last;
+
+  // Misdirection of one slice: in cycle `mis_cycle` every write goes to
+  // sub-block `mis_sub` (and O bank and copy `mis_bank` unless negative),
+  // five cycles later the ML write alone, nine cycles later the CA write
+  // alone. `mis_refused` says whether that lands in a committed region.
+  int mis_block = -1;
+  int mis_tile;
+  int mis_of;
+  int mis_cycle;
+  int mis_sub;
+  int mis_bank;
+  bit mis_refused;
+  int readback_o[$];
+  int readback_ml[$];
+  int readback_ca[$];
+
+  task automatic drive_commit();
+    cmt_valid  = 1;
+    cmt_sub    = 3'(pend_sub);
+    cmt_wrbank = 2'(pend_bank);
+    cmt_last   = pend_last;
+  endtask
+
+  task automatic end_commit();
+    if (cmt_valid && pend_last) guard_final[pend_block][pend_sub] = 1;
+    if (cmt_valid) pend_valid = 0;
+    cmt_valid = 0;
+    cmt_last  = 0;
+  endtask
+
+  task automatic commit_alone();
+    drive_commit();
+    @(negedge clk);
+    end_commit();
+  endtask
+
+  task automatic guard_slice(int n, int t, int s);
+    int tiles = guard_tiles[n][s];
+    int bank = ((tiles - 1 - t) % 2 == 0) ? n % 3 : (n + 1) % 3;
+    int need = bank == n % 3 ? n - 3 : n - 2;
+    bit misdirect = n == mis_block && t == mis_tile && s == mis_of;
+    bit refuse = misdirect && mis_refused && RZF_HAS_SAFETY != 0;
+    int wrong_bank = (misdirect && mis_bank >= 0) ? mis_bank : bank;
+
+    // Write bank released by the drains of an earlier block
+    if (pend_valid && (pend_sub == s || (need >= 0 && !guard_released[need]))) commit_alone();
+    while (need >= 0 && !guard_released[need]) @(negedge clk);
+
+    for (int i = 0; i < 16; i++) begin
+      bit ports_wrong[3] = '{0, 0, 0};
+      if (pend_valid) drive_commit();
+      if (misdirect) begin
+        ports_wrong[0] = i == mis_cycle;
+        ports_wrong[1] = i == mis_cycle || i == mis_cycle + 5;
+        ports_wrong[2] = i == mis_cycle || i == mis_cycle + 9;
+      end
+      o_wr_en = i < GuardWords;
+      if (i < GuardWords) begin
+        int g = guard_word[n][s][i];
+        o_wr_bank = 2'(ports_wrong[0] ? wrong_bank : bank);
+        o_wr_addr = 8'(32 * (ports_wrong[0] ? mis_sub : s) + g);
+        for (int k = 0; k < 8; k++) o_wr_data[Word*k+:Word] = random_word();
+        refuse_o = ports_wrong[0] && refuse;
+        if (ports_wrong[0]) readback_o.push_back(int'({o_wr_bank, o_wr_addr}));
+      end
+      rs_wr_en   = 1;
+      rs_wr_copy = 2'(ports_wrong[1] ? wrong_bank : bank);
+      rs_wr_row  = 7'(16 * (ports_wrong[1] ? mis_sub : s) + i);
+      rs_wr_ml   = random_pair64();
+      refuse_ml  = ports_wrong[1] && refuse;
+      if (ports_wrong[1]) readback_ml.push_back(int'({rs_wr_copy, rs_wr_row}));
+      ca_wr_en   = 1;
+      ca_wr_copy = 2'(ports_wrong[2] ? wrong_bank : bank);
+      ca_wr_row  = 7'(16 * (ports_wrong[2] ? mis_sub : s) + i);
+      ca_wr_data = random_pair64();
+      refuse_ca  = ports_wrong[2] && refuse;
+      if (ports_wrong[2]) readback_ca.push_back(int'({ca_wr_copy, ca_wr_row}));
+      @(negedge clk);
+      end_commit();
+      refuse_o  = 0;
+      refuse_ml = 0;
+      refuse_ca = 0;
+    end
+    o_wr_en = 0;
+    rs_wr_en = 0;
+    ca_wr_en = 0;
+    guard_slices++;
+
+    pend_valid = 1;
+    pend_block = n;
+    pend_sub = s;
+    pend_bank = bank;
+    pend_last = t == tiles - 1;
+
+    // Read back what the misdirected writes left behind
+    while (readback_o.size() > 0) begin
+      int place = readback_o.pop_front();
+      o_rd_bank = 2'(place >> 8);
+      o_rd_addr = 8'(place);
+      hold_until_granted(o_rd_en, o_rd_gnt);
+    end
+    while (readback_ml.size() > 0 || readback_ca.size() > 0) begin
+      rs_rd_en = readback_ml.size() > 0;
+      ca_rd_en = readback_ca.size() > 0;
+      if (rs_rd_en) {rs_rd_copy, rs_rd_row} = 9'(readback_ml.pop_front());
+      if (ca_rd_en) {ca_rd_copy, ca_rd_row} = 9'(readback_ca.pop_front());
+      @(negedge clk);
+      rs_rd_en = 0;
+      ca_rd_en = 0;
+    end
+  endtask
+
+  // Sequencer side: blocks, tiles, then the sub-blocks of each tile with an
+  // even n_s ahead of those with an odd one
+  task automatic guard_issue();
+    for (int n = 0; n < GuardBlocks; n++) begin
+      int most = 0;
+      for (int s = 0; s < 8; s++) if (guard_tiles[n][s] > most) most = guard_tiles[n][s];
+      for (int t = 0; t < most; t++) begin
+        for (int odd = 0; odd < 2; odd++) begin
+          for (int s = 0; s < 8; s++) begin
+            if (guard_tiles[n][s] > t && guard_tiles[n][s] % 2 == odd) guard_slice(n, t, s);
+          end
+        end
+      end
+    end
+    if (pend_valid) commit_alone();
+  endtask
+
+  // Normalizer and write DMA side: each sub-block's final words are read
+  // from the drain bank once its last slice has committed, and the bank is
+  // released 30 to 60 cycles after the block's last drain read
+  task automatic guard_drain();
+    for (int n = 0; n < GuardBlocks; n++) begin
+      int bank = n % 3;
+      for (int s = 0; s < 8; s++) begin
+        if (guard_tiles[n][s] == 0) continue;
+        while (!guard_final[n][s]) @(negedge clk);
+        for (int i = 0; i < GuardWords; i++) begin
+          n_rd_bank = 2'(bank);
+          n_rd_addr = 8'(32 * s + guard_word[n][s][i]);
+          hold_until_granted(n_rd_en, n_rd_gnt);
+        end
+        for (int r = 0; r < 16; r += 5) begin
+          n_rs_copy = 2'(bank);
+          n_rs_row  = 7'(16 * s + r);
+          n_rs_en   = 1;
+          @(negedge clk);
+          n_rs_en = 0;
+        end
+      end
+      steps($urandom_range(30, 60));
+      cmt_bank_release = 1;
+      cmt_bank = 2'(bank);
+      @(negedge clk);
+      cmt_bank_release = 0;
+      guard_released[n] = 1;
+    end
+  endtask
+
+  task automatic guard_sequence();
+    int refused_before = refusals_expected;
+    guard_slices = 0;
+    for (int n = 0; n < GuardBlocks; n++) begin
+      guard_released[n] = 0;
+      for (int s = 0; s < 8; s++) begin
+        guard_final[n][s] = 0;
+        for (int i = 0; i < GuardWords; i++) guard_word[n][s][i] = 8 * i + $urandom_range(7);
+      end
+    end
+    guard_tiles[9] = '{$urandom_range(4), $urandom_range(4), $urandom_range(4),
+                       $urandom_range(4), $urandom_range(4), $urandom_range(4),
+                       $urandom_range(4), $urandom_range(4)};
+    guard_tiles[10] = '{$urandom_range(1, 4), $urandom_range(4), $urandom_range(4),
+                        $urandom_range(4), $urandom_range(4), $urandom_range(4),
+                        $urandom_range(4), $urandom_range(4)};
+    fork
+      guard_issue();
+      guard_drain();
+    join
+    steps(8);
+    if (mis_block < 0) begin
+      checks++;
+      if (refusals_expected != refused_before) fail("fault-free guard sequence flagged a refusal");
+      $display("write guard: %0d slices over %0d blocks without a misdirected write",
+               guard_slices, GuardBlocks);
+    end
+  endtask
+
+  // One misdirected slice in an otherwise fault-free sequence
+  task automatic guard_misdirect(int n, int t, int s, int cycle_at, int sub, int bank,
+                                 bit refused, string what);
+    int flagged = refusals_expected;
+    int seen = refusals_seen;
+    mis_block = n;
+    mis_tile = t;
+    mis_of = s;
+    mis_cycle = cycle_at;
+    mis_sub = sub;
+    mis_bank = bank;
+    mis_refused = refused;
+    guard_sequence();
+    mis_block = -1;
+    checks++;
+    if (refusals_expected - flagged != (refused && RZF_HAS_SAFETY != 0 ? 5 : 0) ||
+        refusals_seen - seen != (refused && RZF_HAS_SAFETY != 0 ? 3 : 0)) begin
+      fail($sformatf("%s: %0d refusals flagged and %0d reported", what,
+                     refusals_expected - flagged, refusals_seen - seen));
+    end
+  endtask
+
+  // A committed region stays protected until eng_clear, and is free after it
+  task automatic guard_clear();
+    pend_sub = 2;
+    pend_bank = 1;
+    pend_last = 1;
+    pend_block = 0;
+    commit_alone();
+    o_wr_bank = 2'd1;
+    o_wr_addr = 8'(32 * 2 + 5);
+    o_wr_en = 1;
+    rs_wr_copy = 2'd1;
+    rs_wr_row = 7'(16 * 2 + 3);
+    rs_wr_en = 1;
+    refuse_o = RZF_HAS_SAFETY != 0;
+    refuse_ml = RZF_HAS_SAFETY != 0;
+    @(negedge clk);
+    o_wr_en = 0;
+    rs_wr_en = 0;
+    refuse_o = 0;
+    refuse_ml = 0;
+    steps(4);
+    eng_clear = 1;
+    @(negedge clk);
+    eng_clear = 0;
+    // The sweep zeroes every bank
+    for (int b = 0; b < 2; b++)
+    for (int r = 0; r < 128; r++) for (int c = 0; c < 8; c++) q_ref[b][r][c] = '0;
+    for (int k = 0; k < 4; k++) for (int w = 0; w < 512; w++) kv_ref[k][w] = '0;
+    for (int k = 0; k < 3; k++) for (int a = 0; a < 256; a++) o_ref[k][a] = '0;
+    for (int b = 0; b < 2; b++)
+    for (int j = 0; j < 4; j++) for (int a = 0; a < 256; a++) q_flip[b][j][a] = Clean;
+    for (int k = 0; k < 4; k++) for (int w = 0; w < 512; w++) kv_flip[k][w] = Clean;
+    for (int k = 0; k < 3; k++)
+    for (int e = 0; e < 8; e++) for (int a = 0; a < 256; a++) o_flip[k][e][a] = Clean;
+    do @(negedge clk); while (init_busy);
+    write_o(1, 32 * 2 + 5);
+    write_rs(0, 1, 16 * 2 + 3);
+    o_rd_bank = 2'd1;
+    o_rd_addr = 8'(32 * 2 + 5);
+    hold_until_granted(o_rd_en, o_rd_gnt);
+    rs_rd_copy = 2'd1;
+    rs_rd_row = 7'(16 * 2 + 3);
+    rs_rd_en = 1;
+    @(negedge clk);
+    rs_rd_en = 0;
+    steps(6);
+  endtask
+
+  // Misdirections: sub-block 5 sent to sub-block 1 after (1, 1) has
+  // committed into the same bank, sub-block 2 sent there in the cycle of
+  // that commit, the first slice of block 2 sent to the bank of block 1
+  // still awaiting its drain, and sub-block 5 sent to the working copy of
+  // sub-block 1, which is not protected
+  task automatic guard_tests();
+    guard_sequence();
+    guard_misdirect(1, 1, 5, 2, 1, -1, 1, "sub-block 5 written as 1");
+    guard_misdirect(1, 1, 2, 0, 1, -1, 1, "sub-block 2 written as 1 in the commit cycle");
+    guard_misdirect(2, 0, 1, 1, 1, 1, 1, "block 2 written into the bank awaiting its drain");
+    guard_misdirect(7, 0, 5, 2, 1, -1, 0, "sub-block 5 written into the working copy of 1");
+    guard_clear();
+  endtask
+
   initial begin
     int directed;
 
@@ -1267,10 +1635,15 @@ module tb_spad_traffic #(
     inj_pending  = 0;
     steps(20);
 
+    // Write guard
+    guard_tests();
+
     foreach (wait_max[i])
     $display("longest wait of the %s requester: %0d cycles", wait_name[i], wait_max[i]);
     $display("%0d directed injections, %0d corrected and %0d uncorrectable words reported in total",
              directed, report_single_total, report_double_total);
+    $display("%0d writes refused as expected, %0d refusal reports", refusals_expected,
+             refusals_seen);
     if (errors == 0 && checks > 0) begin
       $display("PASS spad_traffic: %0d checks", checks);
     end else begin
