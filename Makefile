@@ -64,10 +64,20 @@ UNIT_TOPS := \
 	rzf_spad \
 	rzf_spad@RZF_HAS_SAFETY=0 \
 	rzf_ecc256_addr \
+	rzf_spad_guard \
+	rzf_tile_loader \
+	rzf_fifo_clear \
+	rzf_skid_clear \
 	rzf_fp8 \
 	rzf_rdma \
 	rzf_rdma@RZF_HAS_FP8=0,RZF_HAS_SAFETY=0 \
+	rzf_rdma_plan_pair \
+	rzf_rdma_plan_pair@RZF_HAS_SAFETY=0 \
+	rzf_rdma_stream \
 	rzf_wdma \
+	rzf_wdma@RZF_HAS_SAFETY=0 \
+	rzf_wdma_addr_pair \
+	rzf_wdma_addr_pair@RZF_HAS_SAFETY=0 \
 	rzf_regs \
 	rzf_regs@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0 \
 	rzf_jobq \
@@ -123,7 +133,7 @@ UNIT_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
 
-.PHONY: all lint elab test model-test mutants clean lint-asap7 synth-unit FORCE
+.PHONY: all lint elab test model-test mutants clean lint-asap7 synth-unit synth FORCE
 
 all: lint elab test
 
@@ -222,6 +232,7 @@ mutants:
 # Unit synthesis of the PEs and the exp2 lane at 480 MHz on the ASAP7 slow
 # corner; needs FLOW_HOME, so it is not part of CI
 include syn/pe/pe.mk
+include syn/top/synth.mk
 
 synth-unit: synth-unit-pe
 	@syn/exp2/run.sh $(BUILD)/syn_exp2
