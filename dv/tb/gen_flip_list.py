@@ -18,6 +18,9 @@ DEFAULT_PICKS = [
     ("out_acc", r"^u_out\.g_row\[2\]\.g_col\[7\]\.u_pe\.u_acc$", r"^out_sum$"),
     ("softmax_main_state", r"^u_softmax(\.u_main[a-z_]*)?$", r"^sm_m_new_s6$"),
     ("softmax_shadow_state", r"^u_softmax(\.g_[a-z_]*)?\.u_shadow[a-z_]*$", r"^sm_m_new_s6$"),
+    ("config_deadline_margin", r"^u_regs$", r"^deadline_margin$"),
+    ("score_q_parity", r"^u_score\.u_stage$", r"^sa_feed_par$"),
+    ("tile_sum_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^s3_sum$"),
 ]
 
 

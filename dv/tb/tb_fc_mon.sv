@@ -9,6 +9,7 @@ module tb_fc_mon (
     input logic   [3:0] fc_event_class,
     input logic         fc_fatal_p,
     input logic         fc_fatal_n,
+    input int           engine_resets,
 
     output int errors,
     output int events
@@ -17,11 +18,13 @@ module tb_fc_mon (
   localparam logic [3:0] CLASS_FATAL = 4'd15;
 
   logic fatal_seen;
+  int   resets_used;
 
   initial begin
     errors = 0;
     events = 0;
     fatal_seen = 1'b0;
+    resets_used = 0;
   end
 
   task automatic fail(string what);
@@ -43,14 +46,21 @@ module tb_fc_mon (
         if (fault_free) fail($sformatf("event of class %0d in a fault-free run", fc_event_class));
       end
 
-      // Report the fatal indication once; only rst_n may clear it
+      // Report the fatal indication once; rst_n clears it, and so may one engine reset
+      // written after the indication
       if (fc_fatal_p && !fc_fatal_n && !fatal_seen) begin
         fatal_seen <= 1'b1;
+        resets_used <= engine_resets;
         $display("TB FC_FATAL cycle=%0d", cycle);
         if (fault_free) fail("fatal indication in a fault-free run");
       end
-      if (fatal_seen && !(fc_fatal_p && !fc_fatal_n))
+      if (fatal_seen && !fc_fatal_p && fc_fatal_n && engine_resets > resets_used) begin
+        fatal_seen  <= 1'b0;
+        resets_used <= engine_resets;
+        $display("TB FC_FATAL_CLEAR cycle=%0d", cycle);
+      end else if (fatal_seen && !(fc_fatal_p && !fc_fatal_n)) begin
         fail($sformatf("fatal pair p=%b n=%b after the fatal indication", fc_fatal_p, fc_fatal_n));
+      end
     end
   end
 

@@ -8,6 +8,8 @@ module tb_rzf_top #(
   localparam int HALF_PERIOD = 5;
   localparam int DRIVE_SKEW = 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam int CTRL_ENGINE_RESET_BIT = 2;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h018;
   localparam logic [11:0] REG_RING_TAIL = 12'h030;
   localparam logic [11:0] REG_PERF_FIRST = 12'h208;
@@ -89,6 +91,7 @@ module tb_rzf_top #(
   int mem_errors;
   int fc_errors;
   int fc_events;
+  int engine_resets;
 
   rzf_top #(
       .RZF_HAS_FP8   (RZF_HAS_FP8),
@@ -205,6 +208,7 @@ module tb_rzf_top #(
       .fc_event_class(fc_event_class),
       .fc_fatal_p    (fc_fatal_p),
       .fc_fatal_n    (fc_fatal_n),
+      .engine_resets (engine_resets),
       .errors        (fc_errors),
       .events        (fc_events)
   );
@@ -313,6 +317,8 @@ module tb_rzf_top #(
   task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
                            logic [1:0] want_resp = RESP_OKAY);
     logic [1:0] resp;
+    // Counted before the write, because the fatal pair may clear as soon as it is taken
+    if (addr == REG_CTRL && strb[0] && data[CTRL_ENGINE_RESET_BIT]) engine_resets++;
     axil_write(addr, data, strb, resp);
     if (resp != want_resp)
       fail($sformatf("write %03h: response %0d, expected %0d", addr, resp, want_resp));
@@ -335,8 +341,16 @@ module tb_rzf_top #(
     else if (u_dut.slc_valid && u_dut.slc_ready) slices_issued <= slices_issued + 1;
   end
 
+  // Read data beats taken by the engine, for timing flips only
+  longint read_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_beats <= 0;
+    else if (m_axi_rvalid && m_axi_rready) read_beats <= read_beats + 1;
+  end
+
   // Bit-flip injector: one flop of the generated list, flipped for one cycle at a chosen
-  // cycle after the first doorbell
+  // cycle after the first doorbell, or after a chosen number of slice issues or read beats
   longint first_doorbell = -1;
 
 `ifdef RZF_TB_FLIP
@@ -344,17 +358,23 @@ module tb_rzf_top #(
 
   initial begin
     int flip_index, flip_bit;
-    longint flip_delay;
+    longint flip_delay, flip_slices, flip_read_beats, flip_start;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
-      flip_bit   = 0;
-      flip_delay = 1000;
+      flip_bit        = 0;
+      flip_delay      = 1000;
+      flip_slices     = 0;
+      flip_read_beats = 0;
       void'($value$plusargs("flip_bit=%d", flip_bit));
       void'($value$plusargs("flip_delay=%d", flip_delay));
+      void'($value$plusargs("flip_slices=%d", flip_slices));
+      void'($value$plusargs("flip_read_beats=%d", flip_read_beats));
       if (flip_index >= FLIP_FLOPS || flip_bit >= flip_width(flip_index)) begin
         fail($sformatf("flip %0d bit %0d is not in the flip list", flip_index, flip_bit));
       end else begin
         wait (first_doorbell >= 0);
-        while (cycle < first_doorbell + flip_delay) tick();
+        while (slices_issued < flip_slices || read_beats < flip_read_beats) tick();
+        flip_start = flip_slices > 0 || flip_read_beats > 0 ? cycle : first_doorbell;
+        while (cycle < flip_start + flip_delay) tick();
         $display("TB FLIP %s bit %0d cycle=%0d", flip_name(flip_index), flip_bit, cycle);
         flip_force(flip_index, flip_bit);
       end
@@ -562,6 +582,7 @@ module tb_rzf_top #(
   initial begin
     int reset_cycles;
     errors = 0;
+    engine_resets = 0;
     cycle = 0;
     settled = 1'b0;
     fault_free = 1'b1;

@@ -1,5 +1,6 @@
 """Host flows of the top-level cases (scripts for the testbench) and the checks after a run."""
 
+import pathlib
 import re
 import struct
 from dataclasses import dataclass, field
@@ -15,6 +16,7 @@ JOBS_DONE, LAST_STATUS, LAST_ERR_LO, LAST_ERR_HI = 0x034, 0x038, 0x03C, 0x040
 PERF_CTRL, PERF_BUSY, PERF_MACS = 0x200, 0x208, 0x240
 FAULT_STATUS, FAULT_CAUSE, FAULT_CORRECTED, FAULT_RECOVERED, FAULT_REFETCHED = 0x100, 0x104, 0x108, 0x10C, 0x110
 FAULT_ECC_ADDR, SCRUB_INTERVAL, SELFTEST, INJ_CTRL, INJ_MASK, INJ_ADDR = 0x114, 0x120, 0x124, 0x128, 0x12C, 0x130
+WATCHDOG_LIMIT = 0x118
 SAFETY_READS = (FAULT_STATUS, FAULT_CAUSE, FAULT_CORRECTED, FAULT_RECOVERED, FAULT_REFETCHED, FAULT_ECC_ADDR,
                 INJ_CTRL, SELFTEST)
 ID_VALUE = 0x525A4641
@@ -37,6 +39,15 @@ DESC_BYTES = 128
 BEAT = 64
 MULTIPLIERS = 2048
 CYCLES_WORD = 6
+FAULT_FATAL_BIT = 1 << 8
+CAUSE_FATAL_MASK = 0x00FF0F00
+# Cycles from an injection request to its fault-collector event: the comparator's two
+# register stages, the fault manager's event register and the event queue, with margin
+EVENT_LATENCY = 8
+AXI_MAX_BEATS = 64
+# Cycles to wait after a fatal job's record, in which the engine must stay quiet
+FATAL_SETTLE = 2000
+FLIP_LIST = pathlib.Path(__file__).resolve().parents[1] / "tb" / "tb_flip_list.svh"
 
 
 @dataclass
@@ -75,6 +86,10 @@ class Safety:
     injections: list = field(default_factory=list)
     victim: int = 0
     flip: dict = None
+    fault_bits: int = 0  # FAULT_STATUS bits required beyond those of the event classes
+    cause: dict = None  # class and unit of the fatal fault in FAULT_CAUSE
+    watchdog: int = None  # WATCHDOG_LIMIT programmed before the doorbell
+    landing: list = field(default_factory=list)  # where the first event must fall in the port traces
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -87,7 +102,7 @@ class Safety:
             value |= rm.fault_status([rm.FC_REFETCH])
         if self.fatal:
             value |= rm.fault_status([rm.FC_FATAL])
-        return value | self.selftest
+        return value | self.selftest | self.fault_bits
 
     def open_bits(self):
         """Bits that may read either way: those of classes that may or may not raise an event, unless
@@ -123,6 +138,10 @@ def make_safety(values):
     safety.injections = values.get("inject", [])
     safety.victim = values.get("victim", 0)
     safety.flip = values.get("flip")
+    safety.fault_bits = values.get("fault_bits", 0)
+    safety.cause = values.get("cause")
+    safety.watchdog = values.get("watchdog")
+    safety.landing = values.get("landing", [])
     return safety
 
 
@@ -255,6 +274,9 @@ def last_status_check(case, job):
         return job_status(job), 0xFF
     value = struct.unpack_from("<I", job.expected.completion)[0] & ~RECOVERY_BITS
     mask = 0xFFFFFFFF
+    if case.safety is not None and case.safety.flip:
+        # Whether a flip is caught is decided after the run, from the events and the record
+        mask &= ~RECOVERY_BITS
     (least, most), corrected = job_recovery(case, job)
     if least > 0:
         value |= rm.CPL_RECOVERED
@@ -270,7 +292,7 @@ def safety_irq(case):
     safety = case.safety
     value = IRQ_FAULT if safety.any_event() or safety.selftest else 0
     open_mask = 0
-    if not value and any(most > 0 for _, most in safety.events.values()):
+    if not value and (safety.flip or any(most > 0 for _, most in safety.events.values())):
         open_mask |= IRQ_FAULT
     if safety.fatal:
         value |= IRQ_FATAL
@@ -343,11 +365,28 @@ def make_case(entry):
     )
     case.safety = make_safety(entry.get("safety"))
     case.write_once = entry.get("write_once", False)
+    if entry.get("every_write_exact", False):
+        case.checks.append(check_every_write)
     alloc = tj.Allocator(DATA_BASE + (tj.case_seed(name) % 64) * 0x100_0000)
     case.jobs = make_jobs(case, entry, alloc)
+    if "flip_flop" in case.plusargs:
+        case.plusargs["flip_index"] = flip_index(case.plusargs.pop("flip_flop"))
     FLOWS[case.flow](case, entry)
+    if case.plusargs.get("flip_slices", 0) < 0:
+        case.plusargs["flip_slices"] += slice_count(case.jobs[case.safety.victim].desc)
     case.max_cycles = entry.get("max_cycles", case.max_cycles)
     return case
+
+
+def flip_index(label):
+    """Index of a labelled flop in the generated flip list, whose header line names every pick."""
+    header = next((line for line in FLIP_LIST.read_text().splitlines() if line.startswith("// flops:")), None)
+    if header is None:
+        raise RuntimeError("the flip list has no '// flops:' line")
+    picks = dict(reversed(item.strip().split(" ", 1)) for item in header[len("// flops:") :].split(","))
+    if label not in picks:
+        raise RuntimeError(f"flop '{label}' is not in the generated flip list ({', '.join(sorted(picks))})")
+    return int(picks[label])
 
 
 def expect_jobs(case, jobs_with_index):
@@ -371,6 +410,9 @@ def flow_ring(case, entry):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
     timeout = budget(case, jobs)
+    if case.safety.flip and case.safety.fatal:
+        flip_fatal(case, timeout)
+        return
 
     script = Script()
     ring_setup(script, case)
@@ -387,6 +429,41 @@ def flow_ring(case, entry):
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     closing(script, case, jobs, len(jobs), served)
     case.script = script.lines
+
+
+def flip_fatal(case, timeout):
+    """A flip that must end the job with FATAL: the record, the fatal pair and the fault registers."""
+    safety = case.safety
+    jobs = case.jobs
+    if len(jobs) != 1:
+        raise ValueError("a fatal flip case runs one job")
+    victim = jobs[0]
+    victim.role = "status_error"
+    victim.expected_status = safety.status
+
+    script = Script()
+    ring_setup(script, case)
+    script.add("faults 1")
+    script.add("doorbell 1")
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    script.add("mark fatal_done")
+    script.add(f"wait {FATAL_SETTLE:x}")
+    script.read(JOBS_DONE, 1)
+    script.read(STATUS, ST_FATAL, ST_FATAL | ST_RESETTING)
+    script.read(LAST_STATUS, rm.ST_FATAL, 0xFF)
+    value, mask = expected_irq(jobs)
+    fault_value, fault_open = safety_irq(case)
+    script.read(IRQ_STATUS, value | fault_value, mask & ~fault_open)
+    script.add("irq_level 1")
+    safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+    case.checks += [check_fatal_quiet, check_flip_made]
+
+
+def check_flip_made(case, run):
+    return [] if run.flips else ["the bit flip was never made"]
 
 
 def flow_stream(case, entry):
@@ -683,6 +760,10 @@ def arm(script, injection, previous=None):
     script.write(INJ_CTRL, inj_ctrl(injection["target"], injection.get("unit", 0), injection.get("delay", 0)))
 
 
+# Script waits that time a later injection (events, slice issues, AR requests, W beats)
+INJECTION_TRIGGERS = ("after_events", "after_slices", "after_reads", "after_write_beats")
+
+
 def flow_inject(case, entry):
     """Injections through the registers into a job that must still finish as the model says, or end
     with the expected status; a job behind a fatal one must never run."""
@@ -706,9 +787,11 @@ def flow_inject(case, entry):
     ring_setup(script, case)
     script.add("faults 1")
     script.write(SCRUB_INTERVAL, 0)
+    if safety.watchdog is not None:
+        script.write(WATCHDOG_LIMIT, safety.watchdog)
     pending = [dict(injection) for injection in safety.injections]
     previous = None
-    if pending and "after_events" not in pending[0] and "after_slices" not in pending[0]:
+    if pending and not any(trigger in pending[0] for trigger in INJECTION_TRIGGERS):
         previous = pending.pop(0)
         arm(script, previous)
     script.add(f"doorbell {len(jobs):x}")
@@ -722,8 +805,14 @@ def flow_inject(case, entry):
             if after < 0:
                 after += slice_count(victim.desc)
             script.add(f"wait_slices {after:x} {wait_limit:x}")
+        elif "after_reads" in injection:
+            script.add(f"wait_ar {injection['after_reads']:x} {wait_limit:x}")
+        elif "after_write_beats" in injection:
+            script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
         arm(script, injection, previous)
         previous = injection
+    if safety.landing:
+        case.checks.append(check_landing)
 
     if safety.fatal:
         done = safety.victim + 1
@@ -770,8 +859,87 @@ def flow_selftest(case, entry):
     case.script = script.lines
 
 
+def flow_fatal_reset(case, entry):
+    """Injections make the first job fatal; an engine reset then clears the fatal state and a second
+    job, posted after the reset at ring index 0, must complete as the model says."""
+    victim, follower = case.jobs
+    safety = case.safety
+    if not safety.fatal or safety.victim != 0:
+        raise ValueError("a fatal_reset case needs a fatal expectation on its first job")
+    victim.role = "status_error"
+    victim.expected_status = safety.status
+    place_descriptor(case, victim, 0)
+    # The reset clears the ring pointers, so the second job is at index 0 as well
+    expect_jobs(case, [(victim, 0), (follower, 0)])
+    timeout = budget(case, case.jobs) * 2
+    case.max_cycles = timeout + 10000
+    wait_limit = job_cycles(victim)
+
+    script = Script()
+    ring_setup(script, case)
+    script.add("faults 1")
+    script.write(SCRUB_INTERVAL, 0)
+    injections = [dict(injection) for injection in safety.injections]
+    previous = injections.pop(0)
+    arm(script, previous)
+    script.add("doorbell 1")
+    for injection in injections:
+        script.add(f"wait_fc {injection['after_events']:x} {wait_limit:x}")
+        arm(script, injection, previous)
+        previous = injection
+
+    # Fatal: record written, queue stopped, interrupt raised, AXI quiet
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    script.add("mark fatal_done")
+    script.add(f"wait {FATAL_SETTLE:x}")
+    script.read(STATUS, ST_FATAL, ST_FATAL | ST_BUSY | ST_RESETTING)
+    script.read(LAST_STATUS, rm.ST_FATAL, 0xFF)
+    script.read(JOBS_DONE, 1)
+    script.read(IRQ_STATUS, IRQ_ERROR | IRQ_FATAL | IRQ_FAULT, IRQ_ERROR | IRQ_FATAL | IRQ_FAULT | IRQ_HALT)
+    script.add("irq_level 1")
+    script.read(FAULT_STATUS, FAULT_FATAL_BIT, FAULT_FATAL_BIT)
+    if safety.cause:
+        script.read(FAULT_CAUSE, cause_value(safety.cause), CAUSE_FATAL_MASK)
+    script.add("bus_idle")
+
+    # Engine reset: the fatal state clears and the queue takes descriptors again
+    script.add("mark engine_reset")
+    script.write(CTRL, CTRL_ENABLE | CTRL_RESET)
+    script.poll(STATUS, ST_RESETTING, 0, timeout)
+    script.add("bus_idle")
+    # STATUS.FATAL is left open: the register map calls it sticky until rst_n, while the fault
+    # classes let an engine reset clear the fatal state
+    script.read(STATUS, ST_EMPTY, ST_EMPTY | ST_BUSY | ST_HALTED | ST_RESETTING)
+    script.read(RING_HEAD, 0)
+    script.read(RING_TAIL, 0)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    script.add("mark restart")
+    memw_descriptor(script, case, follower, 0)
+    script.add("doorbell 1")
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    value, mask = expected_irq([follower])
+    script.read(IRQ_STATUS, value, mask)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    script.read(JOBS_DONE, 1)
+    last_value, last_mask = last_status_check(case, follower)
+    script.read(LAST_STATUS, last_value, last_mask)
+    script.read(STATUS, ST_EMPTY, ST_EMPTY | ST_BUSY | ST_HALTED | ST_RESETTING)
+    safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+    case.checks += [check_fatal_quiet_before_reset, check_fatal_cleared]
+
+
+def cause_value(cause):
+    return (cause["class"] & 0xF) << 8 | (cause["unit"] & 0xFF) << 16
+
+
 FLOWS = {
     "inject": flow_inject,
+    "fatal_reset": flow_fatal_reset,
     "selftest": flow_selftest,
     "ring": flow_ring,
     "stream": flow_stream,
@@ -819,6 +987,7 @@ class Run:
     byte_writes: dict = field(default_factory=dict)  # byte address -> number of writes
     events: list = field(default_factory=list)  # (cycle, class) from the fault collector
     fatal_cycle: int = None
+    fatal_clear_cycle: int = None
     flips: list = field(default_factory=list)
     read_errors: list = field(default_factory=list)  # (cycle, burst address)
     read_ends: list = field(default_factory=list)  # (cycle, burst address) of every last read beat
@@ -850,6 +1019,8 @@ def parse_run(paths, code):
         elif line.startswith("TB FC_EVENT"):
             _, _, fault_class, cycle = line.split()
             run.events.append((int(cycle.split("=")[1]), int(fault_class.split("=")[1])))
+        elif line.startswith("TB FC_FATAL_CLEAR"):
+            run.fatal_clear_cycle = int(line.split()[2].split("=")[1])
         elif line.startswith("TB FC_FATAL"):
             run.fatal_cycle = int(line.split()[2].split("=")[1])
         elif line.startswith("TB FLIP"):
@@ -1167,6 +1338,9 @@ def check_safety(case, run, outcome):
         outcome.fail(f"FAULT_CAUSE {cause:08x} names a fatal fault in a case without one")
     if safety.fatal and not cause >> 8 & 0xF:
         outcome.fail(f"FAULT_CAUSE {cause:08x} names no fatal class")
+    if safety.cause and cause & CAUSE_FATAL_MASK != cause_value(safety.cause):
+        outcome.fail(f"FAULT_CAUSE {cause:08x}, expected fatal class {safety.cause['class']} from unit "
+                     f"{safety.cause['unit']}")
     if safety.ecc_addr is not None and reads[FAULT_ECC_ADDR] != safety.ecc_addr:
         outcome.fail(f"FAULT_ECC_ADDR {reads[FAULT_ECC_ADDR]:08x}, expected {safety.ecc_addr:08x}")
     if safety.ecc_addr is None and not safety.events and reads[FAULT_ECC_ADDR]:
@@ -1206,6 +1380,113 @@ def allowed_reads(job):
     return tj.allowed_reads(job.desc)
 
 
+def check_fatal_quiet_before_reset(case, run):
+    """After the fatal indication and up to the engine reset nothing but the victim's record is issued."""
+    if "engine_reset" not in run.marks:
+        return ["mark 'engine_reset' missing from the log"]
+    if run.fatal_cycle is None:
+        return []
+    end = run.marks["engine_reset"]
+    victim = case.jobs[case.safety.victim]
+    late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
+            for cycle, _, addr, _, _, since in trace
+            if run.fatal_cycle + ABORT_CYCLES < since and cycle < end and addr != victim.expected.completion_addr]
+    if late:
+        kind, cycle, addr = late[0]
+        return [f"{len(late)} requests issued between the fatal indication at cycle {run.fatal_cycle} and the "
+                f"engine reset, first {kind} {addr:010x} at cycle {cycle}"]
+    return []
+
+
+def check_fatal_cleared(case, run):
+    """The fatal pair must return to p = 0, n = 1 between the engine reset and the next doorbell."""
+    problems = []
+    for mark in ("engine_reset", "restart"):
+        if mark not in run.marks:
+            problems.append(f"mark '{mark}' missing from the log")
+    if problems:
+        return problems
+    if run.fatal_clear_cycle is None:
+        return ["fault collector: the fatal pair never returned to p = 0, n = 1 after the engine reset"]
+    if not run.marks["engine_reset"] <= run.fatal_clear_cycle <= run.marks["restart"]:
+        return [f"fault collector: fatal pair cleared at cycle {run.fatal_clear_cycle}, outside the engine reset "
+                f"({run.marks['engine_reset']} to {run.marks['restart']})"]
+    return []
+
+
+def check_landing(case, run):
+    """Where the first event fell in the port traces, so that an injection timed by delays shows that
+    it met the state the case is about."""
+    event = run.events[0][0] if run.events else None
+    if event is None:
+        return ["no fault-collector event, so where the injection landed cannot be checked"]
+    victim = case.jobs[case.safety.victim]
+    inputs = tj.allowed_reads(victim.desc)
+    outputs = victim.possible or set()
+    problems = []
+    for landing in case.safety.landing:
+        if landing == "fill":
+            # A data read issued before the event whose last beat came after it
+            issued = {addr for cycle, _, addr, _, _, _ in run.ar if cycle < event and addr - addr % BEAT in inputs}
+            open_reads = [addr for cycle, addr in run.read_ends if cycle > event and addr in issued]
+            if not open_reads:
+                problems.append(f"landing: no data read was outstanding at the event (cycle {event})")
+        elif landing == "fill_rerun":
+            # A line read before the event and planned again after it: the fill was abandoned part-way
+            before = {addr - addr % BEAT for cycle, _, addr, _, _, _ in run.ar
+                      if cycle < event and addr - addr % BEAT in inputs}
+            again = [addr for cycle, _, addr, _, _, _ in run.ar if cycle > event and addr - addr % BEAT in before]
+            if not again:
+                problems.append(f"landing: no data line read before the event (cycle {event}) was read again "
+                                f"after it, so no fill was abandoned part-way")
+        elif landing == "drain":
+            written = [cycle for cycle, addr, strb, _, err in run.beats
+                       if not err and any(strb >> byte & 1 and addr + byte in outputs for byte in range(BEAT))]
+            if not written or written[0] > event:
+                problems.append(f"landing: no output beat was written before the event (cycle {event})")
+        elif landing == "write_burst":
+            burst = burst_in_flight(run, event - EVENT_LATENCY, event)
+            if burst is None:
+                problems.append(f"landing: no write burst of {AXI_MAX_BEATS} beats was part-sent in cycles "
+                                f"{event - EVENT_LATENCY} to {event}")
+        else:
+            problems.append(f"landing: unknown check '{landing}'")
+    return problems
+
+
+def burst_in_flight(run, early, late):
+    """Address of the first burst of the largest size whose beats were part sent in the window."""
+    beats = [(cycle, err) for cycle, _, _, _, err in run.beats]
+    position = 0
+    for _, _, addr, count, _, _ in run.aw:
+        cycles = [cycle for cycle, _ in beats[position : position + count]]
+        position += count
+        if count == AXI_MAX_BEATS and len(cycles) == count and cycles[0] < late and cycles[-1] > early:
+            return addr
+    return None
+
+
+def check_every_write(case, run):
+    """Every output byte of every write beat, not only the last one, carries the model's value."""
+    expected = {}
+    for job in case.jobs:
+        if job.expected is not None and job.role == "exact":
+            values, conflicts = rm.write_image(job.expected.writes)
+            expected.update({addr: value for addr, value in values.items() if addr not in conflicts})
+    wrong = []
+    for cycle, addr, strb, data, err in run.beats:
+        if err:
+            continue
+        for byte in range(BEAT):
+            if strb >> byte & 1 and addr + byte in expected and data[byte] != expected[addr + byte]:
+                wrong.append((cycle, addr + byte))
+    if wrong:
+        cycle, addr = wrong[0]
+        return [f"{len(wrong)} written output bytes differed from the model before being written again, "
+                f"first at {addr:010x} in cycle {cycle}"]
+    return []
+
+
 def check_write_once(case, run, outcome):
     twice = sorted(addr for addr, count in run.byte_writes.items() if count > 1)
     if twice:
@@ -1225,6 +1506,8 @@ def check_flip(case, job, run, outcome):
     values, conflicts = rm.write_image(job.expected.writes)
     differ = [addr for addr, value in values.items() if addr not in conflicts and run.image.get(addr) != value]
     recovered = len(run.events)
+    # A tile-sum refetch inside the read DMA is an event without a rollback
+    refetches = sum(1 for _, fault_class in run.events if fault_class == rm.FC_REFETCH)
     allowed = set(flip.get("classes", []))
     wrong = [fault_class for _, fault_class in run.events if fault_class not in allowed]
     if wrong:
@@ -1245,7 +1528,8 @@ def check_flip(case, job, run, outcome):
             outcome.fail(f"miss: {name}: not caught, and the outputs moved past the bound: {probe.details[0]}")
         else:
             outcome.details.append(f"{name}: not caught; {len(differ)} output bytes differ, within the bound")
-    case.safety.recovered = (recovered, recovered)
+    case.safety.recovered = (recovered - refetches, recovered - refetches)
+    case.safety.refetched = (refetches, refetches)
     case.safety.events = {fault_class: (1, 1) for _, fault_class in run.events}
     check_record(case, job, run, outcome, exact=True)
 

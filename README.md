@@ -58,22 +58,21 @@ page per unit in `doc/units/`.
 | causal masks with tile skipping, key and query tails, grouped-query heads (G = 1, 2, 4, 8) | built, top-level tests |
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
 | score checksum columns and output checksum column with their row checks | built, unit and top-level tests |
-| tile sums in the read DMA on a second branch, duplicated and compared, refetch on mismatch | built, unit tests |
-| fault manager: rollback (hold, flush, replay), escalation to refetch and fatal, job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test | built, unit and top-level tests |
+| tile sums in the read DMA on a second branch, duplicated and compared, refetch on mismatch, fatal on the third refetch of one fill | built, unit tests |
+| fault manager: rollback (hold, flush, replay), escalation to refetch and fatal, job restart, job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
-| delayed-lockstep pairs of the softmax unit and the normalizer (normalizer beats leave only after comparison) | built, unit and top-level tests |
-| delayed-lockstep pairs of the sequencer with its commit controller and of the DMA address generators | not built |
-| compared O and row-state writes refused in committed regions, address-qualified check bits on Q and bias, parity on Q rows, P and alpha, configuration-register parity | not built |
-| bias stream | not built: descriptors that ask for it complete with DESC_ERROR in the default build |
+| delayed-lockstep pairs of all five units: the sequencer with its commit controller (a mismatch restarts the job), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer | built, unit and top-level tests |
+| parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations | built, unit tests |
+| address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions | built, unit tests |
+| bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
+| fault-injection campaign (`make top-campaign`): flop flips on a flip build and scratchpad flips through the injection registers | built, sample run |
 
 ## Measured results
 
 Every figure below was measured on this tree by the make target named
-beside it, with the safety layer in the build unless the row says otherwise.
-The throughput figures therefore include the checksum columns, the output
-check and the softmax and normalizer pairs, but not the delay that the
-sequencer and DMA pairs, which are not built, will add to the request and
-commit paths.
+beside it, on the default build (FP8, bias and the safety layer in) unless
+the row says otherwise. The throughput figures therefore include the
+checksum columns, the output check and all five lockstep pairs.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
@@ -92,53 +91,74 @@ commit paths.
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
 also checks every output against the 2^-8 bound with the FP64 checker. No
-fault-injection campaign, coverage run, full synthesis or layout has been run
-yet.
+coverage run, complete timing run or layout has been made yet.
 
 ## Known issues
 
 Each line is a missing feature, a failing test, a missed or unmeasured
 target, or a weakness found by a test, a review or by reasoning.
 
-- The bias stream is not built. `top_bias_shared`, `top_bias_heads` and the
-  random cases that draw bias fail and are listed in `dv/known_failures.txt`
-  (the full test configuration turns the option on; the default build leaves
-  it off and rejects such descriptors).
-- The top-level suite runs on the full test configuration (all three options
-  on) and on the everything-omitted build. The default build differs from the
-  full configuration only in rejecting bias descriptors, and it is linted and
-  elaborated but not simulated at the top level.
-- Lockstep pairs are built for the softmax unit and the normalizer only. The
-  sequencer with its commit controller and the DMA address generators run
-  single, so their irreversible actions (commit-record updates, AXI
-  requests, releases, completions) are not taken from compared outputs, and
-  a flip in their state is caught only by the checksums, the slice deadline
-  or the job watchdog. The error-injection units 1 to 3 therefore have no
-  comparator to act on.
-- The row-state writes of the softmax pair come from the main copy, not from
-  compared outputs, and the scratchpad does not refuse writes into committed
-  regions, so the misdirected row-state and O write cases of the design
-  review are not covered. Address-qualified check bits on Q and bias words,
-  parity on Q rows, P and alpha, parity on the read DMA's tracker
-  destinations and configuration-register parity are not built
-  (`FAULT_STATUS.CONFIG_PARITY` never sets).
-- The short d = 64 throughput case `top_perf_ci_d64` fails with the safety
-  layer in (72.0% by the counters against 75%). The output check adds about
-  32 cycles between a slice's last O write and its commit, and at d = 64 the
-  next slice of the same sub-block waits for that commit.
-- A difference between the two tile-sum branches of the read DMA that does
-  not go away (a permanent fault) refetches the tile without limit; only the
-  job watchdog would end it, and AXI traffic keeps that from expiring. A
-  normalizer mismatch that repeats is likewise re-drained without
-  escalation.
-- The read DMA's tile-sum accumulators add an FP32 value in one cycle, and
-  the checksum PE of the score array depends on an unregistered select of
-  the tile sums; neither has been through synthesis at 480 MHz. No full
-  synthesis (`make synth`) or layout (`make pnr`) has been run.
-- The fault-injection campaign of the requirements (2,000 flop flips and
-  500 SRAM flips) has not been run. The bit-flip injector build
-  (`make top-inject`) exists with a few chosen flops; flips of the score
-  accumulator chosen there changed no output, so those cases show nothing.
+- The sequencer pair passes only `seq_done` through its comparison. Its
+  slices, tile commands, fills, drains, commits and releases leave from the
+  main copy as they are made, so a fault there can send one wrong drain or
+  release before the mismatch stops the job. The commit record is not
+  updated from compared outputs and is not reloaded: a mismatch of this pair
+  restarts the whole job from its descriptor copy, which costs the work done
+  so far and misses the 1,200-lost-cycle limit on any job longer than that.
+  Repeated restarts are never escalated, so a permanent fault in one copy of
+  the pair restarts the job until the watchdog or the host ends it.
+- O and row-state writes do not carry parity from a comparator to the bank.
+  The scratchpad's guard of committed regions takes the sequencer pair's
+  main-copy commits, and it has been tested in the scratchpad's unit test
+  with a stand-in for the sequencer, not at the top level.
+- Address-qualified check bits: a one-, two- or four-bit difference in the
+  address is reported as uncorrectable, but a three- or five-bit difference
+  can match a stored column and is then miscorrected and reported as
+  corrected, and six or more can cancel (Scratchpad unit page). The Q-row
+  parity shares the rotation select with its data, so a fault in that select
+  is not caught by it.
+- A write-DMA pair mismatch writes the bursts already formed from compared
+  beats and then writes them again with the restarted drain, instead of
+  dropping them. A stuck fault in a DMA planner or address generator repeats
+  its recovery without limit.
+- The short d = 64 throughput case `top_perf_ci_d64` misses 75%. A trace
+  shows every stage passing one slice per 64/3 cycles, which matches the
+  output array's three P buffers each staying busy about 64 cycles at this
+  `d`. Issuing a slice before its predecessor commits (holding its score rows
+  at the softmax instead) removed every O-bank stall in a trial but left the
+  figure at 71.8%, so that change was not kept.
+- The fault-injection campaign has been run as a sample only (150 flop flips
+  and 50 scratchpad flips, seed 1) and on an earlier tree without the
+  sequencer and DMA pairs, parity and guard; it found three silent
+  corruptions there: a flip of the sequencer's K/V fill tile (now inside the
+  sequencer pair, not re-run), a flip of the job queue's masked-row count
+  (the job queue's state is not protected, so the completion status came out
+  wrong), and a score-accumulator flip within the checksum tolerance whose
+  output error stayed at 0.42 of the accuracy bound. Its flip build takes
+  about 30 minutes, so CI runs no draw of it. The full 2,000 + 500 campaign
+  has not been run, so the 1,200-lost-cycle and two-tile figures are not
+  measured on the full design (the sample's worst was 354 cycles and 1.47
+  tiles).
+- `make synth` has not completed in one piece: synthesis of the whole design
+  takes about an hour and 7.1 GB, and OpenSTA on the hierarchical netlist
+  passed 12 GB and was stopped, so there is no WNS, TNS or worst-path list.
+  Per module, abc's own delay estimate puts `rzf_rdma_add` (the read DMA's
+  one-stage FP32 add of the tile sums) at 2,205 ps against 2,083 ps; no other
+  module was above 1,875 ps, and paths between modules were not timed.
+  Elaboration for synthesis shows 92 latches per `rzf_norm` instance on the
+  argument of the NaN and infinity helper functions called under a condition;
+  they are gone after mapping, but the RTL should compute those flags
+  unconditionally.
+- The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
+  separate; their headers say why.
+- Where the softmax checker is compiled, every `rzf_fifo` and `rzf_skid` is
+  checked twice, because its clearable core is bound as well.
+- The read DMA's unit test compares E4M3 and BF16 interleaved fills for
+  speed; with the request planner pair that comparison fails on 8 of 14
+  seeds tried (6 of 14 before it), while the seed that CI runs passes.
+- `rzf_rdma.v` (about 1,300 lines), `rzf_spad.v` (about 925), `rzf_jobq.v`
+  (about 730) and `rzf_regs.v` exceed the guideline of about 600 lines of
+  logic per file.
 - The stale-epoch proof of the read DMA is bounded at 30 cycles in a
   narrowed environment (one job, no abort); the invariant "O and its
   checksum rescale identically" is a simulation assertion only.
@@ -146,27 +166,20 @@ target, or a weakness found by a test, a review or by reasoning.
   or tile command to be withdrawn in a flush cycle; the read DMA may
   withdraw a scratchpad write whose buffer's epoch moved on. Both are
   written exceptions to the handshake rule of the Architecture chapter.
-- `rzf_rdma.v` (about 1,080 lines) and `rzf_regs.v` exceed the guideline of
-  about 600 lines of logic per file. The softmax unit keeps its own copies of
-  the FIFO and skid primitives with a synchronous clear
-  (`rzf_softmax_queue`, `rzf_softmax_skid`); the primitives should gain the
-  clear instead.
 - The top-level testbench's `CYCLES` check is only as tight as the port
   events allow (about 70 cycles for one job).
 - `make elab` flattens the whole design in Yosys and takes about 15
   minutes for the two builds of the top, so CI runs it beside the tests.
-  `.ci/run` on a clean clone took 25 minutes on an 8-core machine (lint 3,
-  test 13, mutants 9, elaboration 16 in parallel); it has not been run on a
-  two-core machine.
-- Mutants: 29 rows are drawn (row 10 left the table because its line was
-  rewritten; rows 25 to 31 were drawn for the fault manager, the lockstep
-  comparator, the replay unit and the FP8 converter), and the 26 that their
-  unit tests kill run in CI. Rows 11 (`rzf_seq_fill.v`), 18
-  (`rzf_out_ctrl.v`) and 29 (`rzf_replay.v`) survive. Reading the RTL shows
-  that 11 and 18 change a value that is overwritten before it is first
-  read, and 29 changes a flag after `eng_clear` that is only read while the
-  hold is high, which the fault manager drops with `eng_clear`. No eqy or
-  mcy proof has been run, and at most two may be waived.
+  `.ci/run` has not been run on a two-core machine.
+- Mutants: 29 rows; the 26 that their unit tests kill run in CI. Rows 11
+  (`rzf_seq_fill.v`), 18 (now in the shared tile loader) and 29
+  (`rzf_replay.v`) survive. Reading the RTL shows that 11 and 18 change a
+  value that is overwritten before it is first read, and 29 changes a flag
+  after `eng_clear` that is only read while the hold is high, which the
+  fault manager drops with `eng_clear`. No eqy or mcy proof has been run.
+  No rows have been drawn yet for the sequencer and DMA pairs, the parity
+  checks, the address-qualified check bits or the write guard.
+
 ## Build and test
 
 The test command, which CI runs through `.ci/run`, is
