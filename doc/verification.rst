@@ -49,7 +49,8 @@ from a random initial state (``+verilator+rand+reset+2``).
      - Logs every event with its class and cycle, and the first cycle of
        the fatal indication. Checks that the fatal pair is always
        complementary, that it stays at ``p = 1, n = 0`` once there until
-       ``rst_n``, and that the event class is defined. In fault-free runs
+       ``rst_n`` or the first engine reset after it, and that the event
+       class is defined. In fault-free runs
        any event or fatal indication fails the run.
    * - slice counter
      - Counts handshakes on the sequencer's ``slc`` interface, so that a
@@ -468,8 +469,8 @@ safety layer, in the full test configuration.
      - pass
    * - ``selftest_idle``
      - ``SELFTEST.START`` while idle, then a clean job
-     - two class 8 events (one per built pair: the softmax unit and the
-       normalizer), ``FAULT_STATUS`` exactly ``SELFTEST_PASS``, no rollback
+     - five class 8 events (one per built pair), ``FAULT_STATUS`` exactly
+       ``SELFTEST_PASS``, no rollback
      - pass
 
 A few outcomes are not fixed by the Architecture and Interface chapters,
@@ -483,6 +484,26 @@ and the cases accept either reading:
   ``FAULT_STATUS.UNCORRECTABLE``.
 
 Every other count is exact.
+
+The lockstep cases of the sequencer and DMA pairs (``ls_seq_*``,
+``ls_rdma_*``, ``ls_wdma_*``) inject a comparator input (target 2) or a
+shadow input (target 4) at four points of a job, chosen by the job's shape
+and the injection timing: mid-tile (eight sub-blocks, armed after three
+slices), at a commit (one sub-block, so each slice issues right after the
+previous one commits), during a drain (armed after eight write beats while
+the next block still issues) and during a fill (one burst per K/V row,
+armed after twelve read requests). Each expects one class 4 event and an
+exact output, with every written beat compared with the model
+(``every_write_exact``). A sequencer-pair mismatch restarts the job
+(``RECOVERIES`` 1); a DMA-pair mismatch recovers inside the DMA.
+``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` place the mismatch inside
+a half-requested fill (with the watchdog at its shortest useful limit) and a
+half-sent 64-beat burst. ``selftest_five_pairs`` runs the self-test,
+``fatal_engine_reset`` ends a job fatal on its third failure and then
+checks that an engine reset brings the block back for a clean job, and the
+``bias_*`` directed cases draw the bias stream with E4M3 inputs, causal
+masks, ragged tails and G = 4 and 8. The status of each case is in the test
+summary of ``make test``.
 
 Bit flips
 ~~~~~~~~~
