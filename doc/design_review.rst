@@ -93,8 +93,9 @@ Plan review
        reload from the record, the protected descriptor and recomputed
        constants.
      - proof of no commit with an error pending (``make formal``); the
-       compared record updates and the reload wait for the sequencer pair,
-       which is not built
+       sequencer pair is built, but a mismatch restarts the job instead of
+       reloading from the record, and only ``seq_done`` leaves from the
+       compared stream (README, known issues); top-level cases ``ls_seq_*``
    * - 8
      - FP8 job: a flip in the converter's output register turns 0.5 into
        2^127 in both the data and the tile sums, so the checksum passes.
@@ -104,7 +105,8 @@ Plan review
        compared.
      - ``rdma_fill`` (a forced difference between the two branches
        refetches the tile); the converter-flip injection on an E4M3 job is not
-       written yet
+       written yet, because the converter's output register is not in the
+       flip list
    * - 9
      - A double-bit error in committed O or row state, or in a drain bank,
        cannot be recovered: a block restart costs 8,000 to 16,000 cycles.
@@ -159,7 +161,10 @@ Second review
      - O and row-state writes only with compared addresses and enables,
        protected up to the storage, and refused for committed regions
        (Architecture, Safety layer).
-     - injection runs on the row-state and O write addresses; not built yet
+     - the scratchpad's guard refuses writes into committed regions
+       (``spad_traffic`` unit test with the misdirected row-state and O
+       writes); the compared write addresses with parity to the bank are not
+       built, and no top-level case moves a write index yet
    * - 13
      - A flip in the Q address selects another sub-block's word; the score
        PEs and both checksum columns see the same wrong Q, so the check
@@ -169,7 +174,9 @@ Second review
      - The intended word address is folded into the check bits of Q and
        bias words and checked at the point of use; DMA tracker destinations
        carry parity (Architecture, Safety layer).
-     - injection runs on Q and bias addressing; not built yet
+     - address-qualified check bits on Q and bias words and read-tracker
+       parity (``spad_traffic``, ``prim_ecc_bank`` and ``rdma_fill`` unit
+       tests); no top-level injection on Q or bias addressing yet
    * - 14
      - A checksum failure reloads every lockstep pair, including the write
        DMA in the middle of a burst; restarting the drain at row 0 writes
@@ -183,8 +190,8 @@ Second review
        drain rewrites the same bytes (Architecture, Safety layer).
      - ``norm_pair`` and ``wdma_write`` unit tests (re-drain after a
        mismatch, dropped partial burst); top-level cases
-       ``inj_last_tile_norm`` and ``inj_drain_score_check``; the read-DMA
-       pair is not built
+       ``inj_last_tile_norm`` and ``inj_drain_score_check``;
+       ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` for the DMA pairs
    * - 15
      - 16,384 keys at d = 128 with a running output checksum: the rigorous
        bound grows by a few roundings per tile and ends four times above the
@@ -193,4 +200,5 @@ Second review
      - After every passing check the row's C and A restart from the observed
        sums of the committed O, so the tolerance covers one slice
        (Numerics, Output checksum).
-     - long-sequence injection run; not written yet
+     - ``flip_long_late_acc`` (16,384 keys, d = 128, an output-accumulator
+       flip 64 slices before the end, caught by the output check)
