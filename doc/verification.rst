@@ -381,7 +381,7 @@ cleared.
 Unless the table says otherwise the job must still finish bit-exact, with
 ``RECOVERED`` set and ``RECOVERIES`` equal to ``FAULT_RECOVERED``. The
 status column is the result of the last run against the top level with the
-safety layer, in the full test configuration.
+safety layer, in the default build (every option in).
 
 .. list-table::
    :header-rows: 1
@@ -701,7 +701,8 @@ silent corruptions and no hang:
    * - ``u_seq.u_fill.kvfill_tile`` bit 14, cycle 652
      - the K/V fill's tile number is wrong and 3,404 output bytes change
        (O head 0 row 0 element 0 reads ``3dd3`` instead of ``3c3e``); the
-       sequencer pair that would catch it is not built
+       sample ran on a tree without the sequencer pair, which now holds
+       this flop, and has not been repeated
    * - ``u_jobq.run_masked`` bit 2, cycle 307
      - the record's ``STATUS`` reads ``00000200`` (``MASKED_ROWS``) instead
        of ``00000000``; no pair or check covers the job queue

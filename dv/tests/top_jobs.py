@@ -18,6 +18,7 @@ TILE = 16
 
 # Build configurations, as BUILD_CFG bits [2:0]
 CONFIGS = {
+    # The default build of rzf_top, which has every option
     "full": {"fp8": 1, "bias": 1, "safety": 1},
     "lean": {"fp8": 0, "bias": 0, "safety": 0},
     # The full build with the testbench's bit-flip injector compiled in

@@ -85,6 +85,8 @@ checksum columns, the output check and all five lockstep pairs.
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
 | top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 113 of 122 | all | `make test` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
+| whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on the tree before this round's pairs, parity and guard) | none | synthesis step of `make synth` (the target's timing step did not complete) |
+| fault-injection campaign, sample of 150 flop flips and 50 scratchpad flips, seed 1: masked / corrected / recovered / silent corruption / hang; worst lost cycles and key tiles of a recovery | 153 / 32 / 4 / 3 / 0 (8 scratchpad flips never landed); 354 cycles, 1.47 tiles (on the tree before this round's pairs, parity and guard) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_FLOPS=150 CAMPAIGN_SRAMS=50` |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA) | no failure in 30 cycles (bounded) | proved | `make formal` |
 
@@ -121,12 +123,14 @@ target, or a weakness found by a test, a review or by reasoning.
   beats and then writes them again with the restarted drain, instead of
   dropping them. A stuck fault in a DMA planner or address generator repeats
   its recovery without limit.
-- The short d = 64 throughput case `top_perf_ci_d64` misses 75%. A trace
-  shows every stage passing one slice per 64/3 cycles, which matches the
-  output array's three P buffers each staying busy about 64 cycles at this
-  `d`. Issuing a slice before its predecessor commits (holding its score rows
-  at the softmax instead) removed every O-bank stall in a trial but left the
-  figure at 71.8%, so that change was not kept.
+- The short d = 64 throughput case `top_perf_ci_d64` misses 75% (listed in
+  `dv/known_failures.txt`). In a trial, issuing a slice before its
+  predecessor commits (holding its score rows at the softmax instead)
+  removed every O-bank stall but left the figure at 71.8%, and a fourth P
+  buffer in the output array changed nothing. Handshake counts show the
+  score array waiting for a slice in 32% of the cycles, so one of the
+  sequencer's issue conditions holds it back; which one has not been found.
+  Neither trial change was kept.
 - The fault-injection campaign has been run as a sample only (150 flop flips
   and 50 scratchpad flips, seed 1) and on an earlier tree without the
   sequencer and DMA pairs, parity and guard; it found three silent
@@ -200,6 +204,8 @@ make lint elab test mutants
 | `make top-safety` | the injection, self-test and numeric corner cases alone (also in `make test`) |
 | `make top-inject` | bit-flip cases with the testbench's one-cycle force, on a flattened build that takes 15 to 25 minutes (not in CI) |
 | `make formal` | SymbiYosys proofs of `syn/formal` (about four minutes, not in CI) |
+| `make top-campaign` (also `make inject`) | the fault-injection campaign: `CAMPAIGN_FLOPS` flop flips (default 2,000) on its own flip build and `CAMPAIGN_SRAMS` scratchpad flips (default 500) from `CAMPAIGN_SEED`, each classified against the fault-free run; fails on any silent corruption, hang or unclassified run (the flip build takes about 30 minutes, not in CI) |
+| `make synth` | Yosys (`read_slang`, hierarchy kept, each parameter set mapped once) and OpenSTA on the default `rzf_top` at 2,083 ps, ASAP7 slow corner, RAMs as fakeram7 macros; writes a report with cells, area, flops and macros per unit, WNS, TNS and the twenty worst paths (needs `FLOW_HOME`, not in CI; synthesis alone takes about an hour, and the timing step has not completed, see the known issues) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11 with
 NumPy, ml-dtypes and pytest (`.ci/run` installs the Python packages).
