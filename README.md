@@ -79,11 +79,12 @@ checksum columns, the output check and all five lockstep pairs.
 | sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.3% / 92.3% | 85% | `make top-perf-full` |
 | the same at d = 64 | 77.3% / 75.5% | 75% | `make top-perf-full` |
 | steady-state throughput, d = 128, short CI case | 87.3% / 86.3% | 85% | `make top-perf` (also in `make test`) |
-| the same at d = 64 | 72.1% / 70.3% (missed) | 75% | `make top-perf` (also in `make test`) |
+| the same at d = 64 | 72.1% / 70.5% (missed) | 75% | `make top-perf` (also in `make test`) |
+| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.3% / 85.3%, 63.8% / 62.1% | none | `make top-perf` (also in `make test`) |
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 113 of 122 | all | `make test` |
+| top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 153 of 165 | all | `make test` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on the tree before this round's pairs, parity and guard) | none | synthesis step of `make synth` (the target's timing step did not complete) |
 | fault-injection campaign, sample of 150 flop flips and 50 scratchpad flips, seed 1: masked / corrected / recovered / silent corruption / hang; worst lost cycles and key tiles of a recovery | 153 / 32 / 4 / 3 / 0 (8 scratchpad flips never landed); 354 cycles, 1.47 tiles (on the tree before this round's pairs, parity and guard) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_FLOPS=150 CAMPAIGN_SRAMS=50` |
@@ -160,6 +161,14 @@ target, or a weakness found by a test, a review or by reasoning.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
   speed; with the request planner pair that comparison fails on 8 of 14
   seeds tried (6 of 14 before it), while the seed that CI runs passes.
+- Eleven of the new lockstep cases fail and are listed in
+  `dv/known_failures.txt`. A sequencer-pair mismatch during a drain restarts
+  the job, after which the commit checker sees a drain completion with no
+  drain outstanding (two cases). The read-DMA and write-DMA pairs' shadow
+  injections flip an input (the planner's halt, the shadow's `nw_valid`) that
+  has an effect only in some cycles, so five cases see no mismatch at all.
+  In four cases the injection timing misses the fill in progress that the
+  case aims at, so the case's own landing check fails.
 - `rzf_rdma.v` (about 1,300 lines), `rzf_spad.v` (about 925), `rzf_jobq.v`
   (about 730) and `rzf_regs.v` exceed the guideline of about 600 lines of
   logic per file.
