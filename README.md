@@ -76,7 +76,7 @@ checksum columns, the output check and all five lockstep pairs.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.3% / 92.3% | 85% | `make top-perf-full` |
+| sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.2% / 92.2% | 85% | `make top-perf-full` |
 | the same at d = 64 | 77.3% / 75.5% | 75% | `make top-perf-full` |
 | steady-state throughput, d = 128, short CI case | 87.3% / 86.3% | 85% | `make top-perf` (also in `make test`) |
 | the same at d = 64 | 72.1% / 70.5% (missed) | 75% | `make top-perf` (also in `make test`) |
@@ -184,14 +184,21 @@ target, or a weakness found by a test, a review or by reasoning.
 - `make elab` flattens the whole design in Yosys and takes about 15
   minutes for the two builds of the top, so CI runs it beside the tests.
   `.ci/run` has not been run on a two-core machine.
-- Mutants: 29 rows; the 26 that their unit tests kill run in CI. Rows 11
+- Mutants: 38 rows; the 31 that their unit tests kill run in CI. This
+  round drew two rows each for the bias reader, the sequencer pair, the
+  write guard, the write-DMA pair and the read-DMA pair (a sixth draw for
+  the sequencer pair changed nothing and was dropped). Rows 11
   (`rzf_seq_fill.v`), 18 (now in the shared tile loader) and 29
-  (`rzf_replay.v`) survive. Reading the RTL shows that 11 and 18 change a
+  (`rzf_replay.v`) survive; reading the RTL shows that 11 and 18 change a
   value that is overwritten before it is first read, and 29 changes a flag
   after `eng_clear` that is only read while the hold is high, which the
-  fault manager drops with `eng_clear`. No eqy or mcy proof has been run.
-  No rows have been drawn yet for the sequencer and DMA pairs, the parity
-  checks, the address-qualified check bits or the write guard.
+  fault manager drops with `eng_clear`. Of the new rows, 36 and 37
+  (`rzf_spad_guard.v`: a release taken from the bank number alone, and the
+  reset value of the reported sub-block) and 41 (`rzf_rdma_plan_pair.v`: the
+  shadow's burst ID) survive their unit tests, and 35 (a width sum in
+  `rzf_seq_pair.v`) does not build, which is no kill. No eqy or mcy proof
+  has been run. The parity checks and the address-qualified check bits have
+  no rows yet.
 
 ## Build and test
 
