@@ -1,7 +1,7 @@
 # Ruzizi-FA
 
 Ruzizi-FA is a fused flash-attention engine for an automotive SoC. It reads
-Q, K and V from system memory, computes `softmax(Q K^T * scale) V` for every
+Q, K and V from system memory, computes `softmax(Q K^T * scale + bias) V` for every
 query head of a job with a tiled online softmax, and writes the normalized
 output (and optionally the per-row log-sum-exp) back. Scores and
 probabilities never leave the block. Two 16 x 16 arrays of 4-wide BF16
@@ -240,5 +240,5 @@ formulas of the Numerics chapter.
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | the mutant table |
 | `sw/include/rzf_regs.h` | register header for software |
-| `syn/` | elaboration, unit synthesis and formal proof scripts |
+| `syn/` | elaboration, unit and whole-design synthesis, and formal proof scripts |
 | `doc/` | the specification |
