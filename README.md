@@ -181,9 +181,12 @@ target, or a weakness found by a test, a review or by reasoning.
   written exceptions to the handshake rule of the Architecture chapter.
 - The top-level testbench's `CYCLES` check is only as tight as the port
   events allow (about 70 cycles for one job).
-- `make elab` flattens the whole design in Yosys and takes about 15
+- `make elab` flattens the whole design in Yosys and takes about 17
   minutes for the two builds of the top, so CI runs it beside the tests.
-  `.ci/run` has not been run on a two-core machine.
+  `.ci/run` on a clean clone of this tree took 28 minutes on an 8-core
+  machine that was also running `make top-perf-full` (lint 3.4, test 15.6,
+  mutants 9.1, elaboration 16.9 beside them); it has not been run on a
+  two-core machine.
 - Mutants: 38 rows; the 31 that their unit tests kill run in CI. This
   round drew two rows each for the bias reader, the sequencer pair, the
   write guard, the write-DMA pair and the read-DMA pair (a sixth draw for
