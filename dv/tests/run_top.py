@@ -26,10 +26,19 @@ TB_FILES = ["dv/tb/tb_axi_mem.sv", "dv/tb/tb_fc_mon.sv", "dv/tb/tb_rzf_top.sv"]
 TB_TOP = "tb_rzf_top"
 
 
+def suite_files(suite):
+    """A suite's case files: each named file, and beside it every file named <stem>_<part>.json."""
+    files = []
+    for name in SUITES[suite]:
+        stem = name[: -len(".json")]
+        files += [CASE_DIR / name] + sorted(CASE_DIR.glob(f"{stem}_*.json"))
+    return files
+
+
 def load_cases(suite):
     cases = []
-    for name in SUITES[suite]:
-        with open(CASE_DIR / name) as handle:
+    for path in suite_files(suite):
+        with open(path) as handle:
             cases += json.load(handle)["cases"]
     names = [case["name"] for case in cases]
     duplicates = {name for name in names if names.count(name) > 1}
