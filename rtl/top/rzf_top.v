@@ -445,7 +445,7 @@ module rzf_top #(
   wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   wire q_rd_gnt;
   wire [RZF_Q_RD_W-1:0] q_rd_data;
-  wire [RZF_Q_RD_W/64-1:0] q_rd_par;
+  wire [RZF_Q_PAR_W-1:0] q_rd_par;
   wire k_rd_en;
   wire [RZF_SLOT_W-1:0] k_rd_slot;
   wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
