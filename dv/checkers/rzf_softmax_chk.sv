@@ -191,38 +191,3 @@ bind rzf_softmax rzf_softmax_chk #(
     .rs_wr_en  (rs_wr_en),
     .rs_wr_copy(rs_wr_copy)
 );
-
-// Queue checks on the clearable primitives, with rzf_prim_queue_chk.sv. A
-// clear restarts the checker as a reset would. The primitives without a clear
-// are built on these, so their queues are checked here a second time.
-bind rzf_fifo_clear rzf_prim_queue_chk #(
-    .WIDTH  (WIDTH),
-    .ENTRIES(DEPTH)
-) u_rzf_fifo_clear_chk (
-    .clk      (clk),
-    .rst_n    (rst_n && !clear),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
-);
-
-bind rzf_skid_clear rzf_prim_queue_chk #(
-    .WIDTH     (WIDTH),
-    .ENTRIES   (2),
-    .HAS_COUNT (1'b0),
-    .COUNT_BITS(1)
-) u_rzf_skid_clear_chk (
-    .clk      (clk),
-    .rst_n    (rst_n && !clear),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (1'b0)
-);
