@@ -632,6 +632,9 @@ flops and the hold. Output rows already written are written again with the
 same bytes. The restart counts as one recovered lockstep fault. It costs the
 work done so far in the job, so this recovery does not meet the limit of
 1,200 lost cycles for a long job.
+A third sequencer-pair mismatch in one job is fatal instead of a restart,
+with cause class 9 in ``FAULT_CAUSE``, so a pair that keeps failing cannot
+restart a job without end.
 
 DMA pairs
 ~~~~~~~~~

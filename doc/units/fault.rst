@@ -103,9 +103,20 @@ drops the rollback's replay. A report of another failure in the cycle of the
 mismatch or in its hold cycle sends its own class 2 to 5 event and starts
 nothing more. Failures between the flush and ``R + 1``, a second sequencer
 mismatch included, only set their ``FAULT_STATUS`` bits, because the job
-starts again anyway. Repeated restarts are not escalated: a sequencer pair
-that keeps failing restarts the job every time, and only the watchdog can
-stop a job that makes no progress at all.
+starts again anyway.
+
+Restarts are counted per job, and the third sequencer-pair mismatch of one
+job is fatal instead of a restart: ``flt_fatal`` rises in ``t + 1`` with
+cause class 9 (RESTART_LIMIT) and unit 1, and there is no flush, no
+``flt_restart``, no class 4 event and no ``flt_rollback`` for it. A mismatch
+that joins a rollback in its hold cycle counts as a restart here too. The
+count is cleared by a ``job_start`` that comes without ``jq_restarted``,
+that is by the start of a new job, because the job queue starts a restarted
+job with ``job_start`` and ``jq_restarted`` in the same cycle. The count is
+not tied to progress, so a long job that meets three unrelated sequencer
+upsets also ends as FATAL. We accept that, because such a job has cost three
+full re-runs already and a pair that keeps failing must not restart a job
+without end.
 
 Escalation
 ----------
@@ -247,6 +258,7 @@ configuration parity             15               9 (register file or job queue)
 watchdog, or a flipped pending   15               0 (fault manager)
 tile-sum refetch fatal           6                2 (read DMA)
 re-drain fatal                   4                5 (normalizer pair)
+third restart of one job         9                1 (sequencer pair)
 score check                      2                6
 output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
@@ -337,6 +349,7 @@ port                     dir   width meaning
 ``clk``, ``rst_n``       in    1, 1  clock and synchronized reset
 ``eng_clear``            in    1     job queue: ends a rollback or fatal, clears the count
 ``job_active``           in    1     job queue: a job runs
+``job_start``            in    1     job queue: first cycle of a job, also of a restarted one
 ``jq_busy``              in    1     job queue ``STATUS.BUSY``, the self-test waits for it to fall
 ``sa_chk_valid``,        in    1, 1  score array check report
 ``sa_chk_fail``
@@ -456,7 +469,12 @@ checks the restart timing against a job-queue model that pulses
 for ``jq_restarted`` through an ``eng_clear``, a restart during a rollback
 and one joining a rollback in its hold cycle, a fatal input during a restart
 (kept through the restart's ``eng_clear``, cleared by the next one) and a
-mismatch without a job. It checks read-DMA and write-DMA mismatches (counted,
+mismatch without a job. The restart limit is checked with three mismatches
+in one job (the third fatal in the next cycle with class 9 and unit 1, no
+third flush or restart, two class 4 events and a class 15 event), with the
+third joining a rollback in its hold cycle, with restarts that the job queue
+answers without a ``job_start``, and with a new job after two restarts,
+whose first two mismatches restart it again. It checks read-DMA and write-DMA mismatches (counted,
 no hold, never fatal) and three self-recovering pairs with the softmax pair
 in one cycle (four counts in four cycles). Each fatal input is checked
 during a job and without one, with its cause, the class 15 event, the

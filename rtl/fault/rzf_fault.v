@@ -15,6 +15,7 @@ module rzf_fault #(
     rst_n,
     eng_clear,
     job_active,
+    job_start,
     jq_busy,
     sa_chk_valid,
     sa_chk_fail,
@@ -110,6 +111,10 @@ module rzf_fault #(
   localparam [ESC_W-1:0] ESC_REFETCH = 2'd1;
   localparam [ESC_W-1:0] ESC_FATAL = 2'd2;
 
+  // Restarts of one job; the third sequencer-pair mismatch is fatal
+  localparam RESTARTS_W = 2;
+  localparam [RESTARTS_W-1:0] RESTARTS_FATAL = 2'd2;
+
   // Units named in FAULT_CAUSE beyond those of the injection table
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
   localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
@@ -141,6 +146,7 @@ module rzf_fault #(
   input wire rst_n;
   input wire eng_clear;
   input wire job_active;
+  input wire job_start;
   input wire jq_busy;
   input wire sa_chk_valid;
   input wire sa_chk_fail;
@@ -241,6 +247,7 @@ module rzf_fault #(
   reg [RECOV_W-1:0] flt_recov_owed;
   reg flt_restart_due;
   reg flt_restart_clear_owed;
+  reg [RESTARTS_W-1:0] flt_restarts;
   reg [RZF_FS_W-1:0] flt_status_q;
   reg flt_corrected_q;
   reg flt_uncorrectable_q;
@@ -291,6 +298,7 @@ module rzf_fault #(
   wire restart_busy = flt_restart_due | flt_state[S_RESTART] | flt_state[S_RESTART_WAIT];
   wire restart_taken = recoverable & fail_seq & ~restart_busy;
   wire restart_new = restart_taken & ~flt_state[S_HOLD];
+  wire restart_limit = restart_taken & (flt_restarts == RESTARTS_FATAL);
 
   // Failures in the hold cycle join the rollback that is starting; later ones
   // start it again and count as further failures.
@@ -298,7 +306,8 @@ module rzf_fault #(
   wire slot_released = cmt_valid & cmt_slot_release;
   wire [ESC_W-1:0] esc_base = slot_released ? {ESC_W{1'b0}} : flt_esc;
   wire wd_fire = wd_fire_q;
-  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | wd_fire | fatal_input);
+  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | restart_limit |
+      wd_fire | fatal_input);
   wire rollback_start = fail_new & ~go_fatal;
   wire restart_start = restart_new & ~go_fatal;
   wire hold_start = rollback_start | restart_start;
@@ -397,6 +406,7 @@ module rzf_fault #(
       flt_recov_owed <= {RECOV_W{1'b0}};
       flt_restart_due <= 1'b0;
       flt_restart_clear_owed <= 1'b0;
+      flt_restarts <= {RESTARTS_W{1'b0}};
     end else begin
       flt_state <= state_nxt;
       flt_rollback_q <= recov_pulse;
@@ -413,6 +423,14 @@ module rzf_fault #(
         flt_restart_clear_owed <= 1'b1;
       end else if (eng_clear | jq_restarted) begin
         flt_restart_clear_owed <= 1'b0;
+      end
+
+      // The job queue starts a restarted job with jq_restarted in the same
+      // cycle, so only a job_start without it begins a new count.
+      if (job_start & ~jq_restarted) begin
+        flt_restarts <= {RESTARTS_W{1'b0}};
+      end else if (restart_taken & ~go_fatal) begin
+        flt_restarts <= flt_restarts + 1'b1;
       end
 
       // Pending flops, each set and cleared on its own
@@ -484,6 +502,9 @@ module rzf_fault #(
     end else if (nrm_redrain_fatal) begin
       cause_class = RZF_FC_LOCKSTEP;
       cause_unit  = RZF_INJ_U_NORM;
+    end else if (restart_limit) begin
+      cause_class = RZF_FC_RESTART_LIMIT;
+      cause_unit  = RZF_INJ_U_SEQ;
     end else if (fail_score) begin
       cause_class = RZF_FC_SCORE_CHECKSUM;
       cause_unit  = RZF_INJ_U_SCORE;
@@ -555,7 +576,7 @@ module rzf_fault #(
 
   // Status bits, ECC log and job flags
   wire recovered = rollback_start | (fail_taken & (flt_state[S_HOLD] | restart_start));
-  wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD]);
+  wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD] & ~go_fatal);
   wire [RZF_FS_W-1:0] status_nxt;
   assign status_nxt[RZF_FS_CORRECTED] = |spad_err_single;
   assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);

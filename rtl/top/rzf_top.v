@@ -1239,6 +1239,7 @@ module rzf_top #(
       .rst_n             (rst_sync_n),
       .eng_clear         (eng_clear),
       .job_active        (job_active),
+      .job_start         (job_start),
       .jq_busy           (jq_busy),
       .sa_chk_valid      (sa_chk_valid),
       .sa_chk_fail       (sa_chk_fail),

@@ -19,6 +19,7 @@ module tb_fault_mgr #(
   localparam int FC_REFETCH = 6;
   localparam int FC_UNCORRECTABLE = 7;
   localparam int FC_SELFTEST = 8;
+  localparam int FC_RESTART_LIMIT = 9;
   localparam int FC_FATAL = 15;
   localparam int FS_CORRECTED = 0;
   localparam int FS_UNCORRECTABLE = 1;
@@ -38,7 +39,7 @@ module tb_fault_mgr #(
   always #1 clk = ~clk;
 
   // Inputs
-  logic eng_clear = 0, job_active = 0, jq_busy = 0;
+  logic eng_clear = 0, job_active = 0, job_start = 0, jq_busy = 0;
   logic sa_chk_valid = 0, sa_chk_fail = 0, oa_done = 0, oa_done_fail = 0;
   logic [4:0] ls_mismatch = 0;
   logic cmt_timeout = 0, cmt_valid = 0, cmt_slot_release = 0, cmt_head_valid = 0;
@@ -82,6 +83,7 @@ module tb_fault_mgr #(
       .rst_n             (rst_n),
       .eng_clear         (eng_clear),
       .job_active        (job_active),
+      .job_start         (job_start),
       .jq_busy           (jq_busy),
       .sa_chk_valid      (sa_chk_valid),
       .sa_chk_fail       (sa_chk_fail),
@@ -301,8 +303,10 @@ module tb_fault_mgr #(
           eng_clear = 0;
           step(restart_latency - restart_clear_latency - 1);
           jq_restarted = 1;
+          job_start = 1;
           step();
           jq_restarted = 0;
+          job_start = 0;
         end
       join_none
     end
@@ -430,6 +434,7 @@ module tb_fault_mgr #(
   task automatic reset_dut();
     rst_n = 0;
     eng_clear = 0;
+    job_start = 0;
     jq_restarted = 0;
     auto_restart = 1;
     rd_sum_fatal = 0;
@@ -1284,6 +1289,85 @@ module tb_fault_mgr #(
     check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
   endtask
 
+  // A third restart of one job is fatal; a new job starts the count again
+  task automatic test_restart_limit();
+    begin_test("third restart of one job");
+    job_start = 1;
+    step();
+    job_start = 0;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    check_eq(restart_at.size(), 2, "two restarts");
+    check(!flt_fatal && !flt_hold, "running after the second restart");
+    fail(E_LOCKSTEP, t2, PAIR_SEQ);
+    step(20);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1, "fatal the cycle after the third");
+    check_eq(restart_at.size(), 2, "no third restart");
+    check_eq(flush_at.size(), 2, "no third flush");
+    check_eq(rollback_at.size(), 2, "the fatal mismatch is not counted as recovered");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 2, "two lockstep events");
+    check_eq(count_of(event_class, FC_FATAL), 1, "class 15 event");
+    check_eq(fatal_event_at.size(), 1, "one fatal event");
+    if (fatal_event_at.size() > 0) begin
+      check_eq(fatal_class[0], FC_RESTART_LIMIT, "FAULT_CAUSE class");
+      check_eq(fatal_unit[0], PAIR_SEQ + 1, "FAULT_CAUSE unit");
+    end
+    check_eq(status_at[FS_FATAL].size(), 1, "FATAL set");
+    check_eq(status_at[FS_LOCKSTEP].size(), 3, "LOCKSTEP set for each mismatch");
+    check(flt_hold && flt_err_pending && fc_fatal_p && !fc_fatal_n, "fatal state");
+
+    // A restart in the hold cycle of a rollback counts too
+    begin_test("third restart joining a rollback");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    fail(E_SCORE, t1);
+    fail(E_LOCKSTEP, t2, PAIR_SEQ);
+    step(20);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1, "fatal from the hold cycle");
+    check_eq(restart_at.size(), 2, "no third restart");
+    if (fatal_event_at.size() > 0) check_eq(fatal_class[0], FC_RESTART_LIMIT, "FAULT_CAUSE class");
+
+    // Two restarts, then a new job: its first mismatch restarts it
+    begin_test("restart count per job");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    job_start = 1;
+    step();
+    job_start = 0;
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    check_eq(restart_at.size(), 3, "the new job restarts");
+    check_eq(restart_at.size() > 2 ? restart_at[2] : -1, t1 + 3, "flt_restart after the flush");
+    check(!flt_fatal, "not fatal");
+    fail(E_LOCKSTEP, t2, PAIR_SEQ);
+    step(40);
+    check_eq(restart_at.size(), 4, "its second restart");
+    check(!flt_fatal, "still not fatal");
+
+    // A restart the job queue answers at once, without a job_start, counts
+    begin_test("restarts answered without a new job");
+    auto_restart = 0;
+    for (int round = 0; round < 2; round++) begin
+      fail(E_LOCKSTEP, t0, PAIR_SEQ);
+      step(4);
+      jq_restarted = 1;
+      step();
+      jq_restarted = 0;
+      step(10);
+    end
+    check_eq(restart_at.size(), 2, "two restarts");
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(10);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t1 + 1, "third is fatal");
+    auto_restart = 1;
+  endtask
+
   // DMA pairs recover by themselves: counted, no hold
   task automatic test_dma_pairs();
     begin_test("DMA pair mismatches");
@@ -1447,6 +1531,7 @@ module tb_fault_mgr #(
       test_injection();
       test_watchdog();
       test_restart();
+      test_restart_limit();
       test_dma_pairs();
       test_fatal_inputs();
     end else begin
