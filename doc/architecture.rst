@@ -622,8 +622,11 @@ release before the comparison stops the job, and the restart then writes
 every output row again.
 
 A mismatch of this pair is recovered by restarting the job. The fault
-manager raises ``flt_hold`` and ``flt_flush`` as for a rollback and pulses
-``flt_restart``. The job queue stops issuing, waits until every outstanding
+manager raises ``flt_hold`` and ``flt_flush`` as for a rollback, waits until
+every drain that the sequencer has handed out has its ``wr_drain_done`` (no
+new drain starts while an error is pending), and pulses ``flt_restart``. A
+drain in progress is therefore finished, not cut off, and its completion is
+answered within the run that issued it. The job queue stops issuing, waits until every outstanding
 AXI transaction has completed, pulses ``eng_clear``, waits for the
 scratchpad's sweep and starts the running job again from its descriptor
 copy, with the same job number and without a completion for the first run.

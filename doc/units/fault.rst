@@ -77,10 +77,25 @@ cycle                       event
 ``t``                       mismatch on the input
 ``t + 1``                   ``flt_hold``, ``flt_err_pending`` and ``flt_rollback`` rise
 ``t + 2``                   ``flt_flush`` pulses
-``t + 3``                   ``flt_restart`` pulses
+``t + 3``                   ``flt_restart`` pulses, if no drain is outstanding
+``W + 1``                   otherwise ``flt_restart`` pulses after the first cycle
+                            ``W`` with ``cmt_drains_idle`` high and ``drn_valid`` low
 ``R``                       ``jq_restarted`` from the job queue
 ``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
+
+The restart waits for the drains that the sequencer has already handed out,
+because the job queue's ``job_abort`` makes the write DMA refuse the
+normalizer's beats. A drain caught in the middle would leave a beat in the
+normalizer pair's output register across the ``eng_clear``, and the write
+DMA would take it after the job starts again and answer it with a
+``wr_drain_done`` that no drain of the new run owns. While the restart waits,
+the pending flops hold ``drn_hold`` of the sequencer, so no new drain starts,
+and the drains in progress finish normally. They read committed state only,
+and the restarted job writes the same rows again with the same bytes.
+Failures during the wait start nothing, as after the flush, and an
+``eng_clear`` during the wait ends the restart like one before
+``flt_restart``.
 
 No settle time, refetch or replay is needed, because the job queue waits for
 every outstanding AXI transaction, pulses ``eng_clear``, waits for the
@@ -361,6 +376,8 @@ port                     dir   width meaning
 ``cmt_slot_release``
 ``cmt_head_valid``,      in    1, 2  oldest uncommitted slice exists, and its slot
 ``cmt_head_slot``
+``cmt_drains_idle``      in    1     every drain handed out has been written
+``drn_valid``            in    1     the sequencer offers a drain command
 ``spad_err_single``      in    6     corrected words this cycle
 ``spad_err_double``      in    1     uncorrectable word this cycle
 ``spad_err_region``,     in    2, 16 region and word address of the reported word
@@ -437,7 +454,8 @@ than ``RZF_FLUSH_SETTLE`` cycles after the last flush, that the replay never
 comes with pending set or with a refetch still owed its done, that only one
 refetch is outstanding, that the hold falls only after ``rp_done``,
 ``jq_restarted`` or ``eng_clear``, that ``flt_restart`` is a single pulse
-right after a flush with none still unanswered, that hold and pending stay
+that comes after the flush of its hold, with no drain outstanding in the
+cycle before and none still unanswered, that hold and pending stay
 and no refetch or replay comes while a restart is unanswered, that the fatal
 pair is always complementary outside reset and follows ``flt_fatal``, that
 fatal stays until ``eng_clear`` and keeps hold and pending, that no step runs
@@ -464,10 +482,12 @@ cycle later, one during a rollback that leaves its timing alone, none
 counted without a job), each injection target with its delay, and the
 watchdog at limits 1, 2 and 0 and without a job. For the sequencer pair it
 checks the restart timing against a job-queue model that pulses
-``eng_clear`` six cycles and ``jq_restarted`` twelve cycles after
-``flt_restart``, failures during a restart, a restart that waits 200 cycles
+``eng_clear`` six cycles and ``jq_restarted`` with ``job_start`` twelve
+cycles after ``flt_restart``, failures during a restart, a restart that waits 200 cycles
 for ``jq_restarted`` through an ``eng_clear``, a restart during a rollback
-and one joining a rollback in its hold cycle, a fatal input during a restart
+and one joining a rollback in its hold cycle, a restart that waits for an
+outstanding drain and then for a waiting drain command (with failures during
+the wait), an ``eng_clear`` during that wait, a fatal input during a restart
 (kept through the restart's ``eng_clear``, cleared by the next one) and a
 mismatch without a job. The restart limit is checked with three mismatches
 in one job (the third fatal in the next cycle with class 9 and unit 1, no

@@ -160,6 +160,10 @@ or beyond ``L_q``. A sub-block with ``n_s = 0`` is drained at once with
 ``drn_bank`` is the block's ``D``. The commit controller counts the
 ``wr_drain_done`` answers, and when the last drain of a block is answered it
 releases the bank, which advances the sequencer's count of drained blocks.
+While ``drn_hold`` is high no new drain command is started, and a command
+that is already valid waits for its ``drn_ready`` as usual. The sequencer
+pair drives it with ``err_pending``, so no drain starts while a rollback or
+a restart is pending.
 
 Job end and idle
 ----------------
@@ -211,6 +215,7 @@ port                 dir   width meaning
 ``cmt_drain_room``   in    1     the commit controller can track another drain
 ``cmt_drains_idle``  in    1     every drain handed out has been written
 ``cmt_halted``       in    1     commits have stopped after a fault
+``drn_hold``         in    1     start no drain command
 ``seq_stall_kv``     out   1     stall event, see above
 ``seq_stall_q``      out   1     stall event
 ``seq_stall_bank``   out   1     stall event

@@ -6,7 +6,9 @@ controller in delayed lockstep. Each copy is one ``rzf_seq`` and one
 ``rzf_commit``, wired to each other as in the top level: the commit
 controller's ``cmt_*`` outputs drive the sequencer, and the sequencer's
 ``drn_valid``, ``drn_bank`` and ``drn_block_last`` drive the commit
-controller's drain queue. The main copy drives every output of the pair. The
+controller's drain queue. Each copy's ``err_pending`` also drives its
+sequencer's ``drn_hold``, so no drain starts while an error is pending. The
+main copy drives every output of the pair. The
 shadow copy sees every input of the pair ``RZF_LS_DELAY`` (2) cycles late and
 drives nothing. The main copy's outputs are delayed by the same two cycles
 and compared with the shadow's in one ``rzf_ls_cmp``, as in the other pairs

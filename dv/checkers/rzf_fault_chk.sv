@@ -16,6 +16,8 @@ module rzf_fault_chk #(
     input logic rp_done,
     input logic flt_restart,
     input logic jq_restarted,
+    input logic cmt_drains_idle,
+    input logic drn_valid,
     input logic flt_fatal,
     input logic flt_rollback,
     input logic fc_event_valid,
@@ -34,15 +36,18 @@ module rzf_fault_chk #(
   int   since_flush;
   logic refetch_owed;
   logic restart_owed;
+  logic flushed;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_flush  <= 0;
       refetch_owed <= 1'b0;
       restart_owed <= 1'b0;
+      flushed      <= 1'b0;
     end else begin
       since_flush  <= flt_flush ? 1 : (since_flush < 1000 ? since_flush + 1 : since_flush);
       refetch_owed <= eng_clear ? 1'b0 : flt_refetch | (refetch_owed & ~seq_refetch_done);
       restart_owed <= flt_fatal ? 1'b0 : flt_restart | (restart_owed & ~jq_restarted);
+      flushed      <= flt_flush | (flushed & flt_hold);
     end
   end
 
@@ -81,8 +86,12 @@ module rzf_fault_chk #(
   ));
 
   // Restart
+  // The restart follows the flush of its hold, once no drain is outstanding
   a_restart_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_restart |-> $past(flt_flush));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flt_restart |-> flushed && $past(
+      cmt_drains_idle && !drn_valid
+  ));
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_restart |=> !flt_restart);
   a_one_restart :

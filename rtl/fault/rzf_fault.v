@@ -27,6 +27,8 @@ module rzf_fault #(
     cmt_slot_release,
     cmt_head_valid,
     cmt_head_slot,
+    cmt_drains_idle,
+    drn_valid,
     spad_err_single,
     spad_err_double,
     spad_err_region,
@@ -128,7 +130,7 @@ module rzf_fault #(
   localparam RECOV_W = 3;
 
   // Rollback states, one-hot
-  localparam STATES = 11;
+  localparam STATES = 12;
   localparam S_IDLE = 0;
   localparam S_HOLD = 1;
   localparam S_FLUSH = 2;
@@ -140,6 +142,7 @@ module rzf_fault #(
   localparam S_FATAL = 8;
   localparam S_RESTART = 9;
   localparam S_RESTART_WAIT = 10;
+  localparam S_RESTART_DRAIN = 11;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -158,6 +161,8 @@ module rzf_fault #(
   input wire cmt_slot_release;
   input wire cmt_head_valid;
   input wire [RZF_SLOT_W-1:0] cmt_head_slot;
+  input wire cmt_drains_idle;
+  input wire drn_valid;
   input wire [ERR_COUNT_W-1:0] spad_err_single;
   input wire spad_err_double;
   input wire [RZF_REGION_W-1:0] spad_err_region;
@@ -296,6 +301,12 @@ module rzf_fault #(
   // eng_clear in between must not end it. Other failures meanwhile are moot,
   // because the job starts again from its descriptor.
   wire restart_busy = flt_restart_due | flt_state[S_RESTART] | flt_state[S_RESTART_WAIT];
+
+  // A restart waits for the drains already handed out to be written. The
+  // pending flops keep the sequencer from starting another, and the job
+  // queue's abort would otherwise strand a drain between the normalizer and
+  // the write DMA across the restart.
+  wire drains_quiet = cmt_drains_idle & ~drn_valid;
   wire restart_taken = recoverable & fail_seq & ~restart_busy;
   wire restart_new = restart_taken & ~flt_state[S_HOLD];
   wire restart_limit = restart_taken & (flt_restarts == RESTARTS_FATAL);
@@ -369,8 +380,14 @@ module rzf_fault #(
       state_nxt = ONE << S_HOLD;
     end else if (flt_state[S_HOLD]) begin
       state_nxt = ONE << S_FLUSH;
-    end else if (flt_state[S_FLUSH]) begin
-      state_nxt = flt_restart_due ? (ONE << S_RESTART) : (ONE << S_SETTLE);
+    end else if (flt_state[S_FLUSH] | flt_state[S_RESTART_DRAIN]) begin
+      if (~flt_restart_due) begin
+        state_nxt = ONE << S_SETTLE;
+      end else if (drains_quiet) begin
+        state_nxt = ONE << S_RESTART;
+      end else begin
+        state_nxt = ONE << S_RESTART_DRAIN;
+      end
     end else if (settle_end | flt_state[S_REFETCH] | flt_state[S_REFETCH_WAIT]) begin
       if (flt_state[S_REFETCH] | refetch_busy_now) begin
         state_nxt = ONE << S_REFETCH_WAIT;

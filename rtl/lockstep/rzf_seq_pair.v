@@ -309,6 +309,7 @@ module rzf_seq_pair #(
       .cmt_drain_room     (cmt_drain_room),
       .cmt_drains_idle    (cmt_drains_idle),
       .cmt_halted         (cmt_halted),
+      .drn_hold           (err_pending),
       .seq_stall_kv       (seq_stall_kv),
       .seq_stall_q        (seq_stall_q),
       .seq_stall_bank     (seq_stall_bank)
@@ -682,6 +683,7 @@ module rzf_seq_pair #(
           .cmt_drain_room     (sh_cmt_drain_room),
           .cmt_drains_idle    (sh_cmt_drains_idle),
           .cmt_halted         (sh_cmt_halted),
+          .drn_hold           (sh_err_pending),
           .seq_stall_kv       (sh_seq_stall_kv),
           .seq_stall_q        (sh_seq_stall_q),
           .seq_stall_bank     (sh_seq_stall_bank)

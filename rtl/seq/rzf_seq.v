@@ -67,6 +67,7 @@ module rzf_seq (
     cmt_drain_room,
     cmt_drains_idle,
     cmt_halted,
+    drn_hold,
     seq_stall_kv,
     seq_stall_q,
     seq_stall_bank
@@ -147,6 +148,7 @@ module rzf_seq (
   input wire cmt_drain_room;
   input wire cmt_drains_idle;
   input wire cmt_halted;
+  input wire drn_hold;
   output wire seq_stall_kv;
   output wire seq_stall_q;
   output wire seq_stall_bank;
@@ -435,7 +437,7 @@ module rzf_seq (
       .drain_entry_kv_head(ring_kv_head[drain_idx]),
       .drain_entry_row0   (ring_row0[drain_idx]),
       .drain_entry_bank   (ring_bank[drain_idx]),
-      .drain_room         (cmt_drain_room),
+      .drain_room         (cmt_drain_room && !drn_hold),
       .drn_valid          (drn_valid),
       .drn_ready          (drn_ready),
       .drn_bank           (drn_bank),

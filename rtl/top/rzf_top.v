@@ -1251,6 +1251,8 @@ module rzf_top #(
       .cmt_slot_release  (cmt_slot_release),
       .cmt_head_valid    (cmt_head_valid),
       .cmt_head_slot     (cmt_head_slot),
+      .cmt_drains_idle   (cmt_drains_idle),
+      .drn_valid         (drn_valid),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),
       .spad_err_region   (spad_err_region),

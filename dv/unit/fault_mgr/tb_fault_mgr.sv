@@ -44,6 +44,7 @@ module tb_fault_mgr #(
   logic [4:0] ls_mismatch = 0;
   logic cmt_timeout = 0, cmt_valid = 0, cmt_slot_release = 0, cmt_head_valid = 0;
   logic [1:0] cmt_head_slot = 0;
+  logic cmt_drains_idle = 1, drn_valid = 0;
   logic [5:0] spad_err_single = 0;
   logic spad_err_double = 0;
   logic [1:0] spad_err_region = 0;
@@ -95,6 +96,8 @@ module tb_fault_mgr #(
       .cmt_slot_release  (cmt_slot_release),
       .cmt_head_valid    (cmt_head_valid),
       .cmt_head_slot     (cmt_head_slot),
+      .cmt_drains_idle   (cmt_drains_idle),
+      .drn_valid         (drn_valid),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),
       .spad_err_region   (spad_err_region),
@@ -446,6 +449,8 @@ module tb_fault_mgr #(
     reg_inj_ctrl = 0;
     reg_selftest_run = 0;
     cmt_head_valid = 0;
+    cmt_drains_idle = 1;
+    drn_valid = 0;
     auto_replay = 1;
     pair_fires = '{1, 1, 1, 1, 1};
     pair_latency = '{3, 3, 3, 3, 3};
@@ -1278,6 +1283,48 @@ module tb_fault_mgr #(
     eng_clear = 0;
     #0;
     check(!flt_fatal && fc_fatal_n && !flt_hold, "the next engine reset ends fatal");
+
+    // A restart waits for the drains already handed out to be written
+    begin_test("restart waits for outstanding drains");
+    cmt_drains_idle = 0;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(30);
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "flush as usual");
+    check_eq(restart_at.size(), 0, "no restart while a drain is outstanding");
+    check(flt_hold && flt_err_pending, "held while waiting");
+    fail(E_SCORE, unused);
+    fail(E_LOCKSTEP, unused, PAIR_SEQ);
+    step(5);
+    check_eq(flush_at.size(), 1, "failures while waiting start nothing");
+    drn_valid = 1;
+    cmt_drains_idle = 1;
+    step(5);
+    check_eq(restart_at.size(), 0, "no restart while a drain command waits");
+    drn_valid = 0;
+    t1 = cycle;
+    step(40);
+    check_eq(restart_at.size() > 0 ? restart_at[0] : -1, t1 + 1, "flt_restart the cycle after");
+    check_eq(restart_at.size(), 1, "one restart");
+    check_eq(replay_at.size(), 0, "no replay");
+    check_eq(hold_fall.size() > 0 ? hold_fall[0] : -1, t1 + 1 + restart_latency + 1,
+             "released after jq_restarted");
+    check_eq(rollback_at.size(), 1, "one recovery counted");
+
+    // An engine reset while waiting ends the restart
+    begin_test("engine reset while a restart waits for drains");
+    cmt_drains_idle = 0;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(10);
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    cmt_drains_idle = 1;
+    step(20);
+    check_eq(restart_at.size(), 0, "no restart");
+    check(!flt_hold && !flt_err_pending, "released by the engine reset");
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(30);
+    check_eq(restart_at.size() > 0 ? restart_at[0] : -1, t1 + 3, "the next mismatch restarts");
 
     // Without a job a mismatch only sets the status
     begin_test("sequencer mismatch without a job");

@@ -426,6 +426,7 @@ module tb_seq_pair #(
       .cmt_drain_room     (ref_cmt_drain_room),
       .cmt_drains_idle    (ref_cmt_drains_idle),
       .cmt_halted         (ref_cmt_halted),
+      .drn_hold           (1'b0),
       .seq_stall_kv       (ref_seq_stall_kv),
       .seq_stall_q        (ref_seq_stall_q),
       .seq_stall_bank     (ref_seq_stall_bank)

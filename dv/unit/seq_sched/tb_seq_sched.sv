@@ -232,6 +232,7 @@ module tb_seq_sched;
       .cmt_drain_room     (cmt_drain_room),
       .cmt_drains_idle    (cmt_drains_idle),
       .cmt_halted         (cmt_halted),
+      .drn_hold           (1'b0),
       .seq_stall_kv       (seq_stall_kv),
       .seq_stall_q        (seq_stall_q),
       .seq_stall_bank     (seq_stall_bank)
