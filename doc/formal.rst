@@ -17,16 +17,20 @@ the top, every input is left free, and the property module is bound into it
 with ``bind`` and ``.*``, so it sees internal state by name and needs no
 change when the unit gains ports. Reset is assumed in the first cycle only.
 
-================ ======================= ====================== ======= ========== ========
-proof            top                     engine                 depth   run time   result
-================ ======================= ====================== ======= ========== ========
-``secded``       ``rzf_formal_secded``   ``abc pdr``            1       36 to 50 s proved
-``ecc256``       ``rzf_formal_ecc256``   ``abc pdr``            1       53 to 85 s proved
-``commit``       ``rzf_commit``          ``smtbmc yices``,      10      6 to 10 s  proved
-                                         k-induction
-``rdma``         ``rzf_rdma``            ``abc bmc3``           30      about      no failure
+===================== ========================= ================= ===== ========== ============
+proof                 top                       engine            depth run time   result
+===================== ========================= ================= ===== ========== ============
+``secded``            ``rzf_formal_secded``     ``abc pdr``       1     36 to 50 s proved
+``ecc256``            ``rzf_formal_ecc256``     ``abc pdr``       1     53 to 85 s proved
+``commit``            ``rzf_commit``            ``smtbmc yices``, 10    6 to 10 s  proved
+                                                k-induction
+``rdma``              ``rzf_rdma``              ``abc bmc3``      30    about      no failure
                                                                         130 s      in 30 cycles
-================ ======================= ====================== ======= ========== ========
+``seq_kvfill``        ``rzf_formal_seq_kvfill`` ``smtbmc yices``, 4     about 20 s proved
+                                                k-induction
+``seq_kvfill_window`` ``rzf_seq``               ``smtbmc yices``, 4     about 12 s proved
+                                                k-induction
+===================== ========================= ================= ===== ========== ============
 
 The run times are wall-clock times on one core of a loaded machine. A depth
 of 1 is complete for the two miters, because they hold no state.
@@ -153,6 +157,32 @@ Note that SymbiYosys reports a counterexample of ``abc bmc3`` on this model
 as ``ERROR`` rather than ``FAIL``, because its witness conversion stops on
 inputs it cannot map. The engine log in ``engine_0/logfile.txt`` still names
 the failing frame, and ``make formal`` treats both results as a failure.
+
+Sequencer mutant 11
+-------------------
+
+Row 11 of the mutant table sets the reset value of ``kvfill_loaded`` in
+``rzf_seq_fill`` to 1. No unit test can kill it, and two proofs together show
+that it is equivalent to the RTL as written.
+
+``seq_kvfill`` is the equivalence check. ``rzf_formal_seq_kvfill`` drives two
+copies of ``rzf_seq_fill`` with the same free inputs, and the script gives the
+flop of ``kvfill_loaded`` in ``u_mutant`` a reset value of 1 after
+elaboration, so the mutant is made in the proof's netlist and never in the
+RTL. Every output of the two copies must be equal in every cycle after reset.
+The proof assumes that ``kvfill_entry_valid`` is low from reset until the
+first ``job_start`` or ``eng_clear``. The state of the two copies is asserted
+equal as well (``kvfill_loaded`` only after that first ``job_start`` or
+``eng_clear``), which makes the output equality inductive at depth 4.
+
+``seq_kvfill_window`` discharges the assumption. ``rzf_formal_seq_window`` is
+bound into ``rzf_seq`` and asserts that ``kvfill_ptr`` equals ``ring_wr_ptr``
+over the same interval, so the cursor sees no block record. The planner stays
+idle and pushes nothing until ``job_start``, and these helper assertions make
+the property inductive.
+
+Without the assumption ``seq_kvfill`` fails in its base case at step 3,
+which shows that the proof does see the changed reset value.
 
 Planted bugs
 ------------
