@@ -256,6 +256,11 @@ neighbours the measured issue interval is exactly ``P`` (16 at ``d = 64``, 32
 at ``d = 128``) over 384 slices across sub-block, tile and block boundaries.
 ``rzf_seq_chk`` is bound into the sequencer during the test.
 
+One job holds ``drn_hold`` high in a random 70% of its cycles, and the
+testbench checks that no drain command starts in the cycle after a held one
+and that every drain still comes in order. With the hold taken out of the
+sequencer (a planted error in a copy of the RTL) this check fails.
+
 Two jobs add refetches, 16 over two K/V heads and 8 with the causal mask and
 ``G = 2``, of a slot still used by a slice or a Q buffer of an uncommitted
 slice, taken when no fill request waits. As in a rollback, slices are held

@@ -144,11 +144,16 @@ job queue restarts the job, which clears every unit and runs the job again
 from its descriptor, so rows already written are written again. A wrong slot
 release can start a refill early, but the refill's read takes far longer
 than the four cycles in which the slices that still use the slot could
-commit. A wrong drain command is not covered in the same way: if the
-normalizer pair and the write DMA turned it into a complete burst within the
-eight cycles from the command to ``job_abort``, rows could be written at the
-command's position. We expect their latency to be longer, but this has not
-been verified.
+commit. A wrong drain command is not covered in the same way. The restart
+waits until every drain handed out has been written (Fault manager, Job
+restart), so a wrong drain accepted by the normalizer before the mismatch is
+written in full. Rows inside the job's output are written again by the
+restart, but a drain whose head or position was disturbed writes its rows at
+that position. Taking the drain commands from the compared stream would
+close this gap. The handshake then needs a small queue in the pair that
+releases a command only after its comparison, and the restart has to wait
+for the drains that left that queue rather than for those the main copy
+handed out.
 
 Verification
 ------------

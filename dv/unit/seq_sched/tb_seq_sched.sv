@@ -24,6 +24,7 @@ module tb_seq_sched;
     longint tile_ready_pct;
     longint fill_ready_pct;
     longint drn_ready_pct;
+    longint drn_hold_pct;
     longint fill_lat_min;
     longint fill_lat_max;
     longint drain_lat_min;
@@ -138,6 +139,7 @@ module tb_seq_sched;
   logic [4:0] drn_rows;
   logic drn_empty;
   logic drn_block_last;
+  logic drn_hold = 1'b0;
   logic cmt_valid;
   logic [3:0] cmt_tag;
   logic [2:0] cmt_sub;
@@ -232,7 +234,7 @@ module tb_seq_sched;
       .cmt_drain_room     (cmt_drain_room),
       .cmt_drains_idle    (cmt_drains_idle),
       .cmt_halted         (cmt_halted),
-      .drn_hold           (1'b0),
+      .drn_hold           (drn_hold),
       .seq_stall_kv       (seq_stall_kv),
       .seq_stall_q        (seq_stall_q),
       .seq_stall_bank     (seq_stall_bank)
@@ -427,6 +429,15 @@ module tb_seq_sched;
     errors++;
     if (errors <= 20) $display("ERROR [%0d] %s: %s", cycle, job.name, what);
   endtask
+
+  // No drain command starts in a cycle after drn_hold was high
+  logic drn_hold_seen = 1'b0;
+  logic drn_valid_seen = 1'b0;
+  always @(posedge clk) begin
+    drn_hold_seen  <= drn_hold;
+    drn_valid_seen <= drn_valid;
+    if (rst_n && drn_valid && !drn_valid_seen && drn_hold_seen) fail("drain command started under drn_hold");
+  end
 
   // Expected schedule from the job loops, causal prefixes and bank rotation
   task automatic build_schedule();
@@ -779,6 +790,7 @@ module tb_seq_sched;
 
       // Normalizer and write DMA: drains finish in order after random delays
       drn_ready <= chance(job.drn_ready_pct);
+      drn_hold  <= chance(job.drn_hold_pct);
       if (drn_valid && drn_ready) check_drain();
       wr_drain_done <= 1'b0;
       if (drains_out.size() > 0 && drains_out[0].due <= cycle) begin
@@ -1125,6 +1137,7 @@ module tb_seq_sched;
     j.tile_ready_pct = 70;
     j.fill_ready_pct = 70;
     j.drn_ready_pct = 60;
+    j.drn_hold_pct = 0;
     j.fill_lat_min = 20;
     j.fill_lat_max = 260;
     j.drain_lat_min = 10;
@@ -1230,6 +1243,13 @@ module tb_seq_sched;
       j.len_k = 50;
       run_job(j);
     end
+
+    // Drains held in most cycles, as while an error is pending
+    j = base_job("drain_hold");
+    j.len_q = 384;
+    j.len_k = 96;
+    j.drn_hold_pct = 70;
+    run_job(j);
 
     // One active sub-block: the scoreboard interlocks every slice
     j = base_job("one_sub_block");
