@@ -496,6 +496,10 @@ armed after twelve read requests). Each expects one class 4 event and an
 exact output, with every written beat compared with the model
 (``every_write_exact``). A sequencer-pair mismatch restarts the job
 (``RECOVERIES`` 1); a DMA-pair mismatch recovers inside the DMA.
+``ls_seq_restart_limit`` flips the sequencer pair's comparator input three
+times in one job, each re-arm on the previous event, and expects two
+restarts (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
+``FAULT_CAUSE`` class 9 and unit 1, and the second job never run.
 ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` place the mismatch inside
 a half-requested fill (with the watchdog at its shortest useful limit) and a
 half-sent 64-beat burst. ``selftest_five_pairs`` runs the self-test,
