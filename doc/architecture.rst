@@ -622,8 +622,11 @@ release before the comparison stops the job, and the restart then writes
 every output row again.
 
 A mismatch of this pair is recovered by restarting the job. The fault
-manager raises ``flt_hold`` and ``flt_flush`` as for a rollback and pulses
-``flt_restart``. The job queue stops issuing, waits until every outstanding
+manager raises ``flt_hold`` and ``flt_flush`` as for a rollback, waits until
+every drain that the sequencer has handed out has its ``wr_drain_done`` (no
+new drain starts while an error is pending), and pulses ``flt_restart``. A
+drain in progress is therefore finished, not cut off, and its completion is
+answered within the run that issued it. The job queue stops issuing, waits until every outstanding
 AXI transaction has completed, pulses ``eng_clear``, waits for the
 scratchpad's sweep and starts the running job again from its descriptor
 copy, with the same job number and without a completion for the first run.
@@ -632,6 +635,9 @@ flops and the hold. Output rows already written are written again with the
 same bytes. The restart counts as one recovered lockstep fault. It costs the
 work done so far in the job, so this recovery does not meet the limit of
 1,200 lost cycles for a long job.
+A third sequencer-pair mismatch in one job is fatal instead of a restart,
+with cause class 9 in ``FAULT_CAUSE``, so a pair that keeps failing cannot
+restart a job without end.
 
 DMA pairs
 ~~~~~~~~~

@@ -77,10 +77,25 @@ cycle                       event
 ``t``                       mismatch on the input
 ``t + 1``                   ``flt_hold``, ``flt_err_pending`` and ``flt_rollback`` rise
 ``t + 2``                   ``flt_flush`` pulses
-``t + 3``                   ``flt_restart`` pulses
+``t + 3``                   ``flt_restart`` pulses, if no drain is outstanding
+``W + 1``                   otherwise ``flt_restart`` pulses after the first cycle
+                            ``W`` with ``cmt_drains_idle`` high and ``drn_valid`` low
 ``R``                       ``jq_restarted`` from the job queue
 ``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
+
+The restart waits for the drains that the sequencer has already handed out,
+because the job queue's ``job_abort`` makes the write DMA refuse the
+normalizer's beats. A drain caught in the middle would leave a beat in the
+normalizer pair's output register across the ``eng_clear``, and the write
+DMA would take it after the job starts again and answer it with a
+``wr_drain_done`` that no drain of the new run owns. While the restart waits,
+the pending flops hold ``drn_hold`` of the sequencer, so no new drain starts,
+and the drains in progress finish normally. They read committed state only,
+and the restarted job writes the same rows again with the same bytes.
+Failures during the wait start nothing, as after the flush, and an
+``eng_clear`` during the wait ends the restart like one before
+``flt_restart``.
 
 No settle time, refetch or replay is needed, because the job queue waits for
 every outstanding AXI transaction, pulses ``eng_clear``, waits for the
@@ -103,9 +118,20 @@ drops the rollback's replay. A report of another failure in the cycle of the
 mismatch or in its hold cycle sends its own class 2 to 5 event and starts
 nothing more. Failures between the flush and ``R + 1``, a second sequencer
 mismatch included, only set their ``FAULT_STATUS`` bits, because the job
-starts again anyway. Repeated restarts are not escalated: a sequencer pair
-that keeps failing restarts the job every time, and only the watchdog can
-stop a job that makes no progress at all.
+starts again anyway.
+
+Restarts are counted per job, and the third sequencer-pair mismatch of one
+job is fatal instead of a restart: ``flt_fatal`` rises in ``t + 1`` with
+cause class 9 (RESTART_LIMIT) and unit 1, and there is no flush, no
+``flt_restart``, no class 4 event and no ``flt_rollback`` for it. A mismatch
+that joins a rollback in its hold cycle counts as a restart here too. The
+count is cleared by a ``job_start`` that comes without ``jq_restarted``,
+that is by the start of a new job, because the job queue starts a restarted
+job with ``job_start`` and ``jq_restarted`` in the same cycle. The count is
+not tied to progress, so a long job that meets three unrelated sequencer
+upsets also ends as FATAL. We accept that, because such a job has cost three
+full re-runs already and a pair that keeps failing must not restart a job
+without end.
 
 Escalation
 ----------
@@ -247,6 +273,7 @@ configuration parity             15               9 (register file or job queue)
 watchdog, or a flipped pending   15               0 (fault manager)
 tile-sum refetch fatal           6                2 (read DMA)
 re-drain fatal                   4                5 (normalizer pair)
+third restart of one job         9                1 (sequencer pair)
 score check                      2                6
 output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
@@ -337,6 +364,7 @@ port                     dir   width meaning
 ``clk``, ``rst_n``       in    1, 1  clock and synchronized reset
 ``eng_clear``            in    1     job queue: ends a rollback or fatal, clears the count
 ``job_active``           in    1     job queue: a job runs
+``job_start``            in    1     job queue: first cycle of a job, also of a restarted one
 ``jq_busy``              in    1     job queue ``STATUS.BUSY``, the self-test waits for it to fall
 ``sa_chk_valid``,        in    1, 1  score array check report
 ``sa_chk_fail``
@@ -348,6 +376,8 @@ port                     dir   width meaning
 ``cmt_slot_release``
 ``cmt_head_valid``,      in    1, 2  oldest uncommitted slice exists, and its slot
 ``cmt_head_slot``
+``cmt_drains_idle``      in    1     every drain handed out has been written
+``drn_valid``            in    1     the sequencer offers a drain command
 ``spad_err_single``      in    6     corrected words this cycle
 ``spad_err_double``      in    1     uncorrectable word this cycle
 ``spad_err_region``,     in    2, 16 region and word address of the reported word
@@ -424,7 +454,8 @@ than ``RZF_FLUSH_SETTLE`` cycles after the last flush, that the replay never
 comes with pending set or with a refetch still owed its done, that only one
 refetch is outstanding, that the hold falls only after ``rp_done``,
 ``jq_restarted`` or ``eng_clear``, that ``flt_restart`` is a single pulse
-right after a flush with none still unanswered, that hold and pending stay
+that comes after the flush of its hold, with no drain outstanding in the
+cycle before and none still unanswered, that hold and pending stay
 and no refetch or replay comes while a restart is unanswered, that the fatal
 pair is always complementary outside reset and follows ``flt_fatal``, that
 fatal stays until ``eng_clear`` and keeps hold and pending, that no step runs
@@ -451,12 +482,19 @@ cycle later, one during a rollback that leaves its timing alone, none
 counted without a job), each injection target with its delay, and the
 watchdog at limits 1, 2 and 0 and without a job. For the sequencer pair it
 checks the restart timing against a job-queue model that pulses
-``eng_clear`` six cycles and ``jq_restarted`` twelve cycles after
-``flt_restart``, failures during a restart, a restart that waits 200 cycles
+``eng_clear`` six cycles and ``jq_restarted`` with ``job_start`` twelve
+cycles after ``flt_restart``, failures during a restart, a restart that waits 200 cycles
 for ``jq_restarted`` through an ``eng_clear``, a restart during a rollback
-and one joining a rollback in its hold cycle, a fatal input during a restart
+and one joining a rollback in its hold cycle, a restart that waits for an
+outstanding drain and then for a waiting drain command (with failures during
+the wait), an ``eng_clear`` during that wait, a fatal input during a restart
 (kept through the restart's ``eng_clear``, cleared by the next one) and a
-mismatch without a job. It checks read-DMA and write-DMA mismatches (counted,
+mismatch without a job. The restart limit is checked with three mismatches
+in one job (the third fatal in the next cycle with class 9 and unit 1, no
+third flush or restart, two class 4 events and a class 15 event), with the
+third joining a rollback in its hold cycle, with restarts that the job queue
+answers without a ``job_start``, and with a new job after two restarts,
+whose first two mismatches restart it again. It checks read-DMA and write-DMA mismatches (counted,
 no hold, never fatal) and three self-recovering pairs with the softmax pair
 in one cycle (four counts in four cycles). Each fatal input is checked
 during a job and without one, with its cause, the class 15 event, the

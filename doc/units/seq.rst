@@ -160,6 +160,10 @@ or beyond ``L_q``. A sub-block with ``n_s = 0`` is drained at once with
 ``drn_bank`` is the block's ``D``. The commit controller counts the
 ``wr_drain_done`` answers, and when the last drain of a block is answered it
 releases the bank, which advances the sequencer's count of drained blocks.
+While ``drn_hold`` is high no new drain command is started, and a command
+that is already valid waits for its ``drn_ready`` as usual. The sequencer
+pair drives it with ``err_pending``, so no drain starts while a rollback or
+a restart is pending.
 
 Job end and idle
 ----------------
@@ -211,6 +215,7 @@ port                 dir   width meaning
 ``cmt_drain_room``   in    1     the commit controller can track another drain
 ``cmt_drains_idle``  in    1     every drain handed out has been written
 ``cmt_halted``       in    1     commits have stopped after a fault
+``drn_hold``         in    1     start no drain command
 ``seq_stall_kv``     out   1     stall event, see above
 ``seq_stall_q``      out   1     stall event
 ``seq_stall_bank``   out   1     stall event
@@ -250,6 +255,11 @@ three blocks, ``L_q = 900, L_k = 1000`` over two heads and a reset in mid-job. W
 neighbours the measured issue interval is exactly ``P`` (16 at ``d = 64``, 32
 at ``d = 128``) over 384 slices across sub-block, tile and block boundaries.
 ``rzf_seq_chk`` is bound into the sequencer during the test.
+
+One job holds ``drn_hold`` high in a random 70% of its cycles, and the
+testbench checks that no drain command starts in the cycle after a held one
+and that every drain still comes in order. With the hold taken out of the
+sequencer (a planted error in a copy of the RTL) this check fails.
 
 Two jobs add refetches, 16 over two K/V heads and 8 with the causal mask and
 ``G = 2``, of a slot still used by a slice or a Q buffer of an uncommitted

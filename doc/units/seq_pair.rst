@@ -6,7 +6,9 @@ controller in delayed lockstep. Each copy is one ``rzf_seq`` and one
 ``rzf_commit``, wired to each other as in the top level: the commit
 controller's ``cmt_*`` outputs drive the sequencer, and the sequencer's
 ``drn_valid``, ``drn_bank`` and ``drn_block_last`` drive the commit
-controller's drain queue. The main copy drives every output of the pair. The
+controller's drain queue. Each copy's ``err_pending`` also drives its
+sequencer's ``drn_hold``, so no drain starts while an error is pending. The
+main copy drives every output of the pair. The
 shadow copy sees every input of the pair ``RZF_LS_DELAY`` (2) cycles late and
 drives nothing. The main copy's outputs are delayed by the same two cycles
 and compared with the shadow's in one ``rzf_ls_cmp``, as in the other pairs
@@ -142,11 +144,16 @@ job queue restarts the job, which clears every unit and runs the job again
 from its descriptor, so rows already written are written again. A wrong slot
 release can start a refill early, but the refill's read takes far longer
 than the four cycles in which the slices that still use the slot could
-commit. A wrong drain command is not covered in the same way: if the
-normalizer pair and the write DMA turned it into a complete burst within the
-eight cycles from the command to ``job_abort``, rows could be written at the
-command's position. We expect their latency to be longer, but this has not
-been verified.
+commit. A wrong drain command is not covered in the same way. The restart
+waits until every drain handed out has been written (Fault manager, Job
+restart), so a wrong drain accepted by the normalizer before the mismatch is
+written in full. Rows inside the job's output are written again by the
+restart, but a drain whose head or position was disturbed writes its rows at
+that position. Taking the drain commands from the compared stream would
+close this gap. The handshake then needs a small queue in the pair that
+releases a command only after its comparison, and the restart has to wait
+for the drains that left that queue rather than for those the main copy
+handed out.
 
 Verification
 ------------

@@ -15,6 +15,7 @@ module rzf_fault #(
     rst_n,
     eng_clear,
     job_active,
+    job_start,
     jq_busy,
     sa_chk_valid,
     sa_chk_fail,
@@ -26,6 +27,8 @@ module rzf_fault #(
     cmt_slot_release,
     cmt_head_valid,
     cmt_head_slot,
+    cmt_drains_idle,
+    drn_valid,
     spad_err_single,
     spad_err_double,
     spad_err_region,
@@ -110,6 +113,10 @@ module rzf_fault #(
   localparam [ESC_W-1:0] ESC_REFETCH = 2'd1;
   localparam [ESC_W-1:0] ESC_FATAL = 2'd2;
 
+  // Restarts of one job; the third sequencer-pair mismatch is fatal
+  localparam RESTARTS_W = 2;
+  localparam [RESTARTS_W-1:0] RESTARTS_FATAL = 2'd2;
+
   // Units named in FAULT_CAUSE beyond those of the injection table
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
   localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
@@ -123,7 +130,7 @@ module rzf_fault #(
   localparam RECOV_W = 3;
 
   // Rollback states, one-hot
-  localparam STATES = 11;
+  localparam STATES = 12;
   localparam S_IDLE = 0;
   localparam S_HOLD = 1;
   localparam S_FLUSH = 2;
@@ -135,12 +142,14 @@ module rzf_fault #(
   localparam S_FATAL = 8;
   localparam S_RESTART = 9;
   localparam S_RESTART_WAIT = 10;
+  localparam S_RESTART_DRAIN = 11;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
   input wire eng_clear;
   input wire job_active;
+  input wire job_start;
   input wire jq_busy;
   input wire sa_chk_valid;
   input wire sa_chk_fail;
@@ -152,6 +161,8 @@ module rzf_fault #(
   input wire cmt_slot_release;
   input wire cmt_head_valid;
   input wire [RZF_SLOT_W-1:0] cmt_head_slot;
+  input wire cmt_drains_idle;
+  input wire drn_valid;
   input wire [ERR_COUNT_W-1:0] spad_err_single;
   input wire spad_err_double;
   input wire [RZF_REGION_W-1:0] spad_err_region;
@@ -241,6 +252,7 @@ module rzf_fault #(
   reg [RECOV_W-1:0] flt_recov_owed;
   reg flt_restart_due;
   reg flt_restart_clear_owed;
+  reg [RESTARTS_W-1:0] flt_restarts;
   reg [RZF_FS_W-1:0] flt_status_q;
   reg flt_corrected_q;
   reg flt_uncorrectable_q;
@@ -289,8 +301,15 @@ module rzf_fault #(
   // eng_clear in between must not end it. Other failures meanwhile are moot,
   // because the job starts again from its descriptor.
   wire restart_busy = flt_restart_due | flt_state[S_RESTART] | flt_state[S_RESTART_WAIT];
+
+  // A restart waits for the drains already handed out to be written. The
+  // pending flops keep the sequencer from starting another, and the job
+  // queue's abort would otherwise strand a drain between the normalizer and
+  // the write DMA across the restart.
+  wire drains_quiet = cmt_drains_idle & ~drn_valid;
   wire restart_taken = recoverable & fail_seq & ~restart_busy;
   wire restart_new = restart_taken & ~flt_state[S_HOLD];
+  wire restart_limit = restart_taken & (flt_restarts == RESTARTS_FATAL);
 
   // Failures in the hold cycle join the rollback that is starting; later ones
   // start it again and count as further failures.
@@ -298,7 +317,8 @@ module rzf_fault #(
   wire slot_released = cmt_valid & cmt_slot_release;
   wire [ESC_W-1:0] esc_base = slot_released ? {ESC_W{1'b0}} : flt_esc;
   wire wd_fire = wd_fire_q;
-  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | wd_fire | fatal_input);
+  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | restart_limit |
+      wd_fire | fatal_input);
   wire rollback_start = fail_new & ~go_fatal;
   wire restart_start = restart_new & ~go_fatal;
   wire hold_start = rollback_start | restart_start;
@@ -360,8 +380,14 @@ module rzf_fault #(
       state_nxt = ONE << S_HOLD;
     end else if (flt_state[S_HOLD]) begin
       state_nxt = ONE << S_FLUSH;
-    end else if (flt_state[S_FLUSH]) begin
-      state_nxt = flt_restart_due ? (ONE << S_RESTART) : (ONE << S_SETTLE);
+    end else if (flt_state[S_FLUSH] | flt_state[S_RESTART_DRAIN]) begin
+      if (~flt_restart_due) begin
+        state_nxt = ONE << S_SETTLE;
+      end else if (drains_quiet) begin
+        state_nxt = ONE << S_RESTART;
+      end else begin
+        state_nxt = ONE << S_RESTART_DRAIN;
+      end
     end else if (settle_end | flt_state[S_REFETCH] | flt_state[S_REFETCH_WAIT]) begin
       if (flt_state[S_REFETCH] | refetch_busy_now) begin
         state_nxt = ONE << S_REFETCH_WAIT;
@@ -397,6 +423,7 @@ module rzf_fault #(
       flt_recov_owed <= {RECOV_W{1'b0}};
       flt_restart_due <= 1'b0;
       flt_restart_clear_owed <= 1'b0;
+      flt_restarts <= {RESTARTS_W{1'b0}};
     end else begin
       flt_state <= state_nxt;
       flt_rollback_q <= recov_pulse;
@@ -413,6 +440,14 @@ module rzf_fault #(
         flt_restart_clear_owed <= 1'b1;
       end else if (eng_clear | jq_restarted) begin
         flt_restart_clear_owed <= 1'b0;
+      end
+
+      // The job queue starts a restarted job with jq_restarted in the same
+      // cycle, so only a job_start without it begins a new count.
+      if (job_start & ~jq_restarted) begin
+        flt_restarts <= {RESTARTS_W{1'b0}};
+      end else if (restart_taken & ~go_fatal) begin
+        flt_restarts <= flt_restarts + 1'b1;
       end
 
       // Pending flops, each set and cleared on its own
@@ -484,6 +519,9 @@ module rzf_fault #(
     end else if (nrm_redrain_fatal) begin
       cause_class = RZF_FC_LOCKSTEP;
       cause_unit  = RZF_INJ_U_NORM;
+    end else if (restart_limit) begin
+      cause_class = RZF_FC_RESTART_LIMIT;
+      cause_unit  = RZF_INJ_U_SEQ;
     end else if (fail_score) begin
       cause_class = RZF_FC_SCORE_CHECKSUM;
       cause_unit  = RZF_INJ_U_SCORE;
@@ -555,7 +593,7 @@ module rzf_fault #(
 
   // Status bits, ECC log and job flags
   wire recovered = rollback_start | (fail_taken & (flt_state[S_HOLD] | restart_start));
-  wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD]);
+  wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD] & ~go_fatal);
   wire [RZF_FS_W-1:0] status_nxt;
   assign status_nxt[RZF_FS_CORRECTED] = |spad_err_single;
   assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);
