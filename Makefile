@@ -82,6 +82,7 @@ UNIT_TOPS := \
 	rzf_regs@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0 \
 	rzf_jobq \
 	rzf_jobq@RZF_HAS_FP8=0,RZF_HAS_BIAS=0 \
+	rzf_jobq@RZF_HAS_SAFETY=0 \
 	rzf_seq \
 	rzf_commit \
 	rzf_commit@RZF_HAS_SAFETY=0 \

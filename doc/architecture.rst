@@ -607,6 +607,20 @@ fault manager, which is fatal with class CONFIG_PARITY. The job queue's
 running descriptor copy carries parity per 32-bit word in the same way and
 reports into the same input.
 
+The job queue's control state decides which descriptor runs, where its
+record goes and what the record says, and a single upset there could end a
+job with status OK and a wrong record or ring index. With the safety layer
+the job queue therefore runs two copies of its controller on the same inputs
+and compares every flop of the two every cycle through an ``rzf_ls_cmp``
+comparator. The covered state is the four ring indices, the queue and fetch
+flags, the running job's state, flags, counts and record fields, the record
+awaiting its response and the events to the register file. A difference
+sets ``jq_ctl_err`` ``RZF_LS_CMP_LAT + 1`` (3) cycles after it appears, and
+the flag holds until ``rst_n``, because the engine reset is run by the very
+state that failed. The job queue reports it into the same configuration
+parity input, so it is fatal with class 15 from unit 9 and sets
+``FAULT_STATUS.CONFIG_PARITY``.
+
 Sequencer pair
 ~~~~~~~~~~~~~~
 

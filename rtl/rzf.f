@@ -85,6 +85,9 @@ rtl/regs/rzf_perf_counter.v
 rtl/regs/rzf_regs.v
 rtl/jobq/rzf_jobq_check.v
 rtl/jobq/rzf_jobq_store.v
+rtl/jobq/rzf_jobq_fetch.v
+rtl/jobq/rzf_jobq_record.v
+rtl/jobq/rzf_jobq_ctrl.v
 rtl/jobq/rzf_jobq.v
 rtl/seq/rzf_seq_drain.v
 rtl/seq/rzf_seq_fill.v

@@ -247,6 +247,7 @@ module rzf_top #(
   wire nrm_redrain_fatal;
   wire reg_par_err;
   wire jq_par_err;
+  wire jq_ctl_err;
   wire flt_restart;
   wire jq_restarted;
   wire [RZF_LS_PAIRS-1:0] ls_selftest;
@@ -600,8 +601,9 @@ module rzf_top #(
 
   // Job queue
   rzf_jobq #(
-      .RZF_HAS_FP8 (RZF_HAS_FP8),
-      .RZF_HAS_BIAS(RZF_HAS_BIAS)
+      .RZF_HAS_FP8   (RZF_HAS_FP8),
+      .RZF_HAS_BIAS  (RZF_HAS_BIAS),
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
   ) u_jobq (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -664,6 +666,7 @@ module rzf_top #(
       .jq_restarted        (jq_restarted),
       .spad_init_busy      (spad_init_busy),
       .jq_par_err          (jq_par_err),
+      .jq_ctl_err          (jq_ctl_err),
       .flt_rollback        (flt_rollback),
       .flt_corrected       (flt_corrected),
       .jq_ecc_corrected    (jq_ecc_corrected),
@@ -1258,7 +1261,7 @@ module rzf_top #(
       .rd_sum_fatal      (rd_sum_fatal),
       .spad_wr_refused   (spad_wr_refused),
       .nrm_redrain_fatal (nrm_redrain_fatal),
-      .reg_par_err       (reg_par_err | jq_par_err),
+      .reg_par_err       (reg_par_err | jq_par_err | jq_ctl_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),
       .flt_err_pending   (flt_err_pending),

@@ -105,6 +105,7 @@ module tb_jobq_ring #(
   logic jq_ecc_corrected;
   logic jq_ecc_uncorrectable;
   logic jq_par_err;
+  logic jq_ctl_err;
 
   rzf_jobq #(
       .RZF_HAS_FP8 (RZF_HAS_FP8),
@@ -174,19 +175,28 @@ module tb_jobq_ring #(
       .spad_init_busy      (spad_init_busy),
       .jq_ecc_corrected    (jq_ecc_corrected),
       .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
-      .jq_par_err          (jq_par_err)
+      .jq_par_err          (jq_par_err),
+      .jq_ctl_err          (jq_ctl_err)
   );
 
   int checks = 0;
   int errors = 0;
   string stage = "reset";
 
-  function automatic void check(bit ok, string what);
+  // Traffic checks are suspended from a flip in the controller's main copy
+  // until the reset that follows it; flip_check counts in any case
+  bit flip_quiet = 0;
+
+  function automatic void flip_check(bit ok, string what);
     checks++;
     if (!ok) begin
       errors++;
       if (errors <= 40) $display("ERROR %0t: %s", $time, what);
     end
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (!flip_quiet) flip_check(ok, what);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -517,6 +527,7 @@ module tb_jobq_ring #(
   int restart_requests = 0;
   int par_err_cycles = 0;
   bit par_err_allowed = 0;
+  bit ctl_err_allowed = 0;
   int clears_while_busy = 0;
 
   always @(posedge clk) begin
@@ -535,6 +546,9 @@ module tb_jobq_ring #(
       if (jq_par_err) begin
         par_err_cycles++;
         check(par_err_allowed, "jq_par_err without a parity fault");
+      end
+      if (jq_ctl_err) begin
+        flip_check(ctl_err_allowed, "jq_ctl_err without a flip in the controller");
       end
 
       // The record beat
@@ -678,6 +692,176 @@ module tb_jobq_ring #(
     reg_stop_on_error = 1'b0;
     cycles(2);
   endtask
+
+  // Controller flops, each flipped in one bit of one copy
+  localparam int CTL_FIELDS = 49;
+
+`define FLIP_CTL(MAIN, SHADOW) \
+        if (copy == 0) begin \
+          bit_index = $urandom_range($bits(MAIN) - 1); \
+          MAIN = MAIN ^ (($bits(MAIN))'(1) << bit_index); \
+        end else begin \
+          bit_index = $urandom_range($bits(SHADOW) - 1); \
+          SHADOW = SHADOW ^ (($bits(SHADOW))'(1) << bit_index); \
+        end \
+        name = $sformatf("%s[%0d]", `"MAIN`", bit_index);
+
+  task automatic flip_ctl(int copy, int field, output string name);
+    int bit_index;
+    name = "";
+    case (field)
+      0: begin
+        `FLIP_CTL(u_dut.u_ctrl.ring_head, u_dut.g_shadow.u_ctrl_shadow.ring_head)
+      end
+      1: begin
+        `FLIP_CTL(u_dut.u_ctrl.ring_tail, u_dut.g_shadow.u_ctrl_shadow.ring_tail)
+      end
+      2: begin
+        `FLIP_CTL(u_dut.u_ctrl.fetch_idx, u_dut.g_shadow.u_ctrl_shadow.fetch_idx)
+      end
+      3: begin
+        `FLIP_CTL(u_dut.u_ctrl.take_idx, u_dut.g_shadow.u_ctrl_shadow.take_idx)
+      end
+      4: begin
+        `FLIP_CTL(u_dut.u_ctrl.queue_halted, u_dut.g_shadow.u_ctrl_shadow.queue_halted)
+      end
+      5: begin
+        `FLIP_CTL(u_dut.u_ctrl.queue_halt_pending, u_dut.g_shadow.u_ctrl_shadow.queue_halt_pending)
+      end
+      6: begin
+        `FLIP_CTL(u_dut.u_ctrl.queue_resetting, u_dut.g_shadow.u_ctrl_shadow.queue_resetting)
+      end
+      7: begin
+        `FLIP_CTL(u_dut.u_ctrl.doorbell_err_q, u_dut.g_shadow.u_ctrl_shadow.doorbell_err_q)
+      end
+      8: begin
+        `FLIP_CTL(u_dut.u_ctrl.halt_q, u_dut.g_shadow.u_ctrl_shadow.halt_q)
+      end
+      9: begin
+        `FLIP_CTL(u_dut.u_ctrl.cleared_q, u_dut.g_shadow.u_ctrl_shadow.cleared_q)
+      end
+      10: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.fetch_busy, u_dut.g_shadow.u_ctrl_shadow.u_fetch.fetch_busy)
+      end
+      11: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.fetch_drop, u_dut.g_shadow.u_ctrl_shadow.u_fetch.fetch_drop)
+      end
+      12: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.fetch_err, u_dut.g_shadow.u_ctrl_shadow.u_fetch.fetch_err)
+      end
+      13: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.dsc_req_valid_q, u_dut.g_shadow.u_ctrl_shadow.u_fetch.dsc_req_valid_q)
+      end
+      14: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_valid, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_valid)
+      end
+      15: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_rd_err, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_rd_err)
+      end
+      16: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_checked, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_checked)
+      end
+      17: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_check_wait, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_check_wait)
+      end
+      18: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.dsc_req_addr_q, u_dut.g_shadow.u_ctrl_shadow.u_fetch.dsc_req_addr_q)
+      end
+      19: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_state, u_dut.g_shadow.u_ctrl_shadow.run_state)
+      end
+      20: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_started, u_dut.g_shadow.u_ctrl_shadow.run_started)
+      end
+      21: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_no_record, u_dut.g_shadow.u_ctrl_shadow.run_no_record)
+      end
+      22: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_idx, u_dut.g_shadow.u_ctrl_shadow.run_idx)
+      end
+      23: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_status, u_dut.g_shadow.u_ctrl_shadow.run_status)
+      end
+      24: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_err_addr, u_dut.g_shadow.u_ctrl_shadow.run_err_addr)
+      end
+      25: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_nan, u_dut.g_shadow.u_ctrl_shadow.run_nan)
+      end
+      26: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_overflow, u_dut.g_shadow.u_ctrl_shadow.run_overflow)
+      end
+      27: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_corrected, u_dut.g_shadow.u_ctrl_shadow.run_corrected)
+      end
+      28: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_masked, u_dut.g_shadow.u_ctrl_shadow.run_masked)
+      end
+      29: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_cycles, u_dut.g_shadow.u_ctrl_shadow.run_cycles)
+      end
+      30: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_recoveries, u_dut.g_shadow.u_ctrl_shadow.run_recoveries)
+      end
+      31: begin
+        `FLIP_CTL(u_dut.u_ctrl.job_active_q, u_dut.g_shadow.u_ctrl_shadow.job_active_q)
+      end
+      32: begin
+        `FLIP_CTL(u_dut.u_ctrl.job_start_q, u_dut.g_shadow.u_ctrl_shadow.job_start_q)
+      end
+      33: begin
+        `FLIP_CTL(u_dut.u_ctrl.reset_clear_q, u_dut.g_shadow.u_ctrl_shadow.reset_clear_q)
+      end
+      34: begin
+        `FLIP_CTL(u_dut.u_ctrl.eng_clear_q, u_dut.g_shadow.u_ctrl_shadow.eng_clear_q)
+      end
+      35: begin
+        `FLIP_CTL(u_dut.u_ctrl.cpl_valid_q, u_dut.g_shadow.u_ctrl_shadow.cpl_valid_q)
+      end
+      36: begin
+        `FLIP_CTL(u_dut.u_ctrl.run_stopped, u_dut.g_shadow.u_ctrl_shadow.run_stopped)
+      end
+      37: begin
+        `FLIP_CTL(u_dut.u_ctrl.restarted_q, u_dut.g_shadow.u_ctrl_shadow.restarted_q)
+      end
+      38: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_pending_q, u_dut.g_shadow.u_ctrl_shadow.u_record.out_pending_q)
+      end
+      39: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_word0, u_dut.g_shadow.u_ctrl_shadow.u_record.out_word0)
+      end
+      40: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_irq, u_dut.g_shadow.u_ctrl_shadow.u_record.out_irq)
+      end
+      41: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_bus_err, u_dut.g_shadow.u_ctrl_shadow.u_record.out_bus_err)
+      end
+      42: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_err_addr, u_dut.g_shadow.u_ctrl_shadow.u_record.out_err_addr)
+      end
+      43: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_addr, u_dut.g_shadow.u_ctrl_shadow.u_record.out_addr)
+      end
+      44: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_q)
+      end
+      45: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_word0_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_word0_q)
+      end
+      46: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_irq_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_irq_q)
+      end
+      47: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_bus_err_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_bus_err_q)
+      end
+      48: begin
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_err_addr_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_err_addr_q)
+      end
+      default: name = "";
+    endcase
+  endtask
+
+`undef FLIP_CTL
 
   // Descriptor cases from the reference model
   task automatic run_desc_cases();
@@ -1210,6 +1394,51 @@ module tb_jobq_ring #(
     u_dut.u_store.store_run_par[0] = ~u_dut.u_store.store_run_par[0];
     cycles(4);
     check(!jq_par_err, "no parity check without a job");
+
+    // Control-state comparison: a flip of any controller flop in either copy
+    // raises jq_ctl_err three cycles later, during a job, and it holds until
+    // rst_n. A flip in the main copy disturbs the traffic, so the traffic
+    // checks and the bound checker are off until the reset.
+    stage = "Control-state comparison";
+    $display("%0t: Control-state comparison", $time);
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int field = 0; field < CTL_FIELDS; field++) begin
+        string name;
+        reset_all();
+        set_ring(2);
+        reg_enable = 1'b1;
+        job = new_job(good_descriptor(0, 0), ST_OK);
+        job.run_cycles = 200;
+        post(job);
+        while (!job_active) @(negedge clk);
+        cycles(5 + field % 7);
+        flip_check(!jq_ctl_err, "jq_ctl_err before the flip");
+        if (copy == 0) begin
+          flip_quiet = 1;
+          $assertoff(0, u_dut.u_rzf_jobq_chk);
+        end
+        ctl_err_allowed = 1;
+        flip_ctl(copy, field, name);
+        flip_check(name != "", $sformatf("no controller flop %0d", field));
+        cycles(2);
+        flip_check(!jq_ctl_err, $sformatf("%s in copy %0d: jq_ctl_err too early", name, copy));
+        cycles(1);
+        flip_check(jq_ctl_err, $sformatf("%s in copy %0d: no jq_ctl_err", name, copy));
+        cycles(20);
+        flip_check(jq_ctl_err, $sformatf("%s in copy %0d: jq_ctl_err fell", name, copy));
+        reset_all();
+        flip_check(!jq_ctl_err, "jq_ctl_err cleared by rst_n");
+        ctl_err_allowed = 0;
+        flip_quiet = 0;
+        $asserton(0, u_dut.u_rzf_jobq_chk);
+      end
+    end
+    reset_all();
+    set_ring(2);
+    reg_enable = 1'b1;
+    post_good(3);
+    wait_for("after the control-state flips");
+    wait_quiet("after the control-state flips");
 
     cycles(5);
     if (errors == 0) $display("PASS tb_jobq_ring: %0d checks", checks);

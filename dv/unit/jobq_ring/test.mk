@@ -1,6 +1,7 @@
 UNIT_TESTS += jobq_ring jobq_ring_min
 jobq_ring_TOP := tb_jobq_ring
-jobq_ring_FILES := rtl/prim.f rtl/jobq/rzf_jobq_store.v rtl/jobq/rzf_jobq_check.v rtl/jobq/rzf_jobq.v \
+jobq_ring_FILES := rtl/prim.f rtl/lockstep/rzf_ls_cmp.v rtl/jobq/rzf_jobq_store.v rtl/jobq/rzf_jobq_check.v \
+	rtl/jobq/rzf_jobq_fetch.v rtl/jobq/rzf_jobq_record.v rtl/jobq/rzf_jobq_ctrl.v rtl/jobq/rzf_jobq.v \
 	dv/checkers/rzf_jobq_chk.sv dv/unit/jobq_ring/tb_jobq_ring.sv
 jobq_ring_PLUSARGS := +cases=$(BUILD)/unit/jobq_ring/desc_cases.txt
 # The runs take a second; an unoptimized build saves most of the build time.
