@@ -382,6 +382,33 @@ module tb_rzf_top #(
   end
 `endif
 
+  // Job-queue controller flip: one bit of a flop in either copy, deposited
+  // after a chosen cycle from the first doorbell, for the control-state
+  // comparison of the safety build
+  if (RZF_HAS_SAFETY != 0) begin : g_jq_flip
+    initial begin
+      string jq_flip;
+      int jq_flip_bit;
+      longint jq_flip_delay;
+      if ($value$plusargs("jq_flip=%s", jq_flip)) begin
+        jq_flip_bit   = 0;
+        jq_flip_delay = 1000;
+        void'($value$plusargs("jq_flip_bit=%d", jq_flip_bit));
+        void'($value$plusargs("jq_flip_delay=%d", jq_flip_delay));
+        wait (first_doorbell >= 0);
+        while (cycle < first_doorbell + jq_flip_delay) tick();
+        $display("TB FLIP u_jobq.%s bit %0d cycle=%0d", jq_flip, jq_flip_bit, cycle);
+        case (jq_flip)
+          "run_masked": u_dut.u_jobq.u_ctrl.run_masked[jq_flip_bit] ^= 1'b1;
+          "run_state": u_dut.u_jobq.u_ctrl.run_state[jq_flip_bit] ^= 1'b1;
+          "shadow_run_state": u_dut.u_jobq.g_shadow.u_ctrl_shadow.run_state[jq_flip_bit] ^= 1'b1;
+          "shadow_ring_head": u_dut.u_jobq.g_shadow.u_ctrl_shadow.ring_head[jq_flip_bit] ^= 1'b1;
+          default: fail($sformatf("no job-queue flop %s for jq_flip", jq_flip));
+        endcase
+      end
+    end
+  end
+
   // Host script
   string script_file;
 

@@ -508,6 +508,11 @@ module rzf_jobq_ctrl (
               end
             end
             RUN_DRAIN: begin
+              // Every error drain has its status by now, so a drain without
+              // one follows an upset of this controller.
+              if (run_status == RZF_ST_OK) begin
+                run_status <= RZF_ST_FATAL;
+              end
               if (run_all_idle & ~out_pending) begin
                 run_state   <= RUN_CLEAR;
                 // A fatal engine is left as it stopped until rst_n
