@@ -82,6 +82,9 @@ rtl/wdma/rzf_wdma_pack.v
 rtl/lockstep/rzf_wdma_addr_pair.v
 rtl/wdma/rzf_wdma.v
 rtl/regs/rzf_perf_counter.v
+rtl/regs/rzf_regs_axil.v
+rtl/regs/rzf_regs_perf.v
+rtl/regs/rzf_regs_status.v
 rtl/regs/rzf_regs.v
 rtl/jobq/rzf_jobq_check.v
 rtl/jobq/rzf_jobq_store.v

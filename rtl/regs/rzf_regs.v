@@ -1,11 +1,10 @@
-// AXI4-Lite register file. One write and one read are served at a time, each
-// from its own captured request. A write executes in the cycle after both its
-// address and data are held and a read in the cycle after its address is held,
-// so a read executing together with a write returns the value before the write.
-// The queue state lives in the job queue, and this block keeps the
-// configuration, interrupt, fault and safety registers and the counters. With
-// the safety layer every configuration register has a parity bit, written
-// with it and checked every cycle.
+// AXI4-Lite register file. The slave port serves one write and one read at a
+// time, and a read executing together with a write returns the value before
+// the write. The queue state lives in the job queue, the status and log
+// registers in rzf_regs_status, and this block keeps the configuration
+// registers, the decode, the read mux and the counters. With the safety layer
+// every configuration register has a parity bit, written with it and checked
+// every cycle.
 module rzf_regs #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_BIAS = 1,
@@ -92,7 +91,6 @@ module rzf_regs #(
   localparam AW = RZF_AXIL_ADDR_W;
   localparam DW = RZF_AXIL_DATA_W;
   localparam SW = DW / 8;
-  localparam WORD_LSB = 2;
   localparam IDX_W = RZF_RING_IDX_W;
   localparam LOG2_W = 4;
   localparam BASE_LSB = 7;
@@ -101,12 +99,6 @@ module rzf_regs #(
   localparam UNIT_W = RZF_CAUSE_FATAL_UNIT_W;
   localparam REGION_W = RZF_ECC_ADDR_REGION_W;
   localparam WORD_ADDR_W = RZF_ECC_ADDR_WORD_W;
-  localparam PERF_INC_W = 2;
-  localparam [AW-1:0] PERF_STRIDE = 12'h008;
-  localparam [AW-1:0] PERF_HI_OFFSET = 12'h004;
-  localparam PERF_INDEX_W = 3;
-  localparam PERF_INDEX_LSB = 3;
-  localparam PERF_HI_BIT = 2;
   localparam TAIL_BYTES = (IDX_W + 7) / 8;
 
   localparam PERF_CLEAR_BIT = 0;
@@ -123,12 +115,7 @@ module rzf_regs #(
   localparam PAR_SELFTEST = 8;
   localparam PAR_W = 9;
 
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-
   localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
-  localparam [RZF_FS_W-1:0] FS_ALWAYS = (1 << RZF_FS_UNCORRECTABLE) | (1 << RZF_FS_DEADLINE);
-  localparam [RZF_FS_W-1:0] FS_STORED = SAFETY_ON ? {RZF_FS_W{1'b1}} : FS_ALWAYS;
   localparam [DW-1:0] INJ_CTRL_FIELDS =
       (((1 << RZF_INJ_DELAY_W) - 1) << RZF_INJ_DELAY_LSB) |
       (((1 << RZF_INJ_UNIT_W) - 1) << RZF_INJ_UNIT_LSB) |
@@ -144,19 +131,14 @@ module rzf_regs #(
       ((SAFETY_ON ? 1 : 0) << RZF_BUILD_SAFETY) |
       (((RZF_HAS_BIAS != 0) ? 1 : 0) << RZF_BUILD_BIAS) |
       (((RZF_HAS_FP8 != 0) ? 1 : 0) << RZF_BUILD_FP8);
-  localparam [AW-1:0] PERF_SPAN = 2 * RZF_PERF_COUNTERS * PERF_HI_OFFSET;
 
   input wire clk;
   input wire rst_n;
 
   input wire s_axil_awvalid;
   output wire s_axil_awready;
-  // The byte offset bits of the word-aligned registers and the protection
-  // attributes are not decoded.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [AW-1:0] s_axil_awaddr;
   input wire [2:0] s_axil_awprot;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_wvalid;
   output wire s_axil_wready;
   input wire [DW-1:0] s_axil_wdata;
@@ -166,11 +148,8 @@ module rzf_regs #(
   output wire [1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
-  // Same for reads
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [AW-1:0] s_axil_araddr;
   input wire [2:0] s_axil_arprot;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   output wire [DW-1:0] s_axil_rdata;
@@ -250,119 +229,57 @@ module rzf_regs #(
     end
   endfunction
 
-  function [DW-1:0] saturating_inc;
-    input [DW-1:0] value;
-    begin
-      saturating_inc = (&value) ? value : value + 1'b1;
-    end
-  endfunction
-
-  // AXI4-Lite request capture
-  reg axil_awready_q;
-  reg axil_wready_q;
-  reg axil_bvalid_q;
-  reg [1:0] axil_bresp_q;
-  reg axil_arready_q;
-  reg axil_rvalid_q;
-  reg [1:0] axil_rresp_q;
-  reg [DW-1:0] axil_rdata_q;
-  reg axil_aw_held;
-  reg axil_w_held;
-  reg axil_ar_held;
-  reg [AW-1:WORD_LSB] axil_aw_addr;
-  reg [DW-1:0] axil_w_data;
-  reg [SW-1:0] axil_w_strb;
-  reg [AW-1:WORD_LSB] axil_ar_addr;
-
-  wire axil_aw_fire = s_axil_awvalid & axil_awready_q;
-  wire axil_w_fire = s_axil_wvalid & axil_wready_q;
-  wire axil_b_fire = axil_bvalid_q & s_axil_bready;
-  wire axil_ar_fire = s_axil_arvalid & axil_arready_q;
-  wire axil_r_fire = axil_rvalid_q & s_axil_rready;
-  wire axil_wr_do = axil_aw_held & axil_w_held;
-  wire axil_rd_do = axil_ar_held;
-
-  wire axil_aw_held_nxt = axil_aw_fire | (axil_aw_held & ~axil_wr_do);
-  wire axil_w_held_nxt = axil_w_fire | (axil_w_held & ~axil_wr_do);
-  wire axil_bvalid_nxt = axil_wr_do | (axil_bvalid_q & ~axil_b_fire);
-  wire axil_rvalid_nxt = axil_rd_do | (axil_rvalid_q & ~axil_r_fire);
-
-  wire [AW-1:0] wr_offset = {axil_aw_addr, {WORD_LSB{1'b0}}};
-  wire [AW-1:0] rd_offset = {axil_ar_addr, {WORD_LSB{1'b0}}};
+  // AXI4-Lite slave port
+  wire axil_wr_do;
+  wire [AW-1:0] wr_offset;
+  wire [DW-1:0] axil_w_data;
+  wire [SW-1:0] axil_w_strb;
   wire wr_mapped;
+  wire axil_rd_do;
+  wire [AW-1:0] rd_offset;
   wire [DW-1:0] rd_value;
   wire rd_mapped;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axil_awready_q <= 1'b0;
-      axil_wready_q <= 1'b0;
-      axil_bvalid_q <= 1'b0;
-      axil_bresp_q <= RESP_OKAY;
-      axil_arready_q <= 1'b0;
-      axil_rvalid_q <= 1'b0;
-      axil_rresp_q <= RESP_OKAY;
-      axil_rdata_q <= {DW{1'b0}};
-      axil_aw_held <= 1'b0;
-      axil_w_held <= 1'b0;
-      axil_ar_held <= 1'b0;
-    end else begin
-      axil_aw_held <= axil_aw_held_nxt;
-      axil_w_held <= axil_w_held_nxt;
-      axil_bvalid_q <= axil_bvalid_nxt;
-      axil_awready_q <= ~axil_aw_held_nxt & ~axil_bvalid_nxt;
-      axil_wready_q <= ~axil_w_held_nxt & ~axil_bvalid_nxt;
-      if (axil_wr_do) begin
-        axil_bresp_q <= wr_mapped ? RESP_OKAY : RESP_SLVERR;
-      end
-
-      axil_ar_held   <= axil_ar_fire;
-      axil_rvalid_q  <= axil_rvalid_nxt;
-      axil_arready_q <= ~axil_ar_fire & ~axil_rvalid_nxt;
-      if (axil_rd_do) begin
-        axil_rresp_q <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
-        axil_rdata_q <= rd_mapped ? rd_value : {DW{1'b0}};
-      end
-    end
-  end
-
-  // Request payloads
-  always @(posedge clk) begin
-    if (axil_aw_fire) begin
-      axil_aw_addr <= s_axil_awaddr[AW-1:WORD_LSB];
-    end
-    if (axil_w_fire) begin
-      axil_w_data <= s_axil_wdata;
-      axil_w_strb <= s_axil_wstrb;
-    end
-    if (axil_ar_fire) begin
-      axil_ar_addr <= s_axil_araddr[AW-1:WORD_LSB];
-    end
-  end
+  rzf_regs_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .wr_do         (axil_wr_do),
+      .wr_offset     (wr_offset),
+      .wr_data       (axil_w_data),
+      .wr_strb       (axil_w_strb),
+      .wr_mapped     (wr_mapped),
+      .rd_do         (axil_rd_do),
+      .rd_offset     (rd_offset),
+      .rd_value      (rd_value),
+      .rd_mapped     (rd_mapped)
+  );
 
   // Register storage
   reg ctrl_enable;
   reg ctrl_stop;
-  reg status_fatal;
-  reg [RZF_IRQ_W-1:0] irq_status;
   reg [RZF_IRQ_W-1:0] irq_enable;
-  reg irq_q;
   reg [DW-1:BASE_LSB] ring_base_lo;
   reg [ADDR_HI_W-1:0] ring_base_hi;
   reg [LOG2_W-1:0] ring_log2;
-  reg [DW-1:0] jobs_done;
-  reg [DW-1:0] last_status;
-  reg [RZF_ADDR_W-1:0] last_err_addr;
-
-  reg [RZF_FS_W-1:0] fault_status;
-  reg [CLASS_W-1:0] cause_event;
-  reg [CLASS_W-1:0] cause_fatal;
-  reg [UNIT_W-1:0] cause_unit;
-  reg [DW-1:0] fault_corrected;
-  reg [DW-1:0] fault_recovered;
-  reg [DW-1:0] fault_refetched;
-  reg [REGION_W-1:0] ecc_region;
-  reg [WORD_ADDR_W-1:0] ecc_word;
   reg [DW-1:0] watchdog_limit;
   reg [DW-1:0] deadline_margin;
   reg [DW-1:0] scrub_interval;
@@ -429,52 +346,25 @@ module rzf_regs #(
   wire [DW-1:0] deadline_merged = merge_bytes(deadline_margin, axil_w_data, axil_w_strb);
   wire [DW-1:0] scrub_merged = merge_bytes(scrub_interval, axil_w_data, axil_w_strb);
 
-  // Hardware events, where fault inputs count only with the safety layer
-  wire done_error = jq_done & (jq_done_word0[RZF_STATUS_W-1:0] != RZF_ST_OK);
-  wire safe_event = SAFETY_ON & flt_event_valid;
-  wire safe_fatal = SAFETY_ON & flt_fatal_event;
-  wire [RZF_IRQ_W-1:0] irq_set;
-  assign irq_set[RZF_IRQ_JOB_DONE] = jq_done & jq_done_irq;
-  assign irq_set[RZF_IRQ_JOB_ERROR] = done_error;
-  assign irq_set[RZF_IRQ_HALT] = jq_halt;
-  assign irq_set[RZF_IRQ_FATAL] = safe_fatal;
-  assign irq_set[RZF_IRQ_FAULT_EVENT] = safe_event;
-  assign irq_set[RZF_IRQ_DOORBELL_ERROR] = jq_doorbell_err;
-
   wire [RZF_IRQ_W-1:0] irq_clear = wr_sel_irq_status & wr_byte0 ? axil_w_data[RZF_IRQ_W-1:0] : {RZF_IRQ_W{1'b0}};
-  wire [RZF_IRQ_W-1:0] irq_status_nxt = (irq_status & ~irq_clear) | irq_set;
 
-  // Control, ring and interrupt registers
+  // Control, ring and interrupt enable registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_enable <= 1'b0;
       ctrl_stop <= 1'b0;
-      status_fatal <= 1'b0;
-      irq_status <= {RZF_IRQ_W{1'b0}};
       irq_enable <= {RZF_IRQ_W{1'b0}};
-      irq_q <= 1'b0;
       ring_base_lo <= {(DW - BASE_LSB) {1'b0}};
       ring_base_hi <= {ADDR_HI_W{1'b0}};
       ring_log2 <= RZF_RING_LOG2_MIN[LOG2_W-1:0];
-      jobs_done <= {DW{1'b0}};
-      last_status <= {DW{1'b0}};
-      last_err_addr <= {RZF_ADDR_W{1'b0}};
     end else begin
       if (ctrl_wr) begin
         ctrl_enable <= axil_w_data[RZF_CTRL_ENABLE];
         ctrl_stop   <= axil_w_data[RZF_CTRL_STOP_ON_ERROR];
       end
-      if (safe_fatal) begin
-        status_fatal <= 1'b1;
-      end else if (jq_cleared) begin
-        status_fatal <= 1'b0;
-      end
-
-      irq_status <= irq_status_nxt;
       if (irq_enable_wr) begin
         irq_enable <= axil_w_data[RZF_IRQ_W-1:0];
       end
-      irq_q <= |(irq_status & irq_enable);
 
       if (base_lo_wr) begin
         ring_base_lo <= base_lo_merged;
@@ -485,37 +375,75 @@ module rzf_regs #(
       if (size_wr) begin
         ring_log2 <= size_clamped;
       end
-
-      // Queue results
-      if (jq_cleared) begin
-        jobs_done <= {DW{1'b0}};
-        last_status <= {DW{1'b0}};
-        last_err_addr <= {RZF_ADDR_W{1'b0}};
-      end else if (jq_done) begin
-        jobs_done   <= jobs_done + 1'b1;
-        last_status <= jq_done_word0;
-        if (jq_done_bus_err) begin
-          last_err_addr <= jq_done_err_addr;
-        end
-      end
     end
   end
 
-  // Fault and safety registers
+  // Status and log registers
   wire [RZF_FS_W-1:0] fault_clear =
       wr_sel_fault_status ? axil_w_data[RZF_FS_W-1:0] & wr_strobe_mask[RZF_FS_W-1:0] : {RZF_FS_W{1'b0}};
+  wire [RZF_IRQ_W-1:0] irq_status;
+  wire status_fatal;
+  wire [DW-1:0] jobs_done;
+  wire [DW-1:0] last_status;
+  wire [RZF_ADDR_W-1:0] last_err_addr;
+  wire [RZF_FS_W-1:0] fault_status;
+  wire [CLASS_W-1:0] cause_event;
+  wire [CLASS_W-1:0] cause_fatal;
+  wire [UNIT_W-1:0] cause_unit;
+  wire [DW-1:0] fault_corrected;
+  wire [DW-1:0] fault_recovered;
+  wire [DW-1:0] fault_refetched;
+  wire [REGION_W-1:0] ecc_region;
+  wire [WORD_ADDR_W-1:0] ecc_word;
 
+  rzf_regs_status #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_status (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .irq_clear        (irq_clear),
+      .irq_enable       (irq_enable),
+      .fault_clear      (fault_clear),
+      .jq_doorbell_err  (jq_doorbell_err),
+      .jq_done          (jq_done),
+      .jq_done_word0    (jq_done_word0),
+      .jq_done_irq      (jq_done_irq),
+      .jq_done_bus_err  (jq_done_bus_err),
+      .jq_done_err_addr (jq_done_err_addr),
+      .jq_halt          (jq_halt),
+      .jq_cleared       (jq_cleared),
+      .flt_status_set   (flt_status_set),
+      .flt_event_valid  (flt_event_valid),
+      .flt_event_class  (flt_event_class),
+      .flt_fatal_event  (flt_fatal_event),
+      .flt_fatal_class  (flt_fatal_class),
+      .flt_fatal_unit   (flt_fatal_unit),
+      .flt_corrected_inc(flt_corrected_inc),
+      .flt_recovered_inc(flt_recovered_inc),
+      .flt_refetched_inc(flt_refetched_inc),
+      .flt_ecc_log      (flt_ecc_log),
+      .flt_ecc_region   (flt_ecc_region),
+      .flt_ecc_word     (flt_ecc_word),
+      .irq              (irq),
+      .irq_status       (irq_status),
+      .status_fatal     (status_fatal),
+      .jobs_done        (jobs_done),
+      .last_status      (last_status),
+      .last_err_addr    (last_err_addr),
+      .fault_status     (fault_status),
+      .cause_event      (cause_event),
+      .cause_fatal      (cause_fatal),
+      .cause_unit       (cause_unit),
+      .fault_corrected  (fault_corrected),
+      .fault_recovered  (fault_recovered),
+      .fault_refetched  (fault_refetched),
+      .ecc_region       (ecc_region),
+      .ecc_word         (ecc_word)
+  );
+
+  // Safety configuration registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fault_status <= {RZF_FS_W{1'b0}};
-      cause_event <= {CLASS_W{1'b0}};
-      cause_fatal <= {CLASS_W{1'b0}};
-      cause_unit <= {UNIT_W{1'b0}};
-      fault_corrected <= {DW{1'b0}};
-      fault_recovered <= {DW{1'b0}};
-      fault_refetched <= {DW{1'b0}};
-      ecc_region <= {REGION_W{1'b0}};
-      ecc_word <= {WORD_ADDR_W{1'b0}};
       watchdog_limit <= RZF_WATCHDOG_RESET;
       deadline_margin <= RZF_DEADLINE_RESET;
       scrub_interval <= RZF_SCRUB_RESET;
@@ -524,29 +452,6 @@ module rzf_regs #(
       inj_mask <= {DW{1'b0}};
       inj_addr <= {DW{1'b0}};
     end else begin
-      fault_status <= ((fault_status & ~fault_clear) | flt_status_set) & FS_STORED;
-
-      if (safe_event) begin
-        cause_event <= flt_event_class;
-      end
-      if (safe_fatal) begin
-        cause_fatal <= flt_fatal_class;
-        cause_unit  <= flt_fatal_unit;
-      end
-      if (SAFETY_ON & flt_corrected_inc) begin
-        fault_corrected <= saturating_inc(fault_corrected);
-      end
-      if (SAFETY_ON & flt_recovered_inc) begin
-        fault_recovered <= saturating_inc(fault_recovered);
-      end
-      if (SAFETY_ON & flt_refetched_inc) begin
-        fault_refetched <= saturating_inc(fault_refetched);
-      end
-      if (SAFETY_ON & flt_ecc_log) begin
-        ecc_region <= flt_ecc_region;
-        ecc_word   <= flt_ecc_word;
-      end
-
       if (watchdog_wr) begin
         watchdog_limit <= watchdog_merged;
       end
@@ -639,39 +544,31 @@ module rzf_regs #(
 
   // Performance counters
   wire perf_clear = wr_sel_perf_ctrl & wr_byte0 & axil_w_data[PERF_CLEAR_BIT];
-  wire [RZF_PERF_COUNTERS-1:0] perf_event = {
-    1'b0, perf_stall_wr, perf_stall_bank, perf_stall_q, perf_stall_kv, perf_out, perf_score, jq_busy
-  };
-  wire [PERF_INC_W-1:0] perf_macs_inc = {1'b0, perf_score} + {1'b0, perf_out};
-  wire [DW*RZF_PERF_COUNTERS-1:0] perf_lo;
-  wire [DW*RZF_PERF_COUNTERS-1:0] perf_hi;
+  wire rd_perf_hit;
+  wire [DW-1:0] rd_perf_value;
+  wire wr_perf_hit;
 
-  genvar counter;
-  generate
-    for (counter = 0; counter < RZF_PERF_COUNTERS; counter = counter + 1) begin : g_perf
-      localparam [AW-1:0] LO_OFFSET = RZF_R_PERF_BUSY_LO + counter * PERF_STRIDE;
-      wire [PERF_INC_W-1:0] raw_inc = (counter == RZF_PERF_COUNTERS - 1) ? perf_macs_inc : {1'b0, perf_event[counter]};
-
-      rzf_perf_counter u_counter (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (perf_clear),
-          .increment (ctrl_enable ? raw_inc : {PERF_INC_W{1'b0}}),
-          .latch     (axil_rd_do & (rd_offset == LO_OFFSET)),
-          .count_lo  (perf_lo[DW*counter+:DW]),
-          .latched_hi(perf_hi[DW*counter+:DW])
-      );
-    end
-  endgenerate
+  rzf_regs_perf u_perf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .count_enable   (ctrl_enable),
+      .perf_clear     (perf_clear),
+      .jq_busy        (jq_busy),
+      .perf_score     (perf_score),
+      .perf_out       (perf_out),
+      .perf_stall_kv  (perf_stall_kv),
+      .perf_stall_q   (perf_stall_q),
+      .perf_stall_bank(perf_stall_bank),
+      .perf_stall_wr  (perf_stall_wr),
+      .rd_do          (axil_rd_do),
+      .rd_offset      (rd_offset),
+      .wr_offset      (wr_offset),
+      .rd_perf_hit    (rd_perf_hit),
+      .rd_perf_value  (rd_perf_value),
+      .wr_perf_hit    (wr_perf_hit)
+  );
 
   // Read mux
-  wire [AW-1:0] rd_perf_rel = rd_offset - RZF_R_PERF_BUSY_LO;
-  wire [AW-1:0] wr_perf_rel = wr_offset - RZF_R_PERF_BUSY_LO;
-  wire rd_perf_hit = rd_perf_rel < PERF_SPAN;
-  wire wr_perf_hit = wr_perf_rel < PERF_SPAN;
-  wire [PERF_INDEX_W-1:0] rd_perf_index = rd_perf_rel[PERF_INDEX_LSB+:PERF_INDEX_W];
-  wire [DW-1:0] rd_perf_value =
-      rd_perf_rel[PERF_HI_BIT] ? perf_hi[DW*rd_perf_index+:DW] : perf_lo[DW*rd_perf_index+:DW];
   reg [DW-1:0] rd_value_map;
   reg rd_mapped_map;
 
@@ -758,16 +655,6 @@ module rzf_regs #(
   assign wr_mapped = wr_mapped_map;
 
   // Outputs
-  assign s_axil_awready = axil_awready_q;
-  assign s_axil_wready = axil_wready_q;
-  assign s_axil_bvalid = axil_bvalid_q;
-  assign s_axil_bresp = axil_bresp_q;
-  assign s_axil_arready = axil_arready_q;
-  assign s_axil_rvalid = axil_rvalid_q;
-  assign s_axil_rdata = axil_rdata_q;
-  assign s_axil_rresp = axil_rresp_q;
-  assign irq = irq_q;
-
   assign reg_enable = ctrl_enable;
   assign reg_stop_on_error = ctrl_stop;
   assign reg_eng_reset = ctrl_wr & axil_w_data[RZF_CTRL_ENGINE_RESET];

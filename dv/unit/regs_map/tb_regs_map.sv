@@ -842,8 +842,8 @@ module tb_regs_map #(
     check(counter_value == 0, "idle counter stays 0");
 
     // Carry into the high word, read in pairs while the count runs
-    u_dut.g_perf[0].u_counter.perf_lo = 32'hFFFF_FFC0;
-    u_dut.g_perf[0].u_counter.perf_hi = 32'h0000_0007;
+    u_dut.u_perf.g_perf[0].u_counter.perf_lo = 32'hFFFF_FFC0;
+    u_dut.u_perf.g_perf[0].u_counter.perf_hi = 32'h0000_0007;
     jq_busy = 1'b1;
     previous = 0;
     for (int i = 0; i < 30; i++) begin
