@@ -3,10 +3,10 @@
 // Each including module uses only some of these.
 /* verilator lint_off UNUSEDPARAM */
 
-localparam RZF_DESC_BYTES = 128;
-localparam RZF_DESC_W = 1024;
-localparam RZF_DESC_WORDS = 32;
 localparam RZF_DESC_WORD_W = 32;  // descriptor and completion-record words
+localparam RZF_DESC_WORDS = 32;
+localparam RZF_DESC_W = RZF_DESC_WORDS * RZF_DESC_WORD_W;  // 1024
+localparam RZF_DESC_BYTES = RZF_DESC_W / 8;  // 128
 
 localparam RZF_DW_FLAGS = 0;
 localparam RZF_DW_KV_HEADS = 1;

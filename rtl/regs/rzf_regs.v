@@ -85,6 +85,7 @@ module rzf_regs #(
     perf_stall_wr
 );
   `include "rzf_params.vh"
+  `include "rzf_desc.vh"
   `include "rzf_regs.vh"
   `include "rzf_status.vh"
 
@@ -174,7 +175,7 @@ module rzf_regs #(
   input wire jq_queue_empty;
   input wire jq_doorbell_err;
   input wire jq_done;
-  input wire [DW-1:0] jq_done_word0;
+  input wire [RZF_DESC_WORD_W-1:0] jq_done_word0;
   input wire jq_done_irq;
   input wire jq_done_bus_err;
   input wire [RZF_ADDR_W-1:0] jq_done_err_addr;

@@ -47,6 +47,7 @@ module rzf_regs_status #(
     ecc_word
 );
   `include "rzf_params.vh"
+  `include "rzf_desc.vh"
   `include "rzf_regs.vh"
   `include "rzf_status.vh"
 
@@ -68,7 +69,7 @@ module rzf_regs_status #(
 
   input wire jq_doorbell_err;
   input wire jq_done;
-  input wire [DW-1:0] jq_done_word0;
+  input wire [RZF_DESC_WORD_W-1:0] jq_done_word0;
   input wire jq_done_irq;
   input wire jq_done_bus_err;
   input wire [RZF_ADDR_W-1:0] jq_done_err_addr;
