@@ -26,6 +26,8 @@ proof            top                     engine                 depth   run time
                                          k-induction
 ``rdma``         ``rzf_rdma``            ``abc bmc3``           30      about      no failure
                                                                         130 s      in 30 cycles
+``tile_key``     ``rzf_tile_loader``     ``smtbmc yices``,      4       1 s        proved
+                                         k-induction
 ================ ======================= ====================== ======= ========== ========
 
 The run times are wall-clock times on one core of a loaded machine. A depth
@@ -154,6 +156,32 @@ as ``ERROR`` rather than ``FAIL``, because its witness conversion stops on
 inputs it cannot map. The engine log in ``engine_0/logfile.txt`` still names
 the failing frame, and ``make formal`` treats both results as a failure.
 
+Tile loader key
+---------------
+
+``rzf_formal_tile_loader`` is bound into ``rzf_tile_loader`` with the output
+array's parameters and shows that the key counter ``tl_key`` is never read
+between a clear or restart and the start of the next load. Its flop
+``key_set`` is cleared by ``rst_n``, ``tl_clear`` and ``tl_restart`` and set
+by ``tl_start``, which writes ``tl_key``.
+
+======================= ==============================================
+assertion               holds in every cycle after reset
+======================= ==============================================
+``f_loading_keyed``     ``tl_loading`` implies ``key_set``
+``f_read_keyed``        ``rd_en`` implies ``key_set``
+======================= ==============================================
+
+The key is read only through ``rd_pair`` while ``rd_en`` is high, through
+``tl_words_last`` on a granted read, and through ``tl_land_key``, which
+follows a granted read by the read latency. The value that the clear and
+restart branch writes into ``tl_key`` therefore never reaches a qualified
+output, so any constant there gives the same behaviour. This is why row 18
+of the mutant table (that constant changed to all ones) survives the
+``out_array`` test, and the table marks the row as equivalent. The proof says
+nothing about ``rd_pair`` and ``tl_land_key`` while their qualifiers are
+low, where the two versions differ.
+
 Planted bugs
 ------------
 
@@ -175,6 +203,9 @@ commit
 waiting write no longer          rdma       fails ``f_no_stale_write`` at frame 23: a Q write
 withdrawn (``dw_valid`` is                  with epoch 1 is taken after buffer 0 has moved on
 ``dw_pending``)                             to epoch 2
+a clear or restart sets          tile_key   fails ``f_loading_keyed`` and ``f_read_keyed``
+``tl_loading`` instead of
+clearing it
 ================================ ========== ==================================================
 
 The read DMA as it was before the withdrawal was added fails the same way at

@@ -12,7 +12,12 @@ jobs run back to back without waiting for a descriptor fetch.
 ===================== ============================================================
 module                contents
 ===================== ============================================================
-``rzf_jobq``          ring pointers, fetch, job states, errors, record, events
+``rzf_jobq``          descriptor store and check, the two controller copies and
+                      their comparison, descriptor parity
+``rzf_jobq_ctrl``     ring pointers, halting, job states, errors and counts
+``rzf_jobq_fetch``    descriptor fetch and the prefetch flags
+``rzf_jobq_record``   completion record, the record awaiting its response and
+                      the completion events
 ``rzf_jobq_store``    prefetched and running descriptors with SECDED check bits
                       and word parity
 ``rzf_jobq_check``    descriptor validation, two register stages
@@ -132,6 +137,11 @@ aborted job into the next (for example a beat the normalizer could not hand
 over while ``job_abort`` held the write DMA closed), drops ``job_abort`` and
 offers the record. ``rd_err`` must not pulse for a descriptor fetch, whose
 error comes with ``dsc_rsp_err``.
+
+Every way into ``RUN_DRAIN`` sets the status in the same cycle, so a job that
+is in ``RUN_DRAIN`` with status OK can only have got there through an upset
+of the controller. Its status is then set to ``FATAL``, so that the record
+of an aborted job never says OK.
 
 Records and completion
 ----------------------
@@ -254,6 +264,53 @@ or an upset of the stored parity bit itself. The job queue does not act on
 ``jq_par_err``. The top level ORs it into the fault manager's configuration
 parity input, which makes it fatal.
 
+Control-state comparison
+------------------------
+
+With ``RZF_HAS_SAFETY = 1`` the job queue holds two copies of its controller
+(``rzf_jobq_ctrl`` with its fetch and record modules), driven by the same
+inputs (Architecture, Operand and configuration parity). Every output leaves
+from the first copy. Each copy presents every one of its flops on
+``ctl_state`` (469 bits), and an ``rzf_ls_cmp`` comparator XORs the two
+vectors in one register stage and ORs the groups in a second. A difference
+sets the ``jq_ctl_err`` flop one cycle later, three cycles after the upset,
+and it stays set until ``rst_n``.
+
+=============================== ====================================================
+covered flops                   examples
+=============================== ====================================================
+ring                            head, tail, take and fetch indices, halted, halt
+                                pending, resetting, the doorbell, halt and clear
+                                events
+fetch                           busy, drop, error, request valid and address, the
+                                prefetch flags and check delay
+running job                     state, started, no record, index, status, error
+                                address, NaN, overflow, CORRECTED, masked count,
+                                cycles, recoveries, ``job_active``, ``job_start``,
+                                ``eng_clear``, ``cpl_valid``, stopped, restart answer
+record                          the record awaiting its response and the
+                                completion event to the register file
+=============================== ====================================================
+
+The descriptor store and the check are not duplicated, because the SECDED
+code and the word parity protect them. The two copies run in the same cycle,
+without the lag of the lockstep pairs, because the fault model is an upset of
+one flop. We keep the flag until ``rst_n`` rather than clearing it with an
+engine reset, because the engine reset is run by the state that failed and
+the two copies need not agree again afterwards. The top level ORs
+``jq_ctl_err`` into the fault manager's configuration parity input like
+``jq_par_err``, so it is fatal with class 15 from unit 9 and sets
+``FAULT_STATUS.CONFIG_PARITY``, and an engine reset makes the unit fatal
+again at once.
+
+The fatal fault normally ends the running job with ``FATAL``. An upset in
+the first copy acts on the outputs during the three cycles before the flag
+rises, and in those cycles it can still send one record with a wrong field.
+An upset of the first copy's job state can also leave the job without a way
+to its record (for example ``RUN_RECORD`` without ``cpl_valid``), so the job
+never completes and only the fatal indication reports it. Without the safety
+layer there is one copy and ``jq_ctl_err`` is 0.
+
 Ports beyond the contract
 -------------------------
 
@@ -274,6 +331,8 @@ port                     dir   width meaning
 ``jq_ecc_corrected``     out   1     a single-bit error in the running descriptor
 ``jq_ecc_uncorrectable`` out   1     a double-bit error in the running descriptor
 ``jq_par_err``           out   1     level, a word of ``job_desc`` fails its parity
+``jq_ctl_err``           out   1     level, the two controller copies have differed
+                                     since ``rst_n``
 ======================== ===== ===== ==============================================
 
 Corner cases
@@ -327,7 +386,20 @@ ones, with the status the reference model gives for each build.
 during a restart to come with the answer, and ``eng_clear`` to come only
 when the DMAs are idle and the sequencer is idle or stopped by a restart
 request or a fatal fault since the last clear. Its descriptor stability
-assertion is switched off while the decoder output is forced. Three planted
+assertion is switched off while the decoder output is forced.
+
+The last part of ``jobq_ring`` flips one random bit of each of the 49 flop
+groups of the controller, once in the first copy and once in the second,
+each during a job. ``jq_ctl_err`` must be low two cycles after the flip,
+high three cycles after it and still high 20 cycles later, and low after the
+``rst_n`` that follows. During a flip of the first copy the traffic checks
+and ``rzf_jobq_chk`` are off until that reset, since the flip is meant to
+disturb the outputs. ``jq_ctl_err`` must stay low in every other case. Three
+top-level cases (``top_jq_ctl_run_masked``, ``top_jq_ctl_shadow_state`` and
+``top_jq_ctl_shadow_head``) flip the masked count of the first copy, the job
+state of the second and the ring head of the second through a testbench
+hook, and require a fatal fault with class 15 from unit 9,
+``FAULT_STATUS.CONFIG_PARITY`` and a job record with ``FATAL``. Three planted
 errors, applied to copies of the RTL, made ``jobq_ring`` fail: a restart
 that does not wait for the DMAs (caught by the checker), flags not cleared
 at the restart (masked count doubled) and a restart that does not wait for

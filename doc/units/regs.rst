@@ -11,7 +11,12 @@ and the control pulses.
 ==================== =================================================
 module               contents
 ==================== =================================================
-``rzf_regs``         request capture, register storage, read mux
+``rzf_regs``         configuration registers and their parity, write
+                     decode, read mux
+``rzf_regs_axil``    AXI4-Lite request capture and responses
+``rzf_regs_status``  interrupt status, ``STATUS.FATAL``, queue results
+                     and the fault log
+``rzf_regs_perf``    the eight performance counters and their decode
 ``rzf_perf_counter`` one 64-bit counter with its latched high word
 ==================== =================================================
 
@@ -109,7 +114,8 @@ counter registers are status, not configuration. Without the safety layer
 there are no parity bits and ``reg_par_err`` is 0.
 
 The top level ORs ``reg_par_err`` with the job queue's parity error of its
-descriptor copy into the fault manager's ``reg_par_err`` input.
+descriptor copy and its control-state error into the fault manager's
+``reg_par_err`` input.
 
 Performance counters
 --------------------

@@ -1,0 +1,1 @@
+bind rzf_tile_loader rzf_formal_tile_loader u_formal (.*);
