@@ -696,7 +696,7 @@ module tb_jobq_ring #(
   // Controller flops, each flipped in one bit of one copy
   localparam int CTL_FIELDS = 49;
 
-`define FLIP_CTL(MAIN, SHADOW) \
+  `define FLIP_CTL(MAIN, SHADOW) \
         if (copy == 0) begin \
           bit_index = $urandom_range($bits(MAIN) - 1); \
           MAIN = MAIN ^ (($bits(MAIN))'(1) << bit_index); \
@@ -750,22 +750,27 @@ module tb_jobq_ring #(
         `FLIP_CTL(u_dut.u_ctrl.u_fetch.fetch_err, u_dut.g_shadow.u_ctrl_shadow.u_fetch.fetch_err)
       end
       13: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_fetch.dsc_req_valid_q, u_dut.g_shadow.u_ctrl_shadow.u_fetch.dsc_req_valid_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.dsc_req_valid_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_fetch.dsc_req_valid_q)
       end
       14: begin
         `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_valid, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_valid)
       end
       15: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_rd_err, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_rd_err)
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_rd_err,
+                  u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_rd_err)
       end
       16: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_checked, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_checked)
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_checked,
+                  u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_checked)
       end
       17: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_check_wait, u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_check_wait)
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.next_check_wait,
+                  u_dut.g_shadow.u_ctrl_shadow.u_fetch.next_check_wait)
       end
       18: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_fetch.dsc_req_addr_q, u_dut.g_shadow.u_ctrl_shadow.u_fetch.dsc_req_addr_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_fetch.dsc_req_addr_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_fetch.dsc_req_addr_q)
       end
       19: begin
         `FLIP_CTL(u_dut.u_ctrl.run_state, u_dut.g_shadow.u_ctrl_shadow.run_state)
@@ -825,7 +830,8 @@ module tb_jobq_ring #(
         `FLIP_CTL(u_dut.u_ctrl.restarted_q, u_dut.g_shadow.u_ctrl_shadow.restarted_q)
       end
       38: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.out_pending_q, u_dut.g_shadow.u_ctrl_shadow.u_record.out_pending_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_pending_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.out_pending_q)
       end
       39: begin
         `FLIP_CTL(u_dut.u_ctrl.u_record.out_word0, u_dut.g_shadow.u_ctrl_shadow.u_record.out_word0)
@@ -834,10 +840,12 @@ module tb_jobq_ring #(
         `FLIP_CTL(u_dut.u_ctrl.u_record.out_irq, u_dut.g_shadow.u_ctrl_shadow.u_record.out_irq)
       end
       41: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.out_bus_err, u_dut.g_shadow.u_ctrl_shadow.u_record.out_bus_err)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_bus_err,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.out_bus_err)
       end
       42: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.out_err_addr, u_dut.g_shadow.u_ctrl_shadow.u_record.out_err_addr)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.out_err_addr,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.out_err_addr)
       end
       43: begin
         `FLIP_CTL(u_dut.u_ctrl.u_record.out_addr, u_dut.g_shadow.u_ctrl_shadow.u_record.out_addr)
@@ -846,22 +854,26 @@ module tb_jobq_ring #(
         `FLIP_CTL(u_dut.u_ctrl.u_record.done_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_q)
       end
       45: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.done_word0_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_word0_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_word0_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.done_word0_q)
       end
       46: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.done_irq_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_irq_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_irq_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.done_irq_q)
       end
       47: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.done_bus_err_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_bus_err_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_bus_err_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.done_bus_err_q)
       end
       48: begin
-        `FLIP_CTL(u_dut.u_ctrl.u_record.done_err_addr_q, u_dut.g_shadow.u_ctrl_shadow.u_record.done_err_addr_q)
+        `FLIP_CTL(u_dut.u_ctrl.u_record.done_err_addr_q,
+                  u_dut.g_shadow.u_ctrl_shadow.u_record.done_err_addr_q)
       end
       default: name = "";
     endcase
   endtask
 
-`undef FLIP_CTL
+  `undef FLIP_CTL
 
   // Descriptor cases from the reference model
   task automatic run_desc_cases();
