@@ -495,4 +495,7 @@ class  event
 A fatal fault stops slice issue, drains every outstanding AXI transaction,
 asserts the dual-rail fatal pair, sets ``STATUS.FATAL`` and
 ``IRQ_STATUS.FATAL``, and completes the running job with status ``FATAL``.
-``rst_n`` or an engine reset clears it.
+``rst_n`` or an engine reset clears it. An upset in the job queue's own
+control state is the exception. It is reported as ``CONFIG_PARITY`` (fatal
+class 15, unit 9) and held until ``rst_n``, so an engine reset makes the
+engine fatal again at once.
