@@ -394,7 +394,8 @@ each during a job. ``jq_ctl_err`` must be low two cycles after the flip,
 high three cycles after it and still high 20 cycles later, and low after the
 ``rst_n`` that follows. During a flip of the first copy the traffic checks
 and ``rzf_jobq_chk`` are off until that reset, since the flip is meant to
-disturb the outputs. ``jq_ctl_err`` must stay low in every other case. Three
+disturb the outputs. ``jq_ctl_err`` must stay low in every other case, and ``rzf_jobq_chk``
+requires it to stay high once set until ``rst_n``. Three
 top-level cases (``top_jq_ctl_run_masked``, ``top_jq_ctl_shadow_state`` and
 ``top_jq_ctl_shadow_head``) flip the masked count of the first copy, the job
 state of the second and the ring head of the second through a testbench

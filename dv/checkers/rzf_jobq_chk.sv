@@ -1,5 +1,5 @@
 // Bound checker for rzf_jobq: fetch and record handshakes, job signals, ring,
-// restarts
+// restarts, control-state error
 module rzf_jobq_chk (
     input logic clk,
     input logic rst_n,
@@ -27,7 +27,8 @@ module rzf_jobq_chk (
     input logic desc_uncorrectable,
     input logic flt_fatal,
     input logic flt_restart,
-    input logic jq_restarted
+    input logic jq_restarted,
+    input logic jq_ctl_err
 );
 
   logic [12:0] index_mask;
@@ -112,6 +113,10 @@ module rzf_jobq_chk (
   a_restart_clean :
   assert property (@(posedge clk) disable iff (!rst_n) job_start && restarts == 1 |-> jq_restarted);
 
+  // A control-state difference is held until rst_n
+  a_ctl_err_held :
+  assert property (@(posedge clk) disable iff (!rst_n) jq_ctl_err |=> jq_ctl_err);
+
   // Ring indices stay in range and the ring never holds more than its size
   a_head_range :
   assert property (@(posedge clk) disable iff (!rst_n) (head & ~index_mask) == 13'd0);
@@ -150,5 +155,6 @@ bind rzf_jobq rzf_jobq_chk u_rzf_jobq_chk (
     .desc_uncorrectable(jq_ecc_uncorrectable),
     .flt_fatal         (flt_fatal),
     .flt_restart       (flt_restart),
-    .jq_restarted      (jq_restarted)
+    .jq_restarted      (jq_restarted),
+    .jq_ctl_err        (jq_ctl_err)
 );
