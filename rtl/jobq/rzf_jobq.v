@@ -176,6 +176,11 @@ module rzf_jobq #(
   wire run_double;
   wire [RZF_DESC_WORDS-1:0] run_par_bad;
   wire take;
+  wire run_loaded;
+  wire fetch_busy;
+  wire [CTL_STATE_W-1:0] ctl_state_main;
+  reg [RZF_DESC_WORDS-1:0] par_bad_s1;
+  reg par_err_s2;
 
   // Record fields of the running descriptor
   wire desc_irq = job_desc[WORD_W*RZF_DW_FLAGS+RZF_DF_IRQ_ON_DONE];
@@ -183,11 +188,6 @@ module rzf_jobq #(
   wire [WORD_W-1:CPL_ALIGN] desc_cpl_lo = job_desc[WORD_W*RZF_DW_COMPLETION+CPL_ALIGN+:WORD_W-CPL_ALIGN];
   wire [ADDR_HI_W-1:0] desc_cpl_hi = job_desc[WORD_W*(RZF_DW_COMPLETION+1)+:ADDR_HI_W];
   wire [RZF_ADDR_W-1:0] record_addr = {desc_cpl_hi, desc_cpl_lo, {CPL_ALIGN{1'b0}}};
-  wire run_loaded;
-  wire fetch_busy;
-  wire [CTL_STATE_W-1:0] ctl_state_main;
-  reg [RZF_DESC_WORDS-1:0] par_bad_s1;
-  reg par_err_s2;
 
   // Descriptor storage and check
   rzf_jobq_store u_store (
