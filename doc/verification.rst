@@ -705,7 +705,10 @@ silent corruptions and no hang:
        this flop, and has not been repeated
    * - ``u_jobq.run_masked`` bit 2, cycle 307
      - the record's ``STATUS`` reads ``00000200`` (``MASKED_ROWS``) instead
-       of ``00000000``; no pair or check covers the job queue
+       of ``00000000``; no pair or check covered the job queue then. The job
+       queue now compares two copies of its controller, and
+       ``top_jq_ctl_run_masked`` flips bit 3 of this flop, which ends the
+       job with ``FATAL`` and CONFIG_PARITY; the sample has not been repeated
    * - ``u_score.g_row[13].g_key[10].u_pe.u_acc.out_sum`` bit 10, cycle
        1,637
      - LSE head 0 row 29 reads ``40a0bc39`` instead of ``40a0bc3b``, inside
