@@ -660,8 +660,6 @@ module rzf_norm (
   // Output beat, zero past the row end
   reg [DATA_W-1:0] nrm_row_data;
   reg [DATA_W-1:0] nrm_lse_data;
-  reg nrm_beat_nan;
-  reg nrm_beat_inf;
   reg nrm_lse_nan;
   reg [ROWS_W-1:0] nrm_masked_count;
   reg [RZF_D_W+1:0] nrm_piece_col;
@@ -681,20 +679,6 @@ module rzf_norm (
       end
     end
 
-    nrm_beat_nan = 1'b0;
-    nrm_beat_inf = 1'b0;
-    for (item = 0; item < DATA_W / RZF_BF16_W; item = item + 1) begin
-      if (nrm_cfg_fp32) begin
-        if (item < DATA_W / FP_W) begin
-          nrm_beat_nan = nrm_beat_nan | fp32_is_nan(nrm_row_data[FP_W*item+:FP_W-1]);
-          nrm_beat_inf = nrm_beat_inf | fp32_is_inf(nrm_row_data[FP_W*item+:FP_W-1]);
-        end
-      end else begin
-        nrm_beat_nan = nrm_beat_nan | bf16_is_nan(nrm_row_data[RZF_BF16_W*item+:RZF_BF16_W-1]);
-        nrm_beat_inf = nrm_beat_inf | bf16_is_inf(nrm_row_data[RZF_BF16_W*item+:RZF_BF16_W-1]);
-      end
-    end
-
     nrm_lse_nan = 1'b0;
     nrm_masked_count = {ROWS_W{1'b0}};
     for (item = 0; item < ROWS; item = item + 1) begin
@@ -708,6 +692,29 @@ module rzf_norm (
       end
     end
   end
+
+  // Non-finite elements of the beat. The helpers are called outside any
+  // condition, because Yosys infers latches for a function result that is
+  // assigned only under one.
+  wire [DATA_W/FP_W-1:0] nrm_fp32_nan;
+  wire [DATA_W/FP_W-1:0] nrm_fp32_inf;
+  wire [DATA_W/RZF_BF16_W-1:0] nrm_bf16_nan;
+  wire [DATA_W/RZF_BF16_W-1:0] nrm_bf16_inf;
+  genvar element;
+
+  generate
+    for (element = 0; element < DATA_W / FP_W; element = element + 1) begin : g_fp32_flags
+      assign nrm_fp32_nan[element] = fp32_is_nan(nrm_row_data[FP_W*element+:FP_W-1]);
+      assign nrm_fp32_inf[element] = fp32_is_inf(nrm_row_data[FP_W*element+:FP_W-1]);
+    end
+    for (element = 0; element < DATA_W / RZF_BF16_W; element = element + 1) begin : g_bf16_flags
+      assign nrm_bf16_nan[element] = bf16_is_nan(nrm_row_data[RZF_BF16_W*element+:RZF_BF16_W-1]);
+      assign nrm_bf16_inf[element] = bf16_is_inf(nrm_row_data[RZF_BF16_W*element+:RZF_BF16_W-1]);
+    end
+  endgenerate
+
+  wire nrm_beat_nan = nrm_cfg_fp32 ? |nrm_fp32_nan : |nrm_bf16_nan;
+  wire nrm_beat_inf = nrm_cfg_fp32 ? |nrm_fp32_inf : |nrm_bf16_inf;
 
   // The drain's status travels with its last beat
   reg nrm_drain_nan;
