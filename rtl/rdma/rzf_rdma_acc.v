@@ -1,10 +1,11 @@
 // One copy of the tile-sum accumulators, for three tiles at a time (sets).
-// A K unit adds its 32 elements and their magnitudes into ksum and kabs in
-// one stage; the same 64 adders form the first level of the two sum16 trees
-// of a V unit, whose last three levels follow in three more stages. The
-// chunk sums of V then wait in a queue per key parity and are added into
-// vsum and vabs one chunk per cycle and chain, in arrival order. Every
-// accumulator loop is one FP32 add.
+// A K unit adds its 32 elements and their magnitudes into ksum and kabs; the
+// same 64 two-stage adders form the first level of the two sum16 trees of a
+// V unit, whose last three levels follow in six more stages. The chunk sums
+// of V then wait in a queue per key modulo 4 and are added into vsum and
+// vabs in arrival order, one chunk every two cycles and chain. Every
+// accumulator loop is one two-stage FP32 add, so a K unit is held back for a
+// cycle when the unit before it went to the same columns.
 module rzf_rdma_acc (
     clk,
     rst_n,
@@ -33,12 +34,16 @@ module rzf_rdma_acc (
   localparam FP_W = 32;
   localparam COLS = 128;
   localparam KEYS = RZF_TILE_KEYS;
-  localparam CHAINS = 2;
+  localparam CHAINS = 4;
+  localparam V_STAGES = 8;
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_W = SET_W + 4 + 4 * FP_W;
   localparam COUNT_W = 7;
   localparam PAIR_W = 2 * RZF_WORD_W;
   localparam [COUNT_W-1:0] ONE = 1;
+  localparam [1:0] PHASE_FIRST = 2'd0;
+  localparam [1:0] PHASE_SECOND = 2'd2;
+  localparam [1:0] PHASE_LAST = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -92,8 +97,13 @@ module rzf_rdma_acc (
     end
   end
 
-  // Stage 1: K accumulation or the first tree level of V
+  // Stages 0 and 1: K accumulation or the first tree level of V
   wire [8:0] k_base = {s0_set, s0_unit, 5'd0};
+  reg l1_valid;
+  reg l1_v;
+  reg [SET_W-1:0] l1_set;
+  reg [3:0] l1_row;
+  reg [8:0] l1_base;
   wire [LANES*FP_W-1:0] l1_sum;
   wire [LANES*FP_W-1:0] l1_abs;
 
@@ -111,12 +121,14 @@ module rzf_rdma_acc (
       wire [FP_W-1:0] abs_b = s0_v ? {1'b0, odd[30:0]} : {1'b0, element[30:0]};
 
       rzf_rdma_add u_sum (
+          .clk   (clk),
           .a     (sum_a),
           .b     (sum_b),
           .result(l1_sum[FP_W*lane+:FP_W])
       );
 
       rzf_rdma_add u_abs (
+          .clk   (clk),
           .a     (abs_a),
           .b     (abs_b),
           .result(l1_abs[FP_W*lane+:FP_W])
@@ -124,16 +136,11 @@ module rzf_rdma_acc (
     end
   endgenerate
 
-  // Stages 2 to 4: the rest of the two sum16 trees, sums and magnitudes
-  reg s1_valid;
-  reg s2_valid;
-  reg s3_valid;
-  reg [SET_W-1:0] s1_set;
-  reg [SET_W-1:0] s2_set;
-  reg [SET_W-1:0] s3_set;
-  reg [3:0] s1_row;
-  reg [3:0] s2_row;
-  reg [3:0] s3_row;
+  // Stages 2 to 7: the rest of the two sum16 trees, sums and magnitudes,
+  // two stages per level
+  reg [V_STAGES-1:2] vs_valid;
+  reg [SET_W-1:0] vs_set[2:V_STAGES-1];
+  reg [3:0] vs_row[2:V_STAGES-1];
   reg [16*FP_W-1:0] s1_sum;
   reg [16*FP_W-1:0] s1_abs;
   reg [8*FP_W-1:0] s2_sum;
@@ -151,11 +158,13 @@ module rzf_rdma_acc (
   generate
     for (node = 0; node < 8; node = node + 1) begin : g_level2
       rzf_rdma_add u_sum (
+          .clk   (clk),
           .a     (s1_sum[FP_W*(2*node)+:FP_W]),
           .b     (s1_sum[FP_W*(2*node+1)+:FP_W]),
           .result(l2_sum[FP_W*node+:FP_W])
       );
       rzf_rdma_add u_abs (
+          .clk   (clk),
           .a     (s1_abs[FP_W*(2*node)+:FP_W]),
           .b     (s1_abs[FP_W*(2*node+1)+:FP_W]),
           .result(l2_abs[FP_W*node+:FP_W])
@@ -163,11 +172,13 @@ module rzf_rdma_acc (
     end
     for (node = 0; node < 4; node = node + 1) begin : g_level3
       rzf_rdma_add u_sum (
+          .clk   (clk),
           .a     (s2_sum[FP_W*(2*node)+:FP_W]),
           .b     (s2_sum[FP_W*(2*node+1)+:FP_W]),
           .result(l3_sum[FP_W*node+:FP_W])
       );
       rzf_rdma_add u_abs (
+          .clk   (clk),
           .a     (s2_abs[FP_W*(2*node)+:FP_W]),
           .b     (s2_abs[FP_W*(2*node+1)+:FP_W]),
           .result(l3_abs[FP_W*node+:FP_W])
@@ -175,11 +186,13 @@ module rzf_rdma_acc (
     end
     for (node = 0; node < 2; node = node + 1) begin : g_level4
       rzf_rdma_add u_sum (
+          .clk   (clk),
           .a     (s3_sum[FP_W*(2*node)+:FP_W]),
           .b     (s3_sum[FP_W*(2*node+1)+:FP_W]),
           .result(l4_sum[FP_W*node+:FP_W])
       );
       rzf_rdma_add u_abs (
+          .clk   (clk),
           .a     (s3_abs[FP_W*(2*node)+:FP_W]),
           .b     (s3_abs[FP_W*(2*node+1)+:FP_W]),
           .result(l4_abs[FP_W*node+:FP_W])
@@ -187,41 +200,49 @@ module rzf_rdma_acc (
     end
   endgenerate
 
+  integer stage;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
+      l1_valid <= 1'b0;
+      vs_valid <= {(V_STAGES - 2) {1'b0}};
     end else if (eng_clear) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
+      l1_valid <= 1'b0;
+      vs_valid <= {(V_STAGES - 2) {1'b0}};
     end else begin
-      s1_valid <= s0_valid & s0_v;
-      s2_valid <= s1_valid;
-      s3_valid <= s2_valid;
+      l1_valid <= s0_valid;
+      vs_valid <= {vs_valid[V_STAGES-2:2], l1_valid & l1_v};
     end
   end
 
   always @(posedge clk) begin
-    s1_set <= s0_set;
-    s1_row <= s0_row;
+    l1_v <= s0_v;
+    l1_set <= s0_set;
+    l1_row <= s0_row;
+    l1_base <= k_base;
+    vs_set[2] <= l1_set;
+    vs_row[2] <= l1_row;
+    for (stage = 3; stage < V_STAGES; stage = stage + 1) begin
+      vs_set[stage] <= vs_set[stage-1];
+      vs_row[stage] <= vs_row[stage-1];
+    end
     s1_sum <= l1_sum[16*FP_W-1:0];
     s1_abs <= l1_abs[16*FP_W-1:0];
-    s2_set <= s1_set;
-    s2_row <= s1_row;
     s2_sum <= l2_sum;
     s2_abs <= l2_abs;
-    s3_set <= s2_set;
-    s3_row <= s2_row;
     s3_sum <= l3_sum;
     s3_abs <= l3_abs;
   end
 
-  // Chunk sums of V in arrival order, one queue and one chain per key
-  // parity: {set, key, abs c+1, sum c+1, abs c, sum c}. Consecutive keys of a
-  // V burst alternate between the chains, so together they take a unit per
-  // cycle although each adds one chunk per cycle.
+  wire push_valid = vs_valid[V_STAGES-1];
+  wire [SET_W-1:0] push_set = vs_set[V_STAGES-1];
+  wire [3:0] push_row = vs_row[V_STAGES-1];
+
+  // Chunk sums of V in arrival order, one queue and one chain per key modulo
+  // 4: {set, key, abs c+1, sum c+1, abs c, sum c}. A chain adds chunk c in
+  // phase 0, writes it in phase 1, adds chunk c+1 in phase 2 and writes it in
+  // phase 3. Consecutive keys of a V burst go to different chains, so
+  // together they take a unit per cycle although each takes one every four.
   wire [CHAINS-1:0] queue_valid;
   wire [CHAINS-1:0] queue_pop;
   wire [CHAINS*QUEUE_W-1:0] queue_data;
@@ -230,9 +251,19 @@ module rzf_rdma_acc (
   wire [CHAINS*6-1:0] v_index;
   wire [CHAINS*FP_W-1:0] chain_sum;
   wire [CHAINS*FP_W-1:0] chain_abs;
-  reg [CHAINS-1:0] chain_phase;
-  wire [2:0] v_in_stages = {2'b00, s0_valid & s0_v} + {2'b00, s1_valid} + {2'b00, s2_valid} +
-      {2'b00, s3_valid};
+  wire [CHAINS-1:0] chain_write;
+  wire [CHAINS-1:0] chain_done;
+  wire [CHAINS*6-1:0] chain_index;
+  reg [3:0] v_in_stages;
+
+  integer in_stage;
+
+  always @(*) begin
+    v_in_stages = {3'b000, s0_valid & s0_v} + {3'b000, l1_valid & l1_v};
+    for (in_stage = 2; in_stage < V_STAGES; in_stage = in_stage + 1) begin
+      v_in_stages = v_in_stages + {3'b000, vs_valid[in_stage]};
+    end
+  end
 
   genvar chain;
   generate
@@ -240,8 +271,11 @@ module rzf_rdma_acc (
       wire [$clog2(QUEUE_DEPTH):0] count;
       wire [QUEUE_W-1:0] entry = queue_data[QUEUE_W*chain+:QUEUE_W];
       wire [3:0] row = entry[QUEUE_W-SET_W-1-:4];
-      wire [FP_W-1:0] sum_in = chain_phase[chain] ? entry[2*FP_W+:FP_W] : entry[0+:FP_W];
-      wire [FP_W-1:0] abs_in = chain_phase[chain] ? entry[3*FP_W+:FP_W] : entry[FP_W+:FP_W];
+      reg [1:0] phase;
+      reg [5:0] index_s1;
+      wire second = phase == PHASE_SECOND;
+      wire [FP_W-1:0] sum_in = second ? entry[2*FP_W+:FP_W] : entry[0+:FP_W];
+      wire [FP_W-1:0] abs_in = second ? entry[3*FP_W+:FP_W] : entry[FP_W+:FP_W];
 
       rzf_fifo #(
           .WIDTH(QUEUE_W),
@@ -249,13 +283,18 @@ module rzf_rdma_acc (
       ) u_queue (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(s3_valid & (s3_row[0] == chain)),
+          .in_valid(push_valid & (push_row[1:0] == chain)),
           /* verilator lint_off PINCONNECTEMPTY */
           // in_ready admits a unit only when the queue has room for it.
           .in_ready(),
           /* verilator lint_on PINCONNECTEMPTY */
           .in_data({
-            s3_set, s3_row, l4_abs[FP_W+:FP_W], l4_sum[FP_W+:FP_W], l4_abs[0+:FP_W], l4_sum[0+:FP_W]
+            push_set,
+            push_row,
+            l4_abs[FP_W+:FP_W],
+            l4_sum[FP_W+:FP_W],
+            l4_abs[0+:FP_W],
+            l4_sum[0+:FP_W]
           }),
           .out_valid(queue_valid[chain]),
           .out_ready(queue_pop[chain]),
@@ -266,51 +305,65 @@ module rzf_rdma_acc (
       // Room for every V unit still in the stages, whatever its key
       assign queue_room[chain] = {{(COUNT_W - $clog2(
           QUEUE_DEPTH
-      ) - 1) {1'b0}}, count} + {{(COUNT_W - 3) {1'b0}}, v_in_stages} < QUEUE_DEPTH;
-      assign chain_set[SET_W*chain+:SET_W] = entry[QUEUE_W-1-:SET_W];
+      ) - 1) {1'b0}}, count} + {{(COUNT_W - 4) {1'b0}}, v_in_stages} < QUEUE_DEPTH;
       assign v_index[6*chain+:6] = {entry[QUEUE_W-1-:SET_W], row};
-      assign queue_pop[chain] = queue_valid[chain] & chain_phase[chain];
+      assign queue_pop[chain] = queue_valid[chain] & second;
+      assign chain_write[chain] = phase[0];
+      assign chain_done[chain] = phase == PHASE_LAST;
+      assign chain_index[6*chain+:6] = index_s1;
+      assign chain_set[SET_W*chain+:SET_W] = index_s1[5:4];
 
       rzf_rdma_add u_sum (
+          .clk   (clk),
           .a     (vsum[v_index[6*chain+:6]]),
           .b     (sum_in),
           .result(chain_sum[FP_W*chain+:FP_W])
       );
 
       rzf_rdma_add u_abs (
+          .clk   (clk),
           .a     (vabs[v_index[6*chain+:6]]),
           .b     (abs_in),
           .result(chain_abs[FP_W*chain+:FP_W])
       );
 
+      // The entry stays at the head until chunk c+1 is added
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          chain_phase[chain] <= 1'b0;
+          phase <= PHASE_FIRST;
         end else if (eng_clear) begin
-          chain_phase[chain] <= 1'b0;
-        end else if (queue_valid[chain]) begin
-          chain_phase[chain] <= ~chain_phase[chain];
+          phase <= PHASE_FIRST;
+        end else if (queue_valid[chain] | (phase != PHASE_FIRST)) begin
+          phase <= phase + 2'd1;
         end
+      end
+
+      always @(posedge clk) begin
+        index_s1 <= v_index[6*chain+:6];
       end
     end
   endgenerate
 
-  assign in_ready = &queue_room;
+  // A K unit waits a cycle behind one for the same columns, whose sums are
+  // written only at the end of stage 1
+  wire k_hazard = ~in_v & s0_valid & ~s0_v & (in_set == s0_set) & (in_unit == s0_unit);
+
+  assign in_ready = &queue_room & ~k_hazard;
 
   // Accumulator writes; a set is cleared only while it has nothing in flight
   integer index;
 
   always @(posedge clk) begin
-    if (s0_valid && !s0_v) begin
+    if (l1_valid && !l1_v) begin
       for (index = 0; index < LANES; index = index + 1) begin
-        ksum[k_base+index[8:0]] <= l1_sum[FP_W*index+:FP_W];
-        kabs[k_base+index[8:0]] <= l1_abs[FP_W*index+:FP_W];
+        ksum[l1_base+index[8:0]] <= l1_sum[FP_W*index+:FP_W];
+        kabs[l1_base+index[8:0]] <= l1_abs[FP_W*index+:FP_W];
       end
     end
     for (index = 0; index < CHAINS; index = index + 1) begin
-      if (queue_valid[index]) begin
-        vsum[v_index[6*index+:6]] <= chain_sum[FP_W*index+:FP_W];
-        vabs[v_index[6*index+:6]] <= chain_abs[FP_W*index+:FP_W];
+      if (chain_write[index]) begin
+        vsum[chain_index[6*index+:6]] <= chain_sum[FP_W*index+:FP_W];
+        vabs[chain_index[6*index+:6]] <= chain_abs[FP_W*index+:FP_W];
       end
     end
     for (index = 0; index < SETS * COLS; index = index + 1) begin
@@ -333,9 +386,17 @@ module rzf_rdma_acc (
   generate
     for (set = 0; set < SETS; set = set + 1) begin : g_count
       wire up = in_take & (in_set == set);
-      wire k_down = s0_valid & ~s0_v & (s0_set == set);
-      wire v_down_even = queue_pop[0] & (chain_set[0+:SET_W] == set);
-      wire v_down_odd = queue_pop[1] & (chain_set[SET_W+:SET_W] == set);
+      wire k_down = l1_valid & ~l1_v & (l1_set == set);
+      reg [2:0] v_down;
+      integer done_chain;
+
+      always @(*) begin
+        v_down = 3'd0;
+        for (done_chain = 0; done_chain < CHAINS; done_chain = done_chain + 1) begin
+          v_down = v_down + {2'b00, chain_done[done_chain] &
+              (chain_set[SET_W*done_chain+:SET_W] == set)};
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -344,8 +405,7 @@ module rzf_rdma_acc (
           set_count[set] <= {COUNT_W{1'b0}};
         end else begin
           set_count[set] <= set_count[set] + (up ? ONE : {COUNT_W{1'b0}}) -
-              (k_down ? ONE : {COUNT_W{1'b0}}) - (v_down_even ? ONE : {COUNT_W{1'b0}}) -
-              (v_down_odd ? ONE : {COUNT_W{1'b0}});
+              (k_down ? ONE : {COUNT_W{1'b0}}) - {{(COUNT_W - 3) {1'b0}}, v_down};
         end
       end
 

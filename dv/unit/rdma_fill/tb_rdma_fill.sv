@@ -1736,8 +1736,8 @@ module tb_rdma_fill #(
       initial begin
         forever begin
           @(negedge clk);
-          if (sum_fault_arm && u_dut.g_sum.u_sum.u_copy_a.s0_valid &&
-              !u_dut.g_sum.u_sum.u_copy_a.s0_v && u_dut.g_sum.u_sum.u_copy_a.k_base == 9'd0) begin
+          if (sum_fault_arm && u_dut.g_sum.u_sum.u_copy_a.l1_valid &&
+              !u_dut.g_sum.u_sum.u_copy_a.l1_v && u_dut.g_sum.u_sum.u_copy_a.l1_base == 9'd0) begin
             // Force the sum just written to a wrong value for one cycle; an
             // exponent bit, so that later keys cannot round it away
             @(negedge clk);
