@@ -75,6 +75,10 @@ rtl/rdma/rzf_rdma_sum.v
 rtl/rdma/rzf_rdma_req.v
 rtl/lockstep/rzf_rdma_plan_pair.v
 rtl/rdma/rzf_rdma_stream.v
+rtl/rdma/rzf_rdma_issue.v
+rtl/rdma/rzf_rdma_rdata.v
+rtl/rdma/rzf_rdma_write.v
+rtl/rdma/rzf_rdma_rec.v
 rtl/rdma/rzf_rdma.v
 rtl/wdma/rzf_wdma_addr.v
 rtl/wdma/rzf_wdma_buf.v

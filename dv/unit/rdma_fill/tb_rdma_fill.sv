@@ -196,10 +196,10 @@ module tb_rdma_fill #(
   int cover_interleave = 0;
   logic [3:0] last_rid = 0;
   always @(posedge clk) begin
-    if (u_dut.ar_free && u_dut.ar_issue && u_dut.ar_chain_in) cover_chained++;
+    if (u_dut.u_issue.ar_free && u_dut.u_issue.ar_issue && u_dut.u_issue.ar_chain_in) cover_chained++;
     if (arvalid && arready && araddr[11:0] + (arlen + 1) * 64 == 4096) cover_split++;
-    if (u_dut.unit_valid && u_dut.unit_ready && $signed(u_dut.u_unpack.cur_pos) < 0) cover_carry++;
-    if (u_dut.unit_valid && u_dut.unit_ready && !u_dut.r_ready) cover_held++;
+    if (u_dut.unit_valid && u_dut.unit_ready && $signed(u_dut.u_rdata.u_unpack.cur_pos) < 0) cover_carry++;
+    if (u_dut.unit_valid && u_dut.unit_ready && !u_dut.u_rdata.r_ready) cover_held++;
     if (rvalid && rready) begin
       if (rid != last_rid && !rlast) cover_interleave++;
       last_rid <= rid;
@@ -219,7 +219,7 @@ module tb_rdma_fill #(
     if (cycle > watchdog_cycles) begin
       $display("table %b planned %b lost %b, IDs busy %b, queues %0d %0d, recovery %0d",
                u_dut.tbl_valid, u_dut.u_fills.tbl_planned, u_dut.u_fills.tbl_lost, u_dut.id_busy,
-               u_dut.u_kv_stream.u_req.used, u_dut.u_q_stream.u_req.used, u_dut.rec_state);
+               u_dut.u_issue.u_kv_stream.u_req.used, u_dut.u_issue.u_q_stream.u_req.used, u_dut.u_rec.rec_state);
       $fatal(1, "FAIL rdma_fill: watchdog, no finish after %0d cycles", watchdog_cycles);
     end
   end
@@ -1122,8 +1122,8 @@ module tb_rdma_fill #(
       initial begin
         forever begin
           @(negedge clk);
-          if (shadow_arm == 1 && u_dut.u_kv_stream.u_plan.g_pair.sh_br_valid ||
-              shadow_arm == 2 && u_dut.u_q_stream.u_plan.g_pair.sh_br_valid) begin
+          if (shadow_arm == 1 && u_dut.u_issue.u_kv_stream.u_plan.g_pair.sh_br_valid ||
+              shadow_arm == 2 && u_dut.u_issue.u_q_stream.u_plan.g_pair.sh_br_valid) begin
             ls_inject_shadow = 1;
             @(negedge clk);
             ls_inject_shadow = 0;
@@ -1142,12 +1142,12 @@ module tb_rdma_fill #(
       initial begin
         forever begin
           @(negedge clk);
-          if (tracker_arm && u_dut.u_unpack.in_valid && u_dut.u_unpack.in_id == 4'd1 &&
+          if (tracker_arm && u_dut.u_rdata.u_unpack.in_valid && u_dut.u_rdata.u_unpack.in_id == 4'd1 &&
               u_dut.unit_valid && u_dut.unit_kind != 2'd0) begin
-            tracker_value = u_dut.u_unpack.tk_dest[1] ^ 11'd1;
-            force u_dut.u_unpack.tk_dest[1] = tracker_value;
+            tracker_value = u_dut.u_rdata.u_unpack.tk_dest[1] ^ 11'd1;
+            force u_dut.u_rdata.u_unpack.tk_dest[1] = tracker_value;
             @(negedge clk);
-            release u_dut.u_unpack.tk_dest[1];
+            release u_dut.u_rdata.u_unpack.tk_dest[1];
             tracker_arm = 0;
           end
         end
@@ -1197,7 +1197,7 @@ module tb_rdma_fill #(
         while (shadow_arm != 0) @(negedge clk);
       end
       4: begin
-        while (!u_dut.kv_busy || u_dut.u_kv_stream.plan_br_valid) @(negedge clk);
+        while (!u_dut.u_issue.kv_busy || u_dut.u_issue.u_kv_stream.plan_br_valid) @(negedge clk);
         pulse_cmp();
       end
       5: begin

@@ -4,6 +4,7 @@ rdma_fill_FILES := rtl/prim.f rtl/fp8/rzf_fp8.v rtl/rdma/rzf_rdma_mul.v rtl/rdma
 	rtl/rdma/rzf_rdma_unpack.v rtl/rdma/rzf_rdma_add.v rtl/rdma/rzf_rdma_acc.v rtl/rdma/rzf_rdma_sum.v \
 	rtl/rdma/rzf_rdma_fin.v rtl/rdma/rzf_rdma_fills.v rtl/rdma/rzf_rdma_req.v rtl/lockstep/rzf_ls_delay.v \
 	rtl/lockstep/rzf_ls_cmp.v rtl/lockstep/rzf_rdma_plan_pair.v rtl/rdma/rzf_rdma_stream.v \
+	rtl/rdma/rzf_rdma_issue.v rtl/rdma/rzf_rdma_rdata.v rtl/rdma/rzf_rdma_write.v rtl/rdma/rzf_rdma_rec.v \
 	rtl/rdma/rzf_rdma.v dv/checkers/rzf_lockstep_chk.sv dv/checkers/rzf_prim_queue_chk.sv \
 	dv/checkers/rzf_fifo_chk.sv dv/checkers/rzf_skid_chk.sv dv/checkers/rzf_axi_rd_chk.sv \
 	dv/checkers/rzf_rdma_chk.sv dv/checkers/rzf_rdma_req_chk.sv dv/unit/rdma_fill/rdma_tb_pkg.sv \

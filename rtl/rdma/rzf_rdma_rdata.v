@@ -1,0 +1,254 @@
+// Response side of the read DMA: the R skid, the unpacker that cuts beats
+// of any ID into scratchpad units, and the E4M3 conversion of the units of
+// E4M3 tensors. The registered beats also leave for the tile sums.
+module rzf_rdma_rdata #(
+    parameter RZF_HAS_FP8 = 1,
+    parameter RZF_HAS_SAFETY = 1
+) (
+    clk,
+    rst_n,
+    eng_clear,
+    cfg_q_byte,
+    cfg_k_byte,
+    cfg_v_byte,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    r_valid,
+    r_data,
+    init_valid,
+    init_id,
+    init_chain_only,
+    init_addr,
+    init_chain_out,
+    init_desc,
+    init_fill,
+    init_kind,
+    init_pos,
+    init_unit,
+    init_upr,
+    init_full,
+    init_tail,
+    init_dest,
+    init_dest_row,
+    init_row_pitch,
+    init_unit_pitch,
+    init_rows,
+    init_qrow,
+    fill_drop,
+    unit_valid,
+    unit_ready,
+    unit_fill,
+    unit_kind,
+    unit_dest,
+    unit_data,
+    unit_qrow,
+    unit_nonfinite,
+    burst_done,
+    burst_done_id,
+    burst_done_fill,
+    burst_done_chain,
+    rd_err,
+    rd_err_addr,
+    dsc_rsp,
+    dsc_rsp_data,
+    dsc_rsp_last,
+    dsc_rsp_err,
+    par_err
+);
+  // Shared sizes and layouts, only part of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam FILLS = 8;
+  localparam FILL_W = 3;
+  localparam DEST_W = 11;
+  localparam ROWS_W = 8;
+  localparam R_W = RZF_AXI_ID_W + RZF_AXI_DATA_W + 2 + 1;
+  localparam PAIR_W = 2 * RZF_WORD_W;
+  localparam UNIT_LANES = PAIR_W / RZF_BF16_W;
+  localparam [1:0] KIND_Q = 2'd0;
+  localparam [1:0] KIND_K = 2'd1;
+  localparam [1:0] KIND_V = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eng_clear;
+  input wire cfg_q_byte;
+  input wire cfg_k_byte;
+  input wire cfg_v_byte;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [RZF_AXI_ID_W-1:0] m_axi_rid;
+  input wire [RZF_AXI_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  output wire r_valid;
+  output wire [R_W-1:0] r_data;
+  input wire init_valid;
+  input wire [RZF_AXI_ID_W-1:0] init_id;
+  input wire init_chain_only;
+  input wire [RZF_ADDR_W-1:0] init_addr;
+  input wire init_chain_out;
+  input wire init_desc;
+  input wire [FILL_W-1:0] init_fill;
+  input wire [1:0] init_kind;
+  input wire [2:0] init_pos;
+  input wire [2:0] init_unit;
+  input wire [3:0] init_upr;
+  input wire [2:0] init_full;
+  input wire [2:0] init_tail;
+  input wire [DEST_W-1:0] init_dest;
+  input wire [DEST_W-1:0] init_dest_row;
+  input wire [3:0] init_row_pitch;
+  input wire [1:0] init_unit_pitch;
+  input wire [ROWS_W-1:0] init_rows;
+  input wire [RZF_BROW_W-1:0] init_qrow;
+  input wire [FILLS-1:0] fill_drop;
+  output wire unit_valid;
+  input wire unit_ready;
+  output wire [FILL_W-1:0] unit_fill;
+  output wire [1:0] unit_kind;
+  output wire [DEST_W-1:0] unit_dest;
+  output wire [PAIR_W-1:0] unit_data;
+  output wire [RZF_BROW_W-1:0] unit_qrow;
+  output wire unit_nonfinite;
+  output wire burst_done;
+  output wire [RZF_AXI_ID_W-1:0] burst_done_id;
+  output wire [FILL_W-1:0] burst_done_fill;
+  output wire burst_done_chain;
+  output wire rd_err;
+  output wire [RZF_ADDR_W-1:0] rd_err_addr;
+  output wire dsc_rsp;
+  output wire [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
+  output wire dsc_rsp_last;
+  output wire dsc_rsp_err;
+  output wire par_err;
+
+  // Read data. The skid's ready is high out of reset, so the port is held
+  // off until the first cycle after reset. With the safety layer, read data
+  // is SECDED-encoded in front of this skid, the first register it meets.
+  reg  r_live;
+  wire r_skid_ready;
+  wire r_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_live <= 1'b0;
+    end else begin
+      r_live <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready = r_live & r_skid_ready;
+
+  rzf_skid #(
+      .WIDTH(R_W)
+  ) u_r_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_rvalid & r_live),
+      .in_ready (r_skid_ready),
+      .in_data  ({m_axi_rid, m_axi_rresp, m_axi_rlast, m_axi_rdata}),
+      .out_valid(r_valid),
+      .out_ready(r_ready),
+      .out_data (r_data)
+  );
+
+  wire [PAIR_W-1:0] unit_raw;
+  wire unit_raw_nonfinite;
+
+  rzf_rdma_unpack #(
+      .DEST_PARITY(RZF_HAS_SAFETY)
+  ) u_unpack (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eng_clear       (eng_clear),
+      .in_valid        (r_valid),
+      .in_ready        (r_ready),
+      .in_id           (r_data[R_W-1-:RZF_AXI_ID_W]),
+      .in_data         (r_data[RZF_AXI_DATA_W-1:0]),
+      .in_resp         (r_data[RZF_AXI_DATA_W+1+:2]),
+      .in_last         (r_data[RZF_AXI_DATA_W]),
+      .init_valid      (init_valid),
+      .init_id         (init_id),
+      .init_chain_only (init_chain_only),
+      .init_addr       (init_addr),
+      .init_chain_out  (init_chain_out),
+      .init_desc       (init_desc),
+      .init_fill       (init_fill),
+      .init_kind       (init_kind),
+      .init_pos        (init_pos),
+      .init_unit       (init_unit),
+      .init_upr        (init_upr),
+      .init_full       (init_full),
+      .init_tail       (init_tail),
+      .init_dest       (init_dest),
+      .init_dest_row   (init_dest_row),
+      .init_row_pitch  (init_row_pitch),
+      .init_unit_pitch (init_unit_pitch),
+      .init_rows       (init_rows),
+      .init_qrow       (init_qrow),
+      .fill_drop       (fill_drop),
+      .unit_valid      (unit_valid),
+      .unit_ready      (unit_ready),
+      .unit_fill       (unit_fill),
+      .unit_kind       (unit_kind),
+      .unit_dest       (unit_dest),
+      .unit_data       (unit_raw),
+      .unit_qrow       (unit_qrow),
+      .unit_nonfinite  (unit_raw_nonfinite),
+      .burst_done      (burst_done),
+      .burst_done_id   (burst_done_id),
+      .burst_done_fill (burst_done_fill),
+      .burst_done_chain(burst_done_chain),
+      .rd_err          (rd_err),
+      .rd_err_addr     (rd_err_addr),
+      .dsc_rsp         (dsc_rsp),
+      .dsc_rsp_data    (dsc_rsp_data),
+      .dsc_rsp_last    (dsc_rsp_last),
+      .dsc_rsp_err     (dsc_rsp_err),
+      .par_err         (par_err)
+  );
+
+  // E4M3 units carry 32 bytes in the low half and become 32 BF16 elements
+  wire unit_byte = (unit_kind == KIND_Q) ? cfg_q_byte : (unit_kind == KIND_K) ? cfg_k_byte :
+      (unit_kind == KIND_V) ? cfg_v_byte : 1'b0;
+  wire unit_bf16_nonfinite;
+
+  generate
+    if (RZF_HAS_FP8 != 0) begin : g_fp8
+      wire [PAIR_W-1:0] unit_bf16;
+      reg any_nonfinite;
+      integer lane;
+
+      rzf_fp8 #(
+          .LANES(UNIT_LANES)
+      ) u_fp8 (
+          .e4m3(unit_raw[PAIR_W/2-1:0]),
+          .bf16(unit_bf16)
+      );
+
+      assign unit_data = unit_byte ? unit_bf16 : unit_raw;
+
+      always @(*) begin
+        any_nonfinite = 1'b0;
+        for (lane = 0; lane < UNIT_LANES; lane = lane + 1) begin
+          any_nonfinite = any_nonfinite | (&unit_bf16[RZF_BF16_W*lane+7+:8]);
+        end
+      end
+
+      assign unit_bf16_nonfinite = any_nonfinite;
+    end else begin : g_no_fp8
+      assign unit_data = unit_raw;
+      assign unit_bf16_nonfinite = 1'b0;
+    end
+  endgenerate
+
+  assign unit_nonfinite = unit_raw_nonfinite | (unit_byte & unit_bf16_nonfinite);
+
+endmodule
