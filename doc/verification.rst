@@ -774,3 +774,63 @@ What the testbench does not check
   it is defined by, not to the cycle.
 * The scrubber and the job watchdog are not exercised, and the deadline
   and read-DMA tile-sum paths are only reached through the planned cases.
+
+Synthesis and timing
+--------------------
+
+``make synth`` takes the default build of ``rzf_top`` through Yosys and
+OpenSTA at 2,083 ps (480 MHz) with the ASAP7 RVT slow-corner libraries,
+before placement. It needs ``FLOW_HOME`` and is not part of CI. The
+scratchpad's RAMs are fakeram7 macros, kept as black boxes, and the
+row-state register file stays in flops. The build folder is
+``$(BUILD)/synth`` unless ``SYN_TOP_DIR`` names another.
+
+=========== =============== ===================================================
+step        tool            work
+=========== =============== ===================================================
+elab        Yosys           ``read_slang`` with the hierarchy kept, so every
+                            instance becomes a module of its own
+dedup       ``dedup.py``    merges identical modules, so that each parameter
+                            set is mapped once
+synth       Yosys, abc      coarse synthesis of the whole design, then abc
+                            maps every unique module on its own
+                            (``netlist.v``)
+split       ``split.py``    one netlist per module with a ``clk`` port
+sta         OpenSTA         times each of those netlists alone, two at a time
+report      ``report.py``   ``synth_report.txt``
+=========== =============== ===================================================
+
+OpenSTA on the whole hierarchical netlist needs more than 12 GB, so we time
+every clocked module on its own. A combinational submodule (the tile-sum
+adder, the BF16 multipliers, the leading-zero counters and the ECC codecs)
+stays inside its parent and is timed in full there. A clocked submodule is
+cut off: its inputs become outputs of the parent and its outputs become
+inputs. Every port of a module, and every port that stands for a cut-off
+submodule, gets a budget of 30% of the period (624.9 ps). An input arrives
+that long after the clock edge, and an output must be ready that long
+before the next one. A path from an input to a flop, or from a flop to an
+output, therefore has 70% of the period, and a path straight through a
+module 40%.
+
+Paths that cross a module boundary are covered only by these budgets.
+Nothing checks that the two halves of such a path fit into one period
+together, and a path that meets its budgets on both sides may still miss
+after placement.
+
+The reset port and the synchronized reset are false paths, and recovery and
+removal checks are off, because the reset has no buffer tree before
+placement. ``SYN_TOP`` synthesizes a unit instead of ``rzf_top``, and
+``syn/top/run.sh <folder> split`` times a ``netlist.v`` that an earlier run
+left in the folder, without synthesizing again.
+
+The report gives the wall time and peak memory of every step, the cells,
+area, flops, latches and macros per unit of the top, the WNS and worst
+slack (the lowest over all modules), the TNS, the modules that miss and the
+twenty worst paths with their module, start point and end point. A cut-off
+port is named as the submodule pin it stands for (``g_chain[0].u_queue/
+out_data[129]``). The TNS counts every instance, so each module's TNS is
+multiplied by its number of instances, and the TNS of the unique modules is
+given beside it. A start or end point at a flop is given as the cell name
+and, in parentheses, the register bit on its output net. The target fails
+on a missing step output, a module without a timing block, a missing
+section or a line that the report cannot parse.

@@ -1,7 +1,9 @@
-# Elaboration of the default rzf_top build against the fakeram7 models
+# Elaboration of the default build of the top (rzf_top unless SYN_TOP names
+# a unit) against the fakeram7 models
 yosys -import
 
 set root $::env(SYN_ROOT)
+set top $::env(SYN_TOP)
 
 # The wrapper picks the fakeram7 macros under RZF_ASAP7, and the platform
 # models give their ports. Units are found in the RTL folders by name.
@@ -12,7 +14,7 @@ foreach dir [lsort [glob -type d $root/rtl/*]] {
   }
 }
 read_slang --keep-hierarchy -D SYNTHESIS -D RZF_ASAP7 --ignore-assertions -I $root/rtl/include \
-  {*}$search $root/rtl/top/rzf_top.v {*}$::env(SYN_MACRO_MODELS) --top rzf_top
-hierarchy -check -top rzf_top
-tee -q -o elab_stat.txt stat -top rzf_top
+  {*}$search $root/rtl/top/rzf_top.v {*}$::env(SYN_MACRO_MODELS) --top $top
+hierarchy -check -top $top
+tee -q -o elab_stat.txt stat -top $top
 write_rtlil elab.il

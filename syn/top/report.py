@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Whole-design synthesis report from the Yosys, OpenSTA and time outputs."""
+"""Synthesis report from the Yosys, OpenSTA and time outputs."""
 
 import argparse
 import json
@@ -12,7 +12,7 @@ class ReportError(Exception):
 
 
 # Step measurements from /usr/bin/time -v
-STEPS = ("elab", "dedup", "synth", "sta")
+STEPS = ("elab", "dedup", "synth", "split", "sta")
 TIME_WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$")
 TIME_RSS = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
 TIME_EXIT = re.compile(r"^\s*Exit status: (\d+)$")
@@ -185,7 +185,7 @@ PATH_HEADER = re.compile(r"^\s*(Fanout\s+)?Delay\s+Time\s+Description$")
 PATH_RULE = re.compile(r"^-+$")
 PATH_PIN = re.compile(r"^\s*(?:(\d+)\s+)?(?:-?\d+\.\d+\s+){1,2}[\^v] (\S+) \((\S+)\)$")
 PATH_EVENT = re.compile(
-    r"^(?:\s*-?\d+\.\d+){1,2}\s+("
+    r"^(?:\s*-?\d+\.\d+){1,2}\s+(?:[\^v] )?("
     r"clock \S+ \((rise|fall) edge\)|clock network delay \((ideal|propagated)\)|"
     r"input external delay|output external delay|library setup time|"
     r"clock reconvergence pessimism|data arrival time|data required time)$"
@@ -195,23 +195,37 @@ SUMMARY_VALUE = re.compile(r"^(wns|tns|worst slack)(?: max)? (-?\d+\.?\d*)$")
 TOOL_NOTE = re.compile(r"^(Warning|Error)(?: \d+)?: (.+)$")
 LIBRARY_NOTE = re.compile(r"^Warning \d+: lib/\S+ line \d+, timing group from output port\.$")
 NO_PATHS = re.compile(r"^No paths found\.$")
+# A long start or end point puts its description on the next line
+POINT_NOTE = re.compile(r"^\s+\([^()]+\)$")
 
 
 def read_timing(path):
-    paths = []
-    summary = {}
+    """Paths and summaries of every module block in the gathered STA output."""
+    blocks = {}
     warnings = []
     library_notes = 0
+    module = None
     section = None
     current = None
-    sections = set()
+    previous_point = False
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
             where = f"{path}:{number}"
+            if line.startswith("== module "):
+                name = line[len("== module "):]
+                if name in blocks:
+                    raise ReportError(f"{where}: module {name} timed twice")
+                module = {"paths": [], "summary": {}, "sections": set()}
+                blocks[name] = module
+                section = None
+                current = None
+                continue
             if line in ("== worst paths", "== summary", "== end"):
+                if module is None:
+                    raise ReportError(f"{where}: section outside a module block")
                 section = line[3:]
-                sections.add(section)
+                module["sections"].add(section)
                 continue
             if not line.strip():
                 continue
@@ -225,15 +239,23 @@ def read_timing(path):
                     raise ReportError(f"{where}: {line}")
                 warnings.append(line)
                 continue
+            if module is None:
+                raise ReportError(f"{where}: unparsed line outside a module block: {line}")
             if section == "worst paths":
+                after_point = previous_point
+                previous_point = False
                 if match := PATH_START.match(line):
                     current = {"start": match.group(1), "end": None, "slack": None, "cells": 0, "fanout": 0}
-                    paths.append(current)
+                    module["paths"].append(current)
+                    previous_point = True
+                elif after_point and POINT_NOTE.match(line):
+                    pass
                 elif current is None:
                     if not NO_PATHS.match(line):
                         raise ReportError(f"{where}: unparsed line: {line}")
                 elif match := PATH_END.match(line):
                     current["end"] = match.group(1)
+                    previous_point = True
                 elif PATH_GROUP.match(line) or PATH_HEADER.match(line) or PATH_RULE.match(line):
                     pass
                 elif match := PATH_SLACK.match(line):
@@ -250,24 +272,79 @@ def read_timing(path):
                 match = SUMMARY_VALUE.match(line)
                 if not match:
                     raise ReportError(f"{where}: unparsed line: {line}")
-                summary[match.group(1)] = float(match.group(2))
+                module["summary"][match.group(1)] = float(match.group(2))
             else:
                 raise ReportError(f"{where}: unparsed line outside a section: {line}")
-    for name in ("worst paths", "summary", "end"):
-        if name not in sections:
-            raise ReportError(f"{path}: section '{name}' missing")
-    for key in ("wns", "tns", "worst slack"):
-        if key not in summary:
-            raise ReportError(f"{path}: {key} missing from the summary")
-    for entry in paths:
-        if entry["end"] is None or entry["slack"] is None:
-            raise ReportError(f"{path}: path from {entry['start']} has no endpoint or slack")
-    return paths, summary, warnings, library_notes
+    for name, module in blocks.items():
+        for section in ("worst paths", "summary", "end"):
+            if section not in module["sections"]:
+                raise ReportError(f"{path}: section '{section}' missing for {name}")
+        for key in ("wns", "tns", "worst slack"):
+            if key not in module["summary"]:
+                raise ReportError(f"{path}: {key} missing from the summary of {name}")
+        for entry in module["paths"]:
+            if entry["end"] is None or entry["slack"] is None:
+                raise ReportError(f"{path}: path from {entry['start']} in {name} has no endpoint or slack")
+    return blocks, warnings, library_notes
 
 
-def unit_of(pin, units):
-    head = pin.split("/", 1)[0]
-    return head if head in units else "top"
+# Timed modules with their instance counts, and the ports that stand for
+# cut-off submodules
+def read_modules(path):
+    counts = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) != 2 or not words[1].isdigit():
+                raise ReportError(f"{path}: unparsed line: {line.rstrip()}")
+            counts[words[0]] = int(words[1])
+    if not counts:
+        raise ReportError(f"{path}: no modules")
+    return counts
+
+
+def read_cuts(path):
+    cuts = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) != 4:
+                raise ReportError(f"{path}: unparsed line: {line.rstrip()}")
+            cuts[(words[0], words[1])] = f"{words[2]}/{words[3]}"
+    return cuts
+
+
+def pin_name(module, pin, cuts):
+    """A cut port as the submodule pin it stands for."""
+    port, _, bit = pin.partition("[")
+    if (module, port) in cuts:
+        return cuts[(module, port)] + ("[" + bit if bit else "")
+    return pin
+
+
+# Register names of flop cells, from the net on their output pin
+AUTO_CELL = re.compile(r"^_\d+_$")
+
+
+def register_names(path, cells):
+    names = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("  ") and not line.startswith("   ") and line.rstrip().endswith("("):
+                words = line.split()
+                current = words[1] if len(words) >= 3 and words[1] in cells else None
+            elif current and (match := re.match(r"^    \.QN?\((.+)\),?$", line)):
+                names[current] = match.group(1).replace("\\", "").replace(" ", "")
+                current = None
+    return names
+
+
+def read_sta_peaks(build, modules):
+    peaks = {}
+    for name in modules:
+        peaks[name] = read_step(f"{build}/sta/{name}.time")[1]
+    return peaks
 
 
 def main():
@@ -276,6 +353,8 @@ def main():
     parser.add_argument("--seq-lib", required=True)
     parser.add_argument("--macros", nargs="+", required=True)
     parser.add_argument("--paths", type=int, required=True)
+    parser.add_argument("--period", type=float, required=True)
+    parser.add_argument("--port-budget", type=float, required=True)
     parser.add_argument("--output", required=True)
     parser.add_argument("--top", default="rzf_top")
     parser.add_argument("--arrays", nargs="+", default=["rzf_score_array:rzf_score_pe", "rzf_out_array:rzf_out_pe"])
@@ -293,13 +372,25 @@ def main():
     if args.top not in design.modules:
         raise ReportError(f"stat.json: no module {args.top}")
     instances = read_top_instances(f"{build}/netlist.v", args.top, design.modules)
-    paths, summary, warnings, library_notes = read_timing(f"{build}/timing.txt")
+    timed = read_modules(f"{build}/modules/modules.txt")
+    cuts = read_cuts(f"{build}/modules/cuts.txt")
+    blocks, warnings, library_notes = read_timing(f"{build}/timing.txt")
+    missing = sorted(set(timed) - set(blocks))
+    extra = sorted(set(blocks) - set(timed))
+    if missing or extra:
+        raise ReportError(f"timing.txt: modules missing {' '.join(missing[:8])}, not expected {' '.join(extra[:8])}")
+    peaks = read_sta_peaks(build, timed)
+    paths = []
+    for name, block in blocks.items():
+        for entry in block["paths"]:
+            paths.append(dict(entry, module=name))
+    paths.sort(key=lambda entry: entry["slack"])
     if len(paths) < args.paths:
         raise ReportError(f"timing.txt: {len(paths)} paths, expected {args.paths}")
     arrays = dict(item.split(":") for item in args.arrays)
 
     out = []
-    out.append(f"Whole-design synthesis of {args.top}, default build, ASAP7 RVT slow corner, 2083 ps")
+    out.append(f"Synthesis of {args.top}, default build, ASAP7 RVT slow corner, {args.period:.0f} ps")
     out.append("")
     out.append("== Steps")
     out.append(f"{'step':<8} {'wall s':>9} {'peak MB':>9}")
@@ -307,6 +398,8 @@ def main():
         wall, rss = steps[step]
         out.append(f"{step:<8} {wall:>9.1f} {rss / 1024:>9.0f}")
     out.append(f"modules after elaboration {elaborated}, unique after merging {unique}")
+    largest = max(peaks, key=peaks.get)
+    out.append(f"sta per module: largest peak {peaks[largest] / 1024:.0f} MB ({largest})")
     out.append(f"cells before mapping {sum(elab_counts.values())} in {len(elab_counts)} types, "
                "equal by type before and after merging")
 
@@ -376,25 +469,56 @@ def main():
     for macro in args.macros:
         out.append(f"macro {macro} {top['macros'][macro]}")
 
+    # Each module alone, its ports and its cut-off submodules at the budget
+    wns = min(block["summary"]["wns"] for block in blocks.values())
+    worst = min(block["summary"]["worst slack"] for block in blocks.values())
+    tns_unique = sum(block["summary"]["tns"] for block in blocks.values())
+    tns = sum(block["summary"]["tns"] * timed[name] for name, block in blocks.items())
     out.append("")
     out.append("== Timing")
-    out.append(f"WNS ps {summary['wns']:.1f}")
-    out.append(f"TNS ps {summary['tns']:.1f}")
-    out.append(f"worst slack ps {summary['worst slack']:.1f}")
+    out.append(f"modules timed alone {len(blocks)}, port budget {args.port_budget * args.period:.1f} ps "
+               f"({args.port_budget:.0%} of the period) on inputs and outputs")
+    out.append(f"WNS ps {wns:.1f}")
+    out.append(f"TNS ps {tns:.1f}")
+    out.append(f"TNS of unique modules ps {tns_unique:.1f}")
+    out.append(f"worst slack ps {worst:.1f}")
     out.append(f"library notes (timing group from output port) {library_notes}")
     out.append(f"tool warnings {len(warnings)}")
     for warning in warnings:
         out.append(f"  {warning}")
 
-    units = {instance for instance, _ in instances}
+    failing = sorted((block["summary"]["worst slack"], name) for name, block in blocks.items()
+                     if block["summary"]["worst slack"] < 0)
+    out.append("")
+    out.append("== Failing modules")
+    out.append(f"{'module':<24} {'instances':>9} {'worst ps':>9} {'TNS ps':>12}")
+    for slack, name in failing:
+        out.append(f"{name:<24} {timed[name]:>9} {slack:>9.1f} {blocks[name]['summary']['tns']:>12.1f}")
+    if not failing:
+        out.append("none")
+
+    worst_paths = paths[: args.paths]
+    flops = {}
+    for module in {entry["module"] for entry in worst_paths}:
+        cells = {entry[key] for entry in worst_paths if entry["module"] == module
+                 for key in ("start", "end") if AUTO_CELL.match(entry[key])}
+        names = register_names(f"{build}/modules/{module}.v", cells) if cells else {}
+        for cell, name in names.items():
+            flops[(module, cell)] = name
+
+    def point(module, pin):
+        if (module, pin) in flops:
+            return f"{pin} ({flops[(module, pin)]})"
+        return pin_name(module, pin, cuts)
+
     out.append("")
     out.append(f"== Worst {args.paths} paths")
-    out.append(f"{'#':>2} {'slack ps':>9} {'stages':>6} {'fanout':>6} {'from':<12} {'to':<12} startpoint -> endpoint")
-    for rank, entry in enumerate(paths[: args.paths], 1):
+    out.append(f"{'#':>2} {'slack ps':>9} {'stages':>6} {'fanout':>6} {'module':<24} startpoint -> endpoint")
+    for rank, entry in enumerate(worst_paths, 1):
+        module = entry["module"]
         out.append(
-            f"{rank:>2} {entry['slack']:>9.1f} {entry['cells']:>6} {entry['fanout']:>6} "
-            f"{unit_of(entry['start'], units):<12} {unit_of(entry['end'], units):<12} "
-            f"{entry['start']} -> {entry['end']}"
+            f"{rank:>2} {entry['slack']:>9.1f} {entry['cells']:>6} {entry['fanout']:>6} {module:<24} "
+            f"{point(module, entry['start'])} -> {point(module, entry['end'])}"
         )
 
     text = "\n".join(out) + "\n"

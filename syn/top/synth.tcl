@@ -1,7 +1,8 @@
-# Hierarchical synthesis of rzf_top to ASAP7 RVT cells, slow corner
+# Hierarchical synthesis of the top to ASAP7 RVT cells, slow corner
 yosys -import
 
 set root $::env(SYN_ROOT)
+set top $::env(SYN_TOP)
 set seq_lib lib/SEQ.lib
 set comb_libs [list lib/AO.lib lib/INVBUF.lib lib/OA.lib lib/SIMPLE.lib]
 set macro_libs [lsort [glob lib/fakeram7_*.lib]]
@@ -27,8 +28,8 @@ foreach lib [concat $comb_libs [list $seq_lib]] {
 # One module per parameter set, merged after elaboration. The report
 # compares these cell counts with those of the elaborated design.
 read_rtlil dedup.il
-hierarchy -check -top rzf_top
-tee -q -o dedup_stat.txt stat -top rzf_top
+hierarchy -check -top $top
+tee -q -o dedup_stat.txt stat -top $top
 
 # The coarse and fine parts of synth, with single optimization passes in
 # place of its opt loops after memory_map and without its check passes. On
@@ -76,6 +77,6 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 check -assert -mapped
 
-tee -o stat.txt stat -top rzf_top {*}$stat_args
-tee -q -o stat.json stat -json -top rzf_top {*}$stat_args
+tee -o stat.txt stat -top $top {*}$stat_args
+tee -q -o stat.json stat -json -top $top {*}$stat_args
 write_verilog -noattr -noexpr -nohex -nodec netlist.v

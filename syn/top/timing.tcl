@@ -1,15 +1,17 @@
-# OpenSTA setup check of the synthesized rzf_top at the slow corner, before
+# OpenSTA setup check of one synthesized module at the slow corner, before
 # placement
 foreach lib [concat [list lib/AO.lib lib/INVBUF.lib lib/OA.lib lib/SIMPLE.lib lib/SEQ.lib] \
   [lsort [glob lib/fakeram7_*.lib]]] {
   read_liberty $lib
 }
-read_verilog netlist.v
-link_design rzf_top
+set module $::env(SYN_MODULE)
+read_verilog modules/$module.v
+link_design $module
 
-read_sdc $::env(SYN_ROOT)/syn/top/rzf_top.sdc
+read_sdc $::env(SYN_ROOT)/syn/top/module.sdc
 set sta_recovery_removal_checks_enabled 0
 
+puts "== module $module"
 puts "== worst paths"
 report_checks -path_delay max -group_path_count $::env(SYN_PATHS) -endpoint_path_count 1 \
   -fields {fanout} -digits 1
