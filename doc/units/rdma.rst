@@ -19,6 +19,22 @@ whose bursts reach the request queue only once they have been compared.
 The pairs, the request queues and the recovery from a pair mismatch are
 described on the DMA pairs page.
 
+The RTL is split along the same lines. ``rzf_rdma`` holds the fill table
+and queues, the tile-sum branch and the wiring of five parts:
+
+===================== ==================================================
+module                contents
+===================== ==================================================
+``rzf_rdma_issue``    job configuration, both planner streams, the
+                      descriptor queue, the read IDs and the address
+                      arbiter with the AR port
+``rzf_rdma_rdata``    R skid, unpacker and E4M3 conversion of the
+                      written units
+``rzf_rdma_write``    finisher and scratchpad write register
+``rzf_rdma_rec``      recovery from a pair mismatch or a parity error
+``rzf_rdma_fills``    fill table
+===================== ==================================================
+
 ======================= ======= ==================================================
 parameter               default meaning
 ======================= ======= ==================================================
@@ -164,26 +180,38 @@ all three are taken. Each set holds ``ksum`` and ``kabs`` for 128 columns and
 ``vsum`` and ``vabs`` for 16 keys, 288 FP32 values. The accumulators exist
 twice (copies A and B), and both copies take every unit in the same cycle.
 
+Every adder is ``rzf_rdma_add``, the rules of ``rzf_fp32_add`` in two
+stages. The first orders, aligns and adds the significands, and the second
+normalizes and rounds, so a sum is ready one cycle after its operands.
+
 =========== ==================================================================
 stage       work
 =========== ==================================================================
 input       unit, kind, set, key and unit position from the slot address
-stage 1     64 adders: K adds into ``ksum`` and ``kabs``; V forms the first
-            tree level of both chunks, sums and magnitudes
-stages 2-4  the other three tree levels of V, 28 adders
-chain       per key parity a 16-entry queue of chunk-sum pairs and two
-            adders that add one chunk per cycle into ``vsum`` and ``vabs``
+stages 0-1  64 adders: K adds into ``ksum`` and ``kabs``, which are written
+            at the end of stage 1; V forms the first tree level of both
+            chunks, sums and magnitudes
+stages 2-7  the other three tree levels of V, 28 adders, two stages each
+chain       per key modulo 4 a 16-entry queue of chunk-sum pairs and two
+            adders into ``vsum`` and ``vabs``
 =========== ==================================================================
 
-Every accumulator loop is a single FP32 add (``rzf_rdma_add``, the rules of
-``rzf_fp32_add`` in one stage) with the set and column selection in front
-of it, so a column can take a key every cycle, as a ``d = 32`` K burst (one
-unit per key) needs. We expect the critical path of the unit in this loop.
-It has not been through synthesis yet. The two chains split V by key parity because a key's two chunk
-sums must be added one after the other. A V burst brings a key every
-``d/32`` cycles, so consecutive keys alternate between the chains and the
-pair keeps up with a unit per cycle. A unit is admitted only while both
-queues have room for every V unit still in the stages.
+An accumulator is read in the first adder stage and written at the end of
+the second, so a column or key can take a new value every other cycle. A K
+unit for the same set and columns as the unit just before it is therefore
+held at the input for one cycle. This only happens when a K burst brings a
+key every cycle (``d = 32``, one unit per key), so such a burst takes two
+cycles per K unit. We accept that rather than an add in one stage, which
+missed 2,083 ps by 361 ps on its own after synthesis. Wider heads bring a
+key's units for the same columns ``d/32`` cycles apart and are not held.
+
+A chain adds chunk ``c`` of its head entry, writes it a cycle later, adds
+chunk ``c+1`` and writes it, so it takes an entry every four cycles. The
+chains split V by key modulo 4 because a key's chunk sums must be added one
+after the other. A V burst brings a key every ``d/32`` cycles, so
+consecutive keys go to different chains and the four keep up with a unit
+per cycle. A unit is admitted only while every queue has room for every V
+unit still in the stages (at most eight).
 
 Once the fill's units have all passed the accumulators, the finisher writes
 the 18 sum pairs from copy A and compares each with copy B. If any pair
@@ -208,9 +236,9 @@ have to hold up to half a burst, 32 units of 512 bits (16 Kbit) per copy,
 which costs more than the 32 adders it saves. Full rate also keeps the sums
 off the fill latency. The sharing that the rate allows is between K and V:
 a unit is either, so the 64 adders that add a K unit into its columns form
-the first tree level of a V unit. Per copy this gives 96 single-stage FP32
-adders (64, then 16, 8 and 4 in the tree, and 4 in the chains), three sets
-of 288 FP32 values (27,648 bits) and two queues of 16 entries of 134 bits.
+the first tree level of a V unit. Per copy this gives 100 two-stage FP32
+adders (64, then 16, 8 and 4 in the tree, and 8 in the chains), three sets
+of 288 FP32 values (27,648 bits) and four queues of 16 entries of 134 bits.
 The checksum branch adds a second unpacker (16 trackers with their 48-byte
 carries) and a second converter.
 
@@ -361,17 +389,22 @@ build and order                     cycles per tile   bytes read per cycle
 =================================== ================= ====================
 BF16, interleaved, seeds 1 to 7     156.9 to 163.2    50.2 to 52.2
 E4M3, interleaved, seeds 1 to 7     156.3 to 168.0    24.4 to 26.2
-BF16 or E4M3, in order, seed 1      150.9             54.3 or 27.2
+BF16 or E4M3, in order, seed 1      151.0             54.2 or 27.1
 no safety layer, BF16, seed 1       151.1             54.2
 =================================== ================= ====================
 
+The interleaved ranges were measured with the earlier single-stage tile-sum
+adders. With the two-stage adders, seed 1 gives 163.5 cycles per tile for
+BF16 and 162.4 for E4M3. Seeds 2 to 7 have not been run again.
+
 A tile is used every 256 cycles at ``d = 128``. The write register limits
 the stream, because a tile's 128 data units share it with 19 finisher
-writes. In order, the tile sums cost nothing and an E4M3 tile takes exactly
-as long as a BF16 tile, since both are 128 units, and the stream takes
-9,655 cycles with the planner pairs against 9,657 with single planners and
-the longer setup. Interleaved, the order of the units differs between the
-two runs and so does the time. On seeds 3, 6 and 7 the E4M3 run was 5.9%,
+writes. In order, an E4M3 tile takes exactly as long as a BF16 tile, since
+both are 128 units, and the stream takes 9,667 cycles with the planner
+pairs and the two-stage tile-sum adders. It took 9,655 with single-stage
+adders and 9,657 with single planners and the longer setup. The 12 extra
+cycles are the later sums of the last tiles. Interleaved, the order of the
+units differs between the two runs and so does the time. On seeds 3, 6 and 7 the E4M3 run was 5.9%,
 4.7% and 6.9% slower than the BF16 run, and the testbench reports that as
 a failure.
 
