@@ -44,7 +44,12 @@ module rzf_rdma_add (
   wire a_big = a_mag >= b_mag;
   wire [30:0] big_mag = a_big ? a_mag : b_mag;
   wire [30:0] small_mag = a_big ? b_mag : a_mag;
-  wire [7:0] diff = big_mag[30:23] - small_mag[30:23];
+  // The exponent difference comes from the exponents alone, beside the
+  // magnitude compare rather than behind it, so the shift amount is ready
+  // before the significand to shift
+  wire [8:0] diff_ab = {1'b0, a_mag[30:23]} - {1'b0, b_mag[30:23]};
+  wire [7:0] diff_ba = b_mag[30:23] - a_mag[30:23];
+  wire [7:0] diff = diff_ab[8] ? diff_ba : diff_ab[7:0];
   wire [SHIFT_W-1:0] shift = (diff > EXT_W) ? EXT_W[SHIFT_W-1:0] : diff[SHIFT_W-1:0];
   wire big_sign = a_big ? a[31] : b[31];
   wire subtract = a[31] ^ b[31];
