@@ -834,3 +834,57 @@ given beside it. A start or end point at a flop is given as the cell name
 and, in parentheses, the register bit on its output net. The target fails
 on a missing step output, a module without a timing block, a missing
 section or a line that the report cannot parse.
+
+Figures
+~~~~~~~
+
+The table gives the figures of the one whole-design netlist there is, which
+was synthesized from the tree before the two-stage tile-sum adder and the
+read-DMA split, and timed per module with
+``syn/top/run.sh <folder> split`` on a copy of its outputs.
+
+================================== ============================================
+item                               figure
+================================== ============================================
+cells, area                        10,187,345 cells, 1,435,657 um^2
+flops, latches                     904,990, none
+macros                             44 fakeram7_256x256, 42 fakeram7_256x32
+synthesis step                     63 minutes, 6.9 GB peak
+split and timing steps             2 minutes at 3.8 GB, then 26 minutes for
+                                   113 modules, at most 1.3 GB each
+WNS, TNS                           -3,533.8 ps, -65,439,866 ps over all
+                                   instances (-34,090,810 ps unique)
+================================== ============================================
+
+Six modules missed:
+
+==================== ========== ===================================================
+module               worst ps   path
+==================== ========== ===================================================
+``rzf_score_array``  -3,533.8   one flop drives ``in_first`` of all 256 PEs,
+                                with no buffer tree before placement
+``rzf_rdma_acc``     -1,458.6   the V chain: queue head, accumulator select and
+                                a one-stage FP32 add in one cycle
+``rzf_rdma_unpack``  -280.1     ``in_id`` through the tracker select to
+                                ``unit_nonfinite``, straight through the module
+``rzf_spad_banks``   -140.6     ``init_busy`` to a bank's ``wflip``
+``rzf_spad``         -75.1      a bank's ``single`` flag to the row-state read
+                                data, between two submodules
+``rzf_rdma``         -41.0      the unpacker's unit through the E4M3 converter
+                                and the non-finite OR to the fill table
+==================== ========== ===================================================
+
+All but ``rzf_rdma_acc`` are paths that cross module boundaries and miss
+only their share of the period. abc maps every module for the whole period,
+so it has no reason to shorten a path from an input to an output below
+that.
+
+The tile-sum accumulators were then run as a unit
+(``SYN_TOP=rzf_rdma_acc syn/top/run.sh <folder>``). With the two-stage
+adder, ``rzf_rdma_acc`` itself has 324.7 ps of slack, and the adder, now a
+clocked module of its own, missed by 56.6 ps: its first stage took about
+1,580 ps behind an input that arrives at 624.9 ps. Alone between flops, the
+old one-stage adder took 2,423 ps, and the first and second stages of the
+two-stage adder 1,635 ps and 1,236 ps. Computing the exponent difference
+beside the magnitude compare brought the first stage to 1,379 ps between
+flops.

@@ -169,7 +169,7 @@ def read_top_instances(path, top, modules):
             elif inside and line.startswith("endmodule"):
                 break
             elif inside:
-                match = re.match(r"^  (\\?\S+) (\\?\S+) \($", line)
+                match = re.match(r"^  (\\?\S+) (\\?\S+) +\($", line)
                 if match and match.group(1).lstrip("\\") in modules:
                     instances.append((match.group(2).lstrip("\\"), match.group(1).lstrip("\\")))
     if not instances:
