@@ -235,10 +235,13 @@ module rzf_rdma_rdata #(
 
       assign unit_data = unit_byte ? unit_bf16 : unit_raw;
 
+      // Only the E4M3 NaN codes (S.1111.111) convert to an all-ones BF16
+      // exponent, so the flag is taken from the codes beside the conversion
+      // rather than behind it
       always @(*) begin
         any_nonfinite = 1'b0;
         for (lane = 0; lane < UNIT_LANES; lane = lane + 1) begin
-          any_nonfinite = any_nonfinite | (&unit_bf16[RZF_BF16_W*lane+7+:8]);
+          any_nonfinite = any_nonfinite | (&unit_raw[8*lane+:7]);
         end
       end
 
