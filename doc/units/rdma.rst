@@ -140,9 +140,11 @@ write register  one unit to the scratchpad (``dw``), finisher units first,
 
 The conversion is chosen per unit from the tensor's flag (Q, K or V). The
 non-finite check ORs the BF16 exponents of every Q unit into the flag of
-its row and of every K and V unit into the tile's flag, after the
-conversion, so an E4M3 NaN flags its row or tile. Bias values are not
-flagged.
+its row and of every K and V unit into the tile's flag, so an E4M3 NaN
+flags its row or tile. For an E4M3 unit the flag is taken from the codes
+themselves, because only the NaN codes (S.1111.111) convert to an all-ones
+exponent, which keeps the converter off the path to the fill table. Bias
+values are not flagged.
 
 A unit is taken only when the write register and the tile sums can both
 take it. Both unpackers see the same beats, the same ``unit_ready`` and the
