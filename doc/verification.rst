@@ -887,4 +887,6 @@ clocked module of its own, missed by 56.6 ps: its first stage took about
 old one-stage adder took 2,423 ps, and the first and second stages of the
 two-stage adder 1,635 ps and 1,236 ps. Computing the exponent difference
 beside the magnitude compare brought the first stage to 1,379 ps between
-flops.
+flops, and in the unit run the adder to 105.9 ps of slack and
+``rzf_rdma_acc`` to 329.0 ps (502,836 cells, 61,985 um^2, 52,007 flops per
+copy).
