@@ -129,9 +129,9 @@ still its buffer's epoch:
 
 ``f_no_stale_write``: ``!(dw_write && (!tbl_valid[dw_fill] || fill_stale[dw_fill]))``
 
-The write register sits in ``rzf_rdma`` itself, behind the planners, the
-unpacker and the finisher, so no smaller module forms the write and the
-check runs on the whole read DMA, built without the safety layer and FP8
+The write register sits in ``rzf_rdma_write``, behind the planners, the
+unpacker and the finisher, and the fill table in ``rzf_rdma_fills``, so no
+module below ``rzf_rdma`` sees both and the check runs on the whole read DMA, built without the safety layer and FP8
 (``RZF_HAS_SAFETY=0``, ``RZF_HAS_FP8=0``). The property module constrains
 the environment:
 
