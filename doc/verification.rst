@@ -890,3 +890,13 @@ beside the magnitude compare brought the first stage to 1,379 ps between
 flops, and in the unit run the adder to 105.9 ps of slack and
 ``rzf_rdma_acc`` to 329.0 ps (502,836 cells, 61,985 um^2, 52,007 flops per
 copy).
+
+The whole read DMA after the split (``SYN_TOP=rzf_rdma``) has 1,180,016
+cells, 149,861 um^2 and 135,472 flops, against 1,053,272 cells, 135,187
+um^2 and 118,458 flops in the last whole-design netlist. Its only miss is
+``rzf_rdma_unpack`` at -309.9 ps, from ``in_id`` through the tracker select
+and the unit alignment to ``unit_nonfinite`` (``unit_data`` at -260.4 ps).
+The unpacker cuts units out of the beat in the cycle in which the skid
+presents it, so the path runs straight through the module and has 40% of
+the period. The response side itself, with the E4M3 flag taken from the
+codes, now meets its budgets.
