@@ -781,3 +781,129 @@ What the testbench does not check
   it is defined by, not to the cycle.
 * The scrubber and the job watchdog are not exercised, and the deadline
   and read-DMA tile-sum paths are only reached through the planned cases.
+
+Synthesis and timing
+--------------------
+
+``make synth`` takes the default build of ``rzf_top`` through Yosys and
+OpenSTA at 2,083 ps (480 MHz) with the ASAP7 RVT slow-corner libraries,
+before placement. It needs ``FLOW_HOME`` and is not part of CI. The
+scratchpad's RAMs are fakeram7 macros, kept as black boxes, and the
+row-state register file stays in flops. The build folder is
+``$(BUILD)/synth`` unless ``SYN_TOP_DIR`` names another.
+
+=========== =============== ===================================================
+step        tool            work
+=========== =============== ===================================================
+elab        Yosys           ``read_slang`` with the hierarchy kept, so every
+                            instance becomes a module of its own
+dedup       ``dedup.py``    merges identical modules, so that each parameter
+                            set is mapped once
+synth       Yosys, abc      coarse synthesis of the whole design, then abc
+                            maps every unique module on its own
+                            (``netlist.v``)
+split       ``split.py``    one netlist per module with a ``clk`` port
+sta         OpenSTA         times each of those netlists alone, two at a time
+report      ``report.py``   ``synth_report.txt``
+=========== =============== ===================================================
+
+OpenSTA on the whole hierarchical netlist needs more than 12 GB, so we time
+every clocked module on its own. A combinational submodule (the tile-sum
+adder, the BF16 multipliers, the leading-zero counters and the ECC codecs)
+stays inside its parent and is timed in full there. A clocked submodule is
+cut off: its inputs become outputs of the parent and its outputs become
+inputs. Every port of a module, and every port that stands for a cut-off
+submodule, gets a budget of 30% of the period (624.9 ps). An input arrives
+that long after the clock edge, and an output must be ready that long
+before the next one. A path from an input to a flop, or from a flop to an
+output, therefore has 70% of the period, and a path straight through a
+module 40%.
+
+Paths that cross a module boundary are covered only by these budgets.
+Nothing checks that the two halves of such a path fit into one period
+together, and a path that meets its budgets on both sides may still miss
+after placement.
+
+The reset port and the synchronized reset are false paths, and recovery and
+removal checks are off, because the reset has no buffer tree before
+placement. ``SYN_TOP`` synthesizes a unit instead of ``rzf_top``, and
+``syn/top/run.sh <folder> split`` times a ``netlist.v`` that an earlier run
+left in the folder, without synthesizing again.
+
+The report gives the wall time and peak memory of every step, the cells,
+area, flops, latches and macros per unit of the top, the WNS and worst
+slack (the lowest over all modules), the TNS, the modules that miss and the
+twenty worst paths with their module, start point and end point. A cut-off
+port is named as the submodule pin it stands for (``g_chain[0].u_queue/
+out_data[129]``). The TNS counts every instance, so each module's TNS is
+multiplied by its number of instances, and the TNS of the unique modules is
+given beside it. A start or end point at a flop is given as the cell name
+and, in parentheses, the register bit on its output net. The target fails
+on a missing step output, a module without a timing block, a missing
+section or a line that the report cannot parse.
+
+Figures
+~~~~~~~
+
+The table gives the figures of the one whole-design netlist there is, which
+was synthesized from the tree before the two-stage tile-sum adder and the
+read-DMA split, and timed per module with
+``syn/top/run.sh <folder> split`` on a copy of its outputs.
+
+================================== ============================================
+item                               figure
+================================== ============================================
+cells, area                        10,187,345 cells, 1,435,657 um^2
+flops, latches                     904,990, none
+macros                             44 fakeram7_256x256, 42 fakeram7_256x32
+synthesis step                     63 minutes, 6.9 GB peak
+split and timing steps             2 minutes at 3.8 GB, then 26 minutes for
+                                   113 modules, at most 1.3 GB each
+WNS, TNS                           -3,533.8 ps, -65,439,866 ps over all
+                                   instances (-34,090,810 ps unique)
+================================== ============================================
+
+Six modules missed:
+
+==================== ========== ===================================================
+module               worst ps   path
+==================== ========== ===================================================
+``rzf_score_array``  -3,533.8   one flop drives ``in_first`` of all 256 PEs,
+                                with no buffer tree before placement
+``rzf_rdma_acc``     -1,458.6   the V chain: queue head, accumulator select and
+                                a one-stage FP32 add in one cycle
+``rzf_rdma_unpack``  -280.1     ``in_id`` through the tracker select to
+                                ``unit_nonfinite``, straight through the module
+``rzf_spad_banks``   -140.6     ``init_busy`` to a bank's ``wflip``
+``rzf_spad``         -75.1      a bank's ``single`` flag to the row-state read
+                                data, between two submodules
+``rzf_rdma``         -41.0      the unpacker's unit through the E4M3 converter
+                                and the non-finite OR to the fill table
+==================== ========== ===================================================
+
+All but ``rzf_rdma_acc`` are paths that cross module boundaries and miss
+only their share of the period. abc maps every module for the whole period,
+so it has no reason to shorten a path from an input to an output below
+that.
+
+The tile-sum accumulators were then run as a unit
+(``SYN_TOP=rzf_rdma_acc syn/top/run.sh <folder>``). With the two-stage
+adder, ``rzf_rdma_acc`` itself has 324.7 ps of slack, and the adder, now a
+clocked module of its own, missed by 56.6 ps: its first stage took about
+1,580 ps behind an input that arrives at 624.9 ps. Alone between flops, the
+old one-stage adder took 2,423 ps, and the first and second stages of the
+two-stage adder 1,635 ps and 1,236 ps. Computing the exponent difference
+beside the magnitude compare brought the first stage to 1,379 ps between
+flops, and in the unit run the adder to 105.9 ps of slack and
+``rzf_rdma_acc`` to 329.0 ps (502,836 cells, 61,985 um^2, 52,007 flops per
+copy).
+
+The whole read DMA after the split (``SYN_TOP=rzf_rdma``) has 1,180,016
+cells, 149,861 um^2 and 135,472 flops, against 1,053,272 cells, 135,187
+um^2 and 118,458 flops in the last whole-design netlist. Its only miss is
+``rzf_rdma_unpack`` at -309.9 ps, from ``in_id`` through the tracker select
+and the unit alignment to ``unit_nonfinite`` (``unit_data`` at -260.4 ps).
+The unpacker cuts units out of the beat in the cycle in which the skid
+presents it, so the path runs straight through the module and has 40% of
+the period. The response side itself, with the E4M3 flag taken from the
+codes, now meets its budgets.
