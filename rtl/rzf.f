@@ -62,6 +62,7 @@ rtl/spad/rzf_spad_err.v
 rtl/spad/rzf_spad_rs.v
 rtl/spad/rzf_spad_scrub.v
 rtl/spad/rzf_spad_guard.v
+rtl/spad/rzf_spad_rdpath.v
 rtl/spad/rzf_spad.v
 rtl/fp8/rzf_fp8.v
 rtl/rdma/rzf_rdma_fills.v

@@ -26,6 +26,7 @@ module rzf_softmax_pair #(
     p_alpha,
     p_cmd,
     p_par,
+    p_wr_par,
     rs_rd_en,
     rs_rd_gnt,
     rs_rd_copy,
@@ -35,6 +36,7 @@ module rzf_softmax_pair #(
     rs_wr_copy,
     rs_wr_row,
     rs_wr_ml,
+    rs_wr_par,
     ls_mismatch,
     ls_selftest,
     ls_inject_cmp,
@@ -79,6 +81,7 @@ module rzf_softmax_pair #(
   output wire [FP_W-1:0] p_alpha;
   output wire [RZF_CMD_W-1:0] p_cmd;
   output wire [PAR_W-1:0] p_par;
+  output wire p_wr_par;
 
   output wire rs_rd_en;
   input wire rs_rd_gnt;
@@ -90,6 +93,7 @@ module rzf_softmax_pair #(
   output wire [COPY_W-1:0] rs_wr_copy;
   output wire [RS_ROW_W-1:0] rs_wr_row;
   output wire [ML_W-1:0] rs_wr_ml;
+  output wire rs_wr_par;
 
   output wire ls_mismatch;
   input wire ls_selftest;
@@ -134,6 +138,8 @@ module rzf_softmax_pair #(
   generate
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign ls_mismatch = 1'b0;
+      assign p_wr_par = 1'b0;
+      assign rs_wr_par = 1'b0;
 
       // Test inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
@@ -307,6 +313,12 @@ module rzf_softmax_pair #(
           .delay_in (ls_out_main),
           .delay_out(ls_out_delayed)
       );
+
+      // Place parity of the O, CA and ML writes, formed from the same nets
+      // the comparator takes. The ML parity includes the enable, so it is
+      // kept in every cycle.
+      assign p_wr_par  = ^{p_cmd[RZF_CMD_WRBANK_LSB+:RZF_O_BANK_W], p_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W]};
+      assign rs_wr_par = ^{rs_wr_en, rs_wr_copy, rs_wr_row};
 
       rzf_ls_cmp #(
           .WIDTH(OUT_W)

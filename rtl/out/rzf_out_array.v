@@ -29,6 +29,7 @@ module rzf_out_array #(
     p_alpha,
     p_cmd,
     p_par,
+    p_wr_par,
     v_rd_en,
     v_rd_slot,
     v_rd_pair,
@@ -43,6 +44,7 @@ module rzf_out_array #(
     o_wr_bank,
     o_wr_addr,
     o_wr_data,
+    o_wr_par,
     ca_rd_en,
     ca_rd_copy,
     ca_rd_row,
@@ -52,6 +54,7 @@ module rzf_out_array #(
     ca_wr_copy,
     ca_wr_row,
     ca_wr_data,
+    ca_wr_par,
     oa_done,
     oa_done_tag,
     oa_done_fail,
@@ -97,6 +100,7 @@ module rzf_out_array #(
   input wire [RZF_FP32_W-1:0] p_alpha;
   input wire [RZF_CMD_W-1:0] p_cmd;
   input wire [PAR_W-1:0] p_par;
+  input wire p_wr_par;
   output wire v_rd_en;
   output wire [RZF_SLOT_W-1:0] v_rd_slot;
   output wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
@@ -111,6 +115,7 @@ module rzf_out_array #(
   output reg [RZF_O_BANK_W-1:0] o_wr_bank;
   output reg [RZF_O_ADDR_W-1:0] o_wr_addr;
   output reg [RZF_O_WORD_W-1:0] o_wr_data;
+  output reg o_wr_par;
   output wire ca_rd_en;
   output wire [RZF_O_BANK_W-1:0] ca_rd_copy;
   output wire [RZF_BROW_W-1:0] ca_rd_row;
@@ -123,6 +128,7 @@ module rzf_out_array #(
   output wire [RZF_O_BANK_W-1:0] ca_wr_copy;
   output wire [RZF_BROW_W-1:0] ca_wr_row;
   output wire [CA_W-1:0] ca_wr_data;
+  output wire ca_wr_par;
   output wire oa_done;
   output wire [RZF_TAG_W-1:0] oa_done_tag;
   output wire oa_done_fail;
@@ -151,6 +157,7 @@ module rzf_out_array #(
   wire [GROUP_W-1:0] oa_wr_group;
   wire [RZF_O_BANK_W-1:0] oa_wr_bank;
   wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
+  wire oa_wr_par;
   wire oa_vland_sum;
   wire [WORD_W-1:0] oa_last_word;
   wire oa_ck_start;
@@ -163,6 +170,7 @@ module rzf_out_array #(
   wire [RZF_TAG_W-1:0] oa_wr_done_tag;
   wire [RZF_SUB_W-1:0] oa_wr_done_sub;
   wire [RZF_O_BANK_W-1:0] oa_wr_done_bank;
+  wire oa_wr_done_place_par;
   wire [BUF_W-1:0] oa_wr_done_pbuf;
 
   rzf_out_ctrl #(
@@ -182,6 +190,7 @@ module rzf_out_array #(
       .p_ready           (p_ready),
       .p_row             (p_row),
       .p_cmd             (p_cmd),
+      .p_wr_par          (p_wr_par),
       .v_rd_en           (v_rd_en),
       .v_rd_slot         (v_rd_slot),
       .v_rd_pair         (v_rd_pair),
@@ -214,6 +223,7 @@ module rzf_out_array #(
       .oa_wr_group       (oa_wr_group),
       .oa_wr_bank        (oa_wr_bank),
       .oa_wr_addr        (oa_wr_addr),
+      .oa_wr_par         (oa_wr_par),
       .oa_last_word      (oa_last_word),
       .oa_ck_start       (oa_ck_start),
       .oa_ck_buf         (oa_ck_buf),
@@ -225,6 +235,7 @@ module rzf_out_array #(
       .oa_done_tag       (oa_wr_done_tag),
       .oa_done_sub       (oa_wr_done_sub),
       .oa_done_bank      (oa_wr_done_bank),
+      .oa_done_place_par (oa_wr_done_place_par),
       .oa_done_pbuf      (oa_wr_done_pbuf),
       .oa_busy           (oa_busy)
   );
@@ -388,6 +399,7 @@ module rzf_out_array #(
     o_wr_bank <= oa_wr_bank;
     o_wr_addr <= oa_wr_addr;
     o_wr_data <= oa_wr_word;
+    o_wr_par  <= oa_wr_par;
   end
 
   // Checksum column and row check
@@ -452,32 +464,34 @@ module rzf_out_array #(
       );
 
       rzf_out_check u_check (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .eng_clear      (eng_clear),
-          .flt_flush      (flt_flush),
-          .inj_chk_out    (inj_chk_out),
-          .o_wr_en        (o_wr_en),
-          .o_wr_word      (o_wr_addr[WORD_W-1:0]),
-          .o_wr_data      (o_wr_data),
-          .oa_last_word   (oa_last_word),
-          .oa_wr_done     (oa_wr_done),
-          .oa_wr_done_tag (oa_wr_done_tag),
-          .oa_wr_done_sub (oa_wr_done_sub),
-          .oa_wr_done_bank(oa_wr_done_bank),
-          .oa_wr_done_par (oa_par_fail),
-          .oa_cx_valid    (oa_cx_valid),
-          .oa_cx_row      (oa_cx_row),
-          .oa_cx_entry    (oa_cx_entry),
-          .oa_cx_flag     (oa_cx_flag),
-          .oa_cx_value    (oa_cx_value),
-          .ca_wr_en       (ca_wr_en),
-          .ca_wr_copy     (ca_wr_copy),
-          .ca_wr_row      (ca_wr_row),
-          .ca_wr_data     (ca_wr_data),
-          .oa_done        (oa_done),
-          .oa_done_tag    (oa_done_tag),
-          .oa_done_fail   (oa_done_fail)
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .eng_clear           (eng_clear),
+          .flt_flush           (flt_flush),
+          .inj_chk_out         (inj_chk_out),
+          .o_wr_en             (o_wr_en),
+          .o_wr_word           (o_wr_addr[WORD_W-1:0]),
+          .o_wr_data           (o_wr_data),
+          .oa_last_word        (oa_last_word),
+          .oa_wr_done          (oa_wr_done),
+          .oa_wr_done_tag      (oa_wr_done_tag),
+          .oa_wr_done_sub      (oa_wr_done_sub),
+          .oa_wr_done_bank     (oa_wr_done_bank),
+          .oa_wr_done_place_par(oa_wr_done_place_par),
+          .oa_wr_done_par      (oa_par_fail),
+          .oa_cx_valid         (oa_cx_valid),
+          .oa_cx_row           (oa_cx_row),
+          .oa_cx_entry         (oa_cx_entry),
+          .oa_cx_flag          (oa_cx_flag),
+          .oa_cx_value         (oa_cx_value),
+          .ca_wr_en            (ca_wr_en),
+          .ca_wr_copy          (ca_wr_copy),
+          .ca_wr_row           (ca_wr_row),
+          .ca_wr_data          (ca_wr_data),
+          .ca_wr_par           (ca_wr_par),
+          .oa_done             (oa_done),
+          .oa_done_tag         (oa_done_tag),
+          .oa_done_fail        (oa_done_fail)
       );
     end else begin : g_no_safety
       // No checksum hardware, so its inputs end here
@@ -494,6 +508,7 @@ module rzf_out_array #(
         oa_ck_first,
         oa_wr_done_sub,
         oa_wr_done_bank,
+        oa_wr_done_place_par,
         oa_wr_done_pbuf,
         oa_mul_valid,
         oa_alpha_par,
@@ -514,6 +529,7 @@ module rzf_out_array #(
       assign ca_wr_copy = {RZF_O_BANK_W{1'b0}};
       assign ca_wr_row = {RZF_BROW_W{1'b0}};
       assign ca_wr_data = {CA_W{1'b0}};
+      assign ca_wr_par = 1'b0;
       assign oa_ck_p_buf = {BUF_W{1'b0}};
       assign oa_ck_p_row = {RZF_ROW_W{1'b0}};
       assign oa_ck_load = 1'b0;

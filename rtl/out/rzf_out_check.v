@@ -19,6 +19,7 @@ module rzf_out_check (
     oa_wr_done_tag,
     oa_wr_done_sub,
     oa_wr_done_bank,
+    oa_wr_done_place_par,
     oa_wr_done_par,
     oa_cx_valid,
     oa_cx_row,
@@ -29,6 +30,7 @@ module rzf_out_check (
     ca_wr_copy,
     ca_wr_row,
     ca_wr_data,
+    ca_wr_par,
     oa_done,
     oa_done_tag,
     oa_done_fail
@@ -73,6 +75,7 @@ module rzf_out_check (
   input wire [RZF_TAG_W-1:0] oa_wr_done_tag;
   input wire [RZF_SUB_W-1:0] oa_wr_done_sub;
   input wire [RZF_O_BANK_W-1:0] oa_wr_done_bank;
+  input wire oa_wr_done_place_par;
   input wire oa_wr_done_par;
   input wire oa_cx_valid;
   input wire [RZF_ROW_W-1:0] oa_cx_row;
@@ -83,6 +86,7 @@ module rzf_out_check (
   output reg [RZF_O_BANK_W-1:0] ca_wr_copy;
   output reg [RZF_BROW_W-1:0] ca_wr_row;
   output reg [2*ELEM_W-1:0] ca_wr_data;
+  output reg ca_wr_par;
   output reg oa_done;
   output reg [RZF_TAG_W-1:0] oa_done_tag;
   output reg oa_done_fail;
@@ -195,14 +199,16 @@ module rzf_out_check (
   reg [RZF_TAG_W-1:0] ck_wait_tag;
   reg [RZF_SUB_W-1:0] ck_wait_sub;
   reg [RZF_O_BANK_W-1:0] ck_wait_bank;
+  reg ck_wait_place_par;
   reg ck_wait_par;
 
   always @(posedge clk) begin
     if (oa_wr_done) begin
-      ck_wait_tag  <= oa_wr_done_tag;
-      ck_wait_sub  <= oa_wr_done_sub;
+      ck_wait_tag <= oa_wr_done_tag;
+      ck_wait_sub <= oa_wr_done_sub;
       ck_wait_bank <= oa_wr_done_bank;
-      ck_wait_par  <= oa_wr_done_par;
+      ck_wait_place_par <= oa_wr_done_place_par;
+      ck_wait_par <= oa_wr_done_par;
     end
   end
 
@@ -213,6 +219,7 @@ module rzf_out_check (
   reg [RZF_TAG_W-1:0] ck_tag;
   reg [RZF_SUB_W-1:0] ck_sub;
   reg [RZF_O_BANK_W-1:0] ck_bank;
+  reg ck_place_par;
   reg ck_par;
   reg ck_inj_armed;
 
@@ -240,10 +247,11 @@ module rzf_out_check (
 
   always @(posedge clk) begin
     if (rs_final) begin
-      ck_tag  <= ck_wait_tag;
-      ck_sub  <= ck_wait_sub;
+      ck_tag <= ck_wait_tag;
+      ck_sub <= ck_wait_sub;
       ck_bank <= ck_wait_bank;
-      ck_par  <= ck_wait_par;
+      ck_place_par <= ck_wait_place_par;
+      ck_par <= ck_wait_par;
     end
   end
 
@@ -284,6 +292,7 @@ module rzf_out_check (
     ca_wr_copy <= ck_bank;
     ca_wr_row  <= {ck_sub, ck_row};
     ca_wr_data <= {ck_sa, ck_so};
+    ca_wr_par  <= ck_place_par;
     ck_so_s1   <= ck_so;
     ck_cx_s1   <= ck_expected[0+:ELEM_W];
     ck_ax_s1   <= ck_expected[ELEM_W+:ELEM_W];

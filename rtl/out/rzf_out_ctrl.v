@@ -23,6 +23,7 @@ module rzf_out_ctrl #(
     p_ready,
     p_row,
     p_cmd,
+    p_wr_par,
     v_rd_en,
     v_rd_slot,
     v_rd_pair,
@@ -55,6 +56,7 @@ module rzf_out_ctrl #(
     oa_wr_group,
     oa_wr_bank,
     oa_wr_addr,
+    oa_wr_par,
     oa_last_word,
     oa_ck_start,
     oa_ck_buf,
@@ -66,6 +68,7 @@ module rzf_out_ctrl #(
     oa_done_tag,
     oa_done_sub,
     oa_done_bank,
+    oa_done_place_par,
     oa_done_pbuf,
     oa_busy
 );
@@ -132,6 +135,7 @@ module rzf_out_ctrl #(
   output wire p_ready;
   input wire [RZF_ROW_W-1:0] p_row;
   input wire [RZF_CMD_W-1:0] p_cmd;
+  input wire p_wr_par;
   output wire v_rd_en;
   output wire [RZF_SLOT_W-1:0] v_rd_slot;
   output wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
@@ -164,6 +168,7 @@ module rzf_out_ctrl #(
   output wire [GROUP_W-1:0] oa_wr_group;
   output wire [RZF_O_BANK_W-1:0] oa_wr_bank;
   output wire [RZF_O_ADDR_W-1:0] oa_wr_addr;
+  output wire oa_wr_par;
   output wire [WORD_W-1:0] oa_last_word;
   output wire oa_ck_start;
   output wire [BUF_W-1:0] oa_ck_buf;
@@ -175,6 +180,7 @@ module rzf_out_ctrl #(
   output reg [RZF_TAG_W-1:0] oa_done_tag;
   output reg [RZF_SUB_W-1:0] oa_done_sub;
   output reg [RZF_O_BANK_W-1:0] oa_done_bank;
+  output reg oa_done_place_par;
   output reg [BUF_W-1:0] oa_done_pbuf;
   output wire oa_busy;
 
@@ -204,6 +210,7 @@ module rzf_out_ctrl #(
 
   reg [PB_STATE_W-1:0] oa_pb_state[0:BUFS-1];
   reg [RZF_CMD_W-1:0] oa_pb_cmd[0:BUFS-1];
+  reg oa_pb_wr_par[0:BUFS-1];
   reg [TILE_W-1:0] oa_pb_tile[0:BUFS-1];
   reg [BUF_W-1:0] oa_fill_ptr;
   reg [BUF_W-1:0] oa_run_ptr;
@@ -228,7 +235,8 @@ module rzf_out_ctrl #(
 
   always @(posedge clk) begin
     if (oa_p_fire && oa_p_first_row) begin
-      oa_pb_cmd[oa_fill_ptr]  <= p_cmd;
+      oa_pb_cmd[oa_fill_ptr] <= p_cmd;
+      oa_pb_wr_par[oa_fill_ptr] <= p_wr_par;
       oa_pb_tile[oa_fill_ptr] <= oa_p_tile;
     end
   end
@@ -443,7 +451,7 @@ module rzf_out_ctrl #(
 
   // Pair events, timed from the grant of the second word. They carry the
   // write fields, because the P buffer and its command are released first.
-  localparam FIELDS_W = RZF_SUB_W + RZF_O_BANK_W + RZF_TAG_W;
+  localparam FIELDS_W = 1 + RZF_SUB_W + RZF_O_BANK_W + RZF_TAG_W;
 
   reg [DONE_AT:1] oa_pe_valid;
   reg [DONE_AT:1] oa_pe_last;
@@ -468,6 +476,7 @@ module rzf_out_ctrl #(
     oa_pe_pbuf[1] <= oa_run_ptr;
     oa_pe_word[1] <= oa_word;
     oa_pe_fields[1] <= {
+      oa_pb_wr_par[oa_run_ptr],
       oa_run_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W],
       oa_run_cmd[RZF_CMD_WRBANK_LSB+:RZF_O_BANK_W],
       oa_run_cmd[RZF_CMD_TAG_LSB+:RZF_TAG_W]
@@ -482,7 +491,7 @@ module rzf_out_ctrl #(
 
   // O writes of the two words of a pair
   wire oa_wr_first = oa_pe_valid[WRITE_FIRST_AT];
-  localparam PLACE_W = RZF_SUB_W + RZF_O_BANK_W;
+  localparam PLACE_W = 1 + RZF_SUB_W + RZF_O_BANK_W;
   wire [PLACE_W-1:0] oa_wr_place = oa_wr_first ? oa_pe_fields[WRITE_FIRST_AT][FIELDS_W-1:RZF_TAG_W] :
       oa_pe_fields[WRITE_SECOND_AT][FIELDS_W-1:RZF_TAG_W];
   wire [WORD_W-1:0] oa_wr_word = oa_wr_first ? oa_pe_word[WRITE_FIRST_AT] - 1'b1 : oa_pe_word[WRITE_SECOND_AT];
@@ -490,7 +499,8 @@ module rzf_out_ctrl #(
   assign oa_wr_valid = oa_pe_valid[WRITE_FIRST_AT] | oa_pe_valid[WRITE_SECOND_AT];
   assign oa_wr_group = oa_wr_first ? oa_pe_group[WRITE_FIRST_AT] : oa_pe_group[WRITE_SECOND_AT];
   assign oa_wr_bank  = oa_wr_place[RZF_O_BANK_W-1:0];
-  assign oa_wr_addr  = {oa_wr_place[PLACE_W-1-:RZF_SUB_W], oa_wr_word};
+  assign oa_wr_addr  = {oa_wr_place[PLACE_W-2-:RZF_SUB_W], oa_wr_word};
+  assign oa_wr_par   = oa_wr_place[PLACE_W-1];
 
   // Done once the slice's last write has gone out
   always @(posedge clk or negedge rst_n) begin
@@ -499,17 +509,20 @@ module rzf_out_ctrl #(
       oa_done_tag <= {RZF_TAG_W{1'b0}};
       oa_done_sub <= {RZF_SUB_W{1'b0}};
       oa_done_bank <= {RZF_O_BANK_W{1'b0}};
+      oa_done_place_par <= 1'b0;
       oa_done_pbuf <= {BUF_W{1'b0}};
     end else if (eng_clear || flt_flush) begin
       oa_done <= 1'b0;
       oa_done_tag <= {RZF_TAG_W{1'b0}};
       oa_done_sub <= {RZF_SUB_W{1'b0}};
       oa_done_bank <= {RZF_O_BANK_W{1'b0}};
+      oa_done_place_par <= 1'b0;
       oa_done_pbuf <= {BUF_W{1'b0}};
     end else begin
       oa_done <= oa_pe_valid[DONE_AT] & oa_pe_last[DONE_AT];
       oa_done_tag <= oa_pe_fields[DONE_AT][RZF_TAG_W-1:0];
-      oa_done_sub <= oa_pe_fields[DONE_AT][FIELDS_W-1-:RZF_SUB_W];
+      oa_done_sub <= oa_pe_fields[DONE_AT][FIELDS_W-2-:RZF_SUB_W];
+      oa_done_place_par <= oa_pe_fields[DONE_AT][FIELDS_W-1];
       oa_done_bank <= oa_pe_fields[DONE_AT][RZF_TAG_W+:RZF_O_BANK_W];
       oa_done_pbuf <= oa_pe_pbuf[DONE_AT];
     end

@@ -42,6 +42,7 @@ module rzf_spad #(
     o_wr_bank,
     o_wr_addr,
     o_wr_data,
+    o_wr_par,
     n_rd_en,
     n_rd_bank,
     n_rd_addr,
@@ -56,6 +57,7 @@ module rzf_spad #(
     rs_wr_copy,
     rs_wr_row,
     rs_wr_ml,
+    rs_wr_par,
     n_rs_en,
     n_rs_copy,
     n_rs_row,
@@ -70,6 +72,7 @@ module rzf_spad #(
     ca_wr_copy,
     ca_wr_row,
     ca_wr_data,
+    ca_wr_par,
     dw_valid,
     dw_ready,
     dw_region,
@@ -95,7 +98,8 @@ module rzf_spad #(
     cmt_bank,
     spad_wr_refused,
     spad_wr_refused_bank,
-    spad_wr_refused_sub
+    spad_wr_refused_sub,
+    spad_wr_refused_par
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -106,11 +110,6 @@ module rzf_spad #(
   // Bank numbering: Q buffer u bank j is 4u + j, K/V slot s bank j is
   // 8 + 2s + j, O bank k ECC bank e is 16 + 8k + e.
   localparam BANKS = RZF_Q_BUFS * RZF_Q_BANKS + RZF_KV_BANKS + RZF_O_BANKS * RZF_O_ECC_BANKS;
-  localparam BANK_INDEX_W = 6;
-  localparam Q_BANK0 = 0;
-  localparam KV_BANK0 = Q_BANK0 + RZF_Q_BUFS * RZF_Q_BANKS;
-  localparam O_BANK0 = KV_BANK0 + RZF_KV_BANKS;
-  localparam KV_SLOT_BANKS = 2;
   localparam DW_ADDR_W = 11;
   localparam DW_DATA_W = 2 * RZF_WORD_W;
   localparam RS_COPY_W = 2;
@@ -126,7 +125,6 @@ module rzf_spad #(
   localparam SCRUB_O_UNIT0 = SCRUB_KV_UNIT0 + RZF_KV_SLOTS;
   localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
   localparam PAR_GROUP_W = 64;
-  localparam WORD_PAR_W = RZF_WORD_W / PAR_GROUP_W;
   localparam Q_PAR_W = RZF_Q_RD_W / PAR_GROUP_W;
 
   input wire clk;
@@ -139,37 +137,38 @@ module rzf_spad #(
   input wire q_rd_buf;
   input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   output wire q_rd_gnt;
-  output reg [RZF_Q_RD_W-1:0] q_rd_data;
+  output wire [RZF_Q_RD_W-1:0] q_rd_data;
   output wire [Q_PAR_W-1:0] q_rd_par;
 
   input wire k_rd_en;
   input wire [RZF_SLOT_W-1:0] k_rd_slot;
   input wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
   output wire k_rd_gnt;
-  output reg [RZF_KV_RD_W-1:0] k_rd_data;
+  output wire [RZF_KV_RD_W-1:0] k_rd_data;
 
   input wire v_rd_en;
   input wire [RZF_SLOT_W-1:0] v_rd_slot;
   input wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
   output wire v_rd_gnt;
-  output reg [RZF_KV_RD_W-1:0] v_rd_data;
+  output wire [RZF_KV_RD_W-1:0] v_rd_data;
 
   input wire o_rd_en;
   input wire [RZF_O_BANK_W-1:0] o_rd_bank;
   input wire [RZF_O_ADDR_W-1:0] o_rd_addr;
   output wire o_rd_gnt;
-  output reg [RZF_O_WORD_W-1:0] o_rd_data;
+  output wire [RZF_O_WORD_W-1:0] o_rd_data;
 
   input wire o_wr_en;
   input wire [RZF_O_BANK_W-1:0] o_wr_bank;
   input wire [RZF_O_ADDR_W-1:0] o_wr_addr;
   input wire [RZF_O_WORD_W-1:0] o_wr_data;
+  input wire o_wr_par;
 
   input wire n_rd_en;
   input wire [RZF_O_BANK_W-1:0] n_rd_bank;
   input wire [RZF_O_ADDR_W-1:0] n_rd_addr;
   output wire n_rd_gnt;
-  output reg [RZF_O_WORD_W-1:0] n_rd_data;
+  output wire [RZF_O_WORD_W-1:0] n_rd_data;
 
   input wire rs_rd_en;
   input wire [RS_COPY_W-1:0] rs_rd_copy;
@@ -180,6 +179,7 @@ module rzf_spad #(
   input wire [RS_COPY_W-1:0] rs_wr_copy;
   input wire [RZF_BROW_W-1:0] rs_wr_row;
   input wire [2*RZF_FP32_W-1:0] rs_wr_ml;
+  input wire rs_wr_par;
 
   input wire n_rs_en;
   input wire [RS_COPY_W-1:0] n_rs_copy;
@@ -196,6 +196,7 @@ module rzf_spad #(
   input wire [RS_COPY_W-1:0] ca_wr_copy;
   input wire [RZF_BROW_W-1:0] ca_wr_row;
   input wire [2*RZF_FP32_W-1:0] ca_wr_data;
+  input wire ca_wr_par;
 
   input wire dw_valid;
   output wire dw_ready;
@@ -232,6 +233,7 @@ module rzf_spad #(
   output wire spad_wr_refused;
   output wire [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
   output wire [RZF_SUB_W-1:0] spad_wr_refused_sub;
+  output wire spad_wr_refused_par;
 
   // Init sweep
   reg spad_init_q;
@@ -255,16 +257,16 @@ module rzf_spad #(
   assign spad_init_busy = spad_init_q;
 
   // Write-back registers
-  reg wbq_valid;
-  reg wbq_buf;
-  reg [1:0] wbq_bank;
-  reg [RZF_BANK_ADDR_W-1:0] wbq_addr;
-  reg [RZF_WORD_W-1:0] wbq_data;
-  reg wbk_valid;
-  reg [RZF_SLOT_W-1:0] wbk_slot;
-  reg wbk_bank;
-  reg [RZF_BANK_ADDR_W-1:0] wbk_addr;
-  reg [RZF_WORD_W-1:0] wbk_data;
+  wire wbq_valid;
+  wire wbq_buf;
+  wire [1:0] wbq_bank;
+  wire [RZF_BANK_ADDR_W-1:0] wbq_addr;
+  wire [RZF_WORD_W-1:0] wbq_data;
+  wire wbk_valid;
+  wire [RZF_SLOT_W-1:0] wbk_slot;
+  wire wbk_bank;
+  wire [RZF_BANK_ADDR_W-1:0] wbk_addr;
+  wire [RZF_WORD_W-1:0] wbk_data;
 
   // Scrubber
   wire scrub_req;
@@ -274,10 +276,10 @@ module rzf_spad #(
   wire [SCRUB_BANK_W-1:0] scrub_bank;
   wire [RZF_WORD_W-1:0] scrub_data;
   wire scrub_gnt;
-  reg scrub_write_hit;
-  reg scrub_res_single;
-  reg [SCRUB_BANK_W-1:0] scrub_res_bank;
-  reg [RZF_WORD_W-1:0] scrub_res_data;
+  wire scrub_write_hit;
+  wire scrub_res_single;
+  wire [SCRUB_BANK_W-1:0] scrub_res_bank;
+  wire [RZF_WORD_W-1:0] scrub_res_data;
 
   wire [RZF_Q_BUFS-1:0] scrub_q;
   wire [RZF_KV_SLOTS-1:0] scrub_kv;
@@ -371,18 +373,22 @@ module rzf_spad #(
           .o_wr_en             (o_wr_en),
           .o_wr_bank           (o_wr_bank),
           .o_wr_sub            (o_wr_addr[RZF_O_ADDR_W-1-:RZF_SUB_W]),
+          .o_wr_par            (o_wr_par),
           .ml_wr_en            (rs_wr_en),
           .ml_wr_copy          (rs_wr_copy),
-          .ml_wr_sub           (rs_wr_row[RZF_BROW_W-1-:RZF_SUB_W]),
+          .ml_wr_row           (rs_wr_row),
+          .ml_wr_par           (rs_wr_par),
           .ca_wr_en            (ca_wr_en),
           .ca_wr_copy          (ca_wr_copy),
           .ca_wr_sub           (ca_wr_row[RZF_BROW_W-1-:RZF_SUB_W]),
+          .ca_wr_par           (ca_wr_par),
           .o_wr_refuse         (guard_o_refuse),
           .ml_wr_refuse        (guard_ml_refuse),
           .ca_wr_refuse        (guard_ca_refuse),
           .spad_wr_refused     (spad_wr_refused),
           .spad_wr_refused_bank(spad_wr_refused_bank),
-          .spad_wr_refused_sub (spad_wr_refused_sub)
+          .spad_wr_refused_sub (spad_wr_refused_sub),
+          .spad_wr_refused_par (spad_wr_refused_par)
       );
     end else begin : g_no_guard
       assign guard_o_refuse = 1'b0;
@@ -391,11 +397,12 @@ module rzf_spad #(
       assign spad_wr_refused = 1'b0;
       assign spad_wr_refused_bank = {RZF_O_BANK_W{1'b0}};
       assign spad_wr_refused_sub = {RZF_SUB_W{1'b0}};
+      assign spad_wr_refused_par = 1'b0;
 
-      // Commit inputs of an absent guard
+      // Commit and parity inputs of an absent guard
       /* verilator lint_off UNUSEDSIGNAL */
       wire guard_unused = cmt_valid | (|cmt_sub) | cmt_last | (|cmt_wrbank) | cmt_bank_release |
-          (|cmt_bank);
+          (|cmt_bank) | o_wr_par | rs_wr_par | ca_wr_par;
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -508,267 +515,66 @@ module rzf_spad #(
 
   genvar unit;
 
-  // Write hit test: does any write this cycle land on this buffer and address
-  function automatic q_hit;
-    input [RZF_Q_BUFS-1:0] any;
-    input [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] addr_a;
-    input [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] addr_b;
-    input buf_index;
-    input [RZF_BANK_ADDR_W-1:0] addr;
-    begin
-      q_hit = any[buf_index] &
-          ((addr_a[buf_index*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr) |
-           (addr_b[buf_index*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr));
-    end
-  endfunction
+  // Read return, write-back capture and scrub results
+  wire scrub_valid_s2;
 
-  function automatic kv_hit;
-    input [RZF_KV_SLOTS-1:0] any;
-    input [RZF_KV_SLOTS*RZF_BANK_ADDR_W-1:0] addr_a;
-    input [RZF_SLOT_W-1:0] slot;
-    input [RZF_BANK_ADDR_W-1:0] addr;
-    begin
-      kv_hit = any[slot] & (addr_a[slot*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr);
-    end
-  endfunction
-
-  function automatic o_hit;
-    input [RZF_O_BANKS-1:0] any;
-    input [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] addr_a;
-    input [RZF_O_BANK_W-1:0] bank_index;
-    input [RZF_BANK_ADDR_W-1:0] addr;
-    begin
-      o_hit = any[bank_index] & (addr_a[bank_index*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == addr);
-    end
-  endfunction
-
-  // Read port pipelines
-  reg q_valid_s1;
-  reg q_valid_s2;
-  reg k_valid_s1;
-  reg k_valid_s2;
-  reg v_valid_s1;
-  reg v_valid_s2;
-  reg o_valid_s1;
-  reg o_valid_s2;
-  reg n_valid_s1;
-  reg n_valid_s2;
-  reg scrub_valid_s1;
-  reg scrub_valid_s2;
-  reg q_kill_s2;
-  reg k_kill_s2;
-  reg v_kill_s2;
-  reg q_buf_s1;
-  reg q_buf_s2;
-  reg [RZF_BANK_ADDR_W-1:0] q_addr_s1;
-  reg [RZF_BANK_ADDR_W-1:0] q_addr_s2;
-  reg [RZF_SLOT_W-1:0] k_slot_s1;
-  reg [RZF_SLOT_W-1:0] k_slot_s2;
-  reg [RZF_BANK_ADDR_W-1:0] k_addr_s1;
-  reg [RZF_BANK_ADDR_W-1:0] k_addr_s2;
-  reg [RZF_SLOT_W-1:0] v_slot_s1;
-  reg [RZF_SLOT_W-1:0] v_slot_s2;
-  reg [RZF_BANK_ADDR_W-1:0] v_addr_s1;
-  reg [RZF_BANK_ADDR_W-1:0] v_addr_s2;
-  reg [RZF_O_BANK_W-1:0] o_bank_s1;
-  reg [RZF_O_BANK_W-1:0] o_bank_s2;
-  reg [RZF_O_BANK_W-1:0] n_bank_s1;
-  reg [RZF_O_BANK_W-1:0] n_bank_s2;
-  reg [SCRUB_UNIT_W-1:0] scrub_unit_s1;
-  reg [SCRUB_UNIT_W-1:0] scrub_unit_s2;
-
-  wire q_hit_s1 = q_hit(q_write_any, q_write_addr_a, q_write_addr_b, q_buf_s1, q_addr_s1);
-  wire q_hit_s2 = q_hit(q_write_any, q_write_addr_a, q_write_addr_b, q_buf_s2, q_addr_s2);
-  wire k_hit_s1 = kv_hit(kv_write_any, kv_write_addr, k_slot_s1, k_addr_s1);
-  wire k_hit_s2 = kv_hit(kv_write_any, kv_write_addr, k_slot_s2, k_addr_s2);
-  wire v_hit_s1 = kv_hit(kv_write_any, kv_write_addr, v_slot_s1, v_addr_s1);
-  wire v_hit_s2 = kv_hit(kv_write_any, kv_write_addr, v_slot_s2, v_addr_s2);
-  wire scrub_read_gnt = scrub_gnt & ~scrub_write;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_valid_s1 <= 1'b0;
-      q_valid_s2 <= 1'b0;
-      k_valid_s1 <= 1'b0;
-      k_valid_s2 <= 1'b0;
-      v_valid_s1 <= 1'b0;
-      v_valid_s2 <= 1'b0;
-      o_valid_s1 <= 1'b0;
-      o_valid_s2 <= 1'b0;
-      n_valid_s1 <= 1'b0;
-      n_valid_s2 <= 1'b0;
-      scrub_valid_s1 <= 1'b0;
-      scrub_valid_s2 <= 1'b0;
-      q_kill_s2 <= 1'b0;
-      k_kill_s2 <= 1'b0;
-      v_kill_s2 <= 1'b0;
-    end else if (eng_clear) begin
-      q_valid_s1 <= 1'b0;
-      q_valid_s2 <= 1'b0;
-      k_valid_s1 <= 1'b0;
-      k_valid_s2 <= 1'b0;
-      v_valid_s1 <= 1'b0;
-      v_valid_s2 <= 1'b0;
-      o_valid_s1 <= 1'b0;
-      o_valid_s2 <= 1'b0;
-      n_valid_s1 <= 1'b0;
-      n_valid_s2 <= 1'b0;
-      scrub_valid_s1 <= 1'b0;
-      scrub_valid_s2 <= 1'b0;
-      q_kill_s2 <= 1'b0;
-      k_kill_s2 <= 1'b0;
-      v_kill_s2 <= 1'b0;
-    end else begin
-      q_valid_s1 <= q_rd_gnt;
-      q_valid_s2 <= q_valid_s1;
-      k_valid_s1 <= k_rd_gnt;
-      k_valid_s2 <= k_valid_s1;
-      v_valid_s1 <= v_rd_gnt;
-      v_valid_s2 <= v_valid_s1;
-      o_valid_s1 <= o_rd_gnt;
-      o_valid_s2 <= o_valid_s1;
-      n_valid_s1 <= n_rd_gnt;
-      n_valid_s2 <= n_valid_s1;
-      scrub_valid_s1 <= scrub_read_gnt;
-      scrub_valid_s2 <= scrub_valid_s1;
-      q_kill_s2 <= q_hit_s1;
-      k_kill_s2 <= k_hit_s1;
-      v_kill_s2 <= v_hit_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    q_buf_s1 <= q_rd_buf;
-    q_addr_s1 <= q_rd_addr;
-    q_buf_s2 <= q_buf_s1;
-    q_addr_s2 <= q_addr_s1;
-    k_slot_s1 <= k_rd_slot;
-    k_addr_s1 <= k_rd_pair;
-    k_slot_s2 <= k_slot_s1;
-    k_addr_s2 <= k_addr_s1;
-    v_slot_s1 <= v_rd_slot;
-    v_addr_s1 <= v_rd_pair;
-    v_slot_s2 <= v_slot_s1;
-    v_addr_s2 <= v_addr_s1;
-    o_bank_s1 <= o_rd_bank;
-    o_bank_s2 <= o_bank_s1;
-    n_bank_s1 <= n_rd_bank;
-    n_bank_s2 <= n_bank_s1;
-    scrub_unit_s1 <= scrub_unit;
-    scrub_unit_s2 <= scrub_unit_s1;
-  end
-
-  // Output steering
-  wire [RZF_Q_BANKS*RZF_WORD_W-1:0] q_bank_words =
-      bank_rdata[(Q_BANK0+q_buf_s2*RZF_Q_BANKS)*RZF_WORD_W+:RZF_Q_BANKS*RZF_WORD_W];
-  wire [RZF_Q_BANKS-1:0] q_bank_single = bank_single[Q_BANK0+q_buf_s2*RZF_Q_BANKS+:RZF_Q_BANKS];
-  wire [RZF_KV_RD_W-1:0] k_bank_words =
-      bank_rdata[(KV_BANK0+k_slot_s2*KV_SLOT_BANKS)*RZF_WORD_W+:RZF_KV_RD_W];
-  wire [RZF_KV_RD_W-1:0] v_bank_words =
-      bank_rdata[(KV_BANK0+v_slot_s2*KV_SLOT_BANKS)*RZF_WORD_W+:RZF_KV_RD_W];
-  wire [KV_SLOT_BANKS-1:0] k_bank_single =
-      bank_single[KV_BANK0+k_slot_s2*KV_SLOT_BANKS+:KV_SLOT_BANKS];
-  wire [KV_SLOT_BANKS-1:0] v_bank_single =
-      bank_single[KV_BANK0+v_slot_s2*KV_SLOT_BANKS+:KV_SLOT_BANKS];
-  reg [RZF_Q_RD_W-1:0] q_rotated;
-  reg [Q_PAR_W-1:0] q_par_rotated;
-  reg [1:0] q_source;
-  reg [RZF_Q_BANKS*WORD_PAR_W-1:0] q_bank_par;
-  reg [Q_PAR_W-1:0] q_rd_par_q;
-  integer row;
-  integer group;
-
-  // Parity of every 64 corrected bits, taken per bank so that it passes the
-  // rotation with its data
-  always @(*) begin
-    for (group = 0; group < RZF_Q_BANKS * WORD_PAR_W; group = group + 1) begin
-      q_bank_par[group] = SAFETY_ON & (^q_bank_words[group*PAR_GROUP_W+:PAR_GROUP_W]);
-    end
-  end
-
-  // Row 4g+i of chunk c sits in bank (i + c) mod 4
-  always @(*) begin
-    for (row = 0; row < RZF_Q_BANKS; row = row + 1) begin
-      q_source = row[1:0] + q_addr_s2[1:0];
-      q_rotated[row*RZF_WORD_W+:RZF_WORD_W] = q_bank_words[q_source*RZF_WORD_W+:RZF_WORD_W];
-      q_par_rotated[row*WORD_PAR_W+:WORD_PAR_W] = q_bank_par[q_source*WORD_PAR_W+:WORD_PAR_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q_valid_s2) begin
-      q_rd_data  <= q_rotated;
-      q_rd_par_q <= q_par_rotated;
-    end
-    if (k_valid_s2) begin
-      k_rd_data <= k_bank_words;
-    end
-    if (v_valid_s2) begin
-      v_rd_data <= v_bank_words;
-    end
-    if (o_valid_s2) begin
-      o_rd_data <= bank_rdata[(O_BANK0+o_bank_s2*RZF_O_ECC_BANKS)*RZF_WORD_W+:RZF_O_WORD_W];
-    end
-    if (n_valid_s2) begin
-      n_rd_data <= bank_rdata[(O_BANK0+n_bank_s2*RZF_O_ECC_BANKS)*RZF_WORD_W+:RZF_O_WORD_W];
-    end
-  end
-
-  // Write-back capture
-  reg [1:0] q_wb_bank;
-  reg k_wb_bank;
-  reg v_wb_bank;
-  integer index;
-
-  always @(*) begin
-    q_wb_bank = 2'd0;
-    for (index = RZF_Q_BANKS - 1; index >= 0; index = index - 1) begin
-      if (q_bank_single[index]) begin
-        q_wb_bank = index[1:0];
-      end
-    end
-    k_wb_bank = ~k_bank_single[0];
-    v_wb_bank = ~v_bank_single[0];
-  end
-
-  wire q_wb_take = q_valid_s2 & (|q_bank_single) & ~q_kill_s2 & ~q_hit_s2;
-  wire k_wb_take = k_valid_s2 & (|k_bank_single) & ~k_kill_s2 & ~k_hit_s2;
-  wire v_wb_take = v_valid_s2 & (|v_bank_single) & ~v_kill_s2 & ~v_hit_s2;
-  wire wbq_cancel = wbq_valid & ~wbq_fire & q_hit(
-      q_write_any, q_write_addr_a, q_write_addr_b, wbq_buf, wbq_addr
+  rzf_spad_rdpath #(
+      .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
+  ) u_rdpath (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eng_clear       (eng_clear),
+      .init_busy       (spad_init_q),
+      .q_rd_gnt        (q_rd_gnt),
+      .q_rd_buf        (q_rd_buf),
+      .q_rd_addr       (q_rd_addr),
+      .q_rd_data       (q_rd_data),
+      .q_rd_par        (q_rd_par),
+      .k_rd_gnt        (k_rd_gnt),
+      .k_rd_slot       (k_rd_slot),
+      .k_rd_pair       (k_rd_pair),
+      .k_rd_data       (k_rd_data),
+      .v_rd_gnt        (v_rd_gnt),
+      .v_rd_slot       (v_rd_slot),
+      .v_rd_pair       (v_rd_pair),
+      .v_rd_data       (v_rd_data),
+      .o_rd_gnt        (o_rd_gnt),
+      .o_rd_bank       (o_rd_bank),
+      .o_rd_data       (o_rd_data),
+      .n_rd_gnt        (n_rd_gnt),
+      .n_rd_bank       (n_rd_bank),
+      .n_rd_data       (n_rd_data),
+      .q_write_any     (q_write_any),
+      .q_write_addr_a  (q_write_addr_a),
+      .q_write_addr_b  (q_write_addr_b),
+      .kv_write_any    (kv_write_any),
+      .kv_write_addr   (kv_write_addr),
+      .o_write_any     (o_write_any),
+      .o_write_addr    (o_write_addr),
+      .bank_rdata      (bank_rdata),
+      .bank_single     (bank_single),
+      .wbq_fire        (wbq_fire),
+      .wbq_valid       (wbq_valid),
+      .wbq_buf         (wbq_buf),
+      .wbq_bank        (wbq_bank),
+      .wbq_addr        (wbq_addr),
+      .wbq_data        (wbq_data),
+      .wbk_fire        (wbk_fire),
+      .wbk_valid       (wbk_valid),
+      .wbk_slot        (wbk_slot),
+      .wbk_bank        (wbk_bank),
+      .wbk_addr        (wbk_addr),
+      .wbk_data        (wbk_data),
+      .scrub_gnt       (scrub_gnt),
+      .scrub_write     (scrub_write),
+      .scrub_unit      (scrub_unit),
+      .scrub_addr      (scrub_addr),
+      .scrub_write_hit (scrub_write_hit),
+      .scrub_valid_s2  (scrub_valid_s2),
+      .scrub_res_single(scrub_res_single),
+      .scrub_res_bank  (scrub_res_bank),
+      .scrub_res_data  (scrub_res_data)
   );
-  wire wbk_cancel = wbk_valid & ~wbk_fire & kv_hit(kv_write_any, kv_write_addr, wbk_slot, wbk_addr);
-  wire wbq_load = q_wb_take & (~wbq_valid | wbq_fire);
-  wire wbk_load = (k_wb_take | v_wb_take) & (~wbk_valid | wbk_fire);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wbq_valid <= 1'b0;
-      wbk_valid <= 1'b0;
-    end else if (eng_clear | spad_init_q) begin
-      wbq_valid <= 1'b0;
-      wbk_valid <= 1'b0;
-    end else begin
-      wbq_valid <= wbq_load | (wbq_valid & ~wbq_fire & ~wbq_cancel);
-      wbk_valid <= wbk_load | (wbk_valid & ~wbk_fire & ~wbk_cancel);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wbq_load) begin
-      wbq_buf  <= q_buf_s2;
-      wbq_bank <= q_wb_bank;
-      wbq_addr <= q_addr_s2;
-      wbq_data <= q_bank_words[q_wb_bank*RZF_WORD_W+:RZF_WORD_W];
-    end
-    if (wbk_load) begin
-      wbk_slot <= k_wb_take ? k_slot_s2 : v_slot_s2;
-      wbk_bank <= k_wb_take ? k_wb_bank : v_wb_bank;
-      wbk_addr <= k_wb_take ? k_addr_s2 : v_addr_s2;
-      wbk_data <= k_wb_take ? k_bank_words[k_wb_bank*RZF_WORD_W+:RZF_WORD_W] :
-          v_bank_words[v_wb_bank*RZF_WORD_W+:RZF_WORD_W];
-    end
-  end
 
   // Scrub requests and results
   assign scrub_q[0] = scrub_req & (scrub_unit == 4'd0);
@@ -786,45 +592,6 @@ module rzf_spad #(
     end
   endgenerate
 
-  always @(*) begin
-    scrub_write_hit =
-        o_hit(o_write_any, o_write_addr, scrub_unit[RZF_O_BANK_W-1:0] - 2'd2, scrub_addr);
-    if (scrub_unit < SCRUB_KV_UNIT0) begin
-      scrub_write_hit =
-          q_hit(q_write_any, q_write_addr_a, q_write_addr_b, scrub_unit[0], scrub_addr);
-    end else if (scrub_unit < SCRUB_O_UNIT0) begin
-      scrub_write_hit =
-          kv_hit(kv_write_any, kv_write_addr, scrub_unit[RZF_SLOT_W-1:0] - 2'd2, scrub_addr);
-    end
-  end
-
-  // First bank of the scrubbed buffer with a corrected word
-  reg [BANK_INDEX_W-1:0] scrub_base_s2;
-  reg [  SCRUB_BANK_W:0] scrub_banks_s2;
-  reg [BANK_INDEX_W-1:0] scrub_res_index;
-
-  always @(*) begin
-    scrub_base_s2  = O_BANK0 + {scrub_unit_s2[1:0] - 2'd2, 3'b000};
-    scrub_banks_s2 = RZF_O_ECC_BANKS;
-    if (scrub_unit_s2 < SCRUB_KV_UNIT0) begin
-      scrub_base_s2  = Q_BANK0 + {3'b000, scrub_unit_s2[0], 2'b00};
-      scrub_banks_s2 = RZF_Q_BANKS;
-    end else if (scrub_unit_s2 < SCRUB_O_UNIT0) begin
-      scrub_base_s2  = KV_BANK0 + {3'b000, scrub_unit_s2[1:0] - 2'd2, 1'b0};
-      scrub_banks_s2 = KV_SLOT_BANKS;
-    end
-
-    scrub_res_single = 1'b0;
-    scrub_res_bank   = {SCRUB_BANK_W{1'b0}};
-    for (index = RZF_O_ECC_BANKS - 1; index >= 0; index = index - 1) begin
-      if (index < scrub_banks_s2 && bank_single[scrub_base_s2+index[BANK_INDEX_W-1:0]]) begin
-        scrub_res_single = 1'b1;
-        scrub_res_bank   = index[SCRUB_BANK_W-1:0];
-      end
-    end
-    scrub_res_index = scrub_base_s2 + {3'b000, scrub_res_bank};
-    scrub_res_data  = bank_rdata[scrub_res_index*RZF_WORD_W+:RZF_WORD_W];
-  end
 
   rzf_spad_scrub u_scrub (
       .clk       (clk),
@@ -888,7 +655,6 @@ module rzf_spad #(
       .err_addr  (rs_err_addr)
   );
 
-  assign q_rd_par  = SAFETY_ON ? q_rd_par_q : {Q_PAR_W{1'b0}};
   assign rs_rd_gnt = rs_rd_en;
   assign n_rs_gnt  = n_rs_en;
   assign ca_rd_gnt = ca_rd_en;

@@ -3,6 +3,9 @@
 // later slice or a drain still needs, and refuse every O, ML or CA write
 // into such a region. A commit sets its region and clears the region of the
 // copy it supersedes in the same block, and a bank release clears the bank.
+// Every write also arrives with the parity of its place, formed at the
+// compared output that chose it, and a write whose place fails the parity
+// check is refused as well.
 module rzf_spad_guard (
     clk,
     rst_n,
@@ -16,18 +19,22 @@ module rzf_spad_guard (
     o_wr_en,
     o_wr_bank,
     o_wr_sub,
+    o_wr_par,
     ml_wr_en,
     ml_wr_copy,
-    ml_wr_sub,
+    ml_wr_row,
+    ml_wr_par,
     ca_wr_en,
     ca_wr_copy,
     ca_wr_sub,
+    ca_wr_par,
     o_wr_refuse,
     ml_wr_refuse,
     ca_wr_refuse,
     spad_wr_refused,
     spad_wr_refused_bank,
-    spad_wr_refused_sub
+    spad_wr_refused_sub,
+    spad_wr_refused_par
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -52,12 +59,15 @@ module rzf_spad_guard (
   input wire o_wr_en;
   input wire [RZF_O_BANK_W-1:0] o_wr_bank;
   input wire [RZF_SUB_W-1:0] o_wr_sub;
+  input wire o_wr_par;
   input wire ml_wr_en;
   input wire [RZF_O_BANK_W-1:0] ml_wr_copy;
-  input wire [RZF_SUB_W-1:0] ml_wr_sub;
+  input wire [RZF_BROW_W-1:0] ml_wr_row;
+  input wire ml_wr_par;
   input wire ca_wr_en;
   input wire [RZF_O_BANK_W-1:0] ca_wr_copy;
   input wire [RZF_SUB_W-1:0] ca_wr_sub;
+  input wire ca_wr_par;
 
   output wire o_wr_refuse;
   output wire ml_wr_refuse;
@@ -65,6 +75,9 @@ module rzf_spad_guard (
   output reg spad_wr_refused;
   output reg [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
   output reg [RZF_SUB_W-1:0] spad_wr_refused_sub;
+  output reg spad_wr_refused_par;
+
+  wire [RZF_SUB_W-1:0] ml_wr_sub = ml_wr_row[RZF_BROW_W-1-:RZF_SUB_W];
 
   // Region map, bit 8k + s for O bank k and sub-block s
   reg [REGIONS-1:0] guard_map;
@@ -117,9 +130,21 @@ module rzf_spad_guard (
   // meets either event is refused.
   wire [REGION_SLOTS-1:0] guard_prot = {{REGION_SLOTS - REGIONS{1'b0}}, guard_map | guard_set};
 
-  assign o_wr_refuse  = o_wr_en & guard_prot[{o_wr_bank, o_wr_sub}];
-  assign ml_wr_refuse = ml_wr_en & guard_prot[{ml_wr_copy, ml_wr_sub}];
-  assign ca_wr_refuse = ca_wr_en & guard_prot[{ca_wr_copy, ca_wr_sub}];
+  wire o_wr_held = guard_prot[{o_wr_bank, o_wr_sub}];
+  wire ml_wr_held = guard_prot[{ml_wr_copy, ml_wr_sub}];
+  wire ca_wr_held = guard_prot[{ca_wr_copy, ca_wr_sub}];
+
+  // Place parity. The ML parity also covers its enable and is checked every
+  // cycle, so an ML write that appears or vanishes on the way is caught.
+  wire o_par_bad = o_wr_en & (^{o_wr_bank, o_wr_sub, o_wr_par});
+  wire ml_par_bad = ^{ml_wr_en, ml_wr_copy, ml_wr_row, ml_wr_par};
+  wire ca_par_bad = ca_wr_en & (^{ca_wr_copy, ca_wr_sub, ca_wr_par});
+  wire any_par_bad = o_par_bad | ml_par_bad | ca_par_bad;
+
+  assign o_wr_refuse  = o_wr_en & (o_wr_held | o_par_bad);
+  assign ml_wr_refuse = ml_wr_en & (ml_wr_held | ml_par_bad);
+  assign ca_wr_refuse = ca_wr_en & (ca_wr_held | ca_par_bad);
+  wire ml_wr_report = ml_wr_refuse | ml_par_bad;
 
   // Report, the O write first
   always @(posedge clk or negedge rst_n) begin
@@ -127,16 +152,19 @@ module rzf_spad_guard (
       spad_wr_refused <= 1'b0;
       spad_wr_refused_bank <= {RZF_O_BANK_W{1'b0}};
       spad_wr_refused_sub <= {RZF_SUB_W{1'b0}};
+      spad_wr_refused_par <= 1'b0;
     end else if (eng_clear) begin
       spad_wr_refused <= 1'b0;
       spad_wr_refused_bank <= {RZF_O_BANK_W{1'b0}};
       spad_wr_refused_sub <= {RZF_SUB_W{1'b0}};
+      spad_wr_refused_par <= 1'b0;
     end else begin
-      spad_wr_refused <= o_wr_refuse | ml_wr_refuse | ca_wr_refuse;
+      spad_wr_refused <= o_wr_refuse | ml_wr_report | ca_wr_refuse;
+      spad_wr_refused_par <= any_par_bad;
       if (o_wr_refuse) begin
         spad_wr_refused_bank <= o_wr_bank;
         spad_wr_refused_sub  <= o_wr_sub;
-      end else if (ml_wr_refuse) begin
+      end else if (ml_wr_report) begin
         spad_wr_refused_bank <= ml_wr_copy;
         spad_wr_refused_sub  <= ml_wr_sub;
       end else if (ca_wr_refuse) begin

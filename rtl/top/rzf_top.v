@@ -266,6 +266,10 @@ module rzf_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
   wire [RZF_SUB_W-1:0] spad_wr_refused_sub;
+  // Which check refused, for the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire spad_wr_refused_par;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
   wire job_uncorrectable;
   wire job_timeout;
@@ -368,6 +372,7 @@ module rzf_top #(
   wire [RZF_FP32_W-1:0] p_alpha;
   wire [RZF_CMD_W-1:0] p_cmd;
   wire [RZF_TILE_KEYS:0] p_par;
+  wire p_wr_par;
   wire oa_done;
   wire [RZF_TAG_W-1:0] oa_done_tag;
   wire oa_done_fail;
@@ -465,6 +470,7 @@ module rzf_top #(
   wire [RZF_O_BANK_W-1:0] o_wr_bank;
   wire [RZF_O_ADDR_W-1:0] o_wr_addr;
   wire [RZF_O_WORD_W-1:0] o_wr_data;
+  wire o_wr_par;
   wire n_rd_en;
   wire [RZF_O_BANK_W-1:0] n_rd_bank;
   wire [RZF_O_ADDR_W-1:0] n_rd_addr;
@@ -479,6 +485,7 @@ module rzf_top #(
   wire [RZF_O_BANK_W-1:0] rs_wr_copy;
   wire [RZF_BROW_W-1:0] rs_wr_row;
   wire [ML_W-1:0] rs_wr_ml;
+  wire rs_wr_par;
   wire n_rs_en;
   wire [RZF_O_BANK_W-1:0] n_rs_copy;
   wire [RZF_BROW_W-1:0] n_rs_row;
@@ -499,6 +506,7 @@ module rzf_top #(
   wire [RZF_O_BANK_W-1:0] ca_wr_copy;
   wire [RZF_BROW_W-1:0] ca_wr_row;
   wire [ML_W-1:0] ca_wr_data;
+  wire ca_wr_par;
   wire [ERR_COUNT_W-1:0] spad_err_single;
   wire spad_err_double;
   wire [RZF_REGION_W-1:0] spad_err_region;
@@ -818,6 +826,7 @@ module rzf_top #(
       .spad_wr_refused   (spad_wr_refused),
       .spad_wr_refused_bank(spad_wr_refused_bank),
       .spad_wr_refused_sub(spad_wr_refused_sub),
+      .spad_wr_refused_par(spad_wr_refused_par),
       .k_rd_en           (k_rd_en),
       .k_rd_slot         (k_rd_slot),
       .k_rd_pair         (k_rd_pair),
@@ -837,6 +846,7 @@ module rzf_top #(
       .o_wr_bank         (o_wr_bank),
       .o_wr_addr         (o_wr_addr),
       .o_wr_data         (o_wr_data),
+      .o_wr_par          (o_wr_par),
       .n_rd_en           (n_rd_en),
       .n_rd_bank         (n_rd_bank),
       .n_rd_addr         (n_rd_addr),
@@ -851,6 +861,7 @@ module rzf_top #(
       .rs_wr_copy        (rs_wr_copy),
       .rs_wr_row         (rs_wr_row),
       .rs_wr_ml          (rs_wr_ml),
+      .rs_wr_par         (rs_wr_par),
       .n_rs_en           (n_rs_en),
       .n_rs_copy         (n_rs_copy),
       .n_rs_row          (n_rs_row),
@@ -865,6 +876,7 @@ module rzf_top #(
       .ca_wr_copy        (ca_wr_copy),
       .ca_wr_row         (ca_wr_row),
       .ca_wr_data        (ca_wr_data),
+      .ca_wr_par         (ca_wr_par),
       .dw_valid          (dw_valid),
       .dw_ready          (dw_ready),
       .dw_region         (dw_region),
@@ -1105,6 +1117,7 @@ module rzf_top #(
       .p_alpha         (p_alpha),
       .p_cmd           (p_cmd),
       .p_par           (p_par),
+      .p_wr_par        (p_wr_par),
       .rs_rd_en        (rs_rd_en),
       .rs_rd_gnt       (rs_rd_gnt),
       .rs_rd_copy      (rs_rd_copy),
@@ -1114,6 +1127,7 @@ module rzf_top #(
       .rs_wr_copy      (rs_wr_copy),
       .rs_wr_row       (rs_wr_row),
       .rs_wr_ml        (rs_wr_ml),
+      .rs_wr_par       (rs_wr_par),
       .ls_mismatch     (ls_mismatch[RZF_LS_SOFTMAX]),
       .ls_selftest     (ls_selftest[RZF_LS_SOFTMAX]),
       .ls_inject_cmp   (ls_inject_cmp[RZF_LS_SOFTMAX]),
@@ -1138,6 +1152,7 @@ module rzf_top #(
       .p_alpha     (p_alpha),
       .p_cmd       (p_cmd),
       .p_par       (p_par),
+      .p_wr_par    (p_wr_par),
       .vtile_valid (vtile_valid),
       .vtile_ready (vtile_ready),
       .vtile_slot  (vtile_slot),
@@ -1156,6 +1171,7 @@ module rzf_top #(
       .o_wr_bank   (o_wr_bank),
       .o_wr_addr   (o_wr_addr),
       .o_wr_data   (o_wr_data),
+      .o_wr_par    (o_wr_par),
       .ca_rd_en    (ca_rd_en),
       .ca_rd_copy  (ca_rd_copy),
       .ca_rd_row   (ca_rd_row),
@@ -1165,6 +1181,7 @@ module rzf_top #(
       .ca_wr_copy  (ca_wr_copy),
       .ca_wr_row   (ca_wr_row),
       .ca_wr_data  (ca_wr_data),
+      .ca_wr_par   (ca_wr_par),
       .oa_done     (oa_done),
       .oa_done_tag (oa_done_tag),
       .oa_done_fail(oa_done_fail),
