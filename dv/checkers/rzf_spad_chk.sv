@@ -74,9 +74,13 @@ module rzf_spad_chk #(
     input logic [2:0] o_sel_write,
     input logic       rs_ml_write,
     input logic       rs_ca_write,
+    input logic       o_wr_par,
+    input logic       rs_wr_par,
+    input logic       ca_wr_par,
     input logic       spad_wr_refused,
     input logic [1:0] spad_wr_refused_bank,
-    input logic [2:0] spad_wr_refused_sub
+    input logic [2:0] spad_wr_refused_sub,
+    input logic       spad_wr_refused_par
 );
 
   // Stated worst-case waits (cycles refused, not counting cycles in which a
@@ -303,15 +307,23 @@ module rzf_spad_chk #(
     return committed[bank][sub] || (cmt_valid && cmt_wrbank == bank && cmt_sub == sub);
   endfunction
 
+  // Place parity as it arrives; the ML parity covers the enable as well
+  logic o_par_bad;
+  logic ml_par_bad;
+  logic ca_par_bad;
+  assign o_par_bad = SAFETY != 0 && o_wr_en && ^{o_wr_bank, o_wr_addr[7:5], o_wr_par};
+  assign ml_par_bad = SAFETY != 0 && ^{rs_wr_en, rs_wr_copy, rs_wr_row, rs_wr_par};
+  assign ca_par_bad = SAFETY != 0 && ca_wr_en && ^{ca_wr_copy, ca_wr_row[6:4], ca_wr_par};
+
   logic o_held;
   logic ml_held;
   logic ca_held;
   logic any_refused;
   logic [1:0] first_bank;
   logic [2:0] first_sub;
-  assign o_held = o_wr_en && held(o_wr_bank, o_wr_addr[7:5]);
-  assign ml_held = rs_wr_en && held(rs_wr_copy, rs_wr_row[6:4]);
-  assign ca_held = ca_wr_en && held(ca_wr_copy, ca_wr_row[6:4]);
+  assign o_held = o_wr_en && (held(o_wr_bank, o_wr_addr[7:5]) || o_par_bad);
+  assign ml_held = (rs_wr_en && held(rs_wr_copy, rs_wr_row[6:4])) || ml_par_bad;
+  assign ca_held = ca_wr_en && (held(ca_wr_copy, ca_wr_row[6:4]) || ca_par_bad);
   assign any_refused = o_held || ml_held || ca_held;
   assign first_bank = o_held ? o_wr_bank : ml_held ? rs_wr_copy : ca_wr_copy;
   assign first_sub = o_held ? o_wr_addr[7:5] : ml_held ? rs_wr_row[6:4] : ca_wr_row[6:4];
@@ -320,7 +332,7 @@ module rzf_spad_chk #(
   for (genvar unit = 0; unit < 3; unit++) begin : g_o_guard
     a_no_write_into_committed :
     assert property (@(posedge clk) disable iff (!rst_n)
-      o_sel_write[unit] |-> !held(2'(unit), o_wr_addr[7:5]));
+      o_sel_write[unit] |-> !held(2'(unit), o_wr_addr[7:5]) && !o_par_bad);
 
     a_free_write_performed :
     assert property (@(posedge clk) disable iff (!rst_n || init_busy)
@@ -329,11 +341,11 @@ module rzf_spad_chk #(
 
   a_no_ml_write_into_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_ml_write |-> rs_wr_en && !held(rs_wr_copy, rs_wr_row[6:4]));
+    rs_ml_write |-> rs_wr_en && !held(rs_wr_copy, rs_wr_row[6:4]) && !ml_par_bad);
 
   a_no_ca_write_into_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_ca_write |-> ca_wr_en && !held(ca_wr_copy, ca_wr_row[6:4]));
+    rs_ca_write |-> ca_wr_en && !held(ca_wr_copy, ca_wr_row[6:4]) && !ca_par_bad);
 
   a_free_rs_writes_performed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -347,6 +359,10 @@ module rzf_spad_chk #(
 
   a_report_needs_refusal :
   assert property (@(posedge clk) disable iff (!rst_n) spad_wr_refused |-> $past(any_refused));
+
+  a_parity_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(eng_clear) |-> spad_wr_refused_par == $past(o_par_bad || ml_par_bad || ca_par_bad));
 
   // Error report
   a_uncorrectable_with_double :
@@ -427,7 +443,11 @@ bind rzf_spad rzf_spad_chk #(
     .o_sel_write       (o_sel_write),
     .rs_ml_write       (rs_ml_write),
     .rs_ca_write       (rs_ca_write),
+    .o_wr_par          (o_wr_par),
+    .rs_wr_par         (rs_wr_par),
+    .ca_wr_par         (ca_wr_par),
     .spad_wr_refused   (spad_wr_refused),
     .spad_wr_refused_bank(spad_wr_refused_bank),
-    .spad_wr_refused_sub(spad_wr_refused_sub)
+    .spad_wr_refused_sub(spad_wr_refused_sub),
+    .spad_wr_refused_par(spad_wr_refused_par)
 );

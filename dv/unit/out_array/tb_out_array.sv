@@ -40,6 +40,9 @@ module tb_out_array #(
   logic [31:0] p_alpha;
   logic [RZF_CMD_W-1:0] p_cmd;
   logic [16:0] p_par;
+  logic p_wr_par;
+  logic o_wr_par;
+  logic ca_wr_par;
   logic v_rd_en;
   logic [RZF_SLOT_W-1:0] v_rd_slot;
   logic [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
@@ -89,6 +92,7 @@ module tb_out_array #(
       .p_alpha     (p_alpha),
       .p_cmd       (p_cmd),
       .p_par       (p_par),
+      .p_wr_par    (p_wr_par),
       .v_rd_en     (v_rd_en),
       .v_rd_slot   (v_rd_slot),
       .v_rd_pair   (v_rd_pair),
@@ -103,6 +107,7 @@ module tb_out_array #(
       .o_wr_bank   (o_wr_bank),
       .o_wr_addr   (o_wr_addr),
       .o_wr_data   (o_wr_data),
+      .o_wr_par    (o_wr_par),
       .ca_rd_en    (ca_rd_en),
       .ca_rd_copy  (ca_rd_copy),
       .ca_rd_row   (ca_rd_row),
@@ -112,11 +117,22 @@ module tb_out_array #(
       .ca_wr_copy  (ca_wr_copy),
       .ca_wr_row   (ca_wr_row),
       .ca_wr_data  (ca_wr_data),
+      .ca_wr_par   (ca_wr_par),
       .oa_done     (oa_done),
       .oa_done_tag (oa_done_tag),
       .oa_done_fail(oa_done_fail),
       .oa_busy     (oa_busy)
   );
+
+  // Place parity of the P stream's write bank and sub-block. Slices with tag 3
+  // get it inverted, which their O and CA writes must carry unchanged.
+  function automatic logic place_parity(logic [RZF_CMD_W-1:0] cmd);
+    return ^{cmd[RZF_CMD_WRBANK_LSB+:RZF_O_BANK_W], cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W]} ^
+        (cmd[RZF_CMD_TAG_LSB+:RZF_TAG_W] == 3);
+  endfunction
+
+  assign p_wr_par = place_parity(p_cmd);
+  int parity_checked = 0;
 
   // ---------------------------------------------------------------------
   // Scratchpad: V read port, O read and write ports, row-state CA ports. A
@@ -351,6 +367,12 @@ module tb_out_array #(
               );
           end
         end
+        if (o_wr_par !== place_parity(sl_cmd[index])) begin
+          errors++;
+          $display("ERROR slice %0d word %0d: o_wr_par %b, expected %b", index, word_next, o_wr_par,
+                   place_parity(sl_cmd[index]));
+        end
+        parity_checked++;
         words_checked++;
         word_next++;
         if (word_next == words) begin
@@ -386,6 +408,12 @@ module tb_out_array #(
                 ca_data_expected[at]
             );
         end
+        if (ca_wr_par !== place_parity(sl_cmd[index])) begin
+          errors++;
+          $display("ERROR slice %0d row-state write %0d: ca_wr_par %b, expected %b", index, ca_next,
+                   ca_wr_par, place_parity(sl_cmd[index]));
+        end
+        parity_checked++;
         ca_checked++;
         ca_next++;
         if (ca_next == Rows) begin
@@ -720,6 +748,7 @@ module tb_out_array #(
         slices_checked, words_checked, ca_checked, fails_seen, errors);
     $display("%0d slices with a parity fault, %0d of them failing; %0d injected failures seen",
              parity_faults_run, parity_fails_seen, inj_fails_seen);
+    $display("%0d O and row-state writes with their place parity checked", parity_checked);
     if (parity_faults_run != 8) begin
       errors++;
       $display("ERROR %0d slices with a parity fault ran, expected 8", parity_faults_run);

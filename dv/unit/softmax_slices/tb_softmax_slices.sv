@@ -54,6 +54,8 @@ module tb_softmax_slices #(
   logic [63:0] rs_wr_ml;
 
 `ifdef RZF_SOFTMAX_PAIR
+  logic p_wr_par;
+  logic rs_wr_par;
   logic ls_mismatch;
   logic ls_selftest;
   logic ls_inject_cmp;
@@ -81,6 +83,7 @@ module tb_softmax_slices #(
       .p_alpha         (p_alpha),
       .p_cmd           (p_cmd),
       .p_par           (p_par),
+      .p_wr_par        (p_wr_par),
       .rs_rd_en        (rs_rd_en),
       .rs_rd_gnt       (rs_rd_gnt),
       .rs_rd_copy      (rs_rd_copy),
@@ -90,6 +93,7 @@ module tb_softmax_slices #(
       .rs_wr_copy      (rs_wr_copy),
       .rs_wr_row       (rs_wr_row),
       .rs_wr_ml        (rs_wr_ml),
+      .rs_wr_par       (rs_wr_par),
       .ls_mismatch     (ls_mismatch),
       .ls_selftest     (ls_selftest),
       .ls_inject_cmp   (ls_inject_cmp),
@@ -352,6 +356,11 @@ module tb_softmax_slices #(
         check(p_cmd == e.cmd, $sformatf("p_cmd of row %0d: %h, expected %h", e.row, p_cmd, e.cmd));
         check(p_par == parity(e.p, e.alpha), $sformatf(
               "p_par of row %0d: %h, expected %h", e.row, p_par, parity(e.p, e.alpha)));
+`ifdef RZF_SOFTMAX_PAIR
+        // Place parity: write bank (command bits 16:15) and sub-block (6:4)
+        check(p_wr_par == ^{e.cmd[16:15], e.cmd[6:4]}, $sformatf(
+              "p_wr_par of row %0d: %b, expected %b", e.row, p_wr_par, ^{e.cmd[16:15], e.cmd[6:4]}));
+`endif
       end
       p_done++;
     end
@@ -365,9 +374,18 @@ module tb_softmax_slices #(
               ));
         check(rs_wr_ml == e.ml, $sformatf(
               "row-state write of row %0d: {l, m} %h, expected %h", e.row, rs_wr_ml, e.ml));
+`ifdef RZF_SOFTMAX_PAIR
+        check(rs_wr_par == ^{1'b1, e.copy, e.row}, $sformatf(
+              "rs_wr_par of row %0d: %b, expected %b", e.row, rs_wr_par, ^{1'b1, e.copy, e.row}));
+`endif
         writes_pending[e.row[6:4]]--;
       end
     end
+`ifdef RZF_SOFTMAX_PAIR
+    // The ML parity covers the enable, so it holds in every cycle
+    if (!unchecked && rst_n && !rs_wr_en)
+      check(rs_wr_par == ^{rs_wr_copy, rs_wr_row}, "rs_wr_par without a row-state write");
+`endif
     if (!unchecked && rst_n && rs_rd_en && rs_rd_gnt) begin
       if (rd_expect.size() == 0) check(0, "row-state read with nothing expected");
       else begin

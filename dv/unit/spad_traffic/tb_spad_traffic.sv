@@ -105,6 +105,26 @@ module tb_spad_traffic #(
   logic spad_wr_refused;
   logic [1:0] spad_wr_refused_bank;
   logic [2:0] spad_wr_refused_sub;
+  logic spad_wr_refused_par;
+
+  // Place parity as the compared source forms it, and flips between that
+  // source and the bank port
+  logic [1:0] o_bank_flip = '0;
+  logic [7:0] o_addr_flip = '0;
+  logic rs_en_flip = 1'b0;
+  logic [6:0] rs_row_flip = '0;
+  logic [6:0] ca_row_flip = '0;
+  wire [1:0] o_wr_bank_port = o_wr_bank ^ o_bank_flip;
+  wire [7:0] o_wr_addr_port = o_wr_addr ^ o_addr_flip;
+  wire rs_wr_en_port = rs_wr_en ^ rs_en_flip;
+  wire [6:0] rs_wr_row_port = rs_wr_row ^ rs_row_flip;
+  wire [6:0] ca_wr_row_port = ca_wr_row ^ ca_row_flip;
+  wire o_wr_par = ^{o_wr_bank, o_wr_addr[7:5]};
+  wire rs_wr_par = ^{rs_wr_en, rs_wr_copy, rs_wr_row};
+  wire ca_wr_par = ^{ca_wr_copy, ca_wr_row[6:4]};
+  wire o_par_bad = RZF_HAS_SAFETY != 0 && o_wr_en && ^{o_bank_flip, o_addr_flip[7:5]};
+  wire ml_par_bad = RZF_HAS_SAFETY != 0 && ^{rs_en_flip, rs_row_flip};
+  wire ca_par_bad = RZF_HAS_SAFETY != 0 && ca_wr_en && ^ca_row_flip[6:4];
 
   rzf_spad #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
@@ -136,9 +156,10 @@ module tb_spad_traffic #(
       .o_rd_gnt          (o_rd_gnt),
       .o_rd_data         (o_rd_data),
       .o_wr_en           (o_wr_en),
-      .o_wr_bank         (o_wr_bank),
-      .o_wr_addr         (o_wr_addr),
+      .o_wr_bank         (o_wr_bank_port),
+      .o_wr_addr         (o_wr_addr_port),
       .o_wr_data         (o_wr_data),
+      .o_wr_par          (o_wr_par),
       .n_rd_en           (n_rd_en),
       .n_rd_bank         (n_rd_bank),
       .n_rd_addr         (n_rd_addr),
@@ -149,10 +170,11 @@ module tb_spad_traffic #(
       .rs_rd_row         (rs_rd_row),
       .rs_rd_gnt         (rs_rd_gnt),
       .rs_rd_ml          (rs_rd_ml),
-      .rs_wr_en          (rs_wr_en),
+      .rs_wr_en          (rs_wr_en_port),
       .rs_wr_copy        (rs_wr_copy),
-      .rs_wr_row         (rs_wr_row),
+      .rs_wr_row         (rs_wr_row_port),
       .rs_wr_ml          (rs_wr_ml),
+      .rs_wr_par         (rs_wr_par),
       .n_rs_en           (n_rs_en),
       .n_rs_copy         (n_rs_copy),
       .n_rs_row          (n_rs_row),
@@ -165,8 +187,9 @@ module tb_spad_traffic #(
       .ca_rd_data        (ca_rd_data),
       .ca_wr_en          (ca_wr_en),
       .ca_wr_copy        (ca_wr_copy),
-      .ca_wr_row         (ca_wr_row),
+      .ca_wr_row         (ca_wr_row_port),
       .ca_wr_data        (ca_wr_data),
+      .ca_wr_par         (ca_wr_par),
       .dw_valid          (dw_valid),
       .dw_ready          (dw_ready),
       .dw_region         (dw_region),
@@ -192,7 +215,8 @@ module tb_spad_traffic #(
       .cmt_bank          (cmt_bank),
       .spad_wr_refused   (spad_wr_refused),
       .spad_wr_refused_bank(spad_wr_refused_bank),
-      .spad_wr_refused_sub(spad_wr_refused_sub)
+      .spad_wr_refused_sub(spad_wr_refused_sub),
+      .spad_wr_refused_par(spad_wr_refused_par)
   );
 
   // ------------------------------------------------------------------------
@@ -330,8 +354,17 @@ module tb_spad_traffic #(
   bit exp_refused[8];
   logic [1:0] exp_refused_bank[8];
   logic [2:0] exp_refused_sub[8];
+  bit exp_refused_par[8];
   int refusals_expected = 0;
   int refusals_seen = 0;
+  int parity_reports = 0;
+  // The reported place holds until the next report and is 0 after reset and
+  // eng_clear
+  logic [1:0] held_bank = '0;
+  logic [2:0] held_sub = '0;
+  bit clear_edge = 0;
+
+  always @(posedge clk) clear_edge <= eng_clear;
 
   task automatic note_refusal(int slot, logic [1:0] bank, logic [2:0] sub);
     refusals_expected++;
@@ -345,15 +378,25 @@ module tb_spad_traffic #(
     int slot = int'(cycle % 8);
     checks++;
     if (spad_wr_refused) refusals_seen++;
+    if (spad_wr_refused && spad_wr_refused_par) parity_reports++;
+    if (exp_refused[slot]) begin
+      held_bank = exp_refused_bank[slot];
+      held_sub  = exp_refused_sub[slot];
+    end else if (clear_edge) begin
+      held_bank = '0;
+      held_sub  = '0;
+    end
     if (spad_wr_refused !== exp_refused[slot]) begin
       fail($sformatf("write refusal %b, expected %b", spad_wr_refused, exp_refused[slot]));
-    end else if (spad_wr_refused && (spad_wr_refused_bank !== exp_refused_bank[slot] ||
-                                     spad_wr_refused_sub !== exp_refused_sub[slot])) begin
-      fail($sformatf("refusal reported for bank %0d sub-block %0d, expected %0d and %0d",
-                     spad_wr_refused_bank, spad_wr_refused_sub, exp_refused_bank[slot],
-                     exp_refused_sub[slot]));
+    end else if (spad_wr_refused_par !== (exp_refused[slot] && exp_refused_par[slot])) begin
+      fail($sformatf("refusal parity flag %b, expected %b", spad_wr_refused_par,
+                     exp_refused[slot] && exp_refused_par[slot]));
+    end else if (spad_wr_refused_bank !== held_bank || spad_wr_refused_sub !== held_sub) begin
+      fail($sformatf("refusal place shows bank %0d sub-block %0d, expected %0d and %0d",
+                     spad_wr_refused_bank, spad_wr_refused_sub, held_bank, held_sub));
     end
     exp_refused[slot] = 0;
+    exp_refused_par[slot] = 0;
   endtask
 
   // ------------------------------------------------------------------------
@@ -484,13 +527,13 @@ module tb_spad_traffic #(
         int'(q_rd_en && !q_rd_gnt),
         int'(k_rd_en && !k_rd_gnt),
         int'(v_rd_en && !v_rd_gnt),
-        int'(o_rd_en && !o_rd_gnt && !(o_wr_en && o_wr_bank == o_rd_bank)),
+        int'(o_rd_en && !o_rd_gnt && !(o_wr_en && o_wr_bank_port == o_rd_bank)),
         int'(
         n_rd_en
         && !
         n_rd_gnt
         && !(
-        o_wr_en && o_wr_bank == n_rd_bank
+        o_wr_en && o_wr_bank_port == n_rd_bank
         ) && !(
         o_rd_en && o_rd_bank == n_rd_bank
         )
@@ -531,6 +574,7 @@ module tb_spad_traffic #(
     st_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
     ca_expect[due_rs] = '{valid: 0, data: '0, skip: '0};
     exp_refused[next] = 0;
+    exp_refused_par[next] = o_par_bad || ml_par_bad || ca_par_bad;
 
     // Reads granted this cycle (banks report at RdLat - 1, the file at RsLat)
     if (q_rd_gnt) begin
@@ -614,25 +658,28 @@ module tb_spad_traffic #(
         end
       end
     end
-    if (o_wr_en && refuse_o) note_refusal(next, o_wr_bank, o_wr_addr[7:5]);
-    if (rs_wr_en && refuse_ml) note_refusal(next, rs_wr_copy, rs_wr_row[6:4]);
-    if (ca_wr_en && refuse_ca) note_refusal(next, ca_wr_copy, ca_wr_row[6:4]);
-    if (o_wr_en && !refuse_o) begin
-      o_ref[o_wr_bank][o_wr_addr] = o_wr_data;
+    // Writes land at the place seen at the bank port, and a write whose
+    // place fails its parity is refused like one into a committed region
+    if (o_wr_en && (refuse_o || o_par_bad)) note_refusal(next, o_wr_bank_port, o_wr_addr_port[7:5]);
+    if ((rs_wr_en_port && refuse_ml) || ml_par_bad)
+      note_refusal(next, rs_wr_copy, rs_wr_row_port[6:4]);
+    if (ca_wr_en && (refuse_ca || ca_par_bad)) note_refusal(next, ca_wr_copy, ca_wr_row_port[6:4]);
+    if (o_wr_en && !refuse_o && !o_par_bad) begin
+      o_ref[o_wr_bank_port][o_wr_addr_port] = o_wr_data;
       for (int e = 0; e < 8; e++) begin
-        o_flip[o_wr_bank][e][o_wr_addr] =
-            apply_write_flip(RegionO, (o_wr_bank << 11) | (e << 8) | o_wr_addr);
+        o_flip[o_wr_bank_port][e][o_wr_addr_port] =
+            apply_write_flip(RegionO, (o_wr_bank_port << 11) | (e << 8) | o_wr_addr_port);
       end
     end
-    if (rs_wr_en && !refuse_ml) begin
-      ml_ref[rs_wr_copy][rs_wr_row] = rs_wr_ml;
-      ml_flip[rs_wr_copy][rs_wr_row] =
-          apply_write_flip(rs_region, (rs_wr_copy << 8) | (rs_wr_row << 1));
+    if (rs_wr_en_port && !refuse_ml && !ml_par_bad) begin
+      ml_ref[rs_wr_copy][rs_wr_row_port] = rs_wr_ml;
+      ml_flip[rs_wr_copy][rs_wr_row_port] =
+          apply_write_flip(rs_region, (rs_wr_copy << 8) | (rs_wr_row_port << 1));
     end
-    if (ca_wr_en && !refuse_ca) begin
-      ca_ref[ca_wr_copy][ca_wr_row] = ca_wr_data;
-      ca_flip[ca_wr_copy][ca_wr_row] =
-          apply_write_flip(rs_region, (ca_wr_copy << 8) | (ca_wr_row << 1) | 1);
+    if (ca_wr_en && !refuse_ca && !ca_par_bad) begin
+      ca_ref[ca_wr_copy][ca_wr_row_port] = ca_wr_data;
+      ca_flip[ca_wr_copy][ca_wr_row_port] =
+          apply_write_flip(rs_region, (ca_wr_copy << 8) | (ca_wr_row_port << 1) | 1);
     end
   endtask
 
@@ -1540,6 +1587,123 @@ module tb_spad_traffic #(
     guard_clear();
   endtask
 
+  // Place parity. Each write below has one or more bits of its place flipped
+  // between the compared source and the bank port; every place touched is
+  // read back afterwards. A flipped word bit of an O write and a two-bit
+  // flip pass the parity and are performed elsewhere.
+  task automatic read_o(int bank, int addr);
+    o_rd_bank = 2'(bank);
+    o_rd_addr = 8'(addr);
+    hold_until_granted(o_rd_en, o_rd_gnt);
+  endtask
+
+  task automatic read_rs(int half, int copy, int row);
+    if (half == 0) begin
+      rs_rd_copy = 2'(copy);
+      rs_rd_row  = 7'(row);
+      rs_rd_en   = 1;
+    end else begin
+      ca_rd_copy = 2'(copy);
+      ca_rd_row  = 7'(row);
+      ca_rd_en   = 1;
+    end
+    @(negedge clk);
+    rs_rd_en = 0;
+    ca_rd_en = 0;
+  endtask
+
+  task automatic parity_tests();
+    int flagged = refusals_expected;
+    int seen = parity_reports;
+    int expected = 0;
+
+    // O writes: a sub-block bit, a bank bit, a word bit, two sub-block bits
+    o_addr_flip = 8'h20;
+    write_o(2, 32 * 3 + 7);
+    o_addr_flip = '0;
+    expected++;
+    o_bank_flip = 2'd2;
+    write_o(0, 32 * 6 + 1);
+    o_bank_flip = '0;
+    expected++;
+    o_addr_flip = 8'h01;
+    write_o(1, 32 * 4 + 2);
+    o_addr_flip = 8'h60;
+    write_o(1, 32 * 0 + 9);
+    o_addr_flip = '0;
+
+    // ML writes: a row bit, a sub-block bit, an enable raised and one dropped
+    rs_row_flip = 7'h01;
+    write_rs(0, 1, 16 * 4 + 3);
+    rs_row_flip = 7'h40;
+    write_rs(0, 2, 16 * 1 + 8);
+    rs_row_flip = '0;
+    rs_wr_copy = 2'd2;
+    rs_wr_row = 7'(16 * 6 + 5);
+    rs_wr_ml = random_pair64();
+    rs_en_flip = 1;
+    @(negedge clk);
+    rs_en_flip = 1;
+    write_rs(0, 0, 16 * 7 + 1);
+    rs_en_flip = 0;
+    expected += 4;
+
+    // CA write with a sub-block bit
+    ca_row_flip = 7'h10;
+    write_rs(1, 1, 16 * 2 + 4);
+    ca_row_flip = '0;
+    expected++;
+
+    // O and ML writes together, reported once with the O place
+    o_wr_bank = 2'd0;
+    o_wr_addr = 8'(32 * 1 + 3);
+    for (int i = 0; i < 8; i++) o_wr_data[Word*i+:Word] = random_word();
+    o_wr_en = 1;
+    rs_wr_copy = 2'd0;
+    rs_wr_row = 7'(16 * 3 + 3);
+    rs_wr_ml = random_pair64();
+    rs_wr_en = 1;
+    o_addr_flip = 8'h80;
+    rs_row_flip = 7'h02;
+    @(negedge clk);
+    o_wr_en = 0;
+    rs_wr_en = 0;
+    o_addr_flip = '0;
+    rs_row_flip = '0;
+    expected++;
+    steps(4);
+
+    read_o(2, 32 * 3 + 7);
+    read_o(2, 32 * 2 + 7);
+    read_o(0, 32 * 6 + 1);
+    read_o(2, 32 * 6 + 1);
+    read_o(1, 32 * 4 + 2);
+    read_o(1, 32 * 4 + 3);
+    read_o(1, 32 * 0 + 9);
+    read_o(1, 32 * 3 + 9);
+    read_o(0, 32 * 1 + 3);
+    read_o(0, 32 * 5 + 3);
+    read_rs(0, 1, 16 * 4 + 3);
+    read_rs(0, 1, 16 * 4 + 2);
+    read_rs(0, 2, 16 * 1 + 8);
+    read_rs(0, 2, 16 * 5 + 8);
+    read_rs(0, 2, 16 * 6 + 5);
+    read_rs(0, 0, 16 * 7 + 1);
+    read_rs(1, 1, 16 * 2 + 4);
+    read_rs(1, 1, 16 * 3 + 4);
+    read_rs(0, 0, 16 * 3 + 3);
+    read_rs(0, 0, 16 * 3 + 1);
+    steps(6);
+
+    checks++;
+    if (parity_reports - seen != (RZF_HAS_SAFETY != 0 ? expected : 0) ||
+        refusals_expected - flagged != (RZF_HAS_SAFETY != 0 ? expected + 1 : 0)) begin
+      fail($sformatf("place parity: %0d parity reports and %0d refusals flagged", parity_reports - seen,
+                     refusals_expected - flagged));
+    end
+    $display("place parity: %0d flipped writes reported", parity_reports - seen);
+  endtask
+
   initial begin
     int directed;
 
@@ -1635,15 +1799,16 @@ module tb_spad_traffic #(
     inj_pending  = 0;
     steps(20);
 
-    // Write guard
+    // Write guard and place parity
     guard_tests();
+    parity_tests();
 
     foreach (wait_max[i])
     $display("longest wait of the %s requester: %0d cycles", wait_name[i], wait_max[i]);
     $display("%0d directed injections, %0d corrected and %0d uncorrectable words reported in total",
              directed, report_single_total, report_double_total);
-    $display("%0d writes refused as expected, %0d refusal reports", refusals_expected,
-             refusals_seen);
+    $display("%0d writes refused as expected, %0d refusal reports, %0d for place parity",
+             refusals_expected, refusals_seen, parity_reports);
     if (errors == 0 && checks > 0) begin
       $display("PASS spad_traffic: %0d checks", checks);
     end else begin
