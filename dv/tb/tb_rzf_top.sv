@@ -349,6 +349,75 @@ module tb_rzf_top #(
     else if (m_axi_rvalid && m_axi_rready) read_beats <= read_beats + 1;
   end
 
+  // Latest commit bank of every sub-block, cleared when that bank is released; the
+  // misdirected-write hooks use it to find a committed region
+  logic [1:0] commit_bank[8];
+  logic [7:0] commit_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_held <= '0;
+    end else if (u_dut.eng_clear) begin
+      commit_held <= '0;
+    end else begin
+      for (int sub = 0; sub < 8; sub++) begin
+        if (u_dut.cmt_valid && u_dut.cmt_sub == 3'(sub)) begin
+          commit_held[sub] <= 1'b1;
+          commit_bank[sub] <= u_dut.cmt_wrbank;
+        end else if (u_dut.cmt_bank_release && commit_bank[sub] == u_dut.cmt_bank) begin
+          commit_held[sub] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Misdirected write: in the first cycle in which the main copy's ML write (kind 0), or the
+  // output array's O write (kind 1), goes to sub-block FROM of a bank whose sub-block TO holds
+  // the latest commit, its sub-block is forced to TO for that one cycle. The write must be
+  // refused in the cycle after.
+  task automatic misdirect(input int kind, input logic [2:0] from_sub, input logic [2:0] to_sub,
+                           input longint limit);
+    longint start;
+    bit landed;
+    logic [6:0] ml_row;
+    logic [7:0] o_addr;
+    start  = cycle;
+    landed = 1'b0;
+    while (!landed && cycle - start <= limit) begin
+      if (kind == 0 && u_dut.u_softmax.u_main.rs_wr_en &&
+          u_dut.u_softmax.u_main.rs_wr_row[6:4] == from_sub && commit_held[to_sub] &&
+          commit_bank[to_sub] == u_dut.u_softmax.u_main.rs_wr_copy) begin
+        ml_row = {to_sub, u_dut.u_softmax.u_main.rs_wr_row[3:0]};
+        $display("TB MISDIRECT ml copy %0d row %0d to %0d cycle=%0d", u_dut.u_softmax.u_main.rs_wr_copy,
+                 u_dut.u_softmax.u_main.rs_wr_row, ml_row, cycle);
+        force u_dut.u_softmax.u_main.rs_wr_row = ml_row;
+        #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+        release u_dut.u_softmax.u_main.rs_wr_row;
+        landed = 1'b1;
+      end else if (kind == 1 && u_dut.u_out.o_wr_en && u_dut.u_out.o_wr_addr[7:5] == from_sub &&
+                   commit_held[to_sub] && commit_bank[to_sub] == u_dut.u_out.o_wr_bank) begin
+        o_addr = {to_sub, u_dut.u_out.o_wr_addr[4:0]};
+        $display("TB MISDIRECT o bank %0d addr %0d to %0d cycle=%0d", u_dut.u_out.o_wr_bank,
+                 u_dut.u_out.o_wr_addr, o_addr, cycle);
+        force u_dut.u_out.o_wr_addr = o_addr;
+        #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+        release u_dut.u_out.o_wr_addr;
+        landed = 1'b1;
+      end else begin
+        tick();
+      end
+    end
+    if (!landed) begin
+      fail($sformatf("misdirect %0d from sub-block %0d found no write within %0d cycles", kind, from_sub,
+                     limit));
+    end else begin
+      tick();
+      $display("TB MISDIRECT refused=%0d parity=%0d cycle=%0d", u_dut.spad_wr_refused,
+               u_dut.spad_wr_refused_par, cycle);
+      if (!u_dut.spad_wr_refused) fail("misdirected write was not refused");
+    end
+  endtask
+
   // Bit-flip injector: one flop of the generated list, flipped for one cycle at a chosen
   // cycle after the first doorbell, or after a chosen number of slice issues or read beats
   longint first_doorbell = -1;
@@ -564,6 +633,7 @@ module tb_rzf_top #(
                  ));
         end
         "faults": fault_free = !arg[0][0];
+        "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "finish": begin
           repeat (4) tick();
           finish_test();

@@ -762,6 +762,8 @@ def arm(script, injection, previous=None):
 
 # Script waits that time a later injection (events, slice issues, AR requests, W beats)
 INJECTION_TRIGGERS = ("after_events", "after_slices", "after_reads", "after_write_beats")
+# Testbench forces of one write's sub-block instead of a register injection
+MISDIRECT_KINDS = {"ml": 0, "o": 1}
 
 
 def flow_inject(case, entry):
@@ -791,7 +793,7 @@ def flow_inject(case, entry):
         script.write(WATCHDOG_LIMIT, safety.watchdog)
     pending = [dict(injection) for injection in safety.injections]
     previous = None
-    if pending and not any(trigger in pending[0] for trigger in INJECTION_TRIGGERS):
+    if pending and not any(trigger in pending[0] for trigger in INJECTION_TRIGGERS + ("misdirect",)):
         previous = pending.pop(0)
         arm(script, previous)
     script.add(f"doorbell {len(jobs):x}")
@@ -809,6 +811,10 @@ def flow_inject(case, entry):
             script.add(f"wait_ar {injection['after_reads']:x} {wait_limit:x}")
         elif "after_write_beats" in injection:
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
+        if "misdirect" in injection:
+            kind = MISDIRECT_KINDS[injection["misdirect"]]
+            script.add(f"misdirect {kind:x} {injection['from']:x} {injection['to']:x} {wait_limit:x}")
+            continue
         arm(script, injection, previous)
         previous = injection
     if safety.landing:
