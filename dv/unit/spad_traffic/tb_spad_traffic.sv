@@ -1525,13 +1525,17 @@ module tb_spad_traffic #(
     end
   endtask
 
-  // A committed region stays protected until eng_clear, and is free after it
+  // A committed region stays protected until eng_clear, and is free after it.
+  // cmt_bank names the same bank without a release, and the writes come a few
+  // cycles after the commit, so a release that ignored its strobe would show.
   task automatic guard_clear();
     pend_sub = 2;
     pend_bank = 1;
     pend_last = 1;
     pend_block = 0;
+    cmt_bank = 2'd1;
     commit_alone();
+    steps(3);
     o_wr_bank = 2'd1;
     o_wr_addr = 8'(32 * 2 + 5);
     o_wr_en = 1;
