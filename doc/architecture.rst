@@ -389,11 +389,11 @@ Irreversible actions
    Commit-record updates, AXI requests and write data, slot and bank
    releases, completions, interrupts and fault-collector outputs are taken
    from compared outputs only. Scratchpad writes of ``O`` and row state are
-   performed only with compared addresses and enables, which carry parity
-   from the comparator to the bank, and the scratchpad refuses any write to
-   an ``O`` region or row-state copy that the commit record marks as holding
-   committed state. A misdirected write is therefore either refused or lands
-   in a working copy that the rollback discards.
+   performed only with compared places, which carry parity from the
+   comparator to the bank port (see Write place parity), and the scratchpad
+   refuses any write to an ``O`` region or row-state copy that the commit
+   record marks as holding committed state. A misdirected write is therefore
+   either refused or lands in a working copy that the rollback discards.
 
 Address-qualified check bits
    Q and bias words are encoded with their intended word address folded into
@@ -467,7 +467,7 @@ the check reports above, ``cmt_timeout``, ``ls_mismatch`` (one bit per pair,
 bit ``u - 1`` for unit ``u`` of the injection table), the scratchpad's error
 reports (``spad_err_single``, ``spad_err_double`` with region and address,
 and ``spad_wr_refused`` for a write refused by the guard of committed
-regions, which starts a rollback with class 4), ``rd_sum_refetch`` from the
+regions or by its place parity, which starts a rollback with class 4), ``rd_sum_refetch`` from the
 read DMA (its tracker parity errors included) and the activity used by the job
 watchdog (``cmt_valid`` and every AXI handshake).
 
@@ -606,6 +606,36 @@ register and checked every cycle. A mismatch raises ``reg_par_err`` to the
 fault manager, which is fatal with class CONFIG_PARITY. The job queue's
 running descriptor copy carries parity per 32-bit word in the same way and
 reports into the same input.
+
+Write place parity
+~~~~~~~~~~~~~~~~~~
+
+The place of an ``O`` or row-state write is its ``O`` bank or row-state
+copy and its sub-block. Both come from the slice command, which the softmax
+pair compares: the softmax's ML writes leave the pair with their copy and
+row, and ``p_cmd`` carries the write bank and sub-block on to the output
+array, which forms the place of its ``O`` and CA writes from it. The pair
+forms one even parity bit per write from the same nets its comparator takes:
+
+* ``rs_wr_par`` over ``rs_wr_en``, ``rs_wr_copy`` and ``rs_wr_row``, in
+  every cycle.
+* ``p_wr_par`` over the write bank and sub-block of ``p_cmd``. The output
+  array keeps it with the slice and sends it as ``o_wr_par`` with every
+  ``O`` write and as ``ca_wr_par`` with every CA write.
+
+The scratchpad recomputes the parity at its bank port, on the nets that
+select the RAM or the row, in the cycle of the write. A write that fails is
+refused like a write into a committed region and reported on
+``spad_wr_refused``, so it starts a rollback with class 4. An ML parity
+error without an ML write (an enable lost on the way) is reported the same
+way. A fault inside the main copy ahead of the parity shows as a lockstep
+mismatch instead, and is refused as well when it points into a committed
+region.
+
+The word of an ``O`` write, the row of a CA write within its sub-block and
+the enables of both are formed by the output array, which has no second
+copy, and carry no parity. A disturbance of these stays inside the slice's
+working region, and the output check sees its row sums.
 
 Sequencer pair
 ~~~~~~~~~~~~~~

@@ -161,10 +161,13 @@ Second review
      - O and row-state writes only with compared addresses and enables,
        protected up to the storage, and refused for committed regions
        (Architecture, Safety layer).
-     - the scratchpad's guard refuses writes into committed regions
-       (``spad_traffic`` unit test with the misdirected row-state and O
-       writes); the compared write addresses with parity to the bank are not
-       built, and no top-level case moves a write index yet
+     - the scratchpad's guard refuses writes into committed regions, and
+       the place of every O, ML and CA write carries parity from the softmax
+       pair's comparator tap to the bank port (``spad_traffic`` unit test
+       with misdirected and flipped writes); top-level cases
+       ``misdirect_ml_write`` and ``misdirect_o_write`` move the write index
+       of one ML or O write of sub-block 5 to sub-block 1 after ``(t, 1)``
+       has committed into that bank
    * - 13
      - A flip in the Q address selects another sub-block's word; the score
        PEs and both checksum columns see the same wrong Q, so the check

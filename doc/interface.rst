@@ -484,7 +484,8 @@ class  event
 1      ECC single-bit error corrected
 2      score checksum failure, recovered
 3      output checksum failure, recovered
-4      lockstep mismatch, recovered
+4      lockstep mismatch, or a scratchpad write refused for a committed region
+       or its place parity, recovered
 5      slice deadline missed, recovered
 6      refetch of a tile or Q rows
 7      uncorrectable data, job ended

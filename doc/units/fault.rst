@@ -141,7 +141,8 @@ report                          class ``FAULT_STATUS``   action
 ``ls_mismatch`` rise, bits 1,   4     LOCKSTEP           one recovery counted, no rollback
 2 and 4
 ``cmt_timeout``                 5     DEADLINE           rollback
-``spad_wr_refused``             4     LOCKSTEP           rollback (cause unit 8, scratchpad)
+``spad_wr_refused``             4     LOCKSTEP           rollback (cause unit 8, scratchpad), for a
+                                                         committed region or a place parity error
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
 ``spad_err_single``             1     CORRECTED          one event per corrected word
@@ -252,6 +253,8 @@ output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
 deadline                         5                1 (commit controller, sequencer pair)
 double error in Q or K/V         7                8 (scratchpad)
+write refused (committed region  4                8 (scratchpad)
+or place parity)
 ================================ ================ ========================================
 
 With several reports in the fatal cycle the first row that applies is taken.

@@ -92,7 +92,7 @@ Softmax pair
 ------------
 
 ``rzf_softmax_pair`` has the ports and parameters of ``rzf_softmax``
-(``RZF_HAS_BIAS``, default 0, and ``RZF_HAS_SAFETY``, default 1) and four
+(``RZF_HAS_BIAS``, default 0, and ``RZF_HAS_SAFETY``, default 1) and six
 more ports. Both parameters pass to every copy. With ``RZF_HAS_SAFETY = 1``
 it holds the main copy ``u_main``, the shadow copy ``u_shadow``, one delay
 line on the shadow's inputs, one on the main copy's outputs and one
@@ -109,6 +109,10 @@ port                 dir   width meaning
                                  comparator's main-side input
 ``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 23 of the shadow's
                                  ``sc_data`` (key 0, lowest exponent bit)
+``p_wr_par``         out   1     parity of ``p_cmd``'s write bank (bits
+                                 16:15) and sub-block (bits 6:4)
+``rs_wr_par``        out   1     parity of ``rs_wr_en``, ``rs_wr_copy`` and
+                                 ``rs_wr_row``, in every cycle
 ==================== ===== ===== ============================================
 
 Shadow inputs
@@ -157,6 +161,10 @@ therefore gone after the flush. A fault in the held scale, lengths, flags or
 offset of one copy stays until the next ``job_start``, and every re-run
 raises ``ls_mismatch`` again until escalation ends the job.
 
+The test also checks ``p_wr_par`` of every P row against the write bank and
+sub-block of the expected command, and ``rs_wr_par`` in every cycle against
+the parity of ``rs_wr_en``, ``rs_wr_copy`` and ``rs_wr_row``.
+
 ``softmax_pair_bias`` runs the softmax pair test on a build with
 ``RZF_HAS_BIAS = 1``, with the jobs with ``BIAS`` of the softmax unit's
 page added, and with the same fault-free and fault checks.
@@ -165,17 +173,23 @@ Irreversible actions
 ~~~~~~~~~~~~~~~~~~~~
 
 The Safety layer section of the Architecture chapter asks for row-state
-writes to be performed only with compared addresses and enables. The
-softmax pair does not do this yet. ``rs_wr_*`` comes from the main copy
-without delay, because the softmax's row-state write of a row must land no
-later than the cycle its P row shows (the order that the read-after-write
-distances of the sequencer rely on). A wrong write from a faulty main copy
-lands in the working copy of the row state, which the rollback that follows
-``ls_mismatch`` discards, but a misdirected write that hits a committed copy
-is caught only by the scratchpad's check against the commit record, not by
-the pair. Taking the writes from compared outputs would delay them by
+writes to be performed only with compared places. ``rs_wr_*`` comes from
+the main copy without delay, because the softmax's row-state write of a row
+must land no later than the cycle its P row shows (the order that the
+read-after-write distances of the sequencer rely on). Taking the writes
+from the delayed compared stream would delay them by
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles, and the output array would
 have to hold a slice until its last row-state write is compared.
+
+Instead the pair forms ``rs_wr_par`` and ``p_wr_par`` from the very nets
+its comparator takes, and the scratchpad checks them at its bank port
+(Architecture, Write place parity). A fault between the comparator tap and
+the bank fails that check and the write is refused. A fault inside the main
+copy ahead of the tap keeps the parity consistent and is caught by the
+comparison, four cycles after the write has been performed. Such a write
+lands in the working copy of the row state, which the rollback that follows
+``ls_mismatch`` discards, or it is refused by the scratchpad's check against
+the commit record when it points into a committed copy.
 
 Verification
 ------------

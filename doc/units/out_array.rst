@@ -160,7 +160,19 @@ port               dir width meaning
 ``ca_wr_row``      out 7     row ``16 s + r``
 ``ca_wr_data``     out 64    ``{A, C}`` = ``{Sa, So}``
 ``oa_done_fail``   out 1     with ``oa_done``: a row of the slice failed
+``p_wr_par``       in  1     with every P row: parity of ``p_cmd``'s write bank
+                             and sub-block
+``o_wr_par``       out 1     with every O write: ``p_wr_par`` of its slice
+``ca_wr_par``      out 1     with every CA write: ``p_wr_par`` of its slice
 ================== === ===== ===================================================
+
+The array never recomputes the place parity. ``p_wr_par`` is stored with the
+command of the slice's first P row, travels with the bank and sub-block
+through the pair-event pipeline to the O write register and through the
+``oa_done`` fields to the row check's CA write register, so a place
+disturbed anywhere on that path fails the scratchpad's check (Architecture,
+Write place parity). The word of an O write and the row of a CA write
+within the sub-block are the array's own and are not covered.
 
 The V and O read data ports are named ``v_rd_data`` and ``o_rd_data``. The
 parameter ``RZF_HAS_SAFETY`` (default 1) builds the checksum column and the
@@ -356,6 +368,11 @@ flipped value, and the generator reports that the output checksum passes
 every one of these slices, so only the parity check can fail them. Each
 must fail, and every other slice except the injected one must pass. The
 test requires the 8 parity failures and the 4 injected ones.
+The testbench drives ``p_wr_par`` as the parity of the write bank and
+sub-block of ``p_cmd``, inverted for every slice with tag 3, and checks
+``o_wr_par`` of every O write and ``ca_wr_par`` of every CA write against
+the parity its slice was given, so a bit formed again from the fields
+inside the array would fail on the slices with tag 3.
 ``out_array_nosafety`` runs the same
 scenario with ``RZF_HAS_SAFETY = 0`` and requires no CA traffic and no
 failure report.

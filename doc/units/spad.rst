@@ -290,9 +290,60 @@ that cycle and an O read of that bank is still refused, as for any O write.
 A refused ML or CA write leaves the row alone. In the next cycle
 ``spad_wr_refused`` pulses with the bank (or copy) and sub-block of the
 refused write, the O write first, then ML, then CA when several are refused
-together. The pulse goes to the fault manager as an error that starts a
-rollback. An injection armed for the word of a refused write waits
-for the next write to that word.
+together. ``spad_wr_refused_bank`` and ``spad_wr_refused_sub`` hold that
+place until the next report and read 0 after ``rst_n`` and ``eng_clear``.
+The pulse goes to the fault manager as an error that starts a rollback
+(class 4, LOCKSTEP, with unit 8 in ``FAULT_CAUSE`` should it turn fatal).
+An injection armed for the word of a refused write waits for the next write
+to that word.
+
+Place parity
+------------
+
+Every O, ML and CA write also arrives with one parity bit over its place,
+formed where the place was last compared, and the guard refuses a write
+whose place fails the check in the same way as a write into a committed
+region. The check sits at the bank port in cycle 0, on the same nets that
+select the RAM and the row, so a place disturbed anywhere between the
+compared source and the bank is caught before the write.
+
+========= ================================ ================================= ======================
+write     place covered                    formed at                         checked
+========= ================================ ================================= ======================
+ML        ``rs_wr_en``, ``rs_wr_copy``,    softmax pair, from the main       every cycle
+          ``rs_wr_row`` (all 7 bits)       copy's outputs that the
+                                           comparator takes
+O         ``o_wr_bank``, sub-block         softmax pair, from the write bank while ``o_wr_en``
+          ``o_wr_addr[7:5]``               and sub-block of ``p_cmd``; the
+                                           output array carries it with the
+                                           slice
+CA        ``ca_wr_copy``, sub-block        as for O                          while ``ca_wr_en``
+          ``ca_wr_row[6:4]``
+========= ================================ ================================= ======================
+
+The parity is even: ``o_wr_par`` is the XOR of the two bank bits and the
+three sub-block bits, so the XOR of those five bits and ``o_wr_par`` must be
+0 at the port. For example, an O write meant for bank 2, word ``32 * 3 + 7``
+carries ``o_wr_par = 1 ^ 0 ^ 0 ^ 1 ^ 1 = 1``. If bit 5 of its address flips
+on the way, the port shows sub-block 2, the check gives 1, the write is
+refused, and the next cycle reports bank 2, sub-block 2 with
+``spad_wr_refused_par`` high.
+
+The ML parity includes the enable and is checked in every cycle, because the
+softmax pair's ``rs_wr_en`` is itself a compared output. An ML enable that
+rises on the way is refused, and one that falls is reported although there
+is no write to refuse; both report the copy and sub-block at the port. The
+enables of O and CA writes come from the output array, which has no second
+copy, and so do the word of an O write (``o_wr_addr[4:0]``) and the row of a
+CA write within its sub-block (``ca_wr_row[3:0]``). None of these is
+covered. A lost or displaced word of the working copy changes the row sums
+of the output check, but a disturbance that stays inside a working region
+is not caught here. One parity bit also misses any even number of flipped
+place bits.
+
+``spad_wr_refused_par`` is high with a report when at least one write of
+that cycle failed its place parity. It goes to the testbench and the
+checker only; the fault manager treats both kinds of refusal alike.
 
 The scratchpad has no flush input. A rollback never undoes a commit, so the
 map is the same after ``flt_flush`` as before. Only ``eng_clear`` and
@@ -348,11 +399,23 @@ port                     dir   width meaning
 ``spad_wr_refused``      out   1     pulse: a write was refused in the cycle before
 ``spad_wr_refused_bank`` out   2     its O bank or row-state copy
 ``spad_wr_refused_sub``  out   3     its sub-block
+``spad_wr_refused_par``  out   1     with the pulse: a place parity check failed
+``o_wr_par``,            in    1     place parity of the O, ML and CA writes (see
+``rs_wr_par``,                       Place parity)
+``ca_wr_par``
 ======================== ===== ===== ================================================
 
 The scratchpad stores the ``{A, C}`` word as it is given; only the output
 array reads and writes it. The parameter ``RZF_HAS_SAFETY`` (default 1)
-selects ``q_rd_par``, the address-qualified check bits and the write guard.
+selects ``q_rd_par``, the address-qualified check bits, the write guard and
+the place parity check; without it the parity inputs are ignored.
+
+The unit is built of ``rzf_spad`` (sweep, injection, guard and the
+connections), ``rzf_spad_arb`` (arbitration), ``rzf_spad_banks`` (the ECC
+banks), ``rzf_spad_rdpath`` (read pipelines, output steering, Q parity,
+write-back capture and the scrubber's write hit and results),
+``rzf_spad_scrub``, ``rzf_spad_rs`` (row-state file), ``rzf_spad_guard``
+and ``rzf_spad_err``.
 The ``cmt_*`` inputs are the commit controller's outputs of the same names.
 
 Verification
@@ -420,15 +483,34 @@ of the commit of ``(1, 1)``
 
 A refused case expects five refused writes and three reports, and the words
 read back unchanged; the performed case expects no report and the new data.
-Last, a commit protects a region, an O and an ML write into it are refused,
-and after ``eng_clear`` and the sweep the same writes are performed. Without
+Last, a commit protects a region of the bank that ``cmt_bank`` names
+without a release, an O and an ML write into it three cycles later are
+refused, and after ``eng_clear`` and the sweep the same writes are
+performed. Without
 the safety layer every one of these writes is performed and nothing is
 reported.
 
-``rzf_spad_chk`` rebuilds the map from the same inputs and asserts that no
-O, ML or CA write into a protected region is performed, that every other
-write is performed, and that each refused write, and nothing else, is
-reported in the next cycle with its bank and sub-block.
+Last comes the place parity. The testbench forms each parity bit from the
+place it means to write and flips bits between that and the port: an O
+sub-block bit, an O bank bit, an ML row bit and sub-block bit, an ML enable
+that rises and one that falls, a CA sub-block bit, and an O and an ML flip
+in one cycle. Each must be refused and reported with
+``spad_wr_refused_par`` (eight reports, one naming the O place for the
+cycle with two), and every place touched is read back unchanged. An O word
+bit and two sub-block bits flipped at once pass the check, and the test
+expects those writes to land at the flipped place without a report. Every
+cycle of the test, fault-free traffic included, compares
+``spad_wr_refused``, ``spad_wr_refused_par`` and the held place with the
+testbench's own model, which also checks the place for 0 after reset and
+``eng_clear``. Without the safety layer every flipped write is performed at
+the place seen at the port and nothing is reported.
+
+``rzf_spad_chk`` rebuilds the map from the same inputs and recomputes the
+place parity. It asserts that no O, ML or CA write into a protected region
+or with a failing place is performed, that every other write is performed,
+that each refused write, and nothing else, is reported in the next cycle
+with its bank and sub-block, and that ``spad_wr_refused_par`` follows the
+parity failures.
 
 Four copies of ``rzf_spad_guard`` with one planted bug each were run
 through ``spad_traffic``: without the clear when a commit moves the copy,
