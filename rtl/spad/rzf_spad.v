@@ -8,7 +8,8 @@
 // with zeros, so every word holds a valid codeword before it is first read.
 // With the safety layer, Q and bias words carry their address in their check
 // bits, every Q read returns one parity bit per 64 corrected data bits, and a
-// guard refuses O and row-state writes into regions holding committed state.
+// guard refuses O and row-state writes into regions holding committed state
+// or whose place fails its parity.
 module rzf_spad #(
     parameter RZF_HAS_SAFETY = 1
 ) (
