@@ -374,7 +374,8 @@ module tb_rzf_top #(
   // Misdirected write: in the first cycle in which the main copy's ML write (kind 0), or the
   // output array's O write (kind 1), goes to sub-block FROM of a bank whose sub-block TO holds
   // the latest commit, its sub-block is forced to TO for that one cycle. The write must be
-  // refused in the cycle after.
+  // refused in the cycle after. The output array's checker, which follows the O write order,
+  // is switched off around the forced write, because that write is out of order by design.
   task automatic misdirect(input int kind, input logic [2:0] from_sub, input logic [2:0] to_sub,
                            input longint limit);
     longint start;
@@ -399,6 +400,7 @@ module tb_rzf_top #(
         o_addr = {to_sub, u_dut.u_out.o_wr_addr[4:0]};
         $display("TB MISDIRECT o bank %0d addr %0d to %0d cycle=%0d", u_dut.u_out.o_wr_bank,
                  u_dut.u_out.o_wr_addr, o_addr, cycle);
+        $assertoff(0, u_dut.u_out.u_rzf_out_array_chk);
         force u_dut.u_out.o_wr_addr = o_addr;
         #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
         release u_dut.u_out.o_wr_addr;
@@ -408,13 +410,14 @@ module tb_rzf_top #(
       end
     end
     if (!landed) begin
-      fail($sformatf("misdirect %0d from sub-block %0d found no write within %0d cycles", kind, from_sub,
-                     limit));
+      fail($sformatf("misdirect %0d from sub-block %0d found no write within %0d cycles (held %b)",
+                     kind, from_sub, limit, commit_held));
     end else begin
       tick();
       $display("TB MISDIRECT refused=%0d parity=%0d cycle=%0d", u_dut.spad_wr_refused,
                u_dut.spad_wr_refused_par, cycle);
       if (!u_dut.spad_wr_refused) fail("misdirected write was not refused");
+      if (kind == 1) $asserton(0, u_dut.u_out.u_rzf_out_array_chk);
     end
   endtask
 
