@@ -472,6 +472,22 @@ safety layer, in the default build (every option in).
      - five class 8 events (one per built pair), ``FAULT_STATUS`` exactly
        ``SELFTEST_PASS``, no rollback
      - pass
+   * - ``misdirect_ml_write``
+     - ``d = 64``, 128 queries, 64 keys; the testbench forces the softmax
+       main copy's ``rs_wr_row`` for one cycle, in the first ML write of
+       sub-block 5 whose copy holds the latest commit of sub-block 1, so
+       that the write goes to sub-block 1 (``top_safety_wrpar.json``)
+     - the write refused in the next cycle, then ``ls_mismatch`` during
+       the rollback: two class 4 events, two rollbacks, the second with a
+       refetch of the oldest slot
+     - pass
+   * - ``misdirect_o_write``
+     - as above for the output array's ``o_wr_addr``, after the place
+       parity was formed, in the first O write of sub-block 5 into the bank
+       that holds the latest commit of sub-block 1
+     - the write refused for its place parity and its committed region,
+       one class 4 event, one rollback
+     - pass
 
 A few outcomes are not fixed by the Architecture and Interface chapters,
 and the cases accept either reading:
@@ -730,13 +746,6 @@ addresses, which the flip list does not reach yet.
 
    * - case
      - injection and expected outcome
-   * - misdirected row-state write
-     - flip the main copy's row-state write index from sub-block 5 to 1
-       while slice ``(t, 5)`` is in the softmax and ``(t, 1)`` has committed;
-       the write is refused or lands in a working copy, and the job recovers
-   * - misdirected O write
-     - the same for an O bank write address; the job recovers instead of
-       going fatal after three failures
    * - Q address flip
      - flip a bit of the scratchpad's Q read address for one cycle during a
        score slice; the address-qualified check bits report an
