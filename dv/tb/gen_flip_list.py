@@ -12,15 +12,30 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 # Flops the injector can reach: (label, instance pattern, flop pattern), matched against
-# the path below rzf_top and the flop name; the first match of each row is taken
+# the path below rzf_top and the flop name; the first match of each row is taken. A pick
+# that names an unpacked array is flipped one element at a time (+flip_element)
 DEFAULT_PICKS = [
     ("score_acc", r"^u_score\.g_row\[3\]\.g_key\[5\]\.u_pe\.u_acc$", r"^out_sum$"),
     ("out_acc", r"^u_out\.g_row\[2\]\.g_col\[7\]\.u_pe\.u_acc$", r"^out_sum$"),
     ("softmax_main_state", r"^u_softmax(\.u_main[a-z_]*)?$", r"^sm_m_new_s6$"),
     ("softmax_shadow_state", r"^u_softmax(\.g_[a-z_]*)?\.u_shadow[a-z_]*$", r"^sm_m_new_s6$"),
     ("config_deadline_margin", r"^u_regs$", r"^deadline_margin$"),
-    ("score_q_parity", r"^u_score\.u_stage$", r"^sa_feed_par$"),
+    ("score_q_parity", r"^u_score\.u_stage$", r"^g_row\[3\]\.g_par\.sa_feed_par$"),
     ("tile_sum_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^s3_sum$"),
+    ("score_k_operand", r"^u_score\.u_kregs$", r"^sa_kreg$"),
+    ("score_q_operand", r"^u_score\.u_stage$", r"^sa_feed_q$"),
+    ("out_pbuf_p", r"^u_out\.u_pbuf$", r"^oa_pb_data$"),
+    ("out_pbuf_alpha", r"^u_out\.u_pbuf$", r"^oa_pb_alpha$"),
+    ("out_p_operand", r"^u_out\.u_pbuf$", r"^oa_drv_p_r$"),
+    ("tile_ksum_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^ksum$"),
+    ("tile_vsum_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^vsum$"),
+    ("rdma_write_data", r"^u_rdma$", r"^dw_data$"),
+    ("rdma_write_addr", r"^u_rdma$", r"^dw_addr$"),
+    ("rdma_tracker_dest", r"^u_rdma\.u_unpack$", r"^tk_dest$"),
+    ("rdma_tracker_dest_row", r"^u_rdma\.u_unpack$", r"^tk_dest_row$"),
+    ("spad_bank_addr", r"^u_spad\.u_banks$", r"^bank_addr_s1$"),
+    ("spad_q_addr", r"^u_spad$", r"^q_addr_s1$"),
+    ("spad_k_addr", r"^u_spad$", r"^k_addr_s1$"),
 ]
 
 
@@ -48,7 +63,7 @@ def walk(node, visit):
 
 
 def type_widths(tree):
-    widths = {}
+    widths, arrays = {}, {}
 
     def visit(node):
         if node.get("type") == "BASICDTYPE" and "range" in node:
@@ -57,45 +72,102 @@ def type_widths(tree):
                 widths[node["addr"]] = abs(int(match.group(1)) - int(match.group(2))) + 1
         elif node.get("type") == "BASICDTYPE":
             widths[node["addr"]] = 1
+        elif node.get("type") == "UNPACKARRAYDTYPE":
+            arrays[node["addr"]] = node
 
     walk(tree.get("miscsp", []), visit)
     walk(tree.get("modulesp", []), visit)
-    return widths
+    return widths, arrays
 
 
-def module_flops(module, widths):
-    """Names and widths of the variables written by non-blocking assignments in a module body."""
-    declared, targets = {}, set()
+def array_shape(dtype, widths, arrays):
+    """Index ranges and element width of an unpacked array type, outermost first."""
+    ranges = []
+    while dtype in arrays:
+        match = re.match(r"\[(\d+):(\d+)\]", arrays[dtype].get("declRange", ""))
+        if not match:
+            return None
+        first, last = int(match.group(1)), int(match.group(2))
+        ranges.append(range(first, last + 1) if first <= last else range(first, last - 1, -1))
+        dtype = arrays[dtype].get("refDTypep")
+    width = widths.get(dtype)
+    return (ranges, width) if ranges and width else None
 
-    def visit(node):
+
+def module_flops(module, widths, arrays):
+    """Variables written by non-blocking assignments in a module body: flops by name and width,
+    and unpacked arrays written element by element, by name and shape. A variable declared in a
+    generate block is named with the block's path."""
+    declared, targets, array_targets = {}, set(), set()
+
+    def base_var(node):
+        while isinstance(node, dict) and node.get("type") in ("ARRAYSEL", "SEL"):
+            inner = node.get("fromp")
+            node = inner[0] if isinstance(inner, list) and inner else None
+        return node.get("varp") if isinstance(node, dict) and node.get("type") == "VARREF" else None
+
+    def visit(node, path):
         if node.get("type") == "VAR":
-            declared[node["name"]] = widths.get(node.get("dtypep"))
+            declared[node["addr"]] = (f"{path}.{node['name']}" if path else node["name"], node.get("dtypep"))
         elif node.get("type") == "ASSIGNDLY":
             lhs = node.get("lhsp")
             if isinstance(lhs, list) and lhs and lhs[0].get("type") == "VARREF":
-                targets.add(lhs[0]["name"])
+                targets.add(lhs[0].get("varp"))
+            elif isinstance(lhs, list) and lhs and lhs[0].get("type") in ("ARRAYSEL", "SEL"):
+                target = base_var(lhs[0])
+                if target:
+                    array_targets.add(target)
 
     # Stop at child instances, whose flops belong to their own module
-    def visit_body(node):
+    def visit_body(node, path):
         if isinstance(node, dict):
-            visit(node)
+            visit(node, path)
             if node.get("type") == "CELL":
                 return
+            path = block_path(node, path)
             for value in node.values():
                 if isinstance(value, (list, dict)):
-                    visit_body(value)
+                    visit_body(value, path)
         elif isinstance(node, list):
             for item in node:
-                visit_body(item)
+                visit_body(item, path)
 
-    visit_body(module.get("stmtsp", []))
-    return {name: declared.get(name) for name in targets if declared.get(name)}
+    visit_body(module.get("stmtsp", []), "")
+    flops, shapes = {}, {}
+    for addr in targets:
+        name, dtype = declared.get(addr, (None, None))
+        if name and widths.get(dtype):
+            flops[name] = widths[dtype]
+    for addr in array_targets:
+        name, dtype = declared.get(addr, (None, None))
+        shape = array_shape(dtype, widths, arrays) if name else None
+        if shape:
+            shapes[name] = shape
+    return flops, shapes
 
 
-def instances(module, modules, prefix, widths, out, depth=0):
-    """Every (path, flop, width) below an instance, with generate blocks in the path."""
-    for name, width in sorted(module_flops(module, widths).items()):
+def block_path(node, path):
+    """The hierarchical path inside a named generate block; a loop's outer block adds nothing,
+    because each of its iterations is a block named with its index."""
+    if node.get("type") != "GENBLOCK" or not node.get("name"):
+        return path
+    name = node["name"]
+    indexed = [item for item in node.get("stmtsp", []) or []
+               if isinstance(item, dict) and item.get("type") == "GENBLOCK"
+               and item.get("name", "").startswith(name + "[")]
+    if indexed:
+        return path
+    return f"{path}.{name}" if path else name
+
+
+def instances(module, modules, prefix, types, out, out_arrays, depth=0):
+    """Every (path, flop, width) below an instance, with generate blocks in the path, and every
+    (path, array, shape) in out_arrays."""
+    flops, arrays = module_flops(module, *types)
+    for name, width in sorted(flops.items()):
         out.append((prefix, name, width))
+    for name, shape in sorted(arrays.items()):
+        out_arrays.append((prefix, name, shape))
 
     def visit_children(node, path):
         if isinstance(node, dict):
@@ -103,16 +175,10 @@ def instances(module, modules, prefix, widths, out, depth=0):
             if kind == "CELL":
                 child = modules.get(node.get("modName"))
                 if child is not None and depth < 16:
-                    instances(child, modules, f"{path}.{node['name']}" if path else node["name"], widths, out,
-                              depth + 1)
+                    instances(child, modules, f"{path}.{node['name']}" if path else node["name"], types, out,
+                              out_arrays, depth + 1)
                 return
-            if kind == "GENBLOCK" and node.get("name"):
-                name = node["name"]
-                indexed = [item for item in node.get("stmtsp", []) or []
-                           if isinstance(item, dict) and item.get("type") == "GENBLOCK"
-                           and item.get("name", "").startswith(name + "[")]
-                if not indexed:
-                    path = f"{path}.{name}" if path else name
+            path = block_path(node, path)
             for value in node.values():
                 if isinstance(value, (list, dict)):
                     visit_children(value, path)
@@ -121,6 +187,14 @@ def instances(module, modules, prefix, widths, out, depth=0):
                 visit_children(item, path)
 
     visit_children(module.get("stmtsp", []), prefix)
+
+
+def element_indices(ranges):
+    """Index tuples of every element in row-major order, which numbers +flip_element."""
+    indices = [()]
+    for span in ranges:
+        indices = [index + (value,) for index in indices for value in span]
+    return indices
 
 
 def main():
@@ -140,9 +214,9 @@ def main():
             dump_json(pathlib.Path(args.rtl_root).resolve(), params, path)
         tree = json.loads(path.read_text())
     modules = {module["name"]: module for module in tree["modulesp"]}
-    widths = type_widths(tree)
-    flops = []
-    instances(modules["rzf_top"], modules, "", widths, flops)
+    types = type_widths(tree)
+    flops, arrays = [], []
+    instances(modules["rzf_top"], modules, "", types, flops, arrays)
     if args.all:
         with open(args.all, "w") as handle:
             for prefix, name, width in flops:
@@ -150,8 +224,11 @@ def main():
 
     picks, missing = [], []
     for label, instance, flop in DEFAULT_PICKS:
-        found = next(((prefix, name, width) for prefix, name, width in flops
+        found = next(((prefix, name, width, [()]) for prefix, name, width in flops
                       if re.search(instance, prefix) and re.search(flop, name)), None)
+        if found is None:
+            found = next(((prefix, name, shape[1], element_indices(shape[0])) for prefix, name, shape in arrays
+                          if re.search(instance, prefix) and re.search(flop, name)), None)
         if found is None:
             missing.append(label)
         else:
@@ -160,39 +237,61 @@ def main():
     lines = [
         "// Generated by dv/tb/gen_flip_list.py from the design's hierarchy; do not edit",
         "// flops: " + ", ".join(f"{index} {label}" for index, (label, *_rest) in enumerate(picks)),
+        "`define RZF_TB_FLIP_ELEMENTS",
         f"localparam int FLIP_FLOPS = {len(picks)};",
         "",
         "function automatic string flip_name(int index);",
         "  case (index)",
     ]
-    for index, (label, prefix, name, width) in enumerate(picks):
+    for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f'    {index}: return "{prefix}.{name}";')
     lines += ['    default: return "";', "  endcase", "endfunction", "",
+              "// Width of one element; an array's elements are numbered row-major from 0",
               "function automatic int flip_width(int index);", "  case (index)"]
-    for index, (label, prefix, name, width) in enumerate(picks):
+    for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f"    {index}: return {width};")
+    lines += ["    default: return 0;", "  endcase", "endfunction", "",
+              "function automatic int flip_elements(int index);", "  case (index)"]
+    for index, (label, prefix, name, width, elements) in enumerate(picks):
+        lines.append(f"    {index}: return {len(elements)};")
     lines += ["    default: return 0;", "  endcase", "endfunction", ""]
-    for index, (label, prefix, name, width) in enumerate(picks):
+    for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f"logic [{width - 1}:0] flip_value_{index};")
     lines += ["",
               "// Called just after a clock edge: the flop holds the flipped value until the next edge,",
-              "// which samples it and then updates the flop as usual",
+              "// which samples it and then updates the flop as usual. For an array, bit_index counts",
+              "// through the elements, element e bit b at e * flip_width + b",
               "task automatic flip_force(int index, int bit_index);", "  case (index)"]
-    for index, (label, prefix, name, width) in enumerate(picks):
-        target = f"u_dut.{prefix}.{name}"
+    for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f"    {index}: begin")
-        lines.append(f"      flip_value_{index} = {target} ^ ({width}'(1) << bit_index);")
-        lines.append(f"      force {target} = flip_value_{index};")
-        lines.append("      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);")
-        lines.append(f"      release {target};")
+        if elements == [()]:
+            lines += force_lines(f"u_dut.{prefix}.{name}", width, index, "bit_index", "      ")
+        else:
+            lines.append(f"      case (bit_index / {width})")
+            for position, element in enumerate(elements):
+                target = f"u_dut.{prefix}.{name}" + "".join(f"[{value}]" for value in element)
+                lines.append(f"        {position}: begin")
+                lines += force_lines(target, width, index, f"bit_index % {width}", "          ")
+                lines.append("        end")
+            lines.append("        default: fail($sformatf(\"no element %0d in flip %0d\", "
+                         f"bit_index / {width}, index));")
+            lines.append("      endcase")
         lines.append("    end")
     lines += ["    default: fail($sformatf(\"no flop %0d in the flip list\", index));", "  endcase", "endtask", ""]
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
-    for label, prefix, name, width in picks:
-        print(f"{label}: {prefix}.{name} [{width}]")
+    for label, prefix, name, width, elements in picks:
+        count = f" x {len(elements)}" if elements != [()] else ""
+        print(f"{label}: {prefix}.{name} [{width}]{count}")
     for label in missing:
         print(f"{label}: no flop matches", file=sys.stderr)
     return 1 if missing else 0
+
+
+def force_lines(target, width, index, bit, indent):
+    return [f"{indent}flip_value_{index} = {target} ^ ({width}'(1) << ({bit}));",
+            f"{indent}force {target} = flip_value_{index};",
+            f"{indent}#(2 * HALF_PERIOD - 2 * DRIVE_SKEW);",
+            f"{indent}release {target};"]
 
 
 if __name__ == "__main__":

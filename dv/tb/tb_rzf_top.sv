@@ -349,35 +349,100 @@ module tb_rzf_top #(
     else if (m_axi_rvalid && m_axi_rready) read_beats <= read_beats + 1;
   end
 
-  // Bit-flip injector: one flop of the generated list, flipped for one cycle at a chosen
-  // cycle after the first doorbell, or after a chosen number of slice issues or read beats
+  // Bit-flip injector: one flop of the generated list, or one element of an array in it,
+  // flipped for one cycle at a chosen cycle after the first doorbell, or after a chosen
+  // number of slice issues or read beats
   longint first_doorbell = -1;
 
 `ifdef RZF_TB_FLIP
   `include "tb_flip_list.svh"
 
   initial begin
-    int flip_index, flip_bit;
+    int flip_index, flip_bit, flip_element, flip_count;
     longint flip_delay, flip_slices, flip_read_beats, flip_start;
+    string flip_where;
+    bit flip_known;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
       flip_bit        = 0;
+      flip_element    = 0;
       flip_delay      = 1000;
       flip_slices     = 0;
       flip_read_beats = 0;
       void'($value$plusargs("flip_bit=%d", flip_bit));
+      void'($value$plusargs("flip_element=%d", flip_element));
       void'($value$plusargs("flip_delay=%d", flip_delay));
       void'($value$plusargs("flip_slices=%d", flip_slices));
       void'($value$plusargs("flip_read_beats=%d", flip_read_beats));
-      if (flip_index >= FLIP_FLOPS || flip_bit >= flip_width(flip_index)) begin
-        fail($sformatf("flip %0d bit %0d is not in the flip list", flip_index, flip_bit));
+`ifdef RZF_TB_FLIP_ELEMENTS
+      flip_count = flip_elements(flip_index);
+`else
+      flip_count = 1;
+`endif
+      flip_known = flip_index < FLIP_FLOPS && flip_element < flip_count;
+      if (!flip_known || flip_bit >= flip_width(flip_index)) begin
+        fail($sformatf(
+             "flip %0d element %0d bit %0d is not in the flip list",
+             flip_index,
+             flip_element,
+             flip_bit
+             ));
       end else begin
         wait (first_doorbell >= 0);
         while (slices_issued < flip_slices || read_beats < flip_read_beats) tick();
         flip_start = flip_slices > 0 || flip_read_beats > 0 ? cycle : first_doorbell;
         while (cycle < flip_start + flip_delay) tick();
-        $display("TB FLIP %s bit %0d cycle=%0d", flip_name(flip_index), flip_bit, cycle);
-        flip_force(flip_index, flip_bit);
+        flip_where = flip_count > 1 ? $sformatf("[%0d]", flip_element) : "";
+        $display("TB FLIP %s%s bit %0d cycle=%0d", flip_name(flip_index), flip_where, flip_bit,
+                 cycle);
+        flip_force(flip_index, flip_element * flip_width(flip_index) + flip_bit);
       end
+    end
+  end
+
+  // Interface log for the landing checks of flip cases (+if_log): one line per transfer on
+  // the unit interfaces named in the Architecture chapter, with the cycle in which it is made
+  bit if_log;
+
+  initial if_log = $test$plusargs("if_log");
+
+  always @(posedge clk) begin
+    if (if_log && settled && rst_n) begin
+      if (u_dut.slc_valid && u_dut.slc_ready) $display("TB IF slc %0d %0h", cycle, u_dut.slc_cmd);
+      if (u_dut.ktile_valid && u_dut.ktile_ready)
+        $display("TB IF ktile %0d %0d %0d", cycle, u_dut.ktile_slot, u_dut.ktile_opset);
+      if (u_dut.vtile_valid && u_dut.vtile_ready)
+        $display("TB IF vtile %0d %0d %0d", cycle, u_dut.vtile_slot, u_dut.vtile_opset);
+      if (u_dut.sc_valid && u_dut.sc_ready)
+        $display("TB IF sc %0d %0d %0h", cycle, u_dut.sc_row, u_dut.sc_cmd);
+      if (u_dut.p_valid && u_dut.p_ready)
+        $display("TB IF p %0d %0d %0h", cycle, u_dut.p_row, u_dut.p_cmd);
+      if (u_dut.sa_chk_valid)
+        $display("TB IF sa_chk %0d %0d %0d", cycle, u_dut.sa_chk_tag, u_dut.sa_chk_fail);
+      if (u_dut.oa_done)
+        $display("TB IF oa_done %0d %0d %0d", cycle, u_dut.oa_done_tag, u_dut.oa_done_fail);
+      if (u_dut.dw_valid && u_dut.dw_ready)
+        $display("TB IF dw %0d %0d %0d %0d", cycle, u_dut.dw_region, u_dut.dw_buf, u_dut.dw_addr);
+      if (u_dut.q_rd_en && u_dut.q_rd_gnt)
+        $display("TB IF q_rd %0d %0d %0d", cycle, u_dut.q_rd_buf, u_dut.q_rd_addr);
+      if (u_dut.k_rd_en && u_dut.k_rd_gnt)
+        $display("TB IF k_rd %0d %0d %0d", cycle, u_dut.k_rd_slot, u_dut.k_rd_pair);
+      if (u_dut.fill_valid && u_dut.fill_ready)
+        $display(
+            "TB IF fill %0d %0d %0d %0d", cycle, u_dut.fill_kind, u_dut.fill_buf, u_dut.fill_tile
+        );
+      if (u_dut.fill_done)
+        $display("TB IF fill_done %0d %0d %0d", cycle, u_dut.fill_done_kind, u_dut.fill_done_buf);
+      if (u_dut.rd_sum_refetch) $display("TB IF rd_sum_refetch %0d", cycle);
+      if (u_dut.rd_par_err) $display("TB IF rd_par_err %0d", cycle);
+      if (u_dut.spad_err_double)
+        $display(
+            "TB IF spad_err_double %0d %0d %0d", cycle, u_dut.spad_err_region, u_dut.spad_err_addr
+        );
+      if (u_dut.flt_refetch)
+        $display(
+            "TB IF flt_refetch %0d %0d %0d", cycle, u_dut.flt_refetch_kind, u_dut.flt_refetch_buf
+        );
+      if (u_dut.flt_replay) $display("TB IF flt_replay %0d", cycle);
     end
   end
 `endif
