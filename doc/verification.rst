@@ -90,6 +90,11 @@ plusarg                             default     meaning
 ``+max_cycles=``                    1,000,000   watchdog
 ``+flip_index=``                    none        flop of the flip list to flip (``full_flip`` only)
 ``+flip_bit=``, ``+flip_delay=``    0, 1,000    bit to flip, and cycles from the first doorbell
+``+flip_element=``                  0           element of an array in the flip list, row-major
+``+flip_slices=``                   0           count the delay from this many slice issues
+``+flip_read_beats=``               0           or read data beats instead of the doorbell
+``+if_log``                         off         log the unit-interface transfers (``full_flip``
+                                                only), for the landing checks of flip cases
 =================================== =========== ==================================================
 
 Bytes that the image does not load read as the poison value, so a beat

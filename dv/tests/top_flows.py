@@ -48,6 +48,16 @@ AXI_MAX_BEATS = 64
 # Cycles to wait after a fatal job's record, in which the engine must stay quiet
 FATAL_SETTLE = 2000
 FLIP_LIST = pathlib.Path(__file__).resolve().parents[1] / "tb" / "tb_flip_list.svh"
+PARAMS_FILE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "include" / "rzf_params.vh"
+# Windows of the flip landing checks, in cycles: a Q operand is fed to the PE rows a few cycles
+# after its read, and the output array uses a P buffer from its fill to the end of the slice
+Q_FEED_WINDOW = 8
+OUT_BUSY_BEFORE = 48
+OUT_BUSY_AFTER = 96
+# Cycles from a scratchpad read in stage 1 to its error report (Read DMA and Scratchpad pipelines)
+SPAD_REPORT_WINDOW = 8
+# Fields of the interface log printed in hexadecimal (the slice commands)
+IFACE_HEX_FIELDS = {"slc": (0,), "sc": (1,), "p": (1,)}
 
 
 @dataclass
@@ -991,6 +1001,8 @@ class Run:
     flips: list = field(default_factory=list)
     read_errors: list = field(default_factory=list)  # (cycle, burst address)
     read_ends: list = field(default_factory=list)  # (cycle, burst address) of every last read beat
+    flip_cycle: int = None
+    iface: list = field(default_factory=list)  # (kind, cycle, fields) from the flip build's interface log
 
 
 def parse_run(paths, code):
@@ -1025,6 +1037,12 @@ def parse_run(paths, code):
             run.fatal_cycle = int(line.split()[2].split("=")[1])
         elif line.startswith("TB FLIP"):
             run.flips.append(line[len("TB FLIP ") :])
+            run.flip_cycle = int(line.split()[-1].split("=")[1])
+        elif line.startswith("TB IF "):
+            _, _, kind, cycle, *values = line.split()
+            hex_fields = IFACE_HEX_FIELDS.get(kind, ())
+            run.iface.append((kind, int(cycle), [int(value, 16 if position in hex_fields else 10)
+                                                 for position, value in enumerate(values)]))
 
     if paths["dump"].is_file():
         for line in paths["dump"].read_text().splitlines():
@@ -1496,7 +1514,8 @@ def check_write_once(case, run, outcome):
 
 
 def check_flip(case, job, run, outcome):
-    """A flop flip must be caught and recovered bit-exact, or leave the outputs within the bound."""
+    """A flop flip must be caught and recovered bit-exact, or leave the outputs within the bound. A case
+    that names its events is held to them, and one that names a landing must show it in the logs."""
     flip = case.safety.flip
     name = run.flips[0] if run.flips else "(no flip made)"
     if not run.flips:
@@ -1512,7 +1531,7 @@ def check_flip(case, job, run, outcome):
     wrong = [fault_class for _, fault_class in run.events if fault_class not in allowed]
     if wrong:
         outcome.fail(f"miss: {name}: event of class {wrong[0]}, expected one of {sorted(allowed)}")
-    if recovered > 1:
+    if recovered > 1 and "events" not in flip:
         outcome.fail(f"miss: {name}: {recovered} events for one flip")
     if flip.get("live") and not differ and not recovered:
         outcome.fail(f"miss: {name}: no event and no output change, so the flop was not live at that cycle")
@@ -1528,10 +1547,133 @@ def check_flip(case, job, run, outcome):
             outcome.fail(f"miss: {name}: not caught, and the outputs moved past the bound: {probe.details[0]}")
         else:
             outcome.details.append(f"{name}: not caught; {len(differ)} output bytes differ, within the bound")
-    case.safety.recovered = (recovered - refetches, recovered - refetches)
-    case.safety.refetched = (refetches, refetches)
-    case.safety.events = {fault_class: (1, 1) for _, fault_class in run.events}
+    if "events" in flip:
+        case.safety.events = {int(fault_class): span(count) for fault_class, count in flip["events"].items()}
+        case.safety.recovered = span(flip.get("recovered", 0))
+        case.safety.refetched = span(flip.get("refetched", 0))
+    else:
+        case.safety.recovered = (recovered - refetches, recovered - refetches)
+        case.safety.refetched = (refetches, refetches)
+        case.safety.events = {fault_class: (1, 1) for _, fault_class in run.events}
+    if "landing" in flip:
+        for problem in check_flip_landing(case, run, flip["landing"]):
+            outcome.fail(f"landing: {name}: {problem}")
     check_record(case, job, run, outcome, exact=True)
+
+
+def cmd_fields():
+    """Field positions of the slice command, from the shared localparams."""
+    text = PARAMS_FILE.read_text()
+    return {name: int(value) for name, value in re.findall(r"localparam\s+RZF_CMD_(\w+)\s*=\s*(\d+)\s*;", text)}
+
+
+def tensor_lines(desc):
+    """The 64-byte lines of each input tensor of a job: q, k, v and bias."""
+    whole = tj.allowed_reads(desc)
+    lines = {}
+    for kind in ("q", "k", "v"):
+        row = desc.d * (1 if getattr(desc, f"{kind}_e4m3") else 2)
+        rows = desc.len_q if kind == "q" else desc.len_k
+        heads = desc.kv_heads * desc.group if kind == "q" else desc.kv_heads
+        found = set()
+        for head in range(heads):
+            base = getattr(desc, f"{kind}_base") + head * getattr(desc, f"{kind}_head_stride")
+            tj._row_lines(base, row, rows, getattr(desc, f"{kind}_row_stride"), found)
+        lines[kind] = found & whole
+    lines["bias"] = whole - lines["q"] - lines["k"] - lines["v"]
+    return lines
+
+
+def bursts_at(run, cycle, lines):
+    """Read bursts on a set of lines whose request came before a cycle and whose last beat after it:
+    (id, address) each."""
+    ends = {}
+    for end, addr in run.read_ends:
+        ends.setdefault(addr, []).append(end)
+    found = []
+    for issued, burst_id, addr, beats, _, _ in run.ar:
+        if issued >= cycle or addr - addr % BEAT not in lines:
+            continue
+        if any(end > cycle for end in ends.get(addr, [])):
+            found.append((burst_id, addr))
+    return found
+
+
+def iface(run, kind, first=None, last=None):
+    return [(cycle, fields) for name, cycle, fields in run.iface if name == kind
+            and (first is None or cycle >= first) and (last is None or cycle <= last)]
+
+
+def check_flip_landing(case, run, landing):
+    """Whether the flip met the state the case is about, from the interface log and the port trace. A
+    transfer logged in cycle F is made with the flipped value that the flip of cycle F holds."""
+    flip = run.flip_cycle
+    if flip is None:
+        return ["no flip cycle in the log"]
+    if not run.iface:
+        return ["no interface log (+if_log) in the run"]
+    element = case.plusargs.get("flip_element", 0)
+    desc = case.jobs[case.safety.victim].desc
+    fields = cmd_fields()
+
+    def cmd(value, name, width=1):
+        return value >> fields[name] & ((1 << width) - 1)
+
+    if landing == "k_operand":
+        # The set holds one tile across the flip: slices of that tile on that set come before and after
+        opset = element // 16
+        before = [fields_ for cycle, fields_ in iface(run, "slc", last=flip - 1)]
+        after = [fields_ for cycle, fields_ in iface(run, "slc", first=flip) if cmd(fields_[0], "OPSET_BIT") == opset]
+        if not before or cmd(before[-1][0], "OPSET_BIT") != opset:
+            return [f"the last slice before cycle {flip} does not use operand set {opset}"]
+        key_base = cmd(before[-1][0], "KEYBASE_LSB", 32)
+        if not after or cmd(after[0][0], "KEYBASE_LSB", 32) != key_base:
+            return [f"no slice of the tile at key {key_base} used operand set {opset} after cycle {flip}"]
+        return []
+    if landing == "q_operand":
+        if not iface(run, "q_rd", flip - Q_FEED_WINDOW, flip - 1):
+            return [f"no Q read in the {Q_FEED_WINDOW} cycles before cycle {flip}, so no Q operand was on its way"]
+        return []
+    if landing == "output_busy":
+        if not iface(run, "p", flip - OUT_BUSY_BEFORE, flip):
+            return [f"no P row reached the output array in the {OUT_BUSY_BEFORE} cycles before cycle {flip}"]
+        if not iface(run, "oa_done", flip, flip + OUT_BUSY_AFTER):
+            return [f"no output slice ended in the {OUT_BUSY_AFTER} cycles after cycle {flip}"]
+        return []
+    if landing == "tile_sum":
+        lines = tensor_lines(desc)
+        if not bursts_at(run, flip, lines["k"] | lines["v"]):
+            return [f"no K or V read burst was part-received at cycle {flip}"]
+        if not iface(run, "rd_sum_refetch", flip):
+            return [f"no tile-sum refetch after cycle {flip}"]
+        return []
+    if landing == "k_write":
+        # K keys take the slot's words 0 to 127, so pair addresses 0 to 63 (Architecture, Scratchpad ports)
+        k_pairs = 64
+        written = [fields_ for _, fields_ in iface(run, "dw", flip, flip) if fields_[0] == 1]
+        if not any(fields_[2] < k_pairs for fields_ in written):
+            return [f"the write register wrote no K pair to a slot in cycle {flip}"]
+        return []
+    if landing in ("q_read", "bias_read"):
+        region = 0 if landing == "q_read" else 1
+        reads = iface(run, "q_rd" if region == 0 else "k_rd", flip - 1, flip - 1)
+        if region == 1:
+            reads = [(cycle, fields_) for cycle, fields_ in reads if 128 <= fields_[1] < 192]
+        if not reads:
+            what = "Q read" if region == 0 else "bias pair read"
+            return [f"no {what} was granted in cycle {flip - 1}, so none was in its RAM stage at the flip"]
+        reports = [fields_ for _, fields_ in iface(run, "spad_err_double", flip, flip + SPAD_REPORT_WINDOW)]
+        if not any(fields_[0] == region for fields_ in reports):
+            return [f"no uncorrectable report in region {region} within {SPAD_REPORT_WINDOW} cycles of the flip"]
+        return []
+    if landing == "bias_burst":
+        lines = tensor_lines(desc)
+        if not any(burst_id == element for burst_id, _ in bursts_at(run, flip, lines["bias"])):
+            return [f"no bias burst on ID {element} was part-received at cycle {flip}"]
+        if not iface(run, "rd_par_err", flip):
+            return [f"no tracker parity error after cycle {flip}"]
+        return []
+    return [f"unknown landing check '{landing}'"]
 
 
 def check_last_error_address(case, run):
