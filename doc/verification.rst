@@ -513,16 +513,20 @@ summary of ``make test``.
 Bit flips
 ~~~~~~~~~
 
-The ``inject`` suite (``top_inject.json``) flips a flop inside the engine
-with a SystemVerilog ``force``. ``dv/tb/gen_flip_list.py`` reads the
-design's hierarchy from Verilator's JSON dump and writes
-``dv/tb/tb_flip_list.svh`` with the chosen flops: a score PE accumulator,
-an output PE accumulator, and the row maximum register of the softmax main
-and shadow copies. The list is regenerated whenever the hierarchy changes,
-and the generator fails when a chosen flop is missing. The flip is made
-just after a clock edge and released just before the next, so the next
-edge samples the flipped value and the flop then updates as usual, which
-is a single-event upset.
+The ``inject`` suite (``top_inject.json`` and ``top_inject_flips.json``)
+flips a flop inside the engine with a SystemVerilog ``force``.
+``dv/tb/gen_flip_list.py`` reads the design's hierarchy from Verilator's
+JSON dump and writes ``dv/tb/tb_flip_list.svh`` with the chosen flops, each
+under a label that the cases use (``flip_flop``). A chosen variable that is
+an unpacked array (an operand register set, a P buffer, the tile-sum
+accumulators, the read trackers) is flipped one element at a time: the
+case names the element with ``+flip_element``, counted row-major from 0,
+so ``sa_kreg[1][5]`` of a ``[0:1][0:15]`` array is element 21. A flop
+declared inside a generate block is named with the block's path. The list
+is regenerated whenever the hierarchy changes, and the generator fails
+when a chosen flop is missing. The flip is made just after a clock edge
+and released just before the next, so the next edge samples the flipped
+value and the flop then updates as usual, which is a single-event upset.
 
 Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
 when the flip is caught with one event of the expected class and the job
@@ -559,6 +563,93 @@ timing changes.
      - the same in the shadow copy
      - fail: the shadow copy is not in the flip list until the pair is in
        ``rzf_top``
+
+The cases of ``top_inject_flips.json`` name the events they expect, per
+class, together with ``FAULT_RECOVERED`` and ``FAULT_REFETCHED``, and are
+held to them instead of to one event. They also check where the flip
+landed. With ``+if_log`` the testbench logs every transfer on the unit
+interfaces of the Architecture chapter (slices, tile commands, score and P
+rows, check reports, DMA writes, Q and K reads, fills, refetches and
+uncorrectable reports) with its cycle. A transfer logged in cycle ``F`` is
+made with the value that a flip printed with ``cycle=F`` holds, so a
+register read in stage 1 at the flip was requested in cycle ``F - 1``.
+Each case checks one of these landings:
+
+================ =============================================================
+landing          what the logs must show
+================ =============================================================
+``k_operand``    the last slice before the flip and a slice after it use the
+                 flipped operand set for the same key tile
+``q_operand``    a Q read granted in the eight cycles before the flip
+``output_busy``  a P row taken in the 48 cycles before the flip and an
+                 ``oa_done`` in the 96 cycles after it
+``tile_sum``     a K or V burst of the job part-received at the flip (its
+                 ``AR`` before, its last beat after), and a tile-sum refetch
+                 after it
+``k_write``      a DMA write of a K pair to a slot in the flip cycle
+``q_read``       a Q read granted in cycle ``F - 1``, and an uncorrectable
+                 Q report within eight cycles
+``bias_write``   a DMA write of a bias pair (pairs 128 to 191) in the flip
+                 cycle
+``bias_burst``   a bias burst on the flipped tracker's ID part-received at
+                 the flip, and a tracker parity error after it
+================ =============================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - case
+     - flip and job
+     - expected, and status
+   * - ``flip_k_operand``
+     - score K operand set 1, key 5 (``sa_kreg[1][5]``), exponent bit 6 of
+       element 5, two cycles after the 22nd slice issue
+     - one score check failure (class 2), one rollback; pass
+   * - ``flip_q_operand``
+     - Q operand of PE row 3 on its way from the scratchpad
+       (``sa_feed_q[3]``), bit 29, five cycles after the eighth slice issue
+     - one score check failure from the Q parity, one rollback; pass
+   * - ``flip_p_buffer``, ``flip_alpha``
+     - P buffer 1 row 3 (``oa_pb_data``, bit 20 of P value 0, and
+       ``oa_pb_alpha``, bit 23), 41 cycles after the eighth slice issue,
+       while the buffer holds slice 4's P rows
+     - one output check failure from the P parity (class 3), one rollback;
+       pass
+   * - ``flip_p_operand``
+     - P operand register of PE row 3 (``oa_drv_p_r[3][0]``), bit 20, 88
+       cycles after the eighth slice issue
+     - one output check failure, one rollback; pass
+   * - ``flip_tile_ksum``, ``flip_tile_vsum``
+     - copy A of the tile sums, set 0: ``ksum`` column 5 after 12 read
+       beats, during the K burst of tile 0, and ``vsum`` key 5 after 200
+       read beats, during its V burst; bit 27
+     - one tile-sum refetch (class 6, ``FAULT_REFETCHED`` 1), no rollback;
+       pass
+   * - ``flip_fp8_k_data``
+     - E4M3 job; the read DMA's write register (``dw_data``, after the data
+       branch's converter), exponent bit 6 of element 3, in the cycle it
+       writes a K pair
+     - two or three score check failures, then the refetch of the slot
+       (class 6) and a passing re-run; pass with two failures and one
+       refetch
+   * - ``flip_q_address``
+     - the scratchpad's stage-1 Q read address (``q_addr_s1``), bit 0, one
+       cycle after a Q read of buffer 0
+     - an uncorrectable Q word and a refetch (class 6, one rollback); fail:
+       no event, and 329 output bytes change
+   * - ``flip_bias_write_addr``
+     - job with a bias plane; the read DMA's write-register address
+       (``dw_addr``), bit 0, while it writes bias pair 129 of slot 0
+     - the misplaced pair reads back as uncorrectable and is refetched;
+       fail: no event, and 304 output bytes change, because the tag of a
+       DMA write comes from that register
+   * - ``flip_bias_row_dest``
+     - job with a bias plane; the row word address of the read tracker of
+       ID 4 (``tk_dest_row[4]``), bit 3, after 80 read beats, while ID 4
+       brings a bias block
+     - one tracker parity error, the fill fetched again (class 6,
+       ``FAULT_REFETCHED`` 1), no rollback; pass
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -726,8 +817,7 @@ which no slice reads, so the sample does not reach a Q read correction.
 Planned cases
 ~~~~~~~~~~~~~
 
-These cases from the design review still wait for flips of internal
-addresses, which the flip list does not reach yet.
+These cases from the design review are not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -742,13 +832,15 @@ addresses, which the flip list does not reach yet.
    * - misdirected O write
      - the same for an O bank write address; the job recovers instead of
        going fatal after three failures
-   * - Q address flip
-     - flip a bit of the scratchpad's Q read address for one cycle during a
-       score slice; the address-qualified check bits report an
-       uncorrectable word and the rows are refetched
-   * - Q fill row flip and misplaced bias block
-     - flip the row index of a read-DMA tracker during a Q fill, and the
-       destination of a bias block; both are caught at the point of use
+   * - Q fill row flip
+     - flip the row index of a read-DMA tracker during a Q fill; the
+       tracker parity drops the fill and it is fetched again
+   * - bias read from the wrong place
+     - flip the K read address of a bias pair read between the port and the
+       RAM; the address-qualified check bits report an uncorrectable word.
+       The flip list reaches no such register: flips of the scratchpad's
+       stage-1 K address and of its per-bank addresses during Q and bias
+       reads were tried and change nothing
    * - DMA mismatch with a fill half requested
      - mismatch the read-DMA pair during a K/V fill; the fill is abandoned
        with a new epoch, issued again, and the job finishes without the
@@ -757,9 +849,6 @@ addresses, which the flip list does not reach yet.
      - 16,384 keys at ``d = 128``; flip an output accumulator bit late in
        the job so that one output moves by ``2^-7`` of the row's mean
        ``|V|``; the output check fails and the slice re-runs
-   * - FP8 converter flip
-     - flip the data converter's output register on an E4M3 job; the
-       duplicated checksum branch catches it
 
 FP8 converter
 -------------

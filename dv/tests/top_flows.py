@@ -1654,17 +1654,17 @@ def check_flip_landing(case, run, landing):
         if not any(fields_[2] < k_pairs for fields_ in written):
             return [f"the write register wrote no K pair to a slot in cycle {flip}"]
         return []
-    if landing in ("q_read", "bias_read"):
-        region = 0 if landing == "q_read" else 1
-        reads = iface(run, "q_rd" if region == 0 else "k_rd", flip - 1, flip - 1)
-        if region == 1:
-            reads = [(cycle, fields_) for cycle, fields_ in reads if 128 <= fields_[1] < 192]
-        if not reads:
-            what = "Q read" if region == 0 else "bias pair read"
-            return [f"no {what} was granted in cycle {flip - 1}, so none was in its RAM stage at the flip"]
+    if landing == "bias_write":
+        written = [fields_ for _, fields_ in iface(run, "dw", flip, flip) if fields_[0] == 1]
+        if not any(128 <= fields_[2] < 192 for fields_ in written):
+            return [f"the write register wrote no bias pair to a slot in cycle {flip}"]
+        return []
+    if landing == "q_read":
+        if not iface(run, "q_rd", flip - 1, flip - 1):
+            return [f"no Q read was granted in cycle {flip - 1}, so none was in stage 1 at the flip"]
         reports = [fields_ for _, fields_ in iface(run, "spad_err_double", flip, flip + SPAD_REPORT_WINDOW)]
-        if not any(fields_[0] == region for fields_ in reports):
-            return [f"no uncorrectable report in region {region} within {SPAD_REPORT_WINDOW} cycles of the flip"]
+        if not any(fields_[0] == 0 for fields_ in reports):
+            return [f"no uncorrectable Q report within {SPAD_REPORT_WINDOW} cycles of the flip"]
         return []
     if landing == "bias_burst":
         lines = tensor_lines(desc)
