@@ -640,9 +640,9 @@ landing          what the logs must show
        no event, and 329 output bytes change
    * - ``flip_bias_write_addr``
      - job with a bias plane; the read DMA's write-register address
-       (``dw_addr``), bit 0, while it writes bias pair 129 of slot 0
+       (``dw_addr``), bit 0, while it writes bias pair 145 of slot 0
      - the misplaced pair reads back as uncorrectable and is refetched;
-       fail: no event, and 304 output bytes change, because the tag of a
+       fail: no event, and 305 output bytes change, because the tag of a
        DMA write comes from that register
    * - ``flip_bias_row_dest``
      - job with a bias plane; the row word address of the read tracker of
