@@ -552,17 +552,18 @@ timing changes.
        was found at which this flop reaches the outputs
    * - ``flip_out_acc_exp`` (live)
      - output PE (row 2, column 7) accumulator, bit 30, cycle 2,300
-     - fail without the safety layer: two output bytes change
+     - fail without the safety layer: two output bytes change; fail on the
+       full build: no event and no output change
    * - ``flip_out_acc_low``
      - the same flop, bit 1, cycle 900
      - pass (no change)
    * - ``flip_softmax_main`` (live)
      - softmax row maximum, main copy, bit 30, cycle 1,100
-     - fail without the safety layer: 132 output bytes change
+     - fail without the safety layer: 132 output bytes change; pass on the
+       full build
    * - ``flip_softmax_shadow`` (live)
      - the same in the shadow copy
-     - fail: the shadow copy is not in the flip list until the pair is in
-       ``rzf_top``
+     - pass (one lockstep event)
 
 The cases of ``top_inject_flips.json`` name the events they expect, per
 class, together with ``FAULT_RECOVERED`` and ``FAULT_REFETCHED``, and are
