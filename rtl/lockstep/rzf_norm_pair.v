@@ -463,6 +463,11 @@ module rzf_norm_pair #(
           out_nan_q <= 1'b0;
           out_overflow_q <= 1'b0;
           out_masked_q <= {ROWS_W{1'b0}};
+        end else if (eng_clear) begin
+          out_valid_q <= 1'b0;
+          out_nan_q <= 1'b0;
+          out_overflow_q <= 1'b0;
+          out_masked_q <= {ROWS_W{1'b0}};
         end else begin
           if (out_free) begin
             out_valid_q <= queue_pop;
