@@ -398,9 +398,21 @@ module rzf_rdma_plan_pair #(
         sh_br_ready
       } = ls_in_delayed;
 
-      // A flipped halt cancels the shadow's fill in a segment start or a
-      // burst waiting to issue, and does nothing while the planner is idle
-      wire sh_halt = sh_halt_delayed ^ ls_inject_shadow;
+      // Shadow injection. The planner reads halt only at a segment start and
+      // at a burst waiting to issue, so we hold the flip until the comparator
+      // has seen its effect or a clear reaches the shadow. Every fill of the
+      // shadow passes such a point, so the flip cannot fall between them.
+      reg  sh_inject_hold;
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire sh_halt = sh_halt_delayed ^ sh_inject;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_clear & ~ls_mismatch;
+        end
+      end
 
       // The shadow leaves reset as many cycles late as its inputs
       wire sh_rst_n;
