@@ -1095,9 +1095,10 @@ module tb_rdma_fill #(
   // Planner-pair faults. Each job takes one fault while its traffic runs:
   // a comparator flip or a shadow halt flip while a K/V or Q fill is half
   // requested, a comparator flip while a fill is still in setup, a
-  // self-test, and a comparator flip on a chained burst. Each must give
-  // exactly one report, and every fill must still land word for word with
-  // one fill_done.
+  // self-test, a shadow flip while the shadow walks rows or while both
+  // planners are idle, and a comparator flip on a chained burst. Each must
+  // give exactly one report, and every fill must still land word for word
+  // with one fill_done.
   int ar_kv_seen = 0;
   int ar_q_seen = 0;
   int replans = 0;
@@ -1117,13 +1118,15 @@ module tb_rdma_fill #(
 
   generate
     if (HasSafety) begin : g_pair_faults
-      // The shadow's halt is flipped in a cycle in which the shadow holds a
-      // burst to issue, so that the flip always changes its outputs
+      // The shadow's halt is flipped in a cycle in which the K/V or Q shadow
+      // holds a burst to issue, or in which the K/V shadow walks rows and
+      // does not read halt
       initial begin
         forever begin
           @(negedge clk);
           if (shadow_arm == 1 && u_dut.u_kv_stream.u_plan.g_pair.sh_br_valid ||
-              shadow_arm == 2 && u_dut.u_q_stream.u_plan.g_pair.sh_br_valid) begin
+              shadow_arm == 2 && u_dut.u_q_stream.u_plan.g_pair.sh_br_valid ||
+              shadow_arm == 3 && u_dut.u_kv_stream.u_plan.g_pair.u_shadow.plan_state == 4'd6) begin
             ls_inject_shadow = 1;
             @(negedge clk);
             ls_inject_shadow = 0;
@@ -1161,6 +1164,13 @@ module tb_rdma_fill #(
     ls_inject_cmp = 0;
   endtask
 
+  task automatic pulse_shadow();
+    ls_inject_shadow = 1;
+    @(negedge clk);
+    ls_inject_shadow = 0;
+    shadow_flips++;
+  endtask
+
   task automatic pulse_selftest();
     ls_selftest = 1;
     @(negedge clk);
@@ -1175,6 +1185,12 @@ module tb_rdma_fill #(
     ar_kv_seen = 0;
     ar_q_seen  = 0;
     count_ar   = 1;
+    // Kind 8 flips the shadows' halt while both planners are idle, before
+    // the job's first fill
+    if (kind == 8) begin
+      while (u_dut.kv_busy || u_dut.q_busy) @(negedge clk);
+      pulse_shadow();
+    end
     queue_q(0, 1, 0, 2);
     queue_kv(0, 1, 0, 0, 6);
     case (kind)
@@ -1204,10 +1220,17 @@ module tb_rdma_fill #(
         while (ar_kv_seen < at) @(negedge clk);
         pulse_selftest();
       end
-      default: begin
+      6: begin
         while (!(arvalid && araddr[11:0] + (arlen + 1) * 64 == 4096 && ar_kv_seen >= at))
         @(negedge clk);
         pulse_cmp();
+      end
+      7: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        shadow_arm = 3;
+        while (shadow_arm != 0) @(negedge clk);
+      end
+      default: begin
       end
     endcase
     ls_expected++;
@@ -1254,6 +1277,8 @@ module tb_rdma_fill #(
     pair_fault("shadow, Q fill half requested", 3, 4);
     pair_fault("comparator, K/V planner in setup", 4, 0);
     pair_fault("self-test in traffic", 5, 20);
+    pair_fault("shadow, K/V shadow walking rows", 7, 8);
+    pair_fault("shadow, planners idle before the job", 8, 0);
 
     // Rows across 4 KiB boundaries inside a unit, so that chained bursts
     // are in flight

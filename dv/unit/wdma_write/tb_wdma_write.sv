@@ -618,7 +618,8 @@ module tb_wdma_write #(
     DROP,
     DROP_ONCE,
     FAULT_CMP,
-    FAULT_SHADOW
+    FAULT_SHADOW,
+    FAULT_SHADOW_GAP
   } mode_t;
 
   typedef struct {
@@ -726,13 +727,27 @@ module tb_wdma_write #(
   // Runs next to the beat driver: a reset in mid-traffic, or the input count
   int faults_placed = 0;
 
+  // The shadow copy takes a beat in this cycle
+  logic shadow_taking;
+
+  generate
+    if (HasSafety != 0) begin : g_shadow_probe
+      assign shadow_taking = u_dut.u_addr_pair.g_pair.sh_take;
+    end else begin : g_no_shadow
+      assign shadow_taking = 1'b0;
+    end
+  endgenerate
+
   task automatic disturb(mode_t mode);
-    if (mode == FAULT_CMP || mode == FAULT_SHADOW) begin
+    if (mode == FAULT_CMP || mode == FAULT_SHADOW || mode == FAULT_SHADOW_GAP) begin
       // Half of a 64-beat burst on W, with beats still to come from the
-      // normalizer
+      // normalizer. A gap fault lands in the second half, in a cycle in
+      // which the shadow takes no beat.
       int waited = 0;
       @(negedge clk);
-      while (!(w_current == 32 && beats.size() > 0) && waited < TIMEOUT) begin
+      while (!(mode == FAULT_SHADOW_GAP ? w_current >= 32 && !shadow_taking : w_current == 32) ||
+             beats.size() == 0) begin
+        if (waited >= TIMEOUT) break;
         @(negedge clk);
         waited++;
       end
@@ -827,7 +842,8 @@ module tb_wdma_write #(
       send_record(CPL_REGION + 64 * ($urandom_range(1000)));
       compare_memory(what, 0);
       if (sc.mode == DROP_ONCE) check_once(what);
-      if (HasSafety != 0 && (sc.mode == FAULT_CMP || sc.mode == FAULT_SHADOW)) begin
+      if (HasSafety != 0 && (sc.mode == FAULT_CMP || sc.mode == FAULT_SHADOW ||
+                             sc.mode == FAULT_SHADOW_GAP)) begin
         check(mismatch_count == mismatches_before + 1, $sformatf(
               "%s: %0d ls_mismatch for one fault", what, mismatch_count - mismatches_before));
         check(redrain_count == redrains_before + 1, $sformatf(
@@ -977,11 +993,13 @@ module tb_wdma_write #(
     plan_b_min = 1;
     plan_b_max = 30;
     plan_gap_pct = 10;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 6; i++) begin
+      mode_t fault_mode;
+      fault_mode = i >= 4 ? FAULT_SHADOW_GAP : i % 2 == 0 ? FAULT_CMP : FAULT_SHADOW;
       first = plan.size();
       for (int h = 0; h < 6; h++) plan_drain(h, 0, 16);
-      plan_scenario($sformatf("fault %s %0d", i % 2 == 0 ? "cmp" : "shadow", i / 2),
-                    i % 2 == 0 ? FAULT_CMP : FAULT_SHADOW, make_config(
+      plan_scenario($sformatf("fault %s %0d", i >= 4 ? "shadow gap" : i % 2 == 0 ? "cmp" : "shadow",
+                              i >= 4 ? i - 4 : i / 2), fault_mode, make_config(
                     128, 0, 0, 64'h04_0000_0000, 256, 256 * 16, 0, 0), first);
     end
 
@@ -1004,8 +1022,8 @@ module tb_wdma_write #(
     check(cpl_err_count == expected_cpl_errs, $sformatf(
           "%0d cpl_err for %0d failing records", cpl_err_count, expected_cpl_errs));
     check(drops_sent == 12, $sformatf("%0d drops sent for 12 drop scenarios", drops_sent));
-    check(faults_placed == 4, $sformatf(
-          "%0d pair faults placed for 4 fault scenarios", faults_placed));
+    check(faults_placed == 6, $sformatf(
+          "%0d pair faults placed for 6 fault scenarios", faults_placed));
     check(mismatch_count == (HasSafety != 0 ? faults_placed : 0), $sformatf(
           "%0d ls_mismatch in the run for %0d faults", mismatch_count, faults_placed));
 
