@@ -575,9 +575,14 @@ mismatch into its comparator for one cycle, ``ls_inject_cmp`` flips bit 0 of
 the comparator's main-side input for one cycle, and ``ls_inject_shadow``
 flips bit 23, the lowest exponent bit, of the first FP32 element of the
 shadow's first data input for one cycle (a mantissa flip there is often
-absorbed by rounding and would test nothing). The sequencer and DMA pairs
-have no FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of
-the first input that their unit page names.
+absorbed by rounding and would test nothing). The sequencer pair has no
+FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of the first
+input that its unit page names. A DMA pair's unit reads its inputs only in
+some cycles, so there the flip is held until the shadow consumes it. The
+read DMA's planner shadows see ``halt`` inverted until their pair reports
+or is flushed, and the write DMA's shadow sees bit 0 of the data of the next
+beat it takes inverted. A shadow injection therefore gives a mismatch
+whenever the unit has work to do, at the latest with its next fill or beat.
 
 Self-test runs while the queue is idle: the fault manager pulses
 ``ls_selftest`` of each built pair in turn, expects ``ls_mismatch`` within

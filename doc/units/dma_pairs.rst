@@ -49,6 +49,7 @@ port                 dir   width meaning
                                  comparator's main-side input (bit 0 of the
                                  burst's Q row)
 ``ls_inject_shadow`` in    1     one-cycle pulse, flip the shadow's ``halt``
+                                 until the flip has taken effect (below)
 ==================== ===== ===== ================================================
 
 The delayed main outputs that feed the comparator are the same flops that
@@ -63,10 +64,25 @@ Shadow inputs
    ``halt`` first, then the main copy's ``eng_clear`` ORed with
    ``ls_flush``, the job configuration (``cfg_d`` to ``cfg_v_byte``),
    ``in_valid``, the fill command, ``fill_stale`` and ``br_ready``, 585 bits.
-   ``ls_inject_shadow`` flips ``halt`` of the shadow, which cancels its fill
-   when it is starting a segment or holds a burst to issue, and changes
-   nothing while it is idle or walking rows. The fault manager's injection
-   may therefore find the planner in a state where the flip has no effect.
+
+Shadow injection
+   The planner reads ``halt`` only where a segment starts and while a burst
+   waits to issue, so a one-cycle flip would change nothing while the
+   planner sets up, walks rows or is idle. ``ls_inject_shadow`` therefore
+   inverts the shadow's ``halt`` from the pulse on and holds it inverted
+   until the pair's ``ls_mismatch`` rises or a clear (``eng_clear`` or
+   ``ls_flush``) reaches the shadow. Every fill passes a segment start, and
+   every fill that issues a burst passes a burst waiting to issue, where the
+   inverted ``halt`` cancels the shadow's fill and the outputs differ (the
+   shadow drops ``br_valid``, or ends the fill while the main copy goes on).
+   A flip that arrives while the planner is idle therefore takes effect
+   with the next fill. The one exception is the last segment of a fill
+   when that segment has no rows: the main copy ends the fill there as the
+   cancelled shadow does, and the flip stays held for the next fill. The
+   read DMA sends the pulse to both pairs. The first mismatch flushes both
+   planners, which ends the flip in the other pair too, so one injection
+   gives one report. A pulse that arrives while a clear is reaching the
+   shadow is lost.
 
 Reset
    As in the softmax pair: the shadow leaves reset ``RZF_LS_DELAY`` edges
@@ -220,7 +236,12 @@ port                dir   width meaning
 
 The shadow's inputs are ``nw_valid`` first, then ``job_desc``, the flush,
 the other ``nw`` fields, ``nw_drop`` and ``out_ready``, 1599 bits.
-``ls_inject_shadow`` flips the shadow's ``nw_valid``. The compared outputs
+``ls_inject_shadow`` flips bit 0 of the data of the next beat that the
+shadow takes. The flip is held from the pulse until the shadow takes a
+beat, which is then compared with a different data bit, or until a flush
+reaches the shadow, which discards that beat in both copies anyway. A pulse
+between drains therefore takes effect with the first beat of the next
+drain. The compared outputs
 are ``nw_ready``, ``busy``, ``out_valid`` and the beat fields ANDed with
 ``out_valid``, 564 bits in nine comparator groups. Reset is as in the
 planner pair.
@@ -285,17 +306,19 @@ Verification
 
 ``rdma_fill`` runs the pair in every job of the read DMA's testbench and
 requires that ``ls_mismatch`` pulses exactly once per placed fault and never
-otherwise. Nine jobs of two Q blocks and six K/V tiles (K rows apart, so a
+otherwise. Eleven jobs of two Q blocks and six K/V tiles (K rows apart, so a
 K segment is 16 bursts) each take one fault: a comparator flip when 8 and
 when 40 K/V bursts have been issued, a shadow flip at the same points in a
 cycle in which the shadow holds a burst to issue, a comparator flip and a
 shadow flip when 4 Q bursts have been issued, a comparator flip while the
-K/V planner is in setup, a self-test in traffic, and a comparator flip on a
-burst that ends at a 4 KiB boundary inside a unit of ``d = 48`` rows. In
-every job each scratchpad write must match the testbench's image of its
-address, every fill must end with one ``fill_done`` and a complete image,
-and the DMA must return to idle. All but the setup case must plan at least
-one fill again. A self-test while idle must give one report and leave the
+K/V planner is in setup, a self-test in traffic, a shadow flip when 8 K/V
+bursts have been issued in a cycle in which the K/V shadow walks rows (and
+does not read ``halt``), a shadow flip while both planners are idle before
+the job's first fill, and a comparator flip on a burst that ends at a 4 KiB
+boundary inside a unit of ``d = 48`` rows. In every job each scratchpad
+write must match the testbench's image of its address, every fill must end
+with one ``fill_done`` and a complete image, and the DMA must return to
+idle. All but the setup case must plan at least one fill again. A self-test while idle must give one report and leave the
 DMA idle. A tenth job has bit 0 of one tracker's unit address flipped for
 the cycle in which it presents a K or V unit, which must give one
 ``rd_par_err``, no ``ls_mismatch``, at least one fill planned again and
@@ -320,10 +343,21 @@ issued without the comparator wait (caught by the checker in cycle 42) and
 a recovery that abandons no fill (the first planner fault never completes
 and the testbench's watchdog ends the run).
 
+Row 41 of the mutant table ties the main planner's ``br_id`` to all ones
+instead of zero. No test can kill it, because the planner uses ``br_id``
+only for its chain IDs (``br_chain_id`` and ``chain_drop_id``), which the
+pair leaves unconnected. ``rdma_pair_equiv`` proves the mutant equivalent
+with Yosys instead: it applies the row to a copy of the pair, flattens and
+cleans both, and proves every matched signal equal (the outputs and the
+surviving registers of both copies, except the mutated wire itself), for
+``Q_STREAM`` 0 and 1. The row therefore stays out of the mutant run.
+
 ``wdma_write`` runs the write-DMA pair in every job of the write DMA's
 testbench, which answers ``wr_redrain`` as the normalizer pair does. Two
 comparator flips and two shadow flips, each while a 64-beat burst is half
-sent on ``W``, must each give one ``ls_mismatch`` and one ``wr_redrain``,
+sent on ``W``, and two shadow flips in the second half of such a burst in a
+cycle in which the shadow takes no beat, must each give one
+``ls_mismatch`` and one ``wr_redrain``,
 every row at its own address and one ``wr_drain_done`` per drain, and no
 other job may report. ``rzf_wdma_chk`` requires that no beat enters the
 compared queue in a cycle with a mismatch or during a recovery, that the

@@ -285,7 +285,8 @@ port                  width dir    meaning
 ``ls_inject_cmp``     1     in     one-cycle pulse, flip bit 0 of both
                                    comparators' main-side input
 ``ls_inject_shadow``  1     in     one-cycle pulse, flip ``halt`` of both
-                                   shadow planners
+                                   shadow planners until the flip takes
+                                   effect (DMA pairs page)
 ===================== ===== ====== =============================================
 
 Without the safety layer ``rd_sum_fatal``, ``rd_par_err`` and

@@ -206,7 +206,8 @@ port                   dir   meaning
 ``ls_selftest``        in    one-cycle pulse, force a mismatch
 ``ls_inject_cmp``      in    one-cycle pulse, flip bit 0 of the comparator's
                              main-side input (bit 0 of the beat data)
-``ls_inject_shadow``   in    one-cycle pulse, flip the shadow's ``nw_valid``
+``ls_inject_shadow``   in    one-cycle pulse, flip bit 0 of the data of the
+                             next beat that the shadow takes
 ``wr_redrain``         out   pulse with ``ls_mismatch``, to the normalizer
                              pair, present the drain again
 ``wr_drain_taken``     out   pulse, a drain's last beat has entered the
@@ -216,9 +217,10 @@ port                   dir   meaning
                              way
 =====================  ===== ================================================
 
-A flip of the shadow's ``nw_valid`` adds a beat to the shadow or takes one
-away while the shadow is ready, and changes nothing while it is not, so the
-fault manager's injection may find a cycle in which the flip has no effect.
+The shadow flip is held from the pulse until the shadow takes a beat, so it
+always reaches the comparator with that beat's data, also when the pulse
+comes in a cycle in which the shadow takes nothing. A flush that reaches the
+shadow first ends it, because that beat is discarded in both copies.
 
 Recovery
 ~~~~~~~~
@@ -314,7 +316,9 @@ drain that ``wr_drain_taken`` has not reported. Four jobs of six 4 KiB
 drains at page starts (each drain one 64-beat burst, ``AW`` ready 80 % and
 ``W`` 70 % of the time) take one fault each, a comparator flip or a shadow
 flip, in the cycle in which 32 beats of a 64-beat burst have been sent on
-``W`` and beats are still to come. Each must give exactly one
+``W`` and beats are still to come. Two more jobs take a shadow flip in the
+second half of such a burst, in a cycle in which the shadow takes no beat.
+Each must give exactly one
 ``ls_mismatch`` and one ``wr_redrain``, memory must equal the image (every
 row at its own address), and ``wr_drain_done`` must pulse once per drain.
 Every other job must show no ``ls_mismatch`` and no ``wr_redrain``.

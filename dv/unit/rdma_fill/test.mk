@@ -32,3 +32,13 @@ $$(BUILD)/unit/$(1)/result: FORCE
 endef
 $(eval $(call rdma_fill_rule,rdma_fill))
 $(eval $(call rdma_fill_rule,rdma_fill_min))
+
+# Mutant row 41 (the main planner's br_id tied to ones) cannot be killed by a
+# test: the planner's chain IDs go nowhere in the pair. This proves it.
+UNIT_TESTS += rdma_pair_equiv
+$(BUILD)/unit/rdma_pair_equiv/result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(PYTHON) dv/unit/rdma_fill/equiv_mutant.py --id 41 --ignore u_main.br_id --out $(@D) \
+	  --yosys $(YOSYS) > $(@D)/run.log 2>&1 || test -f $@ || echo "FAIL crashed, see $(@D)/run.log" > $@
+	@echo "$$(cat $@ | cut -d' ' -f1) rdma_pair_equiv"
