@@ -580,9 +580,9 @@ FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of the first
 input that its unit page names. A DMA pair's unit reads its inputs only in
 some cycles, so there the flip is held until the shadow consumes it. The
 read DMA's planner shadows see ``halt`` inverted until their pair reports
-or is flushed, and the write DMA's shadow sees bit 0 of the data of the next
-beat it takes inverted. A shadow injection therefore gives a mismatch
-whenever the unit has work to do, at the latest with its next fill or beat.
+or is flushed, and the write DMA's shadow sees ``nw_valid`` inverted in the
+first cycle in which it is ready. A shadow injection therefore always gives
+a mismatch, at the latest with the read DMA's next fill.
 
 Self-test runs while the queue is idle: the fault manager pulses
 ``ls_selftest`` of each built pair in turn, expects ``ls_mismatch`` within

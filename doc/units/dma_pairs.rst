@@ -236,12 +236,12 @@ port                dir   width meaning
 
 The shadow's inputs are ``nw_valid`` first, then ``job_desc``, the flush,
 the other ``nw`` fields, ``nw_drop`` and ``out_ready``, 1599 bits.
-``ls_inject_shadow`` flips bit 0 of the data of the next beat that the
-shadow takes. The flip is held from the pulse until the shadow takes a
-beat, which is then compared with a different data bit, or until a flush
-reaches the shadow, which discards that beat in both copies anyway. A pulse
-between drains therefore takes effect with the first beat of the next
-drain. The compared outputs
+``ls_inject_shadow`` flips the shadow's ``nw_valid``. The generator reads
+``nw_valid`` only while it is ready, so the flip is held from the pulse to
+the first cycle in which the shadow is ready, where it adds a beat to the
+shadow or takes one away, or until a flush reaches the shadow. The shadow
+is ready whenever it is idle and in most cycles of a drain, so the flip
+takes effect within a few cycles. The compared outputs
 are ``nw_ready``, ``busy``, ``out_valid`` and the beat fields ANDed with
 ``out_valid``, 564 bits in nine comparator groups. Reset is as in the
 planner pair.
@@ -356,7 +356,7 @@ surviving registers of both copies, except the mutated wire itself), for
 testbench, which answers ``wr_redrain`` as the normalizer pair does. Two
 comparator flips and two shadow flips, each while a 64-beat burst is half
 sent on ``W``, and two shadow flips in the second half of such a burst in a
-cycle in which the shadow takes no beat, must each give one
+cycle in which the shadow is not ready, must each give one
 ``ls_mismatch`` and one ``wr_redrain``,
 every row at its own address and one ``wr_drain_done`` per drain, and no
 other job may report. ``rzf_wdma_chk`` requires that no beat enters the

@@ -206,8 +206,8 @@ port                   dir   meaning
 ``ls_selftest``        in    one-cycle pulse, force a mismatch
 ``ls_inject_cmp``      in    one-cycle pulse, flip bit 0 of the comparator's
                              main-side input (bit 0 of the beat data)
-``ls_inject_shadow``   in    one-cycle pulse, flip bit 0 of the data of the
-                             next beat that the shadow takes
+``ls_inject_shadow``   in    one-cycle pulse, flip the shadow's ``nw_valid``
+                             in the first cycle in which it is ready
 ``wr_redrain``         out   pulse with ``ls_mismatch``, to the normalizer
                              pair, present the drain again
 ``wr_drain_taken``     out   pulse, a drain's last beat has entered the
@@ -217,10 +217,10 @@ port                   dir   meaning
                              way
 =====================  ===== ================================================
 
-The shadow flip is held from the pulse until the shadow takes a beat, so it
-always reaches the comparator with that beat's data, also when the pulse
-comes in a cycle in which the shadow takes nothing. A flush that reaches the
-shadow first ends it, because that beat is discarded in both copies.
+A flip of the shadow's ``nw_valid`` adds a beat to the shadow or takes one
+away in a cycle in which the shadow is ready. The flip is therefore held
+from the pulse to the first such cycle, so that it always has an effect,
+unless a flush reaches the shadow first.
 
 Recovery
 ~~~~~~~~
@@ -317,7 +317,7 @@ drains at page starts (each drain one 64-beat burst, ``AW`` ready 80 % and
 ``W`` 70 % of the time) take one fault each, a comparator flip or a shadow
 flip, in the cycle in which 32 beats of a 64-beat burst have been sent on
 ``W`` and beats are still to come. Two more jobs take a shadow flip in the
-second half of such a burst, in a cycle in which the shadow takes no beat.
+second half of such a burst, in a cycle in which the shadow is not ready.
 Each must give exactly one
 ``ls_mismatch`` and one ``wr_redrain``, memory must equal the image (every
 row at its own address), and ``wr_drain_done`` must pulse once per drain.

@@ -133,7 +133,7 @@ module rzf_wdma_addr_pair #(
       /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_pair
-      // Shadow inputs
+      // Shadow inputs, nw_valid first
       wire [IN_W-1:0] ls_in_main = {
         nw_valid,
         job_desc,
@@ -161,7 +161,7 @@ module rzf_wdma_addr_pair #(
           .delay_out(ls_in_delayed)
       );
 
-      wire sh_nw_valid;
+      wire sh_valid_delayed;
       wire [RZF_DESC_W-1:0] sh_job_desc;
       wire sh_flush;
       wire sh_nw_kind;
@@ -176,7 +176,7 @@ module rzf_wdma_addr_pair #(
       wire sh_out_ready;
 
       assign {
-        sh_nw_valid,
+        sh_valid_delayed,
         sh_job_desc,
         sh_flush,
         sh_nw_kind,
@@ -191,20 +191,20 @@ module rzf_wdma_addr_pair #(
         sh_out_ready
       } = ls_in_delayed;
 
-      // Shadow injection. A flip of the beat data reaches the comparator only
-      // with a beat that the shadow takes, so we hold it for the next beat
-      // taken and drop it on a flush, which discards that beat anyway.
-      reg sh_inject_hold;
-      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      // Shadow injection. The generator reads nw_valid only while it is
+      // ready, so we hold the flip until a cycle in which the shadow is ready,
+      // where it adds a beat to the shadow or takes one away. A flush that
+      // reaches the shadow first ends it.
+      reg  sh_inject_hold;
       wire sh_nw_ready;
-      wire sh_take = sh_nw_valid & sh_nw_ready;
-      wire [DATA_W-1:0] sh_nw_data_flipped = {sh_nw_data[DATA_W-1:1], sh_nw_data[0] ^ sh_inject};
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire sh_nw_valid = sh_valid_delayed ^ sh_inject;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sh_inject_hold <= 1'b0;
         end else begin
-          sh_inject_hold <= sh_inject & ~sh_take & ~sh_flush;
+          sh_inject_hold <= sh_inject & ~sh_nw_ready & ~sh_flush;
         end
       end
 
@@ -249,7 +249,7 @@ module rzf_wdma_addr_pair #(
           .nw_last  (sh_nw_last),
           .nw_eod   (sh_nw_eod),
           .nw_rows  (sh_nw_rows),
-          .nw_data  (sh_nw_data_flipped),
+          .nw_data  (sh_nw_data),
           .nw_drop  (sh_nw_drop),
           .out_valid(sh_out_valid),
           .out_ready(sh_out_ready),

@@ -727,14 +727,14 @@ module tb_wdma_write #(
   // Runs next to the beat driver: a reset in mid-traffic, or the input count
   int faults_placed = 0;
 
-  // The shadow copy takes a beat in this cycle
-  logic shadow_taking;
+  // The shadow copy is ready for a beat in this cycle
+  logic shadow_ready;
 
   generate
     if (HasSafety != 0) begin : g_shadow_probe
-      assign shadow_taking = u_dut.u_addr_pair.g_pair.sh_take;
+      assign shadow_ready = u_dut.u_addr_pair.g_pair.sh_nw_ready;
     end else begin : g_no_shadow
-      assign shadow_taking = 1'b0;
+      assign shadow_ready = 1'b0;
     end
   endgenerate
 
@@ -742,10 +742,10 @@ module tb_wdma_write #(
     if (mode == FAULT_CMP || mode == FAULT_SHADOW || mode == FAULT_SHADOW_GAP) begin
       // Half of a 64-beat burst on W, with beats still to come from the
       // normalizer. A gap fault lands in the second half, in a cycle in
-      // which the shadow takes no beat.
+      // which the shadow is not ready and so does not read nw_valid.
       int waited = 0;
       @(negedge clk);
-      while (!(mode == FAULT_SHADOW_GAP ? w_current >= 32 && !shadow_taking : w_current == 32) ||
+      while (!(mode == FAULT_SHADOW_GAP ? w_current >= 32 && !shadow_ready : w_current == 32) ||
              beats.size() == 0) begin
         if (waited >= TIMEOUT) break;
         @(negedge clk);
