@@ -498,7 +498,17 @@ exact output, with every written beat compared with the model
 (``RECOVERIES`` 1); a DMA-pair mismatch recovers inside the DMA.
 ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` place the mismatch inside
 a half-requested fill (with the watchdog at its shortest useful limit) and a
-half-sent 64-beat burst. ``selftest_five_pairs`` runs the self-test,
+half-sent 64-beat burst. The fill cases of the DMA pairs and
+``ls_wdma_burst_half`` hold the state that their trigger found until the
+injection request has gone out at the next slice issue. From the trigger on,
+the memory model returns reads only after 1,000 cycles (``hold_reads``) or
+takes no ``W`` beat (``hold_writes``), and it goes back to its own timing
+once the testbench has seen the request (``wait_inject``, then
+``release``). Without the hold these jobs reach a slice issue only while
+the read DMA is idle. Their landing checks then require a data read that
+was issued before the event and whose own last beat came after it
+(``read_open``), and a 64-beat burst with beats sent both before and after
+the cycle of the injection request (``write_burst``). ``selftest_five_pairs`` runs the self-test,
 ``fatal_engine_reset`` ends a job fatal on its third failure and then
 checks that an engine reset brings the block back for a clean job, and the
 ``bias_*`` directed cases draw the bias stream with E4M3 inputs, causal

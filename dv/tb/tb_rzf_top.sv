@@ -341,6 +341,23 @@ module tb_rzf_top #(
     else if (u_dut.slc_valid && u_dut.slc_ready) slices_issued <= slices_issued + 1;
   end
 
+  // Injection requests as the fault manager sends them, for landing checks
+  int injects_sent = 0;
+
+  // The done pulse leaves with a pair or check request and when a scratchpad flip is made
+  always @(posedge clk) begin
+    if (rst_n && settled && u_dut.flt_inj_done) begin
+      injects_sent <= injects_sent + 1;
+      $display("TB INJECT cmp=%b shadow=%b cycle=%0d", u_dut.ls_inject_cmp, u_dut.ls_inject_shadow,
+               cycle);
+    end
+  end
+
+  // Memory timing held for an injection to land on: the read latency and the W ready rate
+  // that the memory model had before
+  int saved_rd_latency = -1;
+  int saved_w_ready_pct = -1;
+
   // Read data beats taken by the engine, for timing flips only
   longint read_beats;
 
@@ -553,6 +570,31 @@ module tb_rzf_top #(
             fail($sformatf("%s %0d timed out", op, arg[0]));
           $display("TB %s reads=%0d write_beats=%0d cycle=%0d", op, u_mem.ar_count, u_mem.w_beats,
                    cycle);
+        end
+        "hold_reads": begin
+          // Reads accepted from here on return after this many cycles
+          if (saved_rd_latency < 0) saved_rd_latency = u_mem.rd_latency;
+          u_mem.rd_latency = int'(arg[0]);
+          $display("TB hold_reads latency=%0d cycle=%0d", u_mem.rd_latency, cycle);
+        end
+        "hold_writes": begin
+          if (saved_w_ready_pct < 0) saved_w_ready_pct = u_mem.w_ready_pct;
+          u_mem.w_ready_pct = 0;
+          $display("TB hold_writes cycle=%0d", cycle);
+        end
+        "release": begin
+          if (saved_rd_latency >= 0) u_mem.rd_latency = saved_rd_latency;
+          if (saved_w_ready_pct >= 0) u_mem.w_ready_pct = saved_w_ready_pct;
+          saved_rd_latency  = -1;
+          saved_w_ready_pct = -1;
+          $display("TB release cycle=%0d", cycle);
+        end
+        "wait_inject": begin
+          longint start;
+          start = cycle;
+          while (injects_sent < int'(arg[0]) && cycle - start <= longint'(arg[1])) tick();
+          if (injects_sent < int'(arg[0])) fail($sformatf("wait_inject %0d timed out", arg[0]));
+          $display("TB wait_inject injections=%0d cycle=%0d", injects_sent, cycle);
         end
         "bus_idle": begin
           if (!u_mem.idle())

@@ -791,9 +791,11 @@ def flow_inject(case, entry):
         script.write(WATCHDOG_LIMIT, safety.watchdog)
     pending = [dict(injection) for injection in safety.injections]
     previous = None
+    armed = 0
     if pending and not any(trigger in pending[0] for trigger in INJECTION_TRIGGERS):
         previous = pending.pop(0)
         arm(script, previous)
+        armed += 1
     script.add(f"doorbell {len(jobs):x}")
     # An event or slice count that never comes ends the wait within one job's time
     wait_limit = job_cycles(victim)
@@ -809,7 +811,18 @@ def flow_inject(case, entry):
             script.add(f"wait_ar {injection['after_reads']:x} {wait_limit:x}")
         elif "after_write_beats" in injection:
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
+        # A hold keeps the state that the trigger found (reads outstanding, a burst part-sent) until
+        # the request has been sent at the next slice issue
+        held = "hold_reads" in injection or injection.get("hold_writes", False)
+        if "hold_reads" in injection:
+            script.add(f"hold_reads {injection['hold_reads']:x}")
+        if injection.get("hold_writes", False):
+            script.add("hold_writes")
         arm(script, injection, previous)
+        armed += 1
+        if held:
+            script.add(f"wait_inject {armed:x} {wait_limit:x}")
+            script.add("release")
         previous = injection
     if safety.landing:
         case.checks.append(check_landing)
@@ -989,6 +1002,7 @@ class Run:
     fatal_cycle: int = None
     fatal_clear_cycle: int = None
     flips: list = field(default_factory=list)
+    injects: list = field(default_factory=list)  # cycles of the fault manager's injection requests
     read_errors: list = field(default_factory=list)  # (cycle, burst address)
     read_ends: list = field(default_factory=list)  # (cycle, burst address) of every last read beat
 
@@ -1025,6 +1039,8 @@ def parse_run(paths, code):
             run.fatal_cycle = int(line.split()[2].split("=")[1])
         elif line.startswith("TB FLIP"):
             run.flips.append(line[len("TB FLIP ") :])
+        elif line.startswith("TB INJECT"):
+            run.injects.append(int(line.split()[-1].split("=")[1]))
 
     if paths["dump"].is_file():
         for line in paths["dump"].read_text().splitlines():
@@ -1431,6 +1447,14 @@ def check_landing(case, run):
             open_reads = [addr for cycle, addr in run.read_ends if cycle > event and addr in issued]
             if not open_reads:
                 problems.append(f"landing: no data read was outstanding at the event (cycle {event})")
+        elif landing == "read_open":
+            # A data read issued before the event whose own last beat came after it, not a later
+            # read of the same line
+            open_reads = [addr for cycle, _, addr, _, _, _ in run.ar
+                          if cycle < event and addr - addr % BEAT in inputs
+                          and read_end(run, addr, cycle) > event]
+            if not open_reads:
+                problems.append(f"landing: no data read was outstanding at the event (cycle {event})")
         elif landing == "fill_rerun":
             # A line read before the event and planned again after it: the fill was abandoned part-way
             before = {addr - addr % BEAT for cycle, _, addr, _, _, _ in run.ar
@@ -1445,23 +1469,31 @@ def check_landing(case, run):
             if not written or written[0] > event:
                 problems.append(f"landing: no output beat was written before the event (cycle {event})")
         elif landing == "write_burst":
-            burst = burst_in_flight(run, event - EVENT_LATENCY, event)
-            if burst is None:
-                problems.append(f"landing: no write burst of {AXI_MAX_BEATS} beats was part-sent in cycles "
-                                f"{event - EVENT_LATENCY} to {event}")
+            # The comparator flip lands with the request, so a burst must be part-sent in that cycle
+            if not run.injects:
+                problems.append("landing: no injection request was seen, so the burst cannot be checked")
+            elif burst_in_flight(run, run.injects[0], run.injects[0]) is None:
+                problems.append(f"landing: no write burst of {AXI_MAX_BEATS} beats was part-sent at the "
+                                f"injection (cycle {run.injects[0]})")
         else:
             problems.append(f"landing: unknown check '{landing}'")
     return problems
 
 
+def read_end(run, addr, issued):
+    """Cycle of the first last beat of a read of addr after it was issued; an unfinished read never ends."""
+    return min((cycle for cycle, end in run.read_ends if end == addr and cycle > issued), default=float("inf"))
+
+
 def burst_in_flight(run, early, late):
-    """Address of the first burst of the largest size whose beats were part sent in the window."""
+    """Address of the first burst of the largest size with a beat sent before the window and a beat
+    sent at or after its end."""
     beats = [(cycle, err) for cycle, _, _, _, err in run.beats]
     position = 0
     for _, _, addr, count, _, _ in run.aw:
         cycles = [cycle for cycle, _ in beats[position : position + count]]
         position += count
-        if count == AXI_MAX_BEATS and len(cycles) == count and cycles[0] < late and cycles[-1] > early:
+        if count == AXI_MAX_BEATS and len(cycles) == count and cycles[0] < early and cycles[-1] >= late:
             return addr
     return None
 
