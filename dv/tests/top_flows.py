@@ -41,9 +41,6 @@ MULTIPLIERS = 2048
 CYCLES_WORD = 6
 FAULT_FATAL_BIT = 1 << 8
 CAUSE_FATAL_MASK = 0x00FF0F00
-# Cycles from an injection request to its fault-collector event: the comparator's two
-# register stages, the fault manager's event register and the event queue, with margin
-EVENT_LATENCY = 8
 AXI_MAX_BEATS = 64
 # Cycles to wait after a fatal job's record, in which the engine must stay quiet
 FATAL_SETTLE = 2000
