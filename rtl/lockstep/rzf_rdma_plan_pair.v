@@ -400,8 +400,8 @@ module rzf_rdma_plan_pair #(
 
       // Shadow injection. The planner reads halt only at a segment start and
       // at a burst waiting to issue, so we hold the flip until the comparator
-      // has seen its effect or a clear reaches the shadow. Every fill of the
-      // shadow passes such a point, so the flip cannot fall between them.
+      // has seen its effect or a clear reaches the shadow. A flip that meets
+      // no such point before the fill ends waits for the next fill.
       reg  sh_inject_hold;
       wire sh_inject = ls_inject_shadow | sh_inject_hold;
       wire sh_halt = sh_halt_delayed ^ sh_inject;
