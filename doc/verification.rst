@@ -504,8 +504,11 @@ injection request has gone out at the next slice issue. From the trigger on,
 the memory model returns reads only after 1,000 cycles (``hold_reads``) or
 takes no ``W`` beat (``hold_writes``), and it goes back to its own timing
 once the testbench has seen the request (``wait_inject``, then
-``release``). Without the hold these jobs reach a slice issue only while
-the read DMA is idle. Their landing checks then require a data read that
+``release``). The DMA fill cases are armed at the second slice issue
+instead of after twelve read requests, so that the fill requested at that
+issue is still outstanding at the next one. Without the hold the read DMA
+of these jobs has finished its fills two tiles ahead whenever a slice
+issues. Their landing checks then require a data read that
 was issued before the event and whose own last beat came after it
 (``read_open``), and a 64-beat burst with beats sent both before and after
 the cycle of the injection request (``write_burst``). ``selftest_five_pairs`` runs the self-test,
