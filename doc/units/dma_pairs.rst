@@ -76,10 +76,11 @@ Shadow injection
    inverted ``halt`` cancels the shadow's fill and the outputs differ (the
    shadow drops ``br_valid``, or ends the fill while the main copy goes on).
    A flip that arrives while the planner is idle therefore takes effect
-   with the next fill. The one exception is the last segment of a fill
-   when that segment has no rows: the main copy ends the fill there as the
-   cancelled shadow does, and the flip stays held for the next fill. The
-   read DMA sends the pulse to both pairs. The first mismatch flushes both
+   with the next fill. A flip that first meets the start of a fill's last
+   segment, when that segment has no rows, changes nothing there, because
+   the main copy ends the fill at that point as the cancelled shadow does.
+   It stays held for the next fill. The read DMA sends the pulse to both
+   pairs. The first mismatch flushes both
    planners, which ends the flip in the other pair too, so one injection
    gives one report. A pulse that arrives while a clear is reaching the
    shadow is lost.
