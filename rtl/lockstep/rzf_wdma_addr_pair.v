@@ -191,9 +191,22 @@ module rzf_wdma_addr_pair #(
         sh_out_ready
       } = ls_in_delayed;
 
-      // A flipped nw_valid adds a beat to the shadow or takes one away while
-      // it is ready, and changes nothing while it is not
-      wire sh_nw_valid = sh_valid_delayed ^ ls_inject_shadow;
+      // Shadow injection. The generator reads nw_valid only while it is
+      // ready, so we hold the flip until a cycle in which the shadow is ready,
+      // where it adds a beat to the shadow or takes one away. A flush that
+      // reaches the shadow first ends it.
+      reg  sh_inject_hold;
+      wire sh_nw_ready;
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire sh_nw_valid = sh_valid_delayed ^ sh_inject;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_nw_ready & ~sh_flush;
+        end
+      end
 
       // The shadow leaves reset as many cycles late as its inputs
       wire sh_rst_n;
@@ -218,7 +231,6 @@ module rzf_wdma_addr_pair #(
       );
 
       // Shadow copy
-      wire sh_nw_ready;
       wire sh_out_valid;
       wire sh_busy;
       wire [BEAT_FIELDS_W-1:0] sh_beat;
