@@ -29,13 +29,13 @@ DEFAULT_PICKS = [
     ("out_p_operand", r"^u_out\.u_pbuf$", r"^oa_drv_p_r$"),
     ("tile_ksum_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^ksum$"),
     ("tile_vsum_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^vsum$"),
-    ("rdma_write_data", r"^u_rdma$", r"^dw_data$"),
-    ("rdma_write_addr", r"^u_rdma$", r"^dw_addr$"),
-    ("rdma_tracker_dest", r"^u_rdma\.u_unpack$", r"^tk_dest$"),
-    ("rdma_tracker_dest_row", r"^u_rdma\.u_unpack$", r"^tk_dest_row$"),
+    ("rdma_write_data", r"^u_rdma(\.u_write)?$", r"^dw_data$"),
+    ("rdma_write_addr", r"^u_rdma(\.u_write)?$", r"^dw_addr$"),
+    ("rdma_tracker_dest", r"^u_rdma(\.u_rdata)?\.u_unpack$", r"^tk_dest$"),
+    ("rdma_tracker_dest_row", r"^u_rdma(\.u_rdata)?\.u_unpack$", r"^tk_dest_row$"),
     ("spad_bank_addr", r"^u_spad\.u_banks$", r"^bank_addr_s1$"),
-    ("spad_q_addr", r"^u_spad$", r"^q_addr_s1$"),
-    ("spad_k_addr", r"^u_spad$", r"^k_addr_s1$"),
+    ("spad_q_addr", r"^u_spad(\.u_rdpath)?$", r"^q_addr_s1$"),
+    ("spad_k_addr", r"^u_spad(\.u_rdpath)?$", r"^k_addr_s1$"),
 ]
 
 

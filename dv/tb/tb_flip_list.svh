@@ -19,13 +19,13 @@ function automatic string flip_name(int index);
     11: return "u_out.u_pbuf.oa_drv_p_r";
     12: return "u_rdma.g_sum.u_sum.u_copy_a.ksum";
     13: return "u_rdma.g_sum.u_sum.u_copy_a.vsum";
-    14: return "u_rdma.dw_data";
-    15: return "u_rdma.dw_addr";
-    16: return "u_rdma.u_unpack.tk_dest";
-    17: return "u_rdma.u_unpack.tk_dest_row";
+    14: return "u_rdma.u_write.dw_data";
+    15: return "u_rdma.u_write.dw_addr";
+    16: return "u_rdma.u_rdata.u_unpack.tk_dest";
+    17: return "u_rdma.u_rdata.u_unpack.tk_dest_row";
     18: return "u_spad.u_banks.bank_addr_s1";
-    19: return "u_spad.q_addr_s1";
-    20: return "u_spad.k_addr_s1";
+    19: return "u_spad.u_rdpath.q_addr_s1";
+    20: return "u_spad.u_rdpath.k_addr_s1";
     default: return "";
   endcase
 endfunction
@@ -4030,114 +4030,114 @@ task automatic flip_force(int index, int bit_index);
       endcase
     end
     14: begin
-      flip_value_14 = u_dut.u_rdma.dw_data ^ (512'(1) << (bit_index));
-      force u_dut.u_rdma.dw_data = flip_value_14;
+      flip_value_14 = u_dut.u_rdma.u_write.dw_data ^ (512'(1) << (bit_index));
+      force u_dut.u_rdma.u_write.dw_data = flip_value_14;
       #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_rdma.dw_data;
+      release u_dut.u_rdma.u_write.dw_data;
     end
     15: begin
-      flip_value_15 = u_dut.u_rdma.dw_addr ^ (11'(1) << (bit_index));
-      force u_dut.u_rdma.dw_addr = flip_value_15;
+      flip_value_15 = u_dut.u_rdma.u_write.dw_addr ^ (11'(1) << (bit_index));
+      force u_dut.u_rdma.u_write.dw_addr = flip_value_15;
       #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_rdma.dw_addr;
+      release u_dut.u_rdma.u_write.dw_addr;
     end
     16: begin
       case (bit_index / 11)
         0: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[0] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[0] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[0] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[0] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[0];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[0];
         end
         1: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[1] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[1] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[1] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[1] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[1];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[1];
         end
         2: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[2] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[2] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[2] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[2] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[2];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[2];
         end
         3: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[3] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[3] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[3] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[3] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[3];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[3];
         end
         4: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[4] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[4] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[4] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[4] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[4];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[4];
         end
         5: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[5] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[5] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[5] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[5] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[5];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[5];
         end
         6: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[6] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[6] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[6] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[6] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[6];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[6];
         end
         7: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[7] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[7] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[7] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[7] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[7];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[7];
         end
         8: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[8] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[8] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[8] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[8] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[8];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[8];
         end
         9: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[9] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[9] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[9] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[9] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[9];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[9];
         end
         10: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[10] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[10] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[10] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[10] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[10];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[10];
         end
         11: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[11] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[11] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[11] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[11] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[11];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[11];
         end
         12: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[12] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[12] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[12] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[12] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[12];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[12];
         end
         13: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[13] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[13] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[13] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[13] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[13];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[13];
         end
         14: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[14] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[14] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[14] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[14] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[14];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[14];
         end
         15: begin
-          flip_value_16 = u_dut.u_rdma.u_unpack.tk_dest[15] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest[15] = flip_value_16;
+          flip_value_16 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest[15] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest[15] = flip_value_16;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest[15];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest[15];
         end
         default: fail($sformatf("no element %0d in flip %0d", bit_index / 11, index));
       endcase
@@ -4145,100 +4145,100 @@ task automatic flip_force(int index, int bit_index);
     17: begin
       case (bit_index / 11)
         0: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[0] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[0] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[0] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[0] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[0];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[0];
         end
         1: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[1] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[1] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[1] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[1] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[1];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[1];
         end
         2: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[2] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[2] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[2] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[2] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[2];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[2];
         end
         3: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[3] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[3] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[3] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[3] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[3];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[3];
         end
         4: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[4] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[4] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[4] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[4] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[4];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[4];
         end
         5: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[5] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[5] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[5] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[5] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[5];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[5];
         end
         6: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[6] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[6] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[6] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[6] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[6];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[6];
         end
         7: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[7] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[7] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[7] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[7] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[7];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[7];
         end
         8: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[8] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[8] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[8] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[8] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[8];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[8];
         end
         9: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[9] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[9] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[9] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[9] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[9];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[9];
         end
         10: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[10] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[10] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[10] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[10] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[10];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[10];
         end
         11: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[11] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[11] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[11] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[11] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[11];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[11];
         end
         12: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[12] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[12] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[12] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[12] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[12];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[12];
         end
         13: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[13] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[13] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[13] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[13] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[13];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[13];
         end
         14: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[14] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[14] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[14] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[14] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[14];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[14];
         end
         15: begin
-          flip_value_17 = u_dut.u_rdma.u_unpack.tk_dest_row[15] ^ (11'(1) << (bit_index % 11));
-          force u_dut.u_rdma.u_unpack.tk_dest_row[15] = flip_value_17;
+          flip_value_17 = u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[15] ^ (11'(1) << (bit_index % 11));
+          force u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[15] = flip_value_17;
           #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-          release u_dut.u_rdma.u_unpack.tk_dest_row[15];
+          release u_dut.u_rdma.u_rdata.u_unpack.tk_dest_row[15];
         end
         default: fail($sformatf("no element %0d in flip %0d", bit_index / 11, index));
       endcase
@@ -4250,16 +4250,16 @@ task automatic flip_force(int index, int bit_index);
       release u_dut.u_spad.u_banks.bank_addr_s1;
     end
     19: begin
-      flip_value_19 = u_dut.u_spad.q_addr_s1 ^ (8'(1) << (bit_index));
-      force u_dut.u_spad.q_addr_s1 = flip_value_19;
+      flip_value_19 = u_dut.u_spad.u_rdpath.q_addr_s1 ^ (8'(1) << (bit_index));
+      force u_dut.u_spad.u_rdpath.q_addr_s1 = flip_value_19;
       #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_spad.q_addr_s1;
+      release u_dut.u_spad.u_rdpath.q_addr_s1;
     end
     20: begin
-      flip_value_20 = u_dut.u_spad.k_addr_s1 ^ (8'(1) << (bit_index));
-      force u_dut.u_spad.k_addr_s1 = flip_value_20;
+      flip_value_20 = u_dut.u_spad.u_rdpath.k_addr_s1 ^ (8'(1) << (bit_index));
+      force u_dut.u_spad.u_rdpath.k_addr_s1 = flip_value_20;
       #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_spad.k_addr_s1;
+      release u_dut.u_spad.u_rdpath.k_addr_s1;
     end
     default: fail($sformatf("no flop %0d in the flip list", index));
   endcase

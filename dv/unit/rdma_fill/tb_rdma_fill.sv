@@ -1188,7 +1188,7 @@ module tb_rdma_fill #(
     // Kind 8 flips the shadows' halt while both planners are idle, before
     // the job's first fill
     if (kind == 8) begin
-      while (u_dut.kv_busy || u_dut.q_busy) @(negedge clk);
+      while (u_dut.u_issue.kv_busy || u_dut.u_issue.q_busy) @(negedge clk);
       pulse_shadow();
     end
     queue_q(0, 1, 0, 2);
