@@ -1,8 +1,10 @@
 // Sequencer lockstep pair. Each copy is a sequencer with its own commit
 // controller, wired as in the top level, and the shadow copy runs two cycles
 // behind the main one on delayed inputs. The main copy's outputs are delayed
-// and compared with the shadow's, and seq_done leaves only from the compared
-// stream, so a job whose copies disagree never completes.
+// and compared with the shadow's. seq_done and the cmt_cmp_* copy of the
+// commits and slot and bank releases leave only from the compared stream, so
+// a job whose copies disagree never completes and no consumer outside the
+// pair sees a commit or release that failed its comparison.
 module rzf_seq_pair #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -91,6 +93,13 @@ module rzf_seq_pair #(
     cmt_qbuf,
     cmt_bank_release,
     cmt_bank,
+    cmt_cmp_valid,
+    cmt_cmp_sub,
+    cmt_cmp_last,
+    cmt_cmp_wrbank,
+    cmt_cmp_slot_release,
+    cmt_cmp_bank_release,
+    cmt_cmp_bank,
     cmt_drain_room,
     cmt_drains_idle,
     cmt_halted,
@@ -236,6 +245,15 @@ module rzf_seq_pair #(
   output wire cmt_replay_tile_end;
   output wire cmt_replay_block_end;
 
+  // Compared commits and releases
+  output wire cmt_cmp_valid;
+  output wire [RZF_SUB_W-1:0] cmt_cmp_sub;
+  output wire cmt_cmp_last;
+  output wire [RZF_O_BANK_W-1:0] cmt_cmp_wrbank;
+  output wire cmt_cmp_slot_release;
+  output wire cmt_cmp_bank_release;
+  output wire [RZF_O_BANK_W-1:0] cmt_cmp_bank;
+
   // Lockstep
   output wire ls_mismatch;
   input wire ls_selftest;
@@ -378,6 +396,13 @@ module rzf_seq_pair #(
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign seq_done = main_seq_done;
       assign ls_mismatch = 1'b0;
+      assign cmt_cmp_valid = cmt_valid;
+      assign cmt_cmp_sub = cmt_sub;
+      assign cmt_cmp_last = cmt_last;
+      assign cmt_cmp_wrbank = cmt_wrbank;
+      assign cmt_cmp_slot_release = cmt_valid & cmt_slot_release;
+      assign cmt_cmp_bank_release = cmt_bank_release;
+      assign cmt_cmp_bank = cmt_bank;
 
       // Test inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
@@ -401,6 +426,11 @@ module rzf_seq_pair #(
       localparam CMT_OUT_W = SECDED_DATA_BITS + 1 + CMT_W + 1 + RZF_O_BANK_W + 6 + 1 + RZF_SLOT_W
           + 1 + 1 + REPLAY_W;
       localparam OUT_W = SEQ_OUT_W + CMT_OUT_W;
+
+      // The commit fields and the bank release sit above the levels, the head
+      // and the replay command at the low end of the compared vector
+      localparam ACT_LSB = REPLAY_W + 1 + RZF_SLOT_W + 1 + 1 + 6;
+      localparam ACT_W = 1 + CMT_W + 1 + RZF_O_BANK_W;
 
       // Shadow inputs, job_start first
       wire [IN_W-1:0] ls_in_main = {
@@ -879,11 +909,25 @@ module rzf_seq_pair #(
           .ls_mismatch  (ls_mismatch)
       );
 
-      // Compared completion. A mismatch also blocks every later seq_done
-      // until the next job_start or eng_clear, because the copies may agree
-      // again by the time the main copy finishes.
+      // Compared stream. A mismatch blocks every later action until the next
+      // job_start or eng_clear, because the copies may agree again by the
+      // time the main copy makes its next one.
+      reg cmp_blocked;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cmp_blocked <= 1'b0;
+        end else if (ls_mismatch) begin
+          cmp_blocked <= 1'b1;
+        end else if (eng_clear | job_start) begin
+          cmp_blocked <= 1'b0;
+        end
+      end
+
+      wire cmp_pass = ~ls_mismatch & ~cmp_blocked;
+
+      // Compared completion
       wire done_delayed;
-      reg  done_blocked;
 
       rzf_ls_delay #(
           .WIDTH(1),
@@ -895,17 +939,75 @@ module rzf_seq_pair #(
           .delay_out(done_delayed)
       );
 
+      assign seq_done = done_delayed & cmp_pass;
+
+      // Compared commits and releases, taken from the comparator's input and
+      // held for its latency. An action made up to DONE_DELAY cycles before
+      // an eng_clear is dropped as well, as the scratchpad guard would have
+      // dropped it at the clear, so that no stale commit marks a region of
+      // the next run.
+      wire [ACT_W-1:0] act_delayed;
+      wire act_cmt_valid;
+      wire [RZF_TAG_W-1:0] act_cmt_tag;
+      wire [RZF_SUB_W-1:0] act_cmt_sub;
+      wire [CMT_ENTRY_W-1:0] act_cmt_entry;
+      wire act_cmt_last;
+      wire [RZF_O_BANK_W-1:0] act_cmt_wrbank;
+      wire act_cmt_slot_release;
+      wire [RZF_SLOT_W-1:0] act_cmt_slot;
+      wire act_cmt_q_release;
+      wire act_cmt_qbuf;
+      wire act_bank_release;
+      wire [RZF_O_BANK_W-1:0] act_bank;
+      reg [DONE_DELAY-1:0] act_clear_seen;
+
+      rzf_ls_delay #(
+          .WIDTH(ACT_W),
+          .DEPTH(RZF_LS_CMP_LAT)
+      ) u_act_delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in (ls_out_delayed[ACT_LSB+:ACT_W]),
+          .delay_out(act_delayed)
+      );
+
+      assign {
+        act_cmt_valid,
+        act_cmt_tag,
+        act_cmt_sub,
+        act_cmt_entry,
+        act_cmt_last,
+        act_cmt_wrbank,
+        act_cmt_slot_release,
+        act_cmt_slot,
+        act_cmt_q_release,
+        act_cmt_qbuf,
+        act_bank_release,
+        act_bank
+      } = act_delayed;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          done_blocked <= 1'b0;
-        end else if (ls_mismatch) begin
-          done_blocked <= 1'b1;
-        end else if (eng_clear | job_start) begin
-          done_blocked <= 1'b0;
+          act_clear_seen <= {DONE_DELAY{1'b0}};
+        end else begin
+          act_clear_seen <= {act_clear_seen[DONE_DELAY-2:0], eng_clear};
         end
       end
 
-      assign seq_done = done_delayed & ~ls_mismatch & ~done_blocked;
+      wire act_pass = cmp_pass & ~eng_clear & ~(|act_clear_seen);
+
+      assign cmt_cmp_valid = act_cmt_valid & act_pass;
+      assign cmt_cmp_sub = act_cmt_sub;
+      assign cmt_cmp_last = act_cmt_last;
+      assign cmt_cmp_wrbank = act_cmt_wrbank;
+      assign cmt_cmp_slot_release = act_cmt_slot_release & act_pass;
+      assign cmt_cmp_bank_release = act_bank_release & act_pass;
+      assign cmt_cmp_bank = act_bank;
+
+      // Compared but not used outside the pair
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire act_unused = ^{act_cmt_tag, act_cmt_entry, act_cmt_slot, act_cmt_q_release, act_cmt_qbuf};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

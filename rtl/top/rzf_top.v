@@ -384,8 +384,6 @@ module rzf_top #(
   reg perf_stall_wr;
 
   // Commit reports used at the top
-  wire cmt_valid;
-  wire cmt_slot_release;
   wire cmt_uncorrectable;
   wire cmt_head_valid;
   wire [RZF_SLOT_W-1:0] cmt_head_slot;
@@ -394,10 +392,19 @@ module rzf_top #(
   wire [ENTRY_W-1:0] cmt_replay_entry;
   wire cmt_replay_tile_end;
   wire cmt_replay_block_end;
+  // Compared commits and releases, for the write guard and the fault manager
+  wire cmt_cmp_valid;
+  wire [RZF_SUB_W-1:0] cmt_cmp_sub;
+  wire cmt_cmp_last;
+  wire [RZF_O_BANK_W-1:0] cmt_cmp_wrbank;
+  wire cmt_cmp_slot_release;
+  wire cmt_cmp_bank_release;
+  wire [RZF_O_BANK_W-1:0] cmt_cmp_bank;
   // The commit controller talks to the sequencer inside their lockstep pair;
-  // the pair still drives these nets for the bound checkers, and the
-  // scratchpad's write guard takes the commits and bank releases
+  // the pair still drives the main copy's nets for the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
+  wire cmt_valid;
+  wire cmt_slot_release;
   wire [RZF_SUB_W-1:0] cmt_sub;
   wire [ENTRY_W-1:0] cmt_entry;
   wire cmt_last;
@@ -809,12 +816,12 @@ module rzf_top #(
       .q_rd_gnt          (q_rd_gnt),
       .q_rd_data         (q_rd_data),
       .q_rd_par          (q_rd_par),
-      .cmt_valid         (cmt_valid),
-      .cmt_sub           (cmt_sub),
-      .cmt_last          (cmt_last),
-      .cmt_wrbank        (cmt_wrbank),
-      .cmt_bank_release  (cmt_bank_release),
-      .cmt_bank          (cmt_bank),
+      .cmt_valid         (cmt_cmp_valid),
+      .cmt_sub           (cmt_cmp_sub),
+      .cmt_last          (cmt_cmp_last),
+      .cmt_wrbank        (cmt_cmp_wrbank),
+      .cmt_bank_release  (cmt_cmp_bank_release),
+      .cmt_bank          (cmt_cmp_bank),
       .spad_wr_refused   (spad_wr_refused),
       .spad_wr_refused_bank(spad_wr_refused_bank),
       .spad_wr_refused_sub(spad_wr_refused_sub),
@@ -973,6 +980,13 @@ module rzf_top #(
       .cmt_qbuf            (cmt_qbuf),
       .cmt_bank_release    (cmt_bank_release),
       .cmt_bank            (cmt_bank),
+      .cmt_cmp_valid       (cmt_cmp_valid),
+      .cmt_cmp_sub         (cmt_cmp_sub),
+      .cmt_cmp_last        (cmt_cmp_last),
+      .cmt_cmp_wrbank      (cmt_cmp_wrbank),
+      .cmt_cmp_slot_release(cmt_cmp_slot_release),
+      .cmt_cmp_bank_release(cmt_cmp_bank_release),
+      .cmt_cmp_bank        (cmt_cmp_bank),
       .cmt_drain_room      (cmt_drain_room),
       .cmt_drains_idle     (cmt_drains_idle),
       .cmt_halted          (cmt_halted),
@@ -1247,8 +1261,8 @@ module rzf_top #(
       .oa_done_fail      (oa_done_fail),
       .ls_mismatch       (ls_mismatch),
       .cmt_timeout       (cmt_timeout),
-      .cmt_valid         (cmt_valid),
-      .cmt_slot_release  (cmt_slot_release),
+      .cmt_valid         (cmt_cmp_valid),
+      .cmt_slot_release  (cmt_cmp_slot_release),
       .cmt_head_valid    (cmt_head_valid),
       .cmt_head_slot     (cmt_head_slot),
       .cmt_drains_idle   (cmt_drains_idle),

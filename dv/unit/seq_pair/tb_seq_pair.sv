@@ -33,6 +33,7 @@ module tb_seq_pair #(
     bit stale_dones;
     bit check_bubble;
     longint reset_at;
+    longint clear_at;
     longint refetches;
   } job_t;
 
@@ -178,6 +179,13 @@ module tb_seq_pair #(
   logic cmt_head_valid;
   logic [1:0] cmt_head_slot;
   logic cmt_head_qbuf;
+  logic cmt_cmp_valid;
+  logic [2:0] cmt_cmp_sub;
+  logic cmt_cmp_last;
+  logic [1:0] cmt_cmp_wrbank;
+  logic cmt_cmp_slot_release;
+  logic cmt_cmp_bank_release;
+  logic [1:0] cmt_cmp_bank;
   logic cmt_replay_valid;
   logic [CMD_W-1:0] cmt_replay_cmd;
   logic [1:0] cmt_replay_entry;
@@ -341,6 +349,13 @@ module tb_seq_pair #(
       .cmt_qbuf            (cmt_qbuf),
       .cmt_bank_release    (cmt_bank_release),
       .cmt_bank            (cmt_bank),
+      .cmt_cmp_valid       (cmt_cmp_valid),
+      .cmt_cmp_sub         (cmt_cmp_sub),
+      .cmt_cmp_last        (cmt_cmp_last),
+      .cmt_cmp_wrbank      (cmt_cmp_wrbank),
+      .cmt_cmp_slot_release(cmt_cmp_slot_release),
+      .cmt_cmp_bank_release(cmt_cmp_bank_release),
+      .cmt_cmp_bank        (cmt_cmp_bank),
       .cmt_drain_room      (cmt_drain_room),
       .cmt_drains_idle     (cmt_drains_idle),
       .cmt_halted          (cmt_halted),
@@ -834,6 +849,85 @@ module tb_seq_pair #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_done_hist <= '0;
     else ref_done_hist <= {ref_done_hist[6:0], ref_seq_done};
+  end
+
+  // Compared commits and releases: the plain copy's of four cycles before,
+  // dropped while ls_mismatch is high or has been since the last job_start
+  // or eng_clear, and dropped when an eng_clear came in the same cycle or
+  // in the four after the plain copy's action
+  localparam int ACT_AGE = SAFETY ? 3 : 0;
+  localparam logic [8:0] CLEAR_MASK = 9'((1 << DONE_DELAY) - 1);
+  logic [7:0] act_hist[8];
+  logic [8:0] clear_hist;
+  logic act_blocked;
+  longint act_commits;
+  longint act_releases;
+  longint act_clear_drops;
+  wire [7:0] ref_act = {
+    ref_cmt_valid,
+    ref_cmt_valid ? {ref_cmt_sub, ref_cmt_last, ref_cmt_wrbank} : 6'd0,
+    ref_cmt_valid & ref_cmt_slot_release
+  };
+  wire ref_bank_act = ref_cmt_bank_release;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (act_hist[k]) act_hist[k] <= '0;
+      clear_hist  <= '0;
+      act_blocked <= 1'b0;
+    end else begin
+      act_hist[0] <= ref_act;
+      for (int k = 1; k < 8; k++) act_hist[k] <= act_hist[k-1];
+      clear_hist <= {clear_hist[7:0], eng_clear};
+      if (ls_mismatch) act_blocked <= 1'b1;
+      else if (eng_clear || job_start) act_blocked <= 1'b0;
+    end
+  end
+
+  logic [2:0] bank_hist[8];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (bank_hist[k]) bank_hist[k] <= '0;
+    end else begin
+      bank_hist[0] <= {ref_bank_act, ref_bank_act ? ref_cmt_bank : 2'd0};
+      for (int k = 1; k < 8; k++) bank_hist[k] <= bank_hist[k-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [7:0] expect_act;
+    logic [2:0] expect_bank;
+    logic [7:0] dut_act;
+    logic [2:0] dut_bank;
+    logic pass;
+    if (DONE_DELAY == 0) begin
+      expect_act  = ref_act;
+      expect_bank = {ref_bank_act, ref_bank_act ? ref_cmt_bank : 2'd0};
+      pass = 1'b1;
+    end else begin
+      expect_act = act_hist[ACT_AGE];
+      expect_bank = bank_hist[ACT_AGE];
+      pass = !ls_mismatch && !act_blocked && !eng_clear && (clear_hist & CLEAR_MASK) == '0;
+    end
+    if (!pass) begin
+      if (rst_n && expect_act[7] && !ls_mismatch && !act_blocked) act_clear_drops++;
+      expect_act  = '0;
+      expect_bank = '0;
+    end
+    dut_act = {
+      cmt_cmp_valid,
+      cmt_cmp_valid ? {cmt_cmp_sub, cmt_cmp_last, cmt_cmp_wrbank} : 6'd0,
+      cmt_cmp_slot_release
+    };
+    dut_bank = {cmt_cmp_bank_release, cmt_cmp_bank_release ? cmt_cmp_bank : 2'd0};
+    if (rst_n) begin
+      if (dut_act !== expect_act)
+        fail($sformatf("compared commit %h, expected %h", dut_act, expect_act));
+      if (dut_bank !== expect_bank)
+        fail($sformatf("compared bank release %h, expected %h", dut_bank, expect_bank));
+      if (cmt_cmp_valid) act_commits++;
+      if (cmt_cmp_bank_release) act_releases++;
+    end
   end
 
   always @(posedge clk) begin
@@ -1695,6 +1789,28 @@ module tb_seq_pair #(
         $display("%-28s reset after %0d cycles, idle again", j.name, j.reset_at);
         done = 1'b1;
       end
+
+      // An engine clear in the cycle after a commit of the plain copy, as in
+      // a restart; the commit must not leave the pair
+      if (j.clear_at > 0 && cycle - start >= j.clear_at && ref_cmt_valid) begin
+        longint drops;
+        drops = act_clear_drops;
+        eng_clear <= 1'b1;
+        @(posedge clk);
+        eng_clear  <= 1'b0;
+        job_active <= 1'b0;
+        repeat (8) @(posedge clk);
+        clear_tracking();
+        exp_slices.delete();
+        exp_drains.delete();
+        exp_kv_fills.delete();
+        exp_q_fills.delete();
+        if (!seq_idle) fail("not idle after eng_clear");
+        if (act_clear_drops == drops) fail("no commit dropped at the eng_clear");
+        $display("%-28s eng_clear after %0d cycles, %0d commits dropped", j.name,
+                 cycle - start, act_clear_drops - drops);
+        done = 1'b1;
+      end
     end
     if (done) return;
     if (inj_mode == INJ_NONE && !seq_done) fail("no seq_done before the time-out");
@@ -1760,6 +1876,7 @@ module tb_seq_pair #(
     j.stale_dones = 1'b1;
     j.check_bubble = 1'b0;
     j.reset_at = 0;
+    j.clear_at = 0;
     j.refetches = 0;
     return j;
   endfunction
@@ -1928,6 +2045,14 @@ module tb_seq_pair #(
     j.reset_at = 3000;
     run_job(j);
     next_tag = '0;
+    if (SAFETY) begin
+      j = base_job("clear_mid_job");
+      j.len_q = 256;
+      j.len_k = 256;
+      j.clear_at = 2000;
+      run_job(j);
+      next_tag = '0;
+    end
     j = base_job("after_reset");
     j.causal = 1'b1;
     j.len_q = 200;
@@ -1984,6 +2109,8 @@ module tb_seq_pair #(
       run_job(j);
       $display("%-28s %0d mismatch cycles in all, none without a fault", "summary", mismatch_total);
     end
+    $display("%-28s %0d commits and %0d bank releases passed, each as expected", "compared_actions",
+             act_commits, act_releases);
 
     if (errors == 0) $display("PASS tb_seq_pair");
     else $display("FAIL tb_seq_pair: %0d errors", errors);
