@@ -614,12 +614,22 @@ Sequencer pair
 controller (``rzf_seq`` and ``rzf_commit``) in the pair structure below. The
 pair passes ``seq_done`` to the job queue only from the compared stream,
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` cycles late and only without a mismatch, so
-no completion record is written for a job whose copies disagree. The pair's
-other outputs (slices, tile commands, fills, drains, commits and releases)
-leave from the main copy as they are made. This departs from the rule on
-irreversible actions: a fault in the main copy can send one wrong drain or
-release before the comparison stops the job, and the restart then writes
-every output row again.
+no completion record is written for a job whose copies disagree. The
+commits and the slot and bank releases that leave the pair (``cmt_cmp_*``,
+taken by the scratchpad's write guard and the fault manager) come from the
+compared stream in the same way, and a commit or release made in the four
+cycles before an ``eng_clear`` or in its cycle is dropped with it. Inside the
+pair each sequencer still takes its own commit controller's releases as they
+are made, so its slot, Q buffer and ``O`` bank free lists lose no cycles. A
+wrong release of the main copy can then start a refill or a slice on a live
+slot or bank, but the write guard keeps the bank's committed regions until
+the compared release, and the mismatch restarts the job. The pair's other
+outputs (slices, tile commands, fills, drains, the replay port and the status
+levels such as ``cmt_drains_idle``) leave from the main copy as they are
+made. Drain commands therefore still depart from the rule on irreversible
+actions: a fault in the main copy can send one wrong drain before the
+comparison stops the job, and the restart then writes every output row
+again.
 
 A mismatch of this pair is recovered by restarting the job. The fault
 manager raises ``flt_hold`` and ``flt_flush`` as for a rollback, waits until

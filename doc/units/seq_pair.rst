@@ -8,7 +8,8 @@ controller's ``cmt_*`` outputs drive the sequencer, and the sequencer's
 ``drn_valid``, ``drn_bank`` and ``drn_block_last`` drive the commit
 controller's drain queue. Each copy's ``err_pending`` also drives its
 sequencer's ``drn_hold``, so no drain starts while an error is pending. The
-main copy drives every output of the pair. The
+main copy drives the outputs of the pair, and the compared commits and
+releases are taken from its delayed outputs after the comparison. The
 shadow copy sees every input of the pair ``RZF_LS_DELAY`` (2) cycles late and
 drives nothing. The main copy's outputs are delayed by the same two cycles
 and compared with the shadow's in one ``rzf_ls_cmp``, as in the other pairs
@@ -28,6 +29,8 @@ instance            contents
 ``u_out_delay``     output delay line, 451 bits
 ``u_cmp``           comparator, 451 bits in eight groups
 ``u_done_delay``    ``seq_done`` of the main copy, four cycles
+``u_act_delay``     commit and bank-release fields of the delayed outputs, two
+                    more cycles (21 bits)
 =================== ============================================================
 
 Ports
@@ -39,24 +42,34 @@ top-level nets (``seq_slc_*``, ``seq_ktile_*``, ``seq_vtile_*``). The commit
 controller's ``slc_*`` inputs keep their names, because they come from the
 replay unit's output and not from the sequencer. ``err_pending``,
 ``cfg_deadline_margin``, ``rec_flip``, ``rec_rd_idx`` and ``rec_rd_data`` are
-the commit controller's. Four ports are new.
+the commit controller's. Eleven ports are new.
 
-==================== ===== ===== ==================================================
-port                 dir   width meaning
-==================== ===== ===== ==================================================
-``ls_mismatch``      out   1     the copies disagree, ``RZF_LS_CMP_LAT`` cycles
-                                 after the compared outputs differ
-``ls_selftest``      in    1     one-cycle pulse, force a mismatch
-``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the comparator's
-                                 main-side input (``cmt_replay_block_end``)
-``ls_inject_shadow`` in    1     one-cycle pulse, flip the shadow's ``job_start``
-==================== ===== ===== ==================================================
+======================== ===== ===== ==================================================
+port                     dir   width meaning
+======================== ===== ===== ==================================================
+``ls_mismatch``          out   1     the copies disagree, ``RZF_LS_CMP_LAT`` cycles
+                                     after the compared outputs differ
+``ls_selftest``          in    1     one-cycle pulse, force a mismatch
+``ls_inject_cmp``        in    1     one-cycle pulse, flip bit 0 of the comparator's
+                                     main-side input (``cmt_replay_block_end``)
+``ls_inject_shadow``     in    1     one-cycle pulse, flip the shadow's ``job_start``
+``cmt_cmp_valid``        out   1     compared ``cmt_valid``
+``cmt_cmp_sub``          out   3     compared ``cmt_sub``
+``cmt_cmp_last``         out   1     compared ``cmt_last``
+``cmt_cmp_wrbank``       out   2     compared ``cmt_wrbank``
+``cmt_cmp_slot_release`` out   1     compared ``cmt_slot_release``, only with a commit
+``cmt_cmp_bank_release`` out   1     compared ``cmt_bank_release``
+``cmt_cmp_bank``         out   2     compared ``cmt_bank``
+======================== ===== ===== ==================================================
 
 ``seq_done`` changes its timing. It is the main copy's ``seq_done``
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles late, and it is suppressed when
 ``ls_mismatch`` is high in that cycle or has been high since the last
-``job_start`` or ``eng_clear``. Every other output is the main copy's own,
-without delay.
+``job_start`` or ``eng_clear``. The ``cmt_cmp_*`` ports carry the main
+copy's commits and bank releases with the same delay and gating (see
+Irreversible actions). Every other output is the main copy's own, without
+delay, and the ``cmt_*`` ports still carry the main copy's commits for the
+bound checkers and the pair's own sequencer.
 
 Shadow inputs
 -------------
@@ -111,7 +124,8 @@ low until the next ``job_start`` or ``eng_clear``, because by the time the
 main copy finishes the copies may agree again, for example after a
 comparator flip or a fault that disturbed one handshake. The restart clears
 the flop with its ``eng_clear``. A self-test pulse while the queue is idle
-sets it too, and the next ``job_start`` clears it.
+sets it too, and the next ``job_start`` clears it. The same flop gates the
+compared commits and releases.
 
 For example, the main copy pulses ``seq_done`` in cycle ``t``. It is compared
 in ``t + 2``, and the pair passes it on in ``t + 4`` unless ``ls_mismatch``
@@ -124,36 +138,78 @@ Without the safety layer
 ------------------------
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone.
-``seq_done`` is the sequencer's own, ``ls_mismatch`` is 0 and the test
-inputs are unused.
+``seq_done`` is the sequencer's own, the ``cmt_cmp_*`` ports are the main
+copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
+``ls_mismatch`` is 0 and the test inputs are unused.
 
 Irreversible actions
 --------------------
 
 The Safety layer section of the Architecture chapter asks for commit-record
-updates, slot and bank releases and completions to come from compared
-outputs. The pair does this for ``seq_done`` only. Commits, releases, fill
-requests, drain commands and the replay port leave from the main copy
-directly, because taking them from the compared stream would add four cycles
-to every commit and fill and to the read-after-write distances that the
-scoreboard relies on.
+updates, slot and bank releases, drain commands and completions to come from
+compared outputs. The pair does this for ``seq_done`` and for the commits and
+releases that units outside the pair act on:
 
-A wrong output of the main copy is caught by the comparator four cycles
-later. The fault manager then holds the engine, so nothing commits, and the
-job queue restarts the job, which clears every unit and runs the job again
-from its descriptor, so rows already written are written again. A wrong slot
-release can start a refill early, but the refill's read takes far longer
-than the four cycles in which the slices that still use the slot could
-commit. A wrong drain command is not covered in the same way. The restart
-waits until every drain handed out has been written (Fault manager, Job
-restart), so a wrong drain accepted by the normalizer before the mismatch is
-written in full. Rows inside the job's output are written again by the
-restart, but a drain whose head or position was disturbed writes its rows at
-that position. Taking the drain commands from the compared stream would
-close this gap. The handshake then needs a small queue in the pair that
-releases a command only after its comparison, and the restart has to wait
-for the drains that left that queue rather than for those the main copy
-handed out.
+========================== ================================ ==========================
+compared port              taken by                         for
+========================== ================================ ==========================
+``seq_done``               job queue                        completion record
+``cmt_cmp_valid``          scratchpad guard, fault manager  commit, watchdog activity
+``cmt_cmp_sub``            scratchpad guard                 committed region
+``cmt_cmp_last``           scratchpad guard                 last slice of the block
+``cmt_cmp_wrbank``         scratchpad guard                 committed region
+``cmt_cmp_bank_release``   scratchpad guard                 clears the bank's regions
+``cmt_cmp_bank``           scratchpad guard                 released bank
+``cmt_cmp_slot_release``   fault manager                    ends an escalation
+========================== ================================ ==========================
+
+The commit and bank-release fields are taken from the comparator's input
+(the output delay line) and held for the comparator's two cycles in
+``u_act_delay``, so they leave four cycles after the main copy made them. They
+are gated like ``seq_done``, by ``ls_mismatch`` and the same blocking flop.
+A commit or release is also dropped when ``eng_clear`` is high in the cycle
+it leaves or in any of the four cycles before. The scratchpad guard clears
+its map on ``eng_clear``, and a commit made just before the clear would
+otherwise mark a region of the next run.
+
+The following stay uncompared: slices, tile commands, fill requests, drain
+commands, the replay port and the levels (``cmt_drains_idle``,
+``cmt_drain_room``, ``cmt_halted``, ``cmt_head_*``, ``cmt_timeout``,
+``cmt_uncorrectable``, ``cmt_rec_corrected``, the buffer epochs and the
+stall events). The ``cmt_*`` commit ports keep the main copy's commits
+without delay for the bound checkers, and no unit takes them.
+
+Inside each copy the sequencer takes its own commit controller's releases as
+they are made. Its K/V slot, Q buffer and ``O`` bank free lists therefore
+cost no cycles, and the read DMA, which has no slot bookkeeping of its own,
+learns of a free slot only through the sequencer's next fill request. We
+keep this because the shadow checks it. A release that the main copy makes
+wrongly differs from the shadow's, shows on ``ls_mismatch`` four cycles later
+and never leaves the pair. Until then the main sequencer can issue a slice
+into the bank it freed, but the scratchpad guard still holds the bank's
+committed regions, so the slice's writes are refused. It can also ask for a
+refill of the slot it freed, but the refill's read takes far longer than the
+four cycles, and the fault manager holds the engine and restarts the job
+before any slice that read the slot could commit.
+
+The guard learns of every commit and bank release four cycles later than
+the main sequencer. A new working copy or a released bank stays protected
+for these four cycles, so a slice that the main copy issues on the commit or
+release must not write it sooner. The first ``O`` or row-state write of a
+slice comes after the score array and the softmax have taken its first rows,
+well beyond four cycles, and a write that came sooner would be refused and
+show up as a fault event in the top-level cases. A commit's new region is,
+in turn, not yet protected during these four cycles.
+
+Drain commands are not yet compared. The restart waits until every drain
+handed out has been written (Fault manager, Job restart), so a wrong drain
+accepted by the normalizer before the mismatch is written in full. Rows
+inside the job's output are written again by the restart, but a drain whose
+head or position was disturbed writes its rows at that position. Taking the
+drain commands from the compared stream would close this gap. The handshake
+then needs a small queue in the pair that releases a command only after its
+comparison, and the restart has to wait for the drains that left that queue
+rather than for those the main copy handed out.
 
 Verification
 ------------
@@ -167,7 +223,12 @@ output of the pair must equal theirs in every cycle, payloads while their
 valid is high, with the pair's ``seq_done`` equal to theirs of four cycles
 before. ``ls_mismatch`` must stay low through every job without an injection,
 and the shadow's reset must follow ``rst_n`` by exactly two edges at both
-releases.
+releases. In every cycle, injections included, the ``cmt_cmp_*`` ports must
+carry the plain copy's commit and bank release of four cycles before, or
+nothing while ``ls_mismatch`` is high or has been since the last
+``job_start`` or ``eng_clear``, or when an ``eng_clear`` came in that cycle
+or the four before. One job is cleared by ``eng_clear`` in the cycle after a
+commit, which must then be dropped.
 
 Then one fault per job, each followed by an ``eng_clear`` as in a restart:
 a comparator flip 40, 500 and 900 cycles into a job and in the cycle in
@@ -180,17 +241,25 @@ follow, and a last job with refetches must run without a mismatch after
 all these clears.
 
 ``seq_pair_single`` runs the jobs without faults on the pair built with
-``RZF_HAS_SAFETY = 0``, with ``seq_done`` undelayed.
+``RZF_HAS_SAFETY = 0``, with ``seq_done`` and the ``cmt_cmp_*`` ports
+undelayed.
 
 ``rzf_seq_chk`` and ``rzf_commit_chk`` are instantiated on the pair's
 outputs, which are the main copy's, and ``rzf_lockstep_chk`` is bound to the
-comparator. The shadow gets no checker in this test, because an injection
-makes it diverge on purpose.
+comparator. ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
+level. It asserts that a compared commit or release leaves only with the
+main copy's own of four cycles before, with the same fields, a passing
+comparison and no ``eng_clear`` in between, and that one meeting these
+conditions is not lost. The shadow gets no checker in this test, because an
+injection makes it diverge on purpose.
 
 Two planted errors, applied to copies of the RTL, made ``seq_pair`` fail: a
 ``seq_done`` not gated by ``ls_mismatch`` (caught by the flip at
 ``seq_done``) and a ``seq_done`` without the blocking flop (caught by the
-flips in mid-job).
+flips in mid-job). Two more made it fail on ``rzf_seq_pair_chk``'s
+``a_commit_compared``: a ``cmt_cmp_valid`` without any gating and one
+without the ``eng_clear`` window, both caught at the job cleared after a
+commit.
 
 The stand-in of ``seq_sched`` expected the refetch to end at its fill's
 answer when the buffer was released by a commit in the same cycle. The
