@@ -123,11 +123,83 @@ def instances(module, modules, prefix, widths, out, depth=0):
     visit_children(module.get("stmtsp", []), prefix)
 
 
+def scoped_flops(module, widths):
+    """Flops of a module body as (generate path, name, width), each named where it is declared."""
+    declared, targets = {}, set()
+
+    def target_of(lhs):
+        while isinstance(lhs, dict) and lhs.get("type") == "SEL":
+            lhs = (lhs.get("fromp") or [None])[0]
+        return lhs.get("varp") if isinstance(lhs, dict) and lhs.get("type") == "VARREF" else None
+
+    def visit(node, path):
+        if isinstance(node, dict):
+            kind = node.get("type")
+            if kind == "CELL":
+                return
+            if kind == "VAR":
+                declared[node["addr"]] = (path, node["name"], widths.get(node.get("dtypep")))
+            elif kind == "ASSIGNDLY":
+                lhs = node.get("lhsp")
+                if isinstance(lhs, list) and lhs:
+                    targets.add(target_of(lhs[0]))
+            elif kind == "GENBLOCK" and node.get("name"):
+                name = node["name"]
+                indexed = [item for item in node.get("stmtsp", []) or []
+                           if isinstance(item, dict) and item.get("type") == "GENBLOCK"
+                           and item.get("name", "").startswith(name + "[")]
+                if not indexed:
+                    path = f"{path}.{name}" if path else name
+            for value in node.values():
+                if isinstance(value, (list, dict)):
+                    visit(value, path)
+        elif isinstance(node, list):
+            for item in node:
+                visit(item, path)
+
+    visit(module.get("stmtsp", []), "")
+    return sorted(declared[addr] for addr in targets if addr in declared and declared[addr][2])
+
+
+def all_instances(module, modules, prefix, widths, out, skip=(), depth=0):
+    """Every (path, flop, width) below an instance, with the generate blocks of both in the path, leaving
+    out the instances of the modules in skip."""
+    for path, name, width in scoped_flops(module, widths):
+        out.append((f"{prefix}.{path}" if prefix and path else prefix or path, name, width))
+
+    def visit_children(node, path):
+        if isinstance(node, dict):
+            kind = node.get("type")
+            if kind == "CELL":
+                child = modules.get(node.get("modName"))
+                if child is not None and depth < 16 and node.get("modName") not in skip:
+                    all_instances(child, modules, f"{path}.{node['name']}" if path else node["name"], widths, out,
+                                  skip, depth + 1)
+                return
+            if kind == "GENBLOCK" and node.get("name"):
+                name = node["name"]
+                indexed = [item for item in node.get("stmtsp", []) or []
+                           if isinstance(item, dict) and item.get("type") == "GENBLOCK"
+                           and item.get("name", "").startswith(name + "[")]
+                if not indexed:
+                    path = f"{path}.{name}" if path else name
+            for value in node.values():
+                if isinstance(value, (list, dict)):
+                    visit_children(value, path)
+        elif isinstance(node, list):
+            for item in node:
+                visit_children(item, path)
+
+    visit_children(module.get("stmtsp", []), prefix)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rtl-root", default=str(ROOT), help="tree whose rtl/ is read")
     parser.add_argument("--json", help="an existing dump instead of running Verilator")
     parser.add_argument("--all", help="also write every flop of the design to this file")
+    parser.add_argument("--skip-module", action="append", default=[],
+                        help="leave the instances of this module out of the --all list")
     parser.add_argument("--out", default=str(ROOT / "dv" / "tb" / "tb_flip_list.svh"))
     parser.add_argument("-G", dest="params", action="append", default=["RZF_HAS_FP8=1", "RZF_HAS_BIAS=1",
                                                                        "RZF_HAS_SAFETY=1"])
@@ -144,8 +216,10 @@ def main():
     flops = []
     instances(modules["rzf_top"], modules, "", widths, flops)
     if args.all:
+        scoped = []
+        all_instances(modules["rzf_top"], modules, "", widths, scoped, set(args.skip_module))
         with open(args.all, "w") as handle:
-            for prefix, name, width in flops:
+            for prefix, name, width in scoped:
                 handle.write(f"{prefix + '.' if prefix else ''}{name} {width}\n")
 
     picks, missing = [], []
