@@ -26,6 +26,7 @@ import top_jobs as tj  # noqa: E402
 
 CASE_FILE = ROOT / "dv" / "tests" / "cases" / "campaign_jobs.json"
 FLIP_LIST_GENERATOR = ROOT / "dv" / "tb" / "gen_flip_list.py"
+HIER_CONFIG = ROOT / "dv" / "tb" / "tb_hier.vlt"
 CONFIG = "full_flip"
 BUILD_JOBS = 2
 
@@ -61,11 +62,12 @@ CHUNK = 16
 BLOCK_ROWS = 128
 
 # Outcome classes; the last four fail the campaign
-MASKED, RECOVERED, CORRECTED, FATAL = "masked", "recovered", "corrected", "fatal or uncorrectable"
-ERROR_STATUS, NOT_INJECTED = "other error status", "not injected"
-SDC, HANG, CORRUPT_AFTER_EVENT, UNCLASSIFIED = "silent corruption", "hang", "corrupt after event", "unclassified"
-CLASSES = [MASKED, CORRECTED, RECOVERED, FATAL, ERROR_STATUS, NOT_INJECTED, SDC, CORRUPT_AFTER_EVENT, HANG,
-           UNCLASSIFIED]
+MASKED, WITHIN_BOUND, RECOVERED, CORRECTED = "masked", "masked within bound", "recovered", "corrected"
+FATAL, ERROR_STATUS, NOT_INJECTED = "fatal or uncorrectable", "other error status", "not injected"
+SDC, CORRUPT_AFTER_EVENT = "silent corruption past the bound", "corrupt after event"
+HANG, UNCLASSIFIED = "hang", "unclassified"
+CLASSES = [MASKED, WITHIN_BOUND, CORRECTED, RECOVERED, FATAL, ERROR_STATUS, NOT_INJECTED, SDC, CORRUPT_AFTER_EVENT,
+           HANG, UNCLASSIFIED]
 FAILING = {SDC, CORRUPT_AFTER_EVENT, HANG, UNCLASSIFIED}
 FATAL_STATUSES = {rm.ST_FATAL, rm.ST_UNCORRECTABLE}
 
@@ -87,13 +89,24 @@ def log(text):
 # Flop list and draws
 
 
-def flop_list(build_dir):
-    """Every flop of the full build with its width, regenerated when an RTL file is newer than the list."""
-    path = build_dir / "all_flops.txt"
+def hier_modules():
+    """Modules that the hierarchical build verilates on their own, from its configuration file."""
+    modules = re.findall(r'^\s*hier_block\s+-module\s+"([^"]+)"', HIER_CONFIG.read_text(), re.MULTILINE)
+    if not modules:
+        raise ValueError(f"{HIER_CONFIG} names no hierarchical block")
+    return modules
+
+
+def flop_list(build_dir, skip_modules=()):
+    """Every flop of the full build with its width, outside the instances of skip_modules, regenerated when
+    an RTL file or the generator is newer than the list."""
+    path = build_dir / ("all_flops.txt" if not skip_modules else "flops_outside_hier_blocks.txt")
     sources = [file for file in (ROOT / "rtl").rglob("*") if file.suffix in (".v", ".vh", ".f")]
+    sources += [FLIP_LIST_GENERATOR, HIER_CONFIG]
     if not path.is_file() or any(file.stat().st_mtime > path.stat().st_mtime for file in sources):
         command = [sys.executable, str(FLIP_LIST_GENERATOR), "--all", str(path),
                    "--out", str(build_dir / "picks_unused.svh")]
+        command += [f"--skip-module={module}" for module in skip_modules]
         subprocess.run(command, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
     flops = []
     for line in path.read_text().splitlines():
@@ -207,11 +220,12 @@ def write_flip_list(flops, path):
         path.write_text(text)
 
 
-def build(build_dir, flops, verilator):
-    """The flattened flip build of the full configuration, with the drawn flops as its flip list.
+def build(build_dir, flops, verilator, hierarchical=False):
+    """The flip build of the full configuration, with the drawn flops as its flip list: flattened, or
+    hierarchical as the CI build when no drawn flop lies inside a hierarchical block.
     The bound checkers stay out: a flip legitimately breaks the invariants they assert."""
     key = hashlib.sha1("\n".join(f"{name} {width}" for name, width in flops).encode()).hexdigest()[:12]
-    out = build_dir / f"flip_{key}"
+    out = build_dir / f"flip_{'hier_' if hierarchical else ''}{key}"
     out.mkdir(parents=True, exist_ok=True)
     write_flip_list(flops, out / "tb_flip_list.svh")
     binary = out / "obj" / f"V{run_top.TB_TOP}"
@@ -222,15 +236,18 @@ def build(build_dir, flops, verilator):
         "--build-jobs", str(BUILD_JOBS), "--Mdir", str(out / "obj"), "--top-module", run_top.TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}", f"-GRZF_HAS_SAFETY={flags['safety']}",
         "+define+RZF_TB_FLIP", f"+incdir+{out}",
-    ] + arguments + run_top.TB_FILES
+    ] + (["--hierarchical", str(HIER_CONFIG.relative_to(ROOT))] if hierarchical else []) + arguments + run_top.TB_FILES
     inputs = [path for folder in dirs for path in folder.glob("*.v*")] + list((ROOT / "rtl" / "include").glob("*.vh"))
     inputs += list((ROOT / "rtl").glob("*.f"))
     inputs += [ROOT / name for name in run_top.TB_FILES] + [out / "tb_flip_list.svh"]
+    if hierarchical:
+        inputs.append(HIER_CONFIG)
     stamp = out / "command"
     if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command)
             and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)):
         return binary
-    log(f"building the flip testbench for {len(flops)} flops in {out} (about 15 to 25 minutes)")
+    log(f"building the {'hierarchical' if hierarchical else 'flattened'} flip testbench for {len(flops)} flops "
+        f"in {out} ({'about 5' if hierarchical else 'about 15 to 30'} minutes)")
     start = time.monotonic()
     with open(out / "build.log", "w") as build_log:
         build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
@@ -454,13 +471,19 @@ def classify(draw, case, run, baseline):
                             f"{result['first_wrong']['got']}, expected {result['first_wrong']['expected']}")
         if stray:
             result["detail"] += f"; {len(stray)} bytes written outside the outputs, first at {stray[0]:010x}"
-        result["class"] = CORRUPT_AFTER_EVENT if result["events"] else SDC
-        # The class stays; the accuracy figure only tells a low-bit drift from a gross error
         probe = tf.Outcome()
         tf.check_accuracy(case, job, run, probe)
         if probe.worst_ratio is not None:
             result["bound_ratio"] = probe.worst_ratio
             result["detail"] += f"; worst output {probe.worst_ratio:.3f} of the accuracy bound"
+        # Only O elements have an accuracy bound; a wrong LSE or record byte, a missing or a stray byte
+        # is past it
+        bounded = (not stray and probe.worst_ratio is not None and probe.worst_ratio <= 1.0
+                   and all(element_at(job, addr)[0].startswith("O head") and addr in run.image for addr in differ))
+        if result["events"]:
+            result["class"] = CORRUPT_AFTER_EVENT
+        else:
+            result["class"] = WITHIN_BOUND if bounded else SDC
         return result
     if not result["events"]:
         result["class"] = MASKED if injected else NOT_INJECTED
@@ -559,9 +582,14 @@ def where_of(draw):
             f"mask {draw['mask']:08x}")
 
 
-def write_summary(path, arguments, templates, baselines, draws, results):
+def write_summary(path, arguments, templates, baselines, all_draws, all_results):
+    pairs = [(draw, result) for draw, result in zip(all_draws, all_results) if result is not None]
+    draws, results = [draw for draw, _ in pairs], [result for _, result in pairs]
+    build = "hierarchical build, flops outside its hierarchical blocks" if arguments.hierarchical else "flattened build"
     lines = [f"Fault-injection campaign: seed {arguments.seed}, {arguments.flops} flop flips, "
-             f"{arguments.srams} scratchpad flips", ""]
+             f"{arguments.srams} scratchpad flips, {build}",
+             f"Runs done: {len(draws)} of {len(all_draws)}"
+             + ("" if len(draws) == len(all_draws) else " (incomplete, which fails the campaign)"), ""]
     for kind, case in templates.items():
         spec = case.jobs[0].spec
         base = baselines.get(kind)
@@ -620,6 +648,11 @@ def write_summary(path, arguments, templates, baselines, draws, results):
         when = f"cycle {cycle}" if cycle is not None else f"delay {draw.get('delay')}"
         lines.append(f"  {draw['id']} {result['class']}: {where_of(draw)} at {when}, job "
                      f"{templates[draw['kind']].jobs[0].name}: {result['detail']}")
+    bounded = [(draw, result) for draw, result in zip(draws, results) if result["class"] == WITHIN_BOUND]
+    if bounded:
+        lines.append(f"Masked within the accuracy bound: {len(bounded)}")
+        for draw, result in bounded:
+            lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}: {result['detail']}")
     errors = [(draw, result) for draw, result in zip(draws, results) if result["class"] == ERROR_STATUS]
     if errors:
         lines.append(f"Jobs ended with another error status: {len(errors)}")
@@ -640,8 +673,32 @@ def write_summary(path, arguments, templates, baselines, draws, results):
                      f"{len(not_injected)}, last attempt shown")
         for draw in not_injected:
             lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}")
-    path.write_text("\n".join(lines) + "\n")
+    scratch = path.with_name(path.name + ".part")
+    scratch.write_text("\n".join(lines) + "\n")
+    scratch.replace(path)
     return lines, len(listed)
+
+
+def run_order(draws):
+    """Flop and scratchpad flips interleaved in proportion, so that a campaign stopped early has both kinds."""
+    totals, counts, keys = {}, {}, []
+    for draw in draws:
+        totals[draw["kind"]] = totals.get(draw["kind"], 0) + 1
+    for number, draw in enumerate(draws):
+        position = counts.get(draw["kind"], 0)
+        counts[draw["kind"]] = position + 1
+        keys.append(((position + 0.5) / totals[draw["kind"]], number))
+    return [number for _, number in sorted(keys)]
+
+
+def deadline_of(text):
+    """A wall-clock time HH:MM (UTC, today or tomorrow) as seconds since the epoch."""
+    if not text:
+        return None
+    hours, minutes = (int(part) for part in text.split(":"))
+    now = time.time()
+    moment = now - now % 86400 + 3600 * hours + 60 * minutes
+    return moment if moment > now else moment + 86400
 
 
 def main():
@@ -653,6 +710,9 @@ def main():
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "campaign"))
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--only", choices=("flop", "sram"), help="run one kind of the drawn flips only")
+    parser.add_argument("--hierarchical", action="store_true",
+                        help="draw flops outside the hierarchical blocks only and use the hierarchical build")
+    parser.add_argument("--stop-at", help="start no run after this UTC time (HH:MM); a campaign stopped so fails")
     parser.add_argument("--summary", help="summary file (default: summary.txt in the build folder)")
     arguments = parser.parse_args()
 
@@ -661,13 +721,14 @@ def main():
     summary = pathlib.Path(arguments.summary) if arguments.summary else build_dir / "summary.txt"
     summary.unlink(missing_ok=True)
     try:
-        flops = flop_list(build_dir)
+        stop_at = deadline_of(arguments.stop_at)
+        flops = flop_list(build_dir, hier_modules() if arguments.hierarchical else ())
         templates = load_templates()
         flop_draws = draw_flops(flops, arguments.flops, arguments.seed)
         sram_draws = draw_srams(templates["sram"].jobs[0].desc, arguments.srams, arguments.seed)
         listed = sorted({(draw["flop"], draw["width"]) for draw in flop_draws})
         index_of = {name: index for index, (name, _) in enumerate(listed)}
-        binary = build(build_dir, listed or flops[:1], arguments.verilator)
+        binary = build(build_dir, listed or flops[:1], arguments.verilator, arguments.hierarchical)
         work = build_dir / f"runs_seed{arguments.seed}"
         work.mkdir(exist_ok=True)
         for case in templates.values():
@@ -686,33 +747,51 @@ def main():
 
     draws = [draw for draw in flop_draws + sram_draws if arguments.only in (None, draw["kind"])]
     results = [None] * len(draws)
+    pending = run_order(draws)
+    stream = build_dir / f"results_seed{arguments.seed}.jsonl"
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
-        futures = {}
-        for number, draw in enumerate(draws):
-            flip_index = index_of.get(draw.get("flop"))
-            futures[pool.submit(run_draw, simulator, draw, templates[draw["kind"]], baselines[draw["kind"]],
-                                flip_index)] = number
-        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-            number = futures[future]
-            try:
-                results[number] = future.result()
-            except Exception as error:  # a run that cannot be made is a run that cannot be classified
-                results[number] = {"class": UNCLASSIFIED, "events": [], "lost": None, "tiles": None,
-                                   "detail": f"could not run: {type(error).__name__}: {error}"}
-            draw, result = draws[number], results[number]
-            log(f"[{done}/{len(draws)}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
-                f" {result['class']}" + (f" ({result['detail']})" if result["class"] in FAILING else "")
-                + (f" lost {result['lost']}" if result["events"] and result["lost"] is not None else ""))
-    log(f"{len(draws)} runs in {time.monotonic() - start:.0f} s")
+    done = 0
+    with open(stream, "w") as handle, concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        running = {}
+
+        def submit():
+            while pending and len(running) < max(arguments.jobs, 1) and (stop_at is None or time.time() < stop_at):
+                number = pending.pop(0)
+                draw = draws[number]
+                running[pool.submit(run_draw, simulator, draw, templates[draw["kind"]], baselines[draw["kind"]],
+                                    index_of.get(draw.get("flop")))] = number
+
+        submit()
+        while running:
+            finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                number = running.pop(future)
+                try:
+                    results[number] = future.result()
+                except Exception as error:  # a run that cannot be made is a run that cannot be classified
+                    results[number] = {"class": UNCLASSIFIED, "events": [], "lost": None, "tiles": None,
+                                       "detail": f"could not run: {type(error).__name__}: {error}"}
+                done += 1
+                draw, result = draws[number], results[number]
+                log(f"[{done}/{len(draws)}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
+                    f" {result['class']}" + (f" ({result['detail']})" if result["class"] in FAILING else "")
+                    + (f" lost {result['lost']}" if result["events"] and result["lost"] is not None else ""))
+                handle.write(json.dumps(dict(draw, **result)) + "\n")
+                handle.flush()
+                write_summary(summary, arguments, templates, baselines, draws, results)
+            submit()
+    log(f"{done} runs in {time.monotonic() - start:.0f} s")
 
     with open(build_dir / f"results_seed{arguments.seed}.json", "w") as handle:
-        json.dump([dict(draw, **result) for draw, result in zip(draws, results)], handle)
+        json.dump([dict(draw, **result) for draw, result in zip(draws, results) if result is not None], handle)
     lines, failing = write_summary(summary, arguments, templates, baselines, draws, results)
     print("\n".join(lines))
     log(f"summary in {summary}")
-    log(f"{len(draws) - failing} passed, {failing} failed")
-    return 0 if failing == 0 and draws else 1
+    missing = len(draws) - done
+    if missing:
+        log(f"stopped at {arguments.stop_at} with {missing} of {len(draws)} runs not made")
+    log(f"{done - failing} passed, {failing + missing} failed")
+    return 0 if failing == 0 and missing == 0 and draws else 1
 
 
 if __name__ == "__main__":

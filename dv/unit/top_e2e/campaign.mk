@@ -1,17 +1,32 @@
 # Fault-injection campaign on the flattened flip build (not part of CI): flop
 # flips drawn over every flop of the design and single-bit scratchpad flips
-# through the injection registers, from one seed. Any silent corruption, hang
-# or unclassified run fails the target; the summary is in $(BUILD)/campaign.
+# through the injection registers, from one seed. Any silent corruption past
+# the accuracy bound, hang, unclassified run or run not made fails the target;
+# the summary is in $(BUILD)/campaign. CAMPAIGN_STOP_AT (UTC HH:MM) starts no
+# run after that time and leaves the results reached so far.
 CAMPAIGN_FLOPS ?= 2000
 CAMPAIGN_SRAMS ?= 500
 CAMPAIGN_SEED ?= 1
 CAMPAIGN_JOBS ?= 2
+CAMPAIGN_STOP_AT ?=
 
 .PHONY: top-campaign
 top-campaign:
 	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign --flops $(CAMPAIGN_FLOPS) \
-		--srams $(CAMPAIGN_SRAMS) --seed $(CAMPAIGN_SEED) --jobs $(CAMPAIGN_JOBS)
+		--srams $(CAMPAIGN_SRAMS) --seed $(CAMPAIGN_SEED) --jobs $(CAMPAIGN_JOBS) \
+		$(if $(CAMPAIGN_STOP_AT),--stop-at $(CAMPAIGN_STOP_AT))
 
 # The campaign under the name the requirements use
 .PHONY: inject
 inject: top-campaign
+
+# The fixed small draw for CI, on a hierarchical flip build of the full
+# configuration: flops outside the hierarchical blocks of the CI build only
+CAMPAIGN_CI_FLOPS := 24
+CAMPAIGN_CI_SRAMS := 8
+CAMPAIGN_CI_SEED := 1
+
+.PHONY: top-campaign-ci
+top-campaign-ci:
+	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical \
+		--flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) --jobs 2
