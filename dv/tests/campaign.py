@@ -288,7 +288,7 @@ def load_templates():
     return templates
 
 
-def run_script(case, poll_timeout, injection=None, faults=True):
+def run_script(case, poll_timeout, injection=None, faults=True, armed=True):
     script = tf.Script()
     tf.ring_setup(script, case)
     if faults:
@@ -297,7 +297,8 @@ def run_script(case, poll_timeout, injection=None, faults=True):
     if injection is not None:
         script.write(tf.INJ_MASK, injection["mask"])
         script.write(tf.INJ_ADDR, injection["word"] | injection["region"] << 16 | injection["group"] << 24)
-        script.write(tf.INJ_CTRL, tf.inj_ctrl(INJ_TARGET_SPAD, 0, injection["delay"]))
+        control = tf.inj_ctrl(INJ_TARGET_SPAD, 0, injection["delay"])
+        script.write(tf.INJ_CTRL, control if armed else control & ~INJ_ARM)
     script.add("doorbell 1")
     script.poll(tf.RING_HEAD, 0x1FFF, 1, poll_timeout)
     for addr in (tf.LAST_STATUS, tf.STATUS, tf.IRQ_STATUS, tf.JOBS_DONE):
@@ -500,11 +501,14 @@ def classify(draw, case, run, baseline):
     return result
 
 
-def baseline_run(simulator, case):
+def baseline_run(simulator, case, kind):
     """The job without a fault on the same build: its CYCLES, its span from doorbell to record and the
     cycles per key tile."""
     job = case.jobs[0]
-    lines = run_script(case, case.max_cycles, faults=False)
+    # The scratchpad job's baseline writes the injection registers unarmed, so that its doorbell comes at
+    # the same cycle as in an injected run and the scrubber's phase matches
+    idle = {"mask": 0, "word": 0, "region": REGION_Q, "group": 0, "delay": 0} if kind == "sram" else None
+    lines = run_script(case, case.max_cycles, injection=idle, faults=False, armed=False)
     run, paths, seconds = simulator.run(case, f"{case.name}.baseline", lines, {}, case.max_cycles + HANG_MARGIN)
     outcome = tf.Outcome()
     tf.check_exact(case, job, run, outcome)
@@ -735,7 +739,7 @@ def main():
             tf.write_inputs(case, {"script": work / f"{case.name}.script.txt",
                                    "image": work / f"{case.name}.image.txt"})
         simulator = Simulator(binary, work, None)
-        baselines = {kind: baseline_run(simulator, case) for kind, case in templates.items()}
+        baselines = {kind: baseline_run(simulator, case, kind) for kind, case in templates.items()}
     except (RuntimeError, ValueError, OSError, KeyError, subprocess.CalledProcessError) as error:
         log(f"campaign could not run: {type(error).__name__}: {error}")
         log("0 passed, 1 failed")
