@@ -558,8 +558,8 @@ timing changes.
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The campaign (``make top-campaign``, not part of CI) measures the safety
-layer against random single-event upsets instead of chosen ones. Each run
+The campaign (``make top-campaign``, alias ``make inject``) measures the
+safety layer against random single-event upsets instead of chosen ones. Each run
 is one short job with one flip, and its outcome is compared with the same
 job run without a fault on the same build. Every draw comes from one seed,
 so a campaign can be repeated run for run.
@@ -568,9 +568,10 @@ Flop flips are drawn uniformly over the stored bits of every flop of the
 full build (``RZF_HAS_FP8 = 1``, ``RZF_HAS_BIAS = 1``,
 ``RZF_HAS_SAFETY = 1``). The flop list comes from the flip list generator
 (``gen_flip_list.py --all``), which lists every variable that a module
-writes whole with a non-blocking assignment, together with its width.
-Unpacked arrays (the SRAM models and register files) and flops written only
-through a bit or part select are not in that list. The campaign writes a
+writes with a non-blocking assignment, whole or through a bit or part
+select, together with its width. A flop declared inside a generate block
+is named through that block (``u_norm.g_pair.stage_nw``). Unpacked arrays
+(the SRAM models and register files) are not in that list. The campaign writes a
 flip list with the drawn flops only and compiles its own flattened flip
 build of the testbench, so a new seed or count means a new build (32
 minutes with two compile jobs on a loaded machine). A run takes 3 to 12
@@ -604,7 +605,12 @@ job                   used for
 ===================== ======================================================
 
 Both jobs run against a memory without backpressure, so that a run and its
-fault-free run differ only by the fault. The script sets ``WATCHDOG_LIMIT``
+fault-free run differ only by the fault. The fault-free run of the
+scratchpad job writes the three injection registers as well, with
+``INJ_CTRL.ARM`` clear, so that its doorbell comes at the same cycle as in
+an injected run. Without those writes the doorbell comes three register
+writes earlier, and the job's ``CYCLES`` come out 19 higher (1,856 instead
+of 1,837), which made every corrected flip look 19 cycles faster. The script sets ``WATCHDOG_LIMIT``
 to 8 (8,192 cycles), so that the engine's own job watchdog fires well
 before the testbench gives up. The testbench polls ``RING_HEAD`` for four
 times the fault-free span plus twice the watchdog limit, and its cycle
@@ -621,6 +627,10 @@ Every run is put in exactly one class:
      - fails
    * - masked
      - no event, and every output and record byte as the model
+     - no
+   * - masked within bound
+     - no event, and only ``O`` elements differ, each within the accuracy
+       bound
      - no
    * - corrected
      - class 1 events only, outputs exact
@@ -639,9 +649,10 @@ Every run is put in exactly one class:
    * - not injected
      - no attempt of a scratchpad flip was made
      - no
-   * - silent corruption
-     - an output or record byte wrong, missing or written outside the
-       outputs, and no event
+   * - silent corruption past the bound
+     - no event, and an ``O`` element beyond the accuracy bound, or an LSE
+       or record byte wrong, or a byte missing or written outside the
+       outputs
      - yes
    * - corrupt after event
      - the same, with an event
@@ -657,27 +668,56 @@ Every run is put in exactly one class:
 
 The record's ``CYCLES`` and ``RECOVERIES`` words and its ``RECOVERED`` and
 ``CORRECTED`` bits are left out of the comparison, because a recovered
-fault changes them legitimately. Note that a flip in a low accumulator bit
-can move an output by less than the checksum tolerance. Such a run is a
-silent corruption like any other, and the summary adds how far the worst
-output lies from the ``2^-8`` accuracy bound.
+fault changes them legitimately. A flip in a low accumulator bit can move an
+output by less than the checksum tolerance. The accuracy bound is the one
+of the end-to-end checks (``2^-8`` of the probability-weighted mean of
+``|V|`` for the row, against the model's FP64 reference), and it applies to
+``O`` only. Numerics gives no bound for the log-sum-exp or the record, so
+we count any change there as past the bound, as we do for an ``O`` element
+of a job whose bound cannot be measured (a NaN or overflow job). Every run
+with a difference shows how far its worst output lies from the bound. A
+difference after a fault-collector event fails whatever its size, because a
+recovery writes the same bytes as the fault-free job.
 
-Lost cycles are the run's ``CYCLES`` minus the fault-free job's. The
-fault-to-recovery distance in key tiles is the time from the flip to the
-first fault-collector event plus the lost cycles, divided by the fault-free
-cycles per key tile. For a scratchpad flip the flip cycle is not visible at
-the ports, so only the lost cycles count there. A recovery of more than
-1,200 lost cycles or two key tiles is listed as a miss of that target, but
-it does not fail the campaign.
+Lost cycles are the run's ``CYCLES`` minus the fault-free job's ``CYCLES``
+on the same build, which can be negative. The fault-to-recovery distance in
+key tiles is the time from the flip to the first fault-collector event plus
+the lost cycles, divided by the fault-free cycles per key tile (``CYCLES``
+over the job's key tiles, counted as heads times query blocks times tiles
+per block). For example, a flip at cycle 1,000 with its event at 1,150 and
+300 lost cycles in a job of 400 cycles per key tile is 450 / 400 = 1.13
+key tiles. For a scratchpad flip the flip cycle is not visible at the
+ports, so only the lost cycles count there. The target is that every
+detected transient recovers within two key tiles and at most 1,200 lost
+cycles. A recovery beyond either limit is listed as a miss with its flop,
+but it does not fail the campaign, because the job restart of the
+sequencer pair misses it by design (Architecture, Sequencer pair).
 
-================== ======= ===========================
-make variable      default meaning
-================== ======= ===========================
-``CAMPAIGN_FLOPS`` 2000    flop flips
-``CAMPAIGN_SRAMS`` 500     scratchpad flips
-``CAMPAIGN_SEED``  1       seed of every draw
-``CAMPAIGN_JOBS``  2       simulations in parallel
-================== ======= ===========================
+==================== ======= ===============================================
+make variable        default meaning
+==================== ======= ===============================================
+``CAMPAIGN_FLOPS``   2000    flop flips
+``CAMPAIGN_SRAMS``   500     scratchpad flips
+``CAMPAIGN_SEED``    1       seed of every draw
+``CAMPAIGN_JOBS``    2       simulations in parallel
+``CAMPAIGN_STOP_AT`` none    UTC time (``HH:MM``) after which no run starts
+==================== ======= ===============================================
+
+Runs go in an order that interleaves the flop and scratchpad flips in
+proportion. The summary and ``results_seedN.jsonl`` are written again
+after every run, so a campaign that is stopped, or interrupted, still
+leaves its counts. A campaign with runs not made fails.
+
+CI runs a small fixed draw (``make top-campaign-ci``, 20 flop flips and 6
+scratchpad flips on seed 1, summary in ``$(BUILD)/campaign_ci``). It uses a
+hierarchical flip build, which verilates the blocks of ``tb_hier.vlt`` (the
+PEs, the FP32 multiplier and the output row sum) once, as the CI build of
+the testbench does, and so builds in about the time of that build instead
+of half an hour. A force cannot reach into a hierarchical block, so the
+draw is taken over the flops outside those blocks only (113,766 of the
+269,724 flop bits today, the accumulators of the PE arrays being the main
+part left out). The classes, the failing rules and the summary are those
+of the full campaign.
 
 The summary (``summary.txt`` in ``$(BUILD)/campaign``) gives the counts per
 class and per unit (the top-level instance that owns the flop, or the

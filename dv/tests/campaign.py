@@ -506,7 +506,7 @@ def baseline_run(simulator, case, kind):
     cycles per key tile."""
     job = case.jobs[0]
     # The scratchpad job's baseline writes the injection registers unarmed, so that its doorbell comes at
-    # the same cycle as in an injected run and the scrubber's phase matches
+    # the same cycle as in an injected run; the job's CYCLES depend on it
     idle = {"mask": 0, "word": 0, "region": REGION_Q, "group": 0, "delay": 0} if kind == "sram" else None
     lines = run_script(case, case.max_cycles, injection=idle, faults=False, armed=False)
     run, paths, seconds = simulator.run(case, f"{case.name}.baseline", lines, {}, case.max_cycles + HANG_MARGIN)
