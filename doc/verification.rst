@@ -708,7 +708,7 @@ proportion. The summary and ``results_seedN.jsonl`` are written again
 after every run, so a campaign that is stopped, or interrupted, still
 leaves its counts. A campaign with runs not made fails.
 
-CI runs a small fixed draw (``make top-campaign-ci``, 20 flop flips and 6
+CI runs a small fixed draw (``make top-campaign-ci``, 24 flop flips and 8
 scratchpad flips on seed 1, summary in ``$(BUILD)/campaign_ci``). It uses a
 hierarchical flip build, which verilates the blocks of ``tb_hier.vlt`` (the
 PEs, the FP32 multiplier and the output row sum) once, as the CI build of

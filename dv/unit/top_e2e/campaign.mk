@@ -22,8 +22,8 @@ inject: top-campaign
 
 # The fixed small draw for CI, on a hierarchical flip build of the full
 # configuration: flops outside the hierarchical blocks of the CI build only
-CAMPAIGN_CI_FLOPS := 20
-CAMPAIGN_CI_SRAMS := 6
+CAMPAIGN_CI_FLOPS := 24
+CAMPAIGN_CI_SRAMS := 8
 CAMPAIGN_CI_SEED := 1
 
 .PHONY: top-campaign-ci
