@@ -571,10 +571,10 @@ full build (``RZF_HAS_FP8 = 1``, ``RZF_HAS_BIAS = 1``,
 writes with a non-blocking assignment, whole or through a bit or part
 select, together with its width. A flop declared inside a generate block
 is named through that block (``u_norm.g_pair.stage_nw``). Unpacked arrays
-(the SRAM models and register files) are not in that list. The campaign writes a
-flip list with the drawn flops only and compiles its own flattened flip
-build of the testbench, so a new seed or count means a new build (32
-minutes with two compile jobs on a loaded machine). A run takes 3 to 12
+(the SRAM models and register files) are not in that list. The campaign
+writes a flip list with the drawn flops only and compiles its own flattened
+flip build of the testbench, so a new seed or count means a new build (46
+minutes with two compile jobs on a loaded machine). A run takes 3 to 15
 seconds. The bound checkers are left out of that build, because a flip
 breaks the invariants they assert and they would stop the simulation.
 The flip is made a random number of cycles after the doorbell, drawn over
