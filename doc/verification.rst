@@ -728,35 +728,38 @@ element next to the model's value. ``results_seedN.json`` holds every run.
 A failing run keeps its script, log, memory dump and trace in
 ``runs_seedN``, and its ``command`` file replays it alone.
 
-A sample of seed 1 with 150 flop flips and 50 scratchpad flips was run on
-the snapshot that predates the read-DMA lockstep pairs. It fails with three
-silent corruptions and no hang:
+The CI draw builds in 7 to 11 minutes on a loaded machine (the flop list
+takes 78 seconds more when it is not cached) and runs its 32 flips in 38
+simulations in 2 to 7 minutes. It fails with one silent corruption past
+the bound, listed below.
+
+The full campaign of seed 1 was started with ``CAMPAIGN_STOP_AT`` and made
+529 of its 2,500 runs (423 flop flips, 106 scratchpad flips) in 58 minutes
+before it stopped, so it fails as incomplete. Of those runs, 429 were
+masked, none masked within bound, 64 corrected, 16 recovered and 18
+scratchpad flips not made, with no fatal run, hang or unclassified run.
+The worst recovery lost 1,921 cycles (6.08 key tiles), from a sequencer
+pair mismatch and its job restart. A read-DMA flip recovered in 818 lost
+cycles but 3.66 key tiles. Both are listed as misses.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - flip
-     - outcome
-   * - ``u_seq.u_fill.kvfill_tile`` bit 14, cycle 652
-     - the K/V fill's tile number is wrong and 3,404 output bytes change
-       (O head 0 row 0 element 0 reads ``3dd3`` instead of ``3c3e``); the
-       sample ran on a tree without the sequencer pair, which now holds
-       this flop, and has not been repeated
-   * - ``u_jobq.run_masked`` bit 2, cycle 307
-     - the record's ``STATUS`` reads ``00000200`` (``MASKED_ROWS``) instead
-       of ``00000000``; no pair or check covers the job queue
-   * - ``u_score.g_row[13].g_key[10].u_pe.u_acc.out_sum`` bit 10, cycle
-       1,637
-     - LSE head 0 row 29 reads ``40a0bc39`` instead of ``40a0bc3b``, inside
-       the score checksum's tolerance (0.42 of the accuracy bound)
-
-Of the other flop flips, 142 were masked, 4 recovered with 171 to 354 lost
-cycles (at most 1.47 key tiles from flip to recovery) and one was corrected.
-Of the scratchpad flips, 31 were corrected with at most one lost cycle, 11
-were masked and 8 were not made in eight attempts. Every Q flip that was
-made landed in rows of the third block's refill beyond its 16 valid rows,
-which no slice reads, so the sample does not reach a Q read correction.
+     - outcome (silent corruption past the bound)
+   * - ``u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2`` bit 140, cycle
+       1,342, job ``campaign_flop.0`` (CI draw, F0010)
+     - 61 bytes differ; O head 0 row 2 element 0 reads ``be02`` instead of
+       ``be04``, 1.45 of the accuracy bound
+   * - ``u_rdma.u_r_skid.u_skid.skid_out_data`` bit 479, cycle 1,634, job
+       ``campaign_flop.0`` (F0125)
+     - 31 bytes differ; O head 0 row 0 element 29 reads ``bd85`` instead
+       of ``bd99``, 11.5 of the accuracy bound
+   * - ``u_score.g_row[6].g_key[0].u_pe.u_acc.out_sum`` bit 13, cycle
+       1,218, job ``campaign_flop.0`` (F0095)
+     - LSE head 0 row 22 reads ``40a67bbf`` instead of ``40a67bc3``; every
+       ``O`` element is exact, so only the missing LSE bound puts it past
 
 Planned cases
 ~~~~~~~~~~~~~
