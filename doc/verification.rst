@@ -729,7 +729,7 @@ A failing run keeps its script, log, memory dump and trace in
 ``runs_seedN``, and its ``command`` file replays it alone.
 
 The CI draw builds in 7 to 11 minutes on a loaded machine (the flop list
-takes 78 seconds more when it is not cached) and runs its 32 flips in 38
+takes 78 seconds more when it is not cached) and runs its 32 flips in 62
 simulations in 2 to 7 minutes. It fails with one silent corruption past
 the bound, listed below.
 
