@@ -51,6 +51,8 @@ module rzf_rdma #(
     dw_buf,
     dw_addr,
     dw_data,
+    dw_tag_buf,
+    dw_tag_addr,
     rd_err,
     rd_err_addr,
     rd_sum_refetch,
@@ -134,6 +136,8 @@ module rzf_rdma #(
   output wire [RZF_SLOT_W-1:0] dw_buf;
   output wire [DEST_W-1:0] dw_addr;
   output wire [2*RZF_WORD_W-1:0] dw_data;
+  output wire [RZF_SLOT_W-1:0] dw_tag_buf;
+  output wire [DEST_W-1:0] dw_tag_addr;
   output wire rd_err;
   output wire [RZF_ADDR_W-1:0] rd_err_addr;
   output wire rd_sum_refetch;
@@ -650,6 +654,8 @@ module rzf_rdma #(
       .dw_buf(dw_buf),
       .dw_addr(dw_addr),
       .dw_data(dw_data),
+      .dw_tag_buf(dw_tag_buf),
+      .dw_tag_addr(dw_tag_addr),
       .dw_pending(dw_pending),
       .dw_fill(dw_fill),
       .dw_epoch(dw_epoch),

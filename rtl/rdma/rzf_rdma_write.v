@@ -1,6 +1,8 @@
 // Output side of the read DMA: the finisher, which closes every fill with
 // its zero rows, tile words and fill_done, and the scratchpad write register
-// that it shares with the units, finisher writes first.
+// that it shares with the units, finisher writes first. The write register
+// holds the buffer and address twice: dw_buf and dw_addr place the write,
+// and dw_tag_buf and dw_tag_addr, on flops of their own, tag its check bits.
 module rzf_rdma_write #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -41,6 +43,8 @@ module rzf_rdma_write #(
     dw_buf,
     dw_addr,
     dw_data,
+    dw_tag_buf,
+    dw_tag_addr,
     dw_pending,
     dw_fill,
     dw_epoch,
@@ -101,6 +105,8 @@ module rzf_rdma_write #(
   output reg [RZF_SLOT_W-1:0] dw_buf;
   output reg [DEST_W-1:0] dw_addr;
   output reg [PAIR_W-1:0] dw_data;
+  (* keep *) output reg [RZF_SLOT_W-1:0] dw_tag_buf;
+  (* keep *) output reg [DEST_W-1:0] dw_tag_addr;
   output reg dw_pending;
   output reg [FILL_W-1:0] dw_fill;
   output reg [EPOCH_W-1:0] dw_epoch;
@@ -202,6 +208,16 @@ module rzf_rdma_write #(
       dw_buf <= fin_out_valid ? fin_out_buf : unit_buf;
       dw_addr <= fin_out_valid ? fin_out_dest : unit_dest;
       dw_data <= fin_out_valid ? fin_out_data : unit_data;
+    end
+  end
+
+  // Tag copy of the place. Synthesis must not merge these flops with dw_buf
+  // and dw_addr (keep), since a shared flop would move a write together with
+  // its tag.
+  always @(posedge clk) begin
+    if (dw_free) begin
+      dw_tag_buf  <= fin_out_valid ? fin_out_buf : unit_buf;
+      dw_tag_addr <= fin_out_valid ? fin_out_dest : unit_dest;
     end
   end
 

@@ -6,8 +6,9 @@
 // one cycle taken from that buffer, and the scrubber rewrites corrected words
 // it finds in idle cycles. After reset and engine clear every bank is swept
 // with zeros, so every word holds a valid codeword before it is first read.
-// With the safety layer, Q and bias words carry their address in their check
-// bits, every Q read returns one parity bit per 64 corrected data bits, and a
+// With the safety layer, Q and bias words carry a tag of their address in
+// their check bits, written from the place the requester meant and checked
+// against the address in the read pipeline, every Q read returns one parity bit per 64 corrected data bits, and a
 // guard refuses O and row-state writes into regions holding committed state
 // or whose place fails its parity.
 module rzf_spad #(
@@ -80,6 +81,8 @@ module rzf_spad #(
     dw_buf,
     dw_addr,
     dw_data,
+    dw_tag_buf,
+    dw_tag_addr,
     spad_err_single,
     spad_err_double,
     spad_err_region,
@@ -208,6 +211,8 @@ module rzf_spad #(
   input wire [DW_ADDR_W-1:0] dw_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [DW_DATA_W-1:0] dw_data;
+  input wire [RZF_SLOT_W-1:0] dw_tag_buf;
+  input wire [DW_ADDR_W-1:0] dw_tag_addr;
 
   output wire [ERR_COUNT_W-1:0] spad_err_single;
   output wire spad_err_double;
@@ -414,6 +419,24 @@ module rzf_spad #(
   wire rs_ml_write = rs_wr_en & ~guard_ml_refuse;
   wire rs_ca_write = ca_wr_en & ~guard_ca_refuse;
 
+  // Place of the Q, K and V reads in cycle 1, for the banks' check and the
+  // return path
+  reg q_buf_s1;
+  reg [RZF_BANK_ADDR_W-1:0] q_addr_s1;
+  reg [RZF_SLOT_W-1:0] k_slot_s1;
+  reg [RZF_SLOT_PAIR_W-1:0] k_addr_s1;
+  reg [RZF_SLOT_W-1:0] v_slot_s1;
+  reg [RZF_SLOT_PAIR_W-1:0] v_addr_s1;
+
+  always @(posedge clk) begin
+    q_buf_s1  <= q_rd_buf;
+    q_addr_s1 <= q_rd_addr;
+    k_slot_s1 <= k_rd_slot;
+    k_addr_s1 <= k_rd_pair;
+    v_slot_s1 <= v_rd_slot;
+    v_addr_s1 <= v_rd_pair;
+  end
+
   // Banks
   wire [RZF_Q_BUFS-1:0] q_write_any;
   wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_a;
@@ -426,6 +449,7 @@ module rzf_spad #(
   wire [BANKS-1:0] bank_single;
   wire [BANKS-1:0] bank_double;
   wire [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr_s2;
+  wire [RZF_Q_BUFS*RZF_Q_BANKS-1:0] q_steer_double;
   wire inj_bank_hit;
   wire inj_rs_hit;
   reg spad_inj_taken;
@@ -451,19 +475,23 @@ module rzf_spad #(
       .o_sel_rd      (o_sel_rd),
       .o_sel_n       (o_sel_n),
       .o_sel_scrub   (o_sel_scrub),
-      .q_rd_buf      (q_rd_buf),
       .q_rd_addr     (q_rd_addr),
-      .k_rd_slot     (k_rd_slot),
       .k_rd_pair     (k_rd_pair),
-      .v_rd_slot     (v_rd_slot),
       .v_rd_pair     (v_rd_pair),
       .o_rd_addr     (o_rd_addr),
       .o_wr_addr     (o_wr_addr),
       .o_wr_data     (o_wr_data),
       .n_rd_addr     (n_rd_addr),
-      .dw_buf        (dw_buf),
+      .q_buf_s1      (q_buf_s1),
+      .q_addr_s1     (q_addr_s1),
+      .k_slot_s1     (k_slot_s1),
+      .k_addr_s1     (k_addr_s1),
+      .v_slot_s1     (v_slot_s1),
+      .v_addr_s1     (v_addr_s1),
       .dw_addr       (dw_addr),
       .dw_data       (dw_data),
+      .dw_tag_buf    (dw_tag_buf),
+      .dw_tag_addr   (dw_tag_addr),
       .wbq_buf       (wbq_buf),
       .wbq_bank      (wbq_bank),
       .wbq_addr      (wbq_addr),
@@ -527,17 +555,11 @@ module rzf_spad #(
       .eng_clear       (eng_clear),
       .init_busy       (spad_init_q),
       .q_rd_gnt        (q_rd_gnt),
-      .q_rd_buf        (q_rd_buf),
-      .q_rd_addr       (q_rd_addr),
       .q_rd_data       (q_rd_data),
       .q_rd_par        (q_rd_par),
       .k_rd_gnt        (k_rd_gnt),
-      .k_rd_slot       (k_rd_slot),
-      .k_rd_pair       (k_rd_pair),
       .k_rd_data       (k_rd_data),
       .v_rd_gnt        (v_rd_gnt),
-      .v_rd_slot       (v_rd_slot),
-      .v_rd_pair       (v_rd_pair),
       .v_rd_data       (v_rd_data),
       .o_rd_gnt        (o_rd_gnt),
       .o_rd_bank       (o_rd_bank),
@@ -545,6 +567,13 @@ module rzf_spad #(
       .n_rd_gnt        (n_rd_gnt),
       .n_rd_bank       (n_rd_bank),
       .n_rd_data       (n_rd_data),
+      .q_buf_s1        (q_buf_s1),
+      .q_addr_s1       (q_addr_s1),
+      .k_slot_s1       (k_slot_s1),
+      .k_addr_s1       (k_addr_s1),
+      .v_slot_s1       (v_slot_s1),
+      .v_addr_s1       (v_addr_s1),
+      .q_steer_double  (q_steer_double),
       .q_write_any     (q_write_any),
       .q_write_addr_a  (q_write_addr_a),
       .q_write_addr_b  (q_write_addr_b),
@@ -660,12 +689,17 @@ module rzf_spad #(
   assign n_rs_gnt  = n_rs_en;
   assign ca_rd_gnt = ca_rd_en;
 
-  // Error report
+  // Error report, with a Q read whose place failed its parity on the way to
+  // the steering as uncorrectable on the banks of its buffer
+  localparam Q_STEER_W = RZF_Q_BUFS * RZF_Q_BANKS;
+  wire [BANKS-1:0] report_double = bank_double | {{(BANKS - Q_STEER_W) {1'b0}}, q_steer_double};
+  wire [BANKS-1:0] report_single = bank_single & ~report_double;
+
   rzf_spad_err u_err (
       .clk               (clk),
       .rst_n             (rst_n),
-      .bank_single       (bank_single),
-      .bank_double       (bank_double),
+      .bank_single       (report_single),
+      .bank_double       (report_double),
       .bank_addr_s2      (bank_addr_s2),
       .rs_err_valid      (rs_err_valid),
       .rs_err_single     (rs_err_single),

@@ -3,8 +3,10 @@
 // request, address and write data of its banks. We also report every write
 // by buffer and address, so pending write-backs of the same word can be
 // cancelled, and fold an armed injection into the named word's next write.
-// With the safety layer, Q and bias words also get the address that the
-// requester meant folded into their check bits.
+// With the safety layer, Q and bias words carry a tag of their address in
+// their check bits. A write folds the tag of the address its requester meant,
+// which a DMA write brings on its own path, and a read is checked against the
+// tag of the address in the read port's pipeline when the data returns.
 module rzf_spad_banks #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -25,19 +27,23 @@ module rzf_spad_banks #(
     o_sel_rd,
     o_sel_n,
     o_sel_scrub,
-    q_rd_buf,
     q_rd_addr,
-    k_rd_slot,
     k_rd_pair,
-    v_rd_slot,
     v_rd_pair,
     o_rd_addr,
     o_wr_addr,
     o_wr_data,
     n_rd_addr,
-    dw_buf,
+    q_buf_s1,
+    q_addr_s1,
+    k_slot_s1,
+    k_addr_s1,
+    v_slot_s1,
+    v_addr_s1,
     dw_addr,
     dw_data,
+    dw_tag_buf,
+    dw_tag_addr,
     wbq_buf,
     wbq_bank,
     wbq_addr,
@@ -114,22 +120,29 @@ module rzf_spad_banks #(
   input wire [RZF_O_BANKS-1:0] o_sel_rd;
   input wire [RZF_O_BANKS-1:0] o_sel_n;
   input wire [RZF_O_BANKS-1:0] o_sel_scrub;
-  input wire q_rd_buf;
   input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
-  input wire [RZF_SLOT_W-1:0] k_rd_slot;
   input wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
-  input wire [RZF_SLOT_W-1:0] v_rd_slot;
   input wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
   input wire [RZF_O_ADDR_W-1:0] o_rd_addr;
   input wire [RZF_O_ADDR_W-1:0] o_wr_addr;
   input wire [RZF_O_WORD_W-1:0] o_wr_data;
   input wire [RZF_O_ADDR_W-1:0] n_rd_addr;
+  input wire q_buf_s1;
+  input wire [RZF_BANK_ADDR_W-1:0] q_addr_s1;
+  input wire [RZF_SLOT_W-1:0] k_slot_s1;
+  input wire [RZF_SLOT_PAIR_W-1:0] k_addr_s1;
+  input wire [RZF_SLOT_W-1:0] v_slot_s1;
+  input wire [RZF_SLOT_PAIR_W-1:0] v_addr_s1;
   // The top address bit is spare in both regions.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DW_ADDR_W-1:0] dw_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [DW_DATA_W-1:0] dw_data;
-  input wire [RZF_SLOT_W-1:0] dw_buf;
+  input wire [RZF_SLOT_W-1:0] dw_tag_buf;
+  // The top address bit is spare in both regions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DW_ADDR_W-1:0] dw_tag_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire wbq_buf;
   input wire [1:0] wbq_bank;
   input wire [RZF_BANK_ADDR_W-1:0] wbq_addr;
@@ -173,16 +186,14 @@ module rzf_spad_banks #(
   wire [RZF_BANK_ADDR_W-1:0] dw_q_addr_hi = {dw_q_row[RZF_BROW_W-1:2], dw_q_chunk[2:1], 1'b1};
   wire [RZF_SLOT_PAIR_W-1:0] dw_kv_pair = dw_addr[RZF_SLOT_PAIR_W-1:0];
 
-  // Folded address of a Q word: {buffer, row, chunk}. Bank j at address a
-  // holds chunk a mod 8 of row 4 (a div 8) + ((j - a) mod 4).
+  // Tag of a Q word: {buffer, bank address, bank}, so a one-bit change of a
+  // RAM address is a one-bit change of the tag.
   function [TAG_W-1:0] q_tag;
     input buf_index;
     input [1:0] bank_index;
     input [RZF_BANK_ADDR_W-1:0] addr;
-    reg [1:0] row_low;
     begin
-      row_low = bank_index - addr[1:0];
-      q_tag   = {buf_index, addr[RZF_BANK_ADDR_W-1:Q_CHUNK_W], row_low, addr[Q_CHUNK_W-1:0]};
+      q_tag = {buf_index, addr, bank_index};
     end
   endfunction
 
@@ -201,15 +212,48 @@ module rzf_spad_banks #(
     end
   endfunction
 
-  wire [TAG_W-1:0] dw_q_tag_lo = {dw_buf[0], dw_q_row, dw_q_chunk};
-  wire [TAG_W-1:0] dw_q_tag_hi = {dw_buf[0], dw_q_row, dw_q_chunk[2:1], 1'b1};
+  // Tags of a DMA write, from the intended place on its own path
+  wire [RZF_BROW_W-1:0] dw_tag_row = dw_tag_addr[Q_CHUNK_W+:RZF_BROW_W];
+  wire [Q_CHUNK_W-1:0] dw_tag_chunk = dw_tag_addr[Q_CHUNK_W-1:0];
+  wire [1:0] dw_tag_bank_lo = dw_tag_row[1:0] + dw_tag_chunk[1:0];
+  wire [1:0] dw_tag_bank_hi = dw_tag_bank_lo + 1'b1;
+  wire [TAG_W-1:0] dw_q_tag_lo = q_tag(
+      dw_tag_buf[0], dw_tag_bank_lo, {dw_tag_row[RZF_BROW_W-1:2], dw_tag_chunk}
+  );
+  wire [TAG_W-1:0] dw_q_tag_hi = q_tag(
+      dw_tag_buf[0], dw_tag_bank_hi, {dw_tag_row[RZF_BROW_W-1:2], dw_tag_chunk[2:1], 1'b1}
+  );
+  wire [RZF_SLOT_PAIR_W-1:0] dw_tag_pair = dw_tag_addr[RZF_SLOT_PAIR_W-1:0];
+
+  // Read port of every buffer in cycle 1, and the scrubbed address
+  reg [RZF_Q_BUFS-1:0] q_read_s1;
+  reg [RZF_KV_SLOTS-1:0] kv_k_s1;
+  reg [RZF_KV_SLOTS-1:0] kv_v_s1;
+  reg [RZF_BANK_ADDR_W-1:0] scrub_addr_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_read_s1 <= {RZF_Q_BUFS{1'b0}};
+      kv_k_s1   <= {RZF_KV_SLOTS{1'b0}};
+      kv_v_s1   <= {RZF_KV_SLOTS{1'b0}};
+    end else begin
+      q_read_s1 <= q_sel_rd & ~q_sel_wb & {RZF_Q_BUFS{~init_busy}};
+      kv_k_s1   <= kv_sel_k & ~kv_sel_wb & {RZF_KV_SLOTS{~init_busy}};
+      kv_v_s1   <= kv_sel_v & ~kv_sel_k & ~kv_sel_wb & {RZF_KV_SLOTS{~init_busy}};
+    end
+  end
+
+  always @(posedge clk) begin
+    scrub_addr_s1 <= scrub_addr;
+  end
 
   // Bank ports
   reg [BANKS-1:0] bank_req;
   reg [BANKS-1:0] bank_we;
   reg [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr;
   reg [BANKS*RZF_WORD_W-1:0] bank_wdata;
-  reg [BANKS*TAG_W-1:0] bank_tag;
+  reg [BANKS*TAG_W-1:0] bank_wtag;
+  reg [BANKS*TAG_W-1:0] bank_rtag_s1;
   wire [BANKS*STORED_W-1:0] bank_wflip;
   wire [BANKS-1:0] bank_rvalid;
   wire [BANKS*ECC_CODEWORDS-1:0] bank_rsingle;
@@ -238,18 +282,18 @@ module rzf_spad_banks #(
           bank_we[INDEX] = 1'b0;
           bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = q_rd_addr;
           bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
-          bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(q_rd_buf, LOCAL, q_rd_addr);
+          bank_wtag[INDEX*TAG_W+:TAG_W] = {TAG_W{1'b0}};
           if (init_busy) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
-            bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, init_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, init_addr);
           end else if (q_sel_wb[unit]) begin
             bank_req[INDEX] = wbq_bank == LOCAL;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbq_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbq_data;
-            bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(wbq_buf, LOCAL, wbq_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = q_tag(wbq_buf, LOCAL, wbq_addr);
           end else if (q_sel_rd[unit]) begin
             bank_req[INDEX] = 1'b1;
           end else if (q_sel_dma[unit]) begin
@@ -259,14 +303,19 @@ module rzf_spad_banks #(
                 dma_hi ? dw_q_addr_hi : dw_q_addr_lo;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] =
                 dma_hi ? dw_data[RZF_WORD_W+:RZF_WORD_W] : dw_data[RZF_WORD_W-1:0];
-            bank_tag[INDEX*TAG_W+:TAG_W] = dma_hi ? dw_q_tag_hi : dw_q_tag_lo;
+            bank_wtag[INDEX*TAG_W+:TAG_W] = dma_hi ? dw_q_tag_hi : dw_q_tag_lo;
           end else if (q_sel_scrub[unit]) begin
             bank_req[INDEX] = ~scrub_write | (scrub_bank == {1'b0, LOCAL});
             bank_we[INDEX] = scrub_write;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
-            bank_tag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, scrub_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, scrub_addr);
           end
+        end
+
+        always @(*) begin
+          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = q_read_s1[unit] ? q_tag(q_buf_s1, LOCAL, q_addr_s1) :
+              q_tag(UNIT, LOCAL, scrub_addr_s1);
         end
       end
     end
@@ -287,36 +336,44 @@ module rzf_spad_banks #(
           bank_we[INDEX] = 1'b0;
           bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = k_rd_pair;
           bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = {RZF_WORD_W{1'b0}};
-          bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(k_rd_slot, LOCAL, k_rd_pair);
+          bank_wtag[INDEX*TAG_W+:TAG_W] = {TAG_W{1'b0}};
           if (init_busy) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
-            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, init_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, init_addr);
           end else if (kv_sel_wb[unit]) begin
             bank_req[INDEX] = wbk_bank == LOCAL;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbk_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbk_data;
-            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(wbk_slot, LOCAL, wbk_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(wbk_slot, LOCAL, wbk_addr);
           end else if (kv_sel_k[unit]) begin
             bank_req[INDEX] = 1'b1;
           end else if (kv_sel_v[unit]) begin
             bank_req[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = v_rd_pair;
-            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(v_rd_slot, LOCAL, v_rd_pair);
           end else if (kv_sel_dma[unit]) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = dw_kv_pair;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = dw_data[bank*RZF_WORD_W+:RZF_WORD_W];
-            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(dw_buf, LOCAL, dw_kv_pair);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(dw_tag_buf, LOCAL, dw_tag_pair);
           end else if (kv_sel_scrub[unit]) begin
             bank_req[INDEX] = ~scrub_write | (scrub_bank == {2'b00, LOCAL});
             bank_we[INDEX] = scrub_write;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
-            bank_tag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, scrub_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, scrub_addr);
+          end
+        end
+
+        always @(*) begin
+          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, scrub_addr_s1);
+          if (kv_k_s1[unit]) begin
+            bank_rtag_s1[INDEX*TAG_W+:TAG_W] = kv_tag(k_slot_s1, LOCAL, k_addr_s1);
+          end else if (kv_v_s1[unit]) begin
+            bank_rtag_s1[INDEX*TAG_W+:TAG_W] = kv_tag(v_slot_s1, LOCAL, v_addr_s1);
           end
         end
       end
@@ -336,7 +393,8 @@ module rzf_spad_banks #(
           bank_we[INDEX] = 1'b0;
           bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = o_rd_addr;
           bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = o_wr_data[bank*RZF_WORD_W+:RZF_WORD_W];
-          bank_tag[INDEX*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+          bank_wtag[INDEX*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = {TAG_W{1'b0}};
           if (init_busy) begin
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
@@ -396,17 +454,23 @@ module rzf_spad_banks #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_ecc
       localparam [BANK_INDEX_W-1:0] INDEX = bank;
 
-      wire [ECC_CHECK_BITS-1:0] afold;
+      wire [ECC_CHECK_BITS-1:0] wfold;
+      wire [ECC_CHECK_BITS-1:0] rfold;
 
       assign bank_wflip[bank*STORED_W+:STORED_W] =
           (inj_bank_hit & (inj_bank == INDEX)) ? inj_flip : {STORED_W{1'b0}};
 
-      rzf_ecc256_addr u_fold (
-          .addr(SAFETY_ON ? bank_tag[bank*TAG_W+:TAG_W] : {TAG_W{1'b0}}),
-          .fold(afold)
+      rzf_ecc256_addr u_wfold (
+          .addr(SAFETY_ON ? bank_wtag[bank*TAG_W+:TAG_W] : {TAG_W{1'b0}}),
+          .fold(wfold)
       );
 
-      rzf_ecc_bank u_bank (
+      rzf_ecc256_addr u_rfold (
+          .addr(SAFETY_ON ? bank_rtag_s1[bank*TAG_W+:TAG_W] : {TAG_W{1'b0}}),
+          .fold(rfold)
+      );
+
+      rzf_spad_bank u_bank (
           .clk    (clk),
           .rst_n  (rst_n),
           .req    (bank_req[bank]),
@@ -414,7 +478,8 @@ module rzf_spad_banks #(
           .addr   (bank_addr[bank*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W]),
           .wdata  (bank_wdata[bank*RZF_WORD_W+:RZF_WORD_W]),
           .wflip  (bank_wflip[bank*STORED_W+:STORED_W]),
-          .afold  (afold),
+          .wfold  (wfold),
+          .rfold  (rfold),
           .rvalid (bank_rvalid[bank]),
           .rdata  (bank_rdata[bank*RZF_WORD_W+:RZF_WORD_W]),
           .rsingle(bank_rsingle[bank*ECC_CODEWORDS+:ECC_CODEWORDS]),

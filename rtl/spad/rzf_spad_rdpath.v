@@ -1,7 +1,10 @@
 // Read return path of the scratchpad. It follows every granted read
 // through the two bank cycles, steers the corrected words to their ports in
 // cycle 3, forms the Q read parity, and captures a corrected Q or K/V word
-// for its write-back. It also tells the scrubber whether a write meets its
+// for its write-back. It takes the cycle-1 place of every Q, K and V read
+// from the scratchpad, which also gives it to the banks for their check, and
+// carries a parity bit over the Q read's place from there to the output
+// steering. It also tells the scrubber whether a write meets its
 // address and which bank of a scrubbed buffer held a corrected word.
 module rzf_spad_rdpath #(
     parameter RZF_HAS_SAFETY = 1
@@ -11,17 +14,11 @@ module rzf_spad_rdpath #(
     eng_clear,
     init_busy,
     q_rd_gnt,
-    q_rd_buf,
-    q_rd_addr,
     q_rd_data,
     q_rd_par,
     k_rd_gnt,
-    k_rd_slot,
-    k_rd_pair,
     k_rd_data,
     v_rd_gnt,
-    v_rd_slot,
-    v_rd_pair,
     v_rd_data,
     o_rd_gnt,
     o_rd_bank,
@@ -29,6 +26,13 @@ module rzf_spad_rdpath #(
     n_rd_gnt,
     n_rd_bank,
     n_rd_data,
+    q_buf_s1,
+    q_addr_s1,
+    k_slot_s1,
+    k_addr_s1,
+    v_slot_s1,
+    v_addr_s1,
+    q_steer_double,
     q_write_any,
     q_write_addr_a,
     q_write_addr_b,
@@ -86,19 +90,13 @@ module rzf_spad_rdpath #(
   input wire init_busy;
 
   input wire q_rd_gnt;
-  input wire q_rd_buf;
-  input wire [RZF_BANK_ADDR_W-1:0] q_rd_addr;
   output reg [RZF_Q_RD_W-1:0] q_rd_data;
   output wire [Q_PAR_W-1:0] q_rd_par;
 
   input wire k_rd_gnt;
-  input wire [RZF_SLOT_W-1:0] k_rd_slot;
-  input wire [RZF_SLOT_PAIR_W-1:0] k_rd_pair;
   output reg [RZF_KV_RD_W-1:0] k_rd_data;
 
   input wire v_rd_gnt;
-  input wire [RZF_SLOT_W-1:0] v_rd_slot;
-  input wire [RZF_SLOT_PAIR_W-1:0] v_rd_pair;
   output reg [RZF_KV_RD_W-1:0] v_rd_data;
 
   input wire o_rd_gnt;
@@ -108,6 +106,14 @@ module rzf_spad_rdpath #(
   input wire n_rd_gnt;
   input wire [RZF_O_BANK_W-1:0] n_rd_bank;
   output reg [RZF_O_WORD_W-1:0] n_rd_data;
+
+  input wire q_buf_s1;
+  input wire [RZF_BANK_ADDR_W-1:0] q_addr_s1;
+  input wire [RZF_SLOT_W-1:0] k_slot_s1;
+  input wire [RZF_BANK_ADDR_W-1:0] k_addr_s1;
+  input wire [RZF_SLOT_W-1:0] v_slot_s1;
+  input wire [RZF_BANK_ADDR_W-1:0] v_addr_s1;
+  output wire [RZF_Q_BUFS*RZF_Q_BANKS-1:0] q_steer_double;
 
   input wire [RZF_Q_BUFS-1:0] q_write_any;
   input wire [RZF_Q_BUFS*RZF_BANK_ADDR_W-1:0] q_write_addr_a;
@@ -191,17 +197,12 @@ module rzf_spad_rdpath #(
   reg q_kill_s2;
   reg k_kill_s2;
   reg v_kill_s2;
-  reg q_buf_s1;
   reg q_buf_s2;
-  reg [RZF_BANK_ADDR_W-1:0] q_addr_s1;
   reg [RZF_BANK_ADDR_W-1:0] q_addr_s2;
-  reg [RZF_SLOT_W-1:0] k_slot_s1;
+  reg q_place_par_s2;
   reg [RZF_SLOT_W-1:0] k_slot_s2;
-  reg [RZF_BANK_ADDR_W-1:0] k_addr_s1;
   reg [RZF_BANK_ADDR_W-1:0] k_addr_s2;
-  reg [RZF_SLOT_W-1:0] v_slot_s1;
   reg [RZF_SLOT_W-1:0] v_slot_s2;
-  reg [RZF_BANK_ADDR_W-1:0] v_addr_s1;
   reg [RZF_BANK_ADDR_W-1:0] v_addr_s2;
   reg [RZF_O_BANK_W-1:0] o_bank_s1;
   reg [RZF_O_BANK_W-1:0] o_bank_s2;
@@ -271,16 +272,11 @@ module rzf_spad_rdpath #(
   end
 
   always @(posedge clk) begin
-    q_buf_s1 <= q_rd_buf;
-    q_addr_s1 <= q_rd_addr;
     q_buf_s2 <= q_buf_s1;
     q_addr_s2 <= q_addr_s1;
-    k_slot_s1 <= k_rd_slot;
-    k_addr_s1 <= k_rd_pair;
+    q_place_par_s2 <= ^{q_buf_s1, q_addr_s1};
     k_slot_s2 <= k_slot_s1;
     k_addr_s2 <= k_addr_s1;
-    v_slot_s1 <= v_rd_slot;
-    v_addr_s1 <= v_rd_pair;
     v_slot_s2 <= v_slot_s1;
     v_addr_s2 <= v_addr_s1;
     o_bank_s1 <= o_rd_bank;
@@ -290,6 +286,15 @@ module rzf_spad_rdpath #(
     scrub_unit_s1 <= scrub_unit;
     scrub_unit_s2 <= scrub_unit_s1;
   end
+
+  // Steering place check. The banks checked the words against the cycle-1
+  // place, so a place that changes after that is reported as uncorrectable
+  // on every bank of the buffer and not written back.
+  wire q_steer_bad = SAFETY_ON & q_valid_s2 & (q_place_par_s2 ^ (^{q_buf_s2, q_addr_s2}));
+
+  assign q_steer_double = {
+    {RZF_Q_BANKS{q_steer_bad & q_buf_s2}}, {RZF_Q_BANKS{q_steer_bad & ~q_buf_s2}}
+  };
 
   // Output steering
   wire [RZF_Q_BANKS*RZF_WORD_W-1:0] q_bank_words =
@@ -360,7 +365,7 @@ module rzf_spad_rdpath #(
     v_wb_bank = ~v_bank_single[0];
   end
 
-  wire q_wb_take = q_valid_s2 & (|q_bank_single) & ~q_kill_s2 & ~q_hit_s2;
+  wire q_wb_take = q_valid_s2 & (|q_bank_single) & ~q_kill_s2 & ~q_hit_s2 & ~q_steer_bad;
   wire k_wb_take = k_valid_s2 & (|k_bank_single) & ~k_kill_s2 & ~k_hit_s2;
   wire v_wb_take = v_valid_s2 & (|v_bank_single) & ~v_kill_s2 & ~v_hit_s2;
   wire wbq_cancel = wbq_valid & ~wbq_fire & q_hit(q_write_any, q_write_addr_a, q_write_addr_b, wbq_buf, wbq_addr);

@@ -498,6 +498,8 @@ module rzf_top #(
   wire [RZF_SLOT_W-1:0] dw_buf;
   wire [DW_ADDR_W-1:0] dw_addr;
   wire [DW_DATA_W-1:0] dw_data;
+  wire [RZF_SLOT_W-1:0] dw_tag_buf;
+  wire [DW_ADDR_W-1:0] dw_tag_addr;
   wire ca_rd_en;
   wire [RZF_O_BANK_W-1:0] ca_rd_copy;
   wire [RZF_BROW_W-1:0] ca_rd_row;
@@ -721,6 +723,8 @@ module rzf_top #(
       .dw_buf             (dw_buf),
       .dw_addr            (dw_addr),
       .dw_data            (dw_data),
+      .dw_tag_buf         (dw_tag_buf),
+      .dw_tag_addr        (dw_tag_addr),
       .rd_err             (rd_err),
       .rd_err_addr        (rd_err_addr),
       .rd_idle            (rd_idle),
@@ -886,6 +890,8 @@ module rzf_top #(
       .dw_buf            (dw_buf),
       .dw_addr           (dw_addr),
       .dw_data           (dw_data),
+      .dw_tag_buf        (dw_tag_buf),
+      .dw_tag_addr       (dw_tag_addr),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),
       .spad_err_region   (spad_err_region),

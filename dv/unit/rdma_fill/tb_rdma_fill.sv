@@ -51,6 +51,8 @@ module tb_rdma_fill #(
   logic [1:0] dw_buf;
   logic [10:0] dw_addr;
   logic [511:0] dw_data;
+  logic [1:0] dw_tag_buf;
+  logic [10:0] dw_tag_addr;
   logic rd_err;
   logic [39:0] rd_err_addr;
   logic rd_sum_refetch;
@@ -116,6 +118,8 @@ module tb_rdma_fill #(
       .dw_buf             (dw_buf),
       .dw_addr            (dw_addr),
       .dw_data            (dw_data),
+      .dw_tag_buf         (dw_tag_buf),
+      .dw_tag_addr        (dw_tag_addr),
       .rd_err             (rd_err),
       .rd_err_addr        (rd_err_addr),
       .rd_sum_refetch     (rd_sum_refetch),
@@ -542,6 +546,11 @@ module tb_rdma_fill #(
   always @(posedge clk) begin
     if (rst_n && dw_valid && dw_ready) begin
       words_written += 2;
+      checks++;
+      if (dw_tag_buf != dw_buf || dw_tag_addr != dw_addr) begin
+        fail($sformatf("write tag %0d/%0h differs from its place %0d/%0h", dw_tag_buf, dw_tag_addr,
+                       dw_buf, dw_addr));
+      end
       for (int i = 0; i < 2; i++) begin
         automatic logic [Word-1:0] word = dw_data[Word*i+:Word];
         if (dw_region == RegionQ) begin

@@ -85,6 +85,9 @@ module tb_spad_traffic #(
   logic [1:0] dw_buf = '0;
   logic [10:0] dw_addr = '0;
   logic [511:0] dw_data = '0;
+  // Flip between the DMA's place and the bank port; the tag keeps the place
+  logic [10:0] dw_addr_flip = '0;
+  wire [10:0] dw_addr_port = dw_addr ^ dw_addr_flip;
   logic [5:0] spad_err_single;
   logic spad_err_double;
   logic [1:0] spad_err_region;
@@ -194,8 +197,10 @@ module tb_spad_traffic #(
       .dw_ready          (dw_ready),
       .dw_region         (dw_region),
       .dw_buf            (dw_buf),
-      .dw_addr           (dw_addr),
+      .dw_addr           (dw_addr_port),
       .dw_data           (dw_data),
+      .dw_tag_buf        (dw_buf),
+      .dw_tag_addr       (dw_addr),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),
       .spad_err_region   (spad_err_region),
@@ -638,23 +643,27 @@ module tb_spad_traffic #(
       note_word(due, ca_flip[ca_rd_copy][ca_rd_row]);
     end
 
-    // Writes performed at the coming edge
+    // Writes performed at the coming edge, at the place seen at the bank
+    // port. With the safety layer a word that lands away from its tag's place
+    // reads back as uncorrectable.
     if (dw_valid && dw_ready) begin
       if (dw_region == RegionQ) begin
-        int r = dw_addr[9:3];
-        int c = dw_addr[2:0];
+        int r = dw_addr_port[9:3];
+        int c = dw_addr_port[2:0];
         for (int i = 0; i < 2; i++) begin
           int bank = q_bank_of(r, c + i);
           int addr = q_addr_of(r, c + i);
           q_ref[dw_buf[0]][r][c+i] = dw_data[Word*i+:Word];
           q_flip[dw_buf[0]][bank][addr] =
               apply_write_flip(RegionQ, (dw_buf[0] << 10) | (bank << 8) | addr);
+          if (RZF_HAS_SAFETY != 0 && dw_addr_flip != 0) q_flip[dw_buf[0]][bank][addr] = Broken;
         end
       end else begin
         for (int i = 0; i < 2; i++) begin
-          int w = 2 * dw_addr[7:0] + i;
+          int w = 2 * dw_addr_port[7:0] + i;
           kv_ref[dw_buf][w]  = dw_data[Word*i+:Word];
           kv_flip[dw_buf][w] = apply_write_flip(RegionKv, (dw_buf << 9) | w);
+          if (RZF_HAS_SAFETY != 0 && dw_addr_flip != 0) kv_flip[dw_buf][w] = Broken;
         end
       end
     end
@@ -1156,8 +1165,7 @@ module tb_spad_traffic #(
   end
 
   function automatic logic [10:0] q_tag_of(int b, int bank, int addr);
-    int row = 4 * (addr / 8) + ((bank - addr) & 3);
-    return 11'((b << 10) | (row << 3) | (addr % 8));
+    return 11'((b << 10) | (addr << 2) | bank);
   endfunction
 
   function automatic logic [10:0] kv_tag_of(int slot, int word);
@@ -1277,6 +1285,146 @@ module tb_spad_traffic #(
     wrong_k_read(2, 8'h85, 1, 8'h10, "bias, one sub-block bit");
     wrong_k_read(2, 8'h9a, 0, 8'h0c, "bias, two word bits");
     wrong_k_read(2, 8'h9a, 1, 8'h9a ^ 8'h03, "bias word read from a K word");
+  endtask
+
+  // One Q or K read whose address in the read pipeline is flipped in cycle
+  // 1 (stage 1), after the RAM took the right one, or a Q read whose address
+  // is flipped in cycle 2 (stage 2), after the check. In cycle 1 the word is
+  // checked against the flipped address, in cycle 2 the place parity fails,
+  // and with the safety layer either makes the read uncorrectable.
+  task automatic pipeline_flip_read(bit is_q, int unit, int addr, int flip, int stage, string what);
+    int due;
+    clear_seen();
+    if (is_q) begin
+      q_rd_buf  = 1'(unit);
+      q_rd_addr = 8'(addr);
+      q_rd_en   = 1;
+    end else begin
+      k_rd_slot = 2'(unit);
+      k_rd_pair = 8'(addr);
+      k_rd_en   = 1;
+    end
+    settle();
+    if (!(is_q ? q_rd_gnt : k_rd_gnt)) fail($sformatf("%s: read not granted", what));
+    due = int'((cycle + RdLat) % 8);
+    if (RZF_HAS_SAFETY != 0) begin
+      if (is_q) q_expect[due].skip = '1;
+      else k_expect[due].skip = '1;
+      exp_double[due] = 1;
+      exp_fixable[due] = 0;
+    end else if (is_q) begin
+      // Without the check the rows only come out in the wrong order
+      q_expect[due].skip = '1;
+    end
+    @(posedge clk);
+    #1;
+    if (stage == 2) begin
+      q_rd_en = 0;
+      @(posedge clk);
+      #1;
+      force u_dut.u_rdpath.q_addr_s2 = 8'(addr ^ flip);
+    end else if (is_q) begin
+      force u_dut.q_addr_s1 = 8'(addr ^ flip);
+    end else begin
+      force u_dut.k_addr_s1 = 8'(addr ^ flip);
+    end
+    @(negedge clk);
+    q_rd_en = 0;
+    k_rd_en = 0;
+    #3;
+    release u_dut.q_addr_s1;
+    release u_dut.u_rdpath.q_addr_s2;
+    release u_dut.k_addr_s1;
+    steps(6);
+    checks++;
+    if (RZF_HAS_SAFETY == 0) begin
+      if (seen_double != 0 || seen_single != 0) fail($sformatf("%s: report without the safety layer", what));
+    end else if (seen_double != 1 || seen_single != 0) begin
+      fail($sformatf("%s: %0d uncorrectable and %0d corrected reported, expected 1 and 0", what,
+                     seen_double, seen_single));
+    end
+  endtask
+
+  // A DMA write whose address is flipped between the DMA's register and the
+  // bank port while its tag keeps the intended place. The scoreboard lets
+  // the pair land at the flipped place, broken with the safety layer, and
+  // keeps the old words at the intended place. Both places are then read,
+  // and both are written clean again at the end.
+  task automatic misplaced_write(logic [1:0] region, int buf_index, int addr, int flip, string what);
+    int landing = addr ^ flip;
+    int doubles;
+    checks++;
+    for (int i = 0; i < 2; i++) begin
+      logic [10:0] stored;
+      logic [10:0] wanted;
+      if (region == RegionQ) begin
+        int r = addr / 8;
+        int c = addr % 8 + i;
+        int lr = landing / 8;
+        int lc = landing % 8 + i;
+        stored = q_tag_of(buf_index, q_bank_of(r, c), q_addr_of(r, c));
+        wanted = q_tag_of(buf_index, q_bank_of(lr, lc), q_addr_of(lr, lc));
+      end else begin
+        stored = kv_tag_of(buf_index, 2 * addr + i);
+        wanted = kv_tag_of(buf_index, 2 * landing + i);
+      end
+      if (!fold_detected(wanted, stored)) begin
+        fail($sformatf("%s: the column model does not detect word %0d", what, i));
+        return;
+      end
+    end
+    clear_seen();
+    dw_addr_flip = 11'(flip);
+    dma_write(region, buf_index, addr);
+    dw_addr_flip = '0;
+    steps(4);
+    checks++;
+    if (seen_double != 0 || seen_single != 0) fail($sformatf("%s: report on the write", what));
+
+    // The landing place first, then the intended place. Every read that
+    // meets a broken word must report it.
+    clear_seen();
+    doubles = 0;
+    for (int i = 0; i < 2; i++) begin
+      int place = i == 0 ? landing : addr;
+      for (int w = 0; w < (region == RegionQ ? 2 : 1); w++) begin
+        bit broken = 0;
+        if (region == RegionQ) begin
+          int a = q_addr_of(place / 8, place % 8 + w);
+          if (i == 1 && q_addr_of(landing / 8, landing % 8 + w) == a) continue;
+          for (int bank = 0; bank < 4; bank++) broken |= q_flip[buf_index][bank][a] == Broken;
+          q_rd_buf  = 1'(buf_index);
+          q_rd_addr = 8'(a);
+          hold_until_granted(q_rd_en, q_rd_gnt);
+        end else begin
+          for (int j = 0; j < 2; j++) broken |= kv_flip[buf_index][2*place+j] == Broken;
+          k_rd_slot = 2'(buf_index);
+          k_rd_pair = 8'(place);
+          hold_until_granted(k_rd_en, k_rd_gnt);
+        end
+        doubles += int'(broken);
+      end
+    end
+    steps(6);
+    checks++;
+    if (RZF_HAS_SAFETY != 0 && doubles == 0) fail($sformatf("%s: no broken word read back", what));
+    if (seen_double != doubles) begin
+      fail($sformatf("%s: %0d uncorrectable reported, expected %0d", what, seen_double, doubles));
+    end
+    dma_write(region, buf_index, addr);
+    dma_write(region, buf_index, landing);
+    steps(5);
+  endtask
+
+  task automatic address_path_flips();
+    pipeline_flip_read(1, 0, 8'h42, 8'h01, 1, "Q read, stage-1 address bit 0");
+    pipeline_flip_read(1, 1, 8'h9d, 8'h20, 1, "Q read, stage-1 address bit 5");
+    pipeline_flip_read(0, 2, 8'h91, 8'h01, 1, "bias read, stage-1 pair bit 0");
+    pipeline_flip_read(1, 0, 8'h63, 8'h02, 2, "Q read, stage-2 address bit 1");
+    misplaced_write(RegionQ, 1, 8 * 8'h21 + 2, 11'h008, "Q write, row bit 0");
+    misplaced_write(RegionQ, 0, 8 * 8'h50 + 4, 11'h002, "Q write, chunk bit 1");
+    misplaced_write(RegionKv, 0, 145, 11'h001, "bias write, pair 145 to 144");
+    misplaced_write(RegionKv, 3, 8'h9c, 11'h010, "bias write, one sub-block bit");
   endtask
 
   // ------------------------------------------------------------------------
@@ -1790,6 +1938,7 @@ module tb_spad_traffic #(
 
     // Reads at a wrong address
     wrong_address_reads();
+    address_path_flips();
 
     // Traffic with correctable injections and the scrubber on, data only
     single_rule = 1;
