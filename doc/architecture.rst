@@ -306,7 +306,9 @@ state read       normalizer    ``n_rs_en``, ``n_rs_copy``, ``n_rs_row``; ``{l, m
 CA read          checksum      ``ca_rd_en``, ``ca_rd_copy``, ``ca_rd_row``; ``{A, C}``
 CA write         checksum      ``ca_wr_en``, ``ca_wr_copy``, ``ca_wr_row``, ``ca_wr_data``
 DMA write        read DMA      handshake ``dw``: ``dw_region`` (Q or K/V), ``dw_buf``,
-                               ``dw_addr`` (11 bits), ``dw_data`` (512 bits, two words)
+                               ``dw_addr`` (11 bits), ``dw_data`` (512 bits, two words);
+                               ``dw_tag_buf``, ``dw_tag_addr``, the same place on flops
+                               of their own, for the check bits
 ================ ============= ============================================================
 
 Every scratchpad word is 256 data bits protected as four SECDED(72,64)
@@ -396,14 +398,23 @@ Irreversible actions
    either refused or lands in a working copy that the rollback discards.
 
 Address-qualified check bits
-   Q and bias words are encoded with their intended word address folded into
-   the check bits: the address bits take part in the SECDED parity
+   Q and bias words are encoded with a tag of their word address folded
+   into the check bits: the tag bits take part in the SECDED parity
    equations as extra data bits that are not stored, with columns of the
-   check matrix distinct from those of the stored bits. A read from the
-   wrong address then shows up as an uncorrectable error (or, for a one-bit
-   address difference, as an error in an address column, which is never
-   corrected). The destination fields of the read DMA's trackers carry
-   parity from the sequencer's compared request to the scratchpad write.
+   check matrix distinct from those of the stored bits. Neither tag is taken
+   from the nets that address the RAM. A write folds the tag of the place
+   its requester intended, which a DMA write brings from the read DMA's
+   write register on flops of its own (``dw_tag_buf``, ``dw_tag_addr``) and
+   a write-back, scrub or initialization write takes from its own request.
+   A read is checked against the tag of the place its reader asked for,
+   which travels in the read port's own pipeline and is folded in when the
+   data returns from the RAM, and the Q pipeline carries one parity bit over
+   that place on to the output steering. A word that the RAM address took
+   elsewhere, on the write or on the read, then shows up as an uncorrectable
+   error (or, for a one-bit tag difference, as an error in a tag column,
+   which is never corrected). The destination fields of the read DMA's
+   trackers carry parity from the sequencer's compared request to the
+   unpacker.
 
 Rollback scope
    A checksum failure, a deadline miss or a mismatch in the sequencer or

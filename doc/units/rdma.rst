@@ -278,6 +278,21 @@ its bursts still queued are discarded, its remaining beats are accepted and
 dropped, the finisher writes nothing for it, and its ``fill_done`` carries
 the old epoch.
 
+Write tag
+---------
+
+The write register holds the buffer and the address of a write twice.
+``dw_buf`` and ``dw_addr`` place the write in the scratchpad, and
+``dw_tag_buf`` and ``dw_tag_addr``, loaded from the same multiplexer into
+flops of their own, give the intended place from which the scratchpad forms
+the tag in the check bits of Q and bias words (Scratchpad page,
+Address-qualified check bits). An upset of one flop in either set then
+leaves a word whose tag does not match its place, and the word reads back
+as uncorrectable. The second set carries the synthesis attribute ``keep``,
+so that it is not merged with the first. A fault ahead of the register, in
+the unpacker's address adders for example, reaches both sets alike and is
+not caught this way.
+
 Errors and stops
 ----------------
 
@@ -367,6 +382,9 @@ cases:
   must give exactly one ``rd_sum_refetch`` and correct final words;
 * a write held at the port by ``dw_ready`` while both epochs move on, which
   must lose ``dw_valid`` in the same cycle.
+
+Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
+compared with ``dw_buf`` and ``dw_addr``.
 
 * a tile whose copy-A sum stays wrong on every pass, which must give
   ``rd_sum_fatal`` with the third ``rd_sum_refetch`` and not before;

@@ -32,7 +32,7 @@ the port exactly ``RZF_SPAD_RD_LAT = 3`` cycles later.
 cycle bank ports
 ===== ========================================================================
 0     arbitration, grant, bank request and address
-1     RAM read
+1     RAM read, checked against the place in the read port's pipeline
 2     corrected word and error flags registered in the bank
 3     data steered to its port (Q rows rotated back into row order) and
       registered; error report registered
@@ -158,11 +158,10 @@ a double error belongs to the fault manager and is not built yet.
 Address-qualified check bits
 ----------------------------
 
-With the safety layer, Q words and bias words are encoded with the address
-that the requester meant, folded into their check bits. We form an 11-bit
-tag from that address and add it to each of the four codewords of the word
-as 11 more data bits that are not stored. Their columns of the check matrix
-are taken from the free weight-5 and weight-7 bytes:
+With the safety layer, Q words and bias words carry a tag of their place in
+their check bits. The 11-bit tag is added to each of the four codewords of
+the word as 11 more data bits that are not stored. Their columns of the
+check matrix are taken from the free weight-5 and weight-7 bytes:
 
 ========= ======== ========= ======== ========= ======== ========= ========
 tag bit   column   tag bit   column   tag bit   column   tag bit   column
@@ -172,39 +171,66 @@ tag bit   column   tag bit   column   tag bit   column   tag bit   column
 2         ``6E``   5         ``79``   8         ``DF``
 ========= ======== ========= ======== ========= ======== ========= ========
 
-The tag of a Q word is ``{buffer, row, chunk}`` (bit 10 the buffer, bits 9:3
-the row, bits 2:0 the chunk). The tag of a K/V slot word ``w`` from 256 to
-383 (a bias row) is ``{0, 1, slot, w mod 128}``, and every other K/V word and
-every O word has the tag 0, so nothing is folded. The constant 1 keeps the
-tag of the first bias word of slot 0 from being 0.
+The tag of a Q word is ``{buffer, bank address, bank}`` (bit 10 the buffer,
+bits 9:2 the address within the bank, bits 1:0 the bank within the buffer),
+so a one-bit change of a RAM address is a one-bit change of the tag. The tag
+of a K/V slot word ``w`` from 256 to 383 (a bias row) is
+``{0, 1, slot, w mod 128}``, and every other K/V word and every O word has
+the tag 0, so nothing is folded. The constant 1 keeps the tag of the first
+bias word of slot 0 from being 0.
 
-Each bank computes the tag of the request it performs in cycle 0 and folds
-it into the check word it writes, or registers it and folds it into the check
-word it reads in cycle 1, before the syndrome. The tag comes from the
-requester's view of the address:
+The rule is that neither tag is taken from the nets that address the RAM. A
+write folds the tag of the place its requester intended, in cycle 0. A read
+is checked against the tag of the place its reader asked for, which travels
+in the read port's own pipeline and reaches the bank in cycle 1 with the RAM
+data, where it is folded in before the syndrome. A disturbance of the RAM
+address on either side therefore leaves a word whose stored tag differs from
+the tag it is read with.
 
-================== =========================================================
-access             tag
-================== =========================================================
-DMA write, Q       ``dw_buf``, the row and the chunk of ``dw_addr``, the
-                   second word with chunk ``c+1``
-DMA write, K/V     ``dw_buf`` and the word of ``dw_addr`` and the bank
-Q read             ``q_rd_buf``, row ``4 (a div 8) + ((j - a) mod 4)`` for
-                   bank ``j`` at address ``a``, chunk ``a mod 8``
-K read, V read     ``k_rd_slot`` or ``v_rd_slot`` and the word of the pair
-                   and the bank
-write-back         the buffer, bank and address of the read it corrects
-scrub read, scrub  the scrubbed buffer, the bank and the address
-write, sweep
-================== =========================================================
+================== ========================================================
+access             tag, and the path it takes
+================== ========================================================
+DMA write, Q       ``dw_tag_buf`` and ``dw_tag_addr``: row ``r`` and chunk
+                   ``c`` give bank ``(r + c) mod 4`` and address
+                   ``8 (r div 4) + c``, the second word chunk ``c + 1``. The
+                   read DMA's write register holds these on flops of their
+                   own, beside ``dw_buf`` and ``dw_addr``, which place the
+                   write.
+DMA write, K/V     ``dw_tag_buf`` and the pair of ``dw_tag_addr``, with the
+                   bank
+Q read             the buffer and address of the Q read pipeline in cycle 1
+                   (``q_buf_s1``, ``q_addr_s1`` in ``rzf_spad``), with the
+                   bank
+K read, V read     the slot and pair of the K or V read pipeline in cycle 1,
+                   with the bank
+write-back         the buffer, bank and address in the write-back register
+scrub read         the scrubbed buffer and the bank, and the address that
+                   the banks register with the scrub request
+scrub write,       the buffer, the bank and the address of the request
+sweep
+================== ========================================================
 
-So the initialization sweep writes a valid codeword for every tag, the
-scrubber reads and writes back Q and bias words with their own tags, and the
-V port may read a bias word without an error. A word read at another place
-than the one it was written for, or written to another place than intended,
-decodes with a syndrome that is the XOR of the columns of the tag bits that
-differ. A difference in one tag bit gives a weight-5 or weight-7 syndrome,
-which matches no stored column, so it is reported as uncorrectable in every
+The banks register, for every buffer, which port read it, and pick the tag
+of that port's pipeline in cycle 1. The Q pipeline goes on to steer the rows
+with its cycle-2 address, after the check. So that a disturbance there is
+not missed either, it carries one parity bit over the cycle-1 buffer and
+address into cycle 2. A Q read whose parity fails there is reported as
+uncorrectable on every bank of its buffer and is not written back.
+
+For example, a bias pair meant for pair 145 of slot 0 (words 290 and 291,
+tags ``{0, 1, 0, 34}`` and ``{0, 1, 0, 35}``) whose ``dw_addr`` bit 0 is
+upset lands on pair 144. A later read of pair 144 checks the words against
+tags 32 and 33, the difference is tag bit 1 in both, the syndrome is ``57``
+and both words are uncorrectable. Likewise, if ``q_addr_s1`` of a read of
+buffer 0 at address ``42`` (hex) flips to ``43``, each bank is checked
+against address ``43`` while it holds the word of ``42``, tag bit 2
+differs, and all four words are uncorrectable. The steering then also
+rotates the rows by the wrong amount, but the read is already reported.
+
+A word read at another place than the one it was written for decodes with a
+syndrome that is the XOR of the columns of the tag bits that differ. A
+difference in one tag bit gives a weight-5 or weight-7 syndrome, which
+matches no stored column, so it is reported as uncorrectable in every
 codeword of the word and never corrected. Because every column has odd
 weight and the XORs of any two of them are distinct, a difference in two or
 four tag bits gives a non-zero even syndrome, which is uncorrectable as well.
@@ -214,11 +240,25 @@ which can equal a stored column. For the columns above, 83 of the 165
 three-bit differences do. The decoder then takes the word for a single-bit
 error: it flips one data or check bit, reports a corrected error and returns
 the wrong word. Differences of six or more bits can also cancel to a zero
-syndrome. The tag follows the word layout, so a wrong bank at the same
-address changes the two low row bits and a wrong bank address changes row
-and chunk bits together; several tag bits differing at once is therefore
-common, and the scheme is a strong but not a complete check of the address
-path.
+syndrome. A single upset address bit gives a one-bit difference, but a DMA
+write placed in the wrong bank changes one or two bank bits and possibly the
+address, and a bias word one bit away in the slot changes one tag bit, so
+the scheme is a strong but not a complete check of the address path.
+
+The check has these limits:
+
+* A misplaced DMA write leaves the old word at the intended place, a valid
+  codeword with the right tag. It is found only when the word it overwrote
+  is read. The job is rolled back only if that read comes before the slice
+  that used the old word commits, which holds when both words belong to the
+  same slice (two rows of one bias sub-block, for example).
+* A write-back or scrub write takes its place and its tag from the same
+  register, and the K and V read pipelines steer by slot in cycle 2 without
+  parity. Non-bias K and V words are not qualified, nor is the region of a
+  DMA write (``dw_region``) part of the tag copy.
+* The tag copy in the read DMA is a second set of flops loaded from the same
+  multiplexer as ``dw_buf`` and ``dw_addr``, so a fault before the write
+  register is not seen here (see the DMA pairs page, Tracker parity).
 
 Write guard
 -----------
@@ -403,6 +443,8 @@ port                     dir   width meaning
 ``o_wr_par``,            in    1     place parity of the O, ML and CA writes (see
 ``rs_wr_par``,                       Place parity)
 ``ca_wr_par``
+``dw_tag_buf``,          in    2, 11 intended buffer and address of the DMA write,
+``dw_tag_addr``                      for its tag (see Address-qualified check bits)
 ======================== ===== ===== ================================================
 
 The scratchpad stores the ``{A, C}`` word as it is given; only the output
@@ -410,10 +452,12 @@ array reads and writes it. The parameter ``RZF_HAS_SAFETY`` (default 1)
 selects ``q_rd_par``, the address-qualified check bits, the write guard and
 the place parity check; without it the parity inputs are ignored.
 
-The unit is built of ``rzf_spad`` (sweep, injection, guard and the
-connections), ``rzf_spad_arb`` (arbitration), ``rzf_spad_banks`` (the ECC
-banks), ``rzf_spad_rdpath`` (read pipelines, output steering, Q parity,
-write-back capture and the scrubber's write hit and results),
+The unit is built of ``rzf_spad`` (sweep, injection, guard, the cycle-1
+places of the Q, K and V reads and the connections), ``rzf_spad_arb`` (arbitration), ``rzf_spad_banks`` (the ECC
+banks and their tags), ``rzf_spad_bank`` (one ECC bank, which takes the read
+tag's fold in cycle 1), ``rzf_spad_rdpath`` (read pipelines, steering place
+parity, output steering, Q parity, write-back capture and the scrubber's
+write hit and results),
 ``rzf_spad_scrub``, ``rzf_spad_rs`` (row-state file), ``rzf_spad_guard``
 and ``rzf_spad_err``.
 The ``cmt_*`` inputs are the commit controller's outputs of the same names.
@@ -441,13 +485,35 @@ row bits, four row bits and a row and a chunk bit changed, and K reads of
 bias words with one word bit, one sub-block bit and two word bits changed
 and one that lands on a K word. The testbench models the syndrome from the
 column table above and expects exactly one uncorrectable and no corrected
-report for each (the model must also call each case detected). Run with the
-tags forced to 0 in a copy of ``rzf_spad_banks``, the test fails on these
-reads. ``spad_traffic_nosafety`` runs the same sequence with
-``RZF_HAS_SAFETY = 0`` and expects ``q_rd_par`` at 0 and the ten reads to
-return the word at the forced address without any report, since nothing is
-folded. The ``prim_ecc_bank`` test gives every address its own fold, the
-same on writes and reads, and expects the results of an unfolded bank.
+report for each (the model must also call each case detected).
+
+Then the address paths are disturbed between the requester and the bank.
+Three reads have their cycle-1 place flipped after the RAM took the right
+address (``q_addr_s1`` bit 0 and bit 5 of a Q read, ``k_addr_s1`` bit 0 of
+a bias read), and one Q read has ``q_addr_s2`` bit 1 flipped in cycle 2,
+after the check. Each must give exactly one uncorrectable and no corrected
+report. Four DMA writes have ``dw_addr`` flipped between the write register
+and the port while ``dw_tag_addr`` keeps the intended place: a Q write with
+row bit 0, a Q write with chunk bit 1, the bias pair 145 of slot 0 sent to
+pair 144, and a bias pair with a sub-block bit. The scoreboard lets the pair
+land at the flipped place as broken words and keeps the old words at the
+intended place. Both places are read, every read that meets a landed word
+must report it as uncorrectable and the intended place must return its old
+words, and both places are then written clean again. Three copies of the
+design with one planted bug each were run through ``spad_traffic``: the read
+tag of Q and K reads formed from a register of the request instead of the
+cycle-1 place, the DMA tag formed from ``dw_addr`` instead of
+``dw_tag_addr``, and the steering place parity never failing. Each fails on
+exactly the cases aimed at it, the three cycle-1 flips, the four misplaced
+writes and the cycle-2 flip.
+
+``spad_traffic_nosafety`` runs the same sequence with
+``RZF_HAS_SAFETY = 0`` and expects ``q_rd_par`` at 0, the ten reads to
+return the word at the forced address and the misplaced writes to land at
+the flipped place, all without any report, since nothing is folded. The
+``prim_ecc_bank`` test covers ``rzf_ecc_bank``, which folds one tag given
+with the request on writes and reads alike. The scratchpad does not use
+that bank; ``rzf_spad_bank`` is tested through ``spad_traffic`` only.
 
 The test ends with the write guard. The testbench plays the sequencer, the
 commit controller, the normalizer and the write DMA over eleven blocks in
