@@ -383,9 +383,6 @@ cases:
 * a write held at the port by ``dw_ready`` while both epochs move on, which
   must lose ``dw_valid`` in the same cycle.
 
-Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
-compared with ``dw_buf`` and ``dw_addr``.
-
 * a tile whose copy-A sum stays wrong on every pass, which must give
   ``rd_sum_fatal`` with the third ``rd_sum_refetch`` and not before;
 * the planner-pair faults and the self-test of the DMA pairs page;
@@ -393,8 +390,9 @@ compared with ``dw_buf`` and ``dw_addr``.
   burst per row, without stalls or jitter, which must reach 16 reads in
   flight.
 
-``ls_mismatch`` must pulse once for each placed planner-pair fault and never
-otherwise.
+Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
+compared with ``dw_buf`` and ``dw_addr``. ``ls_mismatch`` must pulse once
+for each placed planner-pair fault and never otherwise.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and
