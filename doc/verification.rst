@@ -657,14 +657,14 @@ landing          what the logs must show
    * - ``flip_q_address``
      - the scratchpad's stage-1 Q read address (``q_addr_s1``), bit 0, one
        cycle after a Q read of buffer 0
-     - an uncorrectable Q word and a refetch (class 6, one rollback); fail:
-       no event, and 329 output bytes change
+     - an uncorrectable Q word and a refetch (class 6, one rollback); pass
    * - ``flip_bias_write_addr``
      - job with a bias plane; the read DMA's write-register address
        (``dw_addr``), bit 0, while it writes bias pair 145 of slot 0
      - the misplaced pair reads back as uncorrectable and is refetched;
-       fail: no event, and 305 output bytes change, because the tag of a
-       DMA write comes from that register
+       fail: the flip (cycle 547) comes before the write of pair 145
+       (cycle 560), so no event. With the flip on that write (delay 518)
+       the pair lands on 144 and the case passes
    * - ``flip_bias_row_dest``
      - job with a bias plane; the row word address of the read tracker of
        ID 4 (``tk_dest_row[4]``), bit 3, after 80 read beats, while ID 4
