@@ -278,6 +278,21 @@ its bursts still queued are discarded, its remaining beats are accepted and
 dropped, the finisher writes nothing for it, and its ``fill_done`` carries
 the old epoch.
 
+Write tag
+---------
+
+The write register holds the buffer and the address of a write twice.
+``dw_buf`` and ``dw_addr`` place the write in the scratchpad, and
+``dw_tag_buf`` and ``dw_tag_addr``, loaded from the same multiplexer into
+flops of their own, give the intended place from which the scratchpad forms
+the tag in the check bits of Q and bias words (Scratchpad page,
+Address-qualified check bits). An upset of one flop in either set then
+leaves a word whose tag does not match its place, and the word reads back
+as uncorrectable. The second set carries the synthesis attribute ``keep``,
+so that it is not merged with the first. A fault ahead of the register, in
+the unpacker's address adders for example, reaches both sets alike and is
+not caught this way.
+
 Errors and stops
 ----------------
 
@@ -376,8 +391,9 @@ cases:
   burst per row, without stalls or jitter, which must reach 16 reads in
   flight.
 
-``ls_mismatch`` must pulse once for each placed planner-pair fault and never
-otherwise.
+Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
+compared with ``dw_buf`` and ``dw_addr``. ``ls_mismatch`` must pulse once
+for each placed planner-pair fault and never otherwise.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and
