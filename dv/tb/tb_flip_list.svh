@@ -24,8 +24,8 @@ function automatic string flip_name(int index);
     16: return "u_rdma.u_rdata.u_unpack.tk_dest";
     17: return "u_rdma.u_rdata.u_unpack.tk_dest_row";
     18: return "u_spad.u_banks.bank_addr_s1";
-    19: return "u_spad.u_rdpath.q_addr_s1";
-    20: return "u_spad.u_rdpath.k_addr_s1";
+    19: return "u_spad.q_addr_s1";
+    20: return "u_spad.k_addr_s1";
     default: return "";
   endcase
 endfunction
@@ -4250,16 +4250,16 @@ task automatic flip_force(int index, int bit_index);
       release u_dut.u_spad.u_banks.bank_addr_s1;
     end
     19: begin
-      flip_value_19 = u_dut.u_spad.u_rdpath.q_addr_s1 ^ (8'(1) << (bit_index));
-      force u_dut.u_spad.u_rdpath.q_addr_s1 = flip_value_19;
+      flip_value_19 = u_dut.u_spad.q_addr_s1 ^ (8'(1) << (bit_index));
+      force u_dut.u_spad.q_addr_s1 = flip_value_19;
       #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_spad.u_rdpath.q_addr_s1;
+      release u_dut.u_spad.q_addr_s1;
     end
     20: begin
-      flip_value_20 = u_dut.u_spad.u_rdpath.k_addr_s1 ^ (8'(1) << (bit_index));
-      force u_dut.u_spad.u_rdpath.k_addr_s1 = flip_value_20;
+      flip_value_20 = u_dut.u_spad.k_addr_s1 ^ (8'(1) << (bit_index));
+      force u_dut.u_spad.k_addr_s1 = flip_value_20;
       #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_spad.u_rdpath.k_addr_s1;
+      release u_dut.u_spad.k_addr_s1;
     end
     default: fail($sformatf("no flop %0d in the flip list", index));
   endcase
