@@ -136,6 +136,16 @@ inputs and outputs timed as flop to flop) gives a worst setup slack of
 233 ps for 661 um^2. The run is ``make -f syn/pe/pe.mk synth-unit-pe`` with
 ``FLOW_HOME`` set. Placement and routing of the array were not run.
 
+The slot flags that enter the grid (``sa_pe_valid`` and ``sa_pe_first``,
+with ``sa_pe_start`` for the Q row flags) are held in one flop per PE row,
+so each flop drives the 16 PEs and the two flag registers of its row. Every
+copy takes the same input and is reset and flushed with the others, so the
+copies always agree, and the bound checker asserts that they do. The copies
+carry the ``keep`` attribute, because synthesis would otherwise merge flops
+with the same input back into one. With a single flop for the whole grid the
+unit missed by 3,533.8 ps in the whole-design netlist, since before
+placement nothing buffers a net of 256 loads.
+
 Bias rows
 ---------
 

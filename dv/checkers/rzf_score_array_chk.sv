@@ -40,7 +40,10 @@ module rzf_score_array_chk #(
     input logic [1:0] bank_free,
     input logic alloc_bank,
     input logic kt_pending,
-    input logic kt_loading
+    input logic kt_loading,
+    input logic [15:0] pe_valid,
+    input logic [15:0] pe_first,
+    input logic [15:0] pe_start
 );
 
   localparam logic [2:0] QUEUE = 3'd4;
@@ -227,6 +230,12 @@ module rzf_score_array_chk #(
     end
   end
 
+  // The per-row copies of the slot flags always agree
+  a_pe_flag_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pe_valid == '0 || pe_valid == '1) && (pe_first == '0 || pe_first == '1) &&
+    (pe_start == '0 || pe_start == '1));
+
 endmodule
 
 bind rzf_score_array rzf_score_array_chk #(
@@ -270,7 +279,10 @@ bind rzf_score_array rzf_score_array_chk #(
     .bank_free    (sa_bank_free),
     .alloc_bank   (sa_alloc_bank),
     .kt_pending   (u_ctrl.sa_kt_pending),
-    .kt_loading   (u_ctrl.sa_kt_loading)
+    .kt_loading   (u_ctrl.sa_kt_loading),
+    .pe_valid     (sa_pe_valid),
+    .pe_first     (sa_pe_first),
+    .pe_start     (sa_pe_start)
 );
 
 // Bound checker for the bias reads of rzf_score_array

@@ -294,32 +294,41 @@ module rzf_score_array #(
   endgenerate
 
   // Slot flags beside the driver registers
-  reg sa_pe_valid;
-  reg sa_pe_first;
-  reg sa_pe_start;
+  // Every PE row has its own copy of the flags, so that each flop drives 16
+  // PEs and the row's flag registers. The keep attribute stops synthesis
+  // from merging the copies back into one flop.
+  reg [ROWS-1:0] sa_pe_valid;
+  reg [ROWS-1:0] sa_pe_first;
+  reg [ROWS-1:0] sa_pe_start;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sa_pe_valid <= 1'b0;
-      sa_pe_first <= 1'b0;
-      sa_pe_start <= 1'b0;
-    end else if (eng_clear || flt_flush) begin
-      sa_pe_valid <= 1'b0;
-      sa_pe_first <= 1'b0;
-      sa_pe_start <= 1'b0;
-    end else begin
-      sa_pe_valid <= sa_fc_valid;
-      sa_pe_first <= sa_fc_valid & sa_fc_first;
-      sa_pe_start <= sa_fc_valid & sa_fc_first & (sa_fc_group[STEP_W-1:0] == {STEP_W{1'b0}});
+  genvar row;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_flags
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sa_pe_valid[row] <= 1'b0;
+          sa_pe_first[row] <= 1'b0;
+          sa_pe_start[row] <= 1'b0;
+        end else if (eng_clear || flt_flush) begin
+          sa_pe_valid[row] <= 1'b0;
+          sa_pe_first[row] <= 1'b0;
+          sa_pe_start[row] <= 1'b0;
+        end else begin
+          sa_pe_valid[row] <= sa_fc_valid;
+          sa_pe_first[row] <= sa_fc_valid & sa_fc_first;
+          sa_pe_start[row] <= sa_fc_valid & sa_fc_first &
+              (sa_fc_group[STEP_W-1:0] == {STEP_W{1'b0}});
+        end
+      end
     end
-  end
+  endgenerate
 
-  assign sa_busy = sa_pe_valid;
+  assign sa_busy = sa_pe_valid[0];
 
   // PE grid
   wire [ROWS*KEYS*ACC_W-1:0] sa_pe_acc;
 
-  genvar row;
   genvar key;
   genvar lane;
   generate
@@ -330,8 +339,8 @@ module rzf_score_array #(
             .rst_n   (rst_n),
             .in_q    (sa_row_q[FEED_W*row+:FEED_W]),
             .in_k    (sa_col_k[FEED_W*key+:FEED_W]),
-            .in_valid(sa_pe_valid),
-            .in_first(sa_pe_first),
+            .in_valid(sa_pe_valid[row]),
+            .in_first(sa_pe_first[row]),
             .out_acc (sa_pe_acc[ACC_W*(KEYS*row+key)+:ACC_W])
         );
       end
@@ -412,9 +421,9 @@ module rzf_score_array #(
         wire sa_q_perr = (^sa_row_q[FEED_W*row+:FEED_W]) ^ sa_row_par[row];
 
         always @(posedge clk) begin
-          if (sa_pe_valid) begin
-            sa_qflag[row] <= (|sa_q_special) | (sa_qflag[row] & ~sa_pe_start);
-            sa_perr[row]  <= sa_q_perr | (sa_perr[row] & ~sa_pe_start);
+          if (sa_pe_valid[row]) begin
+            sa_qflag[row] <= (|sa_q_special) | (sa_qflag[row] & ~sa_pe_start[row]);
+            sa_perr[row]  <= sa_q_perr | (sa_perr[row] & ~sa_pe_start[row]);
           end
         end
       end
