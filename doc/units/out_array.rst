@@ -115,6 +115,13 @@ stage, for 901 um^2. ``rzf_fp32_mul``, timed alone the same way, has 619 ps
 of slack. The PE run is ``make -f syn/pe/pe.mk synth-unit-pe``, which does
 not include ``rzf_fp32_mul``.
 
+The chain start flag of each column group has one copy per band of four PE
+rows (``oa_drv_first``, 16 flops), so each flop drives 16 PEs. The copies of
+a group take the same input and always agree, which the bound checker
+asserts, and they carry the ``keep`` attribute so that synthesis does not
+merge them. With one flop per group (64 loads) the flag met its budget by
+only 140.7 ps in the whole-design netlist.
+
 V tiles
 -------
 

@@ -59,7 +59,8 @@ module rzf_out_array_chk (
     input logic issue_last,
     input logic [1:0] issue_buf,
     input logic wr_done,
-    input logic [1:0] wr_done_pbuf
+    input logic [1:0] wr_done_pbuf,
+    input logic [15:0] drv_first
 );
 
   localparam int ROWS = 16;
@@ -347,6 +348,10 @@ module rzf_out_array_chk (
     end
   end
 
+  // The band copies of each group's chain start flag always agree
+  a_first_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) drv_first[15:4] == {3{drv_first[3:0]}});
+
 endmodule
 
 bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
@@ -409,5 +414,6 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .issue_last  (u_ctrl.oa_grant_last),
     .issue_buf   (u_ctrl.oa_run_ptr),
     .wr_done     (oa_wr_done),
-    .wr_done_pbuf(oa_wr_done_pbuf)
+    .wr_done_pbuf(oa_wr_done_pbuf),
+    .drv_first   (oa_drv_first)
 );

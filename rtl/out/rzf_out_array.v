@@ -61,6 +61,8 @@ module rzf_out_array #(
   `include "rzf_desc.vh"
 
   localparam ROWS = RZF_SUB_ROWS;
+  localparam BAND_ROWS = 4;
+  localparam BANDS = ROWS / BAND_ROWS;
   localparam GROUPS = 4;
   localparam LANES = RZF_O_WORD_COLS;
   localparam COLS = GROUPS * LANES;
@@ -313,19 +315,26 @@ module rzf_out_array #(
   );
 
   // Chain start flags beside the driver registers
-  reg [GROUPS-1:0] oa_drv_first;
+  // Each group has one copy of its flag per band of four PE rows, so that a
+  // flop drives 16 PEs. The keep attribute stops synthesis from merging the
+  // copies back into one flop.
+  reg [BANDS*GROUPS-1:0] oa_drv_first;
 
+  genvar band;
   genvar group;
   generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_first
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          oa_drv_first[group] <= 1'b0;
-        end else if (eng_clear || flt_flush) begin
-          oa_drv_first[group] <= 1'b0;
-        end else begin
-          oa_drv_first[group] <= oa_grp_active[group] &
-              (oa_grp_step[STEP_W*group+1+:KEY_GROUP_W] == {KEY_GROUP_W{1'b0}});
+    for (band = 0; band < BANDS; band = band + 1) begin : g_band
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_first
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            oa_drv_first[GROUPS*band+group] <= 1'b0;
+          end else if (eng_clear || flt_flush) begin
+            oa_drv_first[GROUPS*band+group] <= 1'b0;
+          end else begin
+            oa_drv_first[GROUPS*band+group] <= oa_grp_active[group] &
+                (oa_grp_step[STEP_W*group+1+:KEY_GROUP_W] == {KEY_GROUP_W{1'b0}});
+          end
         end
       end
     end
@@ -346,7 +355,7 @@ module rzf_out_array #(
             .rst_n   (rst_n),
             .in_p    (oa_drv_p[P_DRV_W*(GROUPS*row+GROUP)+:P_DRV_W]),
             .in_v    (oa_drv_v[V_DRV_W*col+:V_DRV_W]),
-            .in_first(oa_drv_first[GROUP]),
+            .in_first(oa_drv_first[GROUPS*(row/BAND_ROWS)+GROUP]),
             .in_base (oa_base[ACC_W*(LANES*row+LANE)+:ACC_W]),
             .out_acc (oa_pe_acc[ACC_W*(COLS*row+col)+:ACC_W])
         );
