@@ -126,6 +126,17 @@ as many cycles as units end in it, so aligned BF16 rows stream at one beat
 per cycle and a short row tail (``d = 48``, ``80``, ``112``) occasionally
 holds the read channel for a cycle.
 
+The beat's ID arrives with the beat, so the extraction path runs from the
+skid straight through the unpacker. To keep it short, every tracker also
+holds the window slot of each granule of its next unit in one-hot form (40
+bits), recomputed whenever the unit's position or counter changes. The ID
+then selects ready picks, and no position adder or decoder sits between
+``in_id`` and the unit. Likewise, each granule of a beat gets a non-finite
+flag (an all-ones BF16 exponent among its eight elements) as the beat
+arrives, the flags of the three carried granules are kept beside the
+carry, and a unit's flag is the OR of the flags its picks select. The
+unit's data and its flag leave in the same cycle as before.
+
 =============== =============================================================
 stage           work
 =============== =============================================================

@@ -74,6 +74,8 @@ module rzf_rdma_unpack #(
   localparam CARRY_W = RZF_AXI_DATA_W - GRANULE_W;
   localparam WINDOW = 2 * GRANULES + 2;
   localparam ELEMS = RZF_AXI_DATA_W / RZF_BF16_W;
+  localparam GRANULE_ELEMS = GRANULE_W / RZF_BF16_W;
+  localparam PICK_W = GRANULES * WINDOW;
   localparam [1:0] KIND_BIAS = 2'd3;
   localparam [2:0] FULL_BF16 = 3'd4;
   localparam [4:0] BEAT_GRANULES = 5'd4;
@@ -149,6 +151,8 @@ module rzf_rdma_unpack #(
   reg [ROWS_W-1:0] tk_rows[0:IDS-1];
   reg [RZF_BROW_W-1:0] tk_qrow[0:IDS-1];
   reg [CARRY_W-1:0] tk_carry[0:IDS-1];
+  reg [GRANULES-2:0] tk_carry_nonfinite[0:IDS-1];
+  reg [PICK_W-1:0] tk_pick[0:IDS-1];
   reg tk_par[0:IDS-1];
   reg tk_bad[0:IDS-1];
 
@@ -171,6 +175,8 @@ module rzf_rdma_unpack #(
   wire [ROWS_W-1:0] cur_rows = tk_rows[in_id];
   wire [RZF_BROW_W-1:0] cur_qrow = tk_qrow[in_id];
   wire [CARRY_W-1:0] cur_carry = tk_carry[in_id];
+  wire [GRANULES-2:0] cur_carry_nonfinite = tk_carry_nonfinite[in_id];
+  wire [PICK_W-1:0] cur_pick = tk_pick[in_id];
 
   // This unit and the next one, positions in 16-byte granules relative to
   // the beat in hand (negative: the unit began in the carry)
@@ -205,9 +211,32 @@ module rzf_rdma_unpack #(
   wire [3:0] release_pos = (take_unit ? cur_end[3:0] : cur_pos) - BEAT_GRANULES[3:0];
 
   // Unit extraction from {beat, carry}
+  // Every tracker keeps the window slot of each granule of its next unit in
+  // one-hot form, updated with its position. The beat's ID then selects
+  // ready picks, and no position adder or decoder lies between in_id and
+  // unit_data.
+  function [PICK_W-1:0] unit_picks;
+    input [3:0] pos;
+    input [2:0] len;
+    integer lane;
+    integer place;
+    reg [3:0] at;
+    begin
+      unit_picks = {PICK_W{1'b0}};
+      for (lane = 0; lane < GRANULES; lane = lane + 1) begin
+        at = pos + 4'd3 + lane[3:0];
+        for (place = 0; place < WINDOW; place = place + 1) begin
+          if (lane < len && at == place[3:0]) begin
+            unit_picks[WINDOW*lane+place] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
   reg [GRANULE_W-1:0] window[0:WINDOW-1];
-  reg [3:0] window_start;
   integer granule;
+  integer slot;
 
   always @(*) begin
     for (granule = 0; granule < WINDOW; granule = granule + 1) begin
@@ -219,23 +248,49 @@ module rzf_rdma_unpack #(
     for (granule = 0; granule < GRANULES; granule = granule + 1) begin
       window[GRANULES-1+granule] = in_data[granule*GRANULE_W+:GRANULE_W];
     end
-    window_start = cur_pos + 4'd3;
     for (granule = 0; granule < GRANULES; granule = granule + 1) begin
-      unit_data[granule*GRANULE_W+:GRANULE_W] =
-          (granule < cur_len) ? window[window_start+granule[3:0]] : {GRANULE_W{1'b0}};
+      unit_data[granule*GRANULE_W+:GRANULE_W] = {GRANULE_W{1'b0}};
+      for (slot = 0; slot < WINDOW; slot = slot + 1) begin
+        unit_data[granule*GRANULE_W+:GRANULE_W] = unit_data[granule*GRANULE_W+:GRANULE_W] |
+            ({GRANULE_W{cur_pick[WINDOW*granule+slot]}} & window[slot]);
+      end
     end
   end
 
   // Non-finite BF16 elements (exponent all ones)
+  // The flags are found per granule of the beat and kept with the carry, and
+  // a unit's flag is the OR over the granules it takes. Reducing the cut-out
+  // unit instead put the whole extraction mux in front of a 32-input OR.
+  reg [GRANULES-1:0] beat_nonfinite;
+  reg [WINDOW-1:0] window_nonfinite;
   reg unit_any_nonfinite;
   integer elem;
 
   always @(*) begin
-    unit_any_nonfinite = 1'b0;
+    beat_nonfinite = {GRANULES{1'b0}};
     for (elem = 0; elem < ELEMS; elem = elem + 1) begin
-      unit_any_nonfinite = unit_any_nonfinite | (&unit_data[elem*RZF_BF16_W+7+:8]);
+      beat_nonfinite[elem/GRANULE_ELEMS] = beat_nonfinite[elem/GRANULE_ELEMS] |
+          (&in_data[elem*RZF_BF16_W+7+:8]);
     end
   end
+
+  always @(*) begin
+    window_nonfinite = {{(WINDOW - 2 * GRANULES + 1) {1'b0}}, beat_nonfinite, cur_carry_nonfinite};
+    unit_any_nonfinite = 1'b0;
+    for (granule = 0; granule < GRANULES; granule = granule + 1) begin
+      for (slot = 0; slot < WINDOW; slot = slot + 1) begin
+        unit_any_nonfinite = unit_any_nonfinite |
+            (cur_pick[WINDOW*granule+slot] & window_nonfinite[slot]);
+      end
+    end
+  end
+
+  // Picks after this cycle's take or release, and after an init
+  wire [3:0] pick_pos = release_beat ? (cur_any ? release_pos : cur_pos) : cur_end[3:0];
+  wire [2:0] pick_len = take_unit ? next_len : cur_len;
+  wire [PICK_W-1:0] next_pick = unit_picks(pick_pos, pick_len);
+  wire init_row_end = {1'b0, init_unit} == init_upr - 1'b1;
+  wire [PICK_W-1:0] init_pick = unit_picks({1'b0, init_pos}, init_row_end ? init_tail : init_full);
 
   assign unit_valid = in_valid & ~cur_desc & cur_fits & ~unit_drop & ~dest_fail;
   assign unit_fill = cur_fill;
@@ -256,6 +311,7 @@ module rzf_rdma_unpack #(
         tk_fill[init_id] <= init_fill;
         tk_kind[init_id] <= init_kind;
         tk_pos[init_id] <= {1'b0, init_pos};
+        tk_pick[init_id] <= init_pick;
         tk_unit[init_id] <= init_unit;
         tk_upr[init_id] <= init_upr;
         tk_full[init_id] <= init_full;
@@ -289,8 +345,13 @@ module rzf_rdma_unpack #(
       end
     end
 
+    if ((release_beat && !cur_desc) || take_unit) begin
+      tk_pick[in_id] <= next_pick;
+    end
+
     if (release_beat && !cur_desc) begin
       tk_carry[in_id] <= in_data[RZF_AXI_DATA_W-1:GRANULE_W];
+      tk_carry_nonfinite[in_id] <= beat_nonfinite[GRANULES-1:1];
       if (cur_any) begin
         tk_pos[in_id] <= release_pos;
       end
