@@ -135,7 +135,11 @@ then selects ready picks, and no position adder or decoder sits between
 flag (an all-ones BF16 exponent among its eight elements) as the beat
 arrives, the flags of the three carried granules are kept beside the
 carry, and a unit's flag is the OR of the flags its picks select. The
-unit's data and its flag leave in the same cycle as before.
+unit's data and its flag leave in the same cycle as before. In the same
+way, whether the next unit and the one after it end in the beat, the
+destination parity check and the drop of the unit's fill are worked out for
+every tracker from its flops, and the ID selects one bit of each for
+``unit_valid`` and ``in_ready``.
 
 =============== =============================================================
 stage           work

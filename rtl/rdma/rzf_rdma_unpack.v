@@ -178,18 +178,46 @@ module rzf_rdma_unpack #(
   wire [GRANULES-2:0] cur_carry_nonfinite = tk_carry_nonfinite[in_id];
   wire [PICK_W-1:0] cur_pick = tk_pick[in_id];
 
+  // Fit, parity and drop status of every tracker
+  // These come from the tracker flops (and fill_drop) alone, so the beat's
+  // ID only selects one bit of each, and the adders and the parity tree stay
+  // off the path from in_id to unit_valid and in_ready.
+  wire [IDS-1:0] tk_fits;
+  wire [IDS-1:0] tk_next_fits;
+  wire [IDS-1:0] tk_par_fail;
+  wire [IDS-1:0] tk_drop;
+
+  genvar id;
+  generate
+    for (id = 0; id < IDS; id = id + 1) begin : g_status
+      wire row_end = {1'b0, tk_unit[id]} == tk_upr[id] - 1'b1;
+      wire [2:0] len = row_end ? tk_tail[id] : tk_full[id];
+      wire [4:0] unit_end = {tk_pos[id][3], tk_pos[id]} + {2'b00, len};
+      wire [2:0] later_unit = row_end ? 3'd0 : tk_unit[id] + 1'b1;
+      wire [2:0] later_len = ({1'b0, later_unit} == tk_upr[id] - 1'b1) ? tk_tail[id] : tk_full[id];
+      wire [4:0] later_end = unit_end + {2'b00, later_len};
+      wire last = row_end & (tk_rows[id] == 8'd1);
+      wire unit_in_beat = $signed(unit_end) <= $signed(BEAT_GRANULES);
+      wire later_in_beat = $signed(later_end) <= $signed(BEAT_GRANULES);
+
+      assign tk_fits[id] = (tk_rows[id] != {ROWS_W{1'b0}}) & unit_in_beat;
+      assign tk_next_fits[id] = ~last & later_in_beat;
+      assign tk_par_fail[id] = (^{tk_fill[id], tk_kind[id], tk_dest[id], tk_dest_row[id]}) !=
+          tk_par[id];
+      assign tk_drop[id] = fill_drop[tk_fill[id]];
+    end
+  endgenerate
+
   // This unit and the next one, positions in 16-byte granules relative to
   // the beat in hand (negative: the unit began in the carry)
   wire cur_row_end = {1'b0, cur_unit} == cur_upr - 1'b1;
   wire [2:0] cur_len = cur_row_end ? cur_tail : cur_full;
   wire cur_any = cur_rows != {ROWS_W{1'b0}};
-  wire [4:0] cur_end = {cur_pos[3], cur_pos} + {2'b00, cur_len};
-  wire cur_fits = cur_any & ($signed(cur_end) <= $signed(BEAT_GRANULES));
-  wire cur_last = cur_row_end & (cur_rows == 8'd1);
+  wire [3:0] cur_end = cur_pos + {1'b0, cur_len};
+  wire cur_fits = tk_fits[in_id];
   wire [2:0] next_unit = cur_row_end ? 3'd0 : cur_unit + 1'b1;
   wire [2:0] next_len = ({1'b0, next_unit} == cur_upr - 1'b1) ? cur_tail : cur_full;
-  wire [4:0] next_end = cur_end + {2'b00, next_len};
-  wire next_fits = ~cur_last & ($signed(next_end) <= $signed(BEAT_GRANULES));
+  wire next_fits = tk_next_fits[in_id];
   wire [DEST_W-1:0] next_dest_row = cur_dest_row + {{(DEST_W - 4) {1'b0}}, cur_row_pitch};
   wire [DEST_W-1:0] next_dest =
       cur_row_end ? next_dest_row : cur_dest + {{(DEST_W - 2) {1'b0}}, cur_unit_pitch};
@@ -197,7 +225,7 @@ module rzf_rdma_unpack #(
   // Destination parity: fill (and with it the buffer), kind (the region),
   // unit and row word addresses
   wire [DEST_W-1:0] keep_dest_row = cur_row_end ? next_dest_row : cur_dest_row;
-  wire cur_par_fail = (^{cur_fill, cur_kind, cur_dest, cur_dest_row}) != tk_par[in_id];
+  wire cur_par_fail = tk_par_fail[in_id];
   wire dest_fail = (DEST_PARITY != 0) & (cur_par_fail | tk_bad[in_id]);
   wire next_par = ^{cur_fill, cur_kind, next_dest, keep_dest_row};
 
@@ -205,10 +233,10 @@ module rzf_rdma_unpack #(
   // written one would be, so that the checksum branch's unpacker, which
   // keeps its own trackers, stays in step
   wire beat_error = in_resp[1];
-  wire unit_drop = fill_drop[cur_fill] | beat_error;
+  wire unit_drop = tk_drop[in_id] | beat_error;
   wire take_unit = in_valid & ~cur_desc & cur_fits & (unit_drop | unit_ready);
   wire release_beat = in_valid & (cur_desc | ~cur_fits | (take_unit & ~next_fits));
-  wire [3:0] release_pos = (take_unit ? cur_end[3:0] : cur_pos) - BEAT_GRANULES[3:0];
+  wire [3:0] release_pos = (take_unit ? cur_end : cur_pos) - BEAT_GRANULES[3:0];
 
   // Unit extraction from {beat, carry}
   // Every tracker keeps the window slot of each granule of its next unit in
@@ -286,7 +314,7 @@ module rzf_rdma_unpack #(
   end
 
   // Picks after this cycle's take or release, and after an init
-  wire [3:0] pick_pos = release_beat ? (cur_any ? release_pos : cur_pos) : cur_end[3:0];
+  wire [3:0] pick_pos = release_beat ? (cur_any ? release_pos : cur_pos) : cur_end;
   wire [2:0] pick_len = take_unit ? next_len : cur_len;
   wire [PICK_W-1:0] next_pick = unit_picks(pick_pos, pick_len);
   wire init_row_end = {1'b0, init_unit} == init_upr - 1'b1;
@@ -356,7 +384,7 @@ module rzf_rdma_unpack #(
         tk_pos[in_id] <= release_pos;
       end
     end else if (take_unit) begin
-      tk_pos[in_id] <= cur_end[3:0];
+      tk_pos[in_id] <= cur_end;
     end
   end
 
