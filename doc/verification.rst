@@ -907,3 +907,28 @@ The unpacker cuts units out of the beat in the cycle in which the skid
 presents it, so the path runs straight through the module and has 40% of
 the period. The response side itself, with the E4M3 flag taken from the
 codes, now meets its budgets.
+
+The score array's slot flags were then copied per PE row and the output
+array's chain start flags per band of four rows, and the unpacker was
+changed to select precomputed picks and status bits by the beat's ID (see
+the unit pages). The units were run alone again:
+
+======================= ============ ========================================
+unit (``SYN_TOP``)      worst ps     path
+======================= ============ ========================================
+``rzf_score_array``     86.0         in ``rzf_score_pe`` (dot4 inputs), no
+                                     module misses; ``rzf_score_array``
+                                     itself 501.4, ``sa_fc_valid`` to the 32
+                                     checksum PEs
+``rzf_rdma_unpack``     -219.3       ``in_id`` through the select of the
+                                     carry and picks to ``unit_data``, TNS
+                                     -111,701.3 ps
+======================= ============ ========================================
+
+The score array run has 2,805,445 cells, 356,289 um^2 and 234,610 flops,
+and its synthesis step took 21 minutes at 2.1 GB. In the unpacker, abc
+buffers the decoded ID, which selects about 500 tracker bits, as a chain of
+some 13 buffers of 43 ps each, which is most of the remaining miss. For a
+module without submodules the report step stops, because the elaboration
+statistics have no hierarchy section, so the unpacker's figures are those of
+``timing.txt``.
