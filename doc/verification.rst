@@ -923,12 +923,19 @@ unit (``SYN_TOP``)      worst ps     path
 ``rzf_rdma_unpack``     -219.3       ``in_id`` through the select of the
                                      carry and picks to ``unit_data``, TNS
                                      -111,701.3 ps
+``rzf_rdma``            -134.6       the same path in ``rzf_rdma_unpack``,
+                                     its only miss (TNS -68,255.7 ps per
+                                     copy)
 ======================= ============ ========================================
 
 The score array run has 2,805,445 cells, 356,289 um^2 and 234,610 flops,
-and its synthesis step took 21 minutes at 2.1 GB. In the unpacker, abc
+and its synthesis step took 21 minutes at 2.1 GB. The read DMA run has
+1,175,642 cells, 150,617 um^2 and 136,464 flops, and ``rzf_rdma`` itself,
+whose unit path through the E4M3 converter and the non-finite OR missed by
+41.0 ps, now has 602.9 ps of slack. The two runs map the same unpacker RTL,
+and abc buffers it differently in each. In the unpacker's own run, abc
 buffers the decoded ID, which selects about 500 tracker bits, as a chain of
-some 13 buffers of 43 ps each, which is most of the remaining miss. For a
+13 buffers of about 43 ps each, which is most of the remaining miss. For a
 module without submodules the report step stops, because the elaboration
-statistics have no hierarchy section, so the unpacker's figures are those of
-``timing.txt``.
+statistics have no hierarchy section, so the unpacker's figures are those
+of ``timing.txt``.
