@@ -920,6 +920,10 @@ unit (``SYN_TOP``)      worst ps     path
                                      module misses; ``rzf_score_array``
                                      itself 501.4, ``sa_fc_valid`` to the 32
                                      checksum PEs
+``rzf_out_array``       3.5          in ``rzf_out_pe`` (as before), no
+                                     module misses; ``rzf_out_array``
+                                     itself 677.3 (was 140.7), a V driver
+                                     to its 16 PEs
 ``rzf_rdma_unpack``     -219.3       ``in_id`` through the select of the
                                      carry and picks to ``unit_data``, TNS
                                      -111,701.3 ps
@@ -929,11 +933,12 @@ unit (``SYN_TOP``)      worst ps     path
 ======================= ============ ========================================
 
 The score array run has 2,805,445 cells, 356,289 um^2 and 234,610 flops,
-and its synthesis step took 21 minutes at 2.1 GB. The read DMA run has
+and its synthesis step took 21 minutes at 2.1 GB. The output array run
+has 3,827,113 cells, 463,677 um^2 and 225,876 flops. The read DMA run has
 1,175,642 cells, 150,617 um^2 and 136,464 flops, and ``rzf_rdma`` itself,
 whose unit path through the E4M3 converter and the non-finite OR missed by
-41.0 ps, now has 602.9 ps of slack. The two runs map the same unpacker RTL,
-and abc buffers it differently in each. In the unpacker's own run, abc
+41.0 ps, now has 602.9 ps of slack. The unpacker's run and the read DMA run
+map the same RTL, and abc buffers it differently in each. In the unpacker's own run, abc
 buffers the decoded ID, which selects about 500 tracker bits, as a chain of
 13 buffers of about 43 ps each, which is most of the remaining miss. For a
 module without submodules the report step stops, because the elaboration
