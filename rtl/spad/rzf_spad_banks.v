@@ -277,6 +277,14 @@ module rzf_spad_banks #(
         wire dma_lo = dw_q_bank_lo == LOCAL;
         wire dma_hi = dw_q_bank_hi == LOCAL;
 
+        // Tags as continuous functions of their places, outside the always
+        // blocks, so that synthesis makes no shared function variables
+        wire [TAG_W-1:0] init_tag = q_tag(UNIT, LOCAL, init_addr);
+        wire [TAG_W-1:0] wb_tag = q_tag(wbq_buf, LOCAL, wbq_addr);
+        wire [TAG_W-1:0] scrub_tag = q_tag(UNIT, LOCAL, scrub_addr);
+        wire [TAG_W-1:0] read_tag_s1 = q_tag(q_buf_s1, LOCAL, q_addr_s1);
+        wire [TAG_W-1:0] scrub_tag_s1 = q_tag(UNIT, LOCAL, scrub_addr_s1);
+
         always @(*) begin
           bank_req[INDEX] = 1'b0;
           bank_we[INDEX] = 1'b0;
@@ -287,13 +295,13 @@ module rzf_spad_banks #(
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
-            bank_wtag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, init_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = init_tag;
           end else if (q_sel_wb[unit]) begin
             bank_req[INDEX] = wbq_bank == LOCAL;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbq_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbq_data;
-            bank_wtag[INDEX*TAG_W+:TAG_W] = q_tag(wbq_buf, LOCAL, wbq_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = wb_tag;
           end else if (q_sel_rd[unit]) begin
             bank_req[INDEX] = 1'b1;
           end else if (q_sel_dma[unit]) begin
@@ -309,13 +317,12 @@ module rzf_spad_banks #(
             bank_we[INDEX] = scrub_write;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
-            bank_wtag[INDEX*TAG_W+:TAG_W] = q_tag(UNIT, LOCAL, scrub_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = scrub_tag;
           end
         end
 
         always @(*) begin
-          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = q_read_s1[unit] ? q_tag(q_buf_s1, LOCAL, q_addr_s1) :
-              q_tag(UNIT, LOCAL, scrub_addr_s1);
+          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = q_read_s1[unit] ? read_tag_s1 : scrub_tag_s1;
         end
       end
     end
@@ -331,6 +338,14 @@ module rzf_spad_banks #(
         localparam [0:0] LOCAL = bank;
         localparam [RZF_SLOT_W-1:0] UNIT = unit;
 
+        wire [TAG_W-1:0] init_tag = kv_tag(UNIT, LOCAL, init_addr);
+        wire [TAG_W-1:0] wb_tag = kv_tag(wbk_slot, LOCAL, wbk_addr);
+        wire [TAG_W-1:0] dma_tag = kv_tag(dw_tag_buf, LOCAL, dw_tag_pair);
+        wire [TAG_W-1:0] scrub_tag = kv_tag(UNIT, LOCAL, scrub_addr);
+        wire [TAG_W-1:0] k_tag_s1 = kv_tag(k_slot_s1, LOCAL, k_addr_s1);
+        wire [TAG_W-1:0] v_tag_s1 = kv_tag(v_slot_s1, LOCAL, v_addr_s1);
+        wire [TAG_W-1:0] scrub_tag_s1 = kv_tag(UNIT, LOCAL, scrub_addr_s1);
+
         always @(*) begin
           bank_req[INDEX] = 1'b0;
           bank_we[INDEX] = 1'b0;
@@ -341,13 +356,13 @@ module rzf_spad_banks #(
             bank_req[INDEX] = 1'b1;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = init_addr;
-            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, init_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = init_tag;
           end else if (kv_sel_wb[unit]) begin
             bank_req[INDEX] = wbk_bank == LOCAL;
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = wbk_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = wbk_data;
-            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(wbk_slot, LOCAL, wbk_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = wb_tag;
           end else if (kv_sel_k[unit]) begin
             bank_req[INDEX] = 1'b1;
           end else if (kv_sel_v[unit]) begin
@@ -358,22 +373,22 @@ module rzf_spad_banks #(
             bank_we[INDEX] = 1'b1;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = dw_kv_pair;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = dw_data[bank*RZF_WORD_W+:RZF_WORD_W];
-            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(dw_tag_buf, LOCAL, dw_tag_pair);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = dma_tag;
           end else if (kv_sel_scrub[unit]) begin
             bank_req[INDEX] = ~scrub_write | (scrub_bank == {2'b00, LOCAL});
             bank_we[INDEX] = scrub_write;
             bank_addr[INDEX*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] = scrub_addr;
             bank_wdata[INDEX*RZF_WORD_W+:RZF_WORD_W] = scrub_data;
-            bank_wtag[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, scrub_addr);
+            bank_wtag[INDEX*TAG_W+:TAG_W] = scrub_tag;
           end
         end
 
         always @(*) begin
-          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = kv_tag(UNIT, LOCAL, scrub_addr_s1);
+          bank_rtag_s1[INDEX*TAG_W+:TAG_W] = scrub_tag_s1;
           if (kv_k_s1[unit]) begin
-            bank_rtag_s1[INDEX*TAG_W+:TAG_W] = kv_tag(k_slot_s1, LOCAL, k_addr_s1);
+            bank_rtag_s1[INDEX*TAG_W+:TAG_W] = k_tag_s1;
           end else if (kv_v_s1[unit]) begin
-            bank_rtag_s1[INDEX*TAG_W+:TAG_W] = kv_tag(v_slot_s1, LOCAL, v_addr_s1);
+            bank_rtag_s1[INDEX*TAG_W+:TAG_W] = v_tag_s1;
           end
         end
       end
@@ -445,9 +460,12 @@ module rzf_spad_banks #(
     end
   endgenerate
 
-  assign inj_bank_hit =
-      inj_armed & (inj_bank < BANKS) & (inj_region != RZF_REGION_RS) & bank_req[inj_bank] &
-      bank_we[inj_bank] & (bank_addr[inj_bank*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == inj_bank_addr);
+  // Each bank matches the injection against its own request, so the hit needs
+  // no wide select by inj_bank and no fan-out back to every bank
+  wire [BANKS-1:0] bank_inj_hit;
+  wire inj_write_region = inj_armed & (inj_region != RZF_REGION_RS);
+
+  assign inj_bank_hit = |bank_inj_hit;
 
   // ECC banks
   generate
@@ -457,8 +475,10 @@ module rzf_spad_banks #(
       wire [ECC_CHECK_BITS-1:0] wfold;
       wire [ECC_CHECK_BITS-1:0] rfold;
 
-      assign bank_wflip[bank*STORED_W+:STORED_W] =
-          (inj_bank_hit & (inj_bank == INDEX)) ? inj_flip : {STORED_W{1'b0}};
+      assign bank_inj_hit[bank] =
+          inj_write_region & (inj_bank == INDEX) & bank_req[bank] & bank_we[bank] &
+          (bank_addr[bank*RZF_BANK_ADDR_W+:RZF_BANK_ADDR_W] == inj_bank_addr);
+      assign bank_wflip[bank*STORED_W+:STORED_W] = bank_inj_hit[bank] ? inj_flip : {STORED_W{1'b0}};
 
       rzf_ecc256_addr u_wfold (
           .addr(SAFETY_ON ? bank_wtag[bank*TAG_W+:TAG_W] : {TAG_W{1'b0}}),
