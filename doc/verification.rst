@@ -1101,3 +1101,12 @@ buffers the decoded ID, which selects about 500 tracker bits, as a chain of
 module without submodules the report step stops, because the elaboration
 statistics have no hierarchy section, so the unpacker's figures are those
 of ``timing.txt``.
+
+The scratchpad banks were changed to match an injection against each
+bank's own request, so that the hit needs no wide select by the injection
+bank, and their address tags became continuous functions outside the
+always blocks (called from the always blocks, they left Yosys with
+conflicting drivers on the function's variables and the synthesis step
+failed). Alone (``SYN_TOP=rzf_spad_banks``), the banks then have 12.7 ps of
+slack, from ``init_busy`` to ``inj_bank_hit``, and no module misses. The
+scrub-result path of ``rzf_spad`` has not been run again.

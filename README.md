@@ -78,17 +78,19 @@ checksum columns, the output check and all five lockstep pairs.
 | --- | --- | --- | --- |
 | sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.2% / 92.2% | 85% | `make top-perf-full` |
 | the same at d = 64 | 77.3% / 75.5% | 75% | `make top-perf-full` |
-| steady-state throughput, d = 128, short CI case | 87.3% / 86.3% | 85% | `make top-perf` (also in `make test`) |
-| the same at d = 64 | 72.1% / 70.5% (missed) | 75% | `make top-perf` (also in `make test`) |
-| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.3% / 85.3%, 63.8% / 62.1% | none | `make top-perf` (also in `make test`) |
+| steady-state throughput, d = 128, short CI case | 87.6% / 86.6% | 85% | `make top-perf` (also in `make test`) |
+| the same at d = 64 | 71.1% / 69.4% (missed) | 75% | `make top-perf` (also in `make test`) |
+| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.0% / 85.0%, 63.1% / 61.5% | none | `make top-perf` (also in `make test`) |
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
 | top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 153 of 165 | all | `make test` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
-| whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on the tree before this round's pairs, parity and guard) | none | synthesis step of `make synth` (the target's timing step did not complete) |
-| fault-injection campaign, sample of 150 flop flips and 50 scratchpad flips, seed 1: masked / corrected / recovered / silent corruption / hang; worst lost cycles and key tiles of a recovery | 153 / 32 / 4 / 3 / 0 (8 scratchpad flips never landed); 354 cycles, 1.47 tiles (on the tree before this round's pairs, parity and guard) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_FLOPS=150 CAMPAIGN_SRAMS=50` |
-| SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order | proved | proved | `make formal` |
+| whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
+| worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -134.6 ps (read DMA missed) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
+| fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on this round's earlier tree: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
+| CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / fatal / not injected / silent corruption; worst recovery | 20 / 6 / 2 / 1 / 3 / 0; 1,044 cycles, 5.38 tiles (a sequencer-pair restart) | no silent corruption | `make top-campaign-ci` (also in `make test`) |
+| SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11 and 18 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA) | no failure in 30 cycles (bounded) | proved | `make formal` |
 
 The accuracy figures come from the reference model; the RTL matches the
@@ -101,30 +103,57 @@ coverage run, complete timing run or layout has been made yet.
 Each line is a missing feature, a failing test, a missed or unmeasured
 target, or a weakness found by a test, a review or by reasoning.
 
-- The sequencer pair passes only `seq_done` through its comparison. Its
-  slices, tile commands, fills, drains, commits and releases leave from the
-  main copy as they are made, so a fault there can send one wrong drain or
-  release before the mismatch stops the job. The commit record is not
-  updated from compared outputs and is not reloaded: a mismatch of this pair
-  restarts the whole job from its descriptor copy, which costs the work done
-  so far and misses the 1,200-lost-cycle limit on any job longer than that.
-  Repeated restarts are never escalated, so a permanent fault in one copy of
-  the pair restarts the job until the watchdog or the host ends it.
-- O and row-state writes do not carry parity from a comparator to the bank.
-  The scratchpad's guard of committed regions takes the sequencer pair's
-  main-copy commits, and it has been tested in the scratchpad's unit test
-  with a stand-in for the sequencer, not at the top level.
+- Sequencer pair: commits and slot and bank releases leave the pair from the
+  compared stream, four cycles after the main copy makes them; slices, tile
+  commands, fills, drains, the replay port and the status levels still leave
+  from the main copy. A mismatch restarts the whole job from its descriptor
+  copy once the outstanding drains are written, instead of reloading the
+  pair from the commit record, so it costs the work done so far and misses
+  the 1,200-lost-cycle limit on any longer job (the partial campaign shows
+  one at 1,921 cycles and 6.08 key tiles). A wrong drain command from a
+  faulty main copy is written in full before the restart, and a drain that
+  never completes leaves the restart waiting for the watchdog. The third
+  restart of one job is fatal whether or not its three upsets are related.
+  The scratchpad guard learns of commits four cycles late, so a region that
+  has just committed is unguarded for those cycles, and a released bank
+  stays guarded four cycles longer.
+- Write place parity covers the O bank, the row-state copy and the
+  sub-block of O, CA and ML writes. The word of an O write, the row of a CA
+  write within its sub-block and the enables of both come from the output
+  array, which has no second copy, and carry none; one parity bit misses an
+  even number of flipped place bits. The fault manager does not tell a
+  parity refusal from a committed-region refusal.
 - Address-qualified check bits: a one-, two- or four-bit difference in the
   address is reported as uncorrectable, but a three- or five-bit difference
-  can match a stored column and is then miscorrected and reported as
-  corrected, and six or more can cancel (Scratchpad unit page). The Q-row
-  parity shares the rotation select with its data, so a fault in that select
-  is not caught by it.
+  can match a stored column and is then miscorrected, and six or more can
+  cancel (Scratchpad unit page). A misplaced DMA write leaves the old valid
+  word at the intended place, which is caught only if the overwritten word
+  is read before the slice that used the old word commits. Write-back and
+  scrub writes take their place and tag from one register, K/V reads select
+  the slot in cycle 2 without parity, and plain K/V words and `dw_region`
+  carry no address tag. The Q-row parity shares the rotation select with
+  its data.
+- Faults upstream of the split between the data branch and the tile-sum
+  branch reach both alike and are not detected: the partial campaign found
+  a flip of the read-data skid buffer (`u_rdma.u_r_skid.u_skid.skid_out_data`
+  bit 479) that changed 31 output bytes up to 11.5 times the accuracy bound,
+  and a flip of a scratchpad bank's read register after its decoder
+  (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 140, a flop of the
+  earlier bank wrapper) that changed 61 bytes up to 1.45 times the bound.
+  Neither was re-run on this tree.
+- The job queue runs two copies of its controller in the same cycle, so a
+  common-cause fault in both is not caught, an upset of the main copy can
+  still send one wrong record field in the three cycles before the
+  comparison fires, and an upset that leaves a job without a record is seen
+  only as the fatal state. Its error shares cause unit 9 with the register
+  file's configuration parity.
 - A write-DMA pair mismatch writes the bursts already formed from compared
   beats and then writes them again with the restarted drain, instead of
   dropping them. A stuck fault in a DMA planner or address generator repeats
-  its recovery without limit.
-- The short d = 64 throughput case `top_perf_ci_d64` misses 75% (listed in
+  its recovery without limit. A read-DMA shadow injection is held until the
+  pair's mismatch, which can wait for the next fill when no segment starts
+  first, and a pulse that meets a flush of the shadow is lost.
+- The short d = 64 throughput case `top_perf_ci_d64` misses 75% (71.1% on this tree, listed in
   `dv/known_failures.txt`). In a trial, issuing a slice before its
   predecessor commits (holding its score rows at the softmax instead)
   removed every O-bank stall but left the figure at 71.8%, and a fourth P
@@ -132,48 +161,54 @@ target, or a weakness found by a test, a review or by reasoning.
   score array waiting for a slice in 32% of the cycles, so one of the
   sequencer's issue conditions holds it back; which one has not been found.
   Neither trial change was kept.
-- The fault-injection campaign has been run as a sample only (150 flop flips
-  and 50 scratchpad flips, seed 1) and on an earlier tree without the
-  sequencer and DMA pairs, parity and guard; it found three silent
-  corruptions there: a flip of the sequencer's K/V fill tile (now inside the
-  sequencer pair, not re-run), a flip of the job queue's masked-row count
-  (the job queue's state is not protected, so the completion status came out
-  wrong), and a score-accumulator flip within the checksum tolerance whose
-  output error stayed at 0.42 of the accuracy bound. Its flip build takes
-  about 30 minutes, so CI runs no draw of it. The full 2,000 + 500 campaign
-  has not been run, so the 1,200-lost-cycle and two-tile figures are not
-  measured on the full design (the sample's worst was 354 cycles and 1.47
-  tiles).
-- `make synth` has not completed in one piece: synthesis of the whole design
-  takes about an hour and 7.1 GB, and OpenSTA on the hierarchical netlist
-  passed 12 GB and was stopped, so there is no WNS, TNS or worst-path list.
-  Per module, abc's own delay estimate puts `rzf_rdma_add` (the read DMA's
-  one-stage FP32 add of the tile sums) at 2,205 ps against 2,083 ps; no other
-  module was above 1,875 ps, and paths between modules were not timed.
-  Elaboration for synthesis shows 92 latches per `rzf_norm` instance on the
-  argument of the NaN and infinity helper functions called under a condition;
-  they are gone after mapping, but the RTL should compute those flags
-  unconditionally.
+- The full 2,000 + 500 campaign has not completed: the run on this round's
+  earlier tree reached 529 of 2,500 runs (423 flop and 106 scratchpad flips)
+  in the time it had, about 1.6 runs per 10 s, with 429 masked, 64
+  corrected, 16 recovered, 18 not injected, 2 silent corruptions past the
+  bound and one LSE-only difference (see the upstream-fault item), no hang
+  and no unclassified run. Numerics gives no bound for LSE or the record, so
+  the campaign counts any difference there as past the bound. The CI draw
+  runs on a hierarchical flip build that reaches 113,766 of 269,724 flop
+  bits, none inside the PE arrays.
+- Timing: the whole design has not been synthesized again since this
+  round's changes. The per-module timing of the earlier netlist
+  (`syn/top/run.sh <folder> split`, every clocked module alone with its
+  ports at 30% of the period) gave a WNS of -3,533.8 ps in
+  `rzf_score_array` (one flop driving the first flag of all 256 PEs) and
+  misses in `rzf_rdma_acc` (-1,458.6 ps), `rzf_rdma_unpack` (-280.1 ps),
+  `rzf_spad_banks` (-140.6 ps), `rzf_spad` (-75.1 ps) and `rzf_rdma`
+  (-41.0 ps). After the fixes, unit runs (`SYN_TOP=<unit> syn/top/run.sh`)
+  give +86.0 ps for the score array, +3.5 ps for the output array, +12.7 ps
+  for the scratchpad banks and +329.0 ps for the tile-sum accumulators. The
+  read DMA still misses by 134.6 ps after two attempts, in its unpacker
+  (`in_id` to `unit_data`: the decoded ID selects about 500 tracker bits
+  through a chain of buffers), and the fix needs the ID from a flop of the
+  R skid buffer. The scrub-result path of `rzf_spad` (-75.1 ps on the
+  earlier netlist) has not been attempted. Paths between modules are covered
+  only by the port budgets, and the report step fails on a unit without
+  submodules.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
-- Where the softmax checker is compiled, every `rzf_fifo` and `rzf_skid` is
-  checked twice, because its clearable core is bound as well.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
-  speed; with the request planner pair that comparison fails on 8 of 14
-  seeds tried (6 of 14 before it), while the seed that CI runs passes.
-- Eleven of the new lockstep cases fail and are listed in
-  `dv/known_failures.txt`. A sequencer-pair mismatch during a drain restarts
-  the job, after which the commit checker sees a drain completion with no
-  drain outstanding (two cases). The read-DMA and write-DMA pairs' shadow
-  injections flip an input (the planner's halt, the shadow's `nw_valid`) that
-  has an effect only in some cycles, so five cases see no mismatch at all.
-  In four cases the injection timing misses the fill in progress that the
-  case aims at, so the case's own landing check fails.
-- `rzf_rdma.v` (about 1,300 lines), `rzf_spad.v` (about 925), `rzf_jobq.v`
-  (about 730) and `rzf_regs.v` exceed the guideline of about 600 lines of
-  logic per file.
+  speed; that comparison failed on several seeds before this round's tile-sum
+  adders and has been run since on the seed CI uses only, where it passes.
+- Failing cases listed in `dv/known_failures.txt` besides the d = 64
+  throughput case: `top_ls_seq_cmp_bank_release` (the case arms its
+  comparator flip after 24 write beats, when no slice is left to issue, so
+  the injection is never made) and, in the flip-build suite,
+  `top_flip_out_acc_exp` (the flip lands where the accumulator is not live)
+  and `top_flip_bias_write_addr` (its flip landed before the bias pair was
+  written; the delay was moved and the case has not been run since). The
+  required case of a bias block read from the wrong place has no test,
+  because no flop of the flip list reaches that read address.
+- Files above about 600 lines counted in full, each with fewer lines of
+  logic: `rzf_rdma.v` (682 non-blank lines), `rzf_rdma_issue.v` (653),
+  `rzf_spad.v`, `rzf_regs.v` (679), `rzf_jobq_ctrl.v` (627),
+  `rzf_seq_pair.v`, `rzf_norm.v`, `rzf_norm_pair.v`, `rzf_softmax.v`,
+  `rzf_fault.v` and `rzf_out_ctrl.v`.
 - The stale-epoch proof of the read DMA is bounded at 30 cycles in a
-  narrowed environment (one job, no abort); the invariant "O and its
+  narrowed environment (one job, no abort) and times out at 300 s on a
+  loaded machine, which fails `make formal`; the invariant "O and its
   checksum rescale identically" is a simulation assertion only.
 - The invariant assertions of the top-level checkers allow a waiting slice
   or tile command to be withdrawn in a flush cycle; the read DMA may
@@ -187,21 +222,17 @@ target, or a weakness found by a test, a review or by reasoning.
   machine that was also running `make top-perf-full` (lint 3.4, test 15.6,
   mutants 9.1, elaboration 16.9 beside them); it has not been run on a
   two-core machine.
-- Mutants: 38 rows; the 31 that their unit tests kill run in CI. This
-  round drew two rows each for the bias reader, the sequencer pair, the
-  write guard, the write-DMA pair and the read-DMA pair (a sixth draw for
-  the sequencer pair changed nothing and was dropped). Rows 11
-  (`rzf_seq_fill.v`), 18 (now in the shared tile loader) and 29
-  (`rzf_replay.v`) survive; reading the RTL shows that 11 and 18 change a
-  value that is overwritten before it is first read, and 29 changes a flag
-  after `eng_clear` that is only read while the hold is high, which the
-  fault manager drops with `eng_clear`. Of the new rows, 36 and 37
-  (`rzf_spad_guard.v`: a release taken from the bank number alone, and the
-  reset value of the reported sub-block) and 41 (`rzf_rdma_plan_pair.v`: the
-  shadow's burst ID) survive their unit tests, and 35 (a width sum in
-  `rzf_seq_pair.v`) does not build, which is no kill. No eqy or mcy proof
-  has been run. The parity checks and the address-qualified check bits have
-  no rows yet.
+- Mutants: 41 rows; the 36 that their unit tests kill run in CI. Rows 11
+  (`rzf_seq_fill.v`), 18 (the shared tile loader) and 41
+  (`rzf_rdma_plan_pair.v`) are marked equivalent, each with a proof that
+  runs: 11 and 18 by SymbiYosys in `make formal` (`seq_kvfill`,
+  `seq_kvfill_window`, `tile_key`), 41 by a Yosys equivalence check in the
+  unit test `rdma_pair_equiv`. Row 29 (`rzf_replay.v`) survives; reading the
+  RTL shows that it changes a flag after `eng_clear` that is only read while
+  the hold is high, which the fault manager drops with `eng_clear`. Row 35 (a
+  width sum in `rzf_seq_pair.v`) does not build, which is no kill. The
+  job queue's controller comparison and the address-qualified check bits
+  have no rows yet.
 
 ## Build and test
 
@@ -223,8 +254,9 @@ make lint elab test mutants
 | `make top-safety` | the injection, self-test and numeric corner cases alone (also in `make test`) |
 | `make top-inject` | bit-flip cases with the testbench's one-cycle force, on a flattened build that takes 15 to 25 minutes (not in CI) |
 | `make formal` | SymbiYosys proofs of `syn/formal` (about four minutes, not in CI) |
-| `make top-campaign` (also `make inject`) | the fault-injection campaign: `CAMPAIGN_FLOPS` flop flips (default 2,000) on its own flip build and `CAMPAIGN_SRAMS` scratchpad flips (default 500) from `CAMPAIGN_SEED`, each classified against the fault-free run; fails on any silent corruption, hang or unclassified run (the flip build takes about 30 minutes, not in CI) |
-| `make synth` | Yosys (`read_slang`, hierarchy kept, each parameter set mapped once) and OpenSTA on the default `rzf_top` at 2,083 ps, ASAP7 slow corner, RAMs as fakeram7 macros; writes a report with cells, area, flops and macros per unit, WNS, TNS and the twenty worst paths (needs `FLOW_HOME`, not in CI; synthesis alone takes about an hour, and the timing step has not completed, see the known issues) |
+| `make top-campaign` (also `make inject`) | the fault-injection campaign: `CAMPAIGN_FLOPS` flop flips (default 2,000) on its own flip build and `CAMPAIGN_SRAMS` scratchpad flips (default 500) from `CAMPAIGN_SEED`, each classified against the fault-free run, with results written after every run and `CAMPAIGN_STOP_AT` to stop starting runs; fails on any silent corruption past the bound, hang, unclassified run or run not made (the flip build takes about 30 minutes, not in CI) |
+| `make top-campaign-ci` | the fixed draw of 24 flop and 8 scratchpad flips on a hierarchical flip build, which `make test` also runs as `top_campaign_ci` |
+| `make synth` | Yosys (`read_slang`, hierarchy kept, each parameter set mapped once) and OpenSTA on the default `rzf_top` at 2,083 ps, ASAP7 slow corner, RAMs as fakeram7 macros; writes a report with cells, area, flops and macros per unit, WNS, TNS and the twenty worst paths, timing every clocked module alone with its ports at 30% of the period (needs `FLOW_HOME`, not in CI; synthesis alone takes about an hour; `SYN_TOP` names a unit instead of the top) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11 with
 NumPy, ml-dtypes and pytest (`.ci/run` installs the Python packages).
