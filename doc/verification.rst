@@ -585,8 +585,8 @@ timing changes.
        was found at which this flop reaches the outputs
    * - ``flip_out_acc_exp`` (live)
      - output PE (row 2, column 7) accumulator, bit 30, cycle 2,300
-     - fail without the safety layer: two output bytes change; fail on the
-       full build: no event and no output change
+     - fail without the safety layer: two output bytes change; pass on the
+       full build of this tree
    * - ``flip_out_acc_low``
      - the same flop, bit 1, cycle 900
      - pass (no change)
@@ -675,15 +675,14 @@ landing          what the logs must show
      - job with a bias plane; the read DMA's write-register address
        (``dw_addr``), bit 0, while it writes bias pair 145 of slot 0
      - the misplaced pair reads back as uncorrectable and is refetched;
-       fail: the flip (cycle 547) comes before the write of pair 145
-       (cycle 560), so no event. With the flip on that write (delay 518)
-       the pair lands on 144 and the case passes
+       pass with the flip at 518 cycles, on the write of pair 145
    * - ``flip_bias_row_dest``
      - job with a bias plane; the row word address of the read tracker of
        ID 4 (``tk_dest_row[4]``), bit 3, after 80 read beats, while ID 4
        brings a bias block
      - one tracker parity error, the fill fetched again (class 6,
-       ``FAULT_REFETCHED`` 1), no rollback; pass
+       ``FAULT_REFETCHED`` 1), no rollback; fail on this tree: the flip
+       lands when no bias burst on ID 4 is part-received
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -77,7 +77,7 @@ checksum columns, the output check and all five lockstep pairs.
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
 | sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.2% / 92.2% | 85% | `make top-perf-full` |
-| the same at d = 64 | 77.3% / 75.5% | 75% | `make top-perf-full` |
+| the same at d = 64 | 76.4% / 74.6% (missed from doorbell to completion) | 75% | `make top-perf-full` |
 | steady-state throughput, d = 128, short CI case | 87.6% / 86.6% | 85% | `make top-perf` (also in `make test`) |
 | the same at d = 64 | 71.1% / 69.4% (missed) | 75% | `make top-perf` (also in `make test`) |
 | the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.0% / 85.0%, 63.1% / 61.5% | none | `make top-perf` (also in `make test`) |
@@ -153,6 +153,14 @@ target, or a weakness found by a test, a review or by reasoning.
   its recovery without limit. A read-DMA shadow injection is held until the
   pair's mismatch, which can wait for the next fill when no segment starts
   first, and a pulse that meets a flush of the shadow is lost.
+- The full-size d = 64 throughput run of `make top-perf-full` reaches 76.4%
+  by the counters but 74.6% from doorbell to completion, against 75%
+  (listed as `top_perf_full_d64`). On the tree before this round it reached
+  77.3% and 75.5%. The short d = 64 case fell by one point at the first
+  integration of this round, before the sequencer pair's compared commits
+  went in, so the two-stage tile-sum adders (whose V chains take a chunk
+  every two cycles) are the likely cause; this has not been measured
+  change by change.
 - The short d = 64 throughput case `top_perf_ci_d64` misses 75% (71.1% on this tree, listed in
   `dv/known_failures.txt`). In a trial, issuing a slice before its
   predecessor commits (holding its score rows at the softmax instead)
@@ -193,14 +201,15 @@ target, or a weakness found by a test, a review or by reasoning.
   speed; that comparison failed on several seeds before this round's tile-sum
   adders and has been run since on the seed CI uses only, where it passes.
 - Failing cases listed in `dv/known_failures.txt` besides the d = 64
-  throughput case: `top_ls_seq_cmp_bank_release` (the case arms its
+  throughput cases: `top_ls_seq_cmp_bank_release` (the case arms its
   comparator flip after 24 write beats, when no slice is left to issue, so
   the injection is never made) and, in the flip-build suite,
-  `top_flip_out_acc_exp` (the flip lands where the accumulator is not live)
-  and `top_flip_bias_write_addr` (its flip landed before the bias pair was
-  written; the delay was moved and the case has not been run since). The
-  required case of a bias block read from the wrong place has no test,
-  because no flop of the flip list reaches that read address.
+  `top_flip_tile_sum` (a fixed-time flip that no longer meets a live
+  accumulator since the two-stage adders; the read-beat cases
+  `flip_tile_ksum` and `flip_tile_vsum` pass) and `top_flip_bias_row_dest`
+  (its trigger lands when no bias burst is part-received). The required case
+  of a bias block read from the wrong place has no test, because no flop of
+  the flip list reaches that read address.
 - Files above about 600 lines counted in full, each with fewer lines of
   logic: `rzf_rdma.v` (682 non-blank lines), `rzf_rdma_issue.v` (653),
   `rzf_spad.v`, `rzf_regs.v` (679), `rzf_jobq_ctrl.v` (627),
