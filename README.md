@@ -89,7 +89,7 @@ checksum columns, the output check and all five lockstep pairs.
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -134.6 ps (read DMA missed) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on this round's earlier tree: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
-| CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / fatal / not injected / silent corruption; worst recovery | 20 / 6 / 2 / 1 / 3 / 0; 1,044 cycles, 5.38 tiles (a sequencer-pair restart) | no silent corruption | `make top-campaign-ci` (also in `make test`) |
+| CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / fatal / not injected / silent corruption | 19 / 5 / 3 / 1 / 3 / 1 (missed, listed) | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11 and 18 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA) | no failure in 30 cycles (bounded) | proved | `make formal` |
 
@@ -134,13 +134,14 @@ target, or a weakness found by a test, a review or by reasoning.
   carry no address tag. The Q-row parity shares the rotation select with
   its data.
 - Faults upstream of the split between the data branch and the tile-sum
-  branch reach both alike and are not detected: the partial campaign found
-  a flip of the read-data skid buffer (`u_rdma.u_r_skid.u_skid.skid_out_data`
-  bit 479) that changed 31 output bytes up to 11.5 times the accuracy bound,
-  and a flip of a scratchpad bank's read register after its decoder
-  (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 140, a flop of the
-  earlier bank wrapper) that changed 61 bytes up to 1.45 times the bound.
-  Neither was re-run on this tree.
+  branch, or after a bank's decoder, reach both branches alike and are not
+  detected. The partial campaign found a flip of the read-data skid buffer
+  (`u_rdma.u_r_skid.u_skid.skid_out_data` bit 479) that changed 31 output
+  bytes up to 11.5 times the accuracy bound, and the CI draw on this tree
+  finds a flip of a scratchpad bank's read register after its decoder
+  (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
+  output bytes with no event, so `top_campaign_ci` fails and is listed in
+  `dv/known_failures.txt`.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
