@@ -2,6 +2,7 @@
 """Draw one-line RTL mutants into the mutant table, and run them.
 
   mutants.py draw UNIT TEST GLOB [GLOB ...]   add UNIT's share of rows to the table
+                                              (GLOB:FIRST-LAST draws from those lines only)
   mutants.py run [--all] [--id ID ...] [--jobs N]   run the rows marked for CI (or all)
 
 Lines are drawn with shuf from a fixed random source, one control line and
@@ -73,12 +74,20 @@ def write_table(rows):
 
 
 def candidates(globs):
+    ranges = []
+    for pattern in globs:
+        name, _, span = pattern.partition(":")
+        first, _, last = span.partition("-")
+        ranges.append((name, int(first) if first else 1, int(last) if last else 1 << 30))
     found = []
     for path in sorted(ROOT.glob("rtl/**/*.v")):
         relative = str(path.relative_to(ROOT))
-        if not any(fnmatch.fnmatch(relative, pattern) for pattern in globs):
+        spans = [(first, last) for name, first, last in ranges if fnmatch.fnmatch(relative, name)]
+        if not spans:
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if not any(first <= number <= last for first, last in spans):
+                continue
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
                 continue
