@@ -10,6 +10,8 @@ UNIT_TIMEOUT ?= 300
 UNIT_BUILD_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 2
 MUTANT_TABLE := dv/mutants/mutants.tsv
+COVERAGE ?= 0
+FORMAL_TIMEOUT ?= 300
 
 # Recipes start builds of their own (Verilator runs make), and those must not
 # join this make's jobserver, where a child waiting for a slot can hang the run
@@ -105,8 +107,12 @@ BUILD_TOPS := \
 LINT_TOPS += $(UNIT_TOPS) $(BUILD_TOPS)
 
 # The tops elaborate every unit, so elaboration reads the primitives alone and
-# then the two builds
-ELAB_TOPS := $(filter-out $(UNIT_TOPS),$(LINT_TOPS))
+# then the two builds. The 512 score and output PEs, which hold the 2,048
+# multipliers, are black boxes in the builds and are elaborated alone, once
+# each, because they have no parameters.
+ELAB_PES := rzf_score_pe rzf_out_pe
+ELAB_TOPS := $(filter-out $(UNIT_TOPS),$(LINT_TOPS)) $(ELAB_PES)
+elab_blackboxes = $(if $(filter rzf_top,$(call top_of,$(1))),$(addprefix --blackboxed-module ,$(ELAB_PES)))
 
 top_of = $(word 1,$(subst @,$(space),$(1)))
 params_of = $(subst $(comma),$(space),$(word 2,$(subst @,$(space),$(1))))
@@ -119,7 +125,7 @@ verilator_lint = $(VERILATOR) --lint-only -Wall --default-language 1364-2005 $(R
 	--top-module $(call top_of,$(1)) $(addprefix -G,$(call params_of,$(1))) $(call top_file,$(1))
 slang_lint = $(SLANG) --std 1364-2005 -Wextra -Wconversion -Werror $(RTL_SEARCH) $(2) \
 	--top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1))
-yosys_elab = $(YOSYS) -q -l $(3) -p 'read_slang --std 1364-2005 $(RTL_SEARCH) $(2) --top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1)); script syn/elab.ys'
+yosys_elab = $(YOSYS) -q -l $(3) -p 'read_slang --std 1364-2005 $(RTL_SEARCH) $(2) $(call elab_blackboxes,$(1)) --top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1)); script syn/elab.ys'
 
 LINT_STAMPS := $(foreach config,$(LINT_TOPS),$(BUILD)/lint/$(call config_name,$(config)).ok)
 ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(BUILD)/elab/$(call config_name,$(config)).ok)
@@ -134,7 +140,16 @@ UNIT_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
 
-.PHONY: all lint elab test model-test mutants clean lint-asap7 synth-unit synth FORCE
+.PHONY: all lint elab test coverage model-test mutants clean lint-asap7 synth-unit synth FORCE
+
+# make test COVERAGE=1 builds every unit test and the default build of the
+# top-level testbench with line and branch coverage, and make coverage then
+# reads what that run left
+ifeq ($(COVERAGE),1)
+export RZF_COVERAGE := 1
+else
+unexport RZF_COVERAGE
+endif
 
 all: lint elab test
 
@@ -216,6 +231,9 @@ $(BUILD)/pytest/result: FORCE
 test: $(UNIT_RESULTS) $(BUILD)/pytest/result
 	@$(PYTHON) scripts/run_tests.py summary --build $(BUILD) --known dv/known_failures.txt $(UNIT_TESTS)
 
+coverage:
+	@$(PYTHON) scripts/coverage.py --build $(BUILD)
+
 model-test:
 	@if $(PYTHON) scripts/run_tests.py has-model-tests dv/model; then \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/model; \
@@ -243,24 +261,28 @@ clean:
 
 FORCE:
 
-# Formal proofs, one SymbiYosys job per file in syn/formal, run one at a time.
-# A proof passes only when its job ends in PASS, so a failed, undecided or
+# Formal proofs, one SymbiYosys job per file in syn/formal, as many at a time
+# as make has jobs. A proof passes only when its job ends in PASS within
+# FORMAL_TIMEOUT seconds of wall-clock time, so a failed, undecided or
 # timed-out proof fails the target.
 SBY ?= sby
 FORMAL_PROOFS := $(basename $(notdir $(wildcard syn/formal/*.sby)))
+FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
+
+$(FORMAL_STAMPS): $(BUILD)/formal/%.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -rf $@ $(BUILD)/formal/$*
+	@start=$$(date +%s); \
+	timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$* syn/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
+	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 0 ] && [ -f $(BUILD)/formal/$*/PASS ]; then \
+	  echo "formal ok: $* ($$seconds s)"; touch $@; \
+	elif [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
+	  echo "formal FAILED: $* (no result within $(FORMAL_TIMEOUT) s)"; exit 1; \
+	else \
+	  echo "formal FAILED: $* ($$(cut -d' ' -f1 $(BUILD)/formal/$*/status 2>/dev/null || echo no result), $$seconds s)"; exit 1; \
+	fi
 
 .PHONY: formal
-formal:
-	@mkdir -p $(BUILD)/formal
-	@failed=""; \
-	for proof in $(FORMAL_PROOFS); do \
-	  rm -rf $(BUILD)/formal/$$proof; \
-	  $(SBY) -f -d $(BUILD)/formal/$$proof syn/formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1; \
-	  if [ -f $(BUILD)/formal/$$proof/PASS ]; then \
-	    echo "formal ok: $$proof ($$(cut -d' ' -f3 $(BUILD)/formal/$$proof/status) s)"; \
-	  else \
-	    echo "formal FAILED: $$proof ($$(cut -d' ' -f1 $(BUILD)/formal/$$proof/status 2>/dev/null || echo no result))"; \
-	    failed="$$failed $$proof"; \
-	  fi; \
-	done; \
-	test -z "$$failed"
+formal: $(FORMAL_STAMPS)
+	@echo "formal passed on $(words $(FORMAL_PROOFS)) proofs"

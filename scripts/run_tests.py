@@ -54,7 +54,7 @@ def source_arguments(files):
 def run_unit(args):
     out_dir = pathlib.Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
-    for stale in ("result", "build.log", "run.log"):
+    for stale in ("result", "build.log", "run.log", "coverage.dat"):
         (out_dir / stale).unlink(missing_ok=True)
     start = time.monotonic()
 
@@ -76,6 +76,8 @@ def run_unit(args):
     # Build
     build = [args.verilator, "--binary", "--timing", "--assert", "--x-initial", "unique",
              "--build-jobs", "1", "--Mdir", str(out_dir / "obj"), "--top-module", args.top]
+    if args.coverage:
+        build.append("--coverage-line")
     build += sources + shlex.split(args.extra)
     code = run_logged(build, out_dir / "build.log", args.build_timeout)
     if code != 0:
@@ -85,6 +87,8 @@ def run_unit(args):
     # Run
     binary = out_dir / "obj" / f"V{args.top}"
     run = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+    if args.coverage:
+        run.append(f"+verilator+coverage+file+{out_dir / 'coverage.dat'}")
     run += shlex.split(args.plusargs)
     code = run_logged(run, out_dir / "run.log", args.timeout)
     lines = (out_dir / "run.log").read_text(errors="replace").splitlines()[1:]
@@ -234,6 +238,7 @@ def main():
     unit.add_argument("--files", nargs="*", default=[])
     unit.add_argument("--extra", default="", help="further Verilator arguments, one string")
     unit.add_argument("--plusargs", default="", help="run-time arguments, one string")
+    unit.add_argument("--coverage", action="store_true", help="build with line and branch coverage")
 
     model = commands.add_parser("pytest", help="run the model tests if there are any")
     model.add_argument("--dir", required=True)
@@ -250,6 +255,9 @@ def main():
 
     args = parser.parse_args()
     if args.command == "unit":
+        # make test COVERAGE=1 passes the switch to every recipe, including a
+        # test's own recipe, through the environment
+        args.coverage = args.coverage or os.environ.get("RZF_COVERAGE") == "1"
         run_unit(args)
         return 0
     if args.command == "pytest":

@@ -62,12 +62,17 @@ def rtl_arguments():
     return arguments, dirs, checkers
 
 
-def build(config, build_dir, dut_files, verilator, log):
+# The default build, which the coverage build replaces
+COVERAGE_CONFIG = "full"
+
+
+def build(config, build_dir, dut_files, verilator, log, coverage=False):
     """Compile the testbench for one configuration once; later calls reuse it. Returns the binary."""
     import top_jobs
 
     flags = top_jobs.CONFIGS[config]
-    out = build_dir / (config + ("-stub" if dut_files else ""))
+    coverage = coverage and config == COVERAGE_CONFIG and not dut_files
+    out = build_dir / (config + ("-stub" if dut_files else "") + ("-cov" if coverage else ""))
     out.mkdir(parents=True, exist_ok=True)
     binary = out / "obj" / f"V{TB_TOP}"
 
@@ -95,7 +100,7 @@ def build(config, build_dir, dut_files, verilator, log):
         "--build-jobs", "3", "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
         f"-GRZF_HAS_SAFETY={flags['safety']}",
-    ] + arguments + sources + TB_FILES
+    ] + (["--coverage-line"] if coverage else []) + arguments + sources + TB_FILES
 
     with open(out / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -153,9 +158,12 @@ def run_case(entry, binary, work, args):
         f"+script={paths['script']}", f"+mem_image={paths['image']}", f"+mem_dump={paths['dump']}",
         f"+mem_trace={paths['trace']}", f"+max_cycles={case.max_cycles}",
     ] + [f"+{key}={value}" for key, value in plusargs.items()]
+    if binary.parent.parent.name.endswith("-cov"):
+        command.append(f"+verilator+coverage+file+{case_dir / 'coverage.dat'}")
     (case_dir / "command").write_text(" ".join(command) + "\n")
     for stale in ("dump", "trace"):
         paths[stale].unlink(missing_ok=True)
+    (case_dir / "coverage.dat").unlink(missing_ok=True)
 
     sim_start = time.monotonic()
     try:
@@ -183,6 +191,8 @@ def main():
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
     parser.add_argument("--result", help="write PASS or FAIL with a reason to this file (make hook)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the default configuration with line and branch coverage")
     args = parser.parse_args()
 
     entries = load_cases(args.suite)
@@ -211,7 +221,8 @@ def main():
         try:
             if config not in binaries:
                 try:
-                    binaries[config] = build(config, build_dir, args.dut, args.verilator, print)
+                    binaries[config] = build(config, build_dir, args.dut, args.verilator, print,
+                                             coverage=args.coverage or os.environ.get("RZF_COVERAGE") == "1")
                 except RuntimeError as error:
                     binaries[config] = error
             if isinstance(binaries[config], Exception):

@@ -43,3 +43,7 @@ $(BUILD)/unit/rdma_pair_equiv/result: FORCE
 	@$(PYTHON) dv/unit/rdma_fill/equiv_mutant.py --id 41 --ignore u_main.br_id --out $(@D) \
 	  --yosys $(YOSYS) > $(@D)/run.log 2>&1 || test -f $@ || echo "FAIL crashed, see $(@D)/run.log" > $@
 	@echo "$$(cat $@ | cut -d' ' -f1) rdma_pair_equiv"
+
+# Write-side rules of the rdma_wr proof
+rdma_fill_FILES += dv/checkers/rzf_rdma_wr_chk.sv
+rdma_fill_min_FILES += dv/checkers/rzf_rdma_wr_chk.sv
