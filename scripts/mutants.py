@@ -25,7 +25,7 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "note"]
 SEED = "ruzizi-fa-mutants"
 
 # Fixed operator list: (pattern, replacement), tried in this order
@@ -62,7 +62,9 @@ def read_table():
     rows = []
     for line in TABLE.read_text().splitlines()[1:]:
         if line.strip():
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+            row = dict(zip(COLUMNS, line.split("\t")))
+            row.setdefault("note", "")
+            rows.append(row)
     return rows
 
 
@@ -134,7 +136,7 @@ def draw(args):
         old = code.strip()
         new = old.replace(pattern, replacement, 1)
         rows.append({"id": str(next_id), "unit": args.unit, "file": relative, "line": str(number),
-                     "kind": kind, "old": old, "new": new, "test": args.test, "ci": "no"})
+                     "kind": kind, "old": old, "new": new, "test": args.test, "ci": "no", "note": ""})
         print(f"{next_id}\t{args.unit}\t{relative}:{number}\t{kind}\t{old}  ->  {new}")
         next_id += 1
         wanted[kind] -= 1
