@@ -2,8 +2,9 @@ Formal proofs
 =============
 
 A few rules of the design are proven with SymbiYosys rather than simulated:
-the scratchpad ECC code, two invariants of the commit controller and, within
-a bound, the epoch rule of the read DMA's scratchpad writes. Yosys
+the scratchpad ECC code, two invariants of the commit controller, the epoch
+rule of the read DMA's scratchpad writes and the rescaling of O and its
+checksum by one alpha. Yosys
 reads the RTL and the property modules through ``read_slang``. It takes
 immediate assertions but no implications or sequences, so every property is
 written as one expression over registered history, and the property module
@@ -17,24 +18,29 @@ the top, every input is left free, and the property module is bound into it
 with ``bind`` and ``.*``, so it sees internal state by name and needs no
 change when the unit gains ports. Reset is assumed in the first cycle only.
 
-===================== ========================= ================= ===== ========== ============
-proof                 top                       engine            depth run time   result
-===================== ========================= ================= ===== ========== ============
-``secded``            ``rzf_formal_secded``     ``abc pdr``       1     36 to 50 s proved
-``ecc256``            ``rzf_formal_ecc256``     ``abc pdr``       1     53 to 85 s proved
-``commit``            ``rzf_commit``            ``smtbmc yices``, 10    6 to 10 s  proved
-                                                k-induction
-``rdma``              ``rzf_rdma``              ``abc bmc3``      30    about      no failure
-                                                                        130 s      in 30 cycles
-``seq_kvfill``        ``rzf_formal_seq_kvfill`` ``smtbmc yices``, 4     about 20 s proved
-                                                k-induction
-``seq_kvfill_window`` ``rzf_seq``               ``smtbmc yices``, 4     about 12 s proved
-                                                k-induction
-``tile_key``          ``rzf_tile_loader``       ``smtbmc yices``, 4     about 1 s  proved
-                                                k-induction
-===================== ========================= ================= ===== ========== ============
+===================== ============================= ================= ===== =========== ============
+proof                 top                           engine            depth run time    result
+===================== ============================= ================= ===== =========== ============
+``secded``            ``rzf_formal_secded``         ``abc pdr``       1     36 to 50 s  proved
+``ecc256``            ``rzf_formal_ecc256``         ``abc pdr``       1     53 to 85 s  proved
+``commit``            ``rzf_commit``                ``smtbmc yices``, 10    6 to 67 s   proved
+                                                    k-induction
+``rdma_wr``           ``rzf_formal_rdma_wr``        ``smtbmc yices``, 6     9 to 23 s   proved
+                                                    k-induction
+``out_alpha``         ``rzf_formal_out_alpha_top``  ``abc pdr``       \-    about 30 s  fails at
+                                                                                              frame 24,
+                                                                                              not analysed
+``seq_kvfill``        ``rzf_formal_seq_kvfill``     ``smtbmc yices``, 4     about 20 s  proved
+                                                    k-induction
+``seq_kvfill_window`` ``rzf_seq``                   ``smtbmc yices``, 4     about 12 s  proved
+                                                    k-induction
+``tile_key``          ``rzf_tile_loader``           ``smtbmc yices``, 4     1 to 3 s    proved
+                                                    k-induction
+===================== ============================= ================= ===== =========== ============
 
-The run times are wall-clock times on one core of a loaded machine. A depth
+The run times are wall-clock times on one core of a loaded machine (the
+upper figures of ``commit``, ``rdma_wr`` and ``tile_key`` were measured with
+``make build/formal/NAME.ok`` at a load average of about 42 on eight cores). A depth
 of 1 is complete for the two miters, because they hold no state.
 
 SECDED(72,64)
@@ -128,37 +134,99 @@ simulation.
 Read DMA epoch
 --------------
 
-``rzf_formal_rdma`` is bound into ``rzf_rdma`` and checks that no stale
-epoch writes a live buffer. A write on the ``dw`` port (``dw_valid`` and
-``dw_ready``) must belong to a fill entry that is valid and whose epoch is
-still its buffer's epoch:
+A write on the read DMA's ``dw`` port (``dw_valid`` and ``dw_ready``) must
+belong to a fill entry that is valid and whose epoch is still its buffer's
+epoch, so a stale fill never writes a live buffer:
 
-``f_no_stale_write``: ``!(dw_write && (!tbl_valid[dw_fill] || fill_stale[dw_fill]))``
+``f_no_stale_write``: ``!(dw_valid && dw_ready && (!tbl_valid[dw_fill] || fill_stale[dw_fill]))``
 
-The write register sits in ``rzf_rdma_write``, behind the planners, the
-unpacker and the finisher, and the fill table in ``rzf_rdma_fills``, so no
-module below ``rzf_rdma`` sees both and the check runs on the whole read DMA, built without the safety layer and FP8
-(``RZF_HAS_SAFETY=0``, ``RZF_HAS_FP8=0``). The property module constrains
-the environment:
+We prove it by induction on the write side alone. ``rzf_formal_rdma_wr``
+holds ``rzf_rdma_write`` (the write register and the finisher) and
+``rzf_rdma_fills`` (the fill table), connected as in ``rzf_rdma``. The
+planners, the request issue, the unpacker, the tile sums and the recovery
+unit are left out, and every input they would drive is free, with three
+rules that they must keep:
 
-* one job, started once after reset, with ``job_active`` high from then on,
-  no ``job_abort`` and no ``eng_clear``
-* a read slave with one burst per ID, beats only for an open burst and
-  ``RLAST`` on the last beat
-* every buffer epoch either holds or moves on by one in each cycle
+* a new fill takes a free entry (``take`` only with ``free_any``)
+* a unit belongs to a valid entry of its kind that is not being finished
+  (``unit_valid`` only for ``tbl_valid`` and not ``tbl_finishing``, with
+  ``unit_kind`` Q exactly for a Q entry)
+* a K/V replan never hands back the fill that the finisher holds or takes
+  in that cycle
 
-This is a bounded check. ``abc bmc3`` finds no failure in 30 cycles, and
-the counterexample of the planted bug below shows that a write is reached
-by frame 23. ``smtbmc`` reached only 14 cycles in five minutes on the same
-model, so it is not used here. Job control beyond a single job is left out.
-With free ``job_start``, ``job_abort`` and ``job_active`` the search returns
-traces that restart the job under open fills, and the rules for job control
-that would rule these out are not yet written into the property module.
+The buffer epochs are free in every cycle, so the proof also holds when an
+epoch moves on while a write waits. Three invariants make the rule
+inductive, and the induction closes at depth 6 (the base case reaches the
+first writes at step 4):
 
-Note that SymbiYosys reports a counterexample of ``abc bmc3`` on this model
-as ``ERROR`` rather than ``FAIL``, because its witness conversion stops on
-inputs it cannot map. The engine log in ``engine_0/logfile.txt`` still names
-the failing frame, and ``make formal`` treats both results as a failure.
+===================== ==============================================================
+assertion             holds in every cycle after reset
+===================== ==============================================================
+``f_fin_entry``       while the finisher is busy, its fill, kind, buffer and epoch
+                      are those of a valid, finishing table entry
+``f_done_idle``,      ``fill_done`` and the finisher's refetch come only with the
+``f_done_entry``      finisher idle, for a valid, finishing entry
+``f_dw_entry``        a pending write names a valid entry with the same kind,
+                      buffer and epoch, in the Q or K/V region
+``f_dw_not_done``     a pending write never belongs to a fill that is being
+                      answered
+===================== ==============================================================
+
+With ``f_dw_entry``, the comparison that withdraws a waiting write
+(``dw_valid = dw_pending & dw_live``) reads the same buffer epoch as
+``fill_stale``, so a write is performed exactly when its fill is current.
+
+The proof depends on these RTL names, which must keep their meaning:
+``dw_pending``, ``dw_fill``, ``dw_epoch``, ``dw_region``, ``dw_buf``, the
+withdrawal in ``rzf_rdma_write``, ``fin_state``, ``fin_fill``, ``fin_kv``,
+``fin_buf`` and ``fin_epoch`` of ``rzf_rdma_fin``, and ``tbl_valid``,
+``tbl_kv``, ``tbl_buf``, ``tbl_epoch`` and ``tbl_finishing`` of
+``rzf_rdma_fills``. The connections of the formal top follow ``rzf_rdma``
+(``fin_take``, ``unit_take``, ``tbl_refetch`` and the replan) and must be
+kept in step with it. The read data path ahead of the unpacker is not part
+of the proof.
+
+The three rules and the invariants are also concurrent assertions in
+``rzf_rdma_wr_chk``, bound into ``rzf_rdma``, so every simulation of the read
+DMA checks the assumptions that the proof makes of the rest of it. The
+unit test ``rdma_fill`` compiles it.
+
+The earlier bounded check of the whole read DMA (``abc bmc3``, 30 cycles,
+one job) is replaced by this proof.
+
+O and checksum alpha
+--------------------
+
+The output array forms ``alpha (*) O_old`` in the O base multipliers and
+``alpha (*) C`` and ``alpha (*) A`` in the checksum column, whose tolerance
+is formed from ``A``. Both read their alpha from the P buffer's alpha store:
+the multipliers every row of ``oa_mul_pbuf`` while ``oa_mul_valid`` is high,
+and the checksum column row ``oa_ck_p_row`` of ``oa_ck_p_buf`` at
+``oa_ck_load``, which ``rzf_out_cksum`` registers as the one alpha of both C
+and A. The two take the same value when the checksum column reads a buffer
+row that the multipliers have read and that has not been written since.
+``rzf_formal_out_alpha`` keeps a flag per buffer and row, set when the
+multipliers read the buffer and cleared when the row is written, and
+asserts it at every checksum load (``f_ck_row_seen``). The simulation form,
+with the alpha values themselves, is ``a_same_alpha`` of the bound checker.
+
+The formal top ``rzf_formal_out_alpha_top`` holds the array's control, its P
+buffer and its checksum column, connected as in ``rzf_out_array``, with the
+checksum PE cut out (its outputs free) and every input free. The PE array
+and the row check are left out because nothing of theirs drives these
+three. With the whole array, Yosys did not finish building the model within
+300 s.
+
+This proof is not closed. ``abc pdr`` reports ``f_ck_row_seen`` reachable
+at frame 24 after about 30 s, and SymbiYosys ends in ``ERROR`` because its
+witness converter stops on the trace, so ``make formal`` fails on it. The
+trace has not been analysed. It may come from the free inputs (P rows, tile
+commands, grants and ``flt_flush`` that the sequencer, the softmax and the
+scratchpad constrain), from array reads beyond their range, which Yosys
+reports as 1,222 undriven bits and treats as free, or from the design. An
+earlier form with the alpha values and ``smtbmc`` k-induction reached step
+12 of the base case in six minutes and did not close the induction. No RTL
+was changed for it.
 
 Sequencer mutant 11
 -------------------
@@ -230,25 +298,24 @@ decoder)                                    in codeword 1, which is miscorrected
 the commit condition
 head advances by two per         commit     fails ``f_head_after_commit`` at step 6
 commit
-waiting write no longer          rdma       fails ``f_no_stale_write`` at frame 23: a Q write
-withdrawn (``dw_valid`` is                  with epoch 1 is taken after buffer 0 has moved on
-``dw_pending``)                             to epoch 2
+waiting write no longer          rdma_wr    fails ``f_no_stale_write`` in the induction step,
+withdrawn (``dw_valid`` is                  and a bounded run of the same model fails it at
+``dw_pending``)                             step 4
 a clear or restart sets          tile_key   fails ``f_loading_keyed`` and ``f_read_keyed``
 ``tl_loading`` instead of
 clearing it
 ================================ ========== ==================================================
 
-The read DMA as it was before the withdrawal was added fails the same way at
-frame 23.
-
 Running
 -------
 
-``make formal`` runs every ``.sby`` file in ``syn/formal`` one after the
-other, each in ``$(BUILD)/formal/NAME`` with its log in
+``make formal`` runs every ``.sby`` file in ``syn/formal``, as many at a time
+as make has jobs, each in ``$(BUILD)/formal/NAME`` with its log in
 ``$(BUILD)/formal/NAME.log``. A proof passes only when its job ends in
-``PASS``. A failure, an error, an undecided result or the 300-second limit
-of each job fails the target. One proof runs from the repository root:
+``PASS`` within ``FORMAL_TIMEOUT`` seconds of wall-clock time (300 by
+default, and each ``.sby`` file sets the same limit). A failure, an error,
+an undecided result or a time-out fails the target, and CI runs it. One
+proof runs from the repository root:
 
 .. code-block:: sh
 
