@@ -938,6 +938,46 @@ What the testbench does not check
 * The scrubber and the job watchdog are not exercised, and the deadline
   and read-DMA tile-sum paths are only reached through the planned cases.
 
+Coverage
+--------
+
+``make test COVERAGE=1`` compiles every unit test and the default build of
+the top-level testbench (``full``) with Verilator's line coverage
+(``--coverage-line``), which also places a point on each arm of every
+``if`` and ``case``. Each run writes its own data file (the unit test's
+folder under ``$(BUILD)/unit``, the case's folder under
+``$(BUILD)/toptb/cases``). The coverage build of the testbench lives in
+``$(BUILD)/toptb/full-cov`` and takes the place of the plain default build,
+so CI runs the top-level suite once. The ``lean`` cases, the bit-flip builds
+and the campaign draw are not instrumented.
+
+``make coverage`` (``scripts/coverage.py``) then reads those files and
+reports on ``rtl/`` only:
+
+* line coverage: a line counts as hit when any point that spans it was hit,
+  merged over every instance, parameter set and run
+* branch coverage: the points of the ``if``, ``else`` and ``case`` arms
+* the test plan's cover points (``dv/coverage/cover_points.txt``), read
+  from the cases that ran on the coverage build and passed: each ``d``
+  (32 to 128), ``G`` (1, 2, 4, 8), causal mask on and off, a ragged query
+  and key tail, each input format (BF16, E4M3 for Q, K and V), BF16 and
+  FP32 output, with and without the log-sum-exp, bias, both layouts, each
+  fault class, the rollback paths, the escalation steps, the refetch kinds
+  and each comparator
+
+The target is 90% of lines and 90% of branches. The target fails below
+either figure, when a cover point is not hit and not listed in the cover
+point file with its reason, and when either the unit tests or the top-level
+cases left no data. Lines left out of the figures are listed, each with its
+reason, in ``dv/coverage/exclusions.txt``, and the report
+(``$(BUILD)/coverage/report.txt``) repeats them with the figures per file,
+every line and branch not hit and every cover point not hit.
+``scripts/coverage.py --plan`` lists the cover points that no default-build
+case of the suite aims at, without a run.
+
+The deadline class (5) has no case in the suite and is listed as such in
+the cover point file. No exclusion is listed yet.
+
 Synthesis and timing
 --------------------
 

@@ -91,12 +91,14 @@ checksum columns, the output check and all five lockstep pairs.
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on this round's earlier tree: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
 | CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / fatal / not injected / silent corruption | 19 / 5 / 3 / 1 / 3 / 1 (missed, listed) | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11 and 18 equivalent | proved | proved | `make formal` |
-| stale epoch never writes a live buffer (read DMA) | no failure in 30 cycles (bounded) | proved | `make formal` |
+| stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
+| O and its checksum rescale by the same alpha (output array control, P buffer, checksum column) | not proved: `abc pdr` reports the property reachable at frame 24, trace not analysed | proved | `make formal` (`out_alpha`) |
+| line and branch coverage of `rtl/` over the unit tests and the default top-level build | not measured yet | 90% each | `make test COVERAGE=1` then `make coverage` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
 also checks every output against the 2^-8 bound with the FP64 checker. No
-coverage run, complete timing run or layout has been made yet.
+complete coverage run, complete timing run or layout has been made yet.
 
 ## Known issues
 
@@ -216,57 +218,68 @@ target, or a weakness found by a test, a review or by reasoning.
   `rzf_spad.v`, `rzf_regs.v` (679), `rzf_jobq_ctrl.v` (627),
   `rzf_seq_pair.v`, `rzf_norm.v`, `rzf_norm_pair.v`, `rzf_softmax.v`,
   `rzf_fault.v` and `rzf_out_ctrl.v`.
-- The stale-epoch proof of the read DMA is bounded at 30 cycles in a
-  narrowed environment (one job, no abort) and times out at 300 s on a
-  loaded machine, which fails `make formal`; the invariant "O and its
-  checksum rescale identically" is a simulation assertion only.
+- `make formal` fails on `out_alpha`: the property that the checksum
+  column reads an alpha that the O multipliers read is reported reachable
+  at frame 24 with every input of the control, P buffer and checksum column
+  free, and the trace has not been analysed (Formal proofs, O and checksum
+  alpha). The invariant holds in simulation as `a_same_alpha`.
+- The stale-epoch proof (`rdma_wr`) assumes three rules of the planners and
+  the unpacker, which `rzf_rdma_wr_chk` asserts in simulation; the unit test
+  `rdma_fill` that compiles that checker timed out in its build (1,800 s) on
+  the loaded machine and has not run with it.
 - The invariant assertions of the top-level checkers allow a waiting slice
   or tile command to be withdrawn in a flush cycle; the read DMA may
   withdraw a scratchpad write whose buffer's epoch moved on. Both are
   written exceptions to the handshake rule of the Architecture chapter.
 - The top-level testbench's `CYCLES` check is only as tight as the port
   events allow (about 70 cycles for one job).
-- CI time misses its budget: `.ci/run` on a clean clone of this tree
-  before its last documentation commits took 47.6 minutes (2,856 s) on an
+- CI time is not measured for the new `.ci/run` (lint, elab and formal in
+  the background, tests on the coverage build, coverage, mutants). The last
+  measured run, before these changes, took 47.6 minutes (2,856 s) on an
   8-core machine that was also running flip-build cases, against 45 (lint
   4.4, test 29.2 with the campaign draw's own flip build, mutants 14.1, and
   `make elab` 20.9 beside them, which flattens the whole design in Yosys).
-  Its test step failed only on `top_campaign_ci`, which has been listed in
-  `dv/known_failures.txt` since; the summary of that run read against the
-  list gives 395 passed, 0 failed. It has not been run on a two-core
+  The elaboration of the default build with the PEs as black boxes was
+  started once on a machine at a load average of about 42 and its Yosys
+  process ended without a result after 930 s, in the latch pass, so the
+  saving is not shown. The coverage build of the top-level testbench has
+  not finished on that machine either. It has not been run on a two-core
   machine.
-- Mutants: 41 rows; the 36 that their unit tests kill run in CI. Rows 11
-  (`rzf_seq_fill.v`), 18 (the shared tile loader) and 41
+- Mutants: rows 11 (`rzf_seq_fill.v`), 18 (the shared tile loader) and 41
   (`rzf_rdma_plan_pair.v`) are marked equivalent, each with a proof that
   runs: 11 and 18 by SymbiYosys in `make formal` (`seq_kvfill`,
   `seq_kvfill_window`, `tile_key`), 41 by a Yosys equivalence check in the
-  unit test `rdma_pair_equiv`. Row 29 (`rzf_replay.v`) survives; reading the
-  RTL shows that it changes a flag after `eng_clear` that is only read while
-  the hold is high, which the fault manager drops with `eng_clear`. Row 35 (a
-  width sum in `rzf_seq_pair.v`) does not build, which is no kill. The
-  job queue's controller comparison and the address-qualified check bits
-  have no rows yet.
+  unit test `rdma_pair_equiv`. Rows 29 (`rzf_replay.v`) and 46 (a lint sink
+  in `rzf_jobq.v`) are the two waivers, each with its reason in the table's
+  note column, read from the RTL and not proved. Row 35 left the table
+  because it does not build, and so did the first row drawn for the job
+  queue's controller comparison (the testbench reads the `g_shadow` block
+  that it removes). Rows 47 and 48 (address-qualified check bits) and 49
+  and 50 (the job queue's controller comparison) are drawn but not yet
+  marked for CI: row 47's `spad_traffic` build timed out on the loaded
+  machine, and the others had not finished.
 
 ## Build and test
 
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test mutants
+make lint elab test COVERAGE=1 coverage formal mutants
 ```
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on every combination of the three build options of `rzf_top` |
-| `make elab` | Yosys (`read_slang`) reads the primitives and both shipped builds (default, and FP8, bias and safety omitted) and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys (`read_slang`) reads the primitives and both shipped builds (default, and FP8, bias and safety omitted) and fails on a latch, combinational loop, undriven or multiply driven net; in the builds the 512 score and output PEs are black boxes, and each PE is elaborated alone once, so a loop that passes through a PE is not looked for |
 | `make test` | every unit test and top-level case (Verilator, assertions on, random initial state, fixed seeds) and the model's pytest suite; closes with `N passed, M failed` |
+| `make test COVERAGE=1`, `make coverage` | the tests on the coverage build (unit tests and the default top-level build with Verilator line and branch coverage), then the figures for `rtl/` against 90% of lines and of branches and the test plan's cover points (`dv/coverage`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` (one-line RTL faults drawn by `scripts/mutants.py`) against each row's unit test |
 | `make model-test` | the reference model's tests alone |
 | `make synth-unit` | Yosys and OpenSTA on the score PE, output PE and exp2 lane alone at 480 MHz, ASAP7 slow corner (needs `FLOW_HOME`, not in CI) |
 | `make top-perf`, `make top-perf-full` | throughput cases (short, and the full-size target condition, which takes about 40 minutes) |
 | `make top-safety` | the injection, self-test and numeric corner cases alone (also in `make test`) |
 | `make top-inject` | bit-flip cases with the testbench's one-cycle force, on a flattened build that takes 15 to 25 minutes (not in CI) |
-| `make formal` | SymbiYosys proofs of `syn/formal` (about four minutes, not in CI) |
+| `make formal` | SymbiYosys proofs of `syn/formal`, as many at a time as make has jobs, each failing after 300 s (in CI) |
 | `make top-campaign` (also `make inject`) | the fault-injection campaign: `CAMPAIGN_FLOPS` flop flips (default 2,000) on its own flip build and `CAMPAIGN_SRAMS` scratchpad flips (default 500) from `CAMPAIGN_SEED`, each classified against the fault-free run, with results written after every run and `CAMPAIGN_STOP_AT` to stop starting runs; fails on any silent corruption past the bound, hang, unclassified run or run not made (the flip build takes about 30 minutes, not in CI) |
 | `make top-campaign-ci` | the fixed draw of 24 flop and 8 scratchpad flips on a hierarchical flip build, which `make test` also runs as `top_campaign_ci` |
 | `make synth` | Yosys (`read_slang`, hierarchy kept, each parameter set mapped once) and OpenSTA on the default `rzf_top` at 2,083 ps, ASAP7 slow corner, RAMs as fakeram7 macros; writes a report with cells, area, flops and macros per unit, WNS, TNS and the twenty worst paths, timing every clocked module alone with its ports at 30% of the period (needs `FLOW_HOME`, not in CI; synthesis alone takes about an hour; `SYN_TOP` names a unit instead of the top) |
