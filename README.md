@@ -254,10 +254,11 @@ target, or a weakness found by a test, a review or by reasoning.
   note column, read from the RTL and not proved. Row 35 left the table
   because it does not build, and so did the first row drawn for the job
   queue's controller comparison (the testbench reads the `g_shadow` block
-  that it removes). Rows 47 and 48 (address-qualified check bits) and 49
-  and 50 (the job queue's controller comparison) are drawn but not yet
-  marked for CI: row 47's `spad_traffic` build timed out on the loaded
-  machine, and the others had not finished.
+  that it removes). Rows 49 and 50 (the job queue's controller comparison)
+  are killed by `jobq_ring` (`scripts/mutants.py run --id 49 --id 50`) and
+  run in CI. Rows 47 and 48 (address-qualified check bits) are drawn but not
+  marked for CI: their `spad_traffic` builds did not finish within the
+  1,800 s build limit on the loaded machine, so no kill has been shown.
 
 ## Build and test
 
