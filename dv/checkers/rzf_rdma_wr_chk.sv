@@ -35,7 +35,8 @@ module rzf_rdma_wr_chk (
   localparam logic [1:0] KIND_Q = 2'd0;
   localparam logic [1:0] REGION_KV = 2'd1;
 
-  function automatic logic entry_matches(logic [2:0] fill, logic kv, logic [1:0] buffer, logic [3:0] epoch);
+  function automatic logic entry_matches(logic [2:0] fill, logic kv, logic [1:0] buffer,
+                                         logic [3:0] epoch);
     return tbl_valid[fill] && tbl_kv[fill] == kv && tbl_buf[fill] == buffer && tbl_epoch[fill] == epoch;
   endfunction
 
@@ -54,12 +55,14 @@ module rzf_rdma_wr_chk (
 
   // Invariants and the rule
   a_fin_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fin_state != 3'd0 |-> entry_matches(fin_fill, fin_kv, fin_buf, fin_epoch) && tbl_finishing[fin_fill]);
+  assert property (@(posedge clk) disable iff (!rst_n) fin_state != 3'd0 |-> entry_matches(
+      fin_fill, fin_kv, fin_buf, fin_epoch
+  ) && tbl_finishing[fin_fill]);
 
   a_dw_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dw_pending |-> entry_matches(dw_fill, dw_region == REGION_KV, dw_buf, dw_epoch) && !dw_region[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) dw_pending |-> entry_matches(
+      dw_fill, dw_region == REGION_KV, dw_buf, dw_epoch
+  ) && !dw_region[1]);
 
   a_no_stale_write :
   assert property (@(posedge clk) disable iff (!rst_n)

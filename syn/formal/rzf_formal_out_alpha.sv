@@ -5,7 +5,7 @@
 // checksum column must read a buffer row that the O multipliers have read
 // and that has not been written since, so both took the same value.
 module rzf_formal_out_alpha #(
-    parameter int ROWS = 16,
+    parameter int ROWS  = 16,
     parameter int ROW_W = 4,
     parameter int BUF_W = 2
 ) (

@@ -139,7 +139,7 @@ module rzf_formal_out_alpha_top (
   wire [CA_W-1:0] oa_cx_value;
   wire oa_ck_vset;
 
-  wire [RZF_TILE_KEYS*RZF_P16_W-1:0] p_data = {RZF_TILE_KEYS*RZF_P16_W{1'b0}};
+  wire [RZF_TILE_KEYS*RZF_P16_W-1:0] p_data = {RZF_TILE_KEYS * RZF_P16_W{1'b0}};
 
   rzf_out_ctrl #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)

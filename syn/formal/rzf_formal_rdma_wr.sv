@@ -240,8 +240,8 @@ module rzf_formal_rdma_wr (
   wire fin_busy = fin_state != 3'd0;
   wire [FILLS-1:0] tbl_finishing = u_fills.tbl_finishing;
 
-  function automatic logic entry_matches(input logic [2:0] fill, input logic kv, input logic [1:0] buffer,
-                                         input logic [3:0] epoch);
+  function automatic logic entry_matches(input logic [2:0] fill, input logic kv,
+                                         input logic [1:0] buffer, input logic [3:0] epoch);
     entry_matches = tbl_valid[fill] && u_fills.tbl_kv[fill] == kv && u_fills.tbl_buf[fill] == buffer &&
         u_fills.tbl_epoch[fill] == epoch;
   endfunction
@@ -261,16 +261,21 @@ module rzf_formal_rdma_wr (
   // Invariants of the write side
   always @(posedge clk) begin
     if (rst_n && !first_cycle) begin
-      f_fin_entry : assert (!(fin_busy && !(entry_matches(
+      f_fin_entry :
+      assert (!(fin_busy && !(entry_matches(
           fin_fill, u_write.u_fin.fin_kv, u_write.u_fin.fin_buf, u_write.u_fin.fin_epoch
       ) && tbl_finishing[fin_fill])));
       f_done_idle : assert (!((fill_done || fin_refetch) && fin_busy));
-      f_done_entry : assert (!((fill_done || fin_refetch) && !(tbl_valid[fin_fill] && tbl_finishing[fin_fill])));
-      f_dw_entry : assert (!(dw_pending && !(entry_matches(
+      f_done_entry :
+      assert (!((fill_done || fin_refetch) && !(tbl_valid[fin_fill] && tbl_finishing[fin_fill])));
+      f_dw_entry :
+      assert (!(dw_pending && !(entry_matches(
           dw_fill, dw_region == REGION_KV, dw_buf, dw_epoch
       ) && !dw_region[1])));
-      f_dw_not_done : assert (!(dw_pending && (fill_done || fin_state == 3'd4) && dw_fill == fin_fill));
-      f_no_stale_write : assert (!(dw_valid && dw_ready && (!tbl_valid[dw_fill] || fill_stale[dw_fill])));
+      f_dw_not_done :
+      assert (!(dw_pending && (fill_done || fin_state == 3'd4) && dw_fill == fin_fill));
+      f_no_stale_write :
+      assert (!(dw_valid && dw_ready && (!tbl_valid[dw_fill] || fill_stale[dw_fill])));
     end
   end
 
