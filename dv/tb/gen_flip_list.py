@@ -197,12 +197,20 @@ def element_indices(ranges):
     return indices
 
 
-def scoped_flops(module, widths):
-    """Flops of a module body as (generate path, name, width), each named where it is declared."""
+# Arrays of the RAM model over this size are placed as RAM macros, not flops (the RAM wrapper's
+# threshold); every other array that a module writes element by element is a register file of flops
+RAM_MODEL = "rzf_sram_1p_model"
+RAM_MACRO_MIN_BITS = 4097
+
+
+def scoped_flops(module, types):
+    """Flops of a module body as (generate path, name, width, shape), each named where it is declared;
+    shape is None for a plain flop, and (index ranges, element width) for an unpacked array."""
+    widths, arrays = types
     declared, targets = {}, set()
 
     def target_of(lhs):
-        while isinstance(lhs, dict) and lhs.get("type") == "SEL":
+        while isinstance(lhs, dict) and lhs.get("type") in ("SEL", "ARRAYSEL"):
             lhs = (lhs.get("fromp") or [None])[0]
         return lhs.get("varp") if isinstance(lhs, dict) and lhs.get("type") == "VARREF" else None
 
@@ -212,7 +220,7 @@ def scoped_flops(module, widths):
             if kind == "CELL":
                 return
             if kind == "VAR":
-                declared[node["addr"]] = (path, node["name"], widths.get(node.get("dtypep")))
+                declared[node["addr"]] = (path, node["name"], node.get("dtypep"))
             elif kind == "ASSIGNDLY":
                 lhs = node.get("lhsp")
                 if isinstance(lhs, list) and lhs:
@@ -232,23 +240,51 @@ def scoped_flops(module, widths):
                 visit(item, path)
 
     visit(module.get("stmtsp", []), "")
-    return sorted(declared[addr] for addr in targets if addr in declared and declared[addr][2])
+    found = []
+    for addr in targets:
+        if addr not in declared:
+            continue
+        path, name, dtype = declared[addr]
+        if widths.get(dtype):
+            found.append((path, name, widths[dtype], None))
+        elif dtype in arrays:
+            shape = array_shape(dtype, widths, arrays)
+            if shape is None:
+                raise ValueError(f"array {path}.{name} of module {module.get('name')} has a shape that is not parsed")
+            found.append((path, name, shape[1], shape))
+    return sorted(found, key=lambda item: item[:3])
 
 
-def all_instances(module, modules, prefix, widths, out, skip=(), depth=0):
+def array_bits(shape):
+    ranges, width = shape
+    count = width
+    for span in ranges:
+        count *= len(span)
+    return count
+
+
+def all_instances(module, modules, prefix, types, out, skip=(), depth=0, cells=None):
     """Every (path, flop, width) below an instance, with the generate blocks of both in the path, leaving
-    out the instances of the modules in skip."""
-    for path, name, width in scoped_flops(module, widths):
-        out.append((f"{prefix}.{path}" if prefix and path else prefix or path, name, width))
+    out the instances of the modules in skip. An array of flops is listed element by element
+    (name[i][j]); the RAM model's macro arrays are left out. cells collects (instance path, module)."""
+    for path, name, width, shape in scoped_flops(module, types):
+        where = f"{prefix}.{path}" if prefix and path else prefix or path
+        if shape is None:
+            out.append((where, name, width))
+        elif not (module.get("name", "").startswith(RAM_MODEL) and array_bits(shape) >= RAM_MACRO_MIN_BITS):
+            for element in element_indices(shape[0]):
+                out.append((where, name + "".join(f"[{value}]" for value in element), width))
 
     def visit_children(node, path):
         if isinstance(node, dict):
             kind = node.get("type")
             if kind == "CELL":
                 child = modules.get(node.get("modName"))
+                where = f"{path}.{node['name']}" if path else node["name"]
+                if cells is not None:
+                    cells.append((where, node.get("modName")))
                 if child is not None and depth < 16 and node.get("modName") not in skip:
-                    all_instances(child, modules, f"{path}.{node['name']}" if path else node["name"], widths, out,
-                                  skip, depth + 1)
+                    all_instances(child, modules, where, types, out, skip, depth + 1, cells)
                 return
             if kind == "GENBLOCK" and node.get("name"):
                 name = node["name"]
@@ -272,6 +308,7 @@ def main():
     parser.add_argument("--rtl-root", default=str(ROOT), help="tree whose rtl/ is read")
     parser.add_argument("--json", help="an existing dump instead of running Verilator")
     parser.add_argument("--all", help="also write every flop of the design to this file")
+    parser.add_argument("--cells", help="with --all, also write every instance path and its module to this file")
     parser.add_argument("--skip-module", action="append", default=[],
                         help="leave the instances of this module out of the --all list")
     parser.add_argument("--out", default=str(ROOT / "dv" / "tb" / "tb_flip_list.svh"))
@@ -290,8 +327,12 @@ def main():
     flops, arrays = [], []
     instances(modules["rzf_top"], modules, "", types, flops, arrays)
     if args.all:
-        scoped = []
-        all_instances(modules["rzf_top"], modules, "", types[0], scoped, set(args.skip_module))
+        scoped, cells = [], []
+        all_instances(modules["rzf_top"], modules, "", types, scoped, set(args.skip_module), cells=cells)
+        if args.cells:
+            with open(args.cells, "w") as handle:
+                for where, module_name in cells:
+                    handle.write(f"{where} {module_name}\n")
         with open(args.all, "w") as handle:
             for prefix, name, width in scoped:
                 handle.write(f"{prefix + '.' if prefix else ''}{name} {width}\n")

@@ -28,7 +28,7 @@ CAMPAIGN_CI_SEED := 1
 
 .PHONY: top-campaign-ci
 top-campaign-ci:
-	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical \
+	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical --fresh \
 		--flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) --jobs 2
 
 # The same draw as one test of make test, so that CI runs it and the summary
@@ -37,7 +37,7 @@ UNIT_TESTS += top_campaign_ci
 $(BUILD)/unit/top_campaign_ci/result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@if $(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical \
+	@if $(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical --fresh \
 	    --flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) --jobs 2 \
 	    > $(@D)/run.log 2>&1; then \
 	  echo "PASS $$(tail -n 1 $(@D)/run.log)" > $@; \
