@@ -93,6 +93,11 @@ plusarg                             default     meaning
 ``+flip_element=``                  0           element of an array in the flip list, row-major
 ``+flip_slices=``                   0           count the delay from this many slice issues
 ``+flip_read_beats=``               0           or read data beats instead of the doorbell
+``+flip_on_change``                 off         then wait for the flop to take a new value
+``+flip_burst_id=``, ``_lo=``,      none        then wait for the first beat (not the last) of
+``_hi=``                                        a burst on this ID from a request in [lo, hi)
+``+bias_rd_flip=``                  none        flip this RAM address bit of a bias pair read
+``+bias_rd_reads=``                 0           after this many bias pair reads
 ``+if_log``                         off         log the unit-interface transfers (``full_flip``
                                                 only), for the landing checks of flip cases
 =================================== =========== ==================================================
@@ -597,6 +602,13 @@ timing changes.
    * - ``flip_softmax_shadow`` (live)
      - the same in the shadow copy
      - pass (one lockstep event)
+   * - ``flip_tile_sum`` (live)
+     - copy A of the V tile-sum tree, third level (``s3_sum``), bit 27,
+       in the first cycle after 600 read beats in which that register
+       takes a new value (``+flip_on_change``), so that the next adder
+       level reads the flipped sum
+     - one tile-sum refetch (class 6), landing ``tile_sum``; not run on
+       this tree (see below)
 
 The cases of ``top_inject_flips.json`` name the events they expect, per
 class, together with ``FAULT_RECOVERED`` and ``FAULT_REFETCHED``, and are
@@ -678,11 +690,24 @@ landing          what the logs must show
        pass with the flip at 518 cycles, on the write of pair 145
    * - ``flip_bias_row_dest``
      - job with a bias plane; the row word address of the read tracker of
-       ID 4 (``tk_dest_row[4]``), bit 3, after 80 read beats, while ID 4
-       brings a bias block
+       ID 4 (``tk_dest_row[4]``), bit 3, just after the first beat of a
+       bias burst on ID 4 (``+flip_burst_id=4``, with the bias plane's
+       address window), so that the rest of the burst is steered by the
+       flipped row
      - one tracker parity error, the fill fetched again (class 6,
-       ``FAULT_REFETCHED`` 1), no rollback; fail on this tree: the flip
-       lands when no bias burst on ID 4 is part-received
+       ``FAULT_REFETCHED`` 1), no rollback; not run on this tree (see
+       below)
+   * - ``flip_bias_read_addr``
+     - job with a bias plane; the RAM address of the even bank of the
+       slot (data and check RAM), bit 0, in cycle 0 of the fifth bias pair
+       read on the K port, so that the bank reads the neighbouring bias
+       pair while the read port's pipeline keeps the place it asked for.
+       No flop lies between the K port and the RAM address, so this is a
+       force on that net rather than a flip of the flop list
+     - the address-qualified check bits make the word uncorrectable (tag
+       bit 1 differs), and the read is refetched or its slice fails its
+       check and re-runs (class 6 or 2, at most one of each), bit-exact at
+       the end; not run on this tree (see below)
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -693,19 +718,41 @@ is one short job with one flip, and its outcome is compared with the same
 job run without a fault on the same build. Every draw comes from one seed,
 so a campaign can be repeated run for run.
 
-Flop flips are drawn uniformly over the stored bits of every flop of the
-full build (``RZF_HAS_FP8 = 1``, ``RZF_HAS_BIAS = 1``,
-``RZF_HAS_SAFETY = 1``). The flop list comes from the flip list generator
-(``gen_flip_list.py --all``), which lists every variable that a module
-writes with a non-blocking assignment, whole or through a bit or part
-select, together with its width. A flop declared inside a generate block
-is named through that block (``u_norm.g_pair.stage_nw``). Unpacked arrays
-(the SRAM models and register files) are not in that list. The campaign
-writes a flip list with the drawn flops only and compiles its own flattened
-flip build of the testbench, so a new seed or count means a new build (46
-minutes with two compile jobs on a loaded machine). A run takes 3 to 15
-seconds. The bound checkers are left out of that build, because a flip
-breaks the invariants they assert and they would stop the simulation.
+Flop flips are drawn uniformly over every stored bit that synthesizes to a
+flop in the full build (``RZF_HAS_FP8 = 1``, ``RZF_HAS_BIAS = 1``,
+``RZF_HAS_SAFETY = 1``). The list comes from the flip list generator
+(``gen_flip_list.py --all``), which takes every variable that a module
+writes with a non-blocking assignment, whole, through a bit or part select
+or through an element select, together with its width. A flop declared
+inside a generate block is named through that block
+(``u_norm.g_pair.stage_nw``). An unpacked array is listed element by
+element (``u_score.u_kregs.sa_kreg[1][5]``), so the operand registers, the
+score and P buffers, the row-state file, the FIFOs and the small RAM models
+under 4,097 bits are all in the population. The only arrays left out are
+those of the RAM model (``rzf_sram_1p_model``) over 4,096 bits, which the
+RAM wrapper places as macros: the 40 data and 40 check RAMs of the
+scratchpad banks and the four data and two mask RAMs of the write DMA's
+buffer, which is the macro count of ``make synth`` (44
+``fakeram7_256x256`` and 42 ``fakeram7_256x32``). The scratchpad RAMs get
+their own flips through the injection registers, below.
+
+On this tree the list holds 945,774 bits in 35,661 flops and array
+elements (277,137 bits in plain flops and 668,637 in 12,217 array
+elements). ``make synth`` counted 904,990 flops on the tree before the
+two-stage tile-sum adder and the read-DMA split, 4.3% fewer. The two counts
+are not of the same tree, and synthesis also removes flops that the list
+keeps: bits that hold a constant (the unused high bits of a counter or of a
+narrow FIFO entry), flops whose output nothing reads, and copies that it
+merges. The list counts what the RTL stores, which is what a single-event
+upset can hit in simulation.
+
+The campaign writes a flip list with the drawn flops only, and compiles its
+own flattened flip build of the testbench, so a new seed or count means a
+new build (46 minutes with two compile jobs on a loaded machine). A drawn
+array element is forced alone (``force u_dut.u_spad.u_rs.rs_ml_mem[364]``
+for one cycle), exactly as a plain flop. The bound checkers are left out of
+that build, because a flip breaks the invariants they assert and they would
+stop the simulation.
 The flip is made a random number of cycles after the doorbell, drawn over
 the fault-free job's span from doorbell to completion record.
 
@@ -726,8 +773,12 @@ random arm cycle can reach at all.
 ===================== ======================================================
 job                   used for
 ===================== ======================================================
-``campaign_flop``     flop flips: ``d = 64``, 32 queries, 96 keys (6 key
-                      tiles)
+``campaign_flop``     flop flips: ``d = 64``, G = 2, 128 queries per head,
+                      120 keys, causal with offset 104. Each of the two
+                      query blocks holds 128 rows, so all eight sub-blocks
+                      of both arrays are busy, over eight key tiles of
+                      which the last is ragged (8 keys) and masked for the
+                      first queries
 ``campaign_sram``     scratchpad flips: ``d = 32``, 272 queries, 32 keys, so
                       that the third query block refills a Q buffer and
                       every block refills K/V slots while the job runs
@@ -835,18 +886,26 @@ make variable        default meaning
 Runs go in an order that interleaves the flop and scratchpad flips in
 proportion. The summary and ``results_seedN.jsonl`` are written again
 after every run, so a campaign that is stopped, or interrupted, still
-leaves its counts. A campaign with runs not made fails.
+leaves its counts. Started again on the same build folder, the campaign
+takes up every run of ``results_seedN.jsonl`` whose draw and fault-free
+``CYCLES`` are unchanged, and makes the others (``--fresh`` starts again).
+A campaign with runs not made fails.
 
-CI runs a small fixed draw (``make top-campaign-ci``, 24 flop flips and 8
-scratchpad flips on seed 1, summary in ``$(BUILD)/campaign_ci``). It uses a
+CI runs a small fixed draw (``make top-campaign-ci``, 8 flop flips and 4
+scratchpad flips on seed 1, summary in ``$(BUILD)/campaign_ci``), always
+from scratch. The draw is taken over the same population as the full
+campaign, PE arrays included, and the jobs are the same. It uses a
 hierarchical flip build, which verilates the blocks of ``tb_hier.vlt`` (the
-PEs, the FP32 multiplier and the output row sum) once, as the CI build of
-the testbench does, and so builds in about the time of that build instead
-of half an hour. A force cannot reach into a hierarchical block, so the
-draw is taken over the flops outside those blocks only (113,766 of the
-269,724 flop bits today, the accumulators of the PE arrays being the main
-part left out). The classes, the failing rules and the summary are those
-of the full campaign.
+PEs, the FP32 multiplier and the output row sum) once each, as the CI build
+of the testbench does. A force cannot reach into a hierarchical block, so
+the campaign writes the build's own configuration from the draw: a block
+that holds a drawn flop is flattened, and its submodules that hold none
+become blocks of their own. For seed 1 the draw holds a flop of an output
+PE's ``rzf_dot4`` and one of an output row sum's adder, so ``rzf_out_pe``,
+``rzf_out_rowsum``, ``rzf_dot4`` and ``rzf_acc_add`` are flattened, while
+the multipliers (``rzf_p16_mul4``, ``rzf_bf16_mul4``, ``rzf_fp32_mul``) and
+``rzf_score_csum_pe`` stay blocks. The classes, the failing rules and the
+summary are those of the full campaign.
 
 The summary (``summary.txt`` in ``$(BUILD)/campaign``) gives the counts per
 class and per unit (the top-level instance that owns the flop, or the
@@ -904,12 +963,6 @@ These cases from the design review are not written yet.
    * - Q fill row flip
      - flip the row index of a read-DMA tracker during a Q fill; the
        tracker parity drops the fill and it is fetched again
-   * - bias read from the wrong place
-     - flip the K read address of a bias pair read between the port and the
-       RAM; the address-qualified check bits report an uncorrectable word.
-       The flip list reaches no such register: flips of the scratchpad's
-       stage-1 K address and of its per-bank addresses during Q and bias
-       reads were tried and change nothing
    * - DMA mismatch with a fill half requested
      - mismatch the read-DMA pair during a K/V fill; the fill is abandoned
        with a new epoch, issued again, and the job finishes without the

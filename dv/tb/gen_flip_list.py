@@ -370,6 +370,22 @@ def main():
     for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f"    {index}: return {len(elements)};")
     lines += ["    default: return 0;", "  endcase", "endfunction", ""]
+    lines += [f"localparam int FLIP_SAMPLE_BITS = {max(width for _, _, _, width, _ in picks)};", "",
+              "// Value of one element, for a flip that waits for the flop to take a new value",
+              "function automatic logic [FLIP_SAMPLE_BITS-1:0] flip_sample(int index, int element);",
+              "  case (index)"]
+    for index, (label, prefix, name, width, elements) in enumerate(picks):
+        if elements == [()]:
+            lines.append(f"    {index}: return FLIP_SAMPLE_BITS'(u_dut.{prefix}.{name});")
+        else:
+            lines.append(f"    {index}:")
+            lines.append("      case (element)")
+            for position, element in enumerate(elements):
+                target = f"u_dut.{prefix}.{name}" + "".join(f"[{value}]" for value in element)
+                lines.append(f"        {position}: return FLIP_SAMPLE_BITS'({target});")
+            lines.append("        default: return '0;")
+            lines.append("      endcase")
+    lines += ["    default: return '0;", "  endcase", "endfunction", ""]
     for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f"logic [{width - 1}:0] flip_value_{index};")
     lines += ["",

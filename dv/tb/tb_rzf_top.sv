@@ -446,17 +446,57 @@ module tb_rzf_top #(
 `ifdef RZF_TB_FLIP
   `include "tb_flip_list.svh"
 
+  localparam longint FLIP_EVENT_LIMIT = 200000;
+
+  // Bursts on one read ID (+flip_burst_id), for a flip that must meet a part-received burst:
+  // the cycle of the latest first beat of a burst that is not its last, from a request in
+  // [+flip_burst_lo, +flip_burst_hi)
+  int flip_burst_id = -1;
+  longint flip_burst_lo, flip_burst_hi;
+  longint flip_burst_cycle = -1;
+  logic [39:0] flip_burst_addr[$];
+  int flip_burst_beat = 0;
+
+  initial begin
+    flip_burst_lo = 0;
+    flip_burst_hi = 0;
+    void'($value$plusargs("flip_burst_id=%d", flip_burst_id));
+    void'($value$plusargs("flip_burst_lo=%h", flip_burst_lo));
+    void'($value$plusargs("flip_burst_hi=%h", flip_burst_hi));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && flip_burst_id >= 0) begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 4'(flip_burst_id))
+        flip_burst_addr.push_back(m_axi_araddr);
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == 4'(flip_burst_id) && flip_burst_addr.size() > 0)
+      begin
+        if (flip_burst_beat == 0 && !m_axi_rlast && 64'(flip_burst_addr[0]) >= flip_burst_lo &&
+            64'(flip_burst_addr[0]) < flip_burst_hi)
+          flip_burst_cycle <= cycle;
+        if (m_axi_rlast) begin
+          void'(flip_burst_addr.pop_front());
+          flip_burst_beat <= 0;
+        end else begin
+          flip_burst_beat <= flip_burst_beat + 1;
+        end
+      end
+    end
+  end
+
   initial begin
     int flip_index, flip_bit, flip_element, flip_count;
-    longint flip_delay, flip_slices, flip_read_beats, flip_start;
+    longint flip_delay, flip_slices, flip_read_beats, flip_start, flip_armed;
     string flip_where;
-    bit flip_known;
+    bit flip_known, flip_on_change;
+    logic [FLIP_SAMPLE_BITS-1:0] flip_before;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
       flip_bit        = 0;
       flip_element    = 0;
       flip_delay      = 1000;
       flip_slices     = 0;
       flip_read_beats = 0;
+      flip_on_change  = $test$plusargs("flip_on_change");
       void'($value$plusargs("flip_bit=%d", flip_bit));
       void'($value$plusargs("flip_element=%d", flip_element));
       void'($value$plusargs("flip_delay=%d", flip_delay));
@@ -480,11 +520,108 @@ module tb_rzf_top #(
         while (slices_issued < flip_slices || read_beats < flip_read_beats) tick();
         flip_start = flip_slices > 0 || flip_read_beats > 0 ? cycle : first_doorbell;
         while (cycle < flip_start + flip_delay) tick();
+
+        // Event triggers: the next first beat of a burst in the window, or the next cycle in
+        // which the flop took a new value, so that the flip meets live state
+        flip_armed = cycle;
+        if (flip_burst_id >= 0) begin
+          while (flip_burst_cycle < flip_armed && cycle < flip_armed + FLIP_EVENT_LIMIT) tick();
+          if (flip_burst_cycle < flip_armed)
+            fail($sformatf("no burst on ID %0d in the flip window within %0d cycles", flip_burst_id,
+                           FLIP_EVENT_LIMIT));
+        end
+        if (flip_on_change) begin
+          flip_before = flip_sample(flip_index, flip_element);
+          tick();
+          while (flip_sample(flip_index, flip_element) == flip_before &&
+                 cycle < flip_armed + FLIP_EVENT_LIMIT) begin
+            flip_before = flip_sample(flip_index, flip_element);
+            tick();
+          end
+          if (flip_sample(flip_index, flip_element) == flip_before)
+            fail($sformatf("flip %0d element %0d took no new value within %0d cycles", flip_index,
+                           flip_element, FLIP_EVENT_LIMIT));
+        end
         flip_where = flip_count > 1 ? $sformatf("[%0d]", flip_element) : "";
         $display("TB FLIP %s%s bit %0d cycle=%0d", flip_name(flip_index), flip_where, flip_bit,
                  cycle);
         flip_force(flip_index, flip_element * flip_width(flip_index) + flip_bit);
       end
+    end
+  end
+
+  // Bias read from the wrong place (+bias_rd_flip=BIT): in cycle 0 of a K-port read of a
+  // bias pair (pairs 128 to 191), the first one after +bias_rd_reads earlier bias pair reads,
+  // the RAM address of the slot's even bank, data and check RAM alike, has one bit flipped for
+  // that cycle. The read port's own pipeline keeps the place it asked for.
+  localparam int BIAS_PAIR_FIRST = 128;
+  localparam int BIAS_PAIR_END = 192;
+  localparam int KV_BANK_FIRST = 8;
+
+  initial begin
+    int bias_rd_bit, bias_rd_reads, seen;
+    logic [7:0] ram_addr;
+    bit landed, bias_read;
+    if ($value$plusargs("bias_rd_flip=%d", bias_rd_bit)) begin
+      bias_rd_reads = 0;
+      seen = 0;
+      landed = 1'b0;
+      void'($value$plusargs("bias_rd_reads=%d", bias_rd_reads));
+      wait (first_doorbell >= 0);
+      tick();
+      while (!landed && cycle < first_doorbell + FLIP_EVENT_LIMIT) begin
+        bias_read = u_dut.k_rd_en && u_dut.k_rd_gnt && u_dut.k_rd_pair >= BIAS_PAIR_FIRST &&
+            u_dut.k_rd_pair < BIAS_PAIR_END;
+        if (bias_read && seen < bias_rd_reads) begin
+          seen = seen + 1;
+          tick();
+        end else if (bias_read) begin
+          case (u_dut.k_rd_slot)
+            0: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_data_ram.addr);
+            1: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_data_ram.addr);
+            2: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_data_ram.addr);
+            default: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_data_ram.addr);
+          endcase
+          $display("TB FLIP bias read slot %0d pair %0d RAM address %0d bit %0d cycle=%0d", u_dut.k_rd_slot,
+                   u_dut.k_rd_pair, ram_addr, bias_rd_bit, cycle);
+          ram_addr = ram_addr ^ (8'(1) << bias_rd_bit);
+          case (u_dut.k_rd_slot)
+            0: begin
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_check_ram.addr = ram_addr;
+              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_check_ram.addr;
+            end
+            1: begin
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_check_ram.addr = ram_addr;
+              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_check_ram.addr;
+            end
+            2: begin
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_check_ram.addr = ram_addr;
+              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_check_ram.addr;
+            end
+            default: begin
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_check_ram.addr = ram_addr;
+              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_check_ram.addr;
+            end
+          endcase
+          landed = 1'b1;
+        end else begin
+          tick();
+        end
+      end
+      if (!landed) fail($sformatf("no bias pair read after %0d of them within %0d cycles", bias_rd_reads,
+                                  FLIP_EVENT_LIMIT));
     end
   end
 

@@ -124,6 +124,21 @@ def build(config, build_dir, dut_files, verilator, log):
 # Runs
 
 
+def flip_burst_window(case, kind):
+    """The address window of one input tensor of the flip's job, for a flip that waits for a burst of
+    that tensor (+flip_burst_lo, +flip_burst_hi); no line of another tensor may lie inside it."""
+    import top_flows
+
+    lines = top_flows.tensor_lines(case.jobs[case.safety.victim].desc)
+    if not lines.get(kind):
+        raise ValueError(f"the flip's job reads no {kind} lines")
+    low, high = min(lines[kind]), max(lines[kind]) + top_flows.BEAT
+    inside = [line for other, found in lines.items() if other != kind for line in found if low <= line < high]
+    if inside:
+        raise ValueError(f"a line of another tensor lies inside the {kind} window, at {inside[0]:x}")
+    return {"flip_burst_lo": f"{low:x}", "flip_burst_hi": f"{high:x}"}
+
+
 def run_case(entry, binary, work, args):
     import top_flows
 
@@ -136,6 +151,8 @@ def run_case(entry, binary, work, args):
     model_seconds = time.monotonic() - start
 
     plusargs = dict(case.plusargs)
+    if "flip_burst" in plusargs:
+        plusargs.update(flip_burst_window(case, plusargs.pop("flip_burst")))
     if args.dut:
         # A stand-in top replays the model's writes, which exercises the checks end to end
         import rzf_model

@@ -3,7 +3,8 @@
 # through the injection registers, from one seed. Any silent corruption past
 # the accuracy bound, hang, unclassified run or run not made fails the target;
 # the summary is in $(BUILD)/campaign. CAMPAIGN_STOP_AT (UTC HH:MM) starts no
-# run after that time and leaves the results reached so far.
+# run after that time and leaves the results reached so far, which a later
+# start of the same campaign takes up again.
 CAMPAIGN_FLOPS ?= 2000
 CAMPAIGN_SRAMS ?= 500
 CAMPAIGN_SEED ?= 1
@@ -20,10 +21,11 @@ top-campaign:
 .PHONY: inject
 inject: top-campaign
 
-# The fixed small draw for CI, on a hierarchical flip build of the full
-# configuration: flops outside the hierarchical blocks of the CI build only
-CAMPAIGN_CI_FLOPS := 24
-CAMPAIGN_CI_SRAMS := 8
+# The fixed small draw for CI over the same flop population, on a hierarchical
+# flip build of the full configuration in which the blocks holding a drawn flop
+# are flattened; always a fresh run
+CAMPAIGN_CI_FLOPS := 8
+CAMPAIGN_CI_SRAMS := 4
 CAMPAIGN_CI_SEED := 1
 
 .PHONY: top-campaign-ci
