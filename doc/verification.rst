@@ -900,12 +900,13 @@ PEs, the FP32 multiplier and the output row sum) once each, as the CI build
 of the testbench does. A force cannot reach into a hierarchical block, so
 the campaign writes the build's own configuration from the draw: a block
 that holds a drawn flop is flattened, and its submodules that hold none
-become blocks of their own. For seed 1 the draw holds a flop of an output
-PE's ``rzf_dot4`` and one of an output row sum's adder, so ``rzf_out_pe``,
-``rzf_out_rowsum``, ``rzf_dot4`` and ``rzf_acc_add`` are flattened, while
-the multipliers (``rzf_p16_mul4``, ``rzf_bf16_mul4``, ``rzf_fp32_mul``) and
-``rzf_score_csum_pe`` stay blocks. The classes, the failing rules and the
-summary are those of the full campaign.
+become blocks of their own when every instance of them lies inside a
+block. For seed 1 the draw holds a flop of an output PE's ``rzf_dot4`` and
+one of an output row sum's adder, so ``rzf_out_pe`` and ``rzf_out_rowsum``
+are flattened, the output PE's multipliers (``rzf_p16_mul4``) become a
+block, and ``rzf_score_pe``, ``rzf_score_csum_pe`` and ``rzf_fp32_mul``
+stay blocks. The classes, the failing rules and the summary are those of
+the full campaign.
 
 The summary (``summary.txt`` in ``$(BUILD)/campaign``) gives the counts per
 class and per unit (the top-level instance that owns the flop, or the
@@ -916,19 +917,32 @@ element next to the model's value. ``results_seedN.json`` holds every run.
 A failing run keeps its script, log, memory dump and trace in
 ``runs_seedN``, and its ``command`` file replays it alone.
 
-The CI draw builds in 7 to 11 minutes on a loaded machine (the flop list
-takes 78 seconds more when it is not cached) and runs its 32 flips in 62
-simulations in 2 to 7 minutes. It fails with one silent corruption past
-the bound, listed below.
+The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
+flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
+62 simulations in 2 to 7 minutes. The present draw has fewer flips because
+each run of the 128-query job is several times longer, and its build
+flattens the output PEs. It has not been built or timed yet, so it stays in
+the known failures until it runs within the CI time and passes.
 
-The full campaign of seed 1 was started with ``CAMPAIGN_STOP_AT`` and made
-529 of its 2,500 runs (423 flop flips, 106 scratchpad flips) in 58 minutes
-before it stopped, so it fails as incomplete. Of those runs, 429 were
-masked, none masked within bound, 64 corrected, 16 recovered and 18
-scratchpad flips not made, with no fatal run, hang or unclassified run.
-The worst recovery lost 1,921 cycles (6.08 key tiles), from a sequencer
-pair mismatch and its job restart. A read-DMA flip recovered in 818 lost
-cycles but 3.66 key tiles. Both are listed as misses.
+The last figures of the full campaign are of the earlier population, with
+plain flops only (269,724 bits), and of the 32-query flop job. That
+campaign of seed 1 made 529 of its 2,500 runs (423 flop flips, 106
+scratchpad flips) in 58 minutes before it stopped, so it failed as
+incomplete. Of those runs, 429 were masked, none masked within bound, 64
+corrected, 16 recovered and 18 scratchpad flips not made, with no fatal
+run, hang or unclassified run. The worst recovery lost 1,921 cycles (6.08
+key tiles), from a sequencer pair mismatch and its job restart. A read-DMA
+flip recovered in 818 lost cycles but 3.66 key tiles. Both are listed as
+misses. Its silent corruptions, and that of the earlier CI draw, are listed
+below.
+
+The campaign over the present population and job (1,491 distinct flops and
+elements among its 2,000 drawn flop flips) was started with
+``CAMPAIGN_STOP_AT`` on the RTL of this tree. Its flattened build had
+not finished at the stop time on a machine loaded far beyond its eight cores, so it
+made none of its 2,500 runs. The build folder is kept, and a later
+``make top-campaign`` on the same folder reuses the build and takes up the
+results from there.
 
 .. list-table::
    :header-rows: 1
