@@ -527,20 +527,28 @@ module tb_rzf_top #(
         if (flip_burst_id >= 0) begin
           while (flip_burst_cycle < flip_armed && cycle < flip_armed + FLIP_EVENT_LIMIT) tick();
           if (flip_burst_cycle < flip_armed)
-            fail($sformatf("no burst on ID %0d in the flip window within %0d cycles", flip_burst_id,
-                           FLIP_EVENT_LIMIT));
+            fail($sformatf(
+                 "no burst on ID %0d in the flip window within %0d cycles",
+                 flip_burst_id,
+                 FLIP_EVENT_LIMIT
+                 ));
         end
         if (flip_on_change) begin
           flip_before = flip_sample(flip_index, flip_element);
           tick();
-          while (flip_sample(flip_index, flip_element) == flip_before &&
-                 cycle < flip_armed + FLIP_EVENT_LIMIT) begin
+          while (flip_sample(
+              flip_index, flip_element
+          ) == flip_before && cycle < flip_armed + FLIP_EVENT_LIMIT) begin
             flip_before = flip_sample(flip_index, flip_element);
             tick();
           end
           if (flip_sample(flip_index, flip_element) == flip_before)
-            fail($sformatf("flip %0d element %0d took no new value within %0d cycles", flip_index,
-                           flip_element, FLIP_EVENT_LIMIT));
+            fail($sformatf(
+                 "flip %0d element %0d took no new value within %0d cycles",
+                 flip_index,
+                 flip_element,
+                 FLIP_EVENT_LIMIT
+                 ));
         end
         flip_where = flip_count > 1 ? $sformatf("[%0d]", flip_element) : "";
         $display("TB FLIP %s%s bit %0d cycle=%0d", flip_name(flip_index), flip_where, flip_bit,
@@ -577,42 +585,43 @@ module tb_rzf_top #(
           tick();
         end else if (bias_read) begin
           case (u_dut.k_rd_slot)
-            0: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_data_ram.addr);
-            1: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_data_ram.addr);
-            2: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_data_ram.addr);
-            default: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_data_ram.addr);
+            0: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_data_ram.addr);
+            1: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_data_ram.addr);
+            2: ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_data_ram.addr);
+            default:
+            ram_addr = (u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_data_ram.addr);
           endcase
-          $display("TB FLIP bias read slot %0d pair %0d RAM address %0d bit %0d cycle=%0d", u_dut.k_rd_slot,
-                   u_dut.k_rd_pair, ram_addr, bias_rd_bit, cycle);
+          $display("TB FLIP bias read slot %0d pair %0d RAM address %0d bit %0d cycle=%0d",
+                   u_dut.k_rd_slot, u_dut.k_rd_pair, ram_addr, bias_rd_bit, cycle);
           ram_addr = ram_addr ^ (8'(1) << bias_rd_bit);
           case (u_dut.k_rd_slot)
             0: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_check_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_check_ram.addr = ram_addr;
               #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 0].u_bank.u_check_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_check_ram.addr;
             end
             1: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_check_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_check_ram.addr = ram_addr;
               #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 2].u_bank.u_check_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_check_ram.addr;
             end
             2: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_check_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_check_ram.addr = ram_addr;
               #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 4].u_bank.u_check_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_check_ram.addr;
             end
             default: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_check_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_data_ram.addr = ram_addr;
+              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_check_ram.addr = ram_addr;
               #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST + 6].u_bank.u_check_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_data_ram.addr;
+              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_check_ram.addr;
             end
           endcase
           landed = 1'b1;
@@ -620,8 +629,11 @@ module tb_rzf_top #(
           tick();
         end
       end
-      if (!landed) fail($sformatf("no bias pair read after %0d of them within %0d cycles", bias_rd_reads,
-                                  FLIP_EVENT_LIMIT));
+      if (!landed)
+        fail(
+            $sformatf(
+            "no bias pair read after %0d of them within %0d cycles", bias_rd_reads, FLIP_EVENT_LIMIT
+            ));
     end
   end
 
