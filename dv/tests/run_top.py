@@ -24,6 +24,7 @@ SUITES = {
 }
 TB_FILES = ["dv/tb/tb_axi_mem.sv", "dv/tb/tb_fc_mon.sv", "dv/tb/tb_rzf_top.sv"]
 TB_TOP = "tb_rzf_top"
+PROBE_FILES = ["dv/tb/tb_perf_probe.sv"]  # bound into rzf_top, so not in stub builds
 
 
 def suite_files(suite):
@@ -82,7 +83,8 @@ def build(config, build_dir, dut_files, verilator, log):
         sources = checkers
         inputs = [path for folder in dirs for path in folder.glob("*.v*")] + [ROOT / name for name in checkers]
         inputs += list((ROOT / "rtl" / "include").glob("*.vh")) + list((ROOT / "rtl").glob("*.f"))
-    inputs += [ROOT / name for name in TB_FILES]
+    tb_files = TB_FILES + ([] if dut_files else PROBE_FILES)
+    inputs += [ROOT / name for name in tb_files]
 
     if flags.get("flip"):
         arguments += ["+define+RZF_TB_FLIP", "+incdir+dv/tb"]
@@ -95,7 +97,7 @@ def build(config, build_dir, dut_files, verilator, log):
         "--build-jobs", "3", "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
         f"-GRZF_HAS_SAFETY={flags['safety']}",
-    ] + arguments + sources + TB_FILES
+    ] + arguments + sources + tb_files
 
     with open(out / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -147,7 +149,7 @@ def run_case(entry, binary, work, args):
         plusargs["stub_expect"] = case_dir / "stub_expect.txt"
     if case.perf:
         plusargs.update({"ar_ready_pct": 100, "r_valid_pct": 100, "aw_ready_pct": 100, "w_ready_pct": 100,
-                         "b_valid_pct": 100})
+                         "b_valid_pct": 100, "perf_probe": 1})
     command = [
         str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{case.seed % 1000000 + 1}",
         f"+script={paths['script']}", f"+mem_image={paths['image']}", f"+mem_dump={paths['dump']}",
@@ -227,6 +229,8 @@ def main():
         print(line, flush=True)
         for detail in outcome.details[:12]:
             print(f"    {detail}")
+        for text in outcome.breakdown:
+            print(f"    {text}")
         if outcome.passed:
             passed += 1
         else:

@@ -160,6 +160,7 @@ class Outcome:
     ulp_share: float = None
     worst_ratio: float = None
     perf_text: str = ""
+    breakdown: list = field(default_factory=list)
     model_seconds: float = 0.0
     sim_seconds: float = 0.0
 
@@ -1752,6 +1753,9 @@ def check_perf(case, run, outcome):
     counter_share = macs * 1024 / (MULTIPLIERS * busy) if busy else 0.0
     cycle_share = useful / (MULTIPLIERS * span) if span > 0 else 0.0
     target = case.perf["target"]
+    outcome.breakdown = [line[len("TB PROBE "):] for line in run.lines if line.startswith("TB PROBE ")]
+    if not outcome.breakdown:
+        outcome.fail("cycle accounting missing from the log")
     outcome.perf_text = (f"{case.perf['kind']}: counters {100 * counter_share:.1f}%, cycles {100 * cycle_share:.1f}% "
                          f"(target {100 * target:.0f}%, {span} cycles, busy {busy})")
     if counter_share < target:
