@@ -365,6 +365,42 @@ Both must reach the target.
      - 75%
      - pass (counters 77.3%, cycles 75.5%)
 
+Cycle accounting
+~~~~~~~~~~~~~~~~
+
+A probe (``tb_perf_probe``, bound into ``rzf_top``) counts every cycle in
+which a job is running and prints the breakdown under each throughput case
+of ``make top-perf`` and ``make top-perf-full``. A case whose log lacks the
+breakdown fails. Each cycle is put in exactly one class per stage, by the
+first condition that is missing:
+
+============================ ===================================================
+stage                        classes
+============================ ===================================================
+sequencer issue point        issued, offered but the score queue is full,
+                             replay hold, cursor between tiles or blocks,
+                             period not elapsed, Q buffer, K/V slot or tile
+                             commands, sub-block scoreboard, ``O`` bank, 16-slice
+                             limit, abort
+score array feed             feeding, no slice in its queue (split further by
+                             the sequencer's class), Q chunk not landed, K tile
+                             not loaded, score buffer not free, odd phase
+softmax                      rows taken, refused, none offered, on ``sc`` and on
+                             ``p``
+output array                 word granted, no full P buffer, V tile not loaded,
+                             check spacing, ``O`` read not granted
+normalizer and read port     drains and beats taken and stalled, fills, ``AR``
+                             and ``R`` beats taken and stalled
+============================ ===================================================
+
+It also gives the latency from a slice's issue to its score check, its
+``oa_done`` and its commit, the gap from a sub-block's commit to the next
+issue of that sub-block, and the number of flushes. With eight active
+sub-blocks at ``d = 64`` the commit of ``(t, s)`` must be seen within
+eight periods (128 cycles) of its issue for the scoreboard to cost nothing,
+so the issue-to-commit latency is the figure to compare against it. The
+breakdowns at ``d = 64`` and ``d = 128`` have not been recorded yet.
+
 Safety cases
 ------------
 
