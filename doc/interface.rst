@@ -490,7 +490,8 @@ class  event
 6      refetch of a tile or Q rows
 7      uncorrectable data, job ended
 8      comparator self-test fired (not a fault)
-9      third restart of one job (``FAULT_CAUSE`` only, never an event)
+9      third failure of one key tile, the third a sequencer-pair mismatch
+       (``FAULT_CAUSE`` only, never an event)
 15     fatal
 ====== ===================================================
 

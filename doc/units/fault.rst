@@ -6,8 +6,8 @@ layer and decides what happens next. A failed check, a softmax-pair
 mismatch, a missed deadline or a double-bit error in a Q buffer or K/V slot
 starts a rollback: the sequencer is held, the arrays are flushed, buffers
 are refetched where needed, and the replay unit re-issues the uncommitted
-slices. Repeated failures on the same tile escalate to a refetch and then to
-fatal. A sequencer-pair mismatch restarts the whole job through the job
+slices. Repeated failures on the same tile, whatever their source, escalate
+to a refetch and then to fatal. A sequencer-pair mismatch restarts the whole job through the job
 queue, and the DMA and normalizer pairs recover by themselves, so their
 mismatches are only counted. The watchdog, a configuration parity error and
 the fatal reports of the read DMA and the normalizer pair are fatal at once.
@@ -84,7 +84,12 @@ cycle                       event
 ``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
 
-The restart waits for the drains that the sequencer has already handed out,
+``cmt_drains_idle`` is the sequencer pair's ``cmt_cmp_drains_idle``: no
+drain waits in the pair's release queue and every drain that left it has its
+``wr_drain_done``. Drains that the main copy handed over after the mismatch
+are dropped in the pair and never written, so they are not waited for.
+
+The restart waits for the drains that the pair has already released,
 because the job queue's ``job_abort`` makes the write DMA refuse the
 normalizer's beats. A drain caught in the middle would leave a beat in the
 normalizer pair's output register across the ``eng_clear``, and the write
@@ -111,33 +116,35 @@ otherwise the hold stays.
 
 The restart counts as one recovered lockstep fault: one class 4 event,
 ``FAULT_STATUS.LOCKSTEP`` and one ``flt_rollback`` pulse in ``t + 1``. It
-does not count towards escalation. A mismatch in the hold cycle of a
-rollback joins it, so that rollback becomes a restart after its flush, and a
-mismatch later in a rollback starts the sequence again at ``t + 1``, which
-drops the rollback's replay. A report of another failure in the cycle of the
-mismatch or in its hold cycle sends its own class 2 to 5 event and starts
-nothing more. Failures between the flush and ``R + 1``, a second sequencer
-mismatch included, only set their ``FAULT_STATUS`` bits, because the job
-starts again anyway.
+counts towards escalation like a rollback (see Escalation), so the third
+failure of one tile is fatal whether it is a mismatch of this pair or not.
+A mismatch in the hold cycle of a rollback joins it, so that rollback
+becomes a restart after its flush, and is not counted again. A mismatch
+later in a rollback starts the sequence again at ``t + 1``, which drops the
+rollback's replay, and counts as a further failure. A report of another
+failure in the cycle of the mismatch or in its hold cycle sends its own
+class 2 to 5 event and starts nothing more. Failures between the flush and
+``R + 1``, a second sequencer mismatch included, only set their
+``FAULT_STATUS`` bits, because the job starts again anyway.
 
-Restarts are counted per job, and the third sequencer-pair mismatch of one
-job is fatal instead of a restart: ``flt_fatal`` rises in ``t + 1`` with
-cause class 9 (RESTART_LIMIT) and unit 1, and there is no flush, no
-``flt_restart``, no class 4 event and no ``flt_rollback`` for it. A mismatch
-that joins a rollback in its hold cycle counts as a restart here too. The
-count is cleared by a ``job_start`` that comes without ``jq_restarted``,
-that is by the start of a new job, because the job queue starts a restarted
-job with ``job_start`` and ``jq_restarted`` in the same cycle. The count is
-not tied to progress, so a long job that meets three unrelated sequencer
-upsets also ends as FATAL. We accept that, because such a job has cost three
-full re-runs already and a pair that keeps failing must not restart a job
-without end.
+When the mismatch is the third failure of its tile, it is fatal instead of
+a restart: ``flt_fatal`` rises in ``t + 1`` with cause class 9
+(RESTART_LIMIT) and unit 1, and there is no flush, no ``flt_restart``, no
+class 4 event and no ``flt_rollback`` for it.
 
 Escalation
 ----------
 
-The unit counts rollbacks since the last commit with ``cmt_slot_release``. A
-release in the same cycle as a failure counts first.
+The unit counts the failures of the oldest uncommitted key tile. The tile
+is named by its job-wide index, the number of commits with
+``cmt_slot_release`` since the job or its latest restart began (the fault
+manager takes the compared ``cmt_cmp_*`` commits). A rollback and a
+sequencer-pair restart each count as one failure of the tile that is oldest
+when it starts. A failure of another tile starts the count again at 1, and a
+release in the same cycle as a failure counts first. A restarted job numbers
+its tiles from 0 again, so a tile that fails before a restart and again
+after it counts twice, and three upsets on three different tiles of one job
+never escalate.
 
 ===== ==================================================================
 count action
@@ -152,7 +159,8 @@ if ``cmt_head_valid`` is high then. With no uncommitted slice the second
 failure only re-runs. A double-bit error in a Q buffer or K/V slot adds its
 buffer to the refetch list at once, whatever the count. When several buffers
 are due, Q buffers go first, then slots in increasing order, one refetch at
-a time. The count is cleared whenever ``job_active`` is low.
+a time. The count is cleared by a ``job_start`` without ``jq_restarted``
+(a new job) and by an ``eng_clear`` that does not belong to a restart.
 
 Failure sources
 ---------------
@@ -274,7 +282,8 @@ configuration parity             15               9 (register file or job queue)
 watchdog, or a flipped pending   15               0 (fault manager)
 tile-sum refetch fatal           6                2 (read DMA)
 re-drain fatal                   4                5 (normalizer pair)
-third restart of one job         9                1 (sequencer pair)
+third failure of a tile, a       9                1 (sequencer pair)
+sequencer-pair mismatch
 score check                      2                6
 output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
@@ -473,7 +482,7 @@ The ``fault_mgr`` unit test drives the unit as the arrays, the pairs, the
 scratchpad, the commit controller, the sequencer and the replay unit would,
 and checks cycle numbers written from this page: the rollback of each of the
 four sources, escalation to a head-slot refetch and to fatal with its cause,
-the count restarting at a slot release, a failure during the settle time and
+the count restarting at a failure of another tile, a failure during the settle time and
 during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
 a rollback, reset in mid-rollback and in fatal, the event order with every
 source in one cycle and with later arrivals, ECC logging and the refetch
@@ -492,12 +501,16 @@ and one joining a rollback in its hold cycle, a restart that waits for an
 outstanding drain and then for a waiting drain command (with failures during
 the wait), an ``eng_clear`` during that wait, a fatal input during a restart
 (kept through the restart's ``eng_clear``, cleared by the next one) and a
-mismatch without a job. The restart limit is checked with three mismatches
-in one job (the third fatal in the next cycle with class 9 and unit 1, no
-third flush or restart, two class 4 events and a class 15 event), with the
-third joining a rollback in its hold cycle, with restarts that the job queue
-answers without a ``job_start``, and with a new job after two restarts,
-whose first two mismatches restart it again. It checks read-DMA and write-DMA mismatches (counted,
+mismatch without a job. The count per tile is checked with three mismatches
+on one tile (the third fatal in the next cycle with class 9 and unit 1, no
+third flush or restart, two class 4 events and a class 15 event), with a
+restart, a rollback and a score failure on one tile (fatal at the score
+failure with class 2), with three mismatches on three tiles of one job
+(three restarts, not fatal), with one tile failing before and after two
+restarts (fatal at the third), with a release in the cycle of the third
+mismatch (a restart), with restarts that the job queue answers without a
+``job_start``, and with a new job after two restarts, whose first two
+mismatches restart it again. It checks read-DMA and write-DMA mismatches (counted,
 no hold, never fatal) and three self-recovering pairs with the softmax pair
 in one cycle (four counts in four cycles). Each fatal input is checked
 during a job and without one, with its cause, the class 15 event, the

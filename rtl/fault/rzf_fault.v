@@ -2,10 +2,11 @@
 // softmax-pair or deadline failure, or a double-bit error in a Q buffer or K/V
 // slot, sets the two pending flops and starts the rollback (hold, flush,
 // settle, refetches, replay, release on rp_done). A sequencer-pair mismatch
-// instead flushes and asks the job queue to restart the job. Failures since
-// the last slot-releasing commit escalate from a re-run to a refetch of the
-// oldest slot and then to fatal; the watchdog and the fatal inputs are fatal
-// at once. The DMA and normalizer pairs recover by themselves, so their
+// instead flushes and asks the job queue to restart the job. Failures of one
+// key tile, counted by the job-wide index of the oldest uncommitted tile
+// whatever their source, escalate from a re-run to a refetch of the oldest
+// slot and then to fatal; the watchdog and the fatal inputs are fatal at
+// once. The DMA and normalizer pairs recover by themselves, so their
 // mismatches are only reported and counted.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
@@ -109,13 +110,9 @@ module rzf_fault #(
   localparam Q_BUF_BIT = RZF_BANK_ADDR_W + 2;  // Q word address [10]
   localparam KV_SLOT_LSB = RZF_BANK_ADDR_W + 1;  // K/V word address [10:9]
 
-  // Escalation steps: failures since the last slot-releasing commit
+  // Escalation steps: earlier failures of the oldest uncommitted tile
   localparam [ESC_W-1:0] ESC_REFETCH = 2'd1;
   localparam [ESC_W-1:0] ESC_FATAL = 2'd2;
-
-  // Restarts of one job; the third sequencer-pair mismatch is fatal
-  localparam RESTARTS_W = 2;
-  localparam [RESTARTS_W-1:0] RESTARTS_FATAL = 2'd2;
 
   // Units named in FAULT_CAUSE beyond those of the injection table
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
@@ -252,7 +249,8 @@ module rzf_fault #(
   reg [RECOV_W-1:0] flt_recov_owed;
   reg flt_restart_due;
   reg flt_restart_clear_owed;
-  reg [RESTARTS_W-1:0] flt_restarts;
+  reg [DW-1:0] flt_tile;
+  reg [DW-1:0] flt_esc_tile;
   reg [RZF_FS_W-1:0] flt_status_q;
   reg flt_corrected_q;
   reg flt_uncorrectable_q;
@@ -309,16 +307,23 @@ module rzf_fault #(
   wire drains_quiet = cmt_drains_idle & ~drn_valid;
   wire restart_taken = recoverable & fail_seq & ~restart_busy;
   wire restart_new = restart_taken & ~flt_state[S_HOLD];
-  wire restart_limit = restart_taken & (flt_restarts == RESTARTS_FATAL);
 
   // Failures in the hold cycle join the rollback that is starting; later ones
   // start it again and count as further failures.
   wire fail_new = fail_taken & ~flt_state[S_HOLD] & ~restart_busy & ~restart_taken;
+  // The oldest uncommitted tile is numbered by the compared slot releases
+  // since the job or its restart began; a release in the cycle of a failure
+  // counts first.
   wire slot_released = cmt_valid & cmt_slot_release;
-  wire [ESC_W-1:0] esc_base = slot_released ? {ESC_W{1'b0}} : flt_esc;
+  wire [DW-1:0] tile_now = flt_tile + {{(DW - 1) {1'b0}}, slot_released};
+  wire [ESC_W-1:0] esc_base = (flt_esc_tile == tile_now) ? flt_esc : {ESC_W{1'b0}};
+  wire esc_limit = esc_base == ESC_FATAL;
+  wire restart_limit = restart_new & esc_limit;
+  wire esc_new_job = job_start & ~jq_restarted;
+  wire esc_clear = esc_new_job | (eng_clear & ~flt_restart_clear_owed & ~restart_busy);
   wire wd_fire = wd_fire_q;
-  wire go_fatal = SAFETY_ON & ~flt_fatal_q & ((fail_new & (esc_base == ESC_FATAL)) | restart_limit |
-      wd_fire | fatal_input);
+  wire go_fatal = SAFETY_ON & ~flt_fatal_q & (((fail_new | restart_new) & esc_limit) | wd_fire |
+      fatal_input);
   wire rollback_start = fail_new & ~go_fatal;
   wire restart_start = restart_new & ~go_fatal;
   wire hold_start = rollback_start | restart_start;
@@ -423,7 +428,8 @@ module rzf_fault #(
       flt_recov_owed <= {RECOV_W{1'b0}};
       flt_restart_due <= 1'b0;
       flt_restart_clear_owed <= 1'b0;
-      flt_restarts <= {RESTARTS_W{1'b0}};
+      flt_tile <= {DW{1'b0}};
+      flt_esc_tile <= {DW{1'b0}};
     end else begin
       flt_state <= state_nxt;
       flt_rollback_q <= recov_pulse;
@@ -442,12 +448,12 @@ module rzf_fault #(
         flt_restart_clear_owed <= 1'b0;
       end
 
-      // The job queue starts a restarted job with jq_restarted in the same
-      // cycle, so only a job_start without it begins a new count.
-      if (job_start & ~jq_restarted) begin
-        flt_restarts <= {RESTARTS_W{1'b0}};
-      end else if (restart_taken & ~go_fatal) begin
-        flt_restarts <= flt_restarts + 1'b1;
+      // Tiles committed in this run of the job. A restarted run starts
+      // again at tile 0.
+      if (job_start | eng_clear) begin
+        flt_tile <= {DW{1'b0}};
+      end else begin
+        flt_tile <= tile_now;
       end
 
       // Pending flops, each set and cleared on its own
@@ -459,17 +465,24 @@ module rzf_fault #(
         flt_pending_b <= 1'b0;
       end
 
-      // Escalation count and the refetch it asks for
-      if (eng_clear | ~job_active) begin
+      // Escalation count and the refetch it asks for. The count lives
+      // through a restart, whose own eng_clear leaves it, so that repeated
+      // failures of one tile end fatal whether they roll back or restart.
+      // The job queue starts a restarted job with jq_restarted in the same
+      // cycle, so only a job_start without it begins a new count.
+      if (esc_clear) begin
         flt_esc <= {ESC_W{1'b0}};
+        flt_esc_tile <= {DW{1'b0}};
+      end else if (hold_start) begin
+        flt_esc <= esc_base + 1'b1;
+        flt_esc_tile <= tile_now;
+      end
+      if (eng_clear | ~job_active) begin
         flt_esc_refetch <= 1'b0;
-      end else begin
-        flt_esc <= rollback_start ? esc_base + 1'b1 : esc_base;
-        if (rollback_start) begin
-          flt_esc_refetch <= esc_base == ESC_REFETCH;
-        end else if (settle_end) begin
-          flt_esc_refetch <= 1'b0;
-        end
+      end else if (rollback_start) begin
+        flt_esc_refetch <= esc_base == ESC_REFETCH;
+      end else if (settle_end) begin
+        flt_esc_refetch <= 1'b0;
       end
 
       // Buffers to refetch before the replay

@@ -1336,9 +1336,9 @@ module tb_fault_mgr #(
     check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
   endtask
 
-  // A third restart of one job is fatal; a new job starts the count again
+  // The third failure of one tile is fatal; a new job starts the count again
   task automatic test_restart_limit();
-    begin_test("third restart of one job");
+    begin_test("third mismatch on one tile");
     job_start = 1;
     step();
     job_start = 0;
@@ -1365,18 +1365,70 @@ module tb_fault_mgr #(
     check_eq(status_at[FS_LOCKSTEP].size(), 3, "LOCKSTEP set for each mismatch");
     check(flt_hold && flt_err_pending && fc_fatal_p && !fc_fatal_n, "fatal state");
 
-    // A restart in the hold cycle of a rollback counts too
-    begin_test("third restart joining a rollback");
+    // Rollbacks and restarts count alike: the third failure of one tile is
+    // fatal whatever its source, here a score check in the cycle before a
+    // mismatch that would join its hold cycle
+    begin_test("third failure of one tile, mixed sources");
     fail(E_LOCKSTEP, t0, PAIR_SEQ);
     step(40);
-    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    fail(E_SCORE, t0);
     step(40);
+    check_eq(restart_at.size(), 1, "one restart");
+    check_eq(replay_at.size(), 1, "one rollback");
+    check(!flt_fatal, "two failures recovered");
     fail(E_SCORE, t1);
     fail(E_LOCKSTEP, t2, PAIR_SEQ);
     step(20);
-    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1, "fatal from the hold cycle");
-    check_eq(restart_at.size(), 2, "no third restart");
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t1 + 1, "fatal at the third failure");
+    check_eq(restart_at.size(), 1, "no second restart");
+    if (fatal_event_at.size() > 0) check_eq(fatal_class[0], FC_SCORE, "FAULT_CAUSE of the third failure");
+
+    // Three mismatches on three tiles of one job are recovered, also across
+    // the restarts, which number the tiles from the start again
+    begin_test("three failures on three tiles");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    slot_release();
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    slot_release();
+    slot_release();
+    fail(E_LOCKSTEP, t2, PAIR_SEQ);
+    step(40);
+    check_eq(restart_at.size(), 3, "three restarts");
+    check(!flt_fatal, "not fatal");
+    check_eq(rollback_at.size(), 3, "three recoveries");
+
+    // The same tile after a restart counts on
+    begin_test("one tile across restarts");
+    slot_release();
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    slot_release();
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    check_eq(restart_at.size(), 2, "two restarts");
+    check(!flt_fatal, "running after the second");
+    slot_release();
+    fail(E_LOCKSTEP, t2, PAIR_SEQ);
+    step(20);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1, "tile 1 failed a third time");
     if (fatal_event_at.size() > 0) check_eq(fatal_class[0], FC_RESTART_LIMIT, "FAULT_CAUSE class");
+
+    // A release in the cycle of the third failure moves the count on first
+    begin_test("release in the cycle of the third failure");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(40);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    cmt_valid = 1;
+    cmt_slot_release = 1;
+    fail(E_LOCKSTEP, t2, PAIR_SEQ);
+    cmt_valid = 0;
+    cmt_slot_release = 0;
+    step(40);
+    check_eq(restart_at.size(), 3, "the third mismatch restarts");
+    check(!flt_fatal, "not fatal");
 
     // Two restarts, then a new job: its first mismatch restarts it
     begin_test("restart count per job");
