@@ -438,6 +438,24 @@ module tb_rzf_top #(
     end
   endtask
 
+  // Comparator flip of the sequencer pair in the cycle in which its main copy
+  // releases an O bank, so that the release is in the comparison when the
+  // mismatch comes
+  task automatic seq_cmp_at_release(input longint limit);
+    longint start;
+    start = cycle;
+    while (!u_dut.cmt_bank_release && cycle - start <= limit) tick();
+    if (!u_dut.cmt_bank_release) begin
+      fail($sformatf("seq_cmp_at_release found no bank release within %0d cycles", limit));
+    end else begin
+      $display("TB SEQ_CMP_AT_RELEASE bank %0d cycle=%0d", u_dut.cmt_bank, cycle);
+      force u_dut.u_seq.ls_inject_cmp = 1'b1;
+      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
+      release u_dut.u_seq.ls_inject_cmp;
+      tick();
+    end
+  endtask
+
   // Bit-flip injector: one flop of the generated list, or one element of an array in it,
   // flipped for one cycle at a chosen cycle after the first doorbell, or after a chosen
   // number of slice issues or read beats
@@ -771,6 +789,7 @@ module tb_rzf_top #(
         end
         "faults": fault_free = !arg[0][0];
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
+        "seq_cmp_at_release": seq_cmp_at_release(longint'(arg[0]));
         "finish": begin
           repeat (4) tick();
           finish_test();

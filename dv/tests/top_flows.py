@@ -801,7 +801,9 @@ def flow_inject(case, entry):
     pending = [dict(injection) for injection in safety.injections]
     previous = None
     armed = 0
-    if pending and not any(trigger in pending[0] for trigger in INJECTION_TRIGGERS + ("misdirect",)):
+    if pending and not any(
+        trigger in pending[0] for trigger in INJECTION_TRIGGERS + ("misdirect", "seq_cmp_at_release")
+    ):
         previous = pending.pop(0)
         arm(script, previous)
         armed += 1
@@ -820,6 +822,9 @@ def flow_inject(case, entry):
             script.add(f"wait_ar {injection['after_reads']:x} {wait_limit:x}")
         elif "after_write_beats" in injection:
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
+        if "seq_cmp_at_release" in injection:
+            script.add(f"seq_cmp_at_release {wait_limit:x}")
+            continue
         if "misdirect" in injection:
             kind = MISDIRECT_KINDS[injection["misdirect"]]
             script.add(f"misdirect {kind:x} {injection['from']:x} {injection['to']:x} {wait_limit:x}")
