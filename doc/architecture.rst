@@ -522,15 +522,10 @@ A rollback runs in this order:
 An error during steps 2 to 6 starts again at step 1. This is the "fault
 during rollback" case, and it counts as a further failure.
 
-Escalation counts the failures of the oldest uncommitted key tile, named by
-its job-wide index (the compared commits that released a K/V slot since the
-job or its restart began), whatever their source: a checksum failure, a
-deadline miss, a refetching double-bit error, a pair mismatch that rolls
-back and a sequencer-pair restart all count. The first re-runs. The second
-refetches the slot of the oldest uncommitted slice and re-runs (a restart
-re-reads every buffer anyway). The third is fatal. Failures on different
-tiles of one job are counted apart, so three unrelated upsets of a long job
-are all recovered. A double-bit error read from a Q buffer or a
+Escalation counts rollbacks since the last commit that released a K/V slot,
+that is, failures while the oldest uncommitted tile stays the same. The first
+re-runs. The second refetches the slot of the oldest uncommitted slice and
+re-runs. The third is fatal. A double-bit error read from a Q buffer or a
 K/V slot that a retained slice uses refetches that buffer at once and then
 re-runs. A double-bit error in ``O``, the row state or the commit record ends
 the job with the UNCORRECTABLE status without a rollback.
@@ -688,21 +683,18 @@ pair each sequencer still takes its own commit controller's releases as they
 are made, so its slot, Q buffer and ``O`` bank free lists lose no cycles. A
 wrong release of the main copy can then start a refill or a slice on a live
 slot or bank, but the write guard keeps the bank's committed regions until
-the compared release, and the mismatch restarts the job. Fill requests and drain commands leave from the
-compared stream as well: each waits in a small release queue in the pair for
-``RZF_LS_DELAY + RZF_LS_CMP_LAT`` cycles and is dropped if its comparison
-failed, so a faulty main copy can neither fetch into a retained slot nor
-write a wrong drain. The pair's other outputs (slices, tile commands, the
-replay port and the status levels such as ``cmt_drains_idle``) leave from
-the main copy as they are made; the Sequencer pair unit page lists each one
-and why a wrong value there does no lasting harm.
+the compared release, and the mismatch restarts the job. The pair's other
+outputs (slices, tile commands, fills, drains, the replay port and the status
+levels such as ``cmt_drains_idle``) leave from the main copy as they are
+made. Drain commands therefore still depart from the rule on irreversible
+actions: a fault in the main copy can send one wrong drain before the
+comparison stops the job, and the restart then writes every output row
+again.
 
 A mismatch of this pair is recovered by restarting the job. The fault
 manager raises ``flt_hold`` and ``flt_flush`` as for a rollback, waits until
-every drain that has left the pair's release queue has its
-``wr_drain_done`` (no new drain starts while an error is pending, and the
-queue drops the drains handed over after the mismatch), and pulses
-``flt_restart``. A
+every drain that the sequencer has handed out has its ``wr_drain_done`` (no
+new drain starts while an error is pending), and pulses ``flt_restart``. A
 drain in progress is therefore finished, not cut off, and its completion is
 answered within the run that issued it. The job queue stops issuing, waits until every outstanding
 AXI transaction has completed, pulses ``eng_clear``, waits for the
@@ -712,11 +704,10 @@ It then pulses ``jq_restarted``, and the fault manager clears the pending
 flops and the hold. Output rows already written are written again with the
 same bytes. The restart counts as one recovered lockstep fault. It costs the
 work done so far in the job, so this recovery does not meet the limit of
-1,200 lost cycles for a long job. The restart counts as a failure of the
-oldest uncommitted tile (Fault manager), and a mismatch that is the third
-failure of its tile is fatal instead of a restart, with cause class 9 in
-``FAULT_CAUSE``, so a pair that keeps failing cannot restart a job without
-end.
+1,200 lost cycles for a long job.
+A third sequencer-pair mismatch in one job is fatal instead of a restart,
+with cause class 9 in ``FAULT_CAUSE``, so a pair that keeps failing cannot
+restart a job without end.
 
 DMA pairs
 ~~~~~~~~~

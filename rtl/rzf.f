@@ -54,7 +54,6 @@ rtl/norm/rzf_norm_state.v
 rtl/norm/rzf_norm.v
 rtl/lockstep/rzf_ls_cmp.v
 rtl/lockstep/rzf_ls_delay.v
-rtl/lockstep/rzf_ls_release.v
 rtl/lockstep/rzf_norm_pair.v
 rtl/lockstep/rzf_softmax_pair.v
 rtl/spad/rzf_spad_arb.v

@@ -13,8 +13,7 @@ releases are taken from its delayed outputs after the comparison. The
 shadow copy sees every input of the pair ``RZF_LS_DELAY`` (2) cycles late and
 drives nothing. The main copy's outputs are delayed by the same two cycles
 and compared with the shadow's in one ``rzf_ls_cmp``, as in the other pairs
-of the Lockstep pairs page. Fill requests and drain commands leave the pair
-through two release queues, only after their comparison has passed.
+of the Lockstep pairs page.
 
 The sequencer reads no SRAM and the commit record is held in flops inside
 each commit controller, so the shadow needs no read data of its own.
@@ -32,8 +31,6 @@ instance            contents
 ``u_done_delay``    ``seq_done`` of the main copy, four cycles
 ``u_act_delay``     commit and bank-release fields of the delayed outputs, two
                     more cycles (21 bits)
-``u_fill_release``  release queue of the fill requests (``rzf_ls_release``)
-``u_drn_release``   release queue of the drain commands (``rzf_ls_release``)
 =================== ============================================================
 
 Ports
@@ -45,7 +42,7 @@ top-level nets (``seq_slc_*``, ``seq_ktile_*``, ``seq_vtile_*``). The commit
 controller's ``slc_*`` inputs keep their names, because they come from the
 replay unit's output and not from the sequencer. ``err_pending``,
 ``cfg_deadline_margin``, ``rec_flip``, ``rec_rd_idx`` and ``rec_rd_data`` are
-the commit controller's. Twelve ports are new.
+the commit controller's. Eleven ports are new.
 
 ======================== ===== ===== ==================================================
 port                     dir   width meaning
@@ -63,19 +60,14 @@ port                     dir   width meaning
 ``cmt_cmp_slot_release`` out   1     compared ``cmt_slot_release``, only with a commit
 ``cmt_cmp_bank_release`` out   1     compared ``cmt_bank_release``
 ``cmt_cmp_bank``         out   2     compared ``cmt_bank``
-``cmt_cmp_drains_idle``  out   1     no compared drain waits in the pair or for its
-                                     ``wr_drain_done``
 ======================== ===== ===== ==================================================
 
-``seq_done``, ``seq_idle``, the ``fill`` port and the ``drn`` port change
-their timing. ``seq_done`` It is the main copy's ``seq_done``
+``seq_done`` changes its timing. It is the main copy's ``seq_done``
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles late, and it is suppressed when
 ``ls_mismatch`` is high in that cycle or has been high since the last
 ``job_start`` or ``eng_clear``. The ``cmt_cmp_*`` ports carry the main
 copy's commits and bank releases with the same delay and gating (see
-Irreversible actions). The ``fill`` and ``drn`` ports come out of the release queues
-(see Release queues), and ``seq_idle`` is the main copy's, low while either
-queue holds a command. Every other output is the main copy's own, without
+Irreversible actions). Every other output is the main copy's own, without
 delay, and the ``cmt_*`` ports still carry the main copy's commits for the
 bound checkers and the pair's own sequencer.
 
@@ -83,10 +75,10 @@ Shadow inputs
 -------------
 
 The input delay line carries, in this order: ``job_start``, ``job_active``,
-``job_abort``, ``eng_clear``, the fill release queue's ready, ``job_desc``, ``fill_done``
+``job_abort``, ``eng_clear``, ``fill_ready``, ``job_desc``, ``fill_done``
 with its kind, buffer, epoch and non-finite flags, ``flt_refetch`` with its
 kind and buffer, ``seq_slc_ready``, ``seq_ktile_ready``, ``seq_vtile_ready``,
-the drain release queue's ready, ``cfg_deadline_margin``, ``err_pending``, the commit
+``drn_ready``, ``cfg_deadline_margin``, ``err_pending``, the commit
 controller's ``slc_*`` inputs, ``oa_done`` with tag and fail,
 ``sa_chk_valid`` with tag and fail, ``flt_flush``, ``wr_drain_done``,
 ``rec_flip`` and ``rec_rd_idx``.
@@ -155,9 +147,8 @@ Irreversible actions
 
 The Safety layer section of the Architecture chapter asks for commit-record
 updates, slot and bank releases, drain commands and completions to come from
-compared outputs. The pair does this for ``seq_done``, for the commits and
-releases that units outside the pair act on, and for the fill requests and
-drain commands:
+compared outputs. The pair does this for ``seq_done`` and for the commits and
+releases that units outside the pair act on:
 
 ========================== ================================ ==========================
 compared port              taken by                         for
@@ -169,11 +160,7 @@ compared port              taken by                         for
 ``cmt_cmp_wrbank``         scratchpad guard                 committed region
 ``cmt_cmp_bank_release``   scratchpad guard                 clears the bank's regions
 ``cmt_cmp_bank``           scratchpad guard                 released bank
-``cmt_cmp_slot_release``   fault manager                    numbers the oldest
-                                                            uncommitted tile
-``fill_*``                 read DMA                         fills, epochs
-``drn_*``                  normalizer, commit controllers   drains
-``cmt_cmp_drains_idle``    fault manager                    restart waits for it
+``cmt_cmp_slot_release``   fault manager                    ends an escalation
 ========================== ================================ ==========================
 
 The commit and bank-release fields are taken from the comparator's input
@@ -185,37 +172,12 @@ it leaves or in any of the four cycles before. The scratchpad guard clears
 its map on ``eng_clear``, and a commit made just before the clear would
 otherwise mark a region of the next run.
 
-The following leave from the main copy without waiting for the comparison,
-and each is harmless for the reason given:
-
-========================== ==================================================
-output                     why a wrong value does no lasting harm
-========================== ==================================================
-slices (``seq_slc_*``)     a slice only writes working copies, the scratchpad
-                           guard refuses writes into committed regions, and
-                           nothing it computes commits before the mismatch
-                           stops commits
-tile commands              they load operands for slices only, see above
-replay port                read only while the fault manager holds the
-                           engine, and a re-issued slice is a slice
-``buf_epoch_q``,           a wrong epoch can only make the read DMA drop the
-``buf_epoch_kv``           beats of a live fill, which then never completes
-                           and the mismatch or the deadline recovers it
-``cmt_head_*``             names the slot that a second failure refetches, a
-                           refetch of the wrong buffer only costs a fill
-``seq_refetch_done``       ends a rollback's wait; the mismatch then starts
-                           its own recovery
-``cmt_timeout``,           start a rollback or end the job with a status, both
-``cmt_uncorrectable``      safe directions
-``cmt_rec_corrected``      an event count only
-``cmt_halted``,            levels read by the job queue and the plain build,
-``cmt_drains_idle``,       they can delay or end a job but not complete it,
-``cmt_drain_room``         because ``seq_done`` is compared
-stall events               performance counters only
-========================== ==================================================
-
-The ``cmt_*`` commit ports keep the main copy's commits without delay for
-the bound checkers, and no unit takes them.
+The following stay uncompared: slices, tile commands, fill requests, drain
+commands, the replay port and the levels (``cmt_drains_idle``,
+``cmt_drain_room``, ``cmt_halted``, ``cmt_head_*``, ``cmt_timeout``,
+``cmt_uncorrectable``, ``cmt_rec_corrected``, the buffer epochs and the
+stall events). The ``cmt_*`` commit ports keep the main copy's commits
+without delay for the bound checkers, and no unit takes them.
 
 Inside each copy the sequencer takes its own commit controller's releases as
 they are made. Its K/V slot, Q buffer and ``O`` bank free lists therefore
@@ -239,35 +201,15 @@ well beyond four cycles, and a write that came sooner would be refused and
 show up as a fault event in the top-level cases. A commit's new region is,
 in turn, not yet protected during these four cycles.
 
-Release queues
---------------
-
-A fill request or drain command leaves the pair only after its comparison.
-The main copy hands it to a release queue (``rzf_ls_release``) on its own
-handshake. The queue keeps it for ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4)
-cycles, the time the comparison of that handshake takes, and then moves it
-into a four-deep FIFO whose head drives the pair's ``fill`` or ``drn`` port,
-unless the gate of the compared commits is closed in that cycle (a
-mismatch now or since the last ``job_start`` or ``eng_clear``, or an
-``eng_clear`` in that cycle or the four before). A command that fails the
-gate is dropped. The queue is ready for the main copy while fewer than four
-of its commands are waiting or queued, so the FIFO never refuses one, and
-the shadow sees that ready two cycles late like every other input.
-``eng_clear`` empties both queues.
-
-For example, the main copy hands over a drain in cycle ``t``. It is in the
-comparator in ``t + 2``, the comparison shows in ``t + 4``, and the drain is
-offered to the normalizer from ``t + 5``. The four-cycle wait costs nothing
-in steady state, because fills are asked for two tiles ahead and a drain
-waits for its sub-block's last commit anyway.
-
-A drain that the main copy hands over counts in its commit controller's
-drain queue at once, as before, and its ``wr_drain_done`` still answers the
-oldest one. The pair keeps its own count of released drains that wait for
-their ``wr_drain_done``, and ``cmt_cmp_drains_idle`` is high when that
-count is zero and the drain queue holds nothing. The fault manager waits for
-it before a restart. Drains dropped by the gate are never written, and the
-main copy's ``cmt_drains_idle`` would wait for them for ever.
+Drain commands are not yet compared. The restart waits until every drain
+handed out has been written (Fault manager, Job restart), so a wrong drain
+accepted by the normalizer before the mismatch is written in full. Rows
+inside the job's output are written again by the restart, but a drain whose
+head or position was disturbed writes its rows at that position. Taking the
+drain commands from the compared stream would close this gap. The handshake
+then needs a small queue in the pair that releases a command only after its
+comparison, and the restart has to wait for the drains that left that queue
+rather than for those the main copy handed out.
 
 Verification
 ------------
@@ -287,17 +229,6 @@ nothing while ``ls_mismatch`` is high or has been since the last
 ``job_start`` or ``eng_clear``, or when an ``eng_clear`` came in that cycle
 or the four before. One job is cleared by ``eng_clear`` in the cycle after a
 commit, which must then be dropped.
-
-With the safety layer the plain copies' ``fill`` and ``drn`` handshakes go
-through a model of the release queues in the testbench: a command of the
-plain copy is expected on the pair's port four cycles after its handshake,
-in order through a four-deep queue, unless the gate above is closed in that
-cycle, and the plain copies see room while fewer than four commands are
-held. The pair's ``fill`` and ``drn`` ports and ``seq_idle`` are compared
-with that model in every cycle, and ``cmt_cmp_drains_idle`` with the
-model's count of held and unanswered drains. A refetch is asked for only
-while no fill is held, and the refetch fill is expected after the fills
-that were held or on offer when it was asked for.
 
 Then one fault per job, each followed by an ``eng_clear`` as in a restart:
 a comparator flip 40, 500 and 900 cycles into a job and in the cycle in

@@ -100,7 +100,6 @@ module rzf_seq_pair #(
     cmt_cmp_slot_release,
     cmt_cmp_bank_release,
     cmt_cmp_bank,
-    cmt_cmp_drains_idle,
     cmt_drain_room,
     cmt_drains_idle,
     cmt_halted,
@@ -133,7 +132,6 @@ module rzf_seq_pair #(
   localparam EPOCH_KV_W = RZF_KV_SLOTS * SEQ_EPOCH_W;
   localparam REC_FLIP_W = CMT_REC_WORDS * SECDED_CODE_BITS;
   localparam DONE_DELAY = RZF_LS_DELAY + RZF_LS_CMP_LAT;
-  localparam RELEASE_DEPTH = 4;
 
   input wire clk;
   input wire rst_n;
@@ -255,7 +253,6 @@ module rzf_seq_pair #(
   output wire cmt_cmp_slot_release;
   output wire cmt_cmp_bank_release;
   output wire [RZF_O_BANK_W-1:0] cmt_cmp_bank;
-  output wire cmt_cmp_drains_idle;
 
   // Lockstep
   output wire ls_mismatch;
@@ -265,24 +262,6 @@ module rzf_seq_pair #(
 
   // Main copy
   wire main_seq_done;
-  wire main_seq_idle;
-  wire main_fill_valid;
-  wire main_fill_ready;
-  wire [SEQ_FILL_KIND_W-1:0] main_fill_kind;
-  wire [SEQ_FILL_BUF_W-1:0] main_fill_buf;
-  wire [RZF_HEAD_W-1:0] main_fill_kv_head;
-  wire [RZF_POS_W-1:0] main_fill_block;
-  wire [SEQ_FILL_TILE_W-1:0] main_fill_tile;
-  wire [SEQ_EPOCH_W-1:0] main_fill_epoch;
-  wire main_drn_valid;
-  wire main_drn_ready;
-  wire [RZF_O_BANK_W-1:0] main_drn_bank;
-  wire [RZF_SUB_W-1:0] main_drn_sub;
-  wire [RZF_HEAD_W-1:0] main_drn_head;
-  wire [RZF_POS_W-1:0] main_drn_row_pos;
-  wire [SEQ_ROWS_W-1:0] main_drn_rows;
-  wire main_drn_empty;
-  wire main_drn_block_last;
 
   rzf_seq u_main_seq (
       .clk                (clk),
@@ -293,15 +272,15 @@ module rzf_seq_pair #(
       .job_abort          (job_abort),
       .eng_clear          (eng_clear),
       .seq_done           (main_seq_done),
-      .seq_idle           (main_seq_idle),
-      .fill_valid         (main_fill_valid),
-      .fill_ready         (main_fill_ready),
-      .fill_kind          (main_fill_kind),
-      .fill_buf           (main_fill_buf),
-      .fill_kv_head       (main_fill_kv_head),
-      .fill_block         (main_fill_block),
-      .fill_tile          (main_fill_tile),
-      .fill_epoch         (main_fill_epoch),
+      .seq_idle           (seq_idle),
+      .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
+      .fill_kind          (fill_kind),
+      .fill_buf           (fill_buf),
+      .fill_kv_head       (fill_kv_head),
+      .fill_block         (fill_block),
+      .fill_tile          (fill_tile),
+      .fill_epoch         (fill_epoch),
       .fill_done          (fill_done),
       .fill_done_kind     (fill_done_kind),
       .fill_done_buf      (fill_done_buf),
@@ -327,15 +306,15 @@ module rzf_seq_pair #(
       .vtile_ready        (seq_vtile_ready),
       .vtile_slot         (seq_vtile_slot),
       .vtile_opset        (seq_vtile_opset),
-      .drn_valid          (main_drn_valid),
-      .drn_ready          (main_drn_ready),
-      .drn_bank           (main_drn_bank),
-      .drn_sub            (main_drn_sub),
-      .drn_head           (main_drn_head),
-      .drn_row_pos        (main_drn_row_pos),
-      .drn_rows           (main_drn_rows),
-      .drn_empty          (main_drn_empty),
-      .drn_block_last     (main_drn_block_last),
+      .drn_valid          (drn_valid),
+      .drn_ready          (drn_ready),
+      .drn_bank           (drn_bank),
+      .drn_sub            (drn_sub),
+      .drn_head           (drn_head),
+      .drn_row_pos        (drn_row_pos),
+      .drn_rows           (drn_rows),
+      .drn_empty          (drn_empty),
+      .drn_block_last     (drn_block_last),
       .cmt_valid          (cmt_valid),
       .cmt_sub            (cmt_sub),
       .cmt_entry          (cmt_entry),
@@ -377,10 +356,10 @@ module rzf_seq_pair #(
       .sa_chk_tag          (sa_chk_tag),
       .sa_chk_fail         (sa_chk_fail),
       .flt_flush           (flt_flush),
-      .drn_valid           (main_drn_valid),
-      .drn_ready           (main_drn_ready),
-      .drn_bank            (main_drn_bank),
-      .drn_block_last      (main_drn_block_last),
+      .drn_valid           (drn_valid),
+      .drn_ready           (drn_ready),
+      .drn_bank            (drn_bank),
+      .drn_block_last      (drn_block_last),
       .wr_drain_done       (wr_drain_done),
       .rec_flip            (rec_flip),
       .rec_rd_idx          (rec_rd_idx),
@@ -416,24 +395,6 @@ module rzf_seq_pair #(
   generate
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign seq_done = main_seq_done;
-      assign seq_idle = main_seq_idle;
-      assign fill_valid = main_fill_valid;
-      assign main_fill_ready = fill_ready;
-      assign {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch} = {
-        main_fill_kind, main_fill_buf, main_fill_kv_head, main_fill_block, main_fill_tile, main_fill_epoch
-      };
-      assign drn_valid = main_drn_valid;
-      assign main_drn_ready = drn_ready;
-      assign {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last} = {
-        main_drn_bank,
-        main_drn_sub,
-        main_drn_head,
-        main_drn_row_pos,
-        main_drn_rows,
-        main_drn_empty,
-        main_drn_block_last
-      };
-      assign cmt_cmp_drains_idle = cmt_drains_idle;
       assign ls_mismatch = 1'b0;
       assign cmt_cmp_valid = cmt_valid;
       assign cmt_cmp_sub = cmt_sub;
@@ -471,26 +432,13 @@ module rzf_seq_pair #(
       localparam ACT_LSB = REPLAY_W + 1 + RZF_SLOT_W + 1 + 1 + 6;
       localparam ACT_W = 1 + CMT_W + 1 + RZF_O_BANK_W;
 
-      wire [FILL_W-1:0] main_fill_data = {
-        main_fill_kind, main_fill_buf, main_fill_kv_head, main_fill_block, main_fill_tile, main_fill_epoch
-      };
-      wire [DRN_W-1:0] main_drn_data = {
-        main_drn_bank,
-        main_drn_sub,
-        main_drn_head,
-        main_drn_row_pos,
-        main_drn_rows,
-        main_drn_empty,
-        main_drn_block_last
-      };
-
       // Shadow inputs, job_start first
       wire [IN_W-1:0] ls_in_main = {
         job_start,
         job_active,
         job_abort,
         eng_clear,
-        main_fill_ready,
+        fill_ready,
         job_desc,
         fill_done,
         fill_done_kind,
@@ -503,7 +451,7 @@ module rzf_seq_pair #(
         seq_slc_ready,
         seq_ktile_ready,
         seq_vtile_ready,
-        main_drn_ready,
+        drn_ready,
         cfg_deadline_margin,
         err_pending,
         slc_valid,
@@ -833,9 +781,9 @@ module rzf_seq_pair #(
       // Compared outputs, seq_done first
       wire [OUT_W-1:0] ls_out_main = {
         main_seq_done,
-        main_seq_idle,
-        main_fill_valid,
-        {FILL_W{main_fill_valid}} & main_fill_data,
+        seq_idle,
+        fill_valid,
+        {FILL_W{fill_valid}} & {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch},
         seq_refetch_done,
         buf_epoch_q,
         buf_epoch_kv,
@@ -845,8 +793,9 @@ module rzf_seq_pair #(
         {TILE_W{seq_ktile_valid}} & {seq_ktile_slot, seq_ktile_opset},
         seq_vtile_valid,
         {TILE_W{seq_vtile_valid}} & {seq_vtile_slot, seq_vtile_opset},
-        main_drn_valid,
-        {DRN_W{main_drn_valid}} & main_drn_data,
+        drn_valid,
+        {DRN_W{drn_valid}}
+            & {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last},
         seq_stall_kv,
         seq_stall_q,
         seq_stall_bank,
@@ -1054,69 +1003,6 @@ module rzf_seq_pair #(
       assign cmt_cmp_slot_release = act_cmt_slot_release & act_pass;
       assign cmt_cmp_bank_release = act_bank_release & act_pass;
       assign cmt_cmp_bank = act_bank;
-
-      // Compared fills and drains. Each waits in a release queue for its
-      // comparison and is dropped like a commit when it fails or meets an
-      // eng_clear.
-      wire fill_release_busy;
-      wire drn_release_busy;
-
-      rzf_ls_release #(
-          .WIDTH(FILL_W),
-          .DEPTH(RELEASE_DEPTH),
-          .DELAY(DONE_DELAY)
-      ) u_fill_release (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .clear       (eng_clear),
-          .main_valid  (main_fill_valid),
-          .main_ready  (main_fill_ready),
-          .main_data   (main_fill_data),
-          .release_pass(act_pass),
-          .out_valid   (fill_valid),
-          .out_ready   (fill_ready),
-          .out_data    ({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
-          .release_busy(fill_release_busy)
-      );
-
-      rzf_ls_release #(
-          .WIDTH(DRN_W),
-          .DEPTH(RELEASE_DEPTH),
-          .DELAY(DONE_DELAY)
-      ) u_drn_release (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .clear       (eng_clear),
-          .main_valid  (main_drn_valid),
-          .main_ready  (main_drn_ready),
-          .main_data   (main_drn_data),
-          .release_pass(act_pass),
-          .out_valid   (drn_valid),
-          .out_ready   (drn_ready),
-          .out_data    ({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last}),
-          .release_busy(drn_release_busy)
-      );
-
-      assign seq_idle = main_seq_idle & ~fill_release_busy & ~drn_release_busy;
-
-      // Released drains still waiting for their write. job_start forgets the
-      // drains of an aborted job, which are never answered.
-      reg [CMT_DRAIN_IDX_W:0] drn_released;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          drn_released <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
-        end else if (eng_clear | job_start) begin
-          drn_released <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
-        end else if ((drn_valid & drn_ready) & ~wr_drain_done) begin
-          drn_released <= drn_released + 1'b1;
-        end else if (~(drn_valid & drn_ready) & wr_drain_done &
-                     (drn_released != {(CMT_DRAIN_IDX_W + 1) {1'b0}})) begin
-          drn_released <= drn_released - 1'b1;
-        end
-      end
-
-      assign cmt_cmp_drains_idle = ~drn_release_busy & (drn_released == {(CMT_DRAIN_IDX_W + 1) {1'b0}});
 
       // Compared but not used outside the pair
       /* verilator lint_off UNUSEDSIGNAL */

@@ -406,7 +406,6 @@ module rzf_top #(
   wire cmt_cmp_slot_release;
   wire cmt_cmp_bank_release;
   wire [RZF_O_BANK_W-1:0] cmt_cmp_bank;
-  wire cmt_cmp_drains_idle;
   // The commit controller talks to the sequencer inside their lockstep pair;
   // the pair still drives the main copy's nets for the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1009,7 +1008,6 @@ module rzf_top #(
       .cmt_cmp_slot_release(cmt_cmp_slot_release),
       .cmt_cmp_bank_release(cmt_cmp_bank_release),
       .cmt_cmp_bank        (cmt_cmp_bank),
-      .cmt_cmp_drains_idle (cmt_cmp_drains_idle),
       .cmt_drain_room      (cmt_drain_room),
       .cmt_drains_idle     (cmt_drains_idle),
       .cmt_halted          (cmt_halted),
@@ -1293,7 +1291,7 @@ module rzf_top #(
       .cmt_slot_release  (cmt_cmp_slot_release),
       .cmt_head_valid    (cmt_head_valid),
       .cmt_head_slot     (cmt_head_slot),
-      .cmt_drains_idle   (cmt_cmp_drains_idle),
+      .cmt_drains_idle   (cmt_drains_idle),
       .drn_valid         (drn_valid),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),

@@ -186,7 +186,6 @@ module tb_seq_pair #(
   logic cmt_cmp_slot_release;
   logic cmt_cmp_bank_release;
   logic [1:0] cmt_cmp_bank;
-  logic cmt_cmp_drains_idle;
   logic cmt_replay_valid;
   logic [CMD_W-1:0] cmt_replay_cmd;
   logic [1:0] cmt_replay_entry;
@@ -194,8 +193,6 @@ module tb_seq_pair #(
   logic cmt_replay_block_end;
 
   // Outputs of the plain copies
-  logic ref_fill_ready;
-  logic ref_drn_ready;
   logic ref_seq_done;
   logic ref_seq_idle;
   logic ref_fill_valid;
@@ -359,7 +356,6 @@ module tb_seq_pair #(
       .cmt_cmp_slot_release(cmt_cmp_slot_release),
       .cmt_cmp_bank_release(cmt_cmp_bank_release),
       .cmt_cmp_bank        (cmt_cmp_bank),
-      .cmt_cmp_drains_idle (cmt_cmp_drains_idle),
       .cmt_drain_room      (cmt_drain_room),
       .cmt_drains_idle     (cmt_drains_idle),
       .cmt_halted          (cmt_halted),
@@ -392,7 +388,7 @@ module tb_seq_pair #(
       .seq_done           (ref_seq_done),
       .seq_idle           (ref_seq_idle),
       .fill_valid         (ref_fill_valid),
-      .fill_ready         (ref_fill_ready),
+      .fill_ready         (fill_ready),
       .fill_kind          (ref_fill_kind),
       .fill_buf           (ref_fill_buf),
       .fill_kv_head       (ref_fill_kv_head),
@@ -425,7 +421,7 @@ module tb_seq_pair #(
       .vtile_slot         (ref_vtile_slot),
       .vtile_opset        (ref_vtile_opset),
       .drn_valid          (ref_drn_valid),
-      .drn_ready          (ref_drn_ready),
+      .drn_ready          (drn_ready),
       .drn_bank           (ref_drn_bank),
       .drn_sub            (ref_drn_sub),
       .drn_head           (ref_drn_head),
@@ -475,7 +471,7 @@ module tb_seq_pair #(
       .sa_chk_fail         (1'b0),
       .flt_flush           (1'b0),
       .drn_valid           (ref_drn_valid),
-      .drn_ready           (ref_drn_ready),
+      .drn_ready           (drn_ready),
       .drn_bank            (ref_drn_bank),
       .drn_block_last      (ref_drn_block_last),
       .wr_drain_done       (wr_drain_done),
@@ -625,7 +621,6 @@ module tb_seq_pair #(
   // payloads compared while their valid is high, and seq_done the plain
   // copy's of four cycles before (of the same cycle without the safety layer)
   localparam int DONE_DELAY = SAFETY ? 4 : 0;
-  localparam int DONE_DELAY_MAX = 4;
   localparam longint CMP_LAT = 2;
 
   // Injection modes of a job
@@ -657,13 +652,16 @@ module tb_seq_pair #(
       logic kv, logic [1:0] ks, logic ko, logic vv, logic [1:0] vs, logic vo, logic dv,
       logic [1:0] db, logic [2:0] ds, logic [15:0] dh, logic [31:0] dp, logic [4:0] dr, logic de,
       logic dl, logic skv, logic sq, logic sb);
-    // Fill and drain fields count only with their valid, because the
-    // pair's release queues leave stale words on an empty port
     return 512'({
       done,
       idle,
       fv,
-      fv ? {fk, fb, fh, fblk, ft, fe} : 84'd0,
+      fk,
+      fb,
+      fh,
+      fblk,
+      ft,
+      fe,
       rfd,
       eq,
       ekv,
@@ -679,7 +677,13 @@ module tb_seq_pair #(
       vs,
       vo,
       dv,
-      dv ? {db, ds, dh, dp, dr, de, dl} : 60'd0,
+      db,
+      ds,
+      dh,
+      dp,
+      dr,
+      de,
+      dl,
       skv,
       sq,
       sb
@@ -749,14 +753,14 @@ module tb_seq_pair #(
   );
   wire [511:0] ref_seq_out = seq_outputs(
       1'b0,
-      exp_seq_idle,
-      exp_fill_valid,
-      exp_fill_kind,
-      exp_fill_buf,
-      exp_fill_kv_head,
-      exp_fill_block,
-      exp_fill_tile,
-      exp_fill_epoch,
+      ref_seq_idle,
+      ref_fill_valid,
+      ref_fill_kind,
+      ref_fill_buf,
+      ref_fill_kv_head,
+      ref_fill_block,
+      ref_fill_tile,
+      ref_fill_epoch,
       ref_seq_refetch_done,
       ref_buf_epoch_q,
       ref_buf_epoch_kv,
@@ -771,14 +775,14 @@ module tb_seq_pair #(
       ref_vtile_valid,
       ref_vtile_slot,
       ref_vtile_opset,
-      exp_drn_valid,
-      exp_drn_bank,
-      exp_drn_sub,
-      exp_drn_head,
-      exp_drn_row_pos,
-      exp_drn_rows,
-      exp_drn_empty,
-      exp_drn_block_last,
+      ref_drn_valid,
+      ref_drn_bank,
+      ref_drn_sub,
+      ref_drn_head,
+      ref_drn_row_pos,
+      ref_drn_rows,
+      ref_drn_empty,
+      ref_drn_block_last,
       ref_seq_stall_kv,
       ref_seq_stall_q,
       ref_seq_stall_bank
@@ -926,157 +930,11 @@ module tb_seq_pair #(
     end
   end
 
-  // Release queues of the pair. With the safety layer a fill or drain of
-  // the plain copy leaves the pair four cycles after its handshake, through
-  // a four-deep queue, unless the comparison or an eng_clear drops it; the
-  // plain copy sees room while fewer than four of its commands are held.
-  localparam int RELEASE_DEPTH = 4;
-  localparam int FILL_PAY_W = 2 + 2 + 16 + 32 + 28 + 4;
-  localparam int DRN_PAY_W = 2 + 3 + 16 + 32 + 5 + 2;
-  logic [FILL_PAY_W-1:0] rel_fill_stage[DONE_DELAY_MAX];
-  logic [DRN_PAY_W-1:0] rel_drn_stage[DONE_DELAY_MAX];
-  logic [DONE_DELAY_MAX-1:0] rel_fill_stage_valid;
-  logic [DONE_DELAY_MAX-1:0] rel_drn_stage_valid;
-  logic [FILL_PAY_W-1:0] rel_fill_queue[$];
-  logic [DRN_PAY_W-1:0] rel_drn_queue[$];
-  logic rel_fill_room;
-  logic rel_drn_room;
-  logic rel_fill_head_valid;
-  logic rel_drn_head_valid;
-  logic [FILL_PAY_W-1:0] rel_fill_head;
-  logic [DRN_PAY_W-1:0] rel_drn_head;
-  int rel_fill_held;
-  int rel_drn_held;
-  int rel_drn_written;
-  longint rel_fills_dropped;
-  longint rel_drains_dropped;
-
-  logic exp_seq_idle;
-  logic exp_fill_valid;
-  logic [1:0] exp_fill_kind;
-  logic [1:0] exp_fill_buf;
-  logic [15:0] exp_fill_kv_head;
-  logic [31:0] exp_fill_block;
-  logic [27:0] exp_fill_tile;
-  logic [3:0] exp_fill_epoch;
-  logic exp_drn_valid;
-  logic [1:0] exp_drn_bank;
-  logic [2:0] exp_drn_sub;
-  logic [15:0] exp_drn_head;
-  logic [31:0] exp_drn_row_pos;
-  logic [4:0] exp_drn_rows;
-  logic exp_drn_empty;
-  logic exp_drn_block_last;
-
-  generate
-    if (SAFETY) begin : g_release_model
-      assign ref_fill_ready = rel_fill_room && !eng_clear;
-      assign ref_drn_ready = rel_drn_room && !eng_clear;
-      assign exp_seq_idle = ref_seq_idle && rel_fill_held == 0 && rel_drn_held == 0;
-      assign exp_fill_valid = rel_fill_head_valid;
-      assign {exp_fill_kind, exp_fill_buf, exp_fill_kv_head, exp_fill_block, exp_fill_tile,
-              exp_fill_epoch} = rel_fill_head;
-      assign exp_drn_valid = rel_drn_head_valid;
-      assign {exp_drn_bank, exp_drn_sub, exp_drn_head, exp_drn_row_pos, exp_drn_rows, exp_drn_empty,
-              exp_drn_block_last} = rel_drn_head;
-    end else begin : g_release_none
-      assign ref_fill_ready = fill_ready;
-      assign ref_drn_ready = drn_ready;
-      assign exp_seq_idle = ref_seq_idle;
-      assign exp_fill_valid = ref_fill_valid;
-      assign {exp_fill_kind, exp_fill_buf, exp_fill_kv_head, exp_fill_block, exp_fill_tile,
-              exp_fill_epoch} = {
-        ref_fill_kind, ref_fill_buf, ref_fill_kv_head, ref_fill_block, ref_fill_tile, ref_fill_epoch
-      };
-      assign exp_drn_valid = ref_drn_valid;
-      assign {exp_drn_bank, exp_drn_sub, exp_drn_head, exp_drn_row_pos, exp_drn_rows, exp_drn_empty,
-              exp_drn_block_last} = {
-        ref_drn_bank,
-        ref_drn_sub,
-        ref_drn_head,
-        ref_drn_row_pos,
-        ref_drn_rows,
-        ref_drn_empty,
-        ref_drn_block_last
-      };
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    logic pass;
-    logic fill_in;
-    logic drn_in;
-    logic [FILL_PAY_W-1:0] fill_pay;
-    logic [DRN_PAY_W-1:0] drn_pay;
-    pass = !ls_mismatch && !act_blocked && !eng_clear && (clear_hist & CLEAR_MASK) == '0;
-    fill_in = ref_fill_valid && ref_fill_ready;
-    drn_in = ref_drn_valid && ref_drn_ready;
-    fill_pay = {ref_fill_kind, ref_fill_buf, ref_fill_kv_head, ref_fill_block, ref_fill_tile, ref_fill_epoch};
-    drn_pay = {
-      ref_drn_bank,
-      ref_drn_sub,
-      ref_drn_head,
-      ref_drn_row_pos,
-      ref_drn_rows,
-      ref_drn_empty,
-      ref_drn_block_last
-    };
-    if (!rst_n || eng_clear) begin
-      rel_fill_stage_valid = '0;
-      rel_drn_stage_valid = '0;
-      rel_fill_queue.delete();
-      rel_drn_queue.delete();
-    end else begin
-      if (rel_fill_head_valid && fill_ready) void'(rel_fill_queue.pop_front());
-      if (rel_drn_head_valid && drn_ready) void'(rel_drn_queue.pop_front());
-      if (rel_fill_stage_valid[DONE_DELAY_MAX-1]) begin
-        if (pass) rel_fill_queue.push_back(rel_fill_stage[DONE_DELAY_MAX-1]);
-        else rel_fills_dropped++;
-      end
-      if (rel_drn_stage_valid[DONE_DELAY_MAX-1]) begin
-        if (pass) rel_drn_queue.push_back(rel_drn_stage[DONE_DELAY_MAX-1]);
-        else rel_drains_dropped++;
-      end
-      for (int k = DONE_DELAY_MAX - 1; k > 0; k--) begin
-        rel_fill_stage[k] = rel_fill_stage[k-1];
-        rel_drn_stage[k]  = rel_drn_stage[k-1];
-      end
-      rel_fill_stage[0] = fill_pay;
-      rel_drn_stage[0] = drn_pay;
-      rel_fill_stage_valid = {rel_fill_stage_valid[DONE_DELAY_MAX-2:0], fill_in};
-      rel_drn_stage_valid = {rel_drn_stage_valid[DONE_DELAY_MAX-2:0], drn_in};
-    end
-    if (rel_fill_queue.size() > RELEASE_DEPTH || rel_drn_queue.size() > RELEASE_DEPTH)
-      fail("release queue beyond its depth");
-    rel_fill_held <= $countones(rel_fill_stage_valid) + rel_fill_queue.size();
-    rel_drn_held <= $countones(rel_drn_stage_valid) + rel_drn_queue.size();
-    rel_fill_room <= $countones(rel_fill_stage_valid) + rel_fill_queue.size() < RELEASE_DEPTH;
-    rel_drn_room <= $countones(rel_drn_stage_valid) + rel_drn_queue.size() < RELEASE_DEPTH;
-    rel_fill_head_valid <= rel_fill_queue.size() > 0;
-    rel_drn_head_valid <= rel_drn_queue.size() > 0;
-    rel_fill_head <= rel_fill_queue.size() > 0 ? rel_fill_queue[0] : '0;
-    rel_drn_head <= rel_drn_queue.size() > 0 ? rel_drn_queue[0] : '0;
-  end
-
-  // Released drains waiting for their write, for cmt_cmp_drains_idle
-  always @(posedge clk) begin
-    if (!rst_n || eng_clear || job_start) begin
-      rel_drn_written <= 0;
-    end else begin
-      rel_drn_written <= rel_drn_written + int'(drn_valid && drn_ready) -
-          int'(wr_drain_done && (rel_drn_written > 0 || (drn_valid && drn_ready)));
-    end
-    if (SAFETY && rst_n && cmt_cmp_drains_idle !== (rel_drn_held == 0 && rel_drn_written == 0))
-      fail($sformatf("cmt_cmp_drains_idle %0d with %0d drains held and %0d unanswered",
-                     cmt_cmp_drains_idle, rel_drn_held, rel_drn_written));
-  end
-
   always @(posedge clk) begin
     logic expect_done;
     expect_done = (DONE_DELAY == 0) ? ref_seq_done : ref_done_hist[DONE_DELAY-1];
     if (rst_n) begin
-      if (dut_seq_out !== ref_seq_out)
-        fail($sformatf("sequencer outputs differ from the plain copy: %h", dut_seq_out ^ ref_seq_out));
+      if (dut_seq_out !== ref_seq_out) fail("sequencer outputs differ from the plain copy");
       if (dut_cmt_out !== ref_cmt_out) fail("commit outputs differ from the plain copy");
       if (seq_done) pair_dones++;
       if (ref_seq_done) ref_done_at = cycle;
@@ -1191,7 +1049,7 @@ module tb_seq_pair #(
   bit rf_kv;
   logic [1:0] rf_buf;
   bit rf_fill_seen;
-  int rf_pending_first;
+  bit rf_pending_first;
   fill_t rf_want;
   logic [3:0] rf_epoch;
   longint rf_done_due;
@@ -1370,7 +1228,7 @@ module tb_seq_pair #(
     q_pending[1] = 0;
     rf_active = 1'b0;
     rf_fill_seen = 1'b0;
-    rf_pending_first = 0;
+    rf_pending_first = 1'b0;
     rf_done_due = -1;
     rf_next = cycle + 500;
     rf_count = 0;
@@ -1409,9 +1267,8 @@ module tb_seq_pair #(
       // Read DMA: fills come back after a random delay, in any order. The
       // first fill after a refetch is the refetch, unless a request was
       // already on offer when the refetch arrived.
-      if (flt_refetch && rf_active)
-        rf_pending_first = SAFETY ? rel_fill_held + int'(ref_fill_valid) : int'(fill_valid);
-      if (fill_valid && fill_ready && rf_active && !rf_fill_seen && rf_pending_first == 0) begin
+      if (flt_refetch && rf_active) rf_pending_first = fill_valid;
+      if (fill_valid && fill_ready && rf_active && !rf_fill_seen && !rf_pending_first) begin
         rf_fill_seen = 1'b1;
         if (fill_kind != rf_want.kind || fill_buf != rf_want.buffer ||
             fill_kv_head != rf_want.kv_head || fill_block != rf_want.block ||
@@ -1437,7 +1294,7 @@ module tb_seq_pair #(
                             cycle + rand_range(job.fill_lat_min, job.fill_lat_max)});
       end else if (fill_valid && fill_ready) begin
         fill_t e;
-        if (rf_pending_first > 0) rf_pending_first--;
+        rf_pending_first = 1'b0;
         if (fill_kind == KIND_KV) begin
           if (exp_kv_fills.size() == 0) begin
             fail("unexpected K/V fill");
@@ -1632,8 +1489,7 @@ module tb_seq_pair #(
       rf_done_due = cycle + 2;
       rf_epoch = buf_epoch_kv[3:0] + 4'd1;
     end else if (rst_n && job_active && job.refetches > rf_count && !rf_active && cycle >= rf_next &&
-        !fill_valid && !ref_fill_valid && (!SAFETY || rel_fill_held == 0) && !flt_refetch &&
-        !cmt_valid) begin
+        !fill_valid && !flt_refetch && !cmt_valid) begin
       int pick;
       bit kv;
       kv   = chance(60);
@@ -1665,7 +1521,7 @@ module tb_seq_pair #(
         rf_kv = kv;
         rf_buf = 2'(pick);
         rf_fill_seen = 1'b0;
-        rf_pending_first = 0;
+        rf_pending_first = 1'b0;
         rf_moves = 1'b1;
         rf_done_due = -1;
         if (kv) begin
