@@ -522,10 +522,15 @@ A rollback runs in this order:
 An error during steps 2 to 6 starts again at step 1. This is the "fault
 during rollback" case, and it counts as a further failure.
 
-Escalation counts rollbacks since the last commit that released a K/V slot,
-that is, failures while the oldest uncommitted tile stays the same. The first
-re-runs. The second refetches the slot of the oldest uncommitted slice and
-re-runs. The third is fatal. A double-bit error read from a Q buffer or a
+Escalation counts the failures of the oldest uncommitted key tile, named by
+its job-wide index (the compared commits that released a K/V slot since the
+job or its restart began), whatever their source: a checksum failure, a
+deadline miss, a refetching double-bit error, a pair mismatch that rolls
+back and a sequencer-pair restart all count. The first re-runs. The second
+refetches the slot of the oldest uncommitted slice and re-runs (a restart
+re-reads every buffer anyway). The third is fatal. Failures on different
+tiles of one job are counted apart, so three unrelated upsets of a long job
+are all recovered. A double-bit error read from a Q buffer or a
 K/V slot that a retained slice uses refetches that buffer at once and then
 re-runs. A double-bit error in ``O``, the row state or the commit record ends
 the job with the UNCORRECTABLE status without a rollback.
@@ -704,10 +709,11 @@ It then pulses ``jq_restarted``, and the fault manager clears the pending
 flops and the hold. Output rows already written are written again with the
 same bytes. The restart counts as one recovered lockstep fault. It costs the
 work done so far in the job, so this recovery does not meet the limit of
-1,200 lost cycles for a long job.
-A third sequencer-pair mismatch in one job is fatal instead of a restart,
-with cause class 9 in ``FAULT_CAUSE``, so a pair that keeps failing cannot
-restart a job without end.
+1,200 lost cycles for a long job. The restart counts as a failure of the
+oldest uncommitted tile (Fault manager), and a mismatch that is the third
+failure of its tile is fatal instead of a restart, with cause class 9 in
+``FAULT_CAUSE``, so a pair that keeps failing cannot restart a job without
+end.
 
 DMA pairs
 ~~~~~~~~~

@@ -93,13 +93,11 @@ Plan review
        reload from the record, the protected descriptor and recomputed
        constants.
      - proof of no commit with an error pending (``make formal``); the
-       sequencer pair is built with ``seq_done``, commits, releases, fill
-       requests and drain commands from the compared stream (``seq_pair``
-       unit test against a model of the release queues), but a mismatch
-       restarts the job instead of reloading from the record, and the
-       record is still written inside each copy (README, known issues);
-       top-level cases ``ls_seq_*``, ``ls_seq_cmp_bank_release`` (flip at
-       the main copy's bank release)
+       sequencer pair is built with ``seq_done``, commits and releases from
+       the compared stream, but a mismatch restarts the job instead of
+       reloading from the record, and the record is still written inside
+       each copy (README, known issues); top-level cases ``ls_seq_*``,
+       ``ls_seq_cmp_bank_release`` (flip at the main copy's bank release)
    * - 8
      - FP8 job: a flip in the converter's output register turns 0.5 into
        2^127 in both the data and the tile sums, so the checksum passes.
@@ -242,16 +240,3 @@ reasoning about the restart and the pair's outputs, not by a review.
      - ``fault_mgr`` unit test (three tiles recovered, one tile across
        restarts fatal, mixed sources on one tile); top-level cases
        ``ls_seq_three_tiles`` and ``ls_seq_restart_limit``
-   * - 2
-     - A faulty main copy of the sequencer asks for a fill into a slot that
-       a retained slice still reads, or hands a drain with a wrong head or
-       position to the normalizer, before the comparison fires; the drain
-       is written in full.
-     - high
-     - Fill requests and drain commands leave the pair through release
-       queues only after their comparison; the restart waits only for
-       drains that left the queue (Sequencer pair unit page, Release
-       queues).
-     - ``seq_pair`` unit test (release model, drops at every injection);
-       top-level cases ``ls_seq_cmp_drain``, ``ls_seq_cmp_fill``,
-       ``ls_seq_shadow_drain``, ``ls_seq_shadow_fill``

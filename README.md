@@ -61,7 +61,7 @@ page per unit in `doc/units/`.
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill | built, unit tests and top-level flip cases |
 | fault manager: rollback (hold, flush, replay), escalation to refetch and fatal, job restart after the released drains, escalation per key tile whatever the source (fatal at the third failure of one tile), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
-| delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream; a mismatch restarts the job), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer | built, unit and top-level tests |
+| delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits and slot and bank releases leave from the compared stream; a mismatch restarts the job), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
@@ -103,26 +103,33 @@ coverage run, complete timing run or layout has been made yet.
 Each line is a missing feature, a failing test, a missed or unmeasured
 target, or a weakness found by a test, a review or by reasoning.
 
-- Sequencer pair: commits, slot and bank releases, fill requests and drain
-  commands leave the pair from the compared stream, four cycles after the
-  main copy makes them (fills and drains through release queues in the
-  pair); slices, tile commands, the replay port and the status levels still
-  leave from the main copy. A mismatch still restarts the whole job from its
-  descriptor copy once the released drains are written, instead of
+- Sequencer pair: commits and slot and bank releases leave the pair from the
+  compared stream, four cycles after the main copy makes them; slices, tile
+  commands, fills, drains, the replay port and the status levels still
+  leave from the main copy. A mismatch restarts the whole job from its
+  descriptor copy once the outstanding drains are written, instead of
   reloading both copies from the commit record and resuming at the oldest
   uncommitted slice, so it costs the work done so far and misses the
   1,200-lost-cycle and two-tile limit on any longer job (the partial
-  campaign shows one at 1,921 cycles and 6.08 key tiles). Not built for the
-  reload: a commit record written from the compared stream with the
+  campaign shows one at 1,921 cycles and 6.08 key tiles). A wrong drain
+  command from a faulty main copy is written in full before the restart,
+  and a drain that never completes leaves the restart waiting for the
+  watchdog. Release queues that pass fills and drains only after their
+  comparison were written and then reverted on this branch, because neither
+  their unit test nor the top-level cases finished on this tree. Not built
+  for the reload: a commit record written from the compared stream with the
   job-wide indices of the oldest uncommitted tile and Q block, per
   sub-block resume points and drain progress; loading the sequencer's
-  planner, cursors and buffer states from it; new epochs or an abandon pulse
-  for fills in flight; the reload pulse in the fault manager; and the
-  top-level case of a long job with a late mismatch and its lost cycles. A
-  drain that never completes leaves the restart waiting for the watchdog.
+  planner, cursors and buffer states from it; new epochs or an abandon
+  pulse for fills in flight; the reload pulse in the fault manager; and the
+  top-level case of a long job with a late mismatch and its lost cycles.
   The scratchpad guard learns of commits four cycles late, so a region that
   has just committed is unguarded for those cycles, and a released bank
   stays guarded four cycles longer.
+- The per-tile escalation of the fault manager passed its unit test only.
+  The top-level cases that depend on it (``ls_seq_restart_limit`` with all
+  three mismatches on tile 0, the new ``ls_seq_three_tiles``) and the
+  re-timed ``ls_seq_cmp_bank_release`` have not been run on this tree.
 - Write place parity covers the O bank, the row-state copy and the
   sub-block of O, CA and ML writes. The word of an O write, the row of a CA
   write within its sub-block and the enables of both come from the output
