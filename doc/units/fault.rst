@@ -84,12 +84,7 @@ cycle                       event
 ``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
 
-``cmt_drains_idle`` is the sequencer pair's ``cmt_cmp_drains_idle``: no
-drain waits in the pair's release queue and every drain that left it has its
-``wr_drain_done``. Drains that the main copy handed over after the mismatch
-are dropped in the pair and never written, so they are not waited for.
-
-The restart waits for the drains that the pair has already released,
+The restart waits for the drains that the sequencer has already handed out,
 because the job queue's ``job_abort`` makes the write DMA refuse the
 normalizer's beats. A drain caught in the middle would leave a beat in the
 normalizer pair's output register across the ``eng_clear``, and the write

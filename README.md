@@ -59,7 +59,7 @@ page per unit in `doc/units/`.
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
 | score checksum columns and output checksum column with their row checks | built, unit and top-level tests |
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill | built, unit tests and top-level flip cases |
-| fault manager: rollback (hold, flush, replay), escalation to refetch and fatal, job restart after the released drains, escalation per key tile whatever the source (fatal at the third failure of one tile), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
+| fault manager: rollback (hold, flush, replay), escalation to refetch and fatal, job restart after outstanding drains, escalation per key tile whatever the source (fatal at the third failure of one tile), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
 | delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits and slot and bank releases leave from the compared stream; a mismatch restarts the job), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
