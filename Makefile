@@ -134,7 +134,7 @@ UNIT_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
 
-.PHONY: all lint elab test model-test mutants clean lint-asap7 synth-unit synth FORCE
+.PHONY: all lint elab test model-test model-stress mutants clean lint-asap7 synth-unit synth FORCE
 
 all: lint elab test
 
@@ -222,6 +222,13 @@ model-test:
 	else \
 	  echo "no model tests in dv/model"; \
 	fi
+
+# False-alarm stress of the checks' arithmetic, a million checks
+model-stress:
+	@mkdir -p $(BUILD)/model-stress
+	@cd dv/model && $(PYTHON) rzf_stress.py --checks $(or $(STRESS_CHECKS),1000000) \
+	  --dump $(abspath $(BUILD))/model-stress > $(abspath $(BUILD))/model-stress/report.txt; \
+	  status=$$?; cat $(abspath $(BUILD))/model-stress/report.txt; exit $$status
 
 mutants:
 	@if [ -f scripts/mutants.py ] && [ -f $(MUTANT_TABLE) ]; then \

@@ -3,7 +3,7 @@
 // offer and restarts the beat order.
 module rzf_norm_chk #(
     parameter int SLOTS   = 8,
-    parameter int BUFFERS = 3
+    parameter int BUFFERS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -152,7 +152,7 @@ module rzf_norm_chk #(
 
   a_buffer_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!buf_wr_en || buf_wr_sel < 2'(BUFFERS)) && (!buf_rd_en || buf_rd_sel < 2'(BUFFERS)));
+    (!buf_wr_en || int'(buf_wr_sel) < BUFFERS) && (!buf_rd_en || int'(buf_rd_sel) < BUFFERS));
 
   // Status pulses only follow the last beat of a drain, once it has left
   a_status_after_eod :

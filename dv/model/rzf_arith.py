@@ -577,3 +577,13 @@ def output_check(p, vsum, vabs, alpha, c_old, a_old, first, o_new):
     observed_abs = chunk_sum(f32_abs(o_new))
     passes, finite_tolerance = check_passes(observed, expected[0], expected[1])
     return passes, finite_tolerance, observed, observed_abs
+
+
+def drain_check(o, c, a):
+    """Drain check of final O rows (rows, d) against their row state C and A.
+
+    The drain sums each row as the output array does and compares the sum
+    with C within A's tolerance. Returns (pass, tolerance finite) per row; a
+    row with a tolerance that is not finite is skipped.
+    """
+    return check_passes(chunk_sum(o), c, a)

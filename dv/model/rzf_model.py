@@ -469,7 +469,7 @@ def run_job(desc_bytes, memory, build_cfg=BUILD_DEFAULT, index=0, checks=True):
             for tile in range(max((sub.tiles for sub in subs), default=0)):
                 keys = slice(tile * TILE, (tile + 1) * TILE)
                 state.run_tile(tile, k_all[keys], v_all[keys], c, checks, result)
-            masked_count += state.drain(result)
+            masked_count += state.drain(result, checks)
 
     result.masked_count = masked_count
     result.completion = completion_record(ST_OK, desc, index, masked_count, result.nan, result.overflow)
@@ -565,10 +565,18 @@ class _BlockState:
         self.l[rows] = l_new
         self.o[rows] = o_new
 
-    def drain(self, result):
+    def drain(self, result, checks=True):
         """Normalize and write every row below L_q; returns the fully masked row count."""
         desc = self.desc
         out, lse, masked = fa.normalize(self.m, self.l, self.o)
+        if checks:
+            passes, finite = fa.drain_check(self.o, self.c_sum, self.a_sum)
+            run = finite & (self.position < desc.len_q)
+            result.checks_run += int(run.sum())
+            result.checks_skipped += int((~run).sum())
+            for row in np.nonzero(run & ~passes)[0]:
+                sub = self.subs[row // SUB_ROWS]
+                result.check_failures.append(("drain", sub.head, int(sub.row_pos + row % SUB_ROWS), -1))
         if desc.out_fp32:
             values = out
             nonfinite = out

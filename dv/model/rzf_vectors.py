@@ -71,11 +71,12 @@ recip_lg.txt
     recip(l) and lg(l) for positive l.
 
 normalizer_row.txt
-    d out_fp32 m l o out lse flags
+    d out_fp32 m l o out lse flags c a
     o is d FP32 (d*8 digits); out is the output row as written to memory,
     d BF16 (d*4 digits) or with out_fp32 d FP32 (d*8 digits); lse the FP32
     log-sum-exp; flags bit 0 NaN row, bit 1 fully masked row, bit 2 an
-    infinite output element.
+    infinite output element; c and a the row state's C and A, the output
+    array's sums of o, which the drain check passes.
 """
 
 import argparse
@@ -370,7 +371,12 @@ def normalizer_row_lines(rng, count):
             row, nonfinite = pack(rounded, 16), fa.bf16_to_f32(rounded)
         nan_row = bool(fa.f32_is_nan(out[0]).all())
         flags = int(nan_row) | (int(masked[0]) << 1) | (int(fa.f32_is_inf(nonfinite).any()) << 2)
-        lines.append(f"{d:02x} {int(out_fp32)} {h8(m)} {h8(l)} {pack(o[0], 32)} {row} {h8(lse[0])} {flags:x}")
+        c_sum = fa.chunk_sum(o)
+        a_sum = fa.chunk_sum(fa.f32_abs(o))
+        lines.append(
+            f"{d:02x} {int(out_fp32)} {h8(m)} {h8(l)} {pack(o[0], 32)} {row} {h8(lse[0])} {flags:x} "
+            f"{h8(c_sum[0])} {h8(a_sum[0])}"
+        )
     return lines
 
 

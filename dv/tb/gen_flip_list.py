@@ -36,6 +36,7 @@ DEFAULT_PICKS = [
     ("spad_bank_addr", r"^u_spad\.u_banks$", r"^bank_addr_s1$"),
     ("spad_q_addr", r"^u_spad(\.u_rdpath)?$", r"^q_addr_s1$"),
     ("spad_k_addr", r"^u_spad(\.u_rdpath)?$", r"^k_addr_s1$"),
+    ("spad_o_rdata", r"^u_spad\.u_banks\.g_ecc\[16\]\.u_bank$", r"^bank_rdata_s2$"),
 ]
 
 

@@ -37,6 +37,7 @@ module rzf_fault #(
     rd_sum_fatal,
     spad_wr_refused,
     nrm_redrain_fatal,
+    nrm_chk_redrain,
     reg_par_err,
     axi_activity,
     slc_fire,
@@ -171,6 +172,7 @@ module rzf_fault #(
   input wire rd_sum_fatal;
   input wire spad_wr_refused;
   input wire nrm_redrain_fatal;
+  input wire nrm_chk_redrain;
   input wire reg_par_err;
   input wire axi_activity;
   input wire slc_fire;
@@ -598,7 +600,7 @@ module rzf_fault #(
   assign status_nxt[RZF_FS_CORRECTED] = |spad_err_single;
   assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);
   assign status_nxt[RZF_FS_SCORE_CHECKSUM] = fail_score;
-  assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out;
+  assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out | (SAFETY_ON & nrm_chk_redrain);
   assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep | fail_seq | self_mismatch;
   // Once fatal, nothing commits, so the head slice's deadline runs out as a
   // consequence of the stop; that is not recorded as a fault of its own.
@@ -640,7 +642,7 @@ module rzf_fault #(
       .rst_n            (rst_n),
       .arr_corrected    (spad_err_single),
       .arr_score        (recovered & fail_score),
-      .arr_out          (recovered & fail_out),
+      .arr_out          ({1'b0, recovered & fail_out} + {1'b0, SAFETY_ON & nrm_chk_redrain}),
       .arr_lockstep     ({2'b00, recovered & fail_lockstep} + {2'b00, restart_event} + self_count),
       .arr_deadline     (recovered & fail_deadline),
       .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),

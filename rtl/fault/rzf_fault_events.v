@@ -46,7 +46,7 @@ module rzf_fault_events (
   input wire rst_n;
   input wire [CORR_ARR_W-1:0] arr_corrected;
   input wire arr_score;
-  input wire arr_out;
+  input wire [1:0] arr_out;
   input wire [LOCKSTEP_ARR_W-1:0] arr_lockstep;
   input wire arr_deadline;
   input wire [REFETCH_ARR_W-1:0] arr_refetch;
@@ -73,7 +73,7 @@ module rzf_fault_events (
     arr_deadline,
     {(CNT_W - LOCKSTEP_ARR_W) {1'b0}},
     arr_lockstep,
-    {(CNT_W - 1) {1'b0}},
+    {(CNT_W - 2) {1'b0}},
     arr_out,
     {(CNT_W - 1) {1'b0}},
     arr_score

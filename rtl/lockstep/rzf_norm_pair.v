@@ -5,7 +5,8 @@
 // compared beats and status pulses reach the write DMA. A mismatch drops the
 // queue, flushes both copies, tells the write DMA to drop the open part of the
 // drain and presents again every drain whose last beat the write DMA has not
-// passed through its own comparison.
+// passed through its own comparison. A failing drain check of the main copy
+// recovers the same way and is reported on nrm_chk_redrain.
 module rzf_norm_pair #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -27,6 +28,7 @@ module rzf_norm_pair #(
     n_rs_copy,
     n_rs_row,
     n_rs_ml,
+    n_rs_ca,
     n_rd_en,
     n_rd_gnt,
     n_rd_bank,
@@ -47,6 +49,7 @@ module rzf_norm_pair #(
     wr_drain_taken,
     wr_held,
     nrm_redrain_fatal,
+    nrm_chk_redrain,
     nrm_nan,
     nrm_overflow,
     nrm_masked,
@@ -93,6 +96,7 @@ module rzf_norm_pair #(
   output wire [COPY_W-1:0] n_rs_copy;
   output wire [RZF_BROW_W-1:0] n_rs_row;
   input wire [ML_W-1:0] n_rs_ml;
+  input wire [ML_W-1:0] n_rs_ca;
 
   output wire n_rd_en;
   input wire n_rd_gnt;
@@ -115,6 +119,7 @@ module rzf_norm_pair #(
   input wire wr_drain_taken;
   input wire wr_held;
   output wire nrm_redrain_fatal;
+  output wire nrm_chk_redrain;
 
   output wire nrm_nan;
   output wire nrm_overflow;
@@ -130,14 +135,18 @@ module rzf_norm_pair #(
       assign nw_drop = 1'b0;
       assign ls_mismatch = 1'b0;
       assign nrm_redrain_fatal = 1'b0;
+      assign nrm_chk_redrain = 1'b0;
 
       // Test inputs of an absent pair, and wr_redrain, which only a pair
-      // acts on
+      // acts on. Without the safety layer there is no C or A to check.
       /* verilator lint_off UNUSEDSIGNAL */
       wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | wr_redrain | wr_drain_taken | wr_held;
+      wire chk_unused;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      rzf_norm u_main (
+      rzf_norm #(
+          .CHECK(0)
+      ) u_main (
           .clk         (clk),
           .rst_n       (rst_n),
           .job_desc    (job_desc),
@@ -157,6 +166,7 @@ module rzf_norm_pair #(
           .n_rs_copy   (n_rs_copy),
           .n_rs_row    (n_rs_row),
           .n_rs_ml     (n_rs_ml),
+          .n_rs_ca     (n_rs_ca),
           .n_rd_en     (n_rd_en),
           .n_rd_gnt    (n_rd_gnt),
           .n_rd_bank   (n_rd_bank),
@@ -174,7 +184,8 @@ module rzf_norm_pair #(
           .nw_data     (nw_data),
           .nrm_nan     (nrm_nan),
           .nrm_overflow(nrm_overflow),
-          .nrm_masked  (nrm_masked)
+          .nrm_masked  (nrm_masked),
+          .nrm_chk_fail(chk_unused)
       );
 
     end else begin : g_pair
@@ -187,10 +198,11 @@ module rzf_norm_pair #(
       localparam SETTLE_W = 2;
       localparam [SETTLE_W-1:0] SETTLE = LAG - 1;
       localparam [1:0] REDRAIN_LAST = 2'd2;
-      localparam IN_W = WORD_W + RZF_DESC_W + 4 + CMD_W + 1 + ML_W + 2;
-      localparam OUT_W = 1 + 1 + COPY_W + RZF_BROW_W + 1 + COPY_W + RZF_O_ADDR_W + 1 + NW_W + STATUS_W;
+      localparam IN_W = WORD_W + RZF_DESC_W + 4 + CMD_W + 1 + 2 * ML_W + 2;
+      localparam OUT_W = 1 + 1 + COPY_W + RZF_BROW_W + 1 + COPY_W + RZF_O_ADDR_W + 1 + NW_W + STATUS_W + 1;
 
       wire ls_raw;
+      wire mn_chk_fail;
 
       // Recovery, after a mismatch of the pair or on wr_redrain from the
       // write DMA. It ends once the comparator has stayed low for LAG - 1
@@ -202,7 +214,7 @@ module rzf_norm_pair #(
       reg out_valid_q;
       reg drop_q;
       reg rec_reported;
-      wire rec_cause = ls_raw | wr_redrain;
+      wire rec_cause = ls_raw | wr_redrain | mn_chk_fail;
 
       wire rec_busy = rec_pending | rec_cause;
       wire rec_go = rec_pending & ~rec_cause & (rec_settle == {SETTLE_W{1'b0}}) & ~out_valid_q & ~wr_held;
@@ -225,6 +237,18 @@ module rzf_norm_pair #(
         end
       end
 
+      // A failing drain check is an output-check event of its own
+      reg chk_redrain_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chk_redrain_q <= 1'b0;
+        end else begin
+          chk_redrain_q <= mn_chk_fail;
+        end
+      end
+
+      assign nrm_chk_redrain = chk_redrain_q;
       assign nw_drop = drop_q;
       // A recovery on wr_redrain alone is the write DMA's to report
       assign ls_mismatch = ls_raw & ~rec_reported;
@@ -365,6 +389,7 @@ module rzf_norm_pair #(
           .n_rs_copy   (n_rs_copy),
           .n_rs_row    (n_rs_row),
           .n_rs_ml     (n_rs_ml),
+          .n_rs_ca     (n_rs_ca),
           .n_rd_en     (n_rd_en),
           .n_rd_gnt    (n_rd_gnt),
           .n_rd_bank   (n_rd_bank),
@@ -382,7 +407,8 @@ module rzf_norm_pair #(
           .nw_data     (mn_nw[DATA_W-1:0]),
           .nrm_nan     (mn_nrm_nan),
           .nrm_overflow(mn_nrm_overflow),
-          .nrm_masked  (mn_nrm_masked)
+          .nrm_masked  (mn_nrm_masked),
+          .nrm_chk_fail(mn_chk_fail)
       );
 
       // Beat queue. A beat enters a staging register first, where the drain's
@@ -502,6 +528,7 @@ module rzf_norm_pair #(
         mn_cmd,
         n_rs_gnt,
         n_rs_ml,
+        n_rs_ca,
         n_rd_gnt,
         mn_nw_ready
       };
@@ -531,6 +558,7 @@ module rzf_norm_pair #(
       wire sh_drn_empty;
       wire sh_rs_gnt;
       wire [ML_W-1:0] sh_rs_ml;
+      wire [ML_W-1:0] sh_rs_ca;
       wire sh_rd_gnt;
       wire sh_nw_ready;
 
@@ -549,6 +577,7 @@ module rzf_norm_pair #(
         sh_drn_empty,
         sh_rs_gnt,
         sh_rs_ml,
+        sh_rs_ca,
         sh_rd_gnt,
         sh_nw_ready
       } = ls_in_delayed;
@@ -593,6 +622,7 @@ module rzf_norm_pair #(
       wire sh_nrm_nan;
       wire sh_nrm_overflow;
       wire [ROWS_W-1:0] sh_nrm_masked;
+      wire sh_chk_fail;
 
       rzf_norm u_shadow (
           .clk         (clk),
@@ -614,6 +644,7 @@ module rzf_norm_pair #(
           .n_rs_copy   (sh_rs_copy),
           .n_rs_row    (sh_rs_row),
           .n_rs_ml     (sh_rs_ml),
+          .n_rs_ca     (sh_rs_ca),
           .n_rd_en     (sh_rd_en),
           .n_rd_gnt    (sh_rd_gnt),
           .n_rd_bank   (sh_rd_bank),
@@ -631,7 +662,8 @@ module rzf_norm_pair #(
           .nw_data     (sh_nw[DATA_W-1:0]),
           .nrm_nan     (sh_nrm_nan),
           .nrm_overflow(sh_nrm_overflow),
-          .nrm_masked  (sh_nrm_masked)
+          .nrm_masked  (sh_nrm_masked),
+          .nrm_chk_fail(sh_chk_fail)
       );
 
       // Compared outputs
@@ -643,7 +675,8 @@ module rzf_norm_pair #(
         {COPY_W + RZF_O_ADDR_W{n_rd_en}} & {n_rd_bank, n_rd_addr},
         mn_nw_valid,
         {NW_W{mn_nw_valid}} & mn_nw,
-        mn_status
+        mn_status,
+        mn_chk_fail
       };
       wire [OUT_W-1:0] ls_out_shadow = {
         sh_drn_ready,
@@ -655,7 +688,8 @@ module rzf_norm_pair #(
         {NW_W{sh_nw_valid}} & sh_nw,
         sh_nrm_nan,
         sh_nrm_overflow,
-        sh_nrm_masked
+        sh_nrm_masked,
+        sh_chk_fail
       };
       wire [OUT_W-1:0] ls_out_delayed;
 

@@ -5,4 +5,7 @@ rtl/norm/rzf_norm_log2.v
 rtl/norm/rzf_norm_state.v
 rtl/norm/rzf_norm_scale.v
 rtl/norm/rzf_norm_buffer.v
+rtl/score/rzf_lzc.v
+rtl/score/rzf_acc_add.v
+rtl/out/rzf_out_rowsum.v
 rtl/norm/rzf_norm.v

@@ -4,9 +4,13 @@
 // four rows (FP32). Every word is scaled by the pass's reciprocals, rounded and
 // written into one of three transpose buffers, from which the rows leave in
 // row order, one 64-byte beat per cycle, followed by the log-sum-exp group.
-// ls_flush drops every drain and returns the unit to idle with the job's
-// constants kept.
-module rzf_norm (
+// With CHECK set, each pass's rows of O are summed as they are read and
+// compared with the rows' C before the buffer may be sent; a failing pass is
+// held and reported on nrm_chk_fail, and the pair re-drains. ls_flush drops
+// every drain and returns the unit to idle with the job's constants kept.
+module rzf_norm #(
+    parameter CHECK = 1
+) (
     clk,
     rst_n,
     job_desc,
@@ -26,6 +30,7 @@ module rzf_norm (
     n_rs_copy,
     n_rs_row,
     n_rs_ml,
+    n_rs_ca,
     n_rd_en,
     n_rd_gnt,
     n_rd_bank,
@@ -43,7 +48,8 @@ module rzf_norm (
     nw_data,
     nrm_nan,
     nrm_overflow,
-    nrm_masked
+    nrm_masked,
+    nrm_chk_fail
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -61,7 +67,8 @@ module rzf_norm (
   localparam WORD_INDEX_W = 5;
   localparam SLOTS = 8;
   localparam SLOT_W = 3;
-  localparam BUFFERS = 3;
+  // Four buffers, so the buffer index wraps by itself
+  localparam BUFFERS = 4;
   localparam BUF_W = 2;
   localparam UNITS = 8;
   localparam UNIT_W = 64;
@@ -74,6 +81,7 @@ module rzf_norm (
   localparam [1:0] BUF_FREE = 2'd0;
   localparam [1:0] BUF_FILL = 2'd1;
   localparam [1:0] BUF_FULL = 2'd2;
+  localparam [1:0] BUF_CHECK = 2'd3;
   localparam [FP_W-1:0] FP32_ZERO = {FP_W{1'b0}};
   localparam [RZF_BF16_W-2:0] BF16_INF_MAG = 15'h7F80;
 
@@ -102,6 +110,10 @@ module rzf_norm (
   output wire [COPY_W-1:0] n_rs_copy;
   output wire [RZF_BROW_W-1:0] n_rs_row;
   input wire [ML_W-1:0] n_rs_ml;
+  // {A, C}, used only with CHECK
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ML_W-1:0] n_rs_ca;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   output wire n_rd_en;
   input wire n_rd_gnt;
@@ -123,6 +135,7 @@ module rzf_norm (
   output reg nrm_nan;
   output reg nrm_overflow;
   output reg [ROWS_W-1:0] nrm_masked;
+  output wire nrm_chk_fail;
 
   integer item;
   genvar unit;
@@ -316,6 +329,8 @@ module rzf_norm (
   // ---------------------------------------------------------------------------
   // Passes, O reads into the transpose buffers
 
+  wire nrm_chk_pass;
+  wire [BUF_W-1:0] nrm_chk_buf;
   reg [1:0] nrm_buf_state[0:BUFFERS-1];
   reg [SLOT_W-1:0] nrm_buf_slot[0:BUFFERS-1];
   reg [PASS_W-1:0] nrm_buf_pass[0:BUFFERS-1];
@@ -371,7 +386,7 @@ module rzf_norm (
         nrm_fill_active <= 1'b1;
       end
       if (nrm_fill_done) begin
-        nrm_fill_buf <= (nrm_fill_buf == BUFFERS - 1) ? {BUF_W{1'b0}} : nrm_fill_buf + 1'b1;
+        nrm_fill_buf <= nrm_fill_buf + 1'b1;
         if (nrm_fill_last_pass) begin
           nrm_fill_pass <= {PASS_W{1'b0}};
           nrm_fill_ptr  <= nrm_fill_ptr + 1'b1;
@@ -493,6 +508,230 @@ module rzf_norm (
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Pass check. The rows of the pass are summed as their words return, with
+  // the output array's sum16 tree, and |S (-) C| is compared with the
+  // tolerance (A (*) 2^-17) (+) 2^-116 of the row. A fault-free read gives
+  // S = C exactly, because C is the output array's sum of the same O.
+
+  generate
+    if (CHECK != 0) begin : g_check
+      localparam [FP_W-1:0] TOL_REL = 32'h3700_0000;  // 2^-17
+      localparam [FP_W-1:0] TOL_ABS = 32'h0580_0000;  // 2^-116
+      localparam [7:0] EXP_MAX = 8'hFF;
+      localparam QUARTER_W = 2;
+      localparam CHUNK_W = WORD_INDEX_W - QUARTER_W;
+      localparam LANES = 4;
+      localparam WORD_ROW_W = LANES * FP_W;
+      // Row sums from the word's return, as in the output array's check
+      localparam WORD_AT = 4;
+      localparam PAIR_AT = 6;
+      localparam CHUNK_AT = 8;
+      localparam SUM_AT = 10;
+      // Tolerance from the state read's data: multiply, then add
+      localparam TOL_TAP = RZF_RS_RD_LAT - 1 + 5;
+      localparam CA_TAP = RZF_RS_RD_LAT - 1;
+
+      // C and tolerance of every row, beside the row constants
+      reg [FP_W-1:0] ck_tab_c[0:SLOTS*ROWS-1];
+      reg [FP_W-1:0] ck_tab_tol[0:SLOTS*ROWS-1];
+      wire [FP_W-1:0] ck_scaled;
+      wire [FP_W-1:0] ck_tol_new;
+      wire [ST_TAG_W-1:0] ck_ca_tag = nrm_st_tag[CA_TAP];
+      wire [ST_TAG_W-1:0] ck_tol_tag = nrm_st_tag[TOL_TAP];
+
+      rzf_fp32_mul u_tol_scale (
+          .clk   (clk),
+          .en    (1'b1),
+          .a     (n_rs_ca[FP_W+:FP_W]),
+          .b     (TOL_REL),
+          .result(ck_scaled)
+      );
+
+      rzf_acc_add u_tol_add (
+          .clk    (clk),
+          .in_a   (ck_scaled),
+          .in_b   (TOL_ABS),
+          .out_sum(ck_tol_new)
+      );
+
+      always @(posedge clk) begin
+        if (ck_ca_tag[ST_TAG_W-1]) begin
+          ck_tab_c[ck_ca_tag[ST_TAG_W-2:0]] <= n_rs_ca[FP_W-1:0];
+        end
+        if (ck_tol_tag[ST_TAG_W-1]) begin
+          ck_tab_tol[ck_tol_tag[ST_TAG_W-2:0]] <= ck_tol_new;
+        end
+      end
+
+      // Word positions behind the return
+      reg [SUM_AT:1] ck_valid;
+      reg [SUM_AT:1] ck_last;
+      reg [WORD_INDEX_W-1:0] ck_word[1:SUM_AT];
+      reg [BUF_W-1:0] ck_buf[1:SUM_AT];
+      integer stage;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_valid <= {SUM_AT{1'b0}};
+        end else if (nrm_clear) begin
+          ck_valid <= {SUM_AT{1'b0}};
+        end else begin
+          ck_valid <= {ck_valid[SUM_AT-1:1], nrm_rd_back[RD_TAG_W-1]};
+        end
+      end
+
+      always @(posedge clk) begin
+        ck_last <= {ck_last[SUM_AT-1:1], {1'b0, nrm_rd_back[WORD_INDEX_W-1:0]} == nrm_words - 1'b1};
+        ck_word[1] <= nrm_rd_back[WORD_INDEX_W-1:0];
+        ck_buf[1] <= nrm_rd_back_buf;
+        for (stage = 2; stage <= SUM_AT; stage = stage + 1) begin
+          ck_word[stage] <= ck_word[stage-1];
+          ck_buf[stage]  <= ck_buf[stage-1];
+        end
+      end
+
+      wire [QUARTER_W-1:0] ck_quarter_pair = ck_word[PAIR_AT][QUARTER_W-1:0];
+      wire [QUARTER_W-1:0] ck_quarter_chunk = ck_word[CHUNK_AT][QUARTER_W-1:0];
+      wire [QUARTER_W-1:0] ck_quarter_sum = ck_word[SUM_AT][QUARTER_W-1:0];
+      wire ck_chunk_zero = ck_word[CHUNK_AT][WORD_INDEX_W-1:QUARTER_W] == {CHUNK_W{1'b0}};
+      wire ck_sum_zero = ck_word[SUM_AT][WORD_INDEX_W-1:QUARTER_W] == {CHUNK_W{1'b0}};
+      wire ck_hold_b = ck_valid[WORD_AT] & ~ck_word[WORD_AT][0];
+      wire ck_hold_c = ck_valid[PAIR_AT] & (ck_quarter_pair == 2'd1);
+      wire ck_total_chunk = ck_valid[CHUNK_AT] & (ck_quarter_chunk == 2'd3) & ck_chunk_zero;
+      wire ck_total_sum = ck_valid[SUM_AT] & (ck_quarter_sum == 2'd3) & ~ck_sum_zero;
+      wire ck_final = ck_valid[SUM_AT] & ck_last[SUM_AT];
+
+      // Operands of the comparison, one cycle after the final sum
+      reg ck_cmp_valid;
+      reg [BUF_W-1:0] ck_cmp_buf;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_cmp_valid <= 1'b0;
+        end else if (nrm_clear) begin
+          ck_cmp_valid <= 1'b0;
+        end else begin
+          ck_cmp_valid <= ck_final;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ck_final) begin
+          ck_cmp_buf <= ck_buf[SUM_AT];
+        end
+      end
+
+      wire [SLOT_W-1:0] ck_cmp_slot = nrm_buf_slot[ck_cmp_buf];
+      wire [PASS_W-1:0] ck_cmp_pass = nrm_buf_pass[ck_cmp_buf];
+
+      // Result two cycles later, after the subtract
+      reg [2:1] ck_res_valid;
+      reg [BUF_W-1:0] ck_res_buf[1:2];
+      reg [UNITS-1:0] ck_res_live[1:2];
+      reg [UNITS*FP_W-1:0] ck_res_tol[1:2];
+      wire [UNITS*FP_W-1:0] ck_diff;
+      reg [UNITS-1:0] ck_live;
+      reg [UNITS*FP_W-1:0] ck_tol;
+      reg [RZF_ROW_W-1:0] ck_cmp_row;
+
+      always @(*) begin
+        for (item = 0; item < UNITS; item = item + 1) begin
+          ck_cmp_row = nrm_cfg_fp32 ? {ck_cmp_pass, item[1:0]} : {ck_cmp_pass[0], item[2:0]};
+          ck_live[item] = (nrm_cfg_fp32 ? item < FP32_ROWS_PER_PASS : 1'b1)
+              & ({1'b0, ck_cmp_row} < nrm_slot_rows[ck_cmp_slot]);
+          ck_tol[FP_W*item+:FP_W] = ck_tab_tol[{ck_cmp_slot, ck_cmp_row}];
+        end
+      end
+
+      genvar row;
+      for (row = 0; row < UNITS; row = row + 1) begin : g_row
+        // Row of the pass for this sum, picked from the returned word
+        wire [RZF_ROW_W-1:0] pick_row = nrm_cfg_fp32 ? {nrm_rd_back_pass, row[1:0]}
+                                                    : {nrm_rd_back_pass[0], row[2:0]};
+        wire [WORD_ROW_W-1:0] values = n_rd_data[WORD_ROW_W*pick_row+:WORD_ROW_W];
+        wire [FP_W-1:0] total;
+        wire [RZF_ROW_W-1:0] cmp_row = nrm_cfg_fp32 ? {ck_cmp_pass, row[1:0]}
+                                                   : {ck_cmp_pass[0], row[2:0]};
+        wire [FP_W-1:0] row_c = ck_tab_c[{ck_cmp_slot, cmp_row}];
+
+        rzf_out_rowsum u_sum (
+            .clk           (clk),
+            .in_word       (values),
+            .in_hold_b     (ck_hold_b),
+            .in_hold_c     (ck_hold_c),
+            .in_total_chunk(ck_total_chunk),
+            .in_total_sum  (ck_total_sum),
+            .in_final      (ck_final),
+            .out_total     (total)
+        );
+
+        rzf_acc_add u_diff (
+            .clk    (clk),
+            .in_a   (total),
+            .in_b   ({~row_c[FP_W-1], row_c[FP_W-2:0]}),
+            .out_sum(ck_diff[FP_W*row+:FP_W])
+        );
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_res_valid <= 2'b00;
+        end else if (nrm_clear) begin
+          ck_res_valid <= 2'b00;
+        end else begin
+          ck_res_valid <= {ck_res_valid[1], ck_cmp_valid};
+        end
+      end
+
+      always @(posedge clk) begin
+        ck_res_buf[1]  <= ck_cmp_buf;
+        ck_res_live[1] <= ck_live;
+        ck_res_tol[1]  <= ck_tol;
+        ck_res_buf[2]  <= ck_res_buf[1];
+        ck_res_live[2] <= ck_res_live[1];
+        ck_res_tol[2]  <= ck_res_tol[1];
+      end
+
+      // A row fails when its tolerance is finite and the difference is not
+      // within it (a NaN difference fails)
+      reg [UNITS-1:0] ck_row_fail;
+      reg [ FP_W-1:0] ck_row_tol;
+      reg [ FP_W-1:0] ck_row_diff;
+
+      always @(*) begin
+        for (item = 0; item < UNITS; item = item + 1) begin
+          ck_row_tol = ck_res_tol[2][FP_W*item+:FP_W];
+          ck_row_diff = {1'b0, ck_diff[FP_W*item+:FP_W-1]};
+          ck_row_fail[item] = ck_res_live[2][item] &
+              (ck_row_tol[FP_W-2-:8] != EXP_MAX) & ~fp32_le(ck_row_diff, ck_row_tol);
+        end
+      end
+
+      // A passing pass releases its buffer at once. A failure is reported
+      // from a register, because the pair flushes on it within the cycle.
+      reg ck_fail_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_fail_q <= 1'b0;
+        end else if (nrm_clear) begin
+          ck_fail_q <= 1'b0;
+        end else begin
+          ck_fail_q <= ck_res_valid[2] & (|ck_row_fail);
+        end
+      end
+
+      assign nrm_chk_pass = ck_res_valid[2] & ~(|ck_row_fail);
+      assign nrm_chk_buf  = ck_res_buf[2];
+      assign nrm_chk_fail = ck_fail_q;
+    end else begin : g_no_check
+      assign nrm_chk_pass = 1'b0;
+      assign nrm_chk_buf  = {BUF_W{1'b0}};
+      assign nrm_chk_fail = 1'b0;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Emission of each full buffer's rows in order, then the log-sum-exp group
 
   reg [BUF_W-1:0] nrm_emit_buf;
@@ -543,7 +782,7 @@ module rzf_norm (
           nrm_emit_index <= nrm_emit_index + 1'b1;
         end else begin
           nrm_emit_index <= {RZF_ROW_W{1'b0}};
-          nrm_emit_buf   <= (nrm_emit_buf == BUFFERS - 1) ? {BUF_W{1'b0}} : nrm_emit_buf + 1'b1;
+          nrm_emit_buf   <= nrm_emit_buf + 1'b1;
           nrm_emit_lse   <= nrm_emit_last_pass & nrm_cfg_lse;
         end
       end
@@ -576,8 +815,10 @@ module rzf_norm (
         end else if (nrm_wr_en && nrm_wr_buf == item[BUF_W-1:0]) begin
           nrm_buf_count[item] <= nrm_buf_count[item] + 1'b1;
           if (nrm_buf_count[item] == nrm_words - 1'b1) begin
-            nrm_buf_state[item] <= BUF_FULL;
+            nrm_buf_state[item] <= (CHECK != 0) ? BUF_CHECK : BUF_FULL;
           end
+        end else if (nrm_chk_pass && nrm_chk_buf == item[BUF_W-1:0]) begin
+          nrm_buf_state[item] <= BUF_FULL;
         end else if (nrm_buf_done && nrm_emit_buf == item[BUF_W-1:0]) begin
           nrm_buf_state[item] <= BUF_FREE;
         end
@@ -838,6 +1079,27 @@ module rzf_norm (
     input [RZF_BF16_W-2:0] magnitude;
     begin
       bf16_is_nan = (magnitude[14:7] == 8'hFF) && (magnitude[6:0] != 7'd0);
+    end
+  endfunction
+
+  // a <= b for FP32, false when either is NaN
+  function fp32_le;
+    input [FP_W-1:0] a;
+    input [FP_W-1:0] b;
+    reg nan;
+    begin
+      nan = (a[30:23] == 8'hFF && a[22:0] != 23'd0) || (b[30:23] == 8'hFF && b[22:0] != 23'd0);
+      if (nan) begin
+        fp32_le = 1'b0;
+      end else if (a[30:0] == 31'd0 && b[30:0] == 31'd0) begin
+        fp32_le = 1'b1;
+      end else if (a[31] != b[31]) begin
+        fp32_le = a[31];
+      end else if (!a[31]) begin
+        fp32_le = a[30:0] <= b[30:0];
+      end else begin
+        fp32_le = a[30:0] >= b[30:0];
+      end
     end
   endfunction
 

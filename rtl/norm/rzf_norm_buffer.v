@@ -1,4 +1,4 @@
-// Three transpose buffers of eight 64-bit banks each. A write stores eight
+// Four transpose buffers of eight 64-bit banks each. A write stores eight
 // 64-bit units, one per bank, each at its own address. A read returns one
 // output beat from all eight banks at one address, rotated into beat order.
 // Units are skewed across the banks by the writer, so that the units of one
@@ -17,7 +17,7 @@ module rzf_norm_buffer (
     output wire [8*64-1:0] buf_rd_data
 );
 
-  localparam BUFFERS = 3;
+  localparam BUFFERS = 4;
   localparam BANKS = 8;
   localparam BANK_W = 64;
   localparam ADDR_W = 5;

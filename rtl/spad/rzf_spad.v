@@ -65,6 +65,7 @@ module rzf_spad #(
     n_rs_row,
     n_rs_gnt,
     n_rs_ml,
+    n_rs_ca,
     ca_rd_en,
     ca_rd_copy,
     ca_rd_row,
@@ -118,7 +119,7 @@ module rzf_spad #(
   localparam DW_DATA_W = 2 * RZF_WORD_W;
   localparam RS_COPY_W = 2;
   localparam RS_ADDR_W = RS_COPY_W + RZF_BROW_W + 1;
-  localparam RS_PORTS = 3;
+  localparam RS_PORTS = 4;
   localparam ERR_COUNT_W = 6;
   localparam ERR_ADDR_W = 16;
   localparam INJ_GROUP_W = 5;
@@ -190,6 +191,7 @@ module rzf_spad #(
   input wire [RZF_BROW_W-1:0] n_rs_row;
   output wire n_rs_gnt;
   output wire [2*RZF_FP32_W-1:0] n_rs_ml;
+  output wire [2*RZF_FP32_W-1:0] n_rs_ca;
 
   input wire ca_rd_en;
   input wire [RS_COPY_W-1:0] ca_rd_copy;
@@ -661,6 +663,8 @@ module rzf_spad #(
       .st_rd_copy(n_rs_copy),
       .st_rd_row (n_rs_row),
       .st_rd_data(n_rs_ml),
+      .sc_rd_en  (n_rs_en & SAFETY_ON),
+      .sc_rd_data(n_rs_ca),
       .ca_rd_en  (ca_rd_en),
       .ca_rd_copy(ca_rd_copy),
       .ca_rd_row (ca_rd_row),

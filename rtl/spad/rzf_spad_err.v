@@ -29,7 +29,7 @@ module rzf_spad_err (
   localparam O_BANK0 = KV_BANK0 + RZF_KV_BANKS;
   localparam [BANK_INDEX_W-1:0] O_FIRST = O_BANK0;
   localparam RS_ADDR_W = 2 + RZF_BROW_W + 1;
-  localparam RS_PORTS = 3;
+  localparam RS_PORTS = 4;
   localparam ERR_WORDS = BANKS + RS_PORTS;
   localparam ERR_COUNT_W = 6;
   localparam ERR_ADDR_W = 16;

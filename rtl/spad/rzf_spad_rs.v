@@ -1,5 +1,6 @@
 // Row-state register file: three copies of 128 rows, each row holding an
-// {l, m} word and a {C, A} word as SECDED(72,64) codewords in flops. Writes
+// {l, m} word and a {C, A} word as SECDED(72,64) codewords in flops. The
+// normalizer's state read can return both words of its row. Writes
 // are encoded on the way in, reads are registered raw and then corrected, so
 // data and error flags appear two cycles after the request. A read in the
 // cycle of a write to the same row returns the old word.
@@ -15,6 +16,8 @@ module rzf_spad_rs (
     st_rd_copy,
     st_rd_row,
     st_rd_data,
+    sc_rd_en,
+    sc_rd_data,
     ca_rd_en,
     ca_rd_copy,
     ca_rd_row,
@@ -44,7 +47,7 @@ module rzf_spad_rs (
   `include "rzf_prim.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam RS_PORTS = 3;
+  localparam RS_PORTS = 4;
   localparam RS_COPY_W = 2;
   localparam RS_WORDS = RZF_RS_COPIES * RZF_RS_ROWS;
   localparam RS_INDEX_W = RS_COPY_W + RZF_BROW_W;
@@ -52,6 +55,7 @@ module rzf_spad_rs (
   localparam RS_PORT_ML = 0;
   localparam RS_PORT_ST = 1;
   localparam RS_PORT_CA = 2;
+  localparam RS_PORT_SC = 3;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +68,8 @@ module rzf_spad_rs (
   input wire [RS_COPY_W-1:0] st_rd_copy;
   input wire [RZF_BROW_W-1:0] st_rd_row;
   output wire [SECDED_DATA_BITS-1:0] st_rd_data;
+  input wire sc_rd_en;
+  output wire [SECDED_DATA_BITS-1:0] sc_rd_data;
   input wire ca_rd_en;
   input wire [RS_COPY_W-1:0] ca_rd_copy;
   input wire [RZF_BROW_W-1:0] ca_rd_row;
@@ -134,9 +140,20 @@ module rzf_spad_rs (
   reg [RS_PORTS-1:0] rs_single_s2;
   reg [RS_PORTS-1:0] rs_double_s2;
 
-  wire [RS_PORTS-1:0] rs_rd_en = {ca_rd_en, st_rd_en, ml_rd_en};
+  wire [RS_PORTS-1:0] rs_rd_en = {sc_rd_en, ca_rd_en, st_rd_en, ml_rd_en};
   wire [RS_PORTS*RS_ADDR_W-1:0] rs_rd_addr = {
-    ca_rd_copy, ca_rd_row, 1'b1, st_rd_copy, st_rd_row, 1'b0, ml_rd_copy, ml_rd_row, 1'b0
+    st_rd_copy,
+    st_rd_row,
+    1'b1,
+    ca_rd_copy,
+    ca_rd_row,
+    1'b1,
+    st_rd_copy,
+    st_rd_row,
+    1'b0,
+    ml_rd_copy,
+    ml_rd_row,
+    1'b0
   };
   wire [RS_PORTS*SECDED_DATA_BITS-1:0] rs_corrected_s1;
   wire [RS_PORTS-1:0] rs_single_s1;
@@ -156,6 +173,11 @@ module rzf_spad_rs (
     if (ca_rd_en) begin
       rs_raw_s1[RS_PORT_CA*SECDED_CODE_BITS+:SECDED_CODE_BITS] <= rs_ca_mem[{
         ca_rd_copy, ca_rd_row
+      }];
+    end
+    if (sc_rd_en) begin
+      rs_raw_s1[RS_PORT_SC*SECDED_CODE_BITS+:SECDED_CODE_BITS] <= rs_ca_mem[{
+        st_rd_copy, st_rd_row
       }];
     end
   end
@@ -214,6 +236,7 @@ module rzf_spad_rs (
   assign ml_rd_data = rs_data_s2[RS_PORT_ML*SECDED_DATA_BITS+:SECDED_DATA_BITS];
   assign st_rd_data = rs_data_s2[RS_PORT_ST*SECDED_DATA_BITS+:SECDED_DATA_BITS];
   assign ca_rd_data = rs_data_s2[RS_PORT_CA*SECDED_DATA_BITS+:SECDED_DATA_BITS];
+  assign sc_rd_data = rs_data_s2[RS_PORT_SC*SECDED_DATA_BITS+:SECDED_DATA_BITS];
   assign err_valid  = rs_valid_s2;
   assign err_single = rs_single_s2;
   assign err_double = rs_double_s2;

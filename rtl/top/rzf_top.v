@@ -245,6 +245,7 @@ module rzf_top #(
   wire [RZF_LS_PAIRS-1:0] ls_mismatch;
   wire rd_sum_fatal;
   wire nrm_redrain_fatal;
+  wire nrm_chk_redrain;
   wire reg_par_err;
   wire jq_par_err;
   wire jq_ctl_err;
@@ -499,6 +500,7 @@ module rzf_top #(
   wire [RZF_BROW_W-1:0] n_rs_row;
   wire n_rs_gnt;
   wire [ML_W-1:0] n_rs_ml;
+  wire [ML_W-1:0] n_rs_ca;
   wire dw_valid;
   wire dw_ready;
   wire [RZF_REGION_W-1:0] dw_region;
@@ -881,6 +883,7 @@ module rzf_top #(
       .n_rs_row          (n_rs_row),
       .n_rs_gnt          (n_rs_gnt),
       .n_rs_ml           (n_rs_ml),
+      .n_rs_ca           (n_rs_ca),
       .ca_rd_en          (ca_rd_en),
       .ca_rd_copy        (ca_rd_copy),
       .ca_rd_row         (ca_rd_row),
@@ -1238,6 +1241,7 @@ module rzf_top #(
       .n_rs_row        (n_rs_row),
       .n_rs_gnt        (n_rs_gnt),
       .n_rs_ml         (n_rs_ml),
+      .n_rs_ca         (n_rs_ca),
       .nw_valid        (nw_valid),
       .nw_ready        (nw_ready),
       .nw_kind         (nw_kind),
@@ -1256,6 +1260,7 @@ module rzf_top #(
       .wr_drain_taken  (wr_drain_taken),
       .wr_held         (wr_held),
       .nrm_redrain_fatal(nrm_redrain_fatal),
+      .nrm_chk_redrain (nrm_chk_redrain),
       .ls_mismatch     (ls_mismatch[RZF_LS_NORM]),
       .ls_selftest     (ls_selftest[RZF_LS_NORM]),
       .ls_inject_cmp   (ls_inject_cmp[RZF_LS_NORM]),
@@ -1301,6 +1306,7 @@ module rzf_top #(
       .rd_sum_fatal      (rd_sum_fatal),
       .spad_wr_refused   (spad_wr_refused),
       .nrm_redrain_fatal (nrm_redrain_fatal),
+      .nrm_chk_redrain   (nrm_chk_redrain),
       .reg_par_err       (reg_par_err | jq_par_err | jq_ctl_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),

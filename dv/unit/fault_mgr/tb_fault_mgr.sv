@@ -106,6 +106,7 @@ module tb_fault_mgr #(
       .rd_sum_fatal      (rd_sum_fatal),
       .spad_wr_refused   (1'b0),
       .nrm_redrain_fatal (nrm_redrain_fatal),
+      .nrm_chk_redrain   (1'b0),
       .reg_par_err       (reg_par_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),

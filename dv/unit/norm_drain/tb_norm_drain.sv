@@ -40,6 +40,7 @@ module tb_norm_drain;
   logic [1:0] n_rs_copy;
   logic [6:0] n_rs_row;
   logic [63:0] n_rs_ml;
+  logic [63:0] n_rs_ca;
   logic n_rd_en;
   logic n_rd_gnt;
   logic [1:0] n_rd_bank;
@@ -58,6 +59,7 @@ module tb_norm_drain;
   logic nrm_nan;
   logic nrm_overflow;
   logic [4:0] nrm_masked;
+  logic nrm_chk_fail;
 
   rzf_norm u_dut (
       .clk         (clk),
@@ -79,6 +81,7 @@ module tb_norm_drain;
       .n_rs_copy   (n_rs_copy),
       .n_rs_row    (n_rs_row),
       .n_rs_ml     (n_rs_ml),
+      .n_rs_ca     (n_rs_ca),
       .n_rd_en     (n_rd_en),
       .n_rd_gnt    (n_rd_gnt),
       .n_rd_bank   (n_rd_bank),
@@ -96,7 +99,8 @@ module tb_norm_drain;
       .nw_data     (nw_data),
       .nrm_nan     (nrm_nan),
       .nrm_overflow(nrm_overflow),
-      .nrm_masked  (nrm_masked)
+      .nrm_masked  (nrm_masked),
+      .nrm_chk_fail(nrm_chk_fail)
   );
 
   // ---------------------------------------------------------------------------
@@ -109,6 +113,8 @@ module tb_norm_drain;
     logic [D_MAX*32-1:0] out;
     logic [31:0] lse;
     logic [3:0] flags;
+    logic [31:0] c;
+    logic [31:0] a;
   } row_t;
 
   row_t groups [int][$];  // key: d * 2 + out_fp32
@@ -134,8 +140,8 @@ module tb_norm_drain;
       return;
     end
     while ($fscanf(
-        fd, "%h %h %h %h %h %h %h %h", d, fp32, r.m, r.l, r.o, r.out, r.lse, r.flags
-    ) == 8) begin
+        fd, "%h %h %h %h %h %h %h %h %h %h", d, fp32, r.m, r.l, r.o, r.out, r.lse, r.flags, r.c, r.a
+    ) == 10) begin
       groups[int'(d)*2+int'(fp32[0])].push_back(r);
     end
     $fclose(fd);
@@ -147,6 +153,8 @@ module tb_norm_drain;
 
   logic [WORD_W-1:0] o_mem[O_BANKS][O_DEPTH];
   logic [63:0] rs_mem[O_BANKS][STATE_ROWS];
+  logic [63:0] ca_mem[O_BANKS][STATE_ROWS];
+  logic [63:0] ca_pipe[RS_LAT];
   logic [63:0] rs_pipe[RS_LAT];
   logic [WORD_W-1:0] rd_pipe[RD_LAT];
   int grant_pct;
@@ -155,11 +163,19 @@ module tb_norm_drain;
   always @(posedge clk) begin
     rs_pipe[0] <= (n_rs_en && n_rs_gnt) ? rs_mem[n_rs_copy][n_rs_row] : {$urandom, $urandom};
     for (int i = 1; i < RS_LAT; i++) rs_pipe[i] <= rs_pipe[i-1];
+    ca_pipe[0] <= (n_rs_en && n_rs_gnt) ? ca_mem[n_rs_copy][n_rs_row] : {$urandom, $urandom};
+    for (int i = 1; i < RS_LAT; i++) ca_pipe[i] <= ca_pipe[i-1];
     rd_pipe[0] <= (n_rd_en && n_rd_gnt) ? o_mem[n_rd_bank][n_rd_addr] : {64{$urandom}};
     for (int i = 1; i < RD_LAT; i++) rd_pipe[i] <= rd_pipe[i-1];
   end
   assign n_rs_ml   = rs_pipe[RS_LAT-1];
+  assign n_rs_ca   = ca_pipe[RS_LAT-1];
   assign n_rd_data = rd_pipe[RD_LAT-1];
+
+  // The rows' C is the model's sum of the same O, so the check never fails
+  always @(posedge clk) begin
+    if (rst_n && nrm_chk_fail) check(0, "drain check failed on a fault-free read");
+  end
 
   always @(negedge clk) begin
     n_rs_gnt <= ($urandom_range(99) < grant_pct);
@@ -289,7 +305,10 @@ module tb_norm_drain;
       for (int k = 0; k < 4; k++) if (4 * g + k < d) w[32*(4*r+k)+:32] = dr.r[r].o[32*(4*g+k)+:32];
       o_mem[dr.bank][{dr.sub, 5'(g)}] = w;
     end
-    for (int r = 0; r < ROWS; r++) rs_mem[dr.bank][{dr.sub, 4'(r)}] = {dr.r[r].l, dr.r[r].m};
+    for (int r = 0; r < ROWS; r++) begin
+      rs_mem[dr.bank][{dr.sub, 4'(r)}] = {dr.r[r].l, dr.r[r].m};
+      ca_mem[dr.bank][{dr.sub, 4'(r)}] = {dr.r[r].a, dr.r[r].c};
+    end
     st = '{nan: 0, overflow: 0, masked: 0};
     for (int r = 0; r < dr.rows; r++) begin
       logic [D_MAX*32-1:0] out;

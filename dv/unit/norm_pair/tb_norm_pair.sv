@@ -3,6 +3,8 @@
 // faults must show no mismatch; jobs with a forced main-copy flop, a flipped
 // shadow input or a comparator flip at a drain's last beat or status cycle
 // must show one recovery and still deliver every drain once and bit-exact.
+// A corrupted O word on the drain read must fail the drain check and show a
+// re-drain without a mismatch.
 module tb_norm_pair #(
     parameter int RZF_HAS_SAFETY = 1
 );
@@ -42,6 +44,7 @@ module tb_norm_pair #(
   logic [1:0] n_rs_copy;
   logic [6:0] n_rs_row;
   logic [63:0] n_rs_ml;
+  logic [63:0] n_rs_ca;
   logic n_rd_en;
   logic n_rd_gnt;
   logic [1:0] n_rd_bank;
@@ -62,6 +65,7 @@ module tb_norm_pair #(
   logic wr_drain_taken;
   logic wr_held;
   logic nrm_redrain_fatal;
+  logic nrm_chk_redrain;
   logic nrm_nan;
   logic nrm_overflow;
   logic [4:0] nrm_masked;
@@ -91,6 +95,7 @@ module tb_norm_pair #(
       .n_rs_copy        (n_rs_copy),
       .n_rs_row         (n_rs_row),
       .n_rs_ml          (n_rs_ml),
+      .n_rs_ca          (n_rs_ca),
       .n_rd_en          (n_rd_en),
       .n_rd_gnt         (n_rd_gnt),
       .n_rd_bank        (n_rd_bank),
@@ -111,6 +116,7 @@ module tb_norm_pair #(
       .wr_drain_taken   (wr_drain_taken),
       .wr_held          (wr_held),
       .nrm_redrain_fatal(nrm_redrain_fatal),
+      .nrm_chk_redrain  (nrm_chk_redrain),
       .nrm_nan          (nrm_nan),
       .nrm_overflow     (nrm_overflow),
       .nrm_masked       (nrm_masked),
@@ -130,6 +136,8 @@ module tb_norm_pair #(
     logic [D_MAX*32-1:0] out;
     logic [31:0] lse;
     logic [3:0] flags;
+    logic [31:0] c;
+    logic [31:0] a;
   } row_t;
 
   row_t groups [int][$];  // key: d * 2 + out_fp32
@@ -155,8 +163,8 @@ module tb_norm_pair #(
       return;
     end
     while ($fscanf(
-        fd, "%h %h %h %h %h %h %h %h", d, fp32, r.m, r.l, r.o, r.out, r.lse, r.flags
-    ) == 8) begin
+        fd, "%h %h %h %h %h %h %h %h %h %h", d, fp32, r.m, r.l, r.o, r.out, r.lse, r.flags, r.c, r.a
+    ) == 10) begin
       groups[int'(d)*2+int'(fp32[0])].push_back(r);
     end
     $fclose(fd);
@@ -168,6 +176,9 @@ module tb_norm_pair #(
 
   logic [WORD_W-1:0] o_mem[O_BANKS][O_DEPTH];
   logic [63:0] rs_mem[O_BANKS][STATE_ROWS];
+  logic [63:0] ca_mem[O_BANKS][STATE_ROWS];
+  logic [63:0] ca_pipe[RS_LAT];
+  logic [WORD_W-1:0] o_flip;
   logic [63:0] rs_pipe[RS_LAT];
   logic [WORD_W-1:0] rd_pipe[RD_LAT];
   int grant_pct;
@@ -176,11 +187,15 @@ module tb_norm_pair #(
   always @(posedge clk) begin
     rs_pipe[0] <= (n_rs_en && n_rs_gnt) ? rs_mem[n_rs_copy][n_rs_row] : {$urandom, $urandom};
     for (int i = 1; i < RS_LAT; i++) rs_pipe[i] <= rs_pipe[i-1];
+    ca_pipe[0] <= (n_rs_en && n_rs_gnt) ? ca_mem[n_rs_copy][n_rs_row] : {$urandom, $urandom};
+    for (int i = 1; i < RS_LAT; i++) ca_pipe[i] <= ca_pipe[i-1];
     rd_pipe[0] <= (n_rd_en && n_rd_gnt) ? o_mem[n_rd_bank][n_rd_addr] : {64{$urandom}};
     for (int i = 1; i < RD_LAT; i++) rd_pipe[i] <= rd_pipe[i-1];
   end
   assign n_rs_ml   = rs_pipe[RS_LAT-1];
-  assign n_rd_data = rd_pipe[RD_LAT-1];
+  assign n_rs_ca   = ca_pipe[RS_LAT-1];
+  // A planted corruption of the returned O word, on both copies' read data
+  assign n_rd_data = rd_pipe[RD_LAT-1] ^ o_flip;
 
   // The write DMA's comparison: a beat passes four cycles after it is taken,
   // and a drain is reported taken when its last beat passes
@@ -240,6 +255,7 @@ module tb_norm_pair #(
   int drops;
   int mismatches;
   int fatals;
+  int chk_redrains;
   int beats_seen;
   int gaps;
   bit count_gaps;
@@ -316,6 +332,7 @@ module tb_norm_pair #(
       gaps++;
     if (rst_n && ls_mismatch) mismatches++;
     if (rst_n && nrm_redrain_fatal) fatals++;
+    if (rst_n && nrm_chk_redrain) chk_redrains++;
   end
 
   // ---------------------------------------------------------------------------
@@ -356,7 +373,10 @@ module tb_norm_pair #(
       for (int k = 0; k < 4; k++) if (4 * g + k < d) w[32*(4*r+k)+:32] = dr.r[r].o[32*(4*g+k)+:32];
       o_mem[dr.bank][{dr.sub, 5'(g)}] = w;
     end
-    for (int r = 0; r < ROWS; r++) rs_mem[dr.bank][{dr.sub, 4'(r)}] = {dr.r[r].l, dr.r[r].m};
+    for (int r = 0; r < ROWS; r++) begin
+      rs_mem[dr.bank][{dr.sub, 4'(r)}] = {dr.r[r].l, dr.r[r].m};
+      ca_mem[dr.bank][{dr.sub, 4'(r)}] = {dr.r[r].a, dr.r[r].c};
+    end
     st = '{nan: 0, overflow: 0, masked: 0};
     for (int r = 0; r < dr.rows; r++) begin
       logic [D_MAX*32-1:0] out;
@@ -420,7 +440,9 @@ module tb_norm_pair #(
     F_STATUS,
     F_MASKED,
     F_REDRAIN,
-    F_STUCK
+    F_STUCK,
+    F_OFLIP,
+    F_OSTUCK
   } fault_t;
 
   string fault_name[fault_t] = '{
@@ -431,7 +453,9 @@ module tb_norm_pair #(
       F_STATUS: "status cycle",
       F_MASKED: "forced status",
       F_REDRAIN: "write DMA re-drain",
-      F_STUCK: "comparator flip on every attempt"
+      F_STUCK: "comparator flip on every attempt",
+      F_OFLIP: "O word flip on the drain read",
+      F_OSTUCK: "O word flip on every attempt"
   };
 
 `ifndef RZF_NORM_SINGLE
@@ -492,6 +516,19 @@ module tb_norm_pair #(
             ls_inject_cmp = 0;
             while (drops == seen) @(negedge clk);
           end
+        end
+      end
+      F_OFLIP, F_OSTUCK: begin
+        // The top exponent bit of every element of one returned O word, which
+        // moves every live row of the pass far outside its tolerance. Stuck,
+        // three attempts fail and the fourth gets through.
+        for (int attempt = 0; attempt < (kind == F_OFLIP ? 1 : 3); attempt++) begin
+          seen = drops;
+          while (!u_dut.g_pair.u_main.nrm_rd_back[7]) @(negedge clk);
+          for (int e = 0; e < WORD_W / 32; e++) o_flip[32*e+30] = 1'b1;
+          @(negedge clk);
+          o_flip = '0;
+          while (drops == seen) @(negedge clk);
         end
       end
       F_MASKED: begin
@@ -585,6 +622,7 @@ module tb_norm_pair #(
     drops = 0;
     mismatches = 0;
     fatals = 0;
+    chk_redrains = 0;
     job_desc = {32{$urandom}};
     job_desc[31:0] = {8'd0, 1'b0, lse, fp32, 5'd0, 4'd0, 4'd1, 8'(d)};
     job_start = 1;
@@ -643,20 +681,24 @@ module tb_norm_pair #(
       check(drops == 0, $sformatf("%0d drops without a fault", drops));
     end else begin
       int reports;
-      reports = (fault == F_REDRAIN) ? 0 : (fault == F_STUCK) ? 3 : 1;
+      reports = (fault == F_REDRAIN || fault == F_OFLIP || fault == F_OSTUCK) ? 0 :
+          (fault == F_STUCK) ? 3 : 1;
       check(mismatches == reports, $sformatf(
             "%s: %0d mismatch reports, expected %0d", fault_name[fault], mismatches, reports));
       check(drops >= 1, $sformatf("%s: no drop", fault_name[fault]));
     end
-    check(fatals == (fault == F_STUCK ? 1 : 0), $sformatf(
+    check(fatals == ((fault == F_STUCK || fault == F_OSTUCK) ? 1 : 0), $sformatf(
           "%s: %0d re-drain escalations", fault_name[fault], fatals));
+    check(chk_redrains == (fault == F_OFLIP ? 1 : fault == F_OSTUCK ? 3 : 0), $sformatf(
+          "%s: %0d drain check re-drains", fault_name[fault], chk_redrains));
     if (count_gaps)
       check(gaps == 0, $sformatf("d %0d fp32 %0d: %0d idle write cycles at full rate", d, fp32, gaps
             ));
     $display(
         "job d %0d fp32 %0d lse %0d fault %s: %0d drains, %0d beats taken in %0d cycles, %0d idle, %0d drops, %0d mismatches",
         d, fp32, lse, fault_name[fault], drains, beats_seen, cycles, gaps, drops, mismatches);
-    if (fault == F_STUCK) $display("  re-drain escalations: %0d", fatals);
+    if (fault == F_STUCK || fault == F_OSTUCK) $display("  re-drain escalations: %0d", fatals);
+    if (chk_redrains != 0) $display("  drain check re-drains: %0d", chk_redrains);
   endtask
 
   // Cycle watchdog, +watchdog_cycles=N overrides
@@ -705,6 +747,7 @@ module tb_norm_pair #(
     ls_inject_cmp = 0;
     ls_inject_shadow = 0;
     wr_redrain = 0;
+    o_flip = '0;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     load({dir, "/normalizer_row.txt"});
     repeat (3) @(negedge clk);
@@ -737,6 +780,10 @@ module tb_norm_pair #(
     run_job(128, 1, 1, 6, 0, 1, 100, 70, 90, F_REDRAIN, 4);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_STUCK, 2);
     run_job(96, 1, 0, 6, 0, 1, 100, 60, 100, F_STUCK, 1);
+    run_job(128, 0, 1, 6, 0, 0, 100, 100, 100, F_OFLIP, 3);
+    run_job(64, 1, 1, 6, 0, 1, 100, 60, 90, F_OFLIP, 2);
+    run_job(32, 0, 0, 8, 1, 2, 100, 100, 100, F_OFLIP, 3);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_OSTUCK, 2);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
     idle_pulse(1);
     idle_pulse(0);

@@ -53,6 +53,7 @@ module tb_norm_state;
     vec_t v;
     logic [31:0] a, b, c, d;
     string o, out;
+    logic [31:0] c_sum, a_sum;
     fd = $fopen({dir, "/recip_lg.txt"}, "r");
     if (fd == 0) begin
       check(0, "cannot open recip_lg.txt");
@@ -71,8 +72,8 @@ module tb_norm_state;
       return;
     end
     while ($fscanf(
-        fd, "%h %h %h %h %s %s %h %h", d, a, b, c, o, out, v.lse, v.flags
-    ) == 8) begin
+        fd, "%h %h %h %h %s %s %h %h %h %h", d, a, b, c, o, out, v.lse, v.flags, c_sum, a_sum
+    ) == 10) begin
       v.m   = b;
       v.l   = c;
       v.row = 1;

@@ -70,6 +70,7 @@ module tb_spad_traffic #(
   logic [6:0] n_rs_row = '0;
   logic n_rs_gnt;
   logic [63:0] n_rs_ml;
+  logic [63:0] n_rs_ca;
   logic ca_rd_en = 1'b0;
   logic [1:0] ca_rd_copy = '0;
   logic [6:0] ca_rd_row = '0;
@@ -183,6 +184,7 @@ module tb_spad_traffic #(
       .n_rs_row          (n_rs_row),
       .n_rs_gnt          (n_rs_gnt),
       .n_rs_ml           (n_rs_ml),
+      .n_rs_ca           (n_rs_ca),
       .ca_rd_en          (ca_rd_en),
       .ca_rd_copy        (ca_rd_copy),
       .ca_rd_row         (ca_rd_row),
