@@ -301,8 +301,9 @@ drain read       normalizer    ``n_rd_bank``, ``n_rd_addr``; 2048 bits
 ML read          softmax       ``rs_rd_copy``, ``rs_rd_row`` (7 bits); ``{l, m}`` 64 bits
                                after ``RZF_RS_RD_LAT``
 ML write         softmax       ``rs_wr_en``, ``rs_wr_copy``, ``rs_wr_row``, ``rs_wr_ml``
-state read       normalizer    ``n_rs_en``, ``n_rs_copy``, ``n_rs_row``; ``{l, m}`` after
-                               ``RZF_RS_RD_LAT``
+state read       normalizer    ``n_rs_en``, ``n_rs_copy``, ``n_rs_row``; ``{l, m}`` and,
+                               with the safety layer, ``n_rs_ca`` (``{A, C}`` of the
+                               same row) after ``RZF_RS_RD_LAT``
 CA read          checksum      ``ca_rd_en``, ``ca_rd_copy``, ``ca_rd_row``; ``{A, C}``
 CA write         checksum      ``ca_wr_en``, ``ca_wr_copy``, ``ca_wr_row``, ``ca_wr_data``
 DMA write        read DMA      handshake ``dw``: ``dw_region`` (Q or K/V), ``dw_buf``,
@@ -360,6 +361,18 @@ log-sum-exp group), ``nw_head``, ``nw_row`` (position), ``nw_beat`` (3 bits,
 bursts at the addresses of the Interface chapter and pulses ``wr_drain_done``
 when the last write of a drain has its response; responses arrive in order,
 so these pulses come in drain order.
+
+With the safety layer the normalizer checks the final ``O`` of each row
+before it forms the row's output (Drain check in the Numerics chapter). The
+state read that fetches ``m`` and ``l`` also returns ``C`` and ``A`` of the
+row, and the drain read's words are summed as they arrive, so the check
+costs no extra read. A failing check holds the output of the failing rows
+back, and the normalizer pair re-drains the sub-block from its first row,
+reading the bank again. The bank is still retained then, because the
+sequencer releases an ``O`` bank only on the drain's ``wr_drain_done``,
+which follows the drain's last beat. A persistent failure escalates like
+any other re-drain: the third re-drain of one drain raises
+``nrm_redrain_fatal``.
 
 Commit and rollback
 -------------------
@@ -420,9 +433,9 @@ Rollback scope
    A checksum failure, a deadline miss or a mismatch in the sequencer or
    softmax pair squashes the uncommitted slices and re-runs them. The DMA
    address generators and the normalizer are reloaded only on a mismatch of
-   their own pair. Then every incomplete fill is abandoned (its epoch moves
-   on) and issued again, and a drain restarts the sub-block from its first
-   row. Because the write DMA issues ``AW`` only once the whole burst's data
+   their own pair or, for the normalizer, a failing drain check. Then
+   every incomplete fill is abandoned (its epoch moves on) and issued again,
+   and a drain restarts the sub-block from its first row. Because the write DMA issues ``AW`` only once the whole burst's data
    is buffered, a burst is never left half written, and a restarted drain
    writes the same bytes to the same addresses again. A compute rollback
    never touches a drain in progress, because drains read committed state
@@ -546,7 +559,15 @@ other. The job watchdog and a configuration parity error are fatal at once.
 The read DMA escalates a tile-sum mismatch like a rollback: the third
 refetch of one fill without a passing comparison in between raises
 ``rd_sum_fatal``, which is fatal. The normalizer pair likewise raises
-``nrm_redrain_fatal`` on the third re-drain of one drain.
+``nrm_redrain_fatal`` on the third re-drain of one drain, whatever caused
+the re-drains.
+
+A failing drain check is recovered inside the normalizer pair and starts no
+rollback. The pair pulses ``nrm_chk_redrain`` once per failing check, and the
+fault manager counts each pulse as an event of class OUT_CHECKSUM (3), the
+class of the output check, and sets ``FAULT_STATUS.OUT_CHECKSUM`` as a
+failing slice check does. It is not a rollback: commits go on meanwhile, and
+``FAULT_RECOVERED`` does not count it.
 
 Every recovered or corrected fault produces one fault-collector event with its
 class. Events that meet in one cycle are queued and leave one per cycle in

@@ -347,16 +347,51 @@ Tolerance derivation
    products to ``ss`` and to ``cs`` is bounded relative to
    ``A = sum_j sum_k |q_k| |K_jk|``: dot4 truncation ``12u``, dot4 rounding
    and partial sums ``(d/8 + 2) u``, ``sum16`` of the scores ``4u``, the key
-   sums ``15u`` (sixteen terms in any order), the checksum products ``u`` and
-   their own dot4 and partial sums ``(d/8 + 2) u``. At ``d = 128`` that
-   totals ``69u`` to first order, and ``ca`` underestimates ``A`` by at most
-   ``31u`` relative. The tolerance ``2^-17 = 128u`` therefore covers every
-   fault-free row with a factor of 1.8 to spare. The output row is bounded
-   the same way relative to ``alpha * A_old + sum_j P16_j * vabs_j`` with a
-   first-order total of ``27u``; the order of the chunk sums does not change
-   it, because a recursive sum of ``n`` terms in any order is within
-   ``(n - 1) u`` of the sum of their magnitudes. Every flush to zero loses at most ``2^-126``, and a row sees
-   fewer than ``2^10`` of them, hence the absolute term ``2^-116``.
+   sums ``15u`` (sixteen terms in any order), the checksum products ``u``,
+   their own dot4 and partial sums ``(d/8 + 2) u`` and the subtraction of the
+   check ``u``. That totals ``(37 + d/4) u`` to first order, and ``ca``
+   underestimates ``A`` by at most ``31u`` relative.
+
+   The output row is bounded relative to
+   ``M = alpha * A_old + sum_j P16_j * vabs_j``. On the observed side each
+   element of ``O`` carries the multiply by ``alpha``, one rounding per dot4
+   and the four adds of the output PE (``6u``, dot4 truncation being below
+   ``0.1u`` at ``W = 24``), and ``So`` adds the row sum, ``sum16`` per chunk
+   and then ``d/16 - 1`` chunk adds, ``(3 + d/16) u``. On the expected side
+   ``C`` carries the previous slice's row sum and ``vsum`` its own row sums
+   (``(3 + d/16) u`` together, because they scale disjoint parts of ``M``),
+   and the multiply, the rounded products, the dot4 rounding and the four
+   adds of the checksum column give ``7u``. With the subtraction that is at
+   most ``(20 + d/8) u``, counting every term against the whole of ``M``.
+   The order of the chunk sums does not change it, because a recursive sum
+   of ``n`` terms in any order is within ``(n - 1) u`` of the sum of their
+   magnitudes.
+
+   ================ ========= ========= ========= ========= =========
+   ``d``            32        64        96        112       128
+   ================ ========= ========= ========= ========= =========
+   score check      ``45u``   ``53u``   ``61u``   ``65u``   ``69u``
+   output check     ``24u``   ``28u``   ``32u``   ``34u``   ``36u``
+   ================ ========= ========= ========= ========= =========
+
+   (``d`` of 48 and 80 lie between their neighbours.) The relative term
+   ``2^-17 = 128u`` covers every fault-free row with a factor of at least
+   1.8 (score check at ``d = 128``) and 3.5 (output check).
+
+   Every flush to zero loses less than ``2^-126``, and that only for a value
+   just below ``2^-126``. An output row has at most ``6d + 8`` places where a
+   value can flush (five terms of each element, the chunk adds and the
+   checksum column), 776 at ``d = 128``, so its losses stay below
+   ``2^10 * 2^-126 = 2^-116``, the absolute term. A score row has more such
+   places, ``9.5d + 32`` by the same count (the dot4 results and partial sums
+   of its sixteen scores, ``sum16``, and the rounded products, dot4 results
+   and partial sums of ``cs``), which exceeds ``2^10`` from ``d = 112``. A
+   row that loses close to ``2^-126`` at every dot4 of every score loses
+   ``4d * 2^-126``, half the absolute term at ``d = 128``; the stress run
+   below builds exactly that row. We have not shown that the remaining
+   places can add losses of the same sign on top of it, so for ``d`` of 112
+   and 128 the absolute term rests on that construction and the stress run
+   rather than on the count.
 
 Non-finite values
    A Q row, or a K/V tile, is flagged when it holds a NaN or an infinity
@@ -371,3 +406,63 @@ Non-finite values
    Interface chapter says, not from skipped checks. Where the tolerance is
    finite but the difference is not, the check fails, because finite inputs
    cannot produce that without a fault.
+
+Drain check
+-----------
+
+The normalizer checks the final ``O`` of every row it writes before the
+row's output is formed. It sums the ``d`` values of the row as it reads them
+for the drain, with the output array's order (``sum16`` per 16-column chunk,
+the first chunk taken as it is, then the chunk sums in order), into ``S``,
+and reads ``C`` and ``A`` of the row from the row state. The row passes
+when::
+
+    |S (-) C| <= (A (*) 2^-17) (+) 2^-116
+
+that is, the comparison of the output checksum with ``S`` in place of
+``So``, ``C`` in place of ``Cx`` and ``A`` in place of ``Ax``. It is skipped
+where the tolerance is not finite, and a non-finite difference under a
+finite tolerance fails. Rows at or beyond ``drn_rows`` and empty drains are
+not checked.
+
+Without a fault ``S`` equals ``C`` bit for bit: the last slice that
+committed the row wrote ``C = So``, and ``So`` is the same sum, in the same
+order, of the same ``O`` values that the drain reads. The difference is then
+``+0``, which passes any tolerance, so a fault-free drain never fails. A
+non-finite ``C`` needs no rule of its own: ``So`` is infinite or NaN only if
+an element of the row is, or the sum overflows, and in each case ``Sa``, and
+with it ``A`` and the tolerance, is not finite either. The tolerance is
+therefore not needed for rounding. It is there so that the drain check is of
+the same class as the slice checks and shares their skip rule, and the model
+computes it with the same function (``drain_check`` beside ``output_check``).
+
+False-alarm stress
+------------------
+
+``make model-stress`` drives a million checks through the model's score,
+output and drain check arithmetic without faults, with inputs built to
+approach the tolerances: keys and ``V`` rows in cancelling pairs, ``V`` and
+``O`` spanning ``2^-60`` to ``2^60``, scores near the top and the bottom of
+the exponent range, a new row maximum 130 binades up (``alpha`` flushed or
+just above the flush), ``P16 x V`` products below ``2^-126``, a score row
+whose every dot4 flushes, and rows through 64 tiles with the real softmax
+and ``C`` and ``A`` carried from slice to slice. It reports every failing
+check as a false alarm, with its inputs, and the worst margin, the observed
+difference as a fraction of the tolerance. ``test_stress`` runs a few
+thousand of the same checks in the model's test suite.
+
+A run of ``make model-stress`` (seed 1) made 1,000,512 checks, 34,477 of
+them skipped for a tolerance that was not finite (scores at the top of the
+exponent range), and found no false alarm. The worst margin was 0.465, for
+the score row whose every dot4 flushes (``d = 128``); the worst of every
+other kind of input was 0.052 for the score check (exponents spread over
+``2^-60`` to ``2^60``), 0.045 for the output check (the long key ranges)
+and exactly 0 for the drain check.
+
+The skip rule leaves one case that neither the derivation nor the stress run
+covers. Near the top of the exponent range ``ss`` and ``cs`` round
+differently, so ``ss`` can overflow to infinity while ``cs`` and ``ca``
+stay just finite. The tolerance is then finite and the difference is not, so
+the check fails without a fault. This needs an exact row sum within a few
+``u`` of ``2^128``; the stress run's inputs near the top did not meet it, and
+we have not built such a row by hand.

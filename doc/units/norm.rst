@@ -6,15 +6,17 @@ reads the final ``m`` and ``l`` of the 16 rows, computes ``recip(l)`` and
 the log-sum-exp of each row, reads the sub-block's O words, scales and rounds
 them, and sends the rows to the write DMA in row order, one 64-byte beat per
 cycle, followed by the log-sum-exp group. Every step follows the Normalizer
-section of the Numerics chapter.
+section of the Numerics chapter. With the safety layer it also checks each
+row's ``O`` against the row's ``C`` before the row is sent (Drain check in
+the Numerics chapter).
 
 An O word holds 16 rows by four columns, while a beat holds one row, so the
 unit transposes through buffers. It reads a sub-block in passes: each pass
 reads all ``d/4`` words and keeps the rows of the pass, eight rows for BF16
 output and four for FP32. A pass then yields exactly as many beats as it
 took reads (``8 * ceil(d/32)`` or ``4 * d/16``, at least ``d/4``), so reads
-and beats keep pace. Three pass buffers let the next passes fill while one
-is sent.
+and beats keep pace. Four pass buffers let the next passes fill, and wait
+for their check, while one is sent.
 
 ==================== ==========================================================
 module               contents
@@ -25,7 +27,8 @@ module               contents
 ``rzf_norm_newton``  one Newton step, nine stages
 ``rzf_norm_log2``    fixed-point ``lg(l)`` rounded to FP32, 14 stages
 ``rzf_norm_scale``   32 multipliers ``O (*) recip``, BF16 rounding
-``rzf_norm_buffer``  three buffers of eight 32 x 64-bit ``rzf_sram_1p`` banks
+``rzf_norm_buffer``  four buffers of eight 32 x 64-bit ``rzf_sram_1p`` banks
+``rzf_out_rowsum``   row sum of the output array, eight of them for the check
 ==================== ==========================================================
 
 Drains
@@ -41,15 +44,19 @@ State
    For each slot the engine reads ``{l, m}`` of rows ``16 sub`` to
    ``16 sub + 15`` from copy ``drn_bank``, one row per granted cycle. Each
    word passes ``rzf_norm_state`` and lands in the slot's table 22 cycles
-   after its grant. An empty drain reads nothing.
+   after its grant. The same read returns ``{A, C}`` of the row (port
+   ``n_rs_ca``); ``C`` goes into the slot's table at once and the tolerance
+   ``(A (*) 2^-17) (+) 2^-116`` five cycles later. An empty drain reads
+   nothing.
 
 Passes
    Once all 16 rows of a slot are in, the engine takes the next free buffer
    and reads O words ``32 sub`` to ``32 sub + d/4 - 1`` of bank ``drn_bank``.
    The cycle that claims the buffer already issues the first read, so passes
    follow each other without a gap. A drain has ``ceil(drn_rows / 8)`` passes
-   for BF16 and ``ceil(drn_rows / 4)`` for FP32. An empty drain's passes read
-   nothing and are full at once.
+   for BF16 and ``ceil(drn_rows / 4)`` for FP32. With the check, a buffer
+   whose words are all written waits for its pass's check before it counts
+   as full. An empty drain's passes read nothing and are full at once.
 
 Emission
    The engine takes the full buffers in order and sends the pass's rows
@@ -59,7 +66,10 @@ Emission
 
 Eight slots keep the state engine far enough ahead at ``d = 32`` with BF16
 output, where a drain lasts only 17 beats; four would leave a few idle
-cycles per four drains.
+cycles per four drains. The fourth buffer pays for the check: a buffer now
+turns over in ``2P + 17`` cycles for a pass of ``P`` reads, nine more than
+without the check, and at ``d = 32`` (``P = 8``) only four buffers keep a
+beat in every cycle.
 
 Pass datapath
 -------------
@@ -71,7 +81,13 @@ cycle    work
 3        the O word arrives
 4        the pass's rows and their ``recip`` registered (stage n0)
 5 to 7   32 multipliers; in cycle 7 BF16 rounding and the buffer write
+3 to 13  the word enters the eight row sums; the pass's sums are taken at
+         ``r + 10`` after the return ``r`` of its last word
+14, 15   ``S (-) C`` for the eight rows
+16       comparison; a passing pass makes its buffer full
 ======== ===================================================================
+
+The cycles of the check count from the grant of the pass's last word.
 
 For the buffer the word's share is cut into eight 64-bit units. For BF16
 unit ``u`` is row ``u`` of the pass with four columns; for FP32 it is row
@@ -136,6 +152,28 @@ pulse to its drain's last beat, and with one-beat drains two drains can end
 inside the skid buffer before the first of them has left. The job queue only
 counts the pulses, so it sees no difference.
 
+Drain check
+-----------
+
+Eight ``rzf_out_rowsum`` instances sum the rows of the pass, one each: for
+BF16 row ``u`` of the pass, for FP32 row ``u`` for ``u`` below 4 (the other
+four sums are unused). The word position drives their hold and total
+enables exactly as in the output array's check, so the sums are bit for bit
+the output array's ``So``. When the pass's last word has gone through, each
+sum is compared with its row's ``C`` and tolerance. A row is checked when it
+lies below ``drn_rows`` and its tolerance is finite, and it fails when the
+magnitude of the difference is not at most the tolerance (a NaN difference
+fails).
+
+If every checked row passes, the buffer becomes full and is sent as usual.
+Otherwise the buffer stays held, nothing of the pass is sent, and
+``nrm_chk_fail`` pulses one cycle later. The unit itself does nothing more:
+the lockstep pair treats the pulse like a mismatch of its own, flushes both
+copies and presents the drain again, so the bank is read a second time. A
+unit built without the check (parameter ``CHECK`` 0, the pair without the
+safety layer) ignores ``n_rs_ca`` and sends every buffer once its words are
+written.
+
 Flush
 -----
 
@@ -168,17 +206,19 @@ Ports beyond the contract
 
 The read ports follow the scratchpad's naming for enables, grants and data:
 
-============== ===== ========================================================
-port           width meaning
-============== ===== ========================================================
-``n_rs_en``    1     state read request
-``n_rs_gnt``   1     state read grant; a missing grant repeats the request
-``n_rs_ml``    64    ``{l, m}`` of the state read
-``n_rd_en``    1     drain read request
-``n_rd_gnt``   1     drain read grant; a missing grant repeats the request
-``n_rd_data``  2048  the O word of the drain read
-``ls_flush``   1     drop every drain and return to idle (see Flush)
-============== ===== ========================================================
+================ ===== ========================================================
+port             width meaning
+================ ===== ========================================================
+``n_rs_en``      1     state read request
+``n_rs_gnt``     1     state read grant; a missing grant repeats the request
+``n_rs_ml``      64    ``{l, m}`` of the state read
+``n_rs_ca``      64    ``{A, C}`` of the same row, same timing
+``n_rd_en``      1     drain read request
+``n_rd_gnt``     1     drain read grant; a missing grant repeats the request
+``n_rd_data``    2048  the O word of the drain read
+``ls_flush``     1     drop every drain and return to idle (see Flush)
+``nrm_chk_fail`` 1     pulse: a pass failed its drain check and is held
+================ ===== ========================================================
 
 Verification
 ------------
@@ -191,7 +231,9 @@ and checks every beat, group and status pulse: every head dimension from 32
 to 128 in BF16 and FP32, with and without log-sum-exp, partial and empty
 drains, NaN, masked and overflowing rows, and random stalls on ``nw`` and
 both read ports. At full rate it requires a beat in every cycle from the
-first beat on. It ties ``ls_flush`` low. The flush is exercised through the
+first beat on. Every row's ``C`` and ``A`` come from the model's sums of
+the row's ``O``, and the test fails on any ``nrm_chk_fail``. It ties
+``ls_flush`` low. The flush is exercised through the
 lockstep pair in ``norm_pair`` (see the Lockstep pairs page).
 ``rzf_norm_chk`` holds the handshake, beat order, slot and buffer
 properties. A flush may withdraw an offer and restarts its beat order, and a

@@ -198,6 +198,21 @@ target, or a weakness found by a test, a review or by reasoning.
   submodules.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
+- The drain check compares each row's final O with the row state's C, so it
+  covers the O bank's read path up to the normalizer; a fault in C or A
+  itself only fails the check, which re-drains three times and ends the job
+  FATAL. Its unit tests plant O flips on the drain read (`norm_pair`); the
+  top-level flip case on an O bank's read register (`flip_o_read_drain`)
+  is listed in `dv/known_failures.txt` until its trigger is placed on the
+  drain read.
+- Checksum tolerances (Numerics, Tolerance derivation and False-alarm
+  stress): the count of places where a score row can flush exceeds 2^10
+  from d = 112, so the absolute term 2^-116 rests there on the stress run
+  (worst margin 0.465 over 1,000,512 checks of `make model-stress`) rather
+  than on the derivation. A score row whose exact sum lies within a few
+  roundings of 2^128 can overflow `ss` while `cs` and `ca` stay finite,
+  which fails the check without a fault; this was found by reasoning and
+  has not been built as a test input.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
   speed; that comparison failed on several seeds before this round's tile-sum
   adders and has been run since on the seed CI uses only, where it passes.
