@@ -319,8 +319,10 @@ def descriptor_errors(desc, build_cfg=BUILD_DEFAULT):
 @dataclass
 class JobResult:
     """Outcome of one job. check_failures lists every slice checksum
-    comparison that failed in the model, as (kind, head, row, tile); it must
-    stay empty, because a fault-free engine never trips a check."""
+    comparison that failed in the model, as (kind, head, row, tile), and every
+    drain check that failed, with tile -1; it must stay empty, because a
+    fault-free engine never trips a check. checks_run and checks_skipped
+    count the slice checks, drain_checks_run the drain checks."""
 
     status: int
     writes: list  # (address, bytes) in the order the model produces them
@@ -332,6 +334,7 @@ class JobResult:
     check_failures: list = field(default_factory=list)
     checks_skipped: int = 0
     checks_run: int = 0
+    drain_checks_run: int = 0
 
 
 def completion_record(status, desc, index, masked_count=0, nan=False, overflow=False, recoveries=0,
@@ -572,8 +575,7 @@ class _BlockState:
         if checks:
             passes, finite = fa.drain_check(self.o, self.c_sum, self.a_sum)
             run = finite & (self.position < desc.len_q)
-            result.checks_run += int(run.sum())
-            result.checks_skipped += int((~run).sum())
+            result.drain_checks_run += int(run.sum())
             for row in np.nonzero(run & ~passes)[0]:
                 sub = self.subs[row // SUB_ROWS]
                 result.check_failures.append(("drain", sub.head, int(sub.row_pos + row % SUB_ROWS), -1))

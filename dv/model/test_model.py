@@ -199,6 +199,7 @@ def test_design_review_underflow_case(binades, monkeypatch):
     for d in (32, 128):
         result = underflow_job(binades, d)
         assert result.checks_run == 2 * 2 * 16 and result.checks_skipped == 0
+        assert result.drain_checks_run == 16
         assert result.check_failures == []
 
     # Without the absolute term the 19 and 20 binade cases fail, so they do
@@ -541,3 +542,18 @@ def test_fault_status_bits():
     assert rm.fault_status([rm.FC_LOCKSTEP, rm.FC_REFETCH]) == (1 << 4) | (1 << 11)
     assert rm.fault_status([rm.FC_UNCORRECTABLE, rm.FC_FATAL]) == (1 << 1) | (1 << 8)
     assert rm.fault_status([rm.FC_SELFTEST]) == 0
+
+
+def test_drain_check_catches_a_changed_o():
+    # The drain check passes the committed O and fails it once one element
+    # moves by far more than the tolerance
+    rng = np.random.default_rng(11)
+    o = fa.r32(rng.standard_normal((4, 64)))
+    c = fa.chunk_sum(o)
+    a = fa.chunk_sum(fa.f32_abs(o))
+    passes, finite = fa.drain_check(o, c, a)
+    assert passes.all() and finite.all()
+    bad = o.copy()
+    bad[2, 17] ^= np.uint32(1 << 30)
+    passes, finite = fa.drain_check(bad, c, a)
+    assert finite.all() and list(passes) == [True, True, False, True]

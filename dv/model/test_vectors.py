@@ -16,7 +16,7 @@ LAYOUT = {
     "tile_checksum.txt": [2, None, None, None, None, 128, 128],
     "check.txt": [8, 8, 8, 1, 1],
     "recip_lg.txt": [8, 8, 8],
-    "normalizer_row.txt": [2, 1, 8, 8, None, None, 8, 1],
+    "normalizer_row.txt": [2, 1, 8, 8, None, None, 8, 1, 8, 8],
 }
 
 
