@@ -196,9 +196,13 @@ Second review
        with the whole burst buffered, so bursts are atomic and a restarted
        drain rewrites the same bytes (Architecture, Safety layer).
      - ``norm_pair`` and ``wdma_write`` unit tests (re-drain after a
-       mismatch, dropped partial burst); top-level cases
+       mismatch, dropped partial burst, and re-drain after a drain check
+       failed on an O word flipped on the drain read); top-level cases
        ``inj_last_tile_norm`` and ``inj_drain_score_check``;
-       ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` for the DMA pairs
+       ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` for the DMA pairs;
+       ``flip_o_read_drain`` (a flip of an O bank's read register after its
+       decoder during the last drain) is written but has not run, see the
+       known failures
    * - 15
      - 16,384 keys at d = 128 with a running output checksum: the rigorous
        bound grows by a few roundings per tile and ends four times above the
