@@ -35,6 +35,7 @@ module rzf_fault #(
     spad_err_addr,
     rd_sum_refetch,
     rd_sum_fatal,
+    rd_rec_fatal,
     spad_wr_refused,
     nrm_redrain_fatal,
     reg_par_err,
@@ -169,6 +170,7 @@ module rzf_fault #(
   input wire [ERR_ADDR_W-1:0] spad_err_addr;
   input wire rd_sum_refetch;
   input wire rd_sum_fatal;
+  input wire rd_rec_fatal;
   input wire spad_wr_refused;
   input wire nrm_redrain_fatal;
   input wire reg_par_err;
@@ -282,7 +284,7 @@ module rzf_fault #(
   wire fail_seq = ls_rise[RZF_LS_SEQ];
   wire [PAIR_W-1:0] self_rise = ls_rise & SELF_PAIRS;
   wire self_mismatch = |self_rise;
-  wire fatal_input = reg_par_err | rd_sum_fatal | nrm_redrain_fatal;
+  wire fatal_input = reg_par_err | rd_sum_fatal | rd_rec_fatal | nrm_redrain_fatal;
   wire fail_deadline = cmt_timeout;
   wire dbl_q = spad_err_double & (spad_err_region == RZF_REGION_Q);
   wire dbl_kv = spad_err_double & (spad_err_region == RZF_REGION_KV);
@@ -515,6 +517,9 @@ module rzf_fault #(
       cause_unit  = UNIT_FAULT;
     end else if (rd_sum_fatal) begin
       cause_class = RZF_FC_REFETCH;
+      cause_unit  = RZF_INJ_U_RDMA;
+    end else if (rd_rec_fatal) begin
+      cause_class = RZF_FC_RECOVERY_LIMIT;
       cause_unit  = RZF_INJ_U_RDMA;
     end else if (nrm_redrain_fatal) begin
       cause_class = RZF_FC_LOCKSTEP;

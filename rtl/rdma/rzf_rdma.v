@@ -6,11 +6,12 @@
 // unpacker, converted from E4M3 where the tensor is E4M3, written through
 // one output register, and the finisher closes every fill with its zero
 // rows, tile words and fill_done. A second unpacker feeds the tile sums from
-// the same beats. A fill whose buffer epoch moves on is planned no further,
-// its beats are dropped, and a write already in the output register is
-// withdrawn. With the safety layer each planner runs as a lockstep pair
-// whose bursts reach AR only once compared, and a pair mismatch or a
-// tracker parity error abandons every fill in progress and plans it again.
+// a register of its own at the port. A fill whose buffer epoch moves on is
+// planned no further, its beats are dropped, and a write already in the
+// output register is withdrawn. With the safety layer each planner runs as a
+// lockstep pair whose bursts reach AR only once compared, and a pair
+// mismatch, a tracker parity error or a difference between the two R
+// registers abandons every fill in progress and plans it again.
 module rzf_rdma #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_SAFETY = 1
@@ -58,6 +59,7 @@ module rzf_rdma #(
     rd_sum_refetch,
     rd_sum_fatal,
     rd_par_err,
+    rd_rec_fatal,
     ls_mismatch,
     ls_selftest,
     ls_inject_cmp,
@@ -143,6 +145,7 @@ module rzf_rdma #(
   output wire rd_sum_refetch;
   output wire rd_sum_fatal;
   output wire rd_par_err;
+  output wire rd_rec_fatal;
   output wire ls_mismatch;
   input wire ls_selftest;
   input wire ls_inject_cmp;
@@ -232,10 +235,13 @@ module rzf_rdma #(
   wire issue_idle;
 
   // Response side
-  wire r_valid;
+  wire r_busy;
+  wire r_split_err;
   // Unused without the tile sums
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [R_W-1:0] r_data;
+  wire r_sum_valid;
+  wire [R_W-1:0] r_sum_data;
+  wire [IDS-1:0] r_sum_id_hot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire unit_valid;
   wire unit_ready;
@@ -438,8 +444,11 @@ module rzf_rdma #(
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
-      .r_valid(r_valid),
-      .r_data(r_data),
+      .r_busy(r_busy),
+      .sum_valid(r_sum_valid),
+      .sum_data(r_sum_data),
+      .sum_id_hot(r_sum_id_hot),
+      .split_err(r_split_err),
       .init_valid(init_valid),
       .init_id(init_id),
       .init_chain_only(init_chain_only),
@@ -481,7 +490,7 @@ module rzf_rdma #(
       .par_err(unpack_par_err)
   );
 
-  // Tile sums, on a branch of their own from the skid output on
+  // Tile sums, on a branch of their own from the port on
   wire sum_ready;
   wire sum_set_free;
   wire sum_plan_valid;
@@ -515,11 +524,12 @@ module rzf_rdma #(
           .eng_clear      (eng_clear),
           .cfg_k_byte     (cfg_k_byte),
           .cfg_v_byte     (cfg_v_byte),
-          .in_valid       (r_valid),
-          .in_id          (r_data[R_W-1-:RZF_AXI_ID_W]),
-          .in_data        (r_data[RZF_AXI_DATA_W-1:0]),
-          .in_resp        (r_data[RZF_AXI_DATA_W+1+:2]),
-          .in_last        (r_data[RZF_AXI_DATA_W]),
+          .in_valid       (r_sum_valid),
+          .in_id          (r_sum_data[R_W-1-:RZF_AXI_ID_W]),
+          .in_id_hot      (r_sum_id_hot),
+          .in_data        (r_sum_data[RZF_AXI_DATA_W-1:0]),
+          .in_resp        (r_sum_data[RZF_AXI_DATA_W+1+:2]),
+          .in_last        (r_sum_data[RZF_AXI_DATA_W]),
           .init_valid     (init_valid),
           .init_id        (init_id),
           .init_chain_only(init_chain_only),
@@ -740,13 +750,15 @@ module rzf_rdma #(
       .lost_q_tile     (lost_q_tile)
   );
 
-  // Recovery from a planner mismatch or a tracker parity error
+  // Recovery from a planner mismatch, a tracker parity error or a split
+  // difference
   rzf_rdma_rec u_rec (
       .clk(clk),
       .rst_n(rst_n),
       .eng_clear(eng_clear),
       .cmp_mismatch(cmp_mismatch),
-      .par_err(unpack_par_err | sum_par_err),
+      .par_err(unpack_par_err | sum_par_err | r_split_err),
+      .fill_done(fill_done),
       .fill_ids_busy(|(id_busy & ~id_desc)),
       .sum_idle(sum_idle),
       .fin_req_ready(fin_req_ready),
@@ -759,9 +771,10 @@ module rzf_rdma #(
       .rec_hold(rec_hold),
       .rec_idle(rec_idle),
       .ls_mismatch(ls_mismatch),
-      .rd_par_err(rd_par_err)
+      .rd_par_err(rd_par_err),
+      .rec_fatal(rd_rec_fatal)
   );
 
-  assign rd_idle = ~|tbl_valid & issue_idle & ~r_valid & ~dw_pending & rec_idle;
+  assign rd_idle = ~|tbl_valid & issue_idle & ~r_busy & ~dw_pending & rec_idle;
 
 endmodule

@@ -1,6 +1,9 @@
 // Response side of the read DMA: the R skid, the unpacker that cuts beats
 // of any ID into scratchpad units, and the E4M3 conversion of the units of
-// E4M3 tensors. The registered beats also leave for the tile sums.
+// E4M3 tensors. With the safety layer the tile-sum branch registers the
+// port's beats in a skid of its own, and the two skid outputs are compared
+// every cycle, so an upset of either register starts a recovery. Each
+// register holds the beat's ID in binary and one-hot.
 module rzf_rdma_rdata #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_SAFETY = 1
@@ -17,8 +20,11 @@ module rzf_rdma_rdata #(
     m_axi_rdata,
     m_axi_rresp,
     m_axi_rlast,
-    r_valid,
-    r_data,
+    r_busy,
+    sum_valid,
+    sum_data,
+    sum_id_hot,
+    split_err,
     init_valid,
     init_id,
     init_chain_only,
@@ -68,7 +74,9 @@ module rzf_rdma_rdata #(
   localparam FILL_W = 3;
   localparam DEST_W = 11;
   localparam ROWS_W = 8;
+  localparam IDS = RZF_AXI_RD_IDS;
   localparam R_W = RZF_AXI_ID_W + RZF_AXI_DATA_W + 2 + 1;
+  localparam RH_W = IDS + R_W;
   localparam PAIR_W = 2 * RZF_WORD_W;
   localparam UNIT_LANES = PAIR_W / RZF_BF16_W;
   localparam [1:0] KIND_Q = 2'd0;
@@ -87,8 +95,11 @@ module rzf_rdma_rdata #(
   input wire [RZF_AXI_DATA_W-1:0] m_axi_rdata;
   input wire [1:0] m_axi_rresp;
   input wire m_axi_rlast;
-  output wire r_valid;
-  output wire [R_W-1:0] r_data;
+  output wire r_busy;
+  output wire sum_valid;
+  output wire [R_W-1:0] sum_data;
+  output wire [IDS-1:0] sum_id_hot;
+  output wire split_err;
   input wire init_valid;
   input wire [RZF_AXI_ID_W-1:0] init_id;
   input wire init_chain_only;
@@ -130,11 +141,24 @@ module rzf_rdma_rdata #(
   output wire par_err;
 
   // Read data. The skid's ready is high out of reset, so the port is held
-  // off until the first cycle after reset. With the safety layer, read data
-  // is SECDED-encoded in front of this skid, the first register it meets.
+  // off until the first cycle after reset.
   reg  r_live;
   wire r_skid_ready;
   wire r_ready;
+  wire r_valid;
+  wire [RH_W-1:0] r_word;
+  wire [R_W-1:0] r_data = r_word[R_W-1:0];
+  wire [IDS-1:0] r_id_hot = r_word[RH_W-1-:IDS];
+  reg [IDS-1:0] port_id_hot;
+  integer id;
+
+  always @(*) begin
+    for (id = 0; id < IDS; id = id + 1) begin
+      port_id_hot[id] = m_axi_rid == id[RZF_AXI_ID_W-1:0];
+    end
+  end
+
+  wire [RH_W-1:0] port_word = {port_id_hot, m_axi_rid, m_axi_rresp, m_axi_rlast, m_axi_rdata};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,17 +171,74 @@ module rzf_rdma_rdata #(
   assign m_axi_rready = r_live & r_skid_ready;
 
   rzf_skid #(
-      .WIDTH(R_W)
+      .WIDTH(RH_W)
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_axi_rvalid & r_live),
       .in_ready (r_skid_ready),
-      .in_data  ({m_axi_rid, m_axi_rresp, m_axi_rlast, m_axi_rdata}),
+      .in_data  (port_word),
       .out_valid(r_valid),
       .out_ready(r_ready),
-      .out_data (r_data)
+      .out_data (r_word)
   );
+
+  // Tile-sum branch register
+  // The copy takes every beat that the port transfers and releases it with
+  // the data branch, so both skids hold the same beats. A beat left in the
+  // copy while the data skid is empty is discarded, which realigns the two
+  // after an upset of a valid flop.
+  generate
+    if (RZF_HAS_SAFETY != 0) begin : g_split
+      wire sum_skid_valid;
+      wire [RH_W-1:0] sum_skid_word;
+      reg split_diff;
+      reg split_seen;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      rzf_skid #(
+          .WIDTH(RH_W)
+      ) u_sum_skid (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (m_axi_rvalid & m_axi_rready),
+          // Same state as the data skid, whose ready drives the port
+          .in_ready (),
+          .in_data  (port_word),
+          .out_valid(sum_skid_valid),
+          .out_ready(r_ready | ~r_valid),
+          .out_data (sum_skid_word)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      // Split check, one report per run of differing cycles
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          split_diff <= 1'b0;
+          split_seen <= 1'b0;
+        end else if (eng_clear) begin
+          split_diff <= 1'b0;
+          split_seen <= 1'b0;
+        end else begin
+          split_diff <= (r_valid | sum_skid_valid) &
+              ((r_valid != sum_skid_valid) | (r_word != sum_skid_word));
+          split_seen <= split_diff;
+        end
+      end
+
+      assign sum_valid = sum_skid_valid & r_valid;
+      assign sum_data = sum_skid_word[R_W-1:0];
+      assign sum_id_hot = sum_skid_word[RH_W-1-:IDS];
+      assign split_err = split_diff & ~split_seen;
+      assign r_busy = r_valid | sum_skid_valid;
+    end else begin : g_no_split
+      assign sum_valid = 1'b0;
+      assign sum_data = {R_W{1'b0}};
+      assign sum_id_hot = {IDS{1'b0}};
+      assign split_err = 1'b0;
+      assign r_busy = r_valid;
+    end
+  endgenerate
 
   wire [PAIR_W-1:0] unit_raw;
   wire unit_raw_nonfinite;
@@ -171,6 +252,7 @@ module rzf_rdma_rdata #(
       .in_valid        (r_valid),
       .in_ready        (r_ready),
       .in_id           (r_data[R_W-1-:RZF_AXI_ID_W]),
+      .in_id_hot       (r_id_hot),
       .in_data         (r_data[RZF_AXI_DATA_W-1:0]),
       .in_resp         (r_data[RZF_AXI_DATA_W+1+:2]),
       .in_last         (r_data[RZF_AXI_DATA_W]),

@@ -1,7 +1,7 @@
-// Checksum branch of the read DMA. It leaves the read data at the skid
-// output with an unpacker and an E4M3 converter of its own, which move in
-// step with the data branch because they see the same beats, tracker fields
-// and ready. Each K/V fill holds one of three accumulator sets from planning
+// Checksum branch of the read DMA. It takes the read data from an R
+// register of its own at the port, with an unpacker and an E4M3 converter
+// of its own, which move in step with the data branch because they see the
+// same beats, tracker fields and ready. Each K/V fill holds one of three accumulator sets from planning
 // to fill_done, so three tiles can be in flight. Two copies of the
 // accumulators take the same units; the finisher reads both pair by pair,
 // and a difference makes it fetch the tile again, which this block hands to
@@ -16,6 +16,7 @@ module rzf_rdma_sum #(
     cfg_v_byte,
     in_valid,
     in_id,
+    in_id_hot,
     in_data,
     in_resp,
     in_last,
@@ -74,6 +75,7 @@ module rzf_rdma_sum #(
   localparam SET_W = 2;
   localparam FILL_W = 3;
   localparam FILLS = 8;
+  localparam IDS = RZF_AXI_RD_IDS;
   localparam DEST_W = 11;
   localparam ROWS_W = 8;
   localparam LANES = RZF_WORD_ELEMS * 2;
@@ -90,6 +92,7 @@ module rzf_rdma_sum #(
   input wire cfg_v_byte;
   input wire in_valid;
   input wire [RZF_AXI_ID_W-1:0] in_id;
+  input wire [IDS-1:0] in_id_hot;
   input wire [RZF_AXI_DATA_W-1:0] in_data;
   input wire [1:0] in_resp;
   input wire in_last;
@@ -159,6 +162,7 @@ module rzf_rdma_sum #(
       // The data branch releases the beat
       .in_ready        (),
       .in_id           (in_id),
+      .in_id_hot       (in_id_hot),
       .in_data         (in_data),
       .in_resp         (in_resp),
       .in_last         (in_last),

@@ -6,7 +6,8 @@
 // cycle of its last one. Beats of stale or failed fills are consumed with the
 // same bookkeeping and no write. The destination fields of a tracker carry a
 // parity bit from the compared request on, and a unit whose tracker fails it
-// is not written, nor is any later unit of that burst.
+// is not written, nor is any later unit of that burst. The beat's ID also
+// arrives one-hot from the R register, and the tracker is read with it.
 module rzf_rdma_unpack #(
     parameter DEST_PARITY = 1
 ) (
@@ -16,6 +17,7 @@ module rzf_rdma_unpack #(
     in_valid,
     in_ready,
     in_id,
+    in_id_hot,
     in_data,
     in_resp,
     in_last,
@@ -86,6 +88,7 @@ module rzf_rdma_unpack #(
   input wire in_valid;
   output wire in_ready;
   input wire [RZF_AXI_ID_W-1:0] in_id;
+  input wire [IDS-1:0] in_id_hot;
   input wire [RZF_AXI_DATA_W-1:0] in_data;
   // OKAY and EXOKAY look alike here, SLVERR and DECERR too
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,26 +160,80 @@ module rzf_rdma_unpack #(
   reg tk_bad[0:IDS-1];
 
   // Tracker of the beat in hand
-  wire [RZF_ADDR_W-1:0] cur_addr = tk_addr[in_id];
-  wire cur_chain = tk_chain[in_id];
-  wire cur_err = tk_err[in_id];
-  wire cur_desc = tk_desc[in_id];
-  wire [FILL_W-1:0] cur_fill = tk_fill[in_id];
-  wire [1:0] cur_kind = tk_kind[in_id];
-  wire [3:0] cur_pos = tk_pos[in_id];
-  wire [2:0] cur_unit = tk_unit[in_id];
-  wire [3:0] cur_upr = tk_upr[in_id];
-  wire [2:0] cur_full = tk_full[in_id];
-  wire [2:0] cur_tail = tk_tail[in_id];
-  wire [DEST_W-1:0] cur_dest = tk_dest[in_id];
-  wire [DEST_W-1:0] cur_dest_row = tk_dest_row[in_id];
-  wire [3:0] cur_row_pitch = tk_row_pitch[in_id];
-  wire [1:0] cur_unit_pitch = tk_unit_pitch[in_id];
-  wire [ROWS_W-1:0] cur_rows = tk_rows[in_id];
-  wire [RZF_BROW_W-1:0] cur_qrow = tk_qrow[in_id];
-  wire [CARRY_W-1:0] cur_carry = tk_carry[in_id];
-  wire [GRANULES-2:0] cur_carry_nonfinite = tk_carry_nonfinite[in_id];
-  wire [PICK_W-1:0] cur_pick = tk_pick[in_id];
+  // The one-hot ID from the R register selects it with AND-OR, because a
+  // decoder of the binary ID in front of 500 tracker bits per ID missed the
+  // clock. Writes still take the binary ID.
+  reg [RZF_ADDR_W-1:0] cur_addr;
+  reg cur_chain;
+  reg cur_err;
+  reg cur_desc;
+  reg [FILL_W-1:0] cur_fill;
+  reg [1:0] cur_kind;
+  reg [3:0] cur_pos;
+  reg [2:0] cur_unit;
+  reg [3:0] cur_upr;
+  reg [2:0] cur_full;
+  reg [2:0] cur_tail;
+  reg [DEST_W-1:0] cur_dest;
+  reg [DEST_W-1:0] cur_dest_row;
+  reg [3:0] cur_row_pitch;
+  reg [1:0] cur_unit_pitch;
+  reg [ROWS_W-1:0] cur_rows;
+  reg [RZF_BROW_W-1:0] cur_qrow;
+  reg [CARRY_W-1:0] cur_carry;
+  reg [GRANULES-2:0] cur_carry_nonfinite;
+  reg [PICK_W-1:0] cur_pick;
+  reg cur_bad;
+  integer sel;
+
+  always @(*) begin
+    cur_addr = {RZF_ADDR_W{1'b0}};
+    cur_chain = 1'b0;
+    cur_err = 1'b0;
+    cur_desc = 1'b0;
+    cur_fill = {FILL_W{1'b0}};
+    cur_kind = 2'd0;
+    cur_pos = 4'd0;
+    cur_unit = 3'd0;
+    cur_upr = 4'd0;
+    cur_full = 3'd0;
+    cur_tail = 3'd0;
+    cur_dest = {DEST_W{1'b0}};
+    cur_dest_row = {DEST_W{1'b0}};
+    cur_row_pitch = 4'd0;
+    cur_unit_pitch = 2'd0;
+    cur_rows = {ROWS_W{1'b0}};
+    cur_qrow = {RZF_BROW_W{1'b0}};
+    cur_carry = {CARRY_W{1'b0}};
+    cur_carry_nonfinite = {(GRANULES - 1) {1'b0}};
+    cur_pick = {PICK_W{1'b0}};
+    cur_bad = 1'b0;
+    for (sel = 0; sel < IDS; sel = sel + 1) begin
+      if (in_id_hot[sel]) begin
+        cur_addr = cur_addr | tk_addr[sel];
+        cur_chain = cur_chain | tk_chain[sel];
+        cur_err = cur_err | tk_err[sel];
+        cur_desc = cur_desc | tk_desc[sel];
+        cur_fill = cur_fill | tk_fill[sel];
+        cur_kind = cur_kind | tk_kind[sel];
+        cur_pos = cur_pos | tk_pos[sel];
+        cur_unit = cur_unit | tk_unit[sel];
+        cur_upr = cur_upr | tk_upr[sel];
+        cur_full = cur_full | tk_full[sel];
+        cur_tail = cur_tail | tk_tail[sel];
+        cur_dest = cur_dest | tk_dest[sel];
+        cur_dest_row = cur_dest_row | tk_dest_row[sel];
+        cur_row_pitch = cur_row_pitch | tk_row_pitch[sel];
+        cur_unit_pitch = cur_unit_pitch | tk_unit_pitch[sel];
+        cur_rows = cur_rows | tk_rows[sel];
+        cur_qrow = cur_qrow | tk_qrow[sel];
+        cur_carry = cur_carry | tk_carry[sel];
+        cur_carry_nonfinite = cur_carry_nonfinite | tk_carry_nonfinite[sel];
+        cur_pick = cur_pick | tk_pick[sel];
+        cur_bad = cur_bad | tk_bad[sel];
+      end
+    end
+  end
 
   // Fit, parity and drop status of every tracker
   // These come from the tracker flops (and fill_drop) alone, so the beat's
@@ -214,10 +271,10 @@ module rzf_rdma_unpack #(
   wire [2:0] cur_len = cur_row_end ? cur_tail : cur_full;
   wire cur_any = cur_rows != {ROWS_W{1'b0}};
   wire [3:0] cur_end = cur_pos + {1'b0, cur_len};
-  wire cur_fits = tk_fits[in_id];
+  wire cur_fits = |(tk_fits & in_id_hot);
   wire [2:0] next_unit = cur_row_end ? 3'd0 : cur_unit + 1'b1;
   wire [2:0] next_len = ({1'b0, next_unit} == cur_upr - 1'b1) ? cur_tail : cur_full;
-  wire next_fits = tk_next_fits[in_id];
+  wire next_fits = |(tk_next_fits & in_id_hot);
   wire [DEST_W-1:0] next_dest_row = cur_dest_row + {{(DEST_W - 4) {1'b0}}, cur_row_pitch};
   wire [DEST_W-1:0] next_dest =
       cur_row_end ? next_dest_row : cur_dest + {{(DEST_W - 2) {1'b0}}, cur_unit_pitch};
@@ -225,15 +282,15 @@ module rzf_rdma_unpack #(
   // Destination parity: fill (and with it the buffer), kind (the region),
   // unit and row word addresses
   wire [DEST_W-1:0] keep_dest_row = cur_row_end ? next_dest_row : cur_dest_row;
-  wire cur_par_fail = tk_par_fail[in_id];
-  wire dest_fail = (DEST_PARITY != 0) & (cur_par_fail | tk_bad[in_id]);
+  wire cur_par_fail = |(tk_par_fail & in_id_hot);
+  wire dest_fail = (DEST_PARITY != 0) & (cur_par_fail | cur_bad);
   wire next_par = ^{cur_fill, cur_kind, next_dest, keep_dest_row};
 
   // A unit that fails the parity is taken only with unit_ready, as a
   // written one would be, so that the checksum branch's unpacker, which
   // keeps its own trackers, stays in step
   wire beat_error = in_resp[1];
-  wire unit_drop = tk_drop[in_id] | beat_error;
+  wire unit_drop = |(tk_drop & in_id_hot) | beat_error;
   wire take_unit = in_valid & ~cur_desc & cur_fits & (unit_drop | unit_ready);
   wire release_beat = in_valid & (cur_desc | ~cur_fits | (take_unit & ~next_fits));
   wire [3:0] release_pos = (take_unit ? cur_end : cur_pos) - BEAT_GRANULES[3:0];

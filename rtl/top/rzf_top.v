@@ -244,6 +244,7 @@ module rzf_top #(
   wire [INJ_MASK_W-1:0] spad_inj_mask;
   wire [RZF_LS_PAIRS-1:0] ls_mismatch;
   wire rd_sum_fatal;
+  wire rd_rec_fatal;
   wire nrm_redrain_fatal;
   wire reg_par_err;
   wire jq_par_err;
@@ -738,6 +739,7 @@ module rzf_top #(
       .rd_sum_refetch     (rd_sum_refetch),
       .rd_sum_fatal       (rd_sum_fatal),
       .rd_par_err         (rd_par_err),
+      .rd_rec_fatal       (rd_rec_fatal),
       .ls_mismatch        (ls_mismatch[RZF_LS_RDMA]),
       .ls_selftest        (ls_selftest[RZF_LS_RDMA]),
       .ls_inject_cmp      (ls_inject_cmp[RZF_LS_RDMA]),
@@ -1299,6 +1301,7 @@ module rzf_top #(
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch | rd_par_err),
       .rd_sum_fatal      (rd_sum_fatal),
+      .rd_rec_fatal      (rd_rec_fatal),
       .spad_wr_refused   (spad_wr_refused),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .reg_par_err       (reg_par_err | jq_par_err | jq_ctl_err),

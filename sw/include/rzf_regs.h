@@ -305,6 +305,8 @@
 #define RZF_FC_REFETCH           6u
 #define RZF_FC_UNCORRECTABLE     7u
 #define RZF_FC_SELFTEST          8u
+#define RZF_FC_RESTART_LIMIT     9u
+#define RZF_FC_RECOVERY_LIMIT    10u
 #define RZF_FC_FATAL             15u
 
 #endif /* RZF_REGS_H */

@@ -20,6 +20,7 @@ module tb_fault_mgr #(
   localparam int FC_UNCORRECTABLE = 7;
   localparam int FC_SELFTEST = 8;
   localparam int FC_RESTART_LIMIT = 9;
+  localparam int FC_RECOVERY_LIMIT = 10;
   localparam int FC_FATAL = 15;
   localparam int FS_CORRECTED = 0;
   localparam int FS_UNCORRECTABLE = 1;
@@ -51,6 +52,7 @@ module tb_fault_mgr #(
   logic [15:0] spad_err_addr = 0;
   logic rd_sum_refetch = 0, axi_activity = 0, slc_fire = 0;
   logic rd_sum_fatal = 0, nrm_redrain_fatal = 0, reg_par_err = 0, jq_restarted = 0;
+  logic rd_rec_fatal = 0;
   logic seq_refetch_done = 0, rp_done = 0, spad_inj_done = 0;
   logic [31:0] reg_watchdog_limit = 0, reg_inj_ctrl = 0, reg_inj_mask = 0, reg_inj_addr = 0;
   logic reg_selftest_run = 0;
@@ -104,6 +106,7 @@ module tb_fault_mgr #(
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch),
       .rd_sum_fatal      (rd_sum_fatal),
+      .rd_rec_fatal      (rd_rec_fatal),
       .spad_wr_refused   (1'b0),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .reg_par_err       (reg_par_err),
@@ -1466,6 +1469,7 @@ module tb_fault_mgr #(
     case (which)
       0: reg_par_err = 1;
       1: rd_sum_fatal = 1;
+      3: rd_rec_fatal = 1;
       default: nrm_redrain_fatal = 1;
     endcase
     step(20);
@@ -1492,6 +1496,7 @@ module tb_fault_mgr #(
     check_eq(fatal_event_at.size(), 2, "a second fatal event");
     reg_par_err = 0;
     rd_sum_fatal = 0;
+    rd_rec_fatal = 0;
     nrm_redrain_fatal = 0;
     eng_clear = 1;
     step();
@@ -1510,11 +1515,13 @@ module tb_fault_mgr #(
     case (which)
       0: reg_par_err = 1;
       1: rd_sum_fatal = 1;
+      3: rd_rec_fatal = 1;
       default: nrm_redrain_fatal = 1;
     endcase
     step();
     reg_par_err = 0;
     rd_sum_fatal = 0;
+    rd_rec_fatal = 0;
     nrm_redrain_fatal = 0;
     step(5);
     check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal without a job");
@@ -1524,6 +1531,7 @@ module tb_fault_mgr #(
     fatal_input(0, FC_FATAL, 9, "configuration parity");
     fatal_input(1, FC_REFETCH, 2, "tile-sum refetch fatal");
     fatal_input(2, FC_LOCKSTEP, 5, "re-drain fatal");
+    fatal_input(3, FC_RECOVERY_LIMIT, 2, "read-DMA recovery fatal");
 
     // A parity error while already fatal still sets CONFIG_PARITY
     begin_test("configuration parity while fatal");

@@ -58,6 +58,7 @@ module tb_rdma_fill #(
   logic rd_sum_refetch;
   logic rd_sum_fatal;
   logic rd_par_err;
+  logic rd_rec_fatal;
   logic ls_mismatch;
   logic ls_selftest = 0;
   logic ls_inject_cmp = 0;
@@ -125,6 +126,7 @@ module tb_rdma_fill #(
       .rd_sum_refetch     (rd_sum_refetch),
       .rd_sum_fatal       (rd_sum_fatal),
       .rd_par_err         (rd_par_err),
+      .rd_rec_fatal       (rd_rec_fatal),
       .ls_mismatch        (ls_mismatch),
       .ls_selftest        (ls_selftest),
       .ls_inject_cmp      (ls_inject_cmp),
@@ -308,6 +310,8 @@ module tb_rdma_fill #(
   int fills_issued = 0;
   int fills_done = 0;
   bit image_checks = 1;
+  // Writes are not compared as they are made, only at fill_done
+  bit write_lenient = 0;
   int words_written = 0;
 
   assign buf_epoch_q  = {q_epoch[1], q_epoch[0]};
@@ -559,7 +563,9 @@ module tb_rdma_fill #(
           automatic int c = dw_addr[2:0] + i;
           q_img[b][r][c] = word;
           checks++;
-          if (!q_mask[b][r][c]) begin
+          if (write_lenient) begin
+            // A unit from the wrong tracker, before its fill is abandoned
+          end else if (!q_mask[b][r][c]) begin
             fail($sformatf(
                  "write to Q buffer %0d row %0d chunk %0d, which its fill does not write", b, r, c
                  ));
@@ -581,7 +587,7 @@ module tb_rdma_fill #(
           if (i == 0 && w == 420) kv_order[s].delete();
           kv_img[s][w] = word;
           checks++;
-          if (kv_sum_lenient[s] && w >= 384 && w < 420) begin
+          if (kv_sum_lenient[s] && w >= 384 && w < 420 || write_lenient) begin
             // A pass with a disturbed copy writes its sums, then refetches
           end else if (!kv_mask[s][w]) begin
             fail($sformatf("write to slot %0d word %0d, which its fill does not write", s, w));
@@ -1070,7 +1076,11 @@ module tb_rdma_fill #(
     // on the random draws that the fault cases use
     if (HasSafety) begin
       pair_faults();
+      split_fault("R split, ID changed in the tile-sum register", 1);
+      split_fault("R split, ID changed in the data register", 2);
+      split_fault("R split, data bit flipped in the data register", 3);
       sum_fatal();
+      rec_fatal();
     end
     outstanding_reads();
 
@@ -1083,6 +1093,9 @@ module tb_rdma_fill #(
     checks++;
     if (sum_fatals != (HasSafety ? 1 : 0))
       fail($sformatf("%0d tile-sum escalations, expected %0d", sum_fatals, HasSafety ? 1 : 0));
+    checks++;
+    if (HasSafety ? rec_fatals == 0 : rec_fatals != 0)
+      fail($sformatf("%0d recovery escalations", rec_fatals));
     $display(
         "covered: %0d chained bursts, %0d bursts ending at a page, %0d units from the carry, %0d beats holding two units, %0d interleaved beats",
         cover_chained, cover_split, cover_carry, cover_held, cover_interleave);
@@ -1124,6 +1137,17 @@ module tb_rdma_fill #(
   bit sum_stuck = 0;
   bit tracker_arm = 0;
   logic [10:0] tracker_value;
+  int split_arm = 0;
+  int split_changes = 0;
+  bit shadow_stuck = 0;
+  int rec_fatals = 0;
+  int rec_fatal_report = 0;
+  always @(posedge clk) begin
+    if (rst_n && rd_rec_fatal) begin
+      rec_fatals++;
+      if (rec_fatal_report == 0) rec_fatal_report = ls_reports + 1;
+    end
+  end
 
   generate
     if (HasSafety) begin : g_pair_faults
@@ -1164,8 +1188,113 @@ module tb_rdma_fill #(
           end
         end
       end
+
+      // One K or V beat of ID 1, not the last of its burst, changed after
+      // the split on one branch for one cycle: its ID becomes 0 in the
+      // tile-sum register (split_arm 1) or in the data register (2), or bit
+      // 479 of its data flips in the data register (3). The register word
+      // is {ID one-hot, ID, resp, last, data}.
+      initial begin
+        logic [534:0] split_word;
+        forever begin
+          @(negedge clk);
+          if (split_arm != 0 && u_dut.u_rdata.u_unpack.in_valid && u_dut.u_rdata.u_unpack.in_id == 4'd1 &&
+              !u_dut.u_rdata.u_unpack.in_last && u_dut.unit_valid && u_dut.unit_kind != 2'd0) begin
+            if (split_arm == 1) begin
+              split_word = u_dut.u_rdata.g_split.sum_skid_word;
+              split_word[534:515] = {16'h0001, 4'd0};
+              force u_dut.u_rdata.g_split.sum_skid_word = split_word;
+              @(negedge clk);
+              release u_dut.u_rdata.g_split.sum_skid_word;
+            end else begin
+              split_word = u_dut.u_rdata.r_word;
+              if (split_arm == 2) split_word[534:515] = {16'h0001, 4'd0};
+              else split_word[479] = ~split_word[479];
+              force u_dut.u_rdata.r_word = split_word;
+              @(negedge clk);
+              release u_dut.u_rdata.r_word;
+            end
+            split_arm = 0;
+            split_changes++;
+          end
+        end
+      end
+
+      // A stuck shadow input of the K/V planner pair
+      initial begin
+        forever begin
+          @(negedge clk);
+          if (shadow_stuck) begin
+            force ls_inject_shadow = 1;
+            while (shadow_stuck) @(negedge clk);
+            release ls_inject_shadow;
+          end
+        end
+      end
     end
   endgenerate
+
+  // A beat changed on one branch after the split: one parity report, no
+  // pair report, the fills planned again and every fill intact
+  task automatic split_fault(string name, int kind);
+    int replans_before = replans;
+    int par_before = par_reports;
+    int reports_before = ls_reports;
+    int changes_before = split_changes;
+    write_lenient = 1;
+    start_job();
+    queue_q(0, 1, 0, 2);
+    queue_kv(0, 1, 0, 0, 6);
+    repeat (300) @(negedge clk);
+    split_arm = kind;
+    while (split_arm != 0) @(negedge clk);
+    par_expected++;
+    end_job();
+    write_lenient = 0;
+    checks++;
+    if (split_changes != changes_before + 1) fail($sformatf("%s: no beat changed", name));
+    checks++;
+    if (par_reports != par_before + 1 || ls_reports != reports_before)
+      fail($sformatf(
+           "%s: %0d parity and %0d pair reports, expected 1 and 0",
+           name,
+           par_reports - par_before,
+           ls_reports - reports_before
+           ));
+    checks++;
+    if (replans == replans_before) fail($sformatf("%s: no fill was planned again", name));
+    $display("%s: %0d report, %0d fills planned again", name, par_reports - par_before,
+             replans - replans_before);
+  endtask
+
+  // A stuck planner-pair fault: every attempt of the fills mismatches, and
+  // the third recovery without a fill_done in between is fatal
+  task automatic rec_fatal();
+    int reports_before = ls_reports;
+    int fatals_before = rec_fatals;
+    int fatal_at = 0;
+    rec_fatal_report = 0;
+    start_job();
+    shadow_stuck = 1;
+    queue_kv(0, 1, 0, 0, 2);
+    while (rec_fatals == fatals_before && cycle < 400000) @(negedge clk);
+    fatal_at = rec_fatal_report - reports_before;
+    repeat (3) @(negedge clk);
+    job_abort = 1;
+    stop_issuing = 1;
+    shadow_stuck = 0;
+    repeat (3) @(negedge clk);
+    wait_quiet();
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    stop_issuing = 0;
+    end_job();
+    ls_expected += ls_reports - reports_before;
+    checks++;
+    if (fatal_at != 3)
+      fail($sformatf("recovery fatal with the pair report numbered %0d, expected 3", fatal_at));
+    $display("stuck planner pair: fatal at report %0d, %0d reports in all", fatal_at,
+             ls_reports - reports_before);
+  endtask
 
   task automatic pulse_cmp();
     ls_inject_cmp = 1;
