@@ -479,8 +479,10 @@ bit ``u - 1`` for unit ``u`` of the injection table), the scratchpad's error
 reports (``spad_err_single``, ``spad_err_double`` with region and address,
 and ``spad_wr_refused`` for a write refused by the guard of committed
 regions or by its place parity, which starts a rollback with class 4), ``rd_sum_refetch`` from the
-read DMA (its tracker parity errors included) and the activity used by the job
-watchdog (``cmt_valid`` and every AXI handshake).
+read DMA (its tracker parity errors and R split differences included), the
+fatal inputs ``rd_sum_fatal``, ``rd_rec_fatal`` and ``nrm_redrain_fatal``,
+and the activity used by the job watchdog (``cmt_valid`` and every AXI
+handshake).
 
 ======================= ====== ===== =======================================================
 signal                  to     width meaning
@@ -530,10 +532,17 @@ K/V slot that a retained slice uses refetches that buffer at once and then
 re-runs. A double-bit error in ``O``, the row state or the commit record ends
 the job with the UNCORRECTABLE status without a rollback.
 
-The read DMA accumulates the tile sums twice, on two branches that leave the
-checked raw beat separately, and compares them when the tile is complete. On
-a mismatch it fetches the whole tile again before its ``fill_done`` and
-pulses ``rd_sum_refetch``, so a bad sum never reaches a check.
+The read DMA forms the tile sums on a branch of its own, which registers the
+R beats at the AXI port in a skid of its own beside the data branch's. The
+two skids are compared every cycle, and a difference (data, ID, response,
+last or valid) abandons and fetches again every fill in progress, so an
+upset of either register never reaches the scratchpad or a sum. From the
+skids on, the two branches share no flop, and an upset in one of them
+shows as a difference between the written tile and its sums at the
+checks. The sums are accumulated twice and compared when the tile is
+complete. On a mismatch the read DMA fetches the whole tile again before
+its ``fill_done`` and pulses ``rd_sum_refetch``, so a bad sum never reaches
+a check.
 
 Fatal means: ``flt_fatal`` rises and stays, nothing more is issued, every
 outstanding AXI transaction completes, the job completes with status FATAL,
@@ -545,7 +554,10 @@ other. The job watchdog and a configuration parity error are fatal at once.
 
 The read DMA escalates a tile-sum mismatch like a rollback: the third
 refetch of one fill without a passing comparison in between raises
-``rd_sum_fatal``, which is fatal. The normalizer pair likewise raises
+``rd_sum_fatal``, which is fatal. Its own recoveries (planner-pair
+mismatch, tracker parity, R split difference) escalate the same way: the
+third without a ``fill_done`` in between raises ``rd_rec_fatal``, which is
+fatal with class 10 in ``FAULT_CAUSE``. The normalizer pair likewise raises
 ``nrm_redrain_fatal`` on the third re-drain of one drain.
 
 Every recovered or corrected fault produces one fault-collector event with its
@@ -726,10 +738,12 @@ already formed from compared beats are still written, and the restarted drain
 writes them again with the same bytes. The normalizer pair retires a drain
 only once its last beat has passed the comparison (``wr_drain_taken``).
 Neither pair starts a rollback; the fault manager counts the event. The
+third read-DMA recovery without a completed fill in between is fatal
+(``rd_rec_fatal``), so a stuck planner fault cannot replan without end. The
 destination fields of every read tracker (region, buffer, word address)
 carry parity from the planner's compared request to the scratchpad write. A
-parity error there drops the beat, abandons the fill as above and counts as
-a refetch (class 6).
+parity error there, or a difference between the two R skids, drops the
+beat, abandons the fill as above and counts as a refetch (class 6).
 
 Injection
 ~~~~~~~~~

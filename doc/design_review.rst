@@ -209,3 +209,42 @@ Second review
        (Numerics, Output checksum).
      - ``flip_long_late_acc`` (16,384 keys, d = 128, an output-accumulator
        flip 64 slices before the end, caught by the output check)
+
+Later findings
+--------------
+
+These rows come from the partial injection campaign and from the list of
+known issues rather than from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - A flip of the read DMA's R skid (data bit 479) while it holds a K
+       beat reaches the written tile and the tile sum alike, so no check
+       sees it and 31 output bytes end up to 11.5 times the accuracy bound.
+       A flip of the beat's ID, last or response bits steers it to another
+       tracker in both branches.
+     - high
+     - The checksum branch registers the R beats at the port in a skid of
+       its own, and the two skids are compared every cycle; a difference
+       abandons and fetches again every fill in progress (Read DMA page, R
+       split).
+     - ``rdma_fill`` (an ID changed in either skid, a data bit flipped in
+       the data skid); flip-build cases ``flip_rdma_r_data``,
+       ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id``
+   * - 17
+     - A stuck fault in a read-DMA planner pair mismatches on every attempt,
+       and the abandon-and-replan recovery repeats until the job watchdog
+       fires.
+     - medium
+     - The third recovery without a ``fill_done`` in between is fatal
+       (``rd_rec_fatal``, class 10 from unit 2 in ``FAULT_CAUSE``).
+     - ``rdma_fill`` (shadow input held inverted) and ``fault_mgr`` unit
+       tests; top-level case ``rdma_pair_stuck_fatal``

@@ -491,6 +491,10 @@ class  event
 7      uncorrectable data, job ended
 8      comparator self-test fired (not a fault)
 9      third restart of one job (``FAULT_CAUSE`` only, never an event)
+10     third recovery of a DMA without a completed transfer in between; for
+       the read DMA (unit 2), three planner mismatches, tracker parity errors
+       or R split differences without a ``fill_done`` (``FAULT_CAUSE`` only,
+       never an event)
 15     fatal
 ====== ===================================================
 

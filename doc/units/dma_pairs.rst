@@ -15,8 +15,10 @@ A mismatch is recovered inside the read DMA. Every fill that a planner has
 taken and the finisher has not is abandoned, the beats of its bursts that
 are already in flight are dropped as they return, and the fill is planned
 again from its first request. The fault manager only counts the report. A
-parity error in a read tracker's destination fields is recovered in the
-same way.
+parity error in a read tracker's destination fields, and a difference
+between the read DMA's two R skids (Read DMA page, R split), are recovered
+in the same way. The third recovery without a completed fill in between
+is fatal.
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the
 request queue has no comparator wait, and ``ls_mismatch`` is 0.
@@ -136,7 +138,8 @@ Recovery
 --------
 
 The two comparators are ORed. A mismatch seen in cycle ``M``, or a tracker
-parity error reported in cycle ``M``, starts a recovery:
+parity error or R split difference reported in cycle ``M``, starts a
+recovery:
 
 1. In cycle ``M`` both planner pairs are flushed (``ls_flush``), their
    request queues and comparator waits are emptied, the arbiter issues no
@@ -145,8 +148,8 @@ parity error reported in cycle ``M``, starts a recovery:
    planned flag, and its units are dropped by both unpackers as for a stale
    fill. Every ID held for a continuation is freed, and the bursts in
    flight are marked so that they free their ID when they end.
-   ``ls_mismatch`` (for a mismatch) or ``rd_par_err`` (for a parity error)
-   of the read DMA pulses in cycle ``M``.
+   ``ls_mismatch`` (for a mismatch) or ``rd_par_err`` (for a parity error
+   or a split difference) of the read DMA pulses in cycle ``M``.
 2. The flush is held until no fill burst is in flight, the tile-sum
    accumulators are empty, the finisher is idle, and both comparators have
    been low for ``RZF_LS_DELAY + RZF_LS_CMP_LAT + 2`` (6) cycles, which
@@ -163,9 +166,21 @@ No fill is handed to the finisher from cycle ``M`` until the recovery ends.
 ``fill_done`` therefore comes only for a fill whose every burst was
 compared and whose every unit came from the last pass. A mismatch during
 step 3 starts again at step 1 and abandons the fills that have been taken
-again. A planner fault that makes every attempt mismatch is not ended by
-the DMA. Each attempt is reported, and the job ends by the watchdog or
-software.
+again. A cause that arrives during step 2 joins the recovery in progress
+and is neither reported nor counted.
+
+Recoveries are counted from the last ``fill_done``. The third recovery
+without a ``fill_done`` in between, and every later one, pulses
+``rd_rec_fatal`` together with its ``ls_mismatch`` or ``rd_par_err``, and
+the fault manager ends the job as fatal with class 10 from unit 2 in
+``FAULT_CAUSE``. A stuck planner fault that makes every attempt mismatch
+therefore ends after three attempts instead of replanning until the
+watchdog fires. Any ``fill_done`` clears the count, stale ones included,
+and so does ``eng_clear``. Note that a stuck fault in one stream can let a
+fill of the other stream complete between two attempts, which clears the
+count. In practice the faulty planner mismatches within a few cycles of
+replanning, well before a fill's reads return, so this does not happen.
+The DMA itself goes on recovering until the job is stopped.
 
 For example, take a K/V tile half requested and a Q block waiting in its
 stream when a comparator flip arrives. The pair flushes both planners, the
@@ -288,6 +303,10 @@ signal                dir    meaning
 ``rd_sum_fatal``      out    read DMA, pulse with the third
                              ``rd_sum_refetch`` of one fill and with every
                              later one
+``rd_rec_fatal``      out    read DMA, pulse with the third recovery
+                             (planner mismatch, tracker parity or R split)
+                             without a ``fill_done`` in between, and with
+                             every later one
 ``nrm_redrain_fatal`` out    normalizer pair, pulse with the ``nw_drop`` of
                              the third re-drain of one drain
 ===================== ====== ================================================
@@ -327,7 +346,12 @@ every fill intact.
 
 A stuck tile-sum fault (copy A's ``ksum`` of one column held at 2.0) must
 give ``rd_sum_fatal`` together with the third ``rd_sum_refetch`` and not
-before. The same testbench, built without the safety layer
+before. A stuck shadow input of the K/V planner pair (``ls_inject_shadow``
+held high) must give ``rd_rec_fatal`` together with the third
+``ls_mismatch`` and not before, and the top-level case
+``rdma_pair_stuck_fatal`` holds the same input from cycle 200 of the job
+and requires the FATAL status with class 10 from unit 2 in
+``FAULT_CAUSE``. The same testbench, built without the safety layer
 (``rdma_fill_min``), must show no report and no escalation.
 
 The bound checker of the read DMA requires, for each stream, that the

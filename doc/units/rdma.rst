@@ -13,9 +13,11 @@ stream holds them, an address arbiter issues them, an unpacker cuts the
 returning beats into scratchpad units, an ``rzf_fp8`` converter turns E4M3
 units into BF16, and a finisher closes each fill with the words it did not
 fetch, the tile sums and ``fill_done``. With the safety layer a second
-unpacker and converter take the same beats and feed the tile-sum
-accumulators, which exist twice, and each planner runs as a lockstep pair
-whose bursts reach the request queue only once they have been compared.
+unpacker and converter feed the tile-sum accumulators, which exist twice.
+This checksum branch registers the R beats at the port in a skid of its
+own, so no flop is shared between the data written and the sums formed
+from it (R split below). Each planner runs as a lockstep pair whose bursts
+reach the request queue only once they have been compared.
 The pairs, the request queues and the recovery from a pair mismatch are
 described on the DMA pairs page.
 
@@ -28,10 +30,11 @@ module                contents
 ``rzf_rdma_issue``    job configuration, both planner streams, the
                       descriptor queue, the read IDs and the address
                       arbiter with the AR port
-``rzf_rdma_rdata``    R skid, unpacker and E4M3 conversion of the
-                      written units
+``rzf_rdma_rdata``    both R skids and their split check, unpacker and
+                      E4M3 conversion of the written units
 ``rzf_rdma_write``    finisher and scratchpad write register
-``rzf_rdma_rec``      recovery from a pair mismatch or a parity error
+``rzf_rdma_rec``      recovery from a pair mismatch, a parity error or a
+                      split difference, and its escalation
 ``rzf_rdma_fills``    fill table
 ===================== ==================================================
 
@@ -127,7 +130,11 @@ per cycle and a short row tail (``d = 48``, ``80``, ``112``) occasionally
 holds the read channel for a cycle.
 
 The beat's ID arrives with the beat, so the extraction path runs from the
-skid straight through the unpacker. To keep it short, every tracker also
+skid straight through the unpacker. To keep it short, the R skid holds the
+ID twice, in binary and one-hot (decoded at the port), and the tracker of
+the beat is read by an AND-OR of the one-hot bits, so no decoder sits
+between the ID flops and the 500 tracker bits they select. Tracker updates
+still use the binary ID. Every tracker also
 holds the window slot of each granule of its next unit in one-hot form (40
 bits), recomputed whenever the unit's position or counter changes. The ID
 then selects ready picks, and no position adder or decoder sits between
@@ -145,7 +152,8 @@ every tracker from its flops, and the ID selects one bit of each for
 stage           work
 =============== =============================================================
 R skid          two-entry buffer; ``m_axi_rready`` is its registered ready,
-                held low until the first cycle after reset
+                held low until the first cycle after reset; with the safety
+                layer a second skid for the checksum branch
 unpacker        tracker read and destination parity check, unit
                 extraction, E4M3 conversion, non-finite check, drop of units
                 of stale, stopped or abandoned fills
@@ -165,6 +173,46 @@ A unit is taken only when the write register and the tile sums can both
 take it. Both unpackers see the same beats, the same ``unit_ready`` and the
 same drops, so they move in step and each keeps its own trackers and
 carries.
+
+R split
+-------
+
+With the safety layer each branch has its own R skid, and both load the
+beat from the port. The data branch's skid drives ``m_axi_rready`` as
+before. The checksum branch's skid takes every beat that the port
+transfers (``m_axi_rvalid`` and ``m_axi_rready``) and releases it when the
+data branch's unpacker releases its copy, so both skids hold the same beats
+in the same cycles and the port's handshake is unchanged. A beat reaches
+the checksum unpacker only while the data skid also shows one, and a beat
+that the checksum skid holds while the data skid is empty is discarded, so
+that the two realign after an upset of a valid flop.
+
+Every cycle the two skid outputs are compared: valid, ID (binary and
+one-hot), response, last and the 512 data bits. A difference is registered
+and reported once per run of differing cycles, and it starts the same
+recovery as a tracker parity error (DMA pairs page), with an
+``rd_par_err`` pulse. Every fill in progress is therefore fetched again,
+Q blocks included, before its ``fill_done``, whichever branch was upset.
+For example, a flip of data bit 479 in the data branch's skid while it
+holds a K beat gives one ``rd_par_err``, the tile is planned again, and
+the scratchpad ends with the right words. Without the split, that flip
+reached the written K word and the tile sum alike, and no check saw it.
+
+The comparison covers the skid registers only. From the skids on, each
+branch has its own trackers, carries, converter and units, and a
+difference there is caught by the tile sums as before (K and V only).
+Three cases are not recovered cleanly:
+
+* A changed ID or last bit on the data branch's copy of a burst's last
+  beat ends the wrong burst in the read IDs. The difference is reported,
+  but the recovery then waits for a burst that has ended, and the job ends
+  by the watchdog.
+* A difference on a descriptor beat starts a recovery of the fills, but
+  the descriptor, which has already gone to the job queue, is not read
+  again.
+* A unit that the data branch takes from the wrong tracker in the cycle of
+  the difference can be written before its fill is abandoned. Its fill is
+  then fetched again, so the word is overwritten before ``fill_done``.
 
 Tile sums
 ---------
@@ -327,7 +375,7 @@ Ports and naming
 The ports are those of the Unit interfaces section. Valid-only interfaces are
 named after the interface itself (``fill_done``, ``dsc_rsp``), and the job
 configuration is taken from ``job_desc`` in the cycle of ``job_start``, with
-fills accepted from two cycles later. Six ports are added:
+fills accepted from two cycles later. Seven ports are added:
 
 ===================== ===== ====== =============================================
 port                  width dir    meaning
@@ -337,7 +385,11 @@ port                  width dir    meaning
 ``rd_sum_fatal``      1     out    pulse with the third ``rd_sum_refetch`` of
                                    one fill and every later one
 ``rd_par_err``        1     out    pulse: a read tracker failed its destination
-                                   parity and a recovery starts
+                                   parity or the two R skids differed, and a
+                                   recovery starts
+``rd_rec_fatal``      1     out    pulse with the third recovery without a
+                                   ``fill_done`` in between, and every later
+                                   one (DMA pairs page)
 ``ls_mismatch``       1     out    pulse: a planner pair mismatched and a
                                    recovery starts (bit ``RZF_LS_RDMA``)
 ``ls_selftest``       1     in     one-cycle pulse, force a mismatch in both
@@ -349,8 +401,9 @@ port                  width dir    meaning
                                    effect (DMA pairs page)
 ===================== ===== ====== =============================================
 
-Without the safety layer ``rd_sum_fatal``, ``rd_par_err`` and
-``ls_mismatch`` are 0 and the three test inputs are unused.
+Without the safety layer ``rd_sum_fatal``, ``rd_par_err``,
+``rd_rec_fatal`` and ``ls_mismatch`` are 0, the three test inputs are
+unused, and there is one R skid.
 
 Note that ``dw_valid`` depends combinationally on ``buf_epoch_q`` and
 ``buf_epoch_kv`` (Epochs above), which makes the withdrawn write the one
@@ -409,6 +462,17 @@ cases:
 Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
 compared with ``dw_buf`` and ``dw_addr``. ``ls_mismatch`` must pulse once
 for each placed planner-pair fault and never otherwise.
+
+Three jobs change one K or V beat of ID 1 that is not the last of its
+burst, for one cycle, after the split: its ID becomes 0 in the checksum
+branch's skid output, its ID becomes 0 in the data branch's, or its data
+bit 479 flips in the data branch's. Each must give one ``rd_par_err``, no
+``ls_mismatch``, at least one fill planned again, and every fill complete
+and correct at its ``fill_done``. Writes in these jobs are compared at
+``fill_done`` only, because a unit taken from the wrong tracker may be
+written before its fill is abandoned. A job with the K/V planner pair's
+shadow input held inverted must give ``rd_rec_fatal`` with the third
+``ls_mismatch`` and not before.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and

@@ -36,6 +36,8 @@ DEFAULT_PICKS = [
     ("spad_bank_addr", r"^u_spad\.u_banks$", r"^bank_addr_s1$"),
     ("spad_q_addr", r"^u_spad(\.u_rdpath)?$", r"^q_addr_s1$"),
     ("spad_k_addr", r"^u_spad(\.u_rdpath)?$", r"^k_addr_s1$"),
+    ("rdma_r_data", r"^u_rdma\.u_rdata\.u_r_skid\.u_skid$", r"^skid_out_data$"),
+    ("rdma_r_sum_data", r"^u_rdma\.u_rdata\.g_split\.u_sum_skid\.u_skid$", r"^skid_out_data$"),
 ]
 
 

@@ -563,6 +563,20 @@ module tb_rzf_top #(
     end
   end
 
+  // A stuck shadow input of the read DMA's planner pairs, held from a chosen
+  // cycle after the first doorbell to the end of the run
+  if (RZF_HAS_SAFETY != 0) begin : g_rd_shadow_stuck
+    initial begin
+      longint stuck_delay;
+      if ($value$plusargs("rd_shadow_stuck=%d", stuck_delay)) begin
+        wait (first_doorbell >= 0);
+        while (cycle < first_doorbell + stuck_delay) tick();
+        $display("TB STUCK u_rdma.ls_inject_shadow cycle=%0d", cycle);
+        force u_dut.u_rdma.ls_inject_shadow = 1'b1;
+      end
+    end
+  end
+
   // Host script
   string script_file;
 

@@ -133,12 +133,16 @@ target, or a weakness found by a test, a review or by reasoning.
   the slot in cycle 2 without parity, and plain K/V words and `dw_region`
   carry no address tag. The Q-row parity shares the rotation select with
   its data.
-- Faults upstream of the split between the data branch and the tile-sum
-  branch, or after a bank's decoder, reach both branches alike and are not
-  detected. The partial campaign found a flip of the read-data skid buffer
-  (`u_rdma.u_r_skid.u_skid.skid_out_data` bit 479) that changed 31 output
-  bytes up to 11.5 times the accuracy bound, and the CI draw on this tree
-  finds a flip of a scratchpad bank's read register after its decoder
+- Faults after a bank's decoder reach the data and its checks alike and
+  are not detected. The partial campaign found the same for the read DMA's
+  R skid buffer (bit 479, 31 output bytes up to 11.5 times the accuracy
+  bound); the tile-sum branch now has a skid of its own at the port and the
+  two are compared every cycle (Read DMA unit page, R split). That page
+  lists what the comparison does not recover: a changed ID or last bit on
+  the data branch's copy of a burst's last beat leaves the recovery waiting
+  until the watchdog, a difference on a descriptor beat does not read the
+  descriptor again, and beyond the skids a Q unit has no second branch.
+  The CI draw on this tree finds a flip of a scratchpad bank's read register after its decoder
   (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
   output bytes with no event, so `top_campaign_ci` fails and is listed in
   `dv/known_failures.txt`.
@@ -150,8 +154,10 @@ target, or a weakness found by a test, a review or by reasoning.
   file's configuration parity.
 - A write-DMA pair mismatch writes the bursts already formed from compared
   beats and then writes them again with the restarted drain, instead of
-  dropping them. A stuck fault in a DMA planner or address generator repeats
-  its recovery without limit. A read-DMA shadow injection is held until the
+  dropping them. A stuck fault in the write DMA's address generator repeats
+  its recovery without limit (the read DMA's third recovery without a
+  `fill_done` is fatal, and a fill of the other stream completing between
+  two attempts clears that count). A read-DMA shadow injection is held until the
   pair's mismatch, which can wait for the next fill when no segment starts
   first, and a pulse that meets a flush of the shadow is lost.
 - The full-size d = 64 throughput run of `make top-perf-full` reaches 76.4%
