@@ -142,7 +142,7 @@ module rzf_rdma_rdata #(
 
   // Read data. The skid's ready is high out of reset, so the port is held
   // off until the first cycle after reset.
-  reg  r_live;
+  reg r_live;
   wire r_skid_ready;
   wire r_ready;
   wire r_valid;
