@@ -1141,11 +1141,13 @@ module tb_rdma_fill #(
   int split_changes = 0;
   bit shadow_stuck = 0;
   int rec_fatals = 0;
+  int rec_reports = 0;
   int rec_fatal_report = 0;
   always @(posedge clk) begin
+    if (rst_n && ls_mismatch) rec_reports++;
     if (rst_n && rd_rec_fatal) begin
       rec_fatals++;
-      if (rec_fatal_report == 0) rec_fatal_report = ls_reports + 1;
+      if (rec_fatal_report == 0) rec_fatal_report = rec_reports;
     end
   end
 
@@ -1200,6 +1202,9 @@ module tb_rdma_fill #(
           @(negedge clk);
           if (split_arm != 0 && u_dut.u_rdata.u_unpack.in_valid && u_dut.u_rdata.u_unpack.in_id == 4'd1 &&
               !u_dut.u_rdata.u_unpack.in_last && u_dut.unit_valid && u_dut.unit_kind != 2'd0) begin
+            // The change breaks the skids' own rule that a held word stays
+            $assertoff(0, u_dut.u_rdata.u_r_skid.u_skid.u_rzf_skid_chk);
+            $assertoff(0, u_dut.u_rdata.g_split.u_sum_skid.u_skid.u_rzf_skid_chk);
             if (split_arm == 1) begin
               split_word = u_dut.u_rdata.g_split.sum_skid_word;
               split_word[534:515] = {16'h0001, 4'd0};
@@ -1214,6 +1219,9 @@ module tb_rdma_fill #(
               @(negedge clk);
               release u_dut.u_rdata.r_word;
             end
+            @(negedge clk);
+            $asserton(0, u_dut.u_rdata.u_r_skid.u_skid.u_rzf_skid_chk);
+            $asserton(0, u_dut.u_rdata.g_split.u_sum_skid.u_skid.u_rzf_skid_chk);
             split_arm = 0;
             split_changes++;
           end
@@ -1271,6 +1279,7 @@ module tb_rdma_fill #(
   // the third recovery without a fill_done in between is fatal
   task automatic rec_fatal();
     int reports_before = ls_reports;
+    int rec_before = rec_reports;
     int fatals_before = rec_fatals;
     int fatal_at = 0;
     rec_fatal_report = 0;
@@ -1278,7 +1287,7 @@ module tb_rdma_fill #(
     shadow_stuck = 1;
     queue_kv(0, 1, 0, 0, 2);
     while (rec_fatals == fatals_before && cycle < 400000) @(negedge clk);
-    fatal_at = rec_fatal_report - reports_before;
+    fatal_at = rec_fatal_report - rec_before;
     repeat (3) @(negedge clk);
     job_abort = 1;
     stop_issuing = 1;

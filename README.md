@@ -87,7 +87,7 @@ checksum columns, the output check and all five lockstep pairs.
 | top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 175 of 177 | all | `make test` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
-| worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -134.6 ps (read DMA missed) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
+| worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on this round's earlier tree: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
 | CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / fatal / not injected / silent corruption | 19 / 5 / 3 / 1 / 3 / 1 (missed, listed) | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11 and 18 equivalent | proved | proved | `make formal` |
@@ -195,10 +195,16 @@ target, or a weakness found by a test, a review or by reasoning.
   (-41.0 ps). After the fixes, unit runs (`SYN_TOP=<unit> syn/top/run.sh`)
   give +86.0 ps for the score array, +3.5 ps for the output array, +12.7 ps
   for the scratchpad banks and +329.0 ps for the tile-sum accumulators. The
-  read DMA still misses by 134.6 ps after two attempts, in its unpacker
-  (`in_id` to `unit_data`: the decoded ID selects about 500 tracker bits
-  through a chain of buffers), and the fix needs the ID from a flop of the
-  R skid buffer. The scrub-result path of `rzf_spad` (-75.1 ps on the
+  read DMA missed by 134.6 ps in its unpacker (`in_id` to `unit_data`: the
+  decoded ID selects about 500 tracker bits through a chain of buffers).
+  After the R split, with the ID also held one-hot in each branch's R skid
+  and the tracker read by AND-OR, the unit run gives -161.1 ps in
+  `rzf_rdma_unpack`, from the `in_id_hot[0]` port to `unit_data`: the split
+  timing still charges the port its 625 ps budget although the ID now comes
+  from a flop one level up, and the netlist drives each one-hot bit to its
+  loads through a chain of 13 buffers (640 ps). Placing the R skid inside
+  the unpacker, so that the path starts at a flop of the module, is the fix
+  we have not made; the accumulators' figure of this run was not read. The scrub-result path of `rzf_spad` (-75.1 ps on the
   earlier netlist) has not been attempted. Paths between modules are covered
   only by the port budgets, and the report step fails on a unit without
   submodules.
