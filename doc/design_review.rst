@@ -238,7 +238,9 @@ known issues rather than from a review.
        split).
      - ``rdma_fill`` (an ID changed in either skid, a data bit flipped in
        the data skid); flip-build cases ``flip_rdma_r_data``,
-       ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id``
+       ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id`` (these cases
+       and the ``rdma_fill`` run with them had not completed on this tree,
+       README known issues)
    * - 17
      - A stuck fault in a read-DMA planner pair mismatches on every attempt,
        and the abandon-and-replan recovery repeats until the job watchdog
@@ -247,4 +249,5 @@ known issues rather than from a review.
      - The third recovery without a ``fill_done`` in between is fatal
        (``rd_rec_fatal``, class 10 from unit 2 in ``FAULT_CAUSE``).
      - ``rdma_fill`` (shadow input held inverted) and ``fault_mgr`` unit
-       tests; top-level case ``rdma_pair_stuck_fatal``
+       tests; top-level case ``rdma_pair_stuck_fatal`` (not yet completed
+       on this tree, like the ``rdma_fill`` run)

@@ -208,6 +208,15 @@ target, or a weakness found by a test, a review or by reasoning.
   earlier netlist) has not been attempted. Paths between modules are covered
   only by the port budgets, and the report step fails on a unit without
   submodules.
+- The R split and the read DMA's recovery escalation have been checked by
+  lint, `fault_mgr` and `rdma_fill_min` only. The `rdma_fill` run with the
+  new split and stuck-pair cases, the new top-level cases
+  (`flip_rdma_r_data`, `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id`,
+  `rdma_pair_stuck_fatal`) and the read-DMA fill cases of the safety suite
+  had not completed on this tree; an earlier `rdma_fill` run of the same
+  RTL passed every case before the split cases and stopped at the first of
+  them on the skid checker, which the case now switches off while it
+  changes a held word. The stale-epoch proof was not run again.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
