@@ -216,11 +216,12 @@ Second review
      - ``flip_long_late_acc`` (16,384 keys, d = 128, an output-accumulator
        flip 64 slices before the end, caught by the output check)
 
-Sequencer-pair recovery
------------------------
+Later findings
+--------------
 
-These rows were found while reworking the sequencer pair's recovery, by
-reasoning about the restart and the pair's outputs, not by a review.
+These rows come from the partial injection campaign, from the list of known
+issues and from reasoning about the sequencer pair's restart, rather than
+from a review.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +232,7 @@ reasoning about the restart and the pair's outputs, not by a review.
      - severity
      - fix
      - covered by
-   * - 1
+   * - 16
      - A long job meets three unrelated sequencer-pair upsets on three
        different tiles; counted per job, the third ends it FATAL although
        each was recovered. Counted per job, a tile that keeps failing
@@ -244,3 +245,29 @@ reasoning about the restart and the pair's outputs, not by a review.
      - ``fault_mgr`` unit test (three tiles recovered, one tile across
        restarts fatal, mixed sources on one tile); top-level cases
        ``ls_seq_three_tiles`` and ``ls_seq_restart_limit``
+   * - 17
+     - A flip of the read DMA's R skid (data bit 479) while it holds a K
+       beat reaches the written tile and the tile sum alike, so no check
+       sees it and 31 output bytes end up to 11.5 times the accuracy bound.
+       A flip of the beat's ID, last or response bits steers it to another
+       tracker in both branches.
+     - high
+     - The checksum branch registers the R beats at the port in a skid of
+       its own, and the two skids are compared every cycle; a difference
+       abandons and fetches again every fill in progress (Read DMA page, R
+       split).
+     - ``rdma_fill`` (an ID changed in either skid, a data bit flipped in
+       the data skid); flip-build cases ``flip_rdma_r_data``,
+       ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id`` (these cases
+       and the ``rdma_fill`` run with them had not completed on this tree,
+       README known issues)
+   * - 18
+     - A stuck fault in a read-DMA planner pair mismatches on every attempt,
+       and the abandon-and-replan recovery repeats until the job watchdog
+       fires.
+     - medium
+     - The third recovery without a ``fill_done`` in between is fatal
+       (``rd_rec_fatal``, class 10 from unit 2 in ``FAULT_CAUSE``).
+     - ``rdma_fill`` (shadow input held inverted) and ``fault_mgr`` unit
+       tests; top-level case ``rdma_pair_stuck_fatal`` (not yet completed
+       on this tree, like the ``rdma_fill`` run)

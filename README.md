@@ -87,7 +87,7 @@ checksum columns, the output check and all five lockstep pairs.
 | top-level cases bit-exact against the model with every fault expectation met (fault-free cases with zero fault events) | 175 of 177 | all | `make test` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
-| worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -134.6 ps (read DMA missed) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
+| worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on this round's earlier tree: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
 | CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / fatal / not injected / silent corruption | 19 / 5 / 3 / 1 / 3 / 1 (missed, listed) | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11 and 18 equivalent | proved | proved | `make formal` |
@@ -148,12 +148,16 @@ target, or a weakness found by a test, a review or by reasoning.
   the slot in cycle 2 without parity, and plain K/V words and `dw_region`
   carry no address tag. The Q-row parity shares the rotation select with
   its data.
-- Faults upstream of the split between the data branch and the tile-sum
-  branch, or after a bank's decoder, reach both branches alike and are not
-  detected. The partial campaign found a flip of the read-data skid buffer
-  (`u_rdma.u_r_skid.u_skid.skid_out_data` bit 479) that changed 31 output
-  bytes up to 11.5 times the accuracy bound, and the CI draw on this tree
-  finds a flip of a scratchpad bank's read register after its decoder
+- Faults after a bank's decoder reach the data and its checks alike and
+  are not detected. The partial campaign found the same for the read DMA's
+  R skid buffer (bit 479, 31 output bytes up to 11.5 times the accuracy
+  bound); the tile-sum branch now has a skid of its own at the port and the
+  two are compared every cycle (Read DMA unit page, R split). That page
+  lists what the comparison does not recover: a changed ID or last bit on
+  the data branch's copy of a burst's last beat leaves the recovery waiting
+  until the watchdog, a difference on a descriptor beat does not read the
+  descriptor again, and beyond the skids a Q unit has no second branch.
+  The CI draw on this tree finds a flip of a scratchpad bank's read register after its decoder
   (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
   output bytes with no event, so `top_campaign_ci` fails and is listed in
   `dv/known_failures.txt`.
@@ -165,8 +169,10 @@ target, or a weakness found by a test, a review or by reasoning.
   file's configuration parity.
 - A write-DMA pair mismatch writes the bursts already formed from compared
   beats and then writes them again with the restarted drain, instead of
-  dropping them. A stuck fault in a DMA planner or address generator repeats
-  its recovery without limit. A read-DMA shadow injection is held until the
+  dropping them. A stuck fault in the write DMA's address generator repeats
+  its recovery without limit (the read DMA's third recovery without a
+  `fill_done` is fatal, and a fill of the other stream completing between
+  two attempts clears that count). A read-DMA shadow injection is held until the
   pair's mismatch, which can wait for the next fill when no segment starts
   first, and a pulse that meets a flush of the shadow is lost.
 - The full-size d = 64 throughput run of `make top-perf-full` reaches 76.4%
@@ -204,13 +210,28 @@ target, or a weakness found by a test, a review or by reasoning.
   (-41.0 ps). After the fixes, unit runs (`SYN_TOP=<unit> syn/top/run.sh`)
   give +86.0 ps for the score array, +3.5 ps for the output array, +12.7 ps
   for the scratchpad banks and +329.0 ps for the tile-sum accumulators. The
-  read DMA still misses by 134.6 ps after two attempts, in its unpacker
-  (`in_id` to `unit_data`: the decoded ID selects about 500 tracker bits
-  through a chain of buffers), and the fix needs the ID from a flop of the
-  R skid buffer. The scrub-result path of `rzf_spad` (-75.1 ps on the
+  read DMA missed by 134.6 ps in its unpacker (`in_id` to `unit_data`: the
+  decoded ID selects about 500 tracker bits through a chain of buffers).
+  After the R split, with the ID also held one-hot in each branch's R skid
+  and the tracker read by AND-OR, the unit run gives -161.1 ps in
+  `rzf_rdma_unpack`, from the `in_id_hot[0]` port to `unit_data`: the split
+  timing still charges the port its 625 ps budget although the ID now comes
+  from a flop one level up, and the netlist drives each one-hot bit to its
+  loads through a chain of 13 buffers (640 ps). Placing the R skid inside
+  the unpacker, so that the path starts at a flop of the module, is the fix
+  we have not made; the accumulators' figure of this run was not read. The scrub-result path of `rzf_spad` (-75.1 ps on the
   earlier netlist) has not been attempted. Paths between modules are covered
   only by the port budgets, and the report step fails on a unit without
   submodules.
+- The R split and the read DMA's recovery escalation have been checked by
+  lint, `fault_mgr` and `rdma_fill_min` only. The `rdma_fill` run with the
+  new split and stuck-pair cases, the new top-level cases
+  (`flip_rdma_r_data`, `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id`,
+  `rdma_pair_stuck_fatal`) and the read-DMA fill cases of the safety suite
+  had not completed on this tree; an earlier `rdma_fill` run of the same
+  RTL passed every case before the split cases and stopped at the first of
+  them on the skid checker, which the case now switches off while it
+  changes a held word. The stale-epoch proof was not run again.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
 - The drain check compares each row's final O with the row state's C, so it
