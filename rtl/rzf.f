@@ -57,7 +57,6 @@ rtl/lockstep/rzf_ls_delay.v
 rtl/lockstep/rzf_norm_pair.v
 rtl/lockstep/rzf_softmax_pair.v
 rtl/spad/rzf_spad_arb.v
-rtl/spad/rzf_spad_bank.v
 rtl/spad/rzf_spad_banks.v
 rtl/spad/rzf_spad_err.v
 rtl/spad/rzf_spad_rs.v

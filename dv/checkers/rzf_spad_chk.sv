@@ -452,13 +452,3 @@ bind rzf_spad rzf_spad_chk #(
     .spad_wr_refused_par(spad_wr_refused_par)
 );
 
-// The scratchpad's banks keep the read latency and flag rules of rzf_ecc_bank
-bind rzf_spad_bank rzf_ecc_bank_chk u_rzf_ecc_bank_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .req    (req),
-    .we     (we),
-    .rvalid (rvalid),
-    .rsingle(rsingle),
-    .rdouble(rdouble)
-);

@@ -30,13 +30,18 @@ localparam ECC_DATA_BITS = ECC_CODEWORDS * SECDED_DATA_BITS;
 localparam ECC_CHECK_BITS = ECC_CODEWORDS * SECDED_CHECK_BITS;
 localparam ECC_STORED_BITS = ECC_DATA_BITS + ECC_CHECK_BITS;
 
-// Address-qualified check bits: column of address bit k is byte k, lowest
-// byte first. All are free weight-5 and weight-7 columns, and the XORs of
-// any two of them are distinct, so no difference of one to five address
-// bits gives a zero syndrome.
+// Address-qualified check bits: the column of address bit k in codeword c
+// is byte 11c + k, lowest byte first. Every column has even weight, so a
+// syndrome made of them never equals a stored column and is never corrected.
+// The codewords take different columns, chosen so that every difference of
+// one to four address bits is non-zero in all four codewords and every
+// other difference in at least three.
 localparam ECC_ADDR_BITS = 11;
-localparam [ECC_ADDR_BITS*SECDED_CHECK_BITS-1:0] ECC_ADDR_COLUMNS = {
-  8'hfb, 8'he5, 8'hdf, 8'hb6, 8'h7f, 8'h79, 8'h76, 8'h75, 8'h6e, 8'h57, 8'h37
+localparam [ECC_CODEWORDS*ECC_ADDR_BITS*SECDED_CHECK_BITS-1:0] ECC_ADDR_COLUMNS = {
+  8'h81, 8'h90, 8'h88, 8'h7b, 8'hb7, 8'h84, 8'h82, 8'ha0, 8'hed, 8'hc0, 8'h47,
+  8'h88, 8'hb7, 8'hed, 8'h90, 8'ha0, 8'h84, 8'hc0, 8'h82, 8'h47, 8'h7b, 8'h81,
+  8'h90, 8'hed, 8'h7b, 8'h82, 8'h84, 8'hb7, 8'h47, 8'hc0, 8'h88, 8'ha0, 8'h81,
+  8'hc0, 8'ha0, 8'h90, 8'h88, 8'h84, 8'h82, 8'h81, 8'h47, 8'h7b, 8'hed, 8'hb7
 };
 
 // ECC bank

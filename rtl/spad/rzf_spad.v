@@ -130,6 +130,7 @@ module rzf_spad #(
   localparam SAFETY_ON = (RZF_HAS_SAFETY != 0);
   localparam PAR_GROUP_W = 64;
   localparam Q_PAR_W = RZF_Q_RD_W / PAR_GROUP_W;
+  localparam WORD_PAR_W = RZF_WORD_W / PAR_GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -446,6 +447,7 @@ module rzf_spad #(
   wire [RZF_O_BANKS-1:0] o_write_any;
   wire [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] o_write_addr;
   wire [BANKS*RZF_WORD_W-1:0] bank_rdata;
+  wire [RZF_Q_BUFS*RZF_Q_BANKS*WORD_PAR_W-1:0] bank_rpar;
   wire [BANKS-1:0] bank_single;
   wire [BANKS-1:0] bank_double;
   wire [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr_s2;
@@ -518,6 +520,7 @@ module rzf_spad #(
       .o_write_any   (o_write_any),
       .o_write_addr  (o_write_addr),
       .bank_rdata    (bank_rdata),
+      .bank_rpar     (bank_rpar),
       .bank_single   (bank_single),
       .bank_double   (bank_double),
       .bank_addr_s2  (bank_addr_s2)
@@ -545,7 +548,7 @@ module rzf_spad #(
   genvar unit;
 
   // Read return, write-back capture and scrub results
-  wire scrub_valid_s2;
+  wire scrub_res_valid;
 
   rzf_spad_rdpath #(
       .RZF_HAS_SAFETY(RZF_HAS_SAFETY)
@@ -582,6 +585,7 @@ module rzf_spad #(
       .o_write_any     (o_write_any),
       .o_write_addr    (o_write_addr),
       .bank_rdata      (bank_rdata),
+      .bank_rpar       (bank_rpar),
       .bank_single     (bank_single),
       .wbq_fire        (wbq_fire),
       .wbq_valid       (wbq_valid),
@@ -600,7 +604,7 @@ module rzf_spad #(
       .scrub_unit      (scrub_unit),
       .scrub_addr      (scrub_addr),
       .scrub_write_hit (scrub_write_hit),
-      .scrub_valid_s2  (scrub_valid_s2),
+      .scrub_res_valid (scrub_res_valid),
       .scrub_res_single(scrub_res_single),
       .scrub_res_bank  (scrub_res_bank),
       .scrub_res_data  (scrub_res_data)
@@ -637,7 +641,7 @@ module rzf_spad #(
       .req_data  (scrub_data),
       .gnt       (scrub_gnt),
       .write_hit (scrub_write_hit),
-      .res_valid (scrub_valid_s2),
+      .res_valid (scrub_res_valid),
       .res_single(scrub_res_single),
       .res_bank  (scrub_res_bank),
       .res_data  (scrub_res_data)

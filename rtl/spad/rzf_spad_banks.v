@@ -70,6 +70,7 @@ module rzf_spad_banks #(
     o_write_any,
     o_write_addr,
     bank_rdata,
+    bank_rpar,
     bank_single,
     bank_double,
     bank_addr_s2
@@ -102,6 +103,8 @@ module rzf_spad_banks #(
   localparam KV_WORD_W = RZF_SLOT_PAIR_W + 1;
   localparam BIAS_ROW_W = 7;
   localparam [1:0] BIAS_WORD_TOP = 2'b10;  // words 256 to 383
+  localparam Q_BANKS_ALL = RZF_Q_BUFS * RZF_Q_BANKS;
+  localparam WORD_PAR_W = RZF_WORD_W / 64;
 
   input wire clk;
   input wire rst_n;
@@ -172,6 +175,7 @@ module rzf_spad_banks #(
   output wire [RZF_O_BANKS-1:0] o_write_any;
   output wire [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] o_write_addr;
   output wire [BANKS*RZF_WORD_W-1:0] bank_rdata;
+  output wire [Q_BANKS_ALL*WORD_PAR_W-1:0] bank_rpar;
   output wire [BANKS-1:0] bank_single;
   output wire [BANKS-1:0] bank_double;
   output reg [BANKS*RZF_BANK_ADDR_W-1:0] bank_addr_s2;
@@ -256,6 +260,7 @@ module rzf_spad_banks #(
   reg [BANKS*TAG_W-1:0] bank_rtag_s1;
   wire [BANKS*STORED_W-1:0] bank_wflip;
   wire [BANKS-1:0] bank_rvalid;
+  wire [BANKS*WORD_PAR_W-1:0] bank_rpar_all;
   wire [BANKS*ECC_CODEWORDS-1:0] bank_rsingle;
   wire [BANKS*ECC_CODEWORDS-1:0] bank_rdouble;
 
@@ -490,7 +495,9 @@ module rzf_spad_banks #(
           .fold(rfold)
       );
 
-      rzf_spad_bank u_bank (
+      rzf_ecc_bank #(
+          .READ_PARITY((SAFETY_ON && bank < KV_BANK0) ? 1 : 0)
+      ) u_bank (
           .clk    (clk),
           .rst_n  (rst_n),
           .req    (bank_req[bank]),
@@ -502,11 +509,20 @@ module rzf_spad_banks #(
           .rfold  (rfold),
           .rvalid (bank_rvalid[bank]),
           .rdata  (bank_rdata[bank*RZF_WORD_W+:RZF_WORD_W]),
+          .rpar   (bank_rpar_all[bank*WORD_PAR_W+:WORD_PAR_W]),
           .rsingle(bank_rsingle[bank*ECC_CODEWORDS+:ECC_CODEWORDS]),
           .rdouble(bank_rdouble[bank*ECC_CODEWORDS+:ECC_CODEWORDS])
       );
     end
   endgenerate
+
+  // Q read parity, formed in the Q banks from the corrected word; the other
+  // banks tie it off
+  assign bank_rpar = bank_rpar_all[Q_BANK0*WORD_PAR_W+:Q_BANKS_ALL*WORD_PAR_W];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire bank_rpar_unused = ^bank_rpar_all[BANKS*WORD_PAR_W-1:Q_BANKS_ALL*WORD_PAR_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Flags and read address of every word, in step with its data
   generate

@@ -1,7 +1,7 @@
 // Read return path of the scratchpad. It follows every granted read
-// through the two bank cycles, steers the corrected words to their ports in
-// cycle 3, forms the Q read parity, and captures a corrected Q or K/V word
-// for its write-back. It takes the cycle-1 place of every Q, K and V read
+// through the two bank cycles, steers the corrected words and the Q read
+// parity that the banks formed to their ports in cycle 3, and captures a
+// corrected Q or K/V word for its write-back. It takes the cycle-1 place of every Q, K and V read
 // from the scratchpad, which also gives it to the banks for their check, and
 // carries a parity bit over the Q read's place from there to the output
 // steering. It also tells the scrubber whether a write meets its
@@ -41,6 +41,7 @@ module rzf_spad_rdpath #(
     o_write_any,
     o_write_addr,
     bank_rdata,
+    bank_rpar,
     bank_single,
     wbq_fire,
     wbq_valid,
@@ -59,7 +60,7 @@ module rzf_spad_rdpath #(
     scrub_unit,
     scrub_addr,
     scrub_write_hit,
-    scrub_valid_s2,
+    scrub_res_valid,
     scrub_res_single,
     scrub_res_bank,
     scrub_res_data
@@ -123,6 +124,7 @@ module rzf_spad_rdpath #(
   input wire [RZF_O_BANKS-1:0] o_write_any;
   input wire [RZF_O_BANKS*RZF_BANK_ADDR_W-1:0] o_write_addr;
   input wire [BANKS*RZF_WORD_W-1:0] bank_rdata;
+  input wire [RZF_Q_BUFS*RZF_Q_BANKS*WORD_PAR_W-1:0] bank_rpar;
   input wire [BANKS-1:0] bank_single;
 
   input wire wbq_fire;
@@ -143,7 +145,7 @@ module rzf_spad_rdpath #(
   input wire [SCRUB_UNIT_W-1:0] scrub_unit;
   input wire [RZF_BANK_ADDR_W-1:0] scrub_addr;
   output reg scrub_write_hit;
-  output reg scrub_valid_s2;
+  output reg scrub_res_valid;
   output reg scrub_res_single;
   output reg [SCRUB_BANK_W-1:0] scrub_res_bank;
   output reg [RZF_WORD_W-1:0] scrub_res_data;
@@ -194,6 +196,7 @@ module rzf_spad_rdpath #(
   reg n_valid_s1;
   reg n_valid_s2;
   reg scrub_valid_s1;
+  reg scrub_valid_s2;
   reg q_kill_s2;
   reg k_kill_s2;
   reg v_kill_s2;
@@ -307,18 +310,13 @@ module rzf_spad_rdpath #(
   reg [RZF_Q_RD_W-1:0] q_rotated;
   reg [Q_PAR_W-1:0] q_par_rotated;
   reg [1:0] q_source;
-  reg [RZF_Q_BANKS*WORD_PAR_W-1:0] q_bank_par;
   reg [Q_PAR_W-1:0] q_rd_par_q;
   integer row;
-  integer group;
 
-  // Parity of every 64 corrected bits, taken per bank so that it passes the
-  // rotation with its data
-  always @(*) begin
-    for (group = 0; group < RZF_Q_BANKS * WORD_PAR_W; group = group + 1) begin
-      q_bank_par[group] = SAFETY_ON & (^q_bank_words[group*PAR_GROUP_W+:PAR_GROUP_W]);
-    end
-  end
+  // Parity of every 64 corrected bits, formed in the banks from the
+  // decoder's output; it passes the rotation with its data
+  wire [RZF_Q_BANKS*WORD_PAR_W-1:0] q_bank_par =
+      bank_rpar[q_buf_s2*RZF_Q_BANKS*WORD_PAR_W+:RZF_Q_BANKS*WORD_PAR_W];
 
   // Row 4g+i of chunk c sits in bank (i + c) mod 4
   always @(*) begin
@@ -368,7 +366,9 @@ module rzf_spad_rdpath #(
   wire q_wb_take = q_valid_s2 & (|q_bank_single) & ~q_kill_s2 & ~q_hit_s2 & ~q_steer_bad;
   wire k_wb_take = k_valid_s2 & (|k_bank_single) & ~k_kill_s2 & ~k_hit_s2;
   wire v_wb_take = v_valid_s2 & (|v_bank_single) & ~v_kill_s2 & ~v_hit_s2;
-  wire wbq_cancel = wbq_valid & ~wbq_fire & q_hit(q_write_any, q_write_addr_a, q_write_addr_b, wbq_buf, wbq_addr);
+  wire wbq_cancel = wbq_valid & ~wbq_fire & q_hit(
+      q_write_any, q_write_addr_a, q_write_addr_b, wbq_buf, wbq_addr
+  );
   wire wbk_cancel = wbk_valid & ~wbk_fire & kv_hit(kv_write_any, kv_write_addr, wbk_slot, wbk_addr);
   wire wbq_load = q_wb_take & (~wbq_valid | wbq_fire);
   wire wbk_load = (k_wb_take | v_wb_take) & (~wbk_valid | wbk_fire);
@@ -404,18 +404,25 @@ module rzf_spad_rdpath #(
 
   // Scrub write hit
   always @(*) begin
-    scrub_write_hit = o_hit(o_write_any, o_write_addr, scrub_unit[RZF_O_BANK_W-1:0] - 2'd2, scrub_addr);
+    scrub_write_hit =
+        o_hit(o_write_any, o_write_addr, scrub_unit[RZF_O_BANK_W-1:0] - 2'd2, scrub_addr);
     if (scrub_unit < SCRUB_KV_UNIT0) begin
-      scrub_write_hit = q_hit(q_write_any, q_write_addr_a, q_write_addr_b, scrub_unit[0], scrub_addr);
+      scrub_write_hit =
+          q_hit(q_write_any, q_write_addr_a, q_write_addr_b, scrub_unit[0], scrub_addr);
     end else if (scrub_unit < SCRUB_O_UNIT0) begin
-      scrub_write_hit = kv_hit(kv_write_any, kv_write_addr, scrub_unit[RZF_SLOT_W-1:0] - 2'd2, scrub_addr);
+      scrub_write_hit =
+          kv_hit(kv_write_any, kv_write_addr, scrub_unit[RZF_SLOT_W-1:0] - 2'd2, scrub_addr);
     end
   end
 
-  // First bank of the scrubbed buffer with a corrected word
+  // First bank of the scrubbed buffer with a corrected word. The result is
+  // registered before it goes to the scrubber, because the bank flags arrive
+  // late in cycle 2 and the pick fans out to a whole word.
   reg [BANK_INDEX_W-1:0] scrub_base_s2;
-  reg [  SCRUB_BANK_W:0] scrub_banks_s2;
-  reg [BANK_INDEX_W-1:0] scrub_res_index;
+  reg [SCRUB_BANK_W:0] scrub_banks_s2;
+  reg [BANK_INDEX_W-1:0] scrub_pick_index;
+  reg scrub_pick_single;
+  reg [SCRUB_BANK_W-1:0] scrub_pick_bank;
 
   always @(*) begin
     scrub_base_s2  = O_BANK0 + {scrub_unit_s2[1:0] - 2'd2, 3'b000};
@@ -428,16 +435,35 @@ module rzf_spad_rdpath #(
       scrub_banks_s2 = KV_SLOT_BANKS;
     end
 
-    scrub_res_single = 1'b0;
-    scrub_res_bank   = {SCRUB_BANK_W{1'b0}};
+    scrub_pick_single = 1'b0;
+    scrub_pick_bank   = {SCRUB_BANK_W{1'b0}};
     for (index = RZF_O_ECC_BANKS - 1; index >= 0; index = index - 1) begin
       if (index < scrub_banks_s2 && bank_single[scrub_base_s2+index[BANK_INDEX_W-1:0]]) begin
-        scrub_res_single = 1'b1;
-        scrub_res_bank   = index[SCRUB_BANK_W-1:0];
+        scrub_pick_single = 1'b1;
+        scrub_pick_bank   = index[SCRUB_BANK_W-1:0];
       end
     end
-    scrub_res_index = scrub_base_s2 + {3'b000, scrub_res_bank};
-    scrub_res_data  = bank_rdata[scrub_res_index*RZF_WORD_W+:RZF_WORD_W];
+    scrub_pick_index = scrub_base_s2 + {3'b000, scrub_pick_bank};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_res_valid  <= 1'b0;
+      scrub_res_single <= 1'b0;
+    end else if (eng_clear) begin
+      scrub_res_valid  <= 1'b0;
+      scrub_res_single <= 1'b0;
+    end else begin
+      scrub_res_valid  <= scrub_valid_s2;
+      scrub_res_single <= scrub_valid_s2 & scrub_pick_single;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_valid_s2) begin
+      scrub_res_bank <= scrub_pick_bank;
+      scrub_res_data <= bank_rdata[scrub_pick_index*RZF_WORD_W+:RZF_WORD_W];
+    end
   end
 
   assign q_rd_par = SAFETY_ON ? q_rd_par_q : {Q_PAR_W{1'b0}};

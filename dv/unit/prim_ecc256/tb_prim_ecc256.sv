@@ -1,4 +1,5 @@
-// Interleaved 256-bit word: encoder and decoder against the reference matrix
+// Interleaved 256-bit word: encoder and decoder against the reference matrix,
+// and the folded address tags over every pair of addresses
 module tb_prim_ecc256;
 
   localparam int Codewords = 4;
@@ -11,6 +12,8 @@ module tb_prim_ecc256;
   localparam int SingleWords = 40;
   localparam int BurstWords = 20;
   localparam int RandomDoubles = 20000;
+  localparam int TagBits = 11;
+  localparam int Tags = 1 << TagBits;
 
   typedef logic [StoredBits-1:0] stored_t;
 
@@ -36,6 +39,44 @@ module tb_prim_ecc256;
       .single_err(single_err),
       .double_err(double_err)
   );
+
+  // Tag folds: a word written for tag_written and read for tag_read, with an
+  // optional stored flip
+  logic [TagBits-1:0] tag_written;
+  logic [TagBits-1:0] tag_read;
+  stored_t tag_flip;
+  logic [CheckBits-1:0] fold_written;
+  logic [CheckBits-1:0] fold_read;
+  logic [DataBits-1:0] tag_corrected;
+  logic [Codewords-1:0] tag_single;
+  logic [Codewords-1:0] tag_double;
+
+  rzf_ecc256_addr u_fold_written (
+      .addr(tag_written),
+      .fold(fold_written)
+  );
+
+  rzf_ecc256_addr u_fold_read (
+      .addr(tag_read),
+      .fold(fold_read)
+  );
+
+  rzf_ecc256_dec u_tag_dec (
+      .data      (data ^ tag_flip[DataBits-1:0]),
+      .check     (check ^ fold_written ^ fold_read ^ tag_flip[StoredBits-1:DataBits]),
+      .corrected (tag_corrected),
+      .single_err(tag_single),
+      .double_err(tag_double)
+  );
+
+  // Tag columns of the Address-qualified check bits table of the scratchpad
+  // page, codeword by codeword, tag bit 0 first
+  localparam logic [7:0] TAG_COLUMN[Codewords][TagBits] = '{
+      '{8'hb7, 8'hed, 8'h7b, 8'h47, 8'h81, 8'h82, 8'h84, 8'h88, 8'h90, 8'ha0, 8'hc0},
+      '{8'h81, 8'ha0, 8'h88, 8'hc0, 8'h47, 8'hb7, 8'h84, 8'h82, 8'h7b, 8'hed, 8'h90},
+      '{8'h81, 8'h7b, 8'h47, 8'h82, 8'hc0, 8'h84, 8'ha0, 8'h90, 8'hed, 8'hb7, 8'h88},
+      '{8'h47, 8'hc0, 8'hed, 8'ha0, 8'h82, 8'h84, 8'hb7, 8'h7b, 8'h88, 8'h90, 8'h81}
+  };
 
   logic [WordCheck-1:0] ref_column[WordData];
 
@@ -165,12 +206,83 @@ module tb_prim_ecc256;
     end
   endtask
 
+  function automatic logic [CheckBits-1:0] ref_fold(logic [TagBits-1:0] tag);
+    logic [CheckBits-1:0] result = '0;
+    for (int c = 0; c < Codewords; c++) begin
+      logic [WordCheck-1:0] column = '0;
+      for (int k = 0; k < TagBits; k++) if (tag[k]) column ^= TAG_COLUMN[c][k];
+      for (int j = 0; j < WordCheck; j++) result[stored_position(c, WordData+j)-DataBits] = column[j];
+    end
+    return result;
+  endfunction
+
+  // Every fold against the column table, then every ordered pair of tags on a
+  // random word. A differing pair must be uncorrectable and never corrected:
+  // no codeword reports a single error, the word comes back unchanged, and at
+  // least three codewords (all four for one to four differing bits) report
+  // it. Then every difference once more with one stored flip on top, where at
+  // least two codewords other than the flipped one must still report it.
+  int tag_pairs = 0;
+
+  task automatic check_tags();
+    tag_flip = '0;
+    for (int a = 0; a < Tags; a++) begin
+      tag_written = TagBits'(a);
+      tag_read = TagBits'(a);
+      apply(random_word(), '0);
+      expect_equal($sformatf("fold of tag %0d", a), DataBits'(fold_written),
+                   DataBits'(ref_fold(tag_written)));
+    end
+    for (int a = 0; a < Tags; a++) begin
+      apply(random_word(), '0);
+      tag_written = TagBits'(a);
+      for (int b = 0; b < Tags; b++) begin
+        int differing = $countones(a ^ b);
+        int least = (differing == 0) ? 0 : (differing <= 4) ? Codewords : Codewords - 1;
+        tag_read = TagBits'(b);
+        #1;
+        tag_pairs++;
+        checks++;
+        if (tag_corrected !== data || tag_single !== '0 || (differing == 0 && tag_double !== '0) ||
+            $countones(tag_double) < least) begin
+          errors++;
+          if (errors <= 20)
+            $display("ERROR tags %0d and %0d: single %b, double %b, data %s", a, b, tag_single,
+                     tag_double, tag_corrected === data ? "kept" : "changed");
+        end
+      end
+    end
+    for (int d = 1; d < Tags; d++) begin
+      for (int p = 0; p < StoredBits; p++) begin
+        int c = codeword_of(p < DataBits ? p : p - DataBits);
+        apply(random_word(), '0);
+        tag_written = TagBits'($urandom);
+        tag_read = tag_written ^ TagBits'(d);
+        tag_flip = stored_t'(1) << p;
+        #1;
+        checks++;
+        if ($countones(tag_double & ~(Codewords'(1) << c)) < 2) begin
+          errors++;
+          if (errors <= 20)
+            $display("ERROR difference %0d with flip %0d: single %b, double %b", d, p, tag_single,
+                     tag_double);
+        end
+      end
+    end
+    tag_flip = '0;
+    $display("%0d tag pairs checked", tag_pairs);
+  endtask
+
   initial begin
+    tag_written = '0;
+    tag_read = '0;
+    tag_flip = '0;
     build_reference();
     check_encoder();
     check_singles();
     check_bursts();
     check_doubles();
+    check_tags();
 
     if (errors == 0) begin
       $display("PASS prim_ecc256: %0d checks", checks);

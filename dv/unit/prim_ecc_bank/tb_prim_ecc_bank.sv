@@ -1,4 +1,5 @@
-// ECC bank against a scoreboard, with injected flips, a folded address per word and a reset mid-traffic
+// ECC bank against a scoreboard, with injected flips, a folded address per word, the read parity and a
+// reset mid-traffic
 module tb_prim_ecc_bank;
 
   localparam int Codewords = 4;
@@ -12,6 +13,7 @@ module tb_prim_ecc_bank;
   localparam int ReadLatency = 2;
   localparam int RandomCycles = 12000;
   localparam int StreamCycles = 3000;
+  localparam int ParBits = DataBits / 64;
 
   typedef logic [StoredBits-1:0] stored_t;
   typedef logic [DataBits-1:0] data_t;
@@ -31,13 +33,17 @@ module tb_prim_ecc_bank;
   logic [7:0] addr;
   data_t wdata;
   stored_t wflip;
-  logic [CheckBits-1:0] afold;
+  logic [CheckBits-1:0] wfold;
+  logic [CheckBits-1:0] rfold;
   logic rvalid;
   data_t rdata;
+  logic [ParBits-1:0] rpar;
   logic [Codewords-1:0] rsingle;
   logic [Codewords-1:0] rdouble;
 
-  rzf_ecc_bank u_dut (
+  rzf_ecc_bank #(
+      .READ_PARITY(1)
+  ) u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (req),
@@ -45,9 +51,11 @@ module tb_prim_ecc_bank;
       .addr   (addr),
       .wdata  (wdata),
       .wflip  (wflip),
-      .afold  (afold),
+      .wfold  (wfold),
+      .rfold  (rfold),
       .rvalid (rvalid),
       .rdata  (rdata),
+      .rpar   (rpar),
       .rsingle(rsingle),
       .rdouble(rdouble)
   );
@@ -57,9 +65,14 @@ module tb_prim_ecc_bank;
     forever #5 clk = ~clk;
   end
 
+  // The read fold follows its request by one cycle, as the scratchpad's
+  // read pipeline gives it
+  always @(posedge clk) rfold <= rfold_next;
+
   // Scoreboard: what each address was written with, and how it was flipped
   data_t ref_data[Depth];
   logic [CheckBits-1:0] addr_fold[Depth];
+  logic [CheckBits-1:0] rfold_next;
   stored_t ref_flip[Depth];
   read_t pending[$];
   int cycle = 0;
@@ -114,6 +127,12 @@ module tb_prim_ecc_bank;
     return pattern;
   endfunction
 
+  function automatic logic [ParBits-1:0] parity_of(data_t word);
+    logic [ParBits-1:0] result;
+    for (int k = 0; k < ParBits; k++) result[k] = ^word[64*k+:64];
+    return result;
+  endfunction
+
   function automatic read_t expected_read(logic [7:0] where);
     read_t result;
     int flips[Codewords] = '{default: 0};
@@ -151,6 +170,7 @@ module tb_prim_ecc_bank;
       read_t want = pending.pop_front();
       if (rvalid) begin
         expect_equal($sformatf("rdata of %0d", want.addr), rdata, want.data);
+        expect_equal($sformatf("rpar of %0d", want.addr), data_t'(rpar), data_t'(parity_of(want.data)));
         expect_equal($sformatf("rsingle of %0d", want.addr), data_t'(rsingle),
                      data_t'(want.single_err));
         expect_equal($sformatf("rdouble of %0d", want.addr), data_t'(rdouble),
@@ -167,7 +187,8 @@ module tb_prim_ecc_bank;
     req = request;
     we = write;
     addr = where;
-    afold = addr_fold[where];
+    wfold = addr_fold[where];
+    rfold_next = addr_fold[where];
     wdata = random_data();
     wflip = flipped ? random_flip() : random_stored();
     if (request && write) begin
@@ -196,7 +217,7 @@ module tb_prim_ecc_bank;
   endtask
 
   // Every address has its own fold, the same on writes and reads, so it
-  // must cancel
+  // must cancel. The corrected words are checked with their read parity.
   initial begin
     foreach (addr_fold[where]) addr_fold[where] = (where % 5 == 0) ? '0 : CheckBits'($urandom);
     rst_n = 1'b0;

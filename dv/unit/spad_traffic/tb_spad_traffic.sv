@@ -1149,9 +1149,12 @@ module tb_spad_traffic #(
 
   // ------------------------------------------------------------------------
   // Address-qualified check bits, modelled from the column table of the
-  // scratchpad page: address bit k of the folded tag has column ADDR_COLUMN[k]
-  localparam logic [7:0] ADDR_COLUMN[11] = '{
-      8'h37, 8'h57, 8'h6e, 8'h75, 8'h76, 8'h79, 8'h7f, 8'hb6, 8'hdf, 8'he5, 8'hfb
+  // scratchpad page: tag bit k has column ADDR_COLUMN[c][k] in codeword c
+  localparam logic [7:0] ADDR_COLUMN[4][11] = '{
+      '{8'hb7, 8'hed, 8'h7b, 8'h47, 8'h81, 8'h82, 8'h84, 8'h88, 8'h90, 8'ha0, 8'hc0},
+      '{8'h81, 8'ha0, 8'h88, 8'hc0, 8'h47, 8'hb7, 8'h84, 8'h82, 8'h7b, 8'hed, 8'h90},
+      '{8'h81, 8'h7b, 8'h47, 8'h82, 8'hc0, 8'h84, 8'ha0, 8'h90, 8'hed, 8'hb7, 8'h88},
+      '{8'h47, 8'hc0, 8'hed, 8'ha0, 8'h82, 8'h84, 8'hb7, 8'h7b, 8'h88, 8'h90, 8'h81}
   };
 
   // Address override of the Q and K/V ECC banks (0 to 15), for the reads below
@@ -1173,16 +1176,22 @@ module tb_spad_traffic #(
     return 11'((1 << 9) | (slot << 7) | (word % 128));
   endfunction
 
-  // Syndrome of a word written for tag `stored` and read for tag `wanted`,
-  // and whether the decoder finds no stored column for it
+  // Syndromes of a word written for tag `stored` and read for tag `wanted`:
+  // detected when no codeword's syndrome is a stored column and at least one
+  // is non-zero
   function automatic bit fold_detected(logic [10:0] wanted, logic [10:0] stored);
-    logic [7:0] syndrome = '0;
     logic [10:0] diff = wanted ^ stored;
-    bit stored_column;
-    for (int k = 0; k < 11; k++) if (diff[k]) syndrome ^= ADDR_COLUMN[k];
-    stored_column = $countones(syndrome) == 1 || $countones(syndrome) == 3;
-    for (int k = 0; k < 8; k++) if (syndrome == 8'((8'h1f << k) | (8'h1f >> (8 - k)))) stored_column = 1;
-    return syndrome != 0 && !stored_column;
+    bit any = 0;
+    for (int c = 0; c < 4; c++) begin
+      logic [7:0] syndrome = '0;
+      bit stored_column;
+      for (int k = 0; k < 11; k++) if (diff[k]) syndrome ^= ADDR_COLUMN[c][k];
+      stored_column = $countones(syndrome) == 1 || $countones(syndrome) == 3;
+      for (int k = 0; k < 8; k++) if (syndrome == 8'((8'h1f << k) | (8'h1f >> (8 - k)))) stored_column = 1;
+      if (stored_column) return 0;
+      if (syndrome != 0) any = 1;
+    end
+    return any;
   endfunction
 
   // One Q read whose bank `bank` is sent to address `addr ^ flip` in the
@@ -1281,9 +1290,14 @@ module tb_spad_traffic #(
     wrong_q_read(1, 8'h45, 3, 8'h18, "Q, two row bits");
     wrong_q_read(1, 8'h9e, 2, 8'h78, "Q, four row bits");
     wrong_q_read(1, 8'h9e, 1, 8'h24, "Q, a row and a chunk bit");
+    wrong_q_read(1, 8'h45, 2, 8'h38, "Q, three row bits");
+    wrong_q_read(1, 8'h2b, 0, 8'hf8, "Q, five row bits");
+    wrong_q_read(1, 8'h9e, 3, 8'hff, "Q, every address bit");
     wrong_k_read(2, 8'h85, 0, 8'h01, "bias, one word bit");
     wrong_k_read(2, 8'h85, 1, 8'h10, "bias, one sub-block bit");
     wrong_k_read(2, 8'h9a, 0, 8'h0c, "bias, two word bits");
+    wrong_k_read(2, 8'h9a, 1, 8'h07, "bias, three word bits");
+    wrong_k_read(2, 8'h9a, 0, 8'h1f, "bias, five word bits");
     wrong_k_read(2, 8'h9a, 1, 8'h9a ^ 8'h03, "bias word read from a K word");
   endtask
 
