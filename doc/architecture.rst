@@ -291,7 +291,8 @@ Q read           score array   ``q_rd_buf``, ``q_rd_addr`` (8 bits); 1024 bits: 
                                ``4g .. 4g+3`` of one chunk, row ``4g+i`` at bits
                                ``256i+255 .. 256i``; with the safety layer
                                ``q_rd_par`` (16 bits, bit ``k`` the XOR of data
-                               bits ``64k+63 .. 64k``)
+                               bits ``64k+63 .. 64k``, formed from the corrected
+                               word in the decoder's cycle)
 K read           score array   ``k_rd_slot``, ``k_rd_pair`` (8 bits); 512 bits, word
                                ``2p`` low, ``2p+1`` high
 V read           output array  ``v_rd_slot``, ``v_rd_pair``; as K read
@@ -320,8 +321,9 @@ data bits 0 to 55 take the 56 weight-3 bytes in ascending order as their
 columns of the check matrix, data bit ``56 + k`` takes ``8'h1F`` rotated
 left by ``k``, and check bit ``j`` has the unit column ``1 << j``. Any
 non-zero syndrome that matches no column is reported as uncorrectable. The
-remaining weight-5 and weight-7 columns are free for the address-qualified
-check bits of the safety layer.
+address-qualified check bits of the safety layer take even-weight columns,
+which no stored bit has, and each codeword has its own (Scratchpad unit
+page).
 
 Word layouts:
 
@@ -411,8 +413,10 @@ Address-qualified check bits
    data returns from the RAM, and the Q pipeline carries one parity bit over
    that place on to the output steering. A word that the RAM address took
    elsewhere, on the write or on the read, then shows up as an uncorrectable
-   error (or, for a one-bit tag difference, as an error in a tag column,
-   which is never corrected). The destination fields of the read DMA's
+   error and is never corrected: the tag columns have even weight, so their
+   syndromes never match a stored column, and they are chosen so that every
+   tag difference up to all 11 bits gives a non-zero syndrome in at least
+   three of the four codewords. The destination fields of the read DMA's
    trackers carry parity from the sequencer's compared request to the
    unpacker.
 
@@ -606,9 +610,16 @@ Operand and configuration parity
 
 Values that feed an array and its checksum column alike would pass the check
 however they were disturbed, so they carry parity from their checked source
-to their point of use. The scratchpad forms ``q_rd_par`` from the corrected Q
-word, and the score array checks each four-element group where it enters a PE
-row. The softmax pair forms ``p_par`` in the main copy's output register (the
+to their point of use. Each Q bank forms the parity of its corrected word
+from the decoder's output, in the decoder's own cycle, and registers it
+beside the word. It travels with the word through the bank's read register,
+the rotation, ``q_rd_par`` and the score array's staging buffers, and the
+score array checks each four-element group where it enters a PE row. So
+every register between the decoder and the PE row that holds a Q element
+also holds its parity. K, V and ``O`` words need none after the decoder,
+because the checksum of their array is built from values stored elsewhere
+(the tile sums and the row state), so a disturbed K, V or ``O`` word fails
+the score or output check of its slice. The softmax pair forms ``p_par`` in the main copy's output register (the
 comparator covers it), and the output array keeps it with each row in the P
 buffer and checks every P value where it enters a PE row and ``alpha`` where
 the rescale takes it. A parity error fails the row check of its slice

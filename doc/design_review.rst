@@ -209,3 +209,45 @@ Second review
        (Numerics, Output checksum).
      - ``flip_long_late_acc`` (16,384 keys, d = 128, an output-accumulator
        flip 64 slices before the end, caught by the output check)
+
+Found in verification
+---------------------
+
+These rows came from the fault-injection campaign and from the README's
+known issues, not from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - The CI campaign draw flips bit 210 of the word register of Q buffer 0
+       bank 0 (``u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2``) after its
+       decoder; 29 output bytes change with no event, because ``q_rd_par``
+       was formed from that register.
+     - high
+     - Each Q bank forms the parity from the decoder's output in the
+       decoder's cycle and registers it beside the word, up to the score
+       array's PE rows; K, V and ``O`` words after the decoder are left to
+       the score and output checks (Architecture, Operand and configuration
+       parity).
+     - ``prim_ecc_bank`` (read parity of every read); ``top_campaign_ci``;
+       flip-build cases ``flip_q_bank_word``, ``flip_k_bank_word``,
+       ``flip_v_bank_word`` and ``flip_o_bank_word``
+   * - 17
+     - A Q or bias word read with a tag three or five bits away from the one
+       it was written with could match a stored column and be corrected into
+       a wrong word with a corrected-error report, and six or more differing
+       bits could cancel.
+     - medium
+     - Even-weight tag columns, different in each codeword, with every tag
+       difference non-zero in at least three codewords (Scratchpad unit page,
+       Address-qualified check bits).
+     - ``prim_ecc256`` (every ordered pair of the 2,048 tags, and every
+       difference with one stored flip); ``spad_traffic`` reads with three,
+       five and eight address bits changed

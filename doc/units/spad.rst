@@ -39,11 +39,19 @@ cycle bank ports
 ===== ========================================================================
 
 With the safety layer, each Q bank forms the parity of every 64 bits of its
-corrected word in cycle 2, from the word the bank has just registered, and
-the four parity bits of a bank are rotated with its word. So ``q_rd_par``
-is registered with ``q_rd_data`` in cycle 3, and bit ``k`` is the XOR of
-data bits ``64k+63 .. 64k`` (row ``k div 4``). Without the safety layer
+corrected word in cycle 1, from the decoder's output, and registers the four
+bits beside the word. They are rotated with the word in cycle 3, so
+``q_rd_par`` is registered with ``q_rd_data``, and bit ``k`` is the XOR of
+data bits ``64k+63 .. 64k`` (row ``k div 4``). No register between the
+decoder and the score array's PE rows holds a Q word without its parity, so
+a flip of the bank's word register (``bank_rdata_s2``) or of ``q_rd_data``
+fails the parity check in the score array. Without the safety layer
 ``q_rd_par`` is 0.
+
+K, V and O words carry no parity after the decoder. A flip there changes
+the operand of one array and not the tile sums or row sums its checksum is
+built from (Numerics chapter), so the score check or the output check of
+the slice fails and the slice is re-run.
 
 The row-state file is built of flops. A read registers the raw codeword in
 cycle 1 and the corrected word in cycle 2 (``RZF_RS_RD_LAT``). Its reports
@@ -104,7 +112,10 @@ The scrubber walks address by address through the Q buffers, the K/V slots
 and the O banks (buffer order as in the bank numbers). With
 ``SCRUB_INTERVAL`` at ``N`` it starts a read at most every ``N`` cycles, in a
 cycle in which nobody else uses the buffer, and writes a corrected word back
-in another idle cycle. A write from elsewhere to that address in the meantime
+in another idle cycle. The read's result (whether a bank corrected a word,
+which bank, and its word) is registered once more after the banks, so the
+scrubber sees it four cycles after its grant. It watches for writes to the
+address throughout. A write from elsewhere to that address in the meantime
 cancels the write-back. ``SCRUB_INTERVAL = 0`` stops it. One pass covers 2,304
 addresses, so at the reset interval of 1,024 cycles it takes about 2.4
 million cycles.
@@ -160,16 +171,24 @@ Address-qualified check bits
 
 With the safety layer, Q words and bias words carry a tag of their place in
 their check bits. The 11-bit tag is added to each of the four codewords of
-the word as 11 more data bits that are not stored. Their columns of the
-check matrix are taken from the free weight-5 and weight-7 bytes:
+the word as 11 more data bits that are not stored. Every tag column has even
+weight, and each codeword has columns of its own (hex, codeword ``c`` in the
+check bits ``4j + c`` as for the stored bits):
 
-========= ======== ========= ======== ========= ======== ========= ========
-tag bit   column   tag bit   column   tag bit   column   tag bit   column
-========= ======== ========= ======== ========= ======== ========= ========
-0         ``37``   3         ``75``   6         ``7F``   9         ``E5``
-1         ``57``   4         ``76``   7         ``B6``   10        ``FB``
-2         ``6E``   5         ``79``   8         ``DF``
-========= ======== ========= ======== ========= ======== ========= ========
+======= ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+tag bit 0    1    2    3    4    5    6    7    8    9    10
+======= ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+cw 0    B7   ED   7B   47   81   82   84   88   90   A0   C0
+cw 1    81   A0   88   C0   47   B7   84   82   7B   ED   90
+cw 2    81   7B   47   82   C0   84   A0   90   ED   B7   88
+cw 3    47   C0   ED   A0   82   84   B7   7B   88   90   81
+======= ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+
+Each row is the same set of eleven bytes in another order. The rows of a
+codeword's tag columns are the parity checks of an [11, 4] code with minimum
+distance 5, so a difference of one to four tag bits never gives a zero
+syndrome in any codeword, and the orders are chosen so that no non-zero
+difference gives a zero syndrome in two codewords at once.
 
 The tag of a Q word is ``{buffer, bank address, bank}`` (bit 10 the buffer,
 bits 9:2 the address within the bank, bits 1:0 the bank within the buffer),
@@ -220,30 +239,27 @@ uncorrectable on every bank of its buffer and is not written back.
 For example, a bias pair meant for pair 145 of slot 0 (words 290 and 291,
 tags ``{0, 1, 0, 34}`` and ``{0, 1, 0, 35}``) whose ``dw_addr`` bit 0 is
 upset lands on pair 144. A later read of pair 144 checks the words against
-tags 32 and 33, the difference is tag bit 1 in both, the syndrome is ``57``
-and both words are uncorrectable. Likewise, if ``q_addr_s1`` of a read of
+tags 32 and 33, the difference is tag bit 1 in both, the syndromes of
+codewords 0 to 3 are ``ED``, ``A0``, ``7B`` and ``C0``, and both words are
+uncorrectable. Likewise, if ``q_addr_s1`` of a read of
 buffer 0 at address ``42`` (hex) flips to ``43``, each bank is checked
 against address ``43`` while it holds the word of ``42``, tag bit 2
 differs, and all four words are uncorrectable. The steering then also
 rotates the rows by the wrong amount, but the read is already reported.
 
-A word read at another place than the one it was written for decodes with a
-syndrome that is the XOR of the columns of the tag bits that differ. A
-difference in one tag bit gives a weight-5 or weight-7 syndrome, which
-matches no stored column, so it is reported as uncorrectable in every
-codeword of the word and never corrected. Because every column has odd
-weight and the XORs of any two of them are distinct, a difference in two or
-four tag bits gives a non-zero even syndrome, which is uncorrectable as well.
-
-An odd number of differing tag bits, three or more, gives an odd syndrome,
-which can equal a stored column. For the columns above, 83 of the 165
-three-bit differences do. The decoder then takes the word for a single-bit
-error: it flips one data or check bit, reports a corrected error and returns
-the wrong word. Differences of six or more bits can also cancel to a zero
-syndrome. A single upset address bit gives a one-bit difference, but a DMA
-write placed in the wrong bank changes one or two bank bits and possibly the
-address, and a bias word one bit away in the slot changes one tag bit, so
-the scheme is a strong but not a complete check of the address path.
+A word read at another place than the one it was written for decodes, in
+each codeword, with a syndrome that is the XOR of that codeword's columns of
+the tag bits that differ. That syndrome has even weight, and every stored
+column has odd weight, so it is never taken for a single-bit error. It is
+either zero or reported as uncorrectable. With the columns above, every
+non-zero tag difference is reported as uncorrectable in at least three
+codewords, and a difference of one to four bits in all four, so the word is
+never corrected. This holds with one upset stored bit as well: the codeword
+that holds the upset can then see an odd syndrome and correct the wrong bit,
+but at least two other codewords still report the word as uncorrectable. The
+``prim_ecc256`` test checks the folds against the table and decodes every
+ordered pair of the 2,048 tags, and every tag difference with every single
+stored flip.
 
 The check has these limits:
 
@@ -453,11 +469,13 @@ selects ``q_rd_par``, the address-qualified check bits, the write guard and
 the place parity check; without it the parity inputs are ignored.
 
 The unit is built of ``rzf_spad`` (sweep, injection, guard, the cycle-1
-places of the Q, K and V reads and the connections), ``rzf_spad_arb`` (arbitration), ``rzf_spad_banks`` (the ECC
-banks and their tags), ``rzf_spad_bank`` (one ECC bank, which takes the read
-tag's fold in cycle 1), ``rzf_spad_rdpath`` (read pipelines, steering place
-parity, output steering, Q parity, write-back capture and the scrubber's
-write hit and results),
+places of the Q, K and V reads and the connections), ``rzf_spad_arb``
+(arbitration), ``rzf_spad_banks`` (the ECC banks and their tags), the
+shared ECC bank ``rzf_ecc_bank`` (40 copies; it takes the write fold with
+the request and the read fold in cycle 1, and the Q banks build its read
+parity), ``rzf_spad_rdpath`` (read pipelines, steering place parity, output
+steering, write-back capture and the scrubber's write hit and registered
+results),
 ``rzf_spad_scrub``, ``rzf_spad_rs`` (row-state file), ``rzf_spad_guard``
 and ``rzf_spad_err``.
 The ``cmt_*`` inputs are the commit controller's outputs of the same names.
@@ -478,12 +496,13 @@ the longest wait seen at each port. Every Q read has its ``q_rd_par``
 compared with the parity of the expected data. The random traffic writes and
 reads bias words and runs the scrubber over them with the exact report
 checks above, so a tag that disagreed between writer, reader and scrubber
-would show as a false report or wrong data. At the end, ten reads are sent
-to a wrong address by forcing the address input of one ECC bank in the
+would show as a false report or wrong data. At the end, fifteen reads are
+sent to a wrong address by forcing the address input of one ECC bank in the
 request cycle: Q reads with one row bit, the top row bit, one chunk bit, two
-row bits, four row bits and a row and a chunk bit changed, and K reads of
-bias words with one word bit, one sub-block bit and two word bits changed
-and one that lands on a K word. The testbench models the syndrome from the
+row bits, four row bits, a row and a chunk bit, three row bits, five row
+bits and all eight address bits changed, and K reads of bias words with one
+word bit, one sub-block bit, two, three and five word bits changed and one
+that lands on a K word. The testbench models the syndrome from the
 column table above and expects exactly one uncorrectable and no corrected
 report for each (the model must also call each case detected).
 
@@ -508,12 +527,13 @@ exactly the cases aimed at it, the three cycle-1 flips, the four misplaced
 writes and the cycle-2 flip.
 
 ``spad_traffic_nosafety`` runs the same sequence with
-``RZF_HAS_SAFETY = 0`` and expects ``q_rd_par`` at 0, the ten reads to
+``RZF_HAS_SAFETY = 0`` and expects ``q_rd_par`` at 0, the fifteen reads to
 return the word at the forced address and the misplaced writes to land at
 the flipped place, all without any report, since nothing is folded. The
-``prim_ecc_bank`` test covers ``rzf_ecc_bank``, which folds one tag given
-with the request on writes and reads alike. The scratchpad does not use
-that bank; ``rzf_spad_bank`` is tested through ``spad_traffic`` only.
+``prim_ecc_bank`` test runs one ``rzf_ecc_bank`` with its read parity
+against a scoreboard, with a random fold per address given with the write
+and one cycle after the read, and checks every read's word, flags and
+``rpar``.
 
 The test ends with the write guard. The testbench plays the sequencer, the
 commit controller, the normalizer and the write DMA over eleven blocks in

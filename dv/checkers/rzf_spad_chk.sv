@@ -111,8 +111,13 @@ module rzf_spad_chk #(
     for (int k = 0; k < 16; k++) q_par_want[k] = (SAFETY != 0) && (^q_rd_data[64*k+:64]);
   end
 
+  // A testbench flip of a bank's word register breaks this on purpose, and
+  // the score array must then find it, so the assertion is off in flip runs.
+  bit flip_run;
+  initial flip_run = $test$plusargs("flip_index");
+
   a_q_rd_par :
-  assert property (@(posedge clk) disable iff (!rst_n) q_loaded |-> q_rd_par == q_par_want);
+  assert property (@(posedge clk) disable iff (!rst_n || flip_run) q_loaded |-> q_rd_par == q_par_want);
 
   // Request legality
   a_o_write_not_in_init :

@@ -36,6 +36,9 @@ DEFAULT_PICKS = [
     ("spad_bank_addr", r"^u_spad\.u_banks$", r"^bank_addr_s1$"),
     ("spad_q_addr", r"^u_spad(\.u_rdpath)?$", r"^q_addr_s1$"),
     ("spad_k_addr", r"^u_spad(\.u_rdpath)?$", r"^k_addr_s1$"),
+    ("spad_q_bank_word", r"^u_spad\.u_banks\.g_ecc\[0\]\.u_bank$", r"^bank_rdata_s2$"),
+    ("spad_kv_bank_word", r"^u_spad\.u_banks\.g_ecc\[8\]\.u_bank$", r"^bank_rdata_s2$"),
+    ("spad_o_bank_word", r"^u_spad\.u_banks\.g_ecc\[16\]\.u_bank$", r"^bank_rdata_s2$"),
 ]
 
 

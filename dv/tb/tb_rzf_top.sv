@@ -515,6 +515,10 @@ module tb_rzf_top #(
         $display("TB IF q_rd %0d %0d %0d", cycle, u_dut.q_rd_buf, u_dut.q_rd_addr);
       if (u_dut.k_rd_en && u_dut.k_rd_gnt)
         $display("TB IF k_rd %0d %0d %0d", cycle, u_dut.k_rd_slot, u_dut.k_rd_pair);
+      if (u_dut.v_rd_en && u_dut.v_rd_gnt)
+        $display("TB IF v_rd %0d %0d %0d", cycle, u_dut.v_rd_slot, u_dut.v_rd_pair);
+      if (u_dut.o_rd_en && u_dut.o_rd_gnt)
+        $display("TB IF o_rd %0d %0d %0d", cycle, u_dut.o_rd_bank, u_dut.o_rd_addr);
       if (u_dut.fill_valid && u_dut.fill_ready)
         $display(
             "TB IF fill %0d %0d %0d %0d", cycle, u_dut.fill_kind, u_dut.fill_buf, u_dut.fill_tile

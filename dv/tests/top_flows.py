@@ -1701,6 +1701,16 @@ def check_flip_landing(case, run, landing):
         if not any(fields_[0] == 0 for fields_ in reports):
             return [f"no uncorrectable Q report within {SPAD_REPORT_WINDOW} cycles of the flip"]
         return []
+    if landing in ("bank_q_read", "bank_k_read", "bank_v_read", "bank_o_read"):
+        # The flipped register is the word register of Q buffer 0 bank 0, K/V slot 0 bank 0 or O bank 0
+        # ECC bank 0 (Scratchpad unit page, bank numbers). A word read granted in cycle F - 2 sits
+        # there in cycle F and is steered to its port at the end of that cycle.
+        port = landing.split("_")[1]
+        granted = [fields_ for _, fields_ in iface(run, f"{port}_rd", flip - 2, flip - 2) if fields_[0] == 0]
+        if not granted:
+            return [f"no {port.upper()} read of buffer 0 was granted in cycle {flip - 2}, so the flipped "
+                    "register held no word on its way to the port"]
+        return []
     if landing == "bias_burst":
         lines = tensor_lines(desc)
         if not any(burst_id == element for burst_id, _ in bursts_at(run, flip, lines["bias"])):

@@ -123,10 +123,9 @@ target, or a weakness found by a test, a review or by reasoning.
   array, which has no second copy, and carry none; one parity bit misses an
   even number of flipped place bits. The fault manager does not tell a
   parity refusal from a committed-region refusal.
-- Address-qualified check bits: a one-, two- or four-bit difference in the
-  address is reported as uncorrectable, but a three- or five-bit difference
-  can match a stored column and is then miscorrected, and six or more can
-  cancel (Scratchpad unit page). A misplaced DMA write leaves the old valid
+- Address-qualified check bits: every difference between the tag a word
+  was written with and the tag it is read with is reported as
+  uncorrectable (Scratchpad unit page), but a misplaced DMA write leaves the old valid
   word at the intended place, which is caught only if the overwritten word
   is read before the slice that used the old word commits. Write-back and
   scrub writes take their place and tag from one register, K/V reads select
