@@ -133,14 +133,19 @@ target, or a weakness found by a test, a review or by reasoning.
   carry no address tag. The Q-row parity shares the rotation select with
   its data.
 - Faults upstream of the split between the data branch and the tile-sum
-  branch, or after a bank's decoder, reach both branches alike and are not
-  detected. The partial campaign found a flip of the read-data skid buffer
+  branch reach both branches alike and are not detected. The partial
+  campaign found a flip of the read-data skid buffer
   (`u_rdma.u_r_skid.u_skid.skid_out_data` bit 479) that changed 31 output
-  bytes up to 11.5 times the accuracy bound, and the CI draw on this tree
-  finds a flip of a scratchpad bank's read register after its decoder
-  (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
-  output bytes with no event, so `top_campaign_ci` fails and is listed in
-  `dv/known_failures.txt`.
+  bytes up to 11.5 times the accuracy bound. The CI draw on the earlier tree
+  found a flip of a Q bank's word register after its decoder
+  (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changed 29
+  output bytes with no event. The Q read parity is now formed from the
+  decoder's output and carried beside the word, but `top_campaign_ci` has
+  not been run to completion on this tree (its build did not finish in the
+  time available), so it stays listed in `dv/known_failures.txt`. Its draw
+  also moves, because the flop list changed (the Q banks' parity flops and
+  the scrub result register). The four flip cases of the bank word
+  registers (Q, K, V and O reads) have not been run either and are listed.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
@@ -192,7 +197,8 @@ target, or a weakness found by a test, a review or by reasoning.
   (`in_id` to `unit_data`: the decoded ID selects about 500 tracker bits
   through a chain of buffers), and the fix needs the ID from a flop of the
   R skid buffer. The scrub-result path of `rzf_spad` (-75.1 ps on the
-  earlier netlist) has not been attempted. Paths between modules are covered
+  earlier netlist) now has a register between the bank flags and the
+  scrubber, and has not been timed again. Paths between modules are covered
   only by the port budgets, and the report step fails on a unit without
   submodules.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
