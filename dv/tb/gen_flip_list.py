@@ -39,6 +39,9 @@ DEFAULT_PICKS = [
     ("spad_o_rdata", r"^u_spad\.u_banks\.g_ecc\[16\]\.u_bank$", r"^bank_rdata_s2$"),
     ("rdma_r_data", r"^u_rdma\.u_rdata\.u_r_skid\.u_skid$", r"^skid_out_data$"),
     ("rdma_r_sum_data", r"^u_rdma\.u_rdata\.g_split\.u_sum_skid\.u_skid$", r"^skid_out_data$"),
+    ("spad_q_bank_word", r"^u_spad\.u_banks\.g_ecc\[0\]\.u_bank$", r"^bank_rdata_s2$"),
+    ("spad_kv_bank_word", r"^u_spad\.u_banks\.g_ecc\[8\]\.u_bank$", r"^bank_rdata_s2$"),
+    ("spad_o_bank_word", r"^u_spad\.u_banks\.g_ecc\[16\]\.u_bank$", r"^bank_rdata_s2$"),
 ]
 
 

@@ -138,10 +138,9 @@ target, or a weakness found by a test, a review or by reasoning.
   array, which has no second copy, and carry none; one parity bit misses an
   even number of flipped place bits. The fault manager does not tell a
   parity refusal from a committed-region refusal.
-- Address-qualified check bits: a one-, two- or four-bit difference in the
-  address is reported as uncorrectable, but a three- or five-bit difference
-  can match a stored column and is then miscorrected, and six or more can
-  cancel (Scratchpad unit page). A misplaced DMA write leaves the old valid
+- Address-qualified check bits: every difference between the tag a word
+  was written with and the tag it is read with is reported as
+  uncorrectable (Scratchpad unit page), but a misplaced DMA write leaves the old valid
   word at the intended place, which is caught only if the overwritten word
   is read before the slice that used the old word commits. Write-back and
   scrub writes take their place and tag from one register, K/V reads select
@@ -161,6 +160,20 @@ target, or a weakness found by a test, a review or by reasoning.
   (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
   output bytes with no event, so `top_campaign_ci` fails and is listed in
   `dv/known_failures.txt`.
+- Faults upstream of the split between the data branch and the tile-sum
+  branch reach both branches alike and are not detected. The partial
+  campaign found a flip of the read-data skid buffer
+  (`u_rdma.u_r_skid.u_skid.skid_out_data` bit 479) that changed 31 output
+  bytes up to 11.5 times the accuracy bound. The CI draw on the earlier tree
+  found a flip of a Q bank's word register after its decoder
+  (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changed 29
+  output bytes with no event. The Q read parity is now formed from the
+  decoder's output and carried beside the word, but `top_campaign_ci` has
+  not been run to completion on this tree (its build did not finish in the
+  time available), so it stays listed in `dv/known_failures.txt`. Its draw
+  also moves, because the flop list changed (the Q banks' parity flops and
+  the scrub result register). The four flip cases of the bank word
+  registers (Q, K, V and O reads) have not been run either and are listed.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
@@ -221,6 +234,12 @@ target, or a weakness found by a test, a review or by reasoning.
   the unpacker, so that the path starts at a flop of the module, is the fix
   we have not made; the accumulators' figure of this run was not read. The scrub-result path of `rzf_spad` (-75.1 ps on the
   earlier netlist) has not been attempted. Paths between modules are covered
+  read DMA still misses by 134.6 ps after two attempts, in its unpacker
+  (`in_id` to `unit_data`: the decoded ID selects about 500 tracker bits
+  through a chain of buffers), and the fix needs the ID from a flop of the
+  R skid buffer. The scrub-result path of `rzf_spad` (-75.1 ps on the
+  earlier netlist) now has a register between the bank flags and the
+  scrubber, and has not been timed again. Paths between modules are covered
   only by the port budgets, and the report step fails on a unit without
   submodules.
 - The R split and the read DMA's recovery escalation have been checked by
