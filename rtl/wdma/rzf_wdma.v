@@ -29,6 +29,7 @@ module rzf_wdma #(
     wr_redrain,
     wr_drain_taken,
     wr_held,
+    wr_redrain_fatal,
     cpl_valid,
     cpl_ready,
     cpl_addr,
@@ -104,6 +105,7 @@ module rzf_wdma #(
   output wire wr_redrain;
   output wire wr_drain_taken;
   output wire wr_held;
+  output wire wr_redrain_fatal;
   input wire cpl_valid;
   output wire cpl_ready;
   input wire [RZF_ADDR_W-1:0] cpl_addr;
@@ -238,6 +240,7 @@ module rzf_wdma #(
       assign ls_mismatch = 1'b0;
       assign wr_redrain = 1'b0;
       assign wr_held = 1'b0;
+      assign wr_redrain_fatal = 1'b0;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -283,6 +286,8 @@ module rzf_wdma #(
       reg [SETTLE_W-1:0] rec_settle;
       reg rec_discard_q;
       reg rec_report_q;
+      reg rec_fatal_q;
+      reg [1:0] rec_tries;
       wire rec_busy = rec_q | pair_mismatch;
       wire rec_start = pair_mismatch & ~rec_q;
       wire rec_end = rec_q & ~pair_mismatch & (rec_settle == {SETTLE_W{1'b0}}) & ~pair_busy;
@@ -311,6 +316,7 @@ module rzf_wdma #(
       assign nw_ready = pair_nw_ready | rec_discard;
       assign ls_mismatch = rec_report_q;
       assign wr_redrain = rec_report_q;
+      assign wr_redrain_fatal = rec_fatal_q;
 
       // Compared beats wait for the packer here. The count runs from the
       // main copy's handshake to the packer, so the queue never overflows.
@@ -343,6 +349,29 @@ module rzf_wdma #(
           gate_held_q <= rec_busy | pair_busy | (pair_nw_valid & pair_nw_ready) |
               (gate_open_next != {GATE_W{1'b0}});
           wdma_taken_q <= gate_push & wait_beat[RZF_AXI_DATA_W+1] & ~wdma_flush;
+        end
+      end
+
+      // Recoveries of one drain. A mismatch counts when a beat was held, so
+      // a self-test or a shadow flip while idle does not, and the count
+      // clears when a drain's last beat passes. The third and every later
+      // one is fatal, together with its wr_redrain.
+      wire rec_counted = rec_start & gate_held_q;
+      wire [1:0] rec_tries_base = wdma_taken_q ? 2'd0 : rec_tries;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_tries   <= 2'd0;
+          rec_fatal_q <= 1'b0;
+        end else begin
+          rec_fatal_q <= rec_counted & ~wdma_flush & (rec_tries_base == 2'd2);
+          if (wdma_flush) begin
+            rec_tries <= 2'd0;
+          end else if (rec_counted & (rec_tries_base != 2'd2)) begin
+            rec_tries <= rec_tries_base + 1'b1;
+          end else begin
+            rec_tries <= rec_tries_base;
+          end
         end
       end
 

@@ -6,7 +6,9 @@
 // every burst whose AW has been loaded. A read and a write that meet on one
 // bank give way to the read, so W never starves within a burst. A beat marked
 // with a drop first takes the write pointer back to the start of the open
-// burst, which is discarded.
+// burst, which is discarded. The drain is then presented again from its first
+// beat, and we skip its leading beats that closed bursts already hold, so each
+// of them is written once.
 module rzf_wdma_buf (
     clk,
     rst_n,
@@ -51,6 +53,7 @@ module rzf_wdma_buf (
   localparam W_FIFO_W = RZF_AXI_DATA_W + WORDS + 1;
   localparam W_FIFO_COUNT_W = 3;
   localparam [BURST_W-1:0] PAGE_LAST = {BURST_W{1'b1}};
+  localparam POS_W = 9;
 
   input wire clk;
   input wire rst_n;
@@ -87,6 +90,8 @@ module rzf_wdma_buf (
   reg buf_rd_valid_s1;
   reg buf_rd_bank_s1;
   reg buf_rd_last_s1;
+  reg [POS_W-1:0] buf_drain_pos;
+  reg [POS_W-1:0] buf_drain_formed;
 
   wire bq_in_ready;
   wire bq_out_valid;
@@ -105,6 +110,11 @@ module rzf_wdma_buf (
   wire rd_burst_end = rd_do & (buf_rd_left == {BURST_W{1'b0}});
   wire length_pop = length_out_valid & (~buf_rd_active | rd_burst_end);
 
+  // Position of the beat in its drain. A drop beat is the first of a drain
+  // presented again, and its beats below buf_drain_formed are skipped.
+  wire [POS_W-1:0] in_pos = in_drop ? {POS_W{1'b0}} : buf_drain_pos;
+  wire in_skip = in_pos < buf_drain_formed;
+
   // Burst building
   wire in_join = buf_open_valid & (in_index == buf_open_next) & (in_index[BURST_W-1:0] != {BURST_W{1'b0}});
   wire in_close = in_eod | (in_index[BURST_W-1:0] == PAGE_LAST);
@@ -113,9 +123,10 @@ module rzf_wdma_buf (
   wire bank_conflict = rd_do & (buf_rd_ptr[0] == buf_wr_ptr[0]);
   wire push_needed = close_old | in_close;
   wire drop_open = in_valid & in_drop & ~flush & buf_open_valid;
-  wire write_do = in_valid & ~flush & ~drop_open & ~close_both & ~buf_full & ~bank_conflict &
+  wire skip_do = in_valid & ~flush & ~drop_open & in_skip;
+  wire write_do = in_valid & ~flush & ~drop_open & ~in_skip & ~close_both & ~buf_full & ~bank_conflict &
                   (~push_needed | bq_in_ready);
-  wire old_only = in_valid & ~flush & ~drop_open & close_both & bq_in_ready;
+  wire old_only = in_valid & ~flush & ~drop_open & ~in_skip & close_both & bq_in_ready;
   wire bq_push = old_only | (write_do & push_needed);
 
   wire [BQ_W-1:0] bq_in =
@@ -162,6 +173,26 @@ module rzf_wdma_buf (
         buf_open_beats_m1 <= {BURST_W{1'b0}};
       end
       buf_open_next <= in_index + 1'b1;
+    end
+  end
+
+  // Drain position and the beats of the drain that closed bursts hold
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_drain_pos <= {POS_W{1'b0}};
+      buf_drain_formed <= {POS_W{1'b0}};
+    end else if (flush | ((write_do | skip_do) & in_eod)) begin
+      buf_drain_pos <= {POS_W{1'b0}};
+      buf_drain_formed <= {POS_W{1'b0}};
+    end else begin
+      if (write_do | skip_do) begin
+        buf_drain_pos <= in_pos + 1'b1;
+      end
+      if (write_do & in_close) begin
+        buf_drain_formed <= in_pos + 1'b1;
+      end else if (old_only | (write_do & close_old)) begin
+        buf_drain_formed <= in_pos;
+      end
     end
   end
 
@@ -296,7 +327,7 @@ module rzf_wdma_buf (
       .count    (w_fifo_count)
   );
 
-  assign in_ready = flush | write_do;
+  assign in_ready = flush | write_do | skip_do;
   assign bq_valid = bq_out_valid & ~flush;
   assign bq_index = bq_out[BQ_W-1-:INDEX_W];
   assign bq_beats_m1 = bq_out[1+:BURST_W];

@@ -42,6 +42,7 @@ module tb_wdma_write #(
   logic wr_redrain;
   logic wr_drain_taken;
   logic wr_held;
+  logic wr_redrain_fatal;
   logic ls_mismatch;
   logic ls_selftest = 1'b0;
   logic ls_inject_cmp = 1'b0;
@@ -96,6 +97,7 @@ module tb_wdma_write #(
       .wr_redrain      (wr_redrain),
       .wr_drain_taken  (wr_drain_taken),
       .wr_held         (wr_held),
+      .wr_redrain_fatal(wr_redrain_fatal),
       .cpl_valid       (cpl_valid),
       .cpl_ready       (cpl_ready),
       .cpl_addr        (cpl_addr),
@@ -287,6 +289,9 @@ module tb_wdma_write #(
   int drain_taken_count = 0;
   int mismatch_count = 0;
   int redrain_count = 0;
+  int redrain_fatal_count = 0;
+  int drop_pulses = 0;
+  int skipped_beats = 0;
   int cpl_done_count = 0;
   int cpl_err_count = 0;
 
@@ -306,6 +311,11 @@ module tb_wdma_write #(
       if (wr_drain_taken) drain_taken_count++;
       if (ls_mismatch) mismatch_count++;
       if (wr_redrain) redrain_count++;
+      if (wr_redrain_fatal) begin
+        redrain_fatal_count++;
+        check(wr_redrain, "wr_redrain_fatal without its wr_redrain");
+      end
+      if (nw_drop) drop_pulses++;
       if (wr_drain_done) begin
         if (drain_done_count < drain_first.size()) begin
           automatic int missing = 0;
@@ -619,7 +629,8 @@ module tb_wdma_write #(
     DROP_ONCE,
     FAULT_CMP,
     FAULT_SHADOW,
-    FAULT_SHADOW_GAP
+    FAULT_SHADOW_GAP,
+    FAULT_TRIPLE
   } mode_t;
 
   typedef struct {
@@ -730,6 +741,12 @@ module tb_wdma_write #(
   // The shadow copy is ready for a beat in this cycle
   logic shadow_ready;
 
+  // Beats of a drain presented again that the buffer skips, because closed
+  // bursts already hold them
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_buf.skip_do) skipped_beats++;
+  end
+
   generate
     if (HasSafety != 0) begin : g_shadow_probe
       assign shadow_ready = u_dut.u_addr_pair.g_pair.sh_nw_ready;
@@ -739,7 +756,34 @@ module tb_wdma_write #(
   endgenerate
 
   task automatic disturb(mode_t mode);
-    if (mode == FAULT_CMP || mode == FAULT_SHADOW || mode == FAULT_SHADOW_GAP) begin
+    if (mode == FAULT_TRIPLE) begin
+      // One comparator flip with a 64-beat burst half sent, then one more a
+      // few cycles into each of the next two presentations of the same drain
+      int waited = 0;
+      @(negedge clk);
+      while (!(w_current == 32 && beats.size() > 0) && waited < TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < TIMEOUT, "no 64-beat burst half sent for the first fault");
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        if (attempt > 0 && HasSafety != 0) begin
+          int drops = drop_pulses;
+          waited = 0;
+          while (drop_pulses == drops && waited < TIMEOUT) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(waited < TIMEOUT, "no nw_drop after a fault");
+          repeat (6) @(negedge clk);
+        end
+        $display("fault cmp, attempt %0d, %0d beats still to send", attempt + 1, beats.size());
+        ls_inject_cmp = 1'b1;
+        @(negedge clk);
+        ls_inject_cmp = 1'b0;
+      end
+      faults_placed += 3;
+    end else if (mode == FAULT_CMP || mode == FAULT_SHADOW || mode == FAULT_SHADOW_GAP) begin
       // Half of a 64-beat burst on W, with beats still to come from the
       // normalizer. A gap fault lands in the second half, in a cycle in
       // which the shadow is not ready and so does not read nw_valid.
@@ -785,6 +829,7 @@ module tb_wdma_write #(
     int drop_after = -1;
     int mismatches_before = mismatch_count;
     int redrains_before = redrain_count;
+    int fatals_before = redrain_fatal_count;
     aw_pct  = sc.aw_pct;
     w_pct   = sc.w_pct;
     b_min   = sc.b_min;
@@ -841,9 +886,19 @@ module tb_wdma_write #(
       end
       send_record(CPL_REGION + 64 * ($urandom_range(1000)));
       compare_memory(what, 0);
-      if (sc.mode == DROP_ONCE) check_once(what);
-      if (HasSafety != 0 && (sc.mode == FAULT_CMP || sc.mode == FAULT_SHADOW ||
-                             sc.mode == FAULT_SHADOW_GAP)) begin
+      if (sc.mode == DROP_ONCE || sc.mode == DROP || sc.mode == FAULT_CMP ||
+          sc.mode == FAULT_SHADOW || sc.mode == FAULT_SHADOW_GAP || sc.mode == FAULT_TRIPLE)
+        check_once(what);
+      if (HasSafety != 0 && sc.mode == FAULT_TRIPLE) begin
+        check(mismatch_count == mismatches_before + 3, $sformatf(
+              "%s: %0d ls_mismatch for three faults", what, mismatch_count - mismatches_before));
+        check(redrain_count == redrains_before + 3, $sformatf(
+              "%s: %0d wr_redrain for three faults", what, redrain_count - redrains_before));
+        check(redrain_fatal_count == fatals_before + 1, $sformatf(
+              "%s: %0d wr_redrain_fatal for three faults on one drain", what,
+              redrain_fatal_count - fatals_before));
+      end else if (HasSafety != 0 && (sc.mode == FAULT_CMP || sc.mode == FAULT_SHADOW ||
+                                      sc.mode == FAULT_SHADOW_GAP)) begin
         check(mismatch_count == mismatches_before + 1, $sformatf(
               "%s: %0d ls_mismatch for one fault", what, mismatch_count - mismatches_before));
         check(redrain_count == redrains_before + 1, $sformatf(
@@ -853,6 +908,10 @@ module tb_wdma_write #(
               "%s: %0d ls_mismatch without a fault", what, mismatch_count - mismatches_before));
         check(redrain_count == redrains_before, $sformatf(
               "%s: %0d wr_redrain without a fault", what, redrain_count - redrains_before));
+      end
+      if (sc.mode != FAULT_TRIPLE) begin
+        check(redrain_fatal_count == fatals_before, $sformatf(
+              "%s: %0d wr_redrain_fatal", what, redrain_fatal_count - fatals_before));
       end
       check(drain_done_count == drains_sent, $sformatf(
             "%s: %0d wr_drain_done for %0d drains", what, drain_done_count, drains_sent));
@@ -1003,6 +1062,28 @@ module tb_wdma_write #(
                     128, 0, 0, 64'h04_0000_0000, 256, 256 * 16, 0, 0), first);
     end
 
+    // The same faults on FP32 drains of 8 KiB at page starts, two 64-beat
+    // bursts each, so the drain presented again has a closed burst whose
+    // beats the buffer must skip
+    for (int i = 0; i < 4; i++) begin
+      mode_t fault_mode;
+      fault_mode = i % 2 == 0 ? FAULT_CMP : FAULT_SHADOW;
+      first = plan.size();
+      for (int h = 0; h < 4; h++) plan_drain(h, 0, 16);
+      plan_scenario($sformatf("two-burst fault %s %0d", i % 2 == 0 ? "cmp" : "shadow", i / 2),
+                    fault_mode, make_config(128, 1, 0, 64'h05_0000_0000, 512, 512 * 16, 0, 0),
+                    first);
+    end
+
+    // Three comparator flips on one drain: the third is fatal, and the drain
+    // is still written once on its fourth presentation
+    for (int i = 0; i < 2; i++) begin
+      first = plan.size();
+      for (int h = 0; h < 4; h++) plan_drain(h, 0, 16);
+      plan_scenario($sformatf("three faults on one drain %0d", i), FAULT_TRIPLE, make_config(
+                    128, 1, 0, 64'h06_0000_0000, 512, 512 * 16, 0, 0), first);
+    end
+
     // Throughput: head-major d = 128 rows with the bus always ready
     plan_aw_pct = 100;
     plan_w_pct = 100;
@@ -1022,8 +1103,12 @@ module tb_wdma_write #(
     check(cpl_err_count == expected_cpl_errs, $sformatf(
           "%0d cpl_err for %0d failing records", cpl_err_count, expected_cpl_errs));
     check(drops_sent == 12, $sformatf("%0d drops sent for 12 drop scenarios", drops_sent));
-    check(faults_placed == 6, $sformatf(
-          "%0d pair faults placed for 6 fault scenarios", faults_placed));
+    check(faults_placed == 16, $sformatf(
+          "%0d pair faults placed for 10 fault scenarios", faults_placed));
+    if (HasSafety != 0) begin
+      check(skipped_beats > 0, "no beat of a drain presented again was skipped");
+      $display("%0d beats skipped in drains presented again", skipped_beats);
+    end
     check(mismatch_count == (HasSafety != 0 ? faults_placed : 0), $sformatf(
           "%0d ls_mismatch in the run for %0d faults", mismatch_count, faults_placed));
 
