@@ -423,8 +423,9 @@ Rollback scope
    their own pair. Then every incomplete fill is abandoned (its epoch moves
    on) and issued again, and a drain restarts the sub-block from its first
    row. Because the write DMA issues ``AW`` only once the whole burst's data
-   is buffered, a burst is never left half written, and a restarted drain
-   writes the same bytes to the same addresses again. A compute rollback
+   is buffered, a burst is never left half written. The write DMA skips the
+   beats of a restarted drain that bursts already formed before the
+   mismatch hold, so each output row is written once (see DMA pairs). A compute rollback
    never touches a drain in progress, because drains read committed state
    only.
 
@@ -546,7 +547,17 @@ other. The job watchdog and a configuration parity error are fatal at once.
 The read DMA escalates a tile-sum mismatch like a rollback: the third
 refetch of one fill without a passing comparison in between raises
 ``rd_sum_fatal``, which is fatal. The normalizer pair likewise raises
-``nrm_redrain_fatal`` on the third re-drain of one drain.
+``nrm_redrain_fatal`` on the third re-drain of one drain, and the write DMA
+raises ``wr_redrain_fatal`` on the third address-generator mismatch of one
+drain, which is fatal with class 10 from unit 3 in ``FAULT_CAUSE``.
+
+The job queue's running descriptor copy is the one the sequencer restarts
+from, so its SECDED reports reach the fault manager: a corrected single-bit
+error (``jq_ecc_corrected``) counts in ``FAULT_CORRECTED``, is logged in
+``FAULT_ECC_ADDR`` with region 4 and the codeword, and raises an event of
+class 1; an uncorrectable one (``jq_ecc_uncorrectable``) ends the job with
+``UNCORRECTABLE``, sets ``FAULT_STATUS.UNCORRECTABLE``, is logged the same
+way and raises an event of class 7.
 
 Every recovered or corrected fault produces one fault-collector event with its
 class. Events that meet in one cycle are queued and leave one per cycle in
@@ -581,8 +592,8 @@ of ``RZF_LS_DELAY`` (2) cycles on every input of the shadow and every output
 of the main copy, and an ``rzf_ls_cmp`` comparator. The comparator XORs the
 two output vectors and reduces the result through a registered OR tree, so
 ``ls_mismatch`` rises ``RZF_LS_CMP_LAT`` (2) cycles after the delayed
-outputs differ. Each pair takes three test inputs: ``ls_selftest`` forces a
-mismatch into its comparator for one cycle, ``ls_inject_cmp`` flips bit 0 of
+outputs differ. Each pair takes three test inputs: ``ls_selftest`` starts
+the comparator's self-test walk (below), ``ls_inject_cmp`` flips bit 0 of
 the comparator's main-side input for one cycle, and ``ls_inject_shadow``
 flips bit 23, the lowest exponent bit, of the first FP32 element of the
 shadow's first data input for one cycle (a mantissa flip there is often
@@ -595,11 +606,25 @@ or is flushed, and the write DMA's shadow sees ``nw_valid`` inverted in the
 first cycle in which it is ready. A shadow injection therefore always gives
 a mismatch, at the latest with the read DMA's next fill.
 
-Self-test runs while the queue is idle: the fault manager pulses
-``ls_selftest`` of each built pair in turn, expects ``ls_mismatch`` within
-eight cycles, raises event class 8 for each one that fires, masks it from the
-error path, and ends with ``SELFTEST_PASS`` when every pair fired and
-``SELFTEST_FAIL`` otherwise.
+Self-test runs while the queue is idle. The fault manager pulses
+``ls_selftest`` of each built pair in turn and then the self-test of the job
+queue's controller comparator, and masks the unit under test from the error
+path. A pulse starts a walk of ``RZF_LS_ST_STEPS`` (128) steps in the
+comparator, one per cycle from the cycle after the pulse. Step ``k`` below
+64 flips main-side bit ``k`` of every 64-bit group at once, and step
+``64 + j`` flips bit 0 of group ``j`` alone, so every XOR, every OR node of
+each group and every input of the second level sees a difference. The
+comparator checks every flipped group flop one cycle after its step and
+``ls_mismatch`` one cycle later, and when any check failed it holds
+``ls_mismatch`` high for ``RZF_LS_ST_REPORT_LEN`` (4) cycles from cycle
+``RZF_LS_ST_REPORT`` (133) after the pulse. Pulses during a walk and its
+report (``RZF_LS_ST_CYCLES``, 140 cycles) are ignored. The fault manager
+passes a comparator when its unit reports a mismatch within eight cycles of
+the pulse and nothing in cycles 133 to 139, raises event class 8 for it and
+records it in ``SELFTEST``, and ends with ``SELFTEST_PASS`` when every built
+comparator passed and ``SELFTEST_FAIL`` otherwise. The walk's mismatches
+start the pair's own recovery, as any mismatch does, which while idle drops
+nothing.
 
 Operand and configuration parity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,7 +660,9 @@ sets ``jq_ctl_err`` ``RZF_LS_CMP_LAT + 1`` (3) cycles after it appears, and
 the flag holds until ``rst_n``, because the engine reset is run by the very
 state that failed. The job queue reports it into the same configuration
 parity input, so it is fatal with class 15 from unit 9 and sets
-``FAULT_STATUS.CONFIG_PARITY``.
+``FAULT_STATUS.CONFIG_PARITY``. The comparator takes part in the self-test
+like a pair's. During its walk and report the job queue passes its output to
+the self-test (``jq_st_mismatch``) instead of setting ``jq_ctl_err``.
 
 Write place parity
 ~~~~~~~~~~~~~~~~~~
@@ -722,10 +749,14 @@ dropped when they return, and each such fill is planned again from its first
 request. A write-DMA pair mismatch discards every beat that has not passed
 the comparison and pulses ``wr_redrain``, on which the normalizer pair
 restarts that drain from its first row as after a mismatch of its own. Bursts
-already formed from compared beats are still written, and the restarted drain
-writes them again with the same bytes. The normalizer pair retires a drain
-only once its last beat has passed the comparison (``wr_drain_taken``).
-Neither pair starts a rollback; the fault manager counts the event. The
+already formed from compared beats are still written. The write DMA counts
+the bus beats of the drain in progress that closed bursts hold, and when the
+restarted drain arrives behind its drop mark it skips that many bus beats
+before it builds bursts again, so each output row is written exactly once.
+The normalizer pair retires a drain only once its last beat has passed the
+comparison (``wr_drain_taken``). Neither pair starts a rollback; the fault
+manager counts the event. The third write-DMA mismatch of one drain raises
+``wr_redrain_fatal`` (see Fault manager). The
 destination fields of every read tracker (region, buffer, word address)
 carry parity from the planner's compared request to the scratchpad write. A
 parity error there drops the beat, abandons the fill as above and counts as

@@ -271,13 +271,15 @@ offset      name                   access reset        fields
 ``0x10C``   ``FAULT_RECOVERED``    RO     0            count of rollbacks, saturating
 ``0x110``   ``FAULT_REFETCHED``    RO     0            count of refetches, saturating
 ``0x114``   ``FAULT_ECC_ADDR``     RO     0            [23:16] region, [15:0] word address of the last ECC
-                                                       error
+                                                       error (regions below)
 ``0x118``   ``WATCHDOG_LIMIT``     RW     ``00000100`` job watchdog: a job that makes no slice commit and no
                                                        AXI transfer for this many times 1,024 cycles is fatal;
                                                        0 disables
 ``0x11C``   ``DEADLINE_MARGIN``    RW     ``00000100`` cycles allowed beyond a slice's pipeline latency
 ``0x120``   ``SCRUB_INTERVAL``     RW     ``00000400`` cycles between scrub reads; 0 disables the scrubber
-``0x124``   ``SELFTEST``           RW     0            [0] START (W1S, reads 1 while running)
+``0x124``   ``SELFTEST``           RW     0            [0] START (W1S, reads 1 while running),
+                                                       [13:8] PASS and [21:16] FAIL, one bit per
+                                                       comparator (RO, below)
 ``0x128``   ``INJ_CTRL``           RW     0            [0] ARM (cleared by hardware when the flip is made),
                                                        [3:1] target, [15:8] unit, [31:16] delay in cycles
                                                        after the next slice issue
@@ -296,10 +298,35 @@ output array. An injection is a single event; the engine
 recovers from it as from a real fault, and the fault counters and
 ``FAULT_STATUS`` record it.
 
-Self-test forces a mismatch into every lockstep comparator in turn while the
-engine is idle and checks that each fires without starting a recovery. It
-sets ``SELFTEST_PASS`` or ``SELFTEST_FAIL``. Starting it while a job runs
-waits until the queue is idle.
+``FAULT_ECC_ADDR`` regions: 0 Q buffers, 1 K/V slots, 2 ``O`` banks, 3 row
+state (word addresses of the scratchpad), and 4 the job queue's running
+descriptor copy, where the word address is the SECDED codeword (0 to 15, 64
+descriptor bits each).
+
+Self-test visits every lockstep comparator in turn while the engine is idle,
+the five pairs and then the job queue's controller comparator. Each
+comparator walks a difference through every XOR and every OR node of its
+tree and checks its group flops and its output at every step (see the
+Lockstep pairs section of the Architecture chapter). A comparator passes
+when its report shows the walk and no failure. Without starting a recovery
+the self-test sets ``SELFTEST_PASS`` when every built comparator passed and
+``SELFTEST_FAIL`` otherwise, and it raises one event of class 8 for each
+comparator that passed. Starting it while a job runs waits until the queue
+is idle.
+
+=== ========================================= ===========================
+bit comparator                                PASS / FAIL bit
+=== ========================================= ===========================
+0   sequencer pair                            8 / 16
+1   read-DMA planner pairs (both comparators) 9 / 17
+2   write-DMA address-generator pair          10 / 18
+3   softmax pair                              11 / 19
+4   normalizer pair                           12 / 20
+5   job queue's controller comparison         13 / 21
+=== ========================================= ===========================
+
+Both fields clear when a self-test starts and keep their values after it.
+A comparator that is not built shows neither bit.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -491,6 +518,8 @@ class  event
 7      uncorrectable data, job ended
 8      comparator self-test fired (not a fault)
 9      third restart of one job (``FAULT_CAUSE`` only, never an event)
+10     third write-DMA address-generator mismatch on one drain, unit 3
+       (``FAULT_CAUSE`` only, never an event)
 15     fatal
 ====== ===================================================
 

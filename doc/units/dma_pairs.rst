@@ -257,8 +257,10 @@ shows that the write DMA holds no beat that it has neither compared nor
 discarded, pulses ``nw_drop`` and presents again every drain still in its
 log. The beats already in the compared queue go on, the open part of the
 oldest drain is discarded by the drop mark, and closed bursts of that drain
-are written and then written again with the same bytes. The write DMA's
-page gives the steps and the cycles.
+are written once, because the write DMA skips the restarted drain's bus
+beats that they hold. The normalizer pair's side is unchanged: it presents
+the drain again from its first row behind ``nw_drop``. The write DMA's page
+gives the steps and the cycles.
 
 The normalizer pair used to retire a drain from its log when the write DMA
 took the drain's last beat. That beat now waits at least four cycles for the
@@ -269,11 +271,10 @@ only then. Its status pulse still goes out with the first hand-over of the
 drain's last beat, and a drain presented again does not pulse it a second
 time.
 
-Compared with the specification's wording, a write-DMA mismatch does not
-drop every burst of the current drain that has not been issued. Bursts that
-were closed from compared beats before the mismatch are still issued, and
-the restarted drain writes them again. Only beats that were not compared
-are dropped, so no burst leaves without its comparison.
+A write-DMA mismatch does not drop the bursts of the current drain that
+were closed from compared beats before it. They are issued as they stand,
+and only beats that were not compared are dropped, so no burst leaves
+without its comparison and none is written twice.
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the packer
 takes its outputs with no delay, and ``ls_mismatch``, ``wr_redrain`` and
@@ -290,6 +291,9 @@ signal                dir    meaning
                              later one
 ``nrm_redrain_fatal`` out    normalizer pair, pulse with the ``nw_drop`` of
                              the third re-drain of one drain
+``wr_redrain_fatal``  out    write DMA, pulse with the ``wr_redrain`` of the
+                             third address-generator mismatch of one drain
+                             and of every later one
 ===================== ====== ================================================
 
 A fill counts its tile-sum refetches from the cycle the read DMA takes it.
@@ -298,9 +302,15 @@ is the count without a passing comparison in between. A lockstep recovery is
 not counted. The normalizer pair counts the recoveries that re-present the
 oldest drain in its log, whether caused by its own comparator or by
 ``wr_redrain``, and clears the count when that drain is retired on
-``wr_drain_taken``. Both are pulses, and the fault manager is expected to
-hold the fatal state. Neither unit stops on its own: the tile is fetched
-again and the drain presented again until the job ends.
+``wr_drain_taken``. The write DMA counts its own recoveries that start
+while it holds a beat of a drain and clears the count on ``wr_drain_taken``
+and on a flush. A stuck address-generator fault therefore raises
+``wr_redrain_fatal`` on the third mismatch, several cycles before the
+normalizer pair's count of the same recoveries reaches three at its
+``nw_drop``, so the cause in ``FAULT_CAUSE`` is class 10 from unit 3. All are
+pulses, and the fault manager is expected to hold the fatal state. No unit
+stops on its own: the tile is fetched again and the drain presented again
+until the job ends.
 
 Verification
 ------------
@@ -356,11 +366,12 @@ surviving registers of both copies, except the mutated wire itself), for
 ``wdma_write`` runs the write-DMA pair in every job of the write DMA's
 testbench, which answers ``wr_redrain`` as the normalizer pair does. Two
 comparator flips and two shadow flips, each while a 64-beat burst is half
-sent on ``W``, and two shadow flips in the second half of such a burst in a
-cycle in which the shadow is not ready, must each give one
-``ls_mismatch`` and one ``wr_redrain``,
-every row at its own address and one ``wr_drain_done`` per drain, and no
-other job may report. ``rzf_wdma_chk`` requires that no beat enters the
+sent on ``W``, two shadow flips in the second half of such a burst in a
+cycle in which the shadow is not ready, and four flips on drains of two
+64-beat bursts, must each give one ``ls_mismatch`` and one ``wr_redrain``,
+every row at its own address, every byte written once and one
+``wr_drain_done`` per drain. Three flips on one drain must give exactly one
+``wr_redrain_fatal``, with the third, and no other job may report. ``rzf_wdma_chk`` requires that no beat enters the
 compared queue in a cycle with a mismatch or during a recovery, that the
 compared beats never outnumber those that the main copy handed over four or
 more cycles before, and that the packer, and so the buffer and ``AW``, takes

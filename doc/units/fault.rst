@@ -172,9 +172,13 @@ report                          class ``FAULT_STATUS``   action
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
 ``spad_err_single``             1     CORRECTED          one event per corrected word
+``jq_ecc_corrected``            1     CORRECTED          descriptor copy, one event, logged as region 4
+``jq_ecc_uncorrectable``        7     UNCORRECTABLE      descriptor copy, the job queue ends the job,
+                                                         logged as region 4
 ``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED`` only
 ``rd_sum_fatal``                15    FATAL              fatal at once
 ``nrm_redrain_fatal``           15    FATAL              fatal at once
+``wr_redrain_fatal``            10    REDRAIN_LIMIT      fatal at once, unit 3
 ``reg_par_err``                 15    FATAL,             fatal at once
                                       CONFIG_PARITY
 =============================== ===== ================== =======================================
@@ -308,22 +312,36 @@ Self-test
 ---------
 
 With ``SELFTEST.START`` set (``reg_selftest_run``) the unit waits until
-``jq_busy`` is low, then visits the five pairs in order. A pair that is not
-built in ``LS_BUILT`` takes one cycle. For a built pair ``ls_selftest`` pulses
-in the first cycle of the visit (``S``), the mismatch must arrive in ``S + 1``
-to ``S + 8``, and the visit ends in ``S + 11``. During its visit the pair's
-mismatch is masked from the error path, so it starts no rollback and no class
-4 event. Each pair that fires sends a class 8 event. After the last pair
-``flt_selftest_done`` pulses with ``SELFTEST_PASS`` if every built pair fired,
-otherwise ``SELFTEST_FAIL``, and the register file clears START. With
+``jq_busy`` is low, then visits the five pairs in order and then the job
+queue's controller comparator (``jq_selftest`` out, ``jq_st_mismatch`` in).
+A unit that is not built (a pair outside ``LS_BUILT``, or the job queue's
+comparator without the safety layer) takes one cycle. For a built unit
+``ls_selftest`` or ``jq_selftest`` pulses in the first cycle of the visit
+(``S``), which starts its comparator's walk (Architecture, Lockstep pairs).
+The unit passes when its mismatch arrives in ``S + 1`` to ``S + 8`` and
+stays low in ``S + 133`` to ``S + 139``, where a comparator that failed its
+walk reports, and the visit ends in ``S + 148``. During its visit the
+pair's mismatch is masked from the error path, so it starts no rollback and
+no class 4 event. Each unit that passes sends a class 8 event at the end of
+its visit and sets its bit of ``SELFTEST.PASS`` (``flt_selftest_pass``); one
+that fails sets its bit of ``SELFTEST.FAIL`` (``flt_selftest_fail``). Both
+fields clear at the start. After the last unit ``flt_selftest_done`` pulses
+with ``SELFTEST_PASS`` if every built unit passed, otherwise
+``SELFTEST_FAIL``, and the register file clears START. With
 ``LS_BUILT = 5'b11000`` the softmax pair is pulsed four cycles after the
-cycle in which ``jq_busy`` is seen low, the normalizer pair twelve cycles
-later, and ``flt_selftest_done`` pulses 28 cycles after that cycle.
+cycle in which ``jq_busy`` is seen low, the normalizer pair 149 cycles later
+and the job queue's comparator 149 cycles after that, and
+``flt_selftest_done`` pulses 451 cycles after that cycle.
+
+The read DMA ORs its two planner comparators, so their walks run together
+and show as one unit. A failing walk of either is seen in the report window,
+but a comparator whose output is stuck low is hidden by the other one's
+walk.
 
 The self-test does not stop the job queue from taking a descriptor while it
-runs. A job started in that window sees the mismatch of the pair under test
-masked for up to twelve cycles. The normalizer pair also runs its own
-recovery on the self-test mismatch, which while idle drops nothing.
+runs. A job started in that window sees the mismatch of the unit under test
+masked for up to 149 cycles. The pairs that recover by themselves run their
+own recovery on the walk's mismatches, which while idle drops nothing.
 
 Injection
 ---------
@@ -389,6 +407,10 @@ port                     dir   width meaning
 ``spad_wr_refused``      in    1     scratchpad refused a write into a committed region
 ``rd_sum_fatal``         in    1     level: read DMA, third tile-sum refetch of one fill
 ``nrm_redrain_fatal``    in    1     level: normalizer pair, third re-drain of one drain
+``wr_redrain_fatal``     in    1     pulse: write DMA, third address-generator mismatch of one drain
+``jq_ecc_corrected``     in    1     pulse: job queue, single-bit error corrected in the descriptor copy
+``jq_ecc_uncorrectable`` in    1     pulse: job queue, double-bit error in the descriptor copy
+``jq_ecc_word``          in    4     codeword of the descriptor copy's error, for ``FAULT_ECC_ADDR``
 ``reg_par_err``          in    1     level: configuration parity error (register file OR job queue)
 ``axi_activity``         in    1     any AXI master handshake this cycle
 ``slc_fire``             in    1     a slice was issued (``slc_valid & slc_ready``)
@@ -424,6 +446,8 @@ port                     dir   width meaning
 ``flt_ecc_region``,            16
 ``flt_ecc_word``
 ``flt_selftest_done``    out   1     pulse, self-test finished
+``flt_selftest_pass``,   out   6, 6  ``SELFTEST.PASS`` and ``SELFTEST.FAIL``, one bit per comparator
+``flt_selftest_fail``
 ``flt_inj_done``         out   1     pulse, injection made, clears ARM
 ``reg_watchdog_limit``   in    32    ``WATCHDOG_LIMIT``
 ``reg_selftest_run``     in    1     ``SELFTEST.START``
@@ -437,6 +461,8 @@ port                     dir   width meaning
 ``spad_inj_mask``
 ``spad_inj_done``        in    1     the scratchpad made the flip
 ``ls_selftest``          out   5     self-test pulse per pair
+``jq_selftest``          out   1     self-test pulse of the job queue's controller comparator
+``jq_st_mismatch``       in    1     that comparator's output during its walk
 ``ls_inject_cmp``        out   5     comparator input flip per pair
 ``ls_inject_shadow``     out   5     shadow input flip per pair
 ``inj_chk_score``        out   1     fail the next score-array row check

@@ -245,9 +245,13 @@ Descriptor protection
 Both stored descriptors are sixteen SECDED(72,64) codewords. The running
 copy is decoded on its way to ``job_desc``. A single-bit error is corrected
 at the output and written back in the next cycle, with the check bit fixed
-when the error was in a check bit, and raises ``jq_ecc_corrected``. A
-double-bit error ends the running job with ``UNCORRECTABLE`` and raises
-``jq_ecc_uncorrectable``.
+when the error was in a check bit, and raises ``jq_ecc_corrected`` for one
+cycle in the cycle after. A double-bit error ends the running job with
+``UNCORRECTABLE`` and raises ``jq_ecc_uncorrectable`` for one cycle in the
+cycle after it first shows, since the error stays until the next
+descriptor is loaded. ``jq_ecc_word`` holds the lowest codeword with the
+error. The top level connects all three to the fault manager, which counts,
+logs and reports them (Architecture, Fault manager).
 
 Each of the 32 descriptor words also carries a parity bit (Architecture,
 Operand and configuration parity). It is formed from the response beat, like
@@ -275,6 +279,12 @@ from the first copy. Each copy presents every one of its flops on
 vectors in one register stage and ORs the groups in a second. A difference
 sets the ``jq_ctl_err`` flop one cycle later, three cycles after the upset,
 and it stays set until ``rst_n``.
+
+The comparator takes part in the comparator self-test. A ``jq_selftest``
+pulse starts its walk, and for ``RZF_LS_ST_CYCLES + 2`` (142) cycles from
+the pulse its output goes to ``jq_st_mismatch`` for the fault manager
+instead of setting ``jq_ctl_err``. A real difference in that window is
+caught when the window ends, as long as the two copies still differ.
 
 =============================== ====================================================
 covered flops                   examples
@@ -330,6 +340,9 @@ port                     dir   width meaning
 ``spad_init_busy``       in    1     the scratchpad's sweep after ``eng_clear``
 ``jq_ecc_corrected``     out   1     a single-bit error in the running descriptor
 ``jq_ecc_uncorrectable`` out   1     a double-bit error in the running descriptor
+``jq_ecc_word``          out   4     codeword of the last reported error
+``jq_selftest``          in    1     pulse, start the controller comparator's walk
+``jq_st_mismatch``       out   1     the comparator's output during its walk
 ``jq_par_err``           out   1     level, a word of ``job_desc`` fails its parity
 ``jq_ctl_err``           out   1     level, the two controller copies have differed
                                      since ``rst_n``

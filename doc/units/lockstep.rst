@@ -17,7 +17,8 @@ first user.
 module               contents
 ==================== ==========================================================
 ``rzf_ls_delay``     delay line, ``DEPTH`` flops per bit, reset to zero
-``rzf_ls_cmp``       XOR of the two sides and a registered two-level OR tree
+``rzf_ls_cmp``       XOR of the two sides, a registered two-level OR tree and
+                     the self-test walk
 ``rzf_softmax_pair`` two ``rzf_softmax``, their delay lines and the comparator
 ==================== ==========================================================
 
@@ -62,12 +63,44 @@ levels of 64 cover 4096 bits, and a wider comparator fails elaboration
 (``rzf_ls_cmp_error_width_over_4096_bits``). A wider pair would need a third
 level and so a different ``RZF_LS_CMP_LAT``.
 
-``ls_selftest`` is ORed into the tree behind the XOR, so it raises
-``ls_mismatch`` for exactly one cycle, ``RZF_LS_CMP_LAT`` cycles later,
-whatever the vectors and ``cmp_enable``. ``ls_inject_cmp`` flips bit 0 of
-``cmp_main`` ahead of the XOR, so it acts like a real one-bit difference:
-masked while ``cmp_enable`` is low, and cancelled when bit 0 already
-differs.
+``ls_inject_cmp`` flips bit 0 of ``cmp_main`` ahead of the XOR, so it acts
+like a real one-bit difference: masked while ``cmp_enable`` is low, and
+cancelled when bit 0 already differs.
+
+Self-test
+~~~~~~~~~
+
+An ``ls_selftest`` pulse in cycle 0 starts a walk through the tree, so that
+a stuck XOR or OR node cannot stay latent behind the other inputs of its
+level. The walk flips bits of ``cmp_main`` ahead of the XOR, like the
+injection, from two registered masks (a member mask of 64 bits and a group
+mask), so the compare path gains one gate on flop outputs and its latency
+stays ``RZF_LS_CMP_LAT``.
+
+============= ==================================================================
+cycle         walk
+============= ==================================================================
+1 to 64       step ``k = cycle - 1``: bit ``k`` of every group (64 ``g + k``,
+              where it exists), so each group flop must be set
+65 to 128     step ``64 + j``: bit 0 of group ``j`` alone (none beyond the last
+              group), so each input of the second level must raise
+              ``ls_mismatch``
+3 to 130      each step's group flops are checked one cycle after the step and
+              ``ls_mismatch`` one cycle after that; a group flop that stays low,
+              or ``ls_mismatch`` low after a step that flipped anything, fails
+              the walk
+133 to 136    ``ls_mismatch`` is held high if the walk failed
+============= ==================================================================
+
+The walk and its report take ``RZF_LS_ST_CYCLES`` (140) cycles, and a pulse
+in that time is ignored. ``cmp_enable`` is not forced, so a comparator whose
+enable is stuck low fails its walk as well. While the vectors agree,
+``ls_mismatch`` of a healthy comparator is high from cycle 3 to cycle
+``66 + GROUPS`` and low in the report window. A real difference in the same
+cycle as a step can cancel the flip of that bit, so the walk is meant for an
+idle pair. For example, the write DMA's comparator of 564 bits has nine
+groups, the last of 52 bits. Steps 52 to 63 flip bits of the first eight
+groups only, and ``ls_mismatch`` falls after cycle 75.
 
 ================= ===== ======= ===============================================
 port              dir   width   meaning
@@ -77,7 +110,7 @@ port              dir   width   meaning
 ``cmp_enable``    in    1       compare; low masks every difference
 ``cmp_main``      in    WIDTH   main copy's outputs, delayed
 ``cmp_shadow``    in    WIDTH   shadow copy's outputs
-``ls_selftest``   in    1       force a mismatch for one cycle
+``ls_selftest``   in    1       start the self-test walk
 ``ls_inject_cmp`` in    1       flip bit 0 of ``cmp_main`` for one cycle
 ``ls_mismatch``   out   1       registered, the difference of two cycles ago
 ================= ===== ======= ===============================================
@@ -195,14 +228,35 @@ Verification
 ------------
 
 ``lockstep`` runs delay lines of depth 1, ``RZF_LS_DELAY`` and 3, and
-comparators of 587 and 4096 bits against a cycle model of their timing. A
-walking one over every bit of both comparators must give exactly one cycle
+comparators of 587 and 4096 bits against a cycle model of their timing,
+which includes its own model of the walk's flips and of its failure report.
+A walking one over every bit of both comparators must give exactly one cycle
 of ``ls_mismatch`` at the specified latency, and each bit one rise. The test
-also covers the self-test with the enable high and low, the comparator
-injection (masked by the enable, cancelled by a real difference in bit 0),
-a reset in the middle of a difference followed by disagreeing vectors while
-the enable chain is still low, and 20,000 cycles of random differences,
-self-tests, injections and enables.
+also covers the self-test walk with the enable high (``ls_mismatch`` high
+in each of cycles 3 to 66 and low in the report window) and low (the report
+window high), together with six comparators of the widths in the design
+(451, 128, 564, 604, 601 and 469 bits), each of which must pass its walk;
+the comparator injection (masked by the enable, cancelled by a real
+difference in bit 0); a reset in the middle of a difference followed by
+disagreeing vectors while the enable chain is still low; and 20,000 cycles
+of random differences, self-tests, injections and enables.
+
+``lockstep_planted`` (``dv/unit/lockstep/planted.py``) applies each
+deliberate test bug of the table below to a copy of ``rzf_ls_cmp.v`` in the
+build folder, builds the testbench on the copy without the bound checker
+and runs only the self-test with ``+planted``. Every comparator (the eight
+widths above) must hold its report window high. These bugs are never part
+of the product.
+
+======================== ========================================================
+deliberate test bug      change in the copy
+======================== ========================================================
+``xor_stuck``            XOR of bit ``WIDTH / 2`` stuck at 0
+``xor_stuck_last``       XOR of the last bit, in the last group, stuck at 0
+``group_or_stuck``       OR node over members 32 to 63 of group 0 stuck at 0
+``group_out_stuck``      first-level OR of the last group stuck at 0
+``final_or_input_stuck`` second-level OR input of the last group stuck at 0
+======================== ========================================================
 
 ``softmax_pair`` is the ``softmax_slices`` testbench on the pair
 (``RZF_SOFTMAX_PAIR``). Every slice sequence must come out bit-exact
@@ -216,9 +270,10 @@ raise ``ls_mismatch``. After the forced flop the testbench
 flushes the pair and runs the job again, bit-exact and without a mismatch.
 
 ``rzf_lockstep_chk`` is bound to every ``rzf_ls_cmp``. It requires
-``ls_mismatch`` to equal the masked difference, self-test and injection of
-``RZF_LS_CMP_LAT`` cycles before, which also keeps it low while the two
-sides agree. That the shadow drives nothing is structural: its outputs
+``ls_mismatch`` to equal the masked difference of ``RZF_LS_CMP_LAT`` cycles
+before, taken on the main side after the walk's flip and the injection, or
+the walk's failure report of one cycle before, which also keeps it low while
+the two sides agree and no walk runs. That the shadow drives nothing is structural: its outputs
 reach only the comparator.
 
 Normalizer pair

@@ -76,7 +76,8 @@ implementation.
   the same cycle as a write clears it stays set. ``irq`` is the registered OR
   of ``IRQ_STATUS & IRQ_ENABLE``.
 * ``SELFTEST.START`` is set by the write and stays 1 until
-  ``flt_selftest_done``. ``INJ_CTRL.ARM`` is cleared by ``flt_inj_done``
+  ``flt_selftest_done``. ``SELFTEST.PASS`` and ``SELFTEST.FAIL`` read the
+  fault manager's ``flt_selftest_pass`` and ``flt_selftest_fail`` directly. ``INJ_CTRL.ARM`` is cleared by ``flt_inj_done``
   unless a write to ``INJ_CTRL`` comes in the same cycle. Bits of
   ``INJ_CTRL`` and ``INJ_ADDR`` outside their fields read 0.
 * ``STATUS.FATAL`` is set by ``flt_fatal_event`` and cleared only by reset.
@@ -185,6 +186,8 @@ port                     dir   width meaning
 ``flt_refetched_inc``    in    1     pulse that counts a refetch
 ``flt_ecc_log``          in    1     pulse that logs ``flt_ecc_region`` (8) and ``flt_ecc_word`` (16)
 ``flt_selftest_done``    in    1     pulse when the self-test finishes
+``flt_selftest_pass``,   in    6, 6  ``SELFTEST.PASS`` and ``SELFTEST.FAIL``
+``flt_selftest_fail``
 ``flt_inj_done``         in    1     pulse when the injection is made
 ``reg_watchdog_limit``   out   32    ``WATCHDOG_LIMIT``
 ``reg_deadline_margin``  out   32    ``DEADLINE_MARGIN``

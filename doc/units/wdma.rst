@@ -134,7 +134,9 @@ has not yet been closed into a burst. The normalizer pair sends it when it
 restarts a drain from its first row after a mismatch. Every beat it has
 passed on was compared, so nothing wrong is ever written, but without the
 drop the partial beat and the open burst of the old attempt would be written
-and then written again by the restarted drain.
+and then written again by the restarted drain. The restarted drain's leading
+beats that closed bursts already hold are skipped (see Skip), so every byte
+of the drain is written once.
 
 The drop applies to the beats taken before the pulse. It marks the next beat
 taken (in the same cycle or later) and travels with it through the address
@@ -144,15 +146,38 @@ is discarded instead of being sent, and the next bus beat sent carries the
 mark on. When that beat reaches the buffer, the write pointer goes back to
 the first beat of the open burst, and the open burst is discarded. This takes
 one cycle. Bursts that were closed before the marked beat arrived stay
-queued and are written, and so are bursts already loaded into ``AW``. Their
-beats are written again, with the same bytes, by the restarted drain.
+queued and are written, and so are bursts already loaded into ``AW``.
 
 Because a drain's last beat closes its burst and flushes the packer's open
 beat, the open beat and the open burst always belong to the drain in
 progress. For example, with BF16 rows of ``d = 64`` at a 4 KiB page start, a
-drop after eleven beats of a drain discards all eleven from the open burst,
-and the restarted drain writes every byte once. With rows that cross a page
-end, the burst that closed at the page end is written twice.
+drop after eleven beats of a drain discards all eleven from the open burst.
+With rows that cross a page end, the burst that closed at the page end stays
+and its beats are skipped when the drain comes again.
+
+Skip
+----
+
+The buffer counts the bus beats of the drain in progress as they arrive
+(``buf_drain_pos``) and keeps the count at the last burst that closed
+(``buf_drain_formed``), that is how many of the drain's leading bus beats
+closed bursts hold. Both restart at 0 with every drain's last beat and with
+a flush. A bus beat with the drop mark is beat 0 of the drain presented
+again. Beats whose position is below ``buf_drain_formed`` are taken and
+dropped without a write, and the first beat at or beyond it starts a new
+burst, as it did the first time.
+
+The restarted drain produces the same bus beats as the first attempt: the
+normalizer sends the same compared beats, the packer starts the drain with
+no open beat both times (the previous drain's last beat flushed it, and the
+drop discards it), and a closed burst always ends at a bus-beat boundary. A
+burst that closed at a page end, or because the next beat did not follow, is
+therefore not written twice. For example, take FP32 rows of ``d = 128``
+(8 KiB per drain, two bursts of 64 beats) at a page start: a mismatch while
+the first burst is half sent on ``W`` and the second is being filled keeps
+the first, discards the open second burst, and the restarted drain skips its
+first 64 bus beats. The count takes nine bits, enough for the 16 rows of
+``d = 128`` in FP32 with a misaligned start and the log-sum-exp beat.
 
 A drop while nothing is open changes nothing, and a drop still waiting for
 its next beat is cleared by ``job_abort`` and ``eng_clear``.
@@ -215,6 +240,8 @@ port                   dir   meaning
 ``wr_held``            out   level, a beat taken on ``nw`` has not yet been
                              compared or discarded, or a recovery is under
                              way
+``wr_redrain_fatal``   out   pulse with the ``wr_redrain`` of the third
+                             recovery of one drain and of every later one
 =====================  ===== ================================================
 
 A flip of the shadow's ``nw_valid`` adds a beat to the shadow or takes one
@@ -242,9 +269,9 @@ A mismatch seen in cycle ``M`` starts a recovery inside the write DMA:
    with the first beat as described in Drop.
 
 Beats in the compared queue were compared before ``M`` and go on. Closed
-bursts among them, and bursts already in the buffer's queue, are written,
-and the restarted drain writes them again with the same bytes at the same
-addresses. The open part of the oldest drain is discarded by the drop mark.
+bursts among them, and bursts already in the buffer's queue, are written
+once: the restarted drain's beats that they hold are skipped (see Skip). The
+open part of the oldest drain is discarded by the drop mark.
 No burst is half written, because ``AW`` is loaded only with the whole
 burst in the buffer. A drain is reported taken only once its last beat has
 passed the comparison, and every beat after that one belongs to a later
@@ -256,10 +283,21 @@ Note that the discard of step 1 ends only with ``nw_drop``. The write DMA
 therefore relies on the normalizer pair to answer every ``wr_redrain``, and
 the two must be built and connected together.
 
+A stuck fault in either copy makes every presentation of the drain mismatch.
+The write DMA counts the recoveries that start while it holds a beat of a
+drain (``wr_held`` high in the cycle before), so a self-test or a shadow
+flip while idle is not counted, and it clears the count when a drain's last
+beat passes the comparison (``wr_drain_taken``) and on a flush. The third
+counted recovery, and every later one, pulses ``wr_redrain_fatal`` with its
+``wr_redrain``, and the fault manager ends the job (fatal class 10, unit 3).
+The write DMA itself goes on with the recovery until the job's abort. A
+fault that holds the comparator high starts no new recovery, so the drain
+waits and the job watchdog ends the job.
+
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the packer
-takes its outputs directly with no delay, ``ls_mismatch``, ``wr_redrain`` and
-``wr_held`` are 0, and ``wr_drain_taken`` pulses when a drain's last beat
-leaves the address generator.
+takes its outputs directly with no delay, ``ls_mismatch``, ``wr_redrain``,
+``wr_held`` and ``wr_redrain_fatal`` are 0, and ``wr_drain_taken`` pulses
+when a drain's last beat leaves the address generator.
 
 Ports beyond the contract
 -------------------------
@@ -279,7 +317,7 @@ Corner cases
 * A drain restarted from its first row after a normalizer mismatch is
   announced by ``nw_drop``. Without it the restarted rows would not be
   contiguous with what was sent before, so the open burst would be closed,
-  written, and written again.
+  written, and written again, and the skip would not start.
 * Rows of two heads that overlap in memory are written in the order they
   arrive.
 
@@ -299,13 +337,12 @@ the middle of traffic, record ordering (a record's ``AW`` only after every
 data response) and ``wr_drain_done`` (every byte of the drain in memory when
 it pulses). It also drops drains in mid-drain and sends them again from
 the first beat, with ``AW`` accepted 30 % of the time so that earlier drains
-are still queued: four drains of 2 KiB at page starts, where every byte must
-be written exactly once, four layouts crossing page ends with log-sum-exp
-groups, and four random layouts. Memory must equal the image,
-``wr_drain_done`` must pulse once per drain, and the completion record must
-follow every data response. A copy of the buffer that ignores the drop,
-planted for the purpose, fails the page-start cases with bytes written
-twice. On 512 beats of head-major ``d = 128`` rows with the bus always
+are still queued: four drains of 2 KiB at page starts, four layouts crossing
+page ends with log-sum-exp groups, and four random layouts. Memory must
+equal the image with every byte written exactly once, ``wr_drain_done`` must
+pulse once per drain, and the completion record must follow every data
+response. A copy of the buffer that ignores the drop, a deliberate test bug,
+fails the page-start cases with bytes written twice. On 512 beats of head-major ``d = 128`` rows with the bus always
 ready and 40 cycles of response latency, the input stalled for 5 cycles and
 the last ``W`` beat came 602 cycles after the first input beat (7 and 597
 without the safety layer).
@@ -318,10 +355,19 @@ drains at page starts (each drain one 64-beat burst, ``AW`` ready 80 % and
 flip, in the cycle in which 32 beats of a 64-beat burst have been sent on
 ``W`` and beats are still to come. Two more jobs take a shadow flip in the
 second half of such a burst, in a cycle in which the shadow is not ready.
+Four jobs of four 8 KiB FP32 drains (two 64-beat bursts each) take a
+comparator flip or a shadow flip when 32 beats of a burst have been sent.
 Each must give exactly one
-``ls_mismatch`` and one ``wr_redrain``, memory must equal the image (every
-row at its own address), and ``wr_drain_done`` must pulse once per drain.
-Every other job must show no ``ls_mismatch`` and no ``wr_redrain``.
+``ls_mismatch`` and one ``wr_redrain``, memory must equal the image with
+every byte written exactly once (every row at its own address, once), and
+``wr_drain_done`` must pulse once per drain. Over the run the buffer must
+have skipped beats of a drain presented again. Two more jobs of 8 KiB
+drains take a comparator flip with a burst half sent and one more a few
+cycles into each of the next two presentations of the same drain. They must
+give three ``ls_mismatch``, three ``wr_redrain`` and exactly one
+``wr_redrain_fatal``, together with the third, and the drain written once on
+its fourth presentation. Every other job must show no ``ls_mismatch``, no
+``wr_redrain`` and no ``wr_redrain_fatal``.
 ``wdma_write_single`` runs the same testbench on the build without the
 safety layer, where the fault jobs must show no report.
 

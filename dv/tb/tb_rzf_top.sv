@@ -770,6 +770,24 @@ module tb_rzf_top #(
                  ));
         end
         "faults": fault_free = !arg[0][0];
+        "wdma_stuck": begin
+          // Stuck-at-1 of one address bit of the write DMA's main address
+          // generator, from here to the end of the run
+          automatic int stuck_bit = int'(arg[0]);
+          $display("TB WDMA_STUCK bit %0d cycle=%0d", stuck_bit, cycle);
+          fork
+            forever begin
+              @(negedge clk);
+              u_dut.u_wdma.u_addr_pair.u_main.addr_sum_s6[stuck_bit] = 1'b1;
+            end
+          join_none
+        end
+        "desc_flip": begin
+          // Bits of one codeword of the job queue's running descriptor copy
+          automatic int codeword = int'(arg[0]);
+          $display("TB DESC_FLIP codeword %0d mask %0h cycle=%0d", codeword, arg[1], cycle);
+          u_dut.u_jobq.u_store.store_run_data[64*codeword+:64] ^= arg[1];
+        end
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "finish": begin
           repeat (4) tick();

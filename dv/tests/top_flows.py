@@ -820,6 +820,10 @@ def flow_inject(case, entry):
             script.add(f"wait_ar {injection['after_reads']:x} {wait_limit:x}")
         elif "after_write_beats" in injection:
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
+        if "tb" in injection:
+            # A testbench operation instead of the injection registers
+            script.add(injection["tb"])
+            continue
         if "misdirect" in injection:
             kind = MISDIRECT_KINDS[injection["misdirect"]]
             script.add(f"misdirect {kind:x} {injection['from']:x} {injection['to']:x} {wait_limit:x}")
@@ -876,6 +880,9 @@ def flow_selftest(case, entry):
     script.write(SCRUB_INTERVAL, 0)
     script.write(SELFTEST, 1)
     script.poll(SELFTEST, 1, 0, 2000)
+    if "selftest_reg" in entry:
+        # PASS and FAIL bits per comparator
+        script.read(SELFTEST, entry["selftest_reg"])
     script.read(FAULT_STATUS, case.safety.selftest)
     script.read(FAULT_RECOVERED, 0)
     script.read(STATUS, ST_EMPTY, 0x1F)

@@ -37,6 +37,10 @@ module rzf_fault #(
     rd_sum_fatal,
     spad_wr_refused,
     nrm_redrain_fatal,
+    wr_redrain_fatal,
+    jq_ecc_corrected,
+    jq_ecc_uncorrectable,
+    jq_ecc_word,
     reg_par_err,
     axi_activity,
     slc_fire,
@@ -72,6 +76,8 @@ module rzf_fault #(
     flt_ecc_region,
     flt_ecc_word,
     flt_selftest_done,
+    flt_selftest_pass,
+    flt_selftest_fail,
     flt_inj_done,
     reg_watchdog_limit,
     reg_selftest_run,
@@ -85,6 +91,8 @@ module rzf_fault #(
     spad_inj_mask,
     spad_inj_done,
     ls_selftest,
+    jq_selftest,
+    jq_st_mismatch,
     ls_inject_cmp,
     ls_inject_shadow,
     inj_chk_score,
@@ -121,6 +129,11 @@ module rzf_fault #(
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
   localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
   localparam [UNIT_W-1:0] UNIT_CONFIG = 8'd9;
+
+  // ECC log of the job queue's running descriptor copy: region and codeword
+  localparam ECC_LOG_REGION_W = 3;
+  localparam [ECC_LOG_REGION_W-1:0] REGION_DESC = RZF_ECC_REGION_DESC[ECC_LOG_REGION_W-1:0];
+  localparam JQ_WORD_W = 4;
 
   // Pairs that recover by themselves, and the one whose mismatch restarts
   localparam [PAIR_W-1:0] PAIR_ONE = {{(PAIR_W - 1) {1'b0}}, 1'b1};
@@ -171,6 +184,10 @@ module rzf_fault #(
   input wire rd_sum_fatal;
   input wire spad_wr_refused;
   input wire nrm_redrain_fatal;
+  input wire wr_redrain_fatal;
+  input wire jq_ecc_corrected;
+  input wire jq_ecc_uncorrectable;
+  input wire [JQ_WORD_W-1:0] jq_ecc_word;
   input wire reg_par_err;
   input wire axi_activity;
   input wire slc_fire;
@@ -209,6 +226,8 @@ module rzf_fault #(
   output wire [ECC_REGION_W-1:0] flt_ecc_region;
   output wire [ERR_ADDR_W-1:0] flt_ecc_word;
   output wire flt_selftest_done;
+  output wire [RZF_LS_ST_UNITS-1:0] flt_selftest_pass;
+  output wire [RZF_LS_ST_UNITS-1:0] flt_selftest_fail;
   output wire flt_inj_done;
   input wire [DW-1:0] reg_watchdog_limit;
   input wire reg_selftest_run;
@@ -223,6 +242,8 @@ module rzf_fault #(
   output wire [DW-1:0] spad_inj_mask;
   input wire spad_inj_done;
   output wire [PAIR_W-1:0] ls_selftest;
+  output wire jq_selftest;
+  input wire jq_st_mismatch;
   output wire [PAIR_W-1:0] ls_inject_cmp;
   output wire [PAIR_W-1:0] ls_inject_shadow;
   output wire inj_chk_score;
@@ -257,7 +278,7 @@ module rzf_fault #(
   reg flt_corrected_q;
   reg flt_uncorrectable_q;
   reg flt_ecc_log_q;
-  reg [RZF_REGION_W-1:0] flt_ecc_region_q;
+  reg [ECC_LOG_REGION_W-1:0] flt_ecc_region_q;
   reg [ERR_ADDR_W-1:0] flt_ecc_word_q;
   reg wd_quiet_q;
   reg [WD_PRESCALE_W-1:0] wd_prescale;
@@ -282,7 +303,7 @@ module rzf_fault #(
   wire fail_seq = ls_rise[RZF_LS_SEQ];
   wire [PAIR_W-1:0] self_rise = ls_rise & SELF_PAIRS;
   wire self_mismatch = |self_rise;
-  wire fatal_input = reg_par_err | rd_sum_fatal | nrm_redrain_fatal;
+  wire fatal_input = reg_par_err | rd_sum_fatal | nrm_redrain_fatal | wr_redrain_fatal;
   wire fail_deadline = cmt_timeout;
   wire dbl_q = spad_err_double & (spad_err_region == RZF_REGION_Q);
   wire dbl_kv = spad_err_double & (spad_err_region == RZF_REGION_KV);
@@ -516,6 +537,9 @@ module rzf_fault #(
     end else if (rd_sum_fatal) begin
       cause_class = RZF_FC_REFETCH;
       cause_unit  = RZF_INJ_U_RDMA;
+    end else if (wr_redrain_fatal) begin
+      cause_class = RZF_FC_REDRAIN_LIMIT;
+      cause_unit  = RZF_INJ_U_WDMA;
     end else if (nrm_redrain_fatal) begin
       cause_class = RZF_FC_LOCKSTEP;
       cause_unit  = RZF_INJ_U_NORM;
@@ -595,8 +619,8 @@ module rzf_fault #(
   wire recovered = rollback_start | (fail_taken & (flt_state[S_HOLD] | restart_start));
   wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD] & ~go_fatal);
   wire [RZF_FS_W-1:0] status_nxt;
-  assign status_nxt[RZF_FS_CORRECTED] = |spad_err_single;
-  assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable);
+  assign status_nxt[RZF_FS_CORRECTED] = (|spad_err_single) | jq_ecc_corrected;
+  assign status_nxt[RZF_FS_UNCORRECTABLE] = dbl_committed | (fail_double & ~recoverable) | jq_ecc_uncorrectable;
   assign status_nxt[RZF_FS_SCORE_CHECKSUM] = fail_score;
   assign status_nxt[RZF_FS_OUT_CHECKSUM] = fail_out;
   assign status_nxt[RZF_FS_LOCKSTEP] = fail_lockstep | fail_seq | self_mismatch;
@@ -618,18 +642,22 @@ module rzf_fault #(
       flt_corrected_q <= 1'b0;
       flt_uncorrectable_q <= 1'b0;
       flt_ecc_log_q <= 1'b0;
-      flt_ecc_region_q <= RZF_REGION_Q;
+      flt_ecc_region_q <= {ECC_LOG_REGION_W{1'b0}};
       flt_ecc_word_q <= {ERR_ADDR_W{1'b0}};
     end else begin
       flt_ls_prev <= ls_mismatch;
       flt_par_prev <= reg_par_err;
       flt_status_q <= status_nxt;
-      flt_corrected_q <= |spad_err_single;
+      flt_corrected_q <= (|spad_err_single) | jq_ecc_corrected;
       flt_uncorrectable_q <= dbl_committed;
-      flt_ecc_log_q <= (|spad_err_single) | spad_err_double;
+      flt_ecc_log_q <= (|spad_err_single) | spad_err_double | jq_ecc_corrected | jq_ecc_uncorrectable;
+      // The scratchpad's report wins a tie with the descriptor copy's.
       if ((|spad_err_single) | spad_err_double) begin
-        flt_ecc_region_q <= spad_err_region;
+        flt_ecc_region_q <= {1'b0, spad_err_region};
         flt_ecc_word_q   <= spad_err_addr;
+      end else if (jq_ecc_corrected | jq_ecc_uncorrectable) begin
+        flt_ecc_region_q <= REGION_DESC;
+        flt_ecc_word_q   <= {{(ERR_ADDR_W - JQ_WORD_W) {1'b0}}, jq_ecc_word};
       end
     end
   end
@@ -638,13 +666,13 @@ module rzf_fault #(
   rzf_fault_events u_events (
       .clk              (clk),
       .rst_n            (rst_n),
-      .arr_corrected    (spad_err_single),
+      .arr_corrected    (spad_err_single + {{(ERR_COUNT_W - 1) {1'b0}}, jq_ecc_corrected}),
       .arr_score        (recovered & fail_score),
       .arr_out          (recovered & fail_out),
       .arr_lockstep     ({2'b00, recovered & fail_lockstep} + {2'b00, restart_event} + self_count),
       .arr_deadline     (recovered & fail_deadline),
       .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),
-      .arr_uncorrectable(dbl_committed),
+      .arr_uncorrectable(dbl_committed | jq_ecc_uncorrectable),
       .arr_selftest     (st_fired),
       .arr_fatal        (go_fatal),
       .ev_valid         (evq_valid),
@@ -652,20 +680,29 @@ module rzf_fault #(
   );
 
   // Comparator self-test
+  wire jq_st_pulse;
+  wire [RZF_LS_ST_UNITS-1:0] st_unit_pass;
+  wire [RZF_LS_ST_UNITS-1:0] st_unit_fail;
+
   rzf_fault_selftest #(
-      .LS_BUILT(LS_BUILT)
+      .LS_BUILT(LS_BUILT),
+      .JQ_BUILT(SAFETY_ON)
   ) u_selftest (
       .clk             (clk),
       .rst_n           (rst_n),
       .reg_selftest_run(reg_selftest_run & SAFETY_ON),
       .jq_busy         (jq_busy),
       .ls_mismatch     (ls_mismatch),
+      .jq_st_mismatch  (jq_st_mismatch),
       .ls_selftest     (ls_selftest),
+      .jq_selftest     (jq_st_pulse),
       .st_mask         (st_mask),
       .st_fired        (st_fired),
       .st_pass         (st_pass),
       .st_fail         (st_fail),
-      .st_done         (st_done)
+      .st_done         (st_done),
+      .st_unit_pass    (st_unit_pass),
+      .st_unit_fail    (st_unit_fail)
   );
 
   // Injection
@@ -729,9 +766,12 @@ module rzf_fault #(
   assign flt_recovered_inc = flt_rollback;
   assign flt_refetched_inc = fc_event_valid & (fc_event_class == RZF_FC_REFETCH);
   assign flt_ecc_log = SAFETY_ON & flt_ecc_log_q;
-  assign flt_ecc_region = SAFETY_ON ? {{(ECC_REGION_W - RZF_REGION_W) {1'b0}}, flt_ecc_region_q} : {ECC_REGION_W{1'b0}};
+  assign flt_ecc_region = SAFETY_ON ? {{(ECC_REGION_W - ECC_LOG_REGION_W) {1'b0}}, flt_ecc_region_q} : {ECC_REGION_W{1'b0}};
   assign flt_ecc_word = SAFETY_ON ? flt_ecc_word_q : {ERR_ADDR_W{1'b0}};
   assign flt_selftest_done = SAFETY_ON & st_done;
+  assign flt_selftest_pass = SAFETY_ON ? st_unit_pass : {RZF_LS_ST_UNITS{1'b0}};
+  assign flt_selftest_fail = SAFETY_ON ? st_unit_fail : {RZF_LS_ST_UNITS{1'b0}};
+  assign jq_selftest = SAFETY_ON & jq_st_pulse;
   assign flt_inj_done = SAFETY_ON & inj_done;
 
   assign spad_inj_arm = SAFETY_ON & inj_spad_arm;

@@ -112,4 +112,10 @@ localparam RZF_LS_RDMA = 1;
 localparam RZF_LS_WDMA = 2;
 localparam RZF_LS_SOFTMAX = 3;
 localparam RZF_LS_NORM = 4;
+// Comparator self-test walk, in cycles from the ls_selftest pulse
+localparam RZF_LS_ST_STEPS = 128;  // walk steps, one per cycle from cycle 1
+localparam RZF_LS_ST_REPORT = 133;  // first cycle of the failure report
+localparam RZF_LS_ST_REPORT_LEN = 4;  // ls_mismatch held high on a failure
+localparam RZF_LS_ST_CYCLES = 140;  // walk and report; later pulses are ignored
+localparam RZF_LS_ST_UNITS = 6;  // pairs, then the job queue's controller
 /* verilator lint_on UNUSEDPARAM */

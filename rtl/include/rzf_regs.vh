@@ -111,9 +111,12 @@ localparam RZF_ECC_ADDR_WORD_LSB = 0;
 localparam RZF_ECC_ADDR_WORD_W = 16;
 localparam RZF_ECC_ADDR_REGION_LSB = 16;
 localparam RZF_ECC_ADDR_REGION_W = 8;
+localparam [7:0] RZF_ECC_REGION_DESC = 8'd4;  // job queue's running descriptor copy
 
 // SELFTEST
 localparam RZF_SELFTEST_START = 0;
+localparam RZF_SELFTEST_PASS_LSB = 8;  // one bit per comparator, RZF_LS_ST_UNITS
+localparam RZF_SELFTEST_FAIL_LSB = 16;
 
 // INJ_CTRL and INJ_ADDR fields
 localparam RZF_INJ_ARM_BIT = 0;

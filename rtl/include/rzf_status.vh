@@ -31,5 +31,6 @@ localparam [3:0] RZF_FC_REFETCH = 4'd6;
 localparam [3:0] RZF_FC_UNCORRECTABLE = 4'd7;
 localparam [3:0] RZF_FC_SELFTEST = 4'd8;
 localparam [3:0] RZF_FC_RESTART_LIMIT = 4'd9;
+localparam [3:0] RZF_FC_REDRAIN_LIMIT = 4'd10;
 localparam [3:0] RZF_FC_FATAL = 4'd15;
 /* verilator lint_on UNUSEDPARAM */

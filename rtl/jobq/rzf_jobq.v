@@ -77,6 +77,9 @@ module rzf_jobq #(
     spad_init_busy,
     jq_ecc_corrected,
     jq_ecc_uncorrectable,
+    jq_ecc_word,
+    jq_selftest,
+    jq_st_mismatch,
     jq_par_err,
     jq_ctl_err
 );
@@ -91,6 +94,9 @@ module rzf_jobq #(
   localparam ADDR_HI_W = RZF_ADDR_W - WORD_W;
   localparam CPL_ALIGN = 6;
   localparam MASKED_INC_W = 5;
+  localparam ECC_WORD_W = 4;
+  localparam ST_COUNT_W = 8;
+  localparam [ST_COUNT_W-1:0] ST_WINDOW_LAST = RZF_LS_ST_CYCLES + 1;
 
   // Width of ctl_state: ring and job indices, record words, addresses, the
   // status and the one-bit flops
@@ -167,6 +173,9 @@ module rzf_jobq #(
   input wire spad_init_busy;
   output wire jq_ecc_corrected;
   output wire jq_ecc_uncorrectable;
+  output wire [ECC_WORD_W-1:0] jq_ecc_word;
+  input wire jq_selftest;
+  output wire jq_st_mismatch;
   output wire jq_par_err;
   output wire jq_ctl_err;
 
@@ -174,6 +183,7 @@ module rzf_jobq #(
   wire next_bad;
   wire run_single;
   wire run_double;
+  wire [ECC_WORD_W-1:0] run_codeword;
   wire [RZF_DESC_WORDS-1:0] run_par_bad;
   wire take;
   wire run_loaded;
@@ -201,6 +211,7 @@ module rzf_jobq #(
       .run_desc   (job_desc),
       .run_single (run_single),
       .run_double (run_double),
+      .run_codeword(run_codeword),
       .run_par_bad(run_par_bad)
   );
 
@@ -402,20 +413,38 @@ module rzf_jobq #(
           .cmp_enable   (1'b1),
           .cmp_main     (ctl_state_main),
           .cmp_shadow   (ctl_state_shadow),
-          .ls_selftest  (1'b0),
+          .ls_selftest  (jq_selftest),
           .ls_inject_cmp(1'b0),
           .ls_mismatch  (ctl_mismatch)
       );
 
+      // The comparator's self-test walk and report go to the fault manager's
+      // self-test, not into the error flag.
+      reg [ST_COUNT_W-1:0] st_window;
+      wire st_busy = st_window != {ST_COUNT_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_window <= {ST_COUNT_W{1'b0}};
+        end else if (jq_selftest & ~st_busy) begin
+          st_window <= {{(ST_COUNT_W - 1) {1'b0}}, 1'b1};
+        end else if (st_window == ST_WINDOW_LAST) begin
+          st_window <= {ST_COUNT_W{1'b0}};
+        end else if (st_busy) begin
+          st_window <= st_window + 1'b1;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ctl_err_q <= 1'b0;
-        end else if (ctl_mismatch) begin
+        end else if (ctl_mismatch & ~st_busy) begin
           ctl_err_q <= 1'b1;
         end
       end
 
       assign jq_ctl_err = ctl_err_q;
+      assign jq_st_mismatch = ctl_mismatch & st_busy;
 
       /* verilator lint_off UNUSEDSIGNAL */
       wire shadow_unused = (|shadow_jq_head) | (|shadow_jq_tail) | shadow_jq_busy | shadow_jq_halted | shadow_jq_resetting | shadow_jq_queue_empty | shadow_jq_doorbell_err | shadow_jq_done | (|shadow_jq_done_word0) | shadow_jq_done_irq | shadow_jq_done_bus_err | (|shadow_jq_done_err_addr) | shadow_jq_halt | shadow_jq_cleared | shadow_job_active | shadow_job_start | shadow_job_abort | shadow_eng_clear | shadow_dsc_req_valid | (|shadow_dsc_req_addr) | shadow_cpl_valid | (|shadow_cpl_addr) | (|shadow_cpl_data) | shadow_jq_restarted | shadow_take | shadow_run_loaded | shadow_fetch_busy;
@@ -426,6 +455,11 @@ module rzf_jobq #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign jq_ctl_err = 1'b0;
+      assign jq_st_mismatch = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire st_unused = jq_selftest;
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -440,8 +474,32 @@ module rzf_jobq #(
     end
   end
 
-  assign jq_ecc_corrected = run_loaded & run_single;
-  assign jq_ecc_uncorrectable = run_loaded & run_double;
+  // ECC reports, registered. A double-bit error stays until the next load, so
+  // it is reported in its first cycle only.
+  reg ecc_corrected_q;
+  reg ecc_uncorrectable_q;
+  reg ecc_double_seen;
+  reg [ECC_WORD_W-1:0] ecc_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corrected_q <= 1'b0;
+      ecc_uncorrectable_q <= 1'b0;
+      ecc_double_seen <= 1'b0;
+      ecc_word_q <= {ECC_WORD_W{1'b0}};
+    end else begin
+      ecc_corrected_q <= run_loaded & run_single & ~run_double;
+      ecc_uncorrectable_q <= run_loaded & run_double & ~ecc_double_seen;
+      ecc_double_seen <= run_loaded & run_double & ~take;
+      if (run_loaded & (run_single | run_double)) begin
+        ecc_word_q <= run_codeword;
+      end
+    end
+  end
+
+  assign jq_ecc_corrected = ecc_corrected_q;
+  assign jq_ecc_uncorrectable = ecc_uncorrectable_q;
+  assign jq_ecc_word = ecc_word_q;
   assign jq_par_err = par_err_s2;
 
 endmodule

@@ -15,6 +15,7 @@ module rzf_jobq_store (
     run_desc,
     run_single,
     run_double,
+    run_codeword,
     run_par_bad
 );
   `include "rzf_params.vh"
@@ -26,6 +27,7 @@ module rzf_jobq_store (
   localparam CHECK_W = CODEWORDS * SECDED_CHECK_BITS;
   localparam BEAT_CHECK_W = BEAT_CODEWORDS * SECDED_CHECK_BITS;
   localparam BEAT_WORDS = RZF_AXI_DATA_W / RZF_DESC_WORD_W;
+  localparam CODEWORD_W = 4;
 
   input wire clk;
   input wire beat_valid;
@@ -37,6 +39,7 @@ module rzf_jobq_store (
   output wire [RZF_DESC_W-1:0] run_desc;
   output wire run_single;
   output wire run_double;
+  output reg [CODEWORD_W-1:0] run_codeword;
   output wire [RZF_DESC_WORDS-1:0] run_par_bad;
 
   reg [RZF_DESC_W-1:0] store_next_data;
@@ -128,6 +131,17 @@ module rzf_jobq_store (
       assign run_par_bad[word] = (^run_desc[RZF_DESC_WORD_W*word+:RZF_DESC_WORD_W]) ^ store_run_par[word];
     end
   endgenerate
+
+  // Lowest codeword with an error, for the ECC log
+  integer error_word;
+  always @(*) begin
+    run_codeword = {CODEWORD_W{1'b0}};
+    for (error_word = CODEWORDS - 1; error_word >= 0; error_word = error_word - 1) begin
+      if (store_single[error_word] | store_double[error_word]) begin
+        run_codeword = error_word[CODEWORD_W-1:0];
+      end
+    end
+  end
 
   assign next_desc  = store_next_data;
   assign run_single = |store_single;

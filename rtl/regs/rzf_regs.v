@@ -68,6 +68,8 @@ module rzf_regs #(
     flt_ecc_region,
     flt_ecc_word,
     flt_selftest_done,
+    flt_selftest_pass,
+    flt_selftest_fail,
     flt_inj_done,
     reg_watchdog_limit,
     reg_deadline_margin,
@@ -195,6 +197,8 @@ module rzf_regs #(
   input wire [REGION_W-1:0] flt_ecc_region;
   input wire [WORD_ADDR_W-1:0] flt_ecc_word;
   input wire flt_selftest_done;
+  input wire [RZF_LS_ST_UNITS-1:0] flt_selftest_pass;
+  input wire [RZF_LS_ST_UNITS-1:0] flt_selftest_fail;
   input wire flt_inj_done;
   output wire [DW-1:0] reg_watchdog_limit;
   output wire [DW-1:0] reg_deadline_margin;
@@ -619,7 +623,11 @@ module rzf_regs #(
       RZF_R_WATCHDOG_LIMIT: rd_value_map = watchdog_limit;
       RZF_R_DEADLINE_MARGIN: rd_value_map = deadline_margin;
       RZF_R_SCRUB_INTERVAL: rd_value_map = scrub_interval;
-      RZF_R_SELFTEST: rd_value_map[RZF_SELFTEST_START] = selftest_run;
+      RZF_R_SELFTEST: begin
+        rd_value_map[RZF_SELFTEST_START] = selftest_run;
+        rd_value_map[RZF_SELFTEST_PASS_LSB+:RZF_LS_ST_UNITS] = flt_selftest_pass;
+        rd_value_map[RZF_SELFTEST_FAIL_LSB+:RZF_LS_ST_UNITS] = flt_selftest_fail;
+      end
       RZF_R_INJ_CTRL: rd_value_map = inj_ctrl;
       RZF_R_INJ_MASK: rd_value_map = inj_mask;
       RZF_R_INJ_ADDR: rd_value_map = inj_addr;

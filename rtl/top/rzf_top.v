@@ -202,11 +202,14 @@ module rzf_top #(
   wire [WORD_W-1:0] reg_inj_ctrl;
   wire [WORD_W-1:0] reg_inj_mask;
   wire [WORD_W-1:0] reg_inj_addr;
-  // Descriptor ECC reports of the job queue are not collected yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire jq_ecc_corrected;
   wire jq_ecc_uncorrectable;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] jq_ecc_word;
+  wire jq_selftest;
+  wire jq_st_mismatch;
+  wire wr_redrain_fatal;
+  wire [RZF_LS_ST_UNITS-1:0] flt_selftest_pass;
+  wire [RZF_LS_ST_UNITS-1:0] flt_selftest_fail;
 
   // Fault manager
   wire flt_err_pending;
@@ -599,6 +602,8 @@ module rzf_top #(
       .flt_ecc_region     (flt_ecc_region),
       .flt_ecc_word       (flt_ecc_word),
       .flt_selftest_done  (flt_selftest_done),
+      .flt_selftest_pass  (flt_selftest_pass),
+      .flt_selftest_fail  (flt_selftest_fail),
       .flt_inj_done       (flt_inj_done),
       .reg_watchdog_limit (reg_watchdog_limit),
       .reg_par_err        (reg_par_err),
@@ -687,7 +692,10 @@ module rzf_top #(
       .flt_rollback        (flt_rollback),
       .flt_corrected       (flt_corrected),
       .jq_ecc_corrected    (jq_ecc_corrected),
-      .jq_ecc_uncorrectable(jq_ecc_uncorrectable)
+      .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
+      .jq_ecc_word         (jq_ecc_word),
+      .jq_selftest         (jq_selftest),
+      .jq_st_mismatch      (jq_st_mismatch)
   );
 
   // Read DMA
@@ -792,6 +800,7 @@ module rzf_top #(
       .wr_redrain   (wr_redrain),
       .wr_drain_taken(wr_drain_taken),
       .wr_held      (wr_held),
+      .wr_redrain_fatal(wr_redrain_fatal),
       .ls_mismatch  (ls_mismatch[RZF_LS_WDMA]),
       .ls_selftest  (ls_selftest[RZF_LS_WDMA]),
       .ls_inject_cmp(ls_inject_cmp[RZF_LS_WDMA]),
@@ -1301,6 +1310,10 @@ module rzf_top #(
       .rd_sum_fatal      (rd_sum_fatal),
       .spad_wr_refused   (spad_wr_refused),
       .nrm_redrain_fatal (nrm_redrain_fatal),
+      .wr_redrain_fatal  (wr_redrain_fatal),
+      .jq_ecc_corrected  (jq_ecc_corrected),
+      .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
+      .jq_ecc_word       (jq_ecc_word),
       .reg_par_err       (reg_par_err | jq_par_err | jq_ctl_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),
@@ -1336,6 +1349,8 @@ module rzf_top #(
       .flt_ecc_region    (flt_ecc_region),
       .flt_ecc_word      (flt_ecc_word),
       .flt_selftest_done (flt_selftest_done),
+      .flt_selftest_pass (flt_selftest_pass),
+      .flt_selftest_fail (flt_selftest_fail),
       .flt_inj_done      (flt_inj_done),
       .reg_watchdog_limit(reg_watchdog_limit),
       .reg_selftest_run  (reg_selftest_run),
@@ -1349,6 +1364,8 @@ module rzf_top #(
       .spad_inj_mask     (spad_inj_mask),
       .spad_inj_done     (spad_inj_done),
       .ls_selftest       (ls_selftest),
+      .jq_selftest       (jq_selftest),
+      .jq_st_mismatch    (jq_st_mismatch),
       .ls_inject_cmp     (ls_inject_cmp),
       .ls_inject_shadow  (ls_inject_shadow),
       .inj_chk_score     (inj_chk_score),

@@ -155,6 +155,12 @@
 #define RZF_ECC_ADDR_WORD_MASK         0x0000FFFFu
 #define RZF_ECC_ADDR_REGION_SHIFT      16u
 #define RZF_ECC_ADDR_REGION_MASK       0x00FF0000u
+/* FAULT_ECC_ADDR regions */
+#define RZF_ECC_REGION_Q               0u
+#define RZF_ECC_REGION_KV              1u
+#define RZF_ECC_REGION_O               2u
+#define RZF_ECC_REGION_RS              3u
+#define RZF_ECC_REGION_DESC            4u
 
 /* Watchdog, deadline and scrubber */
 #define RZF_WATCHDOG_RESET             0x00000100u
@@ -165,6 +171,17 @@
 /* SELFTEST */
 #define RZF_SELFTEST_START_SHIFT       0u
 #define RZF_SELFTEST_START_MASK        0x00000001u
+#define RZF_SELFTEST_PASS_SHIFT        8u
+#define RZF_SELFTEST_PASS_MASK         0x00003F00u
+#define RZF_SELFTEST_FAIL_SHIFT        16u
+#define RZF_SELFTEST_FAIL_MASK         0x003F0000u
+/* Comparator bits within the PASS and FAIL fields */
+#define RZF_SELFTEST_SEQ               0u
+#define RZF_SELFTEST_RDMA              1u
+#define RZF_SELFTEST_WDMA              2u
+#define RZF_SELFTEST_SOFTMAX           3u
+#define RZF_SELFTEST_NORM              4u
+#define RZF_SELFTEST_JOBQ              5u
 
 /* INJ_CTRL */
 #define RZF_INJ_ARM_SHIFT              0u
@@ -305,6 +322,8 @@
 #define RZF_FC_REFETCH           6u
 #define RZF_FC_UNCORRECTABLE     7u
 #define RZF_FC_SELFTEST          8u
+#define RZF_FC_RESTART_LIMIT     9u
+#define RZF_FC_REDRAIN_LIMIT     10u
 #define RZF_FC_FATAL             15u
 
 #endif /* RZF_REGS_H */

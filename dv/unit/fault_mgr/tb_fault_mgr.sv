@@ -51,6 +51,9 @@ module tb_fault_mgr #(
   logic [15:0] spad_err_addr = 0;
   logic rd_sum_refetch = 0, axi_activity = 0, slc_fire = 0;
   logic rd_sum_fatal = 0, nrm_redrain_fatal = 0, reg_par_err = 0, jq_restarted = 0;
+  logic wr_redrain_fatal = 0, jq_ecc_corrected = 0, jq_ecc_uncorrectable = 0;
+  logic [3:0] jq_ecc_word = 0;
+  logic jq_st_mismatch = 0;
   logic seq_refetch_done = 0, rp_done = 0, spad_inj_done = 0;
   logic [31:0] reg_watchdog_limit = 0, reg_inj_ctrl = 0, reg_inj_mask = 0, reg_inj_addr = 0;
   logic reg_selftest_run = 0;
@@ -68,6 +71,8 @@ module tb_fault_mgr #(
   logic flt_corrected_inc, flt_recovered_inc, flt_refetched_inc, flt_ecc_log;
   logic [15:0] flt_ecc_word;
   logic flt_selftest_done, flt_inj_done;
+  logic [5:0] flt_selftest_pass, flt_selftest_fail;
+  logic jq_selftest;
   logic spad_inj_arm;
   logic [1:0] spad_inj_region;
   logic [15:0] spad_inj_addr;
@@ -106,6 +111,10 @@ module tb_fault_mgr #(
       .rd_sum_fatal      (rd_sum_fatal),
       .spad_wr_refused   (1'b0),
       .nrm_redrain_fatal (nrm_redrain_fatal),
+      .wr_redrain_fatal  (wr_redrain_fatal),
+      .jq_ecc_corrected  (jq_ecc_corrected),
+      .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
+      .jq_ecc_word       (jq_ecc_word),
       .reg_par_err       (reg_par_err),
       .axi_activity      (axi_activity),
       .slc_fire          (slc_fire),
@@ -141,6 +150,8 @@ module tb_fault_mgr #(
       .flt_ecc_region    (flt_ecc_region),
       .flt_ecc_word      (flt_ecc_word),
       .flt_selftest_done (flt_selftest_done),
+      .flt_selftest_pass (flt_selftest_pass),
+      .flt_selftest_fail (flt_selftest_fail),
       .flt_inj_done      (flt_inj_done),
       .reg_watchdog_limit(reg_watchdog_limit),
       .reg_selftest_run  (reg_selftest_run),
@@ -154,6 +165,8 @@ module tb_fault_mgr #(
       .spad_inj_mask     (spad_inj_mask),
       .spad_inj_done     (spad_inj_done),
       .ls_selftest       (ls_selftest),
+      .jq_selftest       (jq_selftest),
+      .jq_st_mismatch    (jq_st_mismatch),
       .ls_inject_cmp     (ls_inject_cmp),
       .ls_inject_shadow  (ls_inject_shadow),
       .inj_chk_score     (inj_chk_score),
@@ -266,9 +279,9 @@ module tb_fault_mgr #(
         ecc_region.push_back(int'(flt_ecc_region));
         ecc_word.push_back(int'(flt_ecc_word));
       end
-      if (ls_selftest != 0) begin
+      if (ls_selftest != 0 || jq_selftest) begin
         selftest_at.push_back(cycle);
-        selftest_pair.push_back($clog2(ls_selftest));
+        selftest_pair.push_back(jq_selftest ? 5 : $clog2(ls_selftest));
       end
       if (flt_selftest_done) selftest_done_at.push_back(cycle);
       if (flt_inj_done) inj_done_at.push_back(cycle);
@@ -288,8 +301,14 @@ module tb_fault_mgr #(
   int refetch_latency = 5;
   int replay_latency = 3;
   bit auto_replay = 1;
-  int pair_latency[5] = '{3, 3, 3, 3, 3};
-  bit pair_fires[5] = '{1, 1, 1, 1, 1};
+  // Self-test stand-ins of the five pairs and the job queue's comparator:
+  // the walk's first mismatch after a latency, and optionally the failure
+  // report of the specified window
+  int pair_latency[6] = '{3, 3, 3, 3, 3, 3};
+  bit pair_fires[6] = '{1, 1, 1, 1, 1, 1};
+  bit pair_reports[6] = '{0, 0, 0, 0, 0, 0};
+  localparam int ST_REPORT = 133;
+  localparam int ST_VISIT = 149;
   int spad_latency = 4;
   int restart_clear_latency = 6;
   int restart_latency = 12;
@@ -336,15 +355,25 @@ module tb_fault_mgr #(
         end
       join_none
     end
-    for (int pair = 0; pair < 5; pair++) begin
-      if (rst_n && ls_selftest[pair] && pair_fires[pair]) begin
+    for (int pair = 0; pair < 6; pair++) begin
+      if (rst_n && (pair < 5 ? ls_selftest[pair] : jq_selftest) && pair_fires[pair]) begin
         fork
           automatic int fired = pair;
           begin
             step(pair_latency[fired]);
-            ls_mismatch[fired] = 1;
+            if (fired < 5) ls_mismatch[fired] = 1;
+            else jq_st_mismatch = 1;
             step();
-            ls_mismatch[fired] = 0;
+            if (fired < 5) ls_mismatch[fired] = 0;
+            else jq_st_mismatch = 0;
+            if (pair_reports[fired]) begin
+              step(ST_REPORT - pair_latency[fired] - 1);
+              if (fired < 5) ls_mismatch[fired] = 1;
+              else jq_st_mismatch = 1;
+              step(4);
+              if (fired < 5) ls_mismatch[fired] = 0;
+              else jq_st_mismatch = 0;
+            end
           end
         join_none
       end
@@ -452,8 +481,9 @@ module tb_fault_mgr #(
     cmt_drains_idle = 1;
     drn_valid = 0;
     auto_replay = 1;
-    pair_fires = '{1, 1, 1, 1, 1};
-    pair_latency = '{3, 3, 3, 3, 3};
+    pair_fires = '{1, 1, 1, 1, 1, 1};
+    pair_latency = '{3, 3, 3, 3, 3, 3};
+    pair_reports = '{0, 0, 0, 0, 0, 0};
     step(3);
     rst_n = 1;
     step(2);
@@ -875,23 +905,26 @@ module tb_fault_mgr #(
     check_eq(selftest_at.size(), 0, "waits while the queue is busy");
     jq_busy = 0;
     t0 = cycle;
-    step(60);
-    check_eq(selftest_at.size(), 2, "both built pairs pulsed");
-    if (selftest_at.size() == 2) begin
+    step(3 * ST_VISIT + 20);
+    check_eq(selftest_at.size(), 3, "both built pairs and the job queue pulsed");
+    if (selftest_at.size() == 3) begin
       check_eq(selftest_pair[0], PAIR_SOFTMAX, "softmax pair");
       check_eq(selftest_pair[1], PAIR_NORM, "normalizer pair");
+      check_eq(selftest_pair[2], 5, "job queue comparator");
       // The sequencer, read DMA and write DMA pairs are skipped, a cycle each
       check_eq(selftest_at[0], t0 + 1 + 3, "pulse once the queue is idle");
-      check_eq(selftest_at[1], selftest_at[0] + 12, "twelve cycles per pair");
+      check_eq(selftest_at[1], selftest_at[0] + ST_VISIT, "one visit per comparator");
     end
-    check_eq(count_of(event_class, FC_SELFTEST), 2, "class 8 per pair");
+    check_eq(count_of(event_class, FC_SELFTEST), 3, "class 8 per comparator");
     check_eq(count_of(event_class, FC_LOCKSTEP), 0, "no lockstep event");
     check_eq(status_at[FS_LOCKSTEP].size(), 0, "no LOCKSTEP status");
     check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
     check_eq(status_at[FS_ST_FAIL].size(), 0, "no SELFTEST_FAIL");
     check_eq(selftest_done_at.size(), 1, "one done");
-    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 1 + 3 + 2 * 12,
-             "done after the last pair");
+    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 1 + 3 + 3 * ST_VISIT,
+             "done after the last comparator");
+    check_eq(flt_selftest_pass, 6'b111000, "PASS bits of the built comparators");
+    check_eq(flt_selftest_fail, 6'b000000, "no FAIL bit");
     check_eq(hold_rise.size(), 0, "no rollback");
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check(!reg_selftest_run, "START cleared");
@@ -899,7 +932,7 @@ module tb_fault_mgr #(
     // During a job the expected mismatch is also masked
     begin_test("self-test with a job flag");
     reg_selftest_run = 1;
-    step(40);
+    step(3 * ST_VISIT + 20);
     check_eq(hold_rise.size(), 0, "masked from the error path");
     check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
 
@@ -907,25 +940,37 @@ module tb_fault_mgr #(
     job_active = 0;
     pair_fires[PAIR_SOFTMAX] = 0;
     reg_selftest_run = 1;
-    step(40);
+    step(3 * ST_VISIT + 20);
     check_eq(status_at[FS_ST_FAIL].size(), 1, "SELFTEST_FAIL");
     check_eq(status_at[FS_ST_PASS].size(), 0, "no SELFTEST_PASS");
-    check_eq(count_of(event_class, FC_SELFTEST), 1, "class 8 for the normalizer pair only");
+    check_eq(count_of(event_class, FC_SELFTEST), 2, "class 8 for the other two only");
     check_eq(selftest_done_at.size(), 1, "done");
+    check_eq(flt_selftest_fail, 6'b001000, "FAIL bit of the softmax pair");
+    check_eq(flt_selftest_pass, 6'b110000, "PASS bits of the others");
 
     begin_test("self-test, mismatch too late");
     job_active = 0;
     pair_latency[PAIR_SOFTMAX] = 9;
     reg_selftest_run = 1;
-    step(40);
+    step(3 * ST_VISIT + 20);
     check_eq(status_at[FS_ST_FAIL].size(), 1, "nine cycles is too late");
 
     begin_test("self-test, mismatch at eight cycles");
     job_active = 0;
     pair_latency[PAIR_SOFTMAX] = 8;
     reg_selftest_run = 1;
-    step(40);
+    step(3 * ST_VISIT + 20);
     check_eq(status_at[FS_ST_PASS].size(), 1, "eight cycles is in time");
+
+    begin_test("self-test, the job queue's comparator reports a failed walk");
+    job_active = 0;
+    pair_reports[5] = 1;
+    reg_selftest_run = 1;
+    step(3 * ST_VISIT + 20);
+    check_eq(status_at[FS_ST_FAIL].size(), 1, "SELFTEST_FAIL");
+    check_eq(flt_selftest_fail, 6'b100000, "FAIL bit of the job queue");
+    check_eq(flt_selftest_pass, 6'b011000, "PASS bits of the pairs");
+    check_eq(count_of(event_class, FC_SELFTEST), 2, "class 8 for the pairs only");
   endtask
 
   // Every pair built: twelve cycles per pair, and only the pair under test
@@ -935,29 +980,31 @@ module tb_fault_mgr #(
     job_active = 0;
     reg_selftest_run = 1;
     t0 = cycle;
-    step(80);
-    check_eq(selftest_at.size(), 5, "five pulses");
-    for (int pair = 0; pair < 5 && pair < selftest_at.size(); pair++) begin
-      check_eq(selftest_pair[pair], pair, "pairs in order");
-      check_eq(selftest_at[pair], t0 + 1 + 12 * pair, "twelve cycles per pair");
+    step(6 * ST_VISIT + 20);
+    check_eq(selftest_at.size(), 6, "six pulses");
+    for (int pair = 0; pair < 6 && pair < selftest_at.size(); pair++) begin
+      check_eq(selftest_pair[pair], pair, "comparators in order");
+      check_eq(selftest_at[pair], t0 + 1 + ST_VISIT * pair, "one visit per comparator");
     end
-    check_eq(count_of(event_class, FC_SELFTEST), 5, "class 8 per pair");
-    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 61,
-             "done after the last pair");
+    check_eq(count_of(event_class, FC_SELFTEST), 6, "class 8 per comparator");
+    check_eq(selftest_done_at.size() > 0 ? selftest_done_at[0] : -1, t0 + 1 + 6 * ST_VISIT,
+             "done after the last comparator");
     check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
+    check_eq(flt_selftest_pass, 6'b111111, "every PASS bit");
 
     begin_test("self-test, five pairs, one silent");
     job_active = 0;
     pair_fires[2] = 0;
     reg_selftest_run = 1;
-    step(80);
-    check_eq(count_of(event_class, FC_SELFTEST), 4, "four pairs fired");
+    step(6 * ST_VISIT + 20);
+    check_eq(count_of(event_class, FC_SELFTEST), 5, "five comparators passed");
+    check_eq(flt_selftest_fail, 6'b000100, "FAIL bit of the write DMA pair");
     check_eq(status_at[FS_ST_FAIL].size(), 1, "SELFTEST_FAIL");
     check_eq(status_at[FS_ST_PASS].size(), 0, "no SELFTEST_PASS");
 
     begin_test("self-test, other pair fails meanwhile");
     reg_selftest_run = 1;
-    step(1 + 12 * 3 + 2);
+    step(1 + ST_VISIT * 3 + 2);
     check_eq(selftest_at.size(), 4, "pair 3 under test");
     fail(E_LOCKSTEP, t1, PAIR_SEQ);
     step(40);

@@ -1,7 +1,9 @@
 // Lockstep delay lines and comparators against a cycle model of their
 // specified timing: delay alignment and reset, a walking one over every
-// comparator input bit, self-test, comparator injection, enable masking and
-// random traffic
+// comparator input bit, the self-test walk, comparator injection, enable
+// masking and random traffic. With +planted only the self-test runs, on a
+// copy of the comparator with a deliberate test bug, and every comparator
+// must report the failure.
 module tb_lockstep;
   `include "rzf_params.vh"
 
@@ -121,8 +123,71 @@ module tb_lockstep;
       .ls_mismatch  (wide_mismatch)
   );
 
+  // One comparator of every width in the design: sequencer, read DMA, write
+  // DMA, softmax and normalizer pairs, and the job queue's controller
+  localparam int KINDS = 6;
+  localparam int KIND_W[KINDS] = '{451, 128, 564, 604, 601, 469};
+  logic kind_selftest;
+  logic [KINDS-1:0] kind_mismatch;
+
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
+    logic [KIND_W[kind]-1:0] kind_value = '0;
+    rzf_ls_cmp #(
+        .WIDTH(KIND_W[kind])
+    ) u_cmp (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cmp_enable   (1'b1),
+        .cmp_main     (kind_value),
+        .cmp_shadow   (kind_value),
+        .ls_selftest  (kind_selftest),
+        .ls_inject_cmp(1'b0),
+        .ls_mismatch  (kind_mismatch[kind])
+    );
+  end
+
+  // Self-test walk of the specification, as a flip mask over WIDTH bits:
+  // cycle k after the pulse carries step k - 1
+  function automatic logic [WIDE_W-1:0] walk_mask(int width, int count);
+    logic [WIDE_W-1:0] mask;
+    int step;
+    mask = '0;
+    if (count < 1 || count > RZF_LS_ST_STEPS) return mask;
+    step = count - 1;
+    if (step < 64) begin
+      for (int bit_index = step; bit_index < width; bit_index += 64) mask[bit_index] = 1'b1;
+    end else if (64 * (step - 64) < width) begin
+      mask[64*(step-64)] = 1'b1;
+    end
+    return mask;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Cycle model, checked after every rising edge
+
+  int walk_count;
+  bit narrow_fail;
+  bit wide_fail;
+
+  // A walk fails when a group that its step flips shows no difference
+  function automatic bit groups_short(int width, logic [WIDE_W-1:0] flip, logic [WIDE_W-1:0] diff,
+                                      bit enable);
+    for (int group = 0; group * 64 < width; group++) begin
+      bit flipped, differs;
+      flipped = 0;
+      differs = 0;
+      for (int member = 0; member < 64 && 64 * group + member < width; member++) begin
+        flipped |= flip[64*group+member];
+        differs |= diff[64*group+member];
+      end
+      if (flipped && !(differs && enable)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit in_report(int count);
+    return count >= RZF_LS_ST_REPORT && count < RZF_LS_ST_REPORT + RZF_LS_ST_REPORT_LEN;
+  endfunction
 
   logic [DELAY_W-1:0] in_history[4];
   int edges_since_reset;
@@ -141,6 +206,9 @@ module tb_lockstep;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edges_since_reset = 0;
+      walk_count = 0;
+      narrow_fail = 0;
+      wide_fail = 0;
       for (int i = 0; i < RZF_LS_CMP_LAT; i++) begin
         narrow_differ_q[i] = 0;
         wide_differ_q[i]   = 0;
@@ -148,6 +216,7 @@ module tb_lockstep;
     end else begin
       logic [NARROW_W-1:0] narrow_flip;
       logic [  WIDE_W-1:0] wide_flip;
+      logic [NARROW_W-1:0] narrow_diff;
       narrow_flip = NARROW_W'(ls_inject_cmp);
       wide_flip   = WIDE_W'(ls_inject_cmp);
       for (int i = 3; i > 0; i--) in_history[i] = in_history[i-1];
@@ -157,24 +226,42 @@ module tb_lockstep;
         narrow_differ_q[i] = narrow_differ_q[i-1];
         wide_differ_q[i]   = wide_differ_q[i-1];
       end
-      narrow_differ_q[0] = ls_selftest || (cmp_enable && (narrow_main ^ narrow_flip) != narrow_shadow);
-      wide_differ_q[0] = ls_selftest || (cmp_enable && (wide_main ^ wide_flip) != wide_shadow);
+      narrow_flip ^= walk_mask(NARROW_W, walk_count)[NARROW_W-1:0];
+      wide_flip ^= walk_mask(WIDE_W, walk_count);
+      narrow_differ_q[0] = cmp_enable && (narrow_main ^ narrow_flip) != narrow_shadow;
+      wide_differ_q[0] = cmp_enable && (wide_main ^ wide_flip) != wide_shadow;
+      narrow_diff = narrow_main ^ narrow_flip ^ narrow_shadow;
+      if (groups_short(NARROW_W, walk_mask(NARROW_W, walk_count), WIDE_W'(narrow_diff), cmp_enable))
+        narrow_fail = 1;
+      if (groups_short(WIDE_W, walk_mask(WIDE_W, walk_count), wide_main ^ wide_flip ^ wide_shadow,
+                       cmp_enable))
+        wide_fail = 1;
+      if (walk_count == 0 && ls_selftest) begin
+        walk_count  = 1;
+        narrow_fail = 0;
+        wide_fail   = 0;
+      end
+      else if (walk_count == RZF_LS_ST_CYCLES - 1) walk_count = 0;
+      else if (walk_count != 0) walk_count++;
     end
   end
 
   // The model of the edge is in place one step after it
   always @(posedge clk) begin
     #1;
-    if (rst_n) begin
+    if (rst_n && !planted) begin
       check(delay_out_pair == delayed(RZF_LS_DELAY), $sformatf(
             "delay %0d: %h, expected %h", RZF_LS_DELAY, delay_out_pair, delayed(RZF_LS_DELAY)));
       check(delay_out_one == delayed(1), "delay 1");
       check(delay_out_three == delayed(3), "delay 3");
-      check(narrow_mismatch == narrow_differ_q[RZF_LS_CMP_LAT-1], $sformatf(
-            "narrow ls_mismatch %b, expected %b", narrow_mismatch, narrow_differ_q[RZF_LS_CMP_LAT-1]
-            ));
-      check(wide_mismatch == wide_differ_q[RZF_LS_CMP_LAT-1], $sformatf(
-            "wide ls_mismatch %b, expected %b", wide_mismatch, wide_differ_q[RZF_LS_CMP_LAT-1]));
+      check(narrow_mismatch == (narrow_differ_q[RZF_LS_CMP_LAT-1] ||
+                                (narrow_fail && in_report(walk_count))), $sformatf(
+            "narrow ls_mismatch %b, expected %b (walk %0d)", narrow_mismatch,
+            narrow_differ_q[RZF_LS_CMP_LAT-1], walk_count));
+      check(wide_mismatch == (wide_differ_q[RZF_LS_CMP_LAT-1] ||
+                              (wide_fail && in_report(walk_count))), $sformatf(
+            "wide ls_mismatch %b, expected %b (walk %0d)", wide_mismatch,
+            wide_differ_q[RZF_LS_CMP_LAT-1], walk_count));
     end
     narrow_rises += int'(narrow_mismatch && !narrow_mismatch_q);
     wide_rises += int'(wide_mismatch && !wide_mismatch_q);
@@ -218,8 +305,8 @@ module tb_lockstep;
     #2;
     check(
         narrow_mismatch == narrow && wide_mismatch == wide, $sformatf(
-        "%s: ls_mismatch %b/%b, expected %b/%b", what, narrow_mismatch, wide_mismatch, narrow, wide
-        ));
+        "%s: ls_mismatch %b/%b, expected %b/%b (walk %0d)", what, narrow_mismatch, wide_mismatch,
+        narrow, wide, walk_count));
     @(posedge clk);
     #2;
     check(!narrow_mismatch && !wide_mismatch, {what, ": longer than one cycle"});
@@ -273,7 +360,73 @@ module tb_lockstep;
     use_chain = 0;
   endtask
 
+  // One self-test walk of the narrow, wide and pair-width comparators.
+  // ls_mismatch must follow every step of the first level and the groups of
+  // the second, then show a failure only in the report window when one is
+  // expected.
+  bit planted;
+
+  task automatic run_walk(bit expect_fail, string what);
+    int high_narrow, high_wide;
+    int report_narrow, report_wide;
+    int high_kind[KINDS];
+    int report_kind[KINDS];
+    // The pulse is in cycle 0, and the loop samples cycle 1 onwards
+    ls_selftest = 1;
+    kind_selftest = 1;
+    @(posedge clk);
+    #2;
+    ls_selftest = 0;
+    kind_selftest = 0;
+    high_narrow = 0;
+    high_wide = 0;
+    report_narrow = 0;
+    report_wide = 0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      high_kind[kind] = 0;
+      report_kind[kind] = 0;
+    end
+    for (int count = 1; count < RZF_LS_ST_CYCLES + 2; count++) begin
+      if (count >= 3 && count < 3 + 64) begin
+        high_narrow += int'(narrow_mismatch);
+        high_wide += int'(wide_mismatch);
+        for (int kind = 0; kind < KINDS; kind++) high_kind[kind] += int'(kind_mismatch[kind]);
+      end
+      if (count >= RZF_LS_ST_REPORT && count < RZF_LS_ST_REPORT + RZF_LS_ST_REPORT_LEN) begin
+        report_narrow += int'(narrow_mismatch);
+        report_wide += int'(wide_mismatch);
+        for (int kind = 0; kind < KINDS; kind++) report_kind[kind] += int'(kind_mismatch[kind]);
+      end
+      @(posedge clk);
+      #2;
+    end
+    @(negedge clk);
+    if (expect_fail) begin
+      check(report_narrow == RZF_LS_ST_REPORT_LEN && report_wide == RZF_LS_ST_REPORT_LEN,
+            $sformatf("%s: report %0d/%0d cycles, expected a failure", what, report_narrow,
+                      report_wide));
+    end else begin
+      check(report_narrow == 0 && report_wide == 0 && high_narrow == 64 && high_wide == 64,
+            $sformatf("%s: %0d/%0d cycles high in the walk, %0d/%0d in the report", what,
+                      high_narrow, high_wide, report_narrow, report_wide));
+    end
+    if (!planted || !expect_fail || what != "self-test with the enable low") begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (planted) begin
+          check(report_kind[kind] == RZF_LS_ST_REPORT_LEN, $sformatf(
+                "%s: comparator of %0d bits reported no failure", what, KIND_W[kind]));
+        end else begin
+          check(report_kind[kind] == 0 && high_kind[kind] == 64, $sformatf(
+                "%s: comparator of %0d bits %0d cycles high in the walk, %0d in the report", what,
+                KIND_W[kind], high_kind[kind], report_kind[kind]));
+        end
+      end
+    end
+  endtask
+
   initial begin
+    planted = $test$plusargs("planted");
+    kind_selftest = 0;
     errors = 0;
     checks = 0;
     narrow_rises = 0;
@@ -288,6 +441,16 @@ module tb_lockstep;
     rst_n = 1;
     repeat (4) @(negedge clk);
 
+    if (planted) begin
+      // A comparator with a deliberate test bug: every walk must report it
+      agree();
+      run_walk(1, "self-test of a planted comparator");
+      $display("%0d checks, %0d errors", checks, errors);
+      if (errors == 0 && checks > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
     // Walking one over every bit of both comparators
     walking_one();
     check(wide_rises == WIDE_W && narrow_rises == NARROW_W, $sformatf(
@@ -298,14 +461,13 @@ module tb_lockstep;
           WIDE_W
           ));
 
-    // Self-test, with the vectors equal and with the enable low
+    // Self-test walk, with the vectors equal, and with the enable low, where
+    // no group fires and the comparators report the failure
     agree();
-    ls_selftest = 1;
-    expect_pulse(1, 1, "self-test");
+    run_walk(0, "self-test");
     cmp_enable_forced = 0;
     agree();
-    ls_selftest = 1;
-    expect_pulse(1, 1, "self-test with the enable low");
+    run_walk(1, "self-test with the enable low");
 
     // Comparator injection: a flip of main bit 0, masked by the enable, and
     // cancelled by a real difference in that bit

@@ -2,6 +2,7 @@
 module tb_regs_header;
   // Every localparam of these files is compared; none is used otherwise.
   /* verilator lint_off UNUSEDPARAM */
+  `include "rzf_params.vh"
   `include "rzf_regs.vh"
   `include "rzf_desc.vh"
   `include "rzf_status.vh"
@@ -141,6 +142,21 @@ module tb_regs_header;
     field_width("RZF_ECC_ADDR_REGION_MASK", "RZF_ECC_ADDR_REGION_SHIFT",
                 longint'(RZF_ECC_ADDR_REGION_W));
     bit_field("RZF_SELFTEST_START", longint'(RZF_SELFTEST_START));
+    same("RZF_SELFTEST_PASS_SHIFT", longint'(RZF_SELFTEST_PASS_LSB));
+    field_width("RZF_SELFTEST_PASS_MASK", "RZF_SELFTEST_PASS_SHIFT", longint'(RZF_LS_ST_UNITS));
+    same("RZF_SELFTEST_FAIL_SHIFT", longint'(RZF_SELFTEST_FAIL_LSB));
+    field_width("RZF_SELFTEST_FAIL_MASK", "RZF_SELFTEST_FAIL_SHIFT", longint'(RZF_LS_ST_UNITS));
+    same("RZF_SELFTEST_SEQ", longint'(RZF_LS_SEQ));
+    same("RZF_SELFTEST_RDMA", longint'(RZF_LS_RDMA));
+    same("RZF_SELFTEST_WDMA", longint'(RZF_LS_WDMA));
+    same("RZF_SELFTEST_SOFTMAX", longint'(RZF_LS_SOFTMAX));
+    same("RZF_SELFTEST_NORM", longint'(RZF_LS_NORM));
+    same("RZF_SELFTEST_JOBQ", longint'(RZF_LS_PAIRS));
+    same("RZF_ECC_REGION_Q", longint'(RZF_REGION_Q));
+    same("RZF_ECC_REGION_KV", longint'(RZF_REGION_KV));
+    same("RZF_ECC_REGION_O", longint'(RZF_REGION_O));
+    same("RZF_ECC_REGION_RS", longint'(RZF_REGION_RS));
+    same("RZF_ECC_REGION_DESC", longint'(RZF_ECC_REGION_DESC));
     bit_field("RZF_INJ_ARM", longint'(RZF_INJ_ARM_BIT));
     same("RZF_INJ_TARGET_SHIFT", longint'(RZF_INJ_TARGET_LSB));
     field_width("RZF_INJ_TARGET_MASK", "RZF_INJ_TARGET_SHIFT", longint'(RZF_INJ_TARGET_W));
@@ -243,6 +259,8 @@ module tb_regs_header;
     same("RZF_FC_REFETCH", longint'(RZF_FC_REFETCH));
     same("RZF_FC_UNCORRECTABLE", longint'(RZF_FC_UNCORRECTABLE));
     same("RZF_FC_SELFTEST", longint'(RZF_FC_SELFTEST));
+    same("RZF_FC_RESTART_LIMIT", longint'(RZF_FC_RESTART_LIMIT));
+    same("RZF_FC_REDRAIN_LIMIT", longint'(RZF_FC_REDRAIN_LIMIT));
     same("RZF_FC_FATAL", longint'(RZF_FC_FATAL));
     if (errors == 0) $display("PASS tb_regs_header: %0d checks", checks);
     else $display("FAIL tb_regs_header: %0d of %0d checks failed", errors, checks);
