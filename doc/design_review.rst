@@ -209,3 +209,67 @@ Second review
        (Numerics, Output checksum).
      - ``flip_long_late_acc`` (16,384 keys, d = 128, an output-accumulator
        flip 64 slices before the end, caught by the output check)
+
+Later findings
+--------------
+
+These faults were found in the safety layer after the reviews. Each row
+gives a concrete case in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - FP32 rows of d = 128 at a page start (8 KiB per drain, two 64-beat
+       bursts): a write-DMA address-generator mismatch while the first burst
+       is half sent on ``W`` restarts the drain from row 0, and the rows of
+       the first burst are written a second time, so a reader of the output
+       may see a row rewritten after the job reported it.
+     - medium
+     - The buffer counts the drain's bus beats that closed bursts hold and
+       skips them when the drain is presented again behind its drop mark;
+       ``AW`` still waits for the whole burst (Write DMA, Skip).
+     - ``wdma_write`` (every byte written once in every drop and fault job,
+       two-burst fault jobs, beats skipped); top-level case
+       ``ls_wdma_burst_half_once`` (``write_once``)
+   * - 17
+     - A stuck-at-1 address bit in the write DMA's main address generator
+       makes every presentation of the drain mismatch; each recovery only
+       counts an event, and the job runs until the watchdog or forever.
+     - medium
+     - The third address-generator mismatch on one drain raises
+       ``wr_redrain_fatal``, fatal with class 10 from unit 3 in
+       ``FAULT_CAUSE`` (Architecture, Fault manager).
+     - ``wdma_write`` (three flips on one drain, one ``wr_redrain_fatal``);
+       ``fault_mgr``; top-level case ``ls_wdma_stuck_fatal``
+   * - 18
+     - A single-bit upset of the job queue's running descriptor copy is
+       corrected but counted nowhere, and a double-bit upset ends the job
+       ``UNCORRECTABLE`` with no ``FAULT_STATUS`` bit, no event and no
+       ``FAULT_ECC_ADDR``.
+     - low
+     - Both reports reach the fault manager: corrected counts, logs as
+       region 4 and raises class 1; uncorrectable sets
+       ``FAULT_STATUS.UNCORRECTABLE``, logs and raises class 7 (Interface,
+       Faults and safety).
+     - ``jobq_ring`` (one pulse each, codeword); ``regs_header``; top-level
+       cases ``jq_desc_single`` and ``jq_desc_double``
+   * - 19
+     - The self-test forced only the final OR of a comparator, so an XOR or
+       group OR stuck at 0 (for example the softmax pair's bit 300) passed
+       the self-test and hid every later difference on that input.
+     - high
+     - The self-test walks a difference through every XOR and every OR node
+       of each tree, checks every group flop and the output, and reports per
+       comparator in ``SELFTEST``; the job queue's controller comparator is
+       included (Architecture, Lockstep pairs).
+     - ``lockstep`` and ``lockstep_planted`` (five deliberate test bugs on
+       copies of the comparator, each reported at every width);
+       ``fault_mgr``, ``fault_mgr_pairs``, ``jobq_ring``, ``regs_map``;
+       top-level cases ``selftest_idle`` and ``selftest_five_pairs``

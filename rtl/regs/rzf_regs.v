@@ -625,8 +625,8 @@ module rzf_regs #(
       RZF_R_SCRUB_INTERVAL: rd_value_map = scrub_interval;
       RZF_R_SELFTEST: begin
         rd_value_map[RZF_SELFTEST_START] = selftest_run;
-        rd_value_map[RZF_SELFTEST_PASS_LSB+:RZF_LS_ST_UNITS] = flt_selftest_pass;
-        rd_value_map[RZF_SELFTEST_FAIL_LSB+:RZF_LS_ST_UNITS] = flt_selftest_fail;
+        rd_value_map[RZF_SELFTEST_PASS_LSB+:RZF_LS_ST_UNITS] = SAFETY_ON ? flt_selftest_pass : {RZF_LS_ST_UNITS{1'b0}};
+        rd_value_map[RZF_SELFTEST_FAIL_LSB+:RZF_LS_ST_UNITS] = SAFETY_ON ? flt_selftest_fail : {RZF_LS_ST_UNITS{1'b0}};
       end
       RZF_R_INJ_CTRL: rd_value_map = inj_ctrl;
       RZF_R_INJ_MASK: rd_value_map = inj_mask;

@@ -104,6 +104,9 @@ module tb_jobq_ring #(
   logic spad_init_busy = 1'b0;
   logic jq_ecc_corrected;
   logic jq_ecc_uncorrectable;
+  logic [3:0] jq_ecc_word;
+  logic jq_selftest = 1'b0;
+  logic jq_st_mismatch;
   logic jq_par_err;
   logic jq_ctl_err;
 
@@ -175,6 +178,9 @@ module tb_jobq_ring #(
       .spad_init_busy      (spad_init_busy),
       .jq_ecc_corrected    (jq_ecc_corrected),
       .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
+      .jq_ecc_word         (jq_ecc_word),
+      .jq_selftest         (jq_selftest),
+      .jq_st_mismatch      (jq_st_mismatch),
       .jq_par_err          (jq_par_err),
       .jq_ctl_err          (jq_ctl_err)
   );
@@ -523,6 +529,8 @@ module tb_jobq_ring #(
   int clears = 0;
   int eng_clears = 0;
   int ecc_corrected_pulses = 0;
+  int ecc_uncorrectable_pulses = 0;
+  int st_mismatch_cycles = 0;
   int restarted_pulses = 0;
   int restart_requests = 0;
   int par_err_cycles = 0;
@@ -540,6 +548,8 @@ module tb_jobq_ring #(
         check(job_abort, "eng_clear without job_abort");
       end
       if (jq_ecc_corrected) ecc_corrected_pulses++;
+      if (jq_ecc_uncorrectable) ecc_uncorrectable_pulses++;
+      if (jq_st_mismatch) st_mismatch_cycles++;
       if (jq_restarted) restarted_pulses++;
       if (flt_restart) restart_requests++;
       if (eng_clear && !seq_idle) clears_while_busy++;
@@ -1180,6 +1190,7 @@ module tb_jobq_ring #(
     cycles(3);
     check(ecc_corrected_pulses == mark + 1,
           "single-bit flip in the running descriptor corrected once");
+    check(jq_ecc_word == 4'd1, $sformatf("corrected codeword %0d, expected 1", jq_ecc_word));
     wait_for("single-bit flip");
     job = new_job(good_descriptor(0, 0), ST_UNCORRECTABLE);
     job.run_cycles = 100;
@@ -1187,10 +1198,26 @@ module tb_jobq_ring #(
     post(job);
     while (!job_active) @(negedge clk);
     cycles(10);
+    mark = ecc_uncorrectable_pulses;
     u_dut.u_store.store_run_data[200] = ~u_dut.u_store.store_run_data[200];
     u_dut.u_store.store_run_data[204] = ~u_dut.u_store.store_run_data[204];
     wait_for("double-bit flip");
     wait_quiet("descriptor ECC");
+    check(ecc_uncorrectable_pulses == mark + 1, $sformatf(
+          "%0d jq_ecc_uncorrectable pulses for one double-bit flip", ecc_uncorrectable_pulses - mark));
+    check(jq_ecc_word == 4'd3, $sformatf("uncorrectable codeword %0d, expected 3", jq_ecc_word));
+
+    // Self-test of the controller comparator while idle: its walk reaches
+    // jq_st_mismatch, passes, and leaves jq_ctl_err low
+    mark = st_mismatch_cycles;
+    @(negedge clk);
+    jq_selftest = 1'b1;
+    @(negedge clk);
+    jq_selftest = 1'b0;
+    cycles(160);
+    check(st_mismatch_cycles - mark >= 64 && st_mismatch_cycles - mark <= 64 + 8, $sformatf(
+          "controller comparator walk: %0d cycles of jq_st_mismatch", st_mismatch_cycles - mark));
+    check(!jq_ctl_err, "self-test walk set jq_ctl_err");
 
     // Every descriptor rule, with the model's verdict
     stage = "Every descriptor rule";

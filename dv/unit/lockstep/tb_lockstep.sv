@@ -172,15 +172,9 @@ module tb_lockstep;
   // A walk fails when a group that its step flips shows no difference
   function automatic bit groups_short(int width, logic [WIDE_W-1:0] flip, logic [WIDE_W-1:0] diff,
                                       bit enable);
+    // Bits beyond the width are zero in both vectors
     for (int group = 0; group * 64 < width; group++) begin
-      bit flipped, differs;
-      flipped = 0;
-      differs = 0;
-      for (int member = 0; member < 64 && 64 * group + member < width; member++) begin
-        flipped |= flip[64*group+member];
-        differs |= diff[64*group+member];
-      end
-      if (flipped && !(differs && enable)) return 1;
+      if (|flip[64*group+:64] && !(|diff[64*group+:64] && enable)) return 1;
     end
     return 0;
   endfunction
@@ -217,6 +211,8 @@ module tb_lockstep;
       logic [NARROW_W-1:0] narrow_flip;
       logic [  WIDE_W-1:0] wide_flip;
       logic [NARROW_W-1:0] narrow_diff;
+      logic [  WIDE_W-1:0] narrow_walk;
+      logic [  WIDE_W-1:0] wide_walk;
       narrow_flip = NARROW_W'(ls_inject_cmp);
       wide_flip   = WIDE_W'(ls_inject_cmp);
       for (int i = 3; i > 0; i--) in_history[i] = in_history[i-1];
@@ -226,16 +222,20 @@ module tb_lockstep;
         narrow_differ_q[i] = narrow_differ_q[i-1];
         wide_differ_q[i]   = wide_differ_q[i-1];
       end
-      narrow_flip ^= walk_mask(NARROW_W, walk_count)[NARROW_W-1:0];
-      wide_flip ^= walk_mask(WIDE_W, walk_count);
+      if (walk_count >= 1 && walk_count <= RZF_LS_ST_STEPS) begin
+        narrow_walk = walk_mask(NARROW_W, walk_count);
+        wide_walk = walk_mask(WIDE_W, walk_count);
+        narrow_flip ^= narrow_walk[NARROW_W-1:0];
+        wide_flip ^= wide_walk;
+      end
       narrow_differ_q[0] = cmp_enable && (narrow_main ^ narrow_flip) != narrow_shadow;
       wide_differ_q[0] = cmp_enable && (wide_main ^ wide_flip) != wide_shadow;
-      narrow_diff = narrow_main ^ narrow_flip ^ narrow_shadow;
-      if (groups_short(NARROW_W, walk_mask(NARROW_W, walk_count), WIDE_W'(narrow_diff), cmp_enable))
-        narrow_fail = 1;
-      if (groups_short(WIDE_W, walk_mask(WIDE_W, walk_count), wide_main ^ wide_flip ^ wide_shadow,
-                       cmp_enable))
-        wide_fail = 1;
+      if (walk_count >= 1 && walk_count <= RZF_LS_ST_STEPS) begin
+        narrow_diff = narrow_main ^ narrow_flip ^ narrow_shadow;
+        if (groups_short(NARROW_W, narrow_walk, WIDE_W'(narrow_diff), cmp_enable)) narrow_fail = 1;
+        if (groups_short(WIDE_W, wide_walk, wide_main ^ wide_flip ^ wide_shadow, cmp_enable))
+          wide_fail = 1;
+      end
       if (walk_count == 0 && ls_selftest) begin
         walk_count  = 1;
         narrow_fail = 0;
@@ -505,7 +505,7 @@ module tb_lockstep;
         wide_shadow[$urandom_range(WIDE_W-1)] ^= 1'b1;
         narrow_main[$urandom_range(NARROW_W-1)] ^= 1'b1;
       end
-      ls_selftest = ($urandom_range(19) == 0);
+      ls_selftest = ($urandom_range(299) == 0);
       ls_inject_cmp = ($urandom_range(9) == 0);
       cmp_enable_forced = ($urandom_range(9) != 0);
       if (cycle == RANDOM_CYCLES / 2) reset_phase(1);

@@ -181,6 +181,8 @@ module tb_regs_map #(
   logic [7:0] flt_ecc_region = '0;
   logic [15:0] flt_ecc_word = '0;
   logic flt_selftest_done = 1'b0;
+  logic [5:0] flt_selftest_pass = 6'b000000;
+  logic [5:0] flt_selftest_fail = 6'b000000;
   logic flt_inj_done = 1'b0;
   logic [31:0] reg_watchdog_limit;
   logic [31:0] reg_deadline_margin;
@@ -262,6 +264,8 @@ module tb_regs_map #(
       .flt_ecc_region     (flt_ecc_region),
       .flt_ecc_word       (flt_ecc_word),
       .flt_selftest_done  (flt_selftest_done),
+      .flt_selftest_pass  (flt_selftest_pass),
+      .flt_selftest_fail  (flt_selftest_fail),
       .flt_inj_done       (flt_inj_done),
       .reg_watchdog_limit (reg_watchdog_limit),
       .reg_deadline_margin(reg_deadline_margin),
@@ -797,6 +801,11 @@ module tb_regs_map #(
     check(reg_selftest_run == SAFE, "self-test request output");
     pulse_event(flt_selftest_done);
     expect_read(R_SELFTEST, 0, "SELFTEST.START clears when done");
+    flt_selftest_pass = 6'b101011;
+    flt_selftest_fail = 6'b010100;
+    expect_read(R_SELFTEST, SAFE ? 32'h0014_2B00 : 0, "SELFTEST.PASS and FAIL per comparator");
+    flt_selftest_pass = 6'b000000;
+    flt_selftest_fail = 6'b000000;
     do_write(R_INJ_CTRL, 32'hFFFF_FFFF);
     expect_read(R_INJ_CTRL, SAFE ? 32'hFFFF_FF0F : 0, "INJ_CTRL fields");
     pulse_event(flt_inj_done);

@@ -142,16 +142,22 @@ target, or a weakness found by a test, a review or by reasoning.
   (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
   output bytes with no event, so `top_campaign_ci` fails and is listed in
   `dv/known_failures.txt`.
+- The comparator self-test checks each comparator from inside, but the read
+  DMA ORs its two planner comparators into one report, so a planner
+  comparator whose output is stuck low is hidden by the other one's walk. The
+  job queue's controller comparison is blind to a real difference during its
+  142-cycle self-test window unless the copies still differ afterwards. The
+  walk's added gate on the compare path has not been through synthesis.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
   comparison fires, and an upset that leaves a job without a record is seen
   only as the fatal state. Its error shares cause unit 9 with the register
   file's configuration parity.
-- A write-DMA pair mismatch writes the bursts already formed from compared
-  beats and then writes them again with the restarted drain, instead of
-  dropping them. A stuck fault in a DMA planner or address generator repeats
-  its recovery without limit. A read-DMA shadow injection is held until the
+- A stuck fault in a read-DMA planner repeats its recovery without limit.
+  The write DMA's address generator ends fatal on the third mismatch of one
+  drain, but a fault that holds its comparator high starts no new recovery
+  and waits for the job watchdog. A read-DMA shadow injection is held until the
   pair's mismatch, which can wait for the next fill when no segment starts
   first, and a pulse that meets a flush of the shadow is lost.
 - The full-size d = 64 throughput run of `make top-perf-full` reaches 76.4%
