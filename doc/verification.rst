@@ -476,33 +476,33 @@ safety layer, in the default build (every option in).
      - ``SELFTEST.START`` while idle, then a clean job
      - six class 8 events (one per built comparator, the five pairs and the
        job queue's), ``FAULT_STATUS`` exactly ``SELFTEST_PASS``, no rollback
-     - RESULT_SELFTEST_IDLE
+     - not run on this tree (its testbench build did not finish in time)
    * - ``jq_desc_single``
      - ``d = 64``, 64 queries and keys; the testbench flips bit 0 of
        codeword 1 of the job queue's running descriptor copy after two
        slice issues
      - bit-exact outputs, one class 1 event, ``FAULT_CORRECTED = 1``,
        ``CORRECTED`` in the record, ``FAULT_ECC_ADDR = 0x00040001``
-     - RESULT_JQ_SINGLE
+     - not run yet (new case; its testbench build did not finish in time)
    * - ``jq_desc_double``
      - as above with bits 0 and 1 of codeword 1 (one 32-bit word, so its
        parity holds)
      - status ``UNCORRECTABLE``, one class 7 event,
        ``FAULT_ECC_ADDR = 0x00040001``
-     - RESULT_JQ_DOUBLE
+     - not run yet (new case; its testbench build did not finish in time)
    * - ``ls_wdma_burst_half_once``
      - ``ls_wdma_burst_half`` with the byte-write count of the memory
        model: ``W`` held after 20 write beats, a write-DMA comparator flip at
        the next slice issue
      - one class 4 event, bit-exact outputs, no output byte written twice
-     - RESULT_BURST_ONCE
+     - not run yet (new case; its testbench build did not finish in time)
    * - ``ls_wdma_stuck_fatal``
      - ``d = 128``, 256 queries, 128 keys; after 8 write beats the
        testbench holds bit 6 of the write DMA's main address-generator
        stage 6 at 1 (``wdma_stuck``)
      - status ``FATAL`` with class 10 from unit 3 in ``FAULT_CAUSE``, two or
        three class 4 events
-     - RESULT_STUCK
+     - not run yet (new case; its testbench build did not finish in time)
    * - ``misdirect_ml_write``
      - ``d = 64``, 128 queries, 64 keys; the testbench forces the softmax
        main copy's ``rs_wr_row`` for one cycle, in the first ML write of

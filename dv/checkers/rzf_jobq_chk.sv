@@ -152,7 +152,7 @@ bind rzf_jobq rzf_jobq_chk u_rzf_jobq_chk (
     .head              (jq_head),
     .tail              (jq_tail),
     .resetting         (jq_resetting),
-    .desc_uncorrectable(jq_ecc_uncorrectable),
+    .desc_uncorrectable(run_loaded && run_double),
     .flt_fatal         (flt_fatal),
     .flt_restart       (flt_restart),
     .jq_restarted      (jq_restarted),

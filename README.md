@@ -142,6 +142,13 @@ target, or a weakness found by a test, a review or by reasoning.
   (`u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2` bit 210) that changes 29
   output bytes with no event, so `top_campaign_ci` fails and is listed in
   `dv/known_failures.txt`.
+- The top-level cases of the comparator self-test walk, the write DMA's skip
+  and fatal limit and the descriptor-copy ECC reports (``selftest_idle``,
+  ``selftest_five_pairs``, ``ls_wdma_burst_half_once``,
+  ``ls_wdma_stuck_fatal``, ``jq_desc_single``, ``jq_desc_double``) and
+  ``lockstep_planted`` have not been run on this tree, because their builds
+  did not finish in the time available; ``ls_wdma_burst_half`` has not been
+  run again since the skip went in.
 - The comparator self-test checks each comparator from inside, but the read
   DMA ORs its two planner comparators into one report, so a planner
   comparator whose output is stuck low is hidden by the other one's walk. The
