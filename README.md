@@ -148,7 +148,14 @@ target, or a weakness found by a test, a review or by reasoning.
   ``ls_wdma_stuck_fatal``, ``jq_desc_single``, ``jq_desc_double``) and
   ``lockstep_planted`` have not been run on this tree, because their builds
   did not finish in the time available; ``ls_wdma_burst_half`` has not been
-  run again since the skip went in.
+  run again since the skip went in. Of the unit tests, ``wdma_write`` and
+  ``wdma_write_single`` passed with the skip and the fatal limit before the
+  comparator walk went in, and ``fault_mgr``, ``fault_mgr_pairs``,
+  ``fault_mgr_nosafety`` and ``regs_header`` passed with it; ``lockstep``
+  (its earlier run found two testbench slips, since mended), ``jobq_ring``
+  (its earlier run stopped on the job queue checker, since mended),
+  ``regs_map`` and ``wdma_write`` have not completed a run on the final
+  tree.
 - The comparator self-test checks each comparator from inside, but the read
   DMA ORs its two planner comparators into one report, so a planner
   comparator whose output is stuck low is hidden by the other one's walk. The
