@@ -825,6 +825,9 @@ def flow_inject(case, entry):
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
         if "seq_cmp_at_release" in injection:
             script.add(f"seq_cmp_at_release {wait_limit:x}")
+        if "tb" in injection:
+            # A testbench operation instead of the injection registers
+            script.add(injection["tb"])
             continue
         if "misdirect" in injection:
             kind = MISDIRECT_KINDS[injection["misdirect"]]
@@ -882,6 +885,9 @@ def flow_selftest(case, entry):
     script.write(SCRUB_INTERVAL, 0)
     script.write(SELFTEST, 1)
     script.poll(SELFTEST, 1, 0, 2000)
+    if "selftest_reg" in entry:
+        # PASS and FAIL bits per comparator
+        script.read(SELFTEST, entry["selftest_reg"])
     script.read(FAULT_STATUS, case.safety.selftest)
     script.read(FAULT_RECOVERED, 0)
     script.read(STATUS, ST_EMPTY, 0x1F)

@@ -174,6 +174,26 @@ target, or a weakness found by a test, a review or by reasoning.
   also moves, because the flop list changed (the Q banks' parity flops and
   the scrub result register). The four flip cases of the bank word
   registers (Q, K, V and O reads) have not been run either and are listed.
+- The top-level cases of the comparator self-test walk, the write DMA's skip
+  and fatal limit and the descriptor-copy ECC reports (``selftest_idle``,
+  ``selftest_five_pairs``, ``ls_wdma_burst_half_once``,
+  ``ls_wdma_stuck_fatal``, ``jq_desc_single``, ``jq_desc_double``) and
+  ``lockstep_planted`` have not been run on this tree, because their builds
+  did not finish in the time available; ``ls_wdma_burst_half`` has not been
+  run again since the skip went in. Of the unit tests, ``wdma_write`` and
+  ``wdma_write_single`` passed with the skip and the fatal limit before the
+  comparator walk went in, and ``fault_mgr``, ``fault_mgr_pairs``,
+  ``fault_mgr_nosafety`` and ``regs_header`` passed with it; ``lockstep``
+  (its earlier run found two testbench slips, since mended), ``jobq_ring``
+  (its earlier run stopped on the job queue checker, since mended),
+  ``regs_map`` and ``wdma_write`` have not completed a run on the final
+  tree.
+- The comparator self-test checks each comparator from inside, but the read
+  DMA ORs its two planner comparators into one report, so a planner
+  comparator whose output is stuck low is hidden by the other one's walk. The
+  job queue's controller comparison is blind to a real difference during its
+  142-cycle self-test window unless the copies still differ afterwards. The
+  walk's added gate on the compare path has not been through synthesis.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
@@ -186,6 +206,10 @@ target, or a weakness found by a test, a review or by reasoning.
   its recovery without limit (the read DMA's third recovery without a
   `fill_done` is fatal, and a fill of the other stream completing between
   two attempts clears that count). A read-DMA shadow injection is held until the
+- A stuck fault in a read-DMA planner repeats its recovery without limit.
+  The write DMA's address generator ends fatal on the third mismatch of one
+  drain, but a fault that holds its comparator high starts no new recovery
+  and waits for the job watchdog. A read-DMA shadow injection is held until the
   pair's mismatch, which can wait for the next fill when no segment starts
   first, and a pulse that meets a flush of the shadow is lost.
 - The full-size d = 64 throughput run of `make top-perf-full` reaches 76.4%
