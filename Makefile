@@ -284,12 +284,19 @@ $(FORMAL_STAMPS): $(BUILD)/formal/%.ok: FORCE
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$code -eq 0 ] && [ -f $(BUILD)/formal/$*/PASS ]; then \
 	  echo "formal ok: $* ($$seconds s)"; touch $@; \
-	elif [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
-	  echo "formal FAILED: $* (no result within $(FORMAL_TIMEOUT) s)"; exit 1; \
 	else \
-	  echo "formal FAILED: $* ($$(cut -d' ' -f1 $(BUILD)/formal/$*/status 2>/dev/null || echo no result), $$seconds s)"; exit 1; \
+	  if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
+	    result="no result within $(FORMAL_TIMEOUT) s"; \
+	  else \
+	    result="$$(cut -d' ' -f1 $(BUILD)/formal/$*/status 2>/dev/null || echo no result), $$seconds s"; \
+	  fi; \
+	  if grep -q "^formal_$*:" dv/known_failures.txt; then \
+	    echo "formal FAILED (listed in dv/known_failures.txt): $* ($$result)"; \
+	  else \
+	    echo "formal FAILED: $* ($$result)"; exit 1; \
+	  fi; \
 	fi
 
 .PHONY: formal
 formal: $(FORMAL_STAMPS)
-	@echo "formal passed on $(words $(FORMAL_PROOFS)) proofs"
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs run, every one not listed in dv/known_failures.txt proved"

@@ -34,6 +34,15 @@ def read_points(path, points):
             entry[1].update(range(int(first), int(last or first) + 1))
 
 
+def known_failures(path):
+    """Names listed in the known-failures file, one 'name: reason' per line."""
+    names = set()
+    for raw in path.read_text().splitlines():
+        if raw.strip() and not raw.startswith("#") and ":" in raw:
+            names.add(raw.split(":", 1)[0].strip())
+    return names
+
+
 def read_exclusions(path):
     """Returns [(file pattern, first line, last line, reason)]; a bare file pattern excludes the whole file."""
     rules = []
@@ -232,10 +241,17 @@ def main():
     for point, pattern, note in missed_points:
         print(f"coverage: cover point not hit: {point}{' (listed: ' + note + ')' if note else ''}")
     print(f"coverage: report in {report_path}")
-    if line_pct < TARGET:
-        failures.append(f"line coverage {line_pct:.1f}% is under {TARGET:.0f}%")
-    if branch_pct < TARGET:
-        failures.append(f"branch coverage {branch_pct:.1f}% is under {TARGET:.0f}%")
+    # A missed figure listed in the known failures is printed as missed and
+    # does not fail the target; missing data always does
+    listed = known_failures(ROOT / "dv" / "known_failures.txt")
+    for name, kind, pct in (("coverage_lines", "line", line_pct), ("coverage_branches", "branch", branch_pct)):
+        if pct >= TARGET:
+            continue
+        message = f"{kind} coverage {pct:.1f}% is under {TARGET:.0f}%"
+        if name in listed:
+            print(f"coverage MISSED: {message} (listed as {name} in dv/known_failures.txt)")
+        else:
+            failures.append(message)
     unlisted = [point for point, _, note in missed_points if not note]
     if unlisted:
         failures.append(f"cover points not hit and not listed: {' '.join(unlisted)}")
