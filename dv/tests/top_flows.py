@@ -825,6 +825,7 @@ def flow_inject(case, entry):
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
         if "seq_cmp_at_release" in injection:
             script.add(f"seq_cmp_at_release {wait_limit:x}")
+            continue
         if "tb" in injection:
             # A testbench operation instead of the injection registers
             script.add(injection["tb"])

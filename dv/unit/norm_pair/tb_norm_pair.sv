@@ -719,13 +719,14 @@ module tb_norm_pair #(
     @(negedge clk);
     ls_selftest   = 0;
     ls_inject_cmp = 0;
-    repeat (30) @(negedge clk);
+    // The self-test walk and its report take RZF_LS_ST_CYCLES (140) cycles
+    repeat (selftest ? 160 : 30) @(negedge clk);
     check(mismatches == mismatch_before + 1, $sformatf(
           "%s while idle: %0d reports",
           selftest ? "self-test" : "comparator flip",
           mismatches - mismatch_before
           ));
-    check(drops == drops_before + 1, "one drop while idle");
+    check(drops == drops_before + 1, $sformatf("one drop while idle: %0d", drops - drops_before));
     check(beats_seen == beats_before, "no beat while idle");
   endtask
 

@@ -221,6 +221,7 @@ module tb_rdma_fill #(
   localparam longint WatchdogCycles = 190000;
   longint watchdog_cycles = WatchdogCycles;
   initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
+  bit run_rec_fatal = $test$plusargs("rec_fatal");
   always @(posedge clk) begin
     if (cycle > watchdog_cycles) begin
       $display("table %b planned %b lost %b, IDs busy %b, queues %0d %0d, recovery %0d",
@@ -1080,7 +1081,8 @@ module tb_rdma_fill #(
       split_fault("R split, ID changed in the data register", 2);
       split_fault("R split, data bit flipped in the data register", 3);
       sum_fatal();
-      rec_fatal();
+      // The stuck planner-pair case runs alone in rdma_fill_rec_fatal
+      if (run_rec_fatal) rec_fatal();
     end
     outstanding_reads();
 
@@ -1094,7 +1096,7 @@ module tb_rdma_fill #(
     if (sum_fatals != (HasSafety ? 1 : 0))
       fail($sformatf("%0d tile-sum escalations, expected %0d", sum_fatals, HasSafety ? 1 : 0));
     checks++;
-    if (HasSafety ? rec_fatals == 0 : rec_fatals != 0)
+    if ((HasSafety && run_rec_fatal) ? rec_fatals == 0 : rec_fatals != 0)
       fail($sformatf("%0d recovery escalations", rec_fatals));
     $display(
         "covered: %0d chained bursts, %0d bursts ending at a page, %0d units from the carry, %0d beats holding two units, %0d interleaved beats",

@@ -1,4 +1,4 @@
-UNIT_TESTS += rdma_fill rdma_fill_min
+UNIT_TESTS += rdma_fill rdma_fill_min rdma_fill_rec_fatal
 rdma_fill_TOP := tb_rdma_fill
 rdma_fill_FILES := rtl/prim.f rtl/fp8/rzf_fp8.v rtl/rdma/rzf_rdma_mul.v rtl/rdma/rzf_rdma_plan.v \
 	rtl/rdma/rzf_rdma_unpack.v rtl/rdma/rzf_rdma_add.v rtl/rdma/rzf_rdma_acc.v rtl/rdma/rzf_rdma_sum.v \
@@ -16,6 +16,11 @@ rdma_fill_min_TOP := $(rdma_fill_TOP)
 rdma_fill_min_FILES := $(rdma_fill_FILES)
 rdma_fill_min_ARGS := $(rdma_fill_ARGS) -GHasFp8=0 -GHasSafety=0
 
+# The same run with the stuck planner-pair case at its end
+rdma_fill_rec_fatal_TOP := $(rdma_fill_TOP)
+rdma_fill_rec_fatal_FILES := $(rdma_fill_FILES)
+rdma_fill_rec_fatal_ARGS := $(rdma_fill_ARGS)
+
 # The model's E4M3 table first
 define rdma_fill_rule
 $$(BUILD)/unit/$(1)/result: FORCE
@@ -25,7 +30,7 @@ $$(BUILD)/unit/$(1)/result: FORCE
 	  $$(PYTHON) scripts/run_tests.py unit --name $(1) --top '$$($(1)_TOP)' --out $$(@D) \
 	    --seed $$(or $$($(1)_SEED),$$(UNIT_SEED)) --timeout $$(UNIT_TIMEOUT) \
 	    --build-timeout $$(UNIT_BUILD_TIMEOUT) --verilator $$(VERILATOR) \
-	    --extra='$$($(1)_ARGS)' --plusargs='+e4m3_table=$$(@D)/e4m3.hex' --files $$($(1)_FILES); \
+	    --extra='$$($(1)_ARGS)' --plusargs='+e4m3_table=$$(@D)/e4m3.hex $(2)' --files $$($(1)_FILES); \
 	else \
 	  echo "FAIL table generation, see $$(@D)/table.log" > $$@; \
 	  echo "FAIL $(1): table generation, see $$(@D)/table.log"; \
@@ -33,6 +38,7 @@ $$(BUILD)/unit/$(1)/result: FORCE
 endef
 $(eval $(call rdma_fill_rule,rdma_fill))
 $(eval $(call rdma_fill_rule,rdma_fill_min))
+$(eval $(call rdma_fill_rule,rdma_fill_rec_fatal,+rec_fatal))
 
 # Mutant row 41 (the main planner's br_id tied to ones) cannot be killed by a
 # test: the planner's chain IDs go nowhere in the pair. This proves it.
@@ -47,3 +53,4 @@ $(BUILD)/unit/rdma_pair_equiv/result: FORCE
 # Write-side rules of the rdma_wr proof
 rdma_fill_FILES += dv/checkers/rzf_rdma_wr_chk.sv
 rdma_fill_min_FILES += dv/checkers/rzf_rdma_wr_chk.sv
+rdma_fill_rec_fatal_FILES += dv/checkers/rzf_rdma_wr_chk.sv

@@ -1713,7 +1713,9 @@ module tb_seq_pair #(
       fail($sformatf("%s: injection not sent", what));
     end else if (mismatch_first < 0) begin
       fail($sformatf("%s: no ls_mismatch", what));
-    end else if (inj_mode == INJ_SHADOW ? mismatch_first < inj_cycle + CMP_LAT :
+    end else if (inj_selftest ?
+                 mismatch_first != inj_cycle + CMP_LAT + 1 || mismatch_cycles != SELFTEST_HIGH :
+                 inj_mode == INJ_SHADOW ? mismatch_first < inj_cycle + CMP_LAT :
                  mismatch_first != inj_cycle + CMP_LAT || mismatch_cycles != 1) begin
       fail($sformatf(
            "%s: ls_mismatch first at +%0d for %0d cycles",
@@ -1729,8 +1731,14 @@ module tb_seq_pair #(
   endtask
 
   // One injection while the pair is idle
+  // The self-test walk of a healthy comparator holds ls_mismatch from its
+  // cycle 3 to cycle 66 + GROUPS, with 8 groups of 64 over the 451 bits
+  localparam longint SELFTEST_HIGH = 64 + 8;
+  bit inj_selftest = 1'b0;
+
   task automatic idle_injection(string what, int kind);
     inj_mode = kind;
+    inj_selftest = kind != INJ_SHADOW && kind != INJ_CMP;
     mismatch_allowed = 1'b1;
     mismatch_first = -1;
     mismatch_cycles = 0;
@@ -1746,6 +1754,7 @@ module tb_seq_pair #(
     repeat (300) @(posedge clk);
     if (kind != INJ_SHADOW) inj_mode = INJ_CMP;
     check_injection(what);
+    inj_selftest = 1'b0;
     resync();
   endtask
 
