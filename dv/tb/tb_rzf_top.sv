@@ -596,8 +596,8 @@ module tb_rzf_top #(
       wait (first_doorbell >= 0);
       tick();
       while (!landed && cycle < first_doorbell + FLIP_EVENT_LIMIT) begin
-        bias_read = u_dut.k_rd_en && u_dut.k_rd_gnt && u_dut.k_rd_pair >= BIAS_PAIR_FIRST &&
-            u_dut.k_rd_pair < BIAS_PAIR_END;
+        bias_read = u_dut.k_rd_en && u_dut.k_rd_gnt && int'(u_dut.k_rd_pair) >= BIAS_PAIR_FIRST &&
+            int'(u_dut.k_rd_pair) < BIAS_PAIR_END;
         if (bias_read && seen < bias_rd_reads) begin
           seen = seen + 1;
           tick();

@@ -579,8 +579,11 @@ module tb_softmax_slices #(
     @(negedge clk);
     ls_inject_cmp = 1'b0;
     ls_selftest   = 1'b0;
-    repeat (6) @(negedge clk);
-    check(mismatch_cycles == 1, $sformatf("%s: %0d cycles of ls_mismatch", what, mismatch_cycles));
+    // The self-test walk takes RZF_LS_ST_CYCLES (140) cycles and holds
+    // ls_mismatch for 64 + GROUPS of them
+    repeat (flip ? 6 : 160) @(negedge clk);
+    check(mismatch_cycles == (flip ? 1 : 64 + u_dut.g_pair.u_cmp.GROUPS),
+          $sformatf("%s: %0d cycles of ls_mismatch", what, mismatch_cycles));
     mismatch_allowed = 0;
   endtask
 
