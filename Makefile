@@ -300,3 +300,18 @@ $(FORMAL_STAMPS): $(BUILD)/formal/%.ok: FORCE
 .PHONY: formal
 formal: $(FORMAL_STAMPS)
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs run, every one not listed in dv/known_failures.txt proved"
+
+# Layout of the units listed in syn/pnr/units.txt with the stock
+# OpenROAD flow, one unit after another, and a table of the results. Needs
+# FLOW_HOME, so it is not part of CI; PNR_UNITS picks some of the units.
+PNR_DIR ?= $(BUILD)/pnr
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
+
+.PHONY: pnr
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  syn/pnr/run.sh $$unit $(PNR_DIR)/$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || failed="$$failed report"; \
+	test -z "$$failed" || { echo "pnr FAILED:$$failed"; exit 1; }

@@ -403,8 +403,40 @@ It also gives the latency from a slice's issue to its score check, its
 issue of that sub-block, and the number of flushes. With eight active
 sub-blocks at ``d = 64`` the commit of ``(t, s)`` must be seen within
 eight periods (128 cycles) of its issue for the scoreboard to cost nothing,
-so the issue-to-commit latency is the figure to compare against it. The
-breakdowns at ``d = 64`` and ``d = 128`` have not been recorded yet.
+so the issue-to-commit latency is the figure to compare against it.
+
+The short throughput cases of ``make top-perf`` (256 queries by 512 keys,
+one K/V head, G = 2, safety on) give the breakdown below on the current
+tree. No change to the issue conditions has been made since, so there is
+no "after" column yet.
+
+=============================================== ============== ==============
+figure                                          ``d = 64``     ``d = 128``
+=============================================== ============== ==============
+score array feeding                             70.1%          87.1%
+score array: no slice in its queue              16.1%          9.6%
+score array: K tile not loaded                  9.3%           0.8%
+score array: Q chunk not landed                 3.8%           2.0%
+issue point: period not elapsed                 61.3%          81.6%
+issue point: sub-block scoreboard               19.3%          4.7%
+issue point: Q buffer not filled                4.2%           3.6%
+issue point: K/V slot or tile commands          3.6%           1.9%
+issue point: cursor between tiles or blocks     2.3%           2.5%
+output array: no full P buffer                  29.9%          not read
+issue to commit, mean and largest (cycles)      167.5, 222     not read
+sub-block commit to its next issue, mean        3.7 cycles     not read
+=============================================== ============== ==============
+
+At ``d = 64`` a slice takes 167.5 cycles on average from its issue to its
+commit, against the 128 cycles that eight sub-blocks give it, and that is
+the sub-block scoreboard's 19.3% at the issue point: slice ``(t + 1, s)``
+waits for the commit of ``(t, s)``. Part of the latency is the output
+check, which reports ``oa_done`` 33 cycles after the last ``O``
+write of a slice (Output array page). The fix that the architecture points
+to is a further copy of the state a slice writes (a fourth ``O`` bank and
+row-state copy), so that ``(t + 1, s)`` need only wait for ``(t - 1, s)``;
+it has not been built. The cause of the K-tile stalls (9.3%) has not been
+traced.
 
 Safety cases
 ------------

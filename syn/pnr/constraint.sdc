@@ -1,0 +1,15 @@
+# One 480 MHz clock. Every port gets a maximum delay that leaves 30% of the
+# period to the logic beyond it and a minimum delay for the shortest path
+# there, so that hold is timed at the ports too. The reset is timed like any
+# input, which gives its recovery and removal checks.
+set clk_period 2083
+set io_max [expr {$clk_period * 0.3}]
+set io_min [expr {$clk_period * 0.05}]
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
