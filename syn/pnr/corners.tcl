@@ -8,7 +8,8 @@ if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
   estimate_parasitics -global_routing
 }
 foreach corner $::env(CORNERS) {
-  set setup [sta::worst_slack_corner [sta::find_corner $corner] max]
-  set hold [sta::worst_slack_corner [sta::find_corner $corner] min]
-  puts [format "rzf_corner %s setup %.1f hold %.1f" $corner $setup $hold]
+  puts "rzf_corner $corner setup"
+  report_checks -path_delay max -scenes $corner -format slack_only -digits 1
+  puts "rzf_corner $corner hold"
+  report_checks -path_delay min -scenes $corner -format slack_only -digits 1
 }

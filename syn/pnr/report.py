@@ -5,50 +5,63 @@ import re
 import sys
 from pathlib import Path
 
+KINDS = ("setup WC", "hold WC", "setup BC", "hold BC")
+
+
+def read_slack(folder: Path) -> dict:
+    corners = folder / "corners.log"
+    if not corners.exists():
+        raise ValueError(f"no {corners}")
+    slack = {}
+    current = None
+    for line in corners.read_text().splitlines():
+        heading = re.match(r"^rzf_corner (\S+) (setup|hold)$", line)
+        if heading:
+            current = f"{heading.group(2)} {heading.group(1)}"
+            continue
+        value = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
+        if current and value:
+            slack[current] = min(slack.get(current, float("inf")), float(value.group(2)))
+    missing = [kind for kind in KINDS if kind not in slack]
+    if missing:
+        raise ValueError(f"no slack for {', '.join(missing)} in {corners}")
+    return slack
+
 
 def read_unit(folder: Path) -> dict:
     row = {"unit": folder.name}
-    corners = folder / "corners.log"
-    text = corners.read_text() if corners.exists() else ""
-    found = re.findall(r"^rzf_corner (\S+) setup (\S+) hold (\S+)$", text, re.M)
-    if not found:
-        raise ValueError(f"{folder.name}: no corner slack in {corners}")
-    for corner, setup, hold in found:
-        row[f"setup {corner}"] = float(setup)
-        row[f"hold {corner}"] = float(hold)
-    drc_reports = list(folder.glob("reports/asap7/*/base/5_route_drc.rpt"))
-    if not drc_reports:
-        raise ValueError(f"{folder.name}: no detailed-route DRC report")
-    row["drc"] = sum(1 for line in drc_reports[0].read_text().splitlines()
-                     if line.startswith("violation type"))
-    logs = list(folder.glob("logs/asap7/*/base/5_2_route.log"))
-    if not logs or "Design has unrouted nets" in logs[0].read_text():
-        raise ValueError(f"{folder.name}: routing log missing or nets unrouted")
-    final = list(folder.glob("logs/asap7/*/base/6_report.log"))
-    if not final:
-        raise ValueError(f"{folder.name}: no final report log")
-    cells = re.search(r"^Cell type report:.*?^\s*Total\s+(\d+)", final[0].read_text(), re.M | re.S)
+    row.update(read_slack(folder))
+    logs = list(folder.glob("logs/asap7/*/base"))
+    if len(logs) != 1:
+        raise ValueError("no flow logs")
+    route = logs[0] / "5_2_route.log"
+    text = route.read_text() if route.exists() else ""
+    counts = re.findall(r"Number of violations = (\d+)", text)
+    if not counts or "Complete detail routing" not in text or "unrouted" in text:
+        raise ValueError("detailed routing did not complete")
+    row["drc"] = int(counts[-1])
+    final = logs[0] / "6_report.log"
+    cells = re.search(r"^\s*Total\s+(\d+)\s+[\d.]+$", final.read_text() if final.exists() else "", re.M)
     if not cells:
-        raise ValueError(f"{folder.name}: no cell count in the final report")
+        raise ValueError("no cell count in the final report")
     row["cells"] = int(cells.group(1))
     return row
 
 
 def main() -> int:
     root = Path(sys.argv[1])
-    units = sys.argv[2:]
     failed = False
-    header = ["unit", "cells", "drc", "setup WC", "hold WC", "setup BC", "hold BC"]
+    header = ("unit", "cells", "drc") + KINDS
     print(" | ".join(header))
-    for unit in units:
+    for unit in sys.argv[2:]:
         try:
             row = read_unit(root / unit)
         except (ValueError, OSError) as error:
             print(f"{unit} | FAILED: {error}")
             failed = True
             continue
-        print(" | ".join(str(row.get(key, "?")) for key in header))
-        if row["drc"] or any(row[key] < 0 for key in header[3:]):
+        print(" | ".join(str(row[key]) for key in header))
+        if row["drc"] or any(row[kind] < 0 for kind in KINDS):
             failed = True
     return 1 if failed else 0
 
