@@ -257,7 +257,7 @@ target, or a weakness found by a test, a review or by reasoning.
 - CI time misses its budget of 45 minutes on 8 cores: `.ci/run` on a clean
   clone of this tree (CI=true, empty HOME, 8 cores, with one layout run of
   one core beside it) spent 262 s on lint and was still in its test step
-  after 58 minutes, when the session ended; elaboration (18 tops) and the
+  after 58 minutes, when that run was stopped; elaboration (18 tops) and the
   formal proofs (seven proved, `out_alpha` listed) had finished beside it.
   The coverage build of the top-level testbench spends about 20 minutes
   compiling one C++ file on one core before any top-level case can start.
