@@ -51,7 +51,6 @@ module rzf_ls_cmp #(
   reg [FANIN-1:0] st_member_q;
   reg [GROUPS-1:0] st_group_q;
   reg [GROUPS-1:0] st_expect_s1;
-  reg st_any_s1;
   reg st_any_s2;
   reg st_fail;
   reg st_force_q;
@@ -146,7 +145,6 @@ module rzf_ls_cmp #(
       st_member_q <= {FANIN{1'b0}};
       st_group_q <= {GROUPS{1'b0}};
       st_expect_s1 <= {GROUPS{1'b0}};
-      st_any_s1 <= 1'b0;
       st_any_s2 <= 1'b0;
       st_fail <= 1'b0;
       st_force_q <= 1'b0;
@@ -161,8 +159,7 @@ module rzf_ls_cmp #(
       st_member_q <= st_member_next;
       st_group_q <= st_group_next;
       st_expect_s1 <= st_group_q;
-      st_any_s1 <= |st_group_q;
-      st_any_s2 <= st_any_s1;
+      st_any_s2 <= |st_expect_s1;
       if (st_start) begin
         st_fail <= 1'b0;
       end else if (st_group_bad | st_out_bad) begin
