@@ -18,6 +18,8 @@ module tb_wdma_write #(
   localparam longint ADDR_MASK = (64'd1 << 40) - 1;
   localparam longint CPL_REGION = 64'hF0_0000_0000;
   localparam int TIMEOUT = 200000;
+  // Longest hold of the stuck shadow input
+  localparam int STUCK_CYCLES = 20000;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -290,6 +292,7 @@ module tb_wdma_write #(
   int mismatch_count = 0;
   int redrain_count = 0;
   int redrain_fatal_count = 0;
+  int fatal_redrains[$];
   int drop_pulses = 0;
   int skipped_beats = 0;
   int cpl_done_count = 0;
@@ -313,6 +316,7 @@ module tb_wdma_write #(
       if (wr_redrain) redrain_count++;
       if (wr_redrain_fatal) begin
         redrain_fatal_count++;
+        fatal_redrains.push_back(redrain_count);
         check(wr_redrain, "wr_redrain_fatal without its wr_redrain");
       end
       if (nw_drop) drop_pulses++;
@@ -630,7 +634,8 @@ module tb_wdma_write #(
     FAULT_CMP,
     FAULT_SHADOW,
     FAULT_SHADOW_GAP,
-    FAULT_TRIPLE
+    FAULT_TRIPLE,
+    FAULT_STUCK
   } mode_t;
 
   typedef struct {
@@ -737,6 +742,8 @@ module tb_wdma_write #(
 
   // Runs next to the beat driver: a reset in mid-traffic, or the input count
   int faults_placed = 0;
+  int stuck_reports = 0;
+  int stuck_fatal_at = 0;
 
   // The shadow copy is ready for a beat in this cycle
   logic shadow_ready;
@@ -783,6 +790,38 @@ module tb_wdma_write #(
         ls_inject_cmp = 1'b0;
       end
       faults_placed += 3;
+    end else if (mode == FAULT_STUCK) begin
+      // The shadow's nw_valid held inverted from the middle of a 64-beat
+      // burst until the first wr_redrain_fatal, or for STUCK_CYCLES
+      int waited = 0;
+      int mismatches = mismatch_count;
+      int redrains = redrain_count;
+      int fatals = fatal_redrains.size();
+      @(negedge clk);
+      while (!(w_current == 32 && beats.size() > 0) && waited < TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < TIMEOUT, "no 64-beat burst half sent for the stuck fault");
+      $display("fault stuck shadow, %0d beats still to send", beats.size());
+      ls_inject_shadow = 1'b1;
+      waited = 0;
+      while (fatal_redrains.size() == fatals && waited < STUCK_CYCLES) begin
+        @(negedge clk);
+        waited++;
+      end
+      ls_inject_shadow = 1'b0;
+      if (HasSafety != 0) begin
+        stuck_fatal_at = fatal_redrains.size() > fatals ? fatal_redrains[fatals] - redrains : 0;
+        check(stuck_fatal_at == 3, $sformatf(
+              "stuck shadow: wr_redrain_fatal with wr_redrain %0d, expected 3 (%0d reports in %0d cycles)",
+              stuck_fatal_at, mismatch_count - mismatches, waited));
+      end
+      // Reports still in flight at the release belong to the fault
+      repeat (16) @(negedge clk);
+      stuck_reports += mismatch_count - mismatches;
+      $display("fault stuck shadow: fatal with wr_redrain %0d, %0d reports", stuck_fatal_at,
+               mismatch_count - mismatches);
     end else if (mode == FAULT_CMP || mode == FAULT_SHADOW || mode == FAULT_SHADOW_GAP) begin
       // Half of a 64-beat burst on W, with beats still to come from the
       // normalizer. A gap fault lands in the second half, in a cycle in
@@ -887,7 +926,8 @@ module tb_wdma_write #(
       send_record(CPL_REGION + 64 * ($urandom_range(1000)));
       compare_memory(what, 0);
       if (sc.mode == DROP_ONCE || sc.mode == DROP || sc.mode == FAULT_CMP ||
-          sc.mode == FAULT_SHADOW || sc.mode == FAULT_SHADOW_GAP || sc.mode == FAULT_TRIPLE)
+          sc.mode == FAULT_SHADOW || sc.mode == FAULT_SHADOW_GAP || sc.mode == FAULT_TRIPLE ||
+          sc.mode == FAULT_STUCK)
         check_once(what);
       if (HasSafety != 0 && sc.mode == FAULT_TRIPLE) begin
         check(mismatch_count == mismatches_before + 3, $sformatf(
@@ -897,6 +937,12 @@ module tb_wdma_write #(
         check(redrain_fatal_count == fatals_before + 1, $sformatf(
               "%s: %0d wr_redrain_fatal for three faults on one drain", what,
               redrain_fatal_count - fatals_before));
+      end else if (HasSafety != 0 && sc.mode == FAULT_STUCK) begin
+        check(redrain_count == redrains_before + mismatch_count - mismatches_before, $sformatf(
+              "%s: %0d wr_redrain for %0d ls_mismatch", what, redrain_count - redrains_before,
+              mismatch_count - mismatches_before));
+        check(redrain_fatal_count >= fatals_before + 1, $sformatf(
+              "%s: no wr_redrain_fatal", what));
       end else if (HasSafety != 0 && (sc.mode == FAULT_CMP || sc.mode == FAULT_SHADOW ||
                                       sc.mode == FAULT_SHADOW_GAP)) begin
         check(mismatch_count == mismatches_before + 1, $sformatf(
@@ -909,7 +955,7 @@ module tb_wdma_write #(
         check(redrain_count == redrains_before, $sformatf(
               "%s: %0d wr_redrain without a fault", what, redrain_count - redrains_before));
       end
-      if (sc.mode != FAULT_TRIPLE) begin
+      if (sc.mode != FAULT_TRIPLE && (sc.mode != FAULT_STUCK || HasSafety == 0)) begin
         check(redrain_fatal_count == fatals_before, $sformatf(
               "%s: %0d wr_redrain_fatal", what, redrain_fatal_count - fatals_before));
       end
@@ -1084,6 +1130,14 @@ module tb_wdma_write #(
                     128, 1, 0, 64'h06_0000_0000, 512, 512 * 16, 0, 0), first);
     end
 
+    // A stuck shadow input: every presentation of the drain mismatches, the
+    // third wr_redrain is fatal, and once the input is released the drain
+    // is still written once
+    first = plan.size();
+    for (int h = 0; h < 4; h++) plan_drain(h, 0, 16);
+    plan_scenario("stuck shadow input", FAULT_STUCK, make_config(
+                  128, 1, 0, 64'h07_0000_0000, 512, 512 * 16, 0, 0), first);
+
     // Throughput: head-major d = 128 rows with the bus always ready
     plan_aw_pct = 100;
     plan_w_pct = 100;
@@ -1109,8 +1163,9 @@ module tb_wdma_write #(
       check(skipped_beats > 0, "no beat of a drain presented again was skipped");
       $display("%0d beats skipped in drains presented again", skipped_beats);
     end
-    check(mismatch_count == (HasSafety != 0 ? faults_placed : 0), $sformatf(
-          "%0d ls_mismatch in the run for %0d faults", mismatch_count, faults_placed));
+    check(mismatch_count == (HasSafety != 0 ? faults_placed + stuck_reports : 0), $sformatf(
+          "%0d ls_mismatch in the run for %0d faults and %0d stuck-input reports", mismatch_count,
+          faults_placed, stuck_reports));
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS tb_wdma_write: %0d checks", checks);
