@@ -1237,7 +1237,10 @@ module tb_rdma_fill #(
           if (shadow_stuck) begin
             force ls_inject_shadow = 1;
             while (shadow_stuck) @(negedge clk);
+            // A released variable keeps the forced value until its next
+            // assignment, so the input is also cleared
             release ls_inject_shadow;
+            ls_inject_shadow = 0;
           end
         end
       end
@@ -1285,6 +1288,7 @@ module tb_rdma_fill #(
     int fatals_before = rec_fatals;
     int fatal_at = 0;
     rec_fatal_report = 0;
+    image_checks = 0;
     start_job();
     shadow_stuck = 1;
     queue_kv(0, 1, 0, 0, 2);
@@ -1296,8 +1300,10 @@ module tb_rdma_fill #(
     shadow_stuck = 0;
     repeat (3) @(negedge clk);
     wait_quiet();
+    // Fills answered while stopped
     for (int s = 0; s < 4; s++) kv_busy[s] = 0;
     stop_issuing = 0;
+    image_checks = 1;
     end_job();
     ls_expected += ls_reports - reports_before;
     checks++;
