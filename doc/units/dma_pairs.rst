@@ -210,6 +210,11 @@ same recovery as a planner mismatch, without ``ls_mismatch``. The failing
 fill still has bursts in flight, so it is never with the finisher and is
 always among the abandoned fills.
 
+Each unpacker also compares its own copy of the beat's one-hot ID, with
+which it reads the tracker, against the R skid's copy while a beat is
+presented, and a difference is reported and recovered in the same way (the
+read DMA's page, Unpacking).
+
 The check covers the tracker's storage from the compared request to the
 unit. The unit's address is then formed by the unpacker's adders and held
 in the scratchpad write register without parity, and the buffer number is
@@ -395,7 +400,12 @@ cycle in which the shadow is not ready, and four flips on drains of two
 64-beat bursts, must each give one ``ls_mismatch`` and one ``wr_redrain``,
 every row at its own address, every byte written once and one
 ``wr_drain_done`` per drain. Three flips on one drain must give exactly one
-``wr_redrain_fatal``, with the third, and no other job may report. ``rzf_wdma_chk`` requires that no beat enters the
+``wr_redrain_fatal``, with the third, and no other job may report. A job
+with the shadow's ``nw_valid`` held inverted (``ls_inject_shadow`` high)
+from the middle of a burst until the first ``wr_redrain_fatal`` must give
+that pulse with the third ``wr_redrain`` of the hold, a ``wr_redrain`` for
+every ``ls_mismatch``, and, once the input is released, every byte of its
+drains written once. ``rzf_wdma_chk`` requires that no beat enters the
 compared queue in a cycle with a mismatch or during a recovery, that the
 compared beats never outnumber those that the main copy handed over four or
 more cycles before, and that the packer, and so the buffer and ``AW``, takes

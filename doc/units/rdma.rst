@@ -129,13 +129,21 @@ as many cycles as units end in it, so aligned BF16 rows stream at one beat
 per cycle and a short row tail (``d = 48``, ``80``, ``112``) occasionally
 holds the read channel for a cycle.
 
-The beat's ID arrives with the beat, so the extraction path runs from the
-skid straight through the unpacker. To keep it short, the R skid holds the
-ID twice, in binary and one-hot (decoded at the port), and the tracker of
-the beat is read by an AND-OR of the one-hot bits, so no decoder sits
-between the ID flops and the 500 tracker bits they select. Tracker updates
-still use the binary ID. Every tracker also
-holds the window slot of each granule of its next unit in one-hot form (40
+The beat's ID arrives with the beat, so the extraction path would run from
+the skid straight through the unpacker. To keep it short, the tracker of
+the beat is read by an AND-OR of one-hot ID bits, so no decoder sits
+between the ID flops and the 500 tracker bits they select, and those bits
+come from flops inside the unpacker. Each unpacker keeps the one-hot ID
+(decoded at the port) in an output and a spare register of its own. Like
+the checksum branch's skid (R split below), they take every beat that the
+port transfers and release it when the data branch's skid releases the
+beat or is empty, so they hold the ID of the beat that the R skids present,
+and an upset of one of their valid flops is undone once the read channel
+goes quiet. The R skid holds the ID too, in binary and one-hot. While a beat
+is presented, the unpacker compares its copy with the R skid's one-hot ID,
+and a difference is reported like a failed destination parity (the
+unpacker's ``par_err``). Tracker updates still use the binary ID. Every
+tracker also holds the window slot of each granule of its next unit in one-hot form (40
 bits), recomputed whenever the unit's position or counter changes. The ID
 then selects ready picks, and no position adder or decoder sits between
 ``in_id`` and the unit. Likewise, each granule of a beat gets a non-finite
@@ -198,7 +206,9 @@ holds a K beat gives one ``rd_par_err``, the tile is planned again, and
 the scratchpad ends with the right words. Without the split, that flip
 reached the written K word and the tile sum alike, and no check saw it.
 
-The comparison covers the skid registers only. From the skids on, each
+The comparison covers the skid registers, and each unpacker compares its
+own copy of the one-hot ID with its skid (Unpacking above). From the skids
+on, each
 branch has its own trackers, carries, converter and units, and a
 difference there is caught by the tile sums as before (K and V only).
 Three cases are not recovered cleanly:
@@ -385,8 +395,9 @@ port                  width dir    meaning
 ``rd_sum_fatal``      1     out    pulse with the third ``rd_sum_refetch`` of
                                    one fill and every later one
 ``rd_par_err``        1     out    pulse: a read tracker failed its destination
-                                   parity or the two R skids differed, and a
-                                   recovery starts
+                                   parity, the two R skids differed or an
+                                   unpacker's ID copy differed from its skid,
+                                   and a recovery starts
 ``rd_rec_fatal``      1     out    pulse with the third recovery without a
                                    ``fill_done`` in between, and every later
                                    one (DMA pairs page)

@@ -366,8 +366,13 @@ drains take a comparator flip with a burst half sent and one more a few
 cycles into each of the next two presentations of the same drain. They must
 give three ``ls_mismatch``, three ``wr_redrain`` and exactly one
 ``wr_redrain_fatal``, together with the third, and the drain written once on
-its fourth presentation. Every other job must show no ``ls_mismatch``, no
-``wr_redrain`` and no ``wr_redrain_fatal``.
+its fourth presentation. A last job of four 8 KiB drains holds the
+shadow's ``nw_valid`` inverted (``ls_inject_shadow`` high) from the middle
+of a burst until the first ``wr_redrain_fatal``, which must come with the
+third ``wr_redrain`` of the hold. Each ``ls_mismatch`` must come with its
+``wr_redrain``, and once the input is released the drains must be written
+once each. On seed 1 the hold gave three reports. Every other job must show
+no ``ls_mismatch``, no ``wr_redrain`` and no ``wr_redrain_fatal``.
 ``wdma_write_single`` runs the same testbench on the build without the
 safety layer, where the fault jobs must show no report.
 

@@ -242,6 +242,9 @@ module rzf_rdma #(
   wire r_sum_valid;
   wire [R_W-1:0] r_sum_data;
   wire [IDS-1:0] r_sum_id_hot;
+  wire r_sum_hot_push;
+  wire [IDS-1:0] r_sum_hot_in;
+  wire r_sum_hot_pop;
   /* verilator lint_on UNUSEDSIGNAL */
   wire unit_valid;
   wire unit_ready;
@@ -448,6 +451,9 @@ module rzf_rdma #(
       .sum_valid(r_sum_valid),
       .sum_data(r_sum_data),
       .sum_id_hot(r_sum_id_hot),
+      .sum_hot_push(r_sum_hot_push),
+      .sum_hot_in(r_sum_hot_in),
+      .sum_hot_pop(r_sum_hot_pop),
       .split_err(r_split_err),
       .init_valid(init_valid),
       .init_id(init_id),
@@ -527,6 +533,9 @@ module rzf_rdma #(
           .in_valid       (r_sum_valid),
           .in_id          (r_sum_data[R_W-1-:RZF_AXI_ID_W]),
           .in_id_hot      (r_sum_id_hot),
+          .hot_push       (r_sum_hot_push),
+          .hot_in         (r_sum_hot_in),
+          .hot_pop        (r_sum_hot_pop),
           .in_data        (r_sum_data[RZF_AXI_DATA_W-1:0]),
           .in_resp        (r_sum_data[RZF_AXI_DATA_W+1+:2]),
           .in_last        (r_sum_data[RZF_AXI_DATA_W]),

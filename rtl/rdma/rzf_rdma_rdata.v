@@ -24,6 +24,9 @@ module rzf_rdma_rdata #(
     sum_valid,
     sum_data,
     sum_id_hot,
+    sum_hot_push,
+    sum_hot_in,
+    sum_hot_pop,
     split_err,
     init_valid,
     init_id,
@@ -99,6 +102,9 @@ module rzf_rdma_rdata #(
   output wire sum_valid;
   output wire [R_W-1:0] sum_data;
   output wire [IDS-1:0] sum_id_hot;
+  output wire sum_hot_push;
+  output wire [IDS-1:0] sum_hot_in;
+  output wire sum_hot_pop;
   output wire split_err;
   input wire init_valid;
   input wire [RZF_AXI_ID_W-1:0] init_id;
@@ -170,6 +176,17 @@ module rzf_rdma_rdata #(
 
   assign m_axi_rready = r_live & r_skid_ready;
 
+  // Each unpacker keeps a copy of the one-hot ID in registers of its own,
+  // loaded from the port like the R skids. The copy is released with the
+  // data skid's beat, and also whenever the data skid is empty, which
+  // realigns a copy after an upset of one of its valid flops.
+  wire port_push = m_axi_rvalid & m_axi_rready;
+  wire hot_pop = r_ready | ~r_valid;
+
+  assign sum_hot_push = port_push;
+  assign sum_hot_in   = port_id_hot;
+  assign sum_hot_pop  = hot_pop;
+
   rzf_skid #(
       .WIDTH(RH_W)
   ) u_r_skid (
@@ -201,7 +218,7 @@ module rzf_rdma_rdata #(
       ) u_sum_skid (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (m_axi_rvalid & m_axi_rready),
+          .in_valid (port_push),
           // Same state as the data skid, whose ready drives the port
           .in_ready (),
           .in_data  (port_word),
@@ -253,6 +270,9 @@ module rzf_rdma_rdata #(
       .in_ready        (r_ready),
       .in_id           (r_data[R_W-1-:RZF_AXI_ID_W]),
       .in_id_hot       (r_id_hot),
+      .hot_push        (port_push),
+      .hot_in          (port_id_hot),
+      .hot_pop         (hot_pop),
       .in_data         (r_data[RZF_AXI_DATA_W-1:0]),
       .in_resp         (r_data[RZF_AXI_DATA_W+1+:2]),
       .in_last         (r_data[RZF_AXI_DATA_W]),

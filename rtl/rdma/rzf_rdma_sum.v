@@ -17,6 +17,9 @@ module rzf_rdma_sum #(
     in_valid,
     in_id,
     in_id_hot,
+    hot_push,
+    hot_in,
+    hot_pop,
     in_data,
     in_resp,
     in_last,
@@ -93,6 +96,9 @@ module rzf_rdma_sum #(
   input wire in_valid;
   input wire [RZF_AXI_ID_W-1:0] in_id;
   input wire [IDS-1:0] in_id_hot;
+  input wire hot_push;
+  input wire [IDS-1:0] hot_in;
+  input wire hot_pop;
   input wire [RZF_AXI_DATA_W-1:0] in_data;
   input wire [1:0] in_resp;
   input wire in_last;
@@ -163,6 +169,9 @@ module rzf_rdma_sum #(
       .in_ready        (),
       .in_id           (in_id),
       .in_id_hot       (in_id_hot),
+      .hot_push        (hot_push),
+      .hot_in          (hot_in),
+      .hot_pop         (hot_pop),
       .in_data         (in_data),
       .in_resp         (in_resp),
       .in_last         (in_last),

@@ -6,8 +6,9 @@
 // cycle of its last one. Beats of stale or failed fills are consumed with the
 // same bookkeeping and no write. The destination fields of a tracker carry a
 // parity bit from the compared request on, and a unit whose tracker fails it
-// is not written, nor is any later unit of that burst. The beat's ID also
-// arrives one-hot from the R register, and the tracker is read with it.
+// is not written, nor is any later unit of that burst. The tracker is read
+// with a one-hot copy of the beat's ID that we keep in registers of our
+// own, loaded and released with the R register.
 module rzf_rdma_unpack #(
     parameter DEST_PARITY = 1
 ) (
@@ -18,6 +19,9 @@ module rzf_rdma_unpack #(
     in_ready,
     in_id,
     in_id_hot,
+    hot_push,
+    hot_in,
+    hot_pop,
     in_data,
     in_resp,
     in_last,
@@ -89,6 +93,9 @@ module rzf_rdma_unpack #(
   output wire in_ready;
   input wire [RZF_AXI_ID_W-1:0] in_id;
   input wire [IDS-1:0] in_id_hot;
+  input wire hot_push;
+  input wire [IDS-1:0] hot_in;
+  input wire hot_pop;
   input wire [RZF_AXI_DATA_W-1:0] in_data;
   // OKAY and EXOKAY look alike here, SLVERR and DECERR too
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,10 +166,49 @@ module rzf_rdma_unpack #(
   reg tk_par[0:IDS-1];
   reg tk_bad[0:IDS-1];
 
+  // One-hot ID of the beat in hand
+  // The R register's one-hot ID drives about 500 tracker bits per ID, and
+  // reached us only after its share of the period at our input, so the
+  // select missed the clock. We keep the same ID in two registers of our
+  // own, written as the R skid writes its own: they take every beat that
+  // the port transfers and release it with the R register, so the select
+  // starts at a flop of this module. They are written out here rather than
+  // as an rzf_skid, whose outputs would again arrive through a port. A
+  // difference from the R register's copy is reported as a parity error.
+  reg sel_out_valid;
+  reg sel_spare_valid;
+  reg [IDS-1:0] sel_hot;
+  reg [IDS-1:0] sel_spare_hot;
+  wire sel_free = ~sel_out_valid | hot_pop;
+  wire sel_spare_next = ~sel_free & (sel_spare_valid | hot_push);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_out_valid   <= 1'b0;
+      sel_spare_valid <= 1'b0;
+    end else begin
+      sel_spare_valid <= sel_spare_next;
+      if (sel_free) begin
+        sel_out_valid <= sel_spare_valid | hot_push;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_free) begin
+      sel_hot <= sel_spare_valid ? sel_spare_hot : hot_in;
+    end
+    if (!sel_free && hot_push) begin
+      sel_spare_hot <= hot_in;
+    end
+  end
+
+  wire sel_diff = (DEST_PARITY != 0) & in_valid & (sel_hot != in_id_hot);
+
   // Tracker of the beat in hand
-  // The one-hot ID from the R register selects it with AND-OR, because a
-  // decoder of the binary ID in front of 500 tracker bits per ID missed the
-  // clock. Writes still take the binary ID.
+  // The one-hot ID selects it with AND-OR, because a decoder of the binary
+  // ID in front of 500 tracker bits per ID missed the clock. Writes still
+  // take the binary ID.
   reg [RZF_ADDR_W-1:0] cur_addr;
   reg cur_chain;
   reg cur_err;
@@ -209,7 +255,7 @@ module rzf_rdma_unpack #(
     cur_pick = {PICK_W{1'b0}};
     cur_bad = 1'b0;
     for (sel = 0; sel < IDS; sel = sel + 1) begin
-      if (in_id_hot[sel]) begin
+      if (sel_hot[sel]) begin
         cur_addr = cur_addr | tk_addr[sel];
         cur_chain = cur_chain | tk_chain[sel];
         cur_err = cur_err | tk_err[sel];
@@ -271,10 +317,10 @@ module rzf_rdma_unpack #(
   wire [2:0] cur_len = cur_row_end ? cur_tail : cur_full;
   wire cur_any = cur_rows != {ROWS_W{1'b0}};
   wire [3:0] cur_end = cur_pos + {1'b0, cur_len};
-  wire cur_fits = |(tk_fits & in_id_hot);
+  wire cur_fits = |(tk_fits & sel_hot);
   wire [2:0] next_unit = cur_row_end ? 3'd0 : cur_unit + 1'b1;
   wire [2:0] next_len = ({1'b0, next_unit} == cur_upr - 1'b1) ? cur_tail : cur_full;
-  wire next_fits = |(tk_next_fits & in_id_hot);
+  wire next_fits = |(tk_next_fits & sel_hot);
   wire [DEST_W-1:0] next_dest_row = cur_dest_row + {{(DEST_W - 4) {1'b0}}, cur_row_pitch};
   wire [DEST_W-1:0] next_dest =
       cur_row_end ? next_dest_row : cur_dest + {{(DEST_W - 2) {1'b0}}, cur_unit_pitch};
@@ -282,7 +328,7 @@ module rzf_rdma_unpack #(
   // Destination parity: fill (and with it the buffer), kind (the region),
   // unit and row word addresses
   wire [DEST_W-1:0] keep_dest_row = cur_row_end ? next_dest_row : cur_dest_row;
-  wire cur_par_fail = |(tk_par_fail & in_id_hot);
+  wire cur_par_fail = |(tk_par_fail & sel_hot);
   wire dest_fail = (DEST_PARITY != 0) & (cur_par_fail | cur_bad);
   wire next_par = ^{cur_fill, cur_kind, next_dest, keep_dest_row};
 
@@ -290,7 +336,7 @@ module rzf_rdma_unpack #(
   // written one would be, so that the checksum branch's unpacker, which
   // keeps its own trackers, stays in step
   wire beat_error = in_resp[1];
-  wire unit_drop = |(tk_drop & in_id_hot) | beat_error;
+  wire unit_drop = |(tk_drop & sel_hot) | beat_error;
   wire take_unit = in_valid & ~cur_desc & cur_fits & (unit_drop | unit_ready);
   wire release_beat = in_valid & (cur_desc | ~cur_fits | (take_unit & ~next_fits));
   wire [3:0] release_pos = (take_unit ? cur_end : cur_pos) - BEAT_GRANULES[3:0];
@@ -470,7 +516,7 @@ module rzf_rdma_unpack #(
       dsc_rsp_err <= 1'b0;
       par_err <= 1'b0;
     end else begin
-      par_err <= take_unit & dest_fail & ~unit_drop;
+      par_err <= (take_unit & dest_fail & ~unit_drop) | sel_diff;
       burst_done <= release_beat & in_last;
       burst_done_id <= in_id;
       burst_done_fill <= cur_fill;
