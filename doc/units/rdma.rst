@@ -182,6 +182,28 @@ take it. Both unpackers see the same beats, the same ``unit_ready`` and the
 same drops, so they move in step and each keeps its own trackers and
 carries.
 
+The unit runs of ``syn/top/run.sh <folder>`` with ``SYN_TOP`` set give
+the worst setup slack at 2,083 ps on the ASAP7 slow corner, with each
+module timed alone and 30% of the period charged to every input and output.
+Before the copy, the select ran from the unpacker's ``in_id_hot`` input, and
+about 525 ps of the failing path was a chain of eleven buffers carrying one
+ID bit to its loads:
+
+============================ ============= ============ ======================
+run (``SYN_TOP``)            before ps     after ps     worst path after
+============================ ============= ============ ======================
+``rzf_rdma_unpack``          -177.2        155.0        ``fill_drop`` to
+                                                        ``in_ready``
+``rzf_rdma``                 -185.1        44.1         the same, in the
+                                                        unpacker
+============================ ============= ============ ======================
+
+In the read DMA run the select itself now has 320.8 ps of slack, and the
+read DMA grew by 531 cells, 77.9 um^2 and 68 flops (1,171,464 cells,
+150,618.3 um^2, 137,801 flops). For the unpacker alone the report step
+stops, because a module without submodules has no hierarchy section in the
+elaboration statistics, so its figures are those of ``timing.txt``.
+
 R split
 -------
 
