@@ -17,26 +17,31 @@ miter around the encoder and the decoder. For a sequential unit the unit is
 the top, every input is left free, and the property module is bound into it
 with ``bind`` and ``.*``, so it sees internal state by name and needs no
 change when the unit gains ports. Reset is assumed in the first cycle only.
+The output array and the read DMA are too large for the solvers whole, so
+the modules that do not drive the proven logic are black boxes
+(``read_slang --blackboxed-module`` and ``cutpoint -blackbox``), with their
+outputs free in every cycle.
 
-===================== ============================= ================= ===== =========== ============
-proof                 top                           engine            depth run time    result
-===================== ============================= ================= ===== =========== ============
-``secded``            ``rzf_formal_secded``         ``abc pdr``       1     36 to 50 s  proved
-``ecc256``            ``rzf_formal_ecc256``         ``abc pdr``       1     53 to 85 s  proved
-``commit``            ``rzf_commit``                ``smtbmc yices``, 10    6 to 67 s   proved
-                                                    k-induction
-``rdma_wr``           ``rzf_formal_rdma_wr``        ``smtbmc yices``, 6     9 to 23 s   proved
-                                                    k-induction
-``out_alpha``         ``rzf_formal_out_alpha_top``  ``abc pdr``       \-    about 30 s  fails at
-                                                                                              frame 24,
-                                                                                              not analysed
-``seq_kvfill``        ``rzf_formal_seq_kvfill``     ``smtbmc yices``, 4     about 20 s  proved
-                                                    k-induction
-``seq_kvfill_window`` ``rzf_seq``                   ``smtbmc yices``, 4     about 12 s  proved
-                                                    k-induction
-``tile_key``          ``rzf_tile_loader``           ``smtbmc yices``, 4     1 to 3 s    proved
-                                                    k-induction
-===================== ============================= ================= ===== =========== ============
+======================= ============================= ================= ===== =========== ==========
+proof                   top                           engine            depth run time    result
+======================= ============================= ================= ===== =========== ==========
+``secded``              ``rzf_formal_secded``         ``abc pdr``       1     36 to 50 s  proved
+``ecc256``              ``rzf_formal_ecc256``         ``abc pdr``       1     53 to 85 s  proved
+``commit``              ``rzf_commit``                ``smtbmc yices``, 10    6 to 67 s   proved
+                                                      k-induction
+``rdma_wr``             ``rzf_rdma``                  ``smtbmc yices``, 6     RDMA_T      proved
+                                                      k-induction
+``out_alpha``           ``rzf_out_array``             ``abc pdr``       \-    OA_T        proved
+``out_alpha_value``     ``rzf_out_array``             ``smtbmc          3     OAV_T       proved
+                                                      bitwuzla``,
+                                                      k-induction
+``seq_kvfill``          ``rzf_formal_seq_kvfill``     ``smtbmc yices``, 4     about 20 s  proved
+                                                      k-induction
+``seq_kvfill_window``   ``rzf_seq``                   ``smtbmc yices``, 4     about 12 s  proved
+                                                      k-induction
+``tile_key``            ``rzf_tile_loader``           ``smtbmc yices``, 4     1 to 3 s    proved
+                                                      k-induction
+======================= ============================= ================= ===== =========== ==========
 
 The run times are wall-clock times on one core of a loaded machine (the
 upper figures of ``commit``, ``rdma_wr`` and ``tile_key`` were measured with
@@ -140,24 +145,27 @@ epoch, so a stale fill never writes a live buffer:
 
 ``f_no_stale_write``: ``!(dw_valid && dw_ready && (!tbl_valid[dw_fill] || fill_stale[dw_fill]))``
 
-We prove it by induction on the write side alone. ``rzf_formal_rdma_wr``
-holds ``rzf_rdma_write`` (the write register and the finisher) and
-``rzf_rdma_fills`` (the fill table), connected as in ``rzf_rdma``. The
-planners, the request issue, the unpacker, the tile sums and the recovery
-unit are left out, and every input they would drive is free, with three
-rules that they must keep:
+We prove it by induction on ``rzf_rdma`` itself, with the property module
+``rzf_formal_rdma_wr`` bound into it. The request issue (``rzf_rdma_issue``),
+the response side and unpacker (``rzf_rdma_rdata``), the tile sums
+(``rzf_rdma_sum``) and the two plan FIFOs are black boxes, so their outputs
+are free in every cycle. The write register and finisher
+(``rzf_rdma_write``), the fill table (``rzf_rdma_fills``), the recovery unit
+(``rzf_rdma_rec``) and the glue between them are the RTL as written, so the
+proof follows any change to that glue. The buffer epochs, the descriptor and
+``dw_ready`` are free inputs, so the proof also holds when an epoch moves on
+while a write waits. Two rules are assumed of the black boxes:
 
-* a new fill takes a free entry (``take`` only with ``free_any``)
-* a unit belongs to a valid entry of its kind that is not being finished
-  (``unit_valid`` only for ``tbl_valid`` and not ``tbl_finishing``, with
-  ``unit_kind`` Q exactly for a Q entry)
-* a K/V replan never hands back the fill that the finisher holds or takes
-  in that cycle
+* a unit from the unpacker belongs to a valid entry of its kind that is not
+  being finished (``unit_valid`` only for ``tbl_valid`` and not
+  ``tbl_finishing``, with ``unit_kind`` Q exactly for a Q entry)
+* a K/V replan (``kv_replan``, formed from the recovery unit's request)
+  never hands back the fill that the finisher holds or takes in that cycle
 
-The buffer epochs are free in every cycle, so the proof also holds when an
-epoch moves on while a write waits. Three invariants make the rule
-inductive, and the induction closes at depth 6 (the base case reaches the
-first writes at step 4):
+That a new fill takes a free entry is no longer assumed. The glue gives it
+(``fill_ready`` includes ``free_any``), and ``f_take_free`` asserts it. The
+invariants below make the rule inductive, and the induction closes at depth
+6:
 
 ===================== ==============================================================
 assertion             holds in every cycle after reset
@@ -176,57 +184,88 @@ With ``f_dw_entry``, the comparison that withdraws a waiting write
 (``dw_valid = dw_pending & dw_live``) reads the same buffer epoch as
 ``fill_stale``, so a write is performed exactly when its fill is current.
 
-The proof depends on these RTL names, which must keep their meaning:
-``dw_pending``, ``dw_fill``, ``dw_epoch``, ``dw_region``, ``dw_buf``, the
-withdrawal in ``rzf_rdma_write``, ``fin_state``, ``fin_fill``, ``fin_kv``,
-``fin_buf`` and ``fin_epoch`` of ``rzf_rdma_fin``, and ``tbl_valid``,
-``tbl_kv``, ``tbl_buf``, ``tbl_epoch`` and ``tbl_finishing`` of
-``rzf_rdma_fills``. The connections of the formal top follow ``rzf_rdma``
-(``fin_take``, ``unit_take``, ``tbl_refetch`` and the replan) and must be
-kept in step with it. The read data path ahead of the unpacker is not part
-of the proof.
+The bind names ``u_write.u_fin.fin_state``, ``fin_fill``, ``fin_kv``,
+``fin_buf`` and ``fin_epoch``, and ``u_fills.tbl_finishing``, ``tbl_kv``,
+``tbl_buf`` and ``tbl_epoch``, which must keep their meaning. The read data
+path ahead of the unpacker is not part of the proof.
 
-The three rules and the invariants are also concurrent assertions in
-``rzf_rdma_wr_chk``, bound into ``rzf_rdma``, so every simulation of the read
-DMA checks the assumptions that the proof makes of the rest of it. The
-unit test ``rdma_fill`` compiles it.
-
-The earlier bounded check of the whole read DMA (``abc bmc3``, 30 cycles,
-one job) is replaced by this proof.
+The two rules, ``a_take_free`` and the invariants are also concurrent
+assertions in ``rzf_rdma_wr_chk``, bound into ``rzf_rdma``, so every
+simulation of the read DMA checks the assumptions that the proof makes of
+the black boxes. The unit test ``rdma_fill`` compiles it.
 
 O and checksum alpha
 --------------------
 
 The output array forms ``alpha (*) O_old`` in the O base multipliers and
-``alpha (*) C`` and ``alpha (*) A`` in the checksum column, whose tolerance
-is formed from ``A``. Both read their alpha from the P buffer's alpha store:
-the multipliers every row of ``oa_mul_pbuf`` while ``oa_mul_valid`` is high,
-and the checksum column row ``oa_ck_p_row`` of ``oa_ck_p_buf`` at
-``oa_ck_load``, which ``rzf_out_cksum`` registers as the one alpha of both C
-and A. The two take the same value when the checksum column reads a buffer
-row that the multipliers have read and that has not been written since.
-``rzf_formal_out_alpha`` keeps a flag per buffer and row, set when the
-multipliers read the buffer and cleared when the row is written, and
-asserts it at every checksum load (``f_ck_row_seen``). The simulation form,
-with the alpha values themselves, is ``a_same_alpha`` of the bound checker.
+``alpha (*) C`` and ``alpha (*) A`` in the checksum column, and the row
+check's tolerance is formed from ``Ax``. Both sides read their alpha from
+the P buffer's alpha store. The multipliers read every row of
+``oa_mul_pbuf`` while ``oa_mul_valid`` is high, once for each granted word
+of the slice. The checksum column reads row ``oa_ck_p_row`` of
+``oa_ck_p_buf`` at ``oa_ck_load`` and registers it as the one ``in_alpha``
+of the checksum PE, whose C and A chains share that port. We show with two
+proofs that the value the checksum column takes for a row is the value that
+every O word of the same slice took for that row.
 
-The formal top ``rzf_formal_out_alpha_top`` holds the array's control, its P
-buffer and its checksum column, connected as in ``rzf_out_array``, with the
-checksum PE cut out (its outputs free) and every input free. The PE array
-and the row check are left out because nothing of theirs drives these
-three. With the whole array, Yosys did not finish building the model within
-300 s.
+``out_alpha`` keeps a flag per buffer and row in ``rzf_formal_out_alpha``,
+set when the multipliers read the buffer and cleared when the row is
+written. A write in the cycle of a read clears it, because that read took
+the old value. The proof asserts the flag at every checksum load:
 
-This proof is not closed. ``abc pdr`` reports ``f_ck_row_seen`` reachable
-at frame 24 after about 30 s, and SymbiYosys ends in ``ERROR`` because its
-witness converter stops on the trace, so ``make formal`` fails on it. The
-trace has not been analysed. It may come from the free inputs (P rows, tile
-commands, grants and ``flt_flush`` that the sequencer, the softmax and the
-scratchpad constrain), from array reads beyond their range, which Yosys
-reports as 1,222 undriven bits and treats as free, or from the design. An
-earlier form with the alpha values and ``smtbmc`` k-induction reached step
-12 of the base case in six minutes and did not close the induction. No RTL
-was changed for it.
+``f_ck_row_seen``: ``!(oa_ck_load && !o_alpha_seen[oa_ck_p_buf][oa_ck_p_row])``
+
+``out_alpha_value`` then compares the values. The solver picks one buffer
+row (``watch_buf``, ``watch_row``, held for the whole trace) and the
+property module records the alpha that the multipliers take for it.
+``f_mul_alpha_kept`` asserts that every later read of the multipliers
+returns the recorded value while the flag is set, and ``f_ck_alpha_same``
+that the checksum load of that row returns it too. ``f_watch_stored`` (the
+recorded value equals the row of ``u_pbuf.oa_pb_alpha`` while the flag is
+set) makes the three inductive at step 1. This proof assumes
+``f_ck_row_seen``, which ``out_alpha`` proves on the same model, so the two
+together give the value property.
+
+Both proofs run on ``rzf_out_array`` itself. The PE grid (``rzf_out_pe``),
+the base multipliers (``rzf_out_base``), the V registers (``rzf_out_vregs``),
+the checksum PE (``rzf_out_checksum_pe``), the row check
+(``rzf_out_check``) and the parity checks (``rzf_out_parity``) are black
+boxes. They take control signals but drive nothing back into the control,
+the P buffer or the checksum pass, so leaving their outputs free only adds
+behaviour. The control (with its tile loader), the P buffer, the checksum
+pass and the array's wiring between them are the RTL as written, and every
+input of the array is free, the descriptor included. The proof therefore
+holds for any head dimension, even one that changes within a slice. The
+proofs say nothing about the inside of the checksum PE.
+
+One rule is assumed of the softmax: P rows are transferred in the order 0
+to 15 and start again at row 0 after ``eng_clear`` or ``flt_flush``
+(Architecture, Scores, probabilities and completions). The bound checker
+asserts the same rule in simulation as ``a_p_row``, and ``a_same_alpha``
+and ``a_o_alpha_steady`` carry the value properties.
+
+The index proof needs one helper invariant of the control,
+``f_buffers_held``. Only the buffer at the fill pointer can be partly
+filled, the P row count is non-zero exactly while it is, and a slice's last
+pair that is on its way to the release (pair events 1 to 8) belongs to a
+buffer in its tail state. With it ``abc pdr`` closes the proof in about a
+minute of processor time. Without it, the same engine needed 121 s of
+processor time (308 s on the clock) with the tile loader also a black box,
+and had not finished after 140 s with the loader in place when it was
+stopped. ``smtbmc`` k-induction with the helper closes at depth 24 but takes
+over five minutes, so ``abc pdr`` is used.
+
+Before the rule was assumed, the proof failed, and the trace was read from a
+bounded ``smtbmc`` run to depth 26 on the earlier copy of the array's
+control. The failure at step 22 is a two-word slice in buffer 0 (the free
+descriptor gave ``d = 8``). Its first word is granted at step 10 and its
+last at step 11, and the buffer is released at step 20, eight pair events
+later. The P input then writes row 6 of buffer 0 as the first row after
+the release, while the checksum pass, which loads row ``r`` at ``f + 5 +
+r``, has reached row 6 only at step 21. The softmax never sends row 6
+first. With rows in order, a refill cannot reach row ``r`` before
+``f + 10 + r`` even for the shortest slice, so the cause was the free
+``p_row`` of the proof top and not the design. No RTL was changed.
 
 Sequencer mutant 11
 -------------------
@@ -298,9 +337,9 @@ decoder)                                    in codeword 1, which is miscorrected
 the commit condition
 head advances by two per         commit     fails ``f_head_after_commit`` at step 6
 commit
-waiting write no longer          rdma_wr    fails ``f_no_stale_write`` in the induction step,
-withdrawn (``dw_valid`` is                  and a bounded run of the same model fails it at
-``dw_pending``)                             step 4
+waiting write no longer          rdma_wr    fails ``f_no_stale_write`` in the base case at
+withdrawn (``dw_valid`` is                  step 4 (run on ``rzf_rdma`` with the black boxes)
+``dw_pending``)
 a clear or restart sets          tile_key   fails ``f_loading_keyed`` and ``f_read_keyed``
 ``tl_loading`` instead of
 clearing it
