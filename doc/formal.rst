@@ -25,28 +25,30 @@ outputs free in every cycle.
 ======================= ============================= ================= ===== =========== ==========
 proof                   top                           engine            depth run time    result
 ======================= ============================= ================= ===== =========== ==========
-``secded``              ``rzf_formal_secded``         ``abc pdr``       1     36 to 50 s  proved
-``ecc256``              ``rzf_formal_ecc256``         ``abc pdr``       1     53 to 85 s  proved
+``secded``              ``rzf_formal_secded``         ``abc pdr``       1     36 to 84 s  proved
+``ecc256``              ``rzf_formal_ecc256``         ``abc pdr``       1     53 to 133 s proved
 ``commit``              ``rzf_commit``                ``smtbmc yices``, 10    6 to 67 s   proved
                                                       k-induction
-``rdma_wr``             ``rzf_rdma``                  ``smtbmc yices``, 6     RDMA_T      proved
+``rdma_wr``             ``rzf_rdma``                  ``smtbmc yices``, 6     6 to 8 s    proved
                                                       k-induction
-``out_alpha``           ``rzf_out_array``             ``abc pdr``       \-    OA_T        proved
-``out_alpha_value``     ``rzf_out_array``             ``smtbmc          3     OAV_T       proved
+``out_alpha``           ``rzf_out_array``             ``abc pdr``       \-    70 to 123 s proved
+``out_alpha_value``     ``rzf_out_array``             ``smtbmc          3     19 to 37 s  proved
                                                       bitwuzla``,
                                                       k-induction
-``seq_kvfill``          ``rzf_formal_seq_kvfill``     ``smtbmc yices``, 4     about 20 s  proved
+``seq_kvfill``          ``rzf_formal_seq_kvfill``     ``smtbmc yices``, 4     20 to 34 s  proved
                                                       k-induction
-``seq_kvfill_window``   ``rzf_seq``                   ``smtbmc yices``, 4     about 12 s  proved
+``seq_kvfill_window``   ``rzf_seq``                   ``smtbmc yices``, 4     9 to 12 s   proved
                                                       k-induction
 ``tile_key``            ``rzf_tile_loader``           ``smtbmc yices``, 4     1 to 3 s    proved
                                                       k-induction
 ======================= ============================= ================= ===== =========== ==========
 
-The run times are wall-clock times on one core of a loaded machine (the
-upper figures of ``commit``, ``rdma_wr`` and ``tile_key`` were measured with
-``make build/formal/NAME.ok`` at a load average of about 42 on eight cores). A depth
-of 1 is complete for the two miters, because they hold no state.
+The run times are wall-clock times on one core of a machine shared with
+other builds. Each range holds the last ``make -j2 formal``, in which every
+proof passed at a load average of about 17 on eight cores, and earlier runs
+of ``make build/formal/NAME.ok`` (``commit`` and ``tile_key`` up to a load
+average of about 42), so they show the spread and not a bound.
+A depth of 1 is complete for the two miters, because they hold no state.
 
 SECDED(72,64)
 -------------
@@ -189,10 +191,11 @@ The bind names ``u_write.u_fin.fin_state``, ``fin_fill``, ``fin_kv``,
 ``tbl_buf`` and ``tbl_epoch``, which must keep their meaning. The read data
 path ahead of the unpacker is not part of the proof.
 
-The two rules, ``a_take_free`` and the invariants are also concurrent
-assertions in ``rzf_rdma_wr_chk``, bound into ``rzf_rdma``, so every
-simulation of the read DMA checks the assumptions that the proof makes of
-the black boxes. The unit test ``rdma_fill`` compiles it.
+The two rules, the free entry of a new fill (``a_take_free``), the
+invariants ``f_fin_entry`` and ``f_dw_entry`` and the rule itself are also
+concurrent assertions in ``rzf_rdma_wr_chk``, bound into ``rzf_rdma``, so
+every simulation of the read DMA checks the assumptions that the proof makes
+of the black boxes. The unit test ``rdma_fill`` compiles it.
 
 O and checksum alpha
 --------------------
@@ -252,20 +255,21 @@ buffer in its tail state. With it ``abc pdr`` closes the proof in about a
 minute of processor time. Without it, the same engine needed 121 s of
 processor time (308 s on the clock) with the tile loader also a black box,
 and had not finished after 140 s with the loader in place when it was
-stopped. ``smtbmc`` k-induction with the helper closes at depth 24 but takes
-over five minutes, so ``abc pdr`` is used.
+stopped. ``smtbmc`` k-induction with the helper, and the loader a black
+box, closes at depth 24 but took 314 s on the clock, so ``abc pdr`` is used.
 
-Before the rule was assumed, the proof failed, and the trace was read from a
-bounded ``smtbmc`` run to depth 26 on the earlier copy of the array's
-control. The failure at step 22 is a two-word slice in buffer 0 (the free
+Before the rule was assumed, the proof failed. SymbiYosys stops with an
+assertion error when it converts an ``abc pdr`` counterexample of this model,
+so the trace was read from a bounded ``smtbmc`` run to depth 26 on the
+earlier proof top, a copy of the array's control. The failure at step 22 is a two-word slice in buffer 0 (the free
 descriptor gave ``d = 8``). Its first word is granted at step 10 and its
-last at step 11, and the buffer is released at step 20, eight pair events
-later. The P input then writes row 6 of buffer 0 as the first row after
+last at step 11, and the buffer is free again at step 20, after the eight
+pair events of its last pair. The P input then writes row 6 of buffer 0 as the first row after
 the release, while the checksum pass, which loads row ``r`` at ``f + 5 +
 r``, has reached row 6 only at step 21. The softmax never sends row 6
 first. With rows in order, a refill cannot reach row ``r`` before
 ``f + 10 + r`` even for the shortest slice, so the cause was the free
-``p_row`` of the proof top and not the design. No RTL was changed.
+``p_row`` input of that top and not the design. No RTL was changed.
 
 Sequencer mutant 11
 -------------------
@@ -325,25 +329,32 @@ Planted bugs
 Each proof was run once on a copy of the RTL with one bug planted, to show
 that it fails.
 
-================================ ========== ==================================================
-bug                              proof      result
-================================ ========== ==================================================
-decoder matches only 7 of the    secded     fails ``f_double_detected``: flips of data bits 49
-8 syndrome bits                             and 54 give syndrome ``8'h60``, reported as single
-check word not interleaved       ecc256     fails ``f_corrected`` and ``f_reported``: a burst
-(bit ``8c + j``, encoder and                of four cells from check bit 13 puts three flips
-decoder)                                    in codeword 1, which is miscorrected
-``err_pending`` dropped from     commit     fails ``f_no_commit_with_error`` at step 6
+================================ ================= ==================================================
+bug                              proof             result
+================================ ================= ==================================================
+decoder matches only 7 of the    secded            fails ``f_double_detected``: flips of data bits 49
+8 syndrome bits                                    and 54 give syndrome ``8'h60``, reported as single
+check word not interleaved       ecc256            fails ``f_corrected`` and ``f_reported``: a burst
+(bit ``8c + j``, encoder and                       of four cells from check bit 13 puts three flips
+decoder)                                           in codeword 1, which is miscorrected
+``err_pending`` dropped from     commit            fails ``f_no_commit_with_error`` at step 6
 the commit condition
-head advances by two per         commit     fails ``f_head_after_commit`` at step 6
+head advances by two per         commit            fails ``f_head_after_commit`` at step 6
 commit
-waiting write no longer          rdma_wr    fails ``f_no_stale_write`` in the base case at
-withdrawn (``dw_valid`` is                  step 4 (run on ``rzf_rdma`` with the black boxes)
+waiting write no longer          rdma_wr           fails ``f_no_stale_write`` in the base case at
+withdrawn (``dw_valid`` is                         step 4 (run on ``rzf_rdma`` with the black boxes)
 ``dw_pending``)
-a clear or restart sets          tile_key   fails ``f_loading_keyed`` and ``f_read_keyed``
+a clear or restart sets          tile_key          fails ``f_loading_keyed`` and ``f_read_keyed``
 ``tl_loading`` instead of
 clearing it
-================================ ========== ==================================================
+checksum pass starts eight       out_alpha         ``abc pdr`` reports ``f_ck_row_seen`` reachable
+cycles after the first grant                       (miter output 1, frame 74). There is no trace,
+(``START_LAG`` 8 in                                because the witness conversion stops, and a
+``rzf_out_cksum``)                                 bounded run to depth 44 is too short to reach it
+checksum column reads the alpha  out_alpha_value   fails ``f_ck_alpha_same`` at step 24 of a bounded
+of the neighbouring row                            run, and the induction fails on it too
+(``oa_ck_row ^ 1``)
+================================ ================= ==================================================
 
 Running
 -------
