@@ -244,8 +244,9 @@ proofs say nothing about the inside of the checksum PE.
 One rule is assumed of the softmax: P rows are transferred in the order 0
 to 15 and start again at row 0 after ``eng_clear`` or ``flt_flush``
 (Architecture, Scores, probabilities and completions). The bound checker
-asserts the same rule in simulation as ``a_p_row``, and ``a_same_alpha``
-and ``a_o_alpha_steady`` carry the value properties.
+``rzf_out_array_chk`` asserts the same rule in simulation as ``a_p_row``,
+the helper invariant below as ``a_buffers_held``, and the value properties
+as ``a_same_alpha`` and ``a_o_alpha_steady``.
 
 The index proof needs one helper invariant of the control,
 ``f_buffers_held``. Only the buffer at the fill pointer can be partly

@@ -60,7 +60,12 @@ module rzf_out_array_chk (
     input logic [1:0] issue_buf,
     input logic wr_done,
     input logic [1:0] wr_done_pbuf,
-    input logic [15:0] drv_first
+    input logic [15:0] drv_first,
+    input logic [1:0] pb_state[3],
+    input logic [1:0] fill_ptr,
+    input logic [15:1] pe_valid,
+    input logic [15:1] pe_last,
+    input logic [1:0] pe_pbuf[1:15]
 );
 
   localparam int ROWS = 16;
@@ -348,6 +353,29 @@ module rzf_out_array_chk (
     end
   end
 
+  // Buffer invariants that the out_alpha proof relies on: only the buffer at
+  // the fill pointer is partly filled, exactly while its rows are coming, and
+  // a last pair before its release belongs to a buffer in its tail
+  localparam logic [1:0] PB_FILL = 2'd1;
+  localparam logic [1:0] PB_TAIL = 2'd3;
+  localparam int RELEASE_AT = 8;
+
+  logic buffers_held;
+  always_comb begin
+    buffers_held = fill_ptr < 2'd3 && (p_next != 0) == (pb_state[fill_ptr] == PB_FILL);
+    for (int b = 0; b < 3; b++) begin
+      if (pb_state[b] == PB_FILL && fill_ptr != 2'(b)) buffers_held = 1'b0;
+    end
+    for (int k = 1; k <= RELEASE_AT; k++) begin
+      if (pe_valid[k] && pe_last[k] && !(pe_pbuf[k] < 2'd3 && pb_state[pe_pbuf[k]] == PB_TAIL)) begin
+        buffers_held = 1'b0;
+      end
+    end
+  end
+
+  a_buffers_held :
+  assert property (@(posedge clk) disable iff (!rst_n) buffers_held);
+
   // The band copies of each group's chain start flag always agree
   a_first_copies :
   assert property (@(posedge clk) disable iff (!rst_n) drv_first[15:4] == {3{drv_first[3:0]}});
@@ -415,5 +443,10 @@ bind rzf_out_array rzf_out_array_chk u_rzf_out_array_chk (
     .issue_buf   (u_ctrl.oa_run_ptr),
     .wr_done     (oa_wr_done),
     .wr_done_pbuf(oa_wr_done_pbuf),
-    .drv_first   (oa_drv_first)
+    .drv_first   (oa_drv_first),
+    .pb_state    (u_ctrl.oa_pb_state),
+    .fill_ptr    (u_ctrl.oa_fill_ptr),
+    .pe_valid    (u_ctrl.oa_pe_valid),
+    .pe_last     (u_ctrl.oa_pe_last),
+    .pe_pbuf     (u_ctrl.oa_pe_pbuf)
 );
