@@ -260,6 +260,17 @@ mutants:
 include syn/pe/pe.mk
 include syn/top/synth.mk
 
+# Gate-level check of the units in syn/gate/units.txt: each unit's netlist
+# from reset at X in Icarus, then in place of its RTL in one top-level case.
+# Needs FLOW_HOME, so it is not part of CI; GATE_UNITS picks some units.
+GATE_DIR ?= $(BUILD)/gate
+GATE_CASE ?= d32
+GATE_UNITS ?=
+
+.PHONY: gate
+gate:
+	@$(PYTHON) syn/gate/gate.py --build $(GATE_DIR) --case $(GATE_CASE) $(GATE_UNITS)
+
 synth-unit: synth-unit-pe
 	@syn/exp2/run.sh $(BUILD)/syn_exp2
 

@@ -13,8 +13,16 @@ foreach dir [lsort [glob -type d $root/rtl/*]] {
     lappend search -y $dir
   }
 }
+# SYN_PARAMS overrides parameters of a unit top (NAME=VALUE, space separated),
+# for a unit whose instance in the top differs from its defaults
+set overrides {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach param $::env(SYN_PARAMS) {
+    lappend overrides -G $param
+  }
+}
 read_slang --keep-hierarchy -D SYNTHESIS -D RZF_ASAP7 --ignore-assertions -I $root/rtl/include \
-  {*}$search $root/rtl/top/rzf_top.v {*}$::env(SYN_MACRO_MODELS) --top $top
+  {*}$search $root/rtl/top/rzf_top.v {*}$::env(SYN_MACRO_MODELS) --top $top {*}$overrides
 hierarchy -check -top $top
 tee -q -o elab_stat.txt stat -top $top
 write_rtlil elab.il

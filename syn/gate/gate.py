@@ -1,0 +1,502 @@
+#!/usr/bin/env python3
+"""Gate-level check of synthesized units: reset from X in Icarus, and one top-level case with the unit's netlist."""
+
+import argparse
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+import types
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+UNITS_FILE = ROOT / "syn" / "gate" / "units.txt"
+WAIVERS = ROOT / "syn" / "gate" / "cells.vlt"
+RESET_CYCLES = 4
+AFTER_RESET_CYCLES = 8
+MIN_FREE_GB = 6
+FREE_WAIT_S = 1800
+
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+
+def read_units():
+    units = {}
+    for line in UNITS_FILE.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 4:
+            raise ValueError(f"{UNITS_FILE.name}: expected unit, params, data and reach: {line}")
+        unit, params, data, reach = fields
+        units[unit] = types.SimpleNamespace(
+            name=unit,
+            params=[] if params == "-" else params.split(","),
+            data=set() if data == "-" else set(data.split(",")),
+            reach=[] if reach == "-" else reach.split(","),
+        )
+    return units
+
+
+def cell_models():
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        raise RuntimeError("FLOW_HOME is not set")
+    folder = pathlib.Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    files = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
+    if len(files) < 6 or not all(path.is_file() for path in files):
+        raise RuntimeError(f"ASAP7 cell models missing under {folder}")
+    return [str(path) for path in files]
+
+
+def rtl_file(unit):
+    found = sorted((ROOT / "rtl").glob(f"*/{unit}.v"))
+    if len(found) != 1:
+        raise RuntimeError(f"expected one RTL file for {unit}, found {len(found)}")
+    return found[0]
+
+
+def log_run(command, log, **kwargs):
+    with open(log, "w") as handle:
+        handle.write("$ " + " ".join(shlex.quote(str(part)) for part in command) + "\n")
+        handle.flush()
+        return subprocess.run([str(part) for part in command], stdout=handle, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL, **kwargs).returncode
+
+
+# ----------------------------------------------------------------------------
+# Synthesis
+
+
+def rtl_stamp():
+    files = list((ROOT / "rtl").glob("*/*.v")) + list((ROOT / "rtl").glob("include/*.vh"))
+    files += list((ROOT / "syn" / "top").glob("*"))
+    return max(path.stat().st_mtime for path in files)
+
+
+def synthesize(unit, out):
+    """The project's synthesis flow with the unit as its top. Reuses a netlist newer than the RTL."""
+    folder = out / "syn"
+    netlist = folder / "netlist.v"
+    stamp = folder / "params"
+    wanted = " ".join(unit.params)
+    if netlist.is_file() and stamp.is_file() and stamp.read_text() == wanted \
+            and netlist.stat().st_mtime > rtl_stamp():
+        return netlist
+    env = dict(os.environ, SYN_TOP=unit.name)
+    env.pop("SYN_PARAMS", None)
+    if unit.params:
+        env["SYN_PARAMS"] = wanted
+    stamp.unlink(missing_ok=True)
+    code = log_run([ROOT / "syn" / "top" / "run.sh", folder], out / "synth.log", cwd=ROOT, env=env)
+    if code != 0 or not netlist.is_file():
+        raise RuntimeError(f"synthesis failed, see {out / 'synth.log'}")
+    stamp.write_text(wanted)
+    return netlist
+
+
+# ----------------------------------------------------------------------------
+# Netlist for simulation
+
+MODULE = re.compile(r"^module (\\\S+ |[A-Za-z_][\w$]*)\s*\(", re.M)
+
+
+def rtl_parameters(unit):
+    """The unit's parameters as (declaration without default, name, default)."""
+    text = rtl_file(unit.name).read_text()
+    header = re.search(rf"module\s+{unit.name}\s*#\s*\((.*?)\)\s*\(", text, re.S)
+    if not header:
+        return []
+    found = []
+    for match in re.finditer(r"parameter\s+((?:\[[^\]]*\]\s*)?)(\w+)\s*=\s*([^,]+?)\s*(?:,|$)", header.group(1)):
+        kind, name, default = match.groups()
+        found.append((f"parameter {kind}{name}".replace("  ", " "), name, default.strip()))
+    return found
+
+
+def prepare_netlist(unit, netlist, out):
+    """Rename the netlist's submodules so that they cannot clash with the RTL, and give its top the
+    unit's parameters, with a check that every instance uses the values it was synthesized for."""
+    text = netlist.read_text()
+    names = MODULE.findall(text)
+    if unit.name not in names:
+        raise RuntimeError(f"netlist has no module {unit.name}")
+    prefix = f"rzf_gate_{unit.name}__"
+    renamed = {}
+    for name in names:
+        if name == unit.name:
+            continue
+        if name.startswith("\\"):
+            renamed[name.strip()] = "\\" + prefix + name.strip()[1:] + " "
+        else:
+            renamed[name] = prefix + name
+    start = re.compile(r"^(\s*)(\\\S+ |[A-Za-z_][\w$]*)(?=[\s(])")
+    lines = []
+    for line in text.splitlines():
+        head = line.startswith("module ")
+        match = start.match(line[len("module "):] if head else line)
+        if match and match.group(2).strip() in renamed:
+            new = renamed[match.group(2).strip()]
+            if head:
+                line = "module " + new + line[len("module ") + match.end():]
+            else:
+                line = match.group(1) + new + line[match.end():]
+        lines.append(line)
+
+    synthesized = dict(param.split("=", 1) for param in unit.params)
+    parameters = rtl_parameters(unit)
+    unknown = set(synthesized) - {name for _, name, _ in parameters}
+    if unknown:
+        raise RuntimeError(f"{unit.name} has no parameter {', '.join(sorted(unknown))}")
+    body = []
+    if parameters:
+        for declaration, name, default in parameters:
+            body.append(f"  {declaration} = {default};")
+        mismatch = " || ".join(f"{name} !== {synthesized.get(name, default)}" for _, name, default in parameters)
+        values = " ".join(f"{name}={synthesized.get(name, default)}" for _, name, default in parameters)
+        body += [
+            "  initial begin",
+            f"    if ({mismatch})",
+            f'      $fatal(1, "GATE {unit.name}: the netlist was synthesized for {values}");',
+            "  end",
+        ]
+    top = next(index for index, line in enumerate(lines) if line.startswith(f"module {unit.name}("))
+    end = next(index for index in range(top, len(lines)) if lines[index].rstrip().endswith(");"))
+    lines[end + 1:end + 1] = body
+    gate = out / f"{unit.name}_gate.v"
+    gate.write_text("// Generated by syn/gate/gate.py from the synthesized netlist\n" + "\n".join(lines) + "\n")
+    return gate
+
+
+def top_ports(unit, gate):
+    """(direction, width, name) of every port of the netlist's top."""
+    text = gate.read_text()
+    begin = text.index(f"module {unit.name}(")
+    body = text[begin:text.index("endmodule", begin)]
+    ports = []
+    for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+);", body, re.M):
+        direction, high, low, name = match.groups()
+        width = int(high) - int(low) + 1 if high is not None else 1
+        ports.append((direction, width, name))
+    if not ports:
+        raise RuntimeError(f"no ports found on {unit.name}")
+    return ports
+
+
+# ----------------------------------------------------------------------------
+# Reset from X in Icarus
+
+
+def xcheck(unit, gate, cells, out):
+    """Every flop starts at X; reset is held with the other inputs at 0, then released. Returns
+    (passed, lines) with every output that still has X or Z bits after reset."""
+    ports = top_ports(unit, gate)
+    names = {name for _, _, name in ports}
+    if not {"clk", "rst_n"} <= names:
+        raise RuntimeError(f"{unit.name} has no clk and rst_n ports")
+    inputs = [(width, name) for direction, width, name in ports if direction == "input" and name not in ("clk", "rst_n")]
+    outputs = [(width, name) for direction, width, name in ports if direction == "output"]
+    missing = unit.data - {name for _, name in outputs}
+    if missing:
+        raise RuntimeError(f"data outputs {sorted(missing)} are not ports of {unit.name}")
+
+    tb = ["`timescale 1ns/1ps", "module xcheck_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
+    tb += [f"  reg [{width - 1}:0] {name} = {{{width}{{1'b0}}}};" for width, name in inputs]
+    tb += [f"  wire [{width - 1}:0] {name};" for width, name in outputs]
+    overrides = ", ".join(f".{name}({value})" for name, value in (param.split("=", 1) for param in unit.params))
+    tb += [f"  {unit.name} #({overrides}) u_dut (" if overrides else f"  {unit.name} u_dut ("]
+    tb += [f"      .{name}({name})," for _, _, name in ports]
+    tb[-1] = tb[-1].rstrip(",")
+    tb += ["  );", "", "  always #1 clk = ~clk;", "", "  task report(input [8*8-1:0] phase);", "    begin"]
+    for width, name in outputs:
+        tb.append(f'      $display("XCHECK %0s {name} {width} %b", phase, {name});')
+    tb += [
+        "    end",
+        "  endtask",
+        "",
+        "  initial begin",
+        f"    repeat ({RESET_CYCLES}) @(posedge clk);",
+        "    #0.5 report(\"reset\");",
+        "    @(negedge clk) rst_n = 1'b1;",
+        f"    repeat ({AFTER_RESET_CYCLES}) @(posedge clk);",
+        "    #0.5 report(\"after\");",
+        "    $finish;",
+        "  end",
+        "endmodule",
+    ]
+    bench = out / "xcheck_tb.v"
+    bench.write_text("// Generated by syn/gate/gate.py\n" + "\n".join(tb) + "\n")
+    image = out / "xcheck.vvp"
+    if log_run(["iverilog", "-g2012", "-o", image, "-s", "xcheck_tb", bench, gate] + cells,
+               out / "xcheck_build.log") != 0:
+        raise RuntimeError(f"Icarus could not compile, see {out / 'xcheck_build.log'}")
+    if log_run(["vvp", "-n", image], out / "xcheck.log", timeout=600) != 0:
+        raise RuntimeError(f"Icarus run failed, see {out / 'xcheck.log'}")
+
+    seen = {}
+    for line in (out / "xcheck.log").read_text().splitlines():
+        if line.startswith("XCHECK "):
+            _, phase, name, width, value = line.split()
+            seen[(phase, name)] = value
+    passed = True
+    lines = []
+    for width, name in outputs:
+        for phase in ("reset", "after"):
+            if (phase, name) not in seen:
+                raise RuntimeError(f"no {phase} value of {name} in {out / 'xcheck.log'}")
+        unknown = sum(bit in "xXzZ" for bit in seen[("after", name)])
+        unknown_reset = sum(bit in "xXzZ" for bit in seen[("reset", name)])
+        if unknown:
+            kind = "data" if name in unit.data else "control"
+            passed = passed and kind == "data"
+            lines.append(f"{name} [{width}] {kind}: {unknown} bits X after reset, {unknown_reset} in reset")
+        elif unknown_reset:
+            lines.append(f"{name} [{width}]: {unknown_reset} bits X in reset, known after release")
+    flops = len(re.findall(r"^\s*DFF\w+ ", gate.read_text(), re.M))
+    plain = len(re.findall(r"^\s*DFFH\w+ ", gate.read_text(), re.M))
+    lines.append(f"{len(outputs)} outputs, {flops} flops of which {plain} without reset")
+    return passed, lines
+
+
+# ----------------------------------------------------------------------------
+# Top-level case with the netlist in place of the RTL
+
+
+def wait_for_memory(log):
+    waited = 0
+    while True:
+        with open("/proc/meminfo") as handle:
+            info = dict(line.split(":", 1) for line in handle)
+        free_gb = int(info["MemAvailable"].split()[0]) / 2**20
+        if free_gb >= MIN_FREE_GB:
+            return
+        if waited >= FREE_WAIT_S:
+            raise RuntimeError(f"only {free_gb:.1f} GB available after waiting {waited} s")
+        if waited == 0:
+            log(f"waiting for {MIN_FREE_GB} GB of free memory ({free_gb:.1f} GB now)")
+        time.sleep(30)
+        waited += 30
+
+
+BIND = re.compile(r"^bind\s+(\w+)\s.*?\);[ \t]*\n", re.M | re.S)
+LITERAL = re.compile(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+")
+KEYWORDS = {"bind"}
+
+
+def gate_checkers(unit, gate, checkers, out):
+    """The bound checkers, less the binds into the unit that reach past its ports and parameters, which
+    the netlist does not have. Returns the files to compile and the binds left out."""
+    known = {name for _, _, name in top_ports(unit, gate)} | {name for _, name, _ in rtl_parameters(unit)}
+    files = []
+    dropped = []
+    for name in checkers:
+        text = (ROOT / name).read_text()
+
+        def keep(match):
+            if match.group(1) != unit.name:
+                return match.group(0)
+            statement = LITERAL.sub(" ", re.sub(r"\.\w+\s*\(", "(", match.group(0)))
+            words = re.findall(r"[A-Za-z_]\w*", statement)[3:]
+            foreign = sorted({word for word in words if word not in known and word not in KEYWORDS})
+            if not foreign:
+                return match.group(0)
+            checker = match.group(0).split()[2]
+            dropped.append(f"{checker} ({name}): reaches {', '.join(foreign[:4])}")
+            return "\n" * match.group(0).count("\n")
+
+        changed = BIND.sub(keep, text)
+        if changed == text:
+            files.append(name)
+        else:
+            copy = out / "checkers" / pathlib.Path(name).name
+            copy.parent.mkdir(exist_ok=True)
+            copy.write_text(changed)
+            files.append(str(copy))
+    return files, dropped
+
+
+def gate_testbench(unit, out, tb_files):
+    """The testbench, with every write into the unit's internals (an injection hook) turned into a fatal
+    error, because the netlist has no such variables. Returns the files and the hooks replaced."""
+    files = []
+    hooks = []
+    for name in tb_files:
+        text = (ROOT / name).read_text()
+        for path in unit.reach:
+            target = re.compile(rf"(u_dut\.{re.escape(path)}\.[\w.\[\]+\-*: ]*?)\s*(?:\^=|\|=|&=|=(?!=))[^;]*;")
+
+            def hook(match):
+                hooks.append(f"{pathlib.Path(name).name}: {match.group(1).strip()}")
+                return f'$fatal(1, "GATE {unit.name}: no write into the netlist");'
+
+            text = target.sub(hook, text)
+            if re.search(rf"u_dut\.{re.escape(path)}\.", text):
+                raise RuntimeError(f"{name} still reaches into u_dut.{path}")
+        if text == (ROOT / name).read_text():
+            files.append(name)
+        else:
+            copy = out / "tb" / pathlib.Path(name).name
+            copy.parent.mkdir(exist_ok=True)
+            copy.write_text(text)
+            files.append(str(copy))
+    return files, hooks
+
+
+def build_top(unit, gate, cells, out, config, verilator, log):
+    """The default top-level testbench with the unit's RTL file left out and its netlist compiled in."""
+    import run_top
+    import top_jobs
+
+    flags = top_jobs.CONFIGS[config]
+    if flags.get("flip"):
+        raise RuntimeError("the gate build takes no flip configuration")
+    replaced = rtl_file(unit.name).relative_to(ROOT)
+    listed = [line.strip() for line in (ROOT / "rtl" / "rzf.f").read_text().splitlines() if line.strip()]
+    if str(replaced) not in listed:
+        raise RuntimeError(f"{replaced} is not in rtl/rzf.f")
+    file_list = out / "rzf_gate.f"
+    file_list.write_text("\n".join(str(ROOT / line) if not line.startswith("+") else line
+                                   for line in listed if line != str(replaced)) + "\n")
+
+    arguments, dirs, checkers = run_top.rtl_arguments()
+    arguments = [str(file_list) if part == "rtl/rzf.f" else part for part in arguments]
+    checkers, dropped = gate_checkers(unit, gate, checkers, out)
+    tb_files, hooks = gate_testbench(unit, out, run_top.TB_FILES)
+    notes = [f"bind left out: {text}" for text in dropped] + [f"testbench hook disabled: {text}" for text in hooks]
+    obj = out / "obj"
+    command = [
+        verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
+        "--build-jobs", "2", "--Mdir", str(obj), "--top-module", run_top.TB_TOP,
+        f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
+        f"-GRZF_HAS_SAFETY={flags['safety']}", "--hierarchical", "dv/tb/tb_hier.vlt", str(WAIVERS),
+        "-Wno-SPECIFYIGN",
+    ] + arguments + checkers + [str(gate)] + cells + tb_files
+    binary = obj / f"V{run_top.TB_TOP}"
+    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + [gate, WAIVERS]
+    inputs += [ROOT / name for name in run_top.TB_FILES] + [ROOT / "dv" / "checkers" / pathlib.Path(name).name
+                                                          for name in checkers]
+    stamp = out / "command"
+    if binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command) \
+            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs):
+        return binary, notes
+    wait_for_memory(log)
+    start = time.monotonic()
+    stamp.unlink(missing_ok=True)
+    if log_run(command, out / "build.log", cwd=ROOT) != 0 or not binary.is_file():
+        raise RuntimeError(f"testbench build failed, see {out / 'build.log'}")
+    stamp.write_text(" ".join(command))
+    notes.append(f"testbench built in {time.monotonic() - start:.0f} s")
+    return binary, notes
+
+
+def run_top_case(unit, binary, out, case_name, timeout):
+    import run_top
+
+    entries = [entry for suite in ("directed", "ci") for entry in run_top.load_cases(suite)
+               if entry["name"] == case_name]
+    if not entries:
+        raise RuntimeError(f"no top-level case {case_name}")
+    args = types.SimpleNamespace(dut=[], timeout=timeout)
+    case, outcome = run_top.run_case(entries[0], binary, out / "cases", args)
+    return outcome.passed, [outcome.summary_line(case)] + outcome.details[:12]
+
+
+# ----------------------------------------------------------------------------
+
+
+def check_unit(unit, args, cells, log):
+    out = pathlib.Path(args.build).resolve() / unit.name
+    out.mkdir(parents=True, exist_ok=True)
+    results = {}
+
+    def step(name, action):
+        start = time.monotonic()
+        try:
+            passed, lines = action()
+        except (RuntimeError, ValueError, OSError, subprocess.SubprocessError) as error:
+            passed, lines = False, [f"could not run: {error}"]
+        results[name] = passed
+        text = f"{unit.name} {name} {'PASS' if passed else 'FAIL'} ({time.monotonic() - start:.0f} s)"
+        log(text)
+        for line in lines:
+            log(f"    {line}")
+        with open(out / "result.txt", "a") as handle:
+            handle.write(text + "\n" + "".join(f"    {line}\n" for line in lines))
+
+    (out / "result.txt").write_text("")
+    netlist = {}
+
+    def synth():
+        netlist["gate"] = prepare_netlist(unit, synthesize(unit, out), out)
+        return True, [f"netlist {netlist['gate']}"]
+
+    step("synth", synth)
+    if not results["synth"]:
+        results["xcheck"] = results["top"] = False
+        return results
+    step("xcheck", lambda: xcheck(unit, netlist["gate"], cells, out))
+    if args.no_top:
+        results["top"] = None
+        return results
+
+    def top():
+        binary, notes = build_top(unit, netlist["gate"], cells, out, "full", args.verilator, log)
+        passed, lines = run_top_case(unit, binary, out, args.case, args.timeout)
+        return passed, notes + lines
+
+    step(f"top {args.case}", top)
+    results["top"] = results.pop(f"top {args.case}")
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="*", help="units of syn/gate/units.txt (default: all)")
+    parser.add_argument("--build", default=str(ROOT / "build" / "gate"))
+    parser.add_argument("--case", default="d32", help="the top-level case (default d32)")
+    parser.add_argument("--no-top", action="store_true", help="synthesis and the X check only")
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for the top-level case")
+    args = parser.parse_args()
+
+    known = read_units()
+    names = args.units or list(known)
+    unknown = [name for name in names if name not in known]
+    if unknown:
+        print(f"gate FAILED: not in {UNITS_FILE.name}: {' '.join(unknown)}")
+        return 1
+    try:
+        cells = cell_models()
+    except RuntimeError as error:
+        print(f"gate FAILED: {error}")
+        return 1
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    def log(text):
+        print(text, flush=True)
+
+    rows = []
+    for name in names:
+        results = check_unit(known[name], args, cells, log)
+        rows.append((name, results))
+
+    def word(value):
+        return "not run" if value is None else "PASS" if value else "FAIL"
+
+    table = [f"{'unit':16} {'synth':8} {'xcheck':8} top {args.case}"]
+    table += [f"{name:16} {word(r['synth']):8} {word(r['xcheck']):8} {word(r['top'])}" for name, r in rows]
+    (build / "summary.txt").write_text("\n".join(table) + "\n")
+    print("\n".join(table))
+    failed = [name for name, r in rows if not all(value in (True, None) for value in r.values())]
+    if failed:
+        print(f"gate FAILED: {' '.join(failed)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
