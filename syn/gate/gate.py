@@ -17,7 +17,7 @@ WAIVERS = ROOT / "syn" / "gate" / "cells.vlt"
 RESET_CYCLES = 4
 AFTER_RESET_CYCLES = 8
 MIN_FREE_GB = 6
-FREE_WAIT_S = 1800
+FREE_WAIT_S = 5400
 
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
@@ -35,7 +35,7 @@ def read_units():
         units[unit] = types.SimpleNamespace(
             name=unit,
             params=[] if params == "-" else params.split(","),
-            data=set() if data == "-" else set(data.split(",")),
+            data={} if data == "-" else dict((item.split(":") + [None])[:2] for item in data.split(",")),
             reach=[] if reach == "-" else reach.split(","),
         )
     return units
@@ -199,7 +199,7 @@ def xcheck(unit, gate, cells, out):
         raise RuntimeError(f"{unit.name} has no clk and rst_n ports")
     inputs = [(width, name) for direction, width, name in ports if direction == "input" and name not in ("clk", "rst_n")]
     outputs = [(width, name) for direction, width, name in ports if direction == "output"]
-    missing = unit.data - {name for _, name in outputs}
+    missing = (set(unit.data) | set(filter(None, unit.data.values()))) - {name for _, name in outputs}
     if missing:
         raise RuntimeError(f"data outputs {sorted(missing)} are not ports of {unit.name}")
 
@@ -249,10 +249,15 @@ def xcheck(unit, gate, cells, out):
                 raise RuntimeError(f"no {phase} value of {name} in {out / 'xcheck.log'}")
         unknown = sum(bit in "xXzZ" for bit in seen[("after", name)])
         unknown_reset = sum(bit in "xXzZ" for bit in seen[("reset", name)])
+        qualifier = unit.data.get(name)
+        if name in unit.data and qualifier and seen[("after", qualifier)] != "0":
+            passed = False
+            lines.append(f"{name} [{width}] data: its qualifier {qualifier} is {seen[('after', qualifier)]} after reset")
         if unknown:
             kind = "data" if name in unit.data else "control"
             passed = passed and kind == "data"
-            lines.append(f"{name} [{width}] {kind}: {unknown} bits X after reset, {unknown_reset} in reset")
+            note = f", qualified by {qualifier} = 0" if qualifier else ""
+            lines.append(f"{name} [{width}] {kind}: {unknown} bits X after reset, {unknown_reset} in reset{note}")
         elif unknown_reset:
             lines.append(f"{name} [{width}]: {unknown_reset} bits X in reset, known after release")
     flops = len(re.findall(r"^\s*DFF\w+ ", gate.read_text(), re.M))
