@@ -1311,3 +1311,98 @@ conflicting drivers on the function's variables and the synthesis step
 failed). Alone (``SYN_TOP=rzf_spad_banks``), the banks then have 12.7 ps of
 slack, from ``init_busy`` to ``inj_bank_hit``, and no module misses. The
 scrub-result path of ``rzf_spad`` has not been run again.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the whole design (about ten million cells) is
+too large to simulate on our machines, so ``make gate`` takes the netlists
+one unit at a time. Each unit is synthesized alone with the flow of the
+previous section, and its netlist then takes the place of its RTL in the
+default build of the top level, with the rest of the design left at RTL.
+The units are those of ``syn/gate/units.txt``: the five control units
+(``rzf_commit``, ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``, ``rzf_regs``)
+and one PE of each array (``rzf_score_pe``, ``rzf_out_pe``). The target
+needs ``FLOW_HOME`` and is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - step
+     - tool
+     - work
+   * - synth
+     - ``syn/top/run.sh``
+     - the unit as ``SYN_TOP``: ``read_slang``, ASAP7 RVT cells at the slow
+       corner, fakeram7 macros as black boxes, ``netlist.v``
+   * - xcheck
+     - Icarus Verilog 13
+     - the unit's netlist alone, reset from X (below)
+   * - top
+     - Verilator 5.052
+     - one top-level case (``d32`` unless ``GATE_CASE`` names another) with
+       the netlist in place of the unit's RTL
+
+``GATE_UNITS`` picks some of the units. Each unit writes
+``result.txt`` in its folder under ``$(BUILD)/gate``, and the run ends with
+a table of pass and fail per unit and step in ``summary.txt``. A unit whose
+instance in the top sets a parameter away from its default is synthesized
+with that value: ``syn/gate/units.txt`` gives it, and ``syn/top/run.sh``
+passes ``SYN_PARAMS`` (``NAME=VALUE``, space separated) to ``read_slang``.
+The fault manager is the only such unit (``LS_BUILT = 5'b11111``).
+
+The netlist keeps the unit's hierarchy, so its submodules are renamed
+(``rzf_gate_<unit>__<module>``) to keep them apart from the RTL modules of
+the same name elsewhere in the design. Its top gets the unit's parameters
+back, and an initial block stops the simulation with ``$fatal`` when an
+instance passes values other than those it was synthesized for.
+
+Cell models
+~~~~~~~~~~~
+
+Both simulators read the platform's cell models unchanged (``*RVT*.v`` and
+``empty.v`` under ``platforms/asap7/verilog/stdcell``), so no mapping of
+the cells to plain assignments is needed. Verilator 5.052 reads their UDP
+tables, including those of the reset flop ``DFFASRHQNx1``, and ignores
+their specify blocks. It warns about every specify block while parsing,
+before a configuration file applies, so the gate build turns
+``SPECIFYIGN`` off on its command line, and ``syn/gate/cells.vlt`` waives
+the remaining warnings of the cell models and the netlists. Both
+simulations run without delays, so they check function and reset, not
+timing.
+
+Top-level case
+~~~~~~~~~~~~~~
+
+The gate build is the default build (every option in) with the unit's RTL
+file taken out of the file list and the netlist and cell models added. The
+PEs stay hierarchical blocks (``tb_hier.vlt``), so a PE netlist is
+verilated once and placed at every position of its array. The case passes
+on the same checks as in the RTL build: every byte written matches the
+reference model and no bound checker fires. Three things differ from the
+RTL build.
+
+* The throughput probe is left out, as in the stub builds, because it
+  reads the sequencer's internal signals. The case does not use it.
+* A checker bound into the unit itself stays when it connects only the
+  unit's ports and parameters. One that reads internal signals is left out,
+  and the result lists it.
+* The testbench's injection hooks that write into the job queue's flops
+  (the bit flips of the inject suite) have nothing to write in a netlist.
+  The gate build compiles a copy of the testbench in which they call
+  ``$fatal`` instead. The case does not use them.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus starts every flop of the netlist at X, because neither the netlist
+nor the cell models set an initial value. The bench holds ``rst_n`` low
+for four cycles with every other input at 0, releases it and clocks eight
+more cycles with the inputs still at 0. Every output must then be 0 or 1.
+An output that carries data may stay X only when ``syn/gate/units.txt``
+lists it together with the valid or strobe output that qualifies it, and
+that output must read 0. A PE's result has no such output, because the
+array tracks which results are valid. As a check of the bench itself, a
+run of the commit unit with ``rst_n`` never asserted leaves every output at
+X.

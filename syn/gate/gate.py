@@ -303,8 +303,9 @@ def gate_checkers(unit, gate, checkers, out):
         def keep(match):
             if match.group(1) != unit.name:
                 return match.group(0)
+            instance = re.search(r"(\w+)\s*\(\s*\.", match.group(0)).group(1)
             statement = LITERAL.sub(" ", re.sub(r"\.\w+\s*\(", "(", match.group(0)))
-            words = re.findall(r"[A-Za-z_]\w*", statement)[3:]
+            words = [word for word in re.findall(r"[A-Za-z_]\w*", statement)[3:] if word != instance]
             foreign = sorted({word for word in words if word not in known and word not in KEYWORDS})
             if not foreign:
                 return match.group(0)
@@ -350,37 +351,42 @@ def gate_testbench(unit, out, tb_files):
     return files, hooks
 
 
-def build_top(unit, gate, cells, out, config, verilator, log):
-    """The default top-level testbench with the unit's RTL file left out and its netlist compiled in."""
+def build_top(pairs, cells, out, config, verilator, log):
+    """The default top-level testbench with each unit's RTL file left out and its netlist compiled in.
+    pairs holds (unit, netlist) for every unit replaced."""
     import run_top
     import top_jobs
 
     flags = top_jobs.CONFIGS[config]
     if flags.get("flip"):
         raise RuntimeError("the gate build takes no flip configuration")
-    replaced = rtl_file(unit.name).relative_to(ROOT)
+    replaced = {str(rtl_file(unit.name).relative_to(ROOT)) for unit, _ in pairs}
     listed = [line.strip() for line in (ROOT / "rtl" / "rzf.f").read_text().splitlines() if line.strip()]
-    if str(replaced) not in listed:
-        raise RuntimeError(f"{replaced} is not in rtl/rzf.f")
+    if replaced - set(listed):
+        raise RuntimeError(f"{' '.join(sorted(replaced - set(listed)))} not in rtl/rzf.f")
     file_list = out / "rzf_gate.f"
     file_list.write_text("\n".join(str(ROOT / line) if not line.startswith("+") else line
-                                   for line in listed if line != str(replaced)) + "\n")
+                                   for line in listed if line not in replaced) + "\n")
 
     arguments, dirs, checkers = run_top.rtl_arguments()
     arguments = [str(file_list) if part == "rtl/rzf.f" else part for part in arguments]
-    checkers, dropped = gate_checkers(unit, gate, checkers, out)
-    tb_files, hooks = gate_testbench(unit, out, run_top.TB_FILES)
-    notes = [f"bind left out: {text}" for text in dropped] + [f"testbench hook disabled: {text}" for text in hooks]
+    tb_files = run_top.TB_FILES
+    notes = []
+    for unit, gate in pairs:
+        checkers, dropped = gate_checkers(unit, gate, checkers, out)
+        tb_files, hooks = gate_testbench(unit, out, tb_files)
+        notes += [f"bind left out: {text}" for text in dropped] + [f"testbench hook disabled: {text}" for text in hooks]
+    gates = [gate for _, gate in pairs]
     obj = out / "obj"
     command = [
         verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
         "--build-jobs", "2", "--Mdir", str(obj), "--top-module", run_top.TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
         f"-GRZF_HAS_SAFETY={flags['safety']}", "--hierarchical", "dv/tb/tb_hier.vlt", str(WAIVERS),
-        "-Wno-SPECIFYIGN",
-    ] + arguments + checkers + [str(gate)] + cells + tb_files
+        "-Wno-SPECIFYIGN", "-Wno-UNOPTFLAT",
+    ] + arguments + checkers + [str(gate) for gate in gates] + cells + tb_files
     binary = obj / f"V{run_top.TB_TOP}"
-    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + [gate, WAIVERS]
+    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + gates + [WAIVERS]
     inputs += [ROOT / name for name in run_top.TB_FILES] + [ROOT / "dv" / "checkers" / pathlib.Path(name).name
                                                           for name in checkers]
     stamp = out / "command"
@@ -441,20 +447,40 @@ def check_unit(unit, args, cells, log):
     step("synth", synth)
     if not results["synth"]:
         results["xcheck"] = results["top"] = False
-        return results
+        return results, None
     step("xcheck", lambda: xcheck(unit, netlist["gate"], cells, out))
-    if args.no_top:
+    if args.no_top or args.together:
         results["top"] = None
-        return results
+        return results, netlist["gate"]
 
     def top():
-        binary, notes = build_top(unit, netlist["gate"], cells, out, "full", args.verilator, log)
+        binary, notes = build_top([(unit, netlist["gate"])], cells, out, "full", args.verilator, log)
         passed, lines = run_top_case(unit, binary, out, args.case, args.timeout)
         return passed, notes + lines
 
     step(f"top {args.case}", top)
     results["top"] = results.pop(f"top {args.case}")
-    return results
+    return results, netlist["gate"]
+
+
+def check_together(pairs, args, cells, log):
+    """One top-level case with the netlists of every unit given in place of their RTL."""
+    out = pathlib.Path(args.build).resolve() / "together"
+    out.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    try:
+        binary, notes = build_top(pairs, cells, out, "full", args.verilator, log)
+        passed, lines = run_top_case(None, binary, out, args.case, args.timeout)
+        lines = notes + lines
+    except (RuntimeError, ValueError, OSError, subprocess.SubprocessError) as error:
+        passed, lines = False, [f"could not run: {error}"]
+    names = " ".join(unit.name for unit, _ in pairs)
+    text = f"together ({names}) top {args.case} {'PASS' if passed else 'FAIL'} ({time.monotonic() - start:.0f} s)"
+    log(text)
+    for line in lines:
+        log(f"    {line}")
+    (out / "result.txt").write_text(text + "\n" + "".join(f"    {line}\n" for line in lines))
+    return passed
 
 
 def main():
@@ -463,6 +489,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "gate"))
     parser.add_argument("--case", default="d32", help="the top-level case (default d32)")
     parser.add_argument("--no-top", action="store_true", help="synthesis and the X check only")
+    parser.add_argument("--together", action="store_true",
+                        help="one top-level case with every unit's netlist at once, not one per unit")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for the top-level case")
     args = parser.parse_args()
@@ -485,16 +513,25 @@ def main():
         print(text, flush=True)
 
     rows = []
+    pairs = []
     for name in names:
-        results = check_unit(known[name], args, cells, log)
+        results, gate = check_unit(known[name], args, cells, log)
         rows.append((name, results))
+        if gate:
+            pairs.append((known[name], gate))
+    if args.together and not args.no_top:
+        passed = check_together(pairs, args, cells, log) if pairs else False
+        for _, results in rows:
+            if results["synth"]:
+                results["top"] = passed
 
     def word(value):
         return "not run" if value is None else "PASS" if value else "FAIL"
 
-    table = [f"{'unit':16} {'synth':8} {'xcheck':8} top {args.case}"]
+    together = " (all at once)" if args.together else ""
+    table = [f"{'unit':16} {'synth':8} {'xcheck':8} top {args.case}{together}"]
     table += [f"{name:16} {word(r['synth']):8} {word(r['xcheck']):8} {word(r['top'])}" for name, r in rows]
-    (build / "summary.txt").write_text("\n".join(table) + "\n")
+    (build / ("summary_together.txt" if args.together else "summary.txt")).write_text("\n".join(table) + "\n")
     print("\n".join(table))
     failed = [name for name, r in rows if not all(value in (True, None) for value in r.values())]
     if failed:
