@@ -313,15 +313,18 @@ def gate_checkers(unit, gate, checkers, out):
             dropped.append(f"{checker} ({name}): reaches {', '.join(foreign[:4])}")
             return "\n" * match.group(0).count("\n")
 
-        changed = BIND.sub(keep, text)
-        if changed == text:
-            files.append(name)
-        else:
-            copy = out / "checkers" / pathlib.Path(name).name
-            copy.parent.mkdir(exist_ok=True)
-            copy.write_text(changed)
-            files.append(str(copy))
+        files.append(edited_copy(name, text, BIND.sub(keep, text), out / "checkers"))
     return files, dropped
+
+
+def edited_copy(name, original, text, folder):
+    """The file to compile: name itself when unchanged, else a copy with the edits in folder."""
+    if text == original:
+        return name
+    copy = folder / pathlib.Path(name).name
+    copy.parent.mkdir(parents=True, exist_ok=True)
+    copy.write_text(text)
+    return str(copy)
 
 
 def gate_testbench(unit, out, tb_files):
@@ -330,7 +333,7 @@ def gate_testbench(unit, out, tb_files):
     files = []
     hooks = []
     for name in tb_files:
-        text = (ROOT / name).read_text()
+        original = text = (ROOT / name).read_text()
         for path in unit.reach:
             target = re.compile(rf"(u_dut\.{re.escape(path)}\.[\w.\[\]+\-*: ]*?)\s*(?:\^=|\|=|&=|=(?!=))[^;]*;")
 
@@ -341,13 +344,7 @@ def gate_testbench(unit, out, tb_files):
             text = target.sub(hook, text)
             if re.search(rf"u_dut\.{re.escape(path)}\.", text):
                 raise RuntimeError(f"{name} still reaches into u_dut.{path}")
-        if text == (ROOT / name).read_text():
-            files.append(name)
-        else:
-            copy = out / "tb" / pathlib.Path(name).name
-            copy.parent.mkdir(exist_ok=True)
-            copy.write_text(text)
-            files.append(str(copy))
+        files.append(edited_copy(name, original, text, out / "tb"))
     return files, hooks
 
 
