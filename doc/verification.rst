@@ -1364,21 +1364,23 @@ Cell models
 Both simulators read the platform's cell models unchanged (``*RVT*.v`` and
 ``empty.v`` under ``platforms/asap7/verilog/stdcell``), so no mapping of
 the cells to plain assignments is needed. Verilator 5.052 reads their UDP
-tables, including those of the reset flop ``DFFASRHQNx1``, and ignores
-their specify blocks. It warns about every specify block while parsing,
-before a configuration file applies, so the gate build turns
-``SPECIFYIGN`` off on its command line, and ``syn/gate/cells.vlt`` waives
-the remaining warnings of the cell models and the netlists. Both
-simulations run without delays, so they check function and reset, not
-timing.
+tables and ignores their specify blocks. A small bench of the reset flop
+``DFFASRHQNx1`` and a NAND gate gave the same values in Verilator and
+Icarus. Verilator warns about every specify block while parsing, before a
+configuration file applies, and about the netlists' bit-level false loops
+(``UNOPTFLAT``) in spite of a file waiver, so the gate build turns these
+two warnings off on its command line. ``syn/gate/cells.vlt`` waives the
+other warnings of the cell models and the netlists. Both simulations run
+without delays, so they check function and reset, not timing.
 
 Top-level case
 ~~~~~~~~~~~~~~
 
 The gate build is the default build (every option in) with the unit's RTL
-file taken out of the file list and the netlist and cell models added. The
-PEs stay hierarchical blocks (``tb_hier.vlt``), so a PE netlist is
-verilated once and placed at every position of its array. The case passes
+file taken out of the file list and the netlist and cell models added. A
+PE netlist keeps the PE's module name, so the hierarchical blocks of
+``tb_hier.vlt`` still apply: it is verilated once and placed at every
+position of its array. The case passes
 on the same checks as in the RTL build: every byte written matches the
 reference model and no bound checker fires. Three things differ from the
 RTL build.
@@ -1406,3 +1408,84 @@ that output must read 0. A PE's result has no such output, because the
 array tracks which results are valid. As a check of the bench itself, a
 run of the commit unit with ``rst_n`` never asserted leaves every output at
 X.
+
+Results
+~~~~~~~
+
+Every unit of the list was synthesized and passed the check of reset from
+X (``make gate``, run as ``syn/gate/gate.py --no-top`` for all seven
+units). The flop counts are those of the synthesis report, every instance
+counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 9 12 53
+
+   * - unit
+     - cells
+     - flops
+     - reset from X
+     - outputs left X after reset, and why
+   * - ``rzf_commit``
+     - 21,157
+     - 2,770
+     - pass
+     - none
+   * - ``rzf_fault``
+     - 2,148
+     - 356
+     - pass
+     - none
+   * - ``rzf_seq``
+     - 17,763
+     - 3,067
+     - pass
+     - none
+   * - ``rzf_jobq``
+     - 25,054
+     - 3,394
+     - pass
+     - ``job_desc`` (all 1,024 bits), ``cpl_addr`` (34 of 40) and
+       ``cpl_data`` (32 of 512): the descriptor store and the completion
+       payload are data flops without reset. ``job_active`` and
+       ``cpl_valid`` read 0.
+   * - ``rzf_regs``
+     - 8,413
+     - 1,374
+     - pass
+     - ``reg_tail_value`` (13 bits): the doorbell value merges the AXI-Lite
+       write data and strobes, which are held in flops without reset.
+       ``reg_tail_wr`` reads 0.
+   * - ``rzf_score_pe``
+     - 6,473
+     - 252
+     - pass
+     - ``out_acc`` (32 bits): the accumulator and operand flops have no
+       reset (246 of the PE's flop cells)
+   * - ``rzf_out_pe``
+     - 8,808
+     - 293
+     - pass
+     - ``out_acc`` (32 bits): as in the score PE (290 flop cells without
+       reset)
+
+No control output of any unit was left X. The fault manager missed its 2,083 ps period
+by 53 ps in its unit synthesis (before placement), which does not affect
+this check.
+
+The top-level case has not been run to the end for any unit. The gate
+build of ``rzf_commit`` for ``d32`` verilated without errors, with the
+netlist in place of the RTL and every checker kept, but its process ended
+during the C++ compile of the testbench, which had taken more than 25
+minutes on a machine loaded far beyond its eight cores. A second attempt
+could not have finished in the time left and was stopped while it waited
+for memory. The top-level step of ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``,
+``rzf_regs``, ``rzf_score_pe`` and ``rzf_out_pe`` has not been run.
+``syn/gate/gate.py --together`` builds one testbench with every netlist
+given, as a shorter way to run them all, and it has not been run either.
+In a dry run of the file preparation, these binds into the units are left
+out of the gate build, because they read internal signals:
+``rzf_fault_chk`` (the localparam ``RZF_FLUSH_SETTLE``), ``rzf_jobq_chk``
+(``run_loaded``, ``run_double``) and ``rzf_regs_chk`` (``irq_status``,
+``irq_enable``, ``fault_status``). ``rzf_axil_chk`` connects only ports
+and stays.

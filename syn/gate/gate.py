@@ -262,7 +262,7 @@ def xcheck(unit, gate, cells, out):
             lines.append(f"{name} [{width}]: {unknown_reset} bits X in reset, known after release")
     flops = len(re.findall(r"^\s*DFF\w+ ", gate.read_text(), re.M))
     plain = len(re.findall(r"^\s*DFFH\w+ ", gate.read_text(), re.M))
-    lines.append(f"{len(outputs)} outputs, {flops} flops of which {plain} without reset")
+    lines.append(f"{len(outputs)} outputs; flop cells, each module counted once: {flops}, {plain} without reset")
     return passed, lines
 
 
