@@ -759,18 +759,30 @@ pair each sequencer still takes its own commit controller's releases as they
 are made, so its slot, Q buffer and ``O`` bank free lists lose no cycles. A
 wrong release of the main copy can then start a refill or a slice on a live
 slot or bank, but the write guard keeps the bank's committed regions until
-the compared release, and the mismatch restarts the job. The pair's other
-outputs (slices, tile commands, fills, drains, the replay port and the status
-levels such as ``cmt_drains_idle``) leave from the main copy as they are
-made. Drain commands therefore still depart from the rule on irreversible
-actions: a fault in the main copy can send one wrong drain before the
-comparison stops the job, and the restart then writes every output row
-again.
+the compared release, and the mismatch restarts the job.
+
+Fill requests and drain commands leave from the compared stream as well,
+through a small release queue for each (``rzf_ls_release``). The main copy's
+command enters the queue in the cycle the main copy hands it over, and the
+main copy's ready is the queue's room. The shadow sees that ready through
+its input delay line like every other input, so the copies stay in step. A
+command is offered to the read DMA or the normalizer only once the
+comparison of the cycle it was made in has passed, ``RZF_LS_DELAY +
+RZF_LS_CMP_LAT`` cycles later, and a failed comparison drops it with every
+command behind it. ``eng_clear`` drops them all. Each queue holds ``RZF_LS_DELAY
++ RZF_LS_CMP_LAT + 1`` commands, which covers the wait with one command per
+cycle, so a queue fills only when its consumer stalls. A faulty main copy
+can therefore neither fetch into a retained slot nor send a drain with a
+wrong head, position or bank to the write DMA. The slices, tile commands,
+replay port and status levels still leave from the main copy as they are
+made. They act only on state inside the engine, which the restart rebuilds
+(Sequencer pair page, Outputs left uncompared).
 
 A mismatch of this pair is recovered by restarting the job. The fault
 manager raises ``flt_hold`` and ``flt_flush`` as for a rollback, waits until
-every drain that the sequencer has handed out has its ``wr_drain_done`` (no
-new drain starts while an error is pending), and pulses ``flt_restart``. A
+the pair's drain queue is empty and every drain that left the pair has its
+``wr_drain_done`` (``seq_drains_idle``, no new drain starts while an error
+is pending), and pulses ``flt_restart``. A
 drain in progress is therefore finished, not cut off, and its completion is
 answered within the run that issued it. The job queue stops issuing, waits until every outstanding
 AXI transaction has completed, pulses ``eng_clear``, waits for the

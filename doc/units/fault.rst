@@ -79,20 +79,23 @@ cycle                       event
 ``t + 2``                   ``flt_flush`` pulses
 ``t + 3``                   ``flt_restart`` pulses, if no drain is outstanding
 ``W + 1``                   otherwise ``flt_restart`` pulses after the first cycle
-                            ``W`` with ``cmt_drains_idle`` high and ``drn_valid`` low
+                            ``W`` with ``seq_drains_idle`` high and ``drn_valid`` low
 ``R``                       ``jq_restarted`` from the job queue
 ``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
 
-The restart waits for the drains that the sequencer has already handed out,
-because the job queue's ``job_abort`` makes the write DMA refuse the
+The restart waits for the drains that the sequencer pair has already let
+go, because the job queue's ``job_abort`` makes the write DMA refuse the
 normalizer's beats. A drain caught in the middle would leave a beat in the
 normalizer pair's output register across the ``eng_clear``, and the write
 DMA would take it after the job starts again and answer it with a
 ``wr_drain_done`` that no drain of the new run owns. While the restart waits,
 the pending flops hold ``drn_hold`` of the sequencer, so no new drain starts,
 and the drains in progress finish normally. They read committed state only,
-and the restarted job writes the same rows again with the same bytes.
+and the restarted job writes the same rows again with the same bytes. The
+wait is on the pair's ``seq_drains_idle`` and not on the commit controller's
+own count, because a drain that a mismatch dropped in the pair's release
+queue is never answered (Sequencer pair, Release queues).
 Failures during the wait start nothing, as after the flush, and an
 ``eng_clear`` during the wait ends the restart like one before
 ``flt_restart``.
@@ -401,8 +404,9 @@ port                     dir   width meaning
 ``cmt_slot_release``
 ``cmt_head_valid``,      in    1, 2  oldest uncommitted slice exists, and its slot
 ``cmt_head_slot``
-``cmt_drains_idle``      in    1     every drain handed out has been written
-``drn_valid``            in    1     the sequencer offers a drain command
+``seq_drains_idle``      in    1     every drain that left the sequencer pair has been
+                                     written, none waits in its release queue
+``drn_valid``            in    1     the sequencer pair offers a drain command
 ``spad_err_single``      in    6     corrected words this cycle
 ``spad_err_double``      in    1     uncorrectable word this cycle
 ``spad_err_region``,     in    2, 16 region and word address of the reported word

@@ -8,8 +8,10 @@ controller's ``cmt_*`` outputs drive the sequencer, and the sequencer's
 ``drn_valid``, ``drn_bank`` and ``drn_block_last`` drive the commit
 controller's drain queue. Each copy's ``err_pending`` also drives its
 sequencer's ``drn_hold``, so no drain starts while an error is pending. The
-main copy drives the outputs of the pair, and the compared commits and
-releases are taken from its delayed outputs after the comparison. The
+main copy drives the outputs of the pair. The compared commits and releases
+are taken from its delayed outputs after the comparison, and its fill
+requests and drain commands pass through two release queues
+(``rzf_ls_release``) that let each one go only after its comparison. The
 shadow copy sees every input of the pair ``RZF_LS_DELAY`` (2) cycles late and
 drives nothing. The main copy's outputs are delayed by the same two cycles
 and compared with the shadow's in one ``rzf_ls_cmp``, as in the other pairs
@@ -31,6 +33,9 @@ instance            contents
 ``u_done_delay``    ``seq_done`` of the main copy, four cycles
 ``u_act_delay``     commit and bank-release fields of the delayed outputs, two
                     more cycles (21 bits)
+``u_fill_release``  release queue of the fill requests, five entries of 84 bits
+``u_drn_release``   release queue of the drain commands, five entries of 60
+                    bits
 =================== ============================================================
 
 Ports
@@ -42,7 +47,7 @@ top-level nets (``seq_slc_*``, ``seq_ktile_*``, ``seq_vtile_*``). The commit
 controller's ``slc_*`` inputs keep their names, because they come from the
 replay unit's output and not from the sequencer. ``err_pending``,
 ``cfg_deadline_margin``, ``rec_flip``, ``rec_rd_idx`` and ``rec_rd_data`` are
-the commit controller's. Eleven ports are new.
+the commit controller's. Twelve ports are new.
 
 ======================== ===== ===== ==================================================
 port                     dir   width meaning
@@ -60,28 +65,36 @@ port                     dir   width meaning
 ``cmt_cmp_slot_release`` out   1     compared ``cmt_slot_release``, only with a commit
 ``cmt_cmp_bank_release`` out   1     compared ``cmt_bank_release``
 ``cmt_cmp_bank``         out   2     compared ``cmt_bank``
+``seq_drains_idle``      out   1     no drain command in the release queue, and every
+                                     drain that left the pair has its ``wr_drain_done``
 ======================== ===== ===== ==================================================
 
 ``seq_done`` changes its timing. It is the main copy's ``seq_done``
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles late, and it is suppressed when
 ``ls_mismatch`` is high in that cycle or has been high since the last
 ``job_start`` or ``eng_clear``. The ``cmt_cmp_*`` ports carry the main
-copy's commits and bank releases with the same delay and gating (see
-Irreversible actions). Every other output is the main copy's own, without
-delay, and the ``cmt_*`` ports still carry the main copy's commits for the
-bound checkers and the pair's own sequencer.
+copy's commits and bank releases with the same delay and gating, and the
+``fill_*`` and ``drn_*`` outputs carry its fill requests and drain commands
+through the release queues, at the earliest four cycles after the main copy
+made them (see Irreversible actions). ``seq_idle`` is the main copy's, low
+as well while a release queue holds a command. Every other output is the
+main copy's own, without delay, and the ``cmt_*`` ports still carry the main
+copy's commits for the bound checkers and the pair's own sequencer.
 
 Shadow inputs
 -------------
 
 The input delay line carries, in this order: ``job_start``, ``job_active``,
-``job_abort``, ``eng_clear``, ``fill_ready``, ``job_desc``, ``fill_done``
+``job_abort``, ``eng_clear``, the fill queue's ready, ``job_desc``, ``fill_done``
 with its kind, buffer, epoch and non-finite flags, ``flt_refetch`` with its
-kind and buffer, ``seq_slc_ready``, ``seq_ktile_ready``, ``seq_vtile_ready``,
-``drn_ready``, ``cfg_deadline_margin``, ``err_pending``, the commit
+kind and buffer, ``seq_slc_ready``, ``seq_ktile_ready``, ``seq_vtile_ready``, the drain
+queue's ready, ``cfg_deadline_margin``, ``err_pending``, the commit
 controller's ``slc_*`` inputs, ``oa_done`` with tag and fail,
 ``sa_chk_valid`` with tag and fail, ``flt_flush``, ``wr_drain_done``,
-``rec_flip`` and ``rec_rd_idx``.
+``rec_flip`` and ``rec_rd_idx``. The two readies are the ones the main
+copy sees, which come from the release queues and not from the read DMA and
+the normalizer, so both copies take every fill and drain in the same cycle
+of their own.
 
 ``ls_inject_shadow`` flips ``job_start``, the first of them. A spurious
 ``job_start`` restarts the shadow's planner and drain queue whether a job is
@@ -132,7 +145,8 @@ in ``t + 2``, and the pair passes it on in ``t + 4`` unless ``ls_mismatch``
 is high in ``t + 4`` or was high in any cycle since the job started.
 
 The four extra cycles delay the job's record and the start of the next job by
-four cycles. Slices, fills and drains are not delayed.
+four cycles. Fills and drains leave four cycles after the main copy made
+them, and slices are not delayed.
 
 Without the safety layer
 ------------------------
@@ -140,15 +154,17 @@ Without the safety layer
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone.
 ``seq_done`` is the sequencer's own, the ``cmt_cmp_*`` ports are the main
 copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
-``ls_mismatch`` is 0 and the test inputs are unused.
+fills and drains leave as the sequencer makes them, ``seq_drains_idle`` is
+``cmt_drains_idle``, ``ls_mismatch`` is 0 and the test inputs are unused.
 
 Irreversible actions
 --------------------
 
 The Safety layer section of the Architecture chapter asks for commit-record
 updates, slot and bank releases, drain commands and completions to come from
-compared outputs. The pair does this for ``seq_done`` and for the commits and
-releases that units outside the pair act on:
+compared outputs. The pair does this for ``seq_done``, for the commits and
+releases that units outside the pair act on, and for the fill requests and
+drain commands:
 
 ========================== ================================ ==========================
 compared port              taken by                         for
@@ -161,6 +177,9 @@ compared port              taken by                         for
 ``cmt_cmp_bank_release``   scratchpad guard                 clears the bank's regions
 ``cmt_cmp_bank``           scratchpad guard                 released bank
 ``cmt_cmp_slot_release``   fault manager                    ends an escalation
+``fill_*``                 read DMA                         fill of a Q buffer or slot
+``drn_*``                  normalizer pair, then write DMA  output rows in memory
+``seq_drains_idle``        fault manager                    wait before a restart
 ========================== ================================ ==========================
 
 The commit and bank-release fields are taken from the comparator's input
@@ -171,13 +190,6 @@ A commit or release is also dropped when ``eng_clear`` is high in the cycle
 it leaves or in any of the four cycles before. The scratchpad guard clears
 its map on ``eng_clear``, and a commit made just before the clear would
 otherwise mark a region of the next run.
-
-The following stay uncompared: slices, tile commands, fill requests, drain
-commands, the replay port and the levels (``cmt_drains_idle``,
-``cmt_drain_room``, ``cmt_halted``, ``cmt_head_*``, ``cmt_timeout``,
-``cmt_uncorrectable``, ``cmt_rec_corrected``, the buffer epochs and the
-stall events). The ``cmt_*`` commit ports keep the main copy's commits
-without delay for the bound checkers, and no unit takes them.
 
 Inside each copy the sequencer takes its own commit controller's releases as
 they are made. Its K/V slot, Q buffer and ``O`` bank free lists therefore
@@ -201,15 +213,78 @@ well beyond four cycles, and a write that came sooner would be refused and
 show up as a fault event in the top-level cases. A commit's new region is,
 in turn, not yet protected during these four cycles.
 
-Drain commands are not yet compared. The restart waits until every drain
-handed out has been written (Fault manager, Job restart), so a wrong drain
-accepted by the normalizer before the mismatch is written in full. Rows
-inside the job's output are written again by the restart, but a drain whose
-head or position was disturbed writes its rows at that position. Taking the
-drain commands from the compared stream would close this gap. The handshake
-then needs a small queue in the pair that releases a command only after its
-comparison, and the restart has to wait for the drains that left that queue
-rather than for those the main copy handed out.
+Release queues
+~~~~~~~~~~~~~~
+
+A fill request or drain command is a handshake, so it cannot simply be held
+in a delay line like a commit. Each of the two streams has its own
+``rzf_ls_release``. The main copy's ``fill_ready`` and ``drn_ready`` come from
+the queue's room, and a command enters the queue in the cycle the main copy
+hands it over. The queue remembers the cycle for four cycles and then takes
+the verdict of that cycle's comparison, which is ``ls_mismatch`` and the
+blocking flop as for ``seq_done``. A command that passes is offered to the
+read DMA or the normalizer from then on, in order, until it is taken. A
+command that fails is dropped together with every command behind it,
+because they were made after a cycle in which the copies disagreed.
+``eng_clear`` drops every command, and nothing is offered in its cycle.
+
+For example, the main copy hands a drain over in cycle ``t``. The comparator
+sees it in ``t + 2`` and reports in ``t + 4``, so the normalizer sees
+``drn_valid`` from ``t + 4`` on, unless ``ls_mismatch`` is high in ``t + 4`` or
+has been since the job started.
+
+A command occupies the queue from the cycle after its handshake until the
+cycle it is taken, at least four cycles. The queue's ready is a flop compare
+(``count < 5``) with no path from the consumer's ready, so a fifth entry lets
+the main copy hand over a command in every cycle while the consumer takes
+one in every cycle. The sequencer makes at most one fill and one drain every
+two cycles, so a queue is full only when its consumer has stalled, and the
+four cycles are the only cost. Each queue holds ``RZF_LS_DELAY +
+RZF_LS_CMP_LAT + 1`` entries.
+
+The drains that the main copy's commit controller counts include those in
+the queue, and a drain dropped after a mismatch is never answered. The pair
+therefore counts the drains that left it, up by a handshake on ``drn_*`` and
+down by ``wr_drain_done``, and drives ``seq_drains_idle`` when that count is
+zero and the drain queue is empty. The fault manager waits on it before a
+restart (Fault manager, Job restart). The count is cleared by ``eng_clear``
+and ``job_start`` like the commit controller's drain queue.
+
+The queues are single copies. A flip inside a queue's storage after the
+handshake is not seen by the comparator. It lasts from the handshake to the
+command's departure, four cycles or more while the consumer stalls.
+
+Outputs left uncompared
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The other outputs still leave from the main copy as they are made. A wrong
+value on any of them shows on ``ls_mismatch`` four cycles later, and the job
+restarts after ``eng_clear`` and the scratchpad sweep, which rebuild every
+buffer, bank and list inside the engine. Only output rows in memory and the
+job record outlast a restart, and both come from the compared stream
+(``drn_*`` and ``seq_done``). What a wrong value can do in the meantime:
+
+=============================== ===============================================
+outputs                         effect of a wrong value before the restart
+=============================== ===============================================
+``seq_slc_*``, ``seq_ktile_*``, a slice or tile load inside the engine. Its
+``seq_vtile_*``, ``cmt_replay_*`` writes go to working regions, the scratchpad
+                                guard refuses writes into committed ones, and
+                                the slice commits only through ``cmt_cmp_*``.
+``buf_epoch_q``,                the read DMA may drop a current fill or keep an
+``buf_epoch_kv``                abandoned one, which only changes buffers that
+                                the restart fills again.
+``seq_refetch_done``,           the fault manager may end a wait early or
+``cmt_head_*``, ``cmt_timeout`` choose another refetch, or raise a deadline
+                                event. These change the recovery, never memory.
+``cmt_uncorrectable``           sets the job's uncorrectable status, so the job
+                                ends with an error rather than a wrong result.
+``seq_idle``, ``seq_stall_*``,  levels for the job queue's waits, the
+``cmt_drain_room``,             performance counters and the bound checkers.
+``cmt_drains_idle``,
+``cmt_halted``,
+``cmt_rec_corrected``, ``cmt_*``
+=============================== ===============================================
 
 Verification
 ------------
@@ -230,6 +305,18 @@ nothing while ``ls_mismatch`` is high or has been since the last
 or the four before. One job is cleared by ``eng_clear`` in the cycle after a
 commit, which must then be dropped.
 
+The fills and drains are checked against a model of the release queues in
+the testbench. The plain copy's ready is the room of a five-entry queue of
+its own commands. Each command must be offered by the pair exactly in order,
+from the cycle four cycles after the plain copy made it, with the same
+fields, and only while the comparison of that cycle passes. A failed
+comparison drops it and every later one, and ``eng_clear`` drops all of
+them. ``seq_idle`` must be the plain copy's while both model queues are
+empty, and low otherwise. The run fails if no fill or drain left the queues
+or none was dropped. The read-DMA stand-in counts the fills that the plain
+copy had made and the pair had not yet handed out when a refetch arrives,
+and expects the refetch fill after them.
+
 Then one fault per job, each followed by an ``eng_clear`` as in a restart:
 a comparator flip 40, 500 and 900 cycles into a job and in the cycle in
 which the main copy's ``seq_done`` is compared, and a shadow flip 5, 300 and
@@ -241,12 +328,20 @@ follow, and a last job with refetches must run without a mismatch after
 all these clears.
 
 ``seq_pair_single`` runs the jobs without faults on the pair built with
-``RZF_HAS_SAFETY = 0``, with ``seq_done`` and the ``cmt_cmp_*`` ports
-undelayed.
+``RZF_HAS_SAFETY = 0``, with ``seq_done``, the ``cmt_cmp_*`` ports, the fills
+and the drains undelayed.
 
-``rzf_seq_chk`` and ``rzf_commit_chk`` are instantiated on the pair's
-outputs, which are the main copy's, and ``rzf_lockstep_chk`` is bound to the
-comparator. ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
+``rzf_seq_chk`` and ``rzf_commit_chk`` are instantiated on the main copy's
+nets (the pair's outputs, and the fills and drains where the main copy hands
+them to the release queues), and ``rzf_lockstep_chk`` is bound to the
+comparator. ``rzf_ls_release_chk`` is bound to the pair twice, once for the
+fills and once for the drains, here and in the top level. It keeps the
+commands the main copy handed over with the cycle each was made in, and
+asserts that a command leaves only after a passing comparison of that cycle,
+in order and with the same fields (``a_release_compared``), that every one
+that passed is offered until taken (``a_release_kept``), and that the main
+copy sees the queue's ready low only with five commands queued
+(``a_release_room``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
 level. It asserts that a compared commit or release leaves only with the
 main copy's own of four cycles before, with the same fields, a passing
 comparison and no ``eng_clear`` in between, and that one meeting these
