@@ -63,6 +63,7 @@ UNIT_TOPS := \
 	rzf_norm_pair@RZF_HAS_SAFETY=0 \
 	rzf_ls_delay \
 	rzf_ls_cmp \
+	rzf_ls_release \
 	rzf_spad \
 	rzf_spad@RZF_HAS_SAFETY=0 \
 	rzf_ecc256_addr \

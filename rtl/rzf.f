@@ -105,6 +105,7 @@ rtl/seq/rzf_seq.v
 rtl/commit/rzf_commit_rec.v
 rtl/commit/rzf_commit.v
 rtl/commit/rzf_replay.v
+rtl/lockstep/rzf_ls_release.v
 rtl/lockstep/rzf_seq_pair.v
 rtl/fault/rzf_fault_events.v
 rtl/fault/rzf_fault_inject.v

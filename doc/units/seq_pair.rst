@@ -242,6 +242,31 @@ two cycles, so a queue is full only when its consumer has stalled, and the
 four cycles are the only cost. Each queue holds ``RZF_LS_DELAY +
 RZF_LS_CMP_LAT + 1`` entries.
 
+``rzf_ls_release`` has these ports and parameters:
+
+=============== ===== ======= ==================================================
+port            dir   width   meaning
+=============== ===== ======= ==================================================
+``rel_clear``   in    1       drop every command (``eng_clear``)
+``rel_pass``    in    1       the comparison reported in this cycle passed
+``in_valid``    in    1       the main copy offers a command
+``in_ready``    out   1       room for one more, from the count flops alone
+``in_data``     in    WIDTH   the main copy's command
+``out_valid``   out   1       a command that passed is offered
+``out_ready``   in    1       the consumer takes it
+``out_data``    out   WIDTH   the oldest command that passed
+``rel_empty``   out   1       no command held
+=============== ===== ======= ==================================================
+
+============= ======= ==========================================================
+parameter     default meaning
+============= ======= ==========================================================
+``WIDTH``     8       command bits
+``LATENCY``   4       cycles from the handshake to the verdict, at least 2;
+                      the pair uses ``RZF_LS_DELAY + RZF_LS_CMP_LAT``. The
+                      queue holds ``LATENCY + 1`` commands.
+============= ======= ==========================================================
+
 The drains that the main copy's commit controller counts include those in
 the queue, and a drain dropped after a mismatch is never answered. The pair
 therefore counts the drains that left it, up by a handshake on ``drn_*`` and

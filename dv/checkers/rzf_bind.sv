@@ -138,7 +138,7 @@ bind rzf_fault rzf_fault_chk #(
     .rp_done         (rp_done),
     .flt_restart     (flt_restart),
     .jq_restarted    (jq_restarted),
-    .cmt_drains_idle (cmt_drains_idle),
+    .seq_drains_idle (seq_drains_idle),
     .drn_valid       (drn_valid),
     .flt_fatal       (flt_fatal),
     .flt_rollback    (flt_rollback),

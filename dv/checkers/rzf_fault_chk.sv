@@ -16,7 +16,7 @@ module rzf_fault_chk #(
     input logic rp_done,
     input logic flt_restart,
     input logic jq_restarted,
-    input logic cmt_drains_idle,
+    input logic seq_drains_idle,
     input logic drn_valid,
     input logic flt_fatal,
     input logic flt_rollback,
@@ -90,7 +90,7 @@ module rzf_fault_chk #(
   a_restart_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     flt_restart |-> flushed && $past(
-      cmt_drains_idle && !drn_valid
+      seq_drains_idle && !drn_valid
   ));
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_restart |=> !flt_restart);

@@ -28,7 +28,7 @@ module rzf_fault #(
     cmt_slot_release,
     cmt_head_valid,
     cmt_head_slot,
-    cmt_drains_idle,
+    seq_drains_idle,
     drn_valid,
     spad_err_single,
     spad_err_double,
@@ -173,7 +173,7 @@ module rzf_fault #(
   input wire cmt_slot_release;
   input wire cmt_head_valid;
   input wire [RZF_SLOT_W-1:0] cmt_head_slot;
-  input wire cmt_drains_idle;
+  input wire seq_drains_idle;
   input wire drn_valid;
   input wire [ERR_COUNT_W-1:0] spad_err_single;
   input wire spad_err_double;
@@ -325,11 +325,11 @@ module rzf_fault #(
   // because the job starts again from its descriptor.
   wire restart_busy = flt_restart_due | flt_state[S_RESTART] | flt_state[S_RESTART_WAIT];
 
-  // A restart waits for the drains already handed out to be written. The
-  // pending flops keep the sequencer from starting another, and the job
-  // queue's abort would otherwise strand a drain between the normalizer and
-  // the write DMA across the restart.
-  wire drains_quiet = cmt_drains_idle & ~drn_valid;
+  // A restart waits for the drains that left the sequencer pair to be
+  // written. The pending flops keep the sequencer from starting another, and
+  // the job queue's abort would otherwise strand a drain between the
+  // normalizer and the write DMA across the restart.
+  wire drains_quiet = seq_drains_idle & ~drn_valid;
   wire restart_taken = recoverable & fail_seq & ~restart_busy;
   wire restart_new = restart_taken & ~flt_state[S_HOLD];
 

@@ -1,10 +1,11 @@
 // Sequencer lockstep pair. Each copy is a sequencer with its own commit
 // controller, wired as in the top level, and the shadow copy runs two cycles
 // behind the main one on delayed inputs. The main copy's outputs are delayed
-// and compared with the shadow's. seq_done and the cmt_cmp_* copy of the
-// commits and slot and bank releases leave only from the compared stream, so
-// a job whose copies disagree never completes and no consumer outside the
-// pair sees a commit or release that failed its comparison.
+// and compared with the shadow's. seq_done, the cmt_cmp_* copy of the commits
+// and slot and bank releases, the fill requests and the drain commands leave
+// only from the compared stream, so a job whose copies disagree never
+// completes and no consumer outside the pair acts on a command that failed
+// its comparison.
 module rzf_seq_pair #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -59,6 +60,7 @@ module rzf_seq_pair #(
     drn_rows,
     drn_empty,
     drn_block_last,
+    seq_drains_idle,
     seq_stall_kv,
     seq_stall_q,
     seq_stall_bank,
@@ -192,6 +194,7 @@ module rzf_seq_pair #(
   output wire [SEQ_ROWS_W-1:0] drn_rows;
   output wire drn_empty;
   output wire drn_block_last;
+  output wire seq_drains_idle;
   output wire seq_stall_kv;
   output wire seq_stall_q;
   output wire seq_stall_bank;
@@ -260,8 +263,26 @@ module rzf_seq_pair #(
   input wire ls_inject_cmp;
   input wire ls_inject_shadow;
 
-  // Main copy
+  // Main copy, its fills and drains towards the release queues
   wire main_seq_done;
+  wire main_seq_idle;
+  wire main_fill_valid;
+  wire main_fill_ready;
+  wire [SEQ_FILL_KIND_W-1:0] main_fill_kind;
+  wire [SEQ_FILL_BUF_W-1:0] main_fill_buf;
+  wire [RZF_HEAD_W-1:0] main_fill_kv_head;
+  wire [RZF_POS_W-1:0] main_fill_block;
+  wire [SEQ_FILL_TILE_W-1:0] main_fill_tile;
+  wire [SEQ_EPOCH_W-1:0] main_fill_epoch;
+  wire main_drn_valid;
+  wire main_drn_ready;
+  wire [RZF_O_BANK_W-1:0] main_drn_bank;
+  wire [RZF_SUB_W-1:0] main_drn_sub;
+  wire [RZF_HEAD_W-1:0] main_drn_head;
+  wire [RZF_POS_W-1:0] main_drn_row_pos;
+  wire [SEQ_ROWS_W-1:0] main_drn_rows;
+  wire main_drn_empty;
+  wire main_drn_block_last;
 
   rzf_seq u_main_seq (
       .clk                (clk),
@@ -272,15 +293,15 @@ module rzf_seq_pair #(
       .job_abort          (job_abort),
       .eng_clear          (eng_clear),
       .seq_done           (main_seq_done),
-      .seq_idle           (seq_idle),
-      .fill_valid         (fill_valid),
-      .fill_ready         (fill_ready),
-      .fill_kind          (fill_kind),
-      .fill_buf           (fill_buf),
-      .fill_kv_head       (fill_kv_head),
-      .fill_block         (fill_block),
-      .fill_tile          (fill_tile),
-      .fill_epoch         (fill_epoch),
+      .seq_idle           (main_seq_idle),
+      .fill_valid         (main_fill_valid),
+      .fill_ready         (main_fill_ready),
+      .fill_kind          (main_fill_kind),
+      .fill_buf           (main_fill_buf),
+      .fill_kv_head       (main_fill_kv_head),
+      .fill_block         (main_fill_block),
+      .fill_tile          (main_fill_tile),
+      .fill_epoch         (main_fill_epoch),
       .fill_done          (fill_done),
       .fill_done_kind     (fill_done_kind),
       .fill_done_buf      (fill_done_buf),
@@ -306,15 +327,15 @@ module rzf_seq_pair #(
       .vtile_ready        (seq_vtile_ready),
       .vtile_slot         (seq_vtile_slot),
       .vtile_opset        (seq_vtile_opset),
-      .drn_valid          (drn_valid),
-      .drn_ready          (drn_ready),
-      .drn_bank           (drn_bank),
-      .drn_sub            (drn_sub),
-      .drn_head           (drn_head),
-      .drn_row_pos        (drn_row_pos),
-      .drn_rows           (drn_rows),
-      .drn_empty          (drn_empty),
-      .drn_block_last     (drn_block_last),
+      .drn_valid          (main_drn_valid),
+      .drn_ready          (main_drn_ready),
+      .drn_bank           (main_drn_bank),
+      .drn_sub            (main_drn_sub),
+      .drn_head           (main_drn_head),
+      .drn_row_pos        (main_drn_row_pos),
+      .drn_rows           (main_drn_rows),
+      .drn_empty          (main_drn_empty),
+      .drn_block_last     (main_drn_block_last),
       .cmt_valid          (cmt_valid),
       .cmt_sub            (cmt_sub),
       .cmt_entry          (cmt_entry),
@@ -356,10 +377,10 @@ module rzf_seq_pair #(
       .sa_chk_tag          (sa_chk_tag),
       .sa_chk_fail         (sa_chk_fail),
       .flt_flush           (flt_flush),
-      .drn_valid           (drn_valid),
-      .drn_ready           (drn_ready),
-      .drn_bank            (drn_bank),
-      .drn_block_last      (drn_block_last),
+      .drn_valid           (main_drn_valid),
+      .drn_ready           (main_drn_ready),
+      .drn_bank            (main_drn_bank),
+      .drn_block_last      (main_drn_block_last),
       .wr_drain_done       (wr_drain_done),
       .rec_flip            (rec_flip),
       .rec_rd_idx          (rec_rd_idx),
@@ -395,6 +416,7 @@ module rzf_seq_pair #(
   generate
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign seq_done = main_seq_done;
+      assign seq_idle = main_seq_idle;
       assign ls_mismatch = 1'b0;
       assign cmt_cmp_valid = cmt_valid;
       assign cmt_cmp_sub = cmt_sub;
@@ -403,6 +425,26 @@ module rzf_seq_pair #(
       assign cmt_cmp_slot_release = cmt_valid & cmt_slot_release;
       assign cmt_cmp_bank_release = cmt_bank_release;
       assign cmt_cmp_bank = cmt_bank;
+
+      // Fills and drains as the copy makes them
+      assign fill_valid = main_fill_valid;
+      assign main_fill_ready = fill_ready;
+      assign fill_kind = main_fill_kind;
+      assign fill_buf = main_fill_buf;
+      assign fill_kv_head = main_fill_kv_head;
+      assign fill_block = main_fill_block;
+      assign fill_tile = main_fill_tile;
+      assign fill_epoch = main_fill_epoch;
+      assign drn_valid = main_drn_valid;
+      assign main_drn_ready = drn_ready;
+      assign drn_bank = main_drn_bank;
+      assign drn_sub = main_drn_sub;
+      assign drn_head = main_drn_head;
+      assign drn_row_pos = main_drn_row_pos;
+      assign drn_rows = main_drn_rows;
+      assign drn_empty = main_drn_empty;
+      assign drn_block_last = main_drn_block_last;
+      assign seq_drains_idle = cmt_drains_idle;
 
       // Test inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
@@ -438,7 +480,7 @@ module rzf_seq_pair #(
         job_active,
         job_abort,
         eng_clear,
-        fill_ready,
+        main_fill_ready,
         job_desc,
         fill_done,
         fill_done_kind,
@@ -451,7 +493,7 @@ module rzf_seq_pair #(
         seq_slc_ready,
         seq_ktile_ready,
         seq_vtile_ready,
-        drn_ready,
+        main_drn_ready,
         cfg_deadline_margin,
         err_pending,
         slc_valid,
@@ -781,9 +823,16 @@ module rzf_seq_pair #(
       // Compared outputs, seq_done first
       wire [OUT_W-1:0] ls_out_main = {
         main_seq_done,
-        seq_idle,
-        fill_valid,
-        {FILL_W{fill_valid}} & {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch},
+        main_seq_idle,
+        main_fill_valid,
+        {FILL_W{main_fill_valid}} & {
+          main_fill_kind,
+          main_fill_buf,
+          main_fill_kv_head,
+          main_fill_block,
+          main_fill_tile,
+          main_fill_epoch
+        },
         seq_refetch_done,
         buf_epoch_q,
         buf_epoch_kv,
@@ -793,9 +842,16 @@ module rzf_seq_pair #(
         {TILE_W{seq_ktile_valid}} & {seq_ktile_slot, seq_ktile_opset},
         seq_vtile_valid,
         {TILE_W{seq_vtile_valid}} & {seq_vtile_slot, seq_vtile_opset},
-        drn_valid,
-        {DRN_W{drn_valid}}
-            & {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last},
+        main_drn_valid,
+        {DRN_W{main_drn_valid}} & {
+          main_drn_bank,
+          main_drn_sub,
+          main_drn_head,
+          main_drn_row_pos,
+          main_drn_rows,
+          main_drn_empty,
+          main_drn_block_last
+        },
         seq_stall_kv,
         seq_stall_q,
         seq_stall_bank,
@@ -1008,6 +1064,88 @@ module rzf_seq_pair #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire act_unused = ^{act_cmt_tag, act_cmt_entry, act_cmt_slot, act_cmt_q_release, act_cmt_qbuf};
       /* verilator lint_on UNUSEDSIGNAL */
+
+      // Fill requests leave after their comparison
+      wire fill_rel_empty;
+
+      rzf_ls_release #(
+          .WIDTH  (FILL_W),
+          .LATENCY(DONE_DELAY)
+      ) u_fill_release (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rel_clear(eng_clear),
+          .rel_pass(cmp_pass),
+          .in_valid(main_fill_valid),
+          .in_ready(main_fill_ready),
+          .in_data({
+            main_fill_kind,
+            main_fill_buf,
+            main_fill_kv_head,
+            main_fill_block,
+            main_fill_tile,
+            main_fill_epoch
+          }),
+          .out_valid(fill_valid),
+          .out_ready(fill_ready),
+          .out_data({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
+          .rel_empty(fill_rel_empty)
+      );
+
+      // Drain commands likewise
+      wire drn_rel_empty;
+
+      rzf_ls_release #(
+          .WIDTH  (DRN_W),
+          .LATENCY(DONE_DELAY)
+      ) u_drn_release (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rel_clear(eng_clear),
+          .rel_pass(cmp_pass),
+          .in_valid(main_drn_valid),
+          .in_ready(main_drn_ready),
+          .in_data({
+            main_drn_bank,
+            main_drn_sub,
+            main_drn_head,
+            main_drn_row_pos,
+            main_drn_rows,
+            main_drn_empty,
+            main_drn_block_last
+          }),
+          .out_valid(drn_valid),
+          .out_ready(drn_ready),
+          .out_data({
+            drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last
+          }),
+          .rel_empty(drn_rel_empty)
+      );
+
+      // Drains that left the pair and await their wr_drain_done. The main
+      // copy's own count also holds the drains still queued here, and those
+      // that a mismatch dropped are never answered, so a restart waits on
+      // this count instead. The write DMA answers in order, and drains of an
+      // aborted job are dropped at job_start as in the commit controller.
+      reg [CMT_DRAIN_IDX_W:0] drn_out_count;
+      wire drn_out_fire = drn_valid & drn_ready;
+      wire drn_out_done = wr_drain_done & (drn_out_count != {(CMT_DRAIN_IDX_W + 1) {1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drn_out_count <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+        end else if (eng_clear | job_start) begin
+          drn_out_count <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
+        end else begin
+          drn_out_count <= drn_out_count + {{CMT_DRAIN_IDX_W{1'b0}}, drn_out_fire} -
+              {{CMT_DRAIN_IDX_W{1'b0}}, drn_out_done};
+        end
+      end
+
+      assign seq_drains_idle = drn_rel_empty & (drn_out_count == {(CMT_DRAIN_IDX_W + 1) {1'b0}});
+
+      // A command still queued is work the job queue must not clear under
+      assign seq_idle = main_seq_idle & fill_rel_empty & drn_rel_empty;
     end
   endgenerate
 

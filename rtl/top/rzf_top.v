@@ -437,6 +437,7 @@ module rzf_top #(
 
   // Drains and output beats
   wire drn_valid;
+  wire seq_drains_idle;
   wire drn_ready;
   wire [RZF_O_BANK_W-1:0] drn_bank;
   wire [RZF_SUB_W-1:0] drn_sub;
@@ -981,6 +982,7 @@ module rzf_top #(
       .drn_rows            (drn_rows),
       .drn_empty           (drn_empty),
       .drn_block_last      (drn_block_last),
+      .seq_drains_idle     (seq_drains_idle),
       .seq_stall_kv        (seq_stall_kv),
       .seq_stall_q         (seq_stall_q),
       .seq_stall_bank      (seq_stall_bank),
@@ -1307,7 +1309,7 @@ module rzf_top #(
       .cmt_slot_release  (cmt_cmp_slot_release),
       .cmt_head_valid    (cmt_head_valid),
       .cmt_head_slot     (cmt_head_slot),
-      .cmt_drains_idle   (cmt_drains_idle),
+      .seq_drains_idle   (seq_drains_idle),
       .drn_valid         (drn_valid),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),

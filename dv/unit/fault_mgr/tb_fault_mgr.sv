@@ -45,7 +45,7 @@ module tb_fault_mgr #(
   logic [4:0] ls_mismatch = 0;
   logic cmt_timeout = 0, cmt_valid = 0, cmt_slot_release = 0, cmt_head_valid = 0;
   logic [1:0] cmt_head_slot = 0;
-  logic cmt_drains_idle = 1, drn_valid = 0;
+  logic seq_drains_idle = 1, drn_valid = 0;
   logic [5:0] spad_err_single = 0;
   logic spad_err_double = 0;
   logic [1:0] spad_err_region = 0;
@@ -103,7 +103,7 @@ module tb_fault_mgr #(
       .cmt_slot_release  (cmt_slot_release),
       .cmt_head_valid    (cmt_head_valid),
       .cmt_head_slot     (cmt_head_slot),
-      .cmt_drains_idle   (cmt_drains_idle),
+      .seq_drains_idle   (seq_drains_idle),
       .drn_valid         (drn_valid),
       .spad_err_single   (spad_err_single),
       .spad_err_double   (spad_err_double),
@@ -482,7 +482,7 @@ module tb_fault_mgr #(
     reg_inj_ctrl = 0;
     reg_selftest_run = 0;
     cmt_head_valid = 0;
-    cmt_drains_idle = 1;
+    seq_drains_idle = 1;
     drn_valid = 0;
     auto_replay = 1;
     pair_fires = '{1, 1, 1, 1, 1, 1};
@@ -1337,7 +1337,7 @@ module tb_fault_mgr #(
 
     // A restart waits for the drains already handed out to be written
     begin_test("restart waits for outstanding drains");
-    cmt_drains_idle = 0;
+    seq_drains_idle = 0;
     fail(E_LOCKSTEP, t0, PAIR_SEQ);
     step(30);
     check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "flush as usual");
@@ -1348,7 +1348,7 @@ module tb_fault_mgr #(
     step(5);
     check_eq(flush_at.size(), 1, "failures while waiting start nothing");
     drn_valid = 1;
-    cmt_drains_idle = 1;
+    seq_drains_idle = 1;
     step(5);
     check_eq(restart_at.size(), 0, "no restart while a drain command waits");
     drn_valid = 0;
@@ -1363,13 +1363,13 @@ module tb_fault_mgr #(
 
     // An engine reset while waiting ends the restart
     begin_test("engine reset while a restart waits for drains");
-    cmt_drains_idle = 0;
+    seq_drains_idle = 0;
     fail(E_LOCKSTEP, t0, PAIR_SEQ);
     step(10);
     eng_clear = 1;
     step();
     eng_clear = 0;
-    cmt_drains_idle = 1;
+    seq_drains_idle = 1;
     step(20);
     check_eq(restart_at.size(), 0, "no restart");
     check(!flt_hold && !flt_err_pending, "released by the engine reset");

@@ -192,7 +192,11 @@ module tb_seq_pair #(
   logic cmt_replay_tile_end;
   logic cmt_replay_block_end;
 
-  // Outputs of the plain copies
+  logic seq_drains_idle;
+
+  // Outputs of the plain copies, and the ready of their fills and drains
+  logic ref_fill_ready;
+  logic ref_drn_ready;
   logic ref_seq_done;
   logic ref_seq_idle;
   logic ref_fill_valid;
@@ -315,6 +319,7 @@ module tb_seq_pair #(
       .drn_rows            (drn_rows),
       .drn_empty           (drn_empty),
       .drn_block_last      (drn_block_last),
+      .seq_drains_idle     (seq_drains_idle),
       .seq_stall_kv        (seq_stall_kv),
       .seq_stall_q         (seq_stall_q),
       .seq_stall_bank      (seq_stall_bank),
@@ -388,7 +393,7 @@ module tb_seq_pair #(
       .seq_done           (ref_seq_done),
       .seq_idle           (ref_seq_idle),
       .fill_valid         (ref_fill_valid),
-      .fill_ready         (fill_ready),
+      .fill_ready         (ref_fill_ready),
       .fill_kind          (ref_fill_kind),
       .fill_buf           (ref_fill_buf),
       .fill_kv_head       (ref_fill_kv_head),
@@ -421,7 +426,7 @@ module tb_seq_pair #(
       .vtile_slot         (ref_vtile_slot),
       .vtile_opset        (ref_vtile_opset),
       .drn_valid          (ref_drn_valid),
-      .drn_ready          (drn_ready),
+      .drn_ready          (ref_drn_ready),
       .drn_bank           (ref_drn_bank),
       .drn_sub            (ref_drn_sub),
       .drn_head           (ref_drn_head),
@@ -471,7 +476,7 @@ module tb_seq_pair #(
       .sa_chk_fail         (1'b0),
       .flt_flush           (1'b0),
       .drn_valid           (ref_drn_valid),
-      .drn_ready           (drn_ready),
+      .drn_ready           (ref_drn_ready),
       .drn_bank            (ref_drn_bank),
       .drn_block_last      (ref_drn_block_last),
       .wr_drain_done       (wr_drain_done),
@@ -514,15 +519,15 @@ module tb_seq_pair #(
       .eng_clear       (eng_clear),
       .job_start       (job_start),
       .seq_done        (ref_seq_done),
-      .seq_idle        (seq_idle),
-      .fill_valid      (fill_valid),
-      .fill_ready      (fill_ready),
-      .fill_kind       (fill_kind),
-      .fill_buf        (fill_buf),
-      .fill_kv_head    (fill_kv_head),
-      .fill_block      (fill_block),
-      .fill_tile       (fill_tile),
-      .fill_epoch      (fill_epoch),
+      .seq_idle        (u_dut.main_seq_idle),
+      .fill_valid      (u_dut.main_fill_valid),
+      .fill_ready      (u_dut.main_fill_ready),
+      .fill_kind       (u_dut.main_fill_kind),
+      .fill_buf        (u_dut.main_fill_buf),
+      .fill_kv_head    (u_dut.main_fill_kv_head),
+      .fill_block      (u_dut.main_fill_block),
+      .fill_tile       (u_dut.main_fill_tile),
+      .fill_epoch      (u_dut.main_fill_epoch),
       .fill_done       (fill_done),
       .fill_done_kind  (fill_done_kind),
       .fill_done_buf   (fill_done_buf),
@@ -543,15 +548,15 @@ module tb_seq_pair #(
       .vtile_ready     (vtile_ready),
       .vtile_slot      (vtile_slot),
       .vtile_opset     (vtile_opset),
-      .drn_valid       (drn_valid),
-      .drn_ready       (drn_ready),
-      .drn_bank        (drn_bank),
-      .drn_sub         (drn_sub),
-      .drn_head        (drn_head),
-      .drn_row_pos     (drn_row_pos),
-      .drn_rows        (drn_rows),
-      .drn_empty       (drn_empty),
-      .drn_block_last  (drn_block_last),
+      .drn_valid       (u_dut.main_drn_valid),
+      .drn_ready       (u_dut.main_drn_ready),
+      .drn_bank        (u_dut.main_drn_bank),
+      .drn_sub         (u_dut.main_drn_sub),
+      .drn_head        (u_dut.main_drn_head),
+      .drn_row_pos     (u_dut.main_drn_row_pos),
+      .drn_rows        (u_dut.main_drn_rows),
+      .drn_empty       (u_dut.main_drn_empty),
+      .drn_block_last  (u_dut.main_drn_block_last),
       .cmt_valid       (cmt_valid),
       .cmt_sub         (cmt_sub),
       .cmt_slot_release(cmt_slot_release),
@@ -589,18 +594,18 @@ module tb_seq_pair #(
       .cmt_bank        (cmt_bank),
       .cmt_halted      (cmt_halted),
       .cmt_timeout     (cmt_timeout),
-      .drn_valid       (drn_valid),
-      .drn_ready       (drn_ready),
-      .drn_bank        (drn_bank),
-      .drn_sub         (drn_sub),
-      .drn_empty       (drn_empty),
-      .drn_block_last  (drn_block_last),
+      .drn_valid       (u_dut.main_drn_valid),
+      .drn_ready       (u_dut.main_drn_ready),
+      .drn_bank        (u_dut.main_drn_bank),
+      .drn_sub         (u_dut.main_drn_sub),
+      .drn_empty       (u_dut.main_drn_empty),
+      .drn_block_last  (u_dut.main_drn_block_last),
       .wr_drain_done   (wr_drain_done),
-      .fill_valid      (fill_valid),
-      .fill_ready      (fill_ready),
-      .fill_kind       (fill_kind),
-      .fill_buf        (fill_buf),
-      .fill_epoch      (fill_epoch),
+      .fill_valid      (u_dut.main_fill_valid),
+      .fill_ready      (u_dut.main_fill_ready),
+      .fill_kind       (u_dut.main_fill_kind),
+      .fill_buf        (u_dut.main_fill_buf),
+      .fill_epoch      (u_dut.main_fill_epoch),
       .fill_done       (fill_done),
       .fill_done_kind  (fill_done_kind),
       .fill_done_buf   (fill_done_buf),
@@ -628,6 +633,8 @@ module tb_seq_pair #(
   localparam int INJ_CMP = 1;
   localparam int INJ_SHADOW = 2;
   localparam int INJ_CMP_AT_DONE = 3;
+  localparam int INJ_CMP_AT_FILL = 4;
+  localparam int INJ_CMP_AT_DRAIN = 5;
 
   int inj_mode;
   longint inj_offset;
@@ -851,6 +858,20 @@ module tb_seq_pair #(
     else ref_done_hist <= {ref_done_hist[6:0], ref_seq_done};
   end
 
+  // The plain copy's fill and drain handshakes, which the injections at a
+  // fill and at a drain meet in the comparator as the one at seq_done does
+  logic [1:0] ref_fill_hist;
+  logic [1:0] ref_drn_hist;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_fill_hist <= '0;
+      ref_drn_hist  <= '0;
+    end else begin
+      ref_fill_hist <= {ref_fill_hist[0], ref_fill_valid && ref_fill_ready};
+      ref_drn_hist  <= {ref_drn_hist[0], ref_drn_valid && ref_drn_ready};
+    end
+  end
+
   // Compared commits and releases: the plain copy's of four cycles before,
   // dropped while ls_mismatch is high or has been since the last job_start
   // or eng_clear, and dropped when an eng_clear came in the same cycle or
@@ -930,11 +951,19 @@ module tb_seq_pair #(
     end
   end
 
+  // With the safety layer the fills, the drains and seq_idle are checked
+  // against the release model below instead
+  localparam logic [511:0] QUEUED_FIELDS = seq_outputs(
+      1'b0, 1'b1, 1'b1, '1, '1, '1, '1, '1, '1, 1'b0, '0, '0, 1'b0, '0, '0, 1'b0, 1'b0, 1'b0, '0,
+      1'b0, 1'b0, '0, 1'b0, 1'b1, '1, '1, '1, '1, '1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0);
+  localparam logic [511:0] DIRECT_FIELDS = SAFETY ? ~QUEUED_FIELDS : '1;
+
   always @(posedge clk) begin
     logic expect_done;
     expect_done = (DONE_DELAY == 0) ? ref_seq_done : ref_done_hist[DONE_DELAY-1];
     if (rst_n) begin
-      if (dut_seq_out !== ref_seq_out) fail("sequencer outputs differ from the plain copy");
+      if ((dut_seq_out & DIRECT_FIELDS) !== (ref_seq_out & DIRECT_FIELDS))
+        fail("sequencer outputs differ from the plain copy");
       if (dut_cmt_out !== ref_cmt_out) fail("commit outputs differ from the plain copy");
       if (seq_done) pair_dones++;
       if (ref_seq_done) ref_done_at = cycle;
@@ -967,7 +996,166 @@ module tb_seq_pair #(
       end else if (inj_mode == INJ_CMP_AT_DONE && ref_done_hist[0]) begin
         ls_inject_cmp <= 1'b1;
         inj_sent = 1'b1;
+      end else if (((inj_mode == INJ_CMP_AT_FILL && ref_fill_hist[0]) ||
+                    (inj_mode == INJ_CMP_AT_DRAIN && ref_drn_hist[0])) &&
+                   cycle >= inj_job_start + inj_offset) begin
+        ls_inject_cmp <= 1'b1;
+        inj_sent = 1'b1;
       end
+    end
+  end
+
+  // Release queues of the fills and drains. A command of the plain copy is
+  // offered four cycles after it was made if the comparison passes in that
+  // cycle (ls_mismatch low and not blocked since the last job_start or
+  // eng_clear), and dropped with every later one otherwise. eng_clear drops
+  // them all. The plain copy's ready is the room of a five-entry queue.
+  localparam int REL_DEPTH = DONE_DELAY + 1;
+
+  class release_model;
+    string name;
+    logic [127:0] data[$];
+    longint due[$];
+    bit passed[$];
+    longint offered;
+    longint dropped;
+
+    function new(string stream);
+      name = stream;
+    endfunction
+
+    function void clear();
+      data.delete();
+      due.delete();
+      passed.delete();
+    endfunction
+
+    // Verdicts of this cycle; returns 1 when a command failed
+    function bit judge(longint now, bit pass);
+      for (int k = 0; k < due.size(); k++) begin
+        if (!passed[k] && due[k] == now) begin
+          if (pass) begin
+            passed[k] = 1'b1;
+          end else begin
+            dropped += longint'(due.size()) - longint'(k);
+            while (due.size() > k) begin
+              void'(data.pop_back());
+              void'(due.pop_back());
+              void'(passed.pop_back());
+            end
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function bit ready();
+      return data.size() < REL_DEPTH;
+    endfunction
+  endclass
+
+  release_model fill_model = new("fill");
+  release_model drn_model = new("drain");
+  logic model_fill_ready;
+  logic model_drn_ready;
+  longint model_checked_cycles;
+
+  assign ref_fill_ready = SAFETY ? model_fill_ready : fill_ready;
+  assign ref_drn_ready  = SAFETY ? model_drn_ready : drn_ready;
+
+  always @(posedge clk) begin
+    bit pass;
+    bit fill_reject;
+    bit drn_reject;
+    bit fill_empty;
+    bit drn_empty_model;
+    logic [127:0] dut_fill;
+    logic [127:0] dut_drn;
+    logic [127:0] ref_fill;
+    logic [127:0] ref_drn;
+    dut_fill = 128'({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch});
+    ref_fill = 128'({
+      ref_fill_kind, ref_fill_buf, ref_fill_kv_head, ref_fill_block, ref_fill_tile, ref_fill_epoch
+    });
+    dut_drn = 128'({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last});
+    ref_drn = 128'({
+      ref_drn_bank,
+      ref_drn_sub,
+      ref_drn_head,
+      ref_drn_row_pos,
+      ref_drn_rows,
+      ref_drn_empty,
+      ref_drn_block_last
+    });
+    if (!SAFETY) begin
+      model_fill_ready <= 1'b1;
+      model_drn_ready  <= 1'b1;
+    end else if (!rst_n) begin
+      fill_model.clear();
+      drn_model.clear();
+      model_fill_ready <= 1'b1;
+      model_drn_ready  <= 1'b1;
+    end else begin
+      fill_empty = fill_model.data.size() == 0;
+      drn_empty_model = drn_model.data.size() == 0;
+      if (seq_idle !== (ref_seq_idle && fill_empty && drn_empty_model))
+        fail($sformatf("seq_idle %0d with the plain copy's %0d and queues empty %0d %0d", seq_idle,
+                       ref_seq_idle, fill_empty, drn_empty_model));
+
+      pass = !ls_mismatch && !act_blocked;
+      fill_reject = 1'b0;
+      drn_reject = 1'b0;
+      fill_reject = fill_model.judge(cycle, pass);
+      drn_reject  = drn_model.judge(cycle, pass);
+
+      // Offers
+      if (fill_model.data.size() > 0 && fill_model.passed[0]) begin
+        if (fill_valid !== 1'b1) fail("fill that passed its comparison not offered");
+        else if (dut_fill !== fill_model.data[0])
+          fail($sformatf("fill %h offered, the plain copy's %h", dut_fill, fill_model.data[0]));
+        if (fill_valid && fill_ready) begin
+          void'(fill_model.data.pop_front());
+          void'(fill_model.due.pop_front());
+          void'(fill_model.passed.pop_front());
+          fill_model.offered++;
+        end
+      end else if (fill_valid !== 1'b0) begin
+        fail("fill offered without a passing comparison four cycles after the plain copy's");
+      end
+      if (drn_model.data.size() > 0 && drn_model.passed[0]) begin
+        if (drn_valid !== 1'b1) fail("drain that passed its comparison not offered");
+        else if (dut_drn !== drn_model.data[0])
+          fail($sformatf("drain %h offered, the plain copy's %h", dut_drn, drn_model.data[0]));
+        if (drn_valid && drn_ready) begin
+          void'(drn_model.data.pop_front());
+          void'(drn_model.due.pop_front());
+          void'(drn_model.passed.pop_front());
+          drn_model.offered++;
+        end
+      end else if (drn_valid !== 1'b0) begin
+        fail("drain offered without a passing comparison four cycles after the plain copy's");
+      end
+
+      // The plain copy's commands
+      if (eng_clear) begin
+        fill_model.clear();
+        drn_model.clear();
+      end else begin
+        if (ref_fill_valid && ref_fill_ready && !fill_reject) begin
+          fill_model.data.push_back(ref_fill);
+          fill_model.due.push_back(cycle + longint'(DONE_DELAY));
+          fill_model.passed.push_back(1'b0);
+        end
+        if (ref_drn_valid && ref_drn_ready && !drn_reject) begin
+          drn_model.data.push_back(ref_drn);
+          drn_model.due.push_back(cycle + longint'(DONE_DELAY));
+          drn_model.passed.push_back(1'b0);
+        end
+      end
+      model_fill_ready <= fill_model.ready();
+      model_drn_ready  <= drn_model.ready();
+      model_checked_cycles++;
     end
   end
 
@@ -991,8 +1179,9 @@ module tb_seq_pair #(
                rst_hist[0],
                rst_hist[1]
                ));
-        if (shadow_rst_n && !shadow_rst_q) shadow_releases++;
-        if (rst_hist[0] && !rst_hist[1]) reset_releases++;
+        // The history flops start from random values, so count from cycle 3
+        if (cycle > 2 && shadow_rst_n && !shadow_rst_q) shadow_releases++;
+        if (cycle > 2 && rst_hist[0] && !rst_hist[1]) reset_releases++;
       end
     end
   endgenerate
@@ -1049,7 +1238,21 @@ module tb_seq_pair #(
   bit rf_kv;
   logic [1:0] rf_buf;
   bit rf_fill_seen;
-  bit rf_pending_first;
+  int rf_pending_first;
+
+  // Fills the plain copy has made that the pair has not yet handed out
+  longint fills_made;
+  longint fills_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n || eng_clear) begin
+      fills_made  <= 0;
+      fills_taken <= 0;
+    end else begin
+      if (ref_fill_valid && ref_fill_ready) fills_made <= fills_made + 1;
+      if (fill_valid && fill_ready) fills_taken <= fills_taken + 1;
+    end
+  end
   fill_t rf_want;
   logic [3:0] rf_epoch;
   longint rf_done_due;
@@ -1228,7 +1431,7 @@ module tb_seq_pair #(
     q_pending[1] = 0;
     rf_active = 1'b0;
     rf_fill_seen = 1'b0;
-    rf_pending_first = 1'b0;
+    rf_pending_first = 0;
     rf_done_due = -1;
     rf_next = cycle + 500;
     rf_count = 0;
@@ -1265,10 +1468,12 @@ module tb_seq_pair #(
       fill_valid_seen <= fill_valid && !fill_ready;
 
       // Read DMA: fills come back after a random delay, in any order. The
-      // first fill after a refetch is the refetch, unless a request was
-      // already on offer when the refetch arrived.
-      if (flt_refetch && rf_active) rf_pending_first = fill_valid;
-      if (fill_valid && fill_ready && rf_active && !rf_fill_seen && !rf_pending_first) begin
+      // first fill after a refetch is the refetch, unless requests were
+      // already made when the refetch arrived: the one on offer at the
+      // sequencer and those in the pair's release queue.
+      if (flt_refetch && rf_active)
+        rf_pending_first = int'(fills_made - fills_taken) + int'(ref_fill_valid);
+      if (fill_valid && fill_ready && rf_active && !rf_fill_seen && rf_pending_first == 0) begin
         rf_fill_seen = 1'b1;
         if (fill_kind != rf_want.kind || fill_buf != rf_want.buffer ||
             fill_kv_head != rf_want.kv_head || fill_block != rf_want.block ||
@@ -1294,7 +1499,7 @@ module tb_seq_pair #(
                             cycle + rand_range(job.fill_lat_min, job.fill_lat_max)});
       end else if (fill_valid && fill_ready) begin
         fill_t e;
-        rf_pending_first = 1'b0;
+        if (rf_pending_first > 0) rf_pending_first--;
         if (fill_kind == KIND_KV) begin
           if (exp_kv_fills.size() == 0) begin
             fail("unexpected K/V fill");
@@ -1521,7 +1726,7 @@ module tb_seq_pair #(
         rf_kv = kv;
         rf_buf = 2'(pick);
         rf_fill_seen = 1'b0;
-        rf_pending_first = 1'b0;
+        rf_pending_first = 0;
         rf_moves = 1'b1;
         rf_done_due = -1;
         if (kv) begin
@@ -1758,6 +1963,8 @@ module tb_seq_pair #(
     resync();
   endtask
 
+  localparam longint RESTART_WAIT_LIMIT = 20000;
+
   task automatic run_job(job_t j);
     longint start;
     bit done;
@@ -1818,6 +2025,44 @@ module tb_seq_pair #(
         if (act_clear_drops == drops) fail("no commit dropped at the eng_clear");
         $display("%-28s eng_clear after %0d cycles, %0d commits dropped", j.name,
                  cycle - start, act_clear_drops - drops);
+        done = 1'b1;
+      end
+
+      // After a mismatch in mid-job the pair lets no fill or drain go, so the
+      // job ends as in a restart: the fault manager waits for the drains that
+      // left the pair, and the job queue clears the engine
+      if (SAFETY && inj_mode != INJ_NONE && mismatch_first >= 0 && ref_done_at < 0 &&
+          cycle >= mismatch_first + 3) begin
+        longint wait_start;
+        wait_start = cycle;
+        while (!seq_drains_idle && cycle - wait_start < RESTART_WAIT_LIMIT) @(posedge clk);
+        if (!seq_drains_idle) fail("drains that left the pair still outstanding after the mismatch");
+        wait_start = cycle;
+        repeat (6) @(posedge clk);
+
+        // The arrays and DMAs are cleared too, so their stand-ins answer
+        // nothing more, also for a slice, fill or drain taken in the cycle
+        // of the clear
+        eng_clear <= 1'b1;
+        slices_out.delete();
+        fills_out.delete();
+        drains_out.delete();
+        @(posedge clk);
+        eng_clear  <= 1'b0;
+        job_active <= 1'b0;
+        @(posedge clk);
+        slices_out.delete();
+        fills_out.delete();
+        drains_out.delete();
+        repeat (7) @(posedge clk);
+        clear_tracking();
+        exp_slices.delete();
+        exp_drains.delete();
+        exp_kv_fills.delete();
+        exp_q_fills.delete();
+        if (!seq_idle) fail("not idle after the restart's eng_clear");
+        $display("%-28s drains idle %0d cycles after the mismatch, then eng_clear", j.name,
+                 wait_start - mismatch_first);
         done = 1'b1;
       end
     end
@@ -2088,6 +2333,24 @@ module tb_seq_pair #(
         check_injection(j.name);
         resync();
       end
+      // A comparator flip that fails the comparison of a fill and of a
+      // drain: the command must never leave the pair
+      j = base_job("inject_cmp_at_fill");
+      inj_mode = INJ_CMP_AT_FILL;
+      inj_offset = 300;
+      mismatch_allowed = 1'b1;
+      run_job(j);
+      inj_mode = INJ_CMP;
+      check_injection(j.name);
+      resync();
+      j = base_job("inject_cmp_at_drain");
+      inj_mode = INJ_CMP_AT_DRAIN;
+      inj_offset = 300;
+      mismatch_allowed = 1'b1;
+      run_job(j);
+      inj_mode = INJ_CMP;
+      check_injection(j.name);
+      resync();
       j = base_job("inject_cmp_at_seq_done");
       inj_mode = INJ_CMP_AT_DONE;
       mismatch_allowed = 1'b1;
@@ -2120,6 +2383,15 @@ module tb_seq_pair #(
     end
     $display("%-28s %0d commits and %0d bank releases passed, each as expected", "compared_actions",
              act_commits, act_releases);
+    if (SAFETY) begin
+      $display("%-28s %0d fills and %0d drains offered, %0d and %0d dropped, each as expected",
+               "released_commands", fill_model.offered, drn_model.offered, fill_model.dropped,
+               drn_model.dropped);
+      if (fill_model.offered == 0 || drn_model.offered == 0)
+        fail("no fill or no drain left the release queues");
+      if (fill_model.dropped == 0 || drn_model.dropped == 0)
+        fail("no fill or no drain dropped after a mismatch");
+    end
 
     if (errors == 0) $display("PASS tb_seq_pair");
     else $display("FAIL tb_seq_pair: %0d errors", errors);
