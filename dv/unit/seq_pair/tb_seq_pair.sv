@@ -1053,13 +1053,38 @@ module tb_seq_pair #(
     function bit ready();
       return data.size() < REL_DEPTH;
     endfunction
+
+    function void push(logic [127:0] command, longint now);
+      data.push_back(command);
+      due.push_back(now + longint'(DONE_DELAY));
+      passed.push_back(1'b0);
+    endfunction
+
+    // The pair's offer in this cycle; returns what was wrong, if anything
+    function string offer(logic valid, logic ready, logic [127:0] command);
+      if (data.size() == 0 || !passed[0]) begin
+        if (valid !== 1'b0)
+          return $sformatf(
+              "%s offered without a passing comparison four cycles after the plain copy's", name);
+        return "";
+      end
+      if (valid !== 1'b1) return $sformatf("%s that passed its comparison not offered", name);
+      if (command !== data[0])
+        return $sformatf("%s %h offered, the plain copy's %h", name, command, data[0]);
+      if (ready) begin
+        void'(data.pop_front());
+        void'(due.pop_front());
+        void'(passed.pop_front());
+        offered++;
+      end
+      return "";
+    endfunction
   endclass
 
   release_model fill_model = new("fill");
   release_model drn_model = new("drain");
   logic model_fill_ready;
   logic model_drn_ready;
-  longint model_checked_cycles;
 
   assign ref_fill_ready = SAFETY ? model_fill_ready : fill_ready;
   assign ref_drn_ready  = SAFETY ? model_drn_ready : drn_ready;
@@ -1074,6 +1099,7 @@ module tb_seq_pair #(
     logic [127:0] dut_drn;
     logic [127:0] ref_fill;
     logic [127:0] ref_drn;
+    string report;
     dut_fill = 128'({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch});
     ref_fill = 128'({
       ref_fill_kind, ref_fill_buf, ref_fill_kv_head, ref_fill_block, ref_fill_tile, ref_fill_epoch
@@ -1104,58 +1130,25 @@ module tb_seq_pair #(
                        ref_seq_idle, fill_empty, drn_empty_model));
 
       pass = !ls_mismatch && !act_blocked;
-      fill_reject = 1'b0;
-      drn_reject = 1'b0;
       fill_reject = fill_model.judge(cycle, pass);
       drn_reject  = drn_model.judge(cycle, pass);
 
       // Offers
-      if (fill_model.data.size() > 0 && fill_model.passed[0]) begin
-        if (fill_valid !== 1'b1) fail("fill that passed its comparison not offered");
-        else if (dut_fill !== fill_model.data[0])
-          fail($sformatf("fill %h offered, the plain copy's %h", dut_fill, fill_model.data[0]));
-        if (fill_valid && fill_ready) begin
-          void'(fill_model.data.pop_front());
-          void'(fill_model.due.pop_front());
-          void'(fill_model.passed.pop_front());
-          fill_model.offered++;
-        end
-      end else if (fill_valid !== 1'b0) begin
-        fail("fill offered without a passing comparison four cycles after the plain copy's");
-      end
-      if (drn_model.data.size() > 0 && drn_model.passed[0]) begin
-        if (drn_valid !== 1'b1) fail("drain that passed its comparison not offered");
-        else if (dut_drn !== drn_model.data[0])
-          fail($sformatf("drain %h offered, the plain copy's %h", dut_drn, drn_model.data[0]));
-        if (drn_valid && drn_ready) begin
-          void'(drn_model.data.pop_front());
-          void'(drn_model.due.pop_front());
-          void'(drn_model.passed.pop_front());
-          drn_model.offered++;
-        end
-      end else if (drn_valid !== 1'b0) begin
-        fail("drain offered without a passing comparison four cycles after the plain copy's");
-      end
+      report = fill_model.offer(fill_valid, fill_ready, dut_fill);
+      if (report != "") fail(report);
+      report = drn_model.offer(drn_valid, drn_ready, dut_drn);
+      if (report != "") fail(report);
 
       // The plain copy's commands
       if (eng_clear) begin
         fill_model.clear();
         drn_model.clear();
       end else begin
-        if (ref_fill_valid && ref_fill_ready && !fill_reject) begin
-          fill_model.data.push_back(ref_fill);
-          fill_model.due.push_back(cycle + longint'(DONE_DELAY));
-          fill_model.passed.push_back(1'b0);
-        end
-        if (ref_drn_valid && ref_drn_ready && !drn_reject) begin
-          drn_model.data.push_back(ref_drn);
-          drn_model.due.push_back(cycle + longint'(DONE_DELAY));
-          drn_model.passed.push_back(1'b0);
-        end
+        if (ref_fill_valid && ref_fill_ready && !fill_reject) fill_model.push(ref_fill, cycle);
+        if (ref_drn_valid && ref_drn_ready && !drn_reject) drn_model.push(ref_drn, cycle);
       end
       model_fill_ready <= fill_model.ready();
       model_drn_ready  <= drn_model.ready();
-      model_checked_cycles++;
     end
   end
 
