@@ -337,15 +337,20 @@ from the cycle four cycles after the plain copy made it, with the same
 fields, and only while the comparison of that cycle passes. A failed
 comparison drops it and every later one, and ``eng_clear`` drops all of
 them. ``seq_idle`` must be the plain copy's while both model queues are
-empty, and low otherwise. The run fails if no fill or drain left the queues
-or none was dropped. The read-DMA stand-in counts the fills that the plain
+empty, and low otherwise. The run fails if no fill or no drain left the
+queues, or if no fill or no drain was dropped. The read-DMA stand-in counts the fills that the plain
 copy had made and the pair had not yet handed out when a refetch arrives,
 and expects the refetch fill after them.
 
 Then one fault per job, each followed by an ``eng_clear`` as in a restart:
-a comparator flip 40, 500 and 900 cycles into a job and in the cycle in
-which the main copy's ``seq_done`` is compared, and a shadow flip 5, 300 and
-800 cycles into a job. Each comparator flip must give exactly one cycle of
+a comparator flip 40, 500 and 900 cycles into a job, in the cycle in which
+the main copy's ``seq_done`` is compared and in the cycles in which a fill
+and a drain made 300 cycles or more into a job are compared, and a shadow
+flip 5, 300 and 800 cycles into a job. After a mismatch in mid-job the pair
+lets no fill or drain go, so the test ends the job as the restart does: it
+waits for ``seq_drains_idle`` (which must come within 20,000 cycles), then
+pulses ``eng_clear``. The flips at a fill and at a drain each drop
+that command. Each comparator flip must give exactly one cycle of
 ``ls_mismatch``, two cycles after the flip, and each shadow flip must raise
 ``ls_mismatch`` no earlier than that. No job with a fault may pass
 ``seq_done``. A shadow flip, a comparator flip and a self-test while idle
