@@ -438,6 +438,18 @@ row-state copy), so that ``(t + 1, s)`` need only wait for ``(t - 1, s)``;
 it has not been built. The cause of the K-tile stalls (9.3%) has not been
 traced.
 
+With the sequencer pair's fills and drains released only after their
+comparison (Sequencer pair, Release queues), ``make top-perf`` gives 86.9%
+by the counters and 85.9% from doorbell to completion at ``d = 128``, and
+70.7% and 69.0% at ``d = 64``, against 87.6% and 86.6%, and 71.1% and 69.5%,
+on the tree before. The queues never filled in these runs (no fill or drain
+offered and not taken), so the loss is the four cycles that every fill and
+drain now waits. It shows at the issue point as a longer wait for a K/V slot
+(1.9% to 2.4% at ``d = 128``, 3.6% to 4.1% at ``d = 64``) and at ``d = 64``
+as more K-tile stalls in the score array (9.3% to 9.8%), because a slot's
+refill now takes four cycles more from its release to its first beat.
+Asking for the refill earlier might hide this. It has not been tried.
+
 Safety cases
 ------------
 
@@ -803,6 +815,33 @@ landing          what the logs must show
        bit 1 differs), and the read is refetched or its slice fails its
        check and re-runs (class 6 or 2, at most one of each), bit-exact at
        the end; not run on this tree (see below)
+
+The cases of ``top_inject_seqout.json`` flip a register of the sequencer
+pair's main copy in the cycle in which it takes a new value, so that the
+flip lands on a fill request or drain command that the main copy is handing
+to its release queue (Sequencer pair, Release queues). Each must end with
+one lockstep event (class 4) and the job restarted bit-exact, every output
+byte written equal to the model, and no byte written outside the output:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - flop, bit and cycle
+     - expected
+   * - ``flip_seq_drain_row_pos``
+     - job of 256 queries and 16 keys at ``d = 32``; the main sequencer's
+       ``drn_row_pos``, bit 20, at its first new value after the fourth
+       slice, which would move the drain a million rows past the output
+     - the drain is dropped in the release queue, one class 4 event, one
+       recovery, bit-exact
+   * - ``flip_seq_fill_buf``
+     - job of 16 queries and 256 keys at ``d = 64``; the main sequencer's
+       ``fill_buf``, bit 0, at its first new value after the fourth slice,
+       which would fetch into the neighbouring buffer
+     - the fill is dropped in the release queue, one class 4 event, one
+       recovery, bit-exact
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
