@@ -42,6 +42,10 @@ DEFAULT_PICKS = [
     ("spad_q_bank_word", r"^u_spad\.u_banks\.g_ecc\[0\]\.u_bank$", r"^bank_rdata_s2$"),
     ("spad_kv_bank_word", r"^u_spad\.u_banks\.g_ecc\[8\]\.u_bank$", r"^bank_rdata_s2$"),
     ("spad_o_bank_word", r"^u_spad\.u_banks\.g_ecc\[16\]\.u_bank$", r"^bank_rdata_s2$"),
+    ("seq_main_drain_row_pos", r"^u_seq\.u_main_seq\.u_drain$", r"^drn_row_pos$"),
+    ("seq_main_drain_head", r"^u_seq\.u_main_seq\.u_drain$", r"^drn_head$"),
+    ("seq_main_fill_tile", r"^u_seq\.u_main_seq\.u_fill$", r"^fill_tile$"),
+    ("seq_main_fill_buf", r"^u_seq\.u_main_seq\.u_fill$", r"^fill_buf$"),
 ]
 
 
