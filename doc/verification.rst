@@ -843,6 +843,11 @@ byte written equal to the model, and no byte written outside the output:
      - the fill is dropped in the release queue, one class 4 event, one
        recovery, bit-exact
 
+Neither case has run on this tree, because the flattened flip build did not
+finish in the time available. The release queues themselves are covered by
+the ``seq_pair`` unit test, whose comparator flips at a fill and at a drain
+drop the command, and by ``rzf_ls_release_chk`` in the top-level cases.
+
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
