@@ -2312,6 +2312,8 @@ module tb_seq_pair #(
     if (SAFETY) begin
       automatic longint cmp_points[3] = '{40, 500, 900};
       automatic longint shadow_points[3] = '{5, 300, 800};
+      automatic int command_modes[2] = '{INJ_CMP_AT_FILL, INJ_CMP_AT_DRAIN};
+      automatic string command_names[2] = '{"inject_cmp_at_fill", "inject_cmp_at_drain"};
       if (reset_releases == 0 || shadow_releases != reset_releases)
         fail($sformatf("%0d shadow reset releases for %0d of rst_n", shadow_releases, reset_releases
              ));
@@ -2328,22 +2330,16 @@ module tb_seq_pair #(
       end
       // A comparator flip that fails the comparison of a fill and of a
       // drain: the command must never leave the pair
-      j = base_job("inject_cmp_at_fill");
-      inj_mode = INJ_CMP_AT_FILL;
-      inj_offset = 300;
-      mismatch_allowed = 1'b1;
-      run_job(j);
-      inj_mode = INJ_CMP;
-      check_injection(j.name);
-      resync();
-      j = base_job("inject_cmp_at_drain");
-      inj_mode = INJ_CMP_AT_DRAIN;
-      inj_offset = 300;
-      mismatch_allowed = 1'b1;
-      run_job(j);
-      inj_mode = INJ_CMP;
-      check_injection(j.name);
-      resync();
+      foreach (command_modes[k]) begin
+        j = base_job(command_names[k]);
+        inj_mode = command_modes[k];
+        inj_offset = 300;
+        mismatch_allowed = 1'b1;
+        run_job(j);
+        inj_mode = INJ_CMP;
+        check_injection(j.name);
+        resync();
+      end
       j = base_job("inject_cmp_at_seq_done");
       inj_mode = INJ_CMP_AT_DONE;
       mismatch_allowed = 1'b1;
