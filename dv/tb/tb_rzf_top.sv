@@ -748,6 +748,188 @@ module tb_rzf_top #(
     end
   end
 
+  // Lockstep pair flips and recovery cost
+  //
+  // A flip inverts one bit of a named state register of either copy of a pair for the rest of
+  // its cycle, as an upset of that flop would. The register names are those of the pairs' unit
+  // pages; the flip waits for an event of the job first and, if asked, for the register to
+  // take a new value, so that it meets live state.
+  localparam int LS_TRIGGER_NOW = 0;
+  localparam int LS_TRIGGER_COMMIT = 1;
+  localparam int LS_TRIGGER_WRITE_BEAT = 2;
+  localparam int LS_TRIGGER_FILL = 3;
+  localparam int LS_TRIGGER_SLICE = 4;
+
+  string ls_flip_name;
+  int ls_flip_bit;
+  int ls_flip_trigger;
+  bit ls_flip_live;
+  longint ls_flip_limit;
+  bit ls_flip_request = 1'b0;
+
+  // Job spans: from a job's first job_start (a restart starts none) to its seq_done
+  longint job_begin[$];
+  longint job_end[$];
+  longint job_slices_begin[$];
+  longint job_slices_end[$];
+
+  always @(posedge clk) begin
+    if (rst_n && settled) begin
+      if (u_dut.job_start && job_begin.size() == job_end.size()) begin
+        job_begin.push_back(cycle);
+        job_slices_begin.push_back(slices_issued);
+      end
+      if (u_dut.seq_done && job_end.size() < job_begin.size()) begin
+        job_end.push_back(cycle);
+        job_slices_end.push_back(slices_issued + longint'(u_dut.slc_valid && u_dut.slc_ready));
+      end
+    end
+  end
+
+  // Cycles and slices of job JOB against those of the same-shaped fault-free job REF
+  task automatic job_cost(input int job, input int ref_job, input longint cycle_limit,
+                          input longint slice_limit);
+    longint cycles, ref_cycles, slices, ref_slices;
+    if (job >= job_end.size() || ref_job >= job_end.size()) begin
+      fail($sformatf("job_cost: jobs %0d and %0d have not both completed (%0d done)", job, ref_job,
+                     job_end.size()));
+      return;
+    end
+    cycles = job_end[job] - job_begin[job];
+    ref_cycles = job_end[ref_job] - job_begin[ref_job];
+    slices = job_slices_end[job] - job_slices_begin[job];
+    ref_slices = job_slices_end[ref_job] - job_slices_begin[ref_job];
+    $display("TB JOB_COST job=%0d cycles=%0d slices=%0d ref=%0d ref_cycles=%0d ref_slices=%0d lost=%0d",
+             job, cycles, slices, ref_job, ref_cycles, ref_slices, cycles - ref_cycles);
+    if (cycles - ref_cycles > cycle_limit)
+      fail($sformatf("job %0d lost %0d cycles to its fault, more than %0d", job,
+                     cycles - ref_cycles, cycle_limit));
+    if (slices - ref_slices > slice_limit)
+      fail($sformatf("job %0d re-ran %0d slices, more than %0d", job, slices - ref_slices,
+                     slice_limit));
+  endtask
+
+  if (RZF_HAS_SAFETY != 0) begin : g_ls_flip
+    // Registers by the names that the script uses, in either copy
+    function automatic logic [63:0] ls_sample(string name);
+      case (name)
+        "seq_main_issue_tag": return 64'(u_dut.u_seq.u_main_seq.u_issue.issue_tag);
+        "seq_shadow_issue_tag": return 64'(u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tag);
+        "seq_main_commit_head": return 64'(u_dut.u_seq.u_main_commit.commit_head);
+        "seq_shadow_commit_head": return 64'(u_dut.u_seq.g_pair.u_shadow_commit.commit_head);
+        "seq_main_drain_ptr": return 64'(u_dut.u_seq.u_main_seq.drain_ptr);
+        "seq_shadow_drain_ptr": return 64'(u_dut.u_seq.g_pair.u_shadow_seq.drain_ptr);
+        "seq_main_kvfill_tile": return 64'(u_dut.u_seq.u_main_seq.u_fill.kvfill_tile);
+        "seq_shadow_kvfill_tile": return 64'(u_dut.u_seq.g_pair.u_shadow_seq.u_fill.kvfill_tile);
+        "rdma_main_plan_tile": return 64'(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.plan_tile);
+        "rdma_shadow_plan_tile": return 64'(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.plan_tile);
+        "rdma_main_walk_row": return 64'(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.walk_row);
+        "rdma_shadow_walk_row": return 64'(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.walk_row);
+        "wdma_main_addr_row": return 64'(u_dut.u_wdma.u_addr_pair.u_main.addr_row_s1);
+        "wdma_shadow_addr_row": return 64'(u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_row_s1);
+        "softmax_main_m_new": return 64'(u_dut.u_softmax.u_main.sm_m_new_s6);
+        "softmax_shadow_m_new": return 64'(u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6);
+        "norm_main_rd_addr": return 64'(u_dut.u_norm.g_pair.u_main.nrm_rd_addr);
+        "norm_shadow_rd_addr": return 64'(u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr);
+        default: return '0;
+      endcase
+    endfunction
+    function automatic int ls_width(string name);
+      case (name)
+        "seq_main_issue_tag": return $bits(u_dut.u_seq.u_main_seq.u_issue.issue_tag);
+        "seq_shadow_issue_tag": return $bits(u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tag);
+        "seq_main_commit_head": return $bits(u_dut.u_seq.u_main_commit.commit_head);
+        "seq_shadow_commit_head": return $bits(u_dut.u_seq.g_pair.u_shadow_commit.commit_head);
+        "seq_main_drain_ptr": return $bits(u_dut.u_seq.u_main_seq.drain_ptr);
+        "seq_shadow_drain_ptr": return $bits(u_dut.u_seq.g_pair.u_shadow_seq.drain_ptr);
+        "seq_main_kvfill_tile": return $bits(u_dut.u_seq.u_main_seq.u_fill.kvfill_tile);
+        "seq_shadow_kvfill_tile": return $bits(u_dut.u_seq.g_pair.u_shadow_seq.u_fill.kvfill_tile);
+        "rdma_main_plan_tile": return $bits(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.plan_tile);
+        "rdma_shadow_plan_tile": return $bits(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.plan_tile);
+        "rdma_main_walk_row": return $bits(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.walk_row);
+        "rdma_shadow_walk_row": return $bits(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.walk_row);
+        "wdma_main_addr_row": return $bits(u_dut.u_wdma.u_addr_pair.u_main.addr_row_s1);
+        "wdma_shadow_addr_row": return $bits(u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_row_s1);
+        "softmax_main_m_new": return $bits(u_dut.u_softmax.u_main.sm_m_new_s6);
+        "softmax_shadow_m_new": return $bits(u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6);
+        "norm_main_rd_addr": return $bits(u_dut.u_norm.g_pair.u_main.nrm_rd_addr);
+        "norm_shadow_rd_addr": return $bits(u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr);
+        default: return 0;
+      endcase
+    endfunction
+    task automatic ls_invert(string name, int index);
+      case (name)
+        "seq_main_issue_tag": u_dut.u_seq.u_main_seq.u_issue.issue_tag[index] = ~u_dut.u_seq.u_main_seq.u_issue.issue_tag[index];
+        "seq_shadow_issue_tag": u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tag[index] = ~u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tag[index];
+        "seq_main_commit_head": u_dut.u_seq.u_main_commit.commit_head[index] = ~u_dut.u_seq.u_main_commit.commit_head[index];
+        "seq_shadow_commit_head": u_dut.u_seq.g_pair.u_shadow_commit.commit_head[index] = ~u_dut.u_seq.g_pair.u_shadow_commit.commit_head[index];
+        "seq_main_drain_ptr": u_dut.u_seq.u_main_seq.drain_ptr[index] = ~u_dut.u_seq.u_main_seq.drain_ptr[index];
+        "seq_shadow_drain_ptr": u_dut.u_seq.g_pair.u_shadow_seq.drain_ptr[index] = ~u_dut.u_seq.g_pair.u_shadow_seq.drain_ptr[index];
+        "seq_main_kvfill_tile": u_dut.u_seq.u_main_seq.u_fill.kvfill_tile[index] = ~u_dut.u_seq.u_main_seq.u_fill.kvfill_tile[index];
+        "seq_shadow_kvfill_tile": u_dut.u_seq.g_pair.u_shadow_seq.u_fill.kvfill_tile[index] = ~u_dut.u_seq.g_pair.u_shadow_seq.u_fill.kvfill_tile[index];
+        "rdma_main_plan_tile": u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.plan_tile[index] = ~u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.plan_tile[index];
+        "rdma_shadow_plan_tile": u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.plan_tile[index] = ~u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.plan_tile[index];
+        "rdma_main_walk_row": u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.walk_row[index] = ~u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.walk_row[index];
+        "rdma_shadow_walk_row": u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.walk_row[index] = ~u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.walk_row[index];
+        "wdma_main_addr_row": u_dut.u_wdma.u_addr_pair.u_main.addr_row_s1[index] = ~u_dut.u_wdma.u_addr_pair.u_main.addr_row_s1[index];
+        "wdma_shadow_addr_row": u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_row_s1[index] = ~u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_row_s1[index];
+        "softmax_main_m_new": u_dut.u_softmax.u_main.sm_m_new_s6[index] = ~u_dut.u_softmax.u_main.sm_m_new_s6[index];
+        "softmax_shadow_m_new": u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6[index] = ~u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6[index];
+        "norm_main_rd_addr": u_dut.u_norm.g_pair.u_main.nrm_rd_addr[index] = ~u_dut.u_norm.g_pair.u_main.nrm_rd_addr[index];
+        "norm_shadow_rd_addr": u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr[index] = ~u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr[index];
+        default: ;
+      endcase
+    endtask
+    function automatic bit ls_event(int trigger, longint beats_before);
+      case (trigger)
+        LS_TRIGGER_COMMIT: return u_dut.cmt_valid;
+        LS_TRIGGER_WRITE_BEAT: return u_mem.w_beats > beats_before;
+        LS_TRIGGER_FILL: return u_dut.fill_valid && u_dut.fill_ready;
+        LS_TRIGGER_SLICE: return u_dut.slc_valid && u_dut.slc_ready;
+        default: return 1'b1;
+      endcase
+    endfunction
+
+    initial begin
+      longint start, beats_before;
+      logic [63:0] previous_value;
+      bit found;
+      forever begin
+        wait (ls_flip_request);
+        start = cycle;
+        beats_before = longint'(u_mem.w_beats);
+        if (ls_width(ls_flip_name) == 0 || ls_flip_bit >= ls_width(ls_flip_name)) begin
+          fail($sformatf("ls_flip: no register %s with bit %0d", ls_flip_name, ls_flip_bit));
+          ls_flip_request = 1'b0;
+          continue;
+        end
+        found = ls_flip_trigger == LS_TRIGGER_NOW;
+        while (!found && cycle - start <= ls_flip_limit) begin
+          found = ls_event(ls_flip_trigger, beats_before);
+          if (!found) tick();
+        end
+        if (found && ls_flip_live) begin
+          previous_value = ls_sample(ls_flip_name);
+          tick();
+          while (ls_sample(ls_flip_name) == previous_value && cycle - start <= ls_flip_limit) begin
+            previous_value = ls_sample(ls_flip_name);
+            tick();
+          end
+          found = ls_sample(ls_flip_name) != previous_value;
+        end
+        if (!found) begin
+          fail($sformatf("ls_flip %s: trigger %0d%s not met within %0d cycles", ls_flip_name,
+                         ls_flip_trigger, ls_flip_live ? " and a new value" : "", ls_flip_limit));
+        end else begin
+          $display("TB LS_FLIP %s bit %0d value %0h trigger %0d cycle=%0d", ls_flip_name,
+                   ls_flip_bit, ls_sample(ls_flip_name), ls_flip_trigger, cycle);
+          ls_invert(ls_flip_name, ls_flip_bit);
+        end
+        ls_flip_request = 1'b0;
+      end
+    end
+  end
+
   // Host script
   string script_file;
 
@@ -975,6 +1157,27 @@ module tb_rzf_top #(
         end
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "seq_cmp_at_release": seq_cmp_at_release(longint'(arg[0]));
+
+        // Lockstep pair flips and recovery cost
+        "ls_flip": begin
+          // ls_flip NAME BIT TRIGGER LIVE LIMIT
+          logic [63:0] flip_arg[4];
+          foreach (flip_arg[i]) flip_arg[i] = '0;
+          void'($sscanf(line, "%s %s %h %h %h %h", op, text, flip_arg[0], flip_arg[1], flip_arg[2],
+                        flip_arg[3]));
+          if (fields != 6 || RZF_HAS_SAFETY == 0) begin
+            fail($sformatf("bad script line or no lockstep pairs in this build: %s", line));
+          end else begin
+            ls_flip_name = text;
+            ls_flip_bit = int'(flip_arg[0]);
+            ls_flip_trigger = int'(flip_arg[1]);
+            ls_flip_live = flip_arg[2][0];
+            ls_flip_limit = longint'(flip_arg[3]);
+            ls_flip_request = 1'b1;
+            wait (!ls_flip_request);
+          end
+        end
+        "job_cost": job_cost(int'(arg[0]), int'(arg[1]), longint'(arg[2]), longint'(arg[3]));
         "finish": begin
           repeat (4) tick();
           finish_test();

@@ -868,6 +868,9 @@ def flow_inject(case, entry):
         case.checks.append(check_fatal_quiet)
     else:
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
+        # Testbench operations once every job has completed (a recovery cost, for example)
+        for line in entry.get("after_done", []):
+            script.add(line)
         closing(script, case, jobs, len(jobs))
     case.script = script.lines
 
