@@ -643,6 +643,170 @@ checks that an engine reset brings the block back for a clean job, and the
 masks, ragged tails and G = 4 and 8. The status of each case is in the test
 summary of ``make test``.
 
+Lockstep cases
+~~~~~~~~~~~~~~
+
+The lockstep cases above reach a pair through its comparator input or a
+shadow input. The cases of ``top_safety_pairs.json`` upset a state register
+inside one copy instead, as a particle strike would, and they add the
+escalation and recovery-cost cases of the safety requirements. They run on
+the default build with the other safety cases.
+
+The testbench operation ``ls_flip NAME BIT TRIGGER LIVE LIMIT`` inverts one
+bit of a named register of either copy. The register keeps the inverted
+value until its own logic next loads it, so a counter or pointer stays
+wrong and a pipeline stage carries the wrong value on. The flip waits for an
+event of the job (``TRIGGER`` 0 at once, 1 the main copy's next commit, 2
+the next ``W`` beat taken by the memory model, 3 the next fill request, 4
+the next slice issue) and, with ``LIVE`` set, then for the register to take
+a new value, so that it meets live state. Before that the flow waits for
+the point of the job as for a register injection, by slices issued, write
+beats or read requests. A trigger that does not come within ``LIMIT``
+cycles fails the case. The registers are named as in the design's
+hierarchy, with ``main`` or ``shadow`` for the copy:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 10 10
+
+   * - name
+     - main copy's register (below ``u_dut``)
+     - bit
+     - live
+   * - ``seq_main_issue_tag``
+     - ``u_seq.u_main_seq.u_issue.issue_tag`` (slice tag count)
+     - 0
+     - no
+   * - ``seq_main_commit_head``
+     - ``u_seq.u_main_commit.commit_head`` (commit queue head)
+     - 0
+     - no
+   * - ``seq_main_drain_ptr``
+     - ``u_seq.u_main_seq.drain_ptr`` (drain cursor in the block ring)
+     - 0
+     - no
+   * - ``seq_main_kvfill_tile``
+     - ``u_seq.u_main_seq.u_fill.kvfill_tile`` (K/V fill cursor)
+     - 0
+     - no
+   * - ``rdma_main_plan_tile``, ``rdma_main_walk_row``
+     - ``plan_tile`` and ``walk_row`` of ``u_main`` in the K/V planner pair
+       ``u_rdma.u_issue.u_kv_stream.u_plan``
+     - 0
+     - yes
+   * - ``wdma_main_addr_row``
+     - ``u_wdma.u_addr_pair.u_main.addr_row_s1``
+     - 0
+     - yes
+   * - ``softmax_main_m_new``
+     - ``u_softmax.u_main.sm_m_new_s6`` (new row maximum)
+     - 30
+     - yes
+   * - ``norm_main_rd_addr``
+     - ``u_norm.g_pair.u_main.nrm_rd_addr`` (drain read address)
+     - 0
+     - yes
+
+The shadow copies are ``u_shadow_seq`` and ``u_shadow_commit`` under
+``u_seq.g_pair``, and ``g_pair.u_shadow`` in the other pairs. The write DMA's
+address stages and the normalizer hold live state only while a drain runs,
+so at the mid-tile and commit points their flip lands on the next drain.
+Their fill point takes the two-block job of the drain point and flips on
+the first new value after a fill request, while the second block's reads
+are outstanding and the first block drains. The fill point of the read DMA
+flips the row walk of a fill of which twelve reads have been requested. Each flip case expects one class 4 event, ``RECOVERIES`` 1 and an
+exact output. Every written beat is compared with the model as well
+(``every_write_exact``), except after a flip in the sequencer's main copy,
+whose drain commands leave the pair uncompared (Sequencer pair, Irreversible
+actions), so that a wrong drain may write before the restart writes every row
+again.
+
+``job_cost JOB REF CYCLES SLICES`` compares two jobs of one run that have the
+same shape, the first with a fault and the second without. A job's span runs
+from its first ``job_start`` to its ``seq_done``, so a restart stays inside
+it, and the case fails when the faulty job takes more than ``CYCLES`` cycles
+or issues more than ``SLICES`` slices beyond the fault-free one. The memory
+model then answers at full rate, so that the two spans differ by the fault
+alone. With one sub-block per tile two key tiles are two slices.
+
+The table gives each point of the safety requirements, the cases that cover
+it and the result of the last run (``run_top.py --build-dir build/toptb``
+on the default build).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - point
+     - cases
+     - result
+   * - sequencer pair with commit controller, comparator and shadow input,
+       mid-tile, commit, drain, fill
+     - ``ls_seq_cmp_*``, ``ls_seq_shadow_*`` (``top_safety.json``)
+     - not run here
+   * - sequencer pair, main-copy state register at the four points
+     - ``ls_seq_main_flip_mid_tile``, ``_commit``, ``_drain``, ``_fill``
+     - pass
+   * - sequencer pair, shadow-copy state register at the four points
+     - ``ls_seq_shadow_flip_*``
+     - pass
+   * - read DMA planner pair, both copies, comparator and shadow input
+     - ``ls_rdma_cmp_*``, ``ls_rdma_shadow_*``, ``ls_rdma_fill_half``
+     - not run here
+   * - read DMA planner pair, main and shadow state register at the four
+       points
+     - ``ls_rdma_main_flip_*``, ``ls_rdma_shadow_flip_*``
+     - pass
+   * - write DMA address pair, comparator and shadow input
+     - ``ls_wdma_cmp_*``, ``ls_wdma_shadow_*``, ``ls_wdma_burst_half``
+     - not run here
+   * - write DMA address pair, main and shadow state register at the four
+       points
+     - ``ls_wdma_main_flip_*``, ``ls_wdma_shadow_flip_*``
+     - pass
+   * - softmax pair, comparator and shadow input (first slice only)
+     - ``inj_softmax_cmp``, ``inj_softmax_shadow``
+     - not run here
+   * - softmax pair, main and shadow state register at the four points
+     - ``ls_softmax_main_flip_*``, ``ls_softmax_shadow_flip_*``
+     - six pass; ``ls_softmax_main_flip_commit`` and ``ls_softmax_shadow_flip_commit`` fail, with no event and exact outputs, because the flip met the stage while it held no row
+   * - normalizer pair, main and shadow state register at the four points
+       (no other top-level case reaches this pair)
+     - ``ls_norm_main_flip_*``, ``ls_norm_shadow_flip_*``
+     - pass
+   * - three mismatches of the sequencer pair on one tile: fatal, then an
+       engine reset and a clean job
+     - ``ls_seq_restart_limit`` (fatal, the second job never run),
+       ``ls_seq_three_fatal_reset``
+     - ``ls_seq_three_fatal_reset`` passes
+   * - three mismatches of the softmax pair on one tile: fatal, then an
+       engine reset and a clean job
+     - ``ls_softmax_three_fatal_reset``
+     - pass
+   * - three mismatches on three tiles of one job: recovered
+     - ``ls_seq_three_tiles``, ``ls_softmax_three_tiles``
+     - ``ls_softmax_three_tiles`` passes
+   * - a sequencer-pair mismatch late in a long job recovers within two
+       key tiles and 1,200 lost cycles
+     - ``ls_seq_late_long_cost``
+     - fails: 19,641 cycles and 121 slices lost
+
+The fatal cases check the dual-rail pair at ``p = 1, n = 0``, that no
+request but the fatal job's record is issued after the fatal indication,
+``FAULT_CAUSE`` (class 9 from unit 1 for the sequencer pair, class 4 from
+unit 4 for the softmax pair), ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` with
+the interrupt line high, and after ``CTRL.RESET`` a second job that completes
+bit-exact. The DMA and normalizer pairs recover by themselves and never
+escalate by tile (Fault manager, Failure sources). Their own limits are the
+class 10 cases ``ls_wdma_stuck_fatal`` and ``rdma_pair_stuck_fatal``.
+
+``ls_seq_late_long_cost`` runs two jobs of ``d = 64``, 16 queries and 2,048
+keys (128 tiles, one slice each) and flips the sequencer pair's comparator
+input four cycles after slice 120 of the first. The pair restarts the job
+(Architecture, Sequencer pair), which then takes 40,280 cycles against
+20,639 for the second job, so it fails against the requirement until the
+pair recovers from the commit record instead.
+
 Bit flips
 ~~~~~~~~~
 

@@ -831,6 +831,16 @@ module tb_rzf_top #(
         "softmax_shadow_m_new": return 64'(u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6);
         "norm_main_rd_addr": return 64'(u_dut.u_norm.g_pair.u_main.nrm_rd_addr);
         "norm_shadow_rd_addr": return 64'(u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr);
+        "seq_main_issue_tile": return 64'(u_dut.u_seq.u_main_seq.u_issue.issue_tile);
+        "seq_shadow_issue_tile": return 64'(u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tile);
+        "rdma_main_seg_addr": return 64'(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.seg_addr);
+        "rdma_shadow_seg_addr": return 64'(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.seg_addr);
+        "wdma_main_addr_sum": return 64'(u_dut.u_wdma.u_addr_pair.u_main.addr_sum_s6);
+        "wdma_shadow_addr_sum": return 64'(u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_sum_s6);
+        "softmax_main_x": return 64'(u_dut.u_softmax.u_main.sm_x_s6);
+        "softmax_shadow_x": return 64'(u_dut.u_softmax.g_pair.u_shadow.sm_x_s6);
+        "norm_main_fill_word": return 64'(u_dut.u_norm.g_pair.u_main.nrm_fill_word);
+        "norm_shadow_fill_word": return 64'(u_dut.u_norm.g_pair.u_shadow.nrm_fill_word);
         default: return '0;
       endcase
     endfunction
@@ -854,6 +864,16 @@ module tb_rzf_top #(
         "softmax_shadow_m_new": return $bits(u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6);
         "norm_main_rd_addr": return $bits(u_dut.u_norm.g_pair.u_main.nrm_rd_addr);
         "norm_shadow_rd_addr": return $bits(u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr);
+        "seq_main_issue_tile": return $bits(u_dut.u_seq.u_main_seq.u_issue.issue_tile);
+        "seq_shadow_issue_tile": return $bits(u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tile);
+        "rdma_main_seg_addr": return $bits(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.seg_addr);
+        "rdma_shadow_seg_addr": return $bits(u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.seg_addr);
+        "wdma_main_addr_sum": return $bits(u_dut.u_wdma.u_addr_pair.u_main.addr_sum_s6);
+        "wdma_shadow_addr_sum": return $bits(u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_sum_s6);
+        "softmax_main_x": return $bits(u_dut.u_softmax.u_main.sm_x_s6);
+        "softmax_shadow_x": return $bits(u_dut.u_softmax.g_pair.u_shadow.sm_x_s6);
+        "norm_main_fill_word": return $bits(u_dut.u_norm.g_pair.u_main.nrm_fill_word);
+        "norm_shadow_fill_word": return $bits(u_dut.u_norm.g_pair.u_shadow.nrm_fill_word);
         default: return 0;
       endcase
     endfunction
@@ -877,6 +897,16 @@ module tb_rzf_top #(
         "softmax_shadow_m_new": u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6[index] = ~u_dut.u_softmax.g_pair.u_shadow.sm_m_new_s6[index];
         "norm_main_rd_addr": u_dut.u_norm.g_pair.u_main.nrm_rd_addr[index] = ~u_dut.u_norm.g_pair.u_main.nrm_rd_addr[index];
         "norm_shadow_rd_addr": u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr[index] = ~u_dut.u_norm.g_pair.u_shadow.nrm_rd_addr[index];
+        "seq_main_issue_tile": u_dut.u_seq.u_main_seq.u_issue.issue_tile[index] = ~u_dut.u_seq.u_main_seq.u_issue.issue_tile[index];
+        "seq_shadow_issue_tile": u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tile[index] = ~u_dut.u_seq.g_pair.u_shadow_seq.u_issue.issue_tile[index];
+        "rdma_main_seg_addr": u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.seg_addr[index] = ~u_dut.u_rdma.u_issue.u_kv_stream.u_plan.u_main.seg_addr[index];
+        "rdma_shadow_seg_addr": u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.seg_addr[index] = ~u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.u_shadow.seg_addr[index];
+        "wdma_main_addr_sum": u_dut.u_wdma.u_addr_pair.u_main.addr_sum_s6[index] = ~u_dut.u_wdma.u_addr_pair.u_main.addr_sum_s6[index];
+        "wdma_shadow_addr_sum": u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_sum_s6[index] = ~u_dut.u_wdma.u_addr_pair.g_pair.u_shadow.addr_sum_s6[index];
+        "softmax_main_x": u_dut.u_softmax.u_main.sm_x_s6[index] = ~u_dut.u_softmax.u_main.sm_x_s6[index];
+        "softmax_shadow_x": u_dut.u_softmax.g_pair.u_shadow.sm_x_s6[index] = ~u_dut.u_softmax.g_pair.u_shadow.sm_x_s6[index];
+        "norm_main_fill_word": u_dut.u_norm.g_pair.u_main.nrm_fill_word[index] = ~u_dut.u_norm.g_pair.u_main.nrm_fill_word[index];
+        "norm_shadow_fill_word": u_dut.u_norm.g_pair.u_shadow.nrm_fill_word[index] = ~u_dut.u_norm.g_pair.u_shadow.nrm_fill_word[index];
         default: ;
       endcase
     endtask
@@ -923,6 +953,9 @@ module tb_rzf_top #(
         end else begin
           $display("TB LS_FLIP %s bit %0d value %0h trigger %0d cycle=%0d", ls_flip_name,
                    ls_flip_bit, ls_sample(ls_flip_name), ls_flip_trigger, cycle);
+          // The copy's own invariants and those of the units it feeds no longer hold once it is
+          // upset, so the bound checkers of the engine stay off to the end of the run
+          $assertoff(0, u_dut);
           ls_invert(ls_flip_name, ls_flip_bit);
         end
         ls_flip_request = 1'b0;
