@@ -546,7 +546,7 @@ Escalation counts the failures of the oldest uncommitted key tile, named by
 its job-wide index (the compared commits that released a K/V slot since the
 job or its restart began), whatever their source: a checksum failure, a
 deadline miss, a refetching double-bit error, a pair mismatch that rolls
-back and a sequencer-pair restart all count. The first re-runs. The second
+back and a sequencer-pair reload or restart all count. The first re-runs. The second
 refetches the slot of the oldest uncommitted slice and re-runs (a restart
 re-reads every buffer anyway). The third is fatal. Failures on different
 tiles of one job are counted apart, so three unrelated upsets of a long job
@@ -593,8 +593,8 @@ class of the output check, and sets ``FAULT_STATUS.OUT_CHECKSUM`` as a
 failing slice check does. It is not a rollback: commits go on meanwhile, and
 ``FAULT_RECOVERED`` does not count it.
 
-The job queue's running descriptor copy is the one the sequencer restarts
-from, so its SECDED reports reach the fault manager: a corrected single-bit
+The job queue's running descriptor copy is the one the sequencer reloads and
+restarts from, so its SECDED reports reach the fault manager: a corrected single-bit
 error (``jq_ecc_corrected``) counts in ``FAULT_CORRECTED``, is logged in
 ``FAULT_ECC_ADDR`` with region 4 and the codeword, and raises an event of
 class 1; an uncorrectable one (``jq_ecc_uncorrectable``) ends the job with
@@ -759,32 +759,82 @@ pair each sequencer still takes its own commit controller's releases as they
 are made, so its slot, Q buffer and ``O`` bank free lists lose no cycles. A
 wrong release of the main copy can then start a refill or a slice on a live
 slot or bank, but the write guard keeps the bank's committed regions until
-the compared release, and the mismatch restarts the job. The pair's other
-outputs (slices, tile commands, fills, drains, the replay port and the status
-levels such as ``cmt_drains_idle``) leave from the main copy as they are
-made. Drain commands therefore still depart from the rule on irreversible
-actions: a fault in the main copy can send one wrong drain before the
-comparison stops the job, and the restart then writes every output row
-again.
+the compared release, and the mismatch reloads the pair before anything
+that used the slot or bank can commit. The pair's other outputs (slices,
+tile commands, fills, drains, the replay port and the status levels such as
+``cmt_drains_idle``) leave from the main copy as they are made. Drain
+commands therefore still depart from the rule on irreversible actions: a
+fault in the main copy can send one wrong drain before the comparison stops
+it, and that case falls back to a restart of the job (below).
 
-A mismatch of this pair is recovered by restarting the job. The fault
-manager raises ``flt_hold`` and ``flt_flush`` as for a rollback, waits until
-every drain that the sequencer has handed out has its ``wr_drain_done`` (no
-new drain starts while an error is pending), and pulses ``flt_restart``. A
-drain in progress is therefore finished, not cut off, and its completion is
-answered within the run that issued it. The job queue stops issuing, waits until every outstanding
-AXI transaction has completed, pulses ``eng_clear``, waits for the
-scratchpad's sweep and starts the running job again from its descriptor
-copy, with the same job number and without a completion for the first run.
-It then pulses ``jq_restarted``, and the fault manager clears the pending
-flops and the hold. Output rows already written are written again with the
-same bytes. The restart counts as one recovered lockstep fault. It costs the
-work done so far in the job, so this recovery does not meet the limit of
-1,200 lost cycles for a long job. The restart counts as a failure of the
-oldest uncommitted tile (Fault manager), and a mismatch that is the third
-failure of its tile is fatal instead of a restart, with cause class 9 in
-``FAULT_CAUSE``, so a pair that keeps failing cannot restart a job without
-end.
+Reload record
+   Each copy presents a checkpoint of its position as a compared output:
+   the oldest block whose drains are not all handed out, with its planner
+   position, the drain cursor inside it, the position of the oldest
+   uncommitted slice in issue order (block, key tile, the tile's job-wide
+   number and the sub-blocks still to commit in that tile), and the state
+   and epoch of every K/V slot and Q buffer. The pair keeps the reload
+   record, three SECDED(72,64) words, and writes it from the main copy's
+   checkpoint in the cycle in which the matching commits would leave as
+   ``cmt_cmp_*``: four cycles late and only with a passing comparison, no
+   mismatch since the last job start or reload and no ``eng_clear`` window.
+   A faulty copy therefore cannot write the record, and the words written
+   last stay until a newer checkpoint has compared. The record and the
+   write guard see exactly the same commits, so every slice behind the
+   record's position is committed in the guard and every slice at or past
+   it is not.
+
+Reload
+   A mismatch of this pair is recovered by reloading both copies from the
+   record. The fault manager raises ``flt_hold`` and ``flt_flush`` as for a
+   rollback, holds the sequencer's fill cursors, waits until every drain
+   that the sequencer has handed out has its ``wr_drain_done`` (no new drain
+   starts while an error is pending), waits ``RZF_FLUSH_SETTLE`` cycles and
+   until no fill request is on offer, and pulses ``flt_reload``. The main
+   copy takes the pulse with the record's words at once and the shadow two
+   cycles later through its input delay line. Each copy then recomputes the
+   job's constants from the descriptor copy, plans again from the record's
+   oldest block, drops every uncommitted slice and every pending drain from
+   its commit controller, and issues again from the oldest uncommitted slice.
+   Slots and Q buffers that the record shows full are kept and reused
+   without a fill, because they are SECDED-protected and epoch-tagged; every
+   other buffer is abandoned with a new epoch and filled again by the
+   cursors. The scratchpad, the write guard, the ``O`` banks and the row
+   state are left alone, since committed state is there. The job queue does
+   not restart the job, and nothing is written twice except the working
+   copies of the slices that were uncommitted.
+
+   The reload re-runs at most one slice per sub-block, so at most two key
+   tiles. What it loses is the work of those slices, the hold with its waits
+   for drains and the settle time, and the planning of at most four blocks
+   again. The requirement allows 1,200 lost cycles per recovery; the
+   top-level case ``ls_seq_reload_long`` measures it.
+
+Restart
+   The whole-job restart stays for the cases that the record cannot vouch
+   for: a drain command handed out in the four cycles before the mismatch
+   or later (its comparison was not passed, and a wrong row position would
+   not be written again by a reload), a record without a checkpoint of the
+   running job (a mismatch within four cycles of ``job_start``), and a
+   record word with an uncorrectable error. A fill request handed out in the
+   same window does not need a restart: the reload then keeps no buffer and
+   fills every one again. The restart works as before. The fault manager
+   pulses ``flt_restart`` after the drain wait, the job queue stops issuing,
+   waits until every outstanding AXI transaction has completed, pulses
+   ``eng_clear``, waits for the scratchpad's sweep and starts the running
+   job again from its descriptor copy, with the same job number and without
+   a completion for the first run. It then pulses ``jq_restarted``, and the
+   fault manager clears the pending flops and the hold. Output rows already
+   written are written again with the same bytes. A restart costs the work
+   done so far in the job and does not meet the limit of 1,200 lost cycles
+   for a long job.
+
+A reload or a restart counts as one recovered lockstep fault and as a
+failure of the oldest uncommitted tile (Fault manager). A mismatch that is
+the third failure of its tile is fatal instead, with cause class 9 in
+``FAULT_CAUSE``, so a pair that keeps failing cannot re-run a job without
+end. The second failure of a tile also abandons the slot of the oldest
+uncommitted tile in the reload, which is the escalation's refetch.
 
 DMA pairs
 ~~~~~~~~~

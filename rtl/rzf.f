@@ -104,6 +104,7 @@ rtl/seq/rzf_seq_plan.v
 rtl/seq/rzf_seq.v
 rtl/commit/rzf_commit_rec.v
 rtl/commit/rzf_commit.v
+rtl/commit/rzf_reload_rec.v
 rtl/commit/rzf_replay.v
 rtl/lockstep/rzf_seq_pair.v
 rtl/fault/rzf_fault_events.v

@@ -141,6 +141,15 @@ word        bits        field
 A slot or Q buffer is retained from the issue of a slice that uses it until
 the commit that releases it.
 
+This record is written by the copy's own commits, so after a mismatch of the
+sequencer pair nothing says which copy's record is right. The pair's reload
+therefore takes its own compared record (Sequencer pair, Reload record).
+``rld_pulse`` drops every uncommitted entry and every pending drain, as
+``eng_clear`` does, and clears this record, the deadline time base and the
+commit outputs. The tags start again from 0, as the sequencer's do. The
+fault manager pulses it only after every drain handed out has been
+answered, so dropping the drain queue loses no answer.
+
 Ports beyond the contract
 -------------------------
 
@@ -154,6 +163,7 @@ port                     dir   width meaning
 ``sa_chk_tag``           in    4     its tag
 ``sa_chk_fail``          in    1     with ``sa_chk_valid``: a row failed
 ``flt_flush``            in    1     pulse, uncommitted entries become not issued
+``rld_pulse``            in    1     pulse, reload: drop every entry and drain
 ``slc_*``                in          the ``slc`` handshake and the sequencer's
                                      ``slc_entry``, ``slc_tile_end``, ``slc_block_end``
 ``drn_valid``,           in          the ``drn`` handshake, its bank and

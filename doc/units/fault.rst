@@ -7,9 +7,10 @@ mismatch, a missed deadline or a double-bit error in a Q buffer or K/V slot
 starts a rollback: the sequencer is held, the arrays are flushed, buffers
 are refetched where needed, and the replay unit re-issues the uncommitted
 slices. Repeated failures on the same tile, whatever their source, escalate
-to a refetch and then to fatal. A sequencer-pair mismatch restarts the whole job through the job
-queue, and the DMA and normalizer pairs recover by themselves, so their
-mismatches are only counted. The watchdog, a configuration parity error and
+to a refetch and then to fatal. A sequencer-pair mismatch reloads the pair
+from its record, or restarts the whole job through the job queue when the
+record cannot vouch for the reload, and the DMA and normalizer pairs recover
+by themselves, so their mismatches are only counted. The watchdog, a configuration parity error and
 the fatal reports of the read DMA and the normalizer pair are fatal at once.
 Corrected and recovered faults are reported to the fault collector and the
 register file, and the unit also runs the job watchdog, the comparator
@@ -64,12 +65,55 @@ a rollback at once (hold and pending fall in the next cycle) and clears the
 escalation count and the buffers due for refetch, because the job queue has
 ended the job.
 
+Reload
+------
+
+A rising ``ls_mismatch`` bit 0 (the sequencer pair) during a job starts the
+reload sequence instead of a rollback. The hold and the flush come as in a
+rollback, the sequencer's fill cursors are held, and the drains already
+handed out are waited for as in a restart (below). Then the unit asks the
+pair whether its record can back a reload (``seq_rld_ok``). If it can, the
+settle time follows, then a wait for an idle fill port, and ``flt_reload``
+pulses with the buffers to abandon:
+
+=========================== =============================================================
+cycle                       event
+=========================== =============================================================
+``t``                       mismatch on the input
+``t + 1``                   ``flt_hold``, ``flt_err_pending``, ``flt_rollback`` and
+                            ``flt_fill_hold`` rise
+``t + 2``                   ``flt_flush`` pulses
+``W``                       the first cycle from ``t + 2`` on with ``cmt_drains_idle``
+                            high and ``drn_valid`` low; with ``seq_rld_ok`` high the
+                            settle time starts in ``W + 1``
+``W + 1`` to ``W + 16``     settle, ``RZF_FLUSH_SETTLE`` (16) cycles
+``P``                       the first cycle from ``W + 17`` on with ``seq_fill_idle``:
+                            ``flt_reload`` pulses
+``P + 1`` to ``P + 4``      ``flt_fill_hold`` is low, the shadow is reloaded and
+                            compared again
+``P + 5``                   ``flt_hold`` and ``flt_err_pending`` fall
+=========================== =============================================================
+
+With ``flt_reload`` come ``flt_reload_drop_head``, set when the reload is the
+second failure of its tile (the escalation's refetch of the oldest
+uncommitted slot), and ``flt_reload_drop_q`` and ``flt_reload_drop_kv``, the
+buffers that double-bit errors had put on the refetch list. The list is
+cleared with the pulse. The pair keeps the other buffers that its record
+shows full, and the replay unit forgets its remembered tile commands on the
+pulse. No replay follows: the sequencer issues again from the record's
+position once the hold falls.
+
+When ``seq_rld_ok`` is low in ``W`` or when the settle time ends, the
+sequence continues as a restart from that cycle, with ``flt_restart`` in
+the next cycle. Failures between the flush and ``P + 5`` only set their
+``FAULT_STATUS`` bits, as in a restart, and an ``eng_clear`` ends the
+sequence at once. Fatal inputs end it in ``S_FATAL`` as in a rollback.
+
 Job restart
 -----------
 
-A rising ``ls_mismatch`` bit 0 (the sequencer pair) during a job starts the
-restart sequence instead of a rollback. The hold and the flush come as in a
-rollback, and the job queue does the rest:
+A restart replaces the reload when the record cannot back one. The hold
+and the flush come as in a rollback, and the job queue does the rest:
 
 =========================== =============================================================
 cycle                       event
@@ -77,9 +121,12 @@ cycle                       event
 ``t``                       mismatch on the input
 ``t + 1``                   ``flt_hold``, ``flt_err_pending`` and ``flt_rollback`` rise
 ``t + 2``                   ``flt_flush`` pulses
-``t + 3``                   ``flt_restart`` pulses, if no drain is outstanding
+``t + 3``                   ``flt_restart`` pulses, if no drain is outstanding and
+                            ``seq_rld_ok`` is low
 ``W + 1``                   otherwise ``flt_restart`` pulses after the first cycle
-                            ``W`` with ``cmt_drains_idle`` high and ``drn_valid`` low
+                            ``W`` with ``cmt_drains_idle`` high and ``drn_valid`` low,
+                            or after the settle time of a reload that the record
+                            stopped backing
 ``R``                       ``jq_restarted`` from the job queue
 ``R + 1``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
@@ -109,7 +156,7 @@ restart like a rollback, since the job queue is then ending the job anyway.
 The job queue must answer every ``flt_restart`` with ``jq_restarted``,
 otherwise the hold stays.
 
-The restart counts as one recovered lockstep fault: one class 4 event,
+A reload or a restart counts as one recovered lockstep fault: one class 4 event,
 ``FAULT_STATUS.LOCKSTEP`` and one ``flt_rollback`` pulse in ``t + 1``. It
 counts towards escalation like a rollback (see Escalation), so the third
 failure of one tile is fatal whether it is a mismatch of this pair or not.
@@ -123,7 +170,7 @@ class 2 to 5 event and starts nothing more. Failures between the flush and
 ``FAULT_STATUS`` bits, because the job starts again anyway.
 
 When the mismatch is the third failure of its tile, it is fatal instead of
-a restart: ``flt_fatal`` rises in ``t + 1`` with cause class 9
+a reload or a restart: ``flt_fatal`` rises in ``t + 1`` with cause class 9
 (RESTART_LIMIT) and unit 1, and there is no flush, no ``flt_restart``, no
 class 4 event and no ``flt_rollback`` for it.
 
@@ -134,8 +181,8 @@ The unit counts the failures of the oldest uncommitted key tile. The tile
 is named by its job-wide index, the number of commits with
 ``cmt_slot_release`` since the job or its latest restart began (the fault
 manager takes the compared ``cmt_cmp_*`` commits). A rollback and a
-sequencer-pair restart each count as one failure of the tile that is oldest
-when it starts. A failure of another tile starts the count again at 1, and a
+sequencer-pair reload or restart each count as one failure of the tile that
+is oldest when it starts. A reload does not renumber the tiles. A failure of another tile starts the count again at 1, and a
 release in the same cycle as a failure counts first. A restarted job numbers
 its tiles from 0 again, so a tile that fails before a restart and again
 after it counts twice, and three upsets on three different tiles of one job
@@ -166,7 +213,7 @@ report                          class ``FAULT_STATUS``   action
 ``sa_chk_valid & sa_chk_fail``  2     SCORE_CHECKSUM     rollback
 ``oa_done & oa_done_fail``      3     OUT_CHECKSUM       rollback
 ``ls_mismatch`` rise, bit 3     4     LOCKSTEP           rollback
-``ls_mismatch`` rise, bit 0     4     LOCKSTEP           job restart
+``ls_mismatch`` rise, bit 0     4     LOCKSTEP           reload, or job restart
 ``ls_mismatch`` rise, bits 1,   4     LOCKSTEP           one recovery counted, no rollback
 2 and 4
 ``cmt_timeout``                 5     DEADLINE           rollback
@@ -428,6 +475,15 @@ port                     dir   width meaning
 ``flt_replay``           out   1     pulse, re-issue the uncommitted slices
 ``rp_done``              in    1     pulse, the replay is accepted
 ``flt_restart``          out   1     pulse, to the job queue: restart the running job
+``flt_reload``           out   1     pulse, to the sequencer pair and the replay unit:
+                                     reload from the record
+``flt_reload_drop_head`` out   1     with ``flt_reload``: abandon the oldest
+                                     uncommitted slot
+``flt_reload_drop_q``    out   2     with ``flt_reload``: Q buffers to abandon
+``flt_reload_drop_kv``   out   4     with ``flt_reload``: K/V slots to abandon
+``flt_fill_hold``        out   1     level, ``t + 1`` to ``P``: no new fill request
+``seq_rld_ok``           in    1     the sequencer pair's record can back a reload
+``seq_fill_idle``        in    1     no fill request is on offer
 ``jq_restarted``         in    1     pulse from the job queue: the job runs again
 ``flt_fatal``            out   1     level, fatal until ``rst_n`` or ``eng_clear``
 ``flt_rollback``         out   1     pulse per rollback, to the job queue
@@ -486,7 +542,9 @@ only under a hold that was already high, that refetch and replay come more
 than ``RZF_FLUSH_SETTLE`` cycles after the last flush, that the replay never
 comes with pending set or with a refetch still owed its done, that only one
 refetch is outstanding, that the hold falls only after ``rp_done``,
-``jq_restarted`` or ``eng_clear``, that ``flt_restart`` is a single pulse
+``jq_restarted``, ``eng_clear`` or four cycles after ``flt_reload``, that
+``flt_reload`` comes more than ``RZF_FLUSH_SETTLE`` cycles after the flush
+with no drain outstanding and no fill on offer, that ``flt_restart`` is a single pulse
 that comes after the flush of its hold, with no drain outstanding in the
 cycle before and none still unanswered, that hold and pending stay
 and no refetch or replay comes while a restart is unanswered, that the fatal

@@ -188,7 +188,8 @@ Restart
 -------
 
 The fault manager pulses ``flt_restart`` when the sequencer pair's copies
-disagree (see the fault manager's page). A job that has started and has not
+disagree and the pair's record cannot back a reload (see the fault
+manager's page). A reload involves the job queue not at all. A job that has started and has not
 yet offered its record, that is in ``RUN_ACTIVE`` or in ``RUN_WAIT_WR``
 after its ``seq_done``, is then run again:
 

@@ -80,8 +80,10 @@ head, because the flush moved the issue pointer back. Slices that commit
 during the replay (``err_pending`` is low from ``flt_replay`` on) are simply
 behind the head.
 
-The remembered tile commands are cleared by ``job_start`` and ``eng_clear``
-and are not changed by a replay.
+The remembered tile commands are cleared by ``job_start``, ``eng_clear`` and
+``flt_reload`` and are not changed by a replay. After a reload the
+sequencer sends the tile commands of its issue position again, so nothing
+remembered from before it is sent again by a later replay.
 
 Builds
 ------
@@ -98,6 +100,7 @@ port                     dir   width meaning
 ======================== ===== ===== ================================================
 ``job_start``            in    1     clears the remembered tile commands
 ``eng_clear``            in    1     synchronous clear
+``flt_reload``           in    1     clears the remembered tile commands
 ``flt_hold``             in    1     hold the sequencer's channels
 ``flt_flush``            in    1     pulse: drop what is on offer, end a replay
 ``flt_replay``           in    1     pulse: start the replay

@@ -180,6 +180,71 @@ still out when the next job starts is made stale by the epoch change.
 ``eng_clear`` returns everything to its reset state. Tags continue from job
 to job.
 
+Checkpoint and reload
+---------------------
+
+The sequencer shows where it stands on ``ckp_data`` (174 bits, laid out as
+in the Sequencer pair page, Reload record), so that the pair can keep a
+compared copy and load both copies from it after a mismatch. The fields
+come from flops of the sequencer in every cycle:
+
+* Block ``D`` is the ring entry under the drain cursor, or while the ring is
+  empty the block the planner is working on. The "nothing left" bit is set
+  when the planner is done and the ring is empty.
+* The drain fields are the drain cursor's next sub-block and whether it has
+  walked every sub-block of ``D``.
+* The issue position is that of the oldest uncommitted slice. The issue
+  cursor keeps, per tag, the ring pointer, key tile, tile number and the
+  sub-blocks of the tile not yet issued (the picked one included) as they
+  were when the slice was issued. With slices in flight the checkpoint shows
+  the entry of the oldest tag (the issue tag less the slices in flight). With
+  none it shows the cursor itself: inside a tile (mode 1) with its tile and
+  remaining sub-blocks, at the start of a block (mode 0), or done (mode 2).
+  Because each sub-block has at most one uncommitted slice and commits come
+  in issue order, the sub-blocks still to commit in the tile are exactly
+  those not issued before the oldest uncommitted slice.
+* The buffer fields are each slot's and Q buffer's full flag, epoch and, for
+  a Q buffer, owner.
+
+``rld_pulse`` loads the state from ``rld_data``, which has the same layout.
+In that cycle every cursor and the planner are set as follows, and the
+outputs ``slc_valid``, ``ktile_valid``, ``vtile_valid``, ``drn_valid`` and
+``fill_valid`` drop (the fault manager reloads only with the fill port idle
+and the replay unit holding the other channels):
+
+* The planner decodes the descriptor again as at ``job_start`` and plans
+  from ``D`` with its recorded head, block, first row, drain bank and
+  sequence numbers, or goes to its done state when nothing is left.
+* The ring starts empty with the drain cursor on ``D`` and the recorded
+  drain fields. The issue, Q and K/V cursors wait at the recorded offset
+  from ``D`` until the planner has written that entry again. A cursor entry
+  is valid when it lies between the drain cursor and the write pointer, so
+  a cursor ahead of the write pointer waits.
+* While the planner writes the entries up to the issue position again, a
+  sub-block is marked finished in every block before it, and in the block
+  of the issue position when its last tile lies before the recorded tile,
+  or is that tile and the sub-block is not among those still to commit.
+* The issue cursor enters its block at the recorded tile with the recorded
+  sub-blocks, or enters it from the start, or is done. Its tile number, the
+  tile-command number and the K/V cursor's number all take the recorded tile
+  number, so the next tile commands are those of the recorded tile. The
+  scoreboard, the count of slices in flight, the pacing and the tag are
+  cleared, and the count of drained blocks becomes ``D``'s sequence number,
+  plus one when every sub-block of ``D`` has been handed out (the fault
+  manager has waited for their answers).
+* The K/V cursor starts at the recorded tile of the issue block, the Q
+  cursor at that block. A slot or Q buffer whose full bit is set stays full
+  with its epoch, and the slot is marked retained. Every other buffer
+  becomes free and its epoch moves on, so a late answer of an abandoned
+  fill is ignored. A cursor that reaches a retained slot, or a Q buffer that
+  is full and owned by the block, takes it over without a fill and records
+  its contents for a later refetch.
+* A refetch in progress is dropped.
+
+``fill_hold`` keeps both cursors from asking for a fill while it is high.
+A refetch still goes out. The fault manager holds it during a reload
+sequence.
+
 Performance events
 ------------------
 
@@ -223,6 +288,10 @@ port                 dir   width meaning
 ``flt_refetch_kind`` in    1     0 Q buffer, 1 K/V slot
 ``flt_refetch_buf``  in    2     Q buffer or slot
 ``seq_refetch_done`` out   1     pulse: the refetch fill is done
+``ckp_data``         out   174   checkpoint, see Checkpoint and reload
+``rld_pulse``        in    1     pulse: load the state from ``rld_data``
+``rld_data``         in    174   checkpoint to load
+``fill_hold``        in    1     the cursors ask for no fill
 ==================== ===== ===== ===============================================
 
 Corner cases

@@ -25,12 +25,15 @@ instance            contents
 ``u_main_commit``   main commit controller
 ``u_shadow_seq``    shadow sequencer, reset ``RZF_LS_DELAY`` edges late
 ``u_shadow_commit`` shadow commit controller, same reset
-``u_in_delay``      input delay line, 1960 bits
-``u_out_delay``     output delay line, 451 bits
-``u_cmp``           comparator, 451 bits in eight groups
+``u_in_delay``      input delay line, 2136 bits
+``u_out_delay``     output delay line, 625 bits
+``u_cmp``           comparator, 625 bits in ten groups
 ``u_done_delay``    ``seq_done`` of the main copy, four cycles
 ``u_act_delay``     commit and bank-release fields of the delayed outputs, two
                     more cycles (21 bits)
+``u_ckp_delay``     checkpoint field of the delayed outputs, two more cycles
+                    (174 bits)
+``u_record``        reload record, three SECDED(72,64) words
 =================== ============================================================
 
 Ports
@@ -42,7 +45,7 @@ top-level nets (``seq_slc_*``, ``seq_ktile_*``, ``seq_vtile_*``). The commit
 controller's ``slc_*`` inputs keep their names, because they come from the
 replay unit's output and not from the sequencer. ``err_pending``,
 ``cfg_deadline_margin``, ``rec_flip``, ``rec_rd_idx`` and ``rec_rd_data`` are
-the commit controller's. Eleven ports are new.
+the commit controller's. Eighteen ports are new.
 
 ======================== ===== ===== ==================================================
 port                     dir   width meaning
@@ -60,6 +63,15 @@ port                     dir   width meaning
 ``cmt_cmp_slot_release`` out   1     compared ``cmt_slot_release``, only with a commit
 ``cmt_cmp_bank_release`` out   1     compared ``cmt_bank_release``
 ``cmt_cmp_bank``         out   2     compared ``cmt_bank``
+``flt_reload``           in    1     pulse: reload both copies from the record
+``flt_reload_drop_head`` in    1     with ``flt_reload``: abandon the slot of the
+                                     record's oldest uncommitted tile
+``flt_reload_drop_q``    in    2     with ``flt_reload``: Q buffers to abandon
+``flt_reload_drop_kv``   in    4     with ``flt_reload``: K/V slots to abandon
+``flt_fill_hold``        in    1     level: the fill cursors of both copies ask for
+                                     nothing
+``seq_rld_ok``           out   1     the record can back a reload
+``seq_fill_idle``        out   1     no fill request is on offer
 ======================== ===== ===== ==================================================
 
 ``seq_done`` changes its timing. It is the main copy's ``seq_done``
@@ -81,7 +93,8 @@ kind and buffer, ``seq_slc_ready``, ``seq_ktile_ready``, ``seq_vtile_ready``,
 ``drn_ready``, ``cfg_deadline_margin``, ``err_pending``, the commit
 controller's ``slc_*`` inputs, ``oa_done`` with tag and fail,
 ``sa_chk_valid`` with tag and fail, ``flt_flush``, ``wr_drain_done``,
-``rec_flip`` and ``rec_rd_idx``.
+``rec_flip``, ``rec_rd_idx``, ``flt_fill_hold``, and the reload pulse with
+the record's checkpoint as the pair hands it to the main copy.
 
 ``ls_inject_shadow`` flips ``job_start``, the first of them. A spurious
 ``job_start`` restarts the shadow's planner and drain queue whether a job is
@@ -94,7 +107,9 @@ Compared outputs
 ----------------
 
 All outputs of both units of the main copy are compared, ``seq_done`` first
-and ``cmt_replay_block_end`` last, 451 bits. Each payload is ANDed with its
+and ``cmt_replay_block_end`` last, 625 bits. The sequencer's checkpoint
+(``ckp_data``, 174 bits) sits between the stall events and
+``rec_rd_data``. Each payload is ANDed with its
 valid before the delay line and the comparator: the fill, slice, tile-command
 and drain fields with their valid, the commit fields (``cmt_tag`` to
 ``cmt_qbuf``) with ``cmt_valid``, ``cmt_bank`` with ``cmt_bank_release``, the
@@ -114,16 +129,17 @@ Reset works as in the softmax pair. The shadow's reset is asserted with
 ``rzf_reset_sync``, and ``cmp_enable`` rises through a delay line of the
 same depth fed with 1.
 
-A mismatch is recovered by restarting the job (Architecture, Sequencer pair),
-and the job queue must not complete a job whose copies disagreed. The main
+A mismatch is recovered by a reload, or in the cases that the record cannot
+vouch for by restarting the job (Architecture, Sequencer pair), and the job
+queue must not complete a job whose copies disagreed. The main
 copy's ``seq_done`` reaches the comparator two cycles after it leaves the
 copy and its comparison shows on ``ls_mismatch`` two cycles after that, so
 the pair takes ``seq_done`` from a four-cycle delay line and gates it with
 ``ls_mismatch``. A mismatch also sets a blocking flop that holds ``seq_done``
-low until the next ``job_start`` or ``eng_clear``, because by the time the
-main copy finishes the copies may agree again, for example after a
-comparator flip or a fault that disturbed one handshake. The restart clears
-the flop with its ``eng_clear``. A self-test pulse while the queue is idle
+low until the next ``job_start`` or ``eng_clear`` or the end of a reload,
+because by the time the main copy finishes the copies may agree again, for
+example after a comparator flip or a fault that disturbed one handshake. A
+restart clears the flop with its ``eng_clear``. A self-test pulse while the queue is idle
 sets it too, and the next ``job_start`` clears it. The same flop gates the
 compared commits and releases.
 
@@ -134,13 +150,101 @@ is high in ``t + 4`` or was high in any cycle since the job started.
 The four extra cycles delay the job's record and the start of the next job by
 four cycles. Slices, fills and drains are not delayed.
 
+Reload record
+-------------
+
+The sequencer presents its checkpoint on ``ckp_data`` in every cycle (Tile
+sequencer, Checkpoint). The pair takes the field from the output delay
+line, holds it two more cycles in ``u_ckp_delay`` beside ``u_act_delay`` and
+writes it into ``u_record`` in every cycle in which a commit there would
+leave as ``cmt_cmp_valid``: no mismatch in that cycle or since the last
+``job_start``, ``eng_clear`` or reload, and no ``eng_clear`` in that cycle
+or the four before. The record therefore always holds the newest checkpoint
+that has compared, and it stops changing four cycles before the first cycle
+whose outputs differ. A commit that the write guard has not seen is never
+behind the record's position.
+
+The record is three SECDED(72,64) words, checkpoint bits 63:0, 127:64 and
+173:128, the last padded with zeros. Every word is decoded in every cycle
+and written back corrected, as in the commit controller's record. A
+corrected word pulses ``cmt_rec_corrected`` and an uncorrectable one pulses
+``cmt_uncorrectable`` once per job (both ORed with the main copy's), and an
+uncorrectable word also makes the record unfit for a reload until the next
+``job_start``. ``job_start`` and ``eng_clear`` clear it.
+
+========= ============================================================
+bits      checkpoint field
+========= ============================================================
+15:0      K/V head of the oldest live block ``D``
+47:16     its query block
+79:48     its first row
+81:80     its drain bank
+85:82     its block sequence number
+88:86     its Q sequence number
+89        no block is left to plan or drain
+92:90     next sub-block of ``D`` to drain
+93        every sub-block of ``D`` has been handed to the normalizer
+95:94     issue mode: 0 at the start of a block, 1 inside a tile, 2 done
+98:96     ring offset of the issue position from ``D``
+126:99    key tile of the issue position
+129:127   job-wide tile number of that tile, modulo 8
+137:130   sub-blocks of that tile still to commit
+141:138   K/V slots full
+157:142   K/V slot epochs, slot 0 lowest
+159:158   Q buffers full
+165:160   Q buffer owners (Q sequence numbers)
+173:166   Q buffer epochs
+========= ============================================================
+
+``seq_rld_ok`` is high when the record holds a checkpoint taken after the
+running job's ``job_start`` (five cycles after it or later), no word is
+uncorrectable, and no drain command has left the pair in the four cycles
+before a mismatch or since. A drain command is only vouched for by its
+comparison, which a mismatch cuts short. ``seq_fill_idle`` is the inverse of
+the main copy's ``fill_valid``.
+
+Reload
+------
+
+The fault manager pulses ``flt_reload`` once the hold, the drain wait, the
+settle time and an idle fill port are behind it (Fault manager, Reload). In
+that cycle ``P`` the pair forms the reload data from the record: the
+checkpoint with the full bits of the abandoned buffers cleared. It abandons
+the Q buffers and slots that ``flt_reload_drop_q`` and
+``flt_reload_drop_kv`` name, the slot of the record's tile number when
+``flt_reload_drop_head`` is set, and every buffer when a fill request left
+the pair in the four cycles before the mismatch or since, because a request
+that did not compare could have named any buffer with any epoch.
+
+The main copy loads the data at the edge after ``P``. The shadow gets the
+pulse and the data through ``u_in_delay`` and loads them two cycles later,
+so the copies stay two cycles apart. The comparator is disabled in ``P``,
+``P + 1`` and ``P + 2``, when the delayed main outputs and the shadow
+outputs come from different sides of the reload, and the blocking flop is
+cleared at the end of ``P + 4``. From ``P + 3`` on the comparison covers the
+reloaded copies, and a mismatch from then on is a new failure.
+
+The write guard clears a bank's regions only on a compared bank release.
+The releases made while the record was frozen (the last drains of a block
+answered during the hold) never left the pair, so in ``P + 1`` to ``P + 3``
+the pair sends the missing ones on ``cmt_cmp_bank_release``, oldest first:
+the number of blocks whose drains the record shows all handed out, less the
+compared releases since ``job_start``, at most three, each with the bank of
+its block counted back from the record's drain bank.
+
+``flt_fill_hold`` reaches the main copy at once and the shadow through
+``u_in_delay``. It keeps the fill cursors from asking for anything new during
+the reload sequence, so that few fill requests fall into the window that
+abandons every buffer.
+
 Without the safety layer
 ------------------------
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone.
 ``seq_done`` is the sequencer's own, the ``cmt_cmp_*`` ports are the main
 copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
-``ls_mismatch`` is 0 and the test inputs are unused.
+``ls_mismatch`` and ``seq_rld_ok`` are 0, and the test and reload inputs are
+unused. There is no record.
 
 Irreversible actions
 --------------------
@@ -177,7 +281,8 @@ commands, the replay port and the levels (``cmt_drains_idle``,
 ``cmt_drain_room``, ``cmt_halted``, ``cmt_head_*``, ``cmt_timeout``,
 ``cmt_uncorrectable``, ``cmt_rec_corrected``, the buffer epochs and the
 stall events). The ``cmt_*`` commit ports keep the main copy's commits
-without delay for the bound checkers, and no unit takes them.
+without delay for the bound checkers, and no unit takes them. The reload
+record is written from the compared stream like the ``cmt_cmp_*`` ports.
 
 Inside each copy the sequencer takes its own commit controller's releases as
 they are made. Its K/V slot, Q buffer and ``O`` bank free lists therefore
@@ -189,8 +294,9 @@ and never leaves the pair. Until then the main sequencer can issue a slice
 into the bank it freed, but the scratchpad guard still holds the bank's
 committed regions, so the slice's writes are refused. It can also ask for a
 refill of the slot it freed, but the refill's read takes far longer than the
-four cycles, and the fault manager holds the engine and restarts the job
-before any slice that read the slot could commit.
+four cycles, and the fault manager holds the engine and reloads the pair
+before any slice that read the slot could commit. The refill left within
+four cycles of the mismatch, so the reload abandons every buffer.
 
 The guard learns of every commit and bank release four cycles later than
 the main sequencer. A new working copy or a released bank stays protected
@@ -201,15 +307,18 @@ well beyond four cycles, and a write that came sooner would be refused and
 show up as a fault event in the top-level cases. A commit's new region is,
 in turn, not yet protected during these four cycles.
 
-Drain commands are not yet compared. The restart waits until every drain
-handed out has been written (Fault manager, Job restart), so a wrong drain
-accepted by the normalizer before the mismatch is written in full. Rows
-inside the job's output are written again by the restart, but a drain whose
-head or position was disturbed writes its rows at that position. Taking the
-drain commands from the compared stream would close this gap. The handshake
-then needs a small queue in the pair that releases a command only after its
-comparison, and the restart has to wait for the drains that left that queue
-rather than for those the main copy handed out.
+Drain commands are not yet compared. The recovery waits until every drain
+handed out has been written (Fault manager, Reload), so a wrong drain
+accepted by the normalizer before the mismatch is written in full. A drain
+that left in the four cycles before the mismatch or later makes the
+recovery a restart, whose rows inside the job's output are written again,
+but a drain whose head or position was disturbed writes its rows at that
+position. Taking the drain commands from the compared stream would close
+this gap. The handshake then needs a small queue in the pair that releases
+a command only after its comparison, and the recovery has to wait for the
+drains that left that queue rather than for those the main copy handed out.
+Fill requests taken from the compared stream in the same way would let the
+reload keep its buffers in every case.
 
 Verification
 ------------
@@ -239,6 +348,24 @@ which the main copy's ``seq_done`` is compared, and a shadow flip 5, 300 and
 ``seq_done``. A shadow flip, a comparator flip and a self-test while idle
 follow, and a last job with refetches must run without a mismatch after
 all these clears.
+
+``seq_reload`` runs each of its jobs twice on the pair, once without a fault
+and once with a shadow or comparator flip that a stand-in of the fault
+manager recovers with the sequence of the Fault manager page (hold, flush,
+drain wait, settle time, idle fill port, ``flt_reload``, four cycles). The
+stand-ins of the arrays, the read DMA and the write DMA answer after random
+delays, and the arrays drop what they hold on the flush. The compared
+commits, the compared bank releases and the drain commands of the two runs
+must be the same lists, exactly one recovery must happen and no mismatch may
+follow it. The faults are shadow flips early, in the middle and late in a
+job of 256 slices, a comparator flip, a shadow flip in the cycle after a
+compared commit, one while a drain is being written, one while a fill is
+outstanding, one in a causal job with ``G = 2``, one whose reload also
+abandons the oldest uncommitted slot, and one late in a job of 2,048 keys.
+``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
+``rzf_seq_pair_chk`` is bound. The bench prints the cycles each recovery
+cost against the run without the fault; these stand-ins are not the top
+level's, so the figures are no measure of the requirement's limit.
 
 ``seq_pair_single`` runs the jobs without faults on the pair built with
 ``RZF_HAS_SAFETY = 0``, with ``seq_done`` and the ``cmt_cmp_*`` ports

@@ -12,6 +12,7 @@ bind rzf_top rzf_seq_chk u_rzf_seq_chk (
     .flt_refetch_kind(flt_refetch_kind),
     .flt_refetch_buf (flt_refetch_buf),
     .seq_refetch_done(seq_refetch_done),
+    .rld_pulse       (flt_reload),
     .eng_clear       (eng_clear),
     .job_start       (job_start),
     .seq_done        (seq_done),
@@ -118,7 +119,8 @@ bind rzf_top rzf_commit_chk #(
     .flt_flush       (flt_flush),
     .cmt_head_valid  (cmt_head_valid),
     .cmt_head_slot   (cmt_head_slot),
-    .cmt_head_qbuf   (cmt_head_qbuf)
+    .cmt_head_qbuf   (cmt_head_qbuf),
+    .rld_pulse       (flt_reload)
 );
 
 bind rzf_fault rzf_fault_chk #(
@@ -138,6 +140,8 @@ bind rzf_fault rzf_fault_chk #(
     .rp_done         (rp_done),
     .flt_restart     (flt_restart),
     .jq_restarted    (jq_restarted),
+    .flt_reload      (flt_reload),
+    .seq_fill_idle   (seq_fill_idle),
     .cmt_drains_idle (cmt_drains_idle),
     .drn_valid       (drn_valid),
     .flt_fatal       (flt_fatal),
@@ -185,5 +189,6 @@ bind rzf_top rzf_replay_chk u_rzf_replay_chk (
     .vtile_slot     (vtile_slot),
     .vtile_opset    (vtile_opset),
     .cmt_valid      (cmt_valid),
-    .cmt_tag        (cmt_tag)
+    .cmt_tag        (cmt_tag),
+    .flt_reload     (flt_reload)
 );

@@ -57,7 +57,8 @@ module rzf_commit_chk #(
     input logic flt_flush = 1'b0,
     input logic cmt_head_valid = 1'b0,
     input logic [1:0] cmt_head_slot = 2'd0,
-    input logic cmt_head_qbuf = 1'b0
+    input logic cmt_head_qbuf = 1'b0,
+    input logic rld_pulse = 1'b0
 );
 
   localparam int TAG_LSB = 0;
@@ -217,6 +218,27 @@ module rzf_commit_chk #(
       end
       for (int k = 0; k < 4; k++) slot_users[k] <= '0;
       for (int k = 0; k < 2; k++) qbuf_users[k] <= '0;
+    end else if (rld_pulse) begin
+      // A reload drops every uncommitted slice and drain and starts the tags
+      // from 0; the final O of a dropped last slice is not held
+      in_flight <= '0;
+      issued_tags <= '0;
+      done_tags <= '0;
+      checked_tags <= '0;
+      head_tag <= '0;
+      issue_tag <= '0;
+      tail_tag <= '0;
+      drain_wr <= '0;
+      drain_rd <= '0;
+      expect_release <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (in_flight[t] && slices[t].last) final_held[slices[t].wrbank][slices[t].sub] <= 1'b0;
+      end
+      for (int k = 0; k < 3; k++) begin
+        for (int s = 0; s < 8; s++) readers[k][s] <= '0;
+      end
+      for (int k = 0; k < 4; k++) slot_users[k] <= '0;
+      for (int k = 0; k < 2; k++) qbuf_users[k] <= '0;
     end else if (job_start) begin
       in_flight <= '0;
       issued_tags <= '0;
@@ -357,50 +379,50 @@ module rzf_commit_chk #(
 
 `ifndef FORMAL
   a_commit_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) commit_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse) commit_ok);
   a_commit_not_halted :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear) cmt_valid |-> !$past(
       cmt_halted
   ));
   a_timeout_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse)
     cmt_timeout |=> !cmt_timeout);
   a_oa_done_issued :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || cmt_halted)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || cmt_halted || rld_pulse)
     oa_done |-> issued_tags[oa_done_tag]);
 
   // Slices issue in tag order, and a re-issue carries the stored command
   a_issue_order :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) reissue_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse) reissue_ok);
 
   // Oldest uncommitted slice for a refetch
   if (HAS_HEAD) begin : g_head
     a_head_outputs :
-    assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) head_ok);
+    assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse) head_ok);
   end
 
   // A slot or Q buffer is released by the commit of its last user
   a_release_last_user :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) release_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse) release_ok);
 
   // Drain bank released on the response to the last drain of its block
   a_bank_release :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) drain_release_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) drain_release_ok);
   a_drain_depth :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
     drn_fire |-> int'(6'(drain_wr - drain_rd)) < DRAIN_DEPTH);
   a_drain_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) wr_drain_done |-> drain_any);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) wr_drain_done |-> drain_any);
 
   // A region is written only when no uncommitted slice still reads it and its
   // final O has been drained
   a_region_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) region_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse) region_ok);
 
   // Without the safety layer a missed deadline halts commits
   if (!HAS_SAFETY) begin : g_plain
     a_timeout_halts :
-    assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+    assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse)
       cmt_timeout |-> cmt_halted);
   end
 

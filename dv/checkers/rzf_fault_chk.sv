@@ -29,7 +29,9 @@ module rzf_fault_chk #(
     input logic [4:0] ls_inject_cmp,
     input logic [4:0] ls_inject_shadow,
     input logic inj_chk_score,
-    input logic inj_chk_out
+    input logic inj_chk_out,
+    input logic flt_reload = 1'b0,
+    input logic seq_fill_idle = 1'b1
 );
 
   // Cycles since the last flush, and whether a refetch is still unanswered
@@ -57,7 +59,7 @@ module rzf_fault_chk #(
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) flt_flush |=> !flt_flush);
   a_steps_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay || flt_restart |-> flt_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_flush || flt_refetch || flt_replay || flt_restart || flt_reload |-> flt_hold);
   // A recovery count outside a hold is a normalizer recovery, which leaves
   // commits running
   a_recovery_outside_hold :
@@ -83,7 +85,20 @@ module rzf_fault_chk #(
       flt_hold
   ) |-> $past(
       rp_done || eng_clear || jq_restarted
+  ) || $past(
+      flt_reload, 5
   ));
+
+  // Reload: after the settle time, with no drain outstanding and the fill
+  // port idle, one pulse, and no other step until the hold falls
+  a_reload_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flt_reload |-> flushed && since_flush > SETTLE && cmt_drains_idle && !drn_valid && seq_fill_idle);
+  a_reload_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_reload |=> !flt_reload);
+  a_reload_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flt_reload |-> !flt_refetch && !flt_replay && !flt_restart && !flt_fatal);
 
   // Restart
   // The restart follows the flush of its hold, once no drain is outstanding
@@ -113,7 +128,7 @@ module rzf_fault_chk #(
   a_fatal_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) flt_fatal_event |-> !$past(flt_fatal));
   a_no_steps_when_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_flush && !flt_refetch && !flt_replay && !flt_restart);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_flush && !flt_refetch && !flt_replay && !flt_restart && !flt_reload);
 
   // Events and test requests
   a_event_class :

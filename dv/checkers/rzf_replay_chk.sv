@@ -31,7 +31,8 @@ module rzf_replay_chk (
     input logic [1:0] vtile_slot,
     input logic vtile_opset,
     input logic cmt_valid,
-    input logic [3:0] cmt_tag
+    input logic [3:0] cmt_tag,
+    input logic flt_reload = 1'b0
 );
 
   localparam int TAGS = 16;
@@ -91,11 +92,12 @@ module rzf_replay_chk (
       k_last <= '0;
       v_last <= '0;
       for (int t = 0; t < TAGS; t++) stored[t] <= '0;
-    end else if (eng_clear || job_start) begin
+    end else if (eng_clear || job_start || flt_reload) begin
+      // A reload drops the uncommitted slices and starts the tags from 0
       kept <= '0;
       refired <= '0;
-      head_tag <= eng_clear ? 4'd0 : tail_tag;
-      tail_tag <= eng_clear ? 4'd0 : tail_tag;
+      head_tag <= (eng_clear || flt_reload) ? 4'd0 : tail_tag;
+      tail_tag <= (eng_clear || flt_reload) ? 4'd0 : tail_tag;
       replaying <= 1'b0;
       k_any <= 1'b0;
       v_any <= 1'b0;
@@ -137,41 +139,41 @@ module rzf_replay_chk (
 
   // Array side: valid and payload hold until ready, except through a flush
   a_slc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     slc_valid && !slc_ready |=> flt_flush || (slc_valid && $stable(
       slc_now
   )));
   a_ktile_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     ktile_valid && !ktile_ready |=> flt_flush || (ktile_valid && $stable(
       {ktile_slot, ktile_opset}
   )));
   a_vtile_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     vtile_valid && !vtile_ready |=> flt_flush || (vtile_valid && $stable(
       {vtile_slot, vtile_opset}
   )));
   a_flush_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     flt_flush |-> !slc_valid && !ktile_valid && !vtile_valid);
 
   // Sequencer side: nothing accepted in a flush or a replay, and during the
   // hold only a command that was already on offer to the array
   a_seq_flush :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     flt_flush || replaying |-> !seq_slc_ready && !seq_ktile_ready && !seq_vtile_ready);
   a_seq_slc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     flt_hold && seq_slc_valid && seq_slc_ready |-> $past(
       slc_valid && !slc_ready
   ));
   a_seq_ktile_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     flt_hold && seq_ktile_valid && seq_ktile_ready |-> $past(
       ktile_valid && !ktile_ready
   ));
   a_seq_vtile_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     flt_hold && seq_vtile_valid && seq_vtile_ready |-> $past(
       vtile_valid && !vtile_ready
   ));
@@ -179,13 +181,13 @@ module rzf_replay_chk (
   // Re-issued slices: uncommitted ones, in tag order, with their first
   // command, and each after its tile's commands
   a_replay_order :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     slc_fire && replaying |-> kept[slc_tag] && slc_tag == expect_tag);
   a_replay_same :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     slc_fire && replaying |-> slc_now == stored[slc_tag]);
   a_replay_tile_first :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     slc_fire && replaying |-> k_any && v_any && k_last == slc_tile && v_last == slc_tile);
 
   // Consecutive tiles of an array use different operand sets
@@ -198,10 +200,10 @@ module rzf_replay_chk (
 
   // rp_done once every uncommitted slice went out again and nothing waits
   a_done_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     rp_done |-> replaying && (kept & ~refired) == '0);
   a_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || flt_reload)
     rp_done && flt_hold |-> !slc_valid && !ktile_valid && !vtile_valid);
 
 endmodule

@@ -1,5 +1,8 @@
 // Bound checker for rzf_seq: handshakes, tags, epochs, buffer ownership and
-// refetches. The refetch inputs default to idle.
+// refetches. The refetch and reload inputs default to idle. A reload drops
+// the offered commands and starts the tags from 0. The checker does not see
+// which buffers the reload kept, so it takes every buffer as free and loaded
+// until its next fill or release.
 module rzf_seq_chk (
     input logic clk,
     input logic rst_n,
@@ -54,7 +57,8 @@ module rzf_seq_chk (
     input logic flt_refetch = 1'b0,
     input logic flt_refetch_kind = 1'b0,
     input logic [1:0] flt_refetch_buf = 2'd0,
-    input logic seq_refetch_done = 1'b0
+    input logic seq_refetch_done = 1'b0,
+    input logic rld_pulse = 1'b0
 );
 
   localparam int TAG_LSB = 0;
@@ -148,6 +152,17 @@ module rzf_seq_chk (
       slot_loaded <= '0;
       qbuf_held <= '0;
       qbuf_loaded <= '0;
+    end else if (rld_pulse) begin
+      refetch_dropped <= 1'b0;
+      refetch_open <= 1'b0;
+      refetch_asked <= 1'b0;
+      next_tag <= '0;
+      sub_pending <= '0;
+      inflight <= 0;
+      slot_held <= '0;
+      slot_loaded <= '1;
+      qbuf_held <= '0;
+      qbuf_loaded <= '1;
     end else if (job_start) begin
       refetch_dropped <= 1'b0;
       refetch_open <= 1'b0;
@@ -217,7 +232,7 @@ module rzf_seq_chk (
 
   // Handshakes hold valid and payload until ready
   a_slc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     slc_valid && !slc_ready |=> slc_valid && $stable(
       slc_cmd
   ) && $stable(
@@ -228,7 +243,7 @@ module rzf_seq_chk (
       slc_block_end
   ));
   a_fill_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     fill_valid && !fill_ready |=> fill_valid && $stable(
       fill_kind
   ) && $stable(
@@ -243,21 +258,21 @@ module rzf_seq_chk (
       fill_epoch
   ));
   a_ktile_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     ktile_valid && !ktile_ready |=> ktile_valid && $stable(
       ktile_slot
   ) && $stable(
       ktile_opset
   ));
   a_vtile_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     vtile_valid && !vtile_ready |=> vtile_valid && $stable(
       vtile_slot
   ) && $stable(
       vtile_opset
   ));
   a_drn_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     drn_valid && !drn_ready |=> drn_valid && $stable(
       drn_bank
   ) && $stable(
@@ -276,30 +291,30 @@ module rzf_seq_chk (
 
   // Tags in issue order, one uncommitted slice per sub-block, at most 16 in flight
   a_tag_order :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     slc_fire |-> slc_tag == next_tag);
   a_sub_single :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     slc_fire |-> !sub_pending[slc_sub]);
   a_inflight_cap :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) inflight <= MAX_INFLIGHT);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) inflight <= MAX_INFLIGHT);
 
   // Slices use loaded buffers, and the operand set follows the slot
   a_slice_tile_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     slc_fire |-> slot_loaded[slc_slot]);
   a_slice_q_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     slc_fire |-> qbuf_loaded[slc_qbuf]);
   a_slice_opset :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     slc_valid |-> slc_cmd[OPSET_BIT] == slc_slot[0]);
   a_tile_cmd_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) $rose(
       ktile_valid
   ) |-> slot_loaded[ktile_slot]);
   a_tile_cmd_pair :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) $rose(
       ktile_valid
   ) |-> $rose(
       vtile_valid
@@ -307,20 +322,20 @@ module rzf_seq_chk (
 
   // Fills only into free buffers, tagged with the epoch the buffer now has
   a_fill_kind :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     fill_valid |-> (fill_kind == KIND_KV) || (fill_kind == KIND_Q && fill_buf < 2));
   a_fill_kv_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     fill_valid && fill_kind == KIND_KV |-> fill_epoch == buf_epoch_kv[4*fill_buf+:4]);
   a_fill_q_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     fill_valid && fill_kind == KIND_Q |-> fill_epoch == buf_epoch_q[4*fill_buf[0]+:4]);
   a_fill_kv_free :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) $rose(
       fill_valid
   ) && fill_kind == KIND_KV && !refetch_fill |-> !slot_held[fill_buf]);
   a_fill_q_free :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) $rose(
       fill_valid
   ) && fill_kind == KIND_Q && !refetch_fill |-> !qbuf_held[fill_buf[0]]);
 
@@ -328,7 +343,7 @@ module rzf_seq_chk (
   // for, and its done pulse follows the answer with the new epoch or the
   // release of the buffer
   a_refetch_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse)
     flt_refetch && refetch_held |=> (flt_refetch_kind ?
       buf_epoch_kv[4*flt_refetch_buf+:4] != $past(
       buf_epoch_kv[4*flt_refetch_buf+:4]
@@ -336,31 +351,31 @@ module rzf_seq_chk (
       buf_epoch_q[4*flt_refetch_buf[0]+:4]
   )));
   a_refetch_first :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse) $rose(
       fill_valid
   ) && refetch_open && !refetch_asked |-> refetch_fill);
   a_refetch_done :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || job_start || rld_pulse)
     seq_refetch_done |-> $past(
       refetch_answer || refetch_release || (flt_refetch && !refetch_held)
   ));
 
   // Drains only with room to track them
   a_drn_room :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) $rose(
       drn_valid
   ) |-> $past(
       cmt_drain_room
   ));
   a_drn_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     drn_valid |-> drn_rows >= 5'd1 && drn_rows <= 5'd16);
 
   // Done and idle
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear) seq_done |=> !seq_done);
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) seq_done |=> !seq_done);
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
     seq_idle |-> !slc_valid && !fill_valid && !ktile_valid && !vtile_valid && !drn_valid);
 
   // No valid output while reset is asserted, from its first clock edge on

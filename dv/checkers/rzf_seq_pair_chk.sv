@@ -23,7 +23,8 @@ module rzf_seq_pair_chk #(
     input logic [BANK_W-1:0] cmt_cmp_wrbank,
     input logic cmt_cmp_slot_release,
     input logic cmt_cmp_bank_release,
-    input logic [BANK_W-1:0] cmt_cmp_bank
+    input logic [BANK_W-1:0] cmt_cmp_bank,
+    input logic flt_reload = 1'b0
 );
 
   // Main copy's actions and the clears of the last DELAY cycles
@@ -35,6 +36,11 @@ module rzf_seq_pair_chk #(
   logic [DELAY-1:0] clear_seen;
   logic blocked;
   int unsigned cycles;
+  // A reload clears the block four cycles after its pulse and may send the
+  // bank releases its record owes in the three cycles after the pulse
+  logic [3:0] reload_seen;
+  logic catch_window;
+  assign catch_window = |reload_seen[2:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -43,6 +49,7 @@ module rzf_seq_pair_chk #(
       main_bank_release <= '0;
       clear_seen <= '0;
       blocked <= 1'b0;
+      reload_seen <= '0;
       cycles <= 0;
       for (int k = 0; k < DELAY; k++) begin
         main_fields[k] <= '0;
@@ -59,8 +66,9 @@ module rzf_seq_pair_chk #(
         main_fields[k] <= main_fields[k-1];
         main_bank[k]   <= main_bank[k-1];
       end
+      reload_seen <= {reload_seen[2:0], flt_reload};
       if (ls_mismatch) blocked <= 1'b1;
-      else if (eng_clear || job_start) blocked <= 1'b0;
+      else if (eng_clear || job_start || reload_seen[3]) blocked <= 1'b0;
       if (cycles < DELAY) cycles <= cycles + 1;
     end
   end
@@ -81,8 +89,8 @@ module rzf_seq_pair_chk #(
 
   a_bank_release_compared :
   assert property (@(posedge clk) disable iff (!rst_n || !SAFETY)
-      cmt_cmp_bank_release |-> pass && main_bank_release[DELAY-1] &&
-      cmt_cmp_bank == main_bank[DELAY-1]);
+      cmt_cmp_bank_release |-> catch_window || (pass && main_bank_release[DELAY-1] &&
+      cmt_cmp_bank == main_bank[DELAY-1]));
 
   // Nothing that passed is lost
   a_commit_kept :
@@ -130,5 +138,6 @@ bind rzf_seq_pair rzf_seq_pair_chk #(
     .cmt_cmp_wrbank      (cmt_cmp_wrbank),
     .cmt_cmp_slot_release(cmt_cmp_slot_release),
     .cmt_cmp_bank_release(cmt_cmp_bank_release),
-    .cmt_cmp_bank        (cmt_cmp_bank)
+    .cmt_cmp_bank        (cmt_cmp_bank),
+    .flt_reload          (flt_reload)
 );

@@ -4,7 +4,8 @@
 // slots and Q buffers at the last slice of their tile or block, and drain
 // banks are released when the write DMA answers the last drain of a block.
 // A flush returns every uncommitted entry to not issued so the replay unit
-// can issue it again from the queue.
+// can issue it again from the queue. A reload of the sequencer pair drops
+// every entry and drain instead, as the sequencer issues them again itself.
 module rzf_commit #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -28,6 +29,7 @@ module rzf_commit #(
     sa_chk_tag,
     sa_chk_fail,
     flt_flush,
+    rld_pulse,
     drn_valid,
     drn_ready,
     drn_bank,
@@ -97,6 +99,7 @@ module rzf_commit #(
   input wire [RZF_TAG_W-1:0] sa_chk_tag;
   input wire sa_chk_fail;
   input wire flt_flush;
+  input wire rld_pulse;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire drn_valid;
   input wire drn_ready;
@@ -266,6 +269,17 @@ module rzf_commit #(
       commit_count <= {CMT_COUNT_W{1'b0}};
       commit_slots <= {RZF_KV_SLOTS{1'b0}};
       commit_qbufs <= {RZF_Q_BUFS{1'b0}};
+    end else if (rld_pulse) begin
+      queue_valid <= {TAGS{1'b0}};
+      queue_issued <= {TAGS{1'b0}};
+      queue_done <= {TAGS{1'b0}};
+      queue_checked <= {TAGS{1'b0}};
+      commit_head <= {RZF_TAG_W{1'b0}};
+      commit_tail <= {RZF_TAG_W{1'b0}};
+      commit_end <= {RZF_TAG_W{1'b0}};
+      commit_count <= {CMT_COUNT_W{1'b0}};
+      commit_slots <= {RZF_KV_SLOTS{1'b0}};
+      commit_qbufs <= {RZF_Q_BUFS{1'b0}};
     end else if (job_start) begin
       // Anything left by a job that timed out or failed is dropped
       queue_valid   <= {TAGS{1'b0}};
@@ -334,7 +348,7 @@ module rzf_commit #(
       cmt_slot <= {RZF_SLOT_W{1'b0}};
       cmt_q_release <= 1'b0;
       cmt_qbuf <= 1'b0;
-    end else if (eng_clear || job_start) begin
+    end else if (eng_clear || job_start || rld_pulse) begin
       cmt_valid <= 1'b0;
       cmt_slot_release <= 1'b0;
       cmt_q_release <= 1'b0;
@@ -381,6 +395,11 @@ module rzf_commit #(
       commit_late <= 1'b0;
       cmt_halted <= 1'b0;
       cmt_timeout <= 1'b0;
+    end else if (rld_pulse) begin
+      commit_now <= {CMT_TIME_W{1'b0}};
+      commit_period <= desc_period;
+      commit_late <= 1'b0;
+      cmt_timeout <= 1'b0;
     end else begin
       commit_now <= commit_now + 1'b1;
       commit_budget <= budget_saturate ? BUDGET_MAX[CMT_TIME_W-1:0] : budget_sum[CMT_TIME_W-1:0];
@@ -422,8 +441,9 @@ module rzf_commit #(
       cmt_bank <= {RZF_O_BANK_W{1'b0}};
       cmt_drain_room <= 1'b1;
       cmt_drains_idle <= 1'b1;
-    end else if (job_start) begin
-      // Drains left by an aborted job are never answered, so drop them
+    end else if (job_start || rld_pulse) begin
+      // Drains left by an aborted job are never answered, so drop them. A
+      // reload comes only once every drain handed out has been answered.
       drain_wr <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
       drain_rd <= {(CMT_DRAIN_IDX_W + 1) {1'b0}};
       cmt_bank_release <= 1'b0;
@@ -465,7 +485,7 @@ module rzf_commit #(
   rzf_commit_rec u_rec (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rec_clear        (eng_clear || job_start),
+      .rec_clear        (eng_clear || job_start || rld_pulse),
       .rec_sub_we       (commit_go),
       .rec_sub          (head_cmd[RZF_CMD_SUB_LSB+:RZF_SUB_W]),
       .rec_sub_data     (rec_sub_data),

@@ -14,6 +14,7 @@ module rzf_replay #(
     flt_hold,
     flt_flush,
     flt_replay,
+    flt_reload,
     rp_done,
     seq_slc_valid,
     seq_slc_ready,
@@ -66,6 +67,7 @@ module rzf_replay #(
   input wire flt_hold;
   input wire flt_flush;
   input wire flt_replay;
+  input wire flt_reload;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire rp_done;
   input wire seq_slc_valid;
@@ -219,7 +221,7 @@ module rzf_replay #(
           rp_v_seen  <= 2'b00;
           rp_v_newer <= {TILE_W{1'b0}};
           rp_v_older <= {TILE_W{1'b0}};
-        end else if (eng_clear || job_start) begin
+        end else if (eng_clear || job_start || flt_reload) begin
           rp_k_seen <= 2'b00;
           rp_v_seen <= 2'b00;
         end else begin

@@ -2,7 +2,9 @@
 // softmax-pair or deadline failure, or a double-bit error in a Q buffer or K/V
 // slot, sets the two pending flops and starts the rollback (hold, flush,
 // settle, refetches, replay, release on rp_done). A sequencer-pair mismatch
-// instead flushes and asks the job queue to restart the job. Failures of one
+// instead flushes, waits for the drains handed out and reloads the pair from
+// its compared record, or asks the job queue to restart the job when the
+// record cannot back a reload. Failures of one
 // key tile, counted by the job-wide index of the oldest uncommitted tile
 // whatever their source, escalate from a re-run to a refetch of the oldest
 // slot and then to fatal; the watchdog and the fatal inputs are fatal at
@@ -58,6 +60,13 @@ module rzf_fault #(
     rp_done,
     flt_restart,
     jq_restarted,
+    flt_reload,
+    flt_reload_drop_head,
+    flt_reload_drop_q,
+    flt_reload_drop_kv,
+    flt_fill_hold,
+    seq_rld_ok,
+    seq_fill_idle,
     flt_fatal,
     flt_rollback,
     flt_corrected,
@@ -142,7 +151,7 @@ module rzf_fault #(
   localparam RECOV_W = 3;
 
   // Rollback states, one-hot
-  localparam STATES = 12;
+  localparam STATES = 16;
   localparam S_IDLE = 0;
   localparam S_HOLD = 1;
   localparam S_FLUSH = 2;
@@ -155,6 +164,11 @@ module rzf_fault #(
   localparam S_RESTART = 9;
   localparam S_RESTART_WAIT = 10;
   localparam S_RESTART_DRAIN = 11;
+  localparam S_RLD_SETTLE = 12;
+  localparam S_RLD_FILL = 13;
+  localparam S_RELOAD = 14;
+  localparam S_RLD_WAIT = 15;
+  localparam [SETTLE_W-1:0] RLD_WAIT_LAST = RZF_LS_DELAY + RZF_LS_CMP_LAT - 1;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -204,6 +218,13 @@ module rzf_fault #(
   input wire rp_done;
   output wire flt_restart;
   input wire jq_restarted;
+  output wire flt_reload;
+  output wire flt_reload_drop_head;
+  output wire [RZF_Q_BUFS-1:0] flt_reload_drop_q;
+  output wire [RZF_KV_SLOTS-1:0] flt_reload_drop_kv;
+  output wire flt_fill_hold;
+  input wire seq_rld_ok;
+  input wire seq_fill_idle;
   output wire flt_fatal;
   output wire flt_rollback;
   output wire flt_corrected;
@@ -274,6 +295,7 @@ module rzf_fault #(
   reg [RECOV_W-1:0] flt_recov_owed;
   reg flt_restart_due;
   reg flt_restart_clear_owed;
+  reg flt_rld_drop_head;
   reg [DW-1:0] flt_tile;
   reg [DW-1:0] flt_esc_tile;
   reg [RZF_FS_W-1:0] flt_status_q;
@@ -376,6 +398,8 @@ module rzf_fault #(
   // Escalation refetch of the oldest uncommitted slot, folded in when the
   // settle time ends
   wire settle_end = flt_state[S_SETTLE] & (flt_settle == SETTLE_LAST);
+  wire rld_settle_end = flt_state[S_RLD_SETTLE] & (flt_settle == SETTLE_LAST);
+  wire rld_wait_end = flt_state[S_RLD_WAIT] & (flt_settle == RLD_WAIT_LAST);
   wire [RZF_KV_SLOTS-1:0] kv_head = (settle_end & flt_esc_refetch & cmt_head_valid) ?
       ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << cmt_head_slot) : {RZF_KV_SLOTS{1'b0}};
   wire [RZF_Q_BUFS-1:0] q_work = flt_q_due;
@@ -414,10 +438,23 @@ module rzf_fault #(
       if (~flt_restart_due) begin
         state_nxt = ONE << S_SETTLE;
       end else if (drains_quiet) begin
-        state_nxt = ONE << S_RESTART;
+        state_nxt = ONE << (seq_rld_ok ? S_RLD_SETTLE : S_RESTART);
       end else begin
         state_nxt = ONE << S_RESTART_DRAIN;
       end
+    end else if (rld_settle_end | flt_state[S_RLD_FILL]) begin
+      // The record can stop backing a reload, on an uncorrectable word
+      if (~seq_rld_ok) begin
+        state_nxt = ONE << S_RESTART;
+      end else if (seq_fill_idle) begin
+        state_nxt = ONE << S_RELOAD;
+      end else begin
+        state_nxt = ONE << S_RLD_FILL;
+      end
+    end else if (flt_state[S_RELOAD]) begin
+      state_nxt = ONE << S_RLD_WAIT;
+    end else if (rld_wait_end) begin
+      state_nxt = ONE << S_IDLE;
     end else if (settle_end | flt_state[S_REFETCH] | flt_state[S_REFETCH_WAIT]) begin
       if (flt_state[S_REFETCH] | refetch_busy_now) begin
         state_nxt = ONE << S_REFETCH_WAIT;
@@ -453,16 +490,18 @@ module rzf_fault #(
       flt_recov_owed <= {RECOV_W{1'b0}};
       flt_restart_due <= 1'b0;
       flt_restart_clear_owed <= 1'b0;
+      flt_rld_drop_head <= 1'b0;
       flt_tile <= {DW{1'b0}};
       flt_esc_tile <= {DW{1'b0}};
     end else begin
       flt_state <= state_nxt;
       flt_rollback_q <= recov_pulse;
       flt_recov_owed <= recov_total - {{(RECOV_W - 1) {1'b0}}, recov_pulse};
-      flt_settle <= flt_state[S_SETTLE] ? flt_settle + 1'b1 : {SETTLE_W{1'b0}};
+      flt_settle <= (flt_state[S_SETTLE] | flt_state[S_RLD_SETTLE] | flt_state[S_RLD_WAIT]) ?
+          flt_settle + 1'b1 : {SETTLE_W{1'b0}};
 
       // Restart request, kept from the hold until flt_restart
-      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART]) begin
+      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART] | state_nxt[S_IDLE]) begin
         flt_restart_due <= 1'b0;
       end else if (restart_taken) begin
         flt_restart_due <= 1'b1;
@@ -502,6 +541,11 @@ module rzf_fault #(
         flt_esc <= esc_base + 1'b1;
         flt_esc_tile <= tile_now;
       end
+      if (eng_clear | ~job_active | flt_state[S_RELOAD]) begin
+        flt_rld_drop_head <= 1'b0;
+      end else if (restart_start) begin
+        flt_rld_drop_head <= esc_base == ESC_REFETCH;
+      end
       if (eng_clear | ~job_active) begin
         flt_esc_refetch <= 1'b0;
       end else if (rollback_start) begin
@@ -514,6 +558,10 @@ module rzf_fault #(
       if (eng_clear | ~job_active) begin
         flt_q_due  <= {RZF_Q_BUFS{1'b0}};
         flt_kv_due <= {RZF_KV_SLOTS{1'b0}};
+      end else if (flt_state[S_RELOAD]) begin
+        // The reload abandons the listed buffers itself
+        flt_q_due  <= q_due_new & {RZF_Q_BUFS{recoverable}};
+        flt_kv_due <= kv_due_new & {RZF_KV_SLOTS{recoverable}};
       end else begin
         flt_q_due  <= (q_work & ~(refetch_issue ? q_pick : {RZF_Q_BUFS{1'b0}})) | (q_due_new & {RZF_Q_BUFS{recoverable}});
         flt_kv_due <= (kv_work & ~(refetch_issue ? kv_pick : {RZF_KV_SLOTS{1'b0}})) |
@@ -766,6 +814,11 @@ module rzf_fault #(
   assign flt_refetch_buf = SAFETY_ON ? flt_refetch_buf_q : {RZF_SLOT_W{1'b0}};
   assign flt_replay = SAFETY_ON & flt_state[S_REPLAY];
   assign flt_restart = SAFETY_ON & flt_state[S_RESTART];
+  assign flt_reload = SAFETY_ON & flt_state[S_RELOAD];
+  assign flt_reload_drop_head = SAFETY_ON & flt_rld_drop_head;
+  assign flt_reload_drop_q = SAFETY_ON ? flt_q_due : {RZF_Q_BUFS{1'b0}};
+  assign flt_reload_drop_kv = SAFETY_ON ? flt_kv_due : {RZF_KV_SLOTS{1'b0}};
+  assign flt_fill_hold = SAFETY_ON & flt_restart_due & ~flt_state[S_RLD_WAIT];
   assign flt_fatal = SAFETY_ON & flt_fatal_q;
   assign flt_rollback = SAFETY_ON & flt_rollback_q;
   assign flt_corrected = SAFETY_ON & flt_corrected_q;

@@ -45,4 +45,29 @@ localparam SEQ_MAX_INFLIGHT = 1 << RZF_TAG_W;
 // three back has drained, and its other bank once the block two back has.
 localparam SEQ_DRAIN_LAG_D = 2;
 localparam SEQ_DRAIN_LAG_X = 1;
+// Checkpoint for the sequencer pair's reload record, lowest field first
+localparam SEQ_CKP_MODE_W = 2;
+localparam [SEQ_CKP_MODE_W-1:0] SEQ_CKP_START = 2'd0;  // issue cursor at a block start
+localparam [SEQ_CKP_MODE_W-1:0] SEQ_CKP_RESUME = 2'd1;  // inside a tile
+localparam [SEQ_CKP_MODE_W-1:0] SEQ_CKP_DONE = 2'd2;  // every block issued
+localparam SEQ_CKP_HEAD_LSB = 0;
+localparam SEQ_CKP_BLOCK_LSB = SEQ_CKP_HEAD_LSB + RZF_HEAD_W;
+localparam SEQ_CKP_ROW0_LSB = SEQ_CKP_BLOCK_LSB + RZF_POS_W;
+localparam SEQ_CKP_BANK_LSB = SEQ_CKP_ROW0_LSB + RZF_POS_W;
+localparam SEQ_CKP_BSEQ_LSB = SEQ_CKP_BANK_LSB + RZF_O_BANK_W;
+localparam SEQ_CKP_QSEQ_LSB = SEQ_CKP_BSEQ_LSB + SEQ_BLOCK_SEQ_W;
+localparam SEQ_CKP_NONE_BIT = SEQ_CKP_QSEQ_LSB + SEQ_Q_SEQ_W;
+localparam SEQ_CKP_DSUB_LSB = SEQ_CKP_NONE_BIT + 1;
+localparam SEQ_CKP_DPOP_BIT = SEQ_CKP_DSUB_LSB + RZF_SUB_W;
+localparam SEQ_CKP_MODE_LSB = SEQ_CKP_DPOP_BIT + 1;
+localparam SEQ_CKP_OFS_LSB = SEQ_CKP_MODE_LSB + SEQ_CKP_MODE_W;
+localparam SEQ_CKP_TILE_LSB = SEQ_CKP_OFS_LSB + SEQ_RING_PTR_W;
+localparam SEQ_CKP_TSEQ_LSB = SEQ_CKP_TILE_LSB + SEQ_TILE_W;
+localparam SEQ_CKP_LEFT_LSB = SEQ_CKP_TSEQ_LSB + SEQ_TILE_SEQ_W;
+localparam SEQ_CKP_SFULL_LSB = SEQ_CKP_LEFT_LSB + RZF_SUBS;
+localparam SEQ_CKP_SEPOCH_LSB = SEQ_CKP_SFULL_LSB + RZF_KV_SLOTS;
+localparam SEQ_CKP_QFULL_LSB = SEQ_CKP_SEPOCH_LSB + RZF_KV_SLOTS * SEQ_EPOCH_W;
+localparam SEQ_CKP_QOWNER_LSB = SEQ_CKP_QFULL_LSB + RZF_Q_BUFS;
+localparam SEQ_CKP_QEPOCH_LSB = SEQ_CKP_QOWNER_LSB + RZF_Q_BUFS * SEQ_Q_SEQ_W;
+localparam SEQ_CKP_W = SEQ_CKP_QEPOCH_LSB + RZF_Q_BUFS * SEQ_EPOCH_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -4,7 +4,9 @@
 // and compared with the shadow's. seq_done and the cmt_cmp_* copy of the
 // commits and slot and bank releases leave only from the compared stream, so
 // a job whose copies disagree never completes and no consumer outside the
-// pair sees a commit or release that failed its comparison.
+// pair sees a commit or release that failed its comparison. The reload
+// record keeps the newest compared checkpoint, and after a mismatch both
+// copies are reloaded from it, the shadow two cycles after the main one.
 module rzf_seq_pair #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -117,7 +119,14 @@ module rzf_seq_pair #(
     ls_mismatch,
     ls_selftest,
     ls_inject_cmp,
-    ls_inject_shadow
+    ls_inject_shadow,
+    flt_reload,
+    flt_reload_drop_head,
+    flt_reload_drop_q,
+    flt_reload_drop_kv,
+    flt_fill_hold,
+    seq_rld_ok,
+    seq_fill_idle
 );
   // Shared constants, each module uses a few of them
   /* verilator lint_off UNUSEDPARAM */
@@ -260,8 +269,24 @@ module rzf_seq_pair #(
   input wire ls_inject_cmp;
   input wire ls_inject_shadow;
 
+  // Reload
+  input wire flt_reload;
+  input wire flt_reload_drop_head;
+  input wire [RZF_Q_BUFS-1:0] flt_reload_drop_q;
+  input wire [RZF_KV_SLOTS-1:0] flt_reload_drop_kv;
+  input wire flt_fill_hold;
+  output wire seq_rld_ok;
+  output wire seq_fill_idle;
+
   // Main copy
   wire main_seq_done;
+  wire [SEQ_CKP_W-1:0] main_ckp_data;
+  wire main_rld_pulse;
+  wire [SEQ_CKP_W-1:0] main_rld_data;
+  wire main_cmt_uncorrectable;
+  wire main_cmt_rec_corrected;
+
+  assign seq_fill_idle = !fill_valid;
 
   rzf_seq u_main_seq (
       .clk                (clk),
@@ -330,7 +355,11 @@ module rzf_seq_pair #(
       .drn_hold           (err_pending),
       .seq_stall_kv       (seq_stall_kv),
       .seq_stall_q        (seq_stall_q),
-      .seq_stall_bank     (seq_stall_bank)
+      .seq_stall_bank     (seq_stall_bank),
+      .fill_hold          (flt_fill_hold),
+      .ckp_data           (main_ckp_data),
+      .rld_pulse          (main_rld_pulse),
+      .rld_data           (main_rld_data)
   );
 
   rzf_commit #(
@@ -356,6 +385,7 @@ module rzf_seq_pair #(
       .sa_chk_tag          (sa_chk_tag),
       .sa_chk_fail         (sa_chk_fail),
       .flt_flush           (flt_flush),
+      .rld_pulse           (main_rld_pulse),
       .drn_valid           (drn_valid),
       .drn_ready           (drn_ready),
       .drn_bank            (drn_bank),
@@ -380,8 +410,8 @@ module rzf_seq_pair #(
       .cmt_drains_idle     (cmt_drains_idle),
       .cmt_halted          (cmt_halted),
       .cmt_timeout         (cmt_timeout),
-      .cmt_uncorrectable   (cmt_uncorrectable),
-      .cmt_rec_corrected   (cmt_rec_corrected),
+      .cmt_uncorrectable   (main_cmt_uncorrectable),
+      .cmt_rec_corrected   (main_cmt_rec_corrected),
       .cmt_head_valid      (cmt_head_valid),
       .cmt_head_slot       (cmt_head_slot),
       .cmt_head_qbuf       (cmt_head_qbuf),
@@ -403,16 +433,22 @@ module rzf_seq_pair #(
       assign cmt_cmp_slot_release = cmt_valid & cmt_slot_release;
       assign cmt_cmp_bank_release = cmt_bank_release;
       assign cmt_cmp_bank = cmt_bank;
+      assign cmt_uncorrectable = main_cmt_uncorrectable;
+      assign cmt_rec_corrected = main_cmt_rec_corrected;
+      assign seq_rld_ok = 1'b0;
+      assign main_rld_pulse = 1'b0;
+      assign main_rld_data = {SEQ_CKP_W{1'b0}};
 
-      // Test inputs of an absent pair
+      // Test and reload inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
-      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow;
+      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | flt_reload |
+          flt_reload_drop_head | (|flt_reload_drop_q) | (|flt_reload_drop_kv) | (|main_ckp_data);
       /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_pair
       localparam IN_W = 5 + RZF_DESC_W + 1 + SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + SEQ_EPOCH_W
           + SEQ_NONFINITE_W + 2 + SEQ_FILL_BUF_W + 4 + 32 + 3 + RZF_CMD_W + CMT_ENTRY_W + 3
-          + RZF_TAG_W + 2 + RZF_TAG_W + 3 + REC_FLIP_W + CMT_REC_IDX_W;
+          + RZF_TAG_W + 2 + RZF_TAG_W + 3 + REC_FLIP_W + CMT_REC_IDX_W + 2 + SEQ_CKP_W;
       localparam FILL_W = SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + RZF_HEAD_W + RZF_POS_W
           + SEQ_FILL_TILE_W + SEQ_EPOCH_W;
       localparam SLC_W = RZF_CMD_W + SEQ_RING_IDX_W + 2;
@@ -422,7 +458,7 @@ module rzf_seq_pair #(
           + 2;
       localparam REPLAY_W = RZF_CMD_W + CMT_ENTRY_W + 2;
       localparam SEQ_OUT_W = 3 + FILL_W + 1 + EPOCH_Q_W + EPOCH_KV_W + 1 + SLC_W + 2 * (1 + TILE_W)
-          + 1 + DRN_W + 3;
+          + 1 + DRN_W + 3 + SEQ_CKP_W;
       localparam CMT_OUT_W = SECDED_DATA_BITS + 1 + CMT_W + 1 + RZF_O_BANK_W + 6 + 1 + RZF_SLOT_W
           + 1 + 1 + REPLAY_W;
       localparam OUT_W = SEQ_OUT_W + CMT_OUT_W;
@@ -431,6 +467,9 @@ module rzf_seq_pair #(
       // and the replay command at the low end of the compared vector
       localparam ACT_LSB = REPLAY_W + 1 + RZF_SLOT_W + 1 + 1 + 6;
       localparam ACT_W = 1 + CMT_W + 1 + RZF_O_BANK_W;
+
+      // The checkpoint sits above the commit record's read word
+      localparam CKP_LSB = ACT_LSB + ACT_W + SECDED_DATA_BITS;
 
       // Shadow inputs, job_start first
       wire [IN_W-1:0] ls_in_main = {
@@ -469,7 +508,10 @@ module rzf_seq_pair #(
         flt_flush,
         wr_drain_done,
         rec_flip,
-        rec_rd_idx
+        rec_rd_idx,
+        flt_fill_hold,
+        main_rld_pulse,
+        main_rld_data
       };
       wire [IN_W-1:0] ls_in_delayed;
 
@@ -519,6 +561,9 @@ module rzf_seq_pair #(
       wire sh_wr_drain_done;
       wire [REC_FLIP_W-1:0] sh_rec_flip;
       wire [CMT_REC_IDX_W-1:0] sh_rec_rd_idx;
+      wire sh_fill_hold;
+      wire sh_rld_pulse;
+      wire [SEQ_CKP_W-1:0] sh_rld_data;
 
       assign {
         sh_job_start_delayed,
@@ -556,7 +601,10 @@ module rzf_seq_pair #(
         sh_flt_flush,
         sh_wr_drain_done,
         sh_rec_flip,
-        sh_rec_rd_idx
+        sh_rec_rd_idx,
+        sh_fill_hold,
+        sh_rld_pulse,
+        sh_rld_data
       } = ls_in_delayed;
 
       // The injected flip lands on job_start, which restarts the shadow's
@@ -622,6 +670,7 @@ module rzf_seq_pair #(
       wire sh_seq_stall_q;
       wire sh_seq_stall_bank;
       wire [SECDED_DATA_BITS-1:0] sh_rec_rd_data;
+      wire [SEQ_CKP_W-1:0] sh_ckp_data;
       wire sh_cmt_valid;
       wire [RZF_TAG_W-1:0] sh_cmt_tag;
       wire [RZF_SUB_W-1:0] sh_cmt_sub;
@@ -716,7 +765,11 @@ module rzf_seq_pair #(
           .drn_hold           (sh_err_pending),
           .seq_stall_kv       (sh_seq_stall_kv),
           .seq_stall_q        (sh_seq_stall_q),
-          .seq_stall_bank     (sh_seq_stall_bank)
+          .seq_stall_bank     (sh_seq_stall_bank),
+          .fill_hold          (sh_fill_hold),
+          .ckp_data           (sh_ckp_data),
+          .rld_pulse          (sh_rld_pulse),
+          .rld_data           (sh_rld_data)
       );
 
       rzf_commit #(
@@ -742,6 +795,7 @@ module rzf_seq_pair #(
           .sa_chk_tag          (sh_sa_chk_tag),
           .sa_chk_fail         (sh_sa_chk_fail),
           .flt_flush           (sh_flt_flush),
+          .rld_pulse           (sh_rld_pulse),
           .drn_valid           (sh_drn_valid),
           .drn_ready           (sh_drn_ready),
           .drn_bank            (sh_drn_bank),
@@ -799,6 +853,7 @@ module rzf_seq_pair #(
         seq_stall_kv,
         seq_stall_q,
         seq_stall_bank,
+        main_ckp_data,
         rec_rd_data,
         cmt_valid,
         {CMT_W{cmt_valid}} & {
@@ -818,8 +873,8 @@ module rzf_seq_pair #(
         cmt_drains_idle,
         cmt_halted,
         cmt_timeout,
-        cmt_uncorrectable,
-        cmt_rec_corrected,
+        main_cmt_uncorrectable,
+        main_cmt_rec_corrected,
         cmt_head_valid,
         {RZF_SLOT_W + 1{cmt_head_valid}} & {cmt_head_slot, cmt_head_qbuf},
         cmt_replay_valid,
@@ -856,6 +911,7 @@ module rzf_seq_pair #(
         sh_seq_stall_kv,
         sh_seq_stall_q,
         sh_seq_stall_bank,
+        sh_ckp_data,
         sh_rec_rd_data,
         sh_cmt_valid,
         {CMT_W{sh_cmt_valid}} & {
@@ -896,12 +952,29 @@ module rzf_seq_pair #(
           .delay_out(ls_out_delayed)
       );
 
+      // Reload timing. The comparator is off in the pulse cycle and the two
+      // after it, while the delayed main outputs and the shadow outputs come
+      // from different sides of the reload, and the blocking flop clears four
+      // cycles after the pulse.
+      reg [3:0] rld_hist;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rld_hist <= 4'b0000;
+        end else begin
+          rld_hist <= {rld_hist[2:0], flt_reload};
+        end
+      end
+
+      wire rld_mask = flt_reload | rld_hist[0] | rld_hist[1];
+      wire rld_end = rld_hist[3];
+
       rzf_ls_cmp #(
           .WIDTH(OUT_W)
       ) u_cmp (
           .clk          (clk),
           .rst_n        (rst_n),
-          .cmp_enable   (ls_cmp_enable),
+          .cmp_enable   (ls_cmp_enable & ~rld_mask),
           .cmp_main     (ls_out_delayed),
           .cmp_shadow   (ls_out_shadow),
           .ls_selftest  (ls_selftest),
@@ -910,8 +983,8 @@ module rzf_seq_pair #(
       );
 
       // Compared stream. A mismatch blocks every later action until the next
-      // job_start or eng_clear, because the copies may agree again by the
-      // time the main copy makes its next one.
+      // job_start or eng_clear or the end of a reload, because the copies may
+      // agree again by the time the main copy makes its next one.
       reg cmp_blocked;
 
       always @(posedge clk or negedge rst_n) begin
@@ -919,7 +992,7 @@ module rzf_seq_pair #(
           cmp_blocked <= 1'b0;
         end else if (ls_mismatch) begin
           cmp_blocked <= 1'b1;
-        end else if (eng_clear | job_start) begin
+        end else if (eng_clear | job_start | rld_end) begin
           cmp_blocked <= 1'b0;
         end
       end
@@ -1001,8 +1074,157 @@ module rzf_seq_pair #(
       assign cmt_cmp_last = act_cmt_last;
       assign cmt_cmp_wrbank = act_cmt_wrbank;
       assign cmt_cmp_slot_release = act_cmt_slot_release & act_pass;
-      assign cmt_cmp_bank_release = act_bank_release & act_pass;
-      assign cmt_cmp_bank = act_bank;
+
+      // Reload record, written from the compared checkpoint with the same
+      // gating as the compared commits
+      wire [SEQ_CKP_W-1:0] ckp_delayed;
+      wire [SEQ_CKP_W-1:0] rec_ckp;
+      wire rec_corrected;
+      wire rec_uncorrectable;
+      wire rec_bad;
+
+      rzf_ls_delay #(
+          .WIDTH(SEQ_CKP_W),
+          .DEPTH(RZF_LS_CMP_LAT)
+      ) u_ckp_delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .delay_in (ls_out_delayed[CKP_LSB+:SEQ_CKP_W]),
+          .delay_out(ckp_delayed)
+      );
+
+      rzf_reload_rec #(
+          .WIDTH(SEQ_CKP_W)
+      ) u_record (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rec_clear        (eng_clear | job_start),
+          .rec_we           (act_pass),
+          .rec_wr_data      (ckp_delayed),
+          .rec_rd_data      (rec_ckp),
+          .rec_corrected    (rec_corrected),
+          .rec_uncorrectable(rec_uncorrectable),
+          .rec_bad          (rec_bad)
+      );
+
+      assign cmt_uncorrectable = main_cmt_uncorrectable | rec_uncorrectable;
+      assign cmt_rec_corrected = main_cmt_rec_corrected | rec_corrected;
+
+      // The record holds the running job once a checkpoint taken after its
+      // job_start has been written
+      reg [DONE_DELAY:0] rec_start_seen;
+      reg rec_valid;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_start_seen <= {(DONE_DELAY + 1) {1'b0}};
+          rec_valid <= 1'b0;
+        end else begin
+          rec_start_seen <= {rec_start_seen[DONE_DELAY-1:0], job_start};
+          if (eng_clear | job_start) begin
+            rec_valid <= 1'b0;
+          end else if (act_pass & ~(|rec_start_seen)) begin
+            rec_valid <= 1'b1;
+          end
+        end
+      end
+
+      // Drains and fills handed out in the four cycles before a mismatch or
+      // since have not been vouched for by their comparison
+      wire drain_fire = drn_valid & drn_ready;
+      wire fill_fire = fill_valid & fill_ready;
+      reg [DONE_DELAY-1:0] drain_seen;
+      reg [DONE_DELAY-1:0] fill_seen;
+      reg drain_unsafe;
+      reg fill_unsafe;
+      wire cmp_failed = ls_mismatch | cmp_blocked;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drain_seen <= {DONE_DELAY{1'b0}};
+          fill_seen <= {DONE_DELAY{1'b0}};
+          drain_unsafe <= 1'b0;
+          fill_unsafe <= 1'b0;
+        end else begin
+          drain_seen <= {drain_seen[DONE_DELAY-2:0], drain_fire};
+          fill_seen  <= {fill_seen[DONE_DELAY-2:0], fill_fire};
+          if (eng_clear | job_start | rld_end) begin
+            drain_unsafe <= 1'b0;
+            fill_unsafe  <= 1'b0;
+          end else if (cmp_failed) begin
+            drain_unsafe <= drain_unsafe | drain_fire | (|drain_seen);
+            fill_unsafe  <= fill_unsafe | fill_fire | (|fill_seen);
+          end
+        end
+      end
+
+      assign seq_rld_ok = rec_valid & ~rec_bad & ~drain_unsafe;
+
+      // Reload data: the record with the abandoned buffers no longer full
+      wire [RZF_SLOT_W-1:0] rec_slot = rec_ckp[SEQ_CKP_TSEQ_LSB+:RZF_SLOT_W];
+      wire [RZF_KV_SLOTS-1:0] drop_head = flt_reload_drop_head ?
+          ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << rec_slot) :
+          {RZF_KV_SLOTS{1'b0}};
+      wire [RZF_KV_SLOTS-1:0] drop_kv = flt_reload_drop_kv | drop_head | {RZF_KV_SLOTS{fill_unsafe}};
+      wire [RZF_Q_BUFS-1:0] drop_q = flt_reload_drop_q | {RZF_Q_BUFS{fill_unsafe}};
+      wire [SEQ_CKP_W-1:0] drop_mask = ({{(SEQ_CKP_W - RZF_KV_SLOTS) {1'b0}}, drop_kv} <<
+          SEQ_CKP_SFULL_LSB) | ({{(SEQ_CKP_W - RZF_Q_BUFS) {1'b0}}, drop_q} << SEQ_CKP_QFULL_LSB);
+
+      assign main_rld_pulse = flt_reload;
+      assign main_rld_data  = rec_ckp & ~drop_mask;
+
+      // Bank releases that the frozen record owes the write guard: every
+      // block whose drains the record shows all handed out has been answered
+      // by the time of the reload
+      reg [SEQ_BLOCK_SEQ_W-1:0] rel_count;
+      reg [1:0] catch_left;
+      reg [RZF_O_BANK_W-1:0] catch_bank;
+      wire catch_valid = catch_left != 2'd0;
+      wire [SEQ_BLOCK_SEQ_W-1:0] rec_block_seq = rec_ckp[SEQ_CKP_BSEQ_LSB+:SEQ_BLOCK_SEQ_W];
+      wire rec_walked = rec_ckp[SEQ_CKP_DPOP_BIT];
+      wire [RZF_O_BANK_W-1:0] rec_bank = rec_ckp[SEQ_CKP_BANK_LSB+:RZF_O_BANK_W];
+      wire [SEQ_BLOCK_SEQ_W-1:0] rel_target = rec_block_seq +
+          {{(SEQ_BLOCK_SEQ_W - 1) {1'b0}}, rec_walked};
+      wire [SEQ_BLOCK_SEQ_W-1:0] rel_owed = rel_target - rel_count;
+      wire [1:0] catch_owed = (rel_owed > 4'd3) ? 2'd3 : rel_owed[1:0];
+      // Bank of the oldest block owed: D's bank, stepped back once per owed
+      // block before D
+      wire [1:0] catch_back = catch_owed - {1'b0, rec_walked};
+      reg [RZF_O_BANK_W-1:0] catch_first;
+      always @(*) begin
+        catch_first = rec_bank;
+        if (catch_back == 2'd1) begin
+          catch_first = (rec_bank == 2'd0) ? 2'd2 : rec_bank - 1'b1;
+        end else if (catch_back == 2'd2) begin
+          catch_first = (rec_bank == 2'd2) ? 2'd0 : rec_bank + 1'b1;
+        end
+      end
+
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rel_count  <= {SEQ_BLOCK_SEQ_W{1'b0}};
+          catch_left <= 2'd0;
+          catch_bank <= {RZF_O_BANK_W{1'b0}};
+        end else if (eng_clear | job_start) begin
+          rel_count  <= {SEQ_BLOCK_SEQ_W{1'b0}};
+          catch_left <= 2'd0;
+        end else begin
+          if (cmt_cmp_bank_release) begin
+            rel_count <= rel_count + 1'b1;
+          end
+          if (flt_reload) begin
+            catch_left <= catch_owed;
+            catch_bank <= catch_first;
+          end else if (catch_valid) begin
+            catch_left <= catch_left - 1'b1;
+            catch_bank <= (catch_bank == RZF_O_BANKS - 1) ? {RZF_O_BANK_W{1'b0}} : catch_bank + 1'b1;
+          end
+        end
+      end
+
+      assign cmt_cmp_bank_release = (act_bank_release & act_pass) | catch_valid;
+      assign cmt_cmp_bank = catch_valid ? catch_bank : act_bank;
 
       // Compared but not used outside the pair
       /* verilator lint_off UNUSEDSIGNAL */

@@ -1,8 +1,10 @@
 // Tile sequencer. The planner turns the job into block records in a
 // four-entry ring, and separate cursors follow it to fetch Q and K/V, issue
 // slices with their tile commands, and drain finished sub-blocks. Every
-// output is a flop and all state is reset, so a delayed shadow copy can run
-// the same inputs in lockstep.
+// output but the checkpoint is a flop and all state is reset, so a delayed
+// shadow copy can run the same inputs in lockstep. The checkpoint says where
+// the job stands at the last commit, and a reload puts every cursor back
+// there from it.
 module rzf_seq (
     clk,
     rst_n,
@@ -70,7 +72,11 @@ module rzf_seq (
     drn_hold,
     seq_stall_kv,
     seq_stall_q,
-    seq_stall_bank
+    seq_stall_bank,
+    fill_hold,
+    ckp_data,
+    rld_pulse,
+    rld_data
 );
   // Shared constants, each module uses a few of them
   /* verilator lint_off UNUSEDPARAM */
@@ -152,8 +158,39 @@ module rzf_seq (
   output wire seq_stall_kv;
   output wire seq_stall_q;
   output wire seq_stall_bank;
+  input wire fill_hold;
+  output wire [SEQ_CKP_W-1:0] ckp_data;
+  input wire rld_pulse;
+  input wire [SEQ_CKP_W-1:0] rld_data;
 
   localparam RING_SUBS = SEQ_RING_DEPTH * RZF_SUBS;
+  localparam [SEQ_RING_PTR_W-1:0] RING_DEPTH = SEQ_RING_DEPTH;
+
+  // Reload fields
+  wire [RZF_HEAD_W-1:0] rld_kv_head = rld_data[SEQ_CKP_HEAD_LSB+:RZF_HEAD_W];
+  wire [RZF_POS_W-1:0] rld_block = rld_data[SEQ_CKP_BLOCK_LSB+:RZF_POS_W];
+  wire [RZF_POS_W-1:0] rld_row0 = rld_data[SEQ_CKP_ROW0_LSB+:RZF_POS_W];
+  wire [RZF_O_BANK_W-1:0] rld_bank = rld_data[SEQ_CKP_BANK_LSB+:RZF_O_BANK_W];
+  wire [SEQ_BLOCK_SEQ_W-1:0] rld_block_seq = rld_data[SEQ_CKP_BSEQ_LSB+:SEQ_BLOCK_SEQ_W];
+  wire [SEQ_Q_SEQ_W-1:0] rld_q_seq = rld_data[SEQ_CKP_QSEQ_LSB+:SEQ_Q_SEQ_W];
+  wire rld_none = rld_data[SEQ_CKP_NONE_BIT];
+  wire [RZF_SUB_W-1:0] rld_drain_sub = rld_data[SEQ_CKP_DSUB_LSB+:RZF_SUB_W];
+  wire rld_drain_walked = rld_data[SEQ_CKP_DPOP_BIT];
+  wire [SEQ_CKP_MODE_W-1:0] rld_mode = rld_data[SEQ_CKP_MODE_LSB+:SEQ_CKP_MODE_W];
+  wire [SEQ_RING_PTR_W-1:0] rld_ofs = rld_data[SEQ_CKP_OFS_LSB+:SEQ_RING_PTR_W];
+  wire [SEQ_TILE_W-1:0] rld_tile = rld_data[SEQ_CKP_TILE_LSB+:SEQ_TILE_W];
+  wire [SEQ_TILE_SEQ_W-1:0] rld_tile_seq = rld_data[SEQ_CKP_TSEQ_LSB+:SEQ_TILE_SEQ_W];
+  wire [RZF_SUBS-1:0] rld_left = rld_data[SEQ_CKP_LEFT_LSB+:RZF_SUBS];
+  wire [RZF_KV_SLOTS-1:0] rld_slot_full = rld_data[SEQ_CKP_SFULL_LSB+:RZF_KV_SLOTS];
+  wire [RZF_KV_SLOTS*SEQ_EPOCH_W-1:0] rld_slot_epoch =
+      rld_data[SEQ_CKP_SEPOCH_LSB+:RZF_KV_SLOTS*SEQ_EPOCH_W];
+  wire [RZF_Q_BUFS-1:0] rld_q_full = rld_data[SEQ_CKP_QFULL_LSB+:RZF_Q_BUFS];
+  wire [RZF_Q_BUFS*SEQ_Q_SEQ_W-1:0] rld_q_owner = rld_data[SEQ_CKP_QOWNER_LSB+:RZF_Q_BUFS*SEQ_Q_SEQ_W];
+  wire [RZF_Q_BUFS*SEQ_EPOCH_W-1:0] rld_q_epoch = rld_data[SEQ_CKP_QEPOCH_LSB+:RZF_Q_BUFS*SEQ_EPOCH_W];
+
+  // Every drain of D has been answered by the time of a reload
+  wire [SEQ_BLOCK_SEQ_W-1:0] rld_drained = rld_block_seq +
+      {{(SEQ_BLOCK_SEQ_W - 1) {1'b0}}, rld_drain_walked};
 
   // Planner outputs
   wire [SEQ_PERIOD_W-1:0] cfg_period;
@@ -195,6 +232,9 @@ module rzf_seq (
   wire [SEQ_RING_PTR_W-1:0] kvfill_ptr;
   wire [SEQ_RING_PTR_W-1:0] issue_ptr;
   wire [SEQ_RING_PTR_W-1:0] drain_ptr;
+  wire [RZF_SUB_W-1:0] drain_sub;
+  wire drain_pop;
+  wire [RZF_O_BANK_W-1:0] plan_bank;
   wire [SEQ_RING_IDX_W-1:0] qfill_idx = qfill_ptr[SEQ_RING_IDX_W-1:0];
   wire [SEQ_RING_IDX_W-1:0] kvfill_idx = kvfill_ptr[SEQ_RING_IDX_W-1:0];
   wire [SEQ_RING_IDX_W-1:0] issue_idx = issue_ptr[SEQ_RING_IDX_W-1:0];
@@ -205,6 +245,16 @@ module rzf_seq (
   wire drain_entry_passed = (issue_ptr != drain_ptr) && (qfill_ptr != drain_ptr) &&
       (kvfill_ptr != drain_ptr);
 
+  // A cursor's entry is planned when it lies below the write pointer. After a
+  // reload a cursor can wait ahead of the write pointer.
+  wire [SEQ_RING_PTR_W-1:0] qfill_planned = ring_wr_ptr - qfill_ptr;
+  wire [SEQ_RING_PTR_W-1:0] kvfill_planned = ring_wr_ptr - kvfill_ptr;
+  wire [SEQ_RING_PTR_W-1:0] issue_planned = ring_wr_ptr - issue_ptr;
+  wire qfill_entry_valid = (qfill_planned != {SEQ_RING_PTR_W{1'b0}}) && (qfill_planned <= RING_DEPTH);
+  wire kvfill_entry_valid = (kvfill_planned != {SEQ_RING_PTR_W{1'b0}}) &&
+      (kvfill_planned <= RING_DEPTH);
+  wire issue_entry_valid = (issue_planned != {SEQ_RING_PTR_W{1'b0}}) && (issue_planned <= RING_DEPTH);
+
   wire [SEQ_TILE_SEQ_W-1:0] kvfill_tile_seq;
   wire [RZF_KV_SLOTS-1:0] slot_full;
   wire [RZF_Q_BUFS-1:0] q_full;
@@ -213,8 +263,27 @@ module rzf_seq (
   wire [SEQ_Q_SEQ_W-1:0] issue_q_seq;
   wire issue_done;
   wire [SEQ_INFLIGHT_W-1:0] issue_inflight;
+  wire [SEQ_CKP_MODE_W-1:0] ckp_mode;
+  wire [SEQ_RING_PTR_W-1:0] ckp_ptr;
+  wire [SEQ_TILE_W-1:0] ckp_tile;
+  wire [SEQ_TILE_SEQ_W-1:0] ckp_tile_seq;
+  wire [RZF_SUBS-1:0] ckp_left;
 
   reg seq_running;
+
+  // Blocks planned again after a reload: those before the issue block are
+  // finished, and in the issue block every sub-block whose last tile lies
+  // before the recorded tile or is that tile and already committed
+  reg rld_replan;
+  reg [SEQ_RING_PTR_W-1:0] rld_replan_ofs;
+  reg rld_replan_resume;
+  reg [SEQ_TILES_W-1:0] rld_replan_tile;
+  reg [RZF_SUBS-1:0] rld_replan_left;
+  wire rld_before = rld_replan && (ring_wr_ptr < rld_replan_ofs);
+  wire rld_at = rld_replan && rld_replan_resume && (ring_wr_ptr == rld_replan_ofs);
+  wire rld_sub_finished = (plan_sub_tiles <= rld_replan_tile) ||
+      ((plan_sub_tiles == rld_replan_tile + 1'b1) && !rld_replan_left[plan_sub]);
+  wire rld_sub_done = rld_before || (rld_at && rld_sub_finished);
 
   integer i;
 
@@ -238,6 +307,14 @@ module rzf_seq (
       .job_start       (job_start),
       .job_abort       (job_abort),
       .job_desc        (job_desc),
+      .rld_pulse       (rld_pulse),
+      .rld_kv_head     (rld_kv_head),
+      .rld_block       (rld_block),
+      .rld_row0        (rld_row0),
+      .rld_bank        (rld_bank),
+      .rld_block_seq   (rld_block_seq),
+      .rld_q_seq       (rld_q_seq),
+      .rld_none        (rld_none),
       .ring_full       (ring_full),
       .cfg_period      (cfg_period),
       .cfg_group_log   (cfg_group_log),
@@ -252,6 +329,7 @@ module rzf_seq (
       .plan_row0       (plan_row0),
       .plan_block_tiles(plan_block_tiles),
       .plan_drain_bank (plan_drain_bank),
+      .plan_bank       (plan_bank),
       .plan_block_seq  (plan_block_seq),
       .plan_q_seq      (plan_q_seq),
       .plan_last       (plan_last),
@@ -298,7 +376,7 @@ module rzf_seq (
         ring_last[i] <= 1'b0;
       end
       ring_wr_ptr <= {SEQ_RING_PTR_W{1'b0}};
-    end else if (job_start) begin
+    end else if (job_start || rld_pulse) begin
       ring_wr_ptr <= {SEQ_RING_PTR_W{1'b0}};
     end else begin
       if (plan_sub_we) begin
@@ -306,7 +384,7 @@ module rzf_seq (
         ring_rows[{ring_wr_idx, plan_sub}] <= plan_sub_rows;
         ring_subs[ring_wr_idx][plan_sub] <= plan_sub_valid;
         ring_active[ring_wr_idx][plan_sub] <= plan_sub_tiles != {SEQ_TILES_W{1'b0}};
-        ring_done[ring_wr_idx][plan_sub] <= 1'b0;
+        ring_done[ring_wr_idx][plan_sub] <= rld_sub_done;
       end
       if (cmt_valid && cmt_last) begin
         ring_done[cmt_entry][cmt_sub] <= 1'b1;
@@ -331,14 +409,25 @@ module rzf_seq (
       .eng_clear           (eng_clear),
       .job_start           (job_start),
       .job_abort           (job_abort),
+      .fill_hold           (fill_hold),
+      .rld_pulse           (rld_pulse),
+      .rld_ptr             (rld_ofs),
+      .rld_resume          (rld_mode == SEQ_CKP_RESUME),
+      .rld_tile            (rld_tile),
+      .rld_tile_seq        (rld_tile_seq),
+      .rld_slot_full       (rld_slot_full),
+      .rld_slot_epoch      (rld_slot_epoch),
+      .rld_q_full          (rld_q_full),
+      .rld_q_owner         (rld_q_owner),
+      .rld_q_epoch         (rld_q_epoch),
       .qfill_ptr           (qfill_ptr),
-      .qfill_entry_valid   (qfill_ptr != ring_wr_ptr),
+      .qfill_entry_valid   (qfill_entry_valid),
       .qfill_entry_tiles   (ring_block_tiles[qfill_idx]),
       .qfill_entry_kv_head (ring_kv_head[qfill_idx]),
       .qfill_entry_block   (ring_block[qfill_idx]),
       .qfill_entry_q_seq   (ring_q_seq[qfill_idx]),
       .kvfill_ptr          (kvfill_ptr),
-      .kvfill_entry_valid  (kvfill_ptr != ring_wr_ptr),
+      .kvfill_entry_valid  (kvfill_entry_valid),
       .kvfill_entry_tiles  (ring_block_tiles[kvfill_idx]),
       .kvfill_entry_kv_head(ring_kv_head[kvfill_idx]),
       .kvfill_entry_block  (ring_block[kvfill_idx]),
@@ -379,10 +468,17 @@ module rzf_seq (
       .eng_clear             (eng_clear),
       .job_start             (job_start),
       .job_abort             (job_abort),
+      .rld_pulse             (rld_pulse),
+      .rld_mode              (rld_mode),
+      .rld_ptr               (rld_ofs),
+      .rld_tile              (rld_tile),
+      .rld_tile_seq          (rld_tile_seq),
+      .rld_left              (rld_left),
+      .rld_drained           (rld_drained),
       .cfg_period            (cfg_period),
       .cfg_group_log         (cfg_group_log),
       .issue_ptr             (issue_ptr),
-      .issue_entry_valid     (issue_ptr != ring_wr_ptr),
+      .issue_entry_valid     (issue_entry_valid),
       .issue_entry_tiles     (issue_entry_tiles),
       .issue_entry_active    (ring_active[issue_idx]),
       .issue_entry_row0      (ring_row0[issue_idx]),
@@ -417,7 +513,12 @@ module rzf_seq (
       .issue_inflight        (issue_inflight),
       .seq_stall_kv          (seq_stall_kv),
       .seq_stall_q           (seq_stall_q),
-      .seq_stall_bank        (seq_stall_bank)
+      .seq_stall_bank        (seq_stall_bank),
+      .ckp_mode              (ckp_mode),
+      .ckp_ptr               (ckp_ptr),
+      .ckp_tile              (ckp_tile),
+      .ckp_tile_seq          (ckp_tile_seq),
+      .ckp_left              (ckp_left)
   );
 
   rzf_seq_drain u_drain (
@@ -426,8 +527,13 @@ module rzf_seq (
       .eng_clear          (eng_clear),
       .job_start          (job_start),
       .job_abort          (job_abort),
+      .rld_pulse          (rld_pulse),
+      .rld_sub            (rld_drain_sub),
+      .rld_walked         (rld_drain_walked),
       .cfg_group_log      (cfg_group_log),
       .drain_ptr          (drain_ptr),
+      .drain_sub          (drain_sub),
+      .drain_pop          (drain_pop),
       .drain_entry_valid  (drain_ptr != ring_wr_ptr),
       .drain_entry_passed (drain_entry_passed),
       .drain_entry_subs   (ring_subs[drain_idx]),
@@ -467,7 +573,7 @@ module rzf_seq (
       seq_idle <= 1'b1;
     end else begin
       seq_done <= 1'b0;
-      if (job_start) begin
+      if (job_start || rld_pulse) begin
         seq_running <= 1'b1;
       end else if (job_abort) begin
         seq_running <= 1'b0;
@@ -478,5 +584,57 @@ module rzf_seq (
       seq_idle <= !seq_running && !job_start && seq_quiet;
     end
   end
+
+  // Reload bookkeeping for the blocks planned again
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rld_replan <= 1'b0;
+      rld_replan_ofs <= {SEQ_RING_PTR_W{1'b0}};
+      rld_replan_resume <= 1'b0;
+      rld_replan_tile <= {SEQ_TILES_W{1'b0}};
+      rld_replan_left <= {RZF_SUBS{1'b0}};
+    end else if (eng_clear || job_start) begin
+      rld_replan <= 1'b0;
+    end else if (rld_pulse) begin
+      rld_replan <= 1'b1;
+      rld_replan_ofs <= rld_ofs;
+      rld_replan_resume <= rld_mode == SEQ_CKP_RESUME;
+      rld_replan_tile <= {1'b0, rld_tile};
+      rld_replan_left <= rld_left;
+    end else if (plan_push && (ring_wr_ptr >= rld_replan_ofs)) begin
+      rld_replan <= 1'b0;
+    end
+  end
+
+  // Checkpoint. Block D is the oldest one not yet drained, or the one being
+  // planned while the ring is empty. Releases on the commit inputs count
+  // already, as in the issue position.
+  wire ring_empty = drain_ptr == ring_wr_ptr;
+  wire [RZF_KV_SLOTS-1:0] ckp_slot_release = (cmt_valid && cmt_slot_release) ?
+      ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << cmt_slot) : {RZF_KV_SLOTS{1'b0}};
+  wire [RZF_Q_BUFS-1:0] ckp_q_release = (cmt_valid && cmt_q_release) ?
+      ({{(RZF_Q_BUFS - 1) {1'b0}}, 1'b1} << cmt_qbuf) : {RZF_Q_BUFS{1'b0}};
+
+  assign ckp_data = {
+    buf_epoch_q,
+    q_owner,
+    q_full & ~ckp_q_release,
+    buf_epoch_kv,
+    slot_full & ~ckp_slot_release,
+    ckp_left,
+    ckp_tile_seq,
+    ckp_tile,
+    ckp_ptr - drain_ptr,
+    ckp_mode,
+    drain_pop,
+    drain_sub,
+    ring_empty && plan_done,
+    ring_empty ? plan_q_seq : ring_q_seq[drain_idx],
+    ring_empty ? plan_block_seq : ring_block_seq[drain_idx],
+    ring_empty ? plan_bank : ring_bank[drain_idx],
+    ring_empty ? plan_row0 : ring_row0[drain_idx],
+    ring_empty ? plan_block : ring_block[drain_idx],
+    ring_empty ? plan_kv_head : ring_kv_head[drain_idx]
+  };
 
 endmodule

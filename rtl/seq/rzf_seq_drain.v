@@ -9,8 +9,13 @@ module rzf_seq_drain (
     eng_clear,
     job_start,
     job_abort,
+    rld_pulse,
+    rld_sub,
+    rld_walked,
     cfg_group_log,
     drain_ptr,
+    drain_sub,
+    drain_pop,
     drain_entry_valid,
     drain_entry_passed,
     drain_entry_subs,
@@ -44,8 +49,13 @@ module rzf_seq_drain (
   input wire eng_clear;
   input wire job_start;
   input wire job_abort;
+  input wire rld_pulse;
+  input wire [RZF_SUB_W-1:0] rld_sub;
+  input wire rld_walked;
   input wire [SEQ_GROUP_LOG_W-1:0] cfg_group_log;
   output reg [SEQ_RING_PTR_W-1:0] drain_ptr;
+  output reg [RZF_SUB_W-1:0] drain_sub;
+  output reg drain_pop;
   input wire drain_entry_valid;
   input wire drain_entry_passed;
   input wire [RZF_SUBS-1:0] drain_entry_subs;
@@ -66,9 +76,6 @@ module rzf_seq_drain (
   output reg drn_empty;
   output reg drn_block_last;
 
-  reg [RZF_SUB_W-1:0] drain_sub;
-  reg drain_pop;
-
   wire [RZF_SUB_W-1:0] sub_mask = SEQ_SUB_MASK_G1 >> cfg_group_log;
   wire [SEQ_GROUP_LOG_W-1:0] head_shift = RZF_SUB_W - cfg_group_log;
   wire [RZF_SUBS-1:0] sub_onehot = {{(RZF_SUBS - 1) {1'b0}}, 1'b1} << drain_sub;
@@ -76,7 +83,7 @@ module rzf_seq_drain (
   wire sub_valid = drain_entry_subs[drain_sub];
   wire sub_ready = drain_entry_empty[drain_sub] || drain_entry_done[drain_sub];
   wire sub_is_block_last = (drain_entry_subs & ~sub_and_below) == {RZF_SUBS{1'b0}};
-  wire drain_walk = drain_entry_valid && !drain_pop && !job_start;
+  wire drain_walk = drain_entry_valid && !drain_pop && !job_start && !rld_pulse;
   wire drain_go = drain_walk && sub_valid && sub_ready && !drn_valid && drain_room && !job_abort;
   wire drain_step = drain_walk && (!sub_valid || drain_go);
 
@@ -95,6 +102,10 @@ module rzf_seq_drain (
       drain_ptr <= {SEQ_RING_PTR_W{1'b0}};
       drain_sub <= {RZF_SUB_W{1'b0}};
       drain_pop <= 1'b0;
+    end else if (rld_pulse) begin
+      drain_ptr <= {SEQ_RING_PTR_W{1'b0}};
+      drain_sub <= rld_sub;
+      drain_pop <= rld_walked;
     end else begin
       if (drain_step) begin
         drain_sub <= drain_sub + 1'b1;
@@ -129,6 +140,8 @@ module rzf_seq_drain (
       drn_rows <= {SEQ_ROWS_W{1'b0}};
       drn_empty <= 1'b0;
       drn_block_last <= 1'b0;
+    end else if (rld_pulse) begin
+      drn_valid <= 1'b0;
     end else begin
       if (drn_valid && drn_ready) begin
         drn_valid <= 1'b0;

@@ -10,6 +10,17 @@ module rzf_seq_fill (
     eng_clear,
     job_start,
     job_abort,
+    fill_hold,
+    rld_pulse,
+    rld_ptr,
+    rld_resume,
+    rld_tile,
+    rld_tile_seq,
+    rld_slot_full,
+    rld_slot_epoch,
+    rld_q_full,
+    rld_q_owner,
+    rld_q_epoch,
     qfill_ptr,
     qfill_entry_valid,
     qfill_entry_tiles,
@@ -62,6 +73,17 @@ module rzf_seq_fill (
   input wire eng_clear;
   input wire job_start;
   input wire job_abort;
+  input wire fill_hold;
+  input wire rld_pulse;
+  input wire [SEQ_RING_PTR_W-1:0] rld_ptr;
+  input wire rld_resume;
+  input wire [SEQ_TILE_W-1:0] rld_tile;
+  input wire [SEQ_TILE_SEQ_W-1:0] rld_tile_seq;
+  input wire [RZF_KV_SLOTS-1:0] rld_slot_full;
+  input wire [RZF_KV_SLOTS*SEQ_EPOCH_W-1:0] rld_slot_epoch;
+  input wire [RZF_Q_BUFS-1:0] rld_q_full;
+  input wire [RZF_Q_BUFS*SEQ_Q_SEQ_W-1:0] rld_q_owner;
+  input wire [RZF_Q_BUFS*SEQ_EPOCH_W-1:0] rld_q_epoch;
   output reg [SEQ_RING_PTR_W-1:0] qfill_ptr;
   input wire qfill_entry_valid;
   input wire [SEQ_TILES_W-1:0] qfill_entry_tiles;
@@ -126,6 +148,12 @@ module rzf_seq_fill (
   reg [SEQ_TILES_W-1:0] kvfill_left;
   reg kvfill_loaded;
 
+  // After a reload: full slots kept for the K/V cursor to take over, and
+  // the tile at which it enters its first block
+  reg [RZF_KV_SLOTS-1:0] slot_kept;
+  reg kvfill_resume;
+  reg [SEQ_TILES_W-1:0] kvfill_resume_tile;
+
   integer i;
 
   // Refetch request. A free buffer holds nothing that a slice still needs,
@@ -146,23 +174,28 @@ module rzf_seq_fill (
   wire refetch_released = refetch_wait && cmt_valid && (refetch_kv ?
       cmt_slot_release && (cmt_slot == refetch_slot) : cmt_q_release && (cmt_qbuf == refetch_qbuf));
   wire refetch_issue = refetch_req && !refetch_released && !fill_valid && !job_abort;
-  wire fill_hold = refetch_req || flt_refetch;
+  wire refetch_hold = refetch_req || flt_refetch || fill_hold;
 
   // K/V cursor
   wire [RZF_SLOT_W-1:0] kvfill_slot = kvfill_tile_seq[RZF_SLOT_W-1:0];
   wire [SEQ_TILE_SEQ_W-1:0] kvfill_ahead = kvfill_tile_seq - issue_tile_seq;
   wire kvfill_empty_entry = kvfill_entry_tiles == {SEQ_TILES_W{1'b0}};
   wire kvfill_want = kvfill_entry_valid && kvfill_loaded;
-  wire kvfill_go = kvfill_want && !fill_valid && !job_abort && !fill_hold &&
+  wire kvfill_go = kvfill_want && !fill_valid && !job_abort && !refetch_hold &&
       (slot_state[kvfill_slot] == SEQ_BUF_FREE) && (kvfill_ahead <= SEQ_KV_AHEAD);
+  wire kvfill_adopt = kvfill_want && !job_abort && slot_kept[kvfill_slot] &&
+      (kvfill_ahead <= SEQ_KV_AHEAD);
+  wire kvfill_step = kvfill_go || kvfill_adopt;
 
   // Q cursor
   wire qfill_buf = qfill_entry_q_seq[0];
   wire [SEQ_Q_SEQ_W-1:0] qfill_ahead = qfill_entry_q_seq - issue_q_seq;
   wire qfill_empty_entry = qfill_entry_tiles == {SEQ_TILES_W{1'b0}};
   wire qfill_skip = qfill_entry_valid && qfill_empty_entry;
+  wire qfill_adopt = qfill_entry_valid && !qfill_empty_entry && !job_abort &&
+      (qbuf_state[qfill_buf] == SEQ_BUF_FULL) && (qbuf_owner[qfill_buf] == qfill_entry_q_seq);
   wire qfill_go = qfill_entry_valid && !qfill_empty_entry && !fill_valid && !job_abort &&
-      !fill_hold &&
+      !refetch_hold &&
       !kvfill_go && (qbuf_state[qfill_buf] == SEQ_BUF_FREE) && (qfill_ahead <= SEQ_Q_AHEAD);
 
   // Returning fills
@@ -184,6 +217,8 @@ module rzf_seq_fill (
       kvfill_tile <= {SEQ_TILES_W{1'b0}};
       kvfill_left <= {SEQ_TILES_W{1'b0}};
       kvfill_loaded <= 1'b0;
+      kvfill_resume <= 1'b0;
+      kvfill_resume_tile <= {SEQ_TILES_W{1'b0}};
       fill_valid <= 1'b0;
       fill_kind <= SEQ_FILL_Q;
       fill_buf <= {SEQ_FILL_BUF_W{1'b0}};
@@ -198,9 +233,19 @@ module rzf_seq_fill (
       kvfill_tile <= {SEQ_TILES_W{1'b0}};
       kvfill_left <= {SEQ_TILES_W{1'b0}};
       kvfill_loaded <= 1'b0;
+      kvfill_resume <= 1'b0;
       if (eng_clear) begin
         fill_valid <= 1'b0;
       end
+    end else if (rld_pulse) begin
+      // The fault manager reloads only with the fill port idle
+      qfill_ptr <= rld_ptr;
+      kvfill_ptr <= rld_ptr;
+      kvfill_tile_seq <= rld_tile_seq;
+      kvfill_loaded <= 1'b0;
+      kvfill_resume <= rld_resume;
+      kvfill_resume_tile <= {1'b0, rld_tile};
+      fill_valid <= 1'b0;
     end else begin
       if (fill_valid && fill_ready) begin
         fill_valid <= 1'b0;
@@ -212,13 +257,26 @@ module rzf_seq_fill (
           kvfill_ptr <= kvfill_ptr + 1'b1;
         end else begin
           kvfill_loaded <= 1'b1;
-          kvfill_tile   <= {SEQ_TILES_W{1'b0}};
-          kvfill_left   <= kvfill_entry_tiles;
+          kvfill_resume <= 1'b0;
+          kvfill_tile <= kvfill_resume ? kvfill_resume_tile : {SEQ_TILES_W{1'b0}};
+          kvfill_left   <= kvfill_resume ? kvfill_entry_tiles - kvfill_resume_tile :
+              kvfill_entry_tiles;
         end
       end
 
-      if (qfill_skip) begin
+      if (qfill_skip || qfill_adopt) begin
         qfill_ptr <= qfill_ptr + 1'b1;
+      end
+
+      // K/V cursor, by a fill or by taking over a kept slot
+      if (kvfill_step) begin
+        kvfill_tile_seq <= kvfill_tile_seq + 1'b1;
+        kvfill_tile <= kvfill_tile + 1'b1;
+        kvfill_left <= kvfill_left - 1'b1;
+        if (kvfill_left == {{(SEQ_TILES_W - 1) {1'b0}}, 1'b1}) begin
+          kvfill_loaded <= 1'b0;
+          kvfill_ptr <= kvfill_ptr + 1'b1;
+        end
       end
 
       if (refetch_issue) begin
@@ -245,13 +303,6 @@ module rzf_seq_fill (
         fill_block <= kvfill_entry_block;
         fill_tile <= kvfill_tile[SEQ_FILL_TILE_W-1:0];
         fill_epoch <= slot_epoch[kvfill_slot] + 1'b1;
-        kvfill_tile_seq <= kvfill_tile_seq + 1'b1;
-        kvfill_tile <= kvfill_tile + 1'b1;
-        kvfill_left <= kvfill_left - 1'b1;
-        if (kvfill_left == {{(SEQ_TILES_W - 1) {1'b0}}, 1'b1}) begin
-          kvfill_loaded <= 1'b0;
-          kvfill_ptr <= kvfill_ptr + 1'b1;
-        end
       end else if (qfill_go) begin
         fill_valid <= 1'b1;
         fill_kind <= SEQ_FILL_Q;
@@ -275,6 +326,7 @@ module rzf_seq_fill (
         slot_block[i] <= {RZF_POS_W{1'b0}};
         slot_tile[i] <= {SEQ_FILL_TILE_W{1'b0}};
       end
+      slot_kept <= {RZF_KV_SLOTS{1'b0}};
     end else if (eng_clear) begin
       for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
         slot_state[i] <= SEQ_BUF_FREE;
@@ -283,14 +335,30 @@ module rzf_seq_fill (
         slot_block[i] <= {RZF_POS_W{1'b0}};
         slot_tile[i] <= {SEQ_FILL_TILE_W{1'b0}};
       end
+      slot_kept <= {RZF_KV_SLOTS{1'b0}};
     end else if (job_start) begin
       // Any fill still out from an aborted job turns stale here
       for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
         slot_state[i] <= SEQ_BUF_FREE;
         slot_epoch[i] <= slot_epoch[i] + 1'b1;
       end
+      slot_kept <= {RZF_KV_SLOTS{1'b0}};
+    end else if (rld_pulse) begin
+      // Full slots stay for the cursor to take over, the others are abandoned
+      for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
+        slot_state[i] <= rld_slot_full[i] ? SEQ_BUF_FULL : SEQ_BUF_FREE;
+        slot_epoch[i] <= rld_slot_epoch[i*SEQ_EPOCH_W+:SEQ_EPOCH_W] +
+            {{(SEQ_EPOCH_W - 1) {1'b0}}, !rld_slot_full[i]};
+      end
+      slot_kept <= rld_slot_full;
     end else begin
       for (i = 0; i < RZF_KV_SLOTS; i = i + 1) begin
+        if (kvfill_adopt && kvfill_slot == i[RZF_SLOT_W-1:0]) begin
+          slot_kept[i] <= 1'b0;
+          slot_kv_head[i] <= kvfill_entry_kv_head;
+          slot_block[i] <= kvfill_entry_block;
+          slot_tile[i] <= kvfill_tile[SEQ_FILL_TILE_W-1:0];
+        end
         if (kvfill_go && kvfill_slot == i[RZF_SLOT_W-1:0]) begin
           slot_state[i] <= SEQ_BUF_FILLING;
           slot_epoch[i] <= slot_epoch[i] + 1'b1;
@@ -334,8 +402,19 @@ module rzf_seq_fill (
         qbuf_state[i] <= SEQ_BUF_FREE;
         qbuf_epoch[i] <= qbuf_epoch[i] + 1'b1;
       end
+    end else if (rld_pulse) begin
+      for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
+        qbuf_state[i] <= rld_q_full[i] ? SEQ_BUF_FULL : SEQ_BUF_FREE;
+        qbuf_epoch[i] <= rld_q_epoch[i*SEQ_EPOCH_W+:SEQ_EPOCH_W] +
+            {{(SEQ_EPOCH_W - 1) {1'b0}}, !rld_q_full[i]};
+        qbuf_owner[i] <= rld_q_owner[i*SEQ_Q_SEQ_W+:SEQ_Q_SEQ_W];
+      end
     end else begin
       for (i = 0; i < RZF_Q_BUFS; i = i + 1) begin
+        if (qfill_adopt && qfill_buf == i[0]) begin
+          qbuf_kv_head[i] <= qfill_entry_kv_head;
+          qbuf_block[i]   <= qfill_entry_block;
+        end
         if (qfill_go && qfill_buf == i[0]) begin
           qbuf_state[i]   <= SEQ_BUF_FILLING;
           qbuf_epoch[i]   <= qbuf_epoch[i] + 1'b1;
@@ -363,7 +442,7 @@ module rzf_seq_fill (
       refetch_kv   <= 1'b0;
       refetch_buf  <= {SEQ_FILL_BUF_W{1'b0}};
       refetch_done <= 1'b0;
-    end else if (eng_clear || job_start) begin
+    end else if (eng_clear || job_start || rld_pulse) begin
       refetch_req  <= 1'b0;
       refetch_wait <= 1'b0;
       refetch_done <= 1'b0;

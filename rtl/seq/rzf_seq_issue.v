@@ -10,6 +10,13 @@ module rzf_seq_issue (
     eng_clear,
     job_start,
     job_abort,
+    rld_pulse,
+    rld_mode,
+    rld_ptr,
+    rld_tile,
+    rld_tile_seq,
+    rld_left,
+    rld_drained,
     cfg_period,
     cfg_group_log,
     issue_ptr,
@@ -48,7 +55,12 @@ module rzf_seq_issue (
     issue_inflight,
     seq_stall_kv,
     seq_stall_q,
-    seq_stall_bank
+    seq_stall_bank,
+    ckp_mode,
+    ckp_ptr,
+    ckp_tile,
+    ckp_tile_seq,
+    ckp_left
 );
   // Shared constants, each module uses a few of them
   /* verilator lint_off UNUSEDPARAM */
@@ -61,6 +73,13 @@ module rzf_seq_issue (
   input wire eng_clear;
   input wire job_start;
   input wire job_abort;
+  input wire rld_pulse;
+  input wire [SEQ_CKP_MODE_W-1:0] rld_mode;
+  input wire [SEQ_RING_PTR_W-1:0] rld_ptr;
+  input wire [SEQ_TILE_W-1:0] rld_tile;
+  input wire [SEQ_TILE_SEQ_W-1:0] rld_tile_seq;
+  input wire [RZF_SUBS-1:0] rld_left;
+  input wire [SEQ_BLOCK_SEQ_W-1:0] rld_drained;
   input wire [SEQ_PERIOD_W-1:0] cfg_period;
   input wire [SEQ_GROUP_LOG_W-1:0] cfg_group_log;
   output reg [SEQ_RING_PTR_W-1:0] issue_ptr;
@@ -100,12 +119,19 @@ module rzf_seq_issue (
   output reg seq_stall_kv;
   output reg seq_stall_q;
   output reg seq_stall_bank;
+  output reg [SEQ_CKP_MODE_W-1:0] ckp_mode;
+  output reg [SEQ_RING_PTR_W-1:0] ckp_ptr;
+  output reg [SEQ_TILE_W-1:0] ckp_tile;
+  output reg [SEQ_TILE_SEQ_W-1:0] ckp_tile_seq;
+  output reg [RZF_SUBS-1:0] ckp_left;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ENTER = 3'd1;
   localparam [2:0] ST_PREP = 3'd2;
   localparam [2:0] ST_RUN = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
+  localparam [2:0] ST_RESUME = 3'd5;
+  localparam TAGS = 1 << RZF_TAG_W;
 
   reg [2:0] issue_state;
   reg [SEQ_TILES_W-1:0] issue_tile;
@@ -119,6 +145,12 @@ module rzf_seq_issue (
   reg [SEQ_BLOCK_SEQ_W-1:0] issue_drained;
   reg [SEQ_TILE_SEQ_W-1:0] tcmd_seq;
   reg tcmd_busy;
+
+  // Issue position of every slice in flight, by tag, for the checkpoint
+  reg [SEQ_RING_PTR_W-1:0] pos_ptr[0:TAGS-1];
+  reg [SEQ_TILE_W-1:0] pos_tile[0:TAGS-1];
+  reg [SEQ_TILE_SEQ_W-1:0] pos_tile_seq[0:TAGS-1];
+  reg [RZF_SUBS-1:0] pos_left[0:TAGS-1];
 
   integer i;
 
@@ -176,7 +208,8 @@ module rzf_seq_issue (
   wire bank_ok = pick_to_drain ? (drain_lag <= SEQ_DRAIN_LAG_D) : (drain_lag <= SEQ_DRAIN_LAG_X);
   wire cap_ok = issue_inflight < SEQ_MAX_INFLIGHT;
   wire pace_ok = issue_pace <= {{(SEQ_PERIOD_W - 1) {1'b0}}, 1'b1};
-  wire issue_try = (issue_state == ST_RUN) && pace_ok && !slc_valid && !job_abort && !job_start;
+  wire issue_try = (issue_state == ST_RUN) && pace_ok && !slc_valid && !job_abort && !job_start &&
+      !rld_pulse;
   wire issue_go = issue_try && q_ok && kv_ok && sb_ok && bank_ok && cap_ok;
   wire slc_fire = slc_valid && slc_ready;
   wire [RZF_SUBS-1:0] issue_onehot = issue_go ? pick_onehot : {RZF_SUBS{1'b0}};
@@ -186,7 +219,7 @@ module rzf_seq_issue (
   // Tile commands follow the first slice of the tile before
   wire [SEQ_TILE_SEQ_W-1:0] tcmd_ahead = tcmd_seq - issue_tile_seq;
   wire [SEQ_TILE_SEQ_W-1:0] tcmd_fill_ahead = kvfill_tile_seq - tcmd_seq;
-  wire tcmd_go = !tcmd_busy && !job_abort && !job_start &&
+  wire tcmd_go = !tcmd_busy && !job_abort && !job_start && !rld_pulse &&
       (tcmd_fill_ahead != {SEQ_TILE_SEQ_W{1'b0}}) && slot_full[tcmd_seq[RZF_SLOT_W-1:0]] &&
       (tcmd_ahead <= {{(SEQ_TILE_SEQ_W - 1) {1'b0}}, issue_started});
 
@@ -221,10 +254,29 @@ module rzf_seq_issue (
       issue_started <= 1'b0;
       issue_tile_seq <= {SEQ_TILE_SEQ_W{1'b0}};
       issue_q_seq <= {SEQ_Q_SEQ_W{1'b0}};
+    end else if (rld_pulse) begin
+      // Enter the record's block at its start, inside its tile, or be done
+      issue_ptr <= rld_ptr;
+      issue_tile_seq <= rld_tile_seq;
+      issue_started <= 1'b0;
+      issue_tile <= {1'b0, rld_tile};
+      issue_tile_next <= {1'b0, rld_tile} + 1'b1;
+      issue_left <= rld_left;
+      case (rld_mode)
+        SEQ_CKP_RESUME: issue_state <= ST_RESUME;
+        SEQ_CKP_DONE: issue_state <= ST_DONE;
+        default: issue_state <= ST_ENTER;
+      endcase
     end else if (job_abort) begin
       issue_state <= ST_IDLE;
     end else begin
       case (issue_state)
+        ST_RESUME: begin
+          if (issue_entry_valid) begin
+            issue_q_seq <= issue_entry_q_seq;
+            issue_state <= ST_PREP;
+          end
+        end
         ST_ENTER: begin
           if (issue_entry_valid) begin
             issue_q_seq <= issue_entry_q_seq;
@@ -287,6 +339,10 @@ module rzf_seq_issue (
       slc_tile_end <= 1'b0;
       slc_block_end <= 1'b0;
       issue_tag <= {RZF_TAG_W{1'b0}};
+    end else if (rld_pulse) begin
+      // The commit controller starts its tags from 0 again as well
+      slc_valid <= 1'b0;
+      issue_tag <= {RZF_TAG_W{1'b0}};
     end else begin
       if (slc_fire) begin
         slc_valid <= 1'b0;
@@ -324,6 +380,11 @@ module rzf_seq_issue (
       issue_inflight <= {SEQ_INFLIGHT_W{1'b0}};
       issue_pace <= {SEQ_PERIOD_W{1'b0}};
       issue_drained <= {SEQ_BLOCK_SEQ_W{1'b0}};
+    end else if (rld_pulse) begin
+      issue_pending <= {RZF_SUBS{1'b0}};
+      issue_inflight <= {SEQ_INFLIGHT_W{1'b0}};
+      issue_pace <= {SEQ_PERIOD_W{1'b0}};
+      issue_drained <= rld_drained;
     end else begin
       issue_pending <= (issue_pending & ~commit_onehot) | issue_onehot;
       if (issue_go && !cmt_valid) begin
@@ -365,6 +426,11 @@ module rzf_seq_issue (
     end else if (job_start) begin
       tcmd_seq  <= {SEQ_TILE_SEQ_W{1'b0}};
       tcmd_busy <= 1'b0;
+    end else if (rld_pulse) begin
+      ktile_valid <= 1'b0;
+      vtile_valid <= 1'b0;
+      tcmd_seq <= rld_tile_seq;
+      tcmd_busy <= 1'b0;
     end else begin
       if (ktile_valid && ktile_ready) begin
         ktile_valid <= 1'b0;
@@ -385,6 +451,50 @@ module rzf_seq_issue (
         vtile_opset <= tcmd_seq[0];
         tcmd_busy   <= 1'b1;
       end
+    end
+  end
+
+  // Issue positions by tag, written as the slice register is loaded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < TAGS; i = i + 1) begin
+        pos_ptr[i] <= {SEQ_RING_PTR_W{1'b0}};
+        pos_tile[i] <= {SEQ_TILE_W{1'b0}};
+        pos_tile_seq[i] <= {SEQ_TILE_SEQ_W{1'b0}};
+        pos_left[i] <= {RZF_SUBS{1'b0}};
+      end
+    end else if (issue_go) begin
+      pos_ptr[issue_tag] <= issue_ptr;
+      pos_tile[issue_tag] <= issue_tile[SEQ_TILE_W-1:0];
+      pos_tile_seq[issue_tag] <= issue_tile_seq;
+      pos_left[issue_tag] <= issue_left;
+    end
+  end
+
+  // Checkpoint: the oldest uncommitted slice, or the cursor when none is in
+  // flight. A commit on cmt_valid counts already, so the checkpoint of a
+  // cycle matches the commits made up to it.
+  wire [SEQ_INFLIGHT_W-1:0] ckp_inflight = issue_inflight -
+      {{(SEQ_INFLIGHT_W - 1) {1'b0}}, cmt_valid};
+  wire [RZF_TAG_W-1:0] ckp_oldest = issue_tag - issue_inflight[RZF_TAG_W-1:0] +
+      {{(RZF_TAG_W - 1) {1'b0}}, cmt_valid};
+  always @(*) begin
+    ckp_mode = SEQ_CKP_RESUME;
+    ckp_ptr = issue_ptr;
+    ckp_tile = issue_tile[SEQ_TILE_W-1:0];
+    ckp_tile_seq = issue_tile_seq;
+    ckp_left = issue_left;
+    if (ckp_inflight != {SEQ_INFLIGHT_W{1'b0}}) begin
+      ckp_ptr = pos_ptr[ckp_oldest];
+      ckp_tile = pos_tile[ckp_oldest];
+      ckp_tile_seq = pos_tile_seq[ckp_oldest];
+      ckp_left = pos_left[ckp_oldest];
+    end else if (issue_state == ST_DONE) begin
+      ckp_mode = SEQ_CKP_DONE;
+    end else if (issue_state == ST_ENTER || issue_state == ST_IDLE) begin
+      ckp_mode = SEQ_CKP_START;
+      ckp_tile = {SEQ_TILE_W{1'b0}};
+      ckp_left = {RZF_SUBS{1'b0}};
     end
   end
 

@@ -11,6 +11,14 @@ module rzf_seq_plan (
     job_start,
     job_abort,
     job_desc,
+    rld_pulse,
+    rld_kv_head,
+    rld_block,
+    rld_row0,
+    rld_bank,
+    rld_block_seq,
+    rld_q_seq,
+    rld_none,
     ring_full,
     cfg_period,
     cfg_group_log,
@@ -25,6 +33,7 @@ module rzf_seq_plan (
     plan_row0,
     plan_block_tiles,
     plan_drain_bank,
+    plan_bank,
     plan_block_seq,
     plan_q_seq,
     plan_last,
@@ -45,6 +54,14 @@ module rzf_seq_plan (
   input wire job_start;
   input wire job_abort;
   input wire [RZF_DESC_W-1:0] job_desc;
+  input wire rld_pulse;
+  input wire [RZF_HEAD_W-1:0] rld_kv_head;
+  input wire [RZF_POS_W-1:0] rld_block;
+  input wire [RZF_POS_W-1:0] rld_row0;
+  input wire [RZF_O_BANK_W-1:0] rld_bank;
+  input wire [SEQ_BLOCK_SEQ_W-1:0] rld_block_seq;
+  input wire [SEQ_Q_SEQ_W-1:0] rld_q_seq;
+  input wire rld_none;
   input wire ring_full;
   output reg [SEQ_PERIOD_W-1:0] cfg_period;
   output reg [SEQ_GROUP_LOG_W-1:0] cfg_group_log;
@@ -59,6 +76,7 @@ module rzf_seq_plan (
   output reg [RZF_POS_W-1:0] plan_row0;
   output reg [SEQ_TILES_W-1:0] plan_block_tiles;
   output reg [RZF_O_BANK_W-1:0] plan_drain_bank;
+  output wire [RZF_O_BANK_W-1:0] plan_bank;
   output reg [SEQ_BLOCK_SEQ_W-1:0] plan_block_seq;
   output reg [SEQ_Q_SEQ_W-1:0] plan_q_seq;
   output reg plan_last;
@@ -106,6 +124,9 @@ module rzf_seq_plan (
 
   reg [RZF_SUB_W-1:0] plan_next_sub;
   reg [1:0] plan_bank_count;
+  reg plan_none;
+
+  assign plan_bank = plan_bank_count;
 
   // Sub-block pipeline
   reg plan_valid_s1;
@@ -164,7 +185,7 @@ module rzf_seq_plan (
       cfg_last_row <= {RZF_POS_W{1'b0}};
       cfg_block_rows <= {RZF_POS_W{1'b0}};
       cfg_sub_mask <= {RZF_SUB_W{1'b0}};
-    end else if (job_start) begin
+    end else if (job_start || rld_pulse) begin
       cfg_quads <= desc_quads;
       case (desc_g)
         4'd2: cfg_group_log <= 2'd1;
@@ -205,6 +226,7 @@ module rzf_seq_plan (
       plan_push <= 1'b0;
       plan_last <= 1'b0;
       plan_done <= 1'b0;
+      plan_none <= 1'b0;
       plan_drain_bank <= {RZF_O_BANK_W{1'b0}};
     end else if (eng_clear) begin
       plan_state <= ST_IDLE;
@@ -219,6 +241,7 @@ module rzf_seq_plan (
       plan_push <= 1'b0;
       plan_last <= 1'b0;
       plan_done <= 1'b0;
+      plan_none <= 1'b0;
       plan_drain_bank <= {RZF_O_BANK_W{1'b0}};
     end else begin
       plan_push <= 1'b0;
@@ -231,6 +254,19 @@ module rzf_seq_plan (
         plan_block_seq <= {SEQ_BLOCK_SEQ_W{1'b0}};
         plan_q_seq <= {SEQ_Q_SEQ_W{1'b0}};
         plan_done <= 1'b0;
+        plan_none <= 1'b0;
+        plan_last <= 1'b0;
+      end else if (rld_pulse) begin
+        // Plan again from the record's oldest live block
+        plan_state <= ST_DECODE;
+        plan_kv_head <= rld_kv_head;
+        plan_block <= rld_block;
+        plan_row0 <= rld_row0;
+        plan_bank_count <= rld_bank;
+        plan_block_seq <= rld_block_seq;
+        plan_q_seq <= rld_q_seq;
+        plan_done <= 1'b0;
+        plan_none <= rld_none;
         plan_last <= 1'b0;
       end else if (job_abort) begin
         plan_state <= ST_IDLE;
@@ -240,7 +276,8 @@ module rzf_seq_plan (
             plan_state <= ST_DECODE_KEY;
           end
           ST_DECODE_KEY: begin
-            plan_state <= ST_WAIT;
+            plan_state <= plan_none ? ST_DONE : ST_WAIT;
+            plan_done  <= plan_none;
           end
           ST_WAIT: begin
             if (!ring_full) begin
@@ -285,7 +322,7 @@ module rzf_seq_plan (
       end
 
       // Sequence numbers advance once the record has been pushed
-      if (plan_push) begin
+      if (plan_push && !job_start && !rld_pulse) begin
         plan_block_seq <= plan_block_seq + 1'b1;
         if (plan_block_tiles != {SEQ_TILES_W{1'b0}}) begin
           plan_q_seq <= plan_q_seq + 1'b1;
@@ -314,7 +351,7 @@ module rzf_seq_plan (
       plan_in_range_s1 <= 1'b0;
       plan_last_key_s1 <= {KEY_W{1'b0}};
     end else begin
-      plan_valid_s1 <= (plan_state == ST_SUBS) && !job_abort && !job_start;
+      plan_valid_s1 <= (plan_state == ST_SUBS) && !job_abort && !job_start && !rld_pulse;
       plan_sub_s1 <= plan_next_sub;
       plan_rows_left_s1 <= plan_rows_left;
       plan_in_range_s1 <= plan_row_pos < cfg_len_q;
@@ -340,7 +377,7 @@ module rzf_seq_plan (
       plan_sub_rows <= {SEQ_ROWS_W{1'b0}};
       plan_sub_valid <= 1'b0;
     end else begin
-      plan_sub_we <= plan_valid_s1 && !job_abort && !job_start;
+      plan_sub_we <= plan_valid_s1 && !job_abort && !job_start && !rld_pulse;
       plan_sub <= plan_sub_s1;
       plan_sub_tiles <= plan_tiles_s1;
       plan_sub_rows <= plan_few_rows_s1 ? plan_rows_left_s1[SEQ_ROWS_W-1:0] : FULL_ROWS;

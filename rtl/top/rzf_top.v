@@ -255,6 +255,13 @@ module rzf_top #(
   wire jq_ctl_err;
   wire flt_restart;
   wire jq_restarted;
+  wire flt_reload;
+  wire flt_reload_drop_head;
+  wire [RZF_Q_BUFS-1:0] flt_reload_drop_q;
+  wire [RZF_KV_SLOTS-1:0] flt_reload_drop_kv;
+  wire flt_fill_hold;
+  wire seq_rld_ok;
+  wire seq_fill_idle;
   wire [RZF_LS_PAIRS-1:0] ls_selftest;
   wire [RZF_LS_PAIRS-1:0] ls_inject_cmp;
   wire [RZF_LS_PAIRS-1:0] ls_inject_shadow;
@@ -1039,7 +1046,14 @@ module rzf_top #(
       .ls_mismatch         (ls_mismatch[RZF_LS_SEQ]),
       .ls_selftest         (ls_selftest[RZF_LS_SEQ]),
       .ls_inject_cmp       (ls_inject_cmp[RZF_LS_SEQ]),
-      .ls_inject_shadow    (ls_inject_shadow[RZF_LS_SEQ])
+      .ls_inject_shadow    (ls_inject_shadow[RZF_LS_SEQ]),
+      .flt_reload          (flt_reload),
+      .flt_reload_drop_head(flt_reload_drop_head),
+      .flt_reload_drop_q   (flt_reload_drop_q),
+      .flt_reload_drop_kv  (flt_reload_drop_kv),
+      .flt_fill_hold       (flt_fill_hold),
+      .seq_rld_ok          (seq_rld_ok),
+      .seq_fill_idle       (seq_fill_idle)
   );
 
   // Replay unit between the sequencer and the arrays
@@ -1053,6 +1067,7 @@ module rzf_top #(
       .flt_hold            (flt_hold),
       .flt_flush           (flt_flush),
       .flt_replay          (flt_replay),
+      .flt_reload          (flt_reload),
       .rp_done             (rp_done),
       .seq_slc_valid       (seq_slc_valid),
       .seq_slc_ready       (seq_slc_ready),
@@ -1337,6 +1352,13 @@ module rzf_top #(
       .rp_done           (rp_done),
       .flt_restart       (flt_restart),
       .jq_restarted      (jq_restarted),
+      .flt_reload        (flt_reload),
+      .flt_reload_drop_head(flt_reload_drop_head),
+      .flt_reload_drop_q (flt_reload_drop_q),
+      .flt_reload_drop_kv(flt_reload_drop_kv),
+      .flt_fill_hold     (flt_fill_hold),
+      .seq_rld_ok        (seq_rld_ok),
+      .seq_fill_idle     (seq_fill_idle),
       .flt_fatal         (flt_fatal),
       .flt_rollback      (flt_rollback),
       .flt_corrected     (flt_corrected),

@@ -112,6 +112,7 @@ module tb_commit_order #(
       .sa_chk_tag          (sa_chk_tag),
       .sa_chk_fail         (sa_chk_fail),
       .flt_flush           (flt_flush),
+      .rld_pulse           (1'b0),
       .drn_valid           (drn_valid),
       .drn_ready           (drn_ready),
       .drn_bank            (drn_bank),

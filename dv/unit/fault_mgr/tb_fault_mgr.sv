@@ -63,6 +63,10 @@ module tb_fault_mgr #(
   // Outputs
   logic flt_err_pending, flt_hold, flt_flush, flt_refetch, flt_refetch_kind, flt_replay, flt_fatal;
   logic flt_rollback, flt_corrected, flt_uncorrectable, flt_restart;
+  // The reload path is driven by the pair's tests; here the record never
+  // backs a reload, so a sequencer mismatch restarts as before
+  logic flt_reload;
+  logic seq_rld_ok = 1'b0;
   logic [1:0] flt_refetch_buf;
   logic fc_event_valid, fc_fatal_p, fc_fatal_n;
   logic [ 3:0] fc_event_class;
@@ -133,6 +137,13 @@ module tb_fault_mgr #(
       .rp_done           (rp_done),
       .flt_restart       (flt_restart),
       .jq_restarted      (jq_restarted),
+      .flt_reload        (flt_reload),
+      .flt_reload_drop_head(),
+      .flt_reload_drop_q (),
+      .flt_reload_drop_kv(),
+      .flt_fill_hold     (),
+      .seq_rld_ok        (seq_rld_ok),
+      .seq_fill_idle     (1'b1),
       .flt_fatal         (flt_fatal),
       .flt_rollback      (flt_rollback),
       .flt_corrected     (flt_corrected),

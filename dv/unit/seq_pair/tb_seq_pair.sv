@@ -175,6 +175,12 @@ module tb_seq_pair #(
   logic ls_selftest;
   logic ls_inject_cmp;
   logic ls_inject_shadow;
+  logic seq_rld_ok;
+  logic seq_fill_idle;
+  // The checkpoint and the reload are exercised by seq_reload
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [173:0] ref_ckp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic cmt_head_valid;
   logic [1:0] cmt_head_slot;
@@ -373,7 +379,14 @@ module tb_seq_pair #(
       .ls_mismatch         (ls_mismatch),
       .ls_selftest         (ls_selftest),
       .ls_inject_cmp       (ls_inject_cmp),
-      .ls_inject_shadow    (ls_inject_shadow)
+      .ls_inject_shadow    (ls_inject_shadow),
+      .flt_reload          (1'b0),
+      .flt_reload_drop_head(1'b0),
+      .flt_reload_drop_q   (2'b00),
+      .flt_reload_drop_kv  (4'b0000),
+      .flt_fill_hold       (1'b0),
+      .seq_rld_ok          (seq_rld_ok),
+      .seq_fill_idle       (seq_fill_idle)
   );
 
   // Plain copies on the same inputs
@@ -444,7 +457,11 @@ module tb_seq_pair #(
       .drn_hold           (1'b0),
       .seq_stall_kv       (ref_seq_stall_kv),
       .seq_stall_q        (ref_seq_stall_q),
-      .seq_stall_bank     (ref_seq_stall_bank)
+      .seq_stall_bank     (ref_seq_stall_bank),
+      .fill_hold          (1'b0),
+      .ckp_data           (ref_ckp_data),
+      .rld_pulse          (1'b0),
+      .rld_data           ('0)
   );
 
   rzf_commit #(
@@ -470,6 +487,7 @@ module tb_seq_pair #(
       .sa_chk_tag          (sa_chk_tag),
       .sa_chk_fail         (1'b0),
       .flt_flush           (1'b0),
+      .rld_pulse           (1'b0),
       .drn_valid           (ref_drn_valid),
       .drn_ready           (drn_ready),
       .drn_bank            (ref_drn_bank),
@@ -1732,8 +1750,8 @@ module tb_seq_pair #(
 
   // One injection while the pair is idle
   // The self-test walk of a healthy comparator holds ls_mismatch from its
-  // cycle 3 to cycle 66 + GROUPS, with 8 groups of 64 over the 451 bits
-  localparam longint SELFTEST_HIGH = 64 + 8;
+  // cycle 3 to cycle 66 + GROUPS, with 10 groups of 64 over the 625 bits
+  localparam longint SELFTEST_HIGH = 64 + 10;
   bit inj_selftest = 1'b0;
 
   task automatic idle_injection(string what, int kind);

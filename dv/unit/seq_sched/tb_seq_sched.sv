@@ -169,6 +169,10 @@ module tb_seq_sched;
   logic seq_stall_kv;
   logic seq_stall_q;
   logic seq_stall_bank;
+  // The checkpoint is exercised by the pair's test
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [173:0] sched_ckp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rzf_seq u_seq (
       .clk                (clk),
@@ -237,7 +241,11 @@ module tb_seq_sched;
       .drn_hold           (drn_hold),
       .seq_stall_kv       (seq_stall_kv),
       .seq_stall_q        (seq_stall_q),
-      .seq_stall_bank     (seq_stall_bank)
+      .seq_stall_bank     (seq_stall_bank),
+      .fill_hold          (1'b0),
+      .ckp_data           (sched_ckp_data),
+      .rld_pulse          (1'b0),
+      .rld_data           ('0)
   );
 
   // The sequencer's view of commits does not depend on the safety layer
@@ -264,6 +272,7 @@ module tb_seq_sched;
       .sa_chk_tag          (4'd0),
       .sa_chk_fail         (1'b0),
       .flt_flush           (1'b0),
+      .rld_pulse           (1'b0),
       .drn_valid           (drn_valid),
       .drn_ready           (drn_ready),
       .drn_bank            (drn_bank),
