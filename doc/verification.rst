@@ -614,12 +614,18 @@ previous one commits), during a drain (armed after eight write beats while
 the next block still issues) and during a fill (one burst per K/V row,
 armed after twelve read requests). Each expects one class 4 event and an
 exact output, with every written beat compared with the model
-(``every_write_exact``). A sequencer-pair mismatch restarts the job
-(``RECOVERIES`` 1); a DMA-pair mismatch recovers inside the DMA.
+(``every_write_exact``). A sequencer-pair mismatch reloads the pair from
+its record, or restarts the job when the record cannot back a reload
+(``RECOVERIES`` 1 either way); a DMA-pair mismatch recovers inside the DMA.
 ``ls_seq_restart_limit`` flips the sequencer pair's comparator input three
 times in one job, each re-arm on the previous event, and expects two
-restarts (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
+recoveries (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
 ``FAULT_CAUSE`` class 9 and unit 1, and the second job never run.
+``ls_seq_reload_long`` runs one job of ``L_k = 2,048`` (1,024 slices at
+``d = 64``) twice, and flips the sequencer pair's shadow input 900 slices
+into the second. Besides the exact output it takes the lost cycles as the
+second job's ``CYCLES`` less the first's and fails above 1,200, the
+requirement's limit.
 ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` place the mismatch inside
 a half-requested fill (with the watchdog at its shortest useful limit) and a
 half-sent 64-beat burst. The fill cases of the DMA pairs and

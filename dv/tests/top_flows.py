@@ -97,6 +97,7 @@ class Safety:
     cause: dict = None  # class and unit of the fatal fault in FAULT_CAUSE
     watchdog: int = None  # WATCHDOG_LIMIT programmed before the doorbell
     landing: list = field(default_factory=list)  # where the first event must fall in the port traces
+    lost: dict = None  # baseline job and the most cycles the victim may take beyond it
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -149,6 +150,7 @@ def make_safety(values):
     safety.cause = values.get("cause")
     safety.watchdog = values.get("watchdog")
     safety.landing = values.get("landing", [])
+    safety.lost = values.get("lost")
     return safety
 
 
@@ -1399,6 +1401,24 @@ def check_safety(case, run, outcome):
         outcome.fail("INJ_CTRL.ARM still set: the injection was never made")
     if reads[SELFTEST] & 1:
         outcome.fail("SELFTEST.START still reads 1")
+    if safety.lost:
+        check_lost(case, run, outcome)
+
+
+def check_lost(case, run, outcome):
+    """Lost cycles of a recovery: the victim's CYCLES less those of the same job run before it
+    without a fault, against the case's limit."""
+    lost = case.safety.lost
+    baseline = read_record(case.jobs[lost["baseline"]], run)
+    victim = read_record(case.jobs[case.safety.victim], run)
+    if baseline is None or victim is None:
+        outcome.fail("lost cycles: a completion record is missing, so the recovery cannot be timed")
+        return
+    spent = victim[CYCLES_WORD] - baseline[CYCLES_WORD]
+    outcome.breakdown.append(f"lost cycles: {spent} ({victim[CYCLES_WORD]} against {baseline[CYCLES_WORD]} "
+                             f"without the fault), limit {lost['max']}")
+    if spent > lost["max"]:
+        outcome.fail(f"lost cycles {spent}, more than {lost['max']}")
 
 
 def check_fatal_quiet(case, run):

@@ -5,6 +5,7 @@ module rzf_formal_commit #(
     input logic rst_n,
     input logic eng_clear,
     input logic job_start,
+    input logic rld_pulse,
     input logic err_pending,
     input logic cmt_valid,
     input logic [TAG_W-1:0] cmt_tag,
@@ -36,12 +37,13 @@ module rzf_formal_commit #(
     end
   end
 
-  // Tag of the next commit, known after the first commit of a job
+  // Tag of the next commit, known after the first commit of a job or of a
+  // reload, which starts the tags from 0 again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_armed <= 1'b0;
       order_next <= '0;
-    end else if (eng_clear || job_start) begin
+    end else if (eng_clear || job_start || rld_pulse) begin
       order_armed <= 1'b0;
     end else if (cmt_valid) begin
       order_armed <= 1'b1;

@@ -1,6 +1,6 @@
-// From reset to the first job_start or eng_clear the block ring of rzf_seq
-// stays empty, so the K/V fill cursor sees no record (the assumption of the
-// proof seq_kvfill).
+// From reset to the first job_start, eng_clear or reload the block ring of
+// rzf_seq stays empty, so the K/V fill cursor sees no record (the assumption
+// of the proof seq_kvfill). A reload comes only inside a job.
 module rzf_formal_seq_window #(
     parameter int PTR_W = 3
 ) (
@@ -8,6 +8,7 @@ module rzf_formal_seq_window #(
     input logic rst_n,
     input logic job_start,
     input logic eng_clear,
+    input logic rld_pulse,
     input logic plan_push,
     input logic [PTR_W-1:0] ring_wr_ptr,
     input logic [PTR_W-1:0] kvfill_ptr
@@ -22,7 +23,7 @@ module rzf_formal_seq_window #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started <= 1'b0;
-    end else if (job_start || eng_clear) begin
+    end else if (job_start || eng_clear || rld_pulse) begin
       started <= 1'b1;
     end
   end
