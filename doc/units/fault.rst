@@ -605,5 +605,11 @@ job). The checker was shown to fire on two planted errors
 (a broken fatal pair and a settle time one cycle short), applied to copies of
 the RTL.
 
+The bench holds ``seq_rld_ok`` low, so every sequencer-pair mismatch in it
+takes the restart path, whose cycle numbers are unchanged. The reload path
+(``S_RLD_SETTLE`` to ``S_RLD_WAIT``) is not driven here. It runs in the
+top-level sequencer-pair cases, and its stand-in in ``seq_reload`` follows
+the cycle table above.
+
 Not covered here: the unit in the top level (it is not wired yet) and the
 saturation of the event counts.
