@@ -279,6 +279,9 @@ module rzf_formal_seq_kvfill (
       f_kvfill_tile : assert (u_gold.kvfill_tile == u_mutant.kvfill_tile);
       f_kvfill_left : assert (u_gold.kvfill_left == u_mutant.kvfill_left);
       f_kvfill_loaded : assert (!started || u_gold.kvfill_loaded == u_mutant.kvfill_loaded);
+      // With the reload tied off nothing is kept or resumed
+      f_slot_kept : assert (u_gold.slot_kept == '0 && u_mutant.slot_kept == '0);
+      f_kvfill_resume : assert (!u_gold.kvfill_resume && !u_mutant.kvfill_resume);
     end
   end
 
