@@ -27,15 +27,18 @@ instance            contents
 ``u_main_commit``   main commit controller
 ``u_shadow_seq``    shadow sequencer, reset ``RZF_LS_DELAY`` edges late
 ``u_shadow_commit`` shadow commit controller, same reset
-``u_in_delay``      input delay line, 1960 bits
-``u_out_delay``     output delay line, 451 bits
-``u_cmp``           comparator, 451 bits in eight groups
+``u_in_delay``      input delay line, 2136 bits
+``u_out_delay``     output delay line, 625 bits
+``u_cmp``           comparator, 625 bits in ten groups
 ``u_done_delay``    ``seq_done`` of the main copy, four cycles
 ``u_act_delay``     commit and bank-release fields of the delayed outputs, two
                     more cycles (21 bits)
 ``u_fill_release``  release queue of the fill requests, five entries of 84 bits
 ``u_drn_release``   release queue of the drain commands, five entries of 60
                     bits
+``u_ckp_delay``     checkpoint field of the delayed outputs, two more cycles
+                    (174 bits)
+``u_record``        reload record, three SECDED(72,64) words
 =================== ============================================================
 
 Ports
@@ -47,7 +50,7 @@ top-level nets (``seq_slc_*``, ``seq_ktile_*``, ``seq_vtile_*``). The commit
 controller's ``slc_*`` inputs keep their names, because they come from the
 replay unit's output and not from the sequencer. ``err_pending``,
 ``cfg_deadline_margin``, ``rec_flip``, ``rec_rd_idx`` and ``rec_rd_data`` are
-the commit controller's. Twelve ports are new.
+the commit controller's. Nineteen ports are new.
 
 ======================== ===== ===== ==================================================
 port                     dir   width meaning
@@ -67,6 +70,15 @@ port                     dir   width meaning
 ``cmt_cmp_bank``         out   2     compared ``cmt_bank``
 ``seq_drains_idle``      out   1     no drain command in the release queue, and every
                                      drain that left the pair has its ``wr_drain_done``
+``flt_reload``           in    1     pulse: reload both copies from the record
+``flt_reload_drop_head`` in    1     with ``flt_reload``: abandon the slot of the
+                                     record's oldest uncommitted tile
+``flt_reload_drop_q``    in    2     with ``flt_reload``: Q buffers to abandon
+``flt_reload_drop_kv``   in    4     with ``flt_reload``: K/V slots to abandon
+``flt_fill_hold``        in    1     level: the fill cursors of both copies ask for
+                                     nothing
+``seq_rld_ok``           out   1     the record can back a reload
+``seq_fill_idle``        out   1     the fill release queue is empty
 ======================== ===== ===== ==================================================
 
 ``seq_done`` changes its timing. It is the main copy's ``seq_done``
@@ -91,10 +103,11 @@ kind and buffer, ``seq_slc_ready``, ``seq_ktile_ready``, ``seq_vtile_ready``, th
 queue's ready, ``cfg_deadline_margin``, ``err_pending``, the commit
 controller's ``slc_*`` inputs, ``oa_done`` with tag and fail,
 ``sa_chk_valid`` with tag and fail, ``flt_flush``, ``wr_drain_done``,
-``rec_flip`` and ``rec_rd_idx``. The two readies are the ones the main
-copy sees, which come from the release queues and not from the read DMA and
-the normalizer, so both copies take every fill and drain in the same cycle
-of their own.
+``rec_flip``, ``rec_rd_idx``, ``flt_fill_hold``, and the reload pulse with
+the record's checkpoint as the pair hands it to the main copy. The two
+readies are the ones the main copy sees, which come from the release queues
+and not from the read DMA and the normalizer, so both copies take every
+fill and drain in the same cycle of their own.
 
 ``ls_inject_shadow`` flips ``job_start``, the first of them. A spurious
 ``job_start`` restarts the shadow's planner and drain queue whether a job is
@@ -107,7 +120,9 @@ Compared outputs
 ----------------
 
 All outputs of both units of the main copy are compared, ``seq_done`` first
-and ``cmt_replay_block_end`` last, 451 bits. Each payload is ANDed with its
+and ``cmt_replay_block_end`` last, 625 bits. The sequencer's checkpoint
+(``ckp_data``, 174 bits) sits between the stall events and
+``rec_rd_data``. Each payload is ANDed with its
 valid before the delay line and the comparator: the fill, slice, tile-command
 and drain fields with their valid, the commit fields (``cmt_tag`` to
 ``cmt_qbuf``) with ``cmt_valid``, ``cmt_bank`` with ``cmt_bank_release``, the
@@ -127,16 +142,17 @@ Reset works as in the softmax pair. The shadow's reset is asserted with
 ``rzf_reset_sync``, and ``cmp_enable`` rises through a delay line of the
 same depth fed with 1.
 
-A mismatch is recovered by restarting the job (Architecture, Sequencer pair),
-and the job queue must not complete a job whose copies disagreed. The main
+A mismatch is recovered by a reload, or in the cases that the record cannot
+vouch for by restarting the job (Architecture, Sequencer pair), and the job
+queue must not complete a job whose copies disagreed. The main
 copy's ``seq_done`` reaches the comparator two cycles after it leaves the
 copy and its comparison shows on ``ls_mismatch`` two cycles after that, so
 the pair takes ``seq_done`` from a four-cycle delay line and gates it with
 ``ls_mismatch``. A mismatch also sets a blocking flop that holds ``seq_done``
-low until the next ``job_start`` or ``eng_clear``, because by the time the
-main copy finishes the copies may agree again, for example after a
-comparator flip or a fault that disturbed one handshake. The restart clears
-the flop with its ``eng_clear``. A self-test pulse while the queue is idle
+low until the next ``job_start`` or ``eng_clear`` or the end of a reload,
+because by the time the main copy finishes the copies may agree again, for
+example after a comparator flip or a fault that disturbed one handshake. A
+restart clears the flop with its ``eng_clear``. A self-test pulse while the queue is idle
 sets it too, and the next ``job_start`` clears it. The same flop gates the
 compared commits and releases.
 
@@ -148,6 +164,93 @@ The four extra cycles delay the job's record and the start of the next job by
 four cycles. Fills and drains leave four cycles after the main copy made
 them, and slices are not delayed.
 
+Reload record
+-------------
+
+The sequencer presents its checkpoint on ``ckp_data`` in every cycle (Tile
+sequencer, Checkpoint). The pair takes the field from the output delay
+line, holds it two more cycles in ``u_ckp_delay`` beside ``u_act_delay`` and
+writes it into ``u_record`` in every cycle in which a commit there would
+leave as ``cmt_cmp_valid``: no mismatch in that cycle or since the last
+``job_start``, ``eng_clear`` or reload, and no ``eng_clear`` in that cycle
+or the four before. The record therefore always holds the newest checkpoint
+that has compared, and it stops changing four cycles before the first cycle
+whose outputs differ. A commit that the write guard has not seen is never
+behind the record's position.
+
+The record is three SECDED(72,64) words, checkpoint bits 63:0, 127:64 and
+173:128, the last padded with zeros. Every word is decoded in every cycle
+and written back corrected, as in the commit controller's record. A
+corrected word pulses ``cmt_rec_corrected`` and an uncorrectable one pulses
+``cmt_uncorrectable`` once per job (both ORed with the main copy's), and an
+uncorrectable word also makes the record unfit for a reload until the next
+``job_start``. ``job_start`` and ``eng_clear`` clear it.
+
+========= ============================================================
+bits      checkpoint field
+========= ============================================================
+15:0      K/V head of the oldest live block ``D``
+47:16     its query block
+79:48     its first row
+81:80     its drain bank
+85:82     its block sequence number
+88:86     its Q sequence number
+89        no block is left to plan or drain
+92:90     next sub-block of ``D`` to drain
+93        every sub-block of ``D`` has been handed to the normalizer
+95:94     issue mode: 0 at the start of a block, 1 inside a tile, 2 done
+98:96     ring offset of the issue position from ``D``
+126:99    key tile of the issue position
+129:127   job-wide tile number of that tile, modulo 8
+137:130   sub-blocks of that tile still to commit
+141:138   K/V slots full
+157:142   K/V slot epochs, slot 0 lowest
+159:158   Q buffers full
+165:160   Q buffer owners (Q sequence numbers)
+173:166   Q buffer epochs
+========= ============================================================
+
+``seq_rld_ok`` is high when the record holds a checkpoint taken after the
+running job's ``job_start`` (five cycles after it or later), no word is
+uncorrectable, and no drain command has left the pair in the four cycles
+before a mismatch or since. A drain command is only vouched for by its
+comparison, which a mismatch cuts short. ``seq_fill_idle`` is the inverse of
+the main copy's ``fill_valid``.
+
+Reload
+------
+
+The fault manager pulses ``flt_reload`` once the hold, the drain wait, the
+settle time and an idle fill port are behind it (Fault manager, Reload). In
+that cycle ``P`` the pair forms the reload data from the record: the
+checkpoint with the full bits of the abandoned buffers cleared. It abandons
+the Q buffers and slots that ``flt_reload_drop_q`` and
+``flt_reload_drop_kv`` name, the slot of the record's tile number when
+``flt_reload_drop_head`` is set, and every buffer when a fill request left
+the pair in the four cycles before the mismatch or since, because a request
+that did not compare could have named any buffer with any epoch.
+
+The main copy loads the data at the edge after ``P``. The shadow gets the
+pulse and the data through ``u_in_delay`` and loads them two cycles later,
+so the copies stay two cycles apart. The comparator is disabled in ``P``,
+``P + 1`` and ``P + 2``, when the delayed main outputs and the shadow
+outputs come from different sides of the reload, and the blocking flop is
+cleared at the end of ``P + 4``. From ``P + 3`` on the comparison covers the
+reloaded copies, and a mismatch from then on is a new failure.
+
+The write guard clears a bank's regions only on a compared bank release.
+The releases made while the record was frozen (the last drains of a block
+answered during the hold) never left the pair, so in ``P + 1`` to ``P + 3``
+the pair sends the missing ones on ``cmt_cmp_bank_release``, oldest first:
+the number of blocks whose drains the record shows all handed out, less the
+compared releases since ``job_start``, at most three, each with the bank of
+its block counted back from the record's drain bank.
+
+``flt_fill_hold`` reaches the main copy at once and the shadow through
+``u_in_delay``. It keeps the fill cursors from asking for anything new during
+the reload sequence, so that few fill requests fall into the window that
+abandons every buffer.
+
 Without the safety layer
 ------------------------
 
@@ -155,7 +258,9 @@ With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone.
 ``seq_done`` is the sequencer's own, the ``cmt_cmp_*`` ports are the main
 copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
 fills and drains leave as the sequencer makes them, ``seq_drains_idle`` is
-``cmt_drains_idle``, ``ls_mismatch`` is 0 and the test inputs are unused.
+``cmt_drains_idle``, ``seq_fill_idle`` is the inverse of ``fill_valid``,
+``ls_mismatch`` and ``seq_rld_ok`` are 0, and the test and reload inputs are
+unused. There is no record.
 
 Irreversible actions
 --------------------
@@ -191,6 +296,9 @@ it leaves or in any of the four cycles before. The scratchpad guard clears
 its map on ``eng_clear``, and a commit made just before the clear would
 otherwise mark a region of the next run.
 
+The reload record is written from the compared stream like the
+``cmt_cmp_*`` ports.
+
 Inside each copy the sequencer takes its own commit controller's releases as
 they are made. Its K/V slot, Q buffer and ``O`` bank free lists therefore
 cost no cycles, and the read DMA, which has no slot bookkeeping of its own,
@@ -201,8 +309,9 @@ and never leaves the pair. Until then the main sequencer can issue a slice
 into the bank it freed, but the scratchpad guard still holds the bank's
 committed regions, so the slice's writes are refused. It can also ask for a
 refill of the slot it freed, but the refill's read takes far longer than the
-four cycles, and the fault manager holds the engine and restarts the job
-before any slice that read the slot could commit.
+four cycles, and the fault manager holds the engine and reloads the pair
+before any slice that read the slot could commit. The refill left within
+four cycles of the mismatch, so the reload abandons every buffer.
 
 The guard learns of every commit and bank release four cycles later than
 the main sequencer. A new working copy or a released bank stays protected
@@ -244,73 +353,7 @@ RZF_LS_CMP_LAT + 1`` entries.
 
 ``rzf_ls_release`` has these ports and parameters:
 
-=============== ===== ======= ==================================================
-port            dir   width   meaning
-=============== ===== ======= ==================================================
-``rel_clear``   in    1       drop every command (``eng_clear``)
-``rel_pass``    in    1       the comparison reported in this cycle passed
-``in_valid``    in    1       the main copy offers a command
-``in_ready``    out   1       room for one more, from the count flops alone
-``in_data``     in    WIDTH   the main copy's command
-``out_valid``   out   1       a command that passed is offered
-``out_ready``   in    1       the consumer takes it
-``out_data``    out   WIDTH   the oldest command that passed
-``rel_empty``   out   1       no command held
-=============== ===== ======= ==================================================
-
-============= ======= ==========================================================
-parameter     default meaning
-============= ======= ==========================================================
-``WIDTH``     8       command bits
-``LATENCY``   4       cycles from the handshake to the verdict, at least 2;
-                      the pair uses ``RZF_LS_DELAY + RZF_LS_CMP_LAT``. The
-                      queue holds ``LATENCY + 1`` commands.
-============= ======= ==========================================================
-
-The drains that the main copy's commit controller counts include those in
-the queue, and a drain dropped after a mismatch is never answered. The pair
-therefore counts the drains that left it, up by a handshake on ``drn_*`` and
-down by ``wr_drain_done``, and drives ``seq_drains_idle`` when that count is
-zero and the drain queue is empty. The fault manager waits on it before a
-restart (Fault manager, Job restart). The count is cleared by ``eng_clear``
-and ``job_start`` like the commit controller's drain queue.
-
-The queues are single copies. A flip inside a queue's storage after the
-handshake is not seen by the comparator. It lasts from the handshake to the
-command's departure, four cycles or more while the consumer stalls.
-
-Outputs left uncompared
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The other outputs still leave from the main copy as they are made. A wrong
-value on any of them shows on ``ls_mismatch`` four cycles later, and the job
-restarts after ``eng_clear`` and the scratchpad sweep, which rebuild every
-buffer, bank and list inside the engine. Only output rows in memory and the
-job record outlast a restart, and both come from the compared stream
-(``drn_*`` and ``seq_done``). What a wrong value can do in the meantime:
-
-=============================== ===============================================
-outputs                         effect of a wrong value before the restart
-=============================== ===============================================
-``seq_slc_*``, ``seq_ktile_*``, a slice or tile load inside the engine. Its
-``seq_vtile_*``, ``cmt_replay_*`` writes go to working regions, the scratchpad
-                                guard refuses writes into committed ones, and
-                                the slice commits only through ``cmt_cmp_*``.
-``buf_epoch_q``,                the read DMA may drop a current fill or keep an
-``buf_epoch_kv``                abandoned one, which only changes buffers that
-                                the restart fills again.
-``seq_refetch_done``,           the fault manager may end a wait early or
-``cmt_head_*``, ``cmt_timeout`` choose another refetch, or raise a deadline
-                                event. These change the recovery, never memory.
-``cmt_uncorrectable``           sets the job's uncorrectable status, so the job
-                                ends with an error rather than a wrong result.
-``seq_idle``, ``seq_stall_*``,  levels for the job queue's waits, the
-``cmt_drain_room``,             performance counters and the bound checkers.
-``cmt_drains_idle``,
-``cmt_halted``,
-``cmt_rec_corrected``, ``cmt_*``
-=============================== ===============================================
-
+=============== ===== ======= ===========================================
 Verification
 ------------
 
@@ -356,6 +399,24 @@ that command. Each comparator flip must give exactly one cycle of
 ``seq_done``. A shadow flip, a comparator flip and a self-test while idle
 follow, and a last job with refetches must run without a mismatch after
 all these clears.
+
+``seq_reload`` runs each of its jobs twice on the pair, once without a fault
+and once with a shadow or comparator flip that a stand-in of the fault
+manager recovers with the sequence of the Fault manager page (hold, flush,
+drain wait, settle time, idle fill port, ``flt_reload``, four cycles). The
+stand-ins of the arrays, the read DMA and the write DMA answer after random
+delays, and the arrays drop what they hold on the flush. The compared
+commits, the compared bank releases and the drain commands of the two runs
+must be the same lists, exactly one recovery must happen and no mismatch may
+follow it. The faults are shadow flips early, in the middle and late in a
+job of 256 slices, a comparator flip, a shadow flip in the cycle after a
+compared commit, one while a drain is being written, one while a fill is
+outstanding, one in a causal job with ``G = 2``, one whose reload also
+abandons the oldest uncommitted slot, and one late in a job of 2,048 keys.
+``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
+``rzf_seq_pair_chk`` is bound. The bench prints the cycles each recovery
+cost against the run without the fault; these stand-ins are not the top
+level's, so the figures are no measure of the requirement's limit.
 
 ``seq_pair_single`` runs the jobs without faults on the pair built with
 ``RZF_HAS_SAFETY = 0``, with ``seq_done``, the ``cmt_cmp_*`` ports, the fills

@@ -126,6 +126,17 @@ module rzf_formal_seq_kvfill (
       .eng_clear           (eng_clear),
       .job_start           (job_start),
       .job_abort           (job_abort),
+      .fill_hold           (1'b0),
+      .rld_pulse           (1'b0),
+      .rld_ptr             ('0),
+      .rld_resume          (1'b0),
+      .rld_tile            ('0),
+      .rld_tile_seq        ('0),
+      .rld_slot_full       ('0),
+      .rld_slot_epoch      ('0),
+      .rld_q_full          ('0),
+      .rld_q_owner         ('0),
+      .rld_q_epoch         ('0),
       .qfill_ptr           (gold_qfill_ptr),
       .qfill_entry_valid   (qfill_entry_valid),
       .qfill_entry_tiles   (qfill_entry_tiles),
@@ -174,6 +185,17 @@ module rzf_formal_seq_kvfill (
       .eng_clear           (eng_clear),
       .job_start           (job_start),
       .job_abort           (job_abort),
+      .fill_hold           (1'b0),
+      .rld_pulse           (1'b0),
+      .rld_ptr             ('0),
+      .rld_resume          (1'b0),
+      .rld_tile            ('0),
+      .rld_tile_seq        ('0),
+      .rld_slot_full       ('0),
+      .rld_slot_epoch      ('0),
+      .rld_q_full          ('0),
+      .rld_q_owner         ('0),
+      .rld_q_epoch         ('0),
       .qfill_ptr           (mutant_qfill_ptr),
       .qfill_entry_valid   (qfill_entry_valid),
       .qfill_entry_tiles   (qfill_entry_tiles),
@@ -257,6 +279,9 @@ module rzf_formal_seq_kvfill (
       f_kvfill_tile : assert (u_gold.kvfill_tile == u_mutant.kvfill_tile);
       f_kvfill_left : assert (u_gold.kvfill_left == u_mutant.kvfill_left);
       f_kvfill_loaded : assert (!started || u_gold.kvfill_loaded == u_mutant.kvfill_loaded);
+      // With the reload tied off nothing is kept or resumed
+      f_slot_kept : assert (u_gold.slot_kept == '0 && u_mutant.slot_kept == '0);
+      f_kvfill_resume : assert (!u_gold.kvfill_resume && !u_mutant.kvfill_resume);
     end
   end
 
