@@ -17,6 +17,17 @@ FORMAL_TIMEOUT ?= 300
 # join this make's jobserver, where a child waiting for a slot can hang the run
 unexport MAKEFLAGS MFLAGS
 
+# Verilator's makefiles put OBJCACHE in front of the compiler. With ccache the
+# runtime library, which every unit test and mutant compiles, is compiled once
+# per option set. The cache stays under the build folder of the tree that
+# started the run, so the mutants' copies of the tree share it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -135,8 +146,11 @@ ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(BUILD)/elab/$(call config_name,$(
 # and optionally <name>_ARGS (Verilator), <name>_PLUSARGS and <name>_SEED.
 # A test passes when it exits 0 with a closing line that starts with PASS. A
 # fragment may instead give its own recipe for $(BUILD)/unit/<name>/result
-# that writes PASS, or FAIL and a reason, into that file.
+# that writes PASS, or FAIL and a reason, into that file. A fragment adds the
+# long builds that its tests wait for to TEST_FIRST, which make test starts
+# ahead of the tests.
 UNIT_TESTS :=
+TEST_FIRST :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
 
@@ -228,7 +242,7 @@ $(BUILD)/unit/%/result: FORCE
 $(BUILD)/pytest/result: FORCE
 	@$(PYTHON) scripts/run_tests.py pytest --dir dv/model --out $(BUILD)/pytest
 
-test: $(UNIT_RESULTS) $(BUILD)/pytest/result
+test: $(TEST_FIRST) $(UNIT_RESULTS) $(BUILD)/pytest/result
 	@$(PYTHON) scripts/run_tests.py summary --build $(BUILD) --known dv/known_failures.txt $(UNIT_TESTS)
 
 coverage:

@@ -28,7 +28,6 @@ CASE_FILE = ROOT / "dv" / "tests" / "cases" / "campaign_jobs.json"
 FLIP_LIST_GENERATOR = ROOT / "dv" / "tb" / "gen_flip_list.py"
 HIER_CONFIG = ROOT / "dv" / "tb" / "tb_hier.vlt"
 CONFIG = "full_flip"
-BUILD_JOBS = 2
 
 # Requirements, Safety targets
 LOST_CYCLE_LIMIT = 1200
@@ -301,19 +300,22 @@ def build(build_dir, flops, verilator, cells=None):
     flags = tj.CONFIGS[CONFIG]
     command = [
         verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
-        "--build-jobs", str(BUILD_JOBS), "--Mdir", str(out / "obj"), "--top-module", run_top.TB_TOP,
+        "--Mdir", str(out / "obj"), "--top-module", run_top.TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}", f"-GRZF_HAS_SAFETY={flags['safety']}",
         "+define+RZF_TB_FLIP", f"+incdir+{out}",
-    ] + (["--hierarchical", str(config)] if hierarchical else []) + arguments + run_top.TB_FILES
+    ] + run_top.compile_options() + (["--hierarchical", str(config)] if hierarchical else []) + arguments \
+        + run_top.TB_FILES
+    key = " ".join(command)
+    command[1:1] = ["--build-jobs", str(run_top.build_jobs())]
     inputs = [path for folder in dirs for path in folder.glob("*.v*")] + list((ROOT / "rtl" / "include").glob("*.vh"))
     inputs += list((ROOT / "rtl").glob("*.f"))
     inputs += [ROOT / name for name in run_top.TB_FILES] + [out / "tb_flip_list.svh"]
     if hierarchical:
         inputs.append(config)
     stamp = out / "command"
-    if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command)
-            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)):
+    if run_top.build_is_fresh(binary, stamp, key, inputs):
         return binary
+    stamp.unlink(missing_ok=True)
     log(f"building the {'hierarchical' if hierarchical else 'flattened'} flip testbench for {len(flops)} flops "
         f"in {out} ({'about 5' if hierarchical else 'about 15 to 30'} minutes)")
     start = time.monotonic()
@@ -323,7 +325,7 @@ def build(build_dir, flops, verilator, cells=None):
         code = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT).returncode
     if code != 0 or not binary.is_file():
         raise RuntimeError(f"flip testbench build failed, see {out / 'build.log'}")
-    stamp.write_text(" ".join(command))
+    stamp.write_text(key)
     log(f"built in {time.monotonic() - start:.0f} s")
     return binary
 
@@ -818,6 +820,7 @@ def main():
                         help="start again instead of taking the runs of an earlier results_seedN.jsonl")
     parser.add_argument("--stop-at", help="start no run after this UTC time (HH:MM); a campaign stopped so fails")
     parser.add_argument("--summary", help="summary file (default: summary.txt in the build folder)")
+    parser.add_argument("--build-only", action="store_true", help="make the draw and its build, and stop")
     arguments = parser.parse_args()
 
     build_dir = pathlib.Path(arguments.build_dir).resolve()
@@ -833,6 +836,9 @@ def main():
         listed = sorted({(draw["flop"], draw["width"]) for draw in flop_draws})
         index_of = {name: index for index, (name, _) in enumerate(listed)}
         binary = build(build_dir, listed or flops[:1], arguments.verilator, cells if arguments.hierarchical else None)
+        if arguments.build_only:
+            log(f"built {binary}")
+            return 0
         work = build_dir / f"runs_seed{arguments.seed}"
         work.mkdir(exist_ok=True)
         for case in templates.values():

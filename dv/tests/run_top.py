@@ -66,9 +66,38 @@ def rtl_arguments():
 # The default build, which the coverage build replaces
 COVERAGE_CONFIG = "full"
 
+# Compile jobs of one testbench build (RZF_BUILD_JOBS overrides). The
+# generated C++ goes into a fixed number of compilation units whatever the job
+# count, so that no single unit of tens of megabytes holds up the build on one
+# core, and the objects do not change with the job count.
+BUILD_JOBS = 3
+OUTPUT_GROUPS = 24
 
-def build(config, build_dir, dut_files, verilator, log, coverage=False):
-    """Compile the testbench for one configuration once; later calls reuse it. Returns the binary."""
+
+def build_jobs():
+    return int(os.environ.get("RZF_BUILD_JOBS") or BUILD_JOBS)
+
+
+def compile_options():
+    """Verilator options that shape the C++ of a testbench build, but not the model it simulates."""
+    return ["--output-groups", str(OUTPUT_GROUPS)]
+
+
+def build_is_fresh(binary, stamp, command, inputs):
+    return (binary.is_file() and stamp.is_file() and stamp.read_text() == command
+            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs))
+
+
+def earlier_failure(failed, command, inputs):
+    """True when the last build with this command failed and no input has changed since, so that the
+    cases of a broken build fail at once instead of each building again."""
+    return (failed.is_file() and failed.read_text() == command
+            and all(path.stat().st_mtime < failed.stat().st_mtime for path in inputs))
+
+
+def build(config, build_dir, dut_files, verilator, log, coverage=False, retry_failed=True):
+    """Compile the testbench for one configuration once; later calls reuse it. Returns the binary.
+    Without retry_failed, a build that failed with the same command and inputs is not tried again."""
     import top_jobs
 
     flags = top_jobs.CONFIGS[config]
@@ -99,30 +128,32 @@ def build(config, build_dir, dut_files, verilator, log, coverage=False):
         inputs.append(ROOT / "dv" / "tb" / "tb_hier.vlt")
     command = [
         verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
-        "--build-jobs", "3", "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
+        "--Mdir", str(out / "obj"), "--top-module", TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
         f"-GRZF_HAS_SAFETY={flags['safety']}",
-    ] + (["--coverage-line"] if coverage else []) + arguments + sources + tb_files
+    ] + compile_options() + (["--coverage-line"] if coverage else []) + arguments + sources + tb_files
+    # The job count leaves the model as it is, so it is not part of the stamp
+    key = " ".join(command)
+    command[1:1] = ["--build-jobs", str(build_jobs())]
 
     with open(out / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        stamp = out / "command"
-        fresh = (
-            binary.is_file()
-            and stamp.is_file()
-            and stamp.read_text() == " ".join(command)
-            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)
-        )
-        if fresh:
+        stamp, failed = out / "command", out / "failed"
+        if build_is_fresh(binary, stamp, key, inputs):
             return binary
+        if not retry_failed and earlier_failure(failed, key, inputs):
+            raise RuntimeError(f"testbench build for {config} failed, see {out / 'build.log'}")
+        stamp.unlink(missing_ok=True)
+        failed.unlink(missing_ok=True)
         start = time.monotonic()
         with open(out / "build.log", "w") as build_log:
             build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
             build_log.flush()
             code = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT).returncode
         if code != 0 or not binary.is_file():
+            failed.write_text(key)
             raise RuntimeError(f"testbench build for {config} failed, see {out / 'build.log'}")
-        stamp.write_text(" ".join(command))
+        stamp.write_text(key)
         log(f"built {config}{' (stub)' if dut_files else ''} in {time.monotonic() - start:.0f} s")
     return binary
 
@@ -205,6 +236,11 @@ def main():
     parser.add_argument("cases", nargs="*", help="case names or shell patterns (default: the whole suite)")
     parser.add_argument("--suite", default="ci", choices=sorted(SUITES))
     parser.add_argument("--list", action="store_true", help="print the case names of the suite and stop")
+    parser.add_argument("--config", help="only the cases on this build configuration")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the configurations of the chosen cases and stop")
+    parser.add_argument("--after-build", action="store_true",
+                        help="do not build again a configuration whose build has just failed (make hook)")
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "toptb"))
     parser.add_argument("--dut", action="append", default=[], help="a file that stands in for rzf_top (stub runs)")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
@@ -215,6 +251,8 @@ def main():
     args = parser.parse_args()
 
     entries = load_cases(args.suite)
+    if args.config:
+        entries = [entry for entry in entries if entry.get("config", "full") == args.config]
     if args.list:
         print(" ".join(entry["name"] for entry in entries))
         return 0
@@ -232,6 +270,18 @@ def main():
     build_dir = pathlib.Path(args.build_dir).resolve()
     work = build_dir / "cases"
 
+    coverage = args.coverage or os.environ.get("RZF_COVERAGE") == "1"
+    if args.build_only:
+        configs = sorted({entry.get("config", "full") for entry in entries})
+        try:
+            for config in configs:
+                build(config, build_dir, args.dut, args.verilator, print, coverage=coverage)
+        except RuntimeError as error:
+            print(f"FAIL {error}")
+            return 1
+        print(f"built {' '.join(configs)}")
+        return 0
+
     passed = failed = 0
     binaries = {}
     for entry in entries:
@@ -241,7 +291,7 @@ def main():
             if config not in binaries:
                 try:
                     binaries[config] = build(config, build_dir, args.dut, args.verilator, print,
-                                             coverage=args.coverage or os.environ.get("RZF_COVERAGE") == "1")
+                                             coverage=coverage, retry_failed=not args.after_build)
                 except RuntimeError as error:
                     binaries[config] = error
             if isinstance(binaries[config], Exception):

@@ -34,9 +34,24 @@ top-campaign-ci:
 		--flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) --jobs 2
 
 # The same draw as one test of make test, so that CI runs it and the summary
-# and the known-failure list apply to it
+# and the known-failure list apply to it. Its build is a target of its own,
+# which make test starts ahead of everything else.
 UNIT_TESTS += top_campaign_ci
-$(BUILD)/unit/top_campaign_ci/result: FORCE
+TEST_FIRST += $(BUILD)/campaign_ci.built
+
+$(BUILD)/campaign_ci.built: FORCE
+	@mkdir -p $(BUILD)/campaign_ci
+	@rm -f $@
+	@start=$$(date +%s); \
+	if $(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical --build-only \
+	    --flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) \
+	    > $(BUILD)/campaign_ci/build-only.log 2>&1; then \
+	  touch $@; echo "campaign_ci: build ready ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	  echo "campaign_ci: build FAILED ($$(( $$(date +%s) - start )) s), see $(BUILD)/campaign_ci/build-only.log"; \
+	fi
+
+$(BUILD)/unit/top_campaign_ci/result: $(BUILD)/campaign_ci.built FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@if $(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical --fresh \

@@ -1,13 +1,35 @@
-# Top-level end-to-end cases: dv/tests/run_top.py builds tb_rzf_top once per
-# configuration under $(BUILD)/toptb, runs one case against the reference
-# model and writes the result file that the summary reads.
+# Top-level end-to-end cases: dv/tests/run_top.py runs one case against the
+# reference model and writes the result file that the summary reads. The
+# testbench is built once per configuration under $(BUILD)/toptb by a target
+# of its own, which make test starts ahead of everything else; a case waits
+# for the build of its configuration and, if that build failed, fails at once.
+TOP_CONFIGS := full lean
 TOP_CASES := $(shell $(PYTHON) dv/tests/run_top.py --list --suite ci)
 UNIT_TESTS += $(addprefix top_,$(TOP_CASES))
+TOP_BUILDS := $(foreach config,$(TOP_CONFIGS),$(BUILD)/toptb/$(config).built)
+TEST_FIRST += $(TOP_BUILDS)
+
+$(TOP_BUILDS): $(BUILD)/toptb/%.built: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@start=$$(date +%s); \
+	if $(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --suite ci --config $* --build-only \
+	    > $(BUILD)/toptb/$*.build.log 2>&1; then \
+	  touch $@; echo "toptb: $* ready ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	  echo "toptb: $* FAILED ($$(( $$(date +%s) - start )) s), see $(BUILD)/toptb/$*.build.log"; \
+	fi
+
+define top_config_cases
+$(addprefix $(BUILD)/unit/top_,$(addsuffix /result,$(shell $(PYTHON) dv/tests/run_top.py --list --suite ci --config $(1)))): \
+	$(BUILD)/toptb/$(1).built
+endef
+$(foreach config,$(TOP_CONFIGS),$(eval $(call top_config_cases,$(config))))
 
 $(addprefix $(BUILD)/unit/top_,$(addsuffix /result,$(TOP_CASES))): $(BUILD)/unit/top_%/result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --result $@ $* > $(@D)/run.log 2>&1 || true
+	@$(PYTHON) dv/tests/run_top.py --build-dir $(BUILD)/toptb --after-build --result $@ $* > $(@D)/run.log 2>&1 || true
 	@if [ -f $@ ]; then sed 's/^/top_$*: /' $@; else echo "top_$*: no result, see $(@D)/run.log"; fi
 
 # The directed cases in one run with a line each, and the throughput runs
