@@ -67,11 +67,13 @@ def rtl_arguments():
 COVERAGE_CONFIG = "full"
 
 # Compile jobs of one testbench build (RZF_BUILD_JOBS overrides). The
-# generated C++ goes into a fixed number of compilation units whatever the job
-# count, so that no single unit of tens of megabytes holds up the build on one
-# core, and the objects do not change with the job count.
+# generated C++ is compiled file by file whatever the job count, so that no
+# concatenated unit of tens of megabytes holds up the build on one core. The
+# model's fast-path files are compiled with -O1 instead of Verilator's -Os,
+# which takes over ten times longer on the large evaluation functions.
 BUILD_JOBS = 3
 OUTPUT_GROUPS = 24
+OPT_FAST = "-O1"
 
 
 def build_jobs():
@@ -80,7 +82,7 @@ def build_jobs():
 
 def compile_options():
     """Verilator options that shape the C++ of a testbench build, but not the model it simulates."""
-    return ["--output-groups", str(OUTPUT_GROUPS)]
+    return ["--output-groups", str(OUTPUT_GROUPS), "-MAKEFLAGS", f"OPT_FAST={OPT_FAST}"]
 
 
 def build_is_fresh(binary, stamp, command, inputs):
