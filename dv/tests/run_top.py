@@ -68,11 +68,15 @@ COVERAGE_CONFIG = "full"
 
 # Compile jobs of one testbench build (RZF_BUILD_JOBS overrides). The
 # generated C++ is compiled file by file whatever the job count, so that no
-# concatenated unit of tens of megabytes holds up the build on one core. The
+# concatenated unit of tens of megabytes holds up the build on one core, and
+# no function is left with tens of thousands of statements (the coverage
+# build's point declarations), which GCC takes minutes over even at -O0. The
 # model's fast-path files are compiled with -O1 instead of Verilator's -Os,
 # which takes over ten times longer on the large evaluation functions.
 BUILD_JOBS = 3
 OUTPUT_GROUPS = 24
+OUTPUT_SPLIT = 10000
+OUTPUT_SPLIT_CFUNCS = 1000
 OPT_FAST = "-O1"
 
 
@@ -82,7 +86,8 @@ def build_jobs():
 
 def compile_options():
     """Verilator options that shape the C++ of a testbench build, but not the model it simulates."""
-    return ["--output-groups", str(OUTPUT_GROUPS), "-MAKEFLAGS", f"OPT_FAST={OPT_FAST}"]
+    return ["--output-groups", str(OUTPUT_GROUPS), "--output-split", str(OUTPUT_SPLIT),
+            "--output-split-cfuncs", str(OUTPUT_SPLIT_CFUNCS), "-MAKEFLAGS", f"OPT_FAST={OPT_FAST}"]
 
 
 def build_is_fresh(binary, stamp, command, inputs):
