@@ -1140,6 +1140,153 @@ case of the suite aims at, without a run.
 The deadline class (5) has no case in the suite and is listed as such in
 the cover point file. No exclusion is listed yet.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing (the Debian tools, ccache among them,
+and the Python packages), then runs lint, elaboration, the tests with
+coverage, the coverage report, the formal proofs and the mutant table, and
+prints the time of each step and of the whole run. Every step runs even when
+an earlier one has failed, and the run fails when any of them fails. It must
+finish within 45 minutes on 8 cores and within 110 minutes on 2 cores.
+
+=============================== ======================================================
+step                            when
+=============================== ======================================================
+``make test COVERAGE=1``        first, on all jobs but two (on every job of a
+                                two-core machine)
+``make coverage``               after the tests
+``make mutants``                after the coverage report, four mutants at a time
+                                (two on a two-core machine)
+``make lint``, ``make elab``,   from the start, one after another in the background,
+``make formal``                 on two jobs (one on a two-core machine)
+=============================== ======================================================
+
+The longest path of a run is the coverage build of the top-level testbench
+followed by the 178 cases that run on it. ``make test`` therefore starts
+the three testbench builds before any test: ``full`` with coverage and
+``lean`` (``$(BUILD)/toptb/<config>.built``), and the flip build of the
+campaign draw (``$(BUILD)/campaign_ci.built``). A case waits only for the
+build of its own configuration. When a build fails, its cases fail at once
+with the build's log named, instead of each trying the build again. Each
+build compiles on ``RZF_BUILD_JOBS`` cores, which ``.ci/run`` sets to half
+the jobs on eight cores and to two on smaller machines.
+
+Three settings make the top-level builds short:
+
+* Verilator concatenates the generated C++ into as many units as there are
+  build jobs unless told otherwise, so the coverage build used to end in
+  three units of 17 to 41 MB, and one of them held a core for about 20
+  minutes. The builds now pass ``--output-groups 24``, with which Verilator
+  5.052 compiles the 105 files of the top-level model one by one against a
+  precompiled header, and the compile spreads over the build jobs.
+* The fast-path files are compiled with ``-O1`` instead of Verilator's
+  ``-Os`` (``OPT_FAST``). GCC spends minutes at ``-Os`` on the large
+  evaluation functions: one file of 1.5 MB took 234 CPU seconds at ``-Os``
+  and 18 at ``-O1``, and another 153 and 11.
+* With ccache installed, the Makefile sets ``OBJCACHE=ccache`` with the cache
+  in ``$(BUILD)/ccache``, which the mutants' copies of the tree share.
+  Verilator's runtime library (about 38 CPU seconds with coverage) is then
+  compiled once per option set instead of once per unit test, mutant and
+  testbench build.
+
+None of these changes what is simulated or checked, and the coverage
+figures still come from every unit test and every default-build case.
+
+Figures
+~~~~~~~
+
+The pieces were measured one at a time with ``/usr/bin/time -v`` on the
+shared eight-core project machine while other builds kept it loaded 17 to
+36 deep, so the wall-clock times are two to ten times what an idle machine
+gives, and the CPU seconds (user and system) are the figures to go by.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - piece (command)
+     - CPU seconds
+     - notes
+   * - 21 of the 54 unit tests with coverage, cold cache
+       (``make COVERAGE=1 build/unit/<test>/result``)
+     - 1,974 in all
+     - 21 to 62 each for most; ``lockstep`` 256, ``lockstep_planted`` 530,
+       ``rdma_fill`` 145, ``rdma_fill_rec_fatal`` 193 (a listed failure that
+       ends on the cycle watchdog), ``rdma_pair_equiv`` 167; at most 590 MB
+   * - Verilator runtime library with coverage, per build
+     - 38
+     - ``verilated.cpp`` 14, ``verilated_cov.cpp`` 8, ``verilated_dpi.cpp`` 6,
+       the rest 10
+   * - ``prim_skid`` built again in another build folder with a warm ccache
+     - 2.6 (37.5 cold)
+     - every object from the cache
+   * - mutants 1 and 2 (``scripts/mutants.py run --id N``, warm cache)
+     - 6.2 and 5.7
+     - 11 s wall each, including the copy of the tree; both killed
+   * - 13 fast-path files of the top-level coverage build, ``-Os`` against
+       ``-O1``
+     - 1,081 against 144
+     - up to 234 for one file at ``-Os``
+   * - top-level coverage build, ``-O1``, file by file (with the compile
+       timed per file through ``OBJCACHE``)
+     - 967 for 109 files
+     - 47 fast-path files 418, 36 slow files 445, runtime 22; verilation
+       about 110 more. The four files holding the coverage point
+       declarations (40,000 calls in one function each) had each taken over
+       320 CPU seconds at ``-O0`` and had not finished when the measurement
+       was stopped. The split of those functions
+       (``--output-split-cfuncs 1000``) was added after this build and has
+       not been measured on the top-level build; on ``commit_order`` it
+       builds and passes.
+   * - ``make formal`` (``-j1``), eight proofs
+     - 120
+     - ``ecc256`` the longest (204 s wall); ``out_alpha`` ends in ``ERROR``
+       after 15 s and is listed as a known failure
+   * - ``make build/elab/rzf_top.ok``
+     - 290
+     - 3.9 GB peak; fails on this tree, because Yosys warns that the
+       asynchronous load value is missing for variables of functions and
+       loops in ``rzf_regs``, ``rzf_out_ctrl``, ``rzf_score_bias``,
+       ``rzf_score_drain``, ``rzf_rdma_fills`` and ``rzf_regs_status``
+   * - ``make lint``, the 20 smallest tops (stopped there)
+     - 142
+     - the last CI run spent 262 s on lint with eight jobs, which bounds
+       the whole step at about 2,100 CPU seconds
+
+The full and lean builds with all three settings, the campaign draw's flip
+build, the top-level cases on the new builds and ``.ci/run`` as a whole have
+not been measured. The documents give 2 to 4 s of simulation for most
+top-level cases, about 140 s for ``lq900_lk1000`` and 25 to 35 s for each
+CI throughput case.
+
+The totals below are estimates from the CPU seconds above, scaled to the
+whole step where only part was measured, with about 10 CPU seconds per
+top-level case for the model, the driver and the simulation.
+
+============================================ ======================
+piece                                        CPU seconds (estimate)
+============================================ ======================
+lint                                         2,100
+elaboration                                  700
+formal proofs                                120
+unit tests, with the runtime library cached  3,200
+three testbench builds                       4,000
+178 top-level cases                          2,100
+campaign draw (12 flips and their baselines) 750
+mutants (28 rows)                            1,000
+total                                        about 14,000
+============================================ ======================
+
+On eight cores the longest path is the coverage build (about 1,500 CPU
+seconds on four build jobs, some 7 minutes) and then the cases on six jobs
+(about 6 minutes), while lint, elaboration and the proofs take about 25
+minutes on their two jobs beside it. The run is estimated at 30 to 35
+minutes, against the last measured run of 4,620 s. On two cores the total
+CPU time gives about 115 to 120 minutes, so the 110-minute budget is
+estimated to be missed by about a tenth until the whole run has been
+measured and the unit tests or lint are made cheaper.
+
 Synthesis and timing
 --------------------
 
