@@ -1234,8 +1234,8 @@ gives, and the CPU seconds (user and system) are the figures to go by.
      - 47 fast-path files 418, 36 slow files 445, runtime 22; verilation
        about 110 more. The four files holding the coverage point
        declarations (40,000 calls in one function each) had each taken over
-       320 CPU seconds at ``-O0`` and had not finished when the measurement
-       was stopped. The split of those functions
+       320 CPU seconds at ``-O0``, most of it system time from paging on
+       the full machine (one took 30 s user and 305 s system time). The split of those functions
        (``--output-split-cfuncs 1000``) was added after this build and has
        not been measured on the top-level build; on ``commit_order`` it
        builds and passes.
@@ -1245,10 +1245,9 @@ gives, and the CPU seconds (user and system) are the figures to go by.
        after 15 s and is listed as a known failure
    * - ``make build/elab/rzf_top.ok``
      - 290
-     - 3.9 GB peak; fails on this tree, because Yosys warns that the
-       asynchronous load value is missing for variables of functions and
-       loops in ``rzf_regs``, ``rzf_out_ctrl``, ``rzf_score_bias``,
-       ``rzf_score_drain``, ``rzf_rdma_fills`` and ``rzf_regs_status``
+     - killed by the kernel's out-of-memory killer at 3.9 GB in Yosys's
+       ``check`` pass, while other runs filled the machine, so the step did
+       not finish and the figure is a lower bound
    * - ``make lint``, the 20 smallest tops (stopped there)
      - 142
      - the last CI run spent 262 s on lint with eight jobs, which bounds
