@@ -1208,7 +1208,7 @@ gives, and the CPU seconds (user and system) are the figures to go by.
    * - piece (command)
      - CPU seconds
      - notes
-   * - 21 of the 54 unit tests with coverage, cold cache
+   * - 21 of the 54 unit tests with coverage, most with a cold cache
        (``make COVERAGE=1 build/unit/<test>/result``)
      - 1,974 in all
      - 21 to 62 each for most; ``lockstep`` 256, ``lockstep_planted`` 530,
@@ -1228,17 +1228,17 @@ gives, and the CPU seconds (user and system) are the figures to go by.
        ``-O1``
      - 1,081 against 144
      - up to 234 for one file at ``-Os``
-   * - top-level coverage build, ``-O1``, file by file (with the compile
-       timed per file through ``OBJCACHE``)
-     - 967 for 109 files
-     - 47 fast-path files 418, 36 slow files 445, runtime 22; verilation
-       about 110 more. The four files holding the coverage point
-       declarations (40,000 calls in one function each) had each taken over
-       320 CPU seconds at ``-O0``, most of it system time from paging on
-       the full machine (one took 30 s user and 305 s system time). The split of those functions
-       (``--output-split-cfuncs 1000``) was added after this build and has
-       not been measured on the top-level build; on ``commit_order`` it
-       builds and passes.
+   * - top-level coverage build, ``-O1``, file by file, with the compile
+       timed per file through ``OBJCACHE`` (``run_top.build`` alone)
+     - 778 user and 1,018 system
+     - 2,552 s wall, 1.7 GB peak. Most of the system time is paging on the
+       full machine: of the four files that hold the coverage point
+       declarations (40,000 calls in one function each, 1.7 GB each at
+       ``-O0``), the last compiled in 31 CPU seconds, and two that ran while
+       the machine was short of memory took 335 each, 305 of it system time.
+       The split of those functions (``--output-split-cfuncs 1000``) was
+       added after this build and has not been measured on the top-level
+       build; on ``commit_order`` it builds and passes.
    * - ``make formal`` (``-j1``), eight proofs
      - 120
      - ``ecc256`` the longest (204 s wall); ``out_alpha`` ends in ``ERROR``
@@ -1255,13 +1255,14 @@ gives, and the CPU seconds (user and system) are the figures to go by.
 
 The full and lean builds with all three settings, the campaign draw's flip
 build, the top-level cases on the new builds and ``.ci/run`` as a whole have
-not been measured. The documents give 2 to 4 s of simulation for most
+not been measured. The Running section gives 2 to 4 s of simulation for most
 top-level cases, about 140 s for ``lq900_lk1000`` and 25 to 35 s for each
 CI throughput case.
 
 The totals below are estimates from the CPU seconds above, scaled to the
-whole step where only part was measured, with about 10 CPU seconds per
-top-level case for the model, the driver and the simulation.
+whole step where only part was measured, with the system time of a machine
+that does not page, and with about 10 CPU seconds per top-level case for
+the model, the driver and the simulation.
 
 ============================================ ======================
 piece                                        CPU seconds (estimate)
@@ -1270,21 +1271,21 @@ lint                                         2,100
 elaboration                                  700
 formal proofs                                120
 unit tests, with the runtime library cached  3,200
-three testbench builds                       4,000
+full, lean and campaign testbench builds     2,800
 178 top-level cases                          2,100
 campaign draw (12 flips and their baselines) 750
 mutants (28 rows)                            1,000
-total                                        about 14,000
+total                                        about 12,800
 ============================================ ======================
 
-On eight cores the longest path is the coverage build (about 1,500 CPU
-seconds on four build jobs, some 7 minutes) and then the cases on six jobs
-(about 6 minutes), while lint, elaboration and the proofs take about 25
-minutes on their two jobs beside it. The run is estimated at 30 to 35
-minutes, against the last measured run of 4,620 s. On two cores the total
-CPU time gives about 115 to 120 minutes, so the 110-minute budget is
-estimated to be missed by about a tenth until the whole run has been
-measured and the unit tests or lint are made cheaper.
+On eight cores the longest path is the coverage build (about 900 CPU
+seconds, some 5 minutes on four build jobs beside the other two builds)
+and then the cases on six jobs (about 6 minutes), while lint, elaboration
+and the proofs take about 25 minutes on their two jobs beside it. The run
+is estimated at 30 to 35 minutes, against the last measured run of 4,620 s.
+On two cores the total CPU time gives about 107 minutes with the cores
+kept busy, which is at the edge of the 110-minute budget, so the two-core
+figure is not yet shown to be met.
 
 Synthesis and timing
 --------------------
