@@ -1239,6 +1239,16 @@ gives, and the CPU seconds (user and system) are the figures to go by.
        The split of those functions (``--output-split-cfuncs 1000``) was
        added after this build and has not been measured on the top-level
        build; on ``commit_order`` it builds and passes.
+   * - 12 top-level cases on that build through the new targets
+       (``make COVERAGE=1 -j2`` on their result files, the build found
+       ready in 2 s)
+     - 497 in all
+     - every one passed; ``lq900_lk1000`` 267 s and ``perf_ci_d128`` 76 s
+       of simulation, the other ten 2 to 6 s of simulation and about 15 CPU
+       seconds each with the model and the driver. Against the 140 s and 25
+       to 35 s given above, the simulation may be up to twice as slow at
+       ``-O1`` with coverage; the same cases at ``-Os`` were not run on this
+       machine
    * - ``make formal`` (``-j1``), eight proofs
      - 120
      - ``ecc256`` the longest (204 s wall); ``out_alpha`` ends in ``ERROR``
@@ -1254,15 +1264,13 @@ gives, and the CPU seconds (user and system) are the figures to go by.
        the whole step at about 2,100 CPU seconds
 
 The full and lean builds with all three settings, the campaign draw's flip
-build, the top-level cases on the new builds and ``.ci/run`` as a whole have
-not been measured. The Running section gives 2 to 4 s of simulation for most
-top-level cases, about 140 s for ``lq900_lk1000`` and 25 to 35 s for each
-CI throughput case.
+build, the rest of the top-level cases and ``.ci/run`` as a whole have not
+been measured.
 
 The totals below are estimates from the CPU seconds above, scaled to the
 whole step where only part was measured, with the system time of a machine
-that does not page, and with about 10 CPU seconds per top-level case for
-the model, the driver and the simulation.
+that does not page, and with 15 CPU seconds per top-level case besides the
+long ones.
 
 ============================================ ======================
 piece                                        CPU seconds (estimate)
@@ -1272,20 +1280,22 @@ elaboration                                  700
 formal proofs                                120
 unit tests, with the runtime library cached  3,200
 full, lean and campaign testbench builds     2,800
-178 top-level cases                          2,100
+178 top-level cases                          3,200
 campaign draw (12 flips and their baselines) 750
 mutants (28 rows)                            1,000
-total                                        about 12,800
+total                                        about 13,900
 ============================================ ======================
 
 On eight cores the longest path is the coverage build (about 900 CPU
 seconds, some 5 minutes on four build jobs beside the other two builds)
-and then the cases on six jobs (about 6 minutes), while lint, elaboration
+and then the cases on six jobs (about 9 minutes), while lint, elaboration
 and the proofs take about 25 minutes on their two jobs beside it. The run
-is estimated at 30 to 35 minutes, against the last measured run of 4,620 s.
-On two cores the total CPU time gives about 107 minutes with the cores
-kept busy, which is at the edge of the 110-minute budget, so the two-core
-figure is not yet shown to be met.
+is estimated at 35 to 40 minutes, against the last measured run of 4,620 s.
+On two cores the total CPU time gives about 116 minutes with both cores
+kept busy, so the 110-minute budget is estimated to be missed by about a
+twentieth. The largest open items are the simulation speed at ``-O1``
+against ``-Os``, the unit tests, and lint with its eight lints of the whole
+top.
 
 Synthesis and timing
 --------------------
