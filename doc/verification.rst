@@ -1258,6 +1258,11 @@ gives, and the CPU seconds (user and system) are the figures to go by.
      - killed by the kernel's out-of-memory killer at 3.9 GB in Yosys's
        ``check`` pass, while other runs filled the machine, so the step did
        not finish and the figure is a lower bound
+   * - ``make build/lint/rzf_top.ok``
+     - 137 user and 270 system
+     - passed; 2.8 GB peak, most of the system time paging. The whole top
+       is linted eight times (every option combination), so lint of the top
+       takes about 1,300 CPU seconds on a machine that does not page
    * - ``make lint``, the 20 smallest tops (stopped there)
      - 142
      - the last CI run spent 262 s on lint with eight jobs, which bounds
