@@ -1355,6 +1355,168 @@ case of the suite aims at, without a run.
 The deadline class (5) has no case in the suite and is listed as such in
 the cover point file. No exclusion is listed yet.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing (the Debian tools, ccache among them,
+and the Python packages), then runs lint, elaboration, the tests with
+coverage, the coverage report, the formal proofs and the mutant table, and
+prints the time of each step and of the whole run. Every step runs even when
+an earlier one has failed, and the run fails when any of them fails. It must
+finish within 45 minutes on 8 cores and within 110 minutes on 2 cores.
+
+=============================== ======================================================
+step                            when
+=============================== ======================================================
+``make test COVERAGE=1``        first, on all jobs but two (on every job of a
+                                two-core machine)
+``make coverage``               after the tests
+``make mutants``                after the coverage report, four mutants at a time
+                                (two on a two-core machine)
+``make lint``, ``make elab``,   from the start, one after another in the background,
+``make formal``                 on two jobs (one on a two-core machine)
+=============================== ======================================================
+
+The longest path of a run is the coverage build of the top-level testbench
+followed by the 178 cases that run on it. ``make test`` therefore starts
+the three testbench builds before any test: ``full`` with coverage and
+``lean`` (``$(BUILD)/toptb/<config>.built``), and the flip build of the
+campaign draw (``$(BUILD)/campaign_ci.built``). A case waits only for the
+build of its own configuration. When a build fails, its cases fail at once
+with the build's log named, instead of each trying the build again. Each
+build compiles on ``RZF_BUILD_JOBS`` cores, which ``.ci/run`` sets to half
+the jobs on eight cores and to two on smaller machines.
+
+Three settings make the top-level builds short:
+
+* Verilator concatenates the generated C++ into as many units as there are
+  build jobs unless told otherwise, so the coverage build used to end in
+  three units of 17 to 41 MB, and one of them held a core for about 20
+  minutes. The builds now pass ``--output-groups 24``, with which Verilator
+  5.052 compiles the 105 files of the top-level model one by one against a
+  precompiled header, and the compile spreads over the build jobs.
+* The fast-path files are compiled with ``-O1`` instead of Verilator's
+  ``-Os`` (``OPT_FAST``). GCC spends minutes at ``-Os`` on the large
+  evaluation functions: one file of 1.5 MB took 234 CPU seconds at ``-Os``
+  and 18 at ``-O1``, and another 153 and 11.
+* With ccache installed, the Makefile sets ``OBJCACHE=ccache`` with the cache
+  in ``$(BUILD)/ccache``, which the mutants' copies of the tree share.
+  Verilator's runtime library (about 38 CPU seconds with coverage) is then
+  compiled once per option set instead of once per unit test, mutant and
+  testbench build.
+
+None of these changes what is simulated or checked, and the coverage
+figures still come from every unit test and every default-build case.
+
+Figures
+~~~~~~~
+
+The pieces were measured one at a time with ``/usr/bin/time -v`` on the
+shared eight-core project machine while other builds kept it loaded 17 to
+36 deep, so the wall-clock times are two to ten times what an idle machine
+gives, and the CPU seconds (user and system) are the figures to go by.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - piece (command)
+     - CPU seconds
+     - notes
+   * - 21 of the 54 unit tests with coverage, most with a cold cache
+       (``make COVERAGE=1 build/unit/<test>/result``)
+     - 1,974 in all
+     - 21 to 62 each for most; ``lockstep`` 256, ``lockstep_planted`` 530,
+       ``rdma_fill`` 145, ``rdma_fill_rec_fatal`` 193 (a listed failure that
+       ends on the cycle watchdog), ``rdma_pair_equiv`` 167; at most 590 MB
+   * - Verilator runtime library with coverage, per build
+     - 38
+     - ``verilated.cpp`` 14, ``verilated_cov.cpp`` 8, ``verilated_dpi.cpp`` 6,
+       the rest 10
+   * - ``prim_skid`` built again in another build folder with a warm ccache
+     - 2.6 (37.5 cold)
+     - every object from the cache
+   * - mutants 1 and 2 (``scripts/mutants.py run --id N``, warm cache)
+     - 6.2 and 5.7
+     - 11 s wall each, including the copy of the tree; both killed
+   * - 13 fast-path files of the top-level coverage build, ``-Os`` against
+       ``-O1``
+     - 1,081 against 144
+     - up to 234 for one file at ``-Os``
+   * - top-level coverage build, ``-O1``, file by file, with the compile
+       timed per file through ``OBJCACHE`` (``run_top.build`` alone)
+     - 778 user and 1,018 system
+     - 2,552 s wall, 1.7 GB peak. Most of the system time is paging on the
+       full machine: of the four files that hold the coverage point
+       declarations (40,000 calls in one function each, 1.7 GB each at
+       ``-O0``), the last compiled in 31 CPU seconds, and two that ran while
+       the machine was short of memory took 335 each, 305 of it system time.
+       The split of those functions (``--output-split-cfuncs 1000``) was
+       added after this build and has not been measured on the top-level
+       build; on ``commit_order`` it builds and passes.
+   * - 12 top-level cases on that build through the new targets
+       (``make COVERAGE=1 -j2`` on their result files, the build found
+       ready in 2 s)
+     - 497 in all
+     - every one passed; ``lq900_lk1000`` 267 s and ``perf_ci_d128`` 76 s
+       of simulation, the other ten 2 to 6 s of simulation and about 15 CPU
+       seconds each with the model and the driver. Against the 140 s and 25
+       to 35 s given above, the simulation may be up to twice as slow at
+       ``-O1`` with coverage; the same cases at ``-Os`` were not run on this
+       machine
+   * - ``make formal`` (``-j1``), eight proofs
+     - 120
+     - ``ecc256`` the longest (204 s wall); ``out_alpha`` ends in ``ERROR``
+       after 15 s and is listed as a known failure
+   * - ``make build/elab/rzf_top.ok``
+     - 290
+     - killed by the kernel's out-of-memory killer at 3.9 GB in Yosys's
+       ``check`` pass, while other runs filled the machine, so the step did
+       not finish and the figure is a lower bound
+   * - ``make build/lint/rzf_top.ok``
+     - 137 user and 270 system
+     - passed; 2.8 GB peak, most of the system time paging. The whole top
+       is linted eight times (every option combination), so lint of the top
+       takes about 1,300 CPU seconds on a machine that does not page
+   * - ``make lint``, the 20 smallest tops (stopped there)
+     - 142
+     - the last CI run spent 262 s on lint with eight jobs, which bounds
+       the whole step at about 2,100 CPU seconds
+
+The full and lean builds with all three settings, the campaign draw's flip
+build, the rest of the top-level cases and ``.ci/run`` as a whole have not
+been measured.
+
+The totals below are estimates from the CPU seconds above, scaled to the
+whole step where only part was measured, with the system time of a machine
+that does not page, and with 15 CPU seconds per top-level case besides the
+long ones.
+
+============================================ ======================
+piece                                        CPU seconds (estimate)
+============================================ ======================
+lint                                         2,100
+elaboration                                  700
+formal proofs                                120
+unit tests, with the runtime library cached  3,200
+full, lean and campaign testbench builds     2,800
+178 top-level cases                          3,200
+campaign draw (12 flips and their baselines) 750
+mutants (28 rows)                            1,000
+total                                        about 13,900
+============================================ ======================
+
+On eight cores the longest path is the coverage build (about 900 CPU
+seconds, some 5 minutes on four build jobs beside the other two builds)
+and then the cases on six jobs (about 9 minutes), while lint, elaboration
+and the proofs take about 25 minutes on their two jobs beside it. The run
+is estimated at 35 to 40 minutes, against the last measured run of 4,620 s.
+On two cores the total CPU time gives about 116 minutes with both cores
+kept busy, so the 110-minute budget is estimated to be missed by about a
+twentieth. The largest open items are the simulation speed at ``-O1``
+against ``-Os``, the unit tests, and lint with its eight lints of the whole
+top.
+
 Synthesis and timing
 --------------------
 
