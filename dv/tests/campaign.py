@@ -328,6 +328,30 @@ def build(build_dir, flops, verilator, cells=None):
     return binary
 
 
+def borrowed_build(folder, flop_draws):
+    """The binary and flip list of an existing flattened flip build whose list holds every drawn flop:
+    the folder itself, or the newest such flip_* folder in it. Its design files must be older than
+    its binary; the testbench is taken as built."""
+    candidates = [folder] if (folder / "tb_flip_list.svh").is_file() else sorted(
+        (path for path in folder.glob("flip_*") if not path.name.startswith("flip_hier_")),
+        key=lambda path: path.stat().st_mtime, reverse=True)
+    wanted = {draw["flop"] for draw in flop_draws}
+    sources = [file for file in (ROOT / "rtl").rglob("*") if file.suffix in (".v", ".vh", ".f")]
+    for candidate in candidates:
+        binary = candidate / "obj" / f"V{run_top.TB_TOP}"
+        names = re.findall(r'^\s+\d+: return "([^"]+)";', (candidate / "tb_flip_list.svh").read_text(),
+                           re.MULTILINE)
+        widths = [int(value) for value in re.findall(r"^\s+\d+: return (\d+);",
+                                                     (candidate / "tb_flip_list.svh").read_text(), re.MULTILINE)]
+        if not binary.is_file() or not wanted <= set(names) or len(widths) != len(names):
+            continue
+        stale = [file for file in sources if file.stat().st_mtime > binary.stat().st_mtime]
+        if stale:
+            raise RuntimeError(f"the flip build in {candidate} is older than {stale[0].relative_to(ROOT)}")
+        return binary, list(zip(names, widths))
+    raise RuntimeError(f"no flip build in {folder} lists every drawn flop")
+
+
 # ----------------------------------------------------------------------------
 # Jobs and scripts
 
@@ -814,6 +838,11 @@ def main():
     parser.add_argument("--only", choices=("flop", "sram"), help="run one kind of the drawn flips only")
     parser.add_argument("--hierarchical", action="store_true",
                         help="use the hierarchical build, with the blocks that hold a drawn flop flattened")
+    parser.add_argument("--build-also", action="append", default=[], metavar="FLOPS:SEED",
+                        help="put the flops of another draw into this campaign's flip build as well, so that the "
+                             "other draw can run on it with --flip-build")
+    parser.add_argument("--flip-build", help="run on the flattened flip build of another campaign (its build "
+                        "folder or one flip_* folder in it), whose flip list must hold every drawn flop")
     parser.add_argument("--fresh", action="store_true",
                         help="start again instead of taking the runs of an earlier results_seedN.jsonl")
     parser.add_argument("--stop-at", help="start no run after this UTC time (HH:MM); a campaign stopped so fails")
@@ -830,9 +859,18 @@ def main():
         templates = load_templates()
         flop_draws = draw_flops(flops, arguments.flops, arguments.seed)
         sram_draws = draw_srams(templates["sram"].jobs[0].desc, arguments.srams, arguments.seed)
-        listed = sorted({(draw["flop"], draw["width"]) for draw in flop_draws})
+        listed = {(draw["flop"], draw["width"]) for draw in flop_draws}
+        for text in arguments.build_also:
+            count, seed = (int(part) for part in text.split(":"))
+            listed |= {(draw["flop"], draw["width"]) for draw in draw_flops(flops, count, seed)}
+        listed = sorted(listed)
+        if arguments.flip_build:
+            binary, listed = borrowed_build(pathlib.Path(arguments.flip_build).resolve(), flop_draws)
+            log(f"running on the flip build in {binary.parent.parent}")
+        else:
+            binary = build(build_dir, listed or flops[:1], arguments.verilator,
+                           cells if arguments.hierarchical else None)
         index_of = {name: index for index, (name, _) in enumerate(listed)}
-        binary = build(build_dir, listed or flops[:1], arguments.verilator, cells if arguments.hierarchical else None)
         work = build_dir / f"runs_seed{arguments.seed}"
         work.mkdir(exist_ok=True)
         for case in templates.values():

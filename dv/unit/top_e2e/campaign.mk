@@ -4,7 +4,8 @@
 # the accuracy bound, hang, unclassified run or run not made fails the target;
 # the summary is in $(BUILD)/campaign. CAMPAIGN_STOP_AT (UTC HH:MM) starts no
 # run after that time and leaves the results reached so far, which a later
-# start of the same campaign takes up again.
+# start of the same campaign takes up again. Its build also lists the flops of
+# the CI draw, so that the CI draw can run on it (top-campaign-ci-flat).
 CAMPAIGN_FLOPS ?= 2000
 CAMPAIGN_SRAMS ?= 500
 CAMPAIGN_SEED ?= 1
@@ -15,7 +16,8 @@ CAMPAIGN_STOP_AT ?=
 top-campaign:
 	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign --flops $(CAMPAIGN_FLOPS) \
 		--srams $(CAMPAIGN_SRAMS) --seed $(CAMPAIGN_SEED) --jobs $(CAMPAIGN_JOBS) \
-		$(if $(CAMPAIGN_STOP_AT),--stop-at $(CAMPAIGN_STOP_AT))
+		$(if $(CAMPAIGN_STOP_AT),--stop-at $(CAMPAIGN_STOP_AT)) \
+		--build-also $(CAMPAIGN_CI_FLOPS):$(CAMPAIGN_CI_SEED)
 
 # The campaign under the name the requirements use
 .PHONY: inject
@@ -31,6 +33,14 @@ CAMPAIGN_CI_SEED := 1
 .PHONY: top-campaign-ci
 top-campaign-ci:
 	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci --hierarchical --fresh \
+		--flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) --jobs 2
+
+# The CI draw on the full campaign's flattened build, which must exist and be
+# newer than the RTL; a check of the draw where the hierarchical build is not
+# at hand, not a replacement for it
+.PHONY: top-campaign-ci-flat
+top-campaign-ci-flat:
+	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_ci_flat --flip-build $(BUILD)/campaign --fresh \
 		--flops $(CAMPAIGN_CI_FLOPS) --srams $(CAMPAIGN_CI_SRAMS) --seed $(CAMPAIGN_CI_SEED) --jobs 2
 
 # The same draw as one test of make test, so that CI runs it and the summary
