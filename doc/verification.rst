@@ -96,6 +96,14 @@ plusarg                             default     meaning
 ``+flip_on_change``                 off         then wait for the flop to take a new value
 ``+flip_burst_id=``, ``_lo=``,      none        then wait for the first beat (not the last) of
 ``_hi=``                                        a burst on this ID from a request in [lo, hi)
+``+flip_when=``                      none        then wait for an event: a read granted on a
+                                                scratchpad port (``q_read``, ``k_read``,
+                                                ``v_read``, ``o_read``, ``n_read``) or a V unit
+                                                in the tile-sum tree's third level
+                                                (``v_tree_s3``)
+``+flip_when_unit=``                0           buffer, slot or O bank of a read event
+``+flip_when_lag=``                 0           cycles from the event to the flip (2 puts a read
+                                                in its bank's word register, checked)
 ``+bias_rd_flip=``                  none        flip this RAM address bit of a bias pair read
 ``+bias_rd_reads=``                 0           after this many bias pair reads
 ``+if_log``                         off         log the unit-interface transfers (``full_flip``
@@ -797,8 +805,11 @@ landing          what the logs must show
        slot (data and check RAM), bit 0, in cycle 0 of the fifth bias pair
        read on the K port, so that the bank reads the neighbouring bias
        pair while the read port's pipeline keeps the place it asked for.
-       No flop lies between the K port and the RAM address, so this is a
-       force on that net rather than a flip of the flop list
+       No flop lies between the K port and the RAM address, and a force on
+       that inlined input port does not take in the Verilator build, so the
+       testbench deposits the words of the flipped address into the data
+       and check RAM models' read registers in cycle 1, which is what the
+       bank reads with the address flipped
      - the address-qualified check bits make the word uncorrectable (tag
        bit 1 differs), and the read is refetched or its slice fails its
        check and re-runs (class 6 or 2, at most one of each), bit-exact at

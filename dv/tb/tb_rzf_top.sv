@@ -440,19 +440,33 @@ module tb_rzf_top #(
 
   // Comparator flip of the sequencer pair in the cycle in which its main copy
   // releases an O bank, so that the release is in the comparison when the
-  // mismatch comes
+  // mismatch comes. The flip is deposited into the fault manager's injection
+  // flop, which drives the pair's ls_inject_cmp for that one cycle as a
+  // register injection would. A force on the pair's input port is not seen
+  // by the comparator in the Verilator build, where the port is inlined. The
+  // mismatch must follow within the comparator's latency.
+  localparam int LS_SEQ_PAIR = 0;
+  localparam int LS_CMP_LATENCY = 2;
+
   task automatic seq_cmp_at_release(input longint limit);
     longint start;
+    bit seen;
     start = cycle;
     while (!u_dut.cmt_bank_release && cycle - start <= limit) tick();
     if (!u_dut.cmt_bank_release) begin
       fail($sformatf("seq_cmp_at_release found no bank release within %0d cycles", limit));
     end else begin
       $display("TB SEQ_CMP_AT_RELEASE bank %0d cycle=%0d", u_dut.cmt_bank, cycle);
-      force u_dut.u_seq.ls_inject_cmp = 1'b1;
-      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-      release u_dut.u_seq.ls_inject_cmp;
-      tick();
+      u_dut.u_fault.u_inject.ls_inject_cmp[LS_SEQ_PAIR] = 1'b1;
+      seen = 1'b0;
+      repeat (LS_CMP_LATENCY + 1) begin
+        tick();
+        seen |= u_dut.ls_mismatch[LS_SEQ_PAIR];
+      end
+      $display("TB SEQ_CMP mismatch=%0d cycle=%0d", seen, cycle);
+      if (!seen)
+        fail($sformatf("the sequencer pair's comparator flip gave no mismatch within %0d cycles",
+                       LS_CMP_LATENCY + 1));
     end
   endtask
 
@@ -502,12 +516,68 @@ module tb_rzf_top #(
     end
   end
 
+  // Scratchpad word registers by port: Q buffer 0 bank 0, K/V slot 0 bank 0 and O bank 0 ECC
+  // bank 0 (the bank numbers of the Scratchpad unit page)
+  localparam int Q_WORD_BANK = 0;
+  localparam int KV_WORD_BANK = 8;
+  localparam int O_WORD_BANK = 16;
+
+  function automatic bit flip_event_seen(string name, int unit);
+    case (name)
+      "q_read": return u_dut.q_rd_en && u_dut.q_rd_gnt && int'(u_dut.q_rd_buf) == unit;
+      "k_read": return u_dut.k_rd_en && u_dut.k_rd_gnt && int'(u_dut.k_rd_slot) == unit;
+      "v_read": return u_dut.v_rd_en && u_dut.v_rd_gnt && int'(u_dut.v_rd_slot) == unit;
+      "o_read": return u_dut.o_rd_en && u_dut.o_rd_gnt && int'(u_dut.o_rd_bank) == unit;
+      "n_read": return u_dut.n_rd_en && u_dut.n_rd_gnt && int'(u_dut.n_rd_bank) == unit;
+      // A V unit in the third tree level of the tile-sum accumulator's copy A
+      "v_tree_s3": return u_dut.u_rdma.g_sum.u_sum.u_copy_a.vs_valid[6];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Whether the word register that a read trigger aims at holds a word read for a port
+  function automatic bit flip_word_held(string name);
+    case (name)
+      "q_read": return u_dut.u_spad.u_banks.g_ecc[Q_WORD_BANK].u_bank.bank_rvalid_s2;
+      "k_read", "v_read": return u_dut.u_spad.u_banks.g_ecc[KV_WORD_BANK].u_bank.bank_rvalid_s2;
+      "o_read", "n_read": return u_dut.u_spad.u_banks.g_ecc[O_WORD_BANK].u_bank.bank_rvalid_s2;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Event trigger (+flip_when=NAME, +flip_when_unit, +flip_when_lag): the flip falls LAG
+  // cycles after the next cycle from the arming on in which the named transfer is made. A
+  // scratchpad read granted in cycle G holds the bank's word register in cycle G + 2, so the
+  // read triggers take a lag of 2; the run fails if the register holds no read at the flip.
+  task automatic flip_wait_event(input string name, input int unit, input int lag,
+                                 input longint armed);
+    longint seen;
+    if (name != "q_read" && name != "k_read" && name != "v_read" && name != "o_read" &&
+        name != "n_read" && name != "v_tree_s3") begin
+      fail($sformatf("no flip trigger %s", name));
+      return;
+    end
+    while (!flip_event_seen(name, unit) && cycle < armed + FLIP_EVENT_LIMIT) tick();
+    if (!flip_event_seen(name, unit)) begin
+      fail($sformatf("flip trigger %s unit %0d not seen within %0d cycles", name, unit,
+                     FLIP_EVENT_LIMIT));
+      return;
+    end
+    seen = cycle;
+    repeat (lag) tick();
+    $display("TB WHEN %s unit %0d seen=%0d cycle=%0d", name, unit, seen, cycle);
+    if (name != "v_tree_s3" && !flip_word_held(name))
+      fail($sformatf("flip trigger %s: the word register holds no read in cycle %0d", name, cycle));
+  endtask
+
   initial begin
     int flip_index, flip_bit, flip_element, flip_count;
     longint flip_delay, flip_slices, flip_read_beats, flip_start, flip_armed;
     string flip_where;
     bit flip_known, flip_on_change;
     logic [FLIP_SAMPLE_BITS-1:0] flip_before;
+    string flip_when;
+    int flip_when_unit, flip_when_lag;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
       flip_bit        = 0;
       flip_element    = 0;
@@ -515,6 +585,12 @@ module tb_rzf_top #(
       flip_slices     = 0;
       flip_read_beats = 0;
       flip_on_change  = $test$plusargs("flip_on_change");
+      flip_when       = "";
+      flip_when_unit  = 0;
+      flip_when_lag   = 0;
+      void'($value$plusargs("flip_when=%s", flip_when));
+      void'($value$plusargs("flip_when_unit=%d", flip_when_unit));
+      void'($value$plusargs("flip_when_lag=%d", flip_when_lag));
       void'($value$plusargs("flip_bit=%d", flip_bit));
       void'($value$plusargs("flip_element=%d", flip_element));
       void'($value$plusargs("flip_delay=%d", flip_delay));
@@ -568,6 +644,7 @@ module tb_rzf_top #(
                  FLIP_EVENT_LIMIT
                  ));
         end
+        if (flip_when != "") flip_wait_event(flip_when, flip_when_unit, flip_when_lag, flip_armed);
         flip_where = flip_count > 1 ? $sformatf("[%0d]", flip_element) : "";
         $display("TB FLIP %s%s bit %0d cycle=%0d", flip_name(flip_index), flip_where, flip_bit,
                  cycle);
@@ -576,10 +653,19 @@ module tb_rzf_top #(
     end
   end
 
+`define BIAS_RD_DEPOSIT(BANK) \
+  u_dut.u_spad.u_banks.g_ecc[BANK].u_bank.u_data_ram.u_model.rdata = \
+      u_dut.u_spad.u_banks.g_ecc[BANK].u_bank.u_data_ram.u_model.model_mem[ram_addr]; \
+  u_dut.u_spad.u_banks.g_ecc[BANK].u_bank.u_check_ram.u_model.rdata = \
+      u_dut.u_spad.u_banks.g_ecc[BANK].u_bank.u_check_ram.u_model.model_mem[ram_addr];
+
   // Bias read from the wrong place (+bias_rd_flip=BIT): in cycle 0 of a K-port read of a
   // bias pair (pairs 128 to 191), the first one after +bias_rd_reads earlier bias pair reads,
-  // the RAM address of the slot's even bank, data and check RAM alike, has one bit flipped for
-  // that cycle. The read port's own pipeline keeps the place it asked for.
+  // the slot's even bank reads the word at its RAM address with one bit flipped, data and
+  // check RAM alike. The read port's own pipeline keeps the place it asked for. A force on
+  // the RAM address is not seen in the Verilator build, where that input port is inlined, so
+  // the word of the flipped address is deposited into both RAM models' read registers in
+  // cycle 1 instead; a read changes nothing else in the RAM, so the bank sees the same.
   localparam int BIAS_PAIR_FIRST = 128;
   localparam int BIAS_PAIR_END = 192;
   localparam int KV_BANK_FIRST = 8;
@@ -614,32 +700,20 @@ module tb_rzf_top #(
           ram_addr = ram_addr ^ (8'(1) << bias_rd_bit);
           case (u_dut.k_rd_slot)
             0: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_check_ram.addr = ram_addr;
-              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+0].u_bank.u_check_ram.addr;
+              tick();
+              `BIAS_RD_DEPOSIT(KV_BANK_FIRST + 0)
             end
             1: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_check_ram.addr = ram_addr;
-              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+2].u_bank.u_check_ram.addr;
+              tick();
+              `BIAS_RD_DEPOSIT(KV_BANK_FIRST + 2)
             end
             2: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_check_ram.addr = ram_addr;
-              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+4].u_bank.u_check_ram.addr;
+              tick();
+              `BIAS_RD_DEPOSIT(KV_BANK_FIRST + 4)
             end
             default: begin
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_data_ram.addr = ram_addr;
-              force u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_check_ram.addr = ram_addr;
-              #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_data_ram.addr;
-              release u_dut.u_spad.u_banks.g_ecc[KV_BANK_FIRST+6].u_bank.u_check_ram.addr;
+              tick();
+              `BIAS_RD_DEPOSIT(KV_BANK_FIRST + 6)
             end
           endcase
           landed = 1'b1;
@@ -686,6 +760,8 @@ module tb_rzf_top #(
         $display("TB IF v_rd %0d %0d %0d", cycle, u_dut.v_rd_slot, u_dut.v_rd_pair);
       if (u_dut.o_rd_en && u_dut.o_rd_gnt)
         $display("TB IF o_rd %0d %0d %0d", cycle, u_dut.o_rd_bank, u_dut.o_rd_addr);
+      if (u_dut.n_rd_en && u_dut.n_rd_gnt)
+        $display("TB IF n_rd %0d %0d %0d", cycle, u_dut.n_rd_bank, u_dut.n_rd_addr);
       if (u_dut.fill_valid && u_dut.fill_ready)
         $display(
             "TB IF fill %0d %0d %0d %0d", cycle, u_dut.fill_kind, u_dut.fill_buf, u_dut.fill_tile
