@@ -353,6 +353,134 @@ def borrowed_build(folder, flop_draws):
 
 
 # ----------------------------------------------------------------------------
+# Chosen flip cases on a hierarchical flip build
+
+
+CASE_SUITES = ("inject", "safety")
+PICK_LIST = ROOT / "dv" / "tb" / "tb_flip_list.svh"
+
+
+def hier_pick_list(cells, path):
+    """The testbench's flip list of chosen flops with every reference into a hierarchical block taken out:
+    such a flop reads as 0 and its flip fails the run. Indices and labels stay as they are."""
+    blocks = set(hier_modules())
+    inside = {}
+
+    def in_block(name):
+        if name not in inside:
+            inside[name] = bool(set(instance_chain(re.sub(r"(\[\d+\])+$", "", name), cells)) & blocks)
+        return inside[name]
+
+    lines, dropped = [], set()
+    for line in PICK_LIST.read_text().splitlines():
+        match = re.search(r"u_dut\.([\w\[\].]+)", line)
+        if match is None or not in_block(match.group(1)):
+            lines.append(line)
+            continue
+        dropped.add(match.group(1))
+        indent = line[: len(line) - len(line.lstrip())]
+        if "return FLIP_SAMPLE_BITS'" in line:
+            lines.append(re.sub(r"FLIP_SAMPLE_BITS'\(u_dut\.[^;]*\);", "'0;", line))
+        elif re.match(r"\s*flip_value_\d+ = ", line):
+            lines.append(re.sub(r"= .*;", "= '0;", line))
+        elif line.lstrip().startswith("force "):
+            lines.append(f'{indent}fail("flop {match.group(1)} lies in a hierarchical block of this build");')
+        elif line.lstrip().startswith("release "):
+            lines.append(f"{indent};")
+        else:
+            raise ValueError(f"unparsed flip list line: {line}")
+    text = "// Made by dv/tests/campaign.py from dv/tb/tb_flip_list.svh for a hierarchical build; do not edit\n"
+    text += "\n".join(lines) + "\n"
+    if not path.is_file() or path.read_text() != text:
+        path.write_text(text)
+    return sorted(dropped)
+
+
+def case_build(build_dir, cells, verilator):
+    """The full configuration with the flip injector, the bound checkers and the perf probe, built with the
+    hierarchical blocks of the CI build of the testbench."""
+    out = build_dir / "cases_hier"
+    out.mkdir(parents=True, exist_ok=True)
+    dropped = hier_pick_list(cells, out / "tb_flip_list.svh")
+    if dropped:
+        log(f"flops left out, inside hierarchical blocks: {', '.join(dropped)}")
+    arguments, dirs, checkers = run_top.rtl_arguments()
+    flags = tj.CONFIGS[CONFIG]
+    tb_files = run_top.TB_FILES + run_top.PROBE_FILES
+    command = [
+        verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
+        "--build-jobs", str(BUILD_JOBS), "--Mdir", str(out / "obj"), "--top-module", run_top.TB_TOP,
+        f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}", f"-GRZF_HAS_SAFETY={flags['safety']}",
+        "+define+RZF_TB_FLIP", f"+incdir+{out}", "--hierarchical", str(HIER_CONFIG),
+    ] + arguments + checkers + tb_files
+    binary = out / "obj" / f"V{run_top.TB_TOP}"
+    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + list((ROOT / "rtl" / "include").glob("*.vh"))
+    inputs += list((ROOT / "rtl").glob("*.f")) + [ROOT / name for name in checkers + tb_files]
+    inputs += [out / "tb_flip_list.svh", HIER_CONFIG]
+    stamp = out / "command"
+    if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command)
+            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)):
+        return binary
+    log(f"building the hierarchical flip testbench for the chosen flips in {out}")
+    start = time.monotonic()
+    with open(out / "build.log", "w") as build_log:
+        build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
+        build_log.flush()
+        code = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT).returncode
+    if code != 0 or not binary.is_file():
+        raise RuntimeError(f"flip testbench build failed, see {out / 'build.log'}")
+    stamp.write_text(" ".join(command))
+    log(f"built in {time.monotonic() - start:.0f} s")
+    return binary
+
+
+def run_cases(arguments, build_dir):
+    """Top-level cases of the inject and safety suites, chosen by name pattern, on the hierarchical flip
+    build, checked as run_top.py checks them. Returns the exit code."""
+    import fnmatch
+    import types
+
+    entries = [entry for suite in CASE_SUITES for entry in run_top.load_cases(suite)]
+    chosen = [entry for entry in entries
+              if any(fnmatch.fnmatchcase(entry["name"], pattern) for pattern in arguments.cases)]
+    if not chosen:
+        log(f"no case matches {' '.join(arguments.cases)}")
+        log("0 passed, 1 failed")
+        return 1
+    try:
+        _, cells = flop_list(build_dir)
+        binary = case_build(build_dir, cells, arguments.verilator)
+    except (RuntimeError, ValueError, OSError, subprocess.CalledProcessError) as error:
+        log(f"cases could not run: {type(error).__name__}: {error}")
+        log(f"0 passed, {len(chosen)} failed")
+        return 1
+    work = build_dir / "cases_hier" / "cases"
+    options = types.SimpleNamespace(dut=[], timeout=900)
+    passed = failed = 0
+
+    def one(entry):
+        try:
+            return entry, run_top.run_case(entry, binary, work, options)
+        except Exception as error:  # a case that cannot run fails
+            return entry, error
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        for entry, result in pool.map(one, chosen):
+            if isinstance(result, Exception):
+                log(f"FAIL {entry['name']}: could not run: {type(result).__name__}: {result}")
+                failed += 1
+                continue
+            case, outcome = result
+            log(outcome.summary_line(case))
+            for detail in outcome.details[:12]:
+                log(f"    {detail}")
+            passed += outcome.passed
+            failed += not outcome.passed
+    log(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+# ----------------------------------------------------------------------------
 # Jobs and scripts
 
 
@@ -843,6 +971,9 @@ def main():
                              "other draw can run on it with --flip-build")
     parser.add_argument("--flip-build", help="run on the flattened flip build of another campaign (its build "
                         "folder or one flip_* folder in it), whose flip list must hold every drawn flop")
+    parser.add_argument("--cases", nargs="+", metavar="PATTERN",
+                        help="run these top-level cases of the inject and safety suites on a hierarchical flip "
+                             "build instead of a campaign; a flop inside a hierarchical block cannot be flipped there")
     parser.add_argument("--fresh", action="store_true",
                         help="start again instead of taking the runs of an earlier results_seedN.jsonl")
     parser.add_argument("--stop-at", help="start no run after this UTC time (HH:MM); a campaign stopped so fails")
@@ -851,6 +982,8 @@ def main():
 
     build_dir = pathlib.Path(arguments.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
+    if arguments.cases:
+        return run_cases(arguments, build_dir)
     summary = pathlib.Path(arguments.summary) if arguments.summary else build_dir / "summary.txt"
     summary.unlink(missing_ok=True)
     try:
