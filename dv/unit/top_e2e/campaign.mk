@@ -57,3 +57,12 @@ $(BUILD)/unit/top_campaign_ci/result: FORCE
 	  echo "FAIL $$(tail -n 1 $(@D)/run.log), see $(@D)/run.log" > $@; \
 	fi
 	@sed 's/^/top_campaign_ci: /' $@
+
+# Chosen flip and safety cases (name patterns in INJECT_CASES) on a
+# hierarchical flip build with the bound checkers, for when the flattened
+# build of make top-inject is not at hand. A flop inside a hierarchical block
+# cannot be flipped there, and a case that needs one fails.
+INJECT_CASES ?= flip_*
+.PHONY: top-inject-hier
+top-inject-hier:
+	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_cases --jobs 2 --cases $(INJECT_CASES)
