@@ -398,7 +398,8 @@ def hier_pick_list(cells, path):
 
 def case_build(build_dir, cells, verilator):
     """The full configuration with the flip injector, the bound checkers and the perf probe, built with the
-    hierarchical blocks of the CI build of the testbench."""
+    hierarchical blocks of the CI build of the testbench. The C++ is compiled without optimization to
+    shorten the build, because a chosen case is one short job."""
     out = build_dir / "cases_hier"
     out.mkdir(parents=True, exist_ok=True)
     dropped = hier_pick_list(cells, out / "tb_flip_list.svh")
@@ -412,6 +413,7 @@ def case_build(build_dir, cells, verilator):
         "--build-jobs", str(BUILD_JOBS), "--Mdir", str(out / "obj"), "--top-module", run_top.TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}", f"-GRZF_HAS_SAFETY={flags['safety']}",
         "+define+RZF_TB_FLIP", f"+incdir+{out}", "--hierarchical", str(HIER_CONFIG),
+        "-MAKEFLAGS", "OPT_FAST=-O0",
     ] + arguments + checkers + tb_files
     binary = out / "obj" / f"V{run_top.TB_TOP}"
     inputs = [path for folder in dirs for path in folder.glob("*.v*")] + list((ROOT / "rtl" / "include").glob("*.vh"))
