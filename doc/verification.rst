@@ -182,6 +182,7 @@ command                      runs
 ``make top-test``            the directed cases in one run, one line each
 ``make top-safety``          the safety cases in one run
 ``make top-inject``          the bit-flip cases on the ``full_flip`` build (not part of CI)
+``make top-inject-hier``     chosen cases (``INJECT_CASES``) on the hierarchical flip build
 ``make top-perf``            the short throughput runs
 ``make top-perf-full``       the full-size throughput runs (long; not part of CI)
 ``run_top.py NAME ...``      chosen cases; names may be shell patterns
@@ -624,6 +625,15 @@ armed after twelve read requests). Each expects one class 4 event and an
 exact output, with every written beat compared with the model
 (``every_write_exact``). A sequencer-pair mismatch restarts the job
 (``RECOVERIES`` 1); a DMA-pair mismatch recovers inside the DMA.
+``ls_seq_cmp_bank_release`` flips the sequencer pair's comparator input in
+the cycle in which the main copy releases an O bank. The testbench
+deposits that flip into the fault manager's injection flop, which drives
+the pair's ``ls_inject_cmp`` for the cycle as a register injection would.
+A force on the pair's own ``ls_inject_cmp`` port is not seen by the
+comparator in the Verilator build, because the port is inlined (a small
+model of the same connection shows it), and with that force the case ended
+bit-exact with no event. The operation now fails unless the pair's
+mismatch follows within three cycles.
 ``ls_seq_restart_limit`` flips the sequencer pair's comparator input three
 times in one job, each re-arm on the previous event, and expects two
 restarts (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
@@ -669,6 +679,28 @@ when a chosen flop is missing. The flip is made just after a clock edge
 and released just before the next, so the next edge samples the flipped
 value and the flop then updates as usual, which is a single-event upset.
 
+A flip that must meet one particular transfer waits for it instead of
+counting cycles (``+flip_when``). After the arming by slices or read beats,
+the testbench waits for the next scratchpad read granted on the named port
+and buffer, or for the next V unit in the third level of the tile-sum tree,
+and flips that many cycles later (``+flip_when_lag``). A read granted in
+cycle ``G`` sits in its bank's word register in cycle ``G + 2``, so the
+bank-word cases flip with a lag of 2, and the testbench fails the run when
+the register then holds no read. The flip stays a one-cycle force of the
+flop, so such a case still tests one upset, only placed where it matters.
+
+A flattened flip build did not finish within 50 minutes on the loaded
+machine of this round. ``make top-inject-hier`` runs the same cases on a flip build that
+keeps the hierarchical blocks of the CI build (the PEs, the FP32 multiplier
+and the output row sum), with the bound checkers and the perf probe, and
+compiles its C++ without optimization. It took 337 s to build on a machine
+loaded four times over, and a flip case then takes 35 to 105 s of
+simulation. A force cannot reach into a hierarchical block, so the two
+chosen flops inside PEs (``score_acc`` and ``out_acc``) are taken out of
+that build's flip list, and a case that flips one of them fails there. The
+driver is ``campaign.py --cases``, which builds the case with the host flows
+of ``run_top.py`` and checks it in exactly the same way.
+
 Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
 when the flip is caught with one event of the expected class and the job
 finishes bit-exact, or when it is not caught and the outputs are unchanged
@@ -707,11 +739,14 @@ timing changes.
      - pass (one lockstep event)
    * - ``flip_tile_sum`` (live)
      - copy A of the V tile-sum tree, third level (``s3_sum``), bit 27,
-       in the first cycle after 600 read beats in which that register
-       takes a new value (``+flip_on_change``), so that the next adder
-       level reads the flipped sum
-     - one tile-sum refetch (class 6), landing ``tile_sum``; not run on
-       this tree (see below)
+       in the first cycle after 600 read beats in which a V unit is in
+       that level (``+flip_when=v_tree_s3``), so that the next adder
+       level reads the flipped sum. The register takes new values on K
+       units too, when nothing reads it, so a trigger on a change alone
+       can meet a K unit
+     - one tile-sum refetch (class 6), landing ``tile_sum``; pass
+       (``make top-inject-hier``), flip in cycle 2,052 and the refetch
+       85 cycles later
 
 The cases of ``top_inject_flips.json`` name the events they expect, per
 class, together with ``FAULT_RECOVERED`` and ``FAULT_REFETCHED``, and are
@@ -742,6 +777,9 @@ landing          what the logs must show
                  cycle
 ``bias_burst``   a bias burst on the flipped tracker's ID part-received at
                  the flip, and a tracker parity error after it
+``bank_q_read``  a read of buffer 0 (Q), slot 0 (K or V) or O bank 0 granted
+and the others   on that port in cycle ``F - 2``, so that the flipped word
+                 register holds it
 ================ =============================================================
 
 .. list-table::
@@ -798,8 +836,8 @@ landing          what the logs must show
        address window), so that the rest of the burst is steered by the
        flipped row
      - one tracker parity error, the fill fetched again (class 6,
-       ``FAULT_REFETCHED`` 1), no rollback; not run on this tree (see
-       below)
+       ``FAULT_REFETCHED`` 1), no rollback; pass (``make
+       top-inject-hier``), parity error one cycle after the flip
    * - ``flip_bias_read_addr``
      - job with a bias plane; the RAM address of the even bank of the
        slot (data and check RAM), bit 0, in cycle 0 of the fifth bias pair
@@ -813,7 +851,33 @@ landing          what the logs must show
      - the address-qualified check bits make the word uncorrectable (tag
        bit 1 differs), and the read is refetched or its slice fails its
        check and re-runs (class 6 or 2, at most one of each), bit-exact at
-       the end; not run on this tree (see below)
+       the end; pass (``make top-inject-hier``) with an uncorrectable K/V
+       report three cycles after the read and one refetch
+   * - ``flip_q_bank_word``
+     - the word register of Q buffer 0 bank 0 after its decoder
+       (``g_ecc[0].u_bank.bank_rdata_s2``), bit 210, two cycles after a Q
+       read of buffer 0 granted after the eighth slice issue (landing
+       ``bank_q_read``)
+     - the Q read parity, formed from the decoder's output, catches it at
+       the score check (class 2), one rollback; pass (``make
+       top-inject-hier``)
+   * - ``flip_k_bank_word``, ``flip_v_bank_word``
+     - the word register of K/V slot 0 bank 0, bit 14, two cycles after a
+       K read, or a V read, of slot 0 (landings ``bank_k_read`` and
+       ``bank_v_read``)
+     - a score check failure (class 2) for K and an output check failure
+       (class 3) for V, one rollback each; pass (``make top-inject-hier``)
+   * - ``flip_o_bank_word``
+     - the word register of O bank 0, ECC bank 0, bit 30, two cycles after
+       the output array's read of O bank 0 (landing ``bank_o_read``)
+     - an output check failure (class 3), one rollback; pass (``make
+       top-inject-hier``)
+   * - ``flip_o_read_drain`` (``top_inject_drain.json``)
+     - 16 queries and 64 keys; the same register, bit 30, two cycles after
+       the first normalizer read of O bank 0 after the fourth slice issue,
+       which is pass 0 of the block's drain
+     - the drain check fails and the normalizer pair drains again (class
+       3, ``RECOVERIES`` 0), bit-exact; pass (``make top-inject-hier``)
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
