@@ -296,7 +296,6 @@ def build(build_dir, flops, verilator, cells=None):
         blocks, flattened = hier_config(flops, cells, config)
         log(f"hierarchical blocks: {', '.join(blocks)}" + (f"; flattened for the draw: {', '.join(flattened)}"
                                                            if flattened else ""))
-    binary = out / "obj" / f"V{run_top.TB_TOP}"
     arguments, dirs, _ = run_top.rtl_arguments()
     flags = tj.CONFIGS[CONFIG]
     command = [
@@ -310,12 +309,20 @@ def build(build_dir, flops, verilator, cells=None):
     inputs += [ROOT / name for name in run_top.TB_FILES] + [out / "tb_flip_list.svh"]
     if hierarchical:
         inputs.append(config)
+    return compile_testbench(out, command, inputs, f"the {'hierarchical' if hierarchical else 'flattened'} flip "
+                             f"testbench for {len(flops)} flops in {out} "
+                             f"({'about 5' if hierarchical else 'about 15 to 30'} minutes)")
+
+
+def compile_testbench(out, command, inputs, what):
+    """Run a Verilator build into out/obj unless its binary is newer than every input and was made by the
+    same command. Returns the binary."""
+    binary = out / "obj" / f"V{run_top.TB_TOP}"
     stamp = out / "command"
     if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command)
             and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)):
         return binary
-    log(f"building the {'hierarchical' if hierarchical else 'flattened'} flip testbench for {len(flops)} flops "
-        f"in {out} ({'about 5' if hierarchical else 'about 15 to 30'} minutes)")
+    log(f"building {what}")
     start = time.monotonic()
     with open(out / "build.log", "w") as build_log:
         build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
@@ -415,25 +422,10 @@ def case_build(build_dir, cells, verilator):
         "+define+RZF_TB_FLIP", f"+incdir+{out}", "--hierarchical", str(HIER_CONFIG),
         "-MAKEFLAGS", "OPT_FAST=-O0",
     ] + arguments + checkers + tb_files
-    binary = out / "obj" / f"V{run_top.TB_TOP}"
     inputs = [path for folder in dirs for path in folder.glob("*.v*")] + list((ROOT / "rtl" / "include").glob("*.vh"))
     inputs += list((ROOT / "rtl").glob("*.f")) + [ROOT / name for name in checkers + tb_files]
     inputs += [out / "tb_flip_list.svh", HIER_CONFIG]
-    stamp = out / "command"
-    if (binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command)
-            and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs)):
-        return binary
-    log(f"building the hierarchical flip testbench for the chosen flips in {out}")
-    start = time.monotonic()
-    with open(out / "build.log", "w") as build_log:
-        build_log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
-        build_log.flush()
-        code = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT).returncode
-    if code != 0 or not binary.is_file():
-        raise RuntimeError(f"flip testbench build failed, see {out / 'build.log'}")
-    stamp.write_text(" ".join(command))
-    log(f"built in {time.monotonic() - start:.0f} s")
-    return binary
+    return compile_testbench(out, command, inputs, f"the hierarchical flip testbench for the chosen flips in {out}")
 
 
 def run_cases(arguments, build_dir):
