@@ -1071,12 +1071,31 @@ of the testbench does. A force cannot reach into a hierarchical block, so
 the campaign writes the build's own configuration from the draw: a block
 that holds a drawn flop is flattened, and its submodules that hold none
 become blocks of their own when every instance of them lies inside a
-block. For seed 1 the draw holds a flop of an output PE's ``rzf_dot4`` and
-one of an output row sum's adder, so ``rzf_out_pe`` and ``rzf_out_rowsum``
-are flattened, the output PE's multipliers (``rzf_p16_mul4``) become a
-block, and ``rzf_score_pe``, ``rzf_score_csum_pe`` and ``rzf_fp32_mul``
-stay blocks. The classes, the failing rules and the summary are those of
-the full campaign.
+block. On this tree's population the seed 1 draw holds no flop inside
+those blocks, so every block of ``tb_hier.vlt`` stays one. The classes, the
+failing rules and the summary are those of the full campaign.
+
+=========== ==================================================================
+draw        flop and bit
+=========== ==================================================================
+``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[21]``
+            bit 7
+``F0001``   ``u_score.u_drain.sa_dr_odd_s1`` bit 342
+``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[6]`` bit 0
+``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[25]``
+            bit 34
+``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[25]``
+            bit 22
+``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[6]`` bit 470
+``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_add[3].u_add.add_exp_s1``
+            bit 7
+``F0007``   ``u_softmax.u_main.g_lane[10].u_exp2.exp2_result_s5`` bit 14
+=========== ==================================================================
+
+The full campaign's flattened build also lists these eight flops
+(``--build-also``), so ``make top-campaign-ci-flat`` can run the same draw
+on that build when the hierarchical one is not at hand. It is a check of
+the draw, not a stand-in for the CI test.
 
 The summary (``summary.txt`` in ``$(BUILD)/campaign``) gives the counts per
 class and per unit (the top-level instance that owns the flop, or the
@@ -1106,13 +1125,18 @@ flip recovered in 818 lost cycles but 3.66 key tiles. Both are listed as
 misses. Its silent corruptions, and that of the earlier CI draw, are listed
 below.
 
-The campaign over the present population and job (1,491 distinct flops and
-elements among its 2,000 drawn flop flips) was started with
-``CAMPAIGN_STOP_AT`` on the RTL of this tree. Its flattened build had
-not finished at the stop time on a machine loaded far beyond its eight cores, so it
-made none of its 2,500 runs. The build folder is kept, and a later
-``make top-campaign`` on the same folder reuses the build and takes up the
-results from there.
+The campaign over the present population and job was started on this
+tree with ``make top-campaign CAMPAIGN_JOBS=2 CAMPAIGN_STOP_AT=11:40``. Its
+2,000 flop flips fall on 1,504 distinct flops and elements, and with the
+six further flops of the CI draw its flattened build lists 1,510. Verilator
+wrote that build's C++ in six minutes, but the two optimized compile units
+(88 and 97 MB of C++) were still compiling after 45 minutes on a machine
+loaded about four times over with no memory to spare, so the build was
+stopped to let the chosen flip cases build and run instead. The campaign
+therefore made none of its 2,500 runs on this tree, and there are no
+classes, recovered fraction, lost cycles or misses to give for it. The
+requirement of at least 99.5% of past-the-bound flips detected and
+recovered is unmeasured.
 
 .. list-table::
    :header-rows: 1
