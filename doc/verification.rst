@@ -96,7 +96,7 @@ plusarg                             default     meaning
 ``+flip_on_change``                 off         then wait for the flop to take a new value
 ``+flip_burst_id=``, ``_lo=``,      none        then wait for the first beat (not the last) of
 ``_hi=``                                        a burst on this ID from a request in [lo, hi)
-``+flip_when=``                      none        then wait for an event: a read granted on a
+``+flip_when=``                     none        then wait for an event: a read granted on a
                                                 scratchpad port (``q_read``, ``k_read``,
                                                 ``v_read``, ``o_read``, ``n_read``) or a V unit
                                                 in the tile-sum tree's third level
@@ -700,6 +700,18 @@ chosen flops inside PEs (``score_acc`` and ``out_acc``) are taken out of
 that build's flip list, and a case that flips one of them fails there. The
 driver is ``campaign.py --cases``, which builds the case with the host flows
 of ``run_top.py`` and checks it in exactly the same way.
+
+On this tree ``make top-inject-hier`` passed the nine cases changed in this
+round (the four bank-word cases, ``flip_o_read_drain``, ``flip_tile_sum``,
+``flip_bias_row_dest``, ``flip_bias_read_addr`` and
+``ls_seq_cmp_bank_release``) and six of the unchanged ones
+(``flip_softmax_main``, ``flip_softmax_shadow``, ``flip_config_parity``,
+``flip_score_q_parity``, ``flip_k_operand`` and ``flip_q_operand``).
+``flip_p_buffer`` and ``flip_p_operand`` hit the 900-second wall-clock
+limit after about 1,270 cycles while the machine had no free memory, so
+they count as failed runs and are unconfirmed. The other flip cases, the
+read-DMA flip cases and the other sequencer-pair cases were not run on
+this build.
 
 Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
 when the flip is caught with one event of the expected class and the job
