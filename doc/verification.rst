@@ -708,8 +708,9 @@ round (the four bank-word cases, ``flip_o_read_drain``, ``flip_tile_sum``,
 (``flip_softmax_main``, ``flip_softmax_shadow``, ``flip_config_parity``,
 ``flip_score_q_parity``, ``flip_k_operand`` and ``flip_q_operand``).
 ``flip_p_buffer`` and ``flip_p_operand`` hit the 900-second wall-clock
-limit after about 1,270 cycles while the machine had no free memory, so
-they count as failed runs and are unconfirmed. The other flip cases, the
+limit while the machine had no free memory (the first had reached cycle
+1,266, the second had logged nothing), so they count as failed runs and
+are unconfirmed. The other flip cases, the
 read-DMA flip cases and the other sequencer-pair cases were not run on
 this build.
 
