@@ -1122,9 +1122,32 @@ A failing run keeps its script, log, memory dump and trace in
 The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
 flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
 62 simulations in 2 to 7 minutes. The present draw has fewer flips because
-each run of the 128-query job is several times longer, and its build
-flattens the output PEs. It has not been built or timed yet, so it stays in
-the known failures until it runs within the CI time and passes.
+each run of the 128-query job is several times longer. On this tree
+(``make build/unit/top_campaign_ci/result``) its build took 1,946 s on a
+machine loaded about four times over, and its 12 flips then ran in 44 s
+with none failing:
+
+================= ======= ===================================================
+draws             runs    class
+================= ======= ===================================================
+``F0000`` to      6       masked (the two normalizer buffer words of the
+``F0005``                 shadow copy, one of the main copy, the score
+                          drain, a read tracker's destination and a
+                          write-DMA FIFO entry)
+``F0006``         1       recovered, class 3, 222 lost cycles, 1.00 key
+                          tiles (the output checksum PE's adder)
+``F0007``         1       recovered, class 4, 185 lost cycles, 0.80 key
+                          tiles (an exp2 lane of the main softmax copy)
+``S0000``,        2       corrected (O words), no lost cycles
+``S0003``
+``S0001``,        2       not injected: neither the Q word nor the K/V word
+``S0002``                 was written again after any of the eight arm
+                          delays drawn for it
+================= ======= ===================================================
+
+No run was a silent corruption, a corruption after an event, a hang or
+unclassified, and both recoveries lie within 1,200 lost cycles and two key
+tiles.
 
 The last figures of the full campaign are of the earlier population, with
 plain flops only (269,724 bits), and of the 32-query flop job. That
