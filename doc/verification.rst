@@ -96,6 +96,14 @@ plusarg                             default     meaning
 ``+flip_on_change``                 off         then wait for the flop to take a new value
 ``+flip_burst_id=``, ``_lo=``,      none        then wait for the first beat (not the last) of
 ``_hi=``                                        a burst on this ID from a request in [lo, hi)
+``+flip_when=``                     none        then wait for an event: a read granted on a
+                                                scratchpad port (``q_read``, ``k_read``,
+                                                ``v_read``, ``o_read``, ``n_read``) or a V unit
+                                                in the tile-sum tree's third level
+                                                (``v_tree_s3``)
+``+flip_when_unit=``                0           buffer, slot or O bank of a read event
+``+flip_when_lag=``                 0           cycles from the event to the flip (2 puts a read
+                                                in its bank's word register, checked)
 ``+bias_rd_flip=``                  none        flip this RAM address bit of a bias pair read
 ``+bias_rd_reads=``                 0           after this many bias pair reads
 ``+if_log``                         off         log the unit-interface transfers (``full_flip``
@@ -174,6 +182,7 @@ command                      runs
 ``make top-test``            the directed cases in one run, one line each
 ``make top-safety``          the safety cases in one run
 ``make top-inject``          the bit-flip cases on the ``full_flip`` build (not part of CI)
+``make top-inject-hier``     chosen cases (``INJECT_CASES``) on the hierarchical flip build
 ``make top-perf``            the short throughput runs
 ``make top-perf-full``       the full-size throughput runs (long; not part of CI)
 ``run_top.py NAME ...``      chosen cases; names may be shell patterns
@@ -629,6 +638,15 @@ exact output, with every written beat compared with the model
 (``every_write_exact``). A sequencer-pair mismatch reloads the pair from
 its record, or restarts the job when the record cannot back a reload
 (``RECOVERIES`` 1 either way); a DMA-pair mismatch recovers inside the DMA.
+``ls_seq_cmp_bank_release`` flips the sequencer pair's comparator input in
+the cycle in which the main copy releases an O bank. The testbench
+deposits that flip into the fault manager's injection flop, which drives
+the pair's ``ls_inject_cmp`` for the cycle as a register injection would.
+A force on the pair's own ``ls_inject_cmp`` port is not seen by the
+comparator in the Verilator build, because the port is inlined (a small
+model of the same connection shows it), and with that force the case ended
+bit-exact with no event. The operation now fails unless the pair's
+mismatch follows within three cycles.
 ``ls_seq_restart_limit`` flips the sequencer pair's comparator input three
 times in one job, each re-arm on the previous event, and expects two
 recoveries (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
@@ -844,6 +862,41 @@ when a chosen flop is missing. The flip is made just after a clock edge
 and released just before the next, so the next edge samples the flipped
 value and the flop then updates as usual, which is a single-event upset.
 
+A flip that must meet one particular transfer waits for it instead of
+counting cycles (``+flip_when``). After the arming by slices or read beats,
+the testbench waits for the next scratchpad read granted on the named port
+and buffer, or for the next V unit in the third level of the tile-sum tree,
+and flips that many cycles later (``+flip_when_lag``). A read granted in
+cycle ``G`` sits in its bank's word register in cycle ``G + 2``, so the
+bank-word cases flip with a lag of 2, and the testbench fails the run when
+the register then holds no read. The flip stays a one-cycle force of the
+flop, so such a case still tests one upset, only placed where it matters.
+
+A flattened flip build did not finish within 50 minutes on the loaded
+machine of this round. ``make top-inject-hier`` runs the same cases on a flip build that
+keeps the hierarchical blocks of the CI build (the PEs, the FP32 multiplier
+and the output row sum), with the bound checkers and the perf probe, and
+compiles its C++ without optimization. It took 337 s to build on a machine
+loaded four times over, and a flip case then takes 35 to 105 s of
+simulation. A force cannot reach into a hierarchical block, so the two
+chosen flops inside PEs (``score_acc`` and ``out_acc``) are taken out of
+that build's flip list, and a case that flips one of them fails there. The
+driver is ``campaign.py --cases``, which builds the case with the host flows
+of ``run_top.py`` and checks it in exactly the same way.
+
+On this tree ``make top-inject-hier`` passed the nine cases changed in this
+round (the four bank-word cases, ``flip_o_read_drain``, ``flip_tile_sum``,
+``flip_bias_row_dest``, ``flip_bias_read_addr`` and
+``ls_seq_cmp_bank_release``) and six of the unchanged ones
+(``flip_softmax_main``, ``flip_softmax_shadow``, ``flip_config_parity``,
+``flip_score_q_parity``, ``flip_k_operand`` and ``flip_q_operand``).
+``flip_p_buffer`` and ``flip_p_operand`` hit the 900-second wall-clock
+limit while the machine had no free memory (the first had reached cycle
+1,266, the second had logged nothing), so they count as failed runs and
+are unconfirmed. The other flip cases, the
+read-DMA flip cases and the other sequencer-pair cases were not run on
+this build.
+
 Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
 when the flip is caught with one event of the expected class and the job
 finishes bit-exact, or when it is not caught and the outputs are unchanged
@@ -882,11 +935,14 @@ timing changes.
      - pass (one lockstep event)
    * - ``flip_tile_sum`` (live)
      - copy A of the V tile-sum tree, third level (``s3_sum``), bit 27,
-       in the first cycle after 600 read beats in which that register
-       takes a new value (``+flip_on_change``), so that the next adder
-       level reads the flipped sum
-     - one tile-sum refetch (class 6), landing ``tile_sum``; not run on
-       this tree (see below)
+       in the first cycle after 600 read beats in which a V unit is in
+       that level (``+flip_when=v_tree_s3``), so that the next adder
+       level reads the flipped sum. The register takes new values on K
+       units too, when nothing reads it, so a trigger on a change alone
+       can meet a K unit
+     - one tile-sum refetch (class 6), landing ``tile_sum``; pass
+       (``make top-inject-hier``), flip in cycle 2,052 and the refetch
+       85 cycles later
 
 The cases of ``top_inject_flips.json`` name the events they expect, per
 class, together with ``FAULT_RECOVERED`` and ``FAULT_REFETCHED``, and are
@@ -917,6 +973,9 @@ landing          what the logs must show
                  cycle
 ``bias_burst``   a bias burst on the flipped tracker's ID part-received at
                  the flip, and a tracker parity error after it
+``bank_q_read``  a read of buffer 0 (Q), slot 0 (K or V) or O bank 0 granted
+and the others   on that port in cycle ``F - 2``, so that the flipped word
+                 register holds it
 ================ =============================================================
 
 .. list-table::
@@ -973,19 +1032,48 @@ landing          what the logs must show
        address window), so that the rest of the burst is steered by the
        flipped row
      - one tracker parity error, the fill fetched again (class 6,
-       ``FAULT_REFETCHED`` 1), no rollback; not run on this tree (see
-       below)
+       ``FAULT_REFETCHED`` 1), no rollback; pass (``make
+       top-inject-hier``), parity error one cycle after the flip
    * - ``flip_bias_read_addr``
      - job with a bias plane; the RAM address of the even bank of the
        slot (data and check RAM), bit 0, in cycle 0 of the fifth bias pair
        read on the K port, so that the bank reads the neighbouring bias
        pair while the read port's pipeline keeps the place it asked for.
-       No flop lies between the K port and the RAM address, so this is a
-       force on that net rather than a flip of the flop list
+       No flop lies between the K port and the RAM address, and a force on
+       that inlined input port does not take in the Verilator build, so the
+       testbench deposits the words of the flipped address into the data
+       and check RAM models' read registers in cycle 1, which is what the
+       bank reads with the address flipped
      - the address-qualified check bits make the word uncorrectable (tag
        bit 1 differs), and the read is refetched or its slice fails its
        check and re-runs (class 6 or 2, at most one of each), bit-exact at
-       the end; not run on this tree (see below)
+       the end; pass (``make top-inject-hier``) with an uncorrectable K/V
+       report three cycles after the read and one refetch
+   * - ``flip_q_bank_word``
+     - the word register of Q buffer 0 bank 0 after its decoder
+       (``g_ecc[0].u_bank.bank_rdata_s2``), bit 210, two cycles after a Q
+       read of buffer 0 granted after the eighth slice issue (landing
+       ``bank_q_read``)
+     - the Q read parity, formed from the decoder's output, catches it at
+       the score check (class 2), one rollback; pass (``make
+       top-inject-hier``)
+   * - ``flip_k_bank_word``, ``flip_v_bank_word``
+     - the word register of K/V slot 0 bank 0, bit 14, two cycles after a
+       K read, or a V read, of slot 0 (landings ``bank_k_read`` and
+       ``bank_v_read``)
+     - a score check failure (class 2) for K and an output check failure
+       (class 3) for V, one rollback each; pass (``make top-inject-hier``)
+   * - ``flip_o_bank_word``
+     - the word register of O bank 0, ECC bank 0, bit 30, two cycles after
+       the output array's read of O bank 0 (landing ``bank_o_read``)
+     - an output check failure (class 3), one rollback; pass (``make
+       top-inject-hier``)
+   * - ``flip_o_read_drain`` (``top_inject_drain.json``)
+     - 16 queries and 64 keys; the same register, bit 30, two cycles after
+       the first normalizer read of O bank 0 after the fourth slice issue,
+       which is pass 0 of the block's drain
+     - the drain check fails and the normalizer pair drains again (class
+       3, ``RECOVERIES`` 0), bit-exact; pass (``make top-inject-hier``)
 
 The cases of ``top_inject_seqout.json`` flip a register of the sequencer
 pair's main copy in the cycle in which it takes a new value, so that the
@@ -1211,12 +1299,31 @@ of the testbench does. A force cannot reach into a hierarchical block, so
 the campaign writes the build's own configuration from the draw: a block
 that holds a drawn flop is flattened, and its submodules that hold none
 become blocks of their own when every instance of them lies inside a
-block. For seed 1 the draw holds a flop of an output PE's ``rzf_dot4`` and
-one of an output row sum's adder, so ``rzf_out_pe`` and ``rzf_out_rowsum``
-are flattened, the output PE's multipliers (``rzf_p16_mul4``) become a
-block, and ``rzf_score_pe``, ``rzf_score_csum_pe`` and ``rzf_fp32_mul``
-stay blocks. The classes, the failing rules and the summary are those of
-the full campaign.
+block. On this tree's population the seed 1 draw holds no flop inside
+those blocks, so every block of ``tb_hier.vlt`` stays one. The classes, the
+failing rules and the summary are those of the full campaign.
+
+=========== ==================================================================
+draw        flop and bit
+=========== ==================================================================
+``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[21]``
+            bit 7
+``F0001``   ``u_score.u_drain.sa_dr_odd_s1`` bit 342
+``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[6]`` bit 0
+``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[25]``
+            bit 34
+``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[25]``
+            bit 22
+``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[6]`` bit 470
+``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_add[3].u_add.add_exp_s1``
+            bit 7
+``F0007``   ``u_softmax.u_main.g_lane[10].u_exp2.exp2_result_s5`` bit 14
+=========== ==================================================================
+
+The full campaign's flattened build also lists these eight flops
+(``--build-also``), so ``make top-campaign-ci-flat`` can run the same draw
+on that build when the hierarchical one is not at hand. It is a check of
+the draw, not a stand-in for the CI test.
 
 The summary (``summary.txt`` in ``$(BUILD)/campaign``) gives the counts per
 class and per unit (the top-level instance that owns the flop, or the
@@ -1230,9 +1337,32 @@ A failing run keeps its script, log, memory dump and trace in
 The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
 flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
 62 simulations in 2 to 7 minutes. The present draw has fewer flips because
-each run of the 128-query job is several times longer, and its build
-flattens the output PEs. It has not been built or timed yet, so it stays in
-the known failures until it runs within the CI time and passes.
+each run of the 128-query job is several times longer. On this tree
+(``make build/unit/top_campaign_ci/result``) its build took 1,946 s on a
+machine loaded about four times over, and its 12 flips then ran in 44 s
+with none failing:
+
+================= ======= ===================================================
+draws             runs    class
+================= ======= ===================================================
+``F0000`` to      6       masked (the two normalizer buffer words of the
+``F0005``                 shadow copy, one of the main copy, the score
+                          drain, a read tracker's destination and a
+                          write-DMA FIFO entry)
+``F0006``         1       recovered, class 3, 222 lost cycles, 1.00 key
+                          tiles (the output checksum PE's adder)
+``F0007``         1       recovered, class 4, 185 lost cycles, 0.80 key
+                          tiles (an exp2 lane of the main softmax copy)
+``S0000``,        2       corrected (O words), no lost cycles
+``S0003``
+``S0001``,        2       not injected: neither the Q word nor the K/V word
+``S0002``                 was written again after any of the eight arm
+                          delays drawn for it
+================= ======= ===================================================
+
+No run was a silent corruption, a corruption after an event, a hang or
+unclassified, and both recoveries lie within 1,200 lost cycles and two key
+tiles.
 
 The last figures of the full campaign are of the earlier population, with
 plain flops only (269,724 bits), and of the 32-query flop job. That
@@ -1246,13 +1376,18 @@ flip recovered in 818 lost cycles but 3.66 key tiles. Both are listed as
 misses. Its silent corruptions, and that of the earlier CI draw, are listed
 below.
 
-The campaign over the present population and job (1,491 distinct flops and
-elements among its 2,000 drawn flop flips) was started with
-``CAMPAIGN_STOP_AT`` on the RTL of this tree. Its flattened build had
-not finished at the stop time on a machine loaded far beyond its eight cores, so it
-made none of its 2,500 runs. The build folder is kept, and a later
-``make top-campaign`` on the same folder reuses the build and takes up the
-results from there.
+The campaign over the present population and job was started on this
+tree with ``make top-campaign CAMPAIGN_JOBS=2 CAMPAIGN_STOP_AT=11:40``. Its
+2,000 flop flips fall on 1,504 distinct flops and elements, and with the
+six further flops of the CI draw its flattened build lists 1,510. Verilator
+wrote that build's C++ in six minutes, but the two optimized compile units
+(88 and 97 MB of C++) were still compiling after 45 minutes on a machine
+loaded about four times over with no memory to spare, so the build was
+stopped to let the chosen flip cases build and run instead. The campaign
+therefore made none of its 2,500 runs on this tree, and there are no
+classes, recovered fraction, lost cycles or misses to give for it. The
+requirement of at least 99.5% of past-the-bound flips detected and
+recovered is unmeasured.
 
 .. list-table::
    :header-rows: 1
