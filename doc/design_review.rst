@@ -93,11 +93,14 @@ Plan review
        reload from the record, the protected descriptor and recomputed
        constants.
      - proof of no commit with an error pending (``make formal``); the
-       sequencer pair is built with ``seq_done``, commits and releases from
-       the compared stream, but a mismatch restarts the job instead of
-       reloading from the record, and the record is still written inside
-       each copy (README, known issues); top-level cases ``ls_seq_*``,
-       ``ls_seq_cmp_bank_release`` (flip at the main copy's bank release)
+       sequencer pair passes ``seq_done``, commits, releases, fills and
+       drains only from the compared stream, and writes its reload record
+       from the compared checkpoint; a mismatch reloads both copies from
+       that record and resumes at the oldest uncommitted slice, with a
+       whole-job restart left for the cases the record cannot back
+       (Architecture, Sequencer pair); unit test ``seq_reload``, top-level
+       cases ``ls_seq_*``, ``ls_seq_reload_long`` (the lost cycles of a late
+       mismatch in a long job) and ``ls_seq_cmp_bank_release``
    * - 8
      - FP8 job: a flip in the converter's output register turns 0.5 into
        2^127 in both the data and the tile sums, so the checksum passes.
