@@ -61,7 +61,7 @@ page per unit in `doc/units/`.
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill; each branch registers the R beats at the port and the two registers are compared every cycle | built, unit tests and top-level flip cases (the R split's flip cases not run) |
 | fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source (re-run, refetch, fatal at the third failure of one tile), job restart after outstanding drains, fatal at the third recovery of a DMA without a completed transfer, descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
-| delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits and slot and bank releases leave from the compared stream; a mismatch restarts the job, the reload from the commit record is not built), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
+| delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream; a mismatch reloads both copies from a SECDED reload record written from the compared checkpoint and resumes at the oldest uncommitted slice, with a whole-job restart where the record cannot back a reload), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
@@ -109,27 +109,22 @@ gate-level check has been made yet.
 Each line is a missing feature, a failing test, a missed or unmeasured
 target, or a weakness found by a test, a review or by reasoning.
 
-- Sequencer pair: a mismatch still restarts the whole job from its
-  descriptor copy once the outstanding drains are written, instead of
-  reloading both copies from the commit record and resuming at the oldest
-  uncommitted slice. It costs the work done so far and misses the
-  1,200-lost-cycle and two-tile limit on any longer job (the partial
-  campaign shows one at 1,921 cycles and 6.08 key tiles). Not built for the
-  reload: a commit record written from the compared stream with the
-  job-wide indices of the oldest uncommitted tile and Q block, per
-  sub-block resume points and drain progress; loading the sequencer's
-  planner, cursors and buffer states from it; new epochs or an abandon
-  pulse for fills in flight; the reload pulse in the fault manager; and the
-  top-level case of a long job with a late mismatch and its lost cycles.
-  Commits and slot and bank releases leave the pair from the compared
-  stream, but fills, drains, slices, tile commands, the replay port and the
-  status levels leave from the main copy, so a wrong drain command from a
-  faulty main copy is written in full before the restart. Release queues
-  that pass fills and drains only after their comparison were written but
-  not kept, because their tests had not run. The scratchpad guard learns of
-  commits four cycles late, so a region that has just committed is
-  unguarded for those cycles, and a released bank stays guarded four cycles
-  longer.
+- Sequencer pair: a mismatch reloads both copies from the reload record
+  (`seq_reload`, `ls_seq_reload_long` with 412 lost cycles), but the
+  whole-job restart remains for a drain handed out in the four cycles
+  before the mismatch, a mismatch within four cycles of `job_start` and an
+  uncorrectable record word, and such a restart misses the 1,200-cycle and
+  two-tile limit on a long job. The release queue drops a drain whose
+  comparison failed, but the fault manager does not tell that from a drain
+  that left, so it restarts in both cases. The release queues hold one
+  copy of each compared command, so a flip in queue storage after the
+  comparison goes out unchecked. Owed bank releases after a reload are
+  capped at three, and the sequencer's bound checker treats buffers only as
+  loaded or free after a reload. Slices, tile commands, the replay port and
+  the status levels still leave from the main copy (Architecture,
+  Sequencer pair). The scratchpad guard learns of commits four cycles
+  late, so a region that has just committed is unguarded for those cycles,
+  and a released bank stays guarded four cycles longer.
 - Escalation now counts the failures of the oldest uncommitted key tile
   whatever their source, rollbacks and sequencer-pair restarts alike
   (`fault_mgr`, `ls_seq_restart_limit` and `ls_seq_three_tiles` pass), but
@@ -174,11 +169,9 @@ target, or a weakness found by a test, a review or by reasoning.
   second branch. The flip-build cases `flip_rdma_r_data`,
   `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id` and `rdma_pair_stuck_fatal`
   have not been run.
-- `rdma_fill_rec_fatal` fails: with the K/V planner's shadow input held
-  inverted, `rd_rec_fatal` never rises and the bench ends on its cycle
-  watchdog, so the read DMA's limit of three recoveries per fill is not
-  shown to work. A fill of the other stream completing between two attempts
-  clears that count.
+- The read DMA's limit of three recoveries per fill is shown at unit
+  level (`rdma_fill_rec_fatal` passes), but a fill of the other stream
+  completing between two attempts clears that count.
 - The comparator self-test walks every XOR and OR node of each comparator
   (`lockstep`, `selftest_idle` and `selftest_five_pairs` pass), but the read
   DMA ORs its two planner comparators into one report, so a planner
@@ -236,24 +229,23 @@ target, or a weakness found by a test, a review or by reasoning.
   timing of the earlier netlist gave a WNS of -3,533.8 ps; unit runs after
   its fixes give +86.0 ps for the score array, +3.5 ps for the output
   array, +12.7 ps for the scratchpad banks and +329.0 ps for the tile-sum
-  accumulators. The read DMA misses by 161.1 ps in `rzf_rdma_unpack`, from
-  the one-hot ID port to `unit_data` (-134.6 ps before the R split): the
-  split timing charges the port its 625 ps budget and the netlist drives
-  each one-hot bit through a chain of 13 buffers; placing the R skid inside
-  the unpacker is the fix we have not made. Paths between modules are
-  covered only by the port budgets.
-- Layout: `make pnr` runs the stock OpenROAD flow unit by unit; only the
-  score PE has been started, and it had not finished (see Measured
-  results). The gate-level check of a synthesized netlist in the top level
-  and from X in Icarus has not been made.
-- `make formal` reports `out_alpha` (O and its checksum take the same alpha
-  in the same slice) as reachable at frame 24 with every input of the
-  control, P buffer and checksum column free; the trace has not been read,
-  because the witness converter crashes on it. It is listed in
-  `dv/known_failures.txt` and does not fail the target; the invariant holds
-  in simulation as `a_same_alpha`. The stale-epoch proof (`rdma_wr`)
-  assumes three rules of the planners and the unpacker, which
-  `rzf_rdma_wr_chk` asserts in simulation.
+  accumulators. The read DMA, which missed by 185.1 ps, now meets it with
+  44.1 ps to spare (the unpacker 155.0 ps) after the unpacker took its own
+  copy of the one-hot ID. In its own synthesis the fault manager misses
+  by 53 ps. Paths between modules are covered only by the port budgets.
+- Layout: `make pnr` runs the stock OpenROAD flow unit by unit. The score
+  PE is routed (see Measured results); the output PE's run ended in
+  detailed routing after +140.37 ps worst setup slack after clock-tree
+  synthesis and +94.17 ps after global routing, with no routed result.
+- Gate level: `make gate` synthesizes seven units (`rzf_commit`,
+  `rzf_fault`, `rzf_seq`, `rzf_jobq`, `rzf_regs`, `rzf_score_pe`,
+  `rzf_out_pe`) and each comes out of reset from X in Icarus (Verification,
+  Gate-level simulation); its top-level step, a case with the netlist in
+  place of the unit's RTL, has not been run for any unit.
+- The stale-epoch proof (`rdma_wr`) assumes three rules of the planners
+  and the unpacker, which `rzf_rdma_wr_chk` asserts in simulation. The
+  `out_alpha` proofs black-box the array datapaths and assume that P rows
+  arrive in order (Formal).
 - CI time misses its budget of 45 minutes on 8 cores: `.ci/run` on a clean
   clone of this tree (CI=true, empty HOME, 8 cores, with one layout run of
   one core beside it) spent 262 s on lint and was still in its test step
