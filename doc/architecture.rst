@@ -545,8 +545,9 @@ during rollback" case, and it counts as a further failure.
 Escalation counts the failures of the oldest uncommitted key tile, named by
 its job-wide index (the compared commits that released a K/V slot since the
 job or its restart began), whatever their source: a checksum failure, a
-deadline miss, a refetching double-bit error, a pair mismatch that rolls
-back and a sequencer-pair reload or restart all count. The first re-runs. The second
+deadline miss, a refetching double-bit error, a tile-sum refetch of the
+tile's own fill, a pair mismatch that rolls back and a sequencer-pair reload
+or restart all count. The first re-runs. The second
 refetches the slot of the oldest uncommitted slice and re-runs (a restart
 re-reads every buffer anyway). The third is fatal. Failures on different
 tiles of one job are counted apart, so three unrelated upsets of a long job

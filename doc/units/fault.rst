@@ -201,7 +201,29 @@ count action
 
 The slot is read from ``cmt_head_slot`` when the settle time ends, and only
 if ``cmt_head_valid`` is high then. With no uncommitted slice the second
-failure only re-runs. A double-bit error in a Q buffer or K/V slot adds its
+failure only re-runs.
+
+A tile-sum refetch of the read DMA is a failure too when it refetches the
+fill of the oldest uncommitted tile. Tile ``m`` always lives in slot
+``m mod 4`` (Sequencer page, Fills and tile commands), so the read DMA names
+the slot of every refetch on ``rd_sum_refetch_slot`` and the unit compares
+it with the low two bits of the tile index. The refetch raises the count by
+one and starts nothing, because the read DMA answers the fill only after a
+clean pass. When it is the third failure it is fatal with class 6 from unit
+2. A refetch that meets a rollback or restart in one cycle counts first, so
+the rollback then sees the higher count. Refetches of tiles fetched ahead
+are not counted, and neither are refetches outside a job or while a restart
+or reload runs, as for the other failures.
+
+For example, take a job whose first tile (slot 0) shows a tile-sum mismatch
+that refetches twice before a clean pass. Tile 0 is the oldest uncommitted
+tile from ``job_start`` on, so its count stands at 2 when its slices are
+issued. A score check failure of tile 0 is then the third failure:
+``flt_fatal`` rises in the next cycle with class 2 from unit 6, without a
+flush, and the job queue ends the job FATAL. The same holds for any other
+third failure of that tile, and a third refetch of the same fill is fatal in
+the read DMA itself (``rd_sum_fatal``). We have reasoned this through for
+the top level from the units' pages; no top-level case runs it. A double-bit error in a Q buffer or K/V slot adds its
 buffer to the refetch list at once, whatever the count. When several buffers
 are due, Q buffers go first, then slots in increasing order, one refetch at
 a time. The count is cleared by a ``job_start`` without ``jq_restarted``
@@ -228,7 +250,9 @@ report                          class ``FAULT_STATUS``   action
 ``jq_ecc_corrected``            1     CORRECTED          descriptor copy, one event, logged as region 4
 ``jq_ecc_uncorrectable``        7     UNCORRECTABLE      descriptor copy, the job queue ends the job,
                                                          logged as region 4
-``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED`` only
+``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED``; counts as a
+                                                         failure of the oldest uncommitted tile
+                                                         when ``rd_sum_refetch_slot`` names its slot
 ``rd_sum_fatal``                15    FATAL              fatal at once
 ``nrm_redrain_fatal``           15    FATAL              fatal at once
 ``wr_redrain_fatal``            10    REDRAIN_LIMIT      fatal at once, unit 3
@@ -329,7 +353,9 @@ cause                            class            unit
 ================================ ================ ========================================
 configuration parity             15               9 (register file or job queue)
 watchdog, or a flipped pending   15               0 (fault manager)
-tile-sum refetch fatal           6                2 (read DMA)
+tile-sum refetch fatal, or a      6                2 (read DMA)
+tile-sum refetch that is the
+third failure of its tile
 re-drain fatal                   4                5 (normalizer pair)
 third failure of a tile, a       9                1 (sequencer pair)
 sequencer-pair mismatch
@@ -459,6 +485,7 @@ port                     dir   width meaning
 ``spad_err_region``,     in    2, 16 region and word address of the reported word
 ``spad_err_addr``
 ``rd_sum_refetch``       in    1     read DMA refetched a tile
+``rd_sum_refetch_slot``  in    4     with a tile-sum refetch, one-hot: the slot of its fill
 ``spad_wr_refused``      in    1     scratchpad refused a write into a committed region
 ``rd_sum_fatal``         in    1     level: read DMA, third tile-sum refetch of one fill
 ``nrm_redrain_fatal``    in    1     level: normalizer pair, third re-drain of one drain
@@ -565,7 +592,11 @@ The ``fault_mgr`` unit test drives the unit as the arrays, the pairs, the
 scratchpad, the commit controller, the sequencer and the replay unit would,
 and checks cycle numbers written from this page: the rollback of each of the
 four sources, escalation to a head-slot refetch and to fatal with its cause,
-the count restarting at a failure of another tile, a failure during the settle time and
+the count restarting at a failure of another tile, tile-sum refetches of the
+oldest uncommitted tile (two refetches and a score failure, fatal with class 2;
+a refetch, a rollback that refetches the head slot and a second refetch, fatal
+with class 6 from unit 2; a refetch in the cycle of a failure, counted first)
+and of tiles fetched ahead or outside a job (not counted), a failure during the settle time and
 during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
 a rollback, reset in mid-rollback and in fatal, the event order with every
 source in one cycle and with later arrivals, ECC logging and the refetch

@@ -407,32 +407,34 @@ Ports and naming
 The ports are those of the Unit interfaces section. Valid-only interfaces are
 named after the interface itself (``fill_done``, ``dsc_rsp``), and the job
 configuration is taken from ``job_desc`` in the cycle of ``job_start``, with
-fills accepted from two cycles later. Seven ports are added:
+fills accepted from two cycles later. Eight ports are added:
 
-===================== ===== ====== =============================================
-port                  width dir    meaning
-===================== ===== ====== =============================================
-``rd_sum_refetch``    1     out    pulse: the two accumulator copies of a tile
-                                   differed and the tile is being fetched again
-``rd_sum_fatal``      1     out    pulse with the third ``rd_sum_refetch`` of
-                                   one fill and every later one
-``rd_par_err``        1     out    pulse: a read tracker failed its destination
-                                   parity, the two R skids differed or an
-                                   unpacker's ID copy differed from its skid,
-                                   and a recovery starts
-``rd_rec_fatal``      1     out    pulse with the third recovery without a
-                                   ``fill_done`` in between, and every later
-                                   one (DMA pairs page)
-``ls_mismatch``       1     out    pulse: a planner pair mismatched and a
-                                   recovery starts (bit ``RZF_LS_RDMA``)
-``ls_selftest``       1     in     one-cycle pulse, force a mismatch in both
-                                   planner comparators
-``ls_inject_cmp``     1     in     one-cycle pulse, flip bit 0 of both
-                                   comparators' main-side input
-``ls_inject_shadow``  1     in     one-cycle pulse, flip ``halt`` of both
-                                   shadow planners until the flip takes
-                                   effect (DMA pairs page)
-===================== ===== ====== =============================================
+======================= ===== ====== =============================================
+port                    width dir    meaning
+======================= ===== ====== =============================================
+``rd_sum_refetch``      1     out    pulse: the two accumulator copies of a tile
+                                     differed and the tile is being fetched again
+``rd_sum_refetch_slot`` 4     out    with ``rd_sum_refetch``, one-hot: the tile's
+                                     K/V slot, for the fault manager's escalation
+``rd_sum_fatal``        1     out    pulse with the third ``rd_sum_refetch`` of
+                                     one fill and every later one
+``rd_par_err``          1     out    pulse: a read tracker failed its destination
+                                     parity, the two R skids differed or an
+                                     unpacker's ID copy differed from its skid,
+                                     and a recovery starts
+``rd_rec_fatal``        1     out    pulse with the third recovery without a
+                                     ``fill_done`` in between, and every later
+                                     one (DMA pairs page)
+``ls_mismatch``         1     out    pulse: a planner pair mismatched and a
+                                     recovery starts (bit ``RZF_LS_RDMA``)
+``ls_selftest``         1     in     one-cycle pulse, force a mismatch in both
+                                     planner comparators
+``ls_inject_cmp``       1     in     one-cycle pulse, flip bit 0 of both
+                                     comparators' main-side input
+``ls_inject_shadow``    1     in     one-cycle pulse, flip ``halt`` of both
+                                     shadow planners until the flip takes
+                                     effect (DMA pairs page)
+======================= ===== ====== =============================================
 
 Without the safety layer ``rd_sum_fatal``, ``rd_par_err``,
 ``rd_rec_fatal`` and ``ls_mismatch`` are 0, the three test inputs are

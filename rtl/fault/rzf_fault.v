@@ -37,6 +37,7 @@ module rzf_fault #(
     spad_err_region,
     spad_err_addr,
     rd_sum_refetch,
+    rd_sum_refetch_slot,
     rd_sum_fatal,
     rd_rec_fatal,
     spad_wr_refused,
@@ -194,6 +195,7 @@ module rzf_fault #(
   input wire [RZF_REGION_W-1:0] spad_err_region;
   input wire [ERR_ADDR_W-1:0] spad_err_addr;
   input wire rd_sum_refetch;
+  input wire [RZF_KV_SLOTS-1:0] rd_sum_refetch_slot;
   input wire rd_sum_fatal;
   input wire rd_rec_fatal;
   input wire spad_wr_refused;
@@ -364,13 +366,21 @@ module rzf_fault #(
   wire slot_released = cmt_valid & cmt_slot_release;
   wire [DW-1:0] tile_now = flt_tile + {{(DW - 1) {1'b0}}, slot_released};
   wire [ESC_W-1:0] esc_base = (flt_esc_tile == tile_now) ? flt_esc : {ESC_W{1'b0}};
-  wire esc_limit = esc_base == ESC_FATAL;
+
+  // Tile-sum refetch of the oldest uncommitted tile. Tile m lives in slot
+  // m mod 4, so a refetch of that slot's fill is a failure of the tile. It
+  // counts ahead of a rollback or restart starting in the same cycle.
+  wire [RZF_SLOT_W-1:0] tile_slot = tile_now[RZF_SLOT_W-1:0];
+  wire tile_refetch = SAFETY_ON & recoverable & ~restart_busy & rd_sum_refetch_slot[tile_slot];
+  wire [ESC_W-1:0] esc_seen = esc_base + {{(ESC_W - 1) {1'b0}}, tile_refetch};
+  wire refetch_limit = tile_refetch & (esc_base == ESC_FATAL);
+  wire esc_limit = esc_seen[ESC_W-1];
   wire restart_limit = restart_new & esc_limit;
   wire esc_new_job = job_start & ~jq_restarted;
   wire esc_clear = esc_new_job | (eng_clear & ~flt_restart_clear_owed & ~restart_busy);
   wire wd_fire = wd_fire_q;
   wire go_fatal = SAFETY_ON & ~flt_fatal_q & (((fail_new | restart_new) & esc_limit) | wd_fire |
-      fatal_input);
+      fatal_input | refetch_limit);
   wire rollback_start = fail_new & ~go_fatal;
   wire restart_start = restart_new & ~go_fatal;
   wire hold_start = rollback_start | restart_start;
@@ -538,18 +548,21 @@ module rzf_fault #(
         flt_esc <= {ESC_W{1'b0}};
         flt_esc_tile <= {DW{1'b0}};
       end else if (hold_start) begin
-        flt_esc <= esc_base + 1'b1;
+        flt_esc <= esc_seen + 1'b1;
+        flt_esc_tile <= tile_now;
+      end else if (tile_refetch) begin
+        flt_esc <= esc_seen;
         flt_esc_tile <= tile_now;
       end
       if (eng_clear | ~job_active | flt_state[S_RELOAD]) begin
         flt_rld_drop_head <= 1'b0;
       end else if (restart_start) begin
-        flt_rld_drop_head <= esc_base == ESC_REFETCH;
+        flt_rld_drop_head <= esc_seen == ESC_REFETCH;
       end
       if (eng_clear | ~job_active) begin
         flt_esc_refetch <= 1'b0;
       end else if (rollback_start) begin
-        flt_esc_refetch <= esc_base == ESC_REFETCH;
+        flt_esc_refetch <= esc_seen == ESC_REFETCH;
       end else if (settle_end) begin
         flt_esc_refetch <= 1'b0;
       end
@@ -599,7 +612,7 @@ module rzf_fault #(
     end else if (wd_fire) begin
       cause_class = RZF_FC_FATAL;
       cause_unit  = UNIT_FAULT;
-    end else if (rd_sum_fatal) begin
+    end else if (rd_sum_fatal | refetch_limit) begin
       cause_class = RZF_FC_REFETCH;
       cause_unit  = RZF_INJ_U_RDMA;
     end else if (rd_rec_fatal) begin

@@ -57,6 +57,7 @@ module rzf_rdma #(
     rd_err,
     rd_err_addr,
     rd_sum_refetch,
+    rd_sum_refetch_slot,
     rd_sum_fatal,
     rd_par_err,
     rd_rec_fatal,
@@ -143,6 +144,7 @@ module rzf_rdma #(
   output wire rd_err;
   output wire [RZF_ADDR_W-1:0] rd_err_addr;
   output wire rd_sum_refetch;
+  output wire [RZF_KV_SLOTS-1:0] rd_sum_refetch_slot;
   output wire rd_sum_fatal;
   output wire rd_par_err;
   output wire rd_rec_fatal;
@@ -513,6 +515,7 @@ module rzf_rdma #(
   wire sum_par_err;
   wire fin_refetch;
   wire [FILL_W-1:0] fin_refetch_fill;
+  wire [RZF_SLOT_W-1:0] fin_refetch_buf;
   wire [FILL_W-1:0] fin_done_fill;
 
   generate
@@ -604,11 +607,12 @@ module rzf_rdma #(
   // waits for a free accumulator set. An abandoned K/V fill goes back the
   // same way, and an abandoned Q fill goes to the Q planner ahead of new
   // fills from the table's copy of its command.
-  assign kv_plan_valid  = sum_plan_valid | (kv_fifo_valid & sum_set_free);
-  assign kv_plan_data   = sum_plan_valid ? sum_plan_data : kv_fifo_data;
-  assign kv_fifo_ready  = kv_plan_ready & ~sum_plan_valid & sum_set_free;
-  assign sum_plan_take  = kv_plan_ready & sum_plan_valid;
+  assign kv_plan_valid = sum_plan_valid | (kv_fifo_valid & sum_set_free);
+  assign kv_plan_data = sum_plan_valid ? sum_plan_data : kv_fifo_data;
+  assign kv_fifo_ready = kv_plan_ready & ~sum_plan_valid & sum_set_free;
+  assign sum_plan_take = kv_plan_ready & sum_plan_valid;
   assign rd_sum_refetch = fin_refetch;
+  assign rd_sum_refetch_slot = {{(RZF_KV_SLOTS - 1) {1'b0}}, fin_refetch} << fin_refetch_buf;
 
   wire lost_q_go = rec_replan & lost_q;
   assign q_plan_valid = lost_q_go | q_fifo_valid;
@@ -657,6 +661,7 @@ module rzf_rdma #(
       .sum_ready(sum_ready),
       .fin_refetch(fin_refetch),
       .fin_refetch_fill(fin_refetch_fill),
+      .fin_refetch_buf(fin_refetch_buf),
       .unit_valid(unit_valid),
       .unit_ready(unit_ready),
       .unit_fill(unit_fill),

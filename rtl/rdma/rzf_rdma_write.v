@@ -27,6 +27,7 @@ module rzf_rdma_write #(
     sum_ready,
     fin_refetch,
     fin_refetch_fill,
+    fin_refetch_buf,
     unit_valid,
     unit_ready,
     unit_fill,
@@ -89,6 +90,7 @@ module rzf_rdma_write #(
   input wire sum_ready;
   output wire fin_refetch;
   output wire [FILL_W-1:0] fin_refetch_fill;
+  output wire [RZF_SLOT_W-1:0] fin_refetch_buf;
   input wire unit_valid;
   output wire unit_ready;
   input wire [FILL_W-1:0] unit_fill;
@@ -186,6 +188,9 @@ module rzf_rdma_write #(
   assign dw_live = dw_buf_epoch == dw_epoch;
   assign dw_valid = dw_pending & dw_live;
   assign unit_ready = dw_free & ~fin_out_valid & sum_ready;
+
+  // The finisher keeps the refetched fill's slot until it takes the next fill
+  assign fin_refetch_buf = fin_out_buf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

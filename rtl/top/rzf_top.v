@@ -270,6 +270,7 @@ module rzf_top #(
   wire axi_activity;
   wire slc_fire;
   wire rd_sum_refetch;
+  wire [RZF_KV_SLOTS-1:0] rd_sum_refetch_slot;
   wire rd_par_err;
   wire wr_redrain;
   wire wr_drain_taken;
@@ -755,6 +756,7 @@ module rzf_top #(
       .rd_err_addr        (rd_err_addr),
       .rd_idle            (rd_idle),
       .rd_sum_refetch     (rd_sum_refetch),
+      .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal       (rd_sum_fatal),
       .rd_par_err         (rd_par_err),
       .rd_rec_fatal       (rd_rec_fatal),
@@ -1331,6 +1333,7 @@ module rzf_top #(
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch | rd_par_err),
+      .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal      (rd_sum_fatal),
       .rd_rec_fatal      (rd_rec_fatal),
       .spad_wr_refused   (spad_wr_refused),

@@ -51,6 +51,7 @@ module tb_fault_mgr #(
   logic [1:0] spad_err_region = 0;
   logic [15:0] spad_err_addr = 0;
   logic rd_sum_refetch = 0, axi_activity = 0, slc_fire = 0;
+  logic [3:0] rd_sum_refetch_slot = 0;
   logic rd_sum_fatal = 0, nrm_redrain_fatal = 0, reg_par_err = 0, jq_restarted = 0;
   logic rd_rec_fatal = 0;
   logic wr_redrain_fatal = 0, jq_ecc_corrected = 0, jq_ecc_uncorrectable = 0;
@@ -114,6 +115,7 @@ module tb_fault_mgr #(
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch),
+      .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal      (rd_sum_fatal),
       .rd_rec_fatal      (rd_rec_fatal),
       .spad_wr_refused   (1'b0),
@@ -470,6 +472,16 @@ module tb_fault_mgr #(
     spad_err_double = 0;
   endtask
 
+  // Tile-sum refetch of the read DMA for the fill of one K/V slot
+  task automatic tile_refetch(int slot, output int at);
+    at = cycle;
+    rd_sum_refetch = 1;
+    rd_sum_refetch_slot = 4'(1 << slot);
+    step();
+    rd_sum_refetch = 0;
+    rd_sum_refetch_slot = 0;
+  endtask
+
   task automatic slot_release();
     cmt_valid = 1;
     cmt_slot_release = 1;
@@ -668,6 +680,104 @@ module tb_fault_mgr #(
     step(40);
     check_eq(refetch_at.size(), 0, "nothing to refetch");
     check_eq(replay_at.size(), 2, "two replays");
+  endtask
+
+  // Tile-sum refetches count as failures of the oldest uncommitted tile,
+  // which lives in slot (tile mod 4); refetches of tiles fetched ahead do not
+  task automatic test_refetch_escalation();
+    int refetch0, refetch1;
+    begin_test("two tile-sum refetches, then a score failure");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 0;
+    tile_refetch(0, refetch0);
+    step(5);
+    tile_refetch(0, refetch1);
+    step(5);
+    check(!flt_hold && !flt_err_pending, "a refetch holds nothing");
+    fail(E_SCORE, t0);
+    step(30);
+    check_eq(flush_at.size(), 0, "no rollback");
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "the third failure is fatal");
+    check_eq(fatal_event_at.size(), 1, "one fatal event");
+    if (fatal_event_at.size() == 1) begin
+      check_eq(fatal_class[0], FC_SCORE, "fatal cause class");
+      check_eq(fatal_unit[0], 6, "fatal cause unit (score array)");
+    end
+    check_eq(count_of(event_class, FC_REFETCH), 2, "class 6 event per refetch");
+    check_eq(refetched_inc_at.size(), 2, "FAULT_REFETCHED counts both");
+    check_eq(rollback_at.size(), 0, "a refetch is no rollback");
+
+    begin_test("refetches of a tile fetched ahead");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 0;
+    tile_refetch(1, unused);
+    step(3);
+    tile_refetch(2, unused);
+    step(3);
+    tile_refetch(1, unused);
+    step(3);
+    fail(E_SCORE, t0);
+    step(40);
+    expect_plain_rollback(t0, 0);
+    check_eq(refetch_at.size(), 0, "a first failure of tile 0");
+    check(!flt_fatal, "not fatal");
+
+    // Tile 1 in slot 1: a refetch, a rollback that refetches the head slot,
+    // and a third refetch that is fatal with the read DMA's cause
+    begin_test("refetch, rollback, refetch on tile 1");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 1;
+    slot_release();
+    tile_refetch(1, unused);
+    step(3);
+    fail(E_OUT, t0);
+    step(60);
+    check_eq(refetch_at.size(), 1, "the second failure refetches");
+    check_eq(refetch_buf.size() > 0 ? refetch_buf[0] : -1, 1, "the head slot");
+    check_eq(replay_at.size(), 1, "the rollback re-runs");
+    tile_refetch(1, t1);
+    step(10);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t1 + 1, "the third failure is fatal");
+    if (fatal_event_at.size() == 1) begin
+      check_eq(fatal_class[0], FC_REFETCH, "fatal cause class");
+      check_eq(fatal_unit[0], 2, "fatal cause unit (read DMA)");
+    end
+    check_eq(flush_at.size(), 1, "no second flush");
+
+    // A refetch in the cycle of a failure counts first
+    begin_test("refetch in the cycle of a failure");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 0;
+    tile_refetch(0, unused);
+    step(3);
+    t0 = cycle;
+    sa_chk_valid = 1;
+    sa_chk_fail = 1;
+    rd_sum_refetch = 1;
+    rd_sum_refetch_slot = 4'b0001;
+    step();
+    sa_chk_valid = 0;
+    sa_chk_fail = 0;
+    rd_sum_refetch = 0;
+    rd_sum_refetch_slot = 0;
+    step(10);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "the failure is the third");
+    if (fatal_event_at.size() == 1) check_eq(fatal_class[0], FC_SCORE, "fatal cause class");
+
+    // Outside a job a refetch counts nothing
+    begin_test("refetch without a job");
+    cmt_head_valid = 1;
+    cmt_head_slot  = 0;
+    job_active = 0;
+    tile_refetch(0, unused);
+    step(3);
+    tile_refetch(0, unused);
+    step(3);
+    job_active = 1;
+    fail(E_SCORE, t0);
+    step(40);
+    expect_plain_rollback(t0, 0);
+    check_eq(refetch_at.size(), 0, "a first failure");
   endtask
 
   task automatic test_error_during_rollback();
@@ -1688,6 +1798,7 @@ module tb_fault_mgr #(
     end else if (RZF_HAS_SAFETY != 0) begin
       test_rollback_timing();
       test_escalation();
+      test_refetch_escalation();
       test_error_during_rollback();
       test_reset_mid_rollback();
       test_event_order();

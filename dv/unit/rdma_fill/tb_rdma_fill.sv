@@ -56,6 +56,7 @@ module tb_rdma_fill #(
   logic rd_err;
   logic [39:0] rd_err_addr;
   logic rd_sum_refetch;
+  logic [3:0] rd_sum_refetch_slot;
   logic rd_sum_fatal;
   logic rd_par_err;
   logic rd_rec_fatal;
@@ -124,6 +125,7 @@ module tb_rdma_fill #(
       .rd_err             (rd_err),
       .rd_err_addr        (rd_err_addr),
       .rd_sum_refetch     (rd_sum_refetch),
+      .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal       (rd_sum_fatal),
       .rd_par_err         (rd_par_err),
       .rd_rec_fatal       (rd_rec_fatal),
@@ -603,8 +605,16 @@ module tb_rdma_fill #(
   // Completions: a current one is checked against the whole image
   int sum_fatals = 0;
   int fatal_refetch = 0;
+  // The slot named with a refetch is one with a K/V fill outstanding
+  int refetch_slot = -1;
   always @(posedge clk) begin
     if (rst_n && rd_sum_refetch) refetches++;
+    if (rst_n && (rd_sum_refetch || rd_sum_refetch_slot != 0)) begin
+      checks++;
+      if (!rd_sum_refetch || !$onehot(rd_sum_refetch_slot) || !kv_busy[$clog2(rd_sum_refetch_slot)])
+        fail($sformatf("tile-sum refetch %0d with slots %b", rd_sum_refetch, rd_sum_refetch_slot));
+      else refetch_slot = $clog2(rd_sum_refetch_slot);
+    end
     if (rst_n && rd_sum_fatal) begin
       sum_fatals++;
       fatal_refetch = refetches;
@@ -1549,6 +1559,8 @@ module tb_rdma_fill #(
     checks++;
     if (refetches_at_fatal != 3)
       fail($sformatf("tile-sum escalation with the refetch numbered %0d", refetches_at_fatal));
+    checks++;
+    if (refetch_slot != 0) fail($sformatf("the stuck tile was refetched in slot %0d", refetch_slot));
     $display("stuck sum fault: escalation at refetch %0d, %0d refetches in all",
              refetches_at_fatal, refetches - refetches_before);
   endtask
