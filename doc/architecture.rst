@@ -579,13 +579,13 @@ other. The job watchdog and a configuration parity error are fatal at once.
 The read DMA escalates a tile-sum mismatch like a rollback: the third
 refetch of one fill without a passing comparison in between raises
 ``rd_sum_fatal``, which is fatal. Its own recoveries (planner-pair
-mismatch, tracker parity, R split difference) escalate the same way: the
-third without a ``fill_done`` in between raises ``rd_rec_fatal``, which is
-fatal with class 10 in ``FAULT_CAUSE``. The normalizer pair likewise raises
-``nrm_redrain_fatal`` on the third re-drain of one drain, whatever caused
-the re-drains, and the write DMA raises ``wr_redrain_fatal`` on the third
-address-generator mismatch of one drain, which is fatal with class 10 from
-unit 3 in ``FAULT_CAUSE``.
+mismatch, tracker parity, R split difference) escalate by fill as well: the
+third recovery that finds the same fill still open raises
+``rd_rec_fatal``, which is fatal with class 10 in ``FAULT_CAUSE``. The
+normalizer pair likewise raises ``nrm_redrain_fatal`` on the third re-drain
+of one drain, whatever caused the re-drains, and the write DMA raises
+``wr_redrain_fatal`` on the third address-generator mismatch of one drain,
+which is fatal with class 10 from unit 3 in ``FAULT_CAUSE``.
 
 A failing drain check is recovered inside the normalizer pair and starts no
 rollback. The pair pulses ``nrm_chk_redrain`` once per failing check, and the
@@ -872,7 +872,7 @@ The normalizer pair retires a drain only once its last beat has passed the
 comparison (``wr_drain_taken``). Neither pair starts a rollback; the fault
 manager counts the event. The third write-DMA mismatch of one drain raises
 ``wr_redrain_fatal`` (see Fault manager). The
-third read-DMA recovery without a completed fill in between is fatal
+third read-DMA recovery that finds the same fill open is fatal
 (``rd_rec_fatal``), so a stuck planner fault cannot replan without end. The
 destination fields of every read tracker (region, buffer, word address)
 carry parity from the planner's compared request to the scratchpad write. A

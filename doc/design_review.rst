@@ -266,9 +266,12 @@ from a review.
        and the abandon-and-replan recovery repeats until the job watchdog
        fires.
      - medium
-     - The third recovery without a ``fill_done`` in between is fatal
-       (``rd_rec_fatal``, class 10 from unit 2 in ``FAULT_CAUSE``).
-     - ``rdma_fill`` (shadow input held inverted) and ``fault_mgr`` unit
+     - The third recovery that finds the same fill open is fatal
+       (``rd_rec_fatal``, class 10 from unit 2 in ``FAULT_CAUSE``), and the
+       count belongs to the fill, so fills of the other stream completing
+       in between do not clear it.
+     - ``rdma_fill`` (shadow input held inverted), ``rdma_fill_rec_fatal``
+       (a Q fill failing every attempt while K/V tiles complete) and ``fault_mgr`` unit
        tests; top-level case ``rdma_pair_stuck_fatal`` (not yet completed
        on this tree, like the ``rdma_fill`` run)
    * - 19

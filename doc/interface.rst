@@ -519,9 +519,9 @@ class  event
 8      comparator self-test fired (not a fault)
 9      third failure of one key tile, the third a sequencer-pair mismatch
        (``FAULT_CAUSE`` only, never an event)
-10     third recovery of a DMA without a completed transfer in between: for
-       the read DMA (unit 2), three planner mismatches, tracker parity errors
-       or R split differences without a ``fill_done``; for the write DMA
+10     third recovery of a DMA on one transfer: for the read DMA (unit 2),
+       three planner mismatches, tracker parity errors or R split
+       differences that find the same fill incomplete; for the write DMA
        (unit 3), three address-generator mismatches on one drain
        (``FAULT_CAUSE`` only, never an event)
 15     fatal

@@ -17,8 +17,8 @@ are already in flight are dropped as they return, and the fill is planned
 again from its first request. The fault manager only counts the report. A
 parity error in a read tracker's destination fields, and a difference
 between the read DMA's two R skids (Read DMA page, R split), are recovered
-in the same way. The third recovery without a completed fill in between
-is fatal.
+in the same way. The third recovery that finds the same fill still open is
+fatal.
 
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone, the
 request queue has no comparator wait, and ``ls_mismatch`` is 0.
@@ -169,18 +169,21 @@ step 3 starts again at step 1 and abandons the fills that have been taken
 again. A cause that arrives during step 2 joins the recovery in progress
 and is neither reported nor counted.
 
-Recoveries are counted from the last ``fill_done``. The third recovery
-without a ``fill_done`` in between, and every later one, pulses
-``rd_rec_fatal`` together with its ``ls_mismatch`` or ``rd_par_err``, and
-the fault manager ends the job as fatal with class 10 from unit 2 in
-``FAULT_CAUSE``. A stuck planner fault that makes every attempt mismatch
-therefore ends after three attempts instead of replanning until the
-watchdog fires. Any ``fill_done`` clears the count, stale ones included,
-and so does ``eng_clear``. Note that a stuck fault in one stream can let a
-fill of the other stream complete between two attempts, which clears the
-count. In practice the faulty planner mismatches within a few cycles of
-replanning, well before a fill's reads return, so this does not happen.
-The DMA itself goes on recovering until the job is stopped.
+Recoveries are counted per fill, in its entry of the fill table. A
+recovery counts for every fill that it finds open: taken by its planner and
+not yet with the finisher, or abandoned earlier and still waiting to be
+planned again. The count starts at 0 when the fill is taken and ends with
+the fill's own ``fill_done``, so the completion of any other fill, of
+either stream, leaves it alone. A recovery that finds a fill open for the
+third time, and every later one, pulses ``rd_rec_fatal`` together with its
+``ls_mismatch`` or ``rd_par_err``, and the fault manager ends the job as
+fatal with class 10 from unit 2 in ``FAULT_CAUSE``. A stuck planner fault
+that makes every attempt of a fill mismatch therefore ends after three
+attempts instead of replanning until the watchdog fires, even while the
+other stream completes fills in between. A recovery that finds no fill open
+(a mismatch while both planners are idle, or a self-test) counts for
+nothing. ``eng_clear`` empties the table and with it every count. The DMA
+itself goes on recovering until the job is stopped.
 
 For example, take a K/V tile half requested and a Q block waiting in its
 stream when a comparator flip arrives. The pair flushes both planners, the
@@ -311,8 +314,8 @@ signal                dir    meaning
                              later one
 ``rd_rec_fatal``      out    read DMA, pulse with the third recovery
                              (planner mismatch, tracker parity or R split)
-                             without a ``fill_done`` in between, and with
-                             every later one
+                             that finds the same fill open, and with every
+                             later one
 ``nrm_redrain_fatal`` out    normalizer pair, pulse with the ``nw_drop`` of
                              the third re-drain of one drain
 ``wr_redrain_fatal``  out    write DMA, pulse with the ``wr_redrain`` of the
@@ -363,7 +366,13 @@ A stuck tile-sum fault (copy A's ``ksum`` of one column held at 2.0) must
 give ``rd_sum_fatal`` together with the third ``rd_sum_refetch`` and not
 before. A stuck shadow input of the K/V planner pair (``ls_inject_shadow``
 held high) must give ``rd_rec_fatal`` together with the third
-``ls_mismatch`` and not before, and the top-level case
+``ls_mismatch`` and not before. A fault placed at the 40th burst of every
+attempt of a Q fill (a comparator flip, as a stuck bit of a burst field
+would give) while the K/V stream completes tiles between the attempts must
+give ``rd_rec_fatal`` with the third ``ls_mismatch`` as well, and the case
+fails unless a K/V ``fill_done`` came between the first and second and
+between the second and third reports. Both cases run in
+``rdma_fill_rec_fatal``. The top-level case
 ``rdma_pair_stuck_fatal`` holds the same input from cycle 200 of the job
 and requires the FATAL status with class 10 from unit 2 in
 ``FAULT_CAUSE``. The same testbench, built without the safety layer

@@ -422,9 +422,9 @@ port                    width dir    meaning
                                      parity, the two R skids differed or an
                                      unpacker's ID copy differed from its skid,
                                      and a recovery starts
-``rd_rec_fatal``        1     out    pulse with the third recovery without a
-                                     ``fill_done`` in between, and every later
-                                     one (DMA pairs page)
+``rd_rec_fatal``        1     out    pulse with the third recovery that finds
+                                     the same fill open, and every later one
+                                     (DMA pairs page)
 ``ls_mismatch``         1     out    pulse: a planner pair mismatched and a
                                      recovery starts (bit ``RZF_LS_RDMA``)
 ``ls_selftest``         1     in     one-cycle pulse, force a mismatch in both
@@ -507,7 +507,9 @@ and correct at its ``fill_done``. Writes in these jobs are compared at
 ``fill_done`` only, because a unit taken from the wrong tracker may be
 written before its fill is abandoned. A job with the K/V planner pair's
 shadow input held inverted must give ``rd_rec_fatal`` with the third
-``ls_mismatch`` and not before.
+``ls_mismatch`` and not before. So must a job whose Q fill is disturbed at its 40th
+burst on every attempt while K/V tiles complete in between (DMA pairs page,
+Verification).
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and

@@ -180,6 +180,7 @@ module rzf_rdma #(
   wire rec_start;
   wire rec_hold;
   wire rec_idle;
+  wire rec_limit;
   wire cmp_mismatch;
   wire lost_kv;
   wire [FILL_W-1:0] lost_kv_fill;
@@ -730,6 +731,7 @@ module rzf_rdma #(
       .sum_refetch     (fin_refetch),
       .sum_fatal       (rd_sum_fatal),
       .abandon         (rec_start),
+      .rec_limit       (rec_limit),
       .finish_hold     (rec_hold),
       .replan          (q_replan),
       .replan_fill     (lost_q_fill),
@@ -772,7 +774,7 @@ module rzf_rdma #(
       .eng_clear(eng_clear),
       .cmp_mismatch(cmp_mismatch),
       .par_err(unpack_par_err | sum_par_err | r_split_err),
-      .fill_done(fill_done),
+      .fill_limit(rec_limit),
       .fill_ids_busy(|(id_busy & ~id_desc)),
       .sum_idle(sum_idle),
       .fin_req_ready(fin_req_ready),

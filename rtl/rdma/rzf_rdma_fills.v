@@ -43,6 +43,7 @@ module rzf_rdma_fills (
     sum_refetch,
     sum_fatal,
     abandon,
+    rec_limit,
     finish_hold,
     replan,
     replan_fill,
@@ -89,6 +90,7 @@ module rzf_rdma_fills (
   localparam BLOCK_W = 32;
   localparam TILE_W = 28;
   localparam [1:0] SUM_TRIES_LAST = 2'd2;
+  localparam [1:0] REC_TRIES_LAST = 2'd2;
   localparam [1:0] KIND_Q = 2'd0;
   localparam [1:0] KIND_BIAS = 2'd3;
 
@@ -130,6 +132,7 @@ module rzf_rdma_fills (
   input wire sum_refetch;
   output wire sum_fatal;
   input wire abandon;
+  output wire rec_limit;
   input wire finish_hold;
   input wire replan;
   input wire [FILL_W-1:0] replan_fill;
@@ -169,6 +172,9 @@ module rzf_rdma_fills (
   reg [FILLS-1:0] tbl_started;
   reg [FILLS-1:0] tbl_lost;
   reg [1:0] tbl_sum_tries[0:FILLS-1];
+  reg [1:0] tbl_rec_tries[0:FILLS-1];
+  reg [FILLS-1:0] rec_hit;
+  reg [FILLS-1:0] rec_last;
   reg [RZF_HEAD_W-1:0] tbl_kv_head[0:FILLS-1];
   reg [BLOCK_W-1:0] tbl_block[0:FILLS-1];
   reg [TILE_W-1:0] tbl_tile[0:FILLS-1];
@@ -332,6 +338,31 @@ module rzf_rdma_fills (
   end
 
   assign sum_fatal = sum_refetch & (tbl_sum_tries[refetch_fill] == SUM_TRIES_LAST);
+
+  // Recoveries that found a fill open, counted per fill from its take, so a
+  // fill of the other stream that completes meanwhile clears nothing. A fill
+  // still waiting to be planned again counts as open.
+  always @(*) begin
+    for (entry = 0; entry < FILLS; entry = entry + 1) begin
+      rec_hit[entry]  = tbl_valid[entry] & ((tbl_started[entry] & ~tbl_finishing[entry]) | tbl_lost[entry]);
+      rec_last[entry] = tbl_rec_tries[entry] == REC_TRIES_LAST;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      tbl_rec_tries[free_fill] <= 2'd0;
+    end
+    if (abandon) begin
+      for (entry = 0; entry < FILLS; entry = entry + 1) begin
+        if (rec_hit[entry] && !rec_last[entry]) begin
+          tbl_rec_tries[entry] <= tbl_rec_tries[entry] + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign rec_limit = abandon & |(rec_hit & rec_last);
 
   // Entry contents, meaningful while the entry is valid
   always @(posedge clk) begin

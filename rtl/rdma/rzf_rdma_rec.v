@@ -5,15 +5,16 @@
 // the finisher are idle and the comparators have been quiet long enough for
 // the flush to have reached both shadows, the abandoned fills are planned
 // again, oldest first in each stream. No fill is handed to the finisher
-// meanwhile. The third recovery without a fill_done in between is reported
-// as fatal, so that a stuck fault cannot replan for ever.
+// meanwhile. A recovery that finds a fill open for the third time is
+// reported as fatal, so that a stuck fault cannot replan for ever; the fill
+// table keeps the count of each fill.
 module rzf_rdma_rec (
     input  wire clk,
     input  wire rst_n,
     input  wire eng_clear,
     input  wire cmp_mismatch,
     input  wire par_err,
-    input  wire fill_done,
+    input  wire fill_limit,
     input  wire fill_ids_busy,
     input  wire sum_idle,
     input  wire fin_req_ready,
@@ -42,12 +43,8 @@ module rzf_rdma_rec (
   // reached the shadow and both copies have compared idle
   localparam [REC_QUIET_W-1:0] REC_QUIET = RZF_LS_DELAY + RZF_LS_CMP_LAT + 2;
 
-  localparam REC_COUNT_W = 2;
-  localparam [REC_COUNT_W-1:0] REC_FATAL_AT = 2'd2;
-
   reg [1:0] rec_state;
   reg [REC_QUIET_W-1:0] rec_quiet;
-  reg [REC_COUNT_W-1:0] rec_count;
   wire rec_cause = cmp_mismatch | par_err;
   wire rec_drained = ~fill_ids_busy & sum_idle & fin_req_ready & (rec_quiet == REC_QUIET);
 
@@ -58,22 +55,7 @@ module rzf_rdma_rec (
   assign ls_mismatch = cmp_mismatch & (rec_state != REC_DRAIN);
   assign rd_par_err = par_err & (rec_state != REC_DRAIN);
   assign rec_idle = rec_state == REC_IDLE;
-  assign rec_fatal = rec_start & (rec_count == REC_FATAL_AT);
-
-  // Recoveries since the last fill_done, held at two
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_count <= {REC_COUNT_W{1'b0}};
-    end else if (eng_clear) begin
-      rec_count <= {REC_COUNT_W{1'b0}};
-    end else if (rec_start) begin
-      if (rec_count != REC_FATAL_AT) begin
-        rec_count <= rec_count + 1'b1;
-      end
-    end else if (fill_done) begin
-      rec_count <= {REC_COUNT_W{1'b0}};
-    end
-  end
+  assign rec_fatal = rec_start & fill_limit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1092,7 +1092,10 @@ module tb_rdma_fill #(
       split_fault("R split, data bit flipped in the data register", 3);
       sum_fatal();
       // The stuck planner-pair case runs alone in rdma_fill_rec_fatal
-      if (run_rec_fatal) rec_fatal();
+      if (run_rec_fatal) begin
+        rec_fatal();
+        rec_fatal_other_stream();
+      end
     end
     outstanding_reads();
 
@@ -1321,6 +1324,92 @@ module tb_rdma_fill #(
       fail($sformatf("recovery fatal with the pair report numbered %0d, expected 3", fatal_at));
     $display("stuck planner pair: fatal at report %0d, %0d reports in all", fatal_at,
              ls_reports - reports_before);
+  endtask
+
+  // A fault that hits every attempt of one Q fill at its 40th burst, as a
+  // stuck bit of a burst field would, while the K/V stream completes tiles
+  // between the attempts. The count belongs to the Q fill, so the third
+  // recovery is fatal although fills of the other stream completed.
+  int q_attempt_ars = 0;
+  int kv_dones_since = 0;
+  int kv_dones_between[$];
+  bit track_attempts = 0;
+  always @(posedge clk) begin
+    if (rst_n && track_attempts) begin
+      if (ls_mismatch) begin
+        q_attempt_ars = 0;
+        kv_dones_between.push_back(kv_dones_since);
+        kv_dones_since = 0;
+      end else if (arvalid && arready && araddr >= 40'(q_base) && araddr < 40'(q_base + 64'h1_0000_0000)) begin
+        q_attempt_ars++;
+      end
+      if (fill_done && fill_done_kind == 2'd1) kv_dones_since++;
+    end
+  end
+
+  task automatic rec_fatal_other_stream();
+    int reports_before = ls_reports;
+    int rec_before = rec_reports;
+    int fatals_before = rec_fatals;
+    int fatal_at = 0;
+    int flips = 0;
+    clear_faults();
+    d = 128;
+    group = 1;
+    kv_heads = 1;
+    len_q = 128;
+    len_k = 16 * 24;
+    bias = 0;
+    // Q rows apart, one burst per row; K and V contiguous, one burst each
+    q_rs = 512;
+    q_hs = 512 * 200;
+    k_rs = 256;
+    k_hs = 256 * 400;
+    v_rs = 256;
+    v_hs = 256 * 400;
+    q_base = 64'h1A_0000_0000;
+    k_base = 64'h2A_0000_0000;
+    v_base = 64'h3A_0000_0000;
+    rec_fatal_report = 0;
+    image_checks = 0;
+    start_job();
+    q_attempt_ars = 0;
+    kv_dones_since = 0;
+    kv_dones_between.delete();
+    track_attempts = 1;
+    queue_kv(0, 1, 0, 0, 24);
+    queue_q(0, 1, 0, 1);
+    while (rec_fatals == fatals_before && flips < 8 && cycle < 400000) begin
+      @(negedge clk);
+      if (q_attempt_ars >= 40) begin
+        pulse_cmp();
+        flips++;
+        q_attempt_ars = 0;
+      end
+    end
+    fatal_at = rec_fatal_report - rec_before;
+    repeat (3) @(negedge clk);
+    job_abort = 1;
+    stop_issuing = 1;
+    repeat (3) @(negedge clk);
+    wait_quiet();
+    track_attempts = 0;
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    for (int s = 0; s < 2; s++) q_busy[s] = 0;
+    stop_issuing = 0;
+    image_checks = 1;
+    end_job();
+    ls_expected += ls_reports - reports_before;
+    checks++;
+    if (rec_fatals == fatals_before)
+      fail($sformatf("other stream completing: no recovery escalation after %0d faults", flips));
+    else if (fatal_at != 3)
+      fail($sformatf("other stream completing: fatal with the pair report numbered %0d, expected 3", fatal_at));
+    checks++;
+    if (kv_dones_between.size() < 3 || kv_dones_between[1] == 0 || kv_dones_between[2] == 0)
+      fail("other stream completing: no K/V fill completed between the attempts");
+    $display("stuck Q fault, K/V completing: fatal at report %0d, K/V fills done before each report %p",
+             fatal_at, kv_dones_between);
   endtask
 
   task automatic pulse_cmp();
