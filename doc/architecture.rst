@@ -496,7 +496,8 @@ the check reports above, ``cmt_timeout``, ``ls_mismatch`` (one bit per pair,
 bit ``u - 1`` for unit ``u`` of the injection table), the scratchpad's error
 reports (``spad_err_single``, ``spad_err_double`` with region and address,
 and ``spad_wr_refused`` for a write refused by the guard of committed
-regions or by its place parity, which starts a rollback with class 4), ``rd_sum_refetch`` from the
+regions or by its place parity, which starts a rollback with class 4, with
+``spad_wr_refused_par`` to tell the two apart), ``rd_sum_refetch`` from the
 read DMA (its tracker parity errors and R split differences included), the
 fatal inputs ``rd_sum_fatal``, ``rd_rec_fatal`` and ``nrm_redrain_fatal``,
 and the activity used by the job watchdog (``cmt_valid`` and every AXI

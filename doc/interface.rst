@@ -298,6 +298,12 @@ output array. An injection is a single event; the engine
 recovers from it as from a real fault, and the fault counters and
 ``FAULT_STATUS`` record it.
 
+``FAULT_CAUSE`` names the unit of a fatal fault with the numbers of the
+injection table (1 to 7) and these: 0 the fault manager (watchdog), 8 the
+scratchpad for a write refused because its region holds committed state, 9
+the register file or the job queue (configuration parity) and 10 the
+scratchpad for a write refused because its place failed its parity.
+
 ``FAULT_ECC_ADDR`` regions: 0 Q buffers, 1 K/V slots, 2 ``O`` banks, 3 row
 state (word addresses of the scratchpad), and 4 the job queue's running
 descriptor copy, where the word address is the SECDED codeword (0 to 15, 64

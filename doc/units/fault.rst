@@ -242,8 +242,9 @@ report                          class ``FAULT_STATUS``   action
 ``ls_mismatch`` rise, bits 1,   4     LOCKSTEP           one recovery counted, no rollback
 2 and 4
 ``cmt_timeout``                 5     DEADLINE           rollback
-``spad_wr_refused``             4     LOCKSTEP           rollback (cause unit 8, scratchpad), for a
-                                                         committed region or a place parity error
+``spad_wr_refused``             4     LOCKSTEP           rollback, for a committed region or a place
+                                                         parity error (``spad_wr_refused_par``);
+                                                         the cause unit tells them apart
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
 ``spad_err_single``             1     CORRECTED          one event per corrected word
@@ -364,11 +365,17 @@ output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
 deadline                         5                1 (commit controller, sequencer pair)
 double error in Q or K/V         7                8 (scratchpad)
-write refused (committed region  4                8 (scratchpad)
-or place parity)
+write refused for a committed    4                8 (scratchpad)
+region
+write refused for its place      4                10 (scratchpad, place parity)
+parity
 ================================ ================ ========================================
 
 With several reports in the fatal cycle the first row that applies is taken.
+A refused write is fatal only as the third failure of its tile. When one
+cycle's report covers both kinds of refusal, ``spad_wr_refused_par`` is high
+and unit 10 is named. Either refusal sends the same class 4 event and sets
+``FAULT_STATUS.LOCKSTEP``, so only a fatal cause tells them apart.
 
 The job queue, on ``flt_fatal``, stops taking descriptors, ends the running
 job with FATAL after every unit is idle (the read DMA's idle includes every
@@ -487,6 +494,7 @@ port                     dir   width meaning
 ``rd_sum_refetch``       in    1     read DMA refetched a tile
 ``rd_sum_refetch_slot``  in    4     with a tile-sum refetch, one-hot: the slot of its fill
 ``spad_wr_refused``      in    1     scratchpad refused a write into a committed region
+``spad_wr_refused_par``  in    1     with ``spad_wr_refused``: a place parity check failed
 ``rd_sum_fatal``         in    1     level: read DMA, third tile-sum refetch of one fill
 ``nrm_redrain_fatal``    in    1     level: normalizer pair, third re-drain of one drain
 ``wr_redrain_fatal``     in    1     pulse: write DMA, third address-generator mismatch of one drain
@@ -596,7 +604,10 @@ the count restarting at a failure of another tile, tile-sum refetches of the
 oldest uncommitted tile (two refetches and a score failure, fatal with class 2;
 a refetch, a rollback that refetches the head slot and a second refetch, fatal
 with class 6 from unit 2; a refetch in the cycle of a failure, counted first)
-and of tiles fetched ahead or outside a job (not counted), a failure during the settle time and
+and of tiles fetched ahead or outside a job (not counted), three refused writes
+on one tile for each kind of refusal (a plain rollback with a class 4 event, a
+head-slot refetch, then fatal with class 4 from unit 8 or unit 10) and a
+refusal with a softmax-pair mismatch in one cycle (unit 4), a failure during the settle time and
 during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
 a rollback, reset in mid-rollback and in fatal, the event order with every
 source in one cycle and with later arrivals, ECC logging and the refetch

@@ -398,8 +398,9 @@ is not caught here. One parity bit also misses any even number of flipped
 place bits.
 
 ``spad_wr_refused_par`` is high with a report when at least one write of
-that cycle failed its place parity. It goes to the testbench and the
-checker only; the fault manager treats both kinds of refusal alike.
+that cycle failed its place parity. The fault manager starts the same
+rollback for both kinds of refusal and names unit 10 instead of 8 in
+``FAULT_CAUSE`` when a parity refusal turns fatal.
 
 The scratchpad has no flush input. A rollback never undoes a commit, so the
 map is the same after ``flt_flush`` as before. Only ``eng_clear`` and

@@ -41,6 +41,7 @@ module rzf_fault #(
     rd_sum_fatal,
     rd_rec_fatal,
     spad_wr_refused,
+    spad_wr_refused_par,
     nrm_redrain_fatal,
     nrm_chk_redrain,
     wr_redrain_fatal,
@@ -138,6 +139,7 @@ module rzf_fault #(
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
   localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
   localparam [UNIT_W-1:0] UNIT_CONFIG = 8'd9;
+  localparam [UNIT_W-1:0] UNIT_SPAD_PARITY = RZF_CAUSE_U_SPAD_PARITY;
 
   // ECC log of the job queue's running descriptor copy: region and codeword
   localparam ECC_LOG_REGION_W = 3;
@@ -199,6 +201,7 @@ module rzf_fault #(
   input wire rd_sum_fatal;
   input wire rd_rec_fatal;
   input wire spad_wr_refused;
+  input wire spad_wr_refused_par;
   input wire nrm_redrain_fatal;
   input wire nrm_chk_redrain;
   input wire wr_redrain_fatal;
@@ -592,6 +595,9 @@ module rzf_fault #(
     end
   end
 
+  // A refused write names the guard's check: committed region or place parity
+  wire [UNIT_W-1:0] refused_unit = spad_wr_refused_par ? UNIT_SPAD_PARITY : UNIT_SPAD;
+
   // Fatal cause, with the unit that reported it
   reg [CLASS_W-1:0] cause_class;
   reg [UNIT_W-1:0] cause_unit;
@@ -635,7 +641,7 @@ module rzf_fault #(
       cause_unit  = RZF_INJ_U_OUT;
     end else if (fail_lockstep) begin
       cause_class = RZF_FC_LOCKSTEP;
-      cause_unit  = fail_pair ? ls_unit : UNIT_SPAD;
+      cause_unit  = fail_pair ? ls_unit : refused_unit;
     end else if (fail_deadline) begin
       cause_class = RZF_FC_DEADLINE;
       cause_unit  = RZF_INJ_U_SEQ;

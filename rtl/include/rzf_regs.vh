@@ -102,9 +102,10 @@ localparam RZF_CAUSE_EVENT_LSB = 0;
 localparam RZF_CAUSE_FATAL_CLASS_LSB = 8;
 localparam RZF_CAUSE_FATAL_UNIT_LSB = 16;
 localparam RZF_CAUSE_FATAL_UNIT_W = 8;
-// Unit of a refused scratchpad write, for a committed region or a failed
-// place parity
+// Units of a refused scratchpad write: into a committed region, or with a
+// failed place parity
 localparam [7:0] RZF_CAUSE_U_SPAD = 8'd8;
+localparam [7:0] RZF_CAUSE_U_SPAD_PARITY = 8'd10;
 
 // FAULT_ECC_ADDR
 localparam RZF_ECC_ADDR_WORD_LSB = 0;

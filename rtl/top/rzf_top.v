@@ -276,14 +276,11 @@ module rzf_top #(
   wire wr_drain_taken;
   wire wr_held;
   wire spad_wr_refused;
+  wire spad_wr_refused_par;
   // The bank and sub-block of a refusal are for checkers and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
   wire [RZF_SUB_W-1:0] spad_wr_refused_sub;
-  // Which check refused, for the testbench only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire spad_wr_refused_par;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
   wire job_uncorrectable;
   wire job_timeout;
@@ -1337,6 +1334,7 @@ module rzf_top #(
       .rd_sum_fatal      (rd_sum_fatal),
       .rd_rec_fatal      (rd_rec_fatal),
       .spad_wr_refused   (spad_wr_refused),
+      .spad_wr_refused_par(spad_wr_refused_par),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .nrm_chk_redrain   (nrm_chk_redrain),
       .wr_redrain_fatal  (wr_redrain_fatal),

@@ -149,6 +149,9 @@
 #define RZF_CAUSE_FATAL_CLASS_MASK     0x00000F00u
 #define RZF_CAUSE_FATAL_UNIT_SHIFT     16u
 #define RZF_CAUSE_FATAL_UNIT_MASK      0x00FF0000u
+/* FAULT_CAUSE units of a refused scratchpad write */
+#define RZF_CAUSE_UNIT_SPAD            8u
+#define RZF_CAUSE_UNIT_SPAD_PARITY     10u
 
 /* FAULT_ECC_ADDR */
 #define RZF_ECC_ADDR_WORD_SHIFT        0u

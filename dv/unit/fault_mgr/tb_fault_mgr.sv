@@ -52,6 +52,7 @@ module tb_fault_mgr #(
   logic [15:0] spad_err_addr = 0;
   logic rd_sum_refetch = 0, axi_activity = 0, slc_fire = 0;
   logic [3:0] rd_sum_refetch_slot = 0;
+  logic spad_wr_refused = 0, spad_wr_refused_par = 0;
   logic rd_sum_fatal = 0, nrm_redrain_fatal = 0, reg_par_err = 0, jq_restarted = 0;
   logic rd_rec_fatal = 0;
   logic wr_redrain_fatal = 0, jq_ecc_corrected = 0, jq_ecc_uncorrectable = 0;
@@ -118,7 +119,8 @@ module tb_fault_mgr #(
       .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal      (rd_sum_fatal),
       .rd_rec_fatal      (rd_rec_fatal),
-      .spad_wr_refused   (1'b0),
+      .spad_wr_refused   (spad_wr_refused),
+      .spad_wr_refused_par(spad_wr_refused_par),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .nrm_chk_redrain   (1'b0),
       .wr_redrain_fatal  (wr_redrain_fatal),
@@ -778,6 +780,61 @@ module tb_fault_mgr #(
     step(40);
     expect_plain_rollback(t0, 0);
     check_eq(refetch_at.size(), 0, "a first failure");
+  endtask
+
+  // A refused scratchpad write rolls back like a lockstep mismatch, and a
+  // fatal one names the guard's check in FAULT_CAUSE
+  task automatic refused(bit parity, output int at);
+    at = cycle;
+    spad_wr_refused = 1;
+    spad_wr_refused_par = parity;
+    step();
+    spad_wr_refused = 0;
+    spad_wr_refused_par = 0;
+  endtask
+
+  task automatic test_refused();
+    for (int parity = 0; parity < 2; parity++) begin
+      begin_test(parity != 0 ? "writes refused for their place parity" :
+                 "writes refused for a committed region");
+      cmt_head_valid = 1;
+      cmt_head_slot  = 3;
+      refused(parity[0], t0);
+      step(40);
+      expect_plain_rollback(t0, 0);
+      check_eq(event_class.size() > 0 ? event_class[0] : -1, FC_LOCKSTEP, "lockstep class");
+      check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+      refused(parity[0], t1);
+      step(60);
+      check_eq(refetch_buf.size() > 0 ? refetch_buf[0] : -1, 3, "the second refetches the head slot");
+      refused(parity[0], t2);
+      step(10);
+      check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1, "the third is fatal");
+      check_eq(fatal_event_at.size(), 1, "one fatal event");
+      if (fatal_event_at.size() == 1) begin
+        check_eq(fatal_class[0], FC_LOCKSTEP, "fatal cause class");
+        check_eq(fatal_unit[0], parity != 0 ? 10 : 8, "fatal cause unit");
+      end
+    end
+
+    // A refusal and a softmax-pair mismatch together name the pair
+    begin_test("refusal with a pair mismatch");
+    cmt_head_valid = 1;
+    fail(E_SCORE, unused);
+    step(40);
+    fail(E_SCORE, unused);
+    step(60);
+    t0 = cycle;
+    spad_wr_refused = 1;
+    spad_wr_refused_par = 1;
+    ls_mismatch[PAIR_SOFTMAX] = 1;
+    step();
+    spad_wr_refused = 0;
+    spad_wr_refused_par = 0;
+    ls_mismatch = 0;
+    step(10);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal");
+    if (fatal_event_at.size() == 1) check_eq(fatal_unit[0], 4, "the pair's unit first");
   endtask
 
   task automatic test_error_during_rollback();
@@ -1799,6 +1856,7 @@ module tb_fault_mgr #(
       test_rollback_timing();
       test_escalation();
       test_refetch_escalation();
+      test_refused();
       test_error_during_rollback();
       test_reset_mid_rollback();
       test_event_order();

@@ -136,6 +136,8 @@ module tb_regs_header;
     same("RZF_CAUSE_FATAL_UNIT_SHIFT", longint'(RZF_CAUSE_FATAL_UNIT_LSB));
     field_width("RZF_CAUSE_FATAL_UNIT_MASK", "RZF_CAUSE_FATAL_UNIT_SHIFT",
                 longint'(RZF_CAUSE_FATAL_UNIT_W));
+    same("RZF_CAUSE_UNIT_SPAD", longint'(RZF_CAUSE_U_SPAD));
+    same("RZF_CAUSE_UNIT_SPAD_PARITY", longint'(RZF_CAUSE_U_SPAD_PARITY));
     same("RZF_ECC_ADDR_WORD_SHIFT", longint'(RZF_ECC_ADDR_WORD_LSB));
     field_width("RZF_ECC_ADDR_WORD_MASK", "RZF_ECC_ADDR_WORD_SHIFT", longint'(RZF_ECC_ADDR_WORD_W));
     same("RZF_ECC_ADDR_REGION_SHIFT", longint'(RZF_ECC_ADDR_REGION_LSB));
