@@ -1824,6 +1824,19 @@ failed). Alone (``SYN_TOP=rzf_spad_banks``), the banks then have 12.7 ps of
 slack, from ``init_busy`` to ``inj_bank_hit``, and no module misses. The
 scrub-result path of ``rzf_spad`` has not been run again.
 
+The fault manager alone (``SYN_TOP=rzf_fault syn/top/run.sh <folder>``) had
+60.3 ps of slack before tile-sum refetches counted towards escalation, and
+missed by 60.7 ps (TNS -222.4 ps) once they did. The path ran from
+``cmt_valid`` through the increment of the tile index, its 32-bit
+comparison with the escalation's tile, the fatal and rollback decision and
+the event counts into the event queue's arrival inputs. The unit now makes
+both comparisons, with the tile index and with the index plus one, from
+flops, and the slot release only selects between the two results (Fault
+manager page, Escalation). The same run then has 113.1 ps of slack, on the
+path from ``cmt_valid`` to the refetch arrival, and no module misses, at
+2,322 cells and 321.4 um^2 (2,239 cells and 311.6 um^2 before) with 361
+flops in both.
+
 Gate-level simulation
 ---------------------
 

@@ -201,7 +201,16 @@ count action
 
 The slot is read from ``cmt_head_slot`` when the settle time ends, and only
 if ``cmt_head_valid`` is high then. With no uncommitted slice the second
-failure only re-runs.
+failure only re-runs. A double-bit error in a Q buffer or K/V slot adds its
+buffer to the refetch list at once, whatever the count. When several buffers
+are due, Q buffers go first, then slots in increasing order, one refetch at
+a time. The count is cleared by a ``job_start`` without ``jq_restarted``
+(a new job) and by an ``eng_clear`` that does not belong to a restart.
+
+Both comparisons of the escalation's tile, with the tile index and with the
+index plus one, are made from flops, and a release in the cycle only
+selects between the two. This keeps the 32-bit comparison off the path from
+``cmt_valid`` to the escalation and the event queue.
 
 A tile-sum refetch of the read DMA is a failure too when it refetches the
 fill of the oldest uncommitted tile. Tile ``m`` always lives in slot
@@ -209,9 +218,9 @@ fill of the oldest uncommitted tile. Tile ``m`` always lives in slot
 the slot of every refetch on ``rd_sum_refetch_slot`` and the unit compares
 it with the low two bits of the tile index. The refetch raises the count by
 one and starts nothing, because the read DMA answers the fill only after a
-clean pass. When it is the third failure it is fatal with class 6 from unit
-2. A refetch that meets a rollback or restart in one cycle counts first, so
-the rollback then sees the higher count. Refetches of tiles fetched ahead
+clean pass. When it is the third failure it is fatal, with class 6 from
+unit 2. A refetch that meets a rollback or restart in one cycle counts
+first, so the rollback then sees the higher count. Refetches of tiles fetched ahead
 are not counted, and neither are refetches outside a job or while a restart
 or reload runs, as for the other failures.
 
@@ -223,11 +232,7 @@ issued. A score check failure of tile 0 is then the third failure:
 flush, and the job queue ends the job FATAL. The same holds for any other
 third failure of that tile, and a third refetch of the same fill is fatal in
 the read DMA itself (``rd_sum_fatal``). We have reasoned this through for
-the top level from the units' pages; no top-level case runs it. A double-bit error in a Q buffer or K/V slot adds its
-buffer to the refetch list at once, whatever the count. When several buffers
-are due, Q buffers go first, then slots in increasing order, one refetch at
-a time. The count is cleared by a ``job_start`` without ``jq_restarted``
-(a new job) and by an ``eng_clear`` that does not belong to a restart.
+the top level from the units' pages; no top-level case runs it.
 
 Failure sources
 ---------------

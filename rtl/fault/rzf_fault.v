@@ -368,7 +368,15 @@ module rzf_fault #(
   // counts first.
   wire slot_released = cmt_valid & cmt_slot_release;
   wire [DW-1:0] tile_now = flt_tile + {{(DW - 1) {1'b0}}, slot_released};
-  wire [ESC_W-1:0] esc_base = (flt_esc_tile == tile_now) ? flt_esc : {ESC_W{1'b0}};
+
+  // Both tile comparisons are made from flops and the release only selects
+  // between them. Comparing with tile_now put the 32-bit increment and
+  // compare behind cmt_valid, ahead of the escalation and the event queue,
+  // which missed the clock.
+  wire esc_same_tile = flt_esc_tile == flt_tile;
+  wire esc_next_tile = flt_esc_tile == flt_tile + {{(DW - 1) {1'b0}}, 1'b1};
+  wire esc_on_tile = slot_released ? esc_next_tile : esc_same_tile;
+  wire [ESC_W-1:0] esc_base = esc_on_tile ? flt_esc : {ESC_W{1'b0}};
 
   // Tile-sum refetch of the oldest uncommitted tile. Tile m lives in slot
   // m mod 4, so a refetch of that slot's fill is a failure of the tile. It
