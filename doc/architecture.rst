@@ -496,7 +496,8 @@ the check reports above, ``cmt_timeout``, ``ls_mismatch`` (one bit per pair,
 bit ``u - 1`` for unit ``u`` of the injection table), the scratchpad's error
 reports (``spad_err_single``, ``spad_err_double`` with region and address,
 and ``spad_wr_refused`` for a write refused by the guard of committed
-regions or by its place parity, which starts a rollback with class 4), ``rd_sum_refetch`` from the
+regions or by its place parity, which starts a rollback with class 4, with
+``spad_wr_refused_par`` to tell the two apart), ``rd_sum_refetch`` from the
 read DMA (its tracker parity errors and R split differences included), the
 fatal inputs ``rd_sum_fatal``, ``rd_rec_fatal`` and ``nrm_redrain_fatal``,
 and the activity used by the job watchdog (``cmt_valid`` and every AXI
@@ -545,8 +546,9 @@ during rollback" case, and it counts as a further failure.
 Escalation counts the failures of the oldest uncommitted key tile, named by
 its job-wide index (the compared commits that released a K/V slot since the
 job or its restart began), whatever their source: a checksum failure, a
-deadline miss, a refetching double-bit error, a pair mismatch that rolls
-back and a sequencer-pair reload or restart all count. The first re-runs. The second
+deadline miss, a refetching double-bit error, a tile-sum refetch of the
+tile's own fill, a pair mismatch that rolls back and a sequencer-pair reload
+or restart all count. The first re-runs. The second
 refetches the slot of the oldest uncommitted slice and re-runs (a restart
 re-reads every buffer anyway). The third is fatal. Failures on different
 tiles of one job are counted apart, so three unrelated upsets of a long job
@@ -578,13 +580,13 @@ other. The job watchdog and a configuration parity error are fatal at once.
 The read DMA escalates a tile-sum mismatch like a rollback: the third
 refetch of one fill without a passing comparison in between raises
 ``rd_sum_fatal``, which is fatal. Its own recoveries (planner-pair
-mismatch, tracker parity, R split difference) escalate the same way: the
-third without a ``fill_done`` in between raises ``rd_rec_fatal``, which is
-fatal with class 10 in ``FAULT_CAUSE``. The normalizer pair likewise raises
-``nrm_redrain_fatal`` on the third re-drain of one drain, whatever caused
-the re-drains, and the write DMA raises ``wr_redrain_fatal`` on the third
-address-generator mismatch of one drain, which is fatal with class 10 from
-unit 3 in ``FAULT_CAUSE``.
+mismatch, tracker parity, R split difference) escalate by fill as well: the
+third recovery that finds the same fill still open raises
+``rd_rec_fatal``, which is fatal with class 10 in ``FAULT_CAUSE``. The
+normalizer pair likewise raises ``nrm_redrain_fatal`` on the third re-drain
+of one drain, whatever caused the re-drains, and the write DMA raises
+``wr_redrain_fatal`` on the third address-generator mismatch of one drain,
+which is fatal with class 10 from unit 3 in ``FAULT_CAUSE``.
 
 A failing drain check is recovered inside the normalizer pair and starts no
 rollback. The pair pulses ``nrm_chk_redrain`` once per failing check, and the
@@ -871,7 +873,7 @@ The normalizer pair retires a drain only once its last beat has passed the
 comparison (``wr_drain_taken``). Neither pair starts a rollback; the fault
 manager counts the event. The third write-DMA mismatch of one drain raises
 ``wr_redrain_fatal`` (see Fault manager). The
-third read-DMA recovery without a completed fill in between is fatal
+third read-DMA recovery that finds the same fill open is fatal
 (``rd_rec_fatal``), so a stuck planner fault cannot replan without end. The
 destination fields of every read tracker (region, buffer, word address)
 carry parity from the planner's compared request to the scratchpad write. A

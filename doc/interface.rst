@@ -298,6 +298,12 @@ output array. An injection is a single event; the engine
 recovers from it as from a real fault, and the fault counters and
 ``FAULT_STATUS`` record it.
 
+``FAULT_CAUSE`` names the unit of a fatal fault with the numbers of the
+injection table (1 to 7) and these: 0 the fault manager (watchdog), 8 the
+scratchpad for a write refused because its region holds committed state, 9
+the register file or the job queue (configuration parity) and 10 the
+scratchpad for a write refused because its place failed its parity.
+
 ``FAULT_ECC_ADDR`` regions: 0 Q buffers, 1 K/V slots, 2 ``O`` banks, 3 row
 state (word addresses of the scratchpad), and 4 the job queue's running
 descriptor copy, where the word address is the SECDED codeword (0 to 15, 64
@@ -519,9 +525,9 @@ class  event
 8      comparator self-test fired (not a fault)
 9      third failure of one key tile, the third a sequencer-pair mismatch
        (``FAULT_CAUSE`` only, never an event)
-10     third recovery of a DMA without a completed transfer in between: for
-       the read DMA (unit 2), three planner mismatches, tracker parity errors
-       or R split differences without a ``fill_done``; for the write DMA
+10     third recovery of a DMA on one transfer: for the read DMA (unit 2),
+       three planner mismatches, tracker parity errors or R split
+       differences that find the same fill incomplete; for the write DMA
        (unit 3), three address-generator mismatches on one drain
        (``FAULT_CAUSE`` only, never an event)
 15     fatal

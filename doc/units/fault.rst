@@ -207,6 +207,33 @@ are due, Q buffers go first, then slots in increasing order, one refetch at
 a time. The count is cleared by a ``job_start`` without ``jq_restarted``
 (a new job) and by an ``eng_clear`` that does not belong to a restart.
 
+Both comparisons of the escalation's tile, with the tile index and with the
+index plus one, are made from flops, and a release in the cycle only
+selects between the two. This keeps the 32-bit comparison off the path from
+``cmt_valid`` to the escalation and the event queue.
+
+A tile-sum refetch of the read DMA is a failure too when it refetches the
+fill of the oldest uncommitted tile. Tile ``m`` always lives in slot
+``m mod 4`` (Sequencer page, Fills and tile commands), so the read DMA names
+the slot of every refetch on ``rd_sum_refetch_slot`` and the unit compares
+it with the low two bits of the tile index. The refetch raises the count by
+one and starts nothing, because the read DMA answers the fill only after a
+clean pass. When it is the third failure it is fatal, with class 6 from
+unit 2. A refetch that meets a rollback or restart in one cycle counts
+first, so the rollback then sees the higher count. Refetches of tiles fetched ahead
+are not counted, and neither are refetches outside a job or while a restart
+or reload runs, as for the other failures.
+
+For example, take a job whose first tile (slot 0) shows a tile-sum mismatch
+that refetches twice before a clean pass. Tile 0 is the oldest uncommitted
+tile from ``job_start`` on, so its count stands at 2 when its slices are
+issued. A score check failure of tile 0 is then the third failure:
+``flt_fatal`` rises in the next cycle with class 2 from unit 6, without a
+flush, and the job queue ends the job FATAL. The same holds for any other
+third failure of that tile, and a third refetch of the same fill is fatal in
+the read DMA itself (``rd_sum_fatal``). We have reasoned this through for
+the top level from the units' pages; no top-level case runs it.
+
 Failure sources
 ---------------
 
@@ -220,15 +247,18 @@ report                          class ``FAULT_STATUS``   action
 ``ls_mismatch`` rise, bits 1,   4     LOCKSTEP           one recovery counted, no rollback
 2 and 4
 ``cmt_timeout``                 5     DEADLINE           rollback
-``spad_wr_refused``             4     LOCKSTEP           rollback (cause unit 8, scratchpad), for a
-                                                         committed region or a place parity error
+``spad_wr_refused``             4     LOCKSTEP           rollback, for a committed region or a place
+                                                         parity error (``spad_wr_refused_par``);
+                                                         the cause unit tells them apart
 ``spad_err_double``, Q or K/V   6     REFETCH            rollback with a refetch of that buffer
 ``spad_err_double``, O or RS    7     UNCORRECTABLE      ``flt_uncorrectable``, no rollback
 ``spad_err_single``             1     CORRECTED          one event per corrected word
 ``jq_ecc_corrected``            1     CORRECTED          descriptor copy, one event, logged as region 4
 ``jq_ecc_uncorrectable``        7     UNCORRECTABLE      descriptor copy, the job queue ends the job,
                                                          logged as region 4
-``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED`` only
+``rd_sum_refetch``              6     REFETCH            event and ``FAULT_REFETCHED``; counts as a
+                                                         failure of the oldest uncommitted tile
+                                                         when ``rd_sum_refetch_slot`` names its slot
 ``rd_sum_fatal``                15    FATAL              fatal at once
 ``nrm_redrain_fatal``           15    FATAL              fatal at once
 ``wr_redrain_fatal``            10    REDRAIN_LIMIT      fatal at once, unit 3
@@ -329,7 +359,9 @@ cause                            class            unit
 ================================ ================ ========================================
 configuration parity             15               9 (register file or job queue)
 watchdog, or a flipped pending   15               0 (fault manager)
-tile-sum refetch fatal           6                2 (read DMA)
+tile-sum refetch fatal, or a      6                2 (read DMA)
+tile-sum refetch that is the
+third failure of its tile
 re-drain fatal                   4                5 (normalizer pair)
 third failure of a tile, a       9                1 (sequencer pair)
 sequencer-pair mismatch
@@ -338,11 +370,17 @@ output check                     3                7
 lockstep mismatch                4                pair ``u - 1`` gives unit ``u`` (lowest)
 deadline                         5                1 (commit controller, sequencer pair)
 double error in Q or K/V         7                8 (scratchpad)
-write refused (committed region  4                8 (scratchpad)
-or place parity)
+write refused for a committed    4                8 (scratchpad)
+region
+write refused for its place      4                10 (scratchpad, place parity)
+parity
 ================================ ================ ========================================
 
 With several reports in the fatal cycle the first row that applies is taken.
+A refused write is fatal only as the third failure of its tile. When one
+cycle's report covers both kinds of refusal, ``spad_wr_refused_par`` is high
+and unit 10 is named. Either refusal sends the same class 4 event and sets
+``FAULT_STATUS.LOCKSTEP``, so only a fatal cause tells them apart.
 
 The job queue, on ``flt_fatal``, stops taking descriptors, ends the running
 job with FATAL after every unit is idle (the read DMA's idle includes every
@@ -459,7 +497,9 @@ port                     dir   width meaning
 ``spad_err_region``,     in    2, 16 region and word address of the reported word
 ``spad_err_addr``
 ``rd_sum_refetch``       in    1     read DMA refetched a tile
+``rd_sum_refetch_slot``  in    4     with a tile-sum refetch, one-hot: the slot of its fill
 ``spad_wr_refused``      in    1     scratchpad refused a write into a committed region
+``spad_wr_refused_par``  in    1     with ``spad_wr_refused``: a place parity check failed
 ``rd_sum_fatal``         in    1     level: read DMA, third tile-sum refetch of one fill
 ``nrm_redrain_fatal``    in    1     level: normalizer pair, third re-drain of one drain
 ``wr_redrain_fatal``     in    1     pulse: write DMA, third address-generator mismatch of one drain
@@ -565,7 +605,14 @@ The ``fault_mgr`` unit test drives the unit as the arrays, the pairs, the
 scratchpad, the commit controller, the sequencer and the replay unit would,
 and checks cycle numbers written from this page: the rollback of each of the
 four sources, escalation to a head-slot refetch and to fatal with its cause,
-the count restarting at a failure of another tile, a failure during the settle time and
+the count restarting at a failure of another tile, tile-sum refetches of the
+oldest uncommitted tile (two refetches and a score failure, fatal with class 2;
+a refetch, a rollback that refetches the head slot and a second refetch, fatal
+with class 6 from unit 2; a refetch in the cycle of a failure, counted first)
+and of tiles fetched ahead or outside a job (not counted), three refused writes
+on one tile for each kind of refusal (a plain rollback with a class 4 event, a
+head-slot refetch, then fatal with class 4 from unit 8 or unit 10) and a
+refusal with a softmax-pair mismatch in one cycle (unit 4), a failure during the settle time and
 during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
 a rollback, reset in mid-rollback and in fatal, the event order with every
 source in one cycle and with later arrivals, ECC logging and the refetch

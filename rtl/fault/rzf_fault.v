@@ -37,9 +37,11 @@ module rzf_fault #(
     spad_err_region,
     spad_err_addr,
     rd_sum_refetch,
+    rd_sum_refetch_slot,
     rd_sum_fatal,
     rd_rec_fatal,
     spad_wr_refused,
+    spad_wr_refused_par,
     nrm_redrain_fatal,
     nrm_chk_redrain,
     wr_redrain_fatal,
@@ -137,6 +139,7 @@ module rzf_fault #(
   localparam [UNIT_W-1:0] UNIT_FAULT = 8'd0;
   localparam [UNIT_W-1:0] UNIT_SPAD = 8'd8;
   localparam [UNIT_W-1:0] UNIT_CONFIG = 8'd9;
+  localparam [UNIT_W-1:0] UNIT_SPAD_PARITY = RZF_CAUSE_U_SPAD_PARITY;
 
   // ECC log of the job queue's running descriptor copy: region and codeword
   localparam ECC_LOG_REGION_W = 3;
@@ -194,9 +197,11 @@ module rzf_fault #(
   input wire [RZF_REGION_W-1:0] spad_err_region;
   input wire [ERR_ADDR_W-1:0] spad_err_addr;
   input wire rd_sum_refetch;
+  input wire [RZF_KV_SLOTS-1:0] rd_sum_refetch_slot;
   input wire rd_sum_fatal;
   input wire rd_rec_fatal;
   input wire spad_wr_refused;
+  input wire spad_wr_refused_par;
   input wire nrm_redrain_fatal;
   input wire nrm_chk_redrain;
   input wire wr_redrain_fatal;
@@ -363,14 +368,30 @@ module rzf_fault #(
   // counts first.
   wire slot_released = cmt_valid & cmt_slot_release;
   wire [DW-1:0] tile_now = flt_tile + {{(DW - 1) {1'b0}}, slot_released};
-  wire [ESC_W-1:0] esc_base = (flt_esc_tile == tile_now) ? flt_esc : {ESC_W{1'b0}};
-  wire esc_limit = esc_base == ESC_FATAL;
+
+  // Both tile comparisons are made from flops and the release only selects
+  // between them. Comparing with tile_now put the 32-bit increment and
+  // compare behind cmt_valid, ahead of the escalation and the event queue,
+  // which missed the clock.
+  wire esc_same_tile = flt_esc_tile == flt_tile;
+  wire esc_next_tile = flt_esc_tile == flt_tile + {{(DW - 1) {1'b0}}, 1'b1};
+  wire esc_on_tile = slot_released ? esc_next_tile : esc_same_tile;
+  wire [ESC_W-1:0] esc_base = esc_on_tile ? flt_esc : {ESC_W{1'b0}};
+
+  // Tile-sum refetch of the oldest uncommitted tile. Tile m lives in slot
+  // m mod 4, so a refetch of that slot's fill is a failure of the tile. It
+  // counts ahead of a rollback or restart starting in the same cycle.
+  wire [RZF_SLOT_W-1:0] tile_slot = tile_now[RZF_SLOT_W-1:0];
+  wire tile_refetch = SAFETY_ON & recoverable & ~restart_busy & rd_sum_refetch_slot[tile_slot];
+  wire [ESC_W-1:0] esc_seen = esc_base + {{(ESC_W - 1) {1'b0}}, tile_refetch};
+  wire refetch_limit = tile_refetch & (esc_base == ESC_FATAL);
+  wire esc_limit = esc_seen[ESC_W-1];
   wire restart_limit = restart_new & esc_limit;
   wire esc_new_job = job_start & ~jq_restarted;
   wire esc_clear = esc_new_job | (eng_clear & ~flt_restart_clear_owed & ~restart_busy);
   wire wd_fire = wd_fire_q;
   wire go_fatal = SAFETY_ON & ~flt_fatal_q & (((fail_new | restart_new) & esc_limit) | wd_fire |
-      fatal_input);
+      fatal_input | refetch_limit);
   wire rollback_start = fail_new & ~go_fatal;
   wire restart_start = restart_new & ~go_fatal;
   wire hold_start = rollback_start | restart_start;
@@ -538,18 +559,21 @@ module rzf_fault #(
         flt_esc <= {ESC_W{1'b0}};
         flt_esc_tile <= {DW{1'b0}};
       end else if (hold_start) begin
-        flt_esc <= esc_base + 1'b1;
+        flt_esc <= esc_seen + 1'b1;
+        flt_esc_tile <= tile_now;
+      end else if (tile_refetch) begin
+        flt_esc <= esc_seen;
         flt_esc_tile <= tile_now;
       end
       if (eng_clear | ~job_active | flt_state[S_RELOAD]) begin
         flt_rld_drop_head <= 1'b0;
       end else if (restart_start) begin
-        flt_rld_drop_head <= esc_base == ESC_REFETCH;
+        flt_rld_drop_head <= esc_seen == ESC_REFETCH;
       end
       if (eng_clear | ~job_active) begin
         flt_esc_refetch <= 1'b0;
       end else if (rollback_start) begin
-        flt_esc_refetch <= esc_base == ESC_REFETCH;
+        flt_esc_refetch <= esc_seen == ESC_REFETCH;
       end else if (settle_end) begin
         flt_esc_refetch <= 1'b0;
       end
@@ -579,6 +603,9 @@ module rzf_fault #(
     end
   end
 
+  // A refused write names the guard's check: committed region or place parity
+  wire [UNIT_W-1:0] refused_unit = spad_wr_refused_par ? UNIT_SPAD_PARITY : UNIT_SPAD;
+
   // Fatal cause, with the unit that reported it
   reg [CLASS_W-1:0] cause_class;
   reg [UNIT_W-1:0] cause_unit;
@@ -599,7 +626,7 @@ module rzf_fault #(
     end else if (wd_fire) begin
       cause_class = RZF_FC_FATAL;
       cause_unit  = UNIT_FAULT;
-    end else if (rd_sum_fatal) begin
+    end else if (rd_sum_fatal | refetch_limit) begin
       cause_class = RZF_FC_REFETCH;
       cause_unit  = RZF_INJ_U_RDMA;
     end else if (rd_rec_fatal) begin
@@ -622,7 +649,7 @@ module rzf_fault #(
       cause_unit  = RZF_INJ_U_OUT;
     end else if (fail_lockstep) begin
       cause_class = RZF_FC_LOCKSTEP;
-      cause_unit  = fail_pair ? ls_unit : UNIT_SPAD;
+      cause_unit  = fail_pair ? ls_unit : refused_unit;
     end else if (fail_deadline) begin
       cause_class = RZF_FC_DEADLINE;
       cause_unit  = RZF_INJ_U_SEQ;

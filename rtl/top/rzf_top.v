@@ -270,19 +270,17 @@ module rzf_top #(
   wire axi_activity;
   wire slc_fire;
   wire rd_sum_refetch;
+  wire [RZF_KV_SLOTS-1:0] rd_sum_refetch_slot;
   wire rd_par_err;
   wire wr_redrain;
   wire wr_drain_taken;
   wire wr_held;
   wire spad_wr_refused;
+  wire spad_wr_refused_par;
   // The bank and sub-block of a refusal are for checkers and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RZF_O_BANK_W-1:0] spad_wr_refused_bank;
   wire [RZF_SUB_W-1:0] spad_wr_refused_sub;
-  // Which check refused, for the testbench only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire spad_wr_refused_par;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
   wire job_uncorrectable;
   wire job_timeout;
@@ -755,6 +753,7 @@ module rzf_top #(
       .rd_err_addr        (rd_err_addr),
       .rd_idle            (rd_idle),
       .rd_sum_refetch     (rd_sum_refetch),
+      .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal       (rd_sum_fatal),
       .rd_par_err         (rd_par_err),
       .rd_rec_fatal       (rd_rec_fatal),
@@ -1331,9 +1330,11 @@ module rzf_top #(
       .spad_err_region   (spad_err_region),
       .spad_err_addr     (spad_err_addr),
       .rd_sum_refetch    (rd_sum_refetch | rd_par_err),
+      .rd_sum_refetch_slot(rd_sum_refetch_slot),
       .rd_sum_fatal      (rd_sum_fatal),
       .rd_rec_fatal      (rd_rec_fatal),
       .spad_wr_refused   (spad_wr_refused),
+      .spad_wr_refused_par(spad_wr_refused_par),
       .nrm_redrain_fatal (nrm_redrain_fatal),
       .nrm_chk_redrain   (nrm_chk_redrain),
       .wr_redrain_fatal  (wr_redrain_fatal),
