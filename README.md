@@ -127,9 +127,11 @@ target, or a weakness found by a test, a review or by reasoning.
   and a released bank stays guarded four cycles longer.
 - Escalation now counts the failures of the oldest uncommitted key tile
   whatever their source, rollbacks and sequencer-pair restarts alike
-  (`fault_mgr`, `ls_seq_restart_limit` and `ls_seq_three_tiles` pass), but
-  a tile-sum refetch of the read DMA (`rd_sum_refetch`) does not count
-  towards it; only refetches started by a double-bit error do.
+  (`fault_mgr`, `ls_seq_restart_limit` and `ls_seq_three_tiles` pass),
+  tile-sum refetches of the read DMA included. A tile-sum refetch counts
+  only when its tile is the oldest uncommitted one at that moment, so the
+  refetches of a tile fetched ahead never count, and no top-level case
+  runs two tile-sum refetches followed by a third failure.
 - `top_ls_seq_cmp_bank_release` fails: it now flips the sequencer pair's
   comparator in the cycle of the main copy's bank release, and the job ends
   bit-exact with no lockstep event, which has not been traced.
@@ -137,8 +139,10 @@ target, or a weakness found by a test, a review or by reasoning.
   sub-block of O, CA and ML writes. The word of an O write, the row of a CA
   write within its sub-block and the enables of both come from the output
   array, which has no second copy, and carry none; one parity bit misses an
-  even number of flipped place bits. The fault manager does not tell a
-  parity refusal from a committed-region refusal.
+  even number of flipped place bits. A refusal for place parity reports
+  unit 10 in `FAULT_CAUSE` and a committed-region refusal unit 8 when the
+  job ends fatal, but a recovered refusal of either kind gives the same
+  class 4 event.
 - Address-qualified check bits: the tag columns are now of even weight and
   differ between the codewords of a word, and `prim_ecc256` shows every
   difference of two tags reported as uncorrectable and never corrected. A
@@ -169,9 +173,10 @@ target, or a weakness found by a test, a review or by reasoning.
   second branch. The flip-build cases `flip_rdma_r_data`,
   `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id` and `rdma_pair_stuck_fatal`
   have not been run.
-- The read DMA's limit of three recoveries per fill is shown at unit
-  level (`rdma_fill_rec_fatal` passes), but a fill of the other stream
-  completing between two attempts clears that count.
+- The read DMA counts its recoveries per fill, and the third recovery that
+  finds the same fill open is fatal (`rdma_fill_rec_fatal` passes, with
+  fills of the other stream completing between the attempts). The stuck
+  fault is modelled there as a comparator flip on every attempt.
 - The comparator self-test walks every XOR and OR node of each comparator
   (`lockstep`, `selftest_idle` and `selftest_five_pairs` pass), but the read
   DMA ORs its two planner comparators into one report, so a planner
@@ -231,8 +236,8 @@ target, or a weakness found by a test, a review or by reasoning.
   array, +12.7 ps for the scratchpad banks and +329.0 ps for the tile-sum
   accumulators. The read DMA, which missed by 185.1 ps, now meets it with
   44.1 ps to spare (the unpacker 155.0 ps) after the unpacker took its own
-  copy of the one-hot ID. In its own synthesis the fault manager misses
-  by 53 ps. Paths between modules are covered only by the port budgets.
+  copy of the one-hot ID. In its own synthesis the fault manager has
+  113.1 ps of slack after its escalation compare was taken from flops. Paths between modules are covered only by the port budgets.
 - Layout: `make pnr` runs the stock OpenROAD flow unit by unit. The score
   PE is routed (see Measured results); the output PE's run ended in
   detailed routing after +140.37 ps worst setup slack after clock-tree
