@@ -9,6 +9,7 @@ UNIT_SEED ?= 1
 UNIT_TIMEOUT ?= 300
 UNIT_BUILD_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 2
+MUTANT_IDS ?=
 MUTANT_TABLE := dv/mutants/mutants.tsv
 COVERAGE ?= 0
 FORMAL_TIMEOUT ?= 300
@@ -155,7 +156,7 @@ TEST_FIRST :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
 
-.PHONY: all lint elab test coverage model-test model-stress mutants clean lint-asap7 synth-unit synth FORCE
+.PHONY: all lint elab test coverage model-test model-stress mutants mutants-check clean lint-asap7 synth-unit synth FORCE
 
 # make test COVERAGE=1 builds every unit test and the default build of the
 # top-level testbench with line and branch coverage, and make coverage then
@@ -263,12 +264,16 @@ model-stress:
 	  --dump $(abspath $(BUILD))/model-stress > $(abspath $(BUILD))/model-stress/report.txt; \
 	  status=$$?; cat $(abspath $(BUILD))/model-stress/report.txt; exit $$status
 
+# make mutants runs the rows marked for CI, or the rows in MUTANT_IDS
 mutants:
 	@if [ -f scripts/mutants.py ] && [ -f $(MUTANT_TABLE) ]; then \
-	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS); \
+	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(addprefix --id ,$(MUTANT_IDS)); \
 	else \
 	  echo "no mutant table exists yet ($(MUTANT_TABLE)), so there is nothing to run"; \
 	fi
+
+mutants-check:
+	@$(PYTHON) scripts/mutants.py check
 
 # Unit synthesis of the PEs and the exp2 lane at 480 MHz on the ASAP7 slow
 # corner; needs FLOW_HOME, so it is not part of CI

@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into the mutant table, and run them.
 
-  mutants.py draw UNIT TEST GLOB [GLOB ...]   add UNIT's share of rows to the table
-                                              (GLOB:FIRST-LAST draws from those lines only)
+  mutants.py draw [--control N] [--data N] UNIT TEST GLOB [GLOB ...]
+                    add UNIT's share of rows to the table
+                    (GLOB:FIRST-LAST draws from those lines only)
   mutants.py run [--all] [--id ID ...] [--jobs N]   run the rows marked for CI (or all)
+  mutants.py check [--renumber]   fail when a row's line no longer holds its old
+                    text; --renumber moves such a row to the line that git
+                    history carries its old line to
 
-Lines are drawn with shuf from a fixed random source, one control line and
-one datapath line per unit, and each line's fault is picked from OPERATORS.
+Lines are drawn with shuf from a fixed random source, by default one control
+line and one datapath line per unit, and each line's fault is picked from
+OPERATORS.
 A row is run by copying the tree, applying the fault and running the row's
 unit test from the copy. A failing test kills the mutant; a build error or a
 wall-clock time-out does not.
@@ -14,6 +19,7 @@ wall-clock time-out does not.
 
 import argparse
 import concurrent.futures
+import difflib
 import fnmatch
 import hashlib
 import pathlib
@@ -93,7 +99,7 @@ def candidates(globs):
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
                 continue
-            if any(pattern in code for pattern, _ in OPERATORS):
+            if any(locate(code, pattern) >= 0 for pattern, _ in OPERATORS):
                 found.append((relative, number, code.rstrip()))
     return found
 
@@ -113,8 +119,17 @@ def shuffled(lines, salt):
     return [lines[int(index)] for index in order]
 
 
+def locate(code, pattern):
+    """First place of the operator in the line. A "!" that starts "!=" is no
+    logical not, and taking it away would leave an assignment in an expression."""
+    index = code.find(pattern)
+    while pattern == "!" and index >= 0 and code[index + 1:index + 2] == "=":
+        index = code.find(pattern, index + 1)
+    return index
+
+
 def pick_operator(code, salt):
-    usable = [(pattern, replacement) for pattern, replacement in OPERATORS if pattern in code]
+    usable = [(pattern, replacement) for pattern, replacement in OPERATORS if locate(code, pattern) >= 0]
     choice = int(hashlib.sha256((SEED + salt + code).encode()).hexdigest(), 16) % len(usable)
     return usable[choice]
 
@@ -126,7 +141,7 @@ def draw(args):
     if not lines:
         print(f"no candidate lines for {args.unit}")
         return 1
-    wanted = {"control": 1, "data": 1}
+    wanted = {"control": args.control, "data": args.data}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for relative, number, code in shuffled(lines, args.unit):
         kind = "control" if CONTROL.search(code) else "data"
@@ -134,7 +149,8 @@ def draw(args):
             continue
         pattern, replacement = pick_operator(code, args.unit)
         old = code.strip()
-        new = old.replace(pattern, replacement, 1)
+        index = locate(old, pattern)
+        new = old[:index] + replacement + old[index + len(pattern):]
         rows.append({"id": str(next_id), "unit": args.unit, "file": relative, "line": str(number),
                      "kind": kind, "old": old, "new": new, "test": args.test, "ci": "no", "note": ""})
         print(f"{next_id}\t{args.unit}\t{relative}:{number}\t{kind}\t{old}  ->  {new}")
@@ -149,6 +165,75 @@ def draw(args):
     return 0
 
 
+def line_code(text):
+    return text.split("//")[0].strip()
+
+
+def git_lines(commit, relative):
+    shown = subprocess.run(["git", "-C", str(ROOT), "show", f"{commit}:{relative}"],
+                           capture_output=True, text=True, check=False)
+    return shown.stdout.splitlines() if shown.returncode == 0 else []
+
+
+def followed_line(row, lines):
+    """Line of the working file that the row's line maps to, from the newest commit in
+    which that line still held the old text; None when git cannot tell."""
+    number = int(row["line"])
+    log = subprocess.run(["git", "-C", str(ROOT), "log", "--format=%H", "--", row["file"]],
+                         capture_output=True, text=True, check=False).stdout.split()
+    for commit in log:
+        before = git_lines(commit, row["file"])
+        if number <= len(before) and line_code(before[number - 1]) == row["old"]:
+            break
+    else:
+        return None
+    matcher = difflib.SequenceMatcher(None, before, lines, autojunk=False)
+    for tag, first, last, new_first, _ in matcher.get_opcodes():
+        if tag == "equal" and first <= number - 1 < last:
+            mapped = new_first + number - first
+            return mapped if line_code(lines[mapped - 1]) == row["old"] else None
+    return None
+
+
+def check(args):
+    rows = read_table()
+    if not rows:
+        print("the mutant table is empty")
+        return 1
+    failed = moved = 0
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.is_file():
+            print(f"row {row['id']}: {row['file']} is gone")
+            failed += 1
+            continue
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number <= len(lines) and line_code(lines[number - 1]) == row["old"]:
+            if row["new"] == row["old"] or row["old"] not in lines[number - 1]:
+                print(f"row {row['id']}: its new text changes nothing")
+                failed += 1
+            continue
+        found = [index for index, text in enumerate(lines, start=1) if line_code(text) == row["old"]]
+        where = (f"the text is now on line {found[0]}" if len(found) == 1 else
+                 f"the text is on lines {', '.join(map(str, found))}" if found else "the text is gone")
+        mapped = followed_line(row, lines)
+        if mapped:
+            where += f", and git history carries the line to {mapped}"
+        print(f"row {row['id']}: {row['file']}:{row['line']} no longer holds its old text; {where}")
+        if args.renumber and mapped:
+            row["line"] = str(mapped)
+            moved += 1
+        else:
+            failed += 1
+    if moved:
+        write_table(rows)
+        print(f"{moved} rows renumbered; rerun them, because their surroundings changed")
+    print(f"mutant lines: {len(rows) - failed - moved} hold their old text, {moved} renumbered, "
+          f"{failed} do not")
+    return 0 if failed == 0 else 1
+
+
 def run_one(row, work):
     tree = work / f"mutant{row['id']}"
     shutil.rmtree(tree, ignore_errors=True)
@@ -156,7 +241,7 @@ def run_one(row, work):
     target = tree / row["file"]
     text = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
-    if number >= len(text) or text[number].split("//")[0].strip() != row["old"]:
+    if number >= len(text) or line_code(text[number]) != row["old"]:
         return "line gone"
     text[number] = text[number].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
@@ -172,7 +257,7 @@ def run_one(row, work):
         return "build error"
     if reason.startswith("timed out"):
         return "timed out"
-    return "killed"
+    return "killed" + (f" ({reason})" if reason else "")
 
 
 def run(args):
@@ -194,7 +279,7 @@ def run(args):
     for row, outcome in zip(chosen, outcomes):
         print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['test']}): {outcome}",
               flush=True)
-        if outcome == "killed":
+        if outcome.startswith("killed"):
             killed += 1
         else:
             others += 1
@@ -206,6 +291,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     verbs = parser.add_subparsers(dest="verb", required=True)
     drawing = verbs.add_parser("draw")
+    drawing.add_argument("--control", type=int, default=1, help="control rows to draw")
+    drawing.add_argument("--data", type=int, default=1, help="datapath rows to draw")
     drawing.add_argument("unit")
     drawing.add_argument("test")
     drawing.add_argument("globs", nargs="+")
@@ -213,8 +300,10 @@ def main():
     running.add_argument("--all", action="store_true")
     running.add_argument("--id", action="append")
     running.add_argument("--jobs", type=int, default=4)
+    checking = verbs.add_parser("check")
+    checking.add_argument("--renumber", action="store_true")
     args = parser.parse_args()
-    return draw(args) if args.verb == "draw" else run(args)
+    return {"draw": draw, "run": run, "check": check}[args.verb](args)
 
 
 if __name__ == "__main__":
