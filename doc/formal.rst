@@ -41,13 +41,19 @@ proof                   top                           engine            depth ru
                                                       k-induction
 ``tile_key``            ``rzf_tile_loader``           ``smtbmc yices``, 4     1 to 3 s    proved
                                                       k-induction
+``replay_kt``           ``rzf_formal_replay_kt``      ``smtbmc yices``, 4     3 s         proved
+                                                      k-induction
+``seq_ktile_clear``     ``rzf_seq_issue``             ``smtbmc yices``, 2     4 s         proved
+                                                      k-induction
 ======================= ============================= ================= ===== =========== ==========
 
 The run times are wall-clock times on one core of a machine shared with
 other builds. Each range holds the last ``make -j2 formal``, in which every
 proof passed at a load average of about 17 on eight cores, and earlier runs
 of ``make build/formal/NAME.ok`` (``commit`` and ``tile_key`` up to a load
-average of about 42), so they show the spread and not a bound.
+average of about 42), so they show the spread and not a bound. ``replay_kt`` and
+``seq_ktile_clear`` were run once each with ``make build/formal/NAME.ok``
+at a load average of about 23.
 A depth of 1 is complete for the two miters, because they hold no state.
 
 SECDED(72,64)
@@ -298,6 +304,40 @@ the property inductive.
 Without the assumption ``seq_kvfill`` fails in its base case at step 3,
 which shows that the proof does see the changed reset value.
 
+Replay mutant 29
+----------------
+
+Row 29 of the mutant table makes ``eng_clear`` set ``pass_kt_live`` in
+``rzf_replay`` instead of clearing it. The flag lets a K tile command that
+was already on offer when a hold started stay on offer, so the mutant could
+only matter in the cycle after ``eng_clear``, and only while ``flt_hold`` is
+high. Two proofs show that it is equivalent to the RTL as written in the
+engine.
+
+``replay_kt`` is the equivalence check. ``rzf_formal_replay_kt`` drives two
+copies of ``rzf_replay`` with the same free inputs. After ``proc`` and
+``flatten`` the script finds the multiplexer in front of the mutant copy's
+``pass_kt_live`` flop, checks that there is exactly one, and ties its
+``eng_clear`` input to 1, so the mutant is made in the proof's netlist and
+never in the RTL. Every register of the two copies must be equal in every
+cycle after reset, except ``pass_kt_live`` in the cycle after ``eng_clear``.
+Every output must be equal as well, except ``seq_ktile_ready`` while
+``seq_ktile_valid`` is low. The proof assumes that ``seq_ktile_valid`` is
+low in the cycle after ``eng_clear``.
+
+``seq_ktile_clear`` discharges the assumption. ``rzf_formal_seq_ktile`` is
+bound into ``rzf_seq_issue`` and asserts that ``ktile_valid`` is low in the
+cycle after ``eng_clear``. In the engine that flop reaches the replay unit
+unchanged, through ``rzf_seq`` and the sequencer pair's main copy, and both
+units take the same ``eng_clear``. That wiring, and the fact that the
+sequencer copies use ``ktile_ready`` only together with their own
+``ktile_valid``, were read from the RTL and are not part of the proofs.
+
+Without the assumption ``replay_kt`` fails ``f_ktile_valid`` in its base
+case at step 3, which shows that the proof sees the mutant. With the
+``eng_clear`` branch of ``rzf_seq_issue`` setting ``ktile_valid`` in a copy
+of the RTL, ``seq_ktile_clear`` fails ``f_ktile_cleared``.
+
 Tile loader key
 ---------------
 
@@ -355,6 +395,9 @@ cycles after the first grant                       (miter output 1, frame 74). T
 checksum column reads the alpha  out_alpha_value   fails ``f_ck_alpha_same`` at step 24 of a bounded
 of the neighbouring row                            run, and the induction fails on it too
 (``oa_ck_row ^ 1``)
+``eng_clear`` sets                seq_ktile_clear   fails ``f_ktile_cleared``
+``ktile_valid`` in
+``rzf_seq_issue``
 ================================ ================= ==================================================
 
 Running
