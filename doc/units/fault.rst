@@ -609,11 +609,17 @@ job). The checker was shown to fire on two planted errors
 (a broken fatal pair and a settle time one cycle short), applied to copies of
 the RTL.
 
-The bench holds ``seq_rld_ok`` low, so every sequencer-pair mismatch in it
-takes the restart path, whose cycle numbers are unchanged. The reload path
-(``S_RLD_SETTLE`` to ``S_RLD_WAIT``) is not driven here. It runs in the
-top-level sequencer-pair cases, and its stand-in in ``seq_reload`` follows
-the cycle table above.
+The bench holds ``seq_rld_ok`` low except in the reload test, so every
+other sequencer-pair mismatch takes the restart path. The reload test holds
+``seq_rld_ok`` and ``seq_fill_idle`` high and no drain outstanding, and
+checks the cycle table above with ``W = t + 2`` and ``P = t + 19``: one
+flush, ``flt_reload`` in ``P``, the hold and ``flt_err_pending`` falling in
+``P + 5``, no restart, refetch or replay, and one class 4 event. It then
+drops ``seq_rld_ok`` during the settle time and expects ``flt_restart`` in
+``t + 19`` instead of the reload. The buffers abandoned with the reload
+(``flt_reload_drop_*``) are not checked here. The reload path also runs in
+the top-level sequencer-pair cases, and its stand-in in ``seq_reload``
+follows the cycle table above.
 
 Not covered here: the unit in the top level (it is not wired yet) and the
 saturation of the event counts.

@@ -413,6 +413,10 @@ job of 256 slices, a comparator flip, a shadow flip in the cycle after a
 compared commit, one while a drain is being written, one while a fill is
 outstanding, one in a causal job with ``G = 2``, one whose reload also
 abandons the oldest uncommitted slot, and one late in a job of 2,048 keys.
+In the last job (``rec_double``) two data bits of the record's first word
+are flipped 200 cycles ahead of a shadow flip. The record must report one
+uncorrectable word on ``cmt_uncorrectable`` and refuse the reload, so the
+stand-in restarts the job.
 ``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
 ``rzf_seq_pair_chk`` is bound. The bench prints the cycles each recovery
 cost against the run without the fault; these stand-ins are not the top

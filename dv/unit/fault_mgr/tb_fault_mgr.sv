@@ -63,8 +63,8 @@ module tb_fault_mgr #(
   // Outputs
   logic flt_err_pending, flt_hold, flt_flush, flt_refetch, flt_refetch_kind, flt_replay, flt_fatal;
   logic flt_rollback, flt_corrected, flt_uncorrectable, flt_restart;
-  // The reload path is driven by the pair's tests; here the record never
-  // backs a reload, so a sequencer mismatch restarts as before
+  // The record backs a reload only in the reload test, so every other
+  // sequencer mismatch restarts
   logic flt_reload;
   logic seq_rld_ok = 1'b0;
   logic [1:0] flt_refetch_buf;
@@ -225,6 +225,7 @@ module tb_fault_mgr #(
       ecc_region[$],
       ecc_word[$];
   int selftest_at[$], selftest_pair[$], selftest_done_at[$], inj_done_at[$], restart_at[$];
+  int reload_at[$];
   int status_at[12][$];
   logic hold_prev = 0, pending_prev = 0;
 
@@ -257,6 +258,7 @@ module tb_fault_mgr #(
     selftest_done_at.delete();
     inj_done_at.delete();
     restart_at.delete();
+    reload_at.delete();
     for (int bit_index = 0; bit_index < 12; bit_index++) status_at[bit_index].delete();
   endtask
 
@@ -273,6 +275,7 @@ module tb_fault_mgr #(
       end
       if (flt_replay) replay_at.push_back(cycle);
       if (flt_restart) restart_at.push_back(cycle);
+      if (flt_reload) reload_at.push_back(cycle);
       if (flt_rollback) rollback_at.push_back(cycle);
       if (flt_recovered_inc) recovered_at.push_back(cycle);
       if (fc_event_valid) begin
@@ -495,6 +498,7 @@ module tb_fault_mgr #(
     cmt_head_valid = 0;
     seq_drains_idle = 1;
     drn_valid = 0;
+    seq_rld_ok = 0;
     auto_replay = 1;
     pair_fires = '{1, 1, 1, 1, 1, 1};
     pair_latency = '{3, 3, 3, 3, 3, 3};
@@ -1399,6 +1403,51 @@ module tb_fault_mgr #(
   endtask
 
   // The third failure of one tile is fatal; a new job starts the count again
+  // Sequencer pair whose record backs a reload: hold and flush as for a
+  // rollback, the settle time, flt_reload and the hold falling five cycles
+  // later. With no drain outstanding W is t + 2, and the fill port is idle,
+  // so P is t + 19.
+  task automatic test_reload();
+    begin_test("sequencer pair reload");
+    seq_rld_ok = 1;
+    cmt_head_valid = 1;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(60);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "hold the cycle after the mismatch");
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "flush one cycle after the hold");
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(reload_at.size(), 1, "one reload");
+    check_eq(reload_at.size() > 0 ? reload_at[0] : -1, t0 + 2 + SETTLE + 1,
+             "flt_reload after the settle time");
+    check_eq(restart_at.size(), 0, "no restart");
+    check_eq(replay_at.size(), 0, "no replay");
+    check_eq(refetch_at.size(), 0, "no refetch");
+    check_eq(hold_fall.size() > 0 ? hold_fall[0] : -1, t0 + 2 + SETTLE + 1 + 5,
+             "hold released five cycles after flt_reload");
+    check_eq(pending_fall.size() > 0 ? pending_fall[0] : -1, t0 + 2 + SETTLE + 1 + 5,
+             "pending clears with the hold");
+    check_eq(rollback_at.size(), 1, "one recovery counted");
+    check_eq(event_class.size(), 1, "one event");
+    check_eq(event_class.size() > 0 ? event_class[0] : -1, FC_LOCKSTEP, "lockstep class");
+    check(!flt_fatal, "not fatal");
+
+    // A record that stops backing the reload during the settle time turns it
+    // into a restart when the settle time ends
+    begin_test("reload refused at the end of the settle time");
+    seq_rld_ok = 1;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(10);
+    seq_rld_ok = 0;
+    step(60);
+    check_eq(reload_at.size(), 0, "no reload");
+    check_eq(restart_at.size(), 1, "one restart");
+    check_eq(restart_at.size() > 0 ? restart_at[0] : -1, t0 + 2 + SETTLE + 1,
+             "flt_restart after the settle time");
+    check_eq(hold_fall.size() > 0 ? hold_fall[0] : -1, t0 + 2 + SETTLE + 1 + restart_latency + 1,
+             "hold released after jq_restarted");
+    check_eq(rollback_at.size(), 1, "one recovery counted");
+  endtask
+
   task automatic test_restart_limit();
     begin_test("third mismatch on one tile");
     job_start = 1;
@@ -1697,6 +1746,7 @@ module tb_fault_mgr #(
       test_injection();
       test_watchdog();
       test_restart();
+      test_reload();
       test_restart_limit();
       test_dma_pairs();
       test_fatal_inputs();

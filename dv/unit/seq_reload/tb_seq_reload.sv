@@ -1,7 +1,8 @@
 // Sequencer pair reload: each job runs once without a fault and once with a
-// mismatch that the bench's fault-manager stand-in recovers by a reload. The
-// compared commits, the compared bank releases and the drain commands of the
-// two runs must be the same lists, and the reloaded run must finish.
+// mismatch that the bench's fault-manager stand-in recovers by a reload, or
+// by a restart where the record cannot back one. The compared commits, the
+// compared bank releases and the drain commands of the two runs must be the
+// same lists, and the recovered run must finish.
 module tb_seq_reload;
 
   localparam int CMD_W = 81;
@@ -18,7 +19,8 @@ module tb_seq_reload;
     F_AT_COMMIT,  // shadow flip in the cycle after a compared commit
     F_IN_DRAIN,   // shadow flip while a drain is being written
     F_IN_FILL,    // shadow flip while a fill is outstanding
-    F_DROP_HEAD   // shadow flip, reload abandoning the oldest uncommitted slot
+    F_DROP_HEAD,  // shadow flip, reload abandoning the oldest uncommitted slot
+    F_REC_DOUBLE  // double error in the reload record, then a shadow flip
   } fault_t;
 
   typedef struct {
@@ -354,6 +356,8 @@ module tb_seq_reload;
   longint recover_end;
   int reloads;
   int restarts;
+  int uncorrectable_pulses;
+  bit rec_flipped;
   int late_mismatches;
   bit in_recovery;
 
@@ -468,7 +472,8 @@ module tb_seq_reload;
       // Trigger conditions
       drain_busy_since = drains_out.size() > 0 ? drain_busy_since : cycle;
       fill_busy_since  = fills_out.size() > 0 ? fill_busy_since : cycle;
-      if (cmt_uncorrectable) fail("reload record reports an uncorrectable word");
+      if (cmt_uncorrectable && rec_flipped) uncorrectable_pulses++;
+      else if (cmt_uncorrectable) fail("reload record reports an uncorrectable word");
     end
   end
 
@@ -489,6 +494,16 @@ module tb_seq_reload;
         else ls_inject_shadow <= 1'b1;
         injected = 1'b1;
       end
+    end
+  end
+
+  // Two data bits of the record's first word flipped between clock edges, 200
+  // cycles ahead of the shadow flip. The record must report the word once and
+  // refuse the reload for the rest of the job.
+  always @(negedge clk) begin
+    if (rst_n && armed && job.fault == F_REC_DOUBLE && !rec_flipped && cycle >= inject_cycle - 200) begin
+      u_dut.g_pair.u_record.rec_word[0] = u_dut.g_pair.u_record.rec_word[0] ^ 72'h3;
+      rec_flipped = 1'b1;
     end
   end
 
@@ -552,6 +567,8 @@ module tb_seq_reload;
     injected = 1'b0;
     reloads = 0;
     restarts = 0;
+    uncorrectable_pulses = 0;
+    rec_flipped = 1'b0;
     late_mismatches = 0;
     recover_end = -1;
     @(posedge clk);
@@ -619,6 +636,12 @@ module tb_seq_reload;
     if (reloads + restarts != 1)
       fail($sformatf("%0d reloads and %0d restarts, expected one recovery", reloads, restarts));
     if (late_mismatches != 0) fail($sformatf("%0d mismatches after the reload", late_mismatches));
+    if (job.fault == F_REC_DOUBLE) begin
+      if (!rec_flipped) fail("the record was never flipped");
+      if (uncorrectable_pulses != 1)
+        fail($sformatf("%0d uncorrectable reports of the record, expected one", uncorrectable_pulses));
+      if (restarts != 1) fail("a reload from a record with an uncorrectable word");
+    end
     $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)", job.name,
              run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
              run_cycles, ref_cycles, run_cycles - ref_cycles);
@@ -667,6 +690,7 @@ module tb_seq_reload;
     jobs.push_back('{"causal_g2", 64, 2, 1, 2, 200, 300, 37, F_SHADOW, 1300});
     jobs.push_back('{"drop_head", 64, 1, 0, 1, 128, 160, 0, F_DROP_HEAD, 800});
     jobs.push_back('{"long_kv", 32, 1, 0, 1, 64, 2048, 0, F_SHADOW, 9000});
+    jobs.push_back('{"rec_double", 64, 1, 0, 2, 256, 128, 0, F_REC_DOUBLE, 1700});
     foreach (jobs[k]) check_job(jobs[k]);
 
     if (errors == 0) $display("PASS seq_reload: %0d jobs", jobs.size());
