@@ -45,15 +45,17 @@ proof                   top                           engine            depth ru
                                                       k-induction
 ``seq_ktile_clear``     ``rzf_seq_issue``             ``smtbmc yices``, 2     4 s         proved
                                                       k-induction
+``ls_release_entry``    ``rzf_formal_ls_release``     ``smtbmc yices``, 8     2 s         proved
+                                                      k-induction
 ======================= ============================= ================= ===== =========== ==========
 
 The run times are wall-clock times on one core of a machine shared with
 other builds. Each range holds the last ``make -j2 formal``, in which every
 proof passed at a load average of about 17 on eight cores, and earlier runs
 of ``make build/formal/NAME.ok`` (``commit`` and ``tile_key`` up to a load
-average of about 42), so they show the spread and not a bound. ``replay_kt`` and
-``seq_ktile_clear`` were run once each with ``make build/formal/NAME.ok``
-at a load average of about 23.
+average of about 42), so they show the spread and not a bound. ``replay_kt``,
+``seq_ktile_clear`` and ``ls_release_entry`` were run once each with
+``make build/formal/NAME.ok`` at a load average of 23 to 34.
 A depth of 1 is complete for the two miters, because they hold no state.
 
 SECDED(72,64)
@@ -337,6 +339,27 @@ Without the assumption ``replay_kt`` fails ``f_ktile_valid`` in its base
 case at step 3, which shows that the proof sees the mutant. With the
 ``eng_clear`` branch of ``rzf_seq_issue`` setting ``ktile_valid`` in a copy
 of the RTL, ``seq_ktile_clear`` fails ``f_ktile_cleared``.
+
+Release queue mutant 57
+-----------------------
+
+Row 57 of the mutant table resets every entry of ``rzf_ls_release`` to all
+ones instead of zeros. ``ls_release_entry`` drives two copies of the queue
+(``WIDTH`` 8 and ``LATENCY`` 4, the sequencer pair's latency) with the same
+free inputs, and the script gives the five entry flops of ``u_mutant``
+their reset value of all ones after elaboration. ``in_ready``,
+``out_valid`` and ``rel_empty`` must be equal in every cycle after reset,
+and ``out_data`` while ``out_valid`` is high. Helper assertions hold the
+count, the passed count and the verdict shift register equal, tie the count
+to the passed commands and those awaiting a verdict, and hold every entry
+below the count equal, which makes the proof inductive at depth 8.
+
+An entry is written by its push before the count covers it, so the reset
+value is offered only while ``out_valid`` is low. With ``out_data`` compared
+in every cycle the proof fails at step 2. The data bits are handled alike,
+so the width of the pair's queues (84 and 60 bits) is not proved separately.
+Whether every consumer of the pair's fills and drains ignores the data
+while its valid is low was not checked.
 
 Tile loader key
 ---------------

@@ -443,6 +443,19 @@ comparison and no ``eng_clear`` in between, and that one meeting these
 conditions is not lost. The shadow gets no checker in this test, because an
 injection makes it diverge on purpose.
 
+``ls_release`` runs ``rzf_ls_release`` alone (``WIDTH`` 8, ``LATENCY`` 4)
+for 40,000 cycles against a model of the release queue rules in the
+testbench. The handshakes are random, about one verdict in 25 fails, about
+one cycle in 170 clears the queue, and stretches of consumer stall fill it.
+``out_valid``, ``in_ready`` and ``rel_empty`` must match the model in every
+cycle except a clear cycle, and ``out_data`` must match while ``out_valid``
+is high. The run must take over 1,000 commands, fail over 20 verdicts (at
+least one in a cycle in which a command is taken), clear over 20 times and
+be full for over 100 cycles. ``ls_release_clear`` is the same run and also
+requires that nothing is offered in a clear cycle. It fails, because the
+queue goes on offering a command that has passed in the cycle of
+``rel_clear``, and it is listed in the known failures.
+
 Two planted errors, applied to copies of the RTL, made ``seq_pair`` fail: a
 ``seq_done`` not gated by ``ls_mismatch`` (caught by the flip at
 ``seq_done``) and a ``seq_done`` without the blocking flop (caught by the
