@@ -1490,6 +1490,182 @@ case of the suite aims at, without a run.
 The deadline class (5) has no case in the suite and is listed as such in
 the cover point file. No exclusion is listed yet.
 
+Mutant table
+------------
+
+The mutant table (``dv/mutants/mutants.tsv``) lists deliberate test bugs.
+Each row is a one-line fault in the RTL together with the unit test that
+must catch it. ``scripts/mutants.py`` copies the tree to
+``$(BUILD)/mutants/mutant<id>``, replaces the row's line in the copy and
+runs the row's unit test there, so no mutant ever reaches the product RTL
+and no build option switches one in. A row is killed when its test fails,
+on a check, an assertion or the testbench's cycle watchdog. A build error,
+a wall-clock time-out or a line that no longer holds its old text is no
+kill, and the run counts it as a failure.
+
+=========== ================================================================
+column      content
+=========== ================================================================
+``id``      row number, never used again once a row has left
+``unit``    the block that the row was drawn for
+``file``    the RTL file, from the repository root
+``line``    the line number in that file
+``kind``    ``control`` when the line names a valid, ready, state, count,
+            pointer or similar signal, otherwise ``data``
+``old``     the line's code without its comment, as it must read today
+``new``     the same line with the fault
+``test``    the unit test that must kill the row
+``ci``      ``yes``, ``no``, ``equivalent`` or ``waived`` (below)
+``note``    the reason for every row that is not ``yes``, and where a row
+            was moved to another test, the test it survived
+=========== ================================================================
+
+Rows are drawn, not picked. ``mutants.py draw UNIT TEST GLOB...`` shuffles
+the candidate lines of the named files with ``shuf`` from a random source
+fixed by the unit name and takes one control and one data line, or as many
+as ``--control`` and ``--data`` ask for. ``GLOB:FIRST-LAST`` limits a file
+to a range of lines, which is how a draw is kept to one block of logic.
+The fault on a line comes from a fixed list of operator swaps (for example
+``==`` to ``!=``, ``&`` to ``|``, ``+`` to ``-``, ``1'b0`` to ``1'b1``, or
+a dropped ``~`` or ``!``), chosen by a hash of the line. A drawn row enters
+the table with ``ci`` set to ``no`` before it is run.
+
+The ``ci`` column follows these rules:
+
+* ``yes``: the row was run and killed, and ``make mutants`` runs it in CI.
+* ``equivalent``: the row survived and a proof shows that it cannot change
+  what the engine does. The note names the proof (rows 11, 18, 29 and 57 in
+  ``make formal``, described in the Formal proofs chapter, and row 41 in the
+  unit test ``rdma_pair_equiv``).
+* ``waived``: the row survived, no proof was made, and the note gives the
+  reason read from the RTL. Row 46 is the only waiver. Its line only forms
+  a lint sink that drives nothing.
+* ``no``: the row has not been run, or it survived. A survivor's note says
+  so and whether a new test case could kill it.
+
+A row whose mutant does not build leaves the table, because a build error
+says nothing about the tests, and its id is not used again. The gaps in the
+ids (10, 14, 27, 34, 35 and 45) are rows that have left.
+
+RTL edits move lines. ``make mutants-check`` (``mutants.py check``) fails
+when a row's line no longer holds its ``old`` text and prints where the
+text is now, and where git history carries the row's line.
+``mutants.py check --renumber`` writes that line into the table. A
+renumbered row must be run again, because its surroundings may have
+changed.
+
+``make mutants`` runs the rows marked ``yes``, ``MUTANT_JOBS`` at a time.
+``make mutants MUTANT_IDS="47 48"`` runs the listed rows whatever their
+mark. The target fails when any row it runs is not killed.
+
+Rows 47, 48 and 51 to 64
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 51 to 64 were drawn for the sequencer pair's reload from its record,
+the fault manager's reload sequence, the release queue, the job queue's
+controller comparison and the address-qualified check bits. They were run
+with ``make mutants MUTANT_IDS=...``, at most two rows at a time, on a
+machine with a load average of 20 to 34. Rows 47 and 48, drawn earlier,
+had never finished a run, because their ``spad_traffic`` build had run
+into the 1,800 s build limit. The unmodified ``spad_traffic`` then built
+and passed in 370 s (``make build/unit/spad_traffic/result``), and both
+rows ran to their end. Their line numbers are in the mutant table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 18 26
+
+   * - row
+     - line and fault
+     - test
+     - result
+   * - 47
+     - ``rzf_ecc_bank``, reset value of ``bank_double_s2`` all ones
+     - ``spad_traffic``
+     - killed (``rzf_ecc_bank_chk``)
+   * - 48
+     - ``rzf_spad_banks``, injection bank compared with ``!=``
+     - ``spad_traffic``
+     - killed
+   * - 51
+     - ``rzf_seq_pair``, ``fill_unsafe`` set instead of cleared
+     - ``seq_reload``
+     - killed
+   * - 52
+     - ``rzf_reload_rec``, ``rec_bad`` never set
+     - ``seq_reload``
+     - killed by the new ``rec_double`` job only
+   * - 53
+     - ``rzf_seq_pair``, reset value of ``fill_seen`` all ones
+     - ``seq_reload``
+     - survived
+   * - 54
+     - ``rzf_fault``, end of the rollback settle time on ``!=``
+     - ``fault_mgr``
+     - killed (``rzf_fault_chk``)
+   * - 55
+     - ``rzf_fault``, reload refused while ``seq_rld_ok`` is high
+     - ``fault_mgr``
+     - killed by the new reload test
+   * - 56
+     - ``rzf_ls_release``, write index compared with ``!=``
+     - ``seq_pair``
+     - killed
+   * - 57
+     - ``rzf_ls_release``, reset value of the entries all ones
+     - ``seq_pair``
+     - survived, proved equivalent
+   * - 58
+     - ``rzf_ls_release``, ``in_ready`` inverted
+     - ``seq_pair``
+     - killed (``rzf_ls_release_chk``)
+   * - 59
+     - ``rzf_ls_release``, a failed verdict adds the pop to the passed count
+     - ``ls_release``
+     - survived ``seq_pair``, killed by the new ``ls_release``
+   * - 60
+     - ``rzf_jobq``, self-test window busy when idle
+     - ``jobq_ring``
+     - killed
+   * - 61
+     - ``rzf_jobq``, self-test window counting down
+     - ``jobq_ring``
+     - killed
+   * - 62
+     - ``rzf_ecc_bank``, read fold XNORed
+     - ``prim_ecc_bank``
+     - killed
+   * - 63
+     - ``rzf_ecc_bank``, write fold XNORed
+     - ``prim_ecc_bank``
+     - killed
+   * - 64
+     - ``rzf_ecc256_addr``, fold mask ORed
+     - ``prim_ecc256``
+     - killed
+
+Row 52 survived the ``seq_reload`` of the time, which never corrupted the
+record. The ``rec_double`` job flips two bits of the record and expects a
+restart, which kills it. Row 55 was run only against the ``fault_mgr`` that
+already had its reload test, because that test was written while the row
+waited for its run. Before it, the bench held ``seq_rld_ok`` low and so
+never reached the line. Row 59 changes the queue only on a failed verdict in a cycle in which a
+command is taken, and it survived ``seq_pair``. The row was moved to the new
+unit test ``ls_release``, whose run has 180 such cycles.
+
+Row 53 still survives. Its reset ones shift out within four cycles of reset
+and matter only with a mismatch in those cycles, and the ``fill_unsafe``
+they could set is cleared by the next ``job_start`` or the restart's
+``eng_clear`` before a reload reads it. No test case is known that could
+kill it, and this was read from the RTL, not proved.
+
+Rows 29 and 57 are equivalent by proofs (Formal proofs, Replay mutant 29
+and Release queue mutant 57). Row 29 was a waiver until then.
+
+With these rows ``make mutants`` runs 51 rows in CI, against the 28 of the
+estimate in Continuous integration, Figures. Their CPU time was not
+measured.
+
 Continuous integration
 ----------------------
 
