@@ -78,7 +78,8 @@ module rzf_formal_ls_release (
       f_passed : assert (u_gold.rel_passed == u_mutant.rel_passed);
       f_due : assert (u_gold.rel_due == u_mutant.rel_due);
       f_passed_in_count : assert (u_gold.rel_passed <= u_gold.rel_count);
-      f_awaiting : assert ({1'b0, u_gold.rel_count} == {1'b0, u_gold.rel_passed} + u_gold.rel_due[0] +
+      f_awaiting :
+      assert ({1'b0, u_gold.rel_count} == {1'b0, u_gold.rel_passed} + u_gold.rel_due[0] +
                            u_gold.rel_due[1] + u_gold.rel_due[2] + u_gold.rel_due[3]);
       f_count_in_depth : assert (u_gold.rel_count <= DEPTH);
       f_entry_0 : assert (u_gold.rel_count <= 0 || u_gold.rel_entry[0] == u_mutant.rel_entry[0]);

@@ -111,93 +111,93 @@ module rzf_formal_replay_kt (
   wire mutant_vtile_opset;
 
   rzf_replay u_gold (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .job_start            (job_start),
-      .eng_clear            (eng_clear),
-      .flt_hold             (flt_hold),
-      .flt_flush            (flt_flush),
-      .flt_replay           (flt_replay),
-      .flt_reload           (flt_reload),
-      .rp_done              (gold_rp_done),
-      .seq_slc_valid        (seq_slc_valid),
-      .seq_slc_ready        (gold_seq_slc_ready),
-      .seq_slc_cmd          (seq_slc_cmd),
-      .seq_slc_entry        (seq_slc_entry),
-      .seq_slc_tile_end     (seq_slc_tile_end),
-      .seq_slc_block_end    (seq_slc_block_end),
-      .seq_ktile_valid      (seq_ktile_valid),
-      .seq_ktile_ready      (gold_seq_ktile_ready),
-      .seq_ktile_slot       (seq_ktile_slot),
-      .seq_ktile_opset      (seq_ktile_opset),
-      .seq_vtile_valid      (seq_vtile_valid),
-      .seq_vtile_ready      (gold_seq_vtile_ready),
-      .seq_vtile_slot       (seq_vtile_slot),
-      .seq_vtile_opset      (seq_vtile_opset),
-      .slc_valid            (gold_slc_valid),
-      .slc_ready            (slc_ready),
-      .slc_cmd              (gold_slc_cmd),
-      .slc_entry            (gold_slc_entry),
-      .slc_tile_end         (gold_slc_tile_end),
-      .slc_block_end        (gold_slc_block_end),
-      .ktile_valid          (gold_ktile_valid),
-      .ktile_ready          (ktile_ready),
-      .ktile_slot           (gold_ktile_slot),
-      .ktile_opset          (gold_ktile_opset),
-      .vtile_valid          (gold_vtile_valid),
-      .vtile_ready          (vtile_ready),
-      .vtile_slot           (gold_vtile_slot),
-      .vtile_opset          (gold_vtile_opset),
-      .cmt_replay_valid     (cmt_replay_valid),
-      .cmt_replay_cmd       (cmt_replay_cmd),
-      .cmt_replay_entry     (cmt_replay_entry),
-      .cmt_replay_tile_end  (cmt_replay_tile_end),
-      .cmt_replay_block_end (cmt_replay_block_end)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_start           (job_start),
+      .eng_clear           (eng_clear),
+      .flt_hold            (flt_hold),
+      .flt_flush           (flt_flush),
+      .flt_replay          (flt_replay),
+      .flt_reload          (flt_reload),
+      .rp_done             (gold_rp_done),
+      .seq_slc_valid       (seq_slc_valid),
+      .seq_slc_ready       (gold_seq_slc_ready),
+      .seq_slc_cmd         (seq_slc_cmd),
+      .seq_slc_entry       (seq_slc_entry),
+      .seq_slc_tile_end    (seq_slc_tile_end),
+      .seq_slc_block_end   (seq_slc_block_end),
+      .seq_ktile_valid     (seq_ktile_valid),
+      .seq_ktile_ready     (gold_seq_ktile_ready),
+      .seq_ktile_slot      (seq_ktile_slot),
+      .seq_ktile_opset     (seq_ktile_opset),
+      .seq_vtile_valid     (seq_vtile_valid),
+      .seq_vtile_ready     (gold_seq_vtile_ready),
+      .seq_vtile_slot      (seq_vtile_slot),
+      .seq_vtile_opset     (seq_vtile_opset),
+      .slc_valid           (gold_slc_valid),
+      .slc_ready           (slc_ready),
+      .slc_cmd             (gold_slc_cmd),
+      .slc_entry           (gold_slc_entry),
+      .slc_tile_end        (gold_slc_tile_end),
+      .slc_block_end       (gold_slc_block_end),
+      .ktile_valid         (gold_ktile_valid),
+      .ktile_ready         (ktile_ready),
+      .ktile_slot          (gold_ktile_slot),
+      .ktile_opset         (gold_ktile_opset),
+      .vtile_valid         (gold_vtile_valid),
+      .vtile_ready         (vtile_ready),
+      .vtile_slot          (gold_vtile_slot),
+      .vtile_opset         (gold_vtile_opset),
+      .cmt_replay_valid    (cmt_replay_valid),
+      .cmt_replay_cmd      (cmt_replay_cmd),
+      .cmt_replay_entry    (cmt_replay_entry),
+      .cmt_replay_tile_end (cmt_replay_tile_end),
+      .cmt_replay_block_end(cmt_replay_block_end)
   );
 
   rzf_replay u_mutant (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .job_start            (job_start),
-      .eng_clear            (eng_clear),
-      .flt_hold             (flt_hold),
-      .flt_flush            (flt_flush),
-      .flt_replay           (flt_replay),
-      .flt_reload           (flt_reload),
-      .rp_done              (mutant_rp_done),
-      .seq_slc_valid        (seq_slc_valid),
-      .seq_slc_ready        (mutant_seq_slc_ready),
-      .seq_slc_cmd          (seq_slc_cmd),
-      .seq_slc_entry        (seq_slc_entry),
-      .seq_slc_tile_end     (seq_slc_tile_end),
-      .seq_slc_block_end    (seq_slc_block_end),
-      .seq_ktile_valid      (seq_ktile_valid),
-      .seq_ktile_ready      (mutant_seq_ktile_ready),
-      .seq_ktile_slot       (seq_ktile_slot),
-      .seq_ktile_opset      (seq_ktile_opset),
-      .seq_vtile_valid      (seq_vtile_valid),
-      .seq_vtile_ready      (mutant_seq_vtile_ready),
-      .seq_vtile_slot       (seq_vtile_slot),
-      .seq_vtile_opset      (seq_vtile_opset),
-      .slc_valid            (mutant_slc_valid),
-      .slc_ready            (slc_ready),
-      .slc_cmd              (mutant_slc_cmd),
-      .slc_entry            (mutant_slc_entry),
-      .slc_tile_end         (mutant_slc_tile_end),
-      .slc_block_end        (mutant_slc_block_end),
-      .ktile_valid          (mutant_ktile_valid),
-      .ktile_ready          (ktile_ready),
-      .ktile_slot           (mutant_ktile_slot),
-      .ktile_opset          (mutant_ktile_opset),
-      .vtile_valid          (mutant_vtile_valid),
-      .vtile_ready          (vtile_ready),
-      .vtile_slot           (mutant_vtile_slot),
-      .vtile_opset          (mutant_vtile_opset),
-      .cmt_replay_valid     (cmt_replay_valid),
-      .cmt_replay_cmd       (cmt_replay_cmd),
-      .cmt_replay_entry     (cmt_replay_entry),
-      .cmt_replay_tile_end  (cmt_replay_tile_end),
-      .cmt_replay_block_end (cmt_replay_block_end)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_start           (job_start),
+      .eng_clear           (eng_clear),
+      .flt_hold            (flt_hold),
+      .flt_flush           (flt_flush),
+      .flt_replay          (flt_replay),
+      .flt_reload          (flt_reload),
+      .rp_done             (mutant_rp_done),
+      .seq_slc_valid       (seq_slc_valid),
+      .seq_slc_ready       (mutant_seq_slc_ready),
+      .seq_slc_cmd         (seq_slc_cmd),
+      .seq_slc_entry       (seq_slc_entry),
+      .seq_slc_tile_end    (seq_slc_tile_end),
+      .seq_slc_block_end   (seq_slc_block_end),
+      .seq_ktile_valid     (seq_ktile_valid),
+      .seq_ktile_ready     (mutant_seq_ktile_ready),
+      .seq_ktile_slot      (seq_ktile_slot),
+      .seq_ktile_opset     (seq_ktile_opset),
+      .seq_vtile_valid     (seq_vtile_valid),
+      .seq_vtile_ready     (mutant_seq_vtile_ready),
+      .seq_vtile_slot      (seq_vtile_slot),
+      .seq_vtile_opset     (seq_vtile_opset),
+      .slc_valid           (mutant_slc_valid),
+      .slc_ready           (slc_ready),
+      .slc_cmd             (mutant_slc_cmd),
+      .slc_entry           (mutant_slc_entry),
+      .slc_tile_end        (mutant_slc_tile_end),
+      .slc_block_end       (mutant_slc_block_end),
+      .ktile_valid         (mutant_ktile_valid),
+      .ktile_ready         (ktile_ready),
+      .ktile_slot          (mutant_ktile_slot),
+      .ktile_opset         (mutant_ktile_opset),
+      .vtile_valid         (mutant_vtile_valid),
+      .vtile_ready         (vtile_ready),
+      .vtile_slot          (mutant_vtile_slot),
+      .vtile_opset         (mutant_vtile_opset),
+      .cmt_replay_valid    (cmt_replay_valid),
+      .cmt_replay_cmd      (cmt_replay_cmd),
+      .cmt_replay_entry    (cmt_replay_entry),
+      .cmt_replay_tile_end (cmt_replay_tile_end),
+      .cmt_replay_block_end(cmt_replay_block_end)
   );
 
   // State of the two copies, which makes the output equality inductive.
@@ -209,8 +209,10 @@ module rzf_formal_replay_kt (
       f_rp_slc_valid : assert (u_gold.g_replay.rp_slc_valid == u_mutant.g_replay.rp_slc_valid);
       f_rp_slc_cmd : assert (u_gold.g_replay.rp_slc_cmd == u_mutant.g_replay.rp_slc_cmd);
       f_rp_slc_entry : assert (u_gold.g_replay.rp_slc_entry == u_mutant.g_replay.rp_slc_entry);
-      f_rp_slc_tile_end : assert (u_gold.g_replay.rp_slc_tile_end == u_mutant.g_replay.rp_slc_tile_end);
-      f_rp_slc_block_end : assert (u_gold.g_replay.rp_slc_block_end == u_mutant.g_replay.rp_slc_block_end);
+      f_rp_slc_tile_end :
+      assert (u_gold.g_replay.rp_slc_tile_end == u_mutant.g_replay.rp_slc_tile_end);
+      f_rp_slc_block_end :
+      assert (u_gold.g_replay.rp_slc_block_end == u_mutant.g_replay.rp_slc_block_end);
       f_rp_kt_valid : assert (u_gold.g_replay.rp_kt_valid == u_mutant.g_replay.rp_kt_valid);
       f_rp_kt_tile : assert (u_gold.g_replay.rp_kt_tile == u_mutant.g_replay.rp_kt_tile);
       f_rp_kt_more : assert (u_gold.g_replay.rp_kt_more == u_mutant.g_replay.rp_kt_more);
@@ -227,7 +229,8 @@ module rzf_formal_replay_kt (
       f_rp_v_older : assert (u_gold.g_replay.rp_v_older == u_mutant.g_replay.rp_v_older);
       f_pass_slc_live : assert (u_gold.g_replay.pass_slc_live == u_mutant.g_replay.pass_slc_live);
       f_pass_vt_live : assert (u_gold.g_replay.pass_vt_live == u_mutant.g_replay.pass_vt_live);
-      f_pass_kt_live : assert (clear_seen || u_gold.g_replay.pass_kt_live == u_mutant.g_replay.pass_kt_live);
+      f_pass_kt_live :
+      assert (clear_seen || u_gold.g_replay.pass_kt_live == u_mutant.g_replay.pass_kt_live);
     end
   end
 
@@ -237,7 +240,8 @@ module rzf_formal_replay_kt (
     if (!first_cycle) begin
       f_rp_done : assert (gold_rp_done == mutant_rp_done);
       f_seq_slc_ready : assert (gold_seq_slc_ready == mutant_seq_slc_ready);
-      f_seq_ktile_ready : assert (!seq_ktile_valid || gold_seq_ktile_ready == mutant_seq_ktile_ready);
+      f_seq_ktile_ready :
+      assert (!seq_ktile_valid || gold_seq_ktile_ready == mutant_seq_ktile_ready);
       f_seq_vtile_ready : assert (gold_seq_vtile_ready == mutant_seq_vtile_ready);
       f_slc_valid : assert (gold_slc_valid == mutant_slc_valid);
       f_slc_cmd : assert (gold_slc_cmd == mutant_slc_cmd);

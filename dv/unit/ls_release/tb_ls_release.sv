@@ -59,7 +59,8 @@ module tb_ls_release;
     checks++;
     if (got != expected) begin
       errors++;
-      if (errors <= 10) $display("ERROR cycle %0d: %s: got %0d, expected %0d", cycle, what, got, expected);
+      if (errors <= 10)
+        $display("ERROR cycle %0d: %s: got %0d, expected %0d", cycle, what, got, expected);
     end
   endtask
 
@@ -71,9 +72,9 @@ module tb_ls_release;
       if (consumer_stall > 0) consumer_stall--;
       else if ($urandom_range(99) < 3) consumer_stall = $urandom_range(12, 2);
       out_ready <= consumer_stall == 0 && $urandom_range(99) < 70;
-      in_valid <= $urandom_range(99) < 60;
-      in_data <= WIDTH'($urandom);
-      rel_pass <= $urandom_range(99) >= 4;
+      in_valid  <= $urandom_range(99) < 60;
+      in_data   <= WIDTH'($urandom);
+      rel_pass  <= $urandom_range(99) >= 4;
       rel_clear <= $urandom_range(999) < 6;
     end
   end
@@ -99,7 +100,8 @@ module tb_ls_release;
       expect_valid = passed > 0 || accept;
 
       if (!rel_clear || check_clear_offer)
-        expect_equal(rel_clear ? "out_valid in a clear cycle" : "out_valid", out_valid, expect_valid && !rel_clear);
+        expect_equal(rel_clear ? "out_valid in a clear cycle" : "out_valid", out_valid,
+                     expect_valid && !rel_clear);
       if (out_valid && expect_valid) expect_equal("out_data", out_data, model_data[0]);
       expect_equal("in_ready", in_ready, model_data.size() < DEPTH);
       expect_equal("rel_empty", rel_empty, model_data.size() == 0);
@@ -150,8 +152,9 @@ module tb_ls_release;
     expect_equal("a failed verdict beside a command taken", rejected_with_pop > 0, 1);
     expect_equal("some clears", clears > 20, 1);
     expect_equal("the queue full at times", full_cycles > 100, 1);
-    $display("%0d cycles: %0d taken, %0d passed, %0d failed (%0d beside a command taken), %0d clears, %0d cycles full",
-             cycle, taken, accepted, rejected, rejected_with_pop, clears, full_cycles);
+    $display(
+        "%0d cycles: %0d taken, %0d passed, %0d failed (%0d beside a command taken), %0d clears, %0d cycles full",
+        cycle, taken, accepted, rejected, rejected_with_pop, clears, full_cycles);
     if (errors == 0) begin
       $display("PASS ls_release: %0d checks", checks);
       $finish;

@@ -639,7 +639,8 @@ module tb_seq_reload;
     if (job.fault == F_REC_DOUBLE) begin
       if (!rec_flipped) fail("the record was never flipped");
       if (uncorrectable_pulses != 1)
-        fail($sformatf("%0d uncorrectable reports of the record, expected one", uncorrectable_pulses));
+        fail($sformatf("%0d uncorrectable reports of the record, expected one", uncorrectable_pulses
+             ));
       if (restarts != 1) fail("a reload from a record with an uncorrectable word");
     end
     $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)", job.name,
