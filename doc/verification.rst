@@ -1662,6 +1662,12 @@ kill it, and this was read from the RTL, not proved.
 Rows 29 and 57 are equivalent by proofs (Formal proofs, Replay mutant 29
 and Release queue mutant 57). Row 29 was a waiver until then.
 
+Rows 11, 12, 13, 25, 26, 29 and 30 no longer held their lines after
+earlier edits and were renumbered with ``mutants.py check --renumber``.
+Rows 12, 13, 25, 26 and 30 were run again and killed. The proofs of rows 11
+and 29 make the mutant in the proof's netlist, so they do not read the line
+number.
+
 With these rows ``make mutants`` runs 51 rows in CI, against the 28 of the
 estimate in Continuous integration, Figures. Their CPU time was not
 measured.

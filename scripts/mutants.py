@@ -11,9 +11,8 @@
 
 Lines are drawn with shuf from a fixed random source, by default one control
 line and one datapath line per unit, and each line's fault is picked from
-OPERATORS.
-A row is run by copying the tree, applying the fault and running the row's
-unit test from the copy. A failing test kills the mutant; a build error or a
+OPERATORS. A row is run by copying the tree, applying the fault and running
+the row's unit test from the copy. A failing test kills the mutant; a build error or a
 wall-clock time-out does not.
 """
 
