@@ -91,7 +91,7 @@ checksum columns, the output check and all five lockstep pairs.
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on an earlier tree with the earlier flop population and job: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
 | CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build, on an earlier tree with the earlier population: masked / corrected / recovered / fatal / not injected / silent corruption | 19 / 5 / 3 / 1 / 3 / 1 (missed; the new draw of 8 and 4 had not finished in this tree's CI run) | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
-| SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11 and 18 equivalent | proved | proved | `make formal` |
+| SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control, P buffer, checksum column) | not proved: `abc pdr` reports the property reachable at frame 24, trace not analysed | proved | `make formal` (`out_alpha`) |
 | line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.7% of 6,627 line points and 99.5% of 2,038 branch points as Verilator counts them, over 48 unit tests and 178 top-level cases (no exclusions; read with `scripts/coverage.py` from the coverage data of a `.ci/run` on this tree); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` |
@@ -154,7 +154,7 @@ target, or a weakness found by a test, a review or by reasoning.
   tag, and the Q-row parity shares the rotation select with its data. A
   fault in the score array's own bias-pair address register changes the RAM
   address and the tag together, so no check sees it. The mutant rows of
-  the check bits (47, 48) have not been run.
+  the check bits (47, 48, 62 to 64) are killed.
 - The Q banks now form the read parity from the decoder's output in the
   decoder's cycle and carry it beside the word to the score array
   (`prim_ecc_bank`, `spad_traffic` pass). The flip-build cases of a Q, K, V
@@ -261,6 +261,13 @@ target, or a weakness found by a test, a review or by reasoning.
   The mutant step was not reached in that run; the seven rows whose lines
   moved this round were run alone and all were killed. It has not been run
   on a two-core machine.
+- Mutant table: row 53 (the reload record's `fill_seen` reset) survives
+  and no test case is known that would kill it; the proof of row 29
+  assumes the wiring from the sequencer to the replay unit as read from
+  the RTL, and that of row 57 compares the release queue's data only while
+  its valid is high. `ls_release_clear` fails: the release queue still
+  offers a command that has passed its comparison in the cycle of
+  `eng_clear`, which the Sequencer pair page rules out.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
@@ -298,7 +305,7 @@ make lint elab test COVERAGE=1 coverage formal mutants
 | `make elab` | Yosys (`read_slang`) reads the primitives and both shipped builds (default, and FP8, bias and safety omitted) and fails on a latch, combinational loop, undriven or multiply driven net; in the builds the 512 score and output PEs are black boxes, and each PE is elaborated alone once, so a loop that passes through a PE is not looked for |
 | `make test` | every unit test and top-level case (Verilator, assertions on, random initial state, fixed seeds) and the model's pytest suite; closes with `N passed, M failed` |
 | `make test COVERAGE=1`, `make coverage` | the tests on the coverage build (unit tests and the default top-level build with Verilator line and branch coverage), then the figures for `rtl/` against 90% of lines and of branches and the test plan's cover points (`dv/coverage`) |
-| `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` (one-line RTL faults drawn by `scripts/mutants.py`) against each row's unit test |
+| `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` (one-line RTL faults drawn by `scripts/mutants.py`, deliberate test bugs applied to a copy of the tree) against each row's unit test; `MUTANT_IDS` picks rows, and `make mutants-check` fails when a row's line no longer holds its old text |
 | `make model-test` | the reference model's tests alone |
 | `make synth-unit` | Yosys and OpenSTA on the score PE, output PE and exp2 lane alone at 480 MHz, ASAP7 slow corner (needs `FLOW_HOME`, not in CI) |
 | `make top-perf`, `make top-perf-full` | throughput cases (short, and the full-size target condition, which takes about 40 minutes) |
