@@ -249,7 +249,21 @@ its block counted back from the record's drain bank.
 ``flt_fill_hold`` reaches the main copy at once and the shadow through
 ``u_in_delay``. It keeps the fill cursors from asking for anything new during
 the reload sequence, so that few fill requests fall into the window that
-abandons every buffer.
+abandons every buffer. It falls in ``P + 1``, and ``err_pending`` holds the
+drains up to ``P + 4``.
+
+The release queues take no part in the reload, and this relies on the order
+of the fault manager's sequence. A command judged in ``P + 1`` to ``P + 4``
+would have been made in ``P - 3`` to ``P``, while the copies disagreed. It
+would fail, and the queue would drop with it every command that the
+reloaded main copy had made behind it. Those are never answered, and the job
+would hang. No such command is made, because both queues are empty when the
+pulse comes (the drain wait and ``seq_fill_idle``) and the fill hold and
+``err_pending`` are high from the settle time to ``P``. A command that the
+reloaded main copy makes from ``P + 1`` on is judged from ``P + 5`` on, when
+the blocking flop has cleared, and leaves as usual. In ``seq_reload`` the
+reloaded main copy made its first command 20 cycles after the pulse at the
+earliest, since the planner refills the block ring first.
 
 Without the safety layer
 ------------------------
@@ -414,7 +428,10 @@ compared commit, one while a drain is being written, one while a fill is
 outstanding, one in a causal job with ``G = 2``, one whose reload also
 abandons the oldest uncommitted slot, and one late in a job of 2,048 keys.
 ``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
-``rzf_seq_pair_chk`` is bound. The bench prints the cycles each recovery
+``rzf_seq_pair_chk`` and ``rzf_ls_release_chk`` are bound. The stand-in
+lowers the fill hold in the cycle after ``flt_reload`` and ``err_pending``
+four cycles later, as the fault manager does, and the bench prints the cycle
+of the first command the reloaded main copy hands over. The bench prints the cycles each recovery
 cost against the run without the fault; these stand-ins are not the top
 level's, so the figures are no measure of the requirement's limit.
 
@@ -430,9 +447,11 @@ fills and once for the drains, here and in the top level. It keeps the
 commands the main copy handed over with the cycle each was made in, and
 asserts that a command leaves only after a passing comparison of that cycle,
 in order and with the same fields (``a_release_compared``), that every one
-that passed is offered until taken (``a_release_kept``), and that the main
+that passed is offered until taken (``a_release_kept``), that the main
 copy sees the queue's ready low only with five commands queued
-(``a_release_room``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
+(``a_release_room``), and that no command awaits its verdict or is handed
+over in the cycle of ``flt_reload`` (``a_release_reload_quiet``). Its model
+clears the block at the end of a reload like the pair. ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
 level. It asserts that a compared commit or release leaves only with the
 main copy's own of four cycles before, with the same fields, a passing
 comparison and no ``eng_clear`` in between, and that one meeting these

@@ -15,7 +15,8 @@ module rzf_ls_release_chk #(
     input logic [WIDTH-1:0] in_data,
     input logic out_valid,
     input logic out_ready,
-    input logic [WIDTH-1:0] out_data
+    input logic [WIDTH-1:0] out_data,
+    input logic flt_reload = 1'b0
 );
 
   // Commands the main copy handed over, with the cycle each was made in
@@ -23,6 +24,7 @@ module rzf_ls_release_chk #(
   longint held_made[$];
   bit held_passed[$];
   bit blocked;
+  logic [3:0] reload_seen;
   longint cycles;
   longint offered;
 
@@ -32,6 +34,7 @@ module rzf_ls_release_chk #(
       held_made.delete();
       held_passed.delete();
       blocked <= 1'b0;
+      reload_seen <= '0;
       cycles  <= 0;
       offered <= 0;
     end else if (SAFETY) begin
@@ -63,6 +66,15 @@ module rzf_ls_release_chk #(
       assert (!out_valid || (expect_offer && out_data == held_data[0]))
       else $error("command offered without a passing comparison of its cycle, or out of order");
 
+      // The fault manager's holds keep the main copy from handing over
+      // anything whose verdict would fall between the reload pulse and the
+      // end of the reload, where a failing one would drop the reloaded
+      // copy's first commands with it
+      a_release_reload_quiet :
+      assert (!flt_reload || (!(in_valid && in_ready) &&
+          (held_made.size() == 0 || held_passed[held_made.size()-1])))
+      else $error("command handed over in the four cycles before a reload or in its cycle");
+
       // Everything that passed is offered
       a_release_kept :
       assert (!expect_offer || out_valid)
@@ -88,8 +100,9 @@ module rzf_ls_release_chk #(
         held_made.push_back(cycles);
         held_passed.push_back(1'b0);
       end
+      reload_seen <= {reload_seen[2:0], flt_reload};
       if (ls_mismatch) blocked <= 1'b1;
-      else if (eng_clear || job_start) blocked <= 1'b0;
+      else if (eng_clear || job_start || reload_seen[3]) blocked <= 1'b0;
       cycles <= cycles + 1;
     end
   end
@@ -126,7 +139,8 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     }),
     .out_valid  (fill_valid),
     .out_ready  (fill_ready),
-    .out_data   ({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch})
+    .out_data   ({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
+    .flt_reload (flt_reload)
 );
 
 bind rzf_seq_pair rzf_ls_release_chk #(
@@ -152,5 +166,6 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     }),
     .out_valid  (drn_valid),
     .out_ready  (drn_ready),
-    .out_data   ({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last})
+    .out_data   ({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last}),
+    .flt_reload (flt_reload)
 );

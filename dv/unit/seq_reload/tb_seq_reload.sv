@@ -116,6 +116,7 @@ module tb_seq_reload;
   logic flt_reload;
   logic flt_reload_drop_head;
   logic hold;
+  logic fill_hold;
   logic seq_rld_ok;
   logic seq_fill_idle;
 
@@ -273,7 +274,7 @@ module tb_seq_reload;
       .flt_reload_drop_head(flt_reload_drop_head),
       .flt_reload_drop_q   (2'b00),
       .flt_reload_drop_kv  (4'b0000),
-      .flt_fill_hold       (hold),
+      .flt_fill_hold       (fill_hold),
       .seq_rld_ok          (seq_rld_ok),
       .seq_fill_idle       (seq_fill_idle)
   );
@@ -356,6 +357,8 @@ module tb_seq_reload;
   int restarts;
   int late_mismatches;
   bit in_recovery;
+  longint reload_cycle;
+  longint first_command;
 
   initial begin
     clk = 1'b0;
@@ -465,6 +468,12 @@ module tb_seq_reload;
       end
       if (cmt_cmp_bank_release) run_releases.push_back(cmt_cmp_bank);
 
+      // First fill or drain that the reloaded main copy hands over
+      if (reload_cycle >= 0 && first_command < 0 && cycle >= reload_cycle &&
+          ((u_dut.main_fill_valid && u_dut.main_fill_ready) ||
+           (u_dut.main_drn_valid && u_dut.main_drn_ready)))
+        first_command = cycle - reload_cycle;
+
       // Trigger conditions
       drain_busy_since = drains_out.size() > 0 ? drain_busy_since : cycle;
       fill_busy_since  = fills_out.size() > 0 ? fill_busy_since : cycle;
@@ -494,10 +503,13 @@ module tb_seq_reload;
 
   // Fault-manager stand-in, with the cycle numbers of the Fault manager page:
   // hold, flush, the wait for the drains handed out, the settle time, an idle
-  // fill port, the reload pulse and four cycles for the shadow to follow
+  // fill port, the reload pulse and four cycles for the shadow to follow. The
+  // fill hold ends with the reload pulse, as in the fault manager, so the
+  // reloaded main copy can ask for fills while the shadow catches up.
   task automatic recover();
     in_recovery = 1'b1;
     hold <= 1'b1;
+    fill_hold <= 1'b1;
     @(posedge clk);
     flt_flush <= 1'b1;
     @(posedge clk);
@@ -511,6 +523,7 @@ module tb_seq_reload;
       @(posedge clk);
       eng_clear <= 1'b0;
       hold <= 1'b0;
+      fill_hold <= 1'b0;
       slices_out.delete();
       fills_out.delete();
       run_commits.delete();
@@ -527,8 +540,10 @@ module tb_seq_reload;
     while (!seq_fill_idle) @(posedge clk);
     flt_reload <= 1'b1;
     flt_reload_drop_head <= job.fault == F_DROP_HEAD;
+    reload_cycle = cycle;
     @(posedge clk);
     flt_reload <= 1'b0;
+    fill_hold <= 1'b0;
     flt_reload_drop_head <= 1'b0;
     repeat (4) @(posedge clk);
     hold <= 1'b0;
@@ -554,6 +569,8 @@ module tb_seq_reload;
     restarts = 0;
     late_mismatches = 0;
     recover_end = -1;
+    reload_cycle = -1;
+    first_command = -1;
     @(posedge clk);
     job_active <= 1'b1;
     job_start  <= 1'b1;
@@ -619,9 +636,9 @@ module tb_seq_reload;
     if (reloads + restarts != 1)
       fail($sformatf("%0d reloads and %0d restarts, expected one recovery", reloads, restarts));
     if (late_mismatches != 0) fail($sformatf("%0d mismatches after the reload", late_mismatches));
-    $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)", job.name,
-             run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
-             run_cycles, ref_cycles, run_cycles - ref_cycles);
+    $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more), first command P+%0d",
+             job.name, run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
+             run_cycles, ref_cycles, run_cycles - ref_cycles, first_command);
   endtask
 
   task automatic check_job(job_t j);
@@ -649,6 +666,7 @@ module tb_seq_reload;
     job_abort = 1'b0;
     eng_clear = 1'b0;
     hold = 1'b0;
+    fill_hold = 1'b0;
     flt_flush = 1'b0;
     flt_reload = 1'b0;
     flt_reload_drop_head = 1'b0;
