@@ -56,7 +56,9 @@ the commit controller's. Nineteen ports are new.
 port                     dir   width meaning
 ======================== ===== ===== ==================================================
 ``ls_mismatch``          out   1     the copies disagree, ``RZF_LS_CMP_LAT`` cycles
-                                     after the compared outputs differ
+                                     after the compared outputs differ, or a
+                                     release queue dropped a command on its
+                                     parity in the cycle before
 ``ls_selftest``          in    1     one-cycle pulse, force a mismatch
 ``ls_inject_cmp``        in    1     one-cycle pulse, flip bit 0 of the comparator's
                                      main-side input (``cmt_replay_block_end``)
@@ -212,8 +214,9 @@ bits      checkpoint field
 
 ``seq_rld_ok`` is high when the record holds a checkpoint taken after the
 running job's ``job_start`` (five cycles after it or later), no word is
-uncorrectable, and no drain command has left the pair in the four cycles
-before a mismatch or since. A drain command is only vouched for by its
+uncorrectable, no drain command has left the pair in the four cycles
+before a mismatch or since, and no drain has been dropped on its parity
+(see Release queues). A drain command is only vouched for by its
 comparison, which a mismatch cuts short. ``seq_fill_idle`` is the inverse of
 the main copy's ``fill_valid``.
 
@@ -365,9 +368,64 @@ two cycles, so a queue is full only when its consumer has stalled, and the
 four cycles are the only cost. Each queue holds ``RZF_LS_DELAY +
 RZF_LS_CMP_LAT + 1`` entries.
 
+Each entry also holds a parity bit, the XOR of the command's bits. It is
+formed in the cycle of the handshake from the nets that feed the output
+delay line, so it covers the value that is compared two cycles later. In
+every cycle in which the queue offers a command, it checks the head against
+its bit. A head that fails is not offered, so the consumer can see
+``fill_valid`` or ``drn_valid`` fall without a handshake, as after
+``eng_clear``. The queue pulses ``rel_error``
+and drops every command it holds, as after a failed comparison, and the pair
+raises ``ls_mismatch`` one cycle later (the OR of both queues' pulses,
+registered, ORed with the comparator's output). The blocking flop then drops
+whatever the main copy hands over meanwhile, and the fault manager recovers
+the pair as after any mismatch. A fill dropped this way never reached the
+read DMA, and the reload fills its buffer again. A drain dropped this way
+had passed its comparison, so the record can show it as handed out,
+and the pair lowers ``seq_rld_ok`` to restart the job.
+
+We chose parity over a second copy of each command taken from the shadow and
+compared at the output. The second copy would cost 720 flops for the two
+queues, against ten parity flops and two XOR trees. A flip of a parity bit
+costs a recovery but sends nothing wrong. The count and verdict flops
+(``rel_count``, ``rel_passed``, ``rel_due``) carry no check, and a flip
+there can offer a command before its verdict.
+
 ``rzf_ls_release`` has these ports and parameters:
 
-=============== ===== ======= ===========================================
+=============== ===== ======= ==================================================
+port            dir   width   meaning
+=============== ===== ======= ==================================================
+``rel_clear``   in    1       drop every command (``eng_clear``)
+``rel_pass``    in    1       the comparison reported in this cycle passed
+``in_valid``    in    1       the main copy offers a command
+``in_ready``    out   1       room for one more, from the count flops alone
+``in_data``     in    WIDTH   the main copy's command
+``out_valid``   out   1       a command that passed is offered
+``out_ready``   in    1       the consumer takes it
+``out_data``    out   WIDTH   the oldest command that passed
+``rel_empty``   out   1       no command held
+``rel_error``   out   1       the head failed its parity, every command is
+                              dropped at the next edge
+=============== ===== ======= ==================================================
+
+============= ======= ==========================================================
+parameter     default meaning
+============= ======= ==========================================================
+``WIDTH``     8       command bits
+``LATENCY``   4       cycles from the handshake to the verdict, at least 2;
+                      the pair uses ``RZF_LS_DELAY + RZF_LS_CMP_LAT``. The
+                      queue holds ``LATENCY + 1`` commands.
+============= ======= ==========================================================
+
+The drains that the main copy's commit controller counts include those in
+the queue, and a drain dropped after a mismatch is never answered. The pair
+therefore counts the drains that left it, up by a handshake on ``drn_*`` and
+down by ``wr_drain_done``, and drives ``seq_drains_idle`` when that count is
+zero and the drain queue is empty. The fault manager waits on it before a
+reload or a restart (Fault manager, Reload). The count is cleared by
+``eng_clear`` and ``job_start`` like the commit controller's drain queue.
+
 Verification
 ------------
 
@@ -427,6 +485,11 @@ job of 256 slices, a comparator flip, a shadow flip in the cycle after a
 compared commit, one while a drain is being written, one while a fill is
 outstanding, one in a causal job with ``G = 2``, one whose reload also
 abandons the oldest uncommitted slot, and one late in a job of 2,048 keys.
+Two more jobs flip bit 0 of the head of a release queue while that head has
+passed its comparison, written by the bench between two clock edges, once
+in the fill queue and once in the drain queue. The flipped command must
+never leave the pair. The fill job must end with a reload and the drain job
+with a restart.
 ``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
 ``rzf_seq_pair_chk`` and ``rzf_ls_release_chk`` are bound. The stand-in
 lowers the fill hold in the cycle after ``flt_reload`` and ``err_pending``
@@ -451,7 +514,9 @@ that passed is offered until taken (``a_release_kept``), that the main
 copy sees the queue's ready low only with five commands queued
 (``a_release_room``), and that no command awaits its verdict or is handed
 over in the cycle of ``flt_reload`` (``a_release_reload_quiet``). Its model
-clears the block at the end of a reload like the pair. ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
+clears the block at the end of a reload like the pair and drops every
+command on the queue's ``rel_error``, which may only come while a command
+is offered (``a_release_error_offered``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
 level. It asserts that a compared commit or release leaves only with the
 main copy's own of four cycles before, with the same fields, a passing
 comparison and no ``eng_clear`` in between, and that one meeting these

@@ -13,6 +13,8 @@ bind rzf_top rzf_seq_chk u_rzf_seq_chk (
     .flt_refetch_buf (flt_refetch_buf),
     .seq_refetch_done(seq_refetch_done),
     .rld_pulse       (flt_reload),
+    .fill_drop       (u_seq.fill_rel_error),
+    .drn_drop        (u_seq.drn_rel_error),
     .eng_clear       (eng_clear),
     .job_start       (job_start),
     .seq_done        (seq_done),

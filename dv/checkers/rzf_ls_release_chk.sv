@@ -16,7 +16,8 @@ module rzf_ls_release_chk #(
     input logic out_valid,
     input logic out_ready,
     input logic [WIDTH-1:0] out_data,
-    input logic flt_reload = 1'b0
+    input logic flt_reload = 1'b0,
+    input logic rel_error = 1'b0
 );
 
   // Commands the main copy handed over, with the cycle each was made in
@@ -35,7 +36,7 @@ module rzf_ls_release_chk #(
       held_passed.delete();
       blocked <= 1'b0;
       reload_seen <= '0;
-      cycles  <= 0;
+      cycles <= 0;
       offered <= 0;
     end else if (SAFETY) begin
       bit pass;
@@ -61,6 +62,11 @@ module rzf_ls_release_chk #(
       end
       expect_offer = held_made.size() > 0 && held_passed[0];
 
+      // A head that fails its parity is dropped with everything behind it
+      a_release_error_offered :
+      assert (!rel_error || expect_offer)
+      else $error("parity error reported with no command offered");
+
       // Nothing leaves without its passing comparison, or out of order
       a_release_compared :
       assert (!out_valid || (expect_offer && out_data == held_data[0]))
@@ -77,7 +83,7 @@ module rzf_ls_release_chk #(
 
       // Everything that passed is offered
       a_release_kept :
-      assert (!expect_offer || out_valid)
+      assert (!expect_offer || out_valid || rel_error)
       else $error("command that passed its comparison not offered");
 
       // The main copy waits only on a consumer that stalls
@@ -91,7 +97,7 @@ module rzf_ls_release_chk #(
         void'(held_passed.pop_front());
         offered <= offered + 1;
       end
-      if (eng_clear) begin
+      if (eng_clear || rel_error) begin
         held_data.delete();
         held_made.delete();
         held_passed.delete();
@@ -119,17 +125,17 @@ endmodule
 
 bind rzf_seq_pair rzf_ls_release_chk #(
     .SAFETY(RZF_HAS_SAFETY != 0),
-    .DELAY (RZF_LS_DELAY + RZF_LS_CMP_LAT),
+    .DELAY(RZF_LS_DELAY + RZF_LS_CMP_LAT),
     .WIDTH (SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + RZF_HEAD_W + RZF_POS_W + SEQ_FILL_TILE_W + SEQ_EPOCH_W)
 ) u_rzf_fill_release_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .eng_clear  (eng_clear),
-    .job_start  (job_start),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eng_clear(eng_clear),
+    .job_start(job_start),
     .ls_mismatch(ls_mismatch),
-    .in_valid   (main_fill_valid),
-    .in_ready   (main_fill_ready),
-    .in_data    ({
+    .in_valid(main_fill_valid),
+    .in_ready(main_fill_ready),
+    .in_data({
       main_fill_kind,
       main_fill_buf,
       main_fill_kv_head,
@@ -137,10 +143,11 @@ bind rzf_seq_pair rzf_ls_release_chk #(
       main_fill_tile,
       main_fill_epoch
     }),
-    .out_valid  (fill_valid),
-    .out_ready  (fill_ready),
-    .out_data   ({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
-    .flt_reload (flt_reload)
+    .out_valid(fill_valid),
+    .out_ready(fill_ready),
+    .out_data({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
+    .flt_reload(flt_reload),
+    .rel_error(fill_rel_error)
 );
 
 bind rzf_seq_pair rzf_ls_release_chk #(
@@ -148,14 +155,14 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .DELAY (RZF_LS_DELAY + RZF_LS_CMP_LAT),
     .WIDTH (RZF_O_BANK_W + RZF_SUB_W + RZF_HEAD_W + RZF_POS_W + SEQ_ROWS_W + 2)
 ) u_rzf_drn_release_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .eng_clear  (eng_clear),
-    .job_start  (job_start),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eng_clear(eng_clear),
+    .job_start(job_start),
     .ls_mismatch(ls_mismatch),
-    .in_valid   (main_drn_valid),
-    .in_ready   (main_drn_ready),
-    .in_data    ({
+    .in_valid(main_drn_valid),
+    .in_ready(main_drn_ready),
+    .in_data({
       main_drn_bank,
       main_drn_sub,
       main_drn_head,
@@ -164,8 +171,9 @@ bind rzf_seq_pair rzf_ls_release_chk #(
       main_drn_empty,
       main_drn_block_last
     }),
-    .out_valid  (drn_valid),
-    .out_ready  (drn_ready),
-    .out_data   ({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last}),
-    .flt_reload (flt_reload)
+    .out_valid(drn_valid),
+    .out_ready(drn_ready),
+    .out_data({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last}),
+    .flt_reload(flt_reload),
+    .rel_error(drn_rel_error)
 );

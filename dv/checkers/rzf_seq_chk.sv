@@ -58,7 +58,9 @@ module rzf_seq_chk (
     input logic flt_refetch_kind = 1'b0,
     input logic [1:0] flt_refetch_buf = 2'd0,
     input logic seq_refetch_done = 1'b0,
-    input logic rld_pulse = 1'b0
+    input logic rld_pulse = 1'b0,
+    input logic fill_drop = 1'b0,
+    input logic drn_drop = 1'b0
 );
 
   localparam int TAG_LSB = 0;
@@ -242,8 +244,9 @@ module rzf_seq_chk (
   ) && $stable(
       slc_block_end
   ));
+  // A release queue of the pair withdraws a command whose parity fails
   a_fill_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse || fill_drop)
     fill_valid && !fill_ready |=> fill_valid && $stable(
       fill_kind
   ) && $stable(
@@ -272,7 +275,7 @@ module rzf_seq_chk (
       vtile_opset
   ));
   a_drn_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
+  assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse || drn_drop)
     drn_valid && !drn_ready |=> drn_valid && $stable(
       drn_bank
   ) && $stable(

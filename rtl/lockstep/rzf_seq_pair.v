@@ -309,6 +309,10 @@ module rzf_seq_pair #(
   wire main_drn_empty;
   wire main_drn_block_last;
 
+  // Parity errors of the release queues' heads
+  wire fill_rel_error;
+  wire drn_rel_error;
+
   rzf_seq u_main_seq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -448,6 +452,8 @@ module rzf_seq_pair #(
       assign seq_done = main_seq_done;
       assign seq_idle = main_seq_idle;
       assign ls_mismatch = 1'b0;
+      assign fill_rel_error = 1'b0;
+      assign drn_rel_error = 1'b0;
       assign cmt_cmp_valid = cmt_valid;
       assign cmt_cmp_sub = cmt_sub;
       assign cmt_cmp_last = cmt_last;
@@ -485,7 +491,8 @@ module rzf_seq_pair #(
       // Test and reload inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
       wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | flt_reload |
-          flt_reload_drop_head | (|flt_reload_drop_q) | (|flt_reload_drop_kv) | (|main_ckp_data);
+          flt_reload_drop_head | (|flt_reload_drop_q) | (|flt_reload_drop_kv) | (|main_ckp_data) |
+          fill_rel_error | drn_rel_error;
       /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_pair
@@ -1025,6 +1032,7 @@ module rzf_seq_pair #(
 
       wire rld_mask = flt_reload | rld_hist[0] | rld_hist[1];
       wire rld_end = rld_hist[3];
+      wire cmp_mismatch;
 
       rzf_ls_cmp #(
           .WIDTH(OUT_W)
@@ -1036,8 +1044,22 @@ module rzf_seq_pair #(
           .cmp_shadow   (ls_out_shadow),
           .ls_selftest  (ls_selftest),
           .ls_inject_cmp(ls_inject_cmp),
-          .ls_mismatch  (ls_mismatch)
+          .ls_mismatch  (cmp_mismatch)
       );
+
+      // A command that fails its parity in a release queue counts as a
+      // mismatch of the pair, one cycle after the queue dropped it
+      reg rel_error_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rel_error_q <= 1'b0;
+        end else begin
+          rel_error_q <= fill_rel_error | drn_rel_error;
+        end
+      end
+
+      assign ls_mismatch = cmp_mismatch | rel_error_q;
 
       // Compared stream. A mismatch blocks every later action until the next
       // job_start or eng_clear or the end of a reload, because the copies may
@@ -1212,6 +1234,11 @@ module rzf_seq_pair #(
             drain_unsafe <= drain_unsafe | drain_fire | (|drain_seen);
             fill_unsafe  <= fill_unsafe | fill_fire | (|fill_seen);
           end
+          // A drain dropped on its parity had passed, so the record can
+          // show it handed out although it never left
+          if (drn_rel_error & ~(eng_clear | job_start)) begin
+            drain_unsafe <= 1'b1;
+          end
         end
       end
 
@@ -1312,7 +1339,8 @@ module rzf_seq_pair #(
           .out_valid(fill_valid),
           .out_ready(fill_ready),
           .out_data({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
-          .rel_empty(fill_rel_empty)
+          .rel_empty(fill_rel_empty),
+          .rel_error(fill_rel_error)
       );
 
       // Drain commands likewise
@@ -1342,7 +1370,8 @@ module rzf_seq_pair #(
           .out_data({
             drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last
           }),
-          .rel_empty(drn_rel_empty)
+          .rel_empty(drn_rel_empty),
+          .rel_error(drn_rel_error)
       );
 
       // Drains that left the pair and await their wr_drain_done. The main

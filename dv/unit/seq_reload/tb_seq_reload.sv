@@ -18,7 +18,9 @@ module tb_seq_reload;
     F_AT_COMMIT,  // shadow flip in the cycle after a compared commit
     F_IN_DRAIN,   // shadow flip while a drain is being written
     F_IN_FILL,    // shadow flip while a fill is outstanding
-    F_DROP_HEAD   // shadow flip, reload abandoning the oldest uncommitted slot
+    F_DROP_HEAD,  // shadow flip, reload abandoning the oldest uncommitted slot
+    F_FILL_FLIP,  // flip of bit 0 of a compared fill waiting in its release queue
+    F_DRAIN_FLIP  // the same in the drain release queue
   } fault_t;
 
   typedef struct {
@@ -330,7 +332,9 @@ module tb_seq_reload;
       .cmt_q_release   (cmt_q_release),
       .cmt_qbuf        (cmt_qbuf),
       .cmt_drain_room  (cmt_drain_room),
-      .rld_pulse       (flt_reload)
+      .rld_pulse       (flt_reload),
+      .fill_drop       (u_dut.fill_rel_error),
+      .drn_drop        (u_dut.drn_rel_error)
   );
 
   // Bench state
@@ -491,6 +495,7 @@ module tb_seq_reload;
         F_AT_COMMIT: go = cmt_cmp_valid;
         F_IN_DRAIN: go = drains_out.size() > 0 && cycle - drain_busy_since >= 10 && !drn_valid;
         F_IN_FILL: go = fills_out.size() > 0 && cycle - fill_busy_since >= 10 && !fill_valid;
+        F_FILL_FLIP, F_DRAIN_FLIP: go = 1'b0;
         default: go = 1'b1;
       endcase
       if (go) begin
@@ -499,6 +504,40 @@ module tb_seq_reload;
         injected = 1'b1;
       end
     end
+  end
+
+  // Planted flip of a stored release-queue entry, the head of a queue whose
+  // head has passed its comparison, placed between clock edges. The queue
+  // must drop it, so the flipped command may never leave.
+  logic [83:0] flipped_fill;
+  logic [59:0] flipped_drain;
+  bit fill_flipped;
+  bit drain_flipped;
+
+  always @(negedge clk) begin
+    if (rst_n && armed && !injected && cycle >= inject_cycle) begin
+      if (job.fault == F_FILL_FLIP && u_dut.g_pair.u_fill_release.rel_passed != 0) begin
+        flipped_fill = u_dut.g_pair.u_fill_release.rel_entry[0] ^ 84'd1;
+        u_dut.g_pair.u_fill_release.rel_entry[0] = flipped_fill;
+        fill_flipped = 1'b1;
+        injected = 1'b1;
+      end
+      if (job.fault == F_DRAIN_FLIP && u_dut.g_pair.u_drn_release.rel_passed != 0) begin
+        flipped_drain = u_dut.g_pair.u_drn_release.rel_entry[0] ^ 60'd1;
+        u_dut.g_pair.u_drn_release.rel_entry[0] = flipped_drain;
+        drain_flipped = 1'b1;
+        injected = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fill_flipped && fill_valid && fill_ready &&
+        {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch} == flipped_fill)
+      fail("the flipped fill left the pair");
+    if (rst_n && drain_flipped && drn_valid && drn_ready &&
+        {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last} == flipped_drain)
+      fail("the flipped drain left the pair");
   end
 
   // Fault-manager stand-in, with the cycle numbers of the Fault manager page:
@@ -565,6 +604,8 @@ module tb_seq_reload;
     inject_cycle = cycle + JOB_TIMEOUT;
     armed = with_fault && j.fault != F_NONE;
     injected = 1'b0;
+    fill_flipped = 1'b0;
+    drain_flipped = 1'b0;
     reloads = 0;
     restarts = 0;
     late_mismatches = 0;
@@ -636,9 +677,14 @@ module tb_seq_reload;
     if (reloads + restarts != 1)
       fail($sformatf("%0d reloads and %0d restarts, expected one recovery", reloads, restarts));
     if (late_mismatches != 0) fail($sformatf("%0d mismatches after the reload", late_mismatches));
-    $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more), first command P+%0d",
-             job.name, run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
-             run_cycles, ref_cycles, run_cycles - ref_cycles, first_command);
+    if (job.fault == F_FILL_FLIP && reloads != 1)
+      fail("a fill dropped on its parity must be reloaded");
+    if (job.fault == F_DRAIN_FLIP && restarts != 1)
+      fail("a drain dropped on its parity after its comparison must restart the job");
+    $display(
+        "%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more), first command P+%0d",
+        job.name, run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
+        run_cycles, ref_cycles, run_cycles - ref_cycles, first_command);
   endtask
 
   task automatic check_job(job_t j);
@@ -685,6 +731,8 @@ module tb_seq_reload;
     jobs.push_back('{"causal_g2", 64, 2, 1, 2, 200, 300, 37, F_SHADOW, 1300});
     jobs.push_back('{"drop_head", 64, 1, 0, 1, 128, 160, 0, F_DROP_HEAD, 800});
     jobs.push_back('{"long_kv", 32, 1, 0, 1, 64, 2048, 0, F_SHADOW, 9000});
+    jobs.push_back('{"fill_queue_flip", 64, 1, 0, 1, 128, 256, 0, F_FILL_FLIP, 700});
+    jobs.push_back('{"drain_queue_flip", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_FLIP, 600});
     foreach (jobs[k]) check_job(jobs[k]);
 
     if (errors == 0) $display("PASS seq_reload: %0d jobs", jobs.size());
