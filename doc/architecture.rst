@@ -825,12 +825,14 @@ Reload
 
 Restart
    The whole-job restart stays for the cases that the record cannot vouch
-   for: a drain command handed out in the four cycles before the mismatch
-   or later, a record without a checkpoint of the running job (a mismatch
-   within four cycles of ``job_start``), and a record word with an
-   uncorrectable error. The release queue has dropped such a drain unless
-   its comparison passed, but the fault manager does not yet tell the two
-   apart and restarts in both cases. A fill request handed out in the same
+   for: a drain command that the record shows as made but that the release
+   queue dropped (it waited for room in a full queue across the record's
+   last checkpoint, or it failed its parity in the queue), a record without
+   a checkpoint of the running job (a mismatch within four cycles of
+   ``job_start``), and a record word with an uncorrectable error. A drain
+   whose comparison passed is in the record and is waited for, and one that
+   the queue dropped at its verdict is made again by the reloaded copy
+   (Sequencer pair, Reload record). A fill request handed out in the same
    window does not need a restart: the reload then keeps no buffer and
    fills every one again. The restart works as before. The fault manager
    pulses ``flt_restart`` after the drain wait, the job queue stops issuing,

@@ -214,11 +214,29 @@ bits      checkpoint field
 
 ``seq_rld_ok`` is high when the record holds a checkpoint taken after the
 running job's ``job_start`` (five cycles after it or later), no word is
-uncorrectable, no drain command has left the pair in the four cycles
-before a mismatch or since, and no drain has been dropped on its parity
-(see Release queues). A drain command is only vouched for by its
-comparison, which a mismatch cuts short. ``seq_fill_idle`` is the inverse of
-the main copy's ``fill_valid``.
+uncorrectable, and every drain that the record shows as handed out has left
+the pair or will leave it. The checkpoint's drain cursor moves past a drain
+when the main copy makes the command, at least one cycle before the
+handshake, and the verdict of the handshake's cycle comes with the record
+write of that cycle's checkpoint. A drain that passes its comparison is
+therefore always in the record. It leaves the pair, and the fault manager
+waits for its ``wr_drain_done`` through ``seq_drains_idle``, so it needs no
+restart. A drain that the queue drops at its verdict is not in the record,
+unless the main copy had made it but not yet handed it over in the cycle of
+the record's checkpoint, which happens only while the drain queue is full.
+The pair delays the main copy's ``drn_valid`` without ready by four cycles
+and writes it into a flop beside the record, with the record. A set flop
+lowers ``seq_rld_ok``, and so does a drain dropped on its parity, which had
+passed and is in the record.
+
+For example, the main copy makes a drain in cycle ``g``, and the checkpoint
+of ``g + 1`` shows it. With room in the queue it is handed over in ``g + 1``
+and judged in ``g + 5``, the cycle in which the record takes the checkpoint
+of ``g + 1``. If the verdict passes, the record shows the drain and the
+drain leaves. If it fails, the last write came in ``g + 4`` at the latest,
+with the checkpoint of ``g``, and the reloaded copy makes the drain again.
+
+``seq_fill_idle`` is high while the fill release queue is empty.
 
 Reload
 ------
@@ -265,7 +283,7 @@ pulse comes (the drain wait and ``seq_fill_idle``) and the fill hold and
 ``err_pending`` are high from the settle time to ``P``. A command that the
 reloaded main copy makes from ``P + 1`` on is judged from ``P + 5`` on, when
 the blocking flop has cleared, and leaves as usual. In ``seq_reload`` the
-reloaded main copy made its first command 20 cycles after the pulse at the
+reloaded main copy made its first command 19 cycles after the pulse at the
 earliest, since the planner refills the block ring first.
 
 Without the safety layer
@@ -489,7 +507,12 @@ Two more jobs flip bit 0 of the head of a release queue while that head has
 passed its comparison, written by the bench between two clock edges, once
 in the fill queue and once in the drain queue. The flipped command must
 never leave the pair. The fill job must end with a reload and the drain job
-with a restart.
+with a restart. Three jobs place a fault at a drain. A shadow flip in the
+cycle after a drain leaves the pair and a comparator flip in the cycle after
+the main copy hands a drain over at once (the queue drops it) must both end
+with a reload. A comparator flip after the main copy's drain has waited
+eight cycles for room in a full queue, behind a normalizer stand-in held not
+ready, must end with a restart.
 ``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
 ``rzf_seq_pair_chk`` and ``rzf_ls_release_chk`` are bound. The stand-in
 lowers the fill hold in the cycle after ``flt_reload`` and ``err_pending``
@@ -529,7 +552,11 @@ Two planted errors, applied to copies of the RTL, made ``seq_pair`` fail: a
 flips in mid-job). Two more made it fail on ``rzf_seq_pair_chk``'s
 ``a_commit_compared``: a ``cmt_cmp_valid`` without any gating and one
 without the ``eng_clear`` window, both caught at the job cleared after a
-commit.
+commit. A copy of ``rzf_ls_release`` that offers its head without the parity
+check made ``seq_reload`` fail at ``fill_queue_flip`` (on ``rzf_seq_chk``'s
+``a_fill_kv_epoch``). The pair with the earlier drain rule, which lowered
+``seq_rld_ok`` for every drain that left the pair in the four cycles before a
+mismatch or since, restarted ``drain_left`` and failed it.
 
 The stand-in of ``seq_sched`` expected the refetch to end at its fill's
 answer when the buffer was released by a commit in the same cycle. The

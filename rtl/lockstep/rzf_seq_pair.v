@@ -1208,41 +1208,60 @@ module rzf_seq_pair #(
         end
       end
 
-      // Drains and fills handed out in the four cycles before a mismatch or
-      // since have not been vouched for by their comparison
-      wire drain_fire = drn_valid & drn_ready;
+      // Fills handed out in the four cycles before a mismatch or since have
+      // not been vouched for by their comparison
       wire fill_fire = fill_valid & fill_ready;
-      reg [DONE_DELAY-1:0] drain_seen;
       reg [DONE_DELAY-1:0] fill_seen;
-      reg drain_unsafe;
       reg fill_unsafe;
       wire cmp_failed = ls_mismatch | cmp_blocked;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          drain_seen <= {DONE_DELAY{1'b0}};
-          fill_seen <= {DONE_DELAY{1'b0}};
-          drain_unsafe <= 1'b0;
+          fill_seen   <= {DONE_DELAY{1'b0}};
           fill_unsafe <= 1'b0;
         end else begin
-          drain_seen <= {drain_seen[DONE_DELAY-2:0], drain_fire};
-          fill_seen  <= {fill_seen[DONE_DELAY-2:0], fill_fire};
+          fill_seen <= {fill_seen[DONE_DELAY-2:0], fill_fire};
           if (eng_clear | job_start | rld_end) begin
-            drain_unsafe <= 1'b0;
-            fill_unsafe  <= 1'b0;
+            fill_unsafe <= 1'b0;
           end else if (cmp_failed) begin
-            drain_unsafe <= drain_unsafe | drain_fire | (|drain_seen);
-            fill_unsafe  <= fill_unsafe | fill_fire | (|fill_seen);
-          end
-          // A drain dropped on its parity had passed, so the record can
-          // show it handed out although it never left
-          if (drn_rel_error & ~(eng_clear | job_start)) begin
-            drain_unsafe <= 1'b1;
+            fill_unsafe <= fill_unsafe | fill_fire | (|fill_seen);
           end
         end
       end
 
-      assign seq_rld_ok = rec_valid & ~rec_bad & ~drain_unsafe;
+      // Drains the record shows handed out that will never leave. A drain
+      // that passed its comparison is in the record and is waited for. One
+      // dropped at its verdict is in the record only if the main copy had
+      // made it but not handed it over in the cycle of the record's
+      // checkpoint, so the pair keeps that fact beside the record. A drain
+      // dropped on its parity had passed, so it is in the record.
+      reg [DONE_DELAY-1:0] drn_wait_seen;
+      reg rec_drn_wait;
+      reg drain_lost;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drn_wait_seen <= {DONE_DELAY{1'b0}};
+          rec_drn_wait <= 1'b0;
+          drain_lost <= 1'b0;
+        end else begin
+          drn_wait_seen <= {drn_wait_seen[DONE_DELAY-2:0], main_drn_valid & ~main_drn_ready};
+          if (eng_clear | job_start) begin
+            rec_drn_wait <= 1'b0;
+          end else if (act_pass) begin
+            rec_drn_wait <= drn_wait_seen[DONE_DELAY-1];
+          end
+          if (eng_clear | job_start) begin
+            drain_lost <= 1'b0;
+          end else if (drn_rel_error) begin
+            drain_lost <= 1'b1;
+          end else if (rld_end) begin
+            drain_lost <= 1'b0;
+          end
+        end
+      end
+
+      assign seq_rld_ok = rec_valid & ~rec_bad & ~rec_drn_wait & ~drain_lost;
 
       // Reload data: the record with the abandoned buffers no longer full
       wire [RZF_SLOT_W-1:0] rec_slot = rec_ckp[SEQ_CKP_TSEQ_LSB+:RZF_SLOT_W];

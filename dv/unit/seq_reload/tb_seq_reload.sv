@@ -13,14 +13,17 @@ module tb_seq_reload;
   // Fault to place in a job
   typedef enum {
     F_NONE,
-    F_SHADOW,     // flip of the shadow's job_start at a cycle offset
-    F_CMP,        // comparator flip at a cycle offset
-    F_AT_COMMIT,  // shadow flip in the cycle after a compared commit
-    F_IN_DRAIN,   // shadow flip while a drain is being written
-    F_IN_FILL,    // shadow flip while a fill is outstanding
-    F_DROP_HEAD,  // shadow flip, reload abandoning the oldest uncommitted slot
-    F_FILL_FLIP,  // flip of bit 0 of a compared fill waiting in its release queue
-    F_DRAIN_FLIP  // the same in the drain release queue
+    F_SHADOW,         // flip of the shadow's job_start at a cycle offset
+    F_CMP,            // comparator flip at a cycle offset
+    F_AT_COMMIT,      // shadow flip in the cycle after a compared commit
+    F_IN_DRAIN,       // shadow flip while a drain is being written
+    F_IN_FILL,        // shadow flip while a fill is outstanding
+    F_DROP_HEAD,      // shadow flip, reload abandoning the oldest uncommitted slot
+    F_FILL_FLIP,      // flip of bit 0 of a compared fill waiting in its release queue
+    F_DRAIN_FLIP,     // the same in the drain release queue
+    F_DRAIN_LEFT,     // shadow flip in the cycle after a drain leaves the pair
+    F_DRAIN_DROPPED,  // comparator flip after a drain handed over at once
+    F_DRAIN_WAITING   // comparator flip while a drain waits for a full queue
   } fault_t;
 
   typedef struct {
@@ -444,7 +447,7 @@ module tb_seq_reload;
       end
 
       // Normalizer and write DMA: answers in order after 40 to 150 cycles
-      drn_ready <= chance(70);
+      drn_ready <= chance(70) && !drain_stall;
       if (drn_valid && drn_ready) begin
         drains_out.push_back(cycle + rand_range(40, 150));
         run_drains.push_back({
@@ -482,6 +485,7 @@ module tb_seq_reload;
       drain_busy_since = drains_out.size() > 0 ? drain_busy_since : cycle;
       fill_busy_since  = fills_out.size() > 0 ? fill_busy_since : cycle;
       if (cmt_uncorrectable) fail("reload record reports an uncorrectable word");
+      drn_waited <= u_dut.main_drn_valid && !u_dut.main_drn_ready;
     end
   end
 
@@ -496,10 +500,21 @@ module tb_seq_reload;
         F_IN_DRAIN: go = drains_out.size() > 0 && cycle - drain_busy_since >= 10 && !drn_valid;
         F_IN_FILL: go = fills_out.size() > 0 && cycle - fill_busy_since >= 10 && !fill_valid;
         F_FILL_FLIP, F_DRAIN_FLIP: go = 1'b0;
+        F_DRAIN_LEFT: go = drn_valid && drn_ready;
+        F_DRAIN_DROPPED: go = u_dut.main_drn_valid && u_dut.main_drn_ready && !drn_waited;
+        F_DRAIN_WAITING: begin
+          // Stall the normalizer until the main copy's next drain has
+          // waited eight cycles for room in the queue
+          drain_stall = 1'b1;
+          if (u_dut.main_drn_valid && !u_dut.main_drn_ready) drain_waits++;
+          go = drain_waits >= 8;
+        end
         default: go = 1'b1;
       endcase
+      if (go) drain_stall = 1'b0;
       if (go) begin
-        if (job.fault == F_CMP) ls_inject_cmp <= 1'b1;
+        if (job.fault == F_CMP || job.fault == F_DRAIN_DROPPED || job.fault == F_DRAIN_WAITING)
+          ls_inject_cmp <= 1'b1;
         else ls_inject_shadow <= 1'b1;
         injected = 1'b1;
       end
@@ -513,6 +528,9 @@ module tb_seq_reload;
   logic [59:0] flipped_drain;
   bit fill_flipped;
   bit drain_flipped;
+  bit drain_stall;
+  bit drn_waited;
+  int drain_waits;
 
   always @(negedge clk) begin
     if (rst_n && armed && !injected && cycle >= inject_cycle) begin
@@ -605,6 +623,8 @@ module tb_seq_reload;
     armed = with_fault && j.fault != F_NONE;
     injected = 1'b0;
     fill_flipped = 1'b0;
+    drain_stall = 1'b0;
+    drain_waits = 0;
     drain_flipped = 1'b0;
     reloads = 0;
     restarts = 0;
@@ -677,14 +697,18 @@ module tb_seq_reload;
     if (reloads + restarts != 1)
       fail($sformatf("%0d reloads and %0d restarts, expected one recovery", reloads, restarts));
     if (late_mismatches != 0) fail($sformatf("%0d mismatches after the reload", late_mismatches));
+    if ((job.fault == F_DRAIN_LEFT || job.fault == F_DRAIN_DROPPED) && reloads != 1)
+      fail("a drain that passed or was dropped at its verdict must not stop the reload");
+    if (job.fault == F_DRAIN_WAITING && restarts != 1)
+      fail("a drain the record shows but the queue dropped must restart the job");
     if (job.fault == F_FILL_FLIP && reloads != 1)
       fail("a fill dropped on its parity must be reloaded");
     if (job.fault == F_DRAIN_FLIP && restarts != 1)
       fail("a drain dropped on its parity after its comparison must restart the job");
-    $display(
-        "%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more), first command P+%0d",
-        job.name, run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
-        run_cycles, ref_cycles, run_cycles - ref_cycles, first_command);
+    $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)%s", job.name,
+             run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
+             run_cycles, ref_cycles, run_cycles - ref_cycles, first_command >= 0 ? $sformatf
+             (", first command P+%0d", first_command) : "");
   endtask
 
   task automatic check_job(job_t j);
@@ -733,6 +757,9 @@ module tb_seq_reload;
     jobs.push_back('{"long_kv", 32, 1, 0, 1, 64, 2048, 0, F_SHADOW, 9000});
     jobs.push_back('{"fill_queue_flip", 64, 1, 0, 1, 128, 256, 0, F_FILL_FLIP, 700});
     jobs.push_back('{"drain_queue_flip", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_FLIP, 600});
+    jobs.push_back('{"drain_left", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_LEFT, 600});
+    jobs.push_back('{"drain_dropped", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_DROPPED, 600});
+    jobs.push_back('{"drain_waiting", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_WAITING, 600});
     foreach (jobs[k]) check_job(jobs[k]);
 
     if (errors == 0) $display("PASS seq_reload: %0d jobs", jobs.size());
