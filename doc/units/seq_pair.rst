@@ -264,8 +264,19 @@ The releases made while the record was frozen (the last drains of a block
 answered during the hold) never left the pair, so in ``P + 1`` to ``P + 3``
 the pair sends the missing ones on ``cmt_cmp_bank_release``, oldest first:
 the number of blocks whose drains the record shows all handed out, less the
-compared releases since ``job_start``, at most three, each with the bank of
-its block counted back from the record's drain bank.
+compared releases since ``job_start``, each with the bank of its block
+counted back from the record's drain bank.
+
+This number is never more than three, the number of ``O`` banks, so the pair
+keeps it in two bits (the saturation at three never acts). The compared
+releases lag the main copy's by four cycles, exactly as the record's
+checkpoint does, so when the record freezes they are the releases that the
+main copy had made by the checkpoint's cycle. Each block that the number
+counts had every drain handed out but no release in that cycle, so it still
+held its own bank there. For example, with blocks 4 and 5 drained but not
+yet answered and block 6 fully handed out as ``D``, three releases are owed,
+and block 7 cannot have been planned, because no bank was free for it.
+``seq_reload`` checks the full count at every reload.
 
 ``flt_fill_hold`` reaches the main copy at once and the shadow through
 ``u_in_delay``. It keeps the fill cursors from asking for anything new during
@@ -513,7 +524,9 @@ the main copy hands a drain over at once (the queue drops it) must both end
 with a reload. A comparator flip after the main copy's drain has waited
 eight cycles for room in a full queue, behind a normalizer stand-in held not
 ready, must end with a restart.
-``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
+``rzf_seq_chk`` watches the main copy's outputs with the reload pulse and
+the full bits of the reload data, which mark the kept buffers as held and
+loaded and the others as free, and
 ``rzf_seq_pair_chk`` and ``rzf_ls_release_chk`` are bound. The stand-in
 lowers the fill hold in the cycle after ``flt_reload`` and ``err_pending``
 four cycles later, as the fault manager does, and the bench prints the cycle

@@ -13,6 +13,8 @@ bind rzf_top rzf_seq_chk u_rzf_seq_chk (
     .flt_refetch_buf (flt_refetch_buf),
     .seq_refetch_done(seq_refetch_done),
     .rld_pulse       (flt_reload),
+    .rld_slot_full   (u_seq.u_main_seq.rld_slot_full),
+    .rld_q_full      (u_seq.u_main_seq.rld_q_full),
     .fill_drop       (u_seq.fill_rel_error),
     .drn_drop        (u_seq.drn_rel_error),
     .eng_clear       (eng_clear),

@@ -1,8 +1,7 @@
 // Bound checker for rzf_seq: handshakes, tags, epochs, buffer ownership and
 // refetches. The refetch and reload inputs default to idle. A reload drops
-// the offered commands and starts the tags from 0. The checker does not see
-// which buffers the reload kept, so it takes every buffer as free and loaded
-// until its next fill or release.
+// the offered commands and starts the tags from 0, and the buffers its data
+// shows full are held and loaded, the others free.
 module rzf_seq_chk (
     input logic clk,
     input logic rst_n,
@@ -59,6 +58,8 @@ module rzf_seq_chk (
     input logic [1:0] flt_refetch_buf = 2'd0,
     input logic seq_refetch_done = 1'b0,
     input logic rld_pulse = 1'b0,
+    input logic [3:0] rld_slot_full = 4'h0,
+    input logic [1:0] rld_q_full = 2'h0,
     input logic fill_drop = 1'b0,
     input logic drn_drop = 1'b0
 );
@@ -161,10 +162,10 @@ module rzf_seq_chk (
       next_tag <= '0;
       sub_pending <= '0;
       inflight <= 0;
-      slot_held <= '0;
-      slot_loaded <= '1;
-      qbuf_held <= '0;
-      qbuf_loaded <= '1;
+      slot_held <= rld_slot_full;
+      slot_loaded <= rld_slot_full;
+      qbuf_held <= rld_q_full;
+      qbuf_loaded <= rld_q_full;
     end else if (job_start) begin
       refetch_dropped <= 1'b0;
       refetch_open <= 1'b0;

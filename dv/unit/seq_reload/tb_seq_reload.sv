@@ -336,6 +336,8 @@ module tb_seq_reload;
       .cmt_qbuf        (cmt_qbuf),
       .cmt_drain_room  (cmt_drain_room),
       .rld_pulse       (flt_reload),
+      .rld_slot_full   (u_dut.u_main_seq.rld_slot_full),
+      .rld_q_full      (u_dut.u_main_seq.rld_q_full),
       .fill_drop       (u_dut.fill_rel_error),
       .drn_drop        (u_dut.drn_rel_error)
   );
@@ -598,6 +600,10 @@ module tb_seq_reload;
     flt_reload <= 1'b1;
     flt_reload_drop_head <= job.fault == F_DROP_HEAD;
     reload_cycle = cycle;
+    #1;
+    if (u_dut.g_pair.rel_owed > 3)
+      fail($sformatf(
+           "the record owes %0d bank releases, more than the three banks", u_dut.g_pair.rel_owed));
     @(posedge clk);
     flt_reload <= 1'b0;
     fill_hold <= 1'b0;
