@@ -293,9 +293,10 @@ would hang. No such command is made, because both queues are empty when the
 pulse comes (the drain wait and ``seq_fill_idle``) and the fill hold and
 ``err_pending`` are high from the settle time to ``P``. A command that the
 reloaded main copy makes from ``P + 1`` on is judged from ``P + 5`` on, when
-the blocking flop has cleared, and leaves as usual. In ``seq_reload`` the
-reloaded main copy made its first command 19 cycles after the pulse at the
-earliest, since the planner refills the block ring first.
+the blocking flop has cleared, and leaves as usual. In ``seq_reload``
+(``make build/unit/seq_reload/result``) the reloaded main copy made its
+first command 19 cycles after the pulse at the earliest, since the planner
+refills the block ring first.
 
 Without the safety layer
 ------------------------
