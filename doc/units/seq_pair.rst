@@ -56,7 +56,9 @@ the commit controller's. Nineteen ports are new.
 port                     dir   width meaning
 ======================== ===== ===== ==================================================
 ``ls_mismatch``          out   1     the copies disagree, ``RZF_LS_CMP_LAT`` cycles
-                                     after the compared outputs differ
+                                     after the compared outputs differ, or a
+                                     release queue dropped a command on its
+                                     parity in the cycle before
 ``ls_selftest``          in    1     one-cycle pulse, force a mismatch
 ``ls_inject_cmp``        in    1     one-cycle pulse, flip bit 0 of the comparator's
                                      main-side input (``cmt_replay_block_end``)
@@ -212,10 +214,29 @@ bits      checkpoint field
 
 ``seq_rld_ok`` is high when the record holds a checkpoint taken after the
 running job's ``job_start`` (five cycles after it or later), no word is
-uncorrectable, and no drain command has left the pair in the four cycles
-before a mismatch or since. A drain command is only vouched for by its
-comparison, which a mismatch cuts short. ``seq_fill_idle`` is the inverse of
-the main copy's ``fill_valid``.
+uncorrectable, and every drain that the record shows as handed out has left
+the pair or will leave it. The checkpoint's drain cursor moves past a drain
+when the main copy makes the command, at least one cycle before the
+handshake, and the verdict of the handshake's cycle comes with the record
+write of that cycle's checkpoint. A drain that passes its comparison is
+therefore always in the record. It leaves the pair, and the fault manager
+waits for its ``wr_drain_done`` through ``seq_drains_idle``, so it needs no
+restart. A drain that the queue drops at its verdict is not in the record,
+unless the main copy had made it but not yet handed it over in the cycle of
+the record's checkpoint, which happens only while the drain queue is full.
+The pair delays the main copy's ``drn_valid`` without ready by four cycles
+and writes it into a flop beside the record, with the record. A set flop
+lowers ``seq_rld_ok``, and so does a drain dropped on its parity, which had
+passed and is in the record.
+
+For example, the main copy makes a drain in cycle ``g``, and the checkpoint
+of ``g + 1`` shows it. With room in the queue it is handed over in ``g + 1``
+and judged in ``g + 5``, the cycle in which the record takes the checkpoint
+of ``g + 1``. If the verdict passes, the record shows the drain and the
+drain leaves. If it fails, the last write came in ``g + 4`` at the latest,
+with the checkpoint of ``g``, and the reloaded copy makes the drain again.
+
+``seq_fill_idle`` is high while the fill release queue is empty.
 
 Reload
 ------
@@ -243,13 +264,39 @@ The releases made while the record was frozen (the last drains of a block
 answered during the hold) never left the pair, so in ``P + 1`` to ``P + 3``
 the pair sends the missing ones on ``cmt_cmp_bank_release``, oldest first:
 the number of blocks whose drains the record shows all handed out, less the
-compared releases since ``job_start``, at most three, each with the bank of
-its block counted back from the record's drain bank.
+compared releases since ``job_start``, each with the bank of its block
+counted back from the record's drain bank.
+
+This number is never more than three, the number of ``O`` banks, so the pair
+keeps it in two bits (the saturation at three never acts). The compared
+releases lag the main copy's by four cycles, exactly as the record's
+checkpoint does, so when the record freezes they are the releases that the
+main copy had made by the checkpoint's cycle. Each block that the number
+counts had every drain handed out but no release in that cycle, so it still
+held its own bank there. For example, with blocks 4 and 5 drained but not
+yet answered and block 6 fully handed out as ``D``, three releases are owed,
+and block 7 cannot have been planned, because no bank was free for it.
+``seq_reload`` checks the full count at every reload.
 
 ``flt_fill_hold`` reaches the main copy at once and the shadow through
 ``u_in_delay``. It keeps the fill cursors from asking for anything new during
 the reload sequence, so that few fill requests fall into the window that
-abandons every buffer.
+abandons every buffer. It falls in ``P + 1``, and ``err_pending`` holds the
+drains up to ``P + 4``.
+
+The release queues take no part in the reload, and this relies on the order
+of the fault manager's sequence. A command judged in ``P + 1`` to ``P + 4``
+would have been made in ``P - 3`` to ``P``, while the copies disagreed. It
+would fail, and the queue would drop with it every command that the
+reloaded main copy had made behind it. Those are never answered, and the job
+would hang. No such command is made, because both queues are empty when the
+pulse comes (the drain wait and ``seq_fill_idle``) and the fill hold and
+``err_pending`` are high from the settle time to ``P``. A command that the
+reloaded main copy makes from ``P + 1`` on is judged from ``P + 5`` on, when
+the blocking flop has cleared, and leaves as usual. In ``seq_reload``
+(``make build/unit/seq_reload/result``) the reloaded main copy made its
+first command 19 cycles after the pulse at the earliest, since the planner
+refills the block ring first.
 
 Without the safety layer
 ------------------------
@@ -351,9 +398,64 @@ two cycles, so a queue is full only when its consumer has stalled, and the
 four cycles are the only cost. Each queue holds ``RZF_LS_DELAY +
 RZF_LS_CMP_LAT + 1`` entries.
 
+Each entry also holds a parity bit, the XOR of the command's bits. It is
+formed in the cycle of the handshake from the nets that feed the output
+delay line, so it covers the value that is compared two cycles later. In
+every cycle in which the queue offers a command, it checks the head against
+its bit. A head that fails is not offered, so the consumer can see
+``fill_valid`` or ``drn_valid`` fall without a handshake, as after
+``eng_clear``. The queue pulses ``rel_error``
+and drops every command it holds, as after a failed comparison, and the pair
+raises ``ls_mismatch`` one cycle later (the OR of both queues' pulses,
+registered, ORed with the comparator's output). The blocking flop then drops
+whatever the main copy hands over meanwhile, and the fault manager recovers
+the pair as after any mismatch. A fill dropped this way never reached the
+read DMA, and the reload fills its buffer again. A drain dropped this way
+had passed its comparison, so the record can show it as handed out,
+and the pair lowers ``seq_rld_ok`` to restart the job.
+
+We chose parity over a second copy of each command taken from the shadow and
+compared at the output. The second copy would cost 720 flops for the two
+queues, against ten parity flops and two XOR trees. A flip of a parity bit
+costs a recovery but sends nothing wrong. The count and verdict flops
+(``rel_count``, ``rel_passed``, ``rel_due``) carry no check, and a flip
+there can offer a command before its verdict.
+
 ``rzf_ls_release`` has these ports and parameters:
 
-=============== ===== ======= ===========================================
+=============== ===== ======= ==================================================
+port            dir   width   meaning
+=============== ===== ======= ==================================================
+``rel_clear``   in    1       drop every command (``eng_clear``)
+``rel_pass``    in    1       the comparison reported in this cycle passed
+``in_valid``    in    1       the main copy offers a command
+``in_ready``    out   1       room for one more, from the count flops alone
+``in_data``     in    WIDTH   the main copy's command
+``out_valid``   out   1       a command that passed is offered
+``out_ready``   in    1       the consumer takes it
+``out_data``    out   WIDTH   the oldest command that passed
+``rel_empty``   out   1       no command held
+``rel_error``   out   1       the head failed its parity, every command is
+                              dropped at the next edge
+=============== ===== ======= ==================================================
+
+============= ======= ==========================================================
+parameter     default meaning
+============= ======= ==========================================================
+``WIDTH``     8       command bits
+``LATENCY``   4       cycles from the handshake to the verdict, at least 2;
+                      the pair uses ``RZF_LS_DELAY + RZF_LS_CMP_LAT``. The
+                      queue holds ``LATENCY + 1`` commands.
+============= ======= ==========================================================
+
+The drains that the main copy's commit controller counts include those in
+the queue, and a drain dropped after a mismatch is never answered. The pair
+therefore counts the drains that left it, up by a handshake on ``drn_*`` and
+down by ``wr_drain_done``, and drives ``seq_drains_idle`` when that count is
+zero and the drain queue is empty. The fault manager waits on it before a
+reload or a restart (Fault manager, Reload). The count is cleared by
+``eng_clear`` and ``job_start`` like the commit controller's drain queue.
+
 Verification
 ------------
 
@@ -417,8 +519,23 @@ In the last job (``rec_double``) two data bits of the record's first word
 are flipped 200 cycles ahead of a shadow flip. The record must report one
 uncorrectable word on ``cmt_uncorrectable`` and refuse the reload, so the
 stand-in restarts the job.
-``rzf_seq_chk`` watches the main copy's outputs with the reload pulse, and
-``rzf_seq_pair_chk`` is bound. The bench prints the cycles each recovery
+Two more jobs flip bit 0 of the head of a release queue while that head has
+passed its comparison, written by the bench between two clock edges, once
+in the fill queue and once in the drain queue. The flipped command must
+never leave the pair. The fill job must end with a reload and the drain job
+with a restart. Three jobs place a fault at a drain. A shadow flip in the
+cycle after a drain leaves the pair and a comparator flip in the cycle after
+the main copy hands a drain over at once (the queue drops it) must both end
+with a reload. A comparator flip after the main copy's drain has waited
+eight cycles for room in a full queue, behind a normalizer stand-in held not
+ready, must end with a restart.
+``rzf_seq_chk`` watches the main copy's outputs with the reload pulse and
+the full bits of the reload data, which mark the kept buffers as held and
+loaded and the others as free, and
+``rzf_seq_pair_chk`` and ``rzf_ls_release_chk`` are bound. The stand-in
+lowers the fill hold in the cycle after ``flt_reload`` and ``err_pending``
+four cycles later, as the fault manager does, and the bench prints the cycle
+of the first command the reloaded main copy hands over. The bench prints the cycles each recovery
 cost against the run without the fault; these stand-ins are not the top
 level's, so the figures are no measure of the requirement's limit.
 
@@ -434,9 +551,13 @@ fills and once for the drains, here and in the top level. It keeps the
 commands the main copy handed over with the cycle each was made in, and
 asserts that a command leaves only after a passing comparison of that cycle,
 in order and with the same fields (``a_release_compared``), that every one
-that passed is offered until taken (``a_release_kept``), and that the main
+that passed is offered until taken (``a_release_kept``), that the main
 copy sees the queue's ready low only with five commands queued
-(``a_release_room``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
+(``a_release_room``), and that no command awaits its verdict or is handed
+over in the cycle of ``flt_reload`` (``a_release_reload_quiet``). Its model
+clears the block at the end of a reload like the pair and drops every
+command on the queue's ``rel_error``, which may only come while a command
+is offered (``a_release_error_offered``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
 level. It asserts that a compared commit or release leaves only with the
 main copy's own of four cycles before, with the same fields, a passing
 comparison and no ``eng_clear`` in between, and that one meeting these
@@ -462,7 +583,11 @@ Two planted errors, applied to copies of the RTL, made ``seq_pair`` fail: a
 flips in mid-job). Two more made it fail on ``rzf_seq_pair_chk``'s
 ``a_commit_compared``: a ``cmt_cmp_valid`` without any gating and one
 without the ``eng_clear`` window, both caught at the job cleared after a
-commit.
+commit. A copy of ``rzf_ls_release`` that offers its head without the parity
+check made ``seq_reload`` fail at ``fill_queue_flip`` (on ``rzf_seq_chk``'s
+``a_fill_kv_epoch``). The pair with the earlier drain rule, which lowered
+``seq_rld_ok`` for every drain that left the pair in the four cycles before a
+mismatch or since, restarted ``drain_left`` and failed it.
 
 The stand-in of ``seq_sched`` expected the refetch to end at its fill's
 answer when the buffer was released by a commit in the same cycle. The

@@ -15,7 +15,9 @@ module rzf_ls_release_chk #(
     input logic [WIDTH-1:0] in_data,
     input logic out_valid,
     input logic out_ready,
-    input logic [WIDTH-1:0] out_data
+    input logic [WIDTH-1:0] out_data,
+    input logic flt_reload = 1'b0,
+    input logic rel_error = 1'b0
 );
 
   // Commands the main copy handed over, with the cycle each was made in
@@ -23,6 +25,7 @@ module rzf_ls_release_chk #(
   longint held_made[$];
   bit held_passed[$];
   bit blocked;
+  logic [3:0] reload_seen;
   longint cycles;
   longint offered;
 
@@ -32,7 +35,8 @@ module rzf_ls_release_chk #(
       held_made.delete();
       held_passed.delete();
       blocked <= 1'b0;
-      cycles  <= 0;
+      reload_seen <= '0;
+      cycles <= 0;
       offered <= 0;
     end else if (SAFETY) begin
       bit pass;
@@ -58,14 +62,28 @@ module rzf_ls_release_chk #(
       end
       expect_offer = held_made.size() > 0 && held_passed[0];
 
+      // A head that fails its parity is dropped with everything behind it
+      a_release_error_offered :
+      assert (!rel_error || expect_offer)
+      else $error("parity error reported with no command offered");
+
       // Nothing leaves without its passing comparison, or out of order
       a_release_compared :
       assert (!out_valid || (expect_offer && out_data == held_data[0]))
       else $error("command offered without a passing comparison of its cycle, or out of order");
 
+      // The fault manager's holds keep the main copy from handing over
+      // anything whose verdict would fall between the reload pulse and the
+      // end of the reload, where a failing one would drop the reloaded
+      // copy's first commands with it
+      a_release_reload_quiet :
+      assert (!flt_reload || (!(in_valid && in_ready) &&
+          (held_made.size() == 0 || held_passed[held_made.size()-1])))
+      else $error("command handed over in the four cycles before a reload or in its cycle");
+
       // Everything that passed is offered
       a_release_kept :
-      assert (!expect_offer || out_valid)
+      assert (!expect_offer || out_valid || rel_error)
       else $error("command that passed its comparison not offered");
 
       // The main copy waits only on a consumer that stalls
@@ -79,7 +97,7 @@ module rzf_ls_release_chk #(
         void'(held_passed.pop_front());
         offered <= offered + 1;
       end
-      if (eng_clear) begin
+      if (eng_clear || rel_error) begin
         held_data.delete();
         held_made.delete();
         held_passed.delete();
@@ -88,8 +106,9 @@ module rzf_ls_release_chk #(
         held_made.push_back(cycles);
         held_passed.push_back(1'b0);
       end
+      reload_seen <= {reload_seen[2:0], flt_reload};
       if (ls_mismatch) blocked <= 1'b1;
-      else if (eng_clear || job_start) blocked <= 1'b0;
+      else if (eng_clear || job_start || reload_seen[3]) blocked <= 1'b0;
       cycles <= cycles + 1;
     end
   end
@@ -106,17 +125,17 @@ endmodule
 
 bind rzf_seq_pair rzf_ls_release_chk #(
     .SAFETY(RZF_HAS_SAFETY != 0),
-    .DELAY (RZF_LS_DELAY + RZF_LS_CMP_LAT),
+    .DELAY(RZF_LS_DELAY + RZF_LS_CMP_LAT),
     .WIDTH (SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + RZF_HEAD_W + RZF_POS_W + SEQ_FILL_TILE_W + SEQ_EPOCH_W)
 ) u_rzf_fill_release_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .eng_clear  (eng_clear),
-    .job_start  (job_start),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eng_clear(eng_clear),
+    .job_start(job_start),
     .ls_mismatch(ls_mismatch),
-    .in_valid   (main_fill_valid),
-    .in_ready   (main_fill_ready),
-    .in_data    ({
+    .in_valid(main_fill_valid),
+    .in_ready(main_fill_ready),
+    .in_data({
       main_fill_kind,
       main_fill_buf,
       main_fill_kv_head,
@@ -124,9 +143,11 @@ bind rzf_seq_pair rzf_ls_release_chk #(
       main_fill_tile,
       main_fill_epoch
     }),
-    .out_valid  (fill_valid),
-    .out_ready  (fill_ready),
-    .out_data   ({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch})
+    .out_valid(fill_valid),
+    .out_ready(fill_ready),
+    .out_data({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
+    .flt_reload(flt_reload),
+    .rel_error(fill_rel_error)
 );
 
 bind rzf_seq_pair rzf_ls_release_chk #(
@@ -134,14 +155,14 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .DELAY (RZF_LS_DELAY + RZF_LS_CMP_LAT),
     .WIDTH (RZF_O_BANK_W + RZF_SUB_W + RZF_HEAD_W + RZF_POS_W + SEQ_ROWS_W + 2)
 ) u_rzf_drn_release_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .eng_clear  (eng_clear),
-    .job_start  (job_start),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eng_clear(eng_clear),
+    .job_start(job_start),
     .ls_mismatch(ls_mismatch),
-    .in_valid   (main_drn_valid),
-    .in_ready   (main_drn_ready),
-    .in_data    ({
+    .in_valid(main_drn_valid),
+    .in_ready(main_drn_ready),
+    .in_data({
       main_drn_bank,
       main_drn_sub,
       main_drn_head,
@@ -150,7 +171,9 @@ bind rzf_seq_pair rzf_ls_release_chk #(
       main_drn_empty,
       main_drn_block_last
     }),
-    .out_valid  (drn_valid),
-    .out_ready  (drn_ready),
-    .out_data   ({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last})
+    .out_valid(drn_valid),
+    .out_ready(drn_ready),
+    .out_data({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last}),
+    .flt_reload(flt_reload),
+    .rel_error(drn_rel_error)
 );

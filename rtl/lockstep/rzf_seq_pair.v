@@ -309,6 +309,10 @@ module rzf_seq_pair #(
   wire main_drn_empty;
   wire main_drn_block_last;
 
+  // Parity errors of the release queues' heads
+  wire fill_rel_error;
+  wire drn_rel_error;
+
   rzf_seq u_main_seq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -448,6 +452,8 @@ module rzf_seq_pair #(
       assign seq_done = main_seq_done;
       assign seq_idle = main_seq_idle;
       assign ls_mismatch = 1'b0;
+      assign fill_rel_error = 1'b0;
+      assign drn_rel_error = 1'b0;
       assign cmt_cmp_valid = cmt_valid;
       assign cmt_cmp_sub = cmt_sub;
       assign cmt_cmp_last = cmt_last;
@@ -485,7 +491,8 @@ module rzf_seq_pair #(
       // Test and reload inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
       wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | flt_reload |
-          flt_reload_drop_head | (|flt_reload_drop_q) | (|flt_reload_drop_kv) | (|main_ckp_data);
+          flt_reload_drop_head | (|flt_reload_drop_q) | (|flt_reload_drop_kv) | (|main_ckp_data) |
+          fill_rel_error | drn_rel_error;
       /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_pair
@@ -1025,6 +1032,7 @@ module rzf_seq_pair #(
 
       wire rld_mask = flt_reload | rld_hist[0] | rld_hist[1];
       wire rld_end = rld_hist[3];
+      wire cmp_mismatch;
 
       rzf_ls_cmp #(
           .WIDTH(OUT_W)
@@ -1036,8 +1044,22 @@ module rzf_seq_pair #(
           .cmp_shadow   (ls_out_shadow),
           .ls_selftest  (ls_selftest),
           .ls_inject_cmp(ls_inject_cmp),
-          .ls_mismatch  (ls_mismatch)
+          .ls_mismatch  (cmp_mismatch)
       );
+
+      // A command that fails its parity in a release queue counts as a
+      // mismatch of the pair, one cycle after the queue dropped it
+      reg rel_error_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rel_error_q <= 1'b0;
+        end else begin
+          rel_error_q <= fill_rel_error | drn_rel_error;
+        end
+      end
+
+      assign ls_mismatch = cmp_mismatch | rel_error_q;
 
       // Compared stream. A mismatch blocks every later action until the next
       // job_start or eng_clear or the end of a reload, because the copies may
@@ -1186,36 +1208,60 @@ module rzf_seq_pair #(
         end
       end
 
-      // Drains and fills handed out in the four cycles before a mismatch or
-      // since have not been vouched for by their comparison
-      wire drain_fire = drn_valid & drn_ready;
+      // Fills handed out in the four cycles before a mismatch or since have
+      // not been vouched for by their comparison
       wire fill_fire = fill_valid & fill_ready;
-      reg [DONE_DELAY-1:0] drain_seen;
       reg [DONE_DELAY-1:0] fill_seen;
-      reg drain_unsafe;
       reg fill_unsafe;
       wire cmp_failed = ls_mismatch | cmp_blocked;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          drain_seen <= {DONE_DELAY{1'b0}};
-          fill_seen <= {DONE_DELAY{1'b0}};
-          drain_unsafe <= 1'b0;
+          fill_seen   <= {DONE_DELAY{1'b0}};
           fill_unsafe <= 1'b0;
         end else begin
-          drain_seen <= {drain_seen[DONE_DELAY-2:0], drain_fire};
-          fill_seen  <= {fill_seen[DONE_DELAY-2:0], fill_fire};
+          fill_seen <= {fill_seen[DONE_DELAY-2:0], fill_fire};
           if (eng_clear | job_start | rld_end) begin
-            drain_unsafe <= 1'b0;
-            fill_unsafe  <= 1'b0;
+            fill_unsafe <= 1'b0;
           end else if (cmp_failed) begin
-            drain_unsafe <= drain_unsafe | drain_fire | (|drain_seen);
-            fill_unsafe  <= fill_unsafe | fill_fire | (|fill_seen);
+            fill_unsafe <= fill_unsafe | fill_fire | (|fill_seen);
           end
         end
       end
 
-      assign seq_rld_ok = rec_valid & ~rec_bad & ~drain_unsafe;
+      // Drains the record shows handed out that will never leave. A drain
+      // that passed its comparison is in the record and is waited for. One
+      // dropped at its verdict is in the record only if the main copy had
+      // made it but not handed it over in the cycle of the record's
+      // checkpoint, so the pair keeps that fact beside the record. A drain
+      // dropped on its parity had passed, so it is in the record.
+      reg [DONE_DELAY-1:0] drn_wait_seen;
+      reg rec_drn_wait;
+      reg drain_lost;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drn_wait_seen <= {DONE_DELAY{1'b0}};
+          rec_drn_wait <= 1'b0;
+          drain_lost <= 1'b0;
+        end else begin
+          drn_wait_seen <= {drn_wait_seen[DONE_DELAY-2:0], main_drn_valid & ~main_drn_ready};
+          if (eng_clear | job_start) begin
+            rec_drn_wait <= 1'b0;
+          end else if (act_pass) begin
+            rec_drn_wait <= drn_wait_seen[DONE_DELAY-1];
+          end
+          if (eng_clear | job_start) begin
+            drain_lost <= 1'b0;
+          end else if (drn_rel_error) begin
+            drain_lost <= 1'b1;
+          end else if (rld_end) begin
+            drain_lost <= 1'b0;
+          end
+        end
+      end
+
+      assign seq_rld_ok = rec_valid & ~rec_bad & ~rec_drn_wait & ~drain_lost;
 
       // Reload data: the record with the abandoned buffers no longer full
       wire [RZF_SLOT_W-1:0] rec_slot = rec_ckp[SEQ_CKP_TSEQ_LSB+:RZF_SLOT_W];
@@ -1312,7 +1358,8 @@ module rzf_seq_pair #(
           .out_valid(fill_valid),
           .out_ready(fill_ready),
           .out_data({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
-          .rel_empty(fill_rel_empty)
+          .rel_empty(fill_rel_empty),
+          .rel_error(fill_rel_error)
       );
 
       // Drain commands likewise
@@ -1342,7 +1389,8 @@ module rzf_seq_pair #(
           .out_data({
             drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last
           }),
-          .rel_empty(drn_rel_empty)
+          .rel_empty(drn_rel_empty),
+          .rel_error(drn_rel_error)
       );
 
       // Drains that left the pair and await their wr_drain_done. The main

@@ -14,13 +14,18 @@ module tb_seq_reload;
   // Fault to place in a job
   typedef enum {
     F_NONE,
-    F_SHADOW,     // flip of the shadow's job_start at a cycle offset
-    F_CMP,        // comparator flip at a cycle offset
-    F_AT_COMMIT,  // shadow flip in the cycle after a compared commit
-    F_IN_DRAIN,   // shadow flip while a drain is being written
-    F_IN_FILL,    // shadow flip while a fill is outstanding
-    F_DROP_HEAD,  // shadow flip, reload abandoning the oldest uncommitted slot
-    F_REC_DOUBLE  // double error in the reload record, then a shadow flip
+    F_SHADOW,         // flip of the shadow's job_start at a cycle offset
+    F_CMP,            // comparator flip at a cycle offset
+    F_AT_COMMIT,      // shadow flip in the cycle after a compared commit
+    F_IN_DRAIN,       // shadow flip while a drain is being written
+    F_IN_FILL,        // shadow flip while a fill is outstanding
+    F_DROP_HEAD,      // shadow flip, reload abandoning the oldest uncommitted slot
+    F_FILL_FLIP,      // flip of bit 0 of a compared fill waiting in its release queue
+    F_DRAIN_FLIP,     // the same in the drain release queue
+    F_DRAIN_LEFT,     // shadow flip in the cycle after a drain leaves the pair
+    F_DRAIN_DROPPED,  // comparator flip after a drain handed over at once
+    F_DRAIN_WAITING,  // comparator flip while a drain waits for a full queue
+    F_REC_DOUBLE      // double error in the reload record, then a shadow flip
   } fault_t;
 
   typedef struct {
@@ -118,6 +123,7 @@ module tb_seq_reload;
   logic flt_reload;
   logic flt_reload_drop_head;
   logic hold;
+  logic fill_hold;
   logic seq_rld_ok;
   logic seq_fill_idle;
 
@@ -275,7 +281,7 @@ module tb_seq_reload;
       .flt_reload_drop_head(flt_reload_drop_head),
       .flt_reload_drop_q   (2'b00),
       .flt_reload_drop_kv  (4'b0000),
-      .flt_fill_hold       (hold),
+      .flt_fill_hold       (fill_hold),
       .seq_rld_ok          (seq_rld_ok),
       .seq_fill_idle       (seq_fill_idle)
   );
@@ -331,7 +337,11 @@ module tb_seq_reload;
       .cmt_q_release   (cmt_q_release),
       .cmt_qbuf        (cmt_qbuf),
       .cmt_drain_room  (cmt_drain_room),
-      .rld_pulse       (flt_reload)
+      .rld_pulse       (flt_reload),
+      .rld_slot_full   (u_dut.u_main_seq.rld_slot_full),
+      .rld_q_full      (u_dut.u_main_seq.rld_q_full),
+      .fill_drop       (u_dut.fill_rel_error),
+      .drn_drop        (u_dut.drn_rel_error)
   );
 
   // Bench state
@@ -360,6 +370,8 @@ module tb_seq_reload;
   bit rec_flipped;
   int late_mismatches;
   bit in_recovery;
+  longint reload_cycle;
+  longint first_command;
 
   initial begin
     clk = 1'b0;
@@ -441,7 +453,7 @@ module tb_seq_reload;
       end
 
       // Normalizer and write DMA: answers in order after 40 to 150 cycles
-      drn_ready <= chance(70);
+      drn_ready <= chance(70) && !drain_stall;
       if (drn_valid && drn_ready) begin
         drains_out.push_back(cycle + rand_range(40, 150));
         run_drains.push_back({
@@ -469,11 +481,18 @@ module tb_seq_reload;
       end
       if (cmt_cmp_bank_release) run_releases.push_back(cmt_cmp_bank);
 
+      // First fill or drain that the reloaded main copy hands over
+      if (reload_cycle >= 0 && first_command < 0 && cycle >= reload_cycle &&
+          ((u_dut.main_fill_valid && u_dut.main_fill_ready) ||
+           (u_dut.main_drn_valid && u_dut.main_drn_ready)))
+        first_command = cycle - reload_cycle;
+
       // Trigger conditions
       drain_busy_since = drains_out.size() > 0 ? drain_busy_since : cycle;
       fill_busy_since  = fills_out.size() > 0 ? fill_busy_since : cycle;
       if (cmt_uncorrectable && rec_flipped) uncorrectable_pulses++;
       else if (cmt_uncorrectable) fail("reload record reports an uncorrectable word");
+      drn_waited <= u_dut.main_drn_valid && !u_dut.main_drn_ready;
     end
   end
 
@@ -487,10 +506,22 @@ module tb_seq_reload;
         F_AT_COMMIT: go = cmt_cmp_valid;
         F_IN_DRAIN: go = drains_out.size() > 0 && cycle - drain_busy_since >= 10 && !drn_valid;
         F_IN_FILL: go = fills_out.size() > 0 && cycle - fill_busy_since >= 10 && !fill_valid;
+        F_FILL_FLIP, F_DRAIN_FLIP: go = 1'b0;
+        F_DRAIN_LEFT: go = drn_valid && drn_ready;
+        F_DRAIN_DROPPED: go = u_dut.main_drn_valid && u_dut.main_drn_ready && !drn_waited;
+        F_DRAIN_WAITING: begin
+          // Stall the normalizer until the main copy's next drain has
+          // waited eight cycles for room in the queue
+          drain_stall = 1'b1;
+          if (u_dut.main_drn_valid && !u_dut.main_drn_ready) drain_waits++;
+          go = drain_waits >= 8;
+        end
         default: go = 1'b1;
       endcase
+      if (go) drain_stall = 1'b0;
       if (go) begin
-        if (job.fault == F_CMP) ls_inject_cmp <= 1'b1;
+        if (job.fault == F_CMP || job.fault == F_DRAIN_DROPPED || job.fault == F_DRAIN_WAITING)
+          ls_inject_cmp <= 1'b1;
         else ls_inject_shadow <= 1'b1;
         injected = 1'b1;
       end
@@ -507,12 +538,52 @@ module tb_seq_reload;
     end
   end
 
+  // Planted flip of a stored release-queue entry, the head of a queue whose
+  // head has passed its comparison, placed between clock edges. The queue
+  // must drop it, so the flipped command may never leave.
+  logic [83:0] flipped_fill;
+  logic [59:0] flipped_drain;
+  bit fill_flipped;
+  bit drain_flipped;
+  bit drain_stall;
+  bit drn_waited;
+  int drain_waits;
+
+  always @(negedge clk) begin
+    if (rst_n && armed && !injected && cycle >= inject_cycle) begin
+      if (job.fault == F_FILL_FLIP && u_dut.g_pair.u_fill_release.rel_passed != 0) begin
+        flipped_fill = u_dut.g_pair.u_fill_release.rel_entry[0] ^ 84'd1;
+        u_dut.g_pair.u_fill_release.rel_entry[0] = flipped_fill;
+        fill_flipped = 1'b1;
+        injected = 1'b1;
+      end
+      if (job.fault == F_DRAIN_FLIP && u_dut.g_pair.u_drn_release.rel_passed != 0) begin
+        flipped_drain = u_dut.g_pair.u_drn_release.rel_entry[0] ^ 60'd1;
+        u_dut.g_pair.u_drn_release.rel_entry[0] = flipped_drain;
+        drain_flipped = 1'b1;
+        injected = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fill_flipped && fill_valid && fill_ready &&
+        {fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch} == flipped_fill)
+      fail("the flipped fill left the pair");
+    if (rst_n && drain_flipped && drn_valid && drn_ready &&
+        {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last} == flipped_drain)
+      fail("the flipped drain left the pair");
+  end
+
   // Fault-manager stand-in, with the cycle numbers of the Fault manager page:
   // hold, flush, the wait for the drains handed out, the settle time, an idle
-  // fill port, the reload pulse and four cycles for the shadow to follow
+  // fill port, the reload pulse and four cycles for the shadow to follow. The
+  // fill hold ends with the reload pulse, as in the fault manager, so the
+  // reloaded main copy can ask for fills while the shadow catches up.
   task automatic recover();
     in_recovery = 1'b1;
     hold <= 1'b1;
+    fill_hold <= 1'b1;
     @(posedge clk);
     flt_flush <= 1'b1;
     @(posedge clk);
@@ -526,6 +597,7 @@ module tb_seq_reload;
       @(posedge clk);
       eng_clear <= 1'b0;
       hold <= 1'b0;
+      fill_hold <= 1'b0;
       slices_out.delete();
       fills_out.delete();
       run_commits.delete();
@@ -542,8 +614,14 @@ module tb_seq_reload;
     while (!seq_fill_idle) @(posedge clk);
     flt_reload <= 1'b1;
     flt_reload_drop_head <= job.fault == F_DROP_HEAD;
+    reload_cycle = cycle;
+    #1;
+    if (u_dut.g_pair.rel_owed > 3)
+      fail($sformatf(
+           "the record owes %0d bank releases, more than the three banks", u_dut.g_pair.rel_owed));
     @(posedge clk);
     flt_reload <= 1'b0;
+    fill_hold <= 1'b0;
     flt_reload_drop_head <= 1'b0;
     repeat (4) @(posedge clk);
     hold <= 1'b0;
@@ -565,12 +643,18 @@ module tb_seq_reload;
     inject_cycle = cycle + JOB_TIMEOUT;
     armed = with_fault && j.fault != F_NONE;
     injected = 1'b0;
+    fill_flipped = 1'b0;
+    drain_stall = 1'b0;
+    drain_waits = 0;
+    drain_flipped = 1'b0;
     reloads = 0;
     restarts = 0;
     uncorrectable_pulses = 0;
     rec_flipped = 1'b0;
     late_mismatches = 0;
     recover_end = -1;
+    reload_cycle = -1;
+    first_command = -1;
     @(posedge clk);
     job_active <= 1'b1;
     job_start  <= 1'b1;
@@ -644,8 +728,18 @@ module tb_seq_reload;
       if (restarts != 1) fail("a reload from a record with an uncorrectable word");
     end
     $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)", job.name,
+    if ((job.fault == F_DRAIN_LEFT || job.fault == F_DRAIN_DROPPED) && reloads != 1)
+      fail("a drain that passed or was dropped at its verdict must not stop the reload");
+    if (job.fault == F_DRAIN_WAITING && restarts != 1)
+      fail("a drain the record shows but the queue dropped must restart the job");
+    if (job.fault == F_FILL_FLIP && reloads != 1)
+      fail("a fill dropped on its parity must be reloaded");
+    if (job.fault == F_DRAIN_FLIP && restarts != 1)
+      fail("a drain dropped on its parity after its comparison must restart the job");
+    $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)%s", job.name,
              run_commits.size(), run_drains.size(), restarts != 0 ? "restart" : "reload",
-             run_cycles, ref_cycles, run_cycles - ref_cycles);
+             run_cycles, ref_cycles, run_cycles - ref_cycles, first_command >= 0 ? $sformatf
+             (", first command P+%0d", first_command) : "");
   endtask
 
   task automatic check_job(job_t j);
@@ -673,6 +767,7 @@ module tb_seq_reload;
     job_abort = 1'b0;
     eng_clear = 1'b0;
     hold = 1'b0;
+    fill_hold = 1'b0;
     flt_flush = 1'b0;
     flt_reload = 1'b0;
     flt_reload_drop_head = 1'b0;
@@ -692,6 +787,11 @@ module tb_seq_reload;
     jobs.push_back('{"drop_head", 64, 1, 0, 1, 128, 160, 0, F_DROP_HEAD, 800});
     jobs.push_back('{"long_kv", 32, 1, 0, 1, 64, 2048, 0, F_SHADOW, 9000});
     jobs.push_back('{"rec_double", 64, 1, 0, 2, 256, 128, 0, F_REC_DOUBLE, 1700});
+    jobs.push_back('{"fill_queue_flip", 64, 1, 0, 1, 128, 256, 0, F_FILL_FLIP, 700});
+    jobs.push_back('{"drain_queue_flip", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_FLIP, 600});
+    jobs.push_back('{"drain_left", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_LEFT, 600});
+    jobs.push_back('{"drain_dropped", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_DROPPED, 600});
+    jobs.push_back('{"drain_waiting", 64, 1, 0, 2, 256, 64, 0, F_DRAIN_WAITING, 600});
     foreach (jobs[k]) check_job(jobs[k]);
 
     if (errors == 0) $display("PASS seq_reload: %0d jobs", jobs.size());
