@@ -456,6 +456,45 @@ zero and the drain queue is empty. The fault manager waits on it before a
 reload or a restart (Fault manager, Reload). The count is cleared by
 ``eng_clear`` and ``job_start`` like the commit controller's drain queue.
 
+Outputs left uncompared
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The other outputs still leave from the main copy as they are made. A wrong
+value on any of them shows on ``ls_mismatch`` four cycles later, and the
+pair is then reloaded from its record, or the job restarted where the
+record cannot back a reload. The reload keeps the scratchpad, the write
+guard, the ``O`` banks and the row state, and it keeps only the slots and Q
+buffers that the record shows full. Output rows in memory, the reload
+record and the job record come from the compared stream (``drn_*``, the
+checkpoint and ``seq_done``). What a wrong value can do in the meantime:
+
+=================================== ==================================================
+outputs                             effect of a wrong value before the recovery
+=================================== ==================================================
+``seq_slc_*``, ``seq_ktile_*``,     a slice or tile load inside the engine. Its
+``seq_vtile_*``, ``cmt_replay_*``   writes go to working regions, the scratchpad
+                                    guard refuses writes into committed ones, and
+                                    the slice commits only through ``cmt_cmp_*``.
+                                    The reload drops every uncommitted slice.
+``buf_epoch_q``,                    the read DMA may drop a current fill or keep an
+``buf_epoch_kv``                    abandoned one. A buffer that the record shows
+                                    full has no fill in flight, and every other
+                                    buffer gets a new epoch and is filled again.
+``seq_refetch_done``,               the fault manager may end a wait early or
+``cmt_head_*``, ``cmt_timeout``     choose another refetch, or raise a deadline
+                                    event. These change the recovery, never memory.
+``cmt_uncorrectable``               sets the job's uncorrectable status, so the job
+                                    ends with an error rather than a wrong result.
+``seq_idle``, ``seq_stall_*``,      levels for the job queue's waits, the
+``cmt_drain_room``,                 performance counters and the bound checkers.
+``cmt_drains_idle``,
+``cmt_halted``,
+``cmt_rec_corrected``, ``cmt_*``
+=================================== ==================================================
+
+The buffer row of this table is read from the reload rules, not shown by a
+test: no case flips the main copy's epoch outputs.
+
 Verification
 ------------
 

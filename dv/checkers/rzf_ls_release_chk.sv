@@ -83,8 +83,13 @@ module rzf_ls_release_chk #(
 
       // Everything that passed is offered
       a_release_kept :
-      assert (!expect_offer || out_valid || rel_error)
+      assert (!expect_offer || out_valid || rel_error || eng_clear)
       else $error("command that passed its comparison not offered");
+
+      // Nothing is offered in the cycle of a clear
+      a_release_clear_quiet :
+      assert (!(eng_clear && out_valid))
+      else $error("command offered in the cycle of eng_clear");
 
       // The main copy waits only on a consumer that stalls
       a_release_room :

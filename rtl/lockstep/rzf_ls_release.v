@@ -58,7 +58,7 @@ module rzf_ls_release #(
   wire keep_push = push & ~reject & ~drop_all;
 
   assign in_ready  = rel_count < FULL;
-  assign out_valid = offer & ~head_bad;
+  assign out_valid = offer & ~head_bad & ~rel_clear;
   assign out_data  = rel_entry[0];
   assign rel_empty = rel_count == {COUNT_W{1'b0}};
   assign rel_error = offer & head_bad;

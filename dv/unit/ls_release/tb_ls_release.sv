@@ -18,6 +18,7 @@ module tb_ls_release;
   logic out_ready = 1'b0;
   logic [WIDTH-1:0] out_data;
   logic rel_empty;
+  logic rel_error;
 
   always #5 clk = ~clk;
 
@@ -35,7 +36,8 @@ module tb_ls_release;
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_data),
-      .rel_empty(rel_empty)
+      .rel_empty(rel_empty),
+      .rel_error(rel_error)
   );
 
   // Model: commands in push order with the cycle each entered and whether
@@ -105,6 +107,7 @@ module tb_ls_release;
       if (out_valid && expect_valid) expect_equal("out_data", out_data, model_data[0]);
       expect_equal("in_ready", in_ready, model_data.size() < DEPTH);
       expect_equal("rel_empty", rel_empty, model_data.size() == 0);
+      expect_equal("rel_error", rel_error, 0);
       if (model_data.size() == DEPTH) full_cycles++;
 
       pop = out_valid && out_ready && expect_valid;

@@ -727,7 +727,6 @@ module tb_seq_reload;
              ));
       if (restarts != 1) fail("a reload from a record with an uncorrectable word");
     end
-    $display("%-28s %0d commits, %0d drains, %s, %0d cycles against %0d (%0d more)", job.name,
     if ((job.fault == F_DRAIN_LEFT || job.fault == F_DRAIN_DROPPED) && reloads != 1)
       fail("a drain that passed or was dropped at its verdict must not stop the reload");
     if (job.fault == F_DRAIN_WAITING && restarts != 1)
