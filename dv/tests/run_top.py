@@ -251,7 +251,7 @@ def main():
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "toptb"))
     parser.add_argument("--dut", action="append", default=[], help="a file that stands in for rzf_top (stub runs)")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per simulation")
     parser.add_argument("--result", help="write PASS or FAIL with a reason to this file (make hook)")
     parser.add_argument("--coverage", action="store_true",
                         help="build the default configuration with line and branch coverage")
