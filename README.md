@@ -110,21 +110,24 @@ Each line is a missing feature, a failing test, a missed or unmeasured
 target, or a weakness found by a test, a review or by reasoning.
 
 - Sequencer pair: a mismatch reloads both copies from the reload record
-  (`seq_reload`, `ls_seq_reload_long` with 412 lost cycles), but the
-  whole-job restart remains for a drain handed out in the four cycles
-  before the mismatch, a mismatch within four cycles of `job_start` and an
-  uncorrectable record word, and such a restart misses the 1,200-cycle and
-  two-tile limit on a long job. The release queue drops a drain whose
-  comparison failed, but the fault manager does not tell that from a drain
-  that left, so it restarts in both cases. The release queues hold one
-  copy of each compared command, so a flip in queue storage after the
-  comparison goes out unchecked. Owed bank releases after a reload are
-  capped at three, and the sequencer's bound checker treats buffers only as
-  loaded or free after a reload. Slices, tile commands, the replay port and
-  the status levels still leave from the main copy (Architecture,
-  Sequencer pair). The scratchpad guard learns of commits four cycles
-  late, so a region that has just committed is unguarded for those cycles,
-  and a released bank stays guarded four cycles longer.
+  (`seq_reload`, and `ls_seq_reload_long`, which lost 438 cycles against
+  the limit of 1,200). The whole-job restart remains for a drain that the
+  record shows but the release queue dropped (one that waited for room in
+  a full queue at the last checkpoint, or one dropped on its parity), a
+  mismatch within four cycles of `job_start` and an uncorrectable record
+  word; such a restart misses the 1,200-cycle and two-tile limit on a long
+  job. Release-queue entries carry parity, but the queues' count and
+  verdict flops (`rel_count`, `rel_passed`, `rel_due`) do not, so a flip
+  there can offer a command before its verdict, and a flip of
+  `drn_wait_seen` or `rec_drn_wait` to 0 can let a reload lose a drain. A
+  parity drop withdraws a fill or drain without a handshake, which the read
+  DMA's and normalizer's bound checkers (`a_fill_valid_held`,
+  `a_drn_valid_held`) would flag; no top-level case flips a queue entry.
+  Slices, tile commands, the replay port and the status levels still leave
+  from the main copy (Sequencer pair page, Outputs left uncompared). The
+  scratchpad guard learns of commits four cycles late, so a region that
+  has just committed is unguarded for those cycles, and a released bank
+  stays guarded four cycles longer.
 - Escalation now counts the failures of the oldest uncommitted key tile
   whatever their source, rollbacks and sequencer-pair restarts alike
   (`fault_mgr`, `ls_seq_restart_limit` and `ls_seq_three_tiles` pass),
@@ -265,9 +268,7 @@ target, or a weakness found by a test, a review or by reasoning.
   and no test case is known that would kill it; the proof of row 29
   assumes the wiring from the sequencer to the replay unit as read from
   the RTL, and that of row 57 compares the release queue's data only while
-  its valid is high. `ls_release_clear` fails: the release queue still
-  offers a command that has passed its comparison in the cycle of
-  `eng_clear`, which the Sequencer pair page rules out.
+  its valid is high.
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
