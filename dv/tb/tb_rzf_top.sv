@@ -829,19 +829,73 @@ module tb_rzf_top #(
   // A flip inverts one bit of a named state register of either copy of a pair for the rest of
   // its cycle, as an upset of that flop would. The register names are those of the pairs' unit
   // pages; the flip waits for an event of the job first and, if asked, for the register to
-  // take a new value, so that it meets live state.
+  // take a new value or, in a softmax stage register, for the stage to hold a row, so that it
+  // meets live state.
   localparam int LS_TRIGGER_NOW = 0;
   localparam int LS_TRIGGER_COMMIT = 1;
   localparam int LS_TRIGGER_WRITE_BEAT = 2;
   localparam int LS_TRIGGER_FILL = 3;
   localparam int LS_TRIGGER_SLICE = 4;
+  localparam int LS_TRIGGER_LAST_COMMIT = 5;
+  localparam int LS_TRIGGER_DRAIN = 6;
+
+  // What the flip waits for after its trigger
+  localparam int LS_AT_TRIGGER = 0;
+  localparam int LS_NEW_VALUE = 1;
+  localparam int LS_SOFTMAX_ROW = 2;
 
   string ls_flip_name;
   int ls_flip_bit;
   int ls_flip_trigger;
-  bit ls_flip_live;
+  int ls_flip_wait;
   longint ls_flip_limit;
   bit ls_flip_request = 1'b0;
+
+  // Job events that time a flip
+  function automatic bit ls_event(int trigger, longint beats_before);
+    case (trigger)
+      LS_TRIGGER_COMMIT: return u_dut.cmt_valid;
+      LS_TRIGGER_WRITE_BEAT: return u_mem.w_beats > beats_before;
+      LS_TRIGGER_FILL: return u_dut.fill_valid && u_dut.fill_ready;
+      LS_TRIGGER_SLICE: return u_dut.slc_valid && u_dut.slc_ready;
+      LS_TRIGGER_LAST_COMMIT: return u_dut.cmt_valid && u_dut.cmt_last;
+      LS_TRIGGER_DRAIN: return u_dut.drn_valid && u_dut.drn_ready;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Shadow-input flip of the sequencer pair on a job event (ls_event), DELAY cycles after it,
+  // deposited into the fault manager's injection flop as in seq_cmp_at_release. The flip is a
+  // spurious job_start of the shadow, whose outputs differ a few cycles later.
+  localparam int LS_SHADOW_LATENCY = 16;
+
+  task automatic seq_shadow_at(input int trigger, input int delay, input longint limit);
+    longint start, beats_before;
+    bit found, seen;
+    start = cycle;
+    beats_before = longint'(u_mem.w_beats);
+    found = trigger == LS_TRIGGER_NOW;
+    while (!found && cycle - start <= limit) begin
+      found = ls_event(trigger, beats_before);
+      if (!found) tick();
+    end
+    if (!found) begin
+      fail($sformatf("seq_shadow_at: trigger %0d not met within %0d cycles", trigger, limit));
+      return;
+    end
+    repeat (delay) tick();
+    $display("TB SEQ_SHADOW_AT trigger %0d delay %0d cycle=%0d", trigger, delay, cycle);
+    u_dut.u_fault.u_inject.ls_inject_shadow[LS_SEQ_PAIR] = 1'b1;
+    seen = 1'b0;
+    repeat (LS_SHADOW_LATENCY) begin
+      tick();
+      seen |= u_dut.ls_mismatch[LS_SEQ_PAIR];
+    end
+    $display("TB SEQ_SHADOW mismatch=%0d cycle=%0d", seen, cycle);
+    if (!seen)
+      fail($sformatf("the sequencer pair's shadow flip gave no mismatch within %0d cycles",
+                     LS_SHADOW_LATENCY));
+  endtask
 
   // Job spans: from a job's first job_start (a restart starts none) to its seq_done
   longint job_begin[$];
@@ -986,13 +1040,30 @@ module tb_rzf_top #(
         default: ;
       endcase
     endtask
-    function automatic bit ls_event(int trigger, longint beats_before);
-      case (trigger)
-        LS_TRIGGER_COMMIT: return u_dut.cmt_valid;
-        LS_TRIGGER_WRITE_BEAT: return u_mem.w_beats > beats_before;
-        LS_TRIGGER_FILL: return u_dut.fill_valid && u_dut.fill_ready;
-        LS_TRIGGER_SLICE: return u_dut.slc_valid && u_dut.slc_ready;
-        default: return 1'b1;
+    // Rows in the softmax stages of each copy. The pipeline moves as a whole and takes no row
+    // while it holds, so after LS_ROW_RUN back-to-back sc transfers stages 0 to LS_ROW_RUN - 1
+    // all hold a row. The shadow's sc handshake is its own, two cycles after the main copy's.
+    localparam int LS_ROW_RUN = 10;
+    int sm_main_run;
+    int sm_shadow_run;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sm_main_run   <= 0;
+        sm_shadow_run <= 0;
+      end else begin
+        sm_main_run <= u_dut.u_softmax.u_main.sc_valid && u_dut.u_softmax.u_main.sc_ready ?
+            sm_main_run + 1 : 0;
+        sm_shadow_run <= u_dut.u_softmax.g_pair.u_shadow.sc_valid &&
+            u_dut.u_softmax.g_pair.u_shadow.sc_ready ? sm_shadow_run + 1 : 0;
+      end
+    end
+
+    function automatic bit ls_row_held(string name);
+      case (name)
+        "softmax_main_m_new", "softmax_main_x": return sm_main_run >= LS_ROW_RUN;
+        "softmax_shadow_m_new", "softmax_shadow_x": return sm_shadow_run >= LS_ROW_RUN;
+        default: return 1'b0;
       endcase
     endfunction
 
@@ -1014,7 +1085,7 @@ module tb_rzf_top #(
           found = ls_event(ls_flip_trigger, beats_before);
           if (!found) tick();
         end
-        if (found && ls_flip_live) begin
+        if (found && ls_flip_wait == LS_NEW_VALUE) begin
           previous_value = ls_sample(ls_flip_name);
           tick();
           while (ls_sample(ls_flip_name) == previous_value && cycle - start <= ls_flip_limit) begin
@@ -1023,9 +1094,16 @@ module tb_rzf_top #(
           end
           found = ls_sample(ls_flip_name) != previous_value;
         end
+        if (found && ls_flip_wait == LS_SOFTMAX_ROW) begin
+          found = ls_row_held(ls_flip_name);
+          while (!found && cycle - start <= ls_flip_limit) begin
+            tick();
+            found = ls_row_held(ls_flip_name);
+          end
+        end
         if (!found) begin
-          fail($sformatf("ls_flip %s: trigger %0d%s not met within %0d cycles", ls_flip_name,
-                         ls_flip_trigger, ls_flip_live ? " and a new value" : "", ls_flip_limit));
+          fail($sformatf("ls_flip %s: trigger %0d and wait %0d not met within %0d cycles",
+                         ls_flip_name, ls_flip_trigger, ls_flip_wait, ls_flip_limit));
         end else begin
           $display("TB LS_FLIP %s bit %0d value %0h trigger %0d cycle=%0d", ls_flip_name,
                    ls_flip_bit, ls_sample(ls_flip_name), ls_flip_trigger, cycle);
@@ -1266,10 +1344,11 @@ module tb_rzf_top #(
         end
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "seq_cmp_at_release": seq_cmp_at_release(longint'(arg[0]));
+        "seq_shadow_at": seq_shadow_at(int'(arg[0]), int'(arg[1]), longint'(arg[2]));
 
         // Lockstep pair flips and recovery cost
         "ls_flip": begin
-          // ls_flip NAME BIT TRIGGER LIVE LIMIT
+          // ls_flip NAME BIT TRIGGER WAIT LIMIT
           logic [63:0] flip_arg[4];
           foreach (flip_arg[i]) flip_arg[i] = '0;
           void'($sscanf(line, "%s %s %h %h %h %h", op, text, flip_arg[0], flip_arg[1], flip_arg[2],
@@ -1280,7 +1359,7 @@ module tb_rzf_top #(
             ls_flip_name = text;
             ls_flip_bit = int'(flip_arg[0]);
             ls_flip_trigger = int'(flip_arg[1]);
-            ls_flip_live = flip_arg[2][0];
+            ls_flip_wait = int'(flip_arg[2]);
             ls_flip_limit = longint'(flip_arg[3]);
             ls_flip_request = 1'b1;
             wait (!ls_flip_request);

@@ -97,7 +97,7 @@ class Safety:
     cause: dict = None  # class and unit of the fatal fault in FAULT_CAUSE
     watchdog: int = None  # WATCHDOG_LIMIT programmed before the doorbell
     landing: list = field(default_factory=list)  # where the first event must fall in the port traces
-    lost: dict = None  # baseline job and the most cycles the victim may take beyond it
+    lost: dict = None  # baseline job and, if given, the most cycles the victim may take beyond it
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -1418,10 +1418,12 @@ def check_lost(case, run, outcome):
         outcome.fail("lost cycles: a completion record is missing, so the recovery cannot be timed")
         return
     spent = victim[CYCLES_WORD] - baseline[CYCLES_WORD]
+    # A case without a limit reports the figure and leaves the verdict to its other checks
+    limit = lost.get("max")
     outcome.breakdown.append(f"lost cycles: {spent} ({victim[CYCLES_WORD]} against {baseline[CYCLES_WORD]} "
-                             f"without the fault), limit {lost['max']}")
-    if spent > lost["max"]:
-        outcome.fail(f"lost cycles {spent}, more than {lost['max']}")
+                             f"without the fault), " + (f"limit {limit}" if limit is not None else "no limit"))
+    if limit is not None and spent > limit:
+        outcome.fail(f"lost cycles {spent}, more than {limit}")
 
 
 def check_fatal_quiet(case, run):
