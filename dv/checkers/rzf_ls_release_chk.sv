@@ -10,6 +10,7 @@ module rzf_ls_release_chk #(
     input logic eng_clear,
     input logic job_start,
     input logic ls_mismatch,
+    input logic flt_reload,
     input logic in_valid,
     input logic in_ready,
     input logic [WIDTH-1:0] in_data,
@@ -23,6 +24,7 @@ module rzf_ls_release_chk #(
   longint held_made[$];
   bit held_passed[$];
   bit blocked;
+  logic [3:0] reload_line;
   longint cycles;
   longint offered;
 
@@ -32,6 +34,7 @@ module rzf_ls_release_chk #(
       held_made.delete();
       held_passed.delete();
       blocked <= 1'b0;
+      reload_line <= '0;
       cycles  <= 0;
       offered <= 0;
     end else if (SAFETY) begin
@@ -88,8 +91,10 @@ module rzf_ls_release_chk #(
         held_made.push_back(cycles);
         held_passed.push_back(1'b0);
       end
+      // A reload clears the pair's blocking flop at the end of its fourth cycle after the pulse
       if (ls_mismatch) blocked <= 1'b1;
-      else if (eng_clear || job_start) blocked <= 1'b0;
+      else if (eng_clear || job_start || reload_line[3]) blocked <= 1'b0;
+      reload_line <= {reload_line[2:0], flt_reload};
       cycles <= cycles + 1;
     end
   end
@@ -114,6 +119,7 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .eng_clear  (eng_clear),
     .job_start  (job_start),
     .ls_mismatch(ls_mismatch),
+    .flt_reload (flt_reload),
     .in_valid   (main_fill_valid),
     .in_ready   (main_fill_ready),
     .in_data    ({
@@ -139,6 +145,7 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .eng_clear  (eng_clear),
     .job_start  (job_start),
     .ls_mismatch(ls_mismatch),
+    .flt_reload (flt_reload),
     .in_valid   (main_drn_valid),
     .in_ready   (main_drn_ready),
     .in_data    ({
