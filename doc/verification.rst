@@ -689,18 +689,38 @@ inside one copy instead, as a particle strike would, and they add the
 escalation and recovery-cost cases of the safety requirements. They run on
 the default build with the other safety cases.
 
-The testbench operation ``ls_flip NAME BIT TRIGGER LIVE LIMIT`` inverts one
+The testbench operation ``ls_flip NAME BIT TRIGGER WAIT LIMIT`` inverts one
 bit of a named register of either copy. The register keeps the inverted
 value until its own logic next loads it, so a counter or pointer stays
 wrong and a pipeline stage carries the wrong value on. The flip waits for an
-event of the job (``TRIGGER`` 0 at once, 1 the main copy's next commit, 2
-the next ``W`` beat taken by the memory model, 3 the next fill request, 4
-the next slice issue) and, with ``LIVE`` set, then for the register to take
-a new value, so that it meets live state. Before that the flow waits for
-the point of the job as for a register injection, by slices issued, write
-beats or read requests. A trigger that does not come within ``LIMIT``
-cycles fails the case. The registers are named as in the design's
-hierarchy, with ``main`` or ``shadow`` for the copy:
+event of the job and then, if asked, for live state:
+
+======= ========================================== ===========================================
+value   ``TRIGGER``                                ``WAIT``
+======= ========================================== ===========================================
+0       at once                                    nothing, the flip comes with the trigger
+1       the main copy's next commit (``cmt_valid``) the register takes a new value
+2       the next ``W`` beat taken by the memory     the copy's softmax stages 0 to 9 hold rows
+        model
+3       the next fill request
+4       the next slice issue
+5       the next commit of a sub-block's last
+        slice in its block (``cmt_last``)
+6       the next drain command taken by the
+        normalizer (``drn``)
+======= ========================================== ===========================================
+
+A new value alone does not show that a softmax stage holds a row, because
+the stage registers also load in cycles without one. The softmax pipeline
+moves as a whole and takes no row while it holds (Softmax statistics unit,
+Pipeline), so after ten ``sc`` transfers in ten consecutive cycles of that
+copy, stages 0 to 9 hold rows. ``WAIT`` 2 waits for that. It uses the
+copy's own ``sc`` handshake, which for the shadow is two cycles after the
+main copy's. Before the trigger the flow waits for the point of the job as
+for a register injection, by slices issued, write beats or read requests. A
+trigger or wait that does not come within ``LIMIT`` cycles fails the case.
+The registers are named as in the design's hierarchy, with ``main`` or
+``shadow`` for the copy:
 
 .. list-table::
    :header-rows: 1
@@ -709,40 +729,40 @@ hierarchy, with ``main`` or ``shadow`` for the copy:
    * - name
      - main copy's register (below ``u_dut``)
      - bit
-     - live
+     - wait
    * - ``seq_main_issue_tag``
      - ``u_seq.u_main_seq.u_issue.issue_tag`` (slice tag count)
      - 0
-     - no
+     - 0
    * - ``seq_main_commit_head``
      - ``u_seq.u_main_commit.commit_head`` (commit queue head)
      - 0
-     - no
+     - 0
    * - ``seq_main_drain_ptr``
      - ``u_seq.u_main_seq.drain_ptr`` (drain cursor in the block ring)
      - 0
-     - no
+     - 0
    * - ``seq_main_kvfill_tile``
      - ``u_seq.u_main_seq.u_fill.kvfill_tile`` (K/V fill cursor)
      - 0
-     - no
+     - 0
    * - ``rdma_main_plan_tile``, ``rdma_main_walk_row``
      - ``plan_tile`` and ``walk_row`` of ``u_main`` in the K/V planner pair
        ``u_rdma.u_issue.u_kv_stream.u_plan``
      - 0
-     - yes
+     - 1
    * - ``wdma_main_addr_row``
      - ``u_wdma.u_addr_pair.u_main.addr_row_s1``
      - 0
-     - yes
+     - 1
    * - ``softmax_main_m_new``
      - ``u_softmax.u_main.sm_m_new_s6`` (new row maximum)
      - 30
-     - yes
+     - 1, and 2 at the commit point
    * - ``norm_main_rd_addr``
      - ``u_norm.g_pair.u_main.nrm_rd_addr`` (drain read address)
      - 0
-     - yes
+     - 1
 
 The shadow copies are ``u_shadow_seq`` and ``u_shadow_commit`` under
 ``u_seq.g_pair``, and ``g_pair.u_shadow`` in the other pairs. The write DMA's
@@ -751,12 +771,17 @@ so at the mid-tile and commit points their flip lands on the next drain.
 Their fill point takes the two-block job of the drain point and flips on
 the first new value after a fill request, while the second block's reads
 are outstanding and the first block drains. The fill point of the read DMA
-flips the row walk of a fill of which twelve reads have been requested. Each flip case expects one class 4 event, ``RECOVERIES`` 1 and an
-exact output. Every written beat is compared with the model as well
-(``every_write_exact``), except after a flip in the sequencer's main copy,
-whose drain commands leave the pair uncompared (Sequencer pair, Irreversible
-actions), so that a wrong drain may write before the restart writes every row
-again.
+flips the row walk of a fill of which twelve reads have been requested. Each
+flip case expects one class 4 event, ``RECOVERIES`` 1 and an exact output.
+Every written beat is compared with the model as well
+(``every_write_exact``), after a flip in the sequencer's main copy too,
+because its drain commands leave the pair only once they have compared
+(Sequencer pair, Irreversible actions).
+
+The softmax flips at the commit point wait for a row in the stage
+(``WAIT`` 2) after the commit. With ``WAIT`` 1 they met ``sm_m_new_s6`` in a
+cycle in which the stage held no row, so they changed no output and raised
+no mismatch.
 
 ``job_cost JOB REF CYCLES SLICES`` compares two jobs of one run that have the
 same shape, the first with a fault and the second without. A job's span runs
@@ -766,9 +791,49 @@ or issues more than ``SLICES`` slices beyond the fault-free one. The memory
 model then answers at full rate, so that the two spans differ by the fault
 alone. With one sub-block per tile two key tiles are two slices.
 
+The sweep cases ``ls_seq_sweep_*`` look for a reload that waits for
+something the pair will never send, such as a fill or drain command that
+its release queue dropped. Each runs the same job twice (``d = 64``, 256
+queries and 256 keys, so two blocks of eight sub-blocks over 16 key tiles
+and 256 slices a job), with the memory model at full rate, and flips the
+sequencer pair's shadow input once in the second job. The testbench
+operation ``seq_shadow_at TRIGGER DELAY LIMIT`` waits for a trigger of the
+``ls_flip`` table, then ``DELAY`` cycles more, and sets the fault manager's
+injection flop for the pair's ``ls_inject_shadow`` for that one cycle, as
+``seq_cmp_at_release`` does for the comparator. The pair's mismatch must
+follow within 16 cycles. The flow waits for a slice count first, counted
+from the start of the run, so the second job begins at slice 256:
+
+=================== ============ ======================================== ===========
+case                after slices trigger and delay                        landing
+=================== ============ ======================================== ===========
+``early``           256          first slice issue of the job, 2 cycles
+``mid_tile``        299          next slice issue, 8 cycles (tile 5)
+``commit``          328          next commit, 0 cycles
+``before_drain``    376          next commit of a sub-block's last slice
+                                 in block 0, 0 cycles
+``after_drain``     376          next drain taken by the normalizer,
+                                 3 cycles
+``fill``            456          next fill request, 6 cycles              ``fill``
+``last_tile``       504          next slice issue, 8 cycles (tile 15 of
+                                 block 1)
+``norm``            512          next drain taken after the last slice,   ``drain``
+                                 20 cycles
+=================== ============ ======================================== ===========
+
+Every sweep case must end bit-exact, every written beat included, with one
+class 4 event and ``RECOVERIES`` 1, before the cycle watchdog. The lost
+cycles (the second job's ``CYCLES`` less the first's) are reported but not
+checked, since a hang or a restart is what the sweep looks for.
+
 The table gives each point of the safety requirements, the cases that cover
-it and the result of the last run (``run_top.py --build-dir build/toptb``
-on the default build).
+it and the result of the last run on the default build
+(``make build/unit/top_<case>/result``, two at a time). Every case whose
+sequencer pair reloads needs the release-queue checker to clear its block at
+the end of a reload (Sequencer pair, Reload). Before that change every such
+case stopped at ``a_release_compared`` with the first fill or drain made
+after the reload. The sequencer-pair cases below ran with the change, the
+cases of the other pairs before it, since it acts only after a reload.
 
 .. list-table::
    :header-rows: 1
@@ -780,23 +845,29 @@ on the default build).
    * - sequencer pair with commit controller, comparator and shadow input,
        mid-tile, commit, drain, fill
      - ``ls_seq_cmp_*``, ``ls_seq_shadow_*`` (``top_safety.json``)
-     - not run here
+     - seven pass; ``ls_seq_shadow_fill`` fails its landing check, because
+       the injection waits for the first slice issue, 2,166 cycles after the
+       twelfth read request, when no fill read is left outstanding
    * - sequencer pair, main-copy state register at the four points
      - ``ls_seq_main_flip_mid_tile``, ``_commit``, ``_drain``, ``_fill``
      - pass
    * - sequencer pair, shadow-copy state register at the four points
      - ``ls_seq_shadow_flip_*``
      - pass
+   * - sequencer pair, shadow input at eight points of one job, no hang
+     - ``ls_seq_sweep_*``
+     - seven pass; ``ls_seq_sweep_before_drain`` stops at the commit
+       checker (see below)
    * - read DMA planner pair, both copies, comparator and shadow input
      - ``ls_rdma_cmp_*``, ``ls_rdma_shadow_*``, ``ls_rdma_fill_half``
-     - not run here
+     - pass
    * - read DMA planner pair, main and shadow state register at the four
        points
      - ``ls_rdma_main_flip_*``, ``ls_rdma_shadow_flip_*``
      - pass
    * - write DMA address pair, comparator and shadow input
      - ``ls_wdma_cmp_*``, ``ls_wdma_shadow_*``, ``ls_wdma_burst_half``
-     - not run here
+     - pass
    * - write DMA address pair, main and shadow state register at the four
        points
      - ``ls_wdma_main_flip_*``, ``ls_wdma_shadow_flip_*``
@@ -806,7 +877,7 @@ on the default build).
      - not run here
    * - softmax pair, main and shadow state register at the four points
      - ``ls_softmax_main_flip_*``, ``ls_softmax_shadow_flip_*``
-     - six pass; ``ls_softmax_main_flip_commit`` and ``ls_softmax_shadow_flip_commit`` fail, with no event and exact outputs, because the flip met the stage while it held no row
+     - pass
    * - normalizer pair, main and shadow state register at the four points
        (no other top-level case reaches this pair)
      - ``ls_norm_main_flip_*``, ``ls_norm_shadow_flip_*``
@@ -815,18 +886,43 @@ on the default build).
        engine reset and a clean job
      - ``ls_seq_restart_limit`` (fatal, the second job never run),
        ``ls_seq_three_fatal_reset``
-     - ``ls_seq_three_fatal_reset`` passes
+     - pass
    * - three mismatches of the softmax pair on one tile: fatal, then an
        engine reset and a clean job
      - ``ls_softmax_three_fatal_reset``
      - pass
    * - three mismatches on three tiles of one job: recovered
      - ``ls_seq_three_tiles``, ``ls_softmax_three_tiles``
-     - ``ls_softmax_three_tiles`` passes
+     - pass
    * - a sequencer-pair mismatch late in a long job recovers within two
        key tiles and 1,200 lost cycles
-     - ``ls_seq_late_long_cost``
-     - fails: 19,641 cycles and 121 slices lost
+     - ``ls_seq_late_long_cost``, ``ls_seq_reload_long``
+     - pass: 723 cycles and one slice lost, and 438 cycles
+
+The sweep's figures come from the same run. With eight sub-blocks a tile,
+two key tiles are 16 slices.
+
+============== ============ ==================
+case           lost cycles  slices run again
+============== ============ ==================
+early          169          1
+mid_tile       291          8
+commit         247          9
+after_drain    428          8
+fill           262          8
+last_tile      223          8
+norm           406          6
+============== ============ ==================
+
+``ls_seq_sweep_before_drain`` flips the shadow input in the cycle of the
+main copy's commit of sub-block 0's last slice in block 0. The mismatch
+follows three cycles later, so that commit never leaves the pair and the
+reload re-runs the slice, as the record is meant to. The commit checker
+``rzf_commit_chk`` follows the main copy's own commits, still holds the
+final ``O`` of that region and stops the run at ``a_region_owner`` when the
+slice issues again, 23 cycles after the reload. The checker has to undo a
+commit that the pair dropped before this case can show whether the job ends
+exact.
 
 The fatal cases check the dual-rail pair at ``p = 1, n = 0``, that no
 request but the fatal job's record is issued after the fatal indication,
@@ -839,10 +935,12 @@ class 10 cases ``ls_wdma_stuck_fatal`` and ``rdma_pair_stuck_fatal``.
 
 ``ls_seq_late_long_cost`` runs two jobs of ``d = 64``, 16 queries and 2,048
 keys (128 tiles, one slice each) and flips the sequencer pair's comparator
-input four cycles after slice 120 of the first. The pair restarts the job
-(Architecture, Sequencer pair), which then takes 40,280 cycles against
-20,639 for the second job, so it fails against the requirement until the
-pair recovers from the commit record instead.
+input four cycles after slice 120 of the first. The pair reloads both
+copies from the commit record (Architecture, Sequencer pair) and resumes at
+the oldest uncommitted slice. The first job then takes 21,460 cycles and 129
+slices against 20,737 cycles and 128 slices for the second, so it loses 723
+cycles and re-runs one slice, within the requirement
+(``make build/unit/top_ls_seq_late_long_cost/result``).
 
 Bit flips
 ~~~~~~~~~
