@@ -655,8 +655,8 @@ recoveries (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
 ``d = 64``) twice, and flips the sequencer pair's shadow input 900 slices
 into the second. Besides the exact output it takes the lost cycles as the
 second job's ``CYCLES`` less the first's and fails above 1,200, the
-requirement's limit. On this tree it lost 412 cycles (23,968 against
-23,556, ``make build/unit/top_ls_seq_reload_long/result``).
+requirement's limit. On this tree it lost 438 cycles (24,111 against
+23,673, ``make build/unit/top_ls_seq_reload_long/result``).
 ``ls_rdma_fill_half`` and ``ls_wdma_burst_half`` place the mismatch inside
 a half-requested fill (with the watchdog at its shortest useful limit) and a
 half-sent 64-beat burst. The fill cases of the DMA pairs and
