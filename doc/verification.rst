@@ -695,20 +695,20 @@ value until its own logic next loads it, so a counter or pointer stays
 wrong and a pipeline stage carries the wrong value on. The flip waits for an
 event of the job and then, if asked, for live state:
 
-======= ========================================== ===========================================
-value   ``TRIGGER``                                ``WAIT``
-======= ========================================== ===========================================
-0       at once                                    nothing, the flip comes with the trigger
-1       the main copy's next commit (``cmt_valid``) the register takes a new value
-2       the next ``W`` beat taken by the memory     the copy's softmax stages 0 to 9 hold rows
+======= ============================================ ==========================================
+value   ``TRIGGER``                                  ``WAIT``
+======= ============================================ ==========================================
+0       at once                                      nothing, the flip comes with the trigger
+1       the main copy's next commit (``cmt_valid``)  the register takes a new value
+2       the next ``W`` beat taken by the memory      the copy's softmax stages 0 to 9 hold rows
         model
 3       the next fill request
 4       the next slice issue
-5       the next commit of a sub-block's last
-        slice in its block (``cmt_last``)
+5       the next commit of a sub-block's last slice
+        in its block (``cmt_last``)
 6       the next drain command taken by the
         normalizer (``drn``)
-======= ========================================== ===========================================
+======= ============================================ ==========================================
 
 A new value alone does not show that a softmax stage holds a row, because
 the stage registers also load in cycles without one. The softmax pipeline
