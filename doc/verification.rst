@@ -920,9 +920,12 @@ follows three cycles later, so that commit never leaves the pair and the
 reload re-runs the slice, as the record is meant to. The commit checker
 ``rzf_commit_chk`` follows the main copy's own commits, still holds the
 final ``O`` of that region and stops the run at ``a_region_owner`` when the
-slice issues again, 23 cycles after the reload. The checker has to undo a
-commit that the pair dropped before this case can show whether the job ends
-exact.
+slice issues again, 23 cycles after the reload. On a copy of the tree in
+which that assertion only prints, the case ends exact, every written beat
+included, with one class 4 event and ``RECOVERIES`` 1, 249 lost cycles and
+nine slices run again, and the assertion fails once, at that issue. The
+checker has to undo a commit that the pair dropped before the case can pass
+here.
 
 The fatal cases check the dual-rail pair at ``p = 1, n = 0``, that no
 request but the fatal job's record is issued after the fatal indication,
