@@ -824,6 +824,62 @@ module tb_rzf_top #(
     end
   end
 
+  // Tile-sum flip: one bit of a K column sum in the read DMA's accumulator copy A, in the
+  // first cycle in which a sum of any set (or only the one flipped last) takes a new
+  // non-zero value. A cleared set reads zero, so the clear before a refetch pass is not
+  // taken for live state. The copies then differ at the fill's comparison, and the
+  // refetch that follows must name the expected slot.
+  localparam int SUM_ELEMENTS = 384;
+  bit sum_flip_request = 1'b0;
+  bit sum_flip_same;
+  int sum_flip_bit;
+  int sum_flip_slot;
+  int sum_flip_element = -1;
+  longint sum_flip_limit;
+
+  if (RZF_HAS_SAFETY != 0) begin : g_sum_flip
+    initial begin
+      longint start;
+      logic [31:0] previous[SUM_ELEMENTS];
+      logic [31:0] value;
+      int found;
+      forever begin
+        wait (sum_flip_request);
+        start = cycle;
+        foreach (previous[element]) previous[element] = u_dut.u_rdma.g_sum.u_sum.u_copy_a.ksum[element];
+        found = -1;
+        while (found < 0 && cycle - start <= sum_flip_limit) begin
+          tick();
+          foreach (previous[element]) begin
+            value = u_dut.u_rdma.g_sum.u_sum.u_copy_a.ksum[element];
+            if (found < 0 && value != previous[element] && value != 0 &&
+                (!sum_flip_same || element == sum_flip_element))
+              found = element;
+            previous[element] = value;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("sum_flip: no new K column sum within %0d cycles", sum_flip_limit));
+        end else begin
+          sum_flip_element = found;
+          $display("TB SUM_FLIP ksum[%0d] bit %0d value %08h cycle=%0d", found, sum_flip_bit,
+                   u_dut.u_rdma.g_sum.u_sum.u_copy_a.ksum[found], cycle);
+          u_dut.u_rdma.g_sum.u_sum.u_copy_a.ksum[found][sum_flip_bit] =
+              ~u_dut.u_rdma.g_sum.u_sum.u_copy_a.ksum[found][sum_flip_bit];
+          while (!u_dut.rd_sum_refetch && cycle - start <= sum_flip_limit) tick();
+          $display("TB SUM_REFETCH %0d slots %b cycle=%0d", u_dut.rd_sum_refetch,
+                   u_dut.rd_sum_refetch_slot, cycle);
+          if (!u_dut.rd_sum_refetch)
+            fail($sformatf("sum_flip: no tile-sum refetch within %0d cycles", sum_flip_limit));
+          else if (u_dut.rd_sum_refetch_slot != 4'(1 << sum_flip_slot))
+            fail($sformatf("sum_flip: refetch of slots %b, expected slot %0d",
+                           u_dut.rd_sum_refetch_slot, sum_flip_slot));
+        end
+        sum_flip_request = 1'b0;
+      end
+    end
+  end
+
   // Lockstep pair flips and recovery cost
   //
   // A flip inverts one bit of a named state register of either copy of a pair for the rest of
@@ -1263,6 +1319,19 @@ module tb_rzf_top #(
           automatic int codeword = int'(arg[0]);
           $display("TB DESC_FLIP codeword %0d mask %0h cycle=%0d", codeword, arg[1], cycle);
           u_dut.u_jobq.u_store.store_run_data[64*codeword+:64] ^= arg[1];
+        end
+        "sum_flip": begin
+          // sum_flip SAME BIT SLOT LIMIT
+          if (fields != 5 || RZF_HAS_SAFETY == 0) begin
+            fail($sformatf("bad script line or no tile sums in this build: %s", line));
+          end else begin
+            sum_flip_same = arg[0][0];
+            sum_flip_bit = int'(arg[1][4:0]);
+            sum_flip_slot = int'(arg[2][1:0]);
+            sum_flip_limit = longint'(arg[3]);
+            sum_flip_request = 1'b1;
+            wait (!sum_flip_request);
+          end
         end
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "seq_cmp_at_release": seq_cmp_at_release(longint'(arg[0]));
