@@ -844,6 +844,89 @@ input four cycles after slice 120 of the first. The pair restarts the job
 20,639 for the second job, so it fails against the requirement until the
 pair recovers from the commit record instead.
 
+Escalation cases
+~~~~~~~~~~~~~~~~
+
+The cases of ``top_safety_escalation.json`` mix the failure sources that
+count towards one key tile (Fault manager, Escalation), with tile-sum
+refetches of the read DMA among them. They run on the default build with
+the other safety cases.
+
+A tile-sum mismatch is made by the testbench operation
+``sum_flip SAME BIT SLOT LIMIT``. It inverts bit ``BIT`` of one K column
+sum in the read DMA's accumulator copy A, in the first cycle in which a sum
+of any set takes a new non-zero value, or with ``SAME`` set only the sum
+flipped last. A set that is cleared for a refetch pass reads zero, so the
+clear is not taken for live state, and ``SAME`` lands the second flip on
+the refetch pass of the same fill. The copies then differ at the fill's
+comparison. The operation waits for the ``rd_sum_refetch`` that follows and
+fails the case unless it comes within ``LIMIT`` cycles and names slot
+``SLOT``. Every case flips bit 27 (an exponent bit) after the first read
+request, which meets the first K unit of tile 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 28 12
+
+   * - case
+     - injections
+     - expected
+     - status
+   * - ``esc_sum_twice_score_fatal``
+     - ``d = 64``, 32 queries, 64 keys and a second job; two tile-sum
+       flips on the first fill of tile 0, then a failing score check at
+       the next slice issue
+     - two class 6 events, ``FAULT_REFETCHED = 2``, no rollback, then
+       ``FATAL`` with class 2 from unit 6, ``SCORE_CHECKSUM`` set without
+       a class 2 event, one class 15 event
+     - pass
+   * - ``esc_sum_seq_sum_fatal``
+     - 48 keys; a tile-sum flip on tile 0, a sequencer-pair comparator
+       flip four cycles after tile 0's first slice, then a tile-sum flip
+       on the next fill
+     - one class 4 event and ``RECOVERIES`` 1 for the reload, then
+       ``FATAL`` at the second refetch with class 6 from unit 2, two class 6
+       events and ``FAULT_REFETCHED = 2``
+     - fails: ``rzf_ls_release_chk`` stops the run 41 cycles after the
+       mismatch
+   * - ``esc_sum_softmax_sum_fatal``
+     - as above with a softmax-pair comparator flip (30 cycles after the
+       slice issue) as the second failure
+     - a rollback that refetches the head slot (class 4 and class 6
+       events, ``RECOVERIES`` 1), then ``FATAL`` at the next tile-sum
+       refetch with class 6 from unit 2, three class 6 events
+     - pass
+   * - ``esc_three_kinds_three_tiles``
+     - ``d = 64``, 16 queries, 2,048 keys; a tile-sum flip on tile 0, an
+       output check failure after 40 slices and a sequencer-pair
+       comparator flip after 90, each on a tile of its own
+     - bit-exact outputs, one event each of classes 6, 3 and 4,
+       ``RECOVERIES`` 2 (the refetch is no rollback), ``FAULT_REFETCHED = 1``
+     - fails: ``rzf_ls_release_chk`` stops the run 40 cycles after the
+       mismatch
+   * - ``esc_three_kinds_softmax``
+     - as above with a softmax-pair comparator flip after 90 slices
+     - as above
+     - pass
+
+These cases hold the counts exact as the Fault manager page gives them:
+the failure that makes the unit fatal sends no class 2 to 5 event, a class
+15 event follows, and the head-slot refetch of a second rollback raises its
+own class 6 event. The ``esc_sum_*`` cases also expect the second job never
+to run.
+
+The two sequencer-pair cases fail on the bound checker of the pair's
+release queues, which after a mismatch stays blocked until ``eng_clear`` or
+``job_start`` and so rejects every fill that the pair offers after a
+reload. Run with the checker's errors let through, both met every other
+expectation, and ``esc_sum_seq_sum_fatal`` also tripped ``rzf_seq_chk``'s
+``a_idle_quiet`` 23 cycles after the fatal indication. That run is a
+diagnosis, not a pass.
+
+Three sequencer-pair mismatches on one tile and on three tiles are the
+cases ``ls_seq_restart_limit`` and ``ls_seq_three_tiles`` (Lockstep cases)
+and are not repeated here. On this tree both stop on the same checker.
+
 Bit flips
 ~~~~~~~~~
 

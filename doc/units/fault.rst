@@ -231,8 +231,9 @@ issued. A score check failure of tile 0 is then the third failure:
 ``flt_fatal`` rises in the next cycle with class 2 from unit 6, without a
 flush, and the job queue ends the job FATAL. The same holds for any other
 third failure of that tile, and a third refetch of the same fill is fatal in
-the read DMA itself (``rd_sum_fatal``). We have reasoned this through for
-the top level from the units' pages; no top-level case runs it.
+the read DMA itself (``rd_sum_fatal``). The top-level case
+``esc_sum_twice_score_fatal`` runs this example (Verification, Escalation
+cases).
 
 Failure sources
 ---------------
