@@ -87,6 +87,11 @@ module rzf_formal_ls_release (
       f_entry_2 : assert (u_gold.rel_count <= 2 || u_gold.rel_entry[2] == u_mutant.rel_entry[2]);
       f_entry_3 : assert (u_gold.rel_count <= 3 || u_gold.rel_entry[3] == u_mutant.rel_entry[3]);
       f_entry_4 : assert (u_gold.rel_count <= 4 || u_gold.rel_entry[4] == u_mutant.rel_entry[4]);
+      f_parity_0 : assert (u_gold.rel_count <= 0 || u_gold.rel_parity[0] == u_mutant.rel_parity[0]);
+      f_parity_1 : assert (u_gold.rel_count <= 1 || u_gold.rel_parity[1] == u_mutant.rel_parity[1]);
+      f_parity_2 : assert (u_gold.rel_count <= 2 || u_gold.rel_parity[2] == u_mutant.rel_parity[2]);
+      f_parity_3 : assert (u_gold.rel_count <= 3 || u_gold.rel_parity[3] == u_mutant.rel_parity[3]);
+      f_parity_4 : assert (u_gold.rel_count <= 4 || u_gold.rel_parity[4] == u_mutant.rel_parity[4]);
     end
   end
 
