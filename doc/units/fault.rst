@@ -152,8 +152,8 @@ every outstanding AXI transaction, pulses ``eng_clear``, waits for the
 scratchpad sweep and starts the job again from its descriptor copy. That
 ``eng_clear`` comes between ``flt_restart`` and ``jq_restarted``, and it
 does not end the restart: from ``flt_restart`` on the unit waits for
-``jq_restarted`` alone. It still clears the escalation count and the
-buffers due for refetch, which suits a job that starts from scratch. An
+``jq_restarted`` alone. It clears the buffers due for refetch, which suits
+a job that starts from scratch, but not the escalation count (Escalation). An
 ``eng_clear`` before ``flt_restart`` (in ``t + 1`` or ``t + 2``) ends the
 restart like a rollback, since the job queue is then ending the job anyway.
 The job queue must answer every ``flt_restart`` with ``jq_restarted``,
