@@ -160,9 +160,9 @@ module rzf_norm #(
 
   always @(posedge clk) begin
     if (job_start) begin
-      nrm_cfg_fp32 <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_OUT_FP32];
-      nrm_cfg_lse <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_LSE];
-      nrm_cfg_d <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_D_LSB+:RZF_D_W];
+      nrm_cfg_fp32 <= job_desc[RZF_DESC_WORD_W*RZF_DW_FLAGS+RZF_DF_OUT_FP32];
+      nrm_cfg_lse <= job_desc[RZF_DESC_WORD_W*RZF_DW_FLAGS+RZF_DF_LSE];
+      nrm_cfg_d <= job_desc[RZF_DESC_WORD_W*RZF_DW_FLAGS+RZF_DF_D_LSB+:RZF_D_W];
     end
   end
 

@@ -99,8 +99,7 @@ module rzf_out_ctrl #(
   localparam WRITE_FIRST_AT = 13;
   localparam WRITE_SECOND_AT = 14;
   localparam DONE_AT = 15;
-  localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
-  localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
+  localparam D_LSB = RZF_DW_FLAGS * RZF_DESC_WORD_W + RZF_DF_D_LSB;
   localparam SAFETY = RZF_HAS_SAFETY != 0;
   // Checksum words of the slot, loaded after the V words
   localparam SUM_INDEX_W = 2;

@@ -68,8 +68,7 @@ module rzf_score_array #(
   localparam BF16_EXP_W = 8;
   localparam Q_PAR_W = RZF_Q_RD_W / FEED_W;
   localparam BIAS_BITS = KEYS * RZF_BF16_W;
-  localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
-  localparam BIAS_BIT = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_BIAS;
+  localparam BIAS_BIT = RZF_DW_FLAGS * RZF_DESC_WORD_W + RZF_DF_BIAS;
 
   input wire clk;
   input wire rst_n;

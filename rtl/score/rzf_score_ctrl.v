@@ -96,8 +96,7 @@ module rzf_score_ctrl #(
   localparam [RZF_SLOT_PAIR_W-1:0] KSUM_PAIR = KSUM_PAIR_INT[RZF_SLOT_PAIR_W-1:0];
   localparam [RZF_SLOT_PAIR_W-1:0] KABS_PAIR = KABS_PAIR_INT[RZF_SLOT_PAIR_W-1:0];
   localparam [RZF_SLOT_PAIR_W-1:0] FLAG_PAIR = FLAG_PAIR_INT[RZF_SLOT_PAIR_W-1:0];
-  localparam DESC_WORD_W = RZF_DESC_W / RZF_DESC_WORDS;
-  localparam D_LSB = RZF_DW_FLAGS * DESC_WORD_W + RZF_DF_D_LSB;
+  localparam D_LSB = RZF_DW_FLAGS * RZF_DESC_WORD_W + RZF_DF_D_LSB;
 
   input wire clk;
   input wire rst_n;

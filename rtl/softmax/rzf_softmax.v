@@ -159,10 +159,10 @@ module rzf_softmax #(
 
   always @(posedge clk) begin
     if (job_start) begin
-      sm_cfg_scale  <= job_desc[FP_W*RZF_DW_SCALE+:FP_W];
-      sm_cfg_len_k  <= job_desc[FP_W*RZF_DW_LEN_K+:RZF_POS_W];
-      sm_cfg_offset <= job_desc[FP_W*RZF_DW_CAUSAL_OFFSET+:RZF_POS_W];
-      sm_cfg_causal <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_CAUSAL];
+      sm_cfg_scale  <= job_desc[RZF_DESC_WORD_W*RZF_DW_SCALE+:FP_W];
+      sm_cfg_len_k  <= job_desc[RZF_DESC_WORD_W*RZF_DW_LEN_K+:RZF_POS_W];
+      sm_cfg_offset <= job_desc[RZF_DESC_WORD_W*RZF_DW_CAUSAL_OFFSET+:RZF_POS_W];
+      sm_cfg_causal <= job_desc[RZF_DESC_WORD_W*RZF_DW_FLAGS+RZF_DF_CAUSAL];
     end
     if (sm_cfg_wait == 1) begin
       sm_cfg_c <= sm_c_product;
@@ -370,7 +370,7 @@ module rzf_softmax #(
 
       always @(posedge clk) begin
         if (job_start) begin
-          sm_cfg_bias <= job_desc[FP_W*RZF_DW_FLAGS+RZF_DF_BIAS];
+          sm_cfg_bias <= job_desc[RZF_DESC_WORD_W*RZF_DW_FLAGS+RZF_DF_BIAS];
         end
       end
 

@@ -74,21 +74,14 @@ module rzf_top #(
   `include "rzf_desc.vh"
   `include "rzf_regs.vh"
   `include "rzf_status.vh"
+  `include "rzf_prim.vh"
+  `include "rzf_seq.vh"
+  `include "rzf_commit.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Inter-unit widths without a shared name
   localparam IDX_W = RZF_RING_IDX_W;
   localparam LOG2_W = 4;
-  localparam WORD_W = 32;
-  localparam FLT_UNIT_W = 8;
-  localparam FLT_REGION_W = 8;
-  localparam FLT_WORD_W = 16;
-  localparam ENTRY_W = 2;  // block ring entry, sequencer to commit controller
-  localparam EPOCH_W = 4;
-  localparam FILL_KIND_W = 2;
-  localparam FILL_BUF_W = 2;
-  localparam FILL_TILE_W = 28;
-  localparam NONFINITE_W = RZF_BLOCK_ROWS;
   localparam ROWS_W = 5;
   localparam BEAT_W = 3;
   localparam MASKED_INC_W = 5;
@@ -100,11 +93,7 @@ module rzf_top #(
   localparam BIAS_W = RZF_TILE_KEYS * RZF_BF16_W;
   localparam ERR_COUNT_W = 6;
   localparam ERR_ADDR_W = 16;
-  localparam INJ_GROUP_W = 5;
   localparam INJ_MASK_W = 32;
-  localparam REC_FLIP_W = 9 * 72;
-  localparam REC_IDX_W = 4;
-  localparam REC_DATA_W = 64;
   localparam [RZF_LS_PAIRS-1:0] LS_BUILT = {RZF_LS_PAIRS{1'b1}};
 
   input wire clk;
@@ -188,20 +177,20 @@ module rzf_top #(
   wire jq_queue_empty;
   wire jq_doorbell_err;
   wire jq_done;
-  wire [WORD_W-1:0] jq_done_word0;
+  wire [RZF_DESC_WORD_W-1:0] jq_done_word0;
   wire jq_done_irq;
   wire jq_done_bus_err;
   wire [RZF_ADDR_W-1:0] jq_done_err_addr;
   wire jq_halt;
   wire jq_cleared;
   wire [RZF_FS_W-1:0] flt_status_set;
-  wire [WORD_W-1:0] reg_deadline_margin;
-  wire [WORD_W-1:0] reg_scrub_interval;
-  wire [WORD_W-1:0] reg_watchdog_limit;
+  wire [RZF_AXIL_DATA_W-1:0] reg_deadline_margin;
+  wire [RZF_AXIL_DATA_W-1:0] reg_scrub_interval;
+  wire [RZF_AXIL_DATA_W-1:0] reg_watchdog_limit;
   wire reg_selftest_run;
-  wire [WORD_W-1:0] reg_inj_ctrl;
-  wire [WORD_W-1:0] reg_inj_mask;
-  wire [WORD_W-1:0] reg_inj_addr;
+  wire [RZF_AXIL_DATA_W-1:0] reg_inj_ctrl;
+  wire [RZF_AXIL_DATA_W-1:0] reg_inj_mask;
+  wire [RZF_AXIL_DATA_W-1:0] reg_inj_addr;
   wire jq_ecc_corrected;
   wire jq_ecc_uncorrectable;
   wire [3:0] jq_ecc_word;
@@ -231,19 +220,19 @@ module rzf_top #(
   wire [RZF_FCLASS_W-1:0] flt_event_class;
   wire flt_fatal_event;
   wire [RZF_FCLASS_W-1:0] flt_fatal_class;
-  wire [FLT_UNIT_W-1:0] flt_fatal_unit;
+  wire [RZF_CAUSE_FATAL_UNIT_W-1:0] flt_fatal_unit;
   wire flt_corrected_inc;
   wire flt_recovered_inc;
   wire flt_refetched_inc;
   wire flt_ecc_log;
-  wire [FLT_REGION_W-1:0] flt_ecc_region;
-  wire [FLT_WORD_W-1:0] flt_ecc_word;
+  wire [RZF_ECC_ADDR_REGION_W-1:0] flt_ecc_region;
+  wire [RZF_ECC_ADDR_WORD_W-1:0] flt_ecc_word;
   wire flt_selftest_done;
   wire flt_inj_done;
   wire spad_inj_arm;
   wire [RZF_REGION_W-1:0] spad_inj_region;
   wire [ERR_ADDR_W-1:0] spad_inj_addr;
-  wire [INJ_GROUP_W-1:0] spad_inj_group;
+  wire [RZF_INJ_ADDR_GROUP_W-1:0] spad_inj_group;
   wire [INJ_MASK_W-1:0] spad_inj_mask;
   wire [RZF_LS_PAIRS-1:0] ls_mismatch;
   wire rd_sum_fatal;
@@ -327,25 +316,25 @@ module rzf_top #(
   // Fills
   wire fill_valid;
   wire fill_ready;
-  wire [FILL_KIND_W-1:0] fill_kind;
-  wire [FILL_BUF_W-1:0] fill_buf;
+  wire [SEQ_FILL_KIND_W-1:0] fill_kind;
+  wire [SEQ_FILL_BUF_W-1:0] fill_buf;
   wire [RZF_HEAD_W-1:0] fill_kv_head;
   wire [RZF_POS_W-1:0] fill_block;
-  wire [FILL_TILE_W-1:0] fill_tile;
-  wire [EPOCH_W-1:0] fill_epoch;
+  wire [SEQ_FILL_TILE_W-1:0] fill_tile;
+  wire [SEQ_EPOCH_W-1:0] fill_epoch;
   wire fill_done;
-  wire [FILL_KIND_W-1:0] fill_done_kind;
-  wire [FILL_BUF_W-1:0] fill_done_buf;
-  wire [EPOCH_W-1:0] fill_done_epoch;
-  wire [NONFINITE_W-1:0] fill_done_nonfinite;
-  wire [RZF_Q_BUFS*EPOCH_W-1:0] buf_epoch_q;
-  wire [RZF_KV_SLOTS*EPOCH_W-1:0] buf_epoch_kv;
+  wire [SEQ_FILL_KIND_W-1:0] fill_done_kind;
+  wire [SEQ_FILL_BUF_W-1:0] fill_done_buf;
+  wire [SEQ_EPOCH_W-1:0] fill_done_epoch;
+  wire [SEQ_NONFINITE_W-1:0] fill_done_nonfinite;
+  wire [RZF_Q_BUFS*SEQ_EPOCH_W-1:0] buf_epoch_q;
+  wire [RZF_KV_SLOTS*SEQ_EPOCH_W-1:0] buf_epoch_kv;
 
   // Slices and tile commands from the sequencer, ahead of the replay unit
   wire seq_slc_valid;
   wire seq_slc_ready;
   wire [RZF_CMD_W-1:0] seq_slc_cmd;
-  wire [ENTRY_W-1:0] seq_slc_entry;
+  wire [CMT_ENTRY_W-1:0] seq_slc_entry;
   wire seq_slc_tile_end;
   wire seq_slc_block_end;
   wire seq_ktile_valid;
@@ -361,7 +350,7 @@ module rzf_top #(
   wire slc_valid;
   wire slc_ready;
   wire [RZF_CMD_W-1:0] slc_cmd;
-  wire [ENTRY_W-1:0] slc_entry;
+  wire [CMT_ENTRY_W-1:0] slc_entry;
   wire slc_tile_end;
   wire slc_block_end;
   wire ktile_valid;
@@ -407,7 +396,7 @@ module rzf_top #(
   wire [RZF_SLOT_W-1:0] cmt_head_slot;
   wire cmt_replay_valid;
   wire [RZF_CMD_W-1:0] cmt_replay_cmd;
-  wire [ENTRY_W-1:0] cmt_replay_entry;
+  wire [CMT_ENTRY_W-1:0] cmt_replay_entry;
   wire cmt_replay_tile_end;
   wire cmt_replay_block_end;
   // Compared commits and releases, for the write guard and the fault manager
@@ -424,7 +413,7 @@ module rzf_top #(
   wire cmt_valid;
   wire cmt_slot_release;
   wire [RZF_SUB_W-1:0] cmt_sub;
-  wire [ENTRY_W-1:0] cmt_entry;
+  wire [CMT_ENTRY_W-1:0] cmt_entry;
   wire cmt_last;
   wire [RZF_SLOT_W-1:0] cmt_slot;
   wire cmt_q_release;
@@ -438,7 +427,7 @@ module rzf_top #(
   wire [RZF_O_BANK_W-1:0] cmt_wrbank;
   wire [RZF_O_BANK_W-1:0] cmt_bank;
   wire cmt_rec_corrected;
-  wire [REC_DATA_W-1:0] cmt_rec_data;
+  wire [SECDED_DATA_BITS-1:0] cmt_rec_data;
   wire cmt_head_qbuf;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1009,8 +998,8 @@ module rzf_top #(
       .sa_chk_fail         (sa_chk_fail),
       .flt_flush           (flt_flush),
       .wr_drain_done       (wr_drain_done),
-      .rec_flip            ({REC_FLIP_W{1'b0}}),
-      .rec_rd_idx          ({REC_IDX_W{1'b0}}),
+      .rec_flip            ({(CMT_REC_WORDS * SECDED_CODE_BITS) {1'b0}}),
+      .rec_rd_idx          ({CMT_REC_IDX_W{1'b0}}),
       .rec_rd_data         (cmt_rec_data),
       .cmt_valid           (cmt_valid),
       .cmt_tag             (cmt_tag),

@@ -34,7 +34,7 @@ module rzf_wdma_addr (
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
 
-  localparam WORD_W = 32;
+  localparam WORD_W = RZF_DESC_WORD_W;
   localparam HALF_W = 16;
   localparam ADDR_HI_W = RZF_ADDR_W - WORD_W;
   localparam PART_W = 24;

@@ -130,6 +130,7 @@ module tb_regs_header;
     bit_field("RZF_FS_SELFTEST_FAIL", longint'(RZF_FS_SELFTEST_FAIL));
     bit_field("RZF_FS_REFETCH", longint'(RZF_FS_REFETCH));
     same("RZF_CAUSE_EVENT_SHIFT", longint'(RZF_CAUSE_EVENT_LSB));
+    field_width("RZF_CAUSE_EVENT_MASK", "RZF_CAUSE_EVENT_SHIFT", longint'(RZF_FCLASS_W));
     same("RZF_CAUSE_FATAL_CLASS_SHIFT", longint'(RZF_CAUSE_FATAL_CLASS_LSB));
     field_width("RZF_CAUSE_FATAL_CLASS_MASK", "RZF_CAUSE_FATAL_CLASS_SHIFT",
                 longint'(RZF_FCLASS_W));
