@@ -139,19 +139,25 @@ A case then passes only if all of these hold:
 * every completion record equals the model's, with ``RECOVERED``,
   ``CORRECTED`` and ``RECOVERIES`` as the case expects (zero unless a
   fault is injected);
-* ``CYCLES`` fits the port events that enclose its two instants: the
-  descriptor is taken after the doorbell and the descriptor's last read
-  beat and before the job's first data read, and the record is issued
-  after the job's last data write response and no later than its ``AW``.
-  One cycle of margin is allowed at each end;
+* ``CYCLES`` fits the port events that enclose its two instants. The
+  descriptor is taken after the doorbell, at least three cycles after the
+  descriptor's last read beat (the two check stages and the take), after
+  the responses an earlier completed job waited for before its record, and
+  before the job's first data read. The record is issued after the job's last data write response,
+  after the last read beat of a job that ended in an error, and no later
+  than its ``AW``. One cycle of margin is allowed at each end. The check
+  stays a window, because the specification gives no fixed delay from the
+  take to the first data read or from the record to its ``AW``;
 * the fault-collector events, counted per class, ``FAULT_STATUS``,
   ``FAULT_CORRECTED``, ``FAULT_RECOVERED``, ``FAULT_REFETCHED`` and the
   fatal pair are as the case expects, and ``FAULT_CAUSE[3:0]`` is the class
   of the last event seen on the port. A case without an expectation must
   see none of them, which makes every fault-free case a check for false
   alarms;
-* after a bus error, ``ERR_ADDR`` is the address of the burst that received
-  the first error response, and no ``AR`` or ``AW`` whose valid rises more
+* after a bus error, ``ERR_ADDR`` (all 64 bits of words 4 and 5) and
+  ``LAST_ERR_ADDR`` both equal the address of the burst that received the
+  first error response, that burst overlaps the error range the case gave
+  the memory, and no ``AR`` or ``AW`` whose valid rises more
   than three cycles after that response is issued before the completion
   record, apart from descriptor reads. The three cycles are the register
   stages from the response through ``rd_err`` or ``wr_err`` to
@@ -319,7 +325,8 @@ checks accept correct output and reject a flipped, missing or stray byte.
      - pass
    * - ``slverr_read``, ``slverr_write``
      - ``SLVERR`` on a K read and on an output write: status, ``ERR_ADDR``
-       equal to a failing burst, ``LAST_ERR_ADDR``, and a clean job after it
+       and ``LAST_ERR_ADDR`` equal to the first failing burst, no request
+       after the abort, and a clean job after it
      - pass
    * - ``rst_idle``, ``rst_mid``
      - ``rst_n`` while idle and in the middle of a job, with a register read

@@ -39,6 +39,7 @@ DESC_BYTES = 128
 BEAT = 64
 MULTIPLIERS = 2048
 CYCLES_WORD = 6
+DESC_TAKE_CYCLES = 3  # descriptor check stages, last beat to the earliest take
 FAULT_FATAL_BIT = 1 << 8
 CAUSE_FATAL_MASK = 0x00FF0F00
 AXI_MAX_BEATS = 64
@@ -1215,14 +1216,34 @@ def check_record(case, job, run, outcome, exact):
     if bool(record[0] & rm.CPL_CORRECTED) != corrected:
         outcome.fail(f"{job.name}: completion CORRECTED is {int(bool(record[0] & rm.CPL_CORRECTED))}, "
                      f"expected {int(corrected)}")
-    check_cycles(job, run, outcome, record[CYCLES_WORD])
+    check_cycles(case, job, run, outcome, record[CYCLES_WORD])
 
 
-def check_cycles(job, run, outcome, cycles):
-    """CYCLES runs from taking the descriptor to issuing the record. The take lies after the doorbell
-    and the descriptor's arrival and before the job's first data read, and the issue between the
-    job's last data write response and the record's AW, so CYCLES is bounded by those port events
-    (one cycle either side for the register stages at both ends)."""
+def job_failed(job, run):
+    """True when the job's record carries an error status."""
+    record = read_record(job, run)
+    return record is not None and record[0] & 0xFF != rm.ST_OK
+
+
+def job_responses(job, run, before, errored):
+    """Cycles of the job's data write responses, and with errored of the last beats of its data
+    reads, up to cycle before. The queue offers the record only after all of them."""
+    lines = job.read_lines or set()
+    done = [cycle for cycle, _, addr, _ in run.b
+            if cycle < before and addr in (job.possible or ()) and addr != job.expected.completion_addr]
+    if errored:
+        done += [cycle for cycle, addr in run.read_ends if cycle < before and addr - addr % BEAT in lines]
+    return done
+
+
+def check_cycles(case, job, run, outcome, cycles):
+    """CYCLES runs from taking the descriptor to issuing the record, so it is bounded by the port
+    events that enclose those two instants, with one cycle either side for the register stages at
+    both ends. The take lies after the doorbell, three cycles or more after the descriptor's last
+    beat, after the responses that an earlier completed job waited for, and before the job's first
+    data read.
+    The issue lies after the job's last data write response (and after the last read beat of a job
+    that ended in an error) and before the record's AW."""
     record_aw = [cycle for cycle, _, addr, _, _, _ in run.aw if addr == job.expected.completion_addr]
     if not record_aw:
         outcome.fail(f"{job.name}: no AW for the completion record, so CYCLES cannot be checked")
@@ -1234,18 +1255,37 @@ def check_cycles(job, run, outcome, cycles):
         outcome.fail(f"{job.name}: descriptor read or doorbell missing from the trace, so CYCLES cannot be checked")
         return
     arrivals = [cycle for cycle, addr in run.read_ends if addr == job.desc_addr and reads[-1] < cycle < issue_late]
-    take_early = max([doorbells[-1]] + arrivals[-1:])
     lines = job.read_lines or set()
     data_ar = [cycle for cycle, _, addr, _, _, _ in run.ar
                if reads[-1] < cycle < issue_late and addr - addr % BEAT in lines]
     take_late = data_ar[0] if data_ar else issue_late
-    data_b = [cycle for cycle, _, addr, resp in run.b
-              if take_early < cycle < issue_late and addr in job.possible and addr != job.expected.completion_addr]
-    issue_early = data_b[-1] if data_b else take_early
+
+    # Jobs run one at a time, so an earlier job's responses all come before this take
+    earlier = []
+    for other in case.jobs[: case.jobs.index(job)]:
+        if other.expected is not None and other.role != "abandoned" and read_record(other, run) is not None:
+            earlier += job_responses(other, run, take_late, job_failed(other, run))
+    take_early = max([doorbells[-1]] + [arrival + DESC_TAKE_CYCLES for arrival in arrivals[-1:]] + earlier)
+
+    done = [cycle for cycle in job_responses(job, run, issue_late, job_failed(job, run)) if cycle > take_early]
+    issue_early = max([take_early] + done)
     least, most = issue_early - take_late - 1, issue_late - take_early + 1
     if not max(least, 1) <= cycles <= most:
         outcome.fail(f"{job.name}: completion CYCLES {cycles} outside {max(least, 1)} to {most} "
                      f"(take between {take_early} and {take_late}, issue between {issue_early} and {issue_late})")
+
+
+def first_bus_error(job, run):
+    """Cycle and burst address of the job's first error response, with the burst's trace entry."""
+    if job.expected_error == READ_ERROR:
+        failing, bursts = run.read_errors, run.ar
+    else:
+        failing, bursts = [(cycle, addr) for cycle, _, addr, resp in run.b if resp != 0], run.aw
+    if not failing:
+        return None
+    cycle, addr = failing[0]
+    burst = next((entry for entry in bursts if entry[2] == addr and entry[0] <= cycle), None)
+    return cycle, addr, burst
 
 
 def check_bus_error(case, job, run, outcome):
@@ -1253,17 +1293,28 @@ def check_bus_error(case, job, run, outcome):
     record = read_record(job, run)
     if record is None:
         return
-    err_addr = record[4] | (record[5] & 0xFF) << 32
-    if job.expected_error == READ_ERROR:
-        failing = [(cycle, addr) for cycle, addr in run.read_errors]
-    else:
-        failing = [(cycle, addr) for cycle, _, addr, resp in run.b if resp != 0]
-    if not failing:
+    first = first_bus_error(job, run)
+    if first is None:
         outcome.fail(f"{job.name}: no burst met the error range, so the case tested nothing")
         return
-    first_cycle, first_addr = failing[0]
+    first_cycle, first_addr, burst = first
+
+    # The failing burst must be one that the memory was told to fail
+    side = "R" if job.expected_error == READ_ERROR else "W"
+    if burst is None:
+        outcome.fail(f"{job.name}: no {'AR' if side == 'R' else 'AW'} at {first_addr:010x} before its error "
+                     f"response at cycle {first_cycle}")
+    else:
+        low = burst[2] - burst[2] % BEAT
+        high = low + burst[3] * BEAT - 1
+        if not any(kind == side and lo <= high and low <= hi for kind, lo, hi in case.error_ranges):
+            outcome.fail(f"{job.name}: the first error response, for the burst at {first_addr:010x}, lies outside "
+                         f"the case's error range")
+
+    # Both ERR_ADDR words whole, so the reserved bits of ERR_ADDR_HI count
+    err_addr = record[4] | record[5] << 32
     if err_addr != first_addr:
-        outcome.fail(f"{job.name}: ERR_ADDR {err_addr:010x}, expected {first_addr:010x}, the burst of the first "
+        outcome.fail(f"{job.name}: ERR_ADDR {err_addr:016x}, expected {first_addr:016x}, the burst of the first "
                      f"error response (cycle {first_cycle})")
 
     # No new request for the job after the error, apart from the completion record
@@ -1758,15 +1809,18 @@ def check_flip_landing(case, run, landing):
 
 
 def check_last_error_address(case, run):
+    """LAST_ERR_ADDR holds the burst of the victim's first error response, read as two whole words."""
     victim = case.jobs[0]
-    record = read_record(victim, run)
     reads = {addr: data for addr, data, _, _ in run.reads}
-    if record is None or LAST_ERR_LO not in reads:
-        return []
-    want = (record[4], record[5] & 0xFF)
-    got = (reads[LAST_ERR_LO], reads[LAST_ERR_HI])
+    if LAST_ERR_LO not in reads or LAST_ERR_HI not in reads:
+        return ["LAST_ERR_ADDR was not read, so it cannot be checked"]
+    first = first_bus_error(victim, run)
+    if first is None:
+        return []  # check_bus_error reports the missing error response
+    want = first[1]
+    got = reads[LAST_ERR_LO] | reads[LAST_ERR_HI] << 32
     if got != want:
-        return [f"LAST_ERR_ADDR {got[1]:02x}{got[0]:08x}, expected {want[1]:02x}{want[0]:08x} from the record"]
+        return [f"LAST_ERR_ADDR {got:016x}, expected {want:016x}, the burst of the first error response"]
     return []
 
 
