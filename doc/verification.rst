@@ -346,8 +346,7 @@ checks accept correct output and reject a flipped, missing or stray byte.
      - pass
    * - ``random_0`` ... ``random_11``
      - small jobs with every option drawn from a fixed seed
-     - 0, 1, 6, 9, 10 and 11 pass; the six with the bias stream (2, 3, 4,
-       5, 7, 8) fail
+     - pass
 
 Throughput
 ----------
