@@ -1134,9 +1134,14 @@ buffer, which is the macro count of ``make synth`` (44
 ``fakeram7_256x256`` and 42 ``fakeram7_256x32``). The scratchpad RAMs get
 their own flips through the injection registers, below.
 
-On this tree the list holds 945,774 bits in 35,661 flops and array
-elements (277,137 bits in plain flops and 668,637 in 12,217 array
-elements). ``make synth`` counted 904,990 flops on the tree before the
+On this tree the list holds 1,014,009 bits in 38,043 flops and array
+elements (291,532 bits in 24,599 plain flops and 722,477 in 13,444 array
+elements), as written by ``make top-campaign-ci`` into
+``$(BUILD)/campaign_ci/all_flops.txt``. The read DMA's two unpackers add
+722 bits each to it: the one-hot ID in its output and spare registers
+(``sel_hot``, ``sel_spare_hot`` and their valids), the 40 picks of every
+tracker (``tk_pick``) and the three carried non-finite flags of every
+tracker (``tk_carry_nonfinite``). ``make synth`` counted 904,990 flops on the tree before the
 two-stage tile-sum adder and the read-DMA split, 4.3% fewer. The two counts
 are not of the same tree, and synthesis also removes flops that the list
 keeps: bits that hold a constant (the unused high bits of a counter or of a
@@ -1299,25 +1304,27 @@ of the testbench does. A force cannot reach into a hierarchical block, so
 the campaign writes the build's own configuration from the draw: a block
 that holds a drawn flop is flattened, and its submodules that hold none
 become blocks of their own when every instance of them lies inside a
-block. On this tree's population the seed 1 draw holds no flop inside
-those blocks, so every block of ``tb_hier.vlt`` stays one. The classes, the
+block. On this tree's population the seed 1 draw holds one flop inside
+those blocks, ``F0006`` in an FP32 multiplier of the output checksum PE, so
+``rzf_fp32_mul`` is flattened and the score and output PEs, the checksum
+score PE and the output row sum stay blocks. The classes, the
 failing rules and the summary are those of the full campaign.
 
 =========== ==================================================================
 draw        flop and bit
 =========== ==================================================================
-``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[21]``
-            bit 7
-``F0001``   ``u_score.u_drain.sa_dr_odd_s1`` bit 342
-``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[6]`` bit 0
-``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[25]``
-            bit 34
-``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[25]``
-            bit 22
-``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[6]`` bit 470
-``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_add[3].u_add.add_exp_s1``
-            bit 7
-``F0007``   ``u_softmax.u_main.g_lane[10].u_exp2.exp2_result_s5`` bit 14
+``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[18]``
+            bit 24
+``F0001``   ``u_score.u_drain.sa_bank_odd[1]`` bit 7395
+``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[11]`` bit 6
+``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[22]``
+            bit 45
+``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[15]``
+            bit 27
+``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[7]`` bit 365
+``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_group[3].g_lane[1].u_product.mul_prod_s2``
+            bit 10
+``F0007``   ``u_softmax.u_main.g_lane[7].u_sub.add_nan_s1`` bit 0
 =========== ==================================================================
 
 The full campaign's flattened build also lists these eight flops
@@ -1338,21 +1345,21 @@ The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
 flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
 62 simulations in 2 to 7 minutes. The present draw has fewer flips because
 each run of the 128-query job is several times longer. On this tree
-(``make build/unit/top_campaign_ci/result``) its build took 1,946 s on a
-machine loaded about four times over, and its 12 flips then ran in 44 s
-with none failing:
+(``make top-campaign-ci`` with ``RZF_BUILD_JOBS=2``) its build took 1,097 s
+on a machine loaded about three times over, and its 12 flips then ran in
+188 s with none failing:
 
 ================= ======= ===================================================
 draws             runs    class
 ================= ======= ===================================================
-``F0000`` to      6       masked (the two normalizer buffer words of the
-``F0005``                 shadow copy, one of the main copy, the score
-                          drain, a read tracker's destination and a
-                          write-DMA FIFO entry)
-``F0006``         1       recovered, class 3, 222 lost cycles, 1.00 key
-                          tiles (the output checksum PE's adder)
-``F0007``         1       recovered, class 4, 185 lost cycles, 0.80 key
-                          tiles (an exp2 lane of the main softmax copy)
+``F0000`` to      7       masked (the two normalizer buffer words of the
+``F0006``                 shadow copy, one of the main copy, the score
+                          drain's odd bank, a read tracker's destination in
+                          the checksum branch, a write-DMA FIFO entry and
+                          a product register of the output checksum PE)
+``F0007``         1       recovered, class 4, 182 lost cycles, 0.81 key
+                          tiles (the NaN flag of an adder in a subtract
+                          lane of the main softmax copy)
 ``S0000``,        2       corrected (O words), no lost cycles
 ``S0003``
 ``S0001``,        2       not injected: neither the Q word nor the K/V word
@@ -1361,7 +1368,7 @@ draws             runs    class
 ================= ======= ===================================================
 
 No run was a silent corruption, a corruption after an event, a hang or
-unclassified, and both recoveries lie within 1,200 lost cycles and two key
+unclassified, and the recovery lies within 1,200 lost cycles and two key
 tiles.
 
 The last figures of the full campaign are of the earlier population, with
