@@ -522,6 +522,13 @@ module tb_rzf_top #(
   localparam int KV_WORD_BANK = 8;
   localparam int O_WORD_BANK = 16;
 
+  // Softmax stage that holds m_new (sm_m_new_s6), numbered as the stage valids count; the
+  // bias add puts three stages ahead of it (Softmax unit page, Pipeline)
+  localparam int SM_M_NEW_STAGE = RZF_HAS_BIAS != 0 ? 9 : 6;
+
+  // Scratchpad region of the K/V slots on the write port (Scratchpad, regions)
+  localparam int DW_REGION_KV = 1;
+
   function automatic bit flip_event_seen(string name, int unit);
     case (name)
       "q_read": return u_dut.q_rd_en && u_dut.q_rd_gnt && int'(u_dut.q_rd_buf) == unit;
@@ -531,6 +538,14 @@ module tb_rzf_top #(
       "n_read": return u_dut.n_rd_en && u_dut.n_rd_gnt && int'(u_dut.n_rd_bank) == unit;
       // A V unit in the third tree level of the tile-sum accumulator's copy A
       "v_tree_s3": return u_dut.u_rdma.g_sum.u_sum.u_copy_a.vs_valid[6];
+      // The read DMA's write of pair UNIT of a K/V slot (bias pairs are 128 to 191)
+      "kv_pair_write":
+      return u_dut.dw_valid && u_dut.dw_ready && int'(u_dut.dw_region) == DW_REGION_KV &&
+          int'(u_dut.dw_addr) == unit;
+      // A row in the m_new stage of the softmax copy, unit 0 the main and 1 the shadow
+      "sm_row":
+      return unit == 0 ? u_dut.u_softmax.u_main.sm_valid[SM_M_NEW_STAGE] :
+          u_dut.u_softmax.g_pair.u_shadow.sm_valid[SM_M_NEW_STAGE];
       default: return 1'b0;
     endcase
   endfunction
@@ -545,6 +560,14 @@ module tb_rzf_top #(
     endcase
   endfunction
 
+  function automatic bit flip_trigger_known(string name);
+    case (name)
+      "q_read", "k_read", "v_read", "o_read", "n_read", "v_tree_s3", "sm_row", "kv_pair_write":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Event trigger (+flip_when=NAME, +flip_when_unit, +flip_when_lag): the flip falls LAG
   // cycles after the next cycle from the arming on in which the named transfer is made. A
   // scratchpad read granted in cycle G holds the bank's word register in cycle G + 2, so the
@@ -552,8 +575,7 @@ module tb_rzf_top #(
   task automatic flip_wait_event(input string name, input int unit, input int lag,
                                  input longint armed);
     longint seen;
-    if (name != "q_read" && name != "k_read" && name != "v_read" && name != "o_read" &&
-        name != "n_read" && name != "v_tree_s3") begin
+    if (!flip_trigger_known(name)) begin
       fail($sformatf("no flip trigger %s", name));
       return;
     end
@@ -566,7 +588,7 @@ module tb_rzf_top #(
     seen = cycle;
     repeat (lag) tick();
     $display("TB WHEN %s unit %0d seen=%0d cycle=%0d", name, unit, seen, cycle);
-    if (name != "v_tree_s3" && !flip_word_held(name))
+    if (!flip_word_held(name))
       fail($sformatf("flip trigger %s: the word register holds no read in cycle %0d", name, cycle));
   endtask
 
@@ -577,7 +599,7 @@ module tb_rzf_top #(
     bit flip_known, flip_on_change;
     logic [FLIP_SAMPLE_BITS-1:0] flip_before;
     string flip_when;
-    int flip_when_unit, flip_when_lag;
+    int flip_when_unit, flip_when_lag, flip_quiet;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
       flip_bit        = 0;
       flip_element    = 0;
@@ -588,6 +610,8 @@ module tb_rzf_top #(
       flip_when       = "";
       flip_when_unit  = 0;
       flip_when_lag   = 0;
+      flip_quiet      = 0;
+      void'($value$plusargs("flip_quiet=%d", flip_quiet));
       void'($value$plusargs("flip_when=%s", flip_when));
       void'($value$plusargs("flip_when_unit=%d", flip_when_unit));
       void'($value$plusargs("flip_when_lag=%d", flip_when_lag));
@@ -648,6 +672,21 @@ module tb_rzf_top #(
         flip_where = flip_count > 1 ? $sformatf("[%0d]", flip_element) : "";
         $display("TB FLIP %s%s bit %0d cycle=%0d", flip_name(flip_index), flip_where, flip_bit,
                  cycle);
+
+        // Assertions off for +flip_quiet cycles from the flip, all of them, because Verilator
+        // ignores the scope list. A flip into a queue's register breaks its checker's content
+        // rule until the entry leaves, which is the upset itself and not a design fault.
+        if (flip_quiet > 0) begin
+          $display("TB FLIP_QUIET %0d cycles from cycle=%0d", flip_quiet, cycle);
+          $assertoff(0);
+          fork
+            begin
+              repeat (flip_quiet) tick();
+              $asserton(0);
+              $display("TB FLIP_QUIET end cycle=%0d", cycle);
+            end
+          join_none
+        end
         flip_force(flip_index, flip_element * flip_width(flip_index) + flip_bit);
       end
     end
