@@ -10,6 +10,7 @@ module rzf_ls_release_chk #(
     input logic eng_clear,
     input logic job_start,
     input logic ls_mismatch,
+    input logic reload,
     input logic in_valid,
     input logic in_ready,
     input logic [WIDTH-1:0] in_data,
@@ -18,6 +19,10 @@ module rzf_ls_release_chk #(
     input logic [WIDTH-1:0] out_data
 );
 
+  // The pair's blocking flop clears at the end of the fourth cycle after the reload pulse
+  // (Sequencer pair page, Reload)
+  localparam longint RELOAD_UNBLOCK = 4;
+
   // Commands the main copy handed over, with the cycle each was made in
   logic [WIDTH-1:0] held_data[$];
   longint held_made[$];
@@ -25,6 +30,7 @@ module rzf_ls_release_chk #(
   bit blocked;
   longint cycles;
   longint offered;
+  longint reload_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,6 +40,7 @@ module rzf_ls_release_chk #(
       blocked <= 1'b0;
       cycles  <= 0;
       offered <= 0;
+      reload_at <= -1;
     end else if (SAFETY) begin
       bit pass;
       bit dropped;
@@ -88,8 +95,10 @@ module rzf_ls_release_chk #(
         held_made.push_back(cycles);
         held_passed.push_back(1'b0);
       end
+      if (reload) reload_at <= cycles;
       if (ls_mismatch) blocked <= 1'b1;
-      else if (eng_clear || job_start) blocked <= 1'b0;
+      else if (eng_clear || job_start || (reload_at >= 0 && cycles == reload_at + RELOAD_UNBLOCK))
+        blocked <= 1'b0;
       cycles <= cycles + 1;
     end
   end
@@ -114,6 +123,7 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .eng_clear  (eng_clear),
     .job_start  (job_start),
     .ls_mismatch(ls_mismatch),
+    .reload     (flt_reload),
     .in_valid   (main_fill_valid),
     .in_ready   (main_fill_ready),
     .in_data    ({
@@ -139,6 +149,7 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .eng_clear  (eng_clear),
     .job_start  (job_start),
     .ls_mismatch(ls_mismatch),
+    .reload     (flt_reload),
     .in_valid   (main_drn_valid),
     .in_ready   (main_drn_ready),
     .in_data    ({
