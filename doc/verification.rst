@@ -98,12 +98,18 @@ plusarg                             default     meaning
 ``_hi=``                                        a burst on this ID from a request in [lo, hi)
 ``+flip_when=``                     none        then wait for an event: a read granted on a
                                                 scratchpad port (``q_read``, ``k_read``,
-                                                ``v_read``, ``o_read``, ``n_read``) or a V unit
+                                                ``v_read``, ``o_read``, ``n_read``), a V unit
                                                 in the tile-sum tree's third level
-                                                (``v_tree_s3``)
-``+flip_when_unit=``                0           buffer, slot or O bank of a read event
+                                                (``v_tree_s3``), the read DMA's write of a K/V
+                                                slot pair (``kv_pair_write``) or a row in the
+                                                softmax stage that holds ``m_new``
+                                                (``sm_row``)
+``+flip_when_unit=``                0           buffer, slot or O bank of a read event, pair
+                                                address of ``kv_pair_write``, softmax copy of
+                                                ``sm_row`` (0 main, 1 shadow)
 ``+flip_when_lag=``                 0           cycles from the event to the flip (2 puts a read
                                                 in its bank's word register, checked)
+``+flip_quiet=``                    0           cycles from the flip with every assertion off
 ``+bias_rd_flip=``                  none        flip this RAM address bit of a bias pair read
 ``+bias_rd_reads=``                 0           after this many bias pair reads
 ``+if_log``                         off         log the unit-interface transfers (``full_flip``
@@ -871,31 +877,52 @@ cycle ``G`` sits in its bank's word register in cycle ``G + 2``, so the
 bank-word cases flip with a lag of 2, and the testbench fails the run when
 the register then holds no read. The flip stays a one-cycle force of the
 flop, so such a case still tests one upset, only placed where it matters.
+The softmax cases wait for the stage valid of the stage that holds
+``m_new`` (stage 9 with the bias hardware, Softmax unit page), because the
+register can take a new value while that stage holds no row, and a flip
+there changes nothing.
+
+A flip into a register of a queue (an R skid, for example) breaks the
+content rule of that queue's bound checker until the entry leaves, which
+is the upset itself. Such a case sets ``+flip_quiet``, and every assertion
+is then off for that many cycles from the flip. Verilator ignores the
+scope list of ``$assertoff`` and turns every assertion off, so the window
+covers all checkers and is kept short.
 
 A flattened flip build did not finish within 50 minutes on the loaded
 machine of this round. ``make top-inject-hier`` runs the same cases on a flip build that
 keeps the hierarchical blocks of the CI build (the PEs, the FP32 multiplier
 and the output row sum), with the bound checkers and the perf probe, and
-compiles its C++ without optimization. It took 337 s to build on a machine
-loaded four times over, and a flip case then takes 35 to 105 s of
-simulation. A force cannot reach into a hierarchical block, so the two
-chosen flops inside PEs (``score_acc`` and ``out_acc``) are taken out of
-that build's flip list, and a case that flips one of them fails there. The
+compiles its C++ without optimization. On this tree it took 558 s to build
+with ``RZF_BUILD_JOBS=2`` on a machine loaded about three times over, and a
+flip case then took 48 to 377 s of simulation. A force cannot reach into a
+hierarchical block, so the two chosen flops inside PEs (``score_acc`` and
+``out_acc``) are taken out of that build's flip list, and a case that flips
+one of them fails there. These are ``flip_score_acc_exp``,
+``flip_score_acc_low``, ``flip_out_acc_exp``, ``flip_out_acc_low`` and
+``flip_long_late_acc``, which need the flattened build. The
 driver is ``campaign.py --cases``, which builds the case with the host flows
 of ``run_top.py`` and checks it in exactly the same way.
 
-On this tree ``make top-inject-hier`` passed the nine cases changed in this
-round (the four bank-word cases, ``flip_o_read_drain``, ``flip_tile_sum``,
-``flip_bias_row_dest``, ``flip_bias_read_addr`` and
-``ls_seq_cmp_bank_release``) and six of the unchanged ones
-(``flip_softmax_main``, ``flip_softmax_shadow``, ``flip_config_parity``,
-``flip_score_q_parity``, ``flip_k_operand`` and ``flip_q_operand``).
-``flip_p_buffer`` and ``flip_p_operand`` hit the 900-second wall-clock
-limit while the machine had no free memory (the first had reached cycle
-1,266, the second had logged nothing), so they count as failed runs and
-are unconfirmed. The other flip cases, the
-read-DMA flip cases and the other sequencer-pair cases were not run on
-this build.
+On this tree ``make top-inject-hier INJECT_CASES='flip_* rdma_pair_stuck_fatal'``
+ran 33 cases, and 20 passed as they stood. The five PE cases above failed
+because their flop lies in a block, so they are unconfirmed on this tree.
+``flip_softmax_shadow`` and ``flip_bias_write_addr`` missed the state they
+aim at with the fixed cycles they used, and now wait for their events (see
+the tables below). Both then passed on a second build, and so did
+``flip_softmax_main`` with the same trigger. The three R skid cases
+(``flip_rdma_r_data``, ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id``)
+stopped at the skid's bound checker in the flip cycle. With a 32-cycle
+``+flip_quiet`` window each gave one ``rd_par_err`` a cycle after the flip,
+one class 6 event, and a bit-exact job. The two sequencer-pair cases of
+``top_inject_seqout.json`` stopped at the bound checker of the release
+queues, which kept a queue blocked after a mismatch until the next
+``job_start`` or ``eng_clear``. The pair now reloads instead, and the
+checker clears its block at the end of the fourth cycle after
+``flt_reload``, as the pair does (Sequencer pair page, Reload).
+``rdma_pair_stuck_fatal`` had no host flow with faults expected, so the
+testbench took its events for false alarms. In the injection flow it fails
+(below).
 
 Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
 when the flip is caught with one event of the expected class and the job
@@ -927,12 +954,18 @@ timing changes.
      - the same flop, bit 1, cycle 900
      - pass (no change)
    * - ``flip_softmax_main`` (live)
-     - softmax row maximum, main copy, bit 30, cycle 1,100
-     - fail without the safety layer: 132 output bytes change; pass on the
-       full build
+     - softmax row maximum, main copy (``sm_m_new_s6``), bit 30, in the
+       first cycle after cycle 1,100 in which its stage holds a row
+       (``+flip_when=sm_row``)
+     - fail without the safety layer: 132 output bytes change; pass
+       (``make top-inject-hier``), flip in cycle 1,142 and one lockstep
+       event (class 4) 30 cycles later
    * - ``flip_softmax_shadow`` (live)
      - the same in the shadow copy
-     - pass (one lockstep event)
+     - pass (``make top-inject-hier``), flip in cycle 1,160 and one
+       lockstep event 28 cycles later. At the fixed cycle used before
+       (1,142), the shadow's stage held no row on this tree, and the flip
+       changed nothing
    * - ``flip_tile_sum`` (live)
      - copy A of the V tile-sum tree, third level (``s3_sum``), bit 27,
        in the first cycle after 600 read beats in which a V unit is in
@@ -941,7 +974,7 @@ timing changes.
        units too, when nothing reads it, so a trigger on a change alone
        can meet a K unit
      - one tile-sum refetch (class 6), landing ``tile_sum``; pass
-       (``make top-inject-hier``), flip in cycle 2,052 and the refetch
+       (``make top-inject-hier``), flip in cycle 2,070 and the refetch
        85 cycles later
 
 The cases of ``top_inject_flips.json`` name the events they expect, per
@@ -1022,9 +1055,12 @@ and the others   on that port in cycle ``F - 2``, so that the flipped word
      - an uncorrectable Q word and a refetch (class 6, one rollback); pass
    * - ``flip_bias_write_addr``
      - job with a bias plane; the read DMA's write-register address
-       (``dw_addr``), bit 0, while it writes bias pair 145 of slot 0
+       (``dw_addr``), bit 0, in the cycle in which it writes bias pair
+       145 of a slot (``+flip_when=kv_pair_write``, unit 145)
      - the misplaced pair reads back as uncorrectable and is refetched;
-       pass with the flip at 518 cycles, on the write of pair 145
+       pass (``make top-inject-hier``), flip in cycle 573 and the refetch
+       event in cycle 1,281. The fixed delay used before (518 cycles from
+       the doorbell) met no bias write on this tree
    * - ``flip_bias_row_dest``
      - job with a bias plane; the row word address of the read tracker of
        ID 4 (``tk_dest_row[4]``), bit 3, just after the first beat of a
@@ -1079,8 +1115,9 @@ The cases of ``top_inject_seqout.json`` flip a register of the sequencer
 pair's main copy in the cycle in which it takes a new value, so that the
 flip lands on a fill request or drain command that the main copy is handing
 to its release queue (Sequencer pair, Release queues). Each must end with
-one lockstep event (class 4) and the job restarted bit-exact, every output
-byte written equal to the model, and no byte written outside the output:
+one lockstep event (class 4), one recovery (a reload or a restart), every
+output byte written equal to the model, and no byte written outside the
+output:
 
 .. list-table::
    :header-rows: 1
@@ -1102,10 +1139,24 @@ byte written equal to the model, and no byte written outside the output:
      - the fill is dropped in the release queue, one class 4 event, one
        recovery, bit-exact
 
-Neither case has run on this tree, because the flattened flip build did not
-finish in the time available. The release queues themselves are covered by
-the ``seq_pair`` unit test, whose comparator flips at a fill and at a drain
-drop the command, and by ``rzf_ls_release_chk`` in the top-level cases.
+Both pass on this tree (``make top-inject-hier``). The drain flip falls in
+cycle 1,046 and its lockstep event in cycle 1,051, and the fill flip in
+cycle 1,659 with its event in cycle 1,664. The release queues themselves
+are covered by the ``seq_pair`` unit test, whose comparator flips at a fill
+and at a drain drop the command, and by ``rzf_ls_release_chk`` in the
+top-level cases.
+
+``rdma_pair_stuck_fatal`` (``top_inject_rdma.json``) holds the read DMA's
+``ls_inject_shadow`` high from cycle 200 after the doorbell and expects 3 to
+12 class 4 events, then FATAL with class 10 from unit 2 in ``FAULT_CAUSE``.
+On this tree the first three mismatches come in cycles 294, 318 and 342,
+the fatal indication in cycle 342 and a class 15 event in cycle 343. The
+class 4 events then go on every 24 cycles (2,927 by the watchdog at cycle
+70,536), no slice is issued and no completion record is written, so the
+``RING_HEAD`` poll times out. The stuck input is a force on a port of the
+read DMA, which Verilator may inline, so part of this behaviour can come
+from the force reaching only some of that port's loads. The case is listed
+as failing.
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
