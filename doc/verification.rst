@@ -919,7 +919,9 @@ one class 6 event, and a bit-exact job. The two sequencer-pair cases of
 queues, which kept a queue blocked after a mismatch until the next
 ``job_start`` or ``eng_clear``. The pair now reloads instead, and the
 checker clears its block at the end of the fourth cycle after
-``flt_reload``, as the pair does (Sequencer pair page, Reload).
+``flt_reload``, as the pair does (Sequencer pair page, Reload). With it both
+cases pass, and so do ``ls_seq_cmp_bank_release`` on the same build and the
+``seq_pair`` and ``seq_pair_single`` unit tests.
 ``rdma_pair_stuck_fatal`` had no host flow with faults expected, so the
 testbench took its events for false alarms. In the injection flow it fails
 (below).
