@@ -98,12 +98,18 @@ plusarg                             default     meaning
 ``_hi=``                                        a burst on this ID from a request in [lo, hi)
 ``+flip_when=``                     none        then wait for an event: a read granted on a
                                                 scratchpad port (``q_read``, ``k_read``,
-                                                ``v_read``, ``o_read``, ``n_read``) or a V unit
+                                                ``v_read``, ``o_read``, ``n_read``), a V unit
                                                 in the tile-sum tree's third level
-                                                (``v_tree_s3``)
-``+flip_when_unit=``                0           buffer, slot or O bank of a read event
+                                                (``v_tree_s3``), the read DMA's write of a K/V
+                                                slot pair (``kv_pair_write``) or a row in the
+                                                softmax stage that holds ``m_new``
+                                                (``sm_row``)
+``+flip_when_unit=``                0           buffer, slot or O bank of a read event, pair
+                                                address of ``kv_pair_write``, softmax copy of
+                                                ``sm_row`` (0 main, 1 shadow)
 ``+flip_when_lag=``                 0           cycles from the event to the flip (2 puts a read
                                                 in its bank's word register, checked)
+``+flip_quiet=``                    0           cycles from the flip with every assertion off
 ``+bias_rd_flip=``                  none        flip this RAM address bit of a bias pair read
 ``+bias_rd_reads=``                 0           after this many bias pair reads
 ``+if_log``                         off         log the unit-interface transfers (``full_flip``
@@ -1061,31 +1067,54 @@ cycle ``G`` sits in its bank's word register in cycle ``G + 2``, so the
 bank-word cases flip with a lag of 2, and the testbench fails the run when
 the register then holds no read. The flip stays a one-cycle force of the
 flop, so such a case still tests one upset, only placed where it matters.
+The softmax cases wait for the stage valid of the stage that holds
+``m_new`` (stage 9 with the bias hardware, Softmax unit page), because the
+register can take a new value while that stage holds no row, and a flip
+there changes nothing.
+
+A flip into a register of a queue (an R skid, for example) breaks the
+content rule of that queue's bound checker until the entry leaves, which
+is the upset itself. Such a case sets ``+flip_quiet``, and every assertion
+is then off for that many cycles from the flip. Verilator ignores the
+scope list of ``$assertoff`` and turns every assertion off, so the window
+covers all checkers and is kept short.
 
 A flattened flip build did not finish within 50 minutes on the loaded
 machine of this round. ``make top-inject-hier`` runs the same cases on a flip build that
 keeps the hierarchical blocks of the CI build (the PEs, the FP32 multiplier
 and the output row sum), with the bound checkers and the perf probe, and
-compiles its C++ without optimization. It took 337 s to build on a machine
-loaded four times over, and a flip case then takes 35 to 105 s of
-simulation. A force cannot reach into a hierarchical block, so the two
-chosen flops inside PEs (``score_acc`` and ``out_acc``) are taken out of
-that build's flip list, and a case that flips one of them fails there. The
+compiles its C++ without optimization. On this tree it took 558 s to build
+with ``RZF_BUILD_JOBS=2`` on a machine loaded about three times over, and a
+flip case then took 48 to 377 s of simulation. A force cannot reach into a
+hierarchical block, so the two chosen flops inside PEs (``score_acc`` and
+``out_acc``) are taken out of that build's flip list, and a case that flips
+one of them fails there. These are ``flip_score_acc_exp``,
+``flip_score_acc_low``, ``flip_out_acc_exp``, ``flip_out_acc_low`` and
+``flip_long_late_acc``, which need the flattened build. The
 driver is ``campaign.py --cases``, which builds the case with the host flows
 of ``run_top.py`` and checks it in exactly the same way.
 
-On this tree ``make top-inject-hier`` passed the nine cases changed in this
-round (the four bank-word cases, ``flip_o_read_drain``, ``flip_tile_sum``,
-``flip_bias_row_dest``, ``flip_bias_read_addr`` and
-``ls_seq_cmp_bank_release``) and six of the unchanged ones
-(``flip_softmax_main``, ``flip_softmax_shadow``, ``flip_config_parity``,
-``flip_score_q_parity``, ``flip_k_operand`` and ``flip_q_operand``).
-``flip_p_buffer`` and ``flip_p_operand`` hit the 900-second wall-clock
-limit while the machine had no free memory (the first had reached cycle
-1,266, the second had logged nothing), so they count as failed runs and
-are unconfirmed. The other flip cases, the
-read-DMA flip cases and the other sequencer-pair cases were not run on
-this build.
+On this tree ``make top-inject-hier INJECT_CASES='flip_* rdma_pair_stuck_fatal'``
+ran 33 cases, and 20 passed as they stood. The five PE cases above failed
+because their flop lies in a block, so they are unconfirmed on this tree.
+``flip_softmax_shadow`` and ``flip_bias_write_addr`` missed the state they
+aim at with the fixed cycles they used, and now wait for their events (see
+the tables below). Both then passed on a second build, and so did
+``flip_softmax_main`` with the same trigger. The three R skid cases
+(``flip_rdma_r_data``, ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id``)
+stopped at the skid's bound checker in the flip cycle. With a 32-cycle
+``+flip_quiet`` window each gave one ``rd_par_err`` a cycle after the flip,
+one class 6 event, and a bit-exact job. The two sequencer-pair cases of
+``top_inject_seqout.json`` stopped at the bound checker of the release
+queues, which kept a queue blocked after a mismatch until the next
+``job_start`` or ``eng_clear``. The pair now reloads instead, and the
+checker clears its block at the end of the fourth cycle after
+``flt_reload``, as the pair does (Sequencer pair page, Reload). With it both
+cases pass, and so do ``ls_seq_cmp_bank_release`` on the same build and the
+``seq_pair`` and ``seq_pair_single`` unit tests.
+``rdma_pair_stuck_fatal`` had no host flow with faults expected, so the
+testbench took its events for false alarms. In the injection flow it fails
+(below).
 
 Each case runs a job of 64 queries and 256 keys at ``d = 64``. It passes
 when the flip is caught with one event of the expected class and the job
@@ -1117,12 +1146,18 @@ timing changes.
      - the same flop, bit 1, cycle 900
      - pass (no change)
    * - ``flip_softmax_main`` (live)
-     - softmax row maximum, main copy, bit 30, cycle 1,100
-     - fail without the safety layer: 132 output bytes change; pass on the
-       full build
+     - softmax row maximum, main copy (``sm_m_new_s6``), bit 30, in the
+       first cycle after cycle 1,100 in which its stage holds a row
+       (``+flip_when=sm_row``)
+     - fail without the safety layer: 132 output bytes change; pass
+       (``make top-inject-hier``), flip in cycle 1,142 and one lockstep
+       event (class 4) 30 cycles later
    * - ``flip_softmax_shadow`` (live)
      - the same in the shadow copy
-     - pass (one lockstep event)
+     - pass (``make top-inject-hier``), flip in cycle 1,160 and one
+       lockstep event 28 cycles later. At the fixed cycle used before
+       (1,142), the shadow's stage held no row on this tree, and the flip
+       changed nothing
    * - ``flip_tile_sum`` (live)
      - copy A of the V tile-sum tree, third level (``s3_sum``), bit 27,
        in the first cycle after 600 read beats in which a V unit is in
@@ -1131,7 +1166,7 @@ timing changes.
        units too, when nothing reads it, so a trigger on a change alone
        can meet a K unit
      - one tile-sum refetch (class 6), landing ``tile_sum``; pass
-       (``make top-inject-hier``), flip in cycle 2,052 and the refetch
+       (``make top-inject-hier``), flip in cycle 2,070 and the refetch
        85 cycles later
 
 The cases of ``top_inject_flips.json`` name the events they expect, per
@@ -1212,9 +1247,12 @@ and the others   on that port in cycle ``F - 2``, so that the flipped word
      - an uncorrectable Q word and a refetch (class 6, one rollback); pass
    * - ``flip_bias_write_addr``
      - job with a bias plane; the read DMA's write-register address
-       (``dw_addr``), bit 0, while it writes bias pair 145 of slot 0
+       (``dw_addr``), bit 0, in the cycle in which it writes bias pair
+       145 of a slot (``+flip_when=kv_pair_write``, unit 145)
      - the misplaced pair reads back as uncorrectable and is refetched;
-       pass with the flip at 518 cycles, on the write of pair 145
+       pass (``make top-inject-hier``), flip in cycle 573 and the refetch
+       event in cycle 1,281. The fixed delay used before (518 cycles from
+       the doorbell) met no bias write on this tree
    * - ``flip_bias_row_dest``
      - job with a bias plane; the row word address of the read tracker of
        ID 4 (``tk_dest_row[4]``), bit 3, just after the first beat of a
@@ -1269,8 +1307,9 @@ The cases of ``top_inject_seqout.json`` flip a register of the sequencer
 pair's main copy in the cycle in which it takes a new value, so that the
 flip lands on a fill request or drain command that the main copy is handing
 to its release queue (Sequencer pair, Release queues). Each must end with
-one lockstep event (class 4) and the job restarted bit-exact, every output
-byte written equal to the model, and no byte written outside the output:
+one lockstep event (class 4), one recovery (a reload or a restart), every
+output byte written equal to the model, and no byte written outside the
+output:
 
 .. list-table::
    :header-rows: 1
@@ -1292,10 +1331,24 @@ byte written equal to the model, and no byte written outside the output:
      - the fill is dropped in the release queue, one class 4 event, one
        recovery, bit-exact
 
-Neither case has run on this tree, because the flattened flip build did not
-finish in the time available. The release queues themselves are covered by
-the ``seq_pair`` unit test, whose comparator flips at a fill and at a drain
-drop the command, and by ``rzf_ls_release_chk`` in the top-level cases.
+Both pass on this tree (``make top-inject-hier``). The drain flip falls in
+cycle 1,046 and its lockstep event in cycle 1,051, and the fill flip in
+cycle 1,659 with its event in cycle 1,664. The release queues themselves
+are covered by the ``seq_pair`` unit test, whose comparator flips at a fill
+and at a drain drop the command, and by ``rzf_ls_release_chk`` in the
+top-level cases.
+
+``rdma_pair_stuck_fatal`` (``top_inject_rdma.json``) holds the read DMA's
+``ls_inject_shadow`` high from cycle 200 after the doorbell and expects 3 to
+12 class 4 events, then FATAL with class 10 from unit 2 in ``FAULT_CAUSE``.
+On this tree the first three mismatches come in cycles 294, 318 and 342,
+the fatal indication in cycle 342 and a class 15 event in cycle 343. The
+class 4 events then go on every 24 cycles (2,927 by the watchdog at cycle
+70,536), no slice is issued and no completion record is written, so the
+``RING_HEAD`` poll times out. The stuck input is a force on a port of the
+read DMA, which Verilator may inline, so part of this behaviour can come
+from the force reaching only some of that port's loads. The case is listed
+as failing.
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1324,9 +1377,14 @@ buffer, which is the macro count of ``make synth`` (44
 ``fakeram7_256x256`` and 42 ``fakeram7_256x32``). The scratchpad RAMs get
 their own flips through the injection registers, below.
 
-On this tree the list holds 945,774 bits in 35,661 flops and array
-elements (277,137 bits in plain flops and 668,637 in 12,217 array
-elements). ``make synth`` counted 904,990 flops on the tree before the
+On this tree the list holds 1,014,009 bits in 38,043 flops and array
+elements (291,532 bits in 24,599 plain flops and 722,477 in 13,444 array
+elements), as written by ``make top-campaign-ci`` into
+``$(BUILD)/campaign_ci/all_flops.txt``. The read DMA's two unpackers add
+722 bits each to it: the one-hot ID in its output and spare registers
+(``sel_hot``, ``sel_spare_hot`` and their valids), the 40 picks of every
+tracker (``tk_pick``) and the three carried non-finite flags of every
+tracker (``tk_carry_nonfinite``). ``make synth`` counted 904,990 flops on the tree before the
 two-stage tile-sum adder and the read-DMA split, 4.3% fewer. The two counts
 are not of the same tree, and synthesis also removes flops that the list
 keeps: bits that hold a constant (the unused high bits of a counter or of a
@@ -1489,25 +1547,27 @@ of the testbench does. A force cannot reach into a hierarchical block, so
 the campaign writes the build's own configuration from the draw: a block
 that holds a drawn flop is flattened, and its submodules that hold none
 become blocks of their own when every instance of them lies inside a
-block. On this tree's population the seed 1 draw holds no flop inside
-those blocks, so every block of ``tb_hier.vlt`` stays one. The classes, the
+block. On this tree's population the seed 1 draw holds one flop inside
+those blocks, ``F0006`` in an FP32 multiplier of the output checksum PE, so
+``rzf_fp32_mul`` is flattened and the score and output PEs, the checksum
+score PE and the output row sum stay blocks. The classes, the
 failing rules and the summary are those of the full campaign.
 
 =========== ==================================================================
 draw        flop and bit
 =========== ==================================================================
-``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[21]``
-            bit 7
-``F0001``   ``u_score.u_drain.sa_dr_odd_s1`` bit 342
-``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[6]`` bit 0
-``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[25]``
-            bit 34
-``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[25]``
-            bit 22
-``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[6]`` bit 470
-``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_add[3].u_add.add_exp_s1``
-            bit 7
-``F0007``   ``u_softmax.u_main.g_lane[10].u_exp2.exp2_result_s5`` bit 14
+``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[18]``
+            bit 24
+``F0001``   ``u_score.u_drain.sa_bank_odd[1]`` bit 7395
+``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[11]`` bit 6
+``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[22]``
+            bit 45
+``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[15]``
+            bit 27
+``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[7]`` bit 365
+``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_group[3].g_lane[1].u_product.mul_prod_s2``
+            bit 10
+``F0007``   ``u_softmax.u_main.g_lane[7].u_sub.add_nan_s1`` bit 0
 =========== ==================================================================
 
 The full campaign's flattened build also lists these eight flops
@@ -1528,21 +1588,21 @@ The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
 flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
 62 simulations in 2 to 7 minutes. The present draw has fewer flips because
 each run of the 128-query job is several times longer. On this tree
-(``make build/unit/top_campaign_ci/result``) its build took 1,946 s on a
-machine loaded about four times over, and its 12 flips then ran in 44 s
-with none failing:
+(``make top-campaign-ci`` with ``RZF_BUILD_JOBS=2``) its build took 1,097 s
+on a machine loaded about three times over, and its 12 flips then ran in
+188 s with none failing:
 
 ================= ======= ===================================================
 draws             runs    class
 ================= ======= ===================================================
-``F0000`` to      6       masked (the two normalizer buffer words of the
-``F0005``                 shadow copy, one of the main copy, the score
-                          drain, a read tracker's destination and a
-                          write-DMA FIFO entry)
-``F0006``         1       recovered, class 3, 222 lost cycles, 1.00 key
-                          tiles (the output checksum PE's adder)
-``F0007``         1       recovered, class 4, 185 lost cycles, 0.80 key
-                          tiles (an exp2 lane of the main softmax copy)
+``F0000`` to      7       masked (the two normalizer buffer words of the
+``F0006``                 shadow copy, one of the main copy, the score
+                          drain's odd bank, a read tracker's destination in
+                          the checksum branch, a write-DMA FIFO entry and
+                          a product register of the output checksum PE)
+``F0007``         1       recovered, class 4, 182 lost cycles, 0.81 key
+                          tiles (the NaN flag of an adder in a subtract
+                          lane of the main softmax copy)
 ``S0000``,        2       corrected (O words), no lost cycles
 ``S0003``
 ``S0001``,        2       not injected: neither the Q word nor the K/V word
@@ -1551,7 +1611,7 @@ draws             runs    class
 ================= ======= ===================================================
 
 No run was a silent corruption, a corruption after an event, a hang or
-unclassified, and both recoveries lie within 1,200 lost cycles and two key
+unclassified, and the recovery lies within 1,200 lost cycles and two key
 tiles.
 
 The last figures of the full campaign are of the earlier population, with
