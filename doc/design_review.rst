@@ -186,9 +186,9 @@ Second review
        parity (``spad_traffic``, ``prim_ecc_bank`` and ``rdma_fill`` unit
        tests); the tag of a DMA write comes from its own copy of the
        intended place and a read is checked against its pipeline address;
-       flip-build cases ``flip_q_address`` and ``flip_bias_write_addr``
-       pass, ``flip_bias_row_dest`` fails on its own trigger; no case
-       reaches the bias read address
+       flip-build cases ``flip_q_address``, ``flip_bias_write_addr``,
+       ``flip_bias_row_dest`` and ``flip_bias_read_addr`` pass
+       (``make top-inject-hier``)
    * - 14
      - A checksum failure reloads every lockstep pair, including the write
        DMA in the middle of a burst; restarting the drain at row 0 writes

@@ -80,4 +80,4 @@ $(BUILD)/unit/top_campaign_ci/result: $(BUILD)/campaign_ci.built FORCE
 INJECT_CASES ?= flip_*
 .PHONY: top-inject-hier
 top-inject-hier:
-	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_cases --jobs 2 --cases $(INJECT_CASES)
+	@$(PYTHON) dv/tests/campaign.py --build-dir $(BUILD)/campaign_cases --jobs 2 --cases $(foreach case,$(INJECT_CASES),'$(case)')
