@@ -91,7 +91,7 @@ checksum columns, the output check and all five lockstep pairs.
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` from a run with one checker assertion only printing, listed) | at most 1,200 cycles and two key tiles | `make test` (`top_ls_seq_*`) |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on an earlier tree with the earlier flop population and job: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
-| CI draw of 24 flop and 8 scratchpad flips, seed 1, hierarchical flip build, on an earlier tree with the earlier population: masked / corrected / recovered / fatal / not injected / silent corruption | 19 / 5 / 3 / 1 / 3 / 1 (missed; the new draw of 8 and 4 had not finished in this tree's CI run) | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
+| CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,009 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 182 cycles and 0.81 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control, P buffer, checksum column) | not proved: `abc pdr` reports the property reachable at frame 24, trace not analysed | proved | `make formal` (`out_alpha`) |
@@ -160,9 +160,8 @@ target, or a weakness found by a test, a review or by reasoning.
   decoder's cycle and carry it beside the word to the score array
   (`prim_ecc_bank`, `spad_traffic` pass). The flip-build cases of a Q, K, V
   and O word register after the decoder (`flip_q_bank_word`,
-  `flip_k_bank_word`, `flip_v_bank_word`, `flip_o_bank_word`) have not been
-  run, their flip delays are placeholders, and that K, V and O words there
-  are covered by the score and output checks is reasoning only. The parity
+  `flip_k_bank_word`, `flip_v_bank_word`, `flip_o_bank_word`) pass on the
+  hierarchical flip build (`make top-inject-hier`), one flip each. The parity
   tree after the decoder and the registered scrub result have not been
   timed.
 - Read DMA: the tile-sum branch registers the R beats at the port in a skid
@@ -171,9 +170,16 @@ target, or a weakness found by a test, a review or by reasoning.
   or last bit on the data branch's copy of a burst's last beat leaves the
   recovery waiting until the watchdog, a difference on a descriptor beat
   does not read the descriptor again, and beyond the skids a Q unit has no
-  second branch. The flip-build cases `flip_rdma_r_data`,
-  `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id` and `rdma_pair_stuck_fatal`
-  have not been run.
+  second branch. The R-skid flip cases (`flip_rdma_r_data`,
+  `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id`) pass on the hierarchical
+  flip build, with every assertion turned off for 32 cycles from the flip,
+  because Verilator ignores the scope of `$assertoff`.
+- `rdma_pair_stuck_fatal` fails (`make top-inject-hier`): with the read
+  DMA's shadow input held high, the job goes fatal at the third mismatch,
+  but the read-DMA pair then reports a class 4 event every 24 cycles, no
+  completion record is written and the ring poll times out. The fault is a
+  force on a port that Verilator may inline, so part of this may come from
+  the testbench; it has not been traced.
 - The read DMA counts its recoveries per fill, and the third recovery that
   finds the same fill open is fatal (`rdma_fill_rec_fatal` passes, with
   fills of the other stream completing between the attempts). The stuck
@@ -204,8 +210,8 @@ target, or a weakness found by a test, a review or by reasoning.
   state's C, so it covers the O bank's read path up to the normalizer; a
   fault in C or A itself only fails the check, which re-drains three times
   and ends the job FATAL. Its unit tests plant O flips on the drain read
-  (`norm_pair`); the top-level flip case `flip_o_read_drain` has not been
-  run and its trigger is an estimate.
+  (`norm_pair`), and the top-level flip case `flip_o_read_drain` passes
+  (`make top-inject-hier`).
 - Checksum tolerances (Numerics, Tolerance derivation and False-alarm
   stress): the count of places where a score row can flush exceeds 2^10
   from d = 112, so the absolute term 2^-116 rests there on the stress run
@@ -225,7 +231,8 @@ target, or a weakness found by a test, a review or by reasoning.
   adders has not been measured.
 - The full 2,000 + 500 campaign has not been run on the new population
   (every stored bit that synthesizes to a flop, array elements included,
-  945,774 bits) and the new busy flop job. The figures in the table come
+  1,014,009 bits in 38,043 flops and array elements on this tree) and the
+  new busy flop job. The figures in the table come
   from an earlier tree with the old population (529 of 2,500 runs, 2 silent
   corruptions past the bound, worst recovery 1,921 cycles and 6.08 key
   tiles). Numerics gives no bound for LSE or the record, so the campaign
@@ -282,11 +289,13 @@ target, or a weakness found by a test, a review or by reasoning.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
   speed; that comparison failed on several seeds before the tile-sum adders
   and has been run since on the seed CI uses only.
-- Flip-build cases (`make top-inject`, not in `make test`) listed in
-  `dv/known_failures.txt`: `top_flip_tile_sum` and `top_flip_bias_row_dest`
-  now trigger on a live accumulator cycle and on a part-received bias burst,
-  and `top_flip_bias_read_addr` is new; none of them has been run on this
-  tree.
+- Flip-build cases (`make top-inject-hier`, not in `make test`): every
+  case that can run on the hierarchical flip build passes on this tree but
+  `rdma_pair_stuck_fatal`. The five PE-accumulator cases
+  (`flip_score_acc_exp`, `flip_score_acc_low`, `flip_out_acc_exp`,
+  `flip_out_acc_low`, `flip_long_late_acc`) flip flops inside the PE
+  blocks, which that build keeps hierarchical, and need the flattened build
+  of `make top-inject`, which has not been run on this tree.
 - Files above about 600 lines counted in full, each with fewer lines of
   logic: `rzf_rdma.v`, `rzf_rdma_issue.v`, `rzf_spad.v`, `rzf_regs.v`,
   `rzf_jobq_ctrl.v`, `rzf_seq_pair.v`, `rzf_norm.v`, `rzf_norm_pair.v`,
