@@ -78,10 +78,10 @@ checksum columns, the output check and all five lockstep pairs.
 | --- | --- | --- | --- |
 | sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.2% / 92.2% | 85% | `make top-perf-full` |
 | the same at d = 64 | 76.4% / 74.6% (missed from doorbell to completion; both rows on an earlier tree, not run again) | 75% | `make top-perf-full` |
-| steady-state throughput, d = 128, short CI case | 87.6% / 86.6% | 85% | `make top-perf` (also in `make test`) |
-| the same at d = 64 | 71.1% / 69.5% (missed) | 75% | `make top-perf` (also in `make test`) |
-| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.0% / 85.0%, 63.1% / 61.5% (on an earlier tree) | none | `make top-perf` (also in `make test`) |
-| d = 64 short case: mean and largest cycles from a slice's issue to its commit, against the 128 cycles of eight slice periods; share of cycles the sub-block scoreboard holds the issue point | 167.5 and 222; 19.3% | none | `make top-perf` (cycle accounting) |
+| steady-state throughput, d = 128, short CI case | 86.9% / 85.9% | 85% | `make top-perf` (also in `make test`) |
+| the same at d = 64 | 70.7% / 69.0% (missed) | 75% | `make top-perf` (also in `make test`) |
+| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.0% / 85.0%, 62.7% / 61.1% | none | `make top-perf` (also in `make test`) |
+| d = 64 short case: mean and largest cycles from a slice's issue to its commit, against the 128 cycles of eight slice periods; share of cycles the sub-block scoreboard holds the issue point | 168.5 and 222; 19.2% | none | `make top-perf` (cycle accounting) |
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
@@ -219,13 +219,14 @@ target, or a weakness found by a test, a review or by reasoning.
   few roundings of 2^128 can overflow `ss` while `cs` and `ca` stay finite,
   which fails the check without a fault; this was found by reasoning and
   has not been built as a test input.
-- Throughput at d = 64 misses 75%: `top_perf_ci_d64` reaches 71.1% by the
-  counters and 69.5% from doorbell to completion, and the full-size run of
+- Throughput at d = 64 misses 75%: `top_perf_ci_d64` reaches 70.7% by the
+  counters and 69.0% from doorbell to completion (0.4 points less since
+  fills and drains wait four cycles for their comparison), and the full-size run of
   `make top-perf-full` reached 76.4% and 74.6% on an earlier tree (not run
   again). The cycle accounting of `make top-perf` shows the cause: a slice
-  takes 167.5 cycles on average from issue to commit, against the 128
+  takes 168.5 cycles on average from issue to commit, against the 128
   cycles that eight sub-blocks give it at d = 64, and the sub-block
-  scoreboard holds the issue point in 19.3% of the cycles (Verification,
+  scoreboard holds the issue point in 19.2% of the cycles (Verification,
   Cycle accounting). The architectural fix, a further copy of the state a
   slice writes, has not been built. The cost of the two-stage tile-sum
   adders has not been measured.
