@@ -20,7 +20,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
+# At 0.55 the output PE placed and routed globally, then failed in detailed
+# routing, so cells are spread further to leave the router more room
+export PLACE_DENSITY ?= 0.45
 export HOLD_SLACK_MARGIN ?= 10
 
 # Scratchpad macros from the platform's fakeram
