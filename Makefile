@@ -286,6 +286,20 @@ GATE_UNITS ?=
 gate:
 	@$(PYTHON) syn/gate/gate.py --build $(GATE_DIR) --case $(GATE_CASE) $(GATE_UNITS)
 
+# One unit's netlist in the default top build, on a fault-free case and two
+# recovery cases (GATE_UNIT without its rzf_ prefix). Not part of CI.
+GATE_UNIT ?= commit
+GATE_TOP_CASES ?= d32,inj_score_check,ls_seq_cmp_commit
+
+.PHONY: gate-top
+gate-top:
+	@$(PYTHON) syn/gate/gate.py --build $(GATE_DIR) --case $(GATE_TOP_CASES) rzf_$(GATE_UNIT)
+
+# The flop race of the vendor's models in Verilator, on a chain of three flops
+.PHONY: gate-flops
+gate-flops:
+	@syn/gate/flop_chain.sh $(GATE_DIR)/flop_chain
+
 synth-unit: synth-unit-pe
 	@syn/exp2/run.sh $(BUILD)/syn_exp2
 

@@ -14,6 +14,7 @@ import types
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 UNITS_FILE = ROOT / "syn" / "gate" / "units.txt"
 WAIVERS = ROOT / "syn" / "gate" / "cells.vlt"
+FLOPS = ROOT / "syn" / "gate" / "flops.v"
 RESET_CYCLES = 4
 AFTER_RESET_CYCLES = 8
 MIN_FREE_GB = 6
@@ -50,6 +51,22 @@ def cell_models():
     if len(files) < 6 or not all(path.is_file() for path in files):
         raise RuntimeError(f"ASAP7 cell models missing under {folder}")
     return [str(path) for path in files]
+
+
+def verilator_cells(cells, gates):
+    """The cell models for Verilator: the vendor's, with the sequential file replaced by the functional
+    flop models of flops.v. A netlist that uses a sequential cell without such a model is refused."""
+    sequential = [path for path in cells if "_SEQ_" in pathlib.Path(path).name]
+    if len(sequential) != 1:
+        raise RuntimeError(f"expected one sequential cell file, found {len(sequential)}")
+    vendor = set(re.findall(r"^module (\w+)", pathlib.Path(sequential[0]).read_text(), re.M))
+    modelled = set(re.findall(r"^module (\w+)", FLOPS.read_text(), re.M))
+    for gate in gates:
+        used = set(re.findall(r"^\s*(\w+_ASAP7_75t_R)\s", gate.read_text(), re.M))
+        missing = sorted((used & vendor) - modelled)
+        if missing:
+            raise RuntimeError(f"{gate.name} uses {', '.join(missing)}, which flops.v does not model")
+    return [path for path in cells if path not in sequential] + [str(FLOPS)]
 
 
 def rtl_file(unit):
@@ -328,20 +345,28 @@ def edited_copy(name, original, text, folder):
 
 
 def gate_testbench(unit, out, tb_files):
-    """The testbench, with every write into the unit's internals (an injection hook) turned into a fatal
-    error, because the netlist has no such variables. Returns the files and the hooks replaced."""
+    """The testbench, with every read or write of the unit's internals (the injection hooks) turned into
+    a fatal error, because the netlist has no such variables. A hook is either a case item of one
+    statement ("name": statement;) or an assignment. Returns the files and the hooks replaced."""
     files = []
     hooks = []
     for name in tb_files:
         original = text = (ROOT / name).read_text()
         for path in unit.reach:
-            target = re.compile(rf"(u_dut\.{re.escape(path)}\.[\w.\[\]+\-*: ]*?)\s*(?:\^=|\|=|&=|=(?!=))[^;]*;")
+            inside = rf"u_dut\.{re.escape(path)}\."
+            item = re.compile(rf'^([ \t]*"\w+":)[ \t]*([^;\n]*{inside}[^;\n]*);', re.M)
+            target = re.compile(rf"({inside}[\w.\[\]+\-*: ]*?)\s*(?:\^=|\|=|&=|=(?!=))[^;]*;")
 
-            def hook(match):
+            def stop(match):
                 hooks.append(f"{pathlib.Path(name).name}: {match.group(1).strip()}")
-                return f'$fatal(1, "GATE {unit.name}: no write into the netlist");'
+                return f'$fatal(1, "GATE {unit.name}: no access into the netlist");'
 
-            text = target.sub(hook, text)
+            def stop_item(match):
+                hooks.append(f"{pathlib.Path(name).name}: {match.group(2).strip()}")
+                return f'{match.group(1)} $fatal(1, "GATE {unit.name}: no access into the netlist");'
+
+            text = item.sub(stop_item, text)
+            text = target.sub(stop, text)
             if re.search(rf"u_dut\.{re.escape(path)}\.", text):
                 raise RuntimeError(f"{name} still reaches into u_dut.{path}")
         files.append(edited_copy(name, original, text, out / "tb"))
@@ -374,20 +399,25 @@ def build_top(pairs, cells, out, config, verilator, log):
         tb_files, hooks = gate_testbench(unit, out, tb_files)
         notes += [f"bind left out: {text}" for text in dropped] + [f"testbench hook disabled: {text}" for text in hooks]
     gates = [gate for _, gate in pairs]
+    cells = verilator_cells(cells, gates)
     obj = out / "obj"
     command = [
         verilator, "--binary", "--timing", "--assert", "--x-initial", "unique", "--timescale", "1ns/1ps",
-        "--build-jobs", "2", "--Mdir", str(obj), "--top-module", run_top.TB_TOP,
+        "--Mdir", str(obj), "--top-module", run_top.TB_TOP,
         f"-GRZF_HAS_FP8={flags['fp8']}", f"-GRZF_HAS_BIAS={flags['bias']}",
-        f"-GRZF_HAS_SAFETY={flags['safety']}", "--hierarchical", "dv/tb/tb_hier.vlt", str(WAIVERS),
-        "-Wno-SPECIFYIGN", "-Wno-UNOPTFLAT",
+        f"-GRZF_HAS_SAFETY={flags['safety']}",
+    ] + run_top.compile_options() + [
+        "--hierarchical", "dv/tb/tb_hier.vlt", str(WAIVERS), "-Wno-SPECIFYIGN", "-Wno-UNOPTFLAT",
     ] + arguments + checkers + [str(gate) for gate in gates] + cells + tb_files
+    key = " ".join(command)
+    command[1:1] = ["--build-jobs", str(run_top.build_jobs())]
     binary = obj / f"V{run_top.TB_TOP}"
-    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + gates + [WAIVERS]
+    inputs = [path for folder in dirs for path in folder.glob("*.v*")] + gates + [WAIVERS, FLOPS]
+    inputs += list((ROOT / "rtl" / "include").glob("*.vh")) + [ROOT / "dv" / "tb" / "tb_hier.vlt"]
     inputs += [ROOT / name for name in run_top.TB_FILES] + [ROOT / "dv" / "checkers" / pathlib.Path(name).name
                                                           for name in checkers]
     stamp = out / "command"
-    if binary.is_file() and stamp.is_file() and stamp.read_text() == " ".join(command) \
+    if binary.is_file() and stamp.is_file() and stamp.read_text() == key \
             and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs):
         return binary, notes
     wait_for_memory(log)
@@ -395,21 +425,29 @@ def build_top(pairs, cells, out, config, verilator, log):
     stamp.unlink(missing_ok=True)
     if log_run(command, out / "build.log", cwd=ROOT) != 0 or not binary.is_file():
         raise RuntimeError(f"testbench build failed, see {out / 'build.log'}")
-    stamp.write_text(" ".join(command))
+    stamp.write_text(key)
     notes.append(f"testbench built in {time.monotonic() - start:.0f} s")
     return binary, notes
 
 
-def run_top_case(unit, binary, out, case_name, timeout):
+def run_top_cases(binary, out, case_names, timeout, log):
+    """Each case on the gate build, checked against the model as make test checks it."""
     import run_top
 
-    entries = [entry for suite in ("directed", "ci") for entry in run_top.load_cases(suite)
-               if entry["name"] == case_name]
-    if not entries:
-        raise RuntimeError(f"no top-level case {case_name}")
+    known = {entry["name"]: entry for suite in ("directed", "ci") for entry in run_top.load_cases(suite)}
+    missing = [name for name in case_names if name not in known]
+    if missing:
+        raise RuntimeError(f"no top-level case {' '.join(missing)}")
     args = types.SimpleNamespace(dut=[], timeout=timeout)
-    case, outcome = run_top.run_case(entries[0], binary, out / "cases", args)
-    return outcome.passed, [outcome.summary_line(case)] + outcome.details[:12]
+    passed = True
+    lines = []
+    for name in case_names:
+        case, outcome = run_top.run_case(known[name], binary, out / "cases", args)
+        summary = outcome.summary_line(case)
+        log(f"    {summary}")
+        passed = passed and outcome.passed
+        lines += [summary] + [f"    {detail}" for detail in outcome.details[:12]]
+    return passed, lines
 
 
 # ----------------------------------------------------------------------------
@@ -452,11 +490,11 @@ def check_unit(unit, args, cells, log):
 
     def top():
         binary, notes = build_top([(unit, netlist["gate"])], cells, out, "full", args.verilator, log)
-        passed, lines = run_top_case(unit, binary, out, args.case, args.timeout)
+        passed, lines = run_top_cases(binary, out, args.cases, args.timeout, log)
         return passed, notes + lines
 
-    step(f"top {args.case}", top)
-    results["top"] = results.pop(f"top {args.case}")
+    step(f"top {' '.join(args.cases)}", top)
+    results["top"] = results.pop(f"top {' '.join(args.cases)}")
     return results, netlist["gate"]
 
 
@@ -467,12 +505,12 @@ def check_together(pairs, args, cells, log):
     start = time.monotonic()
     try:
         binary, notes = build_top(pairs, cells, out, "full", args.verilator, log)
-        passed, lines = run_top_case(None, binary, out, args.case, args.timeout)
+        passed, lines = run_top_cases(binary, out, args.cases, args.timeout, log)
         lines = notes + lines
     except (RuntimeError, ValueError, OSError, subprocess.SubprocessError) as error:
         passed, lines = False, [f"could not run: {error}"]
     names = " ".join(unit.name for unit, _ in pairs)
-    text = f"together ({names}) top {args.case} {'PASS' if passed else 'FAIL'} ({time.monotonic() - start:.0f} s)"
+    text = f"together ({names}) top {' '.join(args.cases)} {'PASS' if passed else 'FAIL'} ({time.monotonic() - start:.0f} s)"
     log(text)
     for line in lines:
         log(f"    {line}")
@@ -484,13 +522,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="*", help="units of syn/gate/units.txt (default: all)")
     parser.add_argument("--build", default=str(ROOT / "build" / "gate"))
-    parser.add_argument("--case", default="d32", help="the top-level case (default d32)")
+    parser.add_argument("--case", default="d32",
+                        help="top-level cases, comma separated, on one build (default d32)")
     parser.add_argument("--no-top", action="store_true", help="synthesis and the X check only")
     parser.add_argument("--together", action="store_true",
                         help="one top-level case with every unit's netlist at once, not one per unit")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for the top-level case")
     args = parser.parse_args()
+    args.cases = [name for name in args.case.split(",") if name]
+    if not args.cases:
+        print("gate FAILED: no top-level case given")
+        return 1
 
     known = read_units()
     names = args.units or list(known)
@@ -526,7 +569,7 @@ def main():
         return "not run" if value is None else "PASS" if value else "FAIL"
 
     together = " (all at once)" if args.together else ""
-    table = [f"{'unit':16} {'synth':8} {'xcheck':8} top {args.case}{together}"]
+    table = [f"{'unit':16} {'synth':8} {'xcheck':8} top {' '.join(args.cases)}{together}"]
     table += [f"{name:16} {word(r['synth']):8} {word(r['xcheck']):8} {word(r['top'])}" for name, r in rows]
     (build / ("summary_together.txt" if args.together else "summary.txt")).write_text("\n".join(table) + "\n")
     print("\n".join(table))
