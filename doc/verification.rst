@@ -1824,6 +1824,88 @@ failed). Alone (``SYN_TOP=rzf_spad_banks``), the banks then have 12.7 ps of
 slack, from ``init_busy`` to ``inj_bank_hit``, and no module misses. The
 scrub-result path of ``rzf_spad`` has not been run again.
 
+Layout
+------
+
+``make pnr`` places and routes single units with the stock
+OpenROAD-flow-scripts flow (OpenROAD 26Q2) on the ASAP7 platform, one unit
+after another. The units are those of ``syn/pnr/units.txt`` and
+``PNR_UNITS`` picks some of them. The flow reads the RTL itself with
+``read_slang``, so it does not use the netlists of the previous section.
+Every unit gets its own folder under ``$(BUILD)/pnr`` and two router
+threads (``PNR_CORES``). The target needs ``FLOW_HOME`` and is not part of
+CI.
+
+=========================== ==================================================
+setting                     value
+=========================== ==================================================
+clock                       2,083 ps (480 MHz), setup at the slow corner (WC),
+                            hold at the slow and the fast corner (BC)
+ports                       input and output delay of 30% of the period
+                            (624.9 ps) for setup and 5% (104.2 ps) for hold,
+                            the reset included
+core utilization            40% (30% for a unit with RAM macros)
+placement density           0.45
+routing layers              M2 to M7, the clock from M4 (platform defaults)
+hold margin                 10 ps
+=========================== ==================================================
+
+After the flow, ``syn/pnr/corners.tcl`` loads the routed design with its
+extracted parasitics and reports the worst setup and hold slack at both
+corners, and ``syn/pnr/report.py`` prints a table of the cells, the
+violations left by the detailed router and the four slacks. A unit fails
+when a log or report is missing, when detailed routing did not complete,
+when the router leaves a violation or when a slack is negative.
+
+Output PE
+~~~~~~~~~
+
+The output PE (``rzf_out_pe``) is the only unit that has been through the
+flow. The first run, at a placement density of 0.55, had a worst setup
+slack of +140.37 ps after clock tree synthesis and +94.17 ps after global
+routing, and then failed in detailed routing, so it has no routed result.
+The logs of that run were not kept, and the message on which the router
+stopped is not known.
+
+The second run, with the placement density lowered to 0.45 and every
+other setting as before, routed without a violation
+(``make pnr PNR_UNITS=out_pe``, two threads). Global routing used 11.5% of
+the routing resources, almost all of it on M2 and M3, with no overflow.
+The detailed router began with 2,487 violations, about half of them
+end-of-line rules on M2, and was clean after its fourth iteration. It took 47 minutes and 3.3 GB on a machine that was loaded far
+beyond its eight cores. Because the first run's log is lost, we cannot
+say that its router stopped for the same reason, only that the second run
+got past it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - item
+     - slow corner (WC)
+     - fast corner (BC)
+   * - worst setup slack, routed
+     - +128.1 ps
+     - +842.9 ps
+   * - worst hold slack, routed
+     - +52.3 ps
+     - +30.8 ps
+   * - worst setup slack after clock tree synthesis
+     - +157.52 ps
+     -
+   * - worst setup slack after global routing
+     - +99.00 ps
+     -
+   * - router violations left
+     - 0
+     -
+
+The routed slacks are those of ``syn/pnr/corners.tcl`` with the extracted
+parasitics. The routed block has 24,770 cells, of which 14,352 are fill
+and 593 tap cells. The logic takes 1,157 um^2 (41% of the core), with 293
+flops and 501 buffers added for timing. No other unit of
+``syn/pnr/units.txt`` has been through the flow.
+
 Gate-level simulation
 ---------------------
 
@@ -1873,12 +1955,30 @@ instance passes values other than those it was synthesized for.
 Cell models
 ~~~~~~~~~~~
 
-Both simulators read the platform's cell models unchanged (``*RVT*.v`` and
-``empty.v`` under ``platforms/asap7/verilog/stdcell``), so no mapping of
-the cells to plain assignments is needed. Verilator 5.052 reads their UDP
-tables and ignores their specify blocks. A small bench of the reset flop
-``DFFASRHQNx1`` and a NAND gate gave the same values in Verilator and
-Icarus. Verilator warns about every specify block while parsing, before a
+Icarus reads the platform's cell models unchanged (``*RVT*.v`` and
+``empty.v`` under ``platforms/asap7/verilog/stdcell``). Verilator 5.052
+reads the combinational ones unchanged too, but not the flops. It
+compiles the sequential UDP of the vendor's flop models without an error,
+but it updates the UDP's output in the active region, like a blocking
+assignment. A flop whose D comes from another flop therefore takes that
+flop's new value on the same edge. A chain of three ``DFFASRHQNx1`` cells
+with inverters between them shows it: Verilator shifted a bit through all
+three flops in one cycle and differed from an RTL shift register in 31 of
+40 cycles, and Icarus matched it in every cycle (``make gate-flops``). A
+bench of a single flop does not show the race.
+
+The gate build of the top level therefore reads ``syn/gate/flops.v`` in
+place of the vendor's sequential file. It models each of the platform's
+flops (``DFFASRHQNx1``, ``DFFHQNx1`` to ``x3``, ``DFFHQx4`` and the
+negative-edge ``DFFLQN`` and ``DFFLQx4`` cells) as an ``always`` block
+with a nonblocking assignment. The build stops when a netlist uses any
+other sequential cell of the platform (a latch, clock gate or scan flop),
+because it has no model of that cell. With these models the chain bench
+matches the RTL in every cycle in Verilator. ``make gate-flops`` runs the
+chain bench in the three builds and fails unless Icarus and the functional
+models match in every cycle.
+
+Verilator warns about every specify block while parsing, before a
 configuration file applies, and about the netlists' bit-level false loops
 (``UNOPTFLAT``) in spite of a file waiver, so the gate build turns these
 two warnings off on its command line. ``syn/gate/cells.vlt`` waives the
@@ -1902,10 +2002,33 @@ RTL build.
 * A checker bound into the unit itself stays when it connects only the
   unit's ports and parameters. One that reads internal signals is left out,
   and the result lists it.
-* The testbench's injection hooks that write into the job queue's flops
-  (the bit flips of the inject suite) have nothing to write in a netlist.
-  The gate build compiles a copy of the testbench in which they call
-  ``$fatal`` instead. The case does not use them.
+* The testbench's injection hooks that read or write a unit's internal
+  registers have nothing to reach in a netlist. These are the bit flips of
+  the inject suite into the job queue's flops, and the lockstep flips of
+  the commit head in both copies of the commit unit
+  (``u_seq.u_main_commit`` and ``u_seq.g_pair.u_shadow_commit``).
+  ``syn/gate/units.txt`` lists these paths per unit, and the gate build
+  compiles a copy of the testbench in which every such hook calls
+  ``$fatal`` instead. None of the cases below uses them.
+
+``make gate-top`` runs several cases on one gate build of one unit:
+``GATE_UNIT`` names the unit without its ``rzf_`` prefix (``commit`` by
+default) and ``GATE_TOP_CASES`` gives the cases, comma separated. The
+default cases are ``d32`` (no fault), ``inj_score_check`` (a checksum
+mismatch in the score array, one slice rolled back and run again) and
+``ls_seq_cmp_commit`` (a lockstep mismatch of the sequencer pair while
+slices commit, with recovery). Each is checked exactly as ``make test``
+checks it, against the reference model, byte for byte. The commit unit is the default
+because it is small, it sits in the path of every slice and every
+rollback, and its netlist takes the place of both copies of the lockstep
+pair, whose outputs are compared. Every checker bound into it
+connects only its ports and stays in the gate build. The job queue, the
+other small control unit, loses its checker there. The target also
+repeats the synthesis and reset steps of the unit, which take about two
+minutes for the commit unit. Like ``make gate``, it is not part of CI.
+The gate build uses the same Verilator output split and ``-O1`` model
+compile as the RTL testbench build, and ``RZF_BUILD_JOBS`` sets its
+compile jobs.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -1985,19 +2108,58 @@ No control output of any unit was left X. The fault manager missed its 2,083 ps 
 by 53 ps in its unit synthesis (before placement), which does not affect
 this check.
 
-The top-level case has not been run to the end for any unit. The gate
-build of ``rzf_commit`` for ``d32`` verilated without errors, with the
-netlist in place of the RTL and every checker kept, but its process ended
-during the C++ compile of the testbench, which had taken more than 25
-minutes on a machine loaded far beyond its eight cores. A second attempt
-could not have finished in the time left and was stopped while it waited
-for memory. The top-level step of ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``,
-``rzf_regs``, ``rzf_score_pe`` and ``rzf_out_pe`` has not been run.
-``syn/gate/gate.py --together`` builds one testbench with every netlist
-given, as a shorter way to run them all, and it has not been run either.
-In a dry run of the file preparation, these binds into the units are left
-out of the gate build, because they read internal signals:
-``rzf_fault_chk`` (the localparam ``RZF_FLUSH_SETTLE``), ``rzf_jobq_chk``
-(``run_loaded``, ``run_double``) and ``rzf_regs_chk`` (``irq_status``,
-``irq_enable``, ``fault_status``). ``rzf_axil_chk`` connects only ports
-and stays.
+The commit unit's netlist has been run in the top level
+(``make gate-top``, ``RZF_BUILD_JOBS=2``), in place of both copies of the
+sequencer pair's commit unit, with every checker kept. The testbench build
+took 633 s with the hierarchical blocks from the compiler cache. The
+first build, with an empty cache, took 1,802 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - case
+     - result
+     - cycles
+     - notes
+   * - ``d32``
+     - pass
+     - 1,445
+     - every byte as the model's, error 0.581 of the bound
+   * - ``inj_score_check``
+     - pass
+     - 2,194
+     - one rollback, every byte as the model's, error 0.539 of the bound
+   * - ``ls_seq_cmp_commit``
+     - fail
+     - none
+     - ``a_release_compared`` of the sequencer pair's fill release checker
+       fires about 40 cycles after the injected mismatch. The job never
+       completes.
+
+The failure of ``ls_seq_cmp_commit`` is the same with three other
+simulator seeds. The case is not in the list of failing tests for the RTL
+build, but it has not been run on the RTL build of this tree next to the
+gate build, so whether the netlist or the case is at fault is open. It is
+listed in ``dv/known_failures.txt``. Run alone in Icarus against its RTL on
+4,000 cycles of random inputs (the rare job start, clear, flush and reload
+inputs asserted in one cycle of 128, no record flips), the commit
+unit's netlist gave the same outputs as the RTL in every cycle. That bench
+is not part of the repository.
+
+The first gate build, with the vendor's flop models in Verilator, failed
+``d32``, ``inj_score_check`` and ``ls_seq_cmp_commit`` alike on
+``a_head_outputs`` of the commit checker, early in the first job. That is
+the flop race described under Cell models, not a fault of the netlist.
+
+The top-level step of ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``,
+``rzf_regs``, ``rzf_score_pe`` and ``rzf_out_pe`` has not been run, and
+neither has ``syn/gate/gate.py --together``. The testbench reads and
+writes registers inside the sequencer through the lockstep hooks, so
+``syn/gate/units.txt`` lists those paths for ``rzf_seq`` as for the commit
+unit, but no gate build of the sequencer has been made. In a dry run of the
+file preparation, these binds into the units are left out of the gate
+build, because they read internal signals: ``rzf_fault_chk`` (the
+localparam ``RZF_FLUSH_SETTLE``), ``rzf_jobq_chk`` (``run_loaded``,
+``run_double``) and ``rzf_regs_chk`` (``irq_status``, ``irq_enable``,
+``fault_status``). ``rzf_axil_chk`` connects only ports and stays.
