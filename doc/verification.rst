@@ -1935,8 +1935,8 @@ needs ``FLOW_HOME`` and is not part of CI.
      - the unit's netlist alone, reset from X (below)
    * - top
      - Verilator 5.052
-     - one top-level case (``d32`` unless ``GATE_CASE`` names another) with
-       the netlist in place of the unit's RTL
+     - top-level cases (``d32`` unless ``GATE_CASE`` names others, comma
+       separated) with the netlist in place of the unit's RTL
 
 ``GATE_UNITS`` picks some of the units. Each unit writes
 ``result.txt`` in its folder under ``$(BUILD)/gate``, and the run ends with

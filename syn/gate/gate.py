@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level check of synthesized units: reset from X in Icarus, and one top-level case with the unit's netlist."""
+"""Gate-level check of synthesized units: reset from X in Icarus, and top-level cases with the unit's netlist."""
 
 import argparse
 import os
