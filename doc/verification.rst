@@ -1872,8 +1872,9 @@ other setting as before, routed without a violation
 (``make pnr PNR_UNITS=out_pe``, two threads). Global routing used 11.5% of
 the routing resources, almost all of it on M2 and M3, with no overflow.
 The detailed router began with 2,487 violations, about half of them
-end-of-line rules on M2, and was clean after its fourth iteration. It took 47 minutes and 3.3 GB on a machine that was loaded far
-beyond its eight cores. Because the first run's log is lost, we cannot
+end-of-line rules on M2, and was clean after its fourth iteration. It
+took 47 minutes and 3.3 GB on a machine that was loaded far beyond its
+eight cores. Because the first run's log is lost, we cannot
 say that its router stopped for the same reason, only that the second run
 got past it.
 
