@@ -2135,14 +2135,14 @@ first build, with an empty cache, took 1,802 s.
      - fail
      - none
      - ``a_release_compared`` of the sequencer pair's fill release checker
-       fires about 40 cycles after the injected mismatch. The job never
-       completes.
+       fires about 40 cycles after the injected mismatch, and the job never
+       completes, as in the RTL build
 
 The failure of ``ls_seq_cmp_commit`` is the same with three other
-simulator seeds. The case is not in the list of failing tests for the RTL
-build, but it has not been run on the RTL build of this tree next to the
-gate build, so whether the netlist or the case is at fault is open. It is
-listed in ``dv/known_failures.txt``. Run alone in Icarus against its RTL on
+simulator seeds, and the RTL build of the same tree fails the case in the
+same way, on the same assertion in the same cycle (``dv/tests/run_top.py
+ls_seq_cmp_commit``). It is therefore not a fault of the netlist. The gate
+run of the case is listed in ``dv/known_failures.txt``. Run alone in Icarus against its RTL on
 4,000 cycles of random inputs (the rare job start, clear, flush and reload
 inputs asserted in one cycle of 128, no record flips), the commit
 unit's netlist gave the same outputs as the RTL in every cycle. That bench
