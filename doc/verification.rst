@@ -2131,6 +2131,12 @@ first build, with an empty cache, took 1,802 s.
      - pass
      - 2,194
      - one rollback, every byte as the model's, error 0.539 of the bound
+   * - ``inj_rollback_fault``
+     - pass
+     - 2,581
+     - a second fault during the first rollback, two recoveries and one
+       refetch, every byte as the model's, error 0.618 of the bound (run
+       alone with ``GATE_TOP_CASES=inj_rollback_fault``)
    * - ``ls_seq_cmp_commit``
      - fail
      - none
