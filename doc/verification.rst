@@ -2134,8 +2134,8 @@ first build, with an empty cache, took 1,802 s.
    * - ``inj_rollback_fault``
      - pass
      - 2,581
-     - a second fault during the first rollback, two recoveries and one
-       refetch, every byte as the model's, error 0.618 of the bound (run
+     - a score checksum fault, then a softmax pair mismatch after the
+       first fault event, two recoveries and one refetch, every byte as the model's, error 0.618 of the bound (run
        alone with ``GATE_TOP_CASES=inj_rollback_fault``)
    * - ``ls_seq_cmp_commit``
      - fail
