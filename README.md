@@ -94,10 +94,12 @@ checksum columns, the output check and all five lockstep pairs.
 | CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,009 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 182 cycles and 0.81 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
-| O and its checksum rescale by the same alpha (output array control, P buffer, checksum column) | not proved: `abc pdr` reports the property reachable at frame 24, trace not analysed | proved | `make formal` (`out_alpha`) |
+| O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
 | line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.7% of 6,627 line points and 99.5% of 2,038 branch points as Verilator counts them, over 48 unit tests and 178 top-level cases (no exclusions; read with `scripts/coverage.py` from the coverage data of a `.ci/run` on this tree); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` |
 | false-alarm stress of the score, output and drain checks' arithmetic (model): checks, false alarms, worst margin | 1,000,512, 0, 0.465 | no false alarm | `make model-stress` |
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
+| the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
+| gate level: seven units synthesized alone come out of reset from X in Icarus; the commit unit's netlist in place of both commit copies in the top level, with functional flop models, bit-exact on `d32`, `inj_score_check` and `inj_rollback_fault` | 7 of 7; 3 of 4 cases (`ls_seq_cmp_commit` failed there on the release-queue checker since fixed, not run again) | every unit and case | `make gate`, `make gate-top GATE_UNIT=commit` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
@@ -246,16 +248,20 @@ target, or a weakness found by a test, a review or by reasoning.
   accumulators. The read DMA, which missed by 185.1 ps, now meets it with
   44.1 ps to spare (the unpacker 155.0 ps) after the unpacker took its own
   copy of the one-hot ID. In its own synthesis the fault manager has
-  113.1 ps of slack after its escalation compare was taken from flops. Paths between modules are covered only by the port budgets.
+  113.1 ps of slack after its escalation compare was taken from flops.
+  Paths between modules are covered only by the port budgets. Whole-design
+  synthesis has been tried twice (the first gave -3,533.8 ps, the second
+  ran out of memory), so the miss is listed here with that figure.
 - Layout: `make pnr` runs the stock OpenROAD flow unit by unit. The score
-  PE is routed (see Measured results); the output PE's run ended in
-  detailed routing after +140.37 ps worst setup slack after clock-tree
-  synthesis and +94.17 ps after global routing, with no routed result.
-- Gate level: `make gate` synthesizes seven units (`rzf_commit`,
-  `rzf_fault`, `rzf_seq`, `rzf_jobq`, `rzf_regs`, `rzf_score_pe`,
-  `rzf_out_pe`) and each comes out of reset from X in Icarus (Verification,
-  Gate-level simulation); its top-level step, a case with the netlist in
-  place of the unit's RTL, has not been run for any unit.
+  PE and the output PE are routed (see Measured results; the output PE on
+  its second run, at a lower placement density, after the first ended in
+  detailed routing with its log lost). No other unit has been laid out.
+- Gate level: the top-level step (`make gate-top`) has been run for the
+  commit unit only. Verilator 5.052 updates the output of the platform's
+  flop models in the same clock edge, so a flop fed by another flop takes
+  the new value early (`make gate-flops` shows it), and the top-level gate
+  build uses functional flop models of our own (`syn/gate/flops.v`); the
+  build refuses a netlist with a latch, clock gate or scan flop.
 - The stale-epoch proof (`rdma_wr`) assumes three rules of the planners
   and the unpacker, which `rzf_rdma_wr_chk` asserts in simulation. The
   `out_alpha` proofs black-box the array datapaths and assume that P rows
@@ -270,13 +276,16 @@ target, or a weakness found by a test, a review or by reasoning.
   The mutant step was not reached in that run; the seven rows whose lines
   moved this round were run alone and all were killed. It has not been run
   on a two-core machine.
-- Top-level cases listed in `dv/known_failures.txt` because of a bound
-  checker, not the design: `ls_seq_sweep_before_drain` (the commit
-  checker watches the main copy's own commits and cannot undo one that the
-  sequencer pair dropped at its mismatch, so it fires when the reload
-  issues that slice again), and `esc_sum_seq_sum_fatal` and
-  `esc_three_kinds_three_tiles` until they have run on this tree with the
-  release-queue checker that clears after a reload. The softmax commit
+- Top-level cases listed in `dv/known_failures.txt`:
+  `ls_seq_sweep_before_drain` (the commit checker watches the main copy's
+  own commits and cannot undo one that the sequencer pair dropped at its
+  mismatch, so it fires when the reload issues that slice again; with that
+  assertion only printing, the case ends exact with 249 lost cycles),
+  `esc_sum_seq_sum_fatal` (`rzf_seq_chk` `a_idle_quiet` fires about 23
+  cycles after the fatal indication, not traced, so the fatal end is not
+  shown for a sequencer-pair mismatch as the second failure of a tile) and
+  `ls_seq_shadow_fill` (its trigger waits for the first slice issue, when
+  no read is outstanding, so it misses its landing). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
   softmax pipeline moving as a whole; the Softmax unit page names no
   stage-valid signal.
@@ -285,6 +294,9 @@ target, or a weakness found by a test, a review or by reasoning.
   assumes the wiring from the sequencer to the replay unit as read from
   the RTL, and that of row 57 compares the release queue's data only while
   its valid is high.
+- `rzf_reload_rec` repeats the SECDED word-record structure of
+  `rzf_commit_rec` (decoders per word, correction write-back) instead of
+  sharing one module (`duplicates --change`).
 - The three FP32 adders (`rzf_rdma_add`, `rzf_acc_add`, `rzf_fp32_add`) stay
   separate; their headers say why.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
