@@ -59,7 +59,7 @@ page per unit in `doc/units/`.
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
 | score checksum columns and output checksum column with their row checks | built, unit and top-level tests |
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill; each branch registers the R beats at the port and the two registers are compared every cycle | built, unit tests and top-level flip cases (the R split's flip cases not run) |
-| fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source (re-run, refetch, fatal at the third failure of one tile), job restart after outstanding drains, fatal at the third recovery of a DMA without a completed transfer, descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
+| fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain, descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
 | delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream; a mismatch reloads both copies from a SECDED reload record written from the compared checkpoint and resumes at the oldest uncommitted slice, with a whole-job restart where the record cannot back a reload), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
@@ -104,8 +104,8 @@ checksum columns, the output check and all five lockstep pairs.
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
 also checks every output against the 2^-8 bound with the FP64 checker. No
-whole-design timing run of this tree, layout beyond the score PE or
-gate-level check has been made yet.
+whole-design timing run of this tree has been made, and only the two PEs
+have been laid out.
 
 ## Known issues
 
