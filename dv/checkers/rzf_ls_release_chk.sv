@@ -62,11 +62,6 @@ module rzf_ls_release_chk #(
       end
       expect_offer = held_made.size() > 0 && held_passed[0];
 
-      // A head that fails its parity is dropped with everything behind it
-      a_release_error_offered :
-      assert (!rel_error || expect_offer)
-      else $error("parity error reported with no command offered");
-
       // Nothing leaves without its passing comparison, or out of order
       a_release_compared :
       assert (!out_valid || (expect_offer && out_data == held_data[0]))
@@ -102,10 +97,17 @@ module rzf_ls_release_chk #(
         void'(held_passed.pop_front());
         offered <= offered + 1;
       end
-      if (eng_clear || rel_error) begin
+      // A check that fails keeps only the command held on offer
+      if (eng_clear || (rel_error && !(expect_offer && out_valid && !out_ready))) begin
         held_data.delete();
         held_made.delete();
         held_passed.delete();
+      end else if (rel_error) begin
+        while (held_made.size() > 1) begin
+          void'(held_data.pop_back());
+          void'(held_made.pop_back());
+          void'(held_passed.pop_back());
+        end
       end else if (in_valid && in_ready && !dropped) begin
         held_data.push_back(in_data);
         held_made.push_back(cycles);
@@ -117,6 +119,15 @@ module rzf_ls_release_chk #(
       cycles <= cycles + 1;
     end
   end
+
+  // An offer is withdrawn only by a clear, whatever the queue's checks find
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !SAFETY)
+      out_valid && !out_ready |=> out_valid || eng_clear);
+
+  a_release_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !SAFETY)
+      out_valid && !out_ready && !eng_clear |=> eng_clear || $stable(out_data));
 
   // Without the safety layer the commands leave as they are made
   a_single :

@@ -1,5 +1,5 @@
 // Release queue against a model of the Release queues rules, with random
-// handshakes, verdicts and clears
+// handshakes, verdicts and clears, and with +flips planted flips of its flops
 module tb_ls_release;
 
   localparam int WIDTH = 8;
@@ -57,6 +57,19 @@ module tb_ls_release;
   int full_cycles = 0;
   bit check_clear_offer;
 
+  // Planted flips
+  bit plant_flips;
+  bit flip_latent;
+  bit flip_due_now;
+  bit held_last;
+  logic [WIDTH-1:0] offered_data;
+  int flips_control = 0;
+  int flips_head = 0;
+  int flips_held = 0;
+  int flips_copy = 0;
+  int flips_other = 0;
+  int errors_seen = 0;
+
   task automatic expect_equal(string what, longint got, longint expected);
     checks++;
     if (got != expected) begin
@@ -101,13 +114,30 @@ module tb_ls_release;
       reject = due >= 0 && !rel_pass;
       expect_valid = passed > 0 || accept;
 
-      if (!rel_clear || check_clear_offer)
-        expect_equal(rel_clear ? "out_valid in a clear cycle" : "out_valid", out_valid,
-                     expect_valid && !rel_clear);
-      if (out_valid && expect_valid) expect_equal("out_data", out_data, model_data[0]);
-      expect_equal("in_ready", in_ready, model_data.size() < DEPTH);
-      expect_equal("rel_empty", rel_empty, model_data.size() == 0);
-      expect_equal("rel_error", rel_error, 0);
+      // An offer stays up and unchanged until it is taken or cleared
+      if (held_last && !rel_clear) begin
+        expect_equal("offer withdrawn", out_valid, 1);
+        expect_equal("offered command changed", out_data, offered_data);
+      end
+      offered_data = out_data;
+
+      // In the cycle of a failed check the queue may hold back a new offer
+      // and its count, but never one it already made
+      if (rel_error) begin
+        errors_seen++;
+        expect_equal("rel_error after a planted flip", flip_latent || flip_due_now, 1);
+        if (out_valid) expect_equal("out_valid with a command that passed", expect_valid, 1);
+        if (held_last && !rel_clear) expect_equal("held offer kept", out_valid, 1);
+      end else begin
+        if (!rel_clear || check_clear_offer)
+          expect_equal(rel_clear ? "out_valid in a clear cycle" : "out_valid", out_valid,
+                       expect_valid && !rel_clear);
+        expect_equal("in_ready", in_ready, model_data.size() < DEPTH);
+        expect_equal("rel_empty", rel_empty, model_data.size() == 0);
+      end
+      expect_equal("rel_error after a flip of a control flop or the head on offer", rel_error,
+                   rel_error || flip_due_now);
+      if (out_valid) expect_equal("out_data", out_data, expect_valid ? model_data[0] : ~out_data);
       if (model_data.size() == DEPTH) full_cycles++;
 
       pop = out_valid && out_ready && expect_valid;
@@ -116,6 +146,23 @@ module tb_ls_release;
         model_data.delete();
         model_made.delete();
         model_passed.delete();
+        flip_latent = 1'b0;
+      end else if (rel_error) begin
+        // Only the command held on offer stays
+        if (pop || !out_valid) begin
+          if (pop) taken++;
+          model_data.delete();
+          model_made.delete();
+          model_passed.delete();
+        end else begin
+          while (model_data.size() > 1) begin
+            void'(model_data.pop_back());
+            void'(model_made.pop_back());
+            void'(model_passed.pop_back());
+          end
+          model_passed[0] = expect_valid;
+        end
+        flip_latent = 1'b0;
       end else begin
         if (reject) begin
           rejected++;
@@ -141,12 +188,86 @@ module tb_ls_release;
           model_passed.push_back(1'b0);
         end
       end
+      held_last = out_valid && !out_ready && !rel_clear;
+      flip_due_now = 1'b0;
       cycle++;
+    end
+  end
+
+  // One flop flipped every 40 to 200 cycles, written between the edges.
+  // Flips of a count or verdict flop, of a held flag and of the head while it
+  // is on offer must be reported in the same cycle. A flip of a later entry
+  // shows when that entry reaches the head, if no drop comes first.
+  int flip_wait = 100;
+  always @(posedge clk) begin
+    if (rst_n && plant_flips && cycle > 10) begin
+      #2;
+      if (flip_wait > 0) begin
+        flip_wait--;
+      end else begin
+        int target;
+        int bit_index;
+        flip_wait = $urandom_range(200, 40);
+        target = $urandom_range(9);
+        // Aim most head flips at a head that is on offer
+        if (target <= 2 && held_last) target = 9;
+        case (target)
+          0: begin
+            u_dut.rel_count = u_dut.rel_count ^ (3'd1 << $urandom_range(2));
+            flips_control++;
+            flip_due_now = 1'b1;
+          end
+          1: begin
+            u_dut.rel_passed = u_dut.rel_passed ^ (3'd1 << $urandom_range(2));
+            flips_control++;
+            flip_due_now = 1'b1;
+          end
+          2: begin
+            if ($urandom_range(1) != 0) u_dut.rel_due = u_dut.rel_due ^ (LATENCY'(1) << $urandom_range(LATENCY - 1));
+            else u_dut.rel_ctl_parity = ~u_dut.rel_ctl_parity;
+            flips_control++;
+            flip_due_now = 1'b1;
+          end
+          3: begin
+            u_dut.rel_held = u_dut.rel_held ^ (2'd1 << $urandom_range(1));
+            flips_control++;
+            flip_due_now = 1'b1;
+          end
+          4, 5: begin
+            bit_index = $urandom_range(WIDTH);
+            if (bit_index == WIDTH) u_dut.rel_hold_parity = ~u_dut.rel_hold_parity;
+            else u_dut.rel_hold_data = u_dut.rel_hold_data ^ (WIDTH'(1) << bit_index);
+            flips_copy++;
+          end
+          6, 7, 8: begin
+            int entry_index;
+            entry_index = $urandom_range(DEPTH - 1, 1);
+            bit_index = $urandom_range(WIDTH);
+            if (bit_index == WIDTH) u_dut.rel_parity = u_dut.rel_parity ^ (DEPTH'(1) << entry_index);
+            else u_dut.rel_entry[entry_index] = u_dut.rel_entry[entry_index] ^ (WIDTH'(1) << bit_index);
+            flips_other++;
+            flip_latent = 1'b1;
+          end
+          default: begin
+            bit_index = $urandom_range(WIDTH);
+            if (bit_index == WIDTH) u_dut.rel_parity = u_dut.rel_parity ^ DEPTH'(1);
+            else u_dut.rel_entry[0] = u_dut.rel_entry[0] ^ (WIDTH'(1) << bit_index);
+            if (held_last) begin
+              flips_held++;
+              flip_due_now = 1'b1;
+            end else begin
+              flips_head++;
+              flip_latent = 1'b1;
+            end
+          end
+        endcase
+      end
     end
   end
 
   initial begin
     check_clear_offer = $test$plusargs("clear_offer");
+    plant_flips = $test$plusargs("flips");
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     wait (cycle == CYCLES);
@@ -155,6 +276,13 @@ module tb_ls_release;
     expect_equal("a failed verdict beside a command taken", rejected_with_pop > 0, 1);
     expect_equal("some clears", clears > 20, 1);
     expect_equal("the queue full at times", full_cycles > 100, 1);
+    if (plant_flips) begin
+      expect_equal("control flips", flips_control > 30, 1);
+      expect_equal("head flips on offer", flips_held > 20, 1);
+      expect_equal("flips of the held copy", flips_copy > 30, 1);
+      $display("flips: %0d control, %0d held head, %0d other head, %0d held copy, %0d later entries; %0d cycles with rel_error",
+               flips_control, flips_held, flips_head, flips_copy, flips_other, errors_seen);
+    end
     $display(
         "%0d cycles: %0d taken, %0d passed, %0d failed (%0d beside a command taken), %0d clears, %0d cycles full",
         cycle, taken, accepted, rejected, rejected_with_pop, clears, full_cycles);

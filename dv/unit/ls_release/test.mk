@@ -9,3 +9,10 @@ ls_release_clear_TOP := tb_ls_release
 ls_release_clear_FILES := $(ls_release_FILES)
 ls_release_clear_ARGS := $(ls_release_ARGS)
 ls_release_clear_PLUSARGS := +clear_offer
+
+# The same run with planted flips of the entries, the held copy and the control flops
+UNIT_TESTS += ls_release_flips
+ls_release_flips_TOP := tb_ls_release
+ls_release_flips_FILES := $(ls_release_FILES)
+ls_release_flips_ARGS := $(ls_release_ARGS)
+ls_release_flips_PLUSARGS := +flips
