@@ -352,7 +352,11 @@ their reset value of all ones after elaboration. ``in_ready``,
 and ``out_data`` while ``out_valid`` is high. Helper assertions hold the
 count, the passed count and the verdict shift register equal, tie the count
 to the passed commands and those awaiting a verdict, and hold every entry
-below the count equal, which makes the proof inductive at depth 8.
+below the count equal, which makes the proof inductive at depth 8. Further
+helpers hold the control parity, the two ``rel_held`` copies and the
+parity of every entry below the count consistent, and the held copy equal
+to the head while ``rel_held`` is set. With these the proof of the queue
+with its control parity and held copy passed in 3 s.
 
 An entry is written by its push before the count covers it, so the reset
 value is offered only while ``out_valid`` is low. With ``out_data`` compared

@@ -57,8 +57,8 @@ port                     dir   width meaning
 ======================== ===== ===== ==================================================
 ``ls_mismatch``          out   1     the copies disagree, ``RZF_LS_CMP_LAT`` cycles
                                      after the compared outputs differ, or a
-                                     release queue dropped a command on its
-                                     parity in the cycle before
+                                     release queue raised ``rel_error`` in the
+                                     cycle before
 ``ls_selftest``          in    1     one-cycle pulse, force a mismatch
 ``ls_inject_cmp``        in    1     one-cycle pulse, flip bit 0 of the comparator's
                                      main-side input (``cmt_replay_block_end``)
@@ -226,8 +226,8 @@ unless the main copy had made it but not yet handed it over in the cycle of
 the record's checkpoint, which happens only while the drain queue is full.
 The pair delays the main copy's ``drn_valid`` without ready by four cycles
 and writes it into a flop beside the record, with the record. A set flop
-lowers ``seq_rld_ok``, and so does a drain dropped on its parity, which had
-passed and is in the record.
+lowers ``seq_rld_ok``, and so does any ``rel_error`` of the drain queue,
+which may drop a drain that had passed and is in the record.
 
 For example, the main copy makes a drain in cycle ``g``, and the checkpoint
 of ``g + 1`` shows it. With room in the queue it is handed over in ``g + 1``
@@ -400,26 +400,69 @@ RZF_LS_CMP_LAT + 1`` entries.
 
 Each entry also holds a parity bit, the XOR of the command's bits. It is
 formed in the cycle of the handshake from the nets that feed the output
-delay line, so it covers the value that is compared two cycles later. In
-every cycle in which the queue offers a command, it checks the head against
-its bit. A head that fails is not offered, so the consumer can see
-``fill_valid`` or ``drn_valid`` fall without a handshake, as after
-``eng_clear``. The queue pulses ``rel_error``
-and drops every command it holds, as after a failed comparison, and the pair
-raises ``ls_mismatch`` one cycle later (the OR of both queues' pulses,
-registered, ORed with the comparator's output). The blocking flop then drops
-whatever the main copy hands over meanwhile, and the fault manager recovers
-the pair as after any mismatch. A fill dropped this way never reached the
-read DMA, and the reload fills its buffer again. A drain dropped this way
-had passed its comparison, so the record can show it as handed out,
-and the pair lowers ``seq_rld_ok`` to restart the job.
+delay line, so it covers the value that is compared two cycles later. The
+count and verdict flops (``rel_count``, ``rel_passed`` and ``rel_due``) share
+one more parity bit, ``rel_ctl_parity``, written with them in every cycle
+from their next values.
+
+An offered command stays offered with the same fields until it is taken,
+as the handshake rule of the Architecture chapter asks, and only
+``eng_clear`` withdraws it. The queue checks the head against its parity in
+every cycle in which it could offer it, so a head that fails before its
+first offer is never offered. Once the head has been offered and not taken,
+the queue sets ``rel_held`` and from then on offers the head whatever the
+count and verdict flops say. It also keeps a copy of the head
+(``rel_hold_data`` and its parity bit), written from ``out_data`` in every
+cycle. A held head that fails its parity is replaced on ``out_data`` by the
+copy and rewritten from it at the next edge. With one flip at a time the
+head and the copy are never both wrong, and the head's parity tells which
+one to use, so the copy needs no check of its own.
+
+``rel_held`` is kept twice, and only both copies together hold an offer. A
+copy that flips low leaves the held command to the ordinary offer, which
+still stands because every other flop is intact, and a copy that flips high
+offers nothing by itself. A failing control parity blocks every new offer
+and every push in its own cycle, so a flip there can neither offer a
+command before its verdict nor lose or repeat one unseen. Note that
+``in_ready`` can be wrong in that cycle, and a command handed over then is
+lost like every command made after a mismatch. ``rel_empty`` stays low
+while the control parity fails or either copy of ``rel_held`` is set.
+
+The queue pulses ``rel_error`` when the control parity fails, when the two
+copies of ``rel_held`` disagree, or when the head fails its parity while it
+is due to be offered or is held. It then drops every command except the one
+it holds on offer, which leaves when the consumer takes it. The pair raises
+``ls_mismatch`` one cycle later (the OR of both queues' pulses, registered,
+ORed with the comparator's output). The blocking flop then drops whatever
+the main copy hands over meanwhile, and the fault manager recovers the pair
+as after any mismatch. A fill dropped this way never reached the read DMA,
+and the reload fills its buffer again. A drain dropped this way may have
+passed its comparison, so the record can show it as handed out, and the
+pair lowers ``seq_rld_ok`` on every ``rel_error`` of the drain queue to
+restart the job.
+
+For example, the normalizer holds ``drn_ready`` low while a drain is offered
+in cycle ``t``, and a flip lands in bit 0 of the stored head at the next
+edge. In ``t + 1`` the head fails its parity, but ``rel_held`` is set, so
+``drn_valid`` stays high and ``drn_*`` carry the copy written at the end of
+``t``. ``rel_error`` is high in ``t + 1`` only, because the head is rewritten
+from the copy at that edge, and the commands behind it are dropped. The
+drain leaves when the normalizer takes it, and the fault manager restarts
+the job.
 
 We chose parity over a second copy of each command taken from the shadow and
 compared at the output. The second copy would cost 720 flops for the two
-queues, against ten parity flops and two XOR trees. A flip of a parity bit
-costs a recovery but sends nothing wrong. The count and verdict flops
-(``rel_count``, ``rel_passed``, ``rel_due``) carry no check, and a flip
-there can offer a command before its verdict.
+queues, against ten parity flops and two XOR trees. For the count and
+verdict flops one parity flop per queue costs less than a second copy with
+its own next-state logic and a compare, and its check reads flops only, so
+it adds one gate to ``out_valid`` beside the head's parity tree. The held
+copy costs ``WIDTH + 1`` flops per queue (146 for both), ``rel_held`` and the
+control parity three more, and the copy places the
+head's parity tree and a 2:1 multiplexer in front of ``out_data``, the depth
+that ``out_valid`` already has. A flip of any parity bit costs a recovery
+but sends nothing wrong. A flip in an entry behind the head shows only when
+that entry reaches the head, and a failed verdict or a clear that drops it
+first makes it harmless.
 
 ``rzf_ls_release`` has these ports and parameters:
 
@@ -435,8 +478,8 @@ port            dir   width   meaning
 ``out_ready``   in    1       the consumer takes it
 ``out_data``    out   WIDTH   the oldest command that passed
 ``rel_empty``   out   1       no command held
-``rel_error``   out   1       the head failed its parity, every command is
-                              dropped at the next edge
+``rel_error``   out   1       a check failed, and every command except one
+                              held on offer is dropped at the next edge
 =============== ===== ======= ==================================================
 
 ============= ======= ==========================================================
@@ -594,9 +637,10 @@ that passed is offered until taken (``a_release_kept``), that the main
 copy sees the queue's ready low only with five commands queued
 (``a_release_room``), and that no command awaits its verdict or is handed
 over in the cycle of ``flt_reload`` (``a_release_reload_quiet``). Its model
-clears the block at the end of a reload like the pair and drops every
-command on the queue's ``rel_error``, which may only come while a command
-is offered (``a_release_error_offered``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
+clears the block at the end of a reload like the pair and, on the queue's
+``rel_error``, drops every command except one offered and not taken. An
+offer must stay up with the same fields until it is taken or ``eng_clear``
+comes (``a_release_held``, ``a_release_held_stable``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
 level. It asserts that a compared commit or release leaves only with the
 main copy's own of four cycles before, with the same fields, a passing
 comparison and no ``eng_clear`` in between, and that one meeting these
@@ -612,9 +656,30 @@ cycle except a clear cycle, and ``out_data`` must match while ``out_valid``
 is high. The run must take over 1,000 commands, fail over 20 verdicts (at
 least one in a cycle in which a command is taken), clear over 20 times and
 be full for over 100 cycles. ``ls_release_clear`` is the same run and also
-requires that nothing is offered in a clear cycle. It fails, because the
-queue goes on offering a command that has passed in the cycle of
-``rel_clear``, and it is listed in the known failures.
+requires that nothing is offered in a clear cycle.
+
+``ls_release_flips`` is the same run with a planted flip every 40 to 200
+cycles, written by the bench between two edges into a bit of
+``rel_count``, ``rel_passed``, ``rel_due``, ``rel_ctl_parity`` or one copy of
+``rel_held``, of the head (mostly while it is held), of an entry behind it,
+or of the held copy. A flip of a control flop, of a ``rel_held`` copy or of a
+held head must raise ``rel_error`` in its own cycle, and ``rel_error`` may
+come only after a flip. In every cycle an offer must stay up with the same
+fields until it is taken or cleared, and a command may be offered only once
+it has passed. In a cycle with ``rel_error`` the model keeps only the command
+held on offer, and the other outputs are checked again from the next cycle.
+The run must plant over 30 control flips, over 20 flips of a held head and
+over 30 flips of the copy. It planted 114, 38 and 61, with 21 flips of a
+head not yet held and 97 of later entries, and saw 226 cycles of
+``rel_error``.
+
+Nine planted errors, each applied to a copy of ``rzf_ls_release``, made
+``ls_release_flips`` fail: a new offer not blocked by the control parity, an
+offer not held by ``rel_held``, ``out_data`` without the copy, no
+``rel_error`` from the control parity, none from disagreeing ``rel_held``
+copies, a drop that keeps no held command, ``rel_held`` copies ORed instead
+of ANDed, a held head not rewritten from the copy, and a control parity
+written from the current values instead of the next.
 
 Two planted errors, applied to copies of the RTL, made ``seq_pair`` fail: a
 ``seq_done`` not gated by ``ls_mismatch`` (caught by the flip at

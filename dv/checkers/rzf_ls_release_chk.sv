@@ -127,7 +127,9 @@ module rzf_ls_release_chk #(
 
   a_release_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !SAFETY)
-      out_valid && !out_ready && !eng_clear |=> eng_clear || $stable(out_data));
+      out_valid && !out_ready && !eng_clear |=> eng_clear || $stable(
+      out_data
+  ));
 
   // Without the safety layer the commands leave as they are made
   a_single :

@@ -71,8 +71,8 @@ module rzf_ls_release #(
   // flag copy that flips low leaves the held command to new_offer, which
   // still holds with every other flop intact.
   assign out_valid = (held | new_offer) & ~rel_clear;
-  assign out_data = repair ? rel_hold_data : rel_entry[0];
-  assign in_ready = rel_count < FULL;
+  assign out_data  = repair ? rel_hold_data : rel_entry[0];
+  assign in_ready  = rel_count < FULL;
   assign rel_empty = (rel_count == {COUNT_W{1'b0}}) & ~ctl_bad & ~(|rel_held);
   assign rel_error = ((offer | held) & head_bad) | ctl_bad | held_bad;
 

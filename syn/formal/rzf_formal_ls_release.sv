@@ -92,6 +92,19 @@ module rzf_formal_ls_release (
       f_parity_2 : assert (u_gold.rel_count <= 2 || u_gold.rel_parity[2] == u_mutant.rel_parity[2]);
       f_parity_3 : assert (u_gold.rel_count <= 3 || u_gold.rel_parity[3] == u_mutant.rel_parity[3]);
       f_parity_4 : assert (u_gold.rel_count <= 4 || u_gold.rel_parity[4] == u_mutant.rel_parity[4]);
+      f_ctl_parity :
+      assert (!(^{u_gold.rel_count, u_gold.rel_passed, u_gold.rel_due, u_gold.rel_ctl_parity}));
+      f_ctl_parity_same : assert (u_gold.rel_ctl_parity == u_mutant.rel_ctl_parity);
+      f_held : assert (u_gold.rel_held == u_mutant.rel_held);
+      f_held_pair : assert (u_gold.rel_held[0] == u_gold.rel_held[1]);
+      f_held_passed : assert (!u_gold.rel_held[0] || u_gold.rel_passed != 0);
+      f_entry_parity_0 : assert (u_gold.rel_count <= 0 || !(^{u_gold.rel_entry[0], u_gold.rel_parity[0]}));
+      f_entry_parity_1 : assert (u_gold.rel_count <= 1 || !(^{u_gold.rel_entry[1], u_gold.rel_parity[1]}));
+      f_entry_parity_2 : assert (u_gold.rel_count <= 2 || !(^{u_gold.rel_entry[2], u_gold.rel_parity[2]}));
+      f_entry_parity_3 : assert (u_gold.rel_count <= 3 || !(^{u_gold.rel_entry[3], u_gold.rel_parity[3]}));
+      f_entry_parity_4 : assert (u_gold.rel_count <= 4 || !(^{u_gold.rel_entry[4], u_gold.rel_parity[4]}));
+      f_hold_data : assert (!u_gold.rel_held[0] || u_gold.rel_hold_data == u_gold.rel_entry[0]);
+      f_hold_data_same : assert (!u_gold.rel_held[0] || u_mutant.rel_hold_data == u_mutant.rel_entry[0]);
     end
   end
 

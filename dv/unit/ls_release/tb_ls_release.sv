@@ -223,7 +223,8 @@ module tb_ls_release;
             flip_due_now = 1'b1;
           end
           2: begin
-            if ($urandom_range(1) != 0) u_dut.rel_due = u_dut.rel_due ^ (LATENCY'(1) << $urandom_range(LATENCY - 1));
+            if ($urandom_range(1) != 0)
+              u_dut.rel_due = u_dut.rel_due ^ (LATENCY'(1) << $urandom_range(LATENCY - 1));
             else u_dut.rel_ctl_parity = ~u_dut.rel_ctl_parity;
             flips_control++;
             flip_due_now = 1'b1;
@@ -242,9 +243,11 @@ module tb_ls_release;
           6, 7, 8: begin
             int entry_index;
             entry_index = $urandom_range(DEPTH - 1, 1);
-            bit_index = $urandom_range(WIDTH);
-            if (bit_index == WIDTH) u_dut.rel_parity = u_dut.rel_parity ^ (DEPTH'(1) << entry_index);
-            else u_dut.rel_entry[entry_index] = u_dut.rel_entry[entry_index] ^ (WIDTH'(1) << bit_index);
+            bit_index   = $urandom_range(WIDTH);
+            if (bit_index == WIDTH)
+              u_dut.rel_parity = u_dut.rel_parity ^ (DEPTH'(1) << entry_index);
+            else
+              u_dut.rel_entry[entry_index] = u_dut.rel_entry[entry_index] ^ (WIDTH'(1) << bit_index);
             flips_other++;
             flip_latent = 1'b1;
           end
@@ -280,8 +283,9 @@ module tb_ls_release;
       expect_equal("control flips", flips_control > 30, 1);
       expect_equal("head flips on offer", flips_held > 20, 1);
       expect_equal("flips of the held copy", flips_copy > 30, 1);
-      $display("flips: %0d control, %0d held head, %0d other head, %0d held copy, %0d later entries; %0d cycles with rel_error",
-               flips_control, flips_held, flips_head, flips_copy, flips_other, errors_seen);
+      $display(
+          "flips: %0d control, %0d held head, %0d other head, %0d held copy, %0d later entries; %0d cycles with rel_error",
+          flips_control, flips_held, flips_head, flips_copy, flips_other, errors_seen);
     end
     $display(
         "%0d cycles: %0d taken, %0d passed, %0d failed (%0d beside a command taken), %0d clears, %0d cycles full",
