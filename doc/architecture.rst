@@ -774,15 +774,15 @@ comparison of the cycle it was made in has passed, ``RZF_LS_DELAY +
 RZF_LS_CMP_LAT`` cycles later, and a failed comparison drops it with every
 command behind it. ``eng_clear`` drops them all. An offered command stays
 offered until it is taken, also when a queue finds one of its own flops
-flipped, so the queues keep the handshake rule with ``eng_clear`` as the only
-withdrawal. Each queue holds ``RZF_LS_DELAY
-+ RZF_LS_CMP_LAT + 1`` commands, which covers the wait with one command per
-cycle, so a queue fills only when its consumer stalls. A faulty main copy
-can therefore neither fetch into a retained slot nor send a drain with a
-wrong head, position or bank to the write DMA. The slices, tile commands,
-replay port and status levels still leave from the main copy as they are
-made. They act only on state inside the engine, which the reload rebuilds
-(Sequencer pair page, Outputs left uncompared).
+flipped, so the queues keep the handshake rule with ``eng_clear`` as the
+only withdrawal. Each queue holds ``RZF_LS_DELAY + RZF_LS_CMP_LAT + 1``
+commands, which covers the wait with one command per cycle, so a queue fills
+only when its consumer stalls. A faulty main copy can therefore neither
+fetch into a retained slot nor send a drain with a wrong head, position or
+bank to the write DMA. The slices, tile commands, replay port and status
+levels still leave from the main copy as they are made. They act only on
+state inside the engine, which the reload rebuilds (Sequencer pair page,
+Outputs left uncompared).
 
 Reload record
    Each copy presents a checkpoint of its position as a compared output:

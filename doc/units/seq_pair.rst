@@ -455,14 +455,16 @@ compared at the output. The second copy would cost 720 flops for the two
 queues, against ten parity flops and two XOR trees. For the count and
 verdict flops one parity flop per queue costs less than a second copy with
 its own next-state logic and a compare, and its check reads flops only, so
-it adds one gate to ``out_valid`` beside the head's parity tree. The held
-copy costs ``WIDTH + 1`` flops per queue (146 for both), ``rel_held`` and the
-control parity three more, and the copy places the
-head's parity tree and a 2:1 multiplexer in front of ``out_data``, the depth
-that ``out_valid`` already has. A flip of any parity bit costs a recovery
-but sends nothing wrong. A flip in an entry behind the head shows only when
-that entry reaches the head, and a failed verdict or a clear that drops it
-first makes it harmless.
+it adds one gate to ``out_valid`` beside the head's parity tree. Its input,
+the XOR of the ten next values, adds four XOR levels behind the control
+flops' next-state logic, off the offer path. The held copy costs ``WIDTH +
+1`` flops per queue (146 for both), ``rel_held`` and the control parity
+three more, and the copy places the head's parity tree and a 2:1 multiplexer
+in front of ``out_data``, the depth that ``out_valid`` already has. No
+synthesis or timing run has been made of these additions. A flip of any
+parity bit costs a recovery but sends nothing wrong. A flip in an entry
+behind the head shows only when that entry reaches the head, and a failed
+verdict or a clear that drops it first makes it harmless.
 
 ``rzf_ls_release`` has these ports and parameters:
 
