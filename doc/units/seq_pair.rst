@@ -681,7 +681,9 @@ offer not held by ``rel_held``, ``out_data`` without the copy, no
 ``rel_error`` from the control parity, none from disagreeing ``rel_held``
 copies, a drop that keeps no held command, ``rel_held`` copies ORed instead
 of ANDed, a held head not rewritten from the copy, and a control parity
-written from the current values instead of the next.
+written from the current values instead of the next. The queue as it was before
+``rel_held``, which dropped a held head that failed its parity, made
+``seq_reload`` fail at ``fill_queue_flip`` on ``a_release_held``.
 
 Two planted errors, applied to copies of the RTL, made ``seq_pair`` fail: a
 ``seq_done`` not gated by ``ls_mismatch`` (caught by the flip at
