@@ -16,6 +16,7 @@ import time
 import numpy as np
 
 import rzf_arith as fa
+import rzf_model as rm
 
 HEAD_DIMS = (32, 48, 64, 80, 96, 112, 128)
 TILE = 16
@@ -60,6 +61,91 @@ def f32_bits(rng, shape, exp_low, exp_high):
         exp_low, exp_high + 1, shape
     )
     return fa.r32(value)
+
+
+def exact_bf16(value):
+    """BF16 patterns of values that BF16 holds exactly."""
+    bits = fa.f32_to_bf16(fa.r32(value))
+    assert np.array_equal(fa.bf16_value(bits), np.asarray(value, dtype=np.float64))
+    return bits
+
+
+def straddle_tile(rng, d, rows, sign=1.0):
+    """Score rows whose exact sums lie from 80 units of 2^100 below 2^128 to 15
+    above it (or the same around -2^128), that is within 5u of the top.
+
+    Each key's score is one random leaf of about 2^124, split into three
+    8-bit digits held in three columns, so that every product, key sum and
+    checksum product stays exact and finite. Two further columns add a row's
+    own offset of 0 to 79 units of 2^100. Every term has the same sign, so
+    ca equals cs up to their own roundings. Columns sit at random places in
+    the row, so they meet different dot4 groups and partial sums.
+    """
+    weight = rng.uniform(0.25, 1.0, TILE)
+    leaf = (weight / weight.sum() * (2**28 - 64)).astype(np.int64)
+    leaf[0] += 2**28 - 64 - int(leaf.sum())
+    top = np.array([int(value).bit_length() for value in leaf])
+    scale = int(rng.integers(20, 80))
+    column = rng.permutation(d)[:5]
+    q = np.zeros((rows, d))
+    k = np.zeros((TILE, d))
+    highest = int(top.max())
+    for digit in range(3):
+        # Bits shift .. shift + 7 of each leaf, so the key sums span few bits
+        shift = top - 8 * (digit + 1)
+        part = ((leaf << 8) >> (shift + 8)) & 0xFF
+        k[:, column[digit]] = part * 2.0 ** (shift + scale - highest)
+        q[:, column[digit]] = 2.0 ** (100 + highest - scale)
+    coarse = rng.integers(0, 5, rows)
+    fine = rng.integers(0, 16, rows)
+    k[:, column[3]] = 2.0**scale
+    k[0, column[4]] = 2.0**scale
+    q[:, column[3]] = coarse * 2.0 ** (100 - scale)
+    q[:, column[4]] = fine * 2.0 ** (100 - scale)
+    return exact_bf16(sign * q), exact_bf16(k)
+
+
+def ksum_flush_tile(rng, d, rows):
+    """Keys in pairs whose sums fall just below 2^-126, so that the key sums flush.
+
+    The score PE multiplies every key element by q before any sum, so it keeps
+    the pair's small difference, scaled up by a large q; the key sum loses it.
+    """
+    k = bf16_bits(rng, (TILE, d), -8, 8)
+    column = rng.permutation(d)[: max(1, d // 8)]
+    high = rng.integers(64, 128, (TILE // 2, column.size))
+    low = rng.integers(0, 64, (TILE // 2, column.size))
+    first = (1.0 + high / 128.0) * 2.0**-126
+    second = -(1.0 + low / 128.0) * 2.0**-126
+    k[0::2, column] = exact_bf16(first)
+    k[1::2, column] = exact_bf16(second)
+    q = bf16_bits(rng, (rows, d), -4, 4)
+    q[:, column] = bf16_bits(rng, (rows, column.size), 100, 126)
+    return q, k
+
+
+def flush_max_tile(rng, d, rows):
+    """Every score dot4 flushes while three of the checksum column's four
+    products per group are negative and flush as well.
+
+    Lane 0 of each group holds a key element near 1.18 * 2^-63 and lanes 1
+    to 3 hold elements near -2^-67, so that with q = 2^-63 each score dot4
+    lands just below 2^-126 and flushes, losing almost 2^-126. In the
+    checksum column the negative lanes' key sums, times q, land just below
+    2^-126 in magnitude and flush too, which moves cs up while ss moves down.
+    """
+    q = np.full((rows, d), 2.0**-63)
+    k = np.zeros((TILE, d))
+    for t in range(d // 4):
+        lane = rng.permutation(4)
+        k[:, 4 * t + lane[1:]] = -(1.0 + rng.integers(120, 128, (TILE, 3)) / 128.0) * 2.0**-68
+        negative = -k[:, 4 * t + lane[1:]].sum(axis=1) * 2.0**-63
+        # The largest lane 0 element that keeps the dot4 below 2^-126
+        room = (2.0**-126 - 2.0**-151 + negative) / 2.0**-63
+        fraction = np.floor((room / 2.0**-63 - 1.0) * 128.0)
+        fraction = np.where(rng.random(TILE) < 0.3, fraction - rng.integers(0, 3, TILE), fraction)
+        k[:, 4 * t + lane[0]] = (1.0 + fraction / 128.0) * 2.0**-63
+    return exact_bf16(q), exact_bf16(k)
 
 
 # ----------------------------------------------------------------------------
@@ -128,6 +214,7 @@ class Tally:
         self.run = {}
         self.skipped = {}
         self.worst = {}
+        self.failed = {}
         self.alarms = []
 
     def add(self, kind, scenario, passes, finite, ratio, context):
@@ -138,8 +225,22 @@ class Tally:
             worst = float(np.max(np.where(finite, ratio, 0.0)))
             if worst > self.worst.get(key, -1.0):
                 self.worst[key] = worst
-        for row in np.nonzero(finite & ~passes)[0][:4]:
+        failing = np.nonzero(finite & ~passes)[0]
+        self.failed[key] = self.failed.get(key, 0) + failing.size
+        for row in failing[:4]:
             self.alarms.append((key, context(row)))
+
+    def add_job(self, key, result, context):
+        """Slice checks of one model job, which has no margins to report."""
+        self.run[key] = self.run.get(key, 0) + result.checks_run
+        self.skipped[key] = self.skipped.get(key, 0) + result.checks_skipped
+        self.failed[key] = self.failed.get(key, 0) + len(result.check_failures)
+        for failure in result.check_failures[:4]:
+            self.alarms.append((key, dict(context, failure=list(failure))))
+
+    @property
+    def alarm_count(self):
+        return sum(self.failed.values())
 
     @property
     def checks(self):
@@ -189,6 +290,14 @@ def score_scenario(rng, tally, name, d, rows):
     elif name == "spread":
         q = bf16_bits(rng, (rows, d), -60, 60)
         k = bf16_bits(rng, (TILE, d), -60, 60)
+    elif name == "straddle":
+        q, k = straddle_tile(rng, d, rows)
+    elif name == "straddle_neg":
+        q, k = straddle_tile(rng, d, rows, -1.0)
+    elif name == "ksum_flush":
+        q, k = ksum_flush_tile(rng, d, rows)
+    elif name == "flush_max":
+        q, k = flush_max_tile(rng, d, rows)
     else:
         raise ValueError(name)
     _, passes, finite, ratio = score_checks(q, k)
@@ -232,6 +341,23 @@ def output_scenario(rng, tally, name, d, rows):
     tally.add("drain", name, passes, finite, ratio, lambda row: {"o": o_new[row].tolist()})
 
 
+def straddle_jobs(rng, tally, d, bias):
+    """Straddling rows through a whole model job, with or without a bias plane.
+
+    The bias enters x after the score check, so it should not change the
+    check; the job runs every check of the model as the engine would.
+    """
+    for sign, name in ((1.0, "straddle"), (-1.0, "straddle_neg")):
+        q, k = straddle_tile(rng, d, TILE, sign)
+        v = bf16_bits(rng, (TILE, d), -4, 4)
+        plane = bf16_bits(rng, (1, TILE, TILE), -4, 2) if bias else None
+        desc = rm.Descriptor(scale=int(fa.r32(np.float64(1.0 / np.sqrt(d)))), lse=True)
+        memory = rm.layout_job(desc, q[None], k[None], v[None], plane)
+        result = rm.run_job(desc.pack(), memory)
+        key = f"job/{name}{'_bias' if bias else ''}"
+        tally.add_job(key, result, {"q": q.tolist(), "k": k.tolist(), "bias": bias})
+
+
 def long_scenario(rng, tally, d, rows, tiles):
     """Rows through a long key range with the real softmax, C and A carried."""
     q = bf16_bits(rng, (rows, d), -3, 3)
@@ -257,34 +383,50 @@ def long_scenario(rng, tally, d, rows, tiles):
     tally.add("drain", "long", passes, finite, ratio, lambda row: {"o": o[row].tolist()})
 
 
-SCORE_SCENARIOS = ("random", "cancel", "edge_high", "edge_low", "flush", "spread")
+SCORE_SCENARIOS = (
+    "random",
+    "cancel",
+    "edge_high",
+    "edge_low",
+    "flush",
+    "spread",
+    "straddle",
+    "straddle_neg",
+    "ksum_flush",
+    "flush_max",
+)
 OUTPUT_SCENARIOS = ("random", "cancel", "vrange", "jump130", "subnormal")
 
 
-def run(checks, seed, rows=256, long_tiles=64, log=None):
+def run(checks, seed, rows=256, long_tiles=64, log=None, scenarios=SCORE_SCENARIOS, head_dims=HEAD_DIMS,
+        outputs=True):
     rng = np.random.default_rng(seed)
     tally = Tally()
     batch = 0
     while tally.checks < checks:
-        d = HEAD_DIMS[batch % len(HEAD_DIMS)]
-        score_scenario(rng, tally, SCORE_SCENARIOS[batch % len(SCORE_SCENARIOS)], d, rows)
-        output_scenario(rng, tally, OUTPUT_SCENARIOS[(batch // 2) % len(OUTPUT_SCENARIOS)], d, rows)
-        if batch % 40 == 39:
-            long_scenario(rng, tally, d, rows // 4, long_tiles)
+        d = head_dims[batch % len(head_dims)]
+        name = scenarios[batch % len(scenarios)]
+        score_scenario(rng, tally, name, d, rows)
+        if name == "straddle":
+            straddle_jobs(rng, tally, d, bias=(batch // len(scenarios)) % 2 == 1)
+        if outputs:
+            output_scenario(rng, tally, OUTPUT_SCENARIOS[(batch // 2) % len(OUTPUT_SCENARIOS)], d, rows)
+            if batch % 40 == 39:
+                long_scenario(rng, tally, d, rows // 4, long_tiles)
         batch += 1
         if log and batch % 200 == 0:
-            log(f"{tally.checks} checks, {len(tally.alarms)} false alarms")
+            log(f"{tally.checks} checks, {tally.alarm_count} false alarms")
     return tally
 
 
 def report(tally):
-    lines = [f"{'check/scenario':24} {'run':>9} {'skipped':>8} {'worst margin':>13}"]
+    lines = [f"{'check/scenario':26} {'run':>9} {'skipped':>8} {'false alarms':>13} {'worst margin':>13}"]
     for key in sorted(tally.run):
         worst = tally.worst.get(key)
         shown = f"{worst:13.3e}" if worst is not None else f"{'-':>13}"
-        lines.append(f"{key:24} {tally.run[key]:9d} {tally.skipped[key]:8d} {shown}")
+        lines.append(f"{key:26} {tally.run[key]:9d} {tally.skipped[key]:8d} {tally.failed.get(key, 0):13d} {shown}")
     overall = max(tally.worst.values(), default=0.0)
-    lines.append(f"total {tally.checks} checks, {len(tally.alarms)} false alarms, worst margin {overall:.3e}")
+    lines.append(f"total {tally.checks} checks, {tally.alarm_count} false alarms, worst margin {overall:.3e}")
     return "\n".join(lines)
 
 
@@ -293,9 +435,16 @@ def main(argv):
     parser.add_argument("--checks", type=int, default=1_000_000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--dump", help="folder for the inputs of false alarms, as JSON")
+    parser.add_argument("--scenarios", help="score scenarios only, comma-separated, without the output checks")
+    parser.add_argument("--head-dims", help="head dimensions, comma-separated")
     args = parser.parse_args(argv)
+    options = {}
+    if args.scenarios:
+        options.update(scenarios=tuple(args.scenarios.split(",")), outputs=False)
+    if args.head_dims:
+        options.update(head_dims=tuple(int(d) for d in args.head_dims.split(",")))
     start = time.time()
-    tally = run(args.checks, args.seed, log=lambda text: print(text, file=sys.stderr, flush=True))
+    tally = run(args.checks, args.seed, log=lambda text: print(text, file=sys.stderr, flush=True), **options)
     print(report(tally))
     print(f"{time.time() - start:.0f} s")
     if tally.alarms and args.dump:
