@@ -331,6 +331,17 @@ def output_scenario(rng, tally, name, d, rows):
         p = p16_row(rng, rows, -30)
         o_old = f32_bits(rng, (rows, d), -126, -110)
         alpha = fa.r32(2.0 ** rng.uniform(-12, 0, rows))
+    elif name == "vsum_flush":
+        # Every pair of a V row sums to just below 2^-126, so each key's row
+        # sum flushes d/2 times, while the output PE sums each column over
+        # the keys first and keeps it
+        v = np.zeros((TILE, d))
+        top = 127 if rng.random() < 0.5 else rng.integers(120, 128, (TILE, d // 2))
+        v[:, 0::2] = (1.0 + top / 128.0) * 2.0**-126
+        v[:, 1::2] = -(2.0**-126)
+        v = exact_bf16(v)
+        p = fa.p16(fa.r32(np.where(rng.random((rows, TILE)) < 0.9, 1.0, 2.0 ** -rng.uniform(0, 1, (rows, TILE)))))
+        first = np.ones(rows, dtype=bool)
     else:
         raise ValueError(name)
     c_old = fa.chunk_sum(o_old)
@@ -395,7 +406,7 @@ SCORE_SCENARIOS = (
     "ksum_flush",
     "flush_max",
 )
-OUTPUT_SCENARIOS = ("random", "cancel", "vrange", "jump130", "subnormal")
+OUTPUT_SCENARIOS = ("random", "cancel", "vrange", "jump130", "subnormal", "vsum_flush")
 
 
 def run(checks, seed, rows=256, long_tiles=64, log=None, scenarios=SCORE_SCENARIOS, head_dims=HEAD_DIMS,

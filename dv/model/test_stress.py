@@ -33,6 +33,15 @@ def test_flush_max_margin():
     assert 0.5 < tally.worst["score/flush_max"] < 1.0
 
 
+def test_vsum_flush_margin():
+    tally = rzf_stress.Tally()
+    rng = np.random.default_rng(5)
+    for _ in range(4):
+        rzf_stress.output_scenario(rng, tally, "vsum_flush", 128, 32)
+    assert tally.alarms == []
+    assert 0.9 < tally.worst["output/vsum_flush"] < 1.0
+
+
 def score_row(q, k):
     """Score check of one row, as (ss, cs, ca, pass, tolerance finite)."""
     q = rzf_stress.exact_bf16(q[None, :])
