@@ -441,28 +441,92 @@ False-alarm stress
 
 ``make model-stress`` drives a million checks through the model's score,
 output and drain check arithmetic without faults, with inputs built to
-approach the tolerances: keys and ``V`` rows in cancelling pairs, ``V`` and
-``O`` spanning ``2^-60`` to ``2^60``, scores near the top and the bottom of
-the exponent range, a new row maximum 130 binades up (``alpha`` flushed or
-just above the flush), ``P16 x V`` products below ``2^-126``, a score row
-whose every dot4 flushes, and rows through 64 tiles with the real softmax
-and ``C`` and ``A`` carried from slice to slice. It reports every failing
-check as a false alarm, with its inputs, and the worst margin, the observed
-difference as a fraction of the tolerance. ``test_stress`` runs a few
-thousand of the same checks in the model's test suite.
+approach the tolerances. It reports every failing check as a false alarm,
+with its inputs, and the worst margin, the observed difference as a fraction
+of the tolerance, and it fails when any check fails. ``test_stress`` runs a
+few thousand of the same checks in the model's test suite, with one test of
+its own for each family below that raises false alarms. The inputs rotate
+over every supported ``d`` and are:
 
-A run of ``make model-stress`` (seed 1) made 1,000,512 checks, 34,477 of
-them skipped for a tolerance that was not finite (scores at the top of the
-exponent range), and found no false alarm. The worst margin was 0.465, for
-the score row whose every dot4 flushes (``d = 128``); the worst of every
-other kind of input was 0.052 for the score check (exponents spread over
-``2^-60`` to ``2^60``), 0.045 for the output check (the long key ranges)
-and exactly 0 for the drain check.
+* keys and ``V`` rows in cancelling pairs, ``V`` and ``O`` spanning
+  ``2^-60`` to ``2^60``, scores near the top and the bottom of the exponent
+  range, a new row maximum 130 binades up (``alpha`` flushed or just above
+  the flush), ``P16 x V`` products below ``2^-126``, and rows through 64
+  tiles with the real softmax and ``C`` and ``A`` carried from slice to
+  slice,
+* a score row whose every dot4 flushes (``flush``), and one in which three
+  of the four products of every dot4 of the checksum column flush as well,
+  with the opposite sign (``flush_max``),
+* ``V`` rows whose every pair of elements sums to just below ``2^-126``, so
+  that each key's ``vsum`` flushes ``d/2`` times (``vsum_flush``),
+* score rows whose exact sum lies between ``2^128 - 80 * 2^100`` and
+  ``2^128 + 15 * 2^100``, or the same around ``-2^128`` (``straddle``).
+  Each key's score is split into three 8-bit digits in three columns, so
+  every product, key sum and checksum product is exact, and all terms of a
+  row have one sign, so ``ca`` equals ``cs`` up to its own roundings. Some
+  of these rows also run as whole model jobs, with and without a bias plane,
+* keys in pairs whose sums lie just below ``2^-126``, against ``q``
+  elements of ``2^100`` to ``2^126`` (``ksum_flush``).
 
-The skip rule leaves one case that neither the derivation nor the stress run
-covers. Near the top of the exponent range ``ss`` and ``cs`` round
-differently, so ``ss`` can overflow to infinity while ``cs`` and ``ca``
-stay just finite. The tolerance is then finite and the difference is not, so
-the check fails without a fault. This needs an exact row sum within a few
-``u`` of ``2^128``; the stress run's inputs near the top did not meet it, and
-we have not built such a row by hand.
+A run of ``make model-stress`` (seed 1) made 1,000,128 checks and found
+14,671 false alarms, all of them in the straddling rows and the flushing key
+sums. The counts below leave out the 36,008 checks that were skipped for a
+tolerance that was not finite, nearly all of them scores at the top of the
+exponent range.
+
+======================================= ========= ============ ============
+inputs                                  checks    false alarms worst margin
+======================================= ========= ============ ============
+score, ``straddle``                     37,638    2,413        infinite
+score and output in jobs, ``straddle``  5,608     117          not measured
+score, ``ksum_flush``                   26,112    12,141       34.0
+score, ``flush_max``                    26,112    0            0.589
+score, ``flush``                        26,368    0            0.466
+score, other inputs                     213,482   0            0.059
+output, ``vsum_flush``                  43,520    0            0.992
+output, other inputs                    321,280   0            0.035
+drain, every input                      264,000   0            0
+======================================= ========= ============ ============
+
+Straddling rows
+   Near the top of the exponent range ``ss`` and ``cs`` round differently,
+   so ``ss`` can overflow to infinity while ``cs`` and ``ca`` stay just
+   finite. The tolerance is then finite and the difference is not, and the
+   check fails without a fault. The row we use as an example has ``q``
+   elements ``2^62``, ``2^54`` and ``2^47`` in columns 0 to 2, and keys
+   whose scores are, in units of ``2^102``, ``2^22 + 1`` for keys 0 to 4, 6
+   and 8 to 10, ``2^22`` for keys 5, 7 and 11 and ``2^22 - 3`` for keys 12
+   to 15. The exact sum is ``2^128 - 3 * 2^102``, just below the point at
+   which FP32 overflows (``2^128 - 2^103``). ``sum16`` rounds two of its
+   adds up (``b_2`` from ``2^24 + 3`` to ``2^24 + 4`` units and ``c_0`` from
+   ``2^25 + 6`` to ``2^25 + 8`` units), so its last add reaches ``2^128``,
+   while ``cs`` and ``ca`` round the exact sum once, to ``2^128 - 2^104``.
+   Between 1 and 13 percent of the checked straddling rows fail this way at
+   every ``d`` and with either sign. A bias plane changes nothing, because
+   the bias enters ``x`` after the check.
+
+Key sums that flush
+   The key sums are ``(+)`` sums, which flush, and the checksum column
+   multiplies them by ``q`` only afterwards. A flush in ``ksum[k]`` can
+   therefore cost ``|q_k| * 2^-126`` rather than ``2^-126``, and the
+   Tolerance derivation counts no such place. With ``q_0 = 2^120``,
+   ``K[0][0] = 1.5 * 2^-126``, ``K[1][0] = -2^-126`` and every other element
+   zero, ``ksum[0]`` flushes to zero, so ``cs = 0`` while ``ss = 2^-7``,
+   against a tolerance of about ``3 * 10^-7``. This happens at every ``d``.
+
+The top-level cases ``score_sum_straddle``, ``score_sum_straddle_neg_bias``
+and ``score_ksum_flush`` run such rows through the design. Neither kind of
+false alarm is removed yet.
+
+The flush count of the Tolerance derivation for a score row, ``9.5d + 32``,
+is right for the places it lists and exceeds ``2^10`` from ``d = 112``, so
+the absolute term rests on the stress run there. A further run of a million
+``flush`` and ``flush_max`` checks at ``d`` of 112 and 128 (seed 1) found
+no false alarm, and its worst margin was 0.589 (``flush_max`` at
+``d = 128``). The output row's count, ``6d + 8``, leaves out the adds of
+``vsum`` itself.
+Each of them is weighted by a ``P16`` of at most 1, so it still loses less
+than ``2^-126``, but every key's ``vsum`` can flush at ``d/2`` of them.
+``vsum_flush`` reaches 0.992 of the tolerance at ``d = 128``, and stays
+below 1 only because a sum of two BF16 values that lies below ``2^-126`` is
+at most ``127/128 * 2^-126``.
