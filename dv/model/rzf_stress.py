@@ -105,6 +105,30 @@ def straddle_tile(rng, d, rows, sign=1.0):
     return exact_bf16(sign * q), exact_bf16(k)
 
 
+def straddle_v_tile(rng, d, rows):
+    """A V tile and P16 rows whose output row sums lie from 80 units of 2^100
+    below 2^128 to 48 above it, with every weight and element positive.
+
+    Keys 0 to 14 carry random elements near 2^128 / (16d) with P16 = 1, and
+    three elements of key 0, held back at first, take the remainder in 8-bit
+    digits. Key 15 holds 2^107 in one column, and its P16, drawn per row,
+    moves the row's sum across the overflow point.
+    """
+    v = np.zeros((TILE, d))
+    v[:15] = fa.bf16_value(exact_bf16(fa.bf16_value(fa.f32_to_bf16(fa.r32(
+        rng.uniform(0.5, 1.5, (15, d)) * 2.0 ** (128 - 4 - np.log2(d)) * (1 - 2.0**-5))))))
+    spare = rng.permutation(d)[:4]
+    v[0, spare[:3]] = 0.0
+    remainder = 2**28 - 80 - sum(int(value) for value in (v.ravel() / 2.0**100))
+    for digit, column in enumerate(spare[:3]):
+        shift = remainder.bit_length() - 8 * (digit + 1)
+        v[0, column] = ((remainder << 8) >> (shift + 8) & 0xFF) * 2.0 ** (shift + 100)
+    v[15, spare[3]] = 2.0**107
+    p = np.ones((rows, TILE))
+    p[:, 15] = rng.random(rows)
+    return exact_bf16(v), fa.p16(fa.r32(p))
+
+
 def ksum_flush_tile(rng, d, rows):
     """Keys in pairs whose sums fall just below 2^-126, so that the key sums flush.
 
@@ -331,6 +355,9 @@ def output_scenario(rng, tally, name, d, rows):
         p = p16_row(rng, rows, -30)
         o_old = f32_bits(rng, (rows, d), -126, -110)
         alpha = fa.r32(2.0 ** rng.uniform(-12, 0, rows))
+    elif name == "straddle":
+        v, p = straddle_v_tile(rng, d, rows)
+        first = np.ones(rows, dtype=bool)
     elif name == "vsum_flush":
         # Every pair of a V row sums to just below 2^-126, so each key's row
         # sum flushes d/2 times, while the output PE sums each column over
@@ -406,22 +433,26 @@ SCORE_SCENARIOS = (
     "ksum_flush",
     "flush_max",
 )
-OUTPUT_SCENARIOS = ("random", "cancel", "vrange", "jump130", "subnormal", "vsum_flush")
+OUTPUT_SCENARIOS = ("random", "cancel", "vrange", "jump130", "subnormal", "vsum_flush", "straddle")
 
 
 def run(checks, seed, rows=256, long_tiles=64, log=None, scenarios=SCORE_SCENARIOS, head_dims=HEAD_DIMS,
-        outputs=True):
+        outputs=OUTPUT_SCENARIOS):
     rng = np.random.default_rng(seed)
     tally = Tally()
     batch = 0
     while tally.checks < checks:
-        d = head_dims[batch % len(head_dims)]
+        # Each list turns once before d moves on, so every input meets every d
+        cycle = batch // len(scenarios)
         name = scenarios[batch % len(scenarios)]
+        d = head_dims[cycle % len(head_dims)]
         score_scenario(rng, tally, name, d, rows)
         if name == "straddle":
-            straddle_jobs(rng, tally, d, bias=(batch // len(scenarios)) % 2 == 1)
+            straddle_jobs(rng, tally, d, bias=cycle % 2 == 1)
         if outputs:
-            output_scenario(rng, tally, OUTPUT_SCENARIOS[(batch // 2) % len(OUTPUT_SCENARIOS)], d, rows)
+            turn = batch // 2
+            d = head_dims[(turn // len(outputs)) % len(head_dims)]
+            output_scenario(rng, tally, outputs[turn % len(outputs)], d, rows)
             if batch % 40 == 39:
                 long_scenario(rng, tally, d, rows // 4, long_tiles)
         batch += 1
@@ -451,7 +482,7 @@ def main(argv):
     args = parser.parse_args(argv)
     options = {}
     if args.scenarios:
-        options.update(scenarios=tuple(args.scenarios.split(",")), outputs=False)
+        options.update(scenarios=tuple(args.scenarios.split(",")), outputs=())
     if args.head_dims:
         options.update(head_dims=tuple(int(d) for d in args.head_dims.split(",")))
     start = time.time()

@@ -7,11 +7,13 @@ import rzf_stress
 
 # Families with known false alarms, which have their own tests below
 ALARM_FAMILIES = ("straddle", "straddle_neg", "ksum_flush")
+OUTPUT_ALARM_FAMILIES = ("straddle",)
 
 
 def test_no_false_alarm():
     scenarios = tuple(name for name in rzf_stress.SCORE_SCENARIOS if name not in ALARM_FAMILIES)
-    tally = rzf_stress.run(checks=5000, seed=7, rows=64, long_tiles=8, scenarios=scenarios)
+    outputs = tuple(name for name in rzf_stress.OUTPUT_SCENARIOS if name not in OUTPUT_ALARM_FAMILIES)
+    tally = rzf_stress.run(checks=5000, seed=7, rows=64, long_tiles=8, scenarios=scenarios, outputs=outputs)
     assert tally.alarms == [], rzf_stress.report(tally)
     assert max(tally.worst.values()) < 1.0
 
@@ -79,6 +81,14 @@ def test_straddle_family():
     for d in rzf_stress.HEAD_DIMS:
         for name in ("straddle", "straddle_neg"):
             rzf_stress.score_scenario(rng, tally, name, d, 64)
+    assert tally.alarm_count == 0, rzf_stress.report(tally)
+
+
+def test_output_straddle_family():
+    tally = rzf_stress.Tally()
+    rng = np.random.default_rng(13)
+    for d in rzf_stress.HEAD_DIMS:
+        rzf_stress.output_scenario(rng, tally, "straddle", d, 64)
     assert tally.alarm_count == 0, rzf_stress.report(tally)
 
 
