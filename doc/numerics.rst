@@ -465,27 +465,31 @@ over every supported ``d`` and are:
   every product, key sum and checksum product is exact, and all terms of a
   row have one sign, so ``ca`` equals ``cs`` up to its own roundings. Some
   of these rows also run as whole model jobs, with and without a bias plane,
+* output rows whose exact sum lies between ``2^128 - 80 * 2^100`` and
+  ``2^128 + 48 * 2^100``, with every ``P16`` and ``V`` element positive
+  (also ``straddle``),
 * keys in pairs whose sums lie just below ``2^-126``, against ``q``
   elements of ``2^100`` to ``2^126`` (``ksum_flush``).
 
 A run of ``make model-stress`` (seed 1) made 1,000,128 checks and found
-14,671 false alarms, all of them in the straddling rows and the flushing key
-sums. The counts below leave out the 36,008 checks that were skipped for a
-tolerance that was not finite, nearly all of them scores at the top of the
-exponent range.
+14,947 false alarms, all of them in the straddling rows and the flushing key
+sums. The counts below leave out the 69,730 checks that were skipped for a
+tolerance that was not finite, all of them rows at the top of the exponent
+range.
 
 ======================================= ========= ============ ============
 inputs                                  checks    false alarms worst margin
 ======================================= ========= ============ ============
-score, ``straddle``                     37,638    2,413        infinite
-score and output in jobs, ``straddle``  5,608     117          not measured
-score, ``ksum_flush``                   26,112    12,141       34.0
+score, ``straddle``                     37,630    2,290        infinite
+score and output in jobs, ``straddle``  5,667     119          not measured
+score, ``ksum_flush``                   26,112    12,396       39.0
 score, ``flush_max``                    26,112    0            0.589
-score, ``flush``                        26,368    0            0.466
-score, other inputs                     213,482   0            0.059
-output, ``vsum_flush``                  43,520    0            0.992
-output, other inputs                    321,280   0            0.035
-drain, every input                      264,000   0            0
+score, ``flush``                        26,368    0            0.465
+score, other inputs                     213,440   0            0.043
+output, ``straddle``                    20,415    142          infinite
+output, ``vsum_flush``                  37,376    0            0.992
+output, other inputs                    290,048   0            0.041
+drain, every input                      247,230   0            0
 ======================================= ========= ============ ============
 
 Straddling rows
@@ -501,9 +505,13 @@ Straddling rows
    adds up (``b_2`` from ``2^24 + 3`` to ``2^24 + 4`` units and ``c_0`` from
    ``2^25 + 6`` to ``2^25 + 8`` units), so its last add reaches ``2^128``,
    while ``cs`` and ``ca`` round the exact sum once, to ``2^128 - 2^104``.
-   Between 1 and 13 percent of the checked straddling rows fail this way at
-   every ``d`` and with either sign. A bias plane changes nothing, because
-   the bias enters ``x`` after the check.
+   Straddling rows fail this way at every ``d`` and with either sign, about
+   one checked row in sixteen overall, although the share varies widely
+   from tile to tile. A bias plane changes nothing, because the bias enters
+   ``x`` after the check. The output check has the same weakness, less
+   often. In one output row at ``d = 32`` the exact sum is
+   ``2^128 - 10.5 * 2^100``, and the two chunk sums of ``So`` add to
+   infinity while ``Cx`` and ``Ax`` stay finite.
 
 Key sums that flush
    The key sums are ``(+)`` sums, which flush, and the checksum column
@@ -515,18 +523,24 @@ Key sums that flush
    against a tolerance of about ``3 * 10^-7``. This happens at every ``d``.
 
 The top-level cases ``score_sum_straddle``, ``score_sum_straddle_neg_bias``
-and ``score_ksum_flush`` run such rows through the design. Neither kind of
-false alarm is removed yet.
+and ``score_ksum_flush`` carry such rows. The testbench flow stops them
+before simulation, because the model's own score check fails on row 0 of
+tile 0. Simulated past that stop, the design raises a score checksum event
+(class 2) in each. The straddling row at ``d = 32``, run with faults
+enabled, ends its job FATAL after two rollbacks and a tile-sum refetch,
+with the score checksum (class 2, unit 6) as the fatal cause.
+Neither kind of false alarm is removed yet.
 
 The flush count of the Tolerance derivation for a score row, ``9.5d + 32``,
 is right for the places it lists and exceeds ``2^10`` from ``d = 112``, so
-the absolute term rests on the stress run there. A further run of a million
-``flush`` and ``flush_max`` checks at ``d`` of 112 and 128 (seed 1) found
-no false alarm, and its worst margin was 0.589 (``flush_max`` at
-``d = 128``). The output row's count, ``6d + 8``, leaves out the adds of
-``vsum`` itself.
-Each of them is weighted by a ``P16`` of at most 1, so it still loses less
-than ``2^-126``, but every key's ``vsum`` can flush at ``d/2`` of them.
+the absolute term rests on the stress run there. A further run of
+1,000,192 ``flush`` and ``flush_max`` checks at ``d`` of 112 and 128
+(``rzf_stress.py --scenarios flush,flush_max --head-dims 112,128``, seed 1)
+found no false alarm. Its worst margins were 0.467 for ``flush`` and 0.589
+for ``flush_max`` (``d = 128``). The output row's count, ``6d + 8``, leaves out the adds of
+``vsum`` itself. Each of them is weighted by a ``P16`` of at most 1, so it
+still loses less than ``2^-126``, but every key's ``vsum`` can flush at
+``d/2`` of them.
 ``vsum_flush`` reaches 0.992 of the tolerance at ``d = 128``, and stays
 below 1 only because a sum of two BF16 values that lies below ``2^-126`` is
 at most ``127/128 * 2^-126``.
