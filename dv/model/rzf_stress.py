@@ -115,14 +115,14 @@ def straddle_v_tile(rng, d, rows):
     moves the row's sum across the overflow point.
     """
     v = np.zeros((TILE, d))
-    v[:15] = fa.bf16_value(exact_bf16(fa.bf16_value(fa.f32_to_bf16(fa.r32(
-        rng.uniform(0.5, 1.5, (15, d)) * 2.0 ** (128 - 4 - np.log2(d)) * (1 - 2.0**-5))))))
+    mean = 2.0 ** (124 - np.log2(d)) * (1 - 2.0**-5)
+    v[:15] = fa.bf16_value(fa.f32_to_bf16(fa.r32(rng.uniform(0.5, 1.5, (15, d)) * mean)))
     spare = rng.permutation(d)[:4]
     v[0, spare[:3]] = 0.0
     remainder = 2**28 - 80 - sum(int(value) for value in (v.ravel() / 2.0**100))
     for digit, column in enumerate(spare[:3]):
         shift = remainder.bit_length() - 8 * (digit + 1)
-        v[0, column] = ((remainder << 8) >> (shift + 8) & 0xFF) * 2.0 ** (shift + 100)
+        v[0, column] = (((remainder << 8) >> (shift + 8)) & 0xFF) * 2.0 ** (shift + 100)
     v[15, spare[3]] = 2.0**107
     p = np.ones((rows, TILE))
     p[:, 15] = rng.random(rows)
