@@ -310,6 +310,15 @@ can only fail through a fault. The reference model sums in key order
 (``sum16`` for ``ksum`` and ``kabs``, ``sum16`` per 16-element chunk and then
 the chunk sums in order for ``vsum`` and ``vabs``).
 
+A tile-sum add whose exact result is non-zero but returns zero, because the
+result lies below ``2^-126`` and is flushed, sets the tile's flush flag: the
+K tile's flag for an add of ``ksum`` or ``kabs``, the V tile's flag for an
+add of ``vsum`` or ``vabs`` (``sum16`` steps included). Such a flush loses
+up to ``2^-126`` before the checksum column multiplies the sum by ``q`` or
+``P16``, so no absolute term can cover it. The flags depend on the order of
+the adds, so the design and the model may flag different tiles. That is
+harmless, because a fault-free check passes whether it is made or skipped.
+
 Score checksum
 --------------
 
@@ -320,6 +329,14 @@ dot4 (``W = 24``). The checker sums the row's 16 scores with ``sum16`` into
 ``ss``. The row passes when::
 
     |ss (-) cs| <= (ca (*) 2^-17) (+) 2^-116
+
+When the tolerance is finite and ``ss`` is an infinity, the comparison uses
+the largest finite FP32 value of the same sign, ``+-(2^128 - 2^104)``, in
+place of ``ss``. Near the top of the exponent range ``sum16`` and ``cs``
+round differently, so a fault-free ``ss`` can overflow while ``cs`` and
+``ca`` stay finite (False-alarm stress, Straddling rows). A fault that
+drives ``ss`` to infinity still fails unless ``cs`` lies within the
+tolerance of the largest finite value.
 
 Output checksum
 ---------------
@@ -337,6 +354,13 @@ The checker sums the new row of ``O`` into ``So`` and its absolute values into
 when::
 
     |So (-) Cx| <= (Ax (*) 2^-17) (+) 2^-116
+
+As in the score check, an infinite ``So`` under a finite tolerance is
+replaced by the largest finite FP32 value of its sign before the
+subtraction. ``C`` still takes ``So`` as summed. An infinite ``So`` comes
+with an infinite ``Sa``, because ``Sa`` adds the magnitudes of the same
+values in the same order, so the next slice's and the drain's tolerances
+are not finite and no further rule is needed.
 
 After a passing check the slice commits ``C = So`` and ``A = Sa``, so the
 tolerance always covers one slice's rounding, however long the sequence.
@@ -399,7 +423,9 @@ Non-finite values
    flags Q rows from the elements it reads). The score comparison of a row is
    skipped when its Q row or the K tile is flagged, and the output comparison
    when the K tile or the V tile is flagged, or wherever the tolerance is not
-   finite. A flagged Q row needs no rule of its own in the output
+   finite. The flush flags of Tile checksums skip in the same way, but each
+   only its own check: a K tile's flush flag the score comparison, a V tile's
+   flush flag the output comparison. A flagged Q row needs no rule of its own in the output
    comparison: it either makes ``Ax`` non-finite or leaves ``O``, ``C`` and
    ``A`` of the row exactly zero, which passes. The
    job's NaN and overflow status come from the written outputs as the
