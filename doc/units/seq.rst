@@ -174,9 +174,13 @@ last condition matters because the job queue then only waits for
 ``wr_idle`` before the completion record, and the write DMA is idle while the
 normalizer is still working on a drain. ``seq_idle`` is high when no job is running, no
 handshake is pending and no slice is uncommitted (or the commit controller
-has halted after a timeout). ``job_abort`` stops the cursors at once. A
-handshake that is already valid stays valid until it is taken. A fill that is
-still out when the next job starts is made stale by the epoch change.
+has halted after a timeout). ``job_abort`` stops the cursors at once, and
+they stay stopped after it falls until the next ``job_start`` or
+``eng_clear``. A fatal fault ends the job through the job queue's error
+drain, which drops ``job_abort`` without a clear, and nothing may be issued
+after the fatal indication. A handshake that is already valid stays valid
+until it is taken. A fill that is still out when the next job starts is made
+stale by the epoch change.
 ``eng_clear`` returns everything to its reset state. Tags continue from job
 to job.
 

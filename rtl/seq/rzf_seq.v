@@ -271,6 +271,12 @@ module rzf_seq (
 
   reg seq_running;
 
+  // The cursors stay stopped after job_abort falls, until the next job or
+  // eng_clear. A fatal fault ends the job without a clear, and the tile
+  // commands and fills would otherwise resume with no job running.
+  reg seq_aborted;
+  wire seq_stop = job_abort || seq_aborted;
+
   // Blocks planned again after a reload: those before the issue block are
   // finished, and in the issue block every sub-block whose last tile lies
   // before the recorded tile or is that tile and already committed
@@ -305,7 +311,7 @@ module rzf_seq (
       .rst_n           (rst_n),
       .eng_clear       (eng_clear),
       .job_start       (job_start),
-      .job_abort       (job_abort),
+      .job_abort       (seq_stop),
       .job_desc        (job_desc),
       .rld_pulse       (rld_pulse),
       .rld_kv_head     (rld_kv_head),
@@ -408,7 +414,7 @@ module rzf_seq (
       .rst_n               (rst_n),
       .eng_clear           (eng_clear),
       .job_start           (job_start),
-      .job_abort           (job_abort),
+      .job_abort           (seq_stop),
       .fill_hold           (fill_hold),
       .rld_pulse           (rld_pulse),
       .rld_ptr             (rld_ofs),
@@ -467,7 +473,7 @@ module rzf_seq (
       .rst_n                 (rst_n),
       .eng_clear             (eng_clear),
       .job_start             (job_start),
-      .job_abort             (job_abort),
+      .job_abort             (seq_stop),
       .rld_pulse             (rld_pulse),
       .rld_mode              (rld_mode),
       .rld_ptr               (rld_ofs),
@@ -526,7 +532,7 @@ module rzf_seq (
       .rst_n              (rst_n),
       .eng_clear          (eng_clear),
       .job_start          (job_start),
-      .job_abort          (job_abort),
+      .job_abort          (seq_stop),
       .rld_pulse          (rld_pulse),
       .rld_sub            (rld_drain_sub),
       .rld_walked         (rld_drain_walked),
@@ -582,6 +588,16 @@ module rzf_seq (
         seq_done <= 1'b1;
       end
       seq_idle <= !seq_running && !job_start && seq_quiet;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_aborted <= 1'b0;
+    end else if (eng_clear || job_start) begin
+      seq_aborted <= 1'b0;
+    end else if (job_abort) begin
+      seq_aborted <= 1'b1;
     end
   end
 
