@@ -229,6 +229,22 @@ No stale epoch writes a live buffer
    open cannot be told apart here. This holds only with the read DMA in the
    design, so it is checked at the top level.
 
+The checker watches the main copy of the sequencer pair, whose commits
+leave the pair as ``cmt_cmp_valid`` four cycles later or not at all. A
+reload (``rld_pulse``) drops every uncommitted slice, and it must also undo
+the commits that the pair dropped at its mismatch, because the record does
+not show them and the reloaded copies run those slices again. The checker
+therefore counts the main copy's commits that have not yet come out as
+``cmt_cmp_valid`` and keeps the last 16 of them. At the reload it lets go
+of the final ``O`` regions of the last slices among those commits, as it
+does for the uncommitted ones. For example, in ``ls_seq_sweep_before_drain``
+the mismatch comes three cycles after the main copy commits sub-block 0's
+last slice of block 0, the compared commit never leaves, and that slice is
+issued again 23 cycles after the reload. Without the undo,
+``a_region_owner`` fails at that issue. A binding that connects
+``rld_pulse`` must connect ``cmt_cmp_valid`` too. The unit tests connect
+neither.
+
 Verification
 ------------
 

@@ -124,6 +124,7 @@ bind rzf_top rzf_commit_chk #(
     .cmt_head_valid  (cmt_head_valid),
     .cmt_head_slot   (cmt_head_slot),
     .cmt_head_qbuf   (cmt_head_qbuf),
+    .cmt_cmp_valid   (cmt_cmp_valid),
     .rld_pulse       (flt_reload)
 );
 

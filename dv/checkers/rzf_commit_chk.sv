@@ -58,6 +58,7 @@ module rzf_commit_chk #(
     input logic cmt_head_valid = 1'b0,
     input logic [1:0] cmt_head_slot = 2'd0,
     input logic cmt_head_qbuf = 1'b0,
+    input logic cmt_cmp_valid = 1'b0,
     input logic rld_pulse = 1'b0
 );
 
@@ -163,6 +164,51 @@ module rzf_commit_chk #(
   logic [3:0] open_epoch_kv[4];
   logic [3:0] open_epoch_q[2];
 
+  // Commits of the main copy not yet out of the pair as compared commits,
+  // newest at cmt_seen_wr - 1. A reload undoes them.
+  localparam int PEND_W = $clog2(TAGS + 1);
+  slice_t cmt_seen[TAGS];
+  logic [3:0] cmt_seen_wr;
+  logic [PEND_W-1:0] cmt_pending;
+  logic [PEND_W-1:0] cmt_pending_next;
+  always_comb begin
+    cmt_pending_next = cmt_pending;
+    if (committing && cmt_pending_next < PEND_W'(TAGS)) cmt_pending_next = cmt_pending_next + 1'b1;
+    if (cmt_cmp_valid && cmt_pending_next != 0) cmt_pending_next = cmt_pending_next - 1'b1;
+  end
+
+  // Final O regions of the last slices among them
+  logic cmt_undo[3][8];
+  logic [3:0] cmt_undo_idx;
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      for (int s = 0; s < 8; s++) cmt_undo[k][s] = 1'b0;
+    end
+    cmt_undo_idx = cmt_seen_wr;
+    for (int i = 0; i < TAGS; i++) begin
+      cmt_undo_idx = cmt_undo_idx - 1'b1;
+      if (PEND_W'(i) < cmt_pending && cmt_seen[cmt_undo_idx].last) begin
+        cmt_undo[cmt_seen[cmt_undo_idx].wrbank][cmt_seen[cmt_undo_idx].sub] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_seen_wr <= '0;
+      cmt_pending <= '0;
+      for (int t = 0; t < TAGS; t++) cmt_seen[t] <= '0;
+    end else if (eng_clear || rld_pulse || job_start) begin
+      cmt_pending <= '0;
+    end else begin
+      if (committing) begin
+        cmt_seen[cmt_seen_wr] <= head_slice;
+        cmt_seen_wr <= cmt_seen_wr + 1'b1;
+      end
+      cmt_pending <= cmt_pending_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= '0;
@@ -220,7 +266,8 @@ module rzf_commit_chk #(
       for (int k = 0; k < 2; k++) qbuf_users[k] <= '0;
     end else if (rld_pulse) begin
       // A reload drops every uncommitted slice and drain and starts the tags
-      // from 0; the final O of a dropped last slice is not held
+      // from 0. The final O of a dropped last slice is not held, and neither
+      // is that of a last slice whose commit never left the pair.
       in_flight <= '0;
       issued_tags <= '0;
       done_tags <= '0;
@@ -233,6 +280,12 @@ module rzf_commit_chk #(
       expect_release <= 1'b0;
       for (int t = 0; t < TAGS; t++) begin
         if (in_flight[t] && slices[t].last) final_held[slices[t].wrbank][slices[t].sub] <= 1'b0;
+      end
+      // A commit the pair dropped at its mismatch is run again
+      for (int k = 0; k < 3; k++) begin
+        for (int s = 0; s < 8; s++) begin
+          if (cmt_undo[k][s]) final_held[k][s] <= 1'b0;
+        end
       end
       for (int k = 0; k < 3; k++) begin
         for (int s = 0; s < 8; s++) readers[k][s] <= '0;
