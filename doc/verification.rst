@@ -868,8 +868,7 @@ cases of the other pairs before it, since it acts only after a reload.
      - pass
    * - sequencer pair, shadow input at eight points of one job, no hang
      - ``ls_seq_sweep_*``
-     - seven pass; ``ls_seq_sweep_before_drain`` stops at the commit
-       checker (see below)
+     - pass
    * - read DMA planner pair, both copies, comparator and shadow input
      - ``ls_rdma_cmp_*``, ``ls_rdma_shadow_*``, ``ls_rdma_fill_half``
      - pass
@@ -920,6 +919,7 @@ case           lost cycles  slices run again
 early          169          1
 mid_tile       291          8
 commit         247          9
+before_drain   249          9
 after_drain    428          8
 fill           262          8
 last_tile      223          8
@@ -930,14 +930,16 @@ norm           406          6
 main copy's commit of sub-block 0's last slice in block 0. The mismatch
 follows three cycles later, so that commit never leaves the pair and the
 reload re-runs the slice, as the record is meant to. The commit checker
-``rzf_commit_chk`` follows the main copy's own commits, still holds the
-final ``O`` of that region and stops the run at ``a_region_owner`` when the
-slice issues again, 23 cycles after the reload. On a copy of the tree in
-which that assertion only prints, the case ends exact, every written beat
-included, with one class 4 event and ``RECOVERIES`` 1, 249 lost cycles and
-nine slices run again, and the assertion fails once, at that issue. The
-checker has to undo a commit that the pair dropped before the case can pass
-here.
+``rzf_commit_chk`` watches the main copy's own commits, so at the reload it
+lets go of the final ``O`` regions of those that never left the pair
+(Commit unit, Checker and invariants). Without that, ``a_region_owner``
+fails when the slice issues again, 23 cycles after the reload. The case
+ends exact, every written beat included, with one class 4 event and
+``RECOVERIES`` 1, and the job loses 249 cycles. The run issues
+521 slices against 512, so nine are run again. The dropped slice is in the
+last tile of block 0, and each other sub-block had at most one slice
+uncommitted, so the nine lie in that tile and the first tile of block 1,
+two key tiles (from the issue rules, not traced slice by slice).
 
 The fatal cases check the dual-rail pair at ``p = 1, n = 0``, that no
 request but the fatal job's record is issued after the fatal indication,
@@ -1000,8 +1002,7 @@ request, which meets the first K unit of tile 0.
      - one class 4 event and ``RECOVERIES`` 1 for the reload, then
        ``FATAL`` at the second refetch with class 6 from unit 2, two class 6
        events and ``FAULT_REFETCHED = 2``
-     - fails: ``rzf_ls_release_chk`` stops the run 41 cycles after the
-       mismatch
+     - pass
    * - ``esc_sum_softmax_sum_fatal``
      - as above with a softmax-pair comparator flip (30 cycles after the
        slice issue) as the second failure
@@ -1015,8 +1016,7 @@ request, which meets the first K unit of tile 0.
        comparator flip after 90, each on a tile of its own
      - bit-exact outputs, one event each of classes 6, 3 and 4,
        ``RECOVERIES`` 2 (the refetch is no rollback), ``FAULT_REFETCHED = 1``
-     - fails: ``rzf_ls_release_chk`` stops the run 40 cycles after the
-       mismatch
+     - pass
    * - ``esc_three_kinds_softmax``
      - as above with a softmax-pair comparator flip after 90 slices
      - as above
@@ -1028,17 +1028,17 @@ the failure that makes the unit fatal sends no class 2 to 5 event, a class
 own class 6 event. The ``esc_sum_*`` cases also expect the second job never
 to run.
 
-The two sequencer-pair cases fail on the bound checker of the pair's
-release queues, which after a mismatch stays blocked until ``eng_clear`` or
-``job_start`` and so rejects every fill that the pair offers after a
-reload. Run with the checker's errors let through, both met every other
-expectation, and ``esc_sum_seq_sum_fatal`` also tripped ``rzf_seq_chk``'s
-``a_idle_quiet`` 23 cycles after the fatal indication. That run is a
-diagnosis, not a pass.
+In ``esc_sum_seq_sum_fatal`` no slice is uncommitted at the fatal
+indication, so the sequencer goes idle under ``job_abort``. The job queue
+drops ``job_abort`` 22 cycles after the fatal indication, without an
+``eng_clear``. The cursors must stay stopped until the next job or clear
+(Tile sequencer, Job end and idle). A sequencer whose tile-command cursor
+resumed there offered the next ``ktile`` and ``vtile`` commands one cycle
+later, and ``rzf_seq_chk``'s ``a_idle_quiet`` stopped the run.
 
 Three sequencer-pair mismatches on one tile and on three tiles are the
 cases ``ls_seq_restart_limit`` and ``ls_seq_three_tiles`` (Lockstep cases)
-and are not repeated here. On this tree both stop on the same checker.
+and are not repeated here. Both pass.
 
 Bit flips
 ~~~~~~~~~
