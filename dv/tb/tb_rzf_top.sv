@@ -366,6 +366,26 @@ module tb_rzf_top #(
     else if (m_axi_rvalid && m_axi_rready) read_beats <= read_beats + 1;
   end
 
+  // Data reads open at the AXI ports, one bit per read ID: from the AR handshake of a read
+  // inside the job's input window (data_reads LO HI) to its last R beat
+  logic [39:0] data_read_lo = '0;
+  logic [39:0] data_read_hi = '0;
+  logic [15:0] data_read_open;
+
+  function automatic bit data_read_issued();
+    return m_axi_arvalid && m_axi_arready && m_axi_araddr >= data_read_lo &&
+        m_axi_araddr < data_read_hi;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_read_open <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) data_read_open[m_axi_rid] <= 1'b0;
+      if (data_read_issued()) data_read_open[m_axi_arid] <= 1'b1;
+    end
+  end
+
   // Latest commit bank of every sub-block, cleared when that bank is released; the
   // misdirected-write hooks use it to find a committed region
   logic [1:0] commit_bank[8];
@@ -933,6 +953,7 @@ module tb_rzf_top #(
   localparam int LS_TRIGGER_SLICE = 4;
   localparam int LS_TRIGGER_LAST_COMMIT = 5;
   localparam int LS_TRIGGER_DRAIN = 6;
+  localparam int LS_TRIGGER_READ_OPEN = 7;
 
   // What the flip waits for after its trigger
   localparam int LS_AT_TRIGGER = 0;
@@ -955,6 +976,7 @@ module tb_rzf_top #(
       LS_TRIGGER_SLICE: return u_dut.slc_valid && u_dut.slc_ready;
       LS_TRIGGER_LAST_COMMIT: return u_dut.cmt_valid && u_dut.cmt_last;
       LS_TRIGGER_DRAIN: return u_dut.drn_valid && u_dut.drn_ready;
+      LS_TRIGGER_READ_OPEN: return data_read_open != '0;
       default: return 1'b1;
     endcase
   endfunction
@@ -979,7 +1001,8 @@ module tb_rzf_top #(
       return;
     end
     repeat (delay) tick();
-    $display("TB SEQ_SHADOW_AT trigger %0d delay %0d cycle=%0d", trigger, delay, cycle);
+    $display("TB SEQ_SHADOW_AT trigger %0d delay %0d open_reads %h cycle=%0d", trigger, delay,
+             data_read_open, cycle);
     u_dut.u_fault.u_inject.ls_inject_shadow[LS_SEQ_PAIR] = 1'b1;
     seen = 1'b0;
     repeat (LS_SHADOW_LATENCY) begin
@@ -1212,6 +1235,121 @@ module tb_rzf_top #(
     end
   end
 
+  // Release-queue flips of the sequencer pair: one bit of the head entry (rel_entry[0]) of the
+  // fill queue (QUEUE 0) or the drain queue (QUEUE 1), inverted while the head waits for its
+  // verdict (WHEN 0: a command held, none offered) or for the consumer (WHEN 1: offered, ready
+  // low). The head must then fail its parity, so nothing may be offered until the pair's
+  // mismatch. RECOVERY is what the fault manager must do next, 0 a reload and 1 a restart.
+  localparam int REL_FILL = 0;
+  localparam int REL_WHEN_VERDICT = 0;
+  localparam int REL_RECOVERY_RELOAD = 0;
+  localparam longint REL_RECOVERY_LIMIT = 20000;
+
+  int rel_flip_queue;
+  int rel_flip_when;
+  int rel_flip_bit;
+  int rel_flip_recovery;
+  longint rel_flip_limit;
+  bit rel_flip_request = 1'b0;
+
+  if (RZF_HAS_SAFETY != 0) begin : g_rel_flip
+    function automatic int rel_count(int queue);
+      return queue == REL_FILL ? int'(u_dut.u_seq.g_pair.u_fill_release.rel_count) :
+          int'(u_dut.u_seq.g_pair.u_drn_release.rel_count);
+    endfunction
+
+    function automatic int rel_width(int queue);
+      return queue == REL_FILL ? $bits(u_dut.u_seq.g_pair.u_fill_release.rel_entry[0]) :
+          $bits(u_dut.u_seq.g_pair.u_drn_release.rel_entry[0]);
+    endfunction
+
+    function automatic bit rel_offered(int queue);
+      return queue == REL_FILL ? u_dut.fill_valid : u_dut.drn_valid;
+    endfunction
+
+    function automatic bit rel_ready(int queue);
+      return queue == REL_FILL ? u_dut.fill_ready : u_dut.drn_ready;
+    endfunction
+
+    function automatic bit rel_waiting(int queue, int when);
+      if (when == REL_WHEN_VERDICT) return rel_count(queue) != 0 && !rel_offered(queue);
+      return rel_offered(queue) && !rel_ready(queue);
+    endfunction
+
+    initial begin
+      longint start, flipped;
+      bit found, offered, taken, mismatch, reload, restart;
+      forever begin
+        wait (rel_flip_request);
+        start = cycle;
+        if (rel_flip_bit >= rel_width(rel_flip_queue)) begin
+          fail($sformatf("rel_flip: queue %0d has no bit %0d", rel_flip_queue, rel_flip_bit));
+          rel_flip_request = 1'b0;
+          continue;
+        end
+
+        found = rel_waiting(rel_flip_queue, rel_flip_when);
+        while (!found && cycle - start <= rel_flip_limit) begin
+          tick();
+          found = rel_waiting(rel_flip_queue, rel_flip_when);
+        end
+        if (!found) begin
+          fail($sformatf("rel_flip: queue %0d never waited (%0d) within %0d cycles",
+                         rel_flip_queue, rel_flip_when, rel_flip_limit));
+          rel_flip_request = 1'b0;
+          continue;
+        end
+
+        $display("TB REL_FLIP queue %0d when %0d bit %0d count %0d cycle=%0d", rel_flip_queue,
+                 rel_flip_when, rel_flip_bit, rel_count(rel_flip_queue), cycle);
+        flipped = cycle;
+        if (rel_flip_queue == REL_FILL)
+          u_dut.u_seq.g_pair.u_fill_release.rel_entry[0][rel_flip_bit] =
+              ~u_dut.u_seq.g_pair.u_fill_release.rel_entry[0][rel_flip_bit];
+        else
+          u_dut.u_seq.g_pair.u_drn_release.rel_entry[0][rel_flip_bit] =
+              ~u_dut.u_seq.g_pair.u_drn_release.rel_entry[0][rel_flip_bit];
+
+        // Let the queue's outputs settle on the flipped head before they are read
+        #DRIVE_SKEW;
+        offered = 1'b0;
+        taken = 1'b0;
+        mismatch = 1'b0;
+        while (!mismatch && cycle - flipped < longint'(LS_SHADOW_LATENCY)) begin
+          offered |= rel_offered(rel_flip_queue);
+          taken |= rel_offered(rel_flip_queue) && rel_ready(rel_flip_queue);
+          tick();
+          mismatch = u_dut.ls_mismatch[LS_SEQ_PAIR];
+        end
+        $display("TB REL_FLIP mismatch=%0d offered=%0d taken=%0d cycle=%0d", mismatch, offered,
+                 taken, cycle);
+        if (!mismatch)
+          fail($sformatf("rel_flip: no mismatch of the sequencer pair within %0d cycles",
+                         LS_SHADOW_LATENCY));
+        if (offered)
+          fail($sformatf("rel_flip: the flipped command was offered%s before the mismatch",
+                         taken ? " and taken" : ""));
+
+        reload  = 1'b0;
+        restart = 1'b0;
+        start   = cycle;
+        while (!reload && !restart && cycle - start <= REL_RECOVERY_LIMIT) begin
+          tick();
+          reload  = u_dut.flt_reload;
+          restart = u_dut.u_fault.flt_restart;
+        end
+        $display("TB REL_FLIP reload=%0d restart=%0d cycle=%0d", reload, restart, cycle);
+        if (!reload && !restart)
+          fail($sformatf("rel_flip: no reload or restart within %0d cycles of the mismatch",
+                         REL_RECOVERY_LIMIT));
+        else if (restart == (rel_flip_recovery == REL_RECOVERY_RELOAD))
+          fail($sformatf("rel_flip: %s, expected %s", restart ? "restart" : "reload",
+                         rel_flip_recovery == REL_RECOVERY_RELOAD ? "a reload" : "a restart"));
+        rel_flip_request = 1'b0;
+      end
+    end
+  end
+
   // Host script
   string script_file;
 
@@ -1419,6 +1557,10 @@ module tb_rzf_top #(
                  ));
         end
         "faults": fault_free = !arg[0][0];
+        "data_reads": begin
+          data_read_lo = arg[0][39:0];
+          data_read_hi = arg[1][39:0];
+        end
         "wdma_stuck": begin
           // Stuck-at-1 of one address bit of the write DMA's main address
           // generator, from here to the end of the run
@@ -1471,6 +1613,20 @@ module tb_rzf_top #(
             ls_flip_limit = longint'(flip_arg[3]);
             ls_flip_request = 1'b1;
             wait (!ls_flip_request);
+          end
+        end
+        "rel_flip": begin
+          // rel_flip QUEUE WHEN BIT RECOVERY LIMIT
+          if (fields != 6 || RZF_HAS_SAFETY == 0) begin
+            fail($sformatf("bad script line or no release queues in this build: %s", line));
+          end else begin
+            rel_flip_queue = int'(arg[0]);
+            rel_flip_when = int'(arg[1]);
+            rel_flip_bit = int'(arg[2]);
+            rel_flip_recovery = int'(arg[3]);
+            rel_flip_limit = longint'(arg[4]);
+            rel_flip_request = 1'b1;
+            wait (!rel_flip_request);
           end
         end
         "job_cost": job_cost(int'(arg[0]), int'(arg[1]), longint'(arg[2]), longint'(arg[3]));

@@ -799,6 +799,10 @@ def flow_inject(case, entry):
     script = Script()
     ring_setup(script, case)
     script.add("faults 1")
+    # The victim's input lines, for a trigger on an open data read
+    lines = tj.allowed_reads(victim.desc)
+    if lines:
+        script.add(f"data_reads {min(lines):x} {max(lines) + BEAT:x}")
     script.write(SCRUB_INTERVAL, 0)
     if safety.watchdog is not None:
         script.write(WATCHDOG_LIMIT, safety.watchdog)
