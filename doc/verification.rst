@@ -659,6 +659,18 @@ comparator in the Verilator build, because the port is inlined (a small
 model of the same connection shows it), and with that force the case ended
 bit-exact with no event. The operation now fails unless the pair's
 mismatch follows within three cycles.
+``ls_seq_shadow_fill`` makes its shadow flip the same way. A register
+injection waits for the next slice issue, which in this job comes 2,166
+cycles after the twelfth read, when every fill read has returned. So
+after the twelfth read the testbench waits for a cycle in which a data
+read of the job is open at the AXI ports (its ``AR`` taken and its last
+``R`` beat not yet), and deposits the flip into the fault manager's
+``ls_inject_shadow`` flop in that cycle. A fault-free copy of the job
+follows, and the case fails above 1,200 lost cycles or above two re-run
+slices, which are two key tiles of this one-sub-block job. On this tree
+the flip fell in cycle 312 with ten data reads open, its event came in
+cycle 316, and the job lost 264 cycles (9,116 against 8,852) and re-ran no
+slice, which is 0.48 key tiles by the campaign's measure.
 ``ls_seq_restart_limit`` flips the sequencer pair's comparator input three
 times in one job, each re-arm on the previous event, and expects two
 recoveries (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
@@ -857,9 +869,7 @@ cases of the other pairs before it, since it acts only after a reload.
    * - sequencer pair with commit controller, comparator and shadow input,
        mid-tile, commit, drain, fill
      - ``ls_seq_cmp_*``, ``ls_seq_shadow_*`` (``top_safety.json``)
-     - seven pass; ``ls_seq_shadow_fill`` fails its landing check, because
-       the injection waits for the first slice issue, 2,166 cycles after the
-       twelfth read request, when no fill read is left outstanding
+     - pass
    * - sequencer pair, main-copy state register at the four points
      - ``ls_seq_main_flip_mid_tile``, ``_commit``, ``_drain``, ``_fill``
      - pass
