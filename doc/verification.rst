@@ -1348,6 +1348,53 @@ are covered by the ``seq_pair`` unit test, whose comparator flips at a fill
 and at a drain drop the command, and by ``rzf_ls_release_chk`` in the
 top-level cases.
 
+The cases of ``top_inject_release.json`` upset an entry of the release
+queues themselves. The entries (``rel_entry`` of ``u_fill_release`` and
+``u_drn_release``) are not among the chosen flops of the flip list, so the
+testbench inverts one bit of the head entry, ``rel_entry[0]``, by a deposit
+(``rel_flip``). It does so in the first cycle after the trigger in which
+the head waits for its verdict (the queue holds a command and offers none)
+or waits for the consumer (offered with the consumer's ready low). From the
+flip on nothing may be offered until the pair's mismatch, which must come
+within 16 cycles, and the recovery that follows must be a reload for a fill
+and a restart for a drain (Sequencer pair, Release queues). Each case also
+needs one class 4 event, one recovery and every written beat exact, and the
+bound checkers stay on throughout:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - job, queue, bit and trigger
+     - result
+   * - ``flip_seq_release_fill_verdict``
+     - 16 queries and 256 keys at ``d = 64``; fill queue, bit 0, after the
+       fourth slice, head waiting for its verdict
+     - pass: flip in cycle 1,528 with one command held, mismatch four
+       cycles later, event in 1,533 and ``flt_reload`` in 1,551
+   * - ``flip_seq_release_fill_ready``
+     - the same job; fill queue, bit 41, after the fourth slice, head
+       offered with ``fill_ready`` low
+     - fails: the read DMA took every fill in the first cycle it was
+       offered, so the trigger was not met within 20,000 cycles
+   * - ``flip_seq_release_drain_verdict``
+     - 256 queries and 128 keys at ``d = 64``; drain queue, bit 0, after
+       eight write beats, head waiting for its verdict
+     - pass: flip in cycle 4,207, mismatch four cycles later, event in
+       4,212 and ``flt_restart`` in 4,214
+   * - ``flip_seq_release_drain_ready``
+     - 256 queries and 16 keys at ``d = 128``; drain queue, bit 23, after
+       the fourth slice, head offered with ``drn_ready`` low
+     - pass: flip in cycle 2,434, mismatch in the next cycle and
+       ``flt_restart`` in 3,151
+
+These results are from the default build (``run_top.py --suite inject``).
+For ``flip_seq_release_fill_ready`` the same job was also run with the
+memory's ``AR`` ready at 3%, with a read latency of 3,000 cycles and with
+the trigger armed at the doorbell, and a job of 256 queries and 64 keys
+with ``AR`` ready at 3%. The fill port never waited in any of them.
+
 ``rdma_pair_stuck_fatal`` (``top_inject_rdma.json``) holds the read DMA's
 ``ls_inject_shadow`` high from cycle 200 after the doorbell and expects 3 to
 12 class 4 events, then FATAL with class 10 from unit 2 in ``FAULT_CAUSE``.
