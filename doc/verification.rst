@@ -1386,8 +1386,8 @@ bound checkers stay on throughout:
    * - ``flip_seq_release_drain_ready``
      - 256 queries and 16 keys at ``d = 128``; drain queue, bit 23, after
        the fourth slice, head offered with ``drn_ready`` low
-     - pass: flip in cycle 2,434, mismatch in the next cycle and
-       ``flt_restart`` in 3,151
+     - pass: flip in cycle 2,326, mismatch in the next cycle, event in
+       2,328 and ``flt_restart`` in 3,098
 
 These results are from the default build (``run_top.py --suite inject``).
 For ``flip_seq_release_fill_ready`` the same job was also run with the
