@@ -1389,8 +1389,9 @@ bound checkers stay on throughout:
      - pass: flip in cycle 2,326, mismatch in the next cycle, event in
        2,328 and ``flt_restart`` in 3,098
 
-These results are from the default build (``run_top.py --suite inject``).
-For ``flip_seq_release_fill_ready`` the same job was also run with the
+These results are the same, cycle for cycle, on the default build
+(``run_top.py --suite inject``) and on the hierarchical flip build
+(``make top-inject-hier``). For ``flip_seq_release_fill_ready`` the same job was also run with the
 memory's ``AR`` ready at 3%, with a read latency of 3,000 cycles and with
 the trigger armed at the doorbell, and a job of 256 queries and 64 keys
 with ``AR`` ready at 3%. The fill port never waited in any of them.
