@@ -659,6 +659,18 @@ comparator in the Verilator build, because the port is inlined (a small
 model of the same connection shows it), and with that force the case ended
 bit-exact with no event. The operation now fails unless the pair's
 mismatch follows within three cycles.
+``ls_seq_shadow_fill`` makes its shadow flip the same way. A register
+injection waits for the next slice issue, which in this job comes 2,166
+cycles after the twelfth read, when every fill read has returned. So
+after the twelfth read the testbench waits for a cycle in which a data
+read of the job is open at the AXI ports (its ``AR`` taken and its last
+``R`` beat not yet), and deposits the flip into the fault manager's
+``ls_inject_shadow`` flop in that cycle. A fault-free copy of the job
+follows, and the case fails above 1,200 lost cycles or above two re-run
+slices, which are two key tiles of this one-sub-block job. On this tree
+the flip fell in cycle 312 with ten data reads open, its event came in
+cycle 316, and the job lost 264 cycles (9,116 against 8,852) and re-ran no
+slice, which is 0.48 key tiles by the campaign's measure.
 ``ls_seq_restart_limit`` flips the sequencer pair's comparator input three
 times in one job, each re-arm on the previous event, and expects two
 recoveries (two class 4 events, ``RECOVERIES`` 2), then status ``FATAL`` with
@@ -857,9 +869,7 @@ cases of the other pairs before it, since it acts only after a reload.
    * - sequencer pair with commit controller, comparator and shadow input,
        mid-tile, commit, drain, fill
      - ``ls_seq_cmp_*``, ``ls_seq_shadow_*`` (``top_safety.json``)
-     - seven pass; ``ls_seq_shadow_fill`` fails its landing check, because
-       the injection waits for the first slice issue, 2,166 cycles after the
-       twelfth read request, when no fill read is left outstanding
+     - pass
    * - sequencer pair, main-copy state register at the four points
      - ``ls_seq_main_flip_mid_tile``, ``_commit``, ``_drain``, ``_fill``
      - pass
@@ -1337,6 +1347,54 @@ cycle 1,659 with its event in cycle 1,664. The release queues themselves
 are covered by the ``seq_pair`` unit test, whose comparator flips at a fill
 and at a drain drop the command, and by ``rzf_ls_release_chk`` in the
 top-level cases.
+
+The cases of ``top_inject_release.json`` upset an entry of the release
+queues themselves. The entries (``rel_entry`` of ``u_fill_release`` and
+``u_drn_release``) are not among the chosen flops of the flip list, so the
+testbench inverts one bit of the head entry, ``rel_entry[0]``, by a deposit
+(``rel_flip``). It does so in the first cycle after the trigger in which
+the head waits for its verdict (the queue holds a command and offers none)
+or waits for the consumer (offered with the consumer's ready low). From the
+flip on nothing may be offered until the pair's mismatch, which must come
+within 16 cycles, and the recovery that follows must be a reload for a fill
+and a restart for a drain (Sequencer pair, Release queues). Each case also
+needs one class 4 event, one recovery and every written beat exact, and the
+bound checkers stay on throughout:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - job, queue, bit and trigger
+     - result
+   * - ``flip_seq_release_fill_verdict``
+     - 16 queries and 256 keys at ``d = 64``; fill queue, bit 0, after the
+       fourth slice, head waiting for its verdict
+     - pass: flip in cycle 1,528 with one command held, mismatch four
+       cycles later, event in 1,533 and ``flt_reload`` in 1,551
+   * - ``flip_seq_release_fill_ready``
+     - the same job; fill queue, bit 41, after the fourth slice, head
+       offered with ``fill_ready`` low
+     - fails: the read DMA took every fill in the first cycle it was
+       offered, so the trigger was not met within 20,000 cycles
+   * - ``flip_seq_release_drain_verdict``
+     - 256 queries and 128 keys at ``d = 64``; drain queue, bit 0, after
+       eight write beats, head waiting for its verdict
+     - pass: flip in cycle 4,207, mismatch four cycles later, event in
+       4,212 and ``flt_restart`` in 4,214
+   * - ``flip_seq_release_drain_ready``
+     - 256 queries and 16 keys at ``d = 128``; drain queue, bit 23, after
+       the fourth slice, head offered with ``drn_ready`` low
+     - pass: flip in cycle 2,326, mismatch in the next cycle, event in
+       2,328 and ``flt_restart`` in 3,098
+
+These results are the same, cycle for cycle, on the default build
+(``run_top.py --suite inject``) and on the hierarchical flip build
+(``make top-inject-hier``). For ``flip_seq_release_fill_ready`` the same job was also run with the
+memory's ``AR`` ready at 3%, with a read latency of 3,000 cycles and with
+the trigger armed at the doorbell, and a job of 256 queries and 64 keys
+with ``AR`` ready at 3%. The fill port never waited in any of them.
 
 ``rdma_pair_stuck_fatal`` (``top_inject_rdma.json``) holds the read DMA's
 ``ls_inject_shadow`` high from cycle 200 after the doorbell and expects 3 to
