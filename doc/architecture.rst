@@ -582,7 +582,11 @@ refetch of one fill without a passing comparison in between raises
 ``rd_sum_fatal``, which is fatal. Its own recoveries (planner-pair
 mismatch, tracker parity, R split difference) escalate by fill as well: the
 third recovery that finds the same fill still open raises
-``rd_rec_fatal``, which is fatal with class 10 in ``FAULT_CAUSE``. The
+``rd_rec_fatal``, which is fatal with class 10 in ``FAULT_CAUSE``. The read
+DMA then stops by itself until ``eng_clear``. It halts as on an abort and
+no longer recovers or reports a pair mismatch, tracker parity error or R
+split difference, so a stuck pair fault cannot keep the job from draining,
+and the job ends FATAL like any other. The
 normalizer pair likewise raises ``nrm_redrain_fatal`` on the third re-drain
 of one drain, whatever caused the re-drains, and the write DMA raises
 ``wr_redrain_fatal`` on the third address-generator mismatch of one drain,

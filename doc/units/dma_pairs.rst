@@ -175,15 +175,33 @@ not yet with the finisher, or abandoned earlier and still waiting to be
 planned again. The count starts at 0 when the fill is taken and ends with
 the fill's own ``fill_done``, so the completion of any other fill, of
 either stream, leaves it alone. A recovery that finds a fill open for the
-third time, and every later one, pulses ``rd_rec_fatal`` together with its
-``ls_mismatch`` or ``rd_par_err``, and the fault manager ends the job as
-fatal with class 10 from unit 2 in ``FAULT_CAUSE``. A stuck planner fault
-that makes every attempt of a fill mismatch therefore ends after three
-attempts instead of replanning until the watchdog fires, even while the
-other stream completes fills in between. A recovery that finds no fill open
-(a mismatch while both planners are idle, or a self-test) counts for
-nothing. ``eng_clear`` empties the table and with it every count. The DMA
-itself goes on recovering until the job is stopped.
+third time pulses ``rd_rec_fatal`` together with its ``ls_mismatch`` or
+``rd_par_err``, and the fault manager ends the job as fatal with class 10
+from unit 2 in ``FAULT_CAUSE``. A stuck planner fault that makes every
+attempt of a fill mismatch therefore ends after three attempts instead of
+replanning until the watchdog fires, even while the other stream completes
+fills in between. A recovery that finds no fill open (a mismatch while both
+planners are idle, or a self-test) counts for nothing. ``eng_clear`` empties
+the table and with it every count.
+
+The recovery that pulses ``rd_rec_fatal`` runs as any other, but from the
+next cycle the DMA is stopped. The stop halts both planners and the arbiter
+as ``job_abort`` does, and the DMA no longer acts on a comparator, a tracker
+parity error or a split difference: none starts a recovery or pulses
+``ls_mismatch`` or ``rd_par_err``, and a mismatch no longer drops the
+entries in the comparator wait. The abandoned and waiting fills are then
+planned again under the halt, which ends each of them at once with no
+burst, and the finisher drops them. Once the bursts in flight have
+returned, ``rd_idle`` rises and the job queue writes the FATAL record. We
+stop listening to the comparators rather than flushing the pairs, because
+a stuck shadow would mismatch on every replan of the drain and the job
+would never end. Nothing is issued meanwhile, because the halt keeps every
+queued burst from AR.
+
+The stop lasts until ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles after
+``eng_clear``, when the clear has reached the shadows and their comparison,
+since a shadow can be out of step when the clear comes. Until then a
+self-test finds both planner comparators silent.
 
 For example, take a K/V tile half requested and a Q block waiting in its
 stream when a comparator flip arrives. The pair flushes both planners, the
@@ -314,8 +332,8 @@ signal                dir    meaning
                              later one
 ``rd_rec_fatal``      out    read DMA, pulse with the third recovery
                              (planner mismatch, tracker parity or R split)
-                             that finds the same fill open, and with every
-                             later one
+                             that finds the same fill open, after which the
+                             DMA stops until ``eng_clear``
 ``nrm_redrain_fatal`` out    normalizer pair, pulse with the ``nw_drop`` of
                              the third re-drain of one drain
 ``wr_redrain_fatal``  out    write DMA, pulse with the ``wr_redrain`` of the
@@ -366,7 +384,10 @@ A stuck tile-sum fault (copy A's ``ksum`` of one column held at 2.0) must
 give ``rd_sum_fatal`` together with the third ``rd_sum_refetch`` and not
 before. A stuck shadow input of the K/V planner pair (``ls_inject_shadow``
 held high) must give ``rd_rec_fatal`` together with the third
-``ls_mismatch`` and not before. A fault placed at the 40th burst of every
+``ls_mismatch`` and not before. With the input still held and no
+``job_abort``, the DMA must then reach ``rd_idle`` with every fill answered,
+and no further report or fatal pulse and no burst picked may come before the
+engine reset. A fault placed at the 40th burst of every
 attempt of a Q fill (a comparator flip, as a stuck bit of a burst field
 would give) while the K/V stream completes tiles between the attempts must
 give ``rd_rec_fatal`` with the third ``ls_mismatch`` as well, and the case

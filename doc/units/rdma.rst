@@ -423,8 +423,8 @@ port                    width dir    meaning
                                      unpacker's ID copy differed from its skid,
                                      and a recovery starts
 ``rd_rec_fatal``        1     out    pulse with the third recovery that finds
-                                     the same fill open, and every later one
-                                     (DMA pairs page)
+                                     the same fill open, after which the DMA
+                                     stops until ``eng_clear`` (DMA pairs page)
 ``ls_mismatch``         1     out    pulse: a planner pair mismatched and a
                                      recovery starts (bit ``RZF_LS_RDMA``)
 ``ls_selftest``         1     in     one-cycle pulse, force a mismatch in both
@@ -509,7 +509,8 @@ written before its fill is abandoned. A job with the K/V planner pair's
 shadow input held inverted must give ``rd_rec_fatal`` with the third
 ``ls_mismatch`` and not before. So must a job whose Q fill is disturbed at its 40th
 burst on every attempt while K/V tiles complete in between (DMA pairs page,
-Verification).
+Verification). In the first, the DMA must then go idle with the input still
+held and give no further report.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and
