@@ -51,7 +51,11 @@ module rzf_rdma_chk #(
     input logic ar_pick_q,
     input logic cmp_mismatch,
     input logic rec_flush,
-    input logic ls_mismatch
+    input logic ls_mismatch,
+    input logic rd_par_err,
+    input logic rd_rec_fatal,
+    input logic rec_stop,
+    input logic stop_clear
 );
 
   // Fill requests
@@ -201,6 +205,20 @@ module rzf_rdma_chk #(
   a_one_report_per_recovery :
   assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
 
+  // Stop after a recovery fatal
+  a_stop_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rec_fatal && !stop_clear |=> rec_stop);
+
+  a_stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_stop && !stop_clear |=> rec_stop);
+
+  a_stop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_stop |-> !ls_mismatch && !rd_par_err && !rd_rec_fatal);
+
+  a_stop_no_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_stop |-> !ar_pick_kv && !ar_pick_q);
+
   a_fill_done_from_table :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> tbl_valid != '0);
 
@@ -252,5 +270,9 @@ bind rzf_rdma rzf_rdma_chk #(
     .ar_pick_q     (ar_pick_q),
     .cmp_mismatch  (cmp_mismatch),
     .rec_flush     (rec_flush),
-    .ls_mismatch   (ls_mismatch)
+    .ls_mismatch   (ls_mismatch),
+    .rd_par_err    (rd_par_err),
+    .rd_rec_fatal  (rd_rec_fatal),
+    .rec_stop      (rec_stop),
+    .stop_clear    (stop_clear)
 );

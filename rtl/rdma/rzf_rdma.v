@@ -265,7 +265,8 @@ module rzf_rdma #(
 
   // Stop after a read error until the next job
   reg err_stop;
-  wire halt = err_stop | job_abort | ~job_active;
+  reg rec_stop;
+  wire halt = err_stop | rec_stop | job_abort | ~job_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,6 +275,33 @@ module rzf_rdma #(
       err_stop <= 1'b0;
     end else if (rd_err) begin
       err_stop <= 1'b1;
+    end
+  end
+
+  // Stop after rd_rec_fatal until eng_clear. A stuck pair fault would
+  // otherwise mismatch on every replan of the drain, so we halt as on an
+  // abort and ignore the comparators and the tracker and split checks. The
+  // stop ends only once the clear has reached the shadows and their
+  // comparison, because a shadow can be out of step when the clear comes.
+  wire stop_clear;
+
+  rzf_ls_delay #(
+      .WIDTH(1),
+      .DEPTH(RZF_LS_DELAY + RZF_LS_CMP_LAT)
+  ) u_stop_clear (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .delay_in (eng_clear),
+      .delay_out(stop_clear)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_stop <= 1'b0;
+    end else if (stop_clear) begin
+      rec_stop <= 1'b0;
+    end else if (rd_rec_fatal) begin
+      rec_stop <= 1'b1;
     end
   end
 
@@ -359,6 +387,7 @@ module rzf_rdma #(
       .halt(halt),
       .rec_flush(rec_flush),
       .rec_start(rec_start),
+      .rec_stop(rec_stop),
       .cfg_ok(cfg_ok),
       .cfg_chunks(cfg_chunks),
       .cfg_group_log(cfg_group_log),
@@ -772,8 +801,8 @@ module rzf_rdma #(
       .clk(clk),
       .rst_n(rst_n),
       .eng_clear(eng_clear),
-      .cmp_mismatch(cmp_mismatch),
-      .par_err(unpack_par_err | sum_par_err | r_split_err),
+      .cmp_mismatch(cmp_mismatch & ~rec_stop),
+      .par_err((unpack_par_err | sum_par_err | r_split_err) & ~rec_stop),
       .fill_limit(rec_limit),
       .fill_ids_busy(|(id_busy & ~id_desc)),
       .sum_idle(sum_idle),

@@ -13,6 +13,7 @@ module rzf_rdma_issue #(
     halt,
     rec_flush,
     rec_start,
+    rec_stop,
     cfg_ok,
     cfg_chunks,
     cfg_group_log,
@@ -121,6 +122,7 @@ module rzf_rdma_issue #(
   input wire halt;
   input wire rec_flush;
   input wire rec_start;
+  input wire rec_stop;
   output reg cfg_ok;
   output wire [3:0] cfg_chunks;
   output reg [1:0] cfg_group_log;
@@ -269,6 +271,8 @@ module rzf_rdma_issue #(
   wire kv_plan_in_ready;
   wire q_plan_in_ready;
 
+  wire cmp_drop;
+
   // K/V stream
   wire kv_busy;
   wire kv_head_valid;
@@ -302,7 +306,7 @@ module rzf_rdma_issue #(
       .rst_n               (rst_n),
       .eng_clear           (eng_clear),
       .flush               (rec_flush),
-      .drop                (cmp_mismatch),
+      .drop                (cmp_drop),
       .halt                (halt),
       .cfg_d               (cfg_d),
       .cfg_group_log       (cfg_group_log),
@@ -397,7 +401,7 @@ module rzf_rdma_issue #(
       .rst_n               (rst_n),
       .eng_clear           (eng_clear),
       .flush               (rec_flush),
-      .drop                (cmp_mismatch),
+      .drop                (cmp_drop),
       .halt                (halt),
       .cfg_d               (cfg_d),
       .cfg_group_log       (cfg_group_log),
@@ -460,8 +464,14 @@ module rzf_rdma_issue #(
   );
 
   assign kv_plan_ready = kv_plan_in_ready & ~rec_flush;
-  assign q_plan_ready  = q_plan_in_ready & ~rec_flush;
-  assign cmp_mismatch  = kv_ls_mismatch | q_ls_mismatch;
+  assign q_plan_ready = q_plan_in_ready & ~rec_flush;
+  assign cmp_mismatch = kv_ls_mismatch | q_ls_mismatch;
+
+  // Once stopped, a mismatch no longer drops the compared entries, so the
+  // end markers of the halted fills still reach the fill table. The halt
+  // keeps every burst from AR.
+  assign cmp_drop = cmp_mismatch & ~rec_stop;
+
   wire [FILL_W-1:0] kv_br_fill = kv_head_fill;
   wire [FILL_W-1:0] q_br_fill = q_head_fill;
 
