@@ -1294,36 +1294,64 @@ module tb_rdma_fill #(
   endtask
 
   // A stuck planner-pair fault: every attempt of the fills mismatches, and
-  // the third recovery without a fill_done in between is fatal
+  // the third recovery without a fill_done in between is fatal. The input
+  // stays stuck and no abort comes, so the DMA must stop and drain by itself.
+  int picks_after_fatal = 0;
+  bit count_picks = 0;
+  always @(posedge clk) begin
+    if (rst_n && count_picks && (u_dut.ar_pick_kv || u_dut.ar_pick_q)) picks_after_fatal++;
+  end
+
+  // The read DMA stays stopped after a recovery fatal until eng_clear
+  task automatic engine_reset();
+    eng_clear = 1;
+    @(negedge clk);
+    eng_clear = 0;
+    repeat (8) @(negedge clk);
+  endtask
+
   task automatic rec_fatal();
     int reports_before = ls_reports;
     int rec_before = rec_reports;
     int fatals_before = rec_fatals;
     int fatal_at = 0;
+    int reports_after = 0;
+    int fatals_after = 0;
     rec_fatal_report = 0;
+    picks_after_fatal = 0;
     image_checks = 0;
     start_job();
     shadow_stuck = 1;
     queue_kv(0, 1, 0, 0, 2);
     while (rec_fatals == fatals_before && cycle < 400000) @(negedge clk);
+    count_picks = 1;
     fatal_at = rec_fatal_report - rec_before;
-    repeat (3) @(negedge clk);
-    job_abort = 1;
     stop_issuing = 1;
-    shadow_stuck = 0;
-    repeat (3) @(negedge clk);
     wait_quiet();
     // Fills answered while stopped
     for (int s = 0; s < 4; s++) kv_busy[s] = 0;
     stop_issuing = 0;
     image_checks = 1;
     end_job();
+
+    // The input is freed ahead of the engine reset, which clears the flip
+    // that the shadow still holds and puts it back in step
+    shadow_stuck = 0;
+    repeat (2) @(negedge clk);
+    engine_reset();
+    count_picks = 0;
+    reports_after = rec_reports - rec_fatal_report;
+    fatals_after = rec_fatals - fatals_before - 1;
     ls_expected += ls_reports - reports_before;
     checks++;
     if (fatal_at != 3)
       fail($sformatf("recovery fatal with the pair report numbered %0d, expected 3", fatal_at));
-    $display("stuck planner pair: fatal at report %0d, %0d reports in all", fatal_at,
-             ls_reports - reports_before);
+    checks++;
+    if (reports_after != 0 || fatals_after != 0 || picks_after_fatal != 0)
+      fail($sformatf("after the recovery fatal: %0d pair reports, %0d fatals, %0d bursts picked, expected none",
+                     reports_after, fatals_after, picks_after_fatal));
+    $display("stuck planner pair: fatal at report %0d, %0d reports in all, idle with the input still stuck",
+             fatal_at, ls_reports - reports_before);
   endtask
 
   // A fault that hits every attempt of one Q fill at its 40th burst, as a
@@ -1399,6 +1427,7 @@ module tb_rdma_fill #(
     stop_issuing = 0;
     image_checks = 1;
     end_job();
+    engine_reset();
     ls_expected += ls_reports - reports_before;
     checks++;
     if (rec_fatals == fatals_before)
