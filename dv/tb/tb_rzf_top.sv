@@ -859,6 +859,12 @@ module tb_rzf_top #(
         while (cycle < first_doorbell + stuck_delay) tick();
         $display("TB STUCK u_rdma.ls_inject_shadow cycle=%0d", cycle);
         force u_dut.u_rdma.ls_inject_shadow = 1'b1;
+        // The port is forced inside a block that Verilator may inline, so we
+        // check that the flip reaches the shadow of both planner pairs
+        repeat (2) tick();
+        if (!u_dut.u_rdma.u_issue.u_kv_stream.u_plan.g_pair.sh_inject ||
+            !u_dut.u_rdma.u_issue.u_q_stream.u_plan.g_pair.sh_inject)
+          fail("the stuck shadow input does not reach both read-DMA planner pairs");
       end
     end
   end
