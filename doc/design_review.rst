@@ -223,8 +223,9 @@ Later findings
 --------------
 
 These rows come from the partial injection campaign, from the list of known
-issues and from reasoning about the sequencer pair's restart, rather than
-from a review.
+issues, from reasoning about the sequencer pair's restart, from top-level
+cases that failed and from the false-alarm stress, rather than from a
+review.
 
 .. list-table::
    :header-rows: 1
@@ -261,9 +262,7 @@ from a review.
        split).
      - ``rdma_fill`` (an ID changed in either skid, a data bit flipped in
        the data skid); flip-build cases ``flip_rdma_r_data``,
-       ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id`` (these cases
-       and the ``rdma_fill`` run with them had not completed on this tree,
-       README known issues)
+       ``flip_rdma_r_sum_data`` and ``flip_rdma_r_sum_id``
    * - 18
      - A stuck fault in a read-DMA planner pair mismatches on every attempt,
        and the abandon-and-replan recovery repeats until the job watchdog
@@ -272,11 +271,13 @@ from a review.
      - The third recovery that finds the same fill open is fatal
        (``rd_rec_fatal``, class 10 from unit 2 in ``FAULT_CAUSE``), and the
        count belongs to the fill, so fills of the other stream completing
-       in between do not clear it.
-     - ``rdma_fill`` (shadow input held inverted), ``rdma_fill_rec_fatal``
-       (a Q fill failing every attempt while K/V tiles complete) and ``fault_mgr`` unit
-       tests; top-level case ``rdma_pair_stuck_fatal`` (not yet completed
-       on this tree, like the ``rdma_fill`` run)
+       in between do not clear it. After it the read DMA stops until
+       ``eng_clear`` and reports no further mismatch, so the job drains and
+       ends with its record (Architecture, Fault manager).
+     - ``rdma_fill`` (shadow input held inverted until the engine reset),
+       ``rdma_fill_rec_fatal`` (a Q fill failing every attempt while K/V
+       tiles complete) and ``fault_mgr`` unit tests; top-level flip-build
+       case ``rdma_pair_stuck_fatal``
    * - 19
      - The CI campaign draw flips bit 210 of the word register of Q buffer 0
        bank 0 (``u_spad.u_banks.g_ecc[0].u_bank.bank_rdata_s2``) after its
@@ -351,3 +352,65 @@ from a review.
        copies of the comparator, each reported at every width);
        ``fault_mgr``, ``fault_mgr_pairs``, ``jobq_ring``, ``regs_map``;
        top-level cases ``selftest_idle`` and ``selftest_five_pairs``
+   * - 25
+     - A fatal end with no slice outstanding leaves the sequencer idle under
+       ``job_abort``. When the job queue drops ``job_abort`` to write the
+       record, without an ``eng_clear``, the tile-command cursor offers
+       tiles again with no job running.
+     - medium
+     - The sequencer keeps its cursors stopped from ``job_abort`` until the
+       next ``job_start`` or ``eng_clear`` (Tile sequencer page, Job end and
+       idle).
+     - top-level cases ``esc_sum_seq_sum_fatal`` and
+       ``rdma_pair_stuck_fatal``
+   * - 26
+     - A stuck read-DMA planner pair keeps mismatching after
+       ``rd_rec_fatal``, because its shadow ignores the halt, so a class 4
+       event comes every 24 cycles, the read DMA never goes idle and no
+       completion record is written.
+     - medium
+     - After ``rd_rec_fatal`` the read DMA halts and masks its pair
+       mismatch, tracker parity and R split reports until four cycles after
+       ``eng_clear`` (DMA pairs page).
+     - ``rdma_fill`` (stuck planner pair); top-level flip-build case
+       ``rdma_pair_stuck_fatal``
+   * - 27
+     - The release queues' count and verdict flops carry no check, so one
+       upset can offer a fill or drain before its comparison, or lose or
+       repeat one. A head that fails its parity while offered is withdrawn
+       without a handshake.
+     - medium
+     - Parity over the count and verdict flops, a held flag in two copies
+       and a protected copy of the offered head, so an offer stays up,
+       unchanged, until it is taken, and any single flip of the queue's
+       state raises ``rel_error`` in its own cycle (Sequencer pair page,
+       Release queues).
+     - ``ls_release_flips`` (planted flips of every queue flop);
+       ``seq_reload``; top-level cases ``flip_seq_release_fill_verdict``,
+       ``flip_seq_release_drain_verdict``,
+       ``flip_seq_release_drain_ready`` and
+       ``flip_seq_release_fill_ready`` (the last listed, because its state
+       was never reached)
+   * - 28
+     - A fault-free score row whose exact sum lies within a few roundings of
+       ``2^128`` makes ``ss`` overflow while ``cs`` and ``ca`` stay finite,
+       and the score check fails without a fault. Three such slices on one
+       tile end a healthy job FATAL. The output check has the same weakness.
+     - high
+     - An infinite ``ss`` or ``So`` under a finite tolerance is compared as
+       the largest finite FP32 value of its sign (Numerics, Score checksum
+       and Output checksum).
+     - ``make model-stress`` (``straddle``); model tests
+       ``test_straddle_row``, ``test_straddle_family`` and
+       ``test_output_straddle_family``; top-level cases
+       ``score_sum_straddle`` and ``score_sum_straddle_neg_bias``
+   * - 29
+     - A key sum whose adds flush a non-zero result to zero loses up to
+       ``2^-126`` before the checksum column multiplies it by ``q``, so with
+       ``q`` near ``2^120`` the score check fails without a fault.
+     - high
+     - Such an add sets the tile's flush flag, which skips the score check
+       (K tile) or the output check (V tile) like the non-finite flags
+       (Numerics, Tile checksums).
+     - ``make model-stress`` (``ksum_flush``, ``vsum_flush``); model test
+       ``test_ksum_flush_row``; top-level case ``score_ksum_flush``
