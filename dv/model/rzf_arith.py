@@ -11,6 +11,7 @@ F32_POS_INF = 0x7F800000
 F32_NEG_INF = 0xFF800000
 F32_ONE = 0x3F800000
 F32_SIGN = 0x80000000
+F32_MAX = 0x7F7FFFFF
 BF16_NAN = 0x7FC0
 
 LOG2E = 0x3FB8AA3B
@@ -200,23 +201,49 @@ def fle(a, b):
     return f32_value(a) <= f32_value(b)
 
 
-def sum16(values):
-    """Fixed sum16 tree over the last axis (16 elements)."""
+def fadd_flushed(a, b):
+    """(+) and, per element, whether a non-zero exact sum returned zero."""
+    total = fadd(a, b)
+    # The float64 sum of two FP32 values is zero only when the exact sum is.
+    with np.errstate(invalid="ignore", over="ignore"):
+        exact = f32_value(a) + f32_value(b)
+    return total, (exact != 0) & (f32_abs(total) == 0)
+
+
+def sum16(values, flushed=False):
+    """Fixed sum16 tree over the last axis (16 elements).
+
+    With flushed, also returns whether any add of the tree flushed a non-zero sum.
+    """
     level = u32(values)
     assert level.shape[-1] == 16
+    flush = np.zeros(level.shape[:-1], dtype=bool)
     while level.shape[-1] > 1:
-        level = fadd(level[..., 0::2], level[..., 1::2])
-    return level[..., 0]
+        if not flushed:
+            level = fadd(level[..., 0::2], level[..., 1::2])
+            continue
+        level, lost = fadd_flushed(level[..., 0::2], level[..., 1::2])
+        flush |= lost.any(axis=-1)
+    return (level[..., 0], flush) if flushed else level[..., 0]
 
 
-def chunk_sum(values):
+def chunk_sum(values, flushed=False):
     """sum16 of each 16-element chunk of the last axis, then the chunk sums in order."""
     values = u32(values)
-    chunks = sum16(values.reshape(values.shape[:-1] + (-1, 16)))
+    if not flushed:
+        chunks = sum16(values.reshape(values.shape[:-1] + (-1, 16)))
+        total = chunks[..., 0]
+        for index in range(1, chunks.shape[-1]):
+            total = fadd(total, chunks[..., index])
+        return total
+
+    chunks, flush = sum16(values.reshape(values.shape[:-1] + (-1, 16)), flushed=True)
+    flush = flush.any(axis=-1)
     total = chunks[..., 0]
     for index in range(1, chunks.shape[-1]):
-        total = fadd(total, chunks[..., index])
-    return total
+        total, lost = fadd_flushed(total, chunks[..., index])
+        flush |= lost
+    return total, flush
 
 
 def p16(bits):
@@ -517,29 +544,60 @@ def bf16_non_finite(bits):
     return (np.asarray(bits, dtype=np.uint16) & 0x7F80) == 0x7F80
 
 
-def tile_checksums(k, v):
-    """ksum, kabs (d,) and vsum, vabs (16,) of one K/V tile (16, d) BF16."""
+def tile_sums(k, v):
+    """ksum, kabs (d,), vsum, vabs (16,) and the K and V flush flags of one K/V tile (16, d) BF16."""
     k = np.asarray(k, dtype=np.uint16)
     v = np.asarray(v, dtype=np.uint16)
-    ksum = sum16(bf16_to_f32(k).T)
-    kabs = sum16(bf16_to_f32(bf16_abs(k)).T)
-    vsum = chunk_sum(bf16_to_f32(v))
-    vabs = chunk_sum(bf16_to_f32(bf16_abs(v)))
-    return ksum, kabs, vsum, vabs
+    ksum, ksum_flush = sum16(bf16_to_f32(k).T, flushed=True)
+    kabs, kabs_flush = sum16(bf16_to_f32(bf16_abs(k)).T, flushed=True)
+    vsum, vsum_flush = chunk_sum(bf16_to_f32(v), flushed=True)
+    vabs, vabs_flush = chunk_sum(bf16_to_f32(bf16_abs(v)), flushed=True)
+    k_flush = ksum_flush.any() | kabs_flush.any()
+    v_flush = vsum_flush.any() | vabs_flush.any()
+    return ksum, kabs, vsum, vabs, k_flush, v_flush
 
 
-def check_passes(observed, expected, bound):
-    """|observed (-) expected| <= (bound (*) 2^-17) (+) 2^-116, or None where skipped."""
-    difference = f32_abs(fsub(observed, expected))
+def tile_checksums(k, v):
+    """ksum, kabs (d,) and vsum, vabs (16,) of one K/V tile (16, d) BF16."""
+    return tile_sums(k, v)[:4]
+
+
+def tile_flush_flags(k, v):
+    """Flush flags of the K and V tile: a tile-sum add flushed a non-zero sum."""
+    return tile_sums(k, v)[4:]
+
+
+def check_tolerance(bound):
+    """(bound (*) 2^-17) (+) 2^-116, and where it is finite."""
     tolerance = fadd(fmul(bound, TOL_REL), TOL_ABS)
-    finite_tolerance = ~f32_is_nan(tolerance) & ~f32_is_inf(tolerance)
+    return tolerance, ~f32_is_nan(tolerance) & ~f32_is_inf(tolerance)
+
+
+def saturate(observed, finite_tolerance):
+    """An infinite observed sum under a finite tolerance, as the largest finite value of its sign."""
+    observed = u32(observed)
+    largest = (observed & np.uint32(F32_SIGN)) | np.uint32(F32_MAX)
+    return np.where(finite_tolerance & f32_is_inf(observed), largest, observed).astype(np.uint32)
+
+
+def check_passes(observed, expected, bound, saturated=False):
+    """|observed (-) expected| <= (bound (*) 2^-17) (+) 2^-116, and whether the tolerance is finite.
+
+    saturated applies the slice checks' rule for an infinite observed sum;
+    the drain check compares the sum as it is.
+    """
+    tolerance, finite_tolerance = check_tolerance(bound)
+    if saturated:
+        observed = saturate(observed, finite_tolerance)
+    difference = f32_abs(fsub(observed, expected))
     return fle(difference, tolerance), finite_tolerance
 
 
 def score_check(q, ksum, kabs, s):
     """Score checksum of rows q (rows, d) BF16 against their score rows s (rows, 16).
 
-    Returns (pass, tolerance finite) per row.
+    Returns (pass, tolerance finite) per row. The K tile's flush flag is
+    applied by the caller.
     """
     q = np.asarray(q, dtype=np.uint16)
     q32 = bf16_to_f32(q)
@@ -548,14 +606,15 @@ def score_check(q, ksum, kabs, s):
     product, exponent = rounded_products(bf16_to_f32(bf16_abs(q)), kabs[None, :])
     ca = score_schedule(product, exponent)
     ss = sum16(s)
-    return check_passes(ss, cs, ca)
+    return check_passes(ss, cs, ca, saturated=True)
 
 
 def output_check(p, vsum, vabs, alpha, c_old, a_old, first, o_new):
     """Output checksum of one slice.
 
     Returns (pass, tolerance finite, C, A) per row, where C and A are the
-    observed sums that the slice commits.
+    observed sums that the slice commits, infinite ones included. The V
+    tile's flush flag is applied by the caller.
     """
     p = u32(p)
     rows = p.shape[0]
@@ -575,7 +634,7 @@ def output_check(p, vsum, vabs, alpha, c_old, a_old, first, o_new):
 
     observed = chunk_sum(o_new)
     observed_abs = chunk_sum(f32_abs(o_new))
-    passes, finite_tolerance = check_passes(observed, expected[0], expected[1])
+    passes, finite_tolerance = check_passes(observed, expected[0], expected[1], saturated=True)
     return passes, finite_tolerance, observed, observed_abs
 
 

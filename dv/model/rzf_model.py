@@ -546,15 +546,15 @@ class _BlockState:
 
         # Checks
         if checks:
-            ksum, kabs, vsum, vabs = fa.tile_checksums(k, v)
+            ksum, kabs, vsum, vabs, k_flush, v_flush = fa.tile_sums(k, v)
             k_flag = fa.bf16_non_finite(k).any()
             v_flag = fa.bf16_non_finite(v).any()
             score_pass, score_finite = fa.score_check(self.q[rows], ksum, kabs, s)
             out_pass, out_finite, c_new, a_new = fa.output_check(
                 p, vsum, vabs, alpha, self.c_sum[rows], self.a_sum[rows], first, o_new
             )
-            score_run = ~self.q_flag[rows] & ~k_flag & score_finite
-            out_run = ~self.q_flag[rows] & ~k_flag & ~v_flag & out_finite
+            score_run = ~self.q_flag[rows] & ~k_flag & ~k_flush & score_finite
+            out_run = ~self.q_flag[rows] & ~k_flag & ~v_flag & ~v_flush & out_finite
             for kind, run, passes in (("score", score_run, score_pass), ("output", out_run, out_pass)):
                 result.checks_run += int(run.sum())
                 result.checks_skipped += int((~run).sum())
