@@ -176,36 +176,38 @@ def flush_max_tile(rng, d, rows):
 # Checks with their margins
 
 
-def margin(observed, expected, bound):
+def margin(observed, expected, bound, saturated=False):
     """Pass, run flag and |observed (-) expected| / tolerance of each row."""
-    passes, finite = fa.check_passes(observed, expected, bound)
+    passes, finite = fa.check_passes(observed, expected, bound, saturated)
+    tolerance, _ = fa.check_tolerance(bound)
+    if saturated:
+        observed = fa.saturate(observed, finite)
     difference = np.abs(fa.f32_value(fa.fsub(observed, expected)))
-    tolerance = fa.f32_value(fa.fadd(fa.fmul(bound, fa.TOL_REL), fa.TOL_ABS))
+    tolerance = fa.f32_value(tolerance)
     with np.errstate(invalid="ignore", divide="ignore"):
         ratio = np.where(finite, difference / tolerance, 0.0)
     return passes, finite, ratio
 
 
 def score_checks(q, k):
-    """Score checks of rows q against tile k, with cs and ca as the array forms them."""
+    """Score checks of rows q against tile k, with cs and ca as the array forms
+    them, and the K tile's flush flag."""
     s = fa.scores(q, k)
-    k32 = fa.bf16_to_f32(k)
-    ksum = fa.sum16(k32.T)
-    kabs = fa.sum16(fa.bf16_to_f32(fa.bf16_abs(k)).T)
+    ksum, kabs, _, _, flushed, _ = fa.tile_sums(k, np.zeros((TILE, TILE), np.uint16))
     product, exponent = fa.rounded_products(fa.bf16_to_f32(q), ksum[None, :])
     cs = fa.score_schedule(product, exponent)
     product, exponent = fa.rounded_products(fa.bf16_to_f32(fa.bf16_abs(q)), kabs[None, :])
     ca = fa.score_schedule(product, exponent)
-    passes, finite, ratio = margin(fa.sum16(s), cs, ca)
+    passes, finite, ratio = margin(fa.sum16(s), cs, ca, saturated=True)
     reference, _ = fa.score_check(q, ksum, kabs, s)
     assert np.array_equal(reference | ~finite, passes | ~finite)
-    return s, passes, finite, ratio
+    return s, passes, finite, ratio, flushed
 
 
 def output_checks(p, v, alpha, o_old, c_old, a_old, first):
-    """Output checks of one slice; returns O, C, A and the check results."""
+    """Output checks of one slice; returns O, C, A, the check results and the V tile's flush flag."""
     o_new = fa.output_pe(p, v, alpha, o_old, first)
-    _, vsum, vabs = None, *fa.tile_checksums(np.zeros((TILE, v.shape[1]), np.uint16), v)[2:]
+    _, _, vsum, vabs, _, flushed = fa.tile_sums(np.zeros((TILE, v.shape[1]), np.uint16), v)
     passes, finite, c_new, a_new = fa.output_check(p, vsum, vabs, alpha, c_old, a_old, first, o_new)
     rows = p.shape[0]
     c_base = fa.fmul(alpha, np.where(first, np.uint32(0), c_old))
@@ -218,9 +220,9 @@ def output_checks(p, v, alpha, o_old, c_old, a_old, first):
         for g in range(4):
             total = fa.fadd(total, terms[:, g])
         expected.append(total)
-    mine, run, ratio = margin(c_new, expected[0], expected[1])
+    mine, run, ratio = margin(c_new, expected[0], expected[1], saturated=True)
     assert np.array_equal(mine | ~run, passes | ~finite)
-    return o_new, c_new, a_new, passes, finite, ratio
+    return o_new, c_new, a_new, passes, finite, ratio, flushed
 
 
 def drain_checks(o, c, a):
@@ -237,19 +239,27 @@ class Tally:
     def __init__(self):
         self.run = {}
         self.skipped = {}
+        self.flush_skipped = {}
         self.worst = {}
+        self.worst_flushed = {}
         self.failed = {}
         self.alarms = []
 
-    def add(self, kind, scenario, passes, finite, ratio, context):
+    def add(self, kind, scenario, passes, finite, ratio, context, flushed=False):
+        """One batch of checks. A tile flush flag skips the whole batch, but we
+        still keep the margin those comparisons would have had."""
         key = f"{kind}/{scenario}"
-        self.run[key] = self.run.get(key, 0) + int(finite.sum())
+        flushed = np.asarray(flushed, dtype=bool)
+        run = finite & ~flushed
+        self.run[key] = self.run.get(key, 0) + int(run.sum())
         self.skipped[key] = self.skipped.get(key, 0) + int((~finite).sum())
-        if finite.any():
-            worst = float(np.max(np.where(finite, ratio, 0.0)))
-            if worst > self.worst.get(key, -1.0):
-                self.worst[key] = worst
-        failing = np.nonzero(finite & ~passes)[0]
+        self.flush_skipped[key] = self.flush_skipped.get(key, 0) + int((finite & flushed).sum())
+        for mask, worst_of in ((run, self.worst), (finite & flushed, self.worst_flushed)):
+            if mask.any():
+                worst = float(np.max(np.where(mask, ratio, 0.0)))
+                if worst > worst_of.get(key, -1.0):
+                    worst_of[key] = worst
+        failing = np.nonzero(run & ~passes)[0]
         self.failed[key] = self.failed.get(key, 0) + failing.size
         for row in failing[:4]:
             self.alarms.append((key, context(row)))
@@ -268,7 +278,7 @@ class Tally:
 
     @property
     def checks(self):
-        return sum(self.run.values()) + sum(self.skipped.values())
+        return sum(self.run.values()) + sum(self.skipped.values()) + sum(self.flush_skipped.values())
 
 
 def tile_row_context(q, k, row):
@@ -324,8 +334,8 @@ def score_scenario(rng, tally, name, d, rows):
         q, k = flush_max_tile(rng, d, rows)
     else:
         raise ValueError(name)
-    _, passes, finite, ratio = score_checks(q, k)
-    tally.add("score", name, passes, finite, ratio, lambda row: tile_row_context(q, k, row))
+    _, passes, finite, ratio, flushed = score_checks(q, k)
+    tally.add("score", name, passes, finite, ratio, lambda row: tile_row_context(q, k, row), flushed)
 
 
 def output_scenario(rng, tally, name, d, rows):
@@ -373,8 +383,10 @@ def output_scenario(rng, tally, name, d, rows):
         raise ValueError(name)
     c_old = fa.chunk_sum(o_old)
     a_old = fa.chunk_sum(fa.f32_abs(o_old))
-    o_new, c_new, a_new, passes, finite, ratio = output_checks(p, v, alpha, o_old, c_old, a_old, first)
-    tally.add("output", name, passes, finite, ratio, lambda row: slice_context(p, v, alpha, o_old, first, row))
+    o_new, c_new, a_new, passes, finite, ratio, flushed = output_checks(p, v, alpha, o_old, c_old, a_old, first)
+    tally.add(
+        "output", name, passes, finite, ratio, lambda row: slice_context(p, v, alpha, o_old, first, row), flushed
+    )
     passes, finite, ratio = drain_checks(o_new, c_new, a_new)
     tally.add("drain", name, passes, finite, ratio, lambda row: {"o": o_new[row].tolist()})
 
@@ -409,13 +421,13 @@ def long_scenario(rng, tally, d, rows, tiles):
         # Keys drift upward now and then, so that the maximum moves
         k = bf16_bits(rng, (TILE, d), -3, 3 + (tile % 7 == 6) * 2)
         v = bf16_bits(rng, (TILE, d), -30, 30) if tile % 3 == 0 else cancelling_keys(rng, d, -6, 6)
-        s, passes, finite, ratio = score_checks(q, k)
-        tally.add("score", "long", passes, finite, ratio, lambda row: tile_row_context(q, k, row))
+        s, passes, finite, ratio, flushed = score_checks(q, k)
+        tally.add("score", "long", passes, finite, ratio, lambda row: tile_row_context(q, k, row), flushed)
         x = fa.softmax_x(s, c, np.zeros_like(s, dtype=bool))
         m_new, l_new, alpha, p = fa.softmax_step(x, m, l)
         first = np.full(rows, tile == 0)
-        o, c_sum, a_sum, passes, finite, ratio = output_checks(p, v, alpha, o, c_sum, a_sum, first)
-        tally.add("output", "long", passes, finite, ratio, lambda row: {"tile": tile})
+        o, c_sum, a_sum, passes, finite, ratio, flushed = output_checks(p, v, alpha, o, c_sum, a_sum, first)
+        tally.add("output", "long", passes, finite, ratio, lambda row: {"tile": tile}, flushed)
         m, l = m_new, l_new
     passes, finite, ratio = drain_checks(o, c_sum, a_sum)
     tally.add("drain", "long", passes, finite, ratio, lambda row: {"o": o[row].tolist()})
@@ -462,11 +474,21 @@ def run(checks, seed, rows=256, long_tiles=64, log=None, scenarios=SCORE_SCENARI
 
 
 def report(tally):
-    lines = [f"{'check/scenario':26} {'run':>9} {'skipped':>8} {'false alarms':>13} {'worst margin':>13}"]
+    """One line per check and scenario. skipped counts the rows with a
+    tolerance that is not finite, flushed the rows skipped by a tile flush
+    flag, whose worst margin is that of the comparison the flag skipped."""
+    lines = [
+        f"{'check/scenario':26} {'run':>9} {'skipped':>8} {'flushed':>8} {'false alarms':>13} "
+        f"{'worst margin':>13} {'flushed worst':>13}"
+    ]
     for key in sorted(tally.run):
-        worst = tally.worst.get(key)
-        shown = f"{worst:13.3e}" if worst is not None else f"{'-':>13}"
-        lines.append(f"{key:26} {tally.run[key]:9d} {tally.skipped[key]:8d} {tally.failed.get(key, 0):13d} {shown}")
+        shown = []
+        for worst in (tally.worst.get(key), tally.worst_flushed.get(key)):
+            shown.append(f"{worst:13.3e}" if worst is not None else f"{'-':>13}")
+        lines.append(
+            f"{key:26} {tally.run[key]:9d} {tally.skipped[key]:8d} {tally.flush_skipped.get(key, 0):8d} "
+            f"{tally.failed.get(key, 0):13d} {shown[0]} {shown[1]}"
+        )
     overall = max(tally.worst.values(), default=0.0)
     lines.append(f"total {tally.checks} checks, {tally.alarm_count} false alarms, worst margin {overall:.3e}")
     return "\n".join(lines)
