@@ -5,15 +5,9 @@ import numpy as np
 import rzf_arith as fa
 import rzf_stress
 
-# Families with known false alarms, which have their own tests below
-ALARM_FAMILIES = ("straddle", "straddle_neg", "ksum_flush")
-OUTPUT_ALARM_FAMILIES = ("straddle",)
-
 
 def test_no_false_alarm():
-    scenarios = tuple(name for name in rzf_stress.SCORE_SCENARIOS if name not in ALARM_FAMILIES)
-    outputs = tuple(name for name in rzf_stress.OUTPUT_SCENARIOS if name not in OUTPUT_ALARM_FAMILIES)
-    tally = rzf_stress.run(checks=5000, seed=7, rows=64, long_tiles=8, scenarios=scenarios, outputs=outputs)
+    tally = rzf_stress.run(checks=5000, seed=7, rows=64, long_tiles=8)
     assert tally.alarms == [], rzf_stress.report(tally)
     assert max(tally.worst.values()) < 1.0
 
@@ -41,20 +35,24 @@ def test_vsum_flush_margin():
     for _ in range(4):
         rzf_stress.output_scenario(rng, tally, "vsum_flush", 128, 32)
     assert tally.alarms == []
-    assert 0.9 < tally.worst["output/vsum_flush"] < 1.0
+
+    # Every V tile flushes, so the flag skips every comparison
+    assert tally.run["output/vsum_flush"] == 0
+    assert tally.flush_skipped["output/vsum_flush"] == 4 * 32
+    assert 0.9 < tally.worst_flushed["output/vsum_flush"] < 1.0
 
 
 def score_row(q, k):
-    """Score check of one row, as (ss, cs, ca, pass, tolerance finite)."""
+    """Score check of one row, as (ss, cs, ca, pass, tolerance finite, K flush flag)."""
     q = rzf_stress.exact_bf16(q[None, :])
     k = rzf_stress.exact_bf16(k)
-    s, passes, finite, _ = rzf_stress.score_checks(q, k)
+    s, passes, finite, _, flushed = rzf_stress.score_checks(q, k)
     ksum, kabs, _, _ = fa.tile_checksums(k, np.zeros_like(k))
     product, exponent = fa.rounded_products(fa.bf16_to_f32(q), ksum[None, :])
     cs = fa.score_schedule(product, exponent)
     product, exponent = fa.rounded_products(fa.bf16_to_f32(fa.bf16_abs(q)), kabs[None, :])
     ca = fa.score_schedule(product, exponent)
-    return fa.sum16(s)[0], cs[0], ca[0], bool(passes[0]), bool(finite[0])
+    return fa.sum16(s)[0], cs[0], ca[0], bool(passes[0]), bool(finite[0]), bool(flushed)
 
 
 def straddle_row(d=32):
@@ -70,8 +68,8 @@ def straddle_row(d=32):
 
 
 def test_straddle_row():
-    ss, cs, ca, passes, finite = score_row(*straddle_row())
-    assert fa.f32_is_inf(ss) and cs == ca == 0x7F7FFFFF and finite
+    ss, cs, ca, passes, finite, flushed = score_row(*straddle_row())
+    assert fa.f32_is_inf(ss) and cs == ca == 0x7F7FFFFF and finite and not flushed
     assert passes, "ss overflows while cs and ca stay finite"
 
 
@@ -98,6 +96,6 @@ def test_ksum_flush_row():
     k = np.zeros((16, 32))
     k[0, 0] = 1.5 * 2.0**-126
     k[1, 0] = -(2.0**-126)
-    ss, cs, ca, passes, finite = score_row(q, k)
+    ss, cs, ca, passes, finite, flushed = score_row(q, k)
     assert fa.f32_value(ss) == 2.0**-7 and cs == 0 and finite
-    assert passes, "the key sum flushes, which q scales up to 2^-7"
+    assert flushed, "the key sum flushes, which q scales up to 2^-7, so the K tile's flag skips the row"
