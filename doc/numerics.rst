@@ -469,10 +469,12 @@ False-alarm stress
 output and drain check arithmetic without faults, with inputs built to
 approach the tolerances. It reports every failing check as a false alarm,
 with its inputs, and the worst margin, the observed difference as a fraction
-of the tolerance, and it fails when any check fails. ``test_stress`` runs a
-few thousand of the same checks in the model's test suite, with one test of
-its own for each family below that raises false alarms. The inputs rotate
-over every supported ``d`` and are:
+of the tolerance, and it fails when any check fails. Checks skipped by a
+tile flush flag are counted apart, with the margin that the skipped
+comparison would have had. ``test_stress`` runs a few thousand of the same
+checks in the model's test suite, with one test of its own for each family
+that needs the rules for an overflowed observed sum and for flushed tile
+sums. The inputs rotate over every supported ``d`` and are:
 
 * keys and ``V`` rows in cancelling pairs, ``V`` and ``O`` spanning
   ``2^-60`` to ``2^60``, scores near the top and the bottom of the exponent
@@ -497,46 +499,52 @@ over every supported ``d`` and are:
 * keys in pairs whose sums lie just below ``2^-126``, against ``q``
   elements of ``2^100`` to ``2^126`` (``ksum_flush``).
 
-A run of ``make model-stress`` (seed 1) made 1,000,128 checks and found
-14,947 false alarms, all of them in the straddling rows and the flushing key
-sums. The counts below leave out the 69,730 checks that were skipped for a
-tolerance that was not finite, all of them rows at the top of the exponent
-range.
+A run of ``make model-stress`` (seed 1) made 1,000,128 checks and found no
+false alarm. Of them 69,730 were skipped for a tolerance that was not
+finite, all of them rows at the top of the exponent range, and 64,000 for a
+tile flush flag. A margin in parentheses is that of the comparisons that the
+flush flag skipped.
 
-======================================= ========= ============ ============
-inputs                                  checks    false alarms worst margin
-======================================= ========= ============ ============
-score, ``straddle``                     37,630    2,290        infinite
-score and output in jobs, ``straddle``  5,667     119          not measured
-score, ``ksum_flush``                   26,112    12,396       39.0
-score, ``flush_max``                    26,112    0            0.589
-score, ``flush``                        26,368    0            0.465
-score, other inputs                     213,440   0            0.043
-output, ``straddle``                    20,415    142          infinite
-output, ``vsum_flush``                  37,376    0            0.992
-output, other inputs                    290,048   0            0.041
-drain, every input                      247,230   0            0
-======================================= ========= ============ ============
+======================================= ========= ======= ============ ============
+inputs                                  checks    skipped false alarms worst margin
+======================================= ========= ======= ============ ============
+score, ``straddle``                     37,630    14,594  0            0.023
+score and output in jobs, ``straddle``  5,667     861     0            not measured
+score, ``ksum_flush``                   0         26,112  0            (39.0)
+score, ``flush_max``                    26,112    0       0            0.589
+score, ``flush``                        26,368    0       0            0.465
+score, other inputs                     213,440   20,544  0            0.043
+output, ``straddle``                    20,415    16,961  0            0.0078
+output, ``vsum_flush``                  0         37,376  0            (0.992)
+output, other inputs                    289,536   512     0            0.041
+drain, every input                      247,230   16,770  0            0
+======================================= ========= ======= ============ ============
+
+The checks column counts the checks that were made, the skipped column the
+others. The 512 skipped checks among the other output inputs are rows with
+``P16 x V`` products below ``2^-126``, whose ``V`` elements of ``2^-120``
+to ``2^-100`` can cancel in a row sum to below ``2^-126`` and set the V
+tile's flush flag.
 
 Straddling rows
    Near the top of the exponent range ``ss`` and ``cs`` round differently,
    so ``ss`` can overflow to infinity while ``cs`` and ``ca`` stay just
-   finite. The tolerance is then finite and the difference is not, and the
-   check fails without a fault. The row we use as an example has ``q``
-   elements ``2^62``, ``2^54`` and ``2^47`` in columns 0 to 2, and keys
-   whose scores are, in units of ``2^102``, ``2^22 + 1`` for keys 0 to 4, 6
-   and 8 to 10, ``2^22`` for keys 5, 7 and 11 and ``2^22 - 3`` for keys 12
-   to 15. The exact sum is ``2^128 - 3 * 2^102``, just below the point at
-   which FP32 overflows (``2^128 - 2^103``). ``sum16`` rounds two of its
-   adds up (``b_2`` from ``2^24 + 3`` to ``2^24 + 4`` units and ``c_0`` from
-   ``2^25 + 6`` to ``2^25 + 8`` units), so its last add reaches ``2^128``,
-   while ``cs`` and ``ca`` round the exact sum once, to ``2^128 - 2^104``.
-   Straddling rows fail this way at every ``d`` and with either sign, about
-   one checked row in sixteen overall, although the share varies widely
-   from tile to tile. A bias plane changes nothing, because the bias enters
-   ``x`` after the check. The output check has the same weakness, less
-   often. In one output row at ``d = 32`` the exact sum is
-   ``2^128 - 10.5 * 2^100``, and the two chunk sums of ``So`` add to
+   finite. The row we use as an example has ``q`` elements ``2^62``,
+   ``2^54`` and ``2^47`` in columns 0 to 2, and keys whose scores are, in
+   units of ``2^102``, ``2^22 + 1`` for keys 0 to 4, 6 and 8 to 10, ``2^22``
+   for keys 5, 7 and 11 and ``2^22 - 3`` for keys 12 to 15. The exact sum is
+   ``2^128 - 3 * 2^102``, just below the point at which FP32 overflows
+   (``2^128 - 2^103``). ``sum16`` rounds two of its adds up (``b_2`` from
+   ``2^24 + 3`` to ``2^24 + 4`` units and ``c_0`` from ``2^25 + 6`` to
+   ``2^25 + 8`` units), so its last add reaches ``2^128``, while ``cs`` and
+   ``ca`` round the exact sum once, to ``2^128 - 2^104``. Compared as it is,
+   the infinite ``ss`` would fail under a finite tolerance, and straddling
+   rows would fail that way at every ``d`` and with either sign, about one
+   checked row in sixteen. Taken as ``2^128 - 2^104``, as Score checksum
+   says, the example row's difference is zero. A bias plane changes
+   nothing, because the bias enters ``x`` after the check. The output check
+   meets the same case less often. In one output row at ``d = 32`` the exact
+   sum is ``2^128 - 10.5 * 2^100``, and the two chunk sums of ``So`` add to
    infinity while ``Cx`` and ``Ax`` stay finite.
 
 Key sums that flush
@@ -546,16 +554,15 @@ Key sums that flush
    Tolerance derivation counts no such place. With ``q_0 = 2^120``,
    ``K[0][0] = 1.5 * 2^-126``, ``K[1][0] = -2^-126`` and every other element
    zero, ``ksum[0]`` flushes to zero, so ``cs = 0`` while ``ss = 2^-7``,
-   against a tolerance of about ``3 * 10^-7``. This happens at every ``d``.
+   against a tolerance of about ``3 * 10^-7``. The add that flushes sets the
+   K tile's flush flag, so the row is skipped. Every ``ksum_flush`` tile of
+   the run set the flag, and the skipped comparisons would have reached 39
+   times their tolerance.
 
 The top-level cases ``score_sum_straddle``, ``score_sum_straddle_neg_bias``
-and ``score_ksum_flush`` carry such rows. The testbench flow stops them
-before simulation, because the model's own score check fails on row 0 of
-tile 0. Simulated past that stop, the design raises a score checksum event
-(class 2) in each. The straddling row at ``d = 32``, run with faults
-enabled, ends its job FATAL after two rollbacks and a tile-sum refetch,
-with the score checksum (class 2, unit 6) as the fatal cause.
-Neither kind of false alarm is removed yet.
+and ``score_ksum_flush`` carry such rows. The model passes the two
+straddling rows and skips the row with the flushed key sum, so the testbench
+flow runs all three, and the design must raise no event in them.
 
 The flush count of the Tolerance derivation for a score row, ``9.5d + 32``,
 is right for the places it lists and exceeds ``2^10`` from ``d = 112``, so
@@ -563,10 +570,10 @@ the absolute term rests on the stress run there. A further run of
 1,000,192 ``flush`` and ``flush_max`` checks at ``d`` of 112 and 128
 (``rzf_stress.py --scenarios flush,flush_max --head-dims 112,128``, seed 1)
 found no false alarm. Its worst margins were 0.467 for ``flush`` and 0.589
-for ``flush_max`` (``d = 128``). The output row's count, ``6d + 8``, leaves out the adds of
-``vsum`` itself. Each of them is weighted by a ``P16`` of at most 1, so it
-still loses less than ``2^-126``, but every key's ``vsum`` can flush at
-``d/2`` of them.
-``vsum_flush`` reaches 0.992 of the tolerance at ``d = 128``, and stays
-below 1 only because a sum of two BF16 values that lies below ``2^-126`` is
-at most ``127/128 * 2^-126``.
+for ``flush_max`` (``d = 128``). The output row's count, ``6d + 8``, leaves
+out the adds of ``vsum`` itself. A flush in one of them sets the V tile's
+flush flag, so such a row is skipped rather than covered by the absolute
+term. In ``vsum_flush`` every key's ``vsum`` flushes at ``d/2`` adds. The
+skipped comparisons reach 0.992 of the tolerance, and stay below 1 only
+because a sum of two BF16 values that lies below ``2^-126`` is at most
+``127/128 * 2^-126``.
