@@ -219,31 +219,29 @@ def sum16(values, flushed=False):
     assert level.shape[-1] == 16
     flush = np.zeros(level.shape[:-1], dtype=bool)
     while level.shape[-1] > 1:
-        if not flushed:
+        if flushed:
+            level, lost = fadd_flushed(level[..., 0::2], level[..., 1::2])
+            flush |= lost.any(axis=-1)
+        else:
             level = fadd(level[..., 0::2], level[..., 1::2])
-            continue
-        level, lost = fadd_flushed(level[..., 0::2], level[..., 1::2])
-        flush |= lost.any(axis=-1)
     return (level[..., 0], flush) if flushed else level[..., 0]
 
 
 def chunk_sum(values, flushed=False):
     """sum16 of each 16-element chunk of the last axis, then the chunk sums in order."""
     values = u32(values)
-    if not flushed:
-        chunks = sum16(values.reshape(values.shape[:-1] + (-1, 16)))
-        total = chunks[..., 0]
-        for index in range(1, chunks.shape[-1]):
-            total = fadd(total, chunks[..., index])
-        return total
-
-    chunks, flush = sum16(values.reshape(values.shape[:-1] + (-1, 16)), flushed=True)
-    flush = flush.any(axis=-1)
+    chunks = sum16(values.reshape(values.shape[:-1] + (-1, 16)), flushed)
+    if flushed:
+        chunks, flush = chunks
+        flush = flush.any(axis=-1)
     total = chunks[..., 0]
     for index in range(1, chunks.shape[-1]):
-        total, lost = fadd_flushed(total, chunks[..., index])
-        flush |= lost
-    return total, flush
+        if flushed:
+            total, lost = fadd_flushed(total, chunks[..., index])
+            flush |= lost
+        else:
+            total = fadd(total, chunks[..., index])
+    return (total, flush) if flushed else total
 
 
 def p16(bits):
