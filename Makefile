@@ -305,6 +305,14 @@ gate-top:
 gate-flops:
 	@syn/gate/flop_chain.sh $(GATE_DIR)/flop_chain
 
+# Verilator memory of the score PE's netlist placed PE_COUNT times, after make
+# gate has prepared it, for the estimate of a gate build of a whole PE array
+PE_COUNT ?= 64
+
+.PHONY: gate-pe-count
+gate-pe-count:
+	@GATE_NETLIST=$(GATE_DIR)/rzf_score_pe/rzf_score_pe_gate.v syn/gate/pe_count.sh $(GATE_DIR)/pe_count $(PE_COUNT)
+
 synth-unit: synth-unit-pe
 	@syn/exp2/run.sh $(BUILD)/syn_exp2
 
