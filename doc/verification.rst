@@ -2440,22 +2440,35 @@ PE netlist keeps the PE's module name, so the hierarchical blocks of
 ``tb_hier.vlt`` still apply: it is verilated once and placed at every
 position of its array. The case passes
 on the same checks as in the RTL build: every byte written matches the
-reference model and no bound checker fires. Three things differ from the
+reference model and no bound checker fires. Four things differ from the
 RTL build.
 
 * The throughput probe is left out, as in the stub builds, because it
   reads the sequencer's internal signals. The case does not use it.
-* A checker bound into the unit itself stays when it connects only the
-  unit's ports and parameters. One that reads internal signals is left out,
-  and the result lists it.
+* A checker bound into the unit stays when it connects only the unit's
+  ports, its parameters, the localparams of the files its RTL includes
+  (the netlist's top includes the same files) and nets that the netlist
+  still declares under their RTL names. A net that synthesis renamed is
+  read on the port of the one submodule it connects to, where the RTL
+  connects it to a port of the same name. A checker that reads anything
+  else is left out, and the result lists it.
+* A checker bound elsewhere that reads into the unit through one of its
+  instance paths follows the same rules. The sequencer checker, bound
+  into the top, reads ``rld_slot_full`` and ``rld_q_full`` of the main
+  sequencer copy. Its netlist has no such nets, so the gate build reads
+  them on the ports of the fill submodule (``u_fill``), which carry the
+  same bits in the RTL.
 * The testbench's injection hooks that read or write a unit's internal
   registers have nothing to reach in a netlist. These are the bit flips of
-  the inject suite into the job queue's flops, and the lockstep flips of
-  the commit head in both copies of the commit unit
-  (``u_seq.u_main_commit`` and ``u_seq.g_pair.u_shadow_commit``).
-  ``syn/gate/units.txt`` lists these paths per unit, and the gate build
-  compiles a copy of the testbench in which every such hook calls
-  ``$fatal`` instead. None of the cases below uses them.
+  the inject suite into the job queue's flops, the lockstep flips in both
+  copies of the commit unit (``u_seq.u_main_commit`` and
+  ``u_seq.g_pair.u_shadow_commit``) and of the sequencer, and the
+  deposits into the fault manager's injection flops (``u_fault``) that
+  start the ``ls_seq_sweep_*`` cases and ``ls_seq_cmp_bank_release``. ``syn/gate/units.txt`` lists these paths
+  per unit, and the gate build compiles a copy of the testbench in which
+  every such hook calls ``$fatal`` instead. A case that uses a hook of
+  the unit under test therefore fails at once and is not run on that
+  unit.
 
 ``make gate-top`` runs several cases on one gate build of one unit:
 ``GATE_UNIT`` names the unit without its ``rzf_`` prefix (``commit`` by
@@ -2468,10 +2481,12 @@ checks it, against the reference model, byte for byte. The commit unit is the de
 because it is small, it sits in the path of every slice and every
 rollback, and its netlist takes the place of both copies of the lockstep
 pair, whose outputs are compared. Every checker bound into it
-connects only its ports and stays in the gate build. The job queue, the
-other small control unit, loses its checker there. The target also
-repeats the synthesis and reset steps of the unit, which take about two
-minutes for the commit unit. Like ``make gate``, it is not part of CI.
+connects only its ports and stays in the gate build. The target also
+repeats the synthesis and reset steps of the unit (33 s and 9 s for the
+commit unit), but keeps a netlist newer than the RTL, and it reuses the gate build of the top level
+when neither the netlist nor the sources have changed, so further cases
+on the same unit cost only their run. Like ``make gate``, it is not part
+of CI.
 The gate build uses the same Verilator output split and ``-O1`` model
 compile as the RTL testbench build, and ``RZF_BUILD_JOBS`` sets its
 compile jobs.
@@ -2508,23 +2523,23 @@ counted.
      - reset from X
      - outputs left X after reset, and why
    * - ``rzf_commit``
-     - 21,157
+     - 21,593
      - 2,770
      - pass
      - none
    * - ``rzf_fault``
-     - 2,148
-     - 356
+     - 2,324
+     - 361
      - pass
      - none
    * - ``rzf_seq``
-     - 17,763
-     - 3,067
+     - 21,933
+     - 3,816
      - pass
      - none
    * - ``rzf_jobq``
      - 25,054
-     - 3,394
+     - 3,393
      - pass
      - ``job_desc`` (all 1,024 bits), ``cpl_addr`` (34 of 40) and
        ``cpl_data`` (32 of 512): the descriptor store and the completion
@@ -2550,68 +2565,115 @@ counted.
      - ``out_acc`` (32 bits): as in the score PE (290 flop cells without
        reset)
 
-No control output of any unit was left X. The fault manager missed its 2,083 ps period
-by 53 ps in its unit synthesis (before placement), which does not affect
-this check.
+No control output of any unit was left X. In this synthesis the fault
+manager met its 2,083 ps period with 113 ps of slack before placement.
 
-The commit unit's netlist has been run in the top level
-(``make gate-top``, ``RZF_BUILD_JOBS=2``), in place of both copies of the
-sequencer pair's commit unit, with every checker kept. The testbench build
-took 633 s with the hierarchical blocks from the compiler cache. The
-first build, with an empty cache, took 1,802 s.
+Each control unit's netlist has then been run in the top level, one unit
+at a time (``make gate-top``, ``RZF_BUILD_JOBS=2``, the compiler cache
+shared with the RTL builds). The commit and sequencer netlists take the
+place of both copies of the sequencer pair, whose outputs are compared in
+every cycle. Every case was checked against the reference model, byte for
+byte, and no checker fired. The synthesis time is that of the unit alone,
+and the build time is that of the gate build of the top level, with the
+hierarchical blocks from the cache. Both depend on the load from other
+builds on the machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 56
+   :widths: 14 36 10 10 10 20
 
-   * - case
+   * - unit
+     - cases
      - result
-     - cycles
-     - notes
-   * - ``d32``
+     - synthesis
+     - build
+     - checkers
+   * - ``rzf_commit``
+     - ``d32``, ``inj_score_check``, ``ls_seq_cmp_commit``,
+       ``inj_rollback_fault``
      - pass
-     - 1,445
-     - every byte as the model's, error 0.581 of the bound
-   * - ``inj_score_check``
+     - 33 s
+     - 820 s
+     - all kept
+   * - ``rzf_fault``
+     - ``d32``, ``inj_score_check``, ``inj_rollback_fault``,
+       ``ls_seq_cmp_commit``
      - pass
-     - 2,194
-     - one rollback, every byte as the model's, error 0.539 of the bound
-   * - ``inj_rollback_fault``
+     - 20 s
+     - 587 s
+     - all kept
+   * - ``rzf_seq``
+     - ``d32``, ``inj_score_check``, ``inj_rollback_fault``,
+       ``ls_seq_cmp_commit``
      - pass
-     - 2,581
-     - a score checksum fault, then a softmax pair mismatch after the
-       first fault event, two recoveries and one refetch, every byte as the model's, error 0.618 of the bound (run
-       alone with ``GATE_TOP_CASES=inj_rollback_fault``)
-   * - ``ls_seq_cmp_commit``
-     - fail
-     - none
-     - ``a_release_compared`` of the sequencer pair's fill release checker
-       fires about 40 cycles after the injected mismatch, and the job never
-       completes, as in the RTL build
+     - 73 s
+     - 1,054 s
+     - all kept, two nets read on ``u_fill``
+   * - ``rzf_jobq``
+     - ``d32``, ``inj_score_check``, ``inj_rollback_fault``,
+       ``ring_multi``, ``ring_wrap``, ``stop_on_error``
+     - pass
+     - 148 s
+     - 909 s
+     - all kept
+   * - ``rzf_regs``
+     - ``d32``, ``inj_score_check``, ``inj_rollback_fault``,
+       ``slverr_read``, ``slverr_write``, ``engine_reset_mid``
+     - pass
+     - 71 s
+     - 704 s
+     - all kept
 
-The failure of ``ls_seq_cmp_commit`` is the same with three other
-simulator seeds, and the RTL build of the same tree fails the case in the
-same way, on the same assertion in the same cycle (``dv/tests/run_top.py
-ls_seq_cmp_commit``). It is therefore not a fault of the netlist. The gate
-run of the case is listed in ``dv/known_failures.txt``. Run alone in Icarus against its RTL on
-4,000 cycles of random inputs (the rare job start, clear, flush and reload
-inputs asserted in one cycle of 128, no record flips), the commit
-unit's netlist gave the same outputs as the RTL in every cycle. That bench
-is not part of the repository.
+The cycle counts and errors were the same on every unit's netlist
+(``d32`` 1,445 cycles and 0.581 of the error bound, ``inj_score_check``
+2,194 cycles and 0.539, ``inj_rollback_fault`` 2,581 cycles and 0.618,
+``ls_seq_cmp_commit`` 2,920 cycles and 0.390). The fault manager keeps its
+own checker, because the netlist's top includes the localparam file that
+gives its settle time. The job queue and the register file keep theirs,
+because their netlists still declare the internal nets these checkers
+read (``run_loaded`` and ``run_double`` of the job queue, ``irq_status``,
+``irq_enable`` and ``fault_status`` of the register file). The commit unit ran on the flow before these two
+changes. Its checkers connect only its ports, so they were all kept then
+too.
+
+``ls_seq_cmp_commit`` had failed on the commit unit's netlist in an
+earlier round, on the sequencer pair's fill release checker, in the same
+cycle as in the RTL build of that tree. The checker has been fixed since,
+and the case now passes on the netlist. Run alone in Icarus against its
+RTL on 4,000 cycles of random inputs (the rare job start, clear, flush
+and reload inputs asserted in one cycle of 128, no record flips), the
+commit unit's netlist gave the same outputs as the RTL in every cycle.
+That bench is not part of the repository.
 
 The first gate build, with the vendor's flop models in Verilator, failed
 ``d32``, ``inj_score_check`` and ``ls_seq_cmp_commit`` alike on
 ``a_head_outputs`` of the commit checker, early in the first job. That is
 the flop race described under Cell models, not a fault of the netlist.
 
-The top-level step of ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``,
-``rzf_regs``, ``rzf_score_pe`` and ``rzf_out_pe`` has not been run, and
-neither has ``syn/gate/gate.py --together``. The testbench reads and
-writes registers inside the sequencer through the lockstep hooks, so
-``syn/gate/units.txt`` lists those paths for ``rzf_seq`` as for the commit
-unit, but no gate build of the sequencer has been made. In a dry run of the
-file preparation, these binds into the units are left out of the gate
-build, because they read internal signals: ``rzf_fault_chk`` (the
-localparam ``RZF_FLUSH_SETTLE``), ``rzf_jobq_chk`` (``run_loaded``,
-``run_double``) and ``rzf_regs_chk`` (``irq_status``, ``irq_enable``,
-``fault_status``). ``rzf_axil_chk`` connects only ports and stays.
+PE arrays
+~~~~~~~~~
+
+A PE netlist in the top level is one hierarchical block, so it is
+verilated and compiled once. Verilator's first pass over the whole design
+still grows with every instance of the netlist, though, and that process
+stays in memory until the build ends.
+We measured it with ``make gate-pe-count``, which places the score PE's
+netlist (6,473 cells) a given number of times in a small bench. The first
+pass took 103 MB for one PE and 1,107 MB for 64, which is 15.9 MB per PE.
+The simulation of 64 PEs needed about 5 MB. A third run with 256 PEs was stopped
+when the machine ran short of memory, with its first pass at 4.2 GB.
+
+The first pass of the commit unit's gate build took 657 MB, and its
+second pass, which verilates the top with the blocks in place, 1,878 MB.
+With the score PE's netlist at all 256 positions of its array, the first
+pass grows by about 256 x 15.9 MB = 4.1 GB, to about 4.7 GB, and it is
+still held while the second pass and the compiler run. The build should
+therefore peak at about 7 GB. The output PE's netlist has 8,808 cells,
+so at the same cost per cell its 256 copies add about 5.5 GB more. Both
+arrays at once would need about 12.7 GB, more than half of this machine's
+23 GB, and they have not been tried.
+
+SCORE_ARRAY_RESULT
+
+The top-level step of ``rzf_out_pe`` has not been run, and neither has
+``syn/gate/gate.py --together``.
