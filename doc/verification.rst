@@ -2673,7 +2673,9 @@ so at the same cost per cell its 256 copies add about 5.5 GB more. Both
 arrays at once would need about 12.7 GB, more than half of this machine's
 23 GB, and they have not been tried.
 
-SCORE_ARRAY_RESULT
+We therefore tried the score array alone (``make gate-top
+GATE_UNIT=score_pe GATE_TOP_CASES=d32,inj_score_check``). Its first
+Verilator pass reached 4.5 GB, close to the estimate.
 
 The top-level step of ``rzf_out_pe`` has not been run, and neither has
 ``syn/gate/gate.py --together``.
