@@ -2674,8 +2674,16 @@ arrays at once would need about 12.7 GB, more than half of this machine's
 23 GB, and they have not been tried.
 
 We therefore tried the score array alone (``make gate-top
-GATE_UNIT=score_pe GATE_TOP_CASES=d32,inj_score_check``). Its first
-Verilator pass reached 4.5 GB, close to the estimate.
+GATE_UNIT=score_pe GATE_TOP_CASES=d32,inj_score_check``), with the score
+PE's netlist at all 256 positions and the rest of the design at RTL. The
+first Verilator pass allocated 4,527 MB and the second 1,276 MB, and the
+build as a whole peaked at 6.8 GB (the processes' resident memory summed
+every 5 s). It took 370 s. Both cases passed, ``d32`` in 1,445 cycles at
+0.581 of the error bound and ``inj_score_check`` (a checksum mismatch in
+this array, one slice rolled back and run again) in 2,194 cycles at 0.539,
+with every checker kept. These are the same figures as on the control
+units' netlists.
 
-The top-level step of ``rzf_out_pe`` has not been run, and neither has
-``syn/gate/gate.py --together``.
+The output array with its PE netlist has not been run, neither alone nor
+together with the score array, and neither has ``syn/gate/gate.py
+--together``.
