@@ -2632,9 +2632,9 @@ own checker, because the netlist's top includes the localparam file that
 gives its settle time. The job queue and the register file keep theirs,
 because their netlists still declare the internal nets these checkers
 read (``run_loaded`` and ``run_double`` of the job queue, ``irq_status``,
-``irq_enable`` and ``fault_status`` of the register file). The commit unit ran on the flow before these two
-changes. Its checkers connect only its ports, so they were all kept then
-too.
+``irq_enable`` and ``fault_status`` of the register file). The commit unit first ran on the flow before these
+changes and was run again after them, with the same four results. The
+second build took 170 s, most of it from the compiler cache of the first.
 
 ``ls_seq_cmp_commit`` had failed on the commit unit's netlist in an
 earlier round, on the sequencer pair's fill release checker, in the same
