@@ -2632,9 +2632,10 @@ own checker, because the netlist's top includes the localparam file that
 gives its settle time. The job queue and the register file keep theirs,
 because their netlists still declare the internal nets these checkers
 read (``run_loaded`` and ``run_double`` of the job queue, ``irq_status``,
-``irq_enable`` and ``fault_status`` of the register file). The commit unit first ran on the flow before these
-changes and was run again after them, with the same four results. The
-second build took 170 s, most of it from the compiler cache of the first.
+``irq_enable`` and ``fault_status`` of the register file). The commit
+unit first ran on the flow before these changes and was run again after
+them, with the same four results. The second build took 170 s, most of it
+from the compiler cache of the first.
 
 ``ls_seq_cmp_commit`` had failed on the commit unit's netlist in an
 earlier round, on the sequencer pair's fill release checker, in the same
@@ -2656,12 +2657,12 @@ PE arrays
 A PE netlist in the top level is one hierarchical block, so it is
 verilated and compiled once. Verilator's first pass over the whole design
 still grows with every instance of the netlist, though, and that process
-stays in memory until the build ends.
-We measured it with ``make gate-pe-count``, which places the score PE's
-netlist (6,473 cells) a given number of times in a small bench. The first
-pass took 103 MB for one PE and 1,107 MB for 64, which is 15.9 MB per PE.
-The simulation of 64 PEs needed about 5 MB. A third run with 256 PEs was stopped
-when the machine ran short of memory, with its first pass at 4.2 GB.
+stays in memory until the build ends. We measured it with ``make
+gate-pe-count``, which places the score PE's netlist (6,473 cells) a
+given number of times in a small bench. The first pass took 103 MB for
+one PE and 1,107 MB for 64, which is 15.9 MB per PE. The simulation of 64
+PEs needed about 5 MB. A third run with 256 PEs was stopped when the
+machine ran short of memory, with its first pass at 4.2 GB.
 
 The first pass of the commit unit's gate build took 657 MB, and its
 second pass, which verilates the top with the blocks in place, 1,878 MB.
