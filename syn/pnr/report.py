@@ -8,29 +8,33 @@ from pathlib import Path
 KINDS = ("setup WC", "hold WC", "setup BC", "hold BC")
 
 
-def read_slack(folder: Path) -> dict:
+def read_corners(folder: Path) -> dict:
     corners = folder / "corners.log"
     if not corners.exists():
         raise ValueError(f"no {corners}")
-    slack = {}
+    figures = {}
     current = None
     for line in corners.read_text().splitlines():
+        core = re.match(r"^rzf_core ([\d.]+) ([\d.]+)$", line)
+        if core:
+            figures["core"] = f"{float(core.group(1)):.1f} x {float(core.group(2)):.1f}"
+            continue
         heading = re.match(r"^rzf_corner (\S+) (setup|hold)$", line)
         if heading:
             current = f"{heading.group(2)} {heading.group(1)}"
             continue
         value = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
         if current and value:
-            slack[current] = min(slack.get(current, float("inf")), float(value.group(2)))
-    missing = [kind for kind in KINDS if kind not in slack]
+            figures[current] = min(figures.get(current, float("inf")), float(value.group(2)))
+    missing = [kind for kind in ("core",) + KINDS if kind not in figures]
     if missing:
-        raise ValueError(f"no slack for {', '.join(missing)} in {corners}")
-    return slack
+        raise ValueError(f"no {', '.join(missing)} in {corners}")
+    return figures
 
 
 def read_unit(folder: Path) -> dict:
     row = {"unit": folder.name}
-    row.update(read_slack(folder))
+    row.update(read_corners(folder))
     logs = list(folder.glob("logs/asap7/*/base"))
     if len(logs) != 1:
         raise ValueError("no flow logs")
@@ -41,17 +45,33 @@ def read_unit(folder: Path) -> dict:
         raise ValueError("detailed routing did not complete")
     row["drc"] = int(counts[-1])
     final = logs[0] / "6_report.log"
-    cells = re.search(r"^\s*Total\s+(\d+)\s+[\d.]+$", final.read_text() if final.exists() else "", re.M)
-    if not cells:
-        raise ValueError("no cell count in the final report")
-    row["cells"] = int(cells.group(1))
+    usage = final.read_text() if final.exists() else ""
+    for key, label in (("cells", "Total"), ("fill", "Fill cell"), ("tap", "Tap cell")):
+        count = re.search(rf"^\s*{label}\s+(\d+)\s+[\d.]+$", usage, re.M)
+        if not count:
+            raise ValueError(f"no {label} count in the final report")
+        row[key] = int(count.group(1))
+    row["minutes"] = round(elapsed(logs[0]) / 60)
     return row
+
+
+def elapsed(logs: Path) -> int:
+    total = 0
+    for log in sorted(logs.glob("*.log")):
+        stamp = re.search(r"Elapsed time: ([\d:]+)(?:\.\d+)?\[h:\]min:sec", log.read_text())
+        if not stamp:
+            raise ValueError(f"no elapsed time in {log.name}")
+        seconds = 0
+        for part in stamp.group(1).split(":"):
+            seconds = seconds * 60 + int(part)
+        total += seconds
+    return total
 
 
 def main() -> int:
     root = Path(sys.argv[1])
     failed = False
-    header = ("unit", "cells", "drc") + KINDS
+    header = ("unit", "cells", "fill", "tap", "core", "drc") + KINDS + ("minutes",)
     print(" | ".join(header))
     for unit in sys.argv[2:]:
         try:
