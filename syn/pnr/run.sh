@@ -16,6 +16,7 @@ fi
 top=${line% *}
 macros=${line#* }
 [ "$macros" = "-" ] && macros=""
+macros=$(echo "$macros" | tr ',' ' ')
 
 # Every RTL file of the design; the top picks what it needs
 files=$(grep -v '^+' rtl/rzf.f | sed "s|^|$root/|" | tr '\n' ' ')
