@@ -2295,12 +2295,19 @@ routing layers              M2 to M7, the clock from M4 (platform defaults)
 hold margin                 10 ps
 =========================== ==================================================
 
+The scratchpad bank (``rzf_ecc_bank``) is laid out with both of its
+fakeram7 macros, ``fakeram7_256x256`` for the data and ``fakeram7_256x32``
+for the check bits. Its RTL is read with ``RZF_ASAP7`` defined, so the RAM
+wrapper instantiates the macros in place of its behavioural model.
+
 After the flow, ``syn/pnr/corners.tcl`` loads the routed design with its
-extracted parasitics and reports the worst setup and hold slack at both
-corners, and ``syn/pnr/report.py`` prints a table of the cells, the
-violations left by the detailed router and the four slacks. A unit fails
-when a log or report is missing, when detailed routing did not complete,
-when the router leaves a violation or when a slack is negative.
+extracted parasitics and reports the core size and the worst setup and hold
+slack at both corners. ``syn/pnr/report.py`` then prints a table of the
+cells (fill and tap cells included, and those two counted apart), the core
+size in um, the violations left by the detailed router, the four slacks and
+the run time of the flow in minutes, summed over the logs of its steps. A
+unit fails when a log or report is missing, when detailed routing did not
+complete, when the router leaves a violation or when a slack is negative.
 
 Output PE
 ~~~~~~~~~
