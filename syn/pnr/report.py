@@ -57,7 +57,7 @@ def read_unit(folder: Path) -> dict:
 
 def elapsed(logs: Path) -> int:
     total = 0
-    for log in sorted(logs.glob("*.log")):
+    for log in sorted(logs.glob("[0-9]_*.log")):
         stamp = re.search(r"Elapsed time: ([\d:]+)(?:\.\d+)?\[h:\]min:sec", log.read_text())
         if not stamp:
             raise ValueError(f"no elapsed time in {log.name}")
