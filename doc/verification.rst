@@ -2312,8 +2312,8 @@ complete, when the router leaves a violation or when a slack is negative.
 Output PE
 ~~~~~~~~~
 
-The output PE (``rzf_out_pe``) and the score PE are the units that have
-been through the flow. The output PE's first run, at a placement density of 0.55, had a worst setup
+The output PE (``rzf_out_pe``), the score PE and the exp2 lane are the
+units that have been through the flow. The output PE's first run, at a placement density of 0.55, had a worst setup
 slack of +140.37 ps after clock tree synthesis and +94.17 ps after global
 routing, and then failed in detailed routing, so it has no routed result.
 The logs of that run were not kept, and the message on which the router
@@ -2356,8 +2356,48 @@ got past it.
 The routed slacks are those of ``syn/pnr/corners.tcl`` with the extracted
 parasitics. The routed block has 24,770 cells, of which 14,352 are fill
 and 593 tap cells. The logic takes 1,157 um^2 (41% of the core), with 293
-flops and 501 buffers added for timing. No unit of ``syn/pnr/units.txt``
-other than the two PEs has been through the flow.
+flops and 501 buffers added for timing.
+
+Exp2 lane
+~~~~~~~~~
+
+The exp2 lane (``rzf_exp2``) routed on its first run with the settings of
+the table above (``make pnr PNR_UNITS=exp2``, two threads). Synthesis gave
+10,380 cells. Global routing used 11.5% of the routing resources, again
+almost all of it on M2 and M3, with no overflow. The detailed router began
+with 1,820 violations and was clean after its fourth iteration (182, 117,
+4, 0). The flow's steps took 58 minutes in all, 39 of them in detailed
+routing at a peak of 3.4 GB, on a machine loaded well beyond its eight
+cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - item
+     - slow corner (WC)
+     - fast corner (BC)
+   * - worst setup slack, routed
+     - +188.1 ps
+     - +895.6 ps
+   * - worst hold slack, routed
+     - +40.8 ps
+     - +49.8 ps
+   * - worst setup slack after clock tree synthesis
+     - +211.29 ps
+     -
+   * - worst setup slack after global routing
+     - +162.65 ps
+     -
+   * - router violations left
+     - 0
+     -
+
+The routed block has 25,594 cells, of which 15,035 are fill and 614 tap
+cells, on a core of 55.3 um by 55.1 um. The logic takes 1,224 um^2 (40% of
+the core), with 328 flops and 216 buffers added for timing. No other unit
+of ``syn/pnr/units.txt`` has been through the flow, the control units and
+the scratchpad bank included.
 
 Gate-level simulation
 ---------------------
