@@ -89,17 +89,17 @@ checksum columns, the output check and all five lockstep pairs.
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
-| cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` from a run with one checker assertion only printing, listed) | at most 1,200 cycles and two key tiles | `make test` (`top_ls_seq_*`) |
+| cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test` (`top_ls_seq_*`) |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on an earlier tree with the earlier flop population and job: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
 | CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,009 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 182 cycles and 0.81 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
 | line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.7% of 6,957 line points and 99.4% of 2,128 branch points as Verilator counts them, over 54 unit tests and 234 top-level cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run` on this tree) |
-| false-alarm stress of the score, output and drain checks' arithmetic (model): checks, false alarms, worst margin | 1,000,512, 0, 0.465 | no false alarm | `make model-stress` |
+| false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
 | the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
-| gate level: seven units synthesized alone come out of reset from X in Icarus; the commit unit's netlist in place of both commit copies in the top level, with functional flop models, bit-exact on `d32`, `inj_score_check` and `inj_rollback_fault` | 7 of 7; 3 of 4 cases (`ls_seq_cmp_commit` failed there on the release-queue checker since fixed, not run again) | every unit and case | `make gate`, `make gate-top GATE_UNIT=commit` |
+| gate level: seven units synthesized alone come out of reset from X in Icarus; each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB) | 7 of 7; every case of every unit bit-exact (on the tree before this round's sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
@@ -119,14 +119,16 @@ target, or a weakness found by a test, a review or by reasoning.
   a full queue at the last checkpoint, or one dropped on its parity), a
   mismatch within four cycles of `job_start` and an uncorrectable record
   word; such a restart misses the 1,200-cycle and two-tile limit on a long
-  job. Release-queue entries carry parity, but the queues' count and
-  verdict flops (`rel_count`, `rel_passed`, `rel_due`) do not, so a flip
-  there can offer a command before its verdict, and a flip of
-  `drn_wait_seen` or `rec_drn_wait` to 0 can let a reload lose a drain. A
-  parity drop withdraws a fill or drain without a handshake, which the read
-  DMA's and normalizer's bound checkers (`a_fill_valid_held`,
-  `a_drn_valid_held`) would flag; no top-level case flips a queue entry.
-  Slices, tile commands, the replay port and the status levels still leave
+  job. The release queues' entries and their count and verdict flops
+  carry parity, and an offered command stays offered, unchanged, until it
+  is taken (`ls_release_flips`; top-level flips of a fill entry at its
+  verdict and of a drain entry at its verdict and while the normalizer
+  holds it pass, the drain cases by a restart). A fill entry flipped while
+  the read DMA holds it off has not been reached
+  (`flip_seq_release_fill_ready`, listed), because no job made the read
+  DMA's fill port wait. A flip of `drn_wait_seen` or `rec_drn_wait` to 0
+  can still let a reload lose a drain. The queues' change has not been
+  through synthesis. Slices, tile commands, the replay port and the status levels still leave
   from the main copy (Sequencer pair page, Outputs left uncompared). The
   scratchpad guard learns of commits four cycles late, so a region that
   has just committed is unguarded for those cycles, and a released bank
@@ -136,8 +138,8 @@ target, or a weakness found by a test, a review or by reasoning.
   (`fault_mgr`, `ls_seq_restart_limit` and `ls_seq_three_tiles` pass),
   tile-sum refetches of the read DMA included. A tile-sum refetch counts
   only when its tile is the oldest uncommitted one at that moment, so the
-  refetches of a tile fetched ahead never count, and no top-level case
-  runs two tile-sum refetches followed by a third failure.
+  refetches of a tile fetched ahead never count (`esc_sum_twice_score_fatal`
+  runs two tile-sum refetches followed by a third failure).
 - Write place parity covers the O bank, the row-state copy and the
   sub-block of O, CA and ML writes. The word of an O write, the row of a CA
   write within its sub-block and the enables of both come from the output
@@ -176,12 +178,12 @@ target, or a weakness found by a test, a review or by reasoning.
   `flip_rdma_r_sum_data`, `flip_rdma_r_sum_id`) pass on the hierarchical
   flip build, with every assertion turned off for 32 cycles from the flip,
   because Verilator ignores the scope of `$assertoff`.
-- `rdma_pair_stuck_fatal` fails (`make top-inject-hier`): with the read
-  DMA's shadow input held high, the job goes fatal at the third mismatch,
-  but the read-DMA pair then reports a class 4 event every 24 cycles, no
-  completion record is written and the ring poll times out. The fault is a
-  force on a port that Verilator may inline, so part of this may come from
-  the testbench; it has not been traced.
+- After `rd_rec_fatal` the read DMA stops until the engine reset, so a
+  stuck planner-pair fault ends the job FATAL with class 10 from unit 2
+  after three recoveries (`rdma_pair_stuck_fatal` passes on
+  `make top-inject-hier`). A comparator self-test run after such an end and
+  before the engine reset reports the read DMA's planner comparators as
+  failed.
 - The read DMA counts its recoveries per fill, and the third recovery that
   finds the same fill open is fatal (`rdma_fill_rec_fatal` passes, with
   fills of the other stream completing between the attempts). The stuck
@@ -253,11 +255,18 @@ target, or a weakness found by a test, a review or by reasoning.
   synthesis has been tried twice (the first gave -3,533.8 ps, the second
   ran out of memory), so the miss is listed here with that figure.
 - Layout: `make pnr` runs the stock OpenROAD flow unit by unit. The score
-  PE and the output PE are routed (see Measured results; the output PE on
-  its second run, at a lower placement density, after the first ended in
-  detailed routing with its log lost). No other unit has been laid out.
+  PE, the output PE and the exp2 lane are routed (see Measured results; the
+  output PE on its second run, at a lower placement density, after the
+  first ended in detailed routing with its log lost; the exp2 lane on its
+  first, in 58 minutes of flow time). No control unit (commit, fault,
+  replay, jobq) and no scratchpad bank has been laid out; the bank has
+  been taken through floorplan by hand with both of its macros.
 - Gate level: the top-level step (`make gate-top`) has been run for the
-  commit unit only. Verilator 5.052 updates the output of the platform's
+  commit, fault, seq, jobq and regs netlists and for the score array with
+  one score PE netlist per PE, on the tree before this round's sequencer,
+  read DMA, release-queue and checksum changes. The output array with its
+  PE netlist has not been run, alone or beside the score array (both at
+  once are estimated at 12.7 GB, `make gate-pe-count`). Verilator 5.052 updates the output of the platform's
   flop models in the same clock edge, so a flop fed by another flop takes
   the new value early (`make gate-flops` shows it), and the top-level gate
   build uses functional flop models of our own (`syn/gate/flops.v`); the
@@ -274,15 +283,7 @@ target, or a weakness found by a test, a review or by reasoning.
   23 s and the 56 mutant rows 1,312 s. It has not been run on a two-core
   machine, so whether it meets 110 minutes there is not known.
 - Top-level cases listed in `dv/known_failures.txt`:
-  `ls_seq_sweep_before_drain` (the commit checker watches the main copy's
-  own commits and cannot undo one that the sequencer pair dropped at its
-  mismatch, so it fires when the reload issues that slice again; with that
-  assertion only printing, the case ends exact with 249 lost cycles),
-  `esc_sum_seq_sum_fatal` (`rzf_seq_chk` `a_idle_quiet` fires about 23
-  cycles after the fatal indication, not traced, so the fatal end is not
-  shown for a sequencer-pair mismatch as the second failure of a tile) and
-  `ls_seq_shadow_fill` (its trigger waits for the first slice issue, when
-  no read is outstanding, so it misses its landing). The softmax commit
+  `flip_seq_release_fill_ready` (above). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
   softmax pipeline moving as a whole; the Softmax unit page names no
   stage-valid signal.
