@@ -59,9 +59,9 @@ page per unit in `doc/units/`.
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
 | score checksum columns and output checksum column with their row checks | built, unit and top-level tests |
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill; each branch registers the R beats at the port and the two registers are compared every cycle | built, unit tests and top-level flip cases (the R split's flip cases not run) |
-| fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain, descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
+| fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain (after which the read DMA stops until the engine reset), descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
-| delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream; a mismatch reloads both copies from a SECDED reload record written from the compared checkpoint and resumes at the oldest uncommitted slice, with a whole-job restart where the record cannot back a reload), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
+| delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream through release queues whose entries and control flops carry parity and whose offers are never withdrawn; a mismatch reloads both copies from a SECDED reload record written from the compared checkpoint and resumes at the oldest uncommitted slice, with a whole-job restart where the record cannot back a reload), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
@@ -99,13 +99,14 @@ checksum columns, the output check and all five lockstep pairs.
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
 | the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
+| the same for the exp2 lane, first run | 25,594, 0, +188.1 / +40.8 ps (WC), +895.6 / +49.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=exp2` |
 | gate level: seven units synthesized alone come out of reset from X in Icarus; each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB) | 7 of 7; every case of every unit bit-exact (on the tree before this round's sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
 also checks every output against the 2^-8 bound with the FP64 checker. No
 whole-design timing run of this tree has been made, and only the two PEs
-have been laid out.
+and the exp2 lane have been laid out.
 
 ## Known issues
 
