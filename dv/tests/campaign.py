@@ -246,10 +246,6 @@ def draw_srams(desc, count, seed):
 # Flip build
 
 
-# Flops per part of the generated sample function and force task
-FLIP_PART = 32
-
-
 def write_flip_list(flops, path):
     """The testbench's flip list for the drawn flops, in the format of the flip list generator."""
     lines = [
@@ -264,39 +260,21 @@ def write_flip_list(flops, path):
               "function automatic int flip_width(int index);", "  case (index)"]
     lines += [f"    {index}: return {width};" for index, (_, width) in enumerate(flops)]
     lines += ["    default: return 0;", "  endcase", "endfunction", ""]
-    lines += [f"localparam int FLIP_SAMPLE_BITS = {max(width for _, width in flops)};", ""]
-
-    # The sample function and the force task go in parts of FLIP_PART flops
-    # behind a dispatcher. One case over every flop, with a delay in each arm,
-    # becomes a single coroutine that GCC takes hours over with a thousand
-    # flops or more.
-    parts = range(0, len(flops), FLIP_PART)
-    for first in parts:
-        lines += [f"function automatic logic [FLIP_SAMPLE_BITS-1:0] flip_sample_{first // FLIP_PART}"
-                  "(int index, int element);", "  case (index)"]
-        lines += [f"    {index}: return FLIP_SAMPLE_BITS'(u_dut.{name});"
-                  for index, (name, _) in enumerate(flops) if first <= index < first + FLIP_PART]
-        lines += ["    default: return '0;", "  endcase", "endfunction", ""]
-    lines += ["function automatic logic [FLIP_SAMPLE_BITS-1:0] flip_sample(int index, int element);",
-              f"  case (index / {FLIP_PART})"]
-    lines += [f"    {first // FLIP_PART}: return flip_sample_{first // FLIP_PART}(index, element);" for first in parts]
+    lines += [f"localparam int FLIP_SAMPLE_BITS = {max(width for _, width in flops)};", "",
+              "function automatic logic [FLIP_SAMPLE_BITS-1:0] flip_sample(int index, int element);",
+              "  case (index)"]
+    lines += [f"    {index}: return FLIP_SAMPLE_BITS'(u_dut.{name});" for index, (name, _) in enumerate(flops)]
     lines += ["    default: return '0;", "  endcase", "endfunction", ""]
     lines += [f"logic [{width - 1}:0] flip_value_{index};" for index, (_, width) in enumerate(flops)]
-    for first in parts:
-        lines += ["", f"task automatic flip_force_{first // FLIP_PART}(int index, int bit_index);", "  case (index)"]
-        for index, (name, width) in enumerate(flops):
-            if not first <= index < first + FLIP_PART:
-                continue
-            target = f"u_dut.{name}"
-            lines += [f"    {index}: begin",
-                      f"      flip_value_{index} = {target} ^ ({width}'(1) << bit_index);",
-                      f"      force {target} = flip_value_{index};",
-                      "      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);",
-                      f"      release {target};",
-                      "    end"]
-        lines += ["    default: fail($sformatf(\"no flop %0d in the flip list\", index));", "  endcase", "endtask"]
-    lines += ["", "task automatic flip_force(int index, int bit_index);", f"  case (index / {FLIP_PART})"]
-    lines += [f"    {first // FLIP_PART}: flip_force_{first // FLIP_PART}(index, bit_index);" for first in parts]
+    lines += ["", "task automatic flip_force(int index, int bit_index);", "  case (index)"]
+    for index, (name, width) in enumerate(flops):
+        target = f"u_dut.{name}"
+        lines += [f"    {index}: begin",
+                  f"      flip_value_{index} = {target} ^ ({width}'(1) << bit_index);",
+                  f"      force {target} = flip_value_{index};",
+                  "      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);",
+                  f"      release {target};",
+                  "    end"]
     lines += ["    default: fail($sformatf(\"no flop %0d in the flip list\", index));", "  endcase", "endtask", ""]
     text = "\n".join(lines) + "\n"
     if not path.is_file() or path.read_text() != text:
