@@ -340,8 +340,9 @@ Word layouts:
   ``j`` chunk ``c`` is word ``128 + 8j + c``, the bias row ``r`` of
   sub-block ``s`` is word ``256 + 16s + r``, ``ksum`` and ``kabs`` are words
   384 and 400 onward (eight FP32 per word), ``vsum`` and ``vabs`` words 416
-  and 418 onward, and the non-finite flag word 420. A DMA write carries one
-  word pair (``dw_addr`` is the pair address ``w div 2``).
+  and 418 onward, and the flag word 420 (the non-finite flag in bit 0 and
+  the K and V flush flags in bits 1 and 2). A DMA write carries one word
+  pair (``dw_addr`` is the pair address ``w div 2``).
 * O bank: word address ``32 s + g`` holds rows 0 to 15 of sub-block ``s``
   and columns ``4g`` to ``4g+3``, element (row ``r``, column ``4g + k``) at
   bits ``32(4r + k) + 31 .. 32(4r + k)``. The eight ECC banks of an O bank
@@ -474,7 +475,8 @@ as passing in both reports. Without the safety layer there is no
 ``sa_chk_valid`` and ``oa_done_fail`` is 0.
 
 Both arrays take the K/V tile's non-finite flag from the slot's flag word
-when they load the tile. The score array forms each Q row's non-finite flag
+when they load the tile, the score array ORed with the K flush flag and the
+output array with the V flush flag. The score array forms each Q row's non-finite flag
 itself from the Q elements it reads during the slice. The output array does
 not see the Q row flags. It needs none: a NaN or infinity in a Q row either
 makes the row's tolerance ``Ax`` non-finite, which suspends the comparison,

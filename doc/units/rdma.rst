@@ -310,9 +310,17 @@ consecutive keys go to different chains and the four keep up with a unit
 per cycle. A unit is admitted only while every queue has room for every V
 unit still in the stages (at most eight).
 
+Each set also keeps two flush flags, one for K and one for V. An adder
+reports a result that is a zero although its exact sum is not, and such a
+result sets the K flag when it comes from a K unit's add and the V flag when
+it comes from a tree level of a V unit or from a chain's write into
+``vsum`` or ``vabs``. The flags are cleared with the set. Each adder adds
+one gate to its flush test, and the OR of the 64 first-level adders (three
+levels of four-input gates) lies beside the ``ksum`` write rather than in it.
+
 Once the fill's units have all passed the accumulators, the finisher writes
-the 18 sum pairs from copy A and compares each with copy B. If any pair
-differs, the finisher does not answer the fill. It pulses
+the 18 sum pairs and the flag pair from copy A and compares each with copy
+B. If any pair differs, the finisher does not answer the fill. It pulses
 ``rd_sum_refetch``, the fill goes back to the K/V planner ahead of new
 fills with its set cleared and its non-finite flag reset, and the whole tile
 (K, V, bias, zero rows and sums) is fetched and written again under the
@@ -352,12 +360,25 @@ Once every burst of a fill has come back, the finisher writes zeros into the
 rows the fill did not fetch, over the chunks that hold ``d`` elements
 (rounded up to a unit). For a K/V tile it waits until the tile sums are
 complete, writes the sum words 384 to 419 (zeros without the safety layer)
-and the flag word 420 with the non-finite flag in bit 0. Then ``fill_done``
-carries the kind, buffer, epoch and the non-finite flags (one per Q row, or
-bit 0 for a tile), after the fill's last write has been taken by the
+and the flag word 420. Then ``fill_done`` carries the kind, buffer, epoch
+and the non-finite flags (one per Q row, or bit 0 for a tile), after the fill's last write has been taken by the
 scratchpad. A stale or stopped fill writes nothing but still waits for its
 units already in the accumulators, so that its set is empty when it is
 handed on.
+
+The flag word holds three bits, named in the include file, and its other
+bits are zero.
+
+=== =========================== ==============================================
+bit name                        set when
+=== =========================== ==============================================
+0   ``RZF_SLOT_FLAG_NONFINITE`` K or V of the tile holds a NaN or an infinity
+1   ``RZF_SLOT_FLAG_KFLUSH``    an add of ``ksum`` or ``kabs`` flushed
+2   ``RZF_SLOT_FLAG_VFLUSH``    an add of ``vsum`` or ``vabs`` flushed,
+                                ``sum16`` steps included
+=== =========================== ==============================================
+
+Without the safety layer only bit 0 can be set.
 
 Epochs
 ------
@@ -476,7 +497,9 @@ The testbench redoes the tile sums itself. It records the slot's word pairs
 in the order of their writes and, when the first sum word is written, forms
 every sum with the rules above from its own image of the tile, with FP32
 additions computed in double precision and rounded to FP32 (exact for a
-single addition). Every sum and flag word is compared bit for bit. Further
+single addition). It sets the flush flags where the double-precision sum of
+an add is not zero and its FP32 result is. Every sum and flag word is
+compared bit for bit. Further
 cases:
 
 * E4M3 Q, K and V at ``d = 128``, E4M3 Q and K at ``d = 48`` with rows

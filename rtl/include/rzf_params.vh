@@ -76,6 +76,11 @@ localparam RZF_SLOT_VSUM_WORD = 416;  // key j at 416 + j/8
 localparam RZF_SLOT_VABS_WORD = 418;
 localparam RZF_SLOT_FLAG_WORD = 420;
 
+// Slot flag word bits
+localparam RZF_SLOT_FLAG_NONFINITE = 0;  // K or V holds a NaN or an infinity
+localparam RZF_SLOT_FLAG_KFLUSH = 1;  // an add of ksum or kabs flushed
+localparam RZF_SLOT_FLAG_VFLUSH = 2;  // an add of vsum or vabs flushed
+
 // Scratchpad regions (DMA write port and error log)
 localparam RZF_REGION_W = 2;
 localparam RZF_REGION_Q = 2'd0;

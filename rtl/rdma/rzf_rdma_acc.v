@@ -5,7 +5,9 @@
 // of V then wait in a queue per key modulo 4 and are added into vsum and
 // vabs in arrival order, one chunk every two cycles and chain. Every
 // accumulator loop is one two-stage FP32 add, so a K unit is held back for a
-// cycle when the unit before it went to the same columns.
+// cycle when the unit before it went to the same columns. Every add that
+// flushes a non-zero sum sets the flush flag of its tile, K or V, which the
+// finisher writes into the flag word.
 module rzf_rdma_acc (
     clk,
     rst_n,
@@ -106,6 +108,7 @@ module rzf_rdma_acc (
   reg [8:0] l1_base;
   wire [LANES*FP_W-1:0] l1_sum;
   wire [LANES*FP_W-1:0] l1_abs;
+  wire [2*LANES-1:0] l1_flushed;
 
   genvar lane;
   generate
@@ -121,17 +124,19 @@ module rzf_rdma_acc (
       wire [FP_W-1:0] abs_b = s0_v ? {1'b0, odd[30:0]} : {1'b0, element[30:0]};
 
       rzf_rdma_add u_sum (
-          .clk   (clk),
-          .a     (sum_a),
-          .b     (sum_b),
-          .result(l1_sum[FP_W*lane+:FP_W])
+          .clk    (clk),
+          .a      (sum_a),
+          .b      (sum_b),
+          .result (l1_sum[FP_W*lane+:FP_W]),
+          .flushed(l1_flushed[2*lane])
       );
 
       rzf_rdma_add u_abs (
-          .clk   (clk),
-          .a     (abs_a),
-          .b     (abs_b),
-          .result(l1_abs[FP_W*lane+:FP_W])
+          .clk    (clk),
+          .a      (abs_a),
+          .b      (abs_b),
+          .result (l1_abs[FP_W*lane+:FP_W]),
+          .flushed(l1_flushed[2*lane+1])
       );
     end
   endgenerate
@@ -153,49 +158,58 @@ module rzf_rdma_acc (
   wire [4*FP_W-1:0] l3_abs;
   wire [2*FP_W-1:0] l4_sum;
   wire [2*FP_W-1:0] l4_abs;
+  wire [15:0] l2_flushed;
+  wire [7:0] l3_flushed;
+  wire [3:0] l4_flushed;
 
   genvar node;
   generate
     for (node = 0; node < 8; node = node + 1) begin : g_level2
       rzf_rdma_add u_sum (
-          .clk   (clk),
-          .a     (s1_sum[FP_W*(2*node)+:FP_W]),
-          .b     (s1_sum[FP_W*(2*node+1)+:FP_W]),
-          .result(l2_sum[FP_W*node+:FP_W])
+          .clk    (clk),
+          .a      (s1_sum[FP_W*(2*node)+:FP_W]),
+          .b      (s1_sum[FP_W*(2*node+1)+:FP_W]),
+          .result (l2_sum[FP_W*node+:FP_W]),
+          .flushed(l2_flushed[2*node])
       );
       rzf_rdma_add u_abs (
-          .clk   (clk),
-          .a     (s1_abs[FP_W*(2*node)+:FP_W]),
-          .b     (s1_abs[FP_W*(2*node+1)+:FP_W]),
-          .result(l2_abs[FP_W*node+:FP_W])
+          .clk    (clk),
+          .a      (s1_abs[FP_W*(2*node)+:FP_W]),
+          .b      (s1_abs[FP_W*(2*node+1)+:FP_W]),
+          .result (l2_abs[FP_W*node+:FP_W]),
+          .flushed(l2_flushed[2*node+1])
       );
     end
     for (node = 0; node < 4; node = node + 1) begin : g_level3
       rzf_rdma_add u_sum (
-          .clk   (clk),
-          .a     (s2_sum[FP_W*(2*node)+:FP_W]),
-          .b     (s2_sum[FP_W*(2*node+1)+:FP_W]),
-          .result(l3_sum[FP_W*node+:FP_W])
+          .clk    (clk),
+          .a      (s2_sum[FP_W*(2*node)+:FP_W]),
+          .b      (s2_sum[FP_W*(2*node+1)+:FP_W]),
+          .result (l3_sum[FP_W*node+:FP_W]),
+          .flushed(l3_flushed[2*node])
       );
       rzf_rdma_add u_abs (
-          .clk   (clk),
-          .a     (s2_abs[FP_W*(2*node)+:FP_W]),
-          .b     (s2_abs[FP_W*(2*node+1)+:FP_W]),
-          .result(l3_abs[FP_W*node+:FP_W])
+          .clk    (clk),
+          .a      (s2_abs[FP_W*(2*node)+:FP_W]),
+          .b      (s2_abs[FP_W*(2*node+1)+:FP_W]),
+          .result (l3_abs[FP_W*node+:FP_W]),
+          .flushed(l3_flushed[2*node+1])
       );
     end
     for (node = 0; node < 2; node = node + 1) begin : g_level4
       rzf_rdma_add u_sum (
-          .clk   (clk),
-          .a     (s3_sum[FP_W*(2*node)+:FP_W]),
-          .b     (s3_sum[FP_W*(2*node+1)+:FP_W]),
-          .result(l4_sum[FP_W*node+:FP_W])
+          .clk    (clk),
+          .a      (s3_sum[FP_W*(2*node)+:FP_W]),
+          .b      (s3_sum[FP_W*(2*node+1)+:FP_W]),
+          .result (l4_sum[FP_W*node+:FP_W]),
+          .flushed(l4_flushed[2*node])
       );
       rzf_rdma_add u_abs (
-          .clk   (clk),
-          .a     (s3_abs[FP_W*(2*node)+:FP_W]),
-          .b     (s3_abs[FP_W*(2*node+1)+:FP_W]),
-          .result(l4_abs[FP_W*node+:FP_W])
+          .clk    (clk),
+          .a      (s3_abs[FP_W*(2*node)+:FP_W]),
+          .b      (s3_abs[FP_W*(2*node+1)+:FP_W]),
+          .result (l4_abs[FP_W*node+:FP_W]),
+          .flushed(l4_flushed[2*node+1])
       );
     end
   endgenerate
@@ -254,6 +268,7 @@ module rzf_rdma_acc (
   wire [CHAINS-1:0] chain_write;
   wire [CHAINS-1:0] chain_done;
   wire [CHAINS*6-1:0] chain_index;
+  wire [2*CHAINS-1:0] chain_flushed;
   reg [3:0] v_in_stages;
 
   integer in_stage;
@@ -314,17 +329,19 @@ module rzf_rdma_acc (
       assign chain_set[SET_W*chain+:SET_W] = index_s1[5:4];
 
       rzf_rdma_add u_sum (
-          .clk   (clk),
-          .a     (vsum[v_index[6*chain+:6]]),
-          .b     (sum_in),
-          .result(chain_sum[FP_W*chain+:FP_W])
+          .clk    (clk),
+          .a      (vsum[v_index[6*chain+:6]]),
+          .b      (sum_in),
+          .result (chain_sum[FP_W*chain+:FP_W]),
+          .flushed(chain_flushed[2*chain])
       );
 
       rzf_rdma_add u_abs (
-          .clk   (clk),
-          .a     (vabs[v_index[6*chain+:6]]),
-          .b     (abs_in),
-          .result(chain_abs[FP_W*chain+:FP_W])
+          .clk    (clk),
+          .a      (vabs[v_index[6*chain+:6]]),
+          .b      (abs_in),
+          .result (chain_abs[FP_W*chain+:FP_W]),
+          .flushed(chain_flushed[2*chain+1])
       );
 
       // The entry stays at the head until chunk c+1 is added
@@ -413,7 +430,43 @@ module rzf_rdma_acc (
     end
   endgenerate
 
-  // Tile words as pairs: ksum 0 to 7, kabs 8 to 15, vsum 16, vabs 17
+  // Flush flags per set
+  // A V unit's level-1 lanes 16 to 31 repeat lanes 0 to 15, and a chain adds
+  // every cycle but keeps only the results it writes.
+  reg [SETS-1:0] kflush;
+  reg [SETS-1:0] vflush;
+  reg [SETS-1:0] kflush_hit;
+  reg [SETS-1:0] vflush_hit;
+  integer flag_set;
+  integer flag_chain;
+
+  always @(*) begin
+    for (flag_set = 0; flag_set < SETS; flag_set = flag_set + 1) begin
+      kflush_hit[flag_set] = l1_valid & ~l1_v & (l1_set == flag_set[SET_W-1:0]) & (|l1_flushed);
+      vflush_hit[flag_set] = (l1_valid & l1_v & (l1_set == flag_set[SET_W-1:0]) & (|l1_flushed)) |
+          (vs_valid[3] & (vs_set[3] == flag_set[SET_W-1:0]) & (|l2_flushed)) |
+          (vs_valid[5] & (vs_set[5] == flag_set[SET_W-1:0]) & (|l3_flushed)) |
+          (vs_valid[7] & (vs_set[7] == flag_set[SET_W-1:0]) & (|l4_flushed));
+      for (flag_chain = 0; flag_chain < CHAINS; flag_chain = flag_chain + 1) begin
+        vflush_hit[flag_set] = vflush_hit[flag_set] | (chain_write[flag_chain] &
+            (chain_set[SET_W*flag_chain+:SET_W] == flag_set[SET_W-1:0]) &
+            (|chain_flushed[2*flag_chain+:2]));
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kflush <= {SETS{1'b0}};
+      vflush <= {SETS{1'b0}};
+    end else begin
+      kflush <= (kflush & ~clear) | kflush_hit;
+      vflush <= (vflush & ~clear) | vflush_hit;
+    end
+  end
+
+  // Tile words as pairs: ksum 0 to 7, kabs 8 to 15, vsum 16, vabs 17, and
+  // the flush flags in place of the flag word at 18
   always @(*) begin
     for (index = 0; index < 16; index = index + 1) begin
       if (rd_pair < 5'd8) begin
@@ -422,9 +475,15 @@ module rzf_rdma_acc (
         rd_data[FP_W*index+:FP_W] = kabs[{rd_set, rd_pair[2:0], index[3:0]}];
       end else if (rd_pair == 5'd16) begin
         rd_data[FP_W*index+:FP_W] = vsum[{rd_set, index[3:0]}];
-      end else begin
+      end else if (rd_pair == 5'd17) begin
         rd_data[FP_W*index+:FP_W] = vabs[{rd_set, index[3:0]}];
+      end else begin
+        rd_data[FP_W*index+:FP_W] = {FP_W{1'b0}};
       end
+    end
+    if (rd_pair > 5'd17) begin
+      rd_data[RZF_SLOT_FLAG_KFLUSH] = kflush[rd_set];
+      rd_data[RZF_SLOT_FLAG_VFLUSH] = vflush[rd_set];
     end
   end
 

@@ -4,7 +4,8 @@
 // opposite signs, and operands with a zero exponent field read as zeros.
 // Stage 1 orders, aligns and adds the significands and classifies the
 // operands. Stage 2 normalizes through a near and a far path and rounds, so
-// the result follows the operands by one cycle.
+// the result follows the operands by one cycle. flushed marks a result that
+// is a zero although the exact sum is not, for the tile's flush flag.
 //
 // We keep this adder apart from rzf_fp32_add and rzf_acc_add. Its stage
 // split suits the accumulator loops of rzf_rdma_acc, and it rounds through a
@@ -15,7 +16,8 @@ module rzf_rdma_add (
     input  wire        clk,
     input  wire [31:0] a,
     input  wire [31:0] b,
-    output reg  [31:0] result
+    output reg  [31:0] result,
+    output wire        flushed
 );
   localparam SIG_W = 24;
   localparam EXT_W = SIG_W + 3;
@@ -141,5 +143,7 @@ module rzf_rdma_add (
       result = {sign_s1, exp_final[7:0], fraction_final};
     end
   end
+
+  assign flushed = (special_s1 == SPECIAL_NONE) & (sum_s1 != {SUM_W{1'b0}}) & (exp_final <= 0);
 
 endmodule

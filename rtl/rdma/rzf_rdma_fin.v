@@ -1,7 +1,7 @@
 // Fill finisher. Once every burst of a fill has come back, we write zeros
 // into the rows the fill did not fetch (queries at or beyond L_q, keys at or
-// beyond L_k), then for a K/V tile the checksum words and the non-finite
-// flag word, and answer the fill with fill_done after its last write has
+// beyond L_k), then for a K/V tile the checksum words and the flag word
+// (non-finite and flush flags), and answer the fill with fill_done after its last write has
 // been taken by the scratchpad. With the tile sums, a K/V tile first waits
 // until its sums are complete, and if the two copies differ in any word the
 // fill is handed back for a refetch instead of being answered.
@@ -147,7 +147,12 @@ module rzf_rdma_fin #(
       out_data = (SUMS != 0) ? sum_data : {PAIR_W{1'b0}};
       if (tile_last) begin
         out_dest = FLAG_PAIR;
-        out_data = {{(PAIR_W - 1) {1'b0}}, fin_nonfinite[0]};
+        out_data = {PAIR_W{1'b0}};
+        out_data[RZF_SLOT_FLAG_NONFINITE] = fin_nonfinite[0];
+        if (SUMS != 0) begin
+          out_data[RZF_SLOT_FLAG_KFLUSH] = sum_data[RZF_SLOT_FLAG_KFLUSH];
+          out_data[RZF_SLOT_FLAG_VFLUSH] = sum_data[RZF_SLOT_FLAG_VFLUSH];
+        end
       end
     end
   end
@@ -234,7 +239,7 @@ module rzf_rdma_fin #(
 
     if (fin_state == ST_TILE && step) begin
       fin_pair <= fin_pair + 1'b1;
-      if (SUMS != 0 && !tile_last && sum_mismatch) begin
+      if (SUMS != 0 && sum_mismatch) begin
         fin_mismatch <= 1'b1;
       end
     end

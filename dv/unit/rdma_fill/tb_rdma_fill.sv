@@ -384,10 +384,20 @@ module tb_rdma_fill #(
     return f32_of_real(sum);
   endfunction
 
-  function automatic logic [31:0] sum16(logic [31:0] x[16]);
+  // An add whose exact sum is not zero but whose result is
+  function automatic bit f32_flushes(logic [31:0] a, logic [31:0] b);
+    logic [31:0] sum = f32_add(a, b);
+    if (a[30:23] == 0 || b[30:23] == 0 || a[30:23] == 8'hFF || b[30:23] == 8'hFF) return 0;
+    return sum[30:0] == 0 && f32_real(a) + f32_real(b) != 0.0;
+  endfunction
+
+  function automatic logic [31:0] sum16(logic [31:0] x[16], inout bit flushed);
     logic [31:0] level[16] = x;
     for (int width = 8; width >= 1; width /= 2) begin
-      for (int k = 0; k < width; k++) level[k] = f32_add(level[2*k], level[2*k+1]);
+      for (int k = 0; k < width; k++) begin
+        flushed |= f32_flushes(level[2*k], level[2*k+1]);
+        level[k] = f32_add(level[2*k], level[2*k+1]);
+      end
     end
     return level[0];
   endfunction
@@ -405,6 +415,8 @@ module tb_rdma_fill #(
     logic [31:0] vabs[16];
     bit seen[128];
     int order[$];
+    bit kflush = 0;
+    bit vflush = 0;
     for (int k = 0; k < 128; k++) begin
       ksum[k] = 0;
       kabs[k] = 0;
@@ -429,6 +441,7 @@ module tb_rdma_fill #(
       if (pair < 64) begin
         for (int i = 0; i < 32; i++) begin
           logic [31:0] x = {kv_exp[s][2*pair+i/16][16*(i%16)+:16], 16'h0};
+          kflush |= f32_flushes(ksum[32*u+i], x) | f32_flushes(kabs[32*u+i], {1'b0, x[30:0]});
           ksum[32*u+i] = f32_add(ksum[32*u+i], x);
           kabs[32*u+i] = f32_add(kabs[32*u+i], {1'b0, x[30:0]});
         end
@@ -437,12 +450,17 @@ module tb_rdma_fill #(
         for (int half = 0; half < 2; half++) begin
           logic [31:0] x[16];
           logic [31:0] m[16];
+          logic [31:0] chunk_sum;
+          logic [31:0] chunk_abs;
           for (int i = 0; i < 16; i++) begin
             x[i] = {kv_exp[s][2*pair+half][16*i+:16], 16'h0};
             m[i] = {1'b0, x[i][30:0]};
           end
-          vsum[j] = f32_add(vsum[j], sum16(x));
-          vabs[j] = f32_add(vabs[j], sum16(m));
+          chunk_sum = sum16(x, vflush);
+          chunk_abs = sum16(m, vflush);
+          vflush |= f32_flushes(vsum[j], chunk_sum) | f32_flushes(vabs[j], chunk_abs);
+          vsum[j] = f32_add(vsum[j], chunk_sum);
+          vabs[j] = f32_add(vabs[j], chunk_abs);
         end
       end
     end
@@ -458,6 +476,8 @@ module tb_rdma_fill #(
         kv_exp[s][418+w][32*i+:32] = HasSafety ? vabs[8*w+i] : 32'h0;
       end
     end
+    kv_exp[s][420][1] = HasSafety && kflush;
+    kv_exp[s][420][2] = HasSafety && vflush;
   endfunction
 
   // Q block: row r belongs to head h_kv G + r div (128/G), query
