@@ -129,8 +129,9 @@ A ``vtile`` command is taken whenever no other load is pending, and loads
 ``16 x ceil(d/32)`` word pairs through the V read port (pair ``64 + 4j + p``
 holds columns ``32p`` to ``32p + 31`` of key ``j``). With the safety layer
 three more pairs follow: ``vsum`` (pair 208, words ``RZF_SLOT_VSUM_WORD``
-and the next), ``vabs`` (pair 209) and the flag word (pair 210, bit 0 of word
-``RZF_SLOT_FLAG_WORD``), into the same operand set. The set must first be
+and the next), ``vabs`` (pair 209) and the flag word (pair 210, word ``RZF_SLOT_FLAG_WORD``), into the same
+operand set. The tile's flag is the OR of the non-finite flag (bit 0) and
+the V flush flag (bit 2). The set must first be
 free of the tile it holds, two tiles back.
 
 Unlike the score array, the output array sees a tile's slices long after
@@ -244,7 +245,12 @@ writes ``C = So`` and ``A = Sa`` of row ``r`` to copy ``wrbank`` (the port
 shows the write one cycle later), and computes
 ``|So (-) Cx|`` and ``(Ax (*) 2^-17) (+) 2^-116`` in six cycles. A row fails
 when the tolerance is finite, the tile is not flagged and the difference is
-not at most the tolerance (a NaN difference fails). ``oa_done`` and
+not at most the tolerance (a NaN difference fails). An infinite ``So``
+enters the subtraction as the largest finite value of its sign
+(``0x7F7FFFFF`` or ``0xFF7FFFFF``), while ``C`` is written with ``So`` as
+summed. The clamp sits in front of the operand register and needs no
+tolerance, because a row with a tolerance that is not finite is skipped
+anyway. ``oa_done`` and
 ``oa_done_fail`` follow the last row's result at ``w + 33``, which is 32
 cycles later than without the safety layer.
 

@@ -92,8 +92,10 @@ beyond ``d``. It is loaded with the rest and never fed.
 
 With the safety layer the same load goes on through the tile sums of the
 slot (Architecture, Scratchpad ports): ``d/16`` pairs of ``ksum`` from pair
-192, ``d/16`` pairs of ``kabs`` from pair 200, and the flag pair 210, whose
-bit 0 is the tile's non-finite flag. Each pair holds 16 FP32 values, element
+192, ``d/16`` pairs of ``kabs`` from pair 200, and the flag pair 210. The
+tile's flag is the OR of the non-finite flag (bit 0) and the K flush flag
+(bit 1), because a ``ksum`` or ``kabs`` that flushed can miss by more than
+any tolerance covers. Each pair holds 16 FP32 values, element
 ``16i + n`` of pair ``i`` at bits ``32n + 31 .. 32n``. A load at ``d = 128``
 thus takes 81 reads instead of 64, and one at ``d = 32`` takes 21 instead of
 16. The set counts as loaded only after the flag pair has landed.
@@ -307,7 +309,10 @@ cycle        work
 
 A row passes when the difference is within the tolerance. It is skipped, and
 counts as passing, when its Q row or the K tile is flagged or the tolerance
-is infinite or NaN. A row with a Q parity error (Q parity above) fails,
+is infinite or NaN. Where the tolerance is finite and ``ss`` is an
+infinity, ``ss`` enters the subtraction as the largest finite value of its
+sign (``0x7F7FFFFF`` or ``0xFF7FFFFF``). The clamp needs no tolerance,
+because a row with a tolerance that is not finite is skipped anyway. A row with a Q parity error (Q parity above) fails,
 skipped or not. With a finite tolerance a NaN or infinite difference
 fails, because its magnitude is above every finite value. A negative
 tolerance, which only a corrupted ``kabs`` can produce, fails every row.
@@ -438,8 +443,9 @@ missing grants, ``sc`` backpressure and gaps between slices.
 The slots also hold ``ksum``, ``kabs`` and the flag word, and every check
 report is compared with the model's ``score_check`` result for the slice.
 Slot 0 is clean, slot 1 has an infinite K element and is flagged, slot 2
-has a wrong ``ksum`` element but is flagged, and slot 3 has the same wrong
-element without a flag, so its slices fail where the model says so. A few Q
+has a wrong ``ksum`` element but is flagged (by the non-finite flag at
+``d`` of 32 and 64, by the K flush flag at 48 and 128, with the V flush flag
+random), and slot 3 has the same wrong element without a flag, so its slices fail where the model says so. A few Q
 rows hold a NaN or an infinity within ``d``. Tile sums beyond ``d`` hold
 values that would fail the check if they were fed. A check failure
 requested before the clean run must fail exactly its first slice. The

@@ -51,6 +51,8 @@ module rzf_out_check (
   localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
   localparam [ELEM_W-1:0] TOL_REL = 32'h3700_0000;  // 2^-17
   localparam [ELEM_W-1:0] TOL_ABS = 32'h0580_0000;  // 2^-116
+  localparam [SIGN_BIT-1:0] INF_MAG = 31'h7F80_0000;
+  localparam [SIGN_BIT-1:0] MAX_MAG = 31'h7F7F_FFFF;  // 2^128 - 2^104
   // Word sums, from the write cycle: pair adds, word add, pair of words, the
   // chunk and the running sum, two cycles each
   localparam WORD_AT = 4;
@@ -274,9 +276,15 @@ module rzf_out_check (
   wire [ELEM_W-1:0] ck_sa = rs_sa[ELEM_W*ck_row+:ELEM_W];
   wire [2*ELEM_W:0] ck_expected = ck_entry[ck_entry_sel][ck_row];
 
-  reg  [ELEM_W-1:0] ck_so_s1;
-  reg  [ELEM_W-1:0] ck_cx_s1;
-  reg  [ELEM_W-1:0] ck_ax_s1;
+  // An overflowed So is compared as the largest finite value of its sign,
+  // while C takes it as summed. A tolerance that is not finite skips the row
+  // anyway, so the clamp does not wait for it.
+  wire ck_so_inf = ck_so[SIGN_BIT-1:0] == INF_MAG;
+  wire [ELEM_W-1:0] ck_so_clamped = ck_so_inf ? {ck_so[SIGN_BIT], MAX_MAG} : ck_so;
+
+  reg [ELEM_W-1:0] ck_so_s1;
+  reg [ELEM_W-1:0] ck_cx_s1;
+  reg [ELEM_W-1:0] ck_ax_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +301,7 @@ module rzf_out_check (
     ca_wr_row  <= {ck_sub, ck_row};
     ca_wr_data <= {ck_sa, ck_so};
     ca_wr_par  <= ck_place_par;
-    ck_so_s1   <= ck_so;
+    ck_so_s1   <= ck_so_clamped;
     ck_cx_s1   <= ck_expected[0+:ELEM_W];
     ck_ax_s1   <= ck_expected[ELEM_W+:ELEM_W];
   end

@@ -3,7 +3,8 @@
 // four V columns of all 16 keys into its group's pair registers, which keep
 // them while the group runs the pair, and the column drivers take four keys of
 // one column per PE and cycle from there. With the safety layer each set also
-// holds the tile's vsum, vabs and non-finite flag for the checksum column.
+// holds the tile's vsum, vabs and flag (non-finite, or a flushed V sum) for
+// the checksum column.
 module rzf_out_vregs #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -87,19 +88,20 @@ module rzf_out_vregs #(
     end
   endgenerate
 
-  // Tile checksums and flag; the flag is bit 0 of the slot's flag word
+  // Tile checksums and flag, the flag from the slot's non-finite and V flush bits
   generate
     if (RZF_HAS_SAFETY != 0) begin : g_sums
       reg [RZF_KV_RD_W-1:0] oa_vsum[0:SETS-1];
       reg [RZF_KV_RD_W-1:0] oa_vabs[0:SETS-1];
       reg oa_vflag[0:SETS-1];
+      wire oa_flag_in = v_rd_data[RZF_SLOT_FLAG_NONFINITE] | v_rd_data[RZF_SLOT_FLAG_VFLUSH];
 
       always @(posedge clk) begin
         if (oa_vland_valid && oa_vland_sum) begin
           case (oa_vland_pair)
             SUM_INDEX_VSUM: oa_vsum[oa_vland_set] <= v_rd_data;
             SUM_INDEX_VABS: oa_vabs[oa_vland_set] <= v_rd_data;
-            SUM_INDEX_FLAG: oa_vflag[oa_vland_set] <= v_rd_data[0];
+            SUM_INDEX_FLAG: oa_vflag[oa_vland_set] <= oa_flag_in;
             default: ;
           endcase
         end

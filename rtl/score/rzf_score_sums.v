@@ -1,8 +1,8 @@
 // Tile sums of the score array's checksum columns: ksum, kabs and the tile's
-// non-finite flag in two operand sets beside the K registers, written by the
-// tile load one word pair (16 FP32) at a time. The column drivers of the
-// checksum PEs are registers holding four elements of each sum, selected a
-// cycle ahead from the next feed position.
+// flag (non-finite, or a flushed K sum) in two operand sets beside the K
+// registers, written by the tile load one word pair (16 FP32) at a time. The
+// column drivers of the checksum PEs are registers holding four elements of
+// each sum, selected a cycle ahead from the next feed position.
 module rzf_score_sums (
     clk,
     k_rd_data,
@@ -29,7 +29,7 @@ module rzf_score_sums (
   localparam FEED_W = 4 * RZF_FP32_W;
 
   input wire clk;
-  // The flag word uses bit 0 of the pair only
+  // Only two bits of the flag word are read
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [RZF_KV_RD_W-1:0] k_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -43,17 +43,19 @@ module rzf_score_sums (
   output reg [FEED_W-1:0] sa_col_kabs;
   output wire [SETS-1:0] sa_set_kflag;
 
-  reg [SUM_W-1:0] sa_ksum  [0:SETS-1];
-  reg [SUM_W-1:0] sa_kabs  [0:SETS-1];
-  reg [ SETS-1:0] sa_kflag;
+  reg [SUM_W-1:0] sa_ksum[0:SETS-1];
+  reg [SUM_W-1:0] sa_kabs[0:SETS-1];
+  reg [SETS-1:0] sa_kflag;
 
   // Tile load
+  wire sa_flag_in = k_rd_data[RZF_SLOT_FLAG_NONFINITE] | k_rd_data[RZF_SLOT_FLAG_KFLUSH];
+
   always @(posedge clk) begin
     if (sa_sland_valid) begin
       case (sa_sland_kind)
         KIND_KSUM: sa_ksum[sa_sland_set][RZF_KV_RD_W*sa_sland_index+:RZF_KV_RD_W] <= k_rd_data;
         KIND_KABS: sa_kabs[sa_sland_set][RZF_KV_RD_W*sa_sland_index+:RZF_KV_RD_W] <= k_rd_data;
-        KIND_FLAG: sa_kflag[sa_sland_set] <= k_rd_data[0];
+        KIND_FLAG: sa_kflag[sa_sland_set] <= sa_flag_in;
         default:   ;
       endcase
     end

@@ -6,7 +6,8 @@ array testbench.
 
 For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
     v.hex       16 lines a tile: one key's V row of 128 BF16 a line
-    sums.txt    one tile a line: vsum (16 FP32) vabs (16 FP32) flag
+    sums.txt    one tile a line: vsum (16 FP32) vabs (16 FP32) flag word
+                (bit 0 non-finite, bit 2 V flush)
     o.hex       three O banks of 256 words (2048 bits a line), the state
                 before the first slice
     ca.hex      three row-state copies of 128 rows, {A, C} a line, the state
@@ -21,7 +22,8 @@ For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
 Slices run in order; each reads its O words and its C and A from the state
 left by the slices before it. V columns at and beyond d hold NaN. A tile's
 flag is set when its V holds a NaN or an infinity, and on some finite tiles
-as a flagged K would set it. Expected values and the check outcome (fail,
+as a flagged K would set it. One finite tile has a wrong vsum element and
+only its V flush flag set, so its rows pass only if that flag skips them. Expected values and the check outcome (fail,
 which is 0 in every fault-free slice) come from the reference model.
 
 Two slices of each d carry a parity fault: one bit of one P value (fault 1,
@@ -120,13 +122,15 @@ def scenario(rng):
 
 
 def tile_flags(slices, tiles):
-    """Per tile: 'nan' or 'inf' for a non-finite V element, 'k' for a flagged K, or None."""
+    """Per tile: 'nan' or 'inf' for a non-finite V element, 'k' for a flagged K,
+    'vflush' for a wrong vsum under the V flush flag, or None."""
     kinds = [None] * tiles
     stress = sorted({tile for phase, tile, _ in slices if phase == PHASE_STRESS})
     after = sorted({tile for phase, tile, _ in slices if phase == PHASE_AFTER_FLUSH})
     kinds[stress[1]] = "nan"
     kinds[stress[3]] = "k"
     kinds[stress[4]] = "inf"
+    kinds[after[1]] = "vflush"
     kinds[after[2]] = "nan"
     return kinds
 
@@ -157,8 +161,14 @@ def write_case(out_dir, rng, d, fields, fault_rng):
             v[tile, key, column] = BF16_NAN if kinds[tile] == "nan" else BF16_POS_INF | (int(rng.integers(0, 2)) << 15)
         _, _, vsum, vabs = fa.tile_checksums(np.zeros((KEYS, d), dtype=np.uint16), v[tile, :, :d])
         flag = bool(fa.bf16_non_finite(v[tile, :, :d]).any()) or kinds[tile] == "k"
+        flag_word = int(flag)
+        if kinds[tile] == "vflush":
+            vsum = vsum.copy()
+            vsum[0] = fa.fadd(vsum[0], np.uint32(fa.F32_ONE))
+            flag = True
+            flag_word = 4
         v_sums.append((vsum, vabs, flag))
-        sum_lines.append(f"{pack(vsum, 32)} {pack(vabs, 32)} {int(flag)}\n")
+        sum_lines.append(f"{pack(vsum, 32)} {pack(vabs, 32)} {flag_word}\n")
     o = np.zeros((BANKS, BANK_WORDS, ROWS, 4), dtype=np.uint32)
     o[:] = f32_block(rng, o.shape)
     ca = f32_block(rng, (BANKS, SUBS * ROWS, 2))  # C, A

@@ -141,7 +141,7 @@ module tb_out_array #(
   logic [2047:0] v_mem[0:MaxTiles*16-1];
   logic [511:0] vsum_mem[MaxTiles];
   logic [511:0] vabs_mem[MaxTiles];
-  logic flag_mem[MaxTiles];
+  logic [2:0] flag_mem[MaxTiles];
   int slot_tile[4];
   logic [RZF_O_WORD_W-1:0] o_mem[0:3*256-1];
   logic [63:0] ca_mem[0:3*128-1];
@@ -248,7 +248,7 @@ module tb_out_array #(
       if (tiles == MaxTiles) $fatal(1, "FAIL %s/sums.txt holds more than %0d tiles", dir, MaxTiles);
       vsum_mem[tiles] = vsum;
       vabs_mem[tiles] = vabs;
-      flag_mem[tiles] = flag != 0;
+      flag_mem[tiles] = 3'(flag);
       tiles++;
     end
     $fclose(fd);

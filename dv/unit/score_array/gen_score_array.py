@@ -7,7 +7,8 @@ For each head dimension d in 32, 48, 64 and 128 it writes OUT_DIR/d<d>/:
     q.hex      two Q buffers of 128 rows, one row of 128 BF16 a line
     k.hex      four K/V slots of 16 keys, one key of 128 BF16 a line
     ksum.hex, kabs.hex  one line a slot: 128 FP32, element k at bits 32k
-    flags.txt  one line a slot: bit 0 of the slot's non-finite flag word
+    flags.txt  one line a slot: bits 0 and 1 of the slot's flag word (the
+               non-finite and the K flush flag)
     slices.txt one slice a line: phase tile slot opset sub qbuf cmd
     expected.txt  16 lines a slice in slice order: the 16 FP32 scores of a row
     checks.txt one line a slice: fail (some row failed its score check) and
@@ -17,8 +18,9 @@ and tile sums at and beyond d hold values that fail the check if they are
 fed. Expected scores and check results come from the reference model.
 
 Slot 0 is clean. Slot 1 holds an infinity in K and is flagged, with its sums
-from the model. Slot 2 is clean with a wrong ksum element but flagged, so
-its comparisons are skipped. Slot 3 has the same wrong element and no flag,
+from the model. Slot 2 is clean with a wrong ksum element but flagged, with
+the non-finite flag at d = 32 and 64 and the K flush flag at d = 48 and
+128, so its comparisons are skipped. Slot 3 has the same wrong element and no flag,
 so its rows fail wherever the check catches it. A few Q rows hold a NaN or
 an infinity within d.
 """
@@ -50,6 +52,8 @@ F32_ONE = 0x3F800000
 # Slot of every tile; consecutive tiles use different slots
 TILE_SLOTS = [0, 1, 2, 0, 1, 0, 1, 0, 2, 1, 3, 0]
 SLOT_FLAGS = [0, 1, 1, 0]
+# Slot 2 carries the K flush flag (bit 1) instead at these d
+KFLUSH_DIMS = (48, 128)
 WRONG_ELEMENT = 1
 # (buffer, row, element, value) of the non-finite Q elements within d
 Q_SPECIALS = [(0, 5, 17, BF16_NEG_INF), (0, 21, 3, BF16_POS_INF), (1, 70, -1, BF16_NAN), (1, 100, 8, BF16_POS_INF)]
@@ -112,7 +116,10 @@ def write_case(out_dir, rng, d, fields):
     (out_dir / "k.hex").write_text("".join(pack(key, 16) + "\n" for slot in k for key in slot))
     (out_dir / "ksum.hex").write_text("".join(pack(values, 32) + "\n" for values in ksum))
     (out_dir / "kabs.hex").write_text("".join(pack(values, 32) + "\n" for values in kabs))
-    (out_dir / "flags.txt").write_text("".join(f"{flag}\n" for flag in SLOT_FLAGS))
+    flags = list(SLOT_FLAGS)
+    if d in KFLUSH_DIMS:
+        flags[2] = 2
+    (out_dir / "flags.txt").write_text("".join(f"{flag}\n" for flag in flags))
 
     slice_lines = []
     expected_lines = []
@@ -139,7 +146,7 @@ def write_case(out_dir, rng, d, fields):
         # The array takes the tile's flag from the slot's flag word
         passes, finite = fa.score_check(rows, ksum[slot, :d], kabs[slot, :d], s)
         q_flag = fa.bf16_non_finite(rows).any(axis=1)
-        run = ~q_flag & ~bool(SLOT_FLAGS[slot]) & finite
+        run = ~q_flag & ~bool(flags[slot]) & finite
         check_lines.append(f"{int((run & ~passes).any())} {int(run.sum())}\n")
     (out_dir / "slices.txt").write_text("".join(slice_lines))
     (out_dir / "expected.txt").write_text("".join(expected_lines))

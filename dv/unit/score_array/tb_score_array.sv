@@ -111,7 +111,7 @@ module tb_score_array #(
   logic [2047:0] k_mem[0:4*16-1];
   logic [4095:0] ksum_mem[0:3];
   logic [4095:0] kabs_mem[0:3];
-  logic slot_flag[4];
+  logic [1:0] slot_flag[4];
   logic [255:0] bias_mem[4][8][16];  // slot, sub-block, row
   int bad_k_reads = 0;
   int bias_reads = 0;
@@ -163,8 +163,13 @@ module tb_score_array #(
     if (Safety != 0 && pair >= KabsPair && pair < KabsPair + 8)
       return kabs_mem[slot][512*(pair-KabsPair)+:512];
     data = RZF_KV_RD_W'(junk(RZF_KV_RD_W));
-    if (Safety != 0 && pair == FlagPair) data[0] = slot_flag[slot];
-    else bad_k_reads++;
+    // The V flush flag stays junk, because the score array must ignore it
+    if (Safety != 0 && pair == FlagPair) begin
+      data[RZF_SLOT_FLAG_NONFINITE] = slot_flag[slot][0];
+      data[RZF_SLOT_FLAG_KFLUSH] = slot_flag[slot][1];
+    end else begin
+      bad_k_reads++;
+    end
     return data;
   endfunction
 
@@ -232,7 +237,7 @@ module tb_score_array #(
     for (int slot_index = 0; slot_index < 4; slot_index++) begin
       int flag;
       if ($fscanf(fd, "%d", flag) != 1) $fatal(1, "FAIL unparsed %s/flags.txt", dir);
-      slot_flag[slot_index] = flag[0];
+      slot_flag[slot_index] = flag[1:0];
     end
     $fclose(fd);
     fd = $fopen({dir, "/checks.txt"}, "r");
