@@ -248,9 +248,9 @@ when the tolerance is finite, the tile is not flagged and the difference is
 not at most the tolerance (a NaN difference fails). An infinite ``So``
 enters the subtraction as the largest finite value of its sign
 (``0x7F7FFFFF`` or ``0xFF7FFFFF``), while ``C`` is written with ``So`` as
-summed. The clamp sits in front of the operand register and needs no
-tolerance, because a row with a tolerance that is not finite is skipped
-anyway. ``oa_done`` and
+summed. The clamp needs no tolerance, because a row with a tolerance that
+is not finite is skipped anyway, and its four gate levels sit in front of
+the operand register of the subtraction, behind the row select. ``oa_done`` and
 ``oa_done_fail`` follow the last row's result at ``w + 33``, which is 32
 cycles later than without the safety layer.
 

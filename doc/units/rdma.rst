@@ -314,9 +314,10 @@ Each set also keeps two flush flags, one for K and one for V. An adder
 reports a result that is a zero although its exact sum is not, and such a
 result sets the K flag when it comes from a K unit's add and the V flag when
 it comes from a tree level of a V unit or from a chain's write into
-``vsum`` or ``vabs``. The flags are cleared with the set. Each adder adds
-one gate to its flush test, and the OR of the 64 first-level adders (three
-levels of four-input gates) lies beside the ``ksum`` write rather than in it.
+``vsum`` or ``vabs``. The flags are cleared with the set. The flush test
+adds one AND gate behind the adder's exponent compare, and the OR over the
+64 first-level adders (three levels of four-input gates) runs beside the
+``ksum`` write rather than in it. Neither path has been synthesized.
 
 Once the fill's units have all passed the accumulators, the finisher writes
 the 18 sum pairs and the flag pair from copy A and compares each with copy

@@ -312,7 +312,10 @@ counts as passing, when its Q row or the K tile is flagged or the tolerance
 is infinite or NaN. Where the tolerance is finite and ``ss`` is an
 infinity, ``ss`` enters the subtraction as the largest finite value of its
 sign (``0x7F7FFFFF`` or ``0xFF7FFFFF``). The clamp needs no tolerance,
-because a row with a tolerance that is not finite is skipped anyway. A row with a Q parity error (Q parity above) fails,
+because a row with a tolerance that is not finite is skipped anyway. It
+puts about four gate levels (the compare with the infinity, then one gate
+per bit) between the last ``sum16`` register and the subtraction's first
+stage, which has not been synthesized. A row with a Q parity error (Q parity above) fails,
 skipped or not. With a finite tolerance a NaN or infinite difference
 fails, because its magnitude is above every finite value. A negative
 tolerance, which only a corrupted ``kabs`` can produce, fails every row.
