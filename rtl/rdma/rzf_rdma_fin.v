@@ -1,7 +1,7 @@
-// Fill finisher. Once every burst of a fill has come back, we write zeros
-// into the rows the fill did not fetch (queries at or beyond L_q, keys at or
-// beyond L_k), then for a K/V tile the checksum words and the flag word
-// (non-finite and flush flags), and answer the fill with fill_done after its last write has
+// Fill finisher. Once every burst of a fill has come back, we write zeros into
+// the rows the fill did not fetch (queries at or beyond L_q, keys at or beyond
+// L_k), then for a K/V tile the checksum words and the flag word (non-finite
+// and flush flags), and answer the fill with fill_done after its last write has
 // been taken by the scratchpad. With the tile sums, a K/V tile first waits
 // until its sums are complete, and if the two copies differ in any word the
 // fill is handed back for a refetch instead of being answered.
