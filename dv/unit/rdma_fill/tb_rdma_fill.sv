@@ -1856,6 +1856,9 @@ module tb_rdma_fill #(
         // Reads formed before the stop took effect may still appear
         repeat (3) @(negedge clk);
         bursts_at = ar_new;
+
+        // The read DMA stops by itself, well before the job queue's abort
+        repeat (40) @(negedge clk);
         job_abort = 1;
         stop_issuing = 1;
         q_cmds.delete();
