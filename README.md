@@ -57,7 +57,7 @@ page per unit in `doc/units/`.
 | score array, softmax unit, output array, normalizer, bit-exact to the model; the normalizer checks each row's final O against C before it forms the output and drains again on a failure | built, unit and top-level tests (the drain check's top-level flip case not run) |
 | causal masks with tile skipping, key and query tails, grouped-query heads (G = 1, 2, 4, 8) | built, top-level tests |
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
-| score checksum columns and output checksum column with their row checks | built, unit and top-level tests |
+| score checksum columns and output checksum column with their row checks; an overflowed row sum compared as the largest finite value, and tiles whose tile sums flushed a non-zero result flagged and left unchecked | built, unit and top-level tests |
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill; each branch registers the R beats at the port and the two registers are compared every cycle | built, unit tests and top-level flip cases (the R split's flip cases not run) |
 | fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain (after which the read DMA stops until the engine reset), descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
@@ -221,9 +221,17 @@ target, or a weakness found by a test, a review or by reasoning.
   stress): the count of places where a score row can flush exceeds 2^10
   from d = 112, so the absolute term 2^-116 rests there on the stress run
   rather than on the derivation. A score row whose exact sum lies within a
-  few roundings of 2^128 can overflow `ss` while `cs` and `ca` stay finite,
-  which fails the check without a fault; this was found by reasoning and
-  has not been built as a test input.
+  few roundings of 2^128 overflowed `ss` while `cs` and `ca` stayed finite,
+  and a key sum that flushed lost up to `|q| * 2^-126`; both failed the
+  check without a fault. The checks now compare an infinite `ss` or `So`
+  as the largest finite value of its sign, and a tile-sum add that flushes
+  a non-zero result flags its tile, which skips the score check (K tile) or
+  the output check (V tile); `score_sum_straddle`,
+  `score_sum_straddle_neg_bias` and `score_ksum_flush` pass. A slice of a
+  flagged tile therefore goes unchecked, no unit or top-level test
+  overflows `So`, and the clamp and the flush flags have not been through
+  synthesis (the score clamp adds about four gate levels before the
+  check's subtraction).
 - Throughput at d = 64 misses 75%: `top_perf_ci_d64` reaches 70.7% by the
   counters and 69.0% from doorbell to completion (0.4 points less since
   fills and drains wait four cycles for their comparison), and the full-size run of
