@@ -1976,9 +1976,76 @@ Rows 12, 13, 25, 26 and 30 were run again and killed. The proofs of rows 11
 and 29 make the mutant in the proof's netlist, so they do not read the line
 number.
 
-With these rows ``make mutants`` runs 51 rows in CI, against the 28 of the
-estimate in Continuous integration, Figures. Their CPU time was not
-measured.
+Rows 65 to 79
+~~~~~~~~~~~~~
+
+Rows 65 to 67 were drawn for the release queue's first parity check and
+moved with its lines when the queue took parity over its count and verdict
+flops and a held offer; 65 and 66 now run against ``ls_release_flips``,
+against which row 66 is killed where it had survived ``seq_reload``. Rows
+70 to 79 were drawn for this round's logic and run with
+``make mutants MUTANT_IDS=...`` on a loaded machine. A drawn row on the
+release queue's ``push_count`` did not build and left the table, and its
+number went to row 72.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 18 26
+
+   * - row
+     - line and fault
+     - test
+     - result
+   * - 70
+     - ``rzf_ls_release``, reset of the control flops inverted
+     - ``ls_release_flips``
+     - killed
+   * - 71
+     - ``rzf_ls_release``, reset value of ``rel_due`` all ones
+     - ``ls_release_flips``
+     - killed
+   * - 72
+     - ``rzf_seq``, ``seq_stop`` as ``job_abort && seq_aborted``
+     - ``top_esc_sum_seq_sum_fatal``
+     - killed (``rzf_seq_chk``), not in CI
+   * - 73
+     - ``rzf_seq``, ``seq_aborted`` never set
+     - ``top_esc_sum_seq_sum_fatal``
+     - killed, not in CI
+   * - 74
+     - ``rzf_rdma``, reset branch of ``err_stop`` inverted
+     - ``rdma_fill``
+     - survived, then killed once the read-error job waited 40 cycles
+       before its abort
+   * - 75
+     - ``rzf_rdma``, recovery parity errors ANDed
+     - ``rdma_fill``
+     - killed
+   * - 76
+     - ``rzf_score_check``, infinity test of ``ss`` inverted
+     - ``score_array``
+     - killed
+   * - 77
+     - ``rzf_out_check``, infinity test of ``So`` inverted
+     - ``out_array``
+     - killed
+   * - 78
+     - ``rzf_rdma_add``, ``flushed`` on a zero sum
+     - ``rdma_fill``
+     - killed
+   * - 79
+     - ``rzf_rdma_acc``, K flush flag set for the other tile sets
+     - ``rdma_fill``
+     - killed
+
+Rows 72 and 73 need a top-level testbench build of their own, so they are
+left out of the CI run for time. Row 74 survived because the read-error job
+of ``rdma_fill`` raised ``job_abort`` three cycles after ``rd_err`` and did
+not count the reads of those cycles. The job now waits 40 cycles before the
+abort and fails on any read issued after the first three.
+
+With these rows ``make mutants`` runs 64 rows in CI, against the 28 of the
+estimate in Continuous integration, Figures.
 
 Continuous integration
 ----------------------
