@@ -1997,7 +1997,7 @@ number went to row 72.
      - test
      - result
    * - 70
-     - ``rzf_ls_release``, reset of the control flops inverted
+     - ``rzf_ls_release``, reset branch of the entries and their parity inverted
      - ``ls_release_flips``
      - killed
    * - 71
