@@ -65,7 +65,7 @@ page per unit in `doc/units/`.
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
-| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built, not run in full on this tree, CI draw |
+| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built; the full draw's flip build does not compile in useful time (Known issues), CI draw |
 
 ## Measured results
 
@@ -245,8 +245,14 @@ target, or a weakness found by a test, a review or by reasoning.
   adders has not been measured.
 - The full 2,000 + 500 campaign has not been run on the new population
   (every stored bit that synthesizes to a flop, array elements included,
-  1,014,009 bits in 38,043 flops and array elements on this tree) and the
-  new busy flop job. The figures in the table come
+  1,014,009 bits in 38,043 flops and array elements on the previous tree)
+  and the new busy flop job. Its flattened flip build cannot be made in a
+  working day: the testbench's force and sample code for the 1,524 drawn
+  flops ends up in one coroutine of 18.7 MB of C++, which GCC had not
+  compiled after 75 minutes. Splitting the generated task into parts did
+  not help, because Verilator inlines the parts again (a task that is not
+  inlined cannot reach the design's flops), so the flip code must move into
+  processes of its own before the campaign can run. The figures in the table come
   from an earlier tree with the old population (529 of 2,500 runs, 2 silent
   corruptions past the bound, worst recovery 1,921 cycles and 6.08 key
   tiles). Numerics gives no bound for LSE or the record, so the campaign
@@ -289,8 +295,13 @@ target, or a weakness found by a test, a review or by reasoning.
   passed in 3,691 s (61.5 minutes). The tests with coverage took 2,356 s,
   with lint (945 s), elaboration (899 s of its own, ended at 1,844 s) and
   the formal proofs (140 s, ended at 1,984 s) beside them; then coverage
-  23 s and the 56 mutant rows 1,312 s. It has not been run on a two-core
-  machine, so whether it meets 110 minutes there is not known.
+  23 s and the 56 mutant rows 1,312 s. On two cores (`taskset -c 0,1` on a
+  clean clone of the previous tree, CI=true, empty HOME, with other builds
+  running on the remaining six cores) it misses its budget of 110 minutes:
+  lint ended after 3,844 s, elaboration after 5,982 s and the formal proofs
+  after 6,281 s, and when the run was stopped at 7,770 s (129.5 minutes)
+  the test step had 300 of its 469 results, with coverage and the mutant
+  table still to come. A complete two-core run has not been made.
 - Top-level cases listed in `dv/known_failures.txt`:
   `flip_seq_release_fill_ready` (above). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
@@ -338,8 +349,9 @@ make lint elab test COVERAGE=1 coverage formal mutants
 ```
 
 `.ci/run` runs it on a clean clone and printed these times on this tree:
-3,691 s (61.5 minutes) on 8 cores, against a budget of 45 minutes; not
-measured on 2 cores (budget 110 minutes).
+3,691 s (61.5 minutes) on 8 cores on the previous tree, against a budget
+of 45 minutes; on 2 cores it had not finished after 129.5 minutes, against
+a budget of 110 minutes (Known issues).
 
 | target | what it does |
 | --- | --- |
