@@ -302,8 +302,8 @@ target, or a weakness found by a test, a review or by reasoning.
   after 6,281 s, and when the run was stopped at 7,770 s (129.5 minutes)
   the test step had 300 of its 469 results, with coverage and the mutant
   table still to come. A complete two-core run has not been made.
-- Top-level cases listed in `dv/known_failures.txt`:
-  `flip_seq_release_fill_ready` (above). The softmax commit
+- Top-level cases listed in `dv/known_failures.txt` besides the
+  throughput cases: `flip_seq_release_fill_ready` (above). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
   softmax pipeline moving as a whole; the Softmax unit page names no
   stage-valid signal.
@@ -311,7 +311,9 @@ target, or a weakness found by a test, a review or by reasoning.
   and no test case is known that would kill it; the proof of row 29
   assumes the wiring from the sequencer to the replay unit as read from
   the RTL, and that of row 57 compares the release queue's data only while
-  its valid is high.
+  its valid is high. Rows 72 and 73 (the sequencer's stop after a fatal
+  end) are killed only by a top-level case and are left out of the CI run
+  for time.
 - `rzf_reload_rec` repeats the SECDED word-record structure of
   `rzf_commit_rec` (decoders per word, correction write-back) instead of
   sharing one module (`duplicates --change`).
@@ -320,9 +322,11 @@ target, or a weakness found by a test, a review or by reasoning.
 - The read DMA's unit test compares E4M3 and BF16 interleaved fills for
   speed; that comparison failed on several seeds before the tile-sum adders
   and has been run since on the seed CI uses only.
-- Flip-build cases (`make top-inject-hier`, not in `make test`): every
-  case that can run on the hierarchical flip build passes on this tree but
-  `rdma_pair_stuck_fatal`. The five PE-accumulator cases
+- Flip-build cases (`make top-inject-hier`, not in `make test`): on the
+  previous tree every case that could run on the hierarchical flip build
+  passed but `rdma_pair_stuck_fatal`. On this tree only
+  `rdma_pair_stuck_fatal` and the four release-queue flips were run there,
+  and all pass but `flip_seq_release_fill_ready`. The five PE-accumulator cases
   (`flip_score_acc_exp`, `flip_score_acc_low`, `flip_out_acc_exp`,
   `flip_out_acc_low`, `flip_long_late_acc`) flip flops inside the PE
   blocks, which that build keeps hierarchical, and need the flattened build
