@@ -2205,7 +2205,11 @@ and the proofs take about 25 minutes on their two jobs beside it. The run
 is estimated at 35 to 40 minutes, against the last measured run of 4,620 s.
 On two cores the total CPU time gives about 116 minutes with both cores
 kept busy, so the 110-minute budget is estimated to be missed by about a
-twentieth. The largest open items are the simulation speed at ``-O1``
+twentieth. A run on two cores (``taskset -c 0,1`` on a clean clone, with
+other builds on the remaining six cores) missed it by more than that:
+lint ended after 3,844 s, elaboration after 5,982 s and the proofs after
+6,281 s, and when the run was stopped at 7,770 s the test step had 300 of
+its 469 results, with coverage and the mutant table still to run. The largest open items are the simulation speed at ``-O1``
 against ``-Os``, the unit tests, and lint with its eight lints of the whole
 top.
 
