@@ -1435,8 +1435,8 @@ buffer, which is the macro count of ``make synth`` (44
 ``fakeram7_256x256`` and 42 ``fakeram7_256x32``). The scratchpad RAMs get
 their own flips through the injection registers, below.
 
-On this tree the list holds 1,014,009 bits in 38,043 flops and array
-elements (291,532 bits in 24,599 plain flops and 722,477 in 13,444 array
+On this tree the list holds 1,014,206 bits in 38,073 flops and array
+elements (291,709 bits in 24,617 plain flops and 722,497 in 13,456 array
 elements), as written by ``make top-campaign-ci`` into
 ``$(BUILD)/campaign_ci/all_flops.txt``. The read DMA's two unpackers add
 722 bits each to it: the one-hot ID in its output and spare registers

@@ -91,7 +91,7 @@ checksum columns, the output check and all five lockstep pairs.
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test` (`top_ls_seq_*`) |
 | fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on an earlier tree with the earlier flop population and job: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
-| CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,009 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 182 cycles and 0.81 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
+| CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,206 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
@@ -245,7 +245,7 @@ target, or a weakness found by a test, a review or by reasoning.
   adders has not been measured.
 - The full 2,000 + 500 campaign has not been run on the new population
   (every stored bit that synthesizes to a flop, array elements included,
-  1,014,009 bits in 38,043 flops and array elements on the previous tree)
+  1,014,206 bits in 38,073 flops and array elements on this tree)
   and the new busy flop job. Its flattened flip build cannot be made in a
   working day: the testbench's force and sample code for the 1,524 drawn
   flops ends up in one coroutine of 18.7 MB of C++, which GCC had not
