@@ -85,7 +85,7 @@ checksum columns, the output check and all five lockstep pairs.
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| tests of `make test` (unit tests, top-level cases on both builds, the model's tests) passing, and those listed as known failures | 465 passed; 4 listed (`top_perf_ci_d64`, `top_ls_seq_shadow_fill`, `top_esc_sum_seq_sum_fatal`, `top_ls_seq_sweep_before_drain`) | all | `make test` (in `.ci/run` on this tree) |
+| tests of `make test` (unit tests, top-level cases on both builds, the model's tests) passing, and those listed as known failures | 496 passed; 1 listed (`top_perf_ci_d64`) | all | `make test` (in `.ci/run` on this tree) |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
@@ -95,7 +95,7 @@ checksum columns, the output check and all five lockstep pairs.
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
-| line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.7% of 6,957 line points and 99.4% of 2,128 branch points as Verilator counts them, over 54 unit tests and 234 top-level cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run` on this tree) |
+| line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.8% of 7,016 line points and 99.6% of 2,150 branch points as Verilator counts them, over 55 unit tests and 239 top-level cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run` on this tree) |
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
 | the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
@@ -292,10 +292,10 @@ target, or a weakness found by a test, a review or by reasoning.
   arrive in order (Formal).
 - CI time misses its budget of 45 minutes on 8 cores: `.ci/run` on a clean
   clone of this tree (CI=true, empty HOME, 8 cores, nothing else running)
-  passed in 3,691 s (61.5 minutes). The tests with coverage took 2,356 s,
-  with lint (945 s), elaboration (899 s of its own, ended at 1,844 s) and
-  the formal proofs (140 s, ended at 1,984 s) beside them; then coverage
-  23 s and the 56 mutant rows 1,312 s. On two cores (`taskset -c 0,1` on a
+  passed in 3,044 s (50.7 minutes). The tests with coverage took 1,735 s,
+  with lint (837 s), elaboration (753 s of its own, ended at 1,590 s) and
+  the formal proofs (96 s, ended at 1,686 s) beside them; then coverage
+  14 s and the 64 mutant rows 1,291 s. On two cores (`taskset -c 0,1` on a
   clean clone of the previous tree, CI=true, empty HOME, with other builds
   running on the remaining six cores) it misses its budget of 110 minutes:
   lint ended after 3,844 s, elaboration after 5,982 s and the formal proofs
@@ -353,9 +353,9 @@ make lint elab test COVERAGE=1 coverage formal mutants
 ```
 
 `.ci/run` runs it on a clean clone and printed these times on this tree:
-3,691 s (61.5 minutes) on 8 cores on the previous tree, against a budget
-of 45 minutes; on 2 cores it had not finished after 129.5 minutes, against
-a budget of 110 minutes (Known issues).
+3,044 s (50.7 minutes) on 8 cores, against a budget of 45 minutes; on 2
+cores, on the previous tree, it had not finished after 129.5 minutes,
+against a budget of 110 minutes (Known issues).
 
 | target | what it does |
 | --- | --- |
