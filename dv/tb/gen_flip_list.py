@@ -395,7 +395,9 @@ def main():
                 lines.append(f"        {position}: return FLIP_SAMPLE_BITS'({target});")
             lines.append("        default: return '0;")
             lines.append("      endcase")
-    lines += ["    default: return '0;", "  endcase", "endfunction", ""]
+    lines += ["    default: return '0;", "  endcase", "endfunction", "",
+              "task automatic flip_read(int index, int element, output logic [FLIP_SAMPLE_BITS-1:0] value);",
+              "  value = flip_sample(index, element);", "endtask", ""]
     for index, (label, prefix, name, width, elements) in enumerate(picks):
         lines.append(f"logic [{width - 1}:0] flip_value_{index};")
     lines += ["",

@@ -854,6 +854,10 @@ function automatic logic [FLIP_SAMPLE_BITS-1:0] flip_sample(int index, int eleme
   endcase
 endfunction
 
+task automatic flip_read(int index, int element, output logic [FLIP_SAMPLE_BITS-1:0] value);
+  value = flip_sample(index, element);
+endtask
+
 logic [31:0] flip_value_0;
 logic [31:0] flip_value_1;
 logic [31:0] flip_value_2;

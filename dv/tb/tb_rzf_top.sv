@@ -618,6 +618,7 @@ module tb_rzf_top #(
     string flip_where;
     bit flip_known, flip_on_change;
     logic [FLIP_SAMPLE_BITS-1:0] flip_before;
+    logic [FLIP_SAMPLE_BITS-1:0] flip_now;
     string flip_when;
     int flip_when_unit, flip_when_lag, flip_quiet;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
@@ -672,15 +673,15 @@ module tb_rzf_top #(
                  ));
         end
         if (flip_on_change) begin
-          flip_before = flip_sample(flip_index, flip_element);
+          flip_read(flip_index, flip_element, flip_before);
           tick();
-          while (flip_sample(
-              flip_index, flip_element
-          ) == flip_before && cycle < flip_armed + FLIP_EVENT_LIMIT) begin
-            flip_before = flip_sample(flip_index, flip_element);
+          flip_read(flip_index, flip_element, flip_now);
+          while (flip_now == flip_before && cycle < flip_armed + FLIP_EVENT_LIMIT) begin
+            flip_before = flip_now;
             tick();
+            flip_read(flip_index, flip_element, flip_now);
           end
-          if (flip_sample(flip_index, flip_element) == flip_before)
+          if (flip_now == flip_before)
             fail($sformatf(
                  "flip %0d element %0d took no new value within %0d cycles",
                  flip_index,

@@ -246,6 +246,10 @@ def draw_srams(desc, count, seed):
 # Flip build
 
 
+# Flops per sample and force process of the generated flip list
+FLIP_PART = 32
+
+
 def write_flip_list(flops, path):
     """The testbench's flip list for the drawn flops, in the format of the flip list generator."""
     lines = [
@@ -261,21 +265,46 @@ def write_flip_list(flops, path):
     lines += [f"    {index}: return {width};" for index, (_, width) in enumerate(flops)]
     lines += ["    default: return 0;", "  endcase", "endfunction", ""]
     lines += [f"localparam int FLIP_SAMPLE_BITS = {max(width for _, width in flops)};", "",
-              "function automatic logic [FLIP_SAMPLE_BITS-1:0] flip_sample(int index, int element);",
-              "  case (index)"]
-    lines += [f"    {index}: return FLIP_SAMPLE_BITS'(u_dut.{name});" for index, (name, _) in enumerate(flops)]
-    lines += ["    default: return '0;", "  endcase", "endfunction", ""]
+              "int flip_sample_index;", f"logic [FLIP_SAMPLE_BITS-1:0] flip_sample_value;",
+              "event flip_sample_go;", "event flip_sample_done;"]
+    for first in range(0, len(flops), FLIP_PART):
+        lines += ["", "always begin", "  @(flip_sample_go);",
+                  f"  if (flip_sample_index >= {first} && flip_sample_index < {first + FLIP_PART}) begin",
+                  "    case (flip_sample_index)"]
+        lines += [f"      {index}: flip_sample_value = FLIP_SAMPLE_BITS'(u_dut.{name});"
+                  for index, (name, _) in enumerate(flops[first:first + FLIP_PART], start=first)]
+        lines += ["      default: ;", "    endcase", "    -> flip_sample_done;", "  end", "end"]
+    lines += ["", "task automatic flip_read(int index, int element, output logic [FLIP_SAMPLE_BITS-1:0] value);",
+              "  if (index < 0 || index >= FLIP_FLOPS) fail($sformatf(\"no flop %0d in the flip list\", index));",
+              "  flip_sample_index = index;", "  -> flip_sample_go;", "  @(flip_sample_done);",
+              "  value = flip_sample_value;", "endtask", ""]
     lines += [f"logic [{width - 1}:0] flip_value_{index};" for index, (_, width) in enumerate(flops)]
-    lines += ["", "task automatic flip_force(int index, int bit_index);", "  case (index)"]
-    for index, (name, width) in enumerate(flops):
-        target = f"u_dut.{name}"
-        lines += [f"    {index}: begin",
-                  f"      flip_value_{index} = {target} ^ ({width}'(1) << bit_index);",
-                  f"      force {target} = flip_value_{index};",
-                  "      #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);",
-                  f"      release {target};",
-                  "    end"]
-    lines += ["    default: fail($sformatf(\"no flop %0d in the flip list\", index));", "  endcase", "endtask", ""]
+
+    # The force and release of each part of FLIP_PART flops run in a process
+    # of their own, woken by flip_force_go, and so does the sample. A task or
+    # function with an arm for every flop
+    # is inlined into the caller's coroutine, which GCC takes hours over with
+    # a thousand flops or more, and a task that is not inlined cannot reach
+    # the design's flops.
+    lines += ["", "int flip_force_index;", "int flip_force_bit;", "event flip_force_go;", "event flip_force_done;"]
+    for first in range(0, len(flops), FLIP_PART):
+        lines += ["", "always begin", "  @(flip_force_go);",
+                  f"  if (flip_force_index >= {first} && flip_force_index < {first + FLIP_PART}) begin",
+                  "    case (flip_force_index)"]
+        for index, (name, width) in enumerate(flops[first:first + FLIP_PART], start=first):
+            target = f"u_dut.{name}"
+            lines += [f"      {index}: begin",
+                      f"        flip_value_{index} = {target} ^ ({width}'(1) << flip_force_bit);",
+                      f"        force {target} = flip_value_{index};",
+                      "        #(2 * HALF_PERIOD - 2 * DRIVE_SKEW);",
+                      f"        release {target};",
+                      "      end",
+                      ]
+        lines += ["      default: ;", "    endcase", "    -> flip_force_done;", "  end", "end"]
+    lines += ["", "task automatic flip_force(int index, int bit_index);",
+              "  if (index < 0 || index >= FLIP_FLOPS) fail($sformatf(\"no flop %0d in the flip list\", index));",
+              "  flip_force_index = index;", "  flip_force_bit = bit_index;", "  -> flip_force_go;",
+              "  @(flip_force_done);", "endtask", ""]
     text = "\n".join(lines) + "\n"
     if not path.is_file() or path.read_text() != text:
         path.write_text(text)
