@@ -65,7 +65,7 @@ page per unit in `doc/units/`.
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
-| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built; the full draw's flip build does not compile in useful time (Known issues), CI draw |
+| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built; the full draw has not run (Known issues), CI draw |
 
 ## Measured results
 
@@ -246,13 +246,17 @@ target, or a weakness found by a test, a review or by reasoning.
 - The full 2,000 + 500 campaign has not been run on the new population
   (every stored bit that synthesizes to a flop, array elements included,
   1,014,206 bits in 38,073 flops and array elements on this tree)
-  and the new busy flop job. Its flattened flip build cannot be made in a
-  working day: the testbench's force and sample code for the 1,524 drawn
-  flops ends up in one coroutine of 18.7 MB of C++, which GCC had not
-  compiled after 75 minutes. Splitting the generated task into parts did
-  not help, because Verilator inlines the parts again (a task that is not
-  inlined cannot reach the design's flops), so the flip code must move into
-  processes of its own before the campaign can run. The figures in the table come
+  and the new busy flop job. Its flattened flip build could not be made:
+  the testbench's force and sample code for the 1,524 drawn flops ended up
+  in one coroutine of 18.7 MB of C++, which GCC had not compiled after 75
+  minutes (splitting the generated task into parts did not help, because
+  Verilator inlines the parts again). The campaign's flip list now forces
+  and samples its flops in processes of its own, one per 32 flops, woken
+  by an event, and the largest generated function of that build fell to
+  23,149 lines (Verilator's C++ step alone, 181 s). The CI draw gives the
+  same classes with it, and `flip_q_bank_word`, `flip_seq_fill_buf` and
+  `flip_tile_sum` pass on the hierarchical flip build, but the flattened
+  build has not been compiled since and the campaign has not run. The figures in the table come
   from an earlier tree with the old population (529 of 2,500 runs, 2 silent
   corruptions past the bound, worst recovery 1,921 cycles and 6.08 key
   tiles). Numerics gives no bound for LSE or the record, so the campaign
