@@ -65,7 +65,7 @@ page per unit in `doc/units/`.
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
-| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built; the full draw has not run (Known issues), CI draw |
+| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built; 659 of the 2,500 runs made (Known issues), CI draw |
 
 ## Measured results
 
@@ -90,7 +90,7 @@ checksum columns, the output check and all five lockstep pairs.
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test` (`top_ls_seq_*`) |
-| fault-injection campaign, seed 1, stopped after 529 of 2,500 runs (423 flop, 106 scratchpad flips), on an earlier tree with the earlier flop population and job: masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery | 429 / 64 / 16 / 18 / 2 (plus one LSE-only difference); 1,921 cycles and 6.08 tiles (a sequencer-pair restart) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=01:38` |
+| fault-injection campaign on this tree's population and busy flop job, seed 1, flattened flip build (built in 256 s), stopped after 659 of 2,500 runs (527 flop, 132 scratchpad flips): masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 480 / 93 / 64 / 22 / 2 (one a 1-ulp LSE difference, `u_score.g_row[4].g_key[2].u_pe.u_dot4.dot_sig_s1`; one a K operand register flip, `u_score.u_kregs.sa_kreg`, 97 output bytes within 0.531 of the accuracy bound); 637 cycles and 2.57 tiles; 6 of 157 (four tile-sum flops `u_rdma.g_sum.u_sum.u_copy_a/b.ksum`, `kabs`, two `u_seq.g_pair.u_in_delay.delay_stage`) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=19:38` |
 | CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,206 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
@@ -256,7 +256,15 @@ target, or a weakness found by a test, a review or by reasoning.
   23,149 lines (Verilator's C++ step alone, 181 s). The CI draw gives the
   same classes with it, and `flip_q_bank_word`, `flip_seq_fill_buf` and
   `flip_tile_sum` pass on the hierarchical flip build, but the flattened
-  build has not been compiled since and the campaign has not run. The figures in the table come
+  flattened build of the full draw then compiled in 256 s on 8 jobs. A
+  first part of the campaign ran (659 of 2,500 runs, Measured results): it
+  found two silent differences (an LSE-only one of 1 ulp, for which
+  Numerics gives no bound, and a K operand register flip whose 97 changed
+  output bytes stay within 0.531 of the accuracy bound) and 6 of 157
+  recoveries that reach back more than two key tiles (flips of the read
+  DMA's tile-sum copies, whose refetch lands after later tiles, and of the
+  sequencer pair's input delay line). These misses have not been traced;
+  the rest of the campaign is resumable from its results file. The figures in the table come
   from an earlier tree with the old population (529 of 2,500 runs, 2 silent
   corruptions past the bound, worst recovery 1,921 cycles and 6.08 key
   tiles). Numerics gives no bound for LSE or the record, so the campaign
