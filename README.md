@@ -243,7 +243,7 @@ target, or a weakness found by a test, a review or by reasoning.
   Cycle accounting). The architectural fix, a further copy of the state a
   slice writes, has not been built. The cost of the two-stage tile-sum
   adders has not been measured.
-- The full 2,000 + 500 campaign has not been run on the new population
+- The full 2,000 + 500 campaign has been run only in part on the new population
   (every stored bit that synthesizes to a flop, array elements included,
   1,014,206 bits in 38,073 flops and array elements on this tree)
   and the new busy flop job. Its flattened flip build could not be made:
@@ -255,8 +255,8 @@ target, or a weakness found by a test, a review or by reasoning.
   by an event, and the largest generated function of that build fell to
   23,149 lines (Verilator's C++ step alone, 181 s). The CI draw gives the
   same classes with it, and `flip_q_bank_word`, `flip_seq_fill_buf` and
-  `flip_tile_sum` pass on the hierarchical flip build, but the flattened
-  flattened build of the full draw then compiled in 256 s on 8 jobs. A
+  `flip_tile_sum` pass on the hierarchical flip build, and the flattened
+  build of the full draw then compiled in 256 s on 8 jobs. A
   first part of the campaign ran (659 of 2,500 runs, Measured results): it
   found two silent differences (an LSE-only one of 1 ulp, for which
   Numerics gives no bound, and a K operand register flip whose 97 changed
@@ -264,10 +264,10 @@ target, or a weakness found by a test, a review or by reasoning.
   recoveries that reach back more than two key tiles (flips of the read
   DMA's tile-sum copies, whose refetch lands after later tiles, and of the
   sequencer pair's input delay line). These misses have not been traced;
-  the rest of the campaign is resumable from its results file. The figures in the table come
-  from an earlier tree with the old population (529 of 2,500 runs, 2 silent
-  corruptions past the bound, worst recovery 1,921 cycles and 6.08 key
-  tiles). Numerics gives no bound for LSE or the record, so the campaign
+  the rest of the campaign is resumable from its results file. An earlier
+  tree with the old population had given 529 of 2,500 runs, 2 silent
+  corruptions past the bound and a worst recovery of 1,921 cycles and 6.08
+  key tiles. Numerics gives no bound for LSE or the record, so the campaign
   counts any difference there as past the bound.
 - Timing: the whole design has not been synthesized again since the last
   round (a run was started and stopped for lack of memory). The per-module
