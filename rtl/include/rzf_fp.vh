@@ -7,6 +7,7 @@ localparam [31:0] RZF_FP32_QNAN = 32'h7FC0_0000;
 localparam [15:0] RZF_BF16_QNAN = 16'h7FC0;
 localparam [31:0] RZF_FP32_POS_INF = 32'h7F80_0000;
 localparam [31:0] RZF_FP32_NEG_INF = 32'hFF80_0000;
+localparam [31:0] RZF_FP32_POS_MAX = 32'h7F7F_FFFF;  // 2^128 - 2^104
 localparam [31:0] RZF_FP32_ONE = 32'h3F80_0000;
 localparam [31:0] RZF_FP32_TWO = 32'h4000_0000;
 localparam [31:0] RZF_FP32_LOG2E = 32'h3FB8_AA3B;

@@ -36,6 +36,7 @@ module rzf_out_check (
     oa_done_fail
 );
   `include "rzf_params.vh"
+  `include "rzf_fp.vh"
 
   localparam ROWS = RZF_SUB_ROWS;
   localparam LANES = RZF_O_WORD_COLS;
@@ -51,8 +52,6 @@ module rzf_out_check (
   localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
   localparam [ELEM_W-1:0] TOL_REL = 32'h3700_0000;  // 2^-17
   localparam [ELEM_W-1:0] TOL_ABS = 32'h0580_0000;  // 2^-116
-  localparam [SIGN_BIT-1:0] INF_MAG = 31'h7F80_0000;
-  localparam [SIGN_BIT-1:0] MAX_MAG = 31'h7F7F_FFFF;  // 2^128 - 2^104
   // Word sums, from the write cycle: pair adds, word add, pair of words, the
   // chunk and the running sum, two cycles each
   localparam WORD_AT = 4;
@@ -279,8 +278,8 @@ module rzf_out_check (
   // An overflowed So is compared as the largest finite value of its sign,
   // while C takes it as summed. A tolerance that is not finite skips the row
   // anyway, so the clamp does not wait for it.
-  wire ck_so_inf = ck_so[SIGN_BIT-1:0] == INF_MAG;
-  wire [ELEM_W-1:0] ck_so_clamped = ck_so_inf ? {ck_so[SIGN_BIT], MAX_MAG} : ck_so;
+  wire ck_so_inf = ck_so[SIGN_BIT-1:0] == RZF_FP32_POS_INF[SIGN_BIT-1:0];
+  wire [ELEM_W-1:0] ck_so_clamped = ck_so_inf ? {ck_so[SIGN_BIT], RZF_FP32_POS_MAX[SIGN_BIT-1:0]} : ck_so;
 
   reg [ELEM_W-1:0] ck_so_s1;
   reg [ELEM_W-1:0] ck_cx_s1;

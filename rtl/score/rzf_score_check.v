@@ -37,7 +37,6 @@ module rzf_score_check (
   localparam [FIELD_EXP_W-1:0] EXP_MAX = {FIELD_EXP_W{1'b1}};
   localparam [FIELD_EXP_W-1:0] TOL_SHIFT = 8'd17;
   localparam [FP32_W-1:0] TOL_ABS = 32'h0580_0000;  // 2^-116
-  localparam [FP32_W-2:0] MAX_MAG = 31'h7F7F_FFFF;  // 2^128 - 2^104
   localparam META_W = RZF_TAG_W + 4;  // tag, last row, parity error, Q flag, K flag
 
   input wire clk;
@@ -87,7 +86,7 @@ module rzf_score_check (
   // the tolerance is not finite the row is skipped anyway, so the clamp does
   // not wait for it.
   wire ck_ss_inf = ck_ss[FP32_W-2:0] == RZF_FP32_POS_INF[FP32_W-2:0];
-  wire [FP32_W-1:0] ck_ss_clamped = ck_ss_inf ? {ck_ss[FP32_W-1], MAX_MAG} : ck_ss;
+  wire [FP32_W-1:0] ck_ss_clamped = ck_ss_inf ? {ck_ss[FP32_W-1], RZF_FP32_POS_MAX[FP32_W-2:0]} : ck_ss;
 
   // Tolerance: ca (*) 2^-17 is exact unless it falls below 2^-126 and flushes
   wire [FIELD_EXP_W-1:0] ck_ca_exp = ck_ca[FRAC_W+:FIELD_EXP_W];
