@@ -54,8 +54,8 @@ LINT_TOPS := \
 	rzf_fifo@WIDTH=8,DEPTH=2 \
 	rzf_skid
 
-# Units, each alone, and every combination of the three build options of the
-# top; the two shipped builds are also elaborated
+# Units, each alone, and the two shipped builds of the top, which are also
+# elaborated
 UNIT_TOPS := \
 	rzf_fp32_add \
 	rzf_fp32_mul \
@@ -107,17 +107,21 @@ UNIT_TOPS := \
 	rzf_replay@RZF_HAS_SAFETY=0 \
 	rzf_fault \
 	rzf_fault@RZF_HAS_SAFETY=0 \
-	rzf_score_array@RZF_HAS_BIAS=0 \
+	rzf_score_array@RZF_HAS_BIAS=0
+BUILD_TOPS := \
+	rzf_top \
+	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0
+LINT_TOPS += $(UNIT_TOPS) $(BUILD_TOPS)
+
+# The other six option combinations of the top, linted by make lint-all only,
+# because each takes as long as a shipped build
+OPTION_TOPS := \
 	rzf_top@RZF_HAS_FP8=0 \
 	rzf_top@RZF_HAS_BIAS=0 \
 	rzf_top@RZF_HAS_SAFETY=0 \
 	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0 \
 	rzf_top@RZF_HAS_FP8=0,RZF_HAS_SAFETY=0 \
 	rzf_top@RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0
-BUILD_TOPS := \
-	rzf_top \
-	rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0
-LINT_TOPS += $(UNIT_TOPS) $(BUILD_TOPS)
 
 # The tops elaborate every unit, so elaboration reads the primitives alone and
 # then the two builds. The 512 score and output PEs, which hold the 2,048
@@ -141,6 +145,7 @@ slang_lint = $(SLANG) --std 1364-2005 -Wextra -Wconversion -Werror $(RTL_SEARCH)
 yosys_elab = $(YOSYS) -q -l $(3) -p 'read_slang --std 1364-2005 $(RTL_SEARCH) $(2) $(call elab_blackboxes,$(1)) --top $(call top_of,$(1)) $(addprefix -G ,$(call params_of,$(1))) $(call top_file,$(1)); script syn/elab.ys'
 
 LINT_STAMPS := $(foreach config,$(LINT_TOPS),$(BUILD)/lint/$(call config_name,$(config)).ok)
+OPTION_STAMPS := $(foreach config,$(OPTION_TOPS),$(BUILD)/lint/$(call config_name,$(config)).ok)
 ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(BUILD)/elab/$(call config_name,$(config)).ok)
 
 # Unit tests: each dv/unit/<name>/test.mk adds its name to UNIT_TESTS and sets
@@ -150,13 +155,16 @@ ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(BUILD)/elab/$(call config_name,$(
 # fragment may instead give its own recipe for $(BUILD)/unit/<name>/result
 # that writes PASS, or FAIL and a reason, into that file. A fragment adds the
 # long builds that its tests wait for to TEST_FIRST, which make test starts
-# ahead of the tests.
+# ahead of the tests. A test that runs in make test-full only goes into
+# FULL_TESTS instead of UNIT_TESTS.
 UNIT_TESTS :=
+FULL_TESTS :=
 TEST_FIRST :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 UNIT_RESULTS := $(foreach name,$(UNIT_TESTS),$(BUILD)/unit/$(name)/result)
+FULL_RESULTS := $(foreach name,$(FULL_TESTS),$(BUILD)/unit/$(name)/result)
 
-.PHONY: all lint elab test coverage model-test model-stress mutants mutants-check clean lint-asap7 synth-unit synth FORCE
+.PHONY: all lint lint-all elab test test-full ci-select coverage model-test model-stress mutants mutants-check clean lint-asap7 synth-unit synth FORCE
 
 # make test COVERAGE=1 builds every unit test and the default build of the
 # top-level testbench with line and branch coverage, and make coverage then
@@ -182,10 +190,13 @@ $(BUILD)/lint/$(call config_name,$(1)).ok: FORCE
 	  echo "lint FAILED: $(1)"; cat $$(@:.ok=).*.log; exit 1; \
 	fi
 endef
-$(foreach config,$(LINT_TOPS),$(eval $(call lint_rule,$(config))))
+$(foreach config,$(LINT_TOPS) $(OPTION_TOPS),$(eval $(call lint_rule,$(config))))
 
 lint: $(LINT_STAMPS)
 	@echo "lint passed on $(words $(LINT_TOPS)) tops"
+
+lint-all: $(LINT_STAMPS) $(OPTION_STAMPS)
+	@echo "lint passed on $(words $(LINT_TOPS) $(OPTION_TOPS)) tops, every option combination of rzf_top among them"
 
 # Elaboration
 define elab_rule
@@ -246,6 +257,15 @@ $(BUILD)/pytest/result: FORCE
 
 test: $(TEST_FIRST) $(UNIT_RESULTS) $(BUILD)/pytest/result
 	@$(PYTHON) scripts/run_tests.py summary --build $(BUILD) --known dv/known_failures.txt $(UNIT_TESTS)
+
+# Every test: the CI set of make test and the tests outside CI
+test-full: $(TEST_FIRST) $(UNIT_RESULTS) $(FULL_RESULTS) $(BUILD)/pytest/result
+	@$(PYTHON) scripts/run_tests.py summary --build $(BUILD) --known dv/known_failures.txt $(UNIT_TESTS) $(FULL_TESTS)
+
+# The CI set of top-level cases, chosen again from the data that make
+# test-full COVERAGE=1 left, and marked in the case files
+ci-select:
+	@$(PYTHON) scripts/ci_select.py --build $(BUILD) --units $(filter-out top_%,$(UNIT_TESTS))
 
 coverage:
 	@$(PYTHON) scripts/coverage.py --build $(BUILD)

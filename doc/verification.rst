@@ -189,8 +189,11 @@ Running
 ============================ ===============================================================
 command                      runs
 ============================ ===============================================================
-``make test``                every directed, safety and CI throughput case as its own test
-                             (``top_<case>``), next to the unit tests
+``make test``                the CI set of directed, safety and CI throughput cases
+                             (marked ``"ci": true``), each as its own test (``top_<case>``),
+                             next to the unit tests
+``make test-full``           every directed, safety and CI throughput case, next to the
+                             unit tests (not part of CI)
 ``make top-test``            the directed cases in one run, one line each
 ``make top-safety``          the safety cases in one run
 ``make top-inject``          the bit-flip cases on the ``full_flip`` build (not part of CI)
@@ -702,7 +705,8 @@ and reads ``SELFTEST`` with every PASS bit set and no FAIL bit,
 checks that an engine reset brings the block back for a clean job, and the
 ``bias_*`` directed cases draw the bias stream with E4M3 inputs, causal
 masks, ragged tails and G = 4 and 8. The status of each case is in the test
-summary of ``make test``.
+summary of ``make test-full``, and of ``make test`` for the cases of the CI
+set.
 
 Lockstep cases
 ~~~~~~~~~~~~~~

@@ -70,7 +70,7 @@ def excluded(rules, name, line):
 
 def case_specs(build, plan=False):
     """Yields (case name, case entry, [job specs]) for every passed default-build case with coverage data,
-    or with plan for every default-build case of the CI suite."""
+    or with plan for every default-build case of the CI set."""
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
     sys.path.insert(0, str(ROOT / "dv" / "model"))
     import top_jobs
@@ -79,7 +79,7 @@ def case_specs(build, plan=False):
         for entry in json.loads(path.read_text())["cases"]:
             name = entry["name"]
             if plan:
-                if entry.get("config", "full") != "full" or path.name.startswith(("top_inject", "top_perf_full")):
+                if entry.get("config", "full") != "full" or not entry.get("ci"):
                     continue
             elif not (build / "toptb" / "cases" / name / "coverage.dat").is_file():
                 continue
@@ -141,7 +141,7 @@ def main():
     parser.add_argument("--cover-points", default=str(ROOT / "dv" / "coverage" / "cover_points.txt"))
     parser.add_argument("--report", help="report file (default BUILD/coverage/report.txt)")
     parser.add_argument("--plan", action="store_true",
-                        help="only list the cover points that no default-build case of the suite aims at")
+                        help="only list the cover points that no default-build case of the CI set aims at")
     args = parser.parse_args()
     if args.plan:
         seen = collections.Counter()

@@ -16,6 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
 SUITES = {
     "ci": ["top_directed.json", "top_safety.json", "top_perf_ci.json"],
+    "full": ["top_directed.json", "top_safety.json", "top_perf_ci.json"],
     "directed": ["top_directed.json"],
     "safety": ["top_safety.json"],
     "inject": ["top_inject.json"],
@@ -37,10 +38,13 @@ def suite_files(suite):
 
 
 def load_cases(suite):
+    """The cases of a suite; the ci suite is the full suite's cases marked "ci"."""
     cases = []
     for path in suite_files(suite):
         with open(path) as handle:
             cases += json.load(handle)["cases"]
+    if suite == "ci":
+        cases = [case for case in cases if case.get("ci")]
     names = [case["name"] for case in cases]
     duplicates = {name for name in names if names.count(name) > 1}
     if duplicates:

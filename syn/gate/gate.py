@@ -520,7 +520,7 @@ def run_top_cases(binary, out, case_names, timeout, log):
     """Each case on the gate build, checked against the model as make test checks it."""
     import run_top
 
-    known = {entry["name"]: entry for suite in ("directed", "ci") for entry in run_top.load_cases(suite)}
+    known = {entry["name"]: entry for entry in run_top.load_cases("full")}
     missing = [name for name in case_names if name not in known]
     if missing:
         raise RuntimeError(f"no top-level case {' '.join(missing)}")

@@ -358,22 +358,31 @@ target, or a weakness found by a test, a review or by reasoning.
 
 ## Build and test
 
-The test command, which CI runs through `.ci/run`, is
+CI runs `.ci/run` on a clean clone. It installs what is missing and then
+runs the test command
 
 ```
 make lint elab test COVERAGE=1 coverage formal mutants
 ```
 
-`.ci/run` runs it on a clean clone and printed these times on this tree:
-3,044 s (50.7 minutes) on 8 cores, against a budget of 45 minutes; on 2
-cores, on the previous tree, it had not finished after 129.5 minutes,
-against a budget of 110 minutes (Known issues).
+with the tests, lint, elaboration and proofs side by side where the cores
+allow it (Verification, Continuous integration). `make test` runs the CI
+set: every unit test, the model's tests and the top-level cases marked
+`"ci": true` in `dv/tests/cases`. The rest of the cases run in
+`make test-full`, and the six option combinations of the top that no build
+ships are linted by `make lint-all`. Neither is part of CI.
+
+`.ci/run` on this tree: not measured on this tree (8 cores, budget 45
+minutes); not measured on this tree (2 cores, `taskset -c 0,1`, budget 100
+minutes).
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit and on every combination of the three build options of `rzf_top` |
+| `make lint` | Verilator `-Wall` and slang on every unit and on the two shipped builds of `rzf_top` (default, and FP8, bias and safety omitted) |
+| `make lint-all` | the same, and the other six combinations of the three build options of `rzf_top` (not in CI) |
 | `make elab` | Yosys (`read_slang`) reads the primitives and both shipped builds (default, and FP8, bias and safety omitted) and fails on a latch, combinational loop, undriven or multiply driven net; in the builds the 512 score and output PEs are black boxes, and each PE is elaborated alone once, so a loop that passes through a PE is not looked for |
-| `make test` | every unit test and top-level case (Verilator, assertions on, random initial state, fixed seeds) and the model's pytest suite; closes with `N passed, M failed` |
+| `make test` | the CI set: every unit test, the top-level cases marked `"ci": true` (Verilator, assertions on, random initial state, fixed seeds), the campaign's CI draw and the model's pytest suite; closes with `N passed, M failed` |
+| `make test-full` | the CI set and every other top-level case on both builds (not in CI); `make test-full COVERAGE=1` followed by `make ci-select` chooses the CI set again from its coverage data |
 | `make test COVERAGE=1`, `make coverage` | the tests on the coverage build (unit tests and the default top-level build with Verilator line and branch coverage), then the figures for `rtl/` against 90% of lines and of branches and the test plan's cover points (`dv/coverage`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` (one-line RTL faults drawn by `scripts/mutants.py`, deliberate test bugs applied to a copy of the tree) against each row's unit test; `MUTANT_IDS` picks rows, and `make mutants-check` fails when a row's line no longer holds its old text |
 | `make model-test` | the reference model's tests alone |
