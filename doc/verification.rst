@@ -1772,8 +1772,10 @@ the top-level testbench (``full``) with Verilator's line coverage
 folder under ``$(BUILD)/unit``, the case's folder under
 ``$(BUILD)/toptb/cases``). The coverage build of the testbench lives in
 ``$(BUILD)/toptb/full-cov`` and takes the place of the plain default build,
-so CI runs the top-level suite once. The ``lean`` cases, the bit-flip builds
-and the campaign draw are not instrumented.
+so CI runs each top-level case once. The ``lean`` cases, the bit-flip
+builds and the campaign draw are not instrumented. In CI the figures come
+from the CI set alone (Continuous integration, The CI set), and
+``make test-full COVERAGE=1`` gives them for every case.
 
 ``make coverage`` (``scripts/coverage.py``) then reads those files and
 reports on ``rtl/`` only:

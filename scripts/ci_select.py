@@ -145,6 +145,19 @@ def case_cost(build, name):
     return float(found.group(1)) + float(found.group(2)) + CASE_OVERHEAD
 
 
+def size_fit(samples):
+    """A straight line from the size of a case's jobs to its seconds, by least squares."""
+    if len(samples) < 2:
+        return lambda size: math.inf
+    count = len(samples)
+    mean_size = sum(size for size, _ in samples) / count
+    mean_cost = sum(cost for _, cost in samples) / count
+    spread = sum((size - mean_size) ** 2 for size, _ in samples)
+    slope = sum((size - mean_size) * (cost - mean_cost) for size, cost in samples) / spread if spread else 0.0
+    slope = max(slope, 0.0)
+    return lambda size: max(mean_cost + slope * (size - mean_size), CASE_OVERHEAD)
+
+
 def passed(build, name):
     result = build / "unit" / name / "result"
     return result.is_file() and result.read_text().startswith("PASS")
@@ -196,6 +209,9 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build"))
     parser.add_argument("--units", nargs="*", default=[], help="the unit tests that run in CI")
     parser.add_argument("--dry-run", action="store_true", help="report the choice, write no case file")
+    parser.add_argument("--partial", action="store_true",
+                        help="choose from a run that has not ended: a case without a result gets a cost "
+                             "from the size of its jobs and adds no line or branch")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     rules = coverage.read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
@@ -206,15 +222,28 @@ def main():
     for path in run_top.suite_files("full"):
         files[path] = [entry["name"] for entry in json.loads(path.read_text())["cases"]]
     entries = {entry["name"]: entry for entry in run_top.load_cases("full")}
-    costs, keys = {}, {}
+    costs, keys, sizes = {}, {}, {}
+    missing = []
     for name, entry in entries.items():
+        config = entry.get("config", "full")
+        specs = job_specs(entry, config)
+        sizes[name] = sum(spec.len_q * spec.len_k * spec.d * spec.group * spec.kv_heads for spec in specs)
+        keys[name] = rule_keys(name, entry, specs)
         cost = case_cost(build, name)
         if cost is None:
-            problems.append(f"top_{name}: no summary line with its times in the run's log")
-            cost = math.inf
+            missing.append(name)
+            if not args.partial:
+                problems.append(f"top_{name}: no summary line with its times in the run's log")
+            continue
         costs[name] = cost
-        config = entry.get("config", "full")
-        keys[name] = rule_keys(name, entry, job_specs(entry, config))
+        # Only a passed case counts towards the cover points
+        if not passed(build, f"top_{name}"):
+            keys[name] = {key for key in keys[name] if "cover point" not in key}
+    if missing:
+        notes.append(f"{len(missing)} cases have no result; their costs come from the size of their jobs")
+        estimate = size_fit([(sizes[name], costs[name]) for name in costs])
+        for name in missing:
+            costs[name] = estimate(sizes[name]) if args.partial else math.inf
 
     # The short throughput cases, then every feature, mechanism, error and
     # reset path and every cover point of the test plan at least once
@@ -240,6 +269,8 @@ def main():
     for name in entries:
         path = build / "toptb" / "cases" / name / "coverage.dat"
         if entries[name].get("config", "full") != run_top.COVERAGE_CONFIG:
+            continue
+        if name in missing:
             continue
         if not passed(build, f"top_{name}"):
             notes.append(f"top_{name} did not pass, so its coverage is left out")
@@ -283,7 +314,8 @@ def main():
         print("ci-select FAILED: the coverage data is incomplete, so no case file was written")
         return 1
     if args.dry_run:
-        print("ci-select: dry run, " + " ".join(sorted(chosen)))
+        for name in chosen:
+            print(f"ci-select: {name} {costs[name]:.0f} s{' (estimated)' if name in missing else ''}")
         return 0
     for path in files:
         mark_file(path, set(chosen))
