@@ -302,10 +302,11 @@ def main():
         print(f"ci-select: {label}: lines {lines}/{line_total} = {line_pct:.1f}%, "
               f"branches {branches}/{branch_total} = {branch_pct:.1f}%")
     sources = collections.Counter()
-    for hit in list(each_unit.values()) + list(case_hit.values()):
+    for hit in list(each_unit.values()) + [case_hit[name] for name in chosen if name in case_hit]:
         sources.update(hit)
     alone = [name for name, hit in sorted(each_unit.items()) if not any(sources[point] == 1 for point in hit)]
-    print(f"ci-select: unit tests that hit no line or branch that another test misses: {' '.join(alone) or 'none'}")
+    print(f"ci-select: unit tests that hit no line or branch that the rest of the CI set misses: "
+          f"{' '.join(alone) or 'none'}")
     for note in notes:
         print(f"ci-select: note: {note}")
     for problem in problems:

@@ -1,4 +1,4 @@
-UNIT_TESTS += seq_pair seq_pair_single
+UNIT_TESTS += seq_pair
 seq_pair_TOP := tb_seq_pair
 seq_pair_FILES := rtl/prim.f rtl/seq/rzf_seq_plan.v rtl/seq/rzf_seq_fill.v rtl/seq/rzf_seq_issue.v \
 	rtl/seq/rzf_seq_drain.v rtl/seq/rzf_seq.v rtl/commit/rzf_commit_rec.v rtl/commit/rzf_commit.v rtl/commit/rzf_reload_rec.v \
@@ -10,6 +10,8 @@ seq_pair_FILES := rtl/prim.f rtl/seq/rzf_seq_plan.v rtl/seq/rzf_seq_fill.v rtl/s
 seq_pair_PLUSARGS := +seed=3
 
 # The same testbench on the pair built without the safety layer, injections left out
+# Outside CI: it adds no line or branch to the CI set and no mutant row uses it
+FULL_TESTS += seq_pair_single
 seq_pair_single_TOP := tb_seq_pair
 seq_pair_single_FILES := $(seq_pair_FILES)
 seq_pair_single_ARGS := -GSAFETY=0

@@ -14,7 +14,9 @@ softmax_pair_FILES := rtl/prim.f rtl/fp/fp.f rtl/softmax/softmax.f rtl/lockstep/
 softmax_pair_ARGS := $(softmax_slices_ARGS) +define+RZF_SOFTMAX_PAIR
 
 # Both again with the bias hardware, adding the jobs with the bias stream
-UNIT_TESTS += softmax_bias softmax_pair_bias
+UNIT_TESTS += softmax_bias
+# Outside CI: it adds no line or branch to the CI set and no mutant row uses it
+FULL_TESTS += softmax_pair_bias
 softmax_bias_TOP := tb_softmax_slices
 softmax_bias_FILES := $(softmax_slices_FILES)
 softmax_bias_ARGS := $(softmax_slices_ARGS) -GBias=1
