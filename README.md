@@ -85,17 +85,17 @@ checksum columns, the output check and all five lockstep pairs.
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| tests of `make test` (unit tests, top-level cases on both builds, the model's tests) passing, and those listed as known failures | 496 passed; 1 listed (`top_perf_ci_d64`) | all | `make test` (in `.ci/run` on this tree) |
+| tests of `make test` (unit tests, top-level cases on both builds, the model's tests) passing, and those listed as known failures | 496 passed; 1 listed (`top_perf_ci_d64`) | all | `make test` (in `.ci/run` on this tree), when it still ran every case (now `make test-full`) |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
-| cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test` (`top_ls_seq_*`) |
+| cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test-full` (`top_ls_seq_*`) |
 | fault-injection campaign on this tree's population and busy flop job, seed 1, flattened flip build (built in 256 s), stopped after 659 of 2,500 runs (527 flop, 132 scratchpad flips): masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 480 / 93 / 64 / 22 / 2 (one a 1-ulp LSE difference, `u_score.g_row[4].g_key[2].u_pe.u_dot4.dot_sig_s1`; one a K operand register flip, `u_score.u_kregs.sa_kreg`, 97 output bytes within 0.531 of the accuracy bound); 637 cycles and 2.57 tiles; 6 of 157 (four tile-sum flops `u_rdma.g_sum.u_sum.u_copy_a/b.ksum`, `kabs`, two `u_seq.g_pair.u_in_delay.delay_stage`) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=19:38` |
 | CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,206 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
-| line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.8% of 7,016 line points and 99.6% of 2,150 branch points as Verilator counts them, over 55 unit tests and 239 top-level cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run` on this tree) |
+| line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.8% of 7,016 line points and 99.6% of 2,150 branch points as Verilator counts them, over 55 unit tests and 239 top-level cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage`, when `make test` still ran every case (now `make test-full COVERAGE=1`) |
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
 | the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
@@ -388,7 +388,7 @@ minutes).
 | `make model-test` | the reference model's tests alone |
 | `make synth-unit` | Yosys and OpenSTA on the score PE, output PE and exp2 lane alone at 480 MHz, ASAP7 slow corner (needs `FLOW_HOME`, not in CI) |
 | `make top-perf`, `make top-perf-full` | throughput cases (short, and the full-size target condition, which takes about 40 minutes) |
-| `make top-safety` | the injection, self-test and numeric corner cases alone (also in `make test`) |
+| `make top-safety` | the injection, self-test and numeric corner cases alone (also in `make test-full`, and those of the CI set in `make test`) |
 | `make top-inject` | bit-flip cases with the testbench's one-cycle force, on a flattened build that takes 15 to 25 minutes (not in CI) |
 | `make formal` | SymbiYosys proofs of `syn/formal`, as many at a time as make has jobs, each failing after 300 s; a proof listed in `dv/known_failures.txt` is reported as failed and does not fail the target (in CI) |
 | `make model-stress` | the false-alarm stress of the score, output and drain checks' arithmetic in the model, a million checks (not in CI; a short run is part of the model's tests) |
