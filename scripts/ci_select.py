@@ -22,9 +22,9 @@ COVER_POINTS = coverage.read_cover_points(ROOT / "dv" / "coverage" / "cover_poin
 TIMES = re.compile(r"\bsim\s+([\d.]+) s\s+model\s+([\d.]+) s")
 # Start-up of the driver and the simulator, on top of the times a case prints
 CASE_OVERHEAD = 3.0
-NOTE = ("The cases marked \"ci\": true form the CI set that make test runs; make ci-select "
-        "(scripts/ci_select.py) writes the marks from the coverage data of make test-full COVERAGE=1. "
-        "Every case runs in make test-full.")
+NOTE = ("The cases marked \"ci\": true form the CI set that make test runs. make ci-select "
+        "(scripts/ci_select.py) writes the marks from the data of make test-full COVERAGE=1, "
+        "and make test-full runs every case.")
 
 
 # ----------------------------------------------------------------------------
@@ -198,8 +198,11 @@ def mark_file(path, names):
         if len(pattern.findall(text)) != 1:
             raise ValueError(f"{path.name}: case {name} is not named exactly once")
         text = pattern.sub(f'"name": "{name}"' + (', "ci": true' if name in names else ""), text)
-    if '"selection":' not in text:
-        text = text.replace("{\n", "{\n  \"selection\": " + json.dumps(NOTE) + ",\n", 1)
+    note = "  \"selection\": " + json.dumps(NOTE) + ",\n"
+    if '"selection":' in text:
+        text = re.sub(r'  "selection": .*\n', lambda _: note, text, count=1)
+    else:
+        text = text.replace("{\n", "{\n" + note, 1)
     json.loads(text)
     path.write_text(text)
 
