@@ -2050,174 +2050,324 @@ of ``rdma_fill`` raised ``job_abort`` three cycles after ``rd_err`` and did
 not count the reads of those cycles. The job now waits 40 cycles before the
 abort and fails on any read issued after the first three.
 
-With these rows ``make mutants`` runs 64 rows in CI, against the 28 of the
-estimate in Continuous integration, Figures.
+With these rows ``make mutants`` runs 64 rows in CI.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` installs what is missing (the Debian tools, ccache among them,
-and the Python packages), then runs lint, elaboration, the tests with
-coverage, the coverage report, the formal proofs and the mutant table, and
-prints the time of each step and of the whole run. Every step runs even when
-an earlier one has failed, and the run fails when any of them fails. It must
-finish within 45 minutes on 8 cores and within 110 minutes on 2 cores.
+and the Python packages) and then runs six steps on a clean clone. Every
+step runs even when an earlier one has failed, and the run fails when any
+of them fails. The run must finish within 45 minutes on 8 cores and within
+100 minutes on 2 cores (``taskset -c 0,1``), with ``CI=true``, an empty
+``HOME`` and nothing else running. The same steps, tests, cases and mutant
+rows run on both machines. Only the job counts follow the core count.
 
-=============================== ======================================================
-step                            when
-=============================== ======================================================
-``make test COVERAGE=1``        first, on all jobs but two (on every job of a
-                                two-core machine)
-``make coverage``               after the tests
-``make mutants``                after the coverage report, four mutants at a time
-                                (two on a two-core machine)
-``make lint``, ``make elab``,   from the start, one after another in the background,
-``make formal``                 on two jobs (one on a two-core machine)
-=============================== ======================================================
+=========== ============================ ==================================================
+step        command                      fails on
+=========== ============================ ==================================================
+lint        ``make lint``                a Verilator ``-Wall`` or slang warning on a unit
+                                         or on either build of the top that CI tests
+elaboration ``make elab``                a latch, combinational loop, undriven or multiply
+                                         driven net, or an initial value
+tests       ``make test COVERAGE=1``     a failed test that ``dv/known_failures.txt`` does
+                                         not list
+coverage    ``make coverage``            less than 90% of the lines or of the branches of
+                                         ``rtl/``, a cover point of the test plan that is
+                                         neither hit nor listed, missing data
+formal      ``make formal``              a proof that does not end in PASS within 300 s
+                                         and is not listed
+mutants     ``make mutants``             a row marked ``yes`` that its test does not kill
+=========== ============================ ==================================================
 
-The longest path of a run is the coverage build of the top-level testbench
-followed by the 178 cases that run on it. ``make test`` therefore starts
-the three testbench builds before any test: ``full`` with coverage and
-``lean`` (``$(BUILD)/toptb/<config>.built``), and the flip build of the
-campaign draw (``$(BUILD)/campaign_ci.built``). A case waits only for the
-build of its own configuration. When a build fails, its cases fail at once
-with the build's log named, instead of each trying the build again. Each
-build compiles on ``RZF_BUILD_JOBS`` cores, which ``.ci/run`` sets to half
-the jobs on eight cores and to two on smaller machines.
+The CI set
+~~~~~~~~~~
 
-Three settings make the top-level builds short:
+``make test`` runs the CI set: the unit tests but the two named below, the
+model's tests, the campaign's CI draw (``top_campaign_ci``) and the
+top-level cases marked ``"ci": true`` in their case files.
+``make test-full`` runs every unit test and every case of the directed,
+safety and short throughput files on both builds, so a test that is not in
+the CI set still runs there. Neither
+the full-size throughput runs nor the bit-flip cases are part of either
+target.
 
-* Verilator concatenates the generated C++ into as many units as there are
-  build jobs unless told otherwise, so the coverage build used to end in
-  three units of 17 to 41 MB, and one of them held a core for about 20
-  minutes. The builds now pass ``--output-groups 24``, with which Verilator
-  5.052 compiles the 105 files of the top-level model one by one against a
-  precompiled header, and the compile spreads over the build jobs.
-* The fast-path files are compiled with ``-O1`` instead of Verilator's
-  ``-Os`` (``OPT_FAST``). GCC spends minutes at ``-Os`` on the large
-  evaluation functions: one file of 1.5 MB took 234 CPU seconds at ``-Os``
-  and 18 at ``-O1``, and another 153 and 11.
-* With ccache installed, the Makefile sets ``OBJCACHE=ccache`` with the cache
-  in ``$(BUILD)/ccache``, which the mutants' copies of the tree share.
-  Verilator's runtime library (about 38 CPU seconds with coverage) is then
-  compiled once per option set instead of once per unit test, mutant and
-  testbench build.
+``make ci-select`` (``scripts/ci_select.py``) writes the marks from the
+data that ``make test-full COVERAGE=1`` leaves, and the ``selection`` entry
+of each case file says so. It chooses in three passes. Each pass adds, one
+at a time, the case that brings the most new items per second of
+simulation and model time, as the case's summary line gives them.
 
-None of these changes what is simulated or checked, and the coverage
-figures still come from every unit test and every default-build case.
+#. The four short throughput cases are always in the set.
+#. At least one case is kept for every key that a case's entry exercises:
+   each value of ``d`` and ``G``, the mask, the tails, each input and
+   output format, the log-sum-exp, the bias and the layout, each flow
+   (register reset and access, stream, stop on error, bus error, reset,
+   self-test, fatal reset, injection), each error and reset path, each
+   injection kind (an injection register's target and unit, a testbench
+   force with the unit and copy of the flipped signal, a misdirected write,
+   a job-queue flip), each fault class, job status and recovery landing,
+   each special input value, and every cover point of the test plan. The
+   keys of the ``lean`` build are kept apart, so that its flows run on it.
+   A case that did not pass counts for no cover point.
+#. Cases are added for the lines and branches of ``rtl/`` that the unit
+   tests of CI do not reach, until no case adds one.
+
+On the data it was chosen from, the CI set therefore reaches every line,
+branch and cover point that the whole suite reaches. After a change to the
+RTL or to the cases, ``make test-full COVERAGE=1`` followed by
+``make ci-select`` chooses the set again, and ``git diff dv/tests/cases``
+shows what moved. ``ci-select`` fails, and writes nothing, when a case has
+no result or a passed case left no coverage data. It also lists the unit
+tests that hit no line or branch that the rest of the CI set misses.
+
+On this tree the set was chosen from the baseline run (Figures) while that
+run was still going, from the 161 of 243 cases that had ended. The other
+82 cases got a cost from the size of their jobs (``ci-select --partial``)
+and counted for no line or branch. The set holds 82 cases, 4 of them on
+the ``lean`` build (all of its cases): the four throughput cases, 74 for
+the keys and 4 for lines and branches. With the unit tests of CI it reaches
+99.6% of the 7,011 lines and 99.3% of the 2,148 branches that these
+data hold, as many as all 161 cases with results, against 75.4%
+and 73.9% for the unit tests alone. The choice must be made again
+from a complete run.
+
+Two unit tests run in ``make test-full`` only, ``seq_pair_single`` and
+``softmax_pair_bias``. Neither hits a line or branch that the rest of the
+CI set misses (``ci-select`` gives the same figures with them), no mutant
+row uses them, and they took 140 s and 81 s in the baseline run. Every
+other unit test stays in CI: it kills a mutant row, adds lines or branches
+of its own, is short, checks what coverage does not count (``regs_header``
+compares the software header with the RTL), or is the one unit test of its
+block left in CI (``softmax_pair``). Seventeen unit tests had not run when
+the set was chosen, so the figure for the unit tests alone is low.
+
+Cases outside the CI set, which run in ``make test-full`` only:
+
+* top_directed.json (30 of 115 in the CI set): ``d32``, ``d48``, ``d64``,
+  ``d128``, ``causal_off0``, ``causal_off_pos``, ``causal_off_m16``,
+  ``causal_off_m128``, ``masked_rows``, ``key_padding``, ``query_ragged``,
+  ``single_query_key``, ``group_g1``, ``group_g2``, ``group_g4``,
+  ``group_g8``, ``nan_inputs``, ``underflow_v``, ``tiles_odd``,
+  ``tiles_even``, ``tiles_odd_g2``, ``review_gauss_d64``,
+  ``review_gauss_d128``, ``nan_then_m16``, ``nan_then_m128``, ``out_fp32``,
+  ``no_lse``, ``layout_strided``, ``layout_strided_gap``,
+  ``layout_head_gap``, ``fp8_inputs``, ``fp8_k_only``, ``bias_shared``,
+  ``bias_heads``, ``ring_multi``, ``desc_d_40``, ``desc_d_16``,
+  ``desc_d_144``, ``desc_g_3``, ``desc_g_0``, ``desc_kv_heads_0``,
+  ``desc_len_q_0``, ``desc_len_k_0``, ``desc_flags_reserved_high``,
+  ``desc_flags_reserved_low``, ``desc_kv_heads_reserved``, ``desc_word31``,
+  ``desc_address_high_reserved``, ``desc_q_base_align``,
+  ``desc_v_base_align``, ``desc_o_base_align``, ``desc_q_row_stride_align``,
+  ``desc_k_head_stride_align``, ``desc_v_row_stride_align``,
+  ``desc_o_head_stride_align``, ``desc_lse_base_align``,
+  ``desc_lse_head_stride_align``, ``desc_bias_base_align``,
+  ``desc_bias_head_stride_align``, ``desc_completion_align``,
+  ``desc_q_row_stride_short``, ``desc_v_row_stride_short``,
+  ``lq900_lk1000``, ``random_0``, ``random_1``, ``random_2``, ``random_3``,
+  ``random_4``, ``random_5``, ``random_6``, ``random_7``, ``random_8``,
+  ``random_9``, ``random_10``, ``random_11``, ``bias_e4m3_all``,
+  ``bias_e4m3_kv_shared``, ``bias_heads_causal_blocks``,
+  ``bias_shared_causal_blocks``, ``bias_heads_masked_rows``,
+  ``bias_heads_g4``, ``bias_heads_g8_causal``, ``bias_tails_17``,
+  ``bias_single_query_key``, ``bias_d128_tiles``
+* top_safety.json (29 of 52 in the CI set): ``causal_ragged_g2``,
+  ``causal_ragged_neg``, ``inj_last_tile_norm``, ``inj_drain_score_check``,
+  ``ls_seq_cmp_mid_tile``, ``ls_seq_cmp_commit``, ``ls_seq_cmp_fill``,
+  ``ls_seq_shadow_mid_tile``, ``ls_seq_shadow_commit``,
+  ``ls_seq_shadow_drain``, ``ls_rdma_cmp_mid_tile``, ``ls_rdma_cmp_drain``,
+  ``ls_rdma_cmp_fill``, ``ls_rdma_shadow_commit``, ``ls_rdma_shadow_drain``,
+  ``ls_wdma_cmp_mid_tile``, ``ls_wdma_cmp_commit``,
+  ``ls_wdma_shadow_commit``, ``ls_wdma_shadow_drain``,
+  ``ls_wdma_burst_half_once``, ``jq_desc_single``, ``inj_score_check_bias``,
+  ``inj_softmax_cmp_bias``
+* top_safety_escalation.json (1 of 5 in the CI set):
+  ``esc_sum_twice_score_fatal``, ``esc_sum_softmax_sum_fatal``,
+  ``esc_three_kinds_three_tiles``, ``esc_three_kinds_softmax``
+* top_safety_numerics.json (0 of 3 in the CI set): ``score_sum_straddle``,
+  ``score_sum_straddle_neg_bias``, ``score_ksum_flush``
+* top_safety_pairs.json (10 of 52 in the CI set):
+  ``ls_seq_main_flip_mid_tile``, ``ls_seq_main_flip_drain``,
+  ``ls_seq_main_flip_fill``, ``ls_seq_shadow_flip_mid_tile``,
+  ``ls_seq_shadow_flip_drain``, ``ls_seq_shadow_flip_fill``,
+  ``ls_rdma_main_flip_mid_tile``, ``ls_rdma_main_flip_commit``,
+  ``ls_rdma_main_flip_drain``, ``ls_rdma_shadow_flip_mid_tile``,
+  ``ls_rdma_shadow_flip_drain``, ``ls_rdma_shadow_flip_fill``,
+  ``ls_wdma_main_flip_mid_tile``, ``ls_wdma_main_flip_drain``,
+  ``ls_wdma_main_flip_fill``, ``ls_wdma_shadow_flip_mid_tile``,
+  ``ls_wdma_shadow_flip_drain``, ``ls_wdma_shadow_flip_fill``,
+  ``ls_softmax_main_flip_mid_tile``, ``ls_softmax_main_flip_drain``,
+  ``ls_softmax_main_flip_fill``, ``ls_softmax_shadow_flip_mid_tile``,
+  ``ls_softmax_shadow_flip_drain``, ``ls_softmax_shadow_flip_fill``,
+  ``ls_norm_main_flip_mid_tile``, ``ls_norm_main_flip_drain``,
+  ``ls_norm_main_flip_fill``, ``ls_norm_shadow_flip_mid_tile``,
+  ``ls_norm_shadow_flip_drain``, ``ls_norm_shadow_flip_fill``,
+  ``ls_seq_three_fatal_reset``, ``ls_softmax_three_fatal_reset``,
+  ``ls_softmax_three_tiles``, ``ls_seq_late_long_cost``,
+  ``ls_seq_sweep_early``, ``ls_seq_sweep_mid_tile``,
+  ``ls_seq_sweep_commit``, ``ls_seq_sweep_before_drain``,
+  ``ls_seq_sweep_after_drain``, ``ls_seq_sweep_fill``,
+  ``ls_seq_sweep_last_tile``, ``ls_seq_sweep_norm``
+* top_safety_seqcmp.json (2 of 4 in the CI set): ``seq_release_reuse``,
+  ``ls_seq_cmp_second_block``
+* top_safety_seqpair.json (1 of 3 in the CI set): ``ls_seq_reload_long``,
+  ``ls_seq_three_tiles``
+
+Lint and elaboration
+~~~~~~~~~~~~~~~~~~~~
+
+``make lint`` lints every unit alone, with the parameter sets listed in the
+Makefile, and the two builds of the top that CI tests: the default and
+``rzf_top@RZF_HAS_FP8=0,RZF_HAS_BIAS=0,RZF_HAS_SAFETY=0``. ``make lint-all``
+adds the other six combinations of the three build options, which no build
+ships and each of which takes as long to lint as a shipped build. It is not
+part of CI.
+
+``make elab`` reads the primitives, the two shipped builds, which between
+them elaborate every unit, and the score and output PE alone. Each array is
+flattened once per build, with its 256 PEs as black-box cells, and each PE
+once on its own. The top-level testbench is built once per configuration
+(``full`` with coverage, ``lean``, and the campaign draw's flip build), and
+the cases and the coverage figures share the ``full`` build.
+
+Mutants
+~~~~~~~
+
+``make mutants`` runs each row marked ``yes`` in a copy of the tree
+against the test of its ``test`` column (Mutant table). The copies share
+the ccache of the tree that started the run. A unit build, however, joins
+the generated C++ of the testbench into one fast-path and one slow-path
+file, which every mutant changes, so each copy compiles them in full and
+takes little more than the runtime library from the cache. In the last
+8-core run of ``.ci/run`` (3,044 s) the 64 rows took 1,291 s on four jobs,
+three quarters of the time of the tests.
+
+Two settings would leave a copy one file to compile. Neither is in use on
+this tree, because no mutant run has been measured with them.
+
+* With ``--output-groups 0`` Verilator compiles each generated file on its
+  own. We verilated ``commit_order`` twice, once with row 13 applied, and
+  every generated file but one came out identical (1 of 10 files, and 1 of
+  19 with ``--output-split 3000``). The differing file holds the root
+  class's part with the changed line.
+* With ``make COVERAGE=1 mutants`` the copies are built with the options of
+  the test step, whose objects are then already in the cache, so the first
+  row of a test finds them too.
+
+The shortest test that kills each row has not been measured either. These
+rows have a shorter test that compiles their file, with the test times of
+the baseline run (coverage build, on a loaded machine). Each candidate must
+be run with ``make mutants MUTANT_IDS=...`` after the row's ``test`` column
+is changed, and kept only if it kills the row.
+
+=========================== ============================= ======================================
+rows                        test now                      shorter candidates
+=========================== ============================= ======================================
+25, 26, 54, 55              ``fault_mgr`` (48 s)          ``fault_mgr_pairs``,
+                                                          ``fault_mgr_nosafety`` (6 s each)
+56, 58                      ``seq_pair`` (225 s)          ``ls_release_flips`` (1 s),
+                                                          ``ls_release_clear`` (1 s),
+                                                          ``ls_release`` (7 s)
+3, 4, 74, 75, 78, 79        ``rdma_fill`` (242 s)         ``rdma_fill_min`` (76 s)
+47                          ``spad_traffic`` (400 s)      ``prim_ecc_bank`` (91 s)
+5, 6, 48                    ``spad_traffic`` (400 s)      ``spad_traffic_nosafety`` (229 s)
+13                          ``commit_order`` (70 s)       ``commit_order_plain`` (35 s)
+28                          ``lockstep`` (194 s)          ``softmax_pair`` (84 s),
+                                                          ``seq_reload`` (93 s)
+=========================== ============================= ======================================
+
+
+Run order
+~~~~~~~~~
+
+The testbench builds are the longest path, so the tests start first and
+``make test`` starts the three builds ahead of every unit test and case.
+Lint, elaboration and the proofs run one after another in the background.
+
+========================================= ========================== ==========================
+step                                      8 cores                    2 cores
+========================================= ========================== ==========================
+``make test COVERAGE=1``                  first, 6 jobs, 4 compile   first, 2 jobs, 2 compile
+                                          jobs per testbench build   jobs per testbench build
+``make lint``, ``elab``, ``formal``       from the start, in turn,   from the start, in turn,
+                                          on 2 jobs                  on 1 job
+``make coverage``                         after the tests            after the tests
+``make mutants``                          after the coverage, 4 at   after the coverage, 2 at
+                                          a time                     a time
+========================================= ========================== ==========================
+
+On two cores the background chain takes a third job, so both cores stay
+busy while a testbench build is in its single-threaded Verilator phase or
+the last tests of a step run alone. Run one after another, the steps would
+each end with one core idle, and the run would be longer by those tails.
+The cost of the third job is memory: the elaboration of a whole build
+(about 4 GB) can run beside two compile jobs of a testbench build.
 
 Figures
 ~~~~~~~
 
-The pieces were measured one at a time with ``/usr/bin/time -v`` on the
-shared eight-core project machine while other builds kept it loaded 17 to
-36 deep, so the wall-clock times are two to ten times what an idle machine
-gives, and the CPU seconds (user and system) are the figures to go by.
+No piece of this tree was measured alone with ``/usr/bin/time -v``. The
+figures of this tree come from the baseline run, ``make -j4 COVERAGE=1
+test`` on four cores of the shared project machine while other work kept
+its load at 13 to 23, before the CI set existed, so it ran every case. Its
+times are wall-clock seconds, and a simulation got about a third of a core,
+so they are roughly three times the CPU seconds. They serve to compare
+cases with each other.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 44
+=================================================== ==============================
+piece (baseline run, wall-clock)                    seconds
+=================================================== ==============================
+``lean`` testbench build                            169
+``full`` testbench build with coverage              804
+campaign draw's flip build                          1,104
+unit tests with a result (45 of 57), with builds    3,837 in all (``spad_traffic``
+                                                    400, ``norm_pair`` 346,
+                                                    ``rdma_fill`` 242)
+top-level cases with a result (162 of 243)          8,268 of simulation and model
+                                                    in all, 2,860 of it for the 57
+                                                    of them in the CI set
+=================================================== ==============================
 
-   * - piece (command)
-     - CPU seconds
-     - notes
-   * - 21 of the 54 unit tests with coverage, most with a cold cache
-       (``make COVERAGE=1 build/unit/<test>/result``)
-     - 1,974 in all
-     - 21 to 62 each for most; ``lockstep`` 256, ``lockstep_planted`` 530,
-       ``rdma_fill`` 145, ``rdma_fill_rec_fatal`` 193 (a listed failure that
-       ends on the cycle watchdog), ``rdma_pair_equiv`` 167; at most 590 MB
-   * - Verilator runtime library with coverage, per build
-     - 38
-     - ``verilated.cpp`` 14, ``verilated_cov.cpp`` 8, ``verilated_dpi.cpp`` 6,
-       the rest 10
-   * - ``prim_skid`` built again in another build folder with a warm ccache
-     - 2.6 (37.5 cold)
-     - every object from the cache
-   * - mutants 1 and 2 (``scripts/mutants.py run --id N``, warm cache)
-     - 6.2 and 5.7
-     - 11 s wall each, including the copy of the tree; both killed
-   * - 13 fast-path files of the top-level coverage build, ``-Os`` against
-       ``-O1``
-     - 1,081 against 144
-     - up to 234 for one file at ``-Os``
-   * - top-level coverage build, ``-O1``, file by file, with the compile
-       timed per file through ``OBJCACHE`` (``run_top.build`` alone)
-     - 778 user and 1,018 system
-     - 2,552 s wall, 1.7 GB peak. Most of the system time is paging on the
-       full machine: of the four files that hold the coverage point
-       declarations (40,000 calls in one function each, 1.7 GB each at
-       ``-O0``), the last compiled in 31 CPU seconds, and two that ran while
-       the machine was short of memory took 335 each, 305 of it system time.
-       The split of those functions (``--output-split-cfuncs 1000``) was
-       added after this build and has not been measured on the top-level
-       build; on ``commit_order`` it builds and passes.
-   * - 12 top-level cases on that build through the new targets
-       (``make COVERAGE=1 -j2`` on their result files, the build found
-       ready in 2 s)
-     - 497 in all
-     - every one passed; ``lq900_lk1000`` 267 s and ``perf_ci_d128`` 76 s
-       of simulation, the other ten 2 to 6 s of simulation and about 15 CPU
-       seconds each with the model and the driver. Against the 140 s and 25
-       to 35 s given above, the simulation may be up to twice as slow at
-       ``-O1`` with coverage; the same cases at ``-Os`` were not run on this
-       machine
-   * - ``make formal`` (``-j1``), eight proofs
-     - 120
-     - ``ecc256`` the longest (204 s wall); ``out_alpha`` ends in ``ERROR``
-       after 15 s and is listed as a known failure
-   * - ``make build/elab/rzf_top.ok``
-     - 290
-     - killed by the kernel's out-of-memory killer at 3.9 GB in Yosys's
-       ``check`` pass, while other runs filled the machine, so the step did
-       not finish and the figure is a lower bound
-   * - ``make build/lint/rzf_top.ok``
-     - 137 user and 270 system
-     - passed; 2.8 GB peak, most of the system time paging. The whole top
-       is linted eight times (every option combination), so lint of the top
-       takes about 1,300 CPU seconds on a machine that does not page
-   * - ``make lint``, the 20 smallest tops (stopped there)
-     - 142
-     - the last CI run spent 262 s on lint with eight jobs, which bounds
-       the whole step at about 2,100 CPU seconds
+ci-select saw one case fewer than the table counts.
 
-The full and lean builds with all three settings, the campaign draw's flip
-build, the rest of the top-level cases and ``.ci/run`` as a whole have not
-been measured.
+The CPU seconds of the earlier tree, measured one piece at a time, are the
+basis of the estimate: a whole top linted in about 170 CPU seconds, 15 CPU
+seconds for a small top-level case with its model and driver, 120 for the
+proofs, and the estimates of that tree for the unit tests (3,200), the
+three testbench builds (2,800), elaboration (700) and the campaign draw
+(750). The last 8-core run of ``.ci/run`` gives the mutants: 1,291 s on four
+jobs, at most 5,160 CPU seconds.
 
-The totals below are estimates from the CPU seconds above, scaled to the
-whole step where only part was measured, with the system time of a machine
-that does not page, and with 15 CPU seconds per top-level case besides the
-long ones.
+=================================================== ==============================
+piece                                               CPU seconds (estimate)
+=================================================== ==============================
+lint of 67 tops (2,100 less six lints of the top)   1,080
+elaboration                                         700
+formal proofs                                       120
+unit tests, 55 of them                              3,100
+three testbench builds                              2,800
+top-level cases of the CI set, 82                   1,570 (15 each, the four
+                                                    throughput cases 100 each)
+campaign draw                                       750
+coverage report                                     30
+total without the mutants                           10,150
+mutants, 64 rows                                    at most 5,160
+=================================================== ==============================
 
-============================================ ======================
-piece                                        CPU seconds (estimate)
-============================================ ======================
-lint                                         2,100
-elaboration                                  700
-formal proofs                                120
-unit tests, with the runtime library cached  3,200
-full, lean and campaign testbench builds     2,800
-178 top-level cases                          3,200
-campaign draw (12 flips and their baselines) 750
-mutants (28 rows)                            1,000
-total                                        about 13,900
-============================================ ======================
+On two cores, with both kept busy, 10,150 CPU seconds take about 85
+minutes, and the mutants add up to 43 more. The 100-minute budget is
+therefore met only when the mutants drop below about 1,850 CPU seconds,
+and the 70 minutes aimed at for margin are not reached on this basis
+without cuts in the unit tests or the builds. On eight cores the longest
+path is the ``full`` build with coverage (about 900 CPU seconds, some 5
+minutes on four compile jobs) followed by the CI cases on six jobs (about
+5 minutes) and the mutants (22 minutes on four jobs as in the
+last run, less with the settings above), while lint, elaboration and
+the proofs (about 1,900 CPU seconds) end within 16 minutes on their two
+jobs.
 
-On eight cores the longest path is the coverage build (about 900 CPU
-seconds, some 5 minutes on four build jobs beside the other two builds)
-and then the cases on six jobs (about 9 minutes), while lint, elaboration
-and the proofs take about 25 minutes on their two jobs beside it. The run
-is estimated at 35 to 40 minutes, against the last measured run of 4,620 s.
-On two cores the total CPU time gives about 116 minutes with both cores
-kept busy, so the 110-minute budget is estimated to be missed by about a
-twentieth. A run on two cores (``taskset -c 0,1`` on a clean clone, with
-other builds on the remaining six cores) missed it by more than that:
-lint ended after 3,844 s, elaboration after 5,982 s and the proofs after
-6,281 s, and when the run was stopped at 7,770 s the test step had 300 of
-its 469 results, with coverage and the mutant table still to run. The largest open items are the simulation speed at ``-O1``
-against ``-Os``, the unit tests, and lint with its eight lints of the whole
-top.
+``.ci/run`` as a whole has not been measured on this tree: not measured on
+this tree on 8 cores, not measured on this tree on 2 cores.
 
 Synthesis and timing
 --------------------
