@@ -367,7 +367,7 @@ make lint elab test COVERAGE=1 coverage formal mutants
 
 with the tests, lint, elaboration and proofs side by side where the cores
 allow it (Verification, Continuous integration). `make test` runs the CI
-set: every unit test, the model's tests and the top-level cases marked
+set: the unit tests, the model's tests and the top-level cases marked
 `"ci": true` in `dv/tests/cases`. The rest of the cases run in
 `make test-full`, and the six option combinations of the top that no build
 ships are linted by `make lint-all`. Neither is part of CI.
@@ -381,8 +381,9 @@ minutes).
 | `make lint` | Verilator `-Wall` and slang on every unit and on the two shipped builds of `rzf_top` (default, and FP8, bias and safety omitted) |
 | `make lint-all` | the same, and the other six combinations of the three build options of `rzf_top` (not in CI) |
 | `make elab` | Yosys (`read_slang`) reads the primitives and both shipped builds (default, and FP8, bias and safety omitted) and fails on a latch, combinational loop, undriven or multiply driven net; in the builds the 512 score and output PEs are black boxes, and each PE is elaborated alone once, so a loop that passes through a PE is not looked for |
-| `make test` | the CI set: every unit test, the top-level cases marked `"ci": true` (Verilator, assertions on, random initial state, fixed seeds), the campaign's CI draw and the model's pytest suite; closes with `N passed, M failed` |
-| `make test-full` | the CI set and every other top-level case on both builds (not in CI); `make test-full COVERAGE=1` followed by `make ci-select` chooses the CI set again from its coverage data |
+| `make test` | the CI set: the unit tests but two, the top-level cases marked `"ci": true` (Verilator, assertions on, random initial state, fixed seeds), the campaign's CI draw and the model's pytest suite; closes with `N passed, M failed` |
+| `make test-full` | the CI set, the unit tests `seq_pair_single` and `softmax_pair_bias`, and every other top-level case on both builds (not in CI) |
+| `make ci-select` | after `make test-full COVERAGE=1`, chooses the CI set again from its coverage data and rewrites the `"ci"` marks of the case files (Verification, Continuous integration) |
 | `make test COVERAGE=1`, `make coverage` | the tests on the coverage build (unit tests and the default top-level build with Verilator line and branch coverage), then the figures for `rtl/` against 90% of lines and of branches and the test plan's cover points (`dv/coverage`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` (one-line RTL faults drawn by `scripts/mutants.py`, deliberate test bugs applied to a copy of the tree) against each row's unit test; `MUTANT_IDS` picks rows, and `make mutants-check` fails when a row's line no longer holds its old text |
 | `make model-test` | the reference model's tests alone |
