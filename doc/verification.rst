@@ -2120,6 +2120,9 @@ RTL or to the cases, ``make test-full COVERAGE=1`` followed by
 shows what moved. ``ci-select`` fails, and writes nothing, when a case has
 no result or a passed case left no coverage data. It also lists the unit
 tests that hit no line or branch that the rest of the CI set misses.
+``make coverage`` reads every data file in the build folder, so the figures
+of the CI set alone need a build folder in which ``make test-full`` has not
+run.
 
 On this tree the set was chosen from the baseline run (Figures) while that
 run was still going, from the 161 of 243 cases that had ended. The other
