@@ -73,9 +73,12 @@ def run_unit(args):
     if not sources:
         return finish(False, "no source files given in its test.mk")
 
-    # Build
+    # Build. Every generated file is compiled on its own instead of in one
+    # concatenated file, so that a mutant's copy of the tree, which changes
+    # one module, finds the other files in ccache.
     build = [args.verilator, "--binary", "--timing", "--assert", "--x-initial", "unique",
-             "--build-jobs", "1", "--Mdir", str(out_dir / "obj"), "--top-module", args.top]
+             "--build-jobs", "1", "--output-groups", "0", "--Mdir", str(out_dir / "obj"),
+             "--top-module", args.top]
     if args.coverage:
         build.append("--coverage-line")
     build += sources + shlex.split(args.extra)
