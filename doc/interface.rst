@@ -469,7 +469,7 @@ word   name                     fields
 2      ``INDEX``                [12:0] the descriptor's ring index
 3      ``MASKED_COUNT``         fully masked rows written (saturating)
 4, 5   ``ERR_ADDR``             40-bit failing address (bus errors), 0 otherwise
-6      ``CYCLES``               cycles from taking the descriptor to issuing the record, saturating
+6      ``CYCLES``               clock cycles from taking the descriptor to offering the record, saturating
 7      ``RECOVERIES``           rollbacks during the job, saturating
 8 - 15 reserved                 0
 ====== ======================== ==========================================================================
@@ -478,6 +478,13 @@ word   name                     fields
 is set when ``MASKED_COUNT`` is non-zero. ``OVERFLOW`` is set when any
 written output is infinite. Rows at or beyond ``L_q`` are neither written nor
 counted.
+
+``CYCLES`` counts the clock edges after the one at which the engine takes the
+descriptor, up to and including the one at which it offers the record for
+writing. A descriptor taken at edge 100 whose record is offered at edge
+1,937 therefore reports 1,837. A restarted job is counted as one job, its
+restart included. The count stops at ``0xFFFFFFFF``. The record's memory
+write follows the offer by a few cycles, which are not counted.
 
 Status codes
 ------------

@@ -149,7 +149,7 @@ A case then passes only if all of these hold:
   descriptor is taken after the doorbell, at least three cycles after the
   descriptor's last read beat (the two check stages and the take), after
   the responses an earlier completed job waited for before its record, and
-  before the job's first data read. The record is issued after the job's last data write response,
+  before the job's first data read. The record is offered after the job's last data write response,
   after the last read beat of a job that ended in an error, and no later
   than its ``AW``. One cycle of margin is allowed at each end. The check
   stays a window, because the specification gives no fixed delay from the

@@ -148,9 +148,11 @@ Records and completion
 
 The record is built from flops that stop changing when it is offered:
 status and flags, the decoded ``TAG``, the ring index, the masked count, the
-error address, ``CYCLES`` (from the cycle the descriptor is taken to the
-cycle the record is offered, saturating) and ``RECOVERIES`` (``flt_rollback``
-pulses, saturating). ``NAN``, ``OVERFLOW`` and the masked count collect
+error address, ``CYCLES`` and ``RECOVERIES`` (``flt_rollback`` pulses,
+saturating). ``CYCLES`` is defined in the Interface chapter (Completion
+record). The counter is cleared at the take and counts every cycle in which
+a job is loaded and not yet in ``RUN_RECORD``, so it stops at the edge that
+raises ``cpl_valid``. ``NAN``, ``OVERFLOW`` and the masked count collect
 ``nrm_nan``, ``nrm_overflow`` and ``nrm_masked`` while the job is active or
 draining. ``CORRECTED`` is set by ``flt_corrected`` or by a corrected error
 in the running descriptor. Descriptor and record words are
