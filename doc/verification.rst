@@ -2424,6 +2424,10 @@ routing layers              M2 to M7, the clock from M4 (platform defaults)
 hold margin                 10 ps
 =========================== ==================================================
 
+The FP8 converter (``rzf_fp8``) has no clock port. The SDC then creates
+the clock as a virtual clock, so the same port delays time its paths from
+input to output, which get the remaining 40% of the period.
+
 The scratchpad bank (``rzf_ecc_bank``) is laid out with both of its
 fakeram7 macros, ``fakeram7_256x256`` for the data and ``fakeram7_256x32``
 for the check bits. Its RTL is read with ``RZF_ASAP7`` defined, so the RAM
@@ -2524,9 +2528,56 @@ cores.
 
 The routed block has 25,594 cells, of which 15,035 are fill and 614 tap
 cells, on a core of 55.3 um by 55.1 um. The logic takes 1,224 um^2 (40% of
-the core), with 328 flops and 216 buffers added for timing. No other unit
-of ``syn/pnr/units.txt`` has been through the flow, the control units and
-the scratchpad bank included.
+the core), with 328 flops and 216 buffers added for timing.
+
+Units and sizes
+~~~~~~~~~~~~~~~
+
+A unit goes through the flow whole when its synthesized netlist has fewer
+than 40,000 cells. A larger unit is laid out at a reduced size where a
+parameter allows it, and otherwise module by module. The cell counts below
+are those of the gate-level synthesis (``make gate``), with the parameters
+of the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - unit
+     - cells
+     - layout (entries of ``syn/pnr/units.txt``)
+   * - register file
+     - 8,413
+     - whole (``regs``)
+   * - FP8 converter
+     - combinational
+     - whole, 32 lanes (``fp8``)
+   * - write DMA
+     - 133,082, six macros
+     - by module: the address generator ``rzf_wdma_addr`` (about 29,300
+       cells with its FIFOs, ``wdma_addr``), the packer ``rzf_wdma_pack``
+       (16,942, ``wdma_pack``) and the buffer ``rzf_wdma_buf`` (18,337 with
+       four ``fakeram7_256x256`` and two ``fakeram7_256x32``, ``wdma_buf``)
+   * - normalizer
+     - 738,101
+     - by module: ``rzf_norm_log2`` (14,929, ``norm_log2``),
+       ``rzf_norm_recip`` with its two ``rzf_norm_newton`` steps (about
+       22,700, ``norm_recip``), ``rzf_fp32_mul`` (4,249, ``fp32_mul``) and
+       ``rzf_fp32_add`` (2,020, ``fp32_add``)
+   * - softmax
+     - 465,154
+     - by module: ``rzf_exp2`` (``exp2``), ``rzf_softmax_sum`` and
+       ``rzf_softmax_mask`` (``softmax_sum``, ``softmax_mask``)
+
+Some modules of these units are in no run. The lane count of
+``rzf_softmax`` is ``RZF_TILE_KEYS`` (16) from ``rzf_params.vh``, a
+localparam, so the softmax cannot be reduced without a new parameter. The
+normalizer's output buffer (``rzf_norm_buffer``, 302,456 cells, of which
+67,589 flops in 32 flop RAMs of 32 words by 64 bits), its scale stage
+(``rzf_norm_scale``, 139,237 cells) and its state stage
+(``rzf_norm_state``, 44,459 cells) have no parameter either. The write
+DMA's address pair (``rzf_wdma_addr_pair``, 70,858 cells) and its top
+(``rzf_wdma``, with a 20,718-cell write-data FIFO) are too large whole.
 
 Gate-level simulation
 ---------------------
@@ -2537,9 +2588,10 @@ one unit at a time. Each unit is synthesized alone with the flow of the
 previous section, and its netlist then takes the place of its RTL in the
 default build of the top level, with the rest of the design left at RTL.
 The units are those of ``syn/gate/units.txt``: the five control units
-(``rzf_commit``, ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``, ``rzf_regs``)
-and one PE of each array (``rzf_score_pe``, ``rzf_out_pe``). The target
-needs ``FLOW_HOME`` and is not part of CI.
+(``rzf_commit``, ``rzf_fault``, ``rzf_seq``, ``rzf_jobq``, ``rzf_regs``),
+one PE of each array (``rzf_score_pe``, ``rzf_out_pe``), the write DMA
+(``rzf_wdma``), the normalizer (``rzf_norm``) and the softmax
+(``rzf_softmax``). The target needs ``FLOW_HOME`` and is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -2606,6 +2658,13 @@ configuration file applies, and about the netlists' bit-level false loops
 two warnings off on its command line. ``syn/gate/cells.vlt`` waives the
 other warnings of the cell models and the netlists. Both simulations run
 without delays, so they check function and reset, not timing.
+
+The platform's fakeram7 models are empty black boxes. Where a netlist
+places a macro (the write DMA's buffer), both simulations add
+``syn/gate/fakeram.v``, which models each macro like our behavioural RAM:
+the read data changes only on a read, and the array starts at X. It has
+been compiled in Icarus only, because no netlist with macros has been run
+in the top level.
 
 Top-level case
 ~~~~~~~~~~~~~~
@@ -2685,9 +2744,12 @@ Results
 ~~~~~~~
 
 Every unit of the list was synthesized and passed the check of reset from
-X (``make gate``, run as ``syn/gate/gate.py --no-top`` for all seven
-units). The flop counts are those of the synthesis report, every instance
-counted.
+X (``make gate``, run as ``syn/gate/gate.py --no-top``). The commit unit,
+the fault manager and the sequencer were run on an earlier tree, before
+their latest changes. The other units were run again on the current tree
+with the same result, and the write DMA, the normalizer and the softmax for
+the first time. The flop counts are those of the synthesis report, every
+instance counted.
 
 .. list-table::
    :header-rows: 1
@@ -2740,6 +2802,30 @@ counted.
      - pass
      - ``out_acc`` (32 bits): as in the score PE (290 flop cells without
        reset)
+   * - ``rzf_wdma``
+     - 133,082
+     - 28,016
+     - pass
+     - the AXI write address (40 bits), length (6 of 8), data, strobes and
+       ``WLAST``: payload registers without reset and, for the data, the
+       buffer's RAM. ``m_axi_awvalid`` and ``m_axi_wvalid`` read 0.
+   * - ``rzf_norm``
+     - 738,101
+     - 103,311
+     - pass
+     - the row-state and O read requests' copy, row, bank and address (2
+       of 2, 3 of 7, 2 of 2 and 3 of 8 bits) and every field of the write
+       beat (``nw_kind`` to ``nw_data``): request registers and the output
+       skid buffer without reset. ``n_rs_en``, ``n_rd_en`` and ``nw_valid``
+       read 0.
+   * - ``rzf_softmax``
+     - 465,154
+     - 32,211
+     - pass
+     - every field of the P row (``p_row``, ``p_data``, ``p_alpha``,
+       ``p_cmd``, ``p_par``) and the row-state read and write requests'
+       copy, row and m and l: pipeline flops without reset. ``p_valid``,
+       ``rs_rd_en`` and ``rs_wr_en`` read 0.
 
 No control output of any unit was left X. In this synthesis the fault
 manager met its 2,083 ps period with 113 ps of slack before placement.
@@ -2861,6 +2947,18 @@ this array, one slice rolled back and run again) in 2,194 cycles at 0.539,
 with every checker kept. These are the same figures as on the control
 units' netlists.
 
-The output array with its PE netlist has not been run, neither alone nor
-together with the score array, and neither has ``syn/gate/gate.py
---together``.
+The output array was then run the same way (``make gate-top
+GATE_UNIT=out_pe GATE_TOP_CASES=d32,inj_out_check``), with the output PE's
+netlist at all 256 positions. The first Verilator pass allocated 6,166 MB
+and the second 1,287 MB, and the build peaked at 6.4 GB (summed as above).
+The first pass grew by 5.5 GB over the commit unit's, as estimated.
+It took 193 s, with most of the compiler's work found in the compiler
+cache. Both cases passed with every checker kept, ``d32`` in 1,445 cycles
+at 0.581 of the error bound, as above, and ``inj_out_check`` (a checksum
+mismatch in the output array, one slice rolled back and run again) in
+2,284 cycles at 0.564. An earlier build of the same netlist was stopped
+by the kernel's out-of-memory killer at 6.1 GB, while other builds on the
+machine held about 8 GB, so a build of one array needs about 7 GB free.
+
+The two arrays have not been run together, and neither has
+``syn/gate/gate.py --together``.
