@@ -6,7 +6,13 @@ set clk_period 2083
 set io_max [expr {$clk_period * 0.3}]
 set io_min [expr {$clk_period * 0.05}]
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# A unit without a clock port (the FP8 converter) is timed from a virtual
+# clock, so its paths from port to port get 40% of the period
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+} else {
+  create_clock -name clk -period $clk_period
+}
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
