@@ -2663,8 +2663,8 @@ The platform's fakeram7 models are empty black boxes. Where a netlist
 places a macro (the write DMA's buffer), both simulations add
 ``syn/gate/fakeram.v``, which models each macro like our behavioural RAM:
 the read data changes only on a read, and the array starts at X. It has
-been compiled in Icarus only, because no netlist with macros has been run
-in the top level.
+been run in Icarus only (Verilator lints it clean), because no netlist with
+macros has been run in the top level.
 
 Top-level case
 ~~~~~~~~~~~~~~
