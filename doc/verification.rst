@@ -2579,8 +2579,8 @@ normalizer's output buffer (``rzf_norm_buffer``, 302,456 cells, of which
 DMA's address pair (``rzf_wdma_addr_pair``, 70,858 cells) and its top
 (``rzf_wdma``, with a 20,718-cell write-data FIFO) are too large whole.
 
-None of the entries above has been through the flow yet, so no result of
-these units is given here.
+Apart from the exp2 lane, none of these entries has been through the flow
+yet.
 
 Gate-level simulation
 ---------------------
