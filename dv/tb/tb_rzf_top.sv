@@ -12,6 +12,9 @@ module tb_rzf_top #(
   localparam int CTRL_ENGINE_RESET_BIT = 2;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h018;
   localparam logic [11:0] REG_RING_TAIL = 12'h030;
+  localparam logic [11:0] REG_INJ_CTRL = 12'h128;
+  localparam logic [11:0] REG_INJ_MASK = 12'h12C;
+  localparam logic [11:0] REG_INJ_ADDR = 12'h130;
   localparam logic [11:0] REG_PERF_FIRST = 12'h208;
   localparam int PERF_COUNTERS = 8;
   localparam int RESET_RELEASE_CYCLES = 2;
@@ -488,6 +491,203 @@ module tb_rzf_top #(
         fail($sformatf("the sequencer pair's comparator flip gave no mismatch within %0d cycles",
                        LS_CMP_LATENCY + 1));
     end
+  endtask
+
+  // Slice log for the re-run checks (+slice_log): issues, commits, flushes and job starts
+  bit slice_log;
+
+  initial slice_log = $test$plusargs("slice_log");
+
+  always @(posedge clk) begin
+    if (slice_log && settled && rst_n) begin
+      if (u_dut.slc_valid && u_dut.slc_ready) $display("TB SLC %0d %0h", cycle, u_dut.slc_cmd);
+      if (u_dut.cmt_valid) $display("TB CMT %0d", cycle);
+      if (u_dut.flt_flush) $display("TB FLUSH %0d", cycle);
+      if (u_dut.job_start) $display("TB JOB_START %0d", cycle);
+    end
+  end
+
+  // Overlap faults: a fault while slice (t-1, s) is uncommitted and (t, s) has issued
+  //
+  // Slice command fields, as in the shared localparams (Architecture, Slice and tile commands)
+  localparam int CMD_TAG_LSB = 0;
+  localparam int CMD_SUB_LSB = 4;
+  localparam int CMD_FIRST_BIT = 7;
+  localparam int CMD_RDBANK_LSB = 13;
+  localparam int CMD_KEYBASE_LSB = 17;
+  localparam int CMD_ROWPOS_LSB = 49;
+  localparam int LS_SOFTMAX_PAIR = 3;
+  localparam int OV_SOFTMAX = 0;
+  localparam int OV_SEQ = 1;
+  localparam int OV_OUT_CHECK = 2;
+  localparam int OV_SCORE_CHECK = 3;
+  localparam int OV_SOFTMAX_LATENCY = 16;
+
+  // Per tag: sub-block, tile, row position, and whether its score and output checks have
+  // reported since its last issue; the uncommitted tags in issue order (commits are in order)
+  logic [2:0] ov_sub[16];
+  logic [31:0] ov_key[16];
+  logic [31:0] ov_row[16];
+  bit ov_sa_seen[16];
+  bit ov_oa_seen[16];
+  int ov_open[$];
+
+  always @(posedge clk) begin
+    if (rst_n && settled) begin
+      if (u_dut.sa_chk_valid) ov_sa_seen[u_dut.sa_chk_tag] <= 1'b1;
+      if (u_dut.oa_done) ov_oa_seen[u_dut.oa_done_tag] <= 1'b1;
+      if (u_dut.flt_flush) ov_open.delete();
+      else if (u_dut.cmt_valid && ov_open.size() > 0) void'(ov_open.pop_front());
+      if (u_dut.slc_valid && u_dut.slc_ready) begin
+        automatic int tag = int'(u_dut.slc_cmd[CMD_TAG_LSB+:4]);
+        ov_sub[tag] <= u_dut.slc_cmd[CMD_SUB_LSB+:3];
+        ov_key[tag] <= u_dut.slc_cmd[CMD_KEYBASE_LSB+:32];
+        ov_row[tag] <= u_dut.slc_cmd[CMD_ROWPOS_LSB+:32];
+        ov_sa_seen[tag] <= 1'b0;
+        ov_oa_seen[tag] <= 1'b0;
+        ov_open.push_back(tag);
+      end
+    end
+  end
+
+  // The uncommitted slice that an issue in this cycle follows: for WHICH 0 the newest one of
+  // the issuing slice's sub-block (SUB, or any with 8), for WHICH 1 the newest one of all when
+  // the issue starts the next tile of the same block; -1 for none
+  function automatic int ov_older(int which, int sub);
+    if (!(u_dut.slc_valid && u_dut.slc_ready) || ov_open.size() == 0) return -1;
+    if (u_dut.slc_cmd[CMD_FIRST_BIT]) return -1;
+    if (which == 1) begin
+      automatic int last = ov_open[ov_open.size()-1];
+      if (ov_key[last] < u_dut.slc_cmd[CMD_KEYBASE_LSB+:32]) return last;
+      return -1;
+    end
+    if (sub < 8 && int'(u_dut.slc_cmd[CMD_SUB_LSB+:3]) != sub) return -1;
+    for (int position = ov_open.size() - 1; position >= 0; position--) begin
+      automatic int tag = ov_open[position];
+      if (ov_sub[tag] == u_dut.slc_cmd[CMD_SUB_LSB+:3] && ov_row[tag] == u_dut.slc_cmd[CMD_ROWPOS_LSB+:32])
+        return tag;
+    end
+    return -1;
+  endfunction
+
+  // overlap_at KIND WHICH SUB LIMIT: wait for an issue behind an uncommitted slice (ov_older)
+  // and make the fault through the fault manager's injection flops, as a register injection
+  // would: a comparator flip of the softmax or sequencer pair in the cycle of the issue, or a
+  // failing output or score check of the older slice. The pair's mismatch must follow, or a
+  // failing check report with the older slice's tag.
+  task automatic overlap_at(input int kind, input int which, input int sub, input longint limit);
+    longint start, deposit;
+    int older, newer, report;
+    bit landed, seen;
+    start = cycle;
+    landed = 1'b0;
+    while (!landed && cycle - start <= limit) begin
+      older = ov_older(which, sub);
+      if (older < 0 || (kind == OV_OUT_CHECK && ov_oa_seen[older]) ||
+          (kind == OV_SCORE_CHECK && ov_sa_seen[older])) begin
+        tick();
+        continue;
+      end
+      newer = int'(u_dut.slc_cmd[CMD_TAG_LSB+:4]);
+      case (kind)
+        OV_SEQ: begin
+          u_dut.u_fault.u_inject.ls_inject_cmp[LS_SEQ_PAIR] = 1'b1;
+          landed = 1'b1;
+        end
+        OV_SOFTMAX: begin
+          u_dut.u_fault.u_inject.ls_inject_cmp[LS_SOFTMAX_PAIR] = 1'b1;
+          landed = 1'b1;
+        end
+        OV_OUT_CHECK: begin
+          u_dut.u_fault.u_inject.inj_chk_out = 1'b1;
+          landed = 1'b1;
+        end
+        default: begin
+          // A row of the older slice that leaves the score buffer after the issue and before
+          // its last, so that the next compared row is one of the older slice's own
+          tick();
+          while (!landed && cycle - start <= limit && !u_dut.flt_flush) begin
+            if (u_dut.sc_valid && u_dut.sc_ready && int'(u_dut.sc_cmd[CMD_TAG_LSB+:4]) == older &&
+                u_dut.sc_row != 4'hF) begin
+              u_dut.u_fault.u_inject.inj_chk_score = 1'b1;
+              landed = 1'b1;
+            end else if (ov_sa_seen[older] || ov_open.size() == 0) begin
+              break;
+            end else begin
+              tick();
+            end
+          end
+        end
+      endcase
+      if (!landed) tick();
+    end
+    if (!landed) begin
+      fail($sformatf("overlap_at %0d found no slice issued behind an uncommitted one of its sub-block "
+                     "within %0d cycles", kind, limit));
+      return;
+    end
+    deposit = cycle;
+    $display("TB OVERLAP kind %0d older %0d newer %0d sub %0d key %0d row %0d cycle=%0d", kind,
+             older, newer, ov_sub[older], ov_key[older], ov_row[older], cycle);
+    seen = 1'b0;
+    report = -1;
+    repeat (kind == OV_SEQ ? LS_CMP_LATENCY + 1 : kind == OV_SOFTMAX ? OV_SOFTMAX_LATENCY : 400) begin
+      tick();
+      if (seen) continue;
+      case (kind)
+        OV_SEQ: seen = u_dut.ls_mismatch[LS_SEQ_PAIR];
+        OV_SOFTMAX: seen = u_dut.ls_mismatch[LS_SOFTMAX_PAIR];
+        OV_OUT_CHECK: if (u_dut.oa_done && u_dut.oa_done_fail) begin
+          seen = 1'b1;
+          report = int'(u_dut.oa_done_tag);
+        end
+        default: if (u_dut.sa_chk_valid && u_dut.sa_chk_fail) begin
+          seen = 1'b1;
+          report = int'(u_dut.sa_chk_tag);
+        end
+      endcase
+    end
+    $display("TB OVERLAP_REPORT seen=%0d tag=%0d cycle=%0d", seen, report, cycle);
+    if (!seen) fail($sformatf("overlap_at %0d: the upset at cycle %0d gave no report", kind, deposit));
+    else if (report >= 0 && report != older)
+      fail($sformatf("overlap_at %0d: the failing report names tag %0d, not the older slice's %0d",
+                     kind, report, older));
+  endtask
+
+  // arm_copy SUB REGION MASK LIMIT: program a scratchpad injection into the copy that the next
+  // slice of sub-block SUB will write, so that the slice behind it reads a double-bit error from
+  // a working copy. The banks rotate over three copies, so slice (t, s) writes the copy that
+  // (t-2, s) read; the injection is armed once (t-1, s) has issued behind a slice that itself
+  // read state. REGION 2 targets the sub-block's first O word in ECC bank 0, REGION 3 the
+  // {l, m} word of its row 0.
+  task automatic arm_copy(input int sub, input int region, input logic [31:0] mask,
+                          input longint limit);
+    longint start;
+    logic [1:0] previous_read;
+    bit previous_known;
+    logic [15:0] word;
+    int bank;
+    start = cycle;
+    previous_known = 1'b0;
+    bank = -1;
+    while (bank < 0 && cycle - start <= limit) begin
+      if (u_dut.slc_valid && u_dut.slc_ready && int'(u_dut.slc_cmd[CMD_SUB_LSB+:3]) == sub) begin
+        if (!u_dut.slc_cmd[CMD_FIRST_BIT] && previous_known) bank = int'(previous_read);
+        previous_read = u_dut.slc_cmd[CMD_RDBANK_LSB+:2];
+        previous_known = !u_dut.slc_cmd[CMD_FIRST_BIT];
+      end
+      if (bank < 0) tick();
+    end
+    if (bank < 0) begin
+      fail($sformatf("arm_copy found no two slices of sub-block %0d that read state within %0d cycles",
+                     sub, limit));
+      return;
+    end
+    word = region == 2 ? 16'({bank[1:0], 3'd0, 8'(32 * sub)}) : 16'({bank[1:0], 7'(16 * sub), 1'b0});
+    $display("TB ARM_COPY region %0d bank %0d word %0h cycle=%0d", region, bank, word, cycle);
+    reg_write(REG_INJ_MASK, mask);
+    reg_write(REG_INJ_ADDR, {8'd0, 8'(region), word});
+    reg_write(REG_INJ_CTRL, 32'h3);
   endtask
 
   // Bit-flip injector: one flop of the generated list, or one element of an array in it,
@@ -1602,6 +1802,8 @@ module tb_rzf_top #(
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "seq_cmp_at_release": seq_cmp_at_release(longint'(arg[0]));
         "seq_shadow_at": seq_shadow_at(int'(arg[0]), int'(arg[1]), longint'(arg[2]));
+        "overlap_at": overlap_at(int'(arg[0]), int'(arg[1]), int'(arg[2]), longint'(arg[3]));
+        "arm_copy": arm_copy(int'(arg[0]), int'(arg[1]), arg[2][31:0], longint'(arg[3]));
 
         // Lockstep pair flips and recovery cost
         "ls_flip": begin

@@ -99,6 +99,7 @@ class Safety:
     watchdog: int = None  # WATCHDOG_LIMIT programmed before the doorbell
     landing: list = field(default_factory=list)  # where the first event must fall in the port traces
     lost: dict = None  # baseline job and, if given, the most cycles the victim may take beyond it
+    tiles: dict = None  # the most key tiles that one recovery of the victim may run again
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -152,6 +153,7 @@ def make_safety(values):
     safety.watchdog = values.get("watchdog")
     safety.landing = values.get("landing", [])
     safety.lost = values.get("lost")
+    safety.tiles = values.get("tiles")
     return safety
 
 
@@ -375,6 +377,8 @@ def make_case(entry):
         ring_log2=entry.get("ring_log2", 3),
     )
     case.safety = make_safety(entry.get("safety"))
+    if case.safety.tiles:
+        case.plusargs["slice_log"] = 1
     case.write_once = entry.get("write_once", False)
     if entry.get("every_write_exact", False):
         case.checks.append(check_every_write)
@@ -1461,6 +1465,8 @@ def check_safety(case, run, outcome):
         outcome.fail("SELFTEST.START still reads 1")
     if safety.lost:
         check_lost(case, run, outcome)
+    if safety.tiles:
+        check_tile_span(case, run, outcome)
 
 
 def check_lost(case, run, outcome):
@@ -1479,6 +1485,71 @@ def check_lost(case, run, outcome):
                              f"without the fault), " + (f"limit {limit}" if limit is not None else "no limit"))
     if limit is not None and spent > limit:
         outcome.fail(f"lost cycles {spent}, more than {limit}")
+
+
+def job_slices(run):
+    """Slice commands of each job in issue order, from the slice log, split at each job's start."""
+    jobs = []
+    for line in run.lines:
+        if line.startswith("TB JOB_START "):
+            jobs.append([])
+        elif line.startswith("TB SLC "):
+            if not jobs:
+                raise ValueError(f"slice issued before any job start: {line}")
+            jobs[-1].append(int(line.split()[3], 16))
+    return jobs
+
+
+def check_tile_span(case, run, outcome):
+    """Slices run again by each recovery of the victim and the key tiles they span. A slice runs again
+    when the same sub-block, rows and tile were issued before in the job; the slices of one recovery
+    are issued one after another, and their tiles, numbered in the job's fault-free order, must lie
+    within the case's limit."""
+    limit = case.safety.tiles.get("max", 2)
+    desc = case.jobs[case.safety.victim].desc
+    if desc.kv_heads != 1:
+        outcome.fail("tile span: needs a victim with one K/V head, whose slices are told apart by rows and keys")
+        return
+    try:
+        jobs = job_slices(run)
+    except ValueError as error:
+        outcome.fail(f"tile span: {error}")
+        return
+    if len(jobs) <= case.safety.victim or not jobs[case.safety.victim]:
+        outcome.fail("tile span: no slice log of the victim job (+slice_log)")
+        return
+    fields = cmd_fields()
+    per_block = 128 // desc.group
+
+    def field(command, name, width):
+        return command >> fields[name] & ((1 << width) - 1)
+
+    order, seen, runs, current = {}, set(), [], []
+    for command in jobs[case.safety.victim]:
+        row_pos = field(command, "ROWPOS_LSB", 32)
+        tile = (row_pos // per_block, field(command, "KEYBASE_LSB", 32))
+        key = (field(command, "SUB_LSB", 3), row_pos, tile)
+        order.setdefault(tile, len(order))
+        if key in seen:
+            current.append(tile)
+        elif current:
+            runs.append(current)
+            current = []
+        seen.add(key)
+    if current:
+        runs.append(current)
+    want = case.safety.tiles.get("runs")
+    spans = []
+    for tiles in runs:
+        numbers = [order[tile] for tile in tiles]
+        spans.append((len(tiles), max(numbers) - min(numbers) + 1))
+    outcome.breakdown.append("slices run again: " + (", ".join(f"{count} over {span} key tiles"
+                                                           for count, span in spans) or "none"))
+    if want is not None and not span(want)[0] <= len(runs) <= span(want)[1]:
+        outcome.fail(f"tile span: {len(runs)} recoveries ran slices again, expected {want}")
+    for count, tiles in spans:
+        if tiles > limit:
+            outcome.fail(f"tile span: a recovery ran {count} slices again over {tiles} key tiles, more than {limit}")
 
 
 def check_fatal_quiet(case, run):
@@ -1582,6 +1653,13 @@ def check_landing(case, run):
                        if not err and any(strb >> byte & 1 and addr + byte in outputs for byte in range(BEAT))]
             if not written or written[0] > event:
                 problems.append(f"landing: no output beat was written before the event (cycle {event})")
+        elif landing == "draining":
+            # The victim's output beats on both sides of the event: its first block drained meanwhile
+            written = [cycle for cycle, addr, strb, _, err in run.beats
+                       if not err and any(strb >> byte & 1 and addr + byte in outputs for byte in range(BEAT))]
+            if not written or written[0] > event or written[-1] < event:
+                problems.append(f"landing: the victim wrote no output beat before or none after the event "
+                                f"(cycle {event}), so no drain was running")
         elif landing == "write_burst":
             # The comparator flip lands with the request, so a burst must be part-sent in that cycle
             if not run.injects:
