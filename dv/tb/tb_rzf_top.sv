@@ -531,6 +531,7 @@ module tb_rzf_top #(
   bit ov_sa_seen[16];
   bit ov_oa_seen[16];
   int ov_open[$];
+  int ov_tag;
 
   always @(posedge clk) begin
     if (rst_n && settled) begin
@@ -539,13 +540,13 @@ module tb_rzf_top #(
       if (u_dut.flt_flush) ov_open.delete();
       else if (u_dut.cmt_valid && ov_open.size() > 0) void'(ov_open.pop_front());
       if (u_dut.slc_valid && u_dut.slc_ready) begin
-        automatic int tag = int'(u_dut.slc_cmd[CMD_TAG_LSB+:4]);
-        ov_sub[tag] <= u_dut.slc_cmd[CMD_SUB_LSB+:3];
-        ov_key[tag] <= u_dut.slc_cmd[CMD_KEYBASE_LSB+:32];
-        ov_row[tag] <= u_dut.slc_cmd[CMD_ROWPOS_LSB+:32];
-        ov_sa_seen[tag] <= 1'b0;
-        ov_oa_seen[tag] <= 1'b0;
-        ov_open.push_back(tag);
+        ov_tag = int'(u_dut.slc_cmd[CMD_TAG_LSB+:4]);
+        ov_sub[ov_tag] <= u_dut.slc_cmd[CMD_SUB_LSB+:3];
+        ov_key[ov_tag] <= u_dut.slc_cmd[CMD_KEYBASE_LSB+:32];
+        ov_row[ov_tag] <= u_dut.slc_cmd[CMD_ROWPOS_LSB+:32];
+        ov_sa_seen[ov_tag] <= 1'b0;
+        ov_oa_seen[ov_tag] <= 1'b0;
+        ov_open.push_back(ov_tag);
       end
     end
   end
@@ -622,8 +623,8 @@ module tb_rzf_top #(
       if (!landed) tick();
     end
     if (!landed) begin
-      fail($sformatf("overlap_at %0d found no slice issued behind an uncommitted one of its sub-block "
-                     "within %0d cycles", kind, limit));
+      fail($sformatf("overlap_at %0d found no issue behind an uncommitted slice within %0d cycles",
+                     kind, limit));
       return;
     end
     deposit = cycle;
