@@ -604,12 +604,12 @@ module tb_rzf_top #(
           landed = 1'b1;
         end
         default: begin
-          // A row of the older slice that leaves the score buffer after the issue and before
-          // its last, so that the next compared row is one of the older slice's own
+          // Once the slice before the older one has reported its score check and the older
+          // one has not, so that the next compared row is one of the older slice's own. The
+          // rows are compared behind the sc transfers, so an sc row does not time it.
           tick();
           while (!landed && cycle - start <= limit && !u_dut.flt_flush) begin
-            if (u_dut.sc_valid && u_dut.sc_ready && int'(u_dut.sc_cmd[CMD_TAG_LSB+:4]) == older &&
-                u_dut.sc_row != 4'hF) begin
+            if (ov_sa_seen[(older+15)%16] && !ov_sa_seen[older]) begin
               u_dut.u_fault.u_inject.inj_chk_score = 1'b1;
               landed = 1'b1;
             end else if (ov_sa_seen[older] || ov_open.size() == 0) begin
