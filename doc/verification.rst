@@ -390,6 +390,20 @@ Both must reach the target.
      - as above, ``d = 64``
      - 75%
      - pass (counters 77.3%, cycles 75.5%)
+   * - ``perf_ci_d80``, ``perf_ci_d96``, ``perf_ci_d112``
+     - CI size as above, ``d = 80``, 96 and 112
+     - none
+     - counters 58.8%, 85.1% and 58.5%, cycles 57.7%, 83.8% and 57.7%
+       (two state copies, see below)
+
+The short runs at ``d = 80``, 96 and 112 (``top_perf_ci_dsweep.json``,
+part of ``make top-perf``) measure the sizes between the two targets. The
+figures above are from the tree before the third state copy (``make
+top-perf``, design as of commit ``81b9a5f``). At ``d = 80`` and ``d = 112`` the
+issue point waits for a K/V slot or tile command in 19.3% and 28.4% of the
+cycles and the score array waits for a K tile in 15.2% and 15.4%, against
+2.0% and 6.8% at ``d = 96``, so these two sizes are held back by the K/V
+fills rather than by the commit latency. The cause has not been traced.
 
 Cycle accounting
 ~~~~~~~~~~~~~~~~
@@ -1049,6 +1063,126 @@ later, and ``rzf_seq_chk``'s ``a_idle_quiet`` stopped the run.
 Three sequencer-pair mismatches on one tile and on three tiles are the
 cases ``ls_seq_restart_limit`` and ``ls_seq_three_tiles`` (Lockstep cases)
 and are not repeated here. Both pass.
+
+Third state copy cases
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``top_safety_copy3.json`` put a fault where the third copy of
+each sub-block's state lets a slice run ahead of its predecessor's commit
+(Architecture, Commit and rollback). Each runs the same job twice on the
+default build, the second time with the fault, and must end bit-exact with
+every written beat compared, with ``RECOVERIES`` 1, at most 1,200 lost
+cycles (the second job's ``CYCLES`` less the first's) and a re-run that
+spans at most two key tiles.
+
+The re-run is measured from the slice log (``+slice_log``), which prints
+every slice issue on ``slc``, every commit, flush and job start. A slice
+runs again when its sub-block, rows and tile were issued before in the same
+job. The slices that run again after one fault are issued one after another,
+and their tiles, numbered in the order the job first issued them, must lie
+within two consecutive key tiles. A case asks for this check with
+``"tiles": {"max": 2}`` in its safety entry, and ``runs`` gives how many
+recoveries must re-run slices. The check needs a victim job with one K/V
+head, because it tells slices apart by rows and keys.
+
+Two testbench operations place the faults:
+
+``overlap_at KIND WHICH SUB LIMIT`` keeps the uncommitted slices in issue
+order (commits are in order, a flush empties the list) and waits for a
+slice issue behind an uncommitted slice. With ``WHICH`` 0 that is the
+newest uncommitted slice of the issuing slice's own sub-block (``SUB``, or
+any with 8), so ``(t-1, s)`` once ``(t, s)`` has issued. With ``WHICH`` 1 it
+is the newest uncommitted slice of all when the issue starts the next tile
+of the block, which is the last slice of the tile before. The fault is
+deposited into the fault manager's injection flops, as a register injection
+would make it:
+
+====== ============================================ =============================
+KIND   fault                                        report required
+====== ============================================ =============================
+0      softmax pair comparator flip, in the cycle   pair mismatch within 16
+       of the issue                                 cycles
+1      sequencer pair comparator flip, in the       pair mismatch within 3 cycles
+       cycle of the issue
+2      ``inj_chk_out`` in the cycle of the issue,   first failing ``oa_done``
+       while the older slice has not reported       names the older slice
+       ``oa_done``
+3      ``inj_chk_score`` once the slice before the  first failing ``sa_chk``
+       older one has reported its score check and   names the older slice
+       the older one has not
+====== ============================================ =============================
+
+``arm_copy SUB REGION MASK LIMIT`` programs a scratchpad injection into the
+copy that the next slice of sub-block ``SUB`` will write. Slice ``(t, s)``
+writes the copy that ``(t-2, s)`` read, so once ``(t-1, s)`` has issued
+behind a slice that read state, the operation arms ``INJ_ADDR`` for that
+bank: the sub-block's first ``O`` word in ECC bank 0 (region 2), or the
+``{l, m}`` word of its row 0 (region 3). The mask (hex 11) flips two bits
+of one codeword. The slice behind then reads a double-bit error from a
+working copy.
+
+The cases were run with ``run_top.py --suite safety 'c3_*'`` (``make
+top-safety`` runs them with the rest) on two trees: the design before the
+third state copy (commit ``81b9a5f``) and the third-copy integration
+(commit ``34d4049``) with these cases merged. Lost cycles and the re-run are
+those of the second run of each case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 21 21
+
+   * - case
+     - fault
+     - before the third copy
+     - third copy
+   * - ``c3_softmax_prev_one_sub``
+     - ``d = 64``, one sub-block, 256 keys; softmax pair comparator flip at
+       the issue of ``(t, 0)`` with ``(t-1, 0)`` uncommitted
+     - fail: no such issue
+     - pass: 1 slice re-run in 1 key tile, no cycle lost
+   * - ``c3_softmax_prev_two_subs``
+     - as above with two sub-blocks (32 queries)
+     - fail: no such issue
+     - pass: 2 slices in 2 key tiles, 228 cycles
+   * - ``c3_score_tile_last``
+     - ``d = 64``, eight sub-blocks, 256 keys; score check failure of a
+       tile's last slice after the next tile's first slice has issued
+     - fail: an earlier timing failed the slice before it (8 slices in 2
+       key tiles, 179 cycles)
+     - pass: 10 slices in 2 key tiles, 158 cycles
+   * - ``c3_o_working_double``, ``c3_rs_working_double``
+     - eight sub-blocks; a two-bit error in the ``O`` copy or the row-state
+       copy that ``(t, 3)`` writes
+     - fail: UNCORRECTABLE
+     - fail: UNCORRECTABLE, because the read came 88 cycles after the
+       writer's commit
+   * - ``c3_out_check_prev``
+     - one sub-block; output check failure of ``(t-1, 0)`` after ``(t, 0)``
+       has issued
+     - fail: no such issue
+     - fail: no such issue
+   * - ``c3_seq_prev``
+     - eight sub-blocks; sequencer pair comparator flip at the issue of
+       ``(t, s)`` with ``(t-1, s)`` uncommitted
+     - fail: no such issue
+     - fail: bit-exact and 274 cycles, but 10 slices over 3 key tiles
+   * - ``c3_drain_bank0`` to ``2``
+     - ``d = 64``, 128 queries (two blocks), 128 keys; score check failure
+       in tile 1, 2 or 3 of the second block while the first drains
+     - tiles 1 and 2 pass (7 and 8 slices in 2 key tiles, 217 and 177
+       cycles); tile 3 not run
+     - see below
+
+On the third-copy tree the data condition holds ``(t, s)`` until ``(t-1,
+s)`` has reported ``oa_done``, which carries its output check, so
+``c3_out_check_prev`` cannot find its fault point there. With that condition
+the reader of a copy also reads it after the writer's commit in these jobs,
+so ``c3_*_working_double`` reach the committed-state end (UNCORRECTABLE), as
+the Fault manager section prescribes for committed words, and no top-level
+case reaches a working-copy double-bit error. In ``c3_seq_prev`` the flip
+came two cycles after the commit of the last slice of tile 3, on the issue
+of tile 5's first slice. The reload restarted at that slice, whose commit
+had not yet reached the commit record, so the re-run spanned tiles 3 to 5.
 
 Bit flips
 ~~~~~~~~~
