@@ -473,6 +473,12 @@ row-state copy), so that ``(t + 1, s)`` need only wait for ``(t - 1, s)``;
 it has not been built. The cause of the K-tile stalls (9.3%) has not been
 traced.
 
+The table has no column for the third state copy yet. On its integration
+tree the short runs stopped at two bound checkers (softmax and normalizer)
+that still allowed three row-state copies and drain banks, in the first
+job that reached bank 3. With both checkers corrected the runs have not
+been repeated, so no figure of that tree exists.
+
 With the sequencer pair's fills and drains released only after their
 comparison (Sequencer pair, Release queues), ``make top-perf`` gives 86.9%
 by the counters and 85.9% from doorbell to completion at ``d = 128``, and
