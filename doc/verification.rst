@@ -1130,7 +1130,8 @@ working copy.
 The cases were run with ``run_top.py --suite safety 'c3_*'`` (``make
 top-safety`` runs them with the rest) on two trees: the design before the
 third state copy (commit ``81b9a5f``) and the third-copy integration
-(commit ``34d4049``) with these cases merged. Lost cycles and the re-run are
+(commit ``34d4049``) with these cases and the two checker corrections
+below merged. Lost cycles and the re-run are
 those of the second run of each case:
 
 .. list-table::
@@ -1177,7 +1178,9 @@ those of the second run of each case:
        in tile 1, 2 or 3 of the second block while the first drains
      - tiles 1 and 2 pass (7 and 8 slices in 2 key tiles, 217 and 177
        cycles); tile 3 not run
-     - see below
+     - tile 1 fails its landing (the event at cycle 7,428 comes before the
+       first output beat); tiles 2 and 3 pass (10 slices in 2 key tiles,
+       163 and 154 cycles)
 
 On the third-copy tree the data condition holds ``(t, s)`` until ``(t-1,
 s)`` has reported ``oa_done``, which carries its output check, so
