@@ -277,6 +277,16 @@ all three are taken. Each set holds ``ksum`` and ``kabs`` for 128 columns and
 ``vsum`` and ``vabs`` for 16 keys, 288 FP32 values. The accumulators exist
 twice (copies A and B), and both copies take every unit in the same cycle.
 
+A set is cleared when its fill is planned and cleared again while the
+first K or V unit of the pass waits at the accumulators, since nothing of
+the pass is in flight yet. The set then holds nothing across the read
+latency. Without the second clear, an upset of a set during the 200 or so
+cycles before the first beat returned was found only by the finisher's
+comparison, and its refetch came so late that the sequencer waited for the
+tile. For example, a flip of ``kabs`` in copy B just after the tile is
+planned is now wiped before the tile's first unit is added. A flip after
+the first unit is still found by the comparison at the end of the pass.
+
 Every adder is ``rzf_rdma_add``, the rules of ``rzf_fp32_add`` in two
 stages. The first orders, aligns and adds the significands, and the second
 normalizes and rounds, so a sum is ready one cycle after its operands.

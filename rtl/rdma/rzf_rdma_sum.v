@@ -244,6 +244,7 @@ module rzf_rdma_sum #(
 
   // Sets
   reg [SETS-1:0] set_used;
+  reg [SETS-1:0] set_summing;
   reg [FILL_W-1:0] set_fill[0:SETS-1];
   reg [RZF_HEAD_W-1:0] set_kv_head[0:SETS-1];
   reg [BLOCK_W-1:0] set_block[0:SETS-1];
@@ -255,7 +256,11 @@ module rzf_rdma_sum #(
   reg [SET_W-1:0] refetch_set;
   reg [SETS-1:0] clear;
   reg [SETS-1:0] set_done;
+  reg [SETS-1:0] set_first;
   integer set;
+
+  wire sum_unit = unit_valid & unit_ready & ((unit_kind == KIND_K) | (unit_kind == KIND_V));
+  wire sum_offered = unit_valid & ((unit_kind == KIND_K) | (unit_kind == KIND_V));
 
   // A fill has at most one set, so the lookups are plain ORs
   always @(*) begin
@@ -278,8 +283,13 @@ module rzf_rdma_sum #(
       if (set_used[set] && set_fill[set] == refetch_fill) begin
         refetch_set = refetch_set | set[SET_W-1:0];
       end
+      // A set is cleared again while the first unit of its pass waits at
+      // the accumulators, which wipes an upset taken during the read
+      // latency. Nothing of the pass is in flight yet, so the clear can
+      // repeat while the unit waits.
+      set_first[set] = sum_offered & ~set_summing[set] & (unit_set == set[SET_W-1:0]);
       clear[set] = (alloc & (alloc_set == set[SET_W-1:0])) |
-          (plan_take & (plan_set == set[SET_W-1:0]));
+          (plan_take & (plan_set == set[SET_W-1:0])) | set_first[set];
       set_done[set] = done & set_used[set] & (set_fill[set] == done_fill);
     end
   end
@@ -288,15 +298,29 @@ module rzf_rdma_sum #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      set_used   <= {SETS{1'b0}};
-      plan_valid <= 1'b0;
-      plan_set   <= {SET_W{1'b0}};
+      set_used    <= {SETS{1'b0}};
+      set_summing <= {SETS{1'b0}};
+      plan_valid  <= 1'b0;
+      plan_set    <= {SET_W{1'b0}};
     end else if (eng_clear) begin
-      set_used   <= {SETS{1'b0}};
-      plan_valid <= 1'b0;
-      plan_set   <= {SET_W{1'b0}};
+      set_used    <= {SETS{1'b0}};
+      set_summing <= {SETS{1'b0}};
+      plan_valid  <= 1'b0;
+      plan_set    <= {SET_W{1'b0}};
     end else begin
       set_used <= set_used & ~set_done;
+
+      // Pass started: a unit has entered the set since its last clear at
+      // planning
+      for (set = 0; set < SETS; set = set + 1) begin
+        if ((alloc && alloc_set == set[SET_W-1:0]) ||
+            (plan_take && plan_set == set[SET_W-1:0])) begin
+          set_summing[set] <= 1'b0;
+        end else if (sum_unit && unit_set == set[SET_W-1:0]) begin
+          set_summing[set] <= 1'b1;
+        end
+      end
+
       if (alloc) begin
         set_used[alloc_set] <= 1'b1;
       end
@@ -324,7 +348,6 @@ module rzf_rdma_sum #(
   assign plan_tile = set_tile[plan_set];
 
   // Two copies of the accumulators
-  wire sum_unit = unit_valid & unit_ready & ((unit_kind == KIND_K) | (unit_kind == KIND_V));
   wire [SETS-1:0] busy_a;
   wire [SETS-1:0] busy_b;
   wire ready_a;
