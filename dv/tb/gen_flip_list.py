@@ -46,6 +46,10 @@ DEFAULT_PICKS = [
     ("seq_main_drain_head", r"^u_seq\.u_main_seq\.u_drain$", r"^drn_head$"),
     ("seq_main_fill_tile", r"^u_seq\.u_main_seq\.u_fill$", r"^fill_tile$"),
     ("seq_main_fill_buf", r"^u_seq\.u_main_seq\.u_fill$", r"^fill_buf$"),
+    ("tile_kabs_copy_b", r"^u_rdma\.g_sum\.u_sum\.u_copy_b$", r"^kabs$"),
+    ("tile_kabs_copy_a", r"^u_rdma\.g_sum\.u_sum\.u_copy_a$", r"^kabs$"),
+    ("tile_ksum_copy_b", r"^u_rdma\.g_sum\.u_sum\.u_copy_b$", r"^ksum$"),
+    ("seq_in_delay", r"^u_seq\.g_pair\.u_in_delay$", r"^delay_stage$"),
 ]
 
 
