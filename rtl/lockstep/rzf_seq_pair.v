@@ -938,7 +938,9 @@ module rzf_seq_pair #(
         cmt_halted,
         cmt_timeout,
         main_cmt_uncorrectable,
-        main_cmt_rec_corrected,
+        // A corrected record word is repaired inside its copy and changes
+        // nothing else, so it is reported but not compared
+        1'b0,
         cmt_head_valid,
         {RZF_SLOT_W + 1{cmt_head_valid}} & {cmt_head_slot, cmt_head_qbuf},
         cmt_replay_valid,
@@ -996,7 +998,7 @@ module rzf_seq_pair #(
         sh_cmt_halted,
         sh_cmt_timeout,
         sh_cmt_uncorrectable,
-        sh_cmt_rec_corrected,
+        1'b0,
         sh_cmt_head_valid,
         {RZF_SLOT_W + 1{sh_cmt_head_valid}} & {sh_cmt_head_slot, sh_cmt_head_qbuf},
         sh_cmt_replay_valid,
@@ -1187,7 +1189,7 @@ module rzf_seq_pair #(
       );
 
       assign cmt_uncorrectable = main_cmt_uncorrectable | rec_uncorrectable;
-      assign cmt_rec_corrected = main_cmt_rec_corrected | rec_corrected;
+      assign cmt_rec_corrected = main_cmt_rec_corrected | sh_cmt_rec_corrected | rec_corrected;
 
       // The record holds the running job once a checkpoint taken after its
       // job_start has been written
