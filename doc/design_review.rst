@@ -414,3 +414,32 @@ review.
        (Numerics, Tile checksums).
      - ``make model-stress`` (``ksum_flush``, ``vsum_flush``); model test
        ``test_ksum_flush_row``; top-level case ``score_ksum_flush``
+   * - 30
+     - A flip of a tile-sum accumulator (``ksum`` or ``kabs`` of copy A or
+       B) soon after its tile is planned sits in the set through the read
+       latency and is found only when the finisher compares the copies at
+       the end of the pass. The refetch then starts up to about 300 cycles
+       after the flip, and the sequencer may wait for the tile, so the
+       recovery reaches back further than the refetch itself.
+     - medium
+     - The set is cleared again while the first unit of the pass waits at
+       the accumulators, so an upset before the first unit is wiped (Read
+       DMA, Tile sums). A flip after the first unit is still refetched at
+       the end of the pass.
+     - ``rdma_fill``; top-level cases ``flip_tile_ksum_read_wait`` and
+       ``flip_tile_kabs_read_wait``,
+       ``flip_tile_kabs_unit`` and ``flip_tile_ksum``
+   * - 31
+     - A flip of the sequencer pair's input delay line in its ``rec_flip``
+       field (``u_in_delay.delay_stage[0]`` bit 528 after the 20th slice of
+       a 64 x 256 job) flips one bit of a shadow commit-record word for a
+       cycle. The shadow's SECDED corrects it and pulses
+       ``cmt_rec_corrected``, the main copy does not, and the comparator
+       starts a reload for a copy that has already repaired itself. A
+       single-bit upset of either copy's own record words does the same.
+     - medium
+     - A corrected record word is reported by the pair but no longer
+       compared. An uncorrectable word still differs on
+       ``cmt_uncorrectable`` and is still compared.
+     - ``seq_pair``, ``seq_reload``; top-level case
+       ``flip_seq_in_delay_rec`` (fails without the fix)

@@ -546,6 +546,13 @@ burst on every attempt while K/V tiles complete in between (DMA pairs page,
 Verification). In the first, the DMA must then go idle with the input still
 held and give no further report.
 
+At the top level (``make top-inject-hier``), ``flip_tile_ksum_read_wait``
+and ``flip_tile_kabs_read_wait`` flip an exponent bit of ``ksum`` in copy A
+or ``kabs`` in copy B while a planned tile waits for its first beat, and
+must end with no event and every output exact. ``flip_tile_kabs_unit``
+flips ``kabs`` in copy B while the tile's units arrive and must give one
+refetch.
+
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and
 no pair report.
