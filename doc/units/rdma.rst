@@ -282,8 +282,8 @@ first K or V unit of the pass waits at the accumulators, since nothing of
 the pass is in flight yet. The set then holds nothing across the read
 latency. Without the second clear, an upset of a set during the 200 or so
 cycles before the first beat returned was found only by the finisher's
-comparison, and its refetch came so late that the sequencer waited for the
-tile. For example, a flip of ``kabs`` in copy B just after the tile is
+comparison at the end of the pass, and the whole tile was fetched again
+that late. For example, a flip of ``kabs`` in copy B just after the tile is
 planned is now wiped before the tile's first unit is added. A flip after
 the first unit is still found by the comparison at the end of the pass.
 
