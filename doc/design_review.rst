@@ -427,7 +427,7 @@ review.
        DMA, Tile sums). A flip after the first unit is still refetched at
        the end of the pass.
      - ``rdma_fill``; top-level cases ``flip_tile_ksum_read_wait`` and
-       ``flip_tile_kabs_read_wait``,
+       ``flip_tile_kabs_read_wait`` (both refetch without the fix),
        ``flip_tile_kabs_unit`` and ``flip_tile_ksum``
    * - 31
      - A flip of the sequencer pair's input delay line in its ``rec_flip``
