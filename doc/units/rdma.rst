@@ -277,6 +277,16 @@ all three are taken. Each set holds ``ksum`` and ``kabs`` for 128 columns and
 ``vsum`` and ``vabs`` for 16 keys, 288 FP32 values. The accumulators exist
 twice (copies A and B), and both copies take every unit in the same cycle.
 
+A set is cleared when its fill is planned and cleared again while the
+first K or V unit of the pass waits at the accumulators, since nothing of
+the pass is in flight yet. The set then holds nothing across the read
+latency. Without the second clear, an upset of a set during the 200 or so
+cycles before the first beat returned was found only by the finisher's
+comparison at the end of the pass, and the whole tile was fetched again
+that late. For example, a flip of ``kabs`` in copy B just after the tile is
+planned is now wiped before the tile's first unit is added. A flip after
+the first unit is still found by the comparison at the end of the pass.
+
 Every adder is ``rzf_rdma_add``, the rules of ``rzf_fp32_add`` in two
 stages. The first orders, aligns and adds the significands, and the second
 normalizes and rounds, so a sum is ready one cycle after its operands.
@@ -535,6 +545,13 @@ shadow input held inverted must give ``rd_rec_fatal`` with the third
 burst on every attempt while K/V tiles complete in between (DMA pairs page,
 Verification). In the first, the DMA must then go idle with the input still
 held and give no further report.
+
+At the top level (``make top-inject-hier``), ``flip_tile_ksum_read_wait``
+and ``flip_tile_kabs_read_wait`` flip an exponent bit of ``ksum`` in copy A
+or ``kabs`` in copy B while a planned tile waits for its first beat, and
+must end with no event and every output exact. ``flip_tile_kabs_unit``
+flips ``kabs`` in copy B while the tile's units arrive and must give one
+refetch.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and
