@@ -46,6 +46,18 @@ DEFAULT_PICKS = [
     ("seq_main_drain_head", r"^u_seq\.u_main_seq\.u_drain$", r"^drn_head$"),
     ("seq_main_fill_tile", r"^u_seq\.u_main_seq\.u_fill$", r"^fill_tile$"),
     ("seq_main_fill_buf", r"^u_seq\.u_main_seq\.u_fill$", r"^fill_buf$"),
+    ("seq_pair_drain_wait_seen", r"^u_seq$", r"^g_pair\.drn_wait_seen$"),
+    ("seq_pair_record_drain_wait", r"^u_seq$", r"^g_pair\.rec_drn_wait$"),
+    ("seq_fill_release_count", r"^u_seq\.g_pair\.u_fill_release$", r"^rel_count$"),
+    ("seq_fill_release_passed", r"^u_seq\.g_pair\.u_fill_release$", r"^rel_passed$"),
+    ("seq_drain_release_count", r"^u_seq\.g_pair\.u_drn_release$", r"^rel_count$"),
+    ("seq_drain_release_due", r"^u_seq\.g_pair\.u_drn_release$", r"^rel_due$"),
+    ("spad_k_slot", r"^u_spad(\.u_rdpath)?$", r"^k_slot_s2$"),
+    ("spad_v_slot", r"^u_spad(\.u_rdpath)?$", r"^v_slot_s2$"),
+    ("score_bias_pair", r"^u_score\.g_bias\.u_bias$", r"^sa_br_pair$"),
+    ("out_o_write_addr", r"^u_out$", r"^o_wr_addr$"),
+    ("out_o_write_en", r"^u_out$", r"^o_wr_en$"),
+    ("out_ca_write_row", r"^u_out\.g_safety\.u_check$", r"^ca_wr_row$"),
 ]
 
 

@@ -536,6 +536,26 @@ module tb_rzf_top #(
     end
   end
 
+  // Request address of the burst outstanding on each read ID, for the last-beat trigger
+  logic [39:0] flip_ar_addr[16];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready) flip_ar_addr[m_axi_arid] <= m_axi_araddr;
+  end
+
+  // The data branch's R skid register: {ID one-hot, ID, resp, last, data}
+  localparam int R_WORD_LAST = 512;
+  localparam int R_WORD_ID = 515;
+
+  function automatic bit flip_r_last_in_window();
+    logic [534:0] word;
+    logic [3:0] id;
+    word = u_dut.u_rdma.u_rdata.u_r_skid.u_skid.skid_out_data;
+    id = word[R_WORD_ID+:4];
+    return u_dut.u_rdma.u_rdata.u_r_skid.u_skid.skid_out_valid && word[R_WORD_LAST] &&
+        64'(flip_ar_addr[id]) >= flip_burst_lo && 64'(flip_ar_addr[id]) < flip_burst_hi;
+  endfunction
+
   // Scratchpad word registers by port: Q buffer 0 bank 0, K/V slot 0 bank 0 and O bank 0 ECC
   // bank 0 (the bank numbers of the Scratchpad unit page)
   localparam int Q_WORD_BANK = 0;
@@ -566,6 +586,22 @@ module tb_rzf_top #(
       "sm_row":
       return unit == 0 ? u_dut.u_softmax.u_main.sm_valid[SM_M_NEW_STAGE] :
           u_dut.u_softmax.g_pair.u_shadow.sm_valid[SM_M_NEW_STAGE];
+      // The data branch's R skid holds the last beat of a burst requested inside
+      // [+flip_burst_lo, +flip_burst_hi)
+      "r_last": return flip_r_last_in_window();
+      "commit": return u_dut.cmt_valid;
+      // A granted K-port read of a bias pair (pairs 128 to 191)
+      "bias_read":
+      return u_dut.k_rd_en && u_dut.k_rd_gnt && int'(u_dut.k_rd_pair) >= 128 &&
+          int'(u_dut.k_rd_pair) < 192;
+      "o_write": return u_dut.u_out.o_wr_en;
+      "ca_write": return u_dut.u_out.g_safety.u_check.ca_wr_en;
+      // A fill request or drain command offered by the sequencer pair and not taken
+      "fill_wait": return u_dut.fill_valid && !u_dut.fill_ready;
+      "drain_wait": return u_dut.drn_valid && !u_dut.drn_ready;
+      // The same drain, with the drain release queue full behind it
+      "drain_full":
+      return u_dut.drn_valid && !u_dut.drn_ready && u_dut.u_seq.g_pair.u_drn_release.rel_count == 3'd5;
       default: return 1'b0;
     endcase
   endfunction
@@ -582,7 +618,9 @@ module tb_rzf_top #(
 
   function automatic bit flip_trigger_known(string name);
     case (name)
-      "q_read", "k_read", "v_read", "o_read", "n_read", "v_tree_s3", "sm_row", "kv_pair_write":
+      "q_read", "k_read", "v_read", "o_read", "n_read", "v_tree_s3", "sm_row", "kv_pair_write",
+          "r_last", "commit", "bias_read", "o_write", "ca_write", "fill_wait", "drain_wait",
+          "drain_full":
       return 1'b1;
       default: return 1'b0;
     endcase

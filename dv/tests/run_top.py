@@ -174,6 +174,9 @@ def flip_burst_window(case, kind):
     that tensor (+flip_burst_lo, +flip_burst_hi); no line of another tensor may lie inside it."""
     import top_flows
 
+    if kind == "descriptor":
+        low = case.ring_base
+        return {"flip_burst_lo": f"{low:x}", "flip_burst_hi": f"{low + (top_flows.DESC_BYTES << case.ring_log2):x}"}
     lines = top_flows.tensor_lines(case.jobs[case.safety.victim].desc)
     if not lines.get(kind):
         raise ValueError(f"the flip's job reads no {kind} lines")
