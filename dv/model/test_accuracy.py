@@ -28,16 +28,51 @@ def test_gaussian_accuracy(d):
     k = bf16(rng.standard_normal((1, keys, d)))
     v = bf16(rng.standard_normal((1, keys, d)))
     scale = int(np.float32(1.0 / np.sqrt(d)).view(np.uint32))
-    desc, memory, result = run(q, k, v, scale=scale)
+    desc, memory, result = run(q, k, v, scale=scale, lse=True)
     accuracy = f64.job_accuracy(desc.pack(), memory, result)
     print(
         f"d={d}: {accuracy['count']} outputs, worst error {accuracy['worst_ratio']:.3f} of the bound, "
-        f"{100 * accuracy['within_ulp']:.3f}% within one BF16 ulp of FP64"
+        f"{100 * accuracy['within_ulp']:.3f}% within one BF16 ulp of FP64, "
+        f"worst LSE error {accuracy['lse_worst_ratio']:.3f} of its bound"
     )
     assert result.status == rm.ST_OK
     assert result.check_failures == []
     assert accuracy["outside"] == 0
     assert accuracy["within_ulp"] >= 0.99
+    assert accuracy["lse_outside"] == 0
+
+
+@pytest.mark.parametrize("d", [32, 128])
+def test_lse_bound_long_causal_biased(d):
+    # Many key tiles, a causal mask with fully masked rows and a bias plane,
+    # with scores large enough that the score term of the bound counts
+    rng = np.random.default_rng(200 + d)
+    rows, keys = 64, 2048
+    q = bf16(rng.standard_normal((1, rows, d)) * 2)
+    k = bf16(rng.standard_normal((1, keys, d)) * 2)
+    v = bf16(rng.standard_normal((1, keys, d)))
+    bias = bf16(rng.standard_normal((1, rows, keys)) * 4)
+    scale = int(np.float32(1.0 / np.sqrt(d)).view(np.uint32))
+    desc = rm.Descriptor(scale=scale, lse=True, causal=True, causal_offset=-8)
+    memory = rm.layout_job(desc, q, k, v, bias=bias)
+    result = rm.run_job(desc.pack(), memory)
+    accuracy = f64.job_accuracy(desc.pack(), memory, result)
+    _, lse = rm.head_outputs(desc, result, 0)
+    reference, bound = f64.head_lse_reference(desc, memory, 0)
+    print(f"d={d}: worst LSE error {accuracy['lse_worst_ratio']:.3f} of its bound, "
+          f"bound {bound[np.isfinite(reference)].min():.3g} to {bound.max():.3g}")
+    assert result.status == rm.ST_OK
+    assert np.isneginf(reference[:8]).all() and (lse[:8] == 0xFF800000).all()
+    assert accuracy["lse_outside"] == 0
+
+
+def test_lse_bound_takes_one_ulp_and_refuses_a_masked_row():
+    reference = np.array([5.2, -np.inf])
+    bound = np.array([1e-5, 0.0])
+    lse = np.array([np.float32(5.2).view(np.uint32) + 4, 0xFF800000], dtype=np.uint32)
+    assert (f64.lse_ratio(lse, reference, bound) < 1).all()
+    lse[1] = np.float32(-100.0).view(np.uint32)
+    assert f64.lse_ratio(lse, reference, bound)[1] == np.inf
 
 
 def directed_case(order, out_fp32):
@@ -54,7 +89,8 @@ def directed_case(order, out_fp32):
     v[0, 1] = 1.0
     if order:
         k, v = k[:, ::-1], v[:, ::-1]
-    return run(bf16(q), bf16(k), bf16(v), scale=int(np.float32(0.125).view(np.uint32)), out_fp32=out_fp32)
+    return run(bf16(q), bf16(k), bf16(v), scale=int(np.float32(0.125).view(np.uint32)), out_fp32=out_fp32,
+               lse=True)
 
 
 @pytest.mark.parametrize("order", [0, 1])
@@ -68,6 +104,11 @@ def test_design_review_directed_case(order, out_fp32):
     print(f"directed case, key order {order}, FP32 output {out_fp32}: error {error.max():.6f}, bound {bound.max():.6f}")
     assert abs(bound.max() - 0.00131) < 0.00001
     assert (error <= bound).all()
+    _, lse = rm.head_outputs(desc, result, 0)
+    lse_expected, lse_bound = f64.head_lse_reference(desc, memory, 0)
+    ratio = f64.lse_ratio(lse, lse_expected, lse_bound)
+    print(f"LSE error {ratio.max():.3f} of its bound ({lse_bound.max():.3g})")
+    assert (ratio <= 1).all()
 
 
 def test_directed_case_with_bf16_probabilities_misses_the_bound():

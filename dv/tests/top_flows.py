@@ -162,6 +162,7 @@ class Outcome:
     cycles: int = 0
     ulp_share: float = None
     worst_ratio: float = None
+    lse_ratio: float = None
     perf_text: str = ""
     breakdown: list = field(default_factory=list)
     model_seconds: float = 0.0
@@ -176,6 +177,8 @@ class Outcome:
                  f"sim {self.sim_seconds:6.1f} s", f"model {self.model_seconds:5.1f} s"]
         if self.worst_ratio is not None:
             parts.append(f"error {self.worst_ratio:5.3f} of bound")
+        if self.lse_ratio is not None:
+            parts.append(f"LSE {self.lse_ratio:5.3f} of bound")
         if self.ulp_share is not None:
             parts.append(f"within 1 ulp {100 * self.ulp_share:5.1f}%")
         if self.perf_text:
@@ -1395,6 +1398,11 @@ def check_accuracy(case, job, run, outcome):
         outcome.fail(f"{job.name}: {accuracy['outside']} outputs outside 2^-8 of the weighted mean |V| "
                      f"(worst {accuracy['worst_ratio']:.2f} of the bound)")
     outcome.worst_ratio = max(outcome.worst_ratio or 0.0, accuracy["worst_ratio"])
+    if accuracy["lse_worst_ratio"] is not None:
+        if accuracy["lse_worst_ratio"] > 1.0:
+            outcome.fail(f"{job.name}: {accuracy['lse_outside']} log-sum-exp values outside their bound "
+                         f"(worst {accuracy['lse_worst_ratio']:.2f} of the bound)")
+        outcome.lse_ratio = max(outcome.lse_ratio or 0.0, accuracy["lse_worst_ratio"])
     if spec.data == "gauss" and not spec.pokes:
         share = accuracy["within_ulp"]
         outcome.ulp_share = share if outcome.ulp_share is None else min(outcome.ulp_share, share)
