@@ -60,8 +60,8 @@ ROWS = 16
 CHUNK = 16
 BLOCK_ROWS = 128
 
-# Outcome classes; the last four fail the campaign
-MASKED, WITHIN_BOUND, RECOVERED, CORRECTED = "masked", "masked within bound", "recovered", "corrected"
+# Outcome classes; the last four fail the campaign. A draw not injected is replaced by a reserve draw.
+MASKED, WITHIN_BOUND, RECOVERED, CORRECTED = "masked", "silent within bound", "recovered", "corrected"
 FATAL, ERROR_STATUS, NOT_INJECTED = "fatal or uncorrectable", "other error status", "not injected"
 SDC, CORRUPT_AFTER_EVENT = "silent corruption past the bound", "corrupt after event"
 HANG, UNCLASSIFIED = "hang", "unclassified"
@@ -78,6 +78,11 @@ HANG_MARGIN = 20000
 # A scratchpad injection lands on the next write of its word after the arm, which may never come;
 # such an attempt is replaced by the next one drawn for the same region
 SRAM_ATTEMPTS = 8
+
+# Reserve draws per kind, taken in order for draws that could not be injected
+FLOP_RESERVE_SHARE = 50
+SRAM_RESERVE_SHARE = 4
+RESERVE_MIN = 2
 
 
 def log(text):
@@ -173,23 +178,33 @@ def hier_config(drawn, cells, path):
     return sorted(blocks), sorted(on_path & set(hier_modules()))
 
 
-def draw_flops(flops, count, seed):
+def draw_flops(flops, count, seed, reserve=False, taken=()):
     """Flop bits drawn uniformly over every stored bit of the design, without repeats, each with the
-    fraction of the job after which it is flipped."""
-    rng = np.random.default_rng([seed, 0])
+    fraction of the job after which it is flipped. The reserve comes from a stream of its own on the
+    same seed and skips the bits of the main draw (taken)."""
+    rng = np.random.default_rng([seed, 2 if reserve else 0])
     widths = np.array([width for _, width in flops], dtype=np.int64)
     ends = np.cumsum(widths)
-    picks = rng.choice(int(ends[-1]), size=min(count, int(ends[-1])), replace=False)
+    taken = {(draw["flop"], draw["bit"]) for draw in taken}
+    picks = rng.choice(int(ends[-1]), size=min(count + len(taken), int(ends[-1])), replace=False)
     fractions = rng.random(len(picks))
     draws = []
-    for number, (bit_number, fraction) in enumerate(zip(picks, fractions)):
+    for bit_number, fraction in zip(picks, fractions):
         index = int(np.searchsorted(ends, bit_number, side="right"))
         first = int(ends[index] - widths[index])
         name, width = flops[index]
-        draw = {"kind": "flop", "id": f"F{number:04d}", "flop": name, "width": width,
+        if (name, int(bit_number) - first) in taken or len(draws) == count:
+            continue
+        draw = {"kind": "flop", "id": f"{'FR' if reserve else 'F'}{len(draws):04d}", "flop": name, "width": width,
                 "bit": int(bit_number) - first, "fraction": float(fraction)}
+        if reserve:
+            draw["reserve"] = True
         draws.append(dict(draw, signature=signature(draw)))
     return draws
+
+
+def reserve_count(count, share):
+    return max(RESERVE_MIN, -(-count // share)) if count else 0
 
 
 def job_words(desc):
@@ -222,10 +237,11 @@ def job_words(desc):
     return {region: sorted(found) for region, found in words.items()}
 
 
-def draw_srams(desc, count, seed):
+def draw_srams(desc, count, seed, reserve=False):
     """Single-bit scratchpad flips: a region, then for each of its attempts a word that the job writes,
-    one stored bit of it and the fraction of the job after which the injection is armed."""
-    rng = np.random.default_rng([seed, 1])
+    one stored bit of it and the fraction of the job after which the injection is armed. The reserve
+    comes from a stream of its own on the same seed."""
+    rng = np.random.default_rng([seed, 3 if reserve else 1])
     words = job_words(desc)
     regions = [region for region in (REGION_Q, REGION_KV, REGION_O, REGION_RS) if words[region]]
     draws = []
@@ -237,7 +253,10 @@ def draw_srams(desc, count, seed):
             bit = int(rng.integers(RS_WORD_BITS if region == REGION_RS else BANK_WORD_BITS))
             attempts.append({"word": word, "group": bit // GROUP_BITS, "mask": 1 << bit % GROUP_BITS,
                              "fraction": float(rng.random())})
-        draw = dict(attempts[0], kind="sram", id=f"S{number:04d}", region=region, attempts=attempts)
+        draw = dict(attempts[0], kind="sram", id=f"{'SR' if reserve else 'S'}{number:04d}", region=region,
+                    attempts=attempts)
+        if reserve:
+            draw["reserve"] = True
         draws.append(dict(draw, signature=signature(draw)))
     return draws
 
@@ -684,6 +703,11 @@ def classify(draw, case, run, baseline):
     fatal = run.fatal_cycle is not None or rm.FC_FATAL in result["events"] or status in FATAL_STATUSES
     fatal = fatal or rm.FC_UNCORRECTABLE in result["events"] or bool(alarm_lines)
 
+    unforced = [line for line in run.errors if "lies in a hierarchical block" in line]
+    if draw["kind"] == "flop" and unforced:
+        result["class"] = NOT_INJECTED
+        result["detail"] = "the build cannot force the flop"
+        return result
     if run.code is None or hang_lines or run.result is None and run.code == 0:
         result["class"] = HANG
         result["detail"] = hang_lines[0] if hang_lines else "no finish within the wall-clock limit"
@@ -693,8 +717,14 @@ def classify(draw, case, run, baseline):
         result["detail"] = (other_lines or [f"simulation exited {run.code} without a result"])[0]
         return result
     if draw["kind"] == "flop" and result["flip_cycle"] is None:
-        result["class"] = UNCLASSIFIED
-        result["detail"] = "the flip was never made"
+        # The job and the script ended before the flip's cycle came, which a run ended early by a
+        # fault cannot do because the flip is then already made
+        if status == job.expected.status and not run.events and run.code == 0:
+            result["class"] = NOT_INJECTED
+            result["detail"] = "the job ended before the flip's cycle"
+        else:
+            result["class"] = UNCLASSIFIED
+            result["detail"] = "the flip was never made"
         return result
     if fatal:
         result["class"] = FATAL
@@ -723,10 +753,15 @@ def classify(draw, case, run, baseline):
         if probe.worst_ratio is not None:
             result["bound_ratio"] = probe.worst_ratio
             result["detail"] += f"; worst output {probe.worst_ratio:.3f} of the accuracy bound"
-        # Only O elements have an accuracy bound; a wrong LSE or record byte, a missing or a stray byte
-        # is past it
-        bounded = (not stray and probe.worst_ratio is not None and probe.worst_ratio <= 1.0
-                   and all(element_at(job, addr)[0].startswith("O head") and addr in run.image for addr in differ))
+        if probe.lse_ratio is not None:
+            result["lse_bound_ratio"] = probe.lse_ratio
+            result["detail"] += f", worst LSE {probe.lse_ratio:.3f} of its bound"
+        # O elements and LSE values have bounds (Numerics); a record byte, a missing or a stray byte, or
+        # any byte of a job whose bounds cannot be measured is past them
+        within = probe.worst_ratio is not None and probe.worst_ratio <= 1.0 and (
+            probe.lse_ratio is None or probe.lse_ratio <= 1.0)
+        bounded = (not stray and within and all(element_at(job, addr)[0].startswith(("O head", "LSE head"))
+                                                and addr in run.image for addr in differ))
         if result["events"]:
             result["class"] = CORRUPT_AFTER_EVENT
         else:
@@ -838,10 +873,23 @@ def write_summary(path, arguments, templates, baselines, all_draws, all_results)
     draws, results = [draw for draw, _ in pairs], [result for _, result in pairs]
     build = ("hierarchical build, the blocks holding a drawn flop flattened" if arguments.hierarchical
              else "flattened build")
+    wanted = {"flop": arguments.flops, "sram": arguments.srams}
+    injected = {kind: sum(1 for draw, result in pairs if draw["kind"] == kind and result["class"] != NOT_INJECTED)
+                for kind in wanted}
+    replaced = [(draw, result) for draw, result in pairs if result["class"] == NOT_INJECTED]
+    complete = all(injected[kind] >= wanted[kind] for kind in wanted)
     lines = [f"Fault-injection campaign: seed {arguments.seed}, {arguments.flops} flop flips, "
              f"{arguments.srams} scratchpad flips, {build}",
-             f"Runs done: {len(draws)} of {len(all_draws)}"
-             + ("" if len(draws) == len(all_draws) else " (incomplete, which fails the campaign)"), ""]
+             f"Injected: {injected['flop']} of {arguments.flops} flop flips and {injected['sram']} of "
+             f"{arguments.srams} scratchpad flips in {len(pairs)} runs"
+             + ("" if complete else " (incomplete, which fails the campaign)"),
+             f"Draws replaced because they could not be injected: {len(replaced)}"]
+    reasons = {}
+    for draw, result in replaced:
+        reasons[(draw["kind"], result["detail"])] = reasons.get((draw["kind"], result["detail"]), 0) + 1
+    for (kind, reason), count in sorted(reasons.items()):
+        lines.append(f"  {count} {kind}: {reason}")
+    lines.append("")
     for kind, case in templates.items():
         spec = case.jobs[0].spec
         base = baselines.get(kind)
@@ -902,7 +950,7 @@ def write_summary(path, arguments, templates, baselines, all_draws, all_results)
                      f"{templates[draw['kind']].jobs[0].name}: {result['detail']}")
     bounded = [(draw, result) for draw, result in zip(draws, results) if result["class"] == WITHIN_BOUND]
     if bounded:
-        lines.append(f"Masked within the accuracy bound: {len(bounded)}")
+        lines.append(f"Silent differences within every bound (not misses): {len(bounded)}")
         for draw, result in bounded:
             lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}: {result['detail']}")
     errors = [(draw, result) for draw, result in zip(draws, results) if result["class"] == ERROR_STATUS]
@@ -921,10 +969,11 @@ def write_summary(path, arguments, templates, baselines, all_draws, all_results)
                          f"{sum(result.get('attempts', 1) for result in chosen)} attempts")
     not_injected = [draw for draw, result in zip(draws, results) if result["class"] == NOT_INJECTED]
     if not_injected:
-        lines.append(f"Scratchpad flips not made in any attempt (INJ_CTRL.ARM still set at the end): "
-                     f"{len(not_injected)}, last attempt shown")
+        lines.append(f"Draws not injected (a scratchpad flip with INJ_CTRL.ARM still set after every attempt, "
+                     f"last attempt shown): {len(not_injected)}")
         for draw in not_injected:
-            lines.append(f"  {draw['id']} {where_of(draw)} delay {draw['delay']}")
+            stand_in = f", replaced by {draw['replaced_by']}" if "replaced_by" in draw else ", no reserve left"
+            lines.append(f"  {draw['id']} {where_of(draw)} delay {draw.get('delay')}{stand_in}")
     scratch = path.with_name(path.name + ".part")
     scratch.write_text("\n".join(lines) + "\n")
     scratch.replace(path)
@@ -1019,6 +1068,10 @@ def main():
         templates = load_templates()
         flop_draws = draw_flops(flops, arguments.flops, arguments.seed)
         sram_draws = draw_srams(templates["sram"].jobs[0].desc, arguments.srams, arguments.seed)
+        flop_draws += draw_flops(flops, reserve_count(arguments.flops, FLOP_RESERVE_SHARE), arguments.seed,
+                                 reserve=True, taken=flop_draws)
+        sram_draws += draw_srams(templates["sram"].jobs[0].desc, reserve_count(arguments.srams, SRAM_RESERVE_SHARE),
+                                 arguments.seed, reserve=True)
         listed = {(draw["flop"], draw["width"]) for draw in flop_draws}
         for text in arguments.build_also:
             count, seed = (int(part) for part in text.split(":"))
@@ -1057,7 +1110,30 @@ def main():
     done = sum(1 for result in results if result is not None)
     if done:
         log(f"taking {done} runs from {stream}")
-    pending = [number for number in run_order(draws) if results[number] is None]
+    reserves = {kind: [number for number, draw in enumerate(draws) if draw["kind"] == kind and draw.get("reserve")]
+                for kind in ("flop", "sram")}
+
+    def replace(number):
+        """The next reserve draw of the same kind for a draw that was not injected, or None."""
+        queue = reserves[draws[number]["kind"]]
+        if not queue:
+            return None
+        draws[number]["replaced_by"] = draws[queue[0]]["id"]
+        draws[queue[0]]["stood_in"] = draws[number]["id"]
+        return queue.pop(0)
+
+    # Reserves stand in, in order, for the draws not injected so far, and again for those of their own
+    pending = [number for number in run_order([draw for draw in draws if not draw.get("reserve")])
+               if results[number] is None]
+    chain = [number for number in range(len(draws)) if not draws[number].get("reserve")]
+    while chain:
+        number = chain.pop(0)
+        if results[number] is not None and results[number]["class"] == NOT_INJECTED:
+            stand_in = replace(number)
+            if stand_in is not None:
+                chain.append(stand_in)
+                if results[stand_in] is None:
+                    pending.insert(0, stand_in)
     before = done
     start = time.monotonic()
     with open(stream, "w") as handle, concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
@@ -1086,21 +1162,30 @@ def main():
                                        "detail": f"could not run: {type(error).__name__}: {error}"}
                 done += 1
                 draw, result = draws[number], results[number]
-                log(f"[{done}/{len(draws)}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
+                log(f"[{done}/{arguments.flops + arguments.srams}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
                     f" {result['class']}" + (f" ({result['detail']})" if result["class"] in FAILING else "")
                     + (f" lost {result['lost']}" if result["events"] and result["lost"] is not None else ""))
+                if result["class"] == NOT_INJECTED:
+                    stand_in = replace(number)
+                    if stand_in is not None:
+                        pending.insert(0, stand_in)
+                        log(f"    replaced by {draws[stand_in]['id']}: {result['detail']}")
                 handle.write(json.dumps(dict(draw, **result)) + "\n")
                 handle.flush()
                 write_summary(summary, arguments, templates, baselines, draws, results)
             submit()
-    log(f"{done} runs, the last {len(draws) - len(pending) - before} in {time.monotonic() - start:.0f} s")
+    log(f"{done} runs, the last {done - before} in {time.monotonic() - start:.0f} s")
 
     with open(build_dir / f"results_seed{arguments.seed}.json", "w") as handle:
         json.dump([dict(draw, **result) for draw, result in zip(draws, results) if result is not None], handle)
     lines, failing = write_summary(summary, arguments, templates, baselines, draws, results)
     print("\n".join(lines))
     log(f"summary in {summary}")
-    missing = len(draws) - done
+    # A draw is made when it ran and was injected or stood in for by a reserve; a reserve counts only when used
+    needed = [number for number, draw in enumerate(draws) if not draw.get("reserve") or "stood_in" in draw]
+    missing = sum(1 for number in needed if results[number] is None)
+    missing += sum(1 for number in needed if results[number] is not None and results[number]["class"] == NOT_INJECTED
+                   and "replaced_by" not in draws[number])
     if missing:
         log(f"stopped at {arguments.stop_at} with {missing} of {len(draws)} runs not made")
     log(f"{done - failing} passed, {failing + missing} failed")
