@@ -280,6 +280,73 @@ Log2
    ``lg(l) = R32(LG * 2^-30)``. The fixed-point part is within ``2^-28``
    of ``log2 l``. ``LG`` is never negative because ``E >= 0``.
 
+Log-sum-exp bound
+-----------------
+
+The log-sum-exp of a row is measured against the FP64 reference on the same
+quantized inputs, as the output is, with ``lse_ref = ln sum_j exp(x_j)``
+over the row's unmasked keys and ``x_j = scale * (q . k_j) + b_j``. A row
+passes when::
+
+    |lse (-) lse_ref| <= 1.25 * (E_s + E_l + E_n)
+
+with ``u = 2^-24``, ``T`` the key tiles of the head, ``N`` the row's
+unmasked keys, ``A`` the largest ``sum_k |q_k K_jk|`` and ``X`` the largest
+``(|s_j * scale| + |b_j|) * log2(e)`` over them:
+
+========= ================================================ ==========================
+term      value                                            source
+========= ================================================ ==========================
+``E_s``   ``|scale| (d/8 + 14) u A + 8 ln2 u X``           scores and exponents
+``E_l``   ``2^-16 + (T + 1) 2^-22.9 + (6T + 4) u +         running sum ``l``
+          N 2^-126``
+``E_n``   ``ln2 2^-28 + u ln N + 3u |lse_ref|``            normalizer
+========= ================================================ ==========================
+
+A fully masked row must read ``-inf`` exactly. A job with a NaN or an
+infinity among its results has no bound, as for the output.
+
+The engine returns ``ln2 * (m + log2 l)``. The identity
+``log2 sum_j 2^y_j = m + log2 sum_j 2^(y_j - m)`` holds for every ``m``,
+so the running maximum adds no error of its own, and only the exponents,
+the exponentials and the last steps do:
+
+* Each score is within ``(d/8 + 14) u`` of its own ``sum_k |q_k K_jk|``
+  (dot4 truncation, rounding and partial sums, as in the Tolerance
+  derivation). The roundings of ``c`` (with that of ``LOG2E``) and of the
+  product add ``3u |s_j c|``, and with a bias the bias product adds
+  ``2u |b_j log2(e)|`` and the add ``u X``, so ``4u X`` covers them. A change of one exponent moves the
+  log-sum-exp by ``p_j`` times the change, so the largest change bounds it.
+* ``x (-) m`` rounds by ``u |x - m|``, which changes ``p`` by
+  ``ln2 u |x - m|`` relative, at most ``2 ln2 u X`` over the row. The
+  ``alpha`` subtractions telescope over the tiles to the same amount. With
+  the first item that gives ``E_s``.
+* ``P16`` rounds each ``p`` by ``2^-16`` relative, and each ``exp2`` is
+  within ``2^-22.9`` (Exp2, error budget), once for the ``p`` of a key and
+  once per tile for ``alpha``. ``sum16`` adds ``4u`` and the multiply and
+  add of step 8 ``2u`` per tile, and every ``p`` that flushes loses less
+  than ``2^-126`` of an ``l`` that is at least 1. A relative error ``e`` of
+  ``l`` moves ``ln l`` by ``e``, which gives ``E_l``.
+* The fixed-point ``log2`` is within ``2^-28``, its rounding within
+  ``u log2 l``, and the add and the multiply by ``LN2``, with the rounding
+  of the constant, within ``3u |lse|``. That is ``E_n``.
+
+Every term is first order. The largest relative error, that of ``l``,
+stays below ``2^-10`` up to 16,384 keys, so the second-order terms are far
+below the quarter that the factor 1.25 adds. For example, a row of 120 keys
+at ``d = 64`` has a bound of at least ``1.25 * 2^-16``, about ``1.9e-5``,
+so a log-sum-exp near 5.2 that moves by four ulps (``1.9e-6``) is within a
+tenth of it.
+
+``make model-test`` checks the bound on the model's runs in
+``test_accuracy``. The worst errors were 0.023 of the bound for the
+Gaussian job at ``d = 64`` and 0.017 at ``d = 128`` (256 rows, 1,024 keys),
+0.029 and 0.025 for a causal job with a bias plane and 2,048 keys at ``d``
+of 32 and 128, whose first eight rows are fully masked and read ``-inf``, and
+0.126 for the design review's directed row. The bound is loose because
+every term is taken at its worst. It is there to tell a rounding difference
+from a corruption, not to measure the engine's accuracy.
+
 Tables
 ------
 
@@ -403,19 +470,43 @@ Tolerance derivation
    1.8 (score check at ``d = 128``) and 3.5 (output check).
 
    Every flush to zero loses less than ``2^-126``, and that only for a value
-   just below ``2^-126``. An output row has at most ``6d + 8`` places where a
-   value can flush (five terms of each element, the chunk adds and the
-   checksum column), 776 at ``d = 128``, so its losses stay below
-   ``2^10 * 2^-126 = 2^-116``, the absolute term. A score row has more such
-   places, ``9.5d + 32`` by the same count (the dot4 results and partial sums
-   of its sixteen scores, ``sum16``, and the rounded products, dot4 results
-   and partial sums of ``cs``), which exceeds ``2^10`` from ``d = 112``. A
-   row that loses close to ``2^-126`` at every dot4 of every score loses
-   ``4d * 2^-126``, half the absolute term at ``d = 128``; the stress run
-   below builds exactly that row. We have not shown that the remaining
-   places can add losses of the same sign on top of it, so for ``d`` of 112
-   and 128 the absolute term rests on that construction and the stress run
-   rather than on the count.
+   just below ``2^-126``. The absolute term has to cover the sum of these
+   losses over one check, so we count the flushes that can happen together.
+   An output row has at most ``6d + 8`` places where a value can flush (five
+   terms of each element, the chunk adds and the checksum column), 776 at
+   ``d = 128``.
+
+   A score row has more places, but not all of them can flush in one row. In
+   a partial sum, step ``t`` adds ``T_t`` to ``acc``. If the dot4 result
+   ``T_t`` flushes, it is ``+0`` and the add is exact. If it does not, only
+   the add can flush. Each step therefore loses at most once, and the first
+   step of each partial sum, which adds to ``+0``, not at all. A score loses
+   at most ``d/4 + 1`` times (its ``d/4`` steps and the final add of the two
+   partial sums), and ``sum16`` at most 15 times. A step of ``cs`` has four
+   rounded products, a dot4 and an add. If all four products flush, the dot4
+   and the add are exact. If three flush, the dot4 returns the fourth product
+   exactly and only the add can lose. With two or fewer flushed products
+   either the dot4 or the add loses, not both. A step of ``cs`` loses at most
+   four times, and ``cs`` at most ``d + 1`` times with its final add. The
+   tolerance itself can lose once more, where ``ca (*) 2^-17`` flushes. In
+   all
+
+   ======================= ================== ============ ============
+   row                     places             ``d = 112``  ``d = 128``
+   ======================= ================== ============ ============
+   score (``ss``, ``cs``)  ``5d + 33``        593          673
+   output (``So``, ``Cx``) ``6d + 9``         681          777
+   ======================= ================== ============ ============
+
+   Both stay below ``2^10`` for every ``d`` up to 128 (the score row up to
+   ``d = 198``), so the losses stay below ``2^10 * 2^-126 = 2^-116``, the
+   absolute term, with no wider term needed. The flushes of ``ca`` lower the
+   tolerance by less than ``(d + 1) * 2^-143``, and the second-order terms of
+   the relative part are smaller still. Both fit in the 351 unused places of
+   the score count. Note that the score count only holds because a flushed
+   value is exactly zero. A fault-free row that loses close to ``2^-126`` at
+   every dot4 of every score loses ``4d * 2^-126``, and the stress run below
+   builds that row (``flush``).
 
 Non-finite values
    A Q row, or a K/V tile, is flagged when it holds a NaN or an infinity
@@ -564,13 +655,11 @@ and ``score_ksum_flush`` carry such rows. The model passes the two
 straddling rows and skips the row with the flushed key sum, so the testbench
 flow runs all three, and the design must raise no event in them.
 
-The flush count of the Tolerance derivation for a score row, ``9.5d + 32``,
-is right for the places it lists and exceeds ``2^10`` from ``d = 112``, so
-the absolute term rests on the stress run there. A further run of
-1,000,192 ``flush`` and ``flush_max`` checks at ``d`` of 112 and 128
-(``rzf_stress.py --scenarios flush,flush_max --head-dims 112,128``, seed 1)
-found no false alarm. Its worst margins were 0.467 for ``flush`` and 0.589
-for ``flush_max`` (``d = 128``). The output row's count, ``6d + 8``, leaves
+A run of 1,000,192 ``flush`` and ``flush_max`` checks at ``d`` of 112 and
+128 (``rzf_stress.py --scenarios flush,flush_max --head-dims 112,128``, seed
+1) found no false alarm. Its worst margins were 0.467 for ``flush`` and 0.589
+for ``flush_max`` (``d = 128``), inside what the flush count of the Tolerance
+derivation allows at ``d = 128`` (673 of 1,024 places). The output row's count, ``6d + 8``, leaves
 out the adds of ``vsum`` itself. A flush in one of them sets the V tile's
 flush flag, so such a row is skipped rather than covered by the absolute
 term. In ``vsum_flush`` every key's ``vsum`` flushes at ``d/2`` adds. The

@@ -176,11 +176,13 @@ A case then passes only if all of these hold:
   count, as they do for the active prefix);
 * every output of a job with finite results is within ``2^-8`` of the
   probability-weighted mean of ``|V|`` for its row, measured with the
-  model's FP64 reference.
+  model's FP64 reference;
+* every log-sum-exp of such a job is within the bound of Numerics
+  (Log-sum-exp bound), against the same reference.
 
 For Gaussian inputs the driver also prints the share of outputs within one
-BF16 ulp of the FP64 result, and for every checked job the worst error as a
-fraction of the bound. Each case prints one line, and the run closes with
+BF16 ulp of the FP64 result, and for every checked job the worst error of
+the outputs and of the log-sum-exp as a fraction of their bounds. Each case prints one line, and the run closes with
 ``N passed, M failed``.
 
 Running
@@ -1469,10 +1471,20 @@ before the doorbell with a random delay after the first slice issue, and it
 lands on the next write to that word. When that word is not written again
 after the delay, the run ends with ``INJ_CTRL.ARM`` still set and no flip
 was made. Such an attempt is replaced by the next one drawn for the same
-region (a new word, bit and delay), up to eight attempts per flip, and a
-flip that none of its attempts makes is counted as not injected. The
+region (a new word, bit and delay), up to eight attempts per flip. The
 summary gives the attempts per region, because they show which regions a
 random arm cycle can reach at all.
+
+``CAMPAIGN_FLOPS`` and ``CAMPAIGN_SRAMS`` count injected flips. A draw that
+cannot be injected is replaced by the next reserve draw of its kind, which
+the campaign draws on the same seed from a stream of its own (2% of the
+flop flips, at least two, and half the scratchpad flips, at least four).
+A scratchpad flip is replaced when none of its eight attempts was made, and
+a flop flip when the job ended before the flip's cycle or the build cannot
+force the flop (a flop inside a hierarchical block). The reserve flops are
+in the flip build with the drawn ones. The summary gives the number of
+replaced draws with their reasons, and a draw that no reserve is left for
+makes the campaign incomplete, which fails it.
 
 ===================== ======================================================
 job                   used for
@@ -1512,9 +1524,9 @@ Every run is put in exactly one class:
    * - masked
      - no event, and every output and record byte as the model
      - no
-   * - masked within bound
-     - no event, and only ``O`` elements differ, each within the accuracy
-       bound
+   * - silent within bound
+     - no event, and only ``O`` elements and log-sum-exp values differ, each
+       within its bound (printed, not a miss)
      - no
    * - corrected
      - class 1 events only, outputs exact
@@ -1531,12 +1543,13 @@ Every run is put in exactly one class:
        example)
      - no
    * - not injected
-     - no attempt of a scratchpad flip was made
+     - no attempt of a scratchpad flip was made, the job ended before a
+       flop flip's cycle, or the build cannot force the flop; the draw is
+       replaced
      - no
    * - silent corruption past the bound
-     - no event, and an ``O`` element beyond the accuracy bound, or an LSE
-       or record byte wrong, or a byte missing or written outside the
-       outputs
+     - no event, and an ``O`` element or a log-sum-exp beyond its bound, a
+       record byte wrong, or a byte missing or written outside the outputs
      - yes
    * - corrupt after event
      - the same, with an event
@@ -1553,15 +1566,16 @@ Every run is put in exactly one class:
 The record's ``CYCLES`` and ``RECOVERIES`` words and its ``RECOVERED`` and
 ``CORRECTED`` bits are left out of the comparison, because a recovered
 fault changes them legitimately. A flip in a low accumulator bit can move an
-output by less than the checksum tolerance. The accuracy bound is the one
-of the end-to-end checks (``2^-8`` of the probability-weighted mean of
-``|V|`` for the row, against the model's FP64 reference), and it applies to
-``O`` only. Numerics gives no bound for the log-sum-exp or the record, so
-we count any change there as past the bound, as we do for an ``O`` element
-of a job whose bound cannot be measured (a NaN or overflow job). Every run
-with a difference shows how far its worst output lies from the bound. A
-difference after a fault-collector event fails whatever its size, because a
-recovery writes the same bytes as the fault-free job.
+output by less than the checksum tolerance. The bounds are those of the
+end-to-end checks: ``2^-8`` of the probability-weighted mean of ``|V|`` for
+an ``O`` element, and Numerics (Log-sum-exp bound) for a log-sum-exp, both
+against the model's FP64 reference. The rest of the completion record has
+no bound and must match exactly, so any change there is past the bound, as
+is any byte of a job whose bounds cannot be measured (a NaN or overflow
+job). Every run with a difference shows how far its worst output and its
+worst log-sum-exp lie from their bounds. A difference after a
+fault-collector event fails whatever its size, because a recovery writes
+the same bytes as the fault-free job.
 
 Lost cycles are the run's ``CYCLES`` minus the fault-free job's ``CYCLES``
 on the same build, which can be negative. The fault-to-recovery distance in

@@ -80,9 +80,8 @@ HANG_MARGIN = 20000
 SRAM_ATTEMPTS = 8
 
 # Reserve draws per kind, taken in order for draws that could not be injected
-FLOP_RESERVE_SHARE = 50
-SRAM_RESERVE_SHARE = 4
-RESERVE_MIN = 2
+FLOP_RESERVE_SHARE, FLOP_RESERVE_MIN = 50, 2
+SRAM_RESERVE_SHARE, SRAM_RESERVE_MIN = 2, 4
 
 
 def log(text):
@@ -203,8 +202,8 @@ def draw_flops(flops, count, seed, reserve=False, taken=()):
     return draws
 
 
-def reserve_count(count, share):
-    return max(RESERVE_MIN, -(-count // share)) if count else 0
+def reserve_count(count, share, least):
+    return max(least, -(-count // share)) if count else 0
 
 
 def job_words(desc):
@@ -969,8 +968,7 @@ def write_summary(path, arguments, templates, baselines, all_draws, all_results)
                          f"{sum(result.get('attempts', 1) for result in chosen)} attempts")
     not_injected = [draw for draw, result in zip(draws, results) if result["class"] == NOT_INJECTED]
     if not_injected:
-        lines.append(f"Draws not injected (a scratchpad flip with INJ_CTRL.ARM still set after every attempt, "
-                     f"last attempt shown): {len(not_injected)}")
+        lines.append(f"Draws not injected: {len(not_injected)} (for a scratchpad flip the last attempt is shown)")
         for draw in not_injected:
             stand_in = f", replaced by {draw['replaced_by']}" if "replaced_by" in draw else ", no reserve left"
             lines.append(f"  {draw['id']} {where_of(draw)} delay {draw.get('delay')}{stand_in}")
@@ -1068,9 +1066,9 @@ def main():
         templates = load_templates()
         flop_draws = draw_flops(flops, arguments.flops, arguments.seed)
         sram_draws = draw_srams(templates["sram"].jobs[0].desc, arguments.srams, arguments.seed)
-        flop_draws += draw_flops(flops, reserve_count(arguments.flops, FLOP_RESERVE_SHARE), arguments.seed,
+        flop_draws += draw_flops(flops, reserve_count(arguments.flops, FLOP_RESERVE_SHARE, FLOP_RESERVE_MIN), arguments.seed,
                                  reserve=True, taken=flop_draws)
-        sram_draws += draw_srams(templates["sram"].jobs[0].desc, reserve_count(arguments.srams, SRAM_RESERVE_SHARE),
+        sram_draws += draw_srams(templates["sram"].jobs[0].desc, reserve_count(arguments.srams, SRAM_RESERVE_SHARE, SRAM_RESERVE_MIN),
                                  arguments.seed, reserve=True)
         listed = {(draw["flop"], draw["width"]) for draw in flop_draws}
         for text in arguments.build_also:
@@ -1123,9 +1121,10 @@ def main():
         return queue.pop(0)
 
     # Reserves stand in, in order, for the draws not injected so far, and again for those of their own
-    pending = [number for number in run_order([draw for draw in draws if not draw.get("reserve")])
-               if results[number] is None]
-    chain = [number for number in range(len(draws)) if not draws[number].get("reserve")]
+    main_draws = [number for number, draw in enumerate(draws) if not draw.get("reserve")]
+    pending = [main_draws[position] for position in run_order([draws[number] for number in main_draws])
+               if results[main_draws[position]] is None]
+    chain = list(main_draws)
     while chain:
         number = chain.pop(0)
         if results[number] is not None and results[number]["class"] == NOT_INJECTED:
@@ -1187,7 +1186,8 @@ def main():
     missing += sum(1 for number in needed if results[number] is not None and results[number]["class"] == NOT_INJECTED
                    and "replaced_by" not in draws[number])
     if missing:
-        log(f"stopped at {arguments.stop_at} with {missing} of {len(draws)} runs not made")
+        log(f"{missing} draws not made or not injected" + (f", stopped at {arguments.stop_at}" if arguments.stop_at
+                                                           else ", no reserve draw left"))
     log(f"{done - failing} passed, {failing + missing} failed")
     return 0 if failing == 0 and missing == 0 and draws else 1
 
