@@ -591,9 +591,8 @@ sums. The inputs rotate over every supported ``d`` and are:
   elements of ``2^100`` to ``2^126`` (``ksum_flush``).
 
 A run of ``make model-stress`` (seed 1) made 1,000,128 checks and found no
-false alarm. It took 248 s on a loaded machine, against 12 s for 100,000
-checks (``STRESS_CHECKS=100000``), because the long rows and the whole jobs
-come later in the run. Of them 69,730 were skipped for a tolerance that was not
+false alarm. It took 248 s on a loaded machine, against 12 s for a run of
+100,000 checks (``STRESS_CHECKS=100000``). Of them 69,730 were skipped for a tolerance that was not
 finite, all of them rows at the top of the exponent range, and 64,000 for a
 tile flush flag. A margin in parentheses is that of the comparisons that the
 flush flag skipped.
