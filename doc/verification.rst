@@ -1084,6 +1084,24 @@ The softmax cases wait for the stage valid of the stage that holds
 register can take a new value while that stage holds no row, and a flip
 there changes nothing.
 
+The cases of ``top_inject_holes.json`` use further triggers, each a
+condition the testbench sees in the flip cycle:
+
+=============== ===================================================================
+``flip_when``   the flip falls in a cycle in which
+=============== ===================================================================
+``r_last``      the data branch's R skid presents the last beat of a burst whose
+                request lies in the ``flip_burst`` window (a tensor, or
+                ``descriptor`` for the descriptor ring)
+``commit``      the main sequencer copy commits a slice (``cmt_valid``)
+``bias_read``   a K-port read of a bias pair is granted
+``o_write``     the output array writes an ``O`` word (``o_wr_en``)
+``ca_write``    the output check writes a ``{A, C}`` row (``ca_wr_en``)
+``fill_wait``   the sequencer pair offers a fill request that is not taken
+``drain_wait``  the sequencer pair offers a drain command that is not taken
+``drain_full``  the same, with the drain release queue full behind it
+=============== ===================================================================
+
 A flip into a register of a queue (an R skid, for example) breaks the
 content rule of that queue's bound checker until the entry leaves, which
 is the upset itself. Such a case sets ``+flip_quiet``, and every assertion
