@@ -850,6 +850,8 @@ def run_draw(simulator, draw, case, baseline, flip_index):
             break
     result["attempts"] = number + 1
     result["seconds"] = seconds
+    if result["class"] == NOT_INJECTED:
+        result["detail"] = f"the word was not written after any of {len(draw['attempts'])} arm delays"
     result["baseline_cycles"] = baseline["cycles"]
     return result
 
@@ -1161,7 +1163,7 @@ def main():
                                        "detail": f"could not run: {type(error).__name__}: {error}"}
                 done += 1
                 draw, result = draws[number], results[number]
-                log(f"[{done}/{arguments.flops + arguments.srams}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
+                log(f"[{done}] {draw['id']} {where_of(draw)} delay {draw.get('delay', '?')}:"
                     f" {result['class']}" + (f" ({result['detail']})" if result["class"] in FAILING else "")
                     + (f" lost {result['lost']}" if result["events"] and result["lost"] is not None else ""))
                 if result["class"] == NOT_INJECTED:
