@@ -1640,24 +1640,26 @@ become blocks of their own when every instance of them lies inside a
 block. On this tree's population the seed 1 draw holds one flop inside
 those blocks, ``F0006`` in an FP32 multiplier of the output checksum PE, so
 ``rzf_fp32_mul`` is flattened and the score and output PEs, the checksum
-score PE and the output row sum stay blocks. The classes, the
-failing rules and the summary are those of the full campaign.
+score PE and the output row sum stay blocks. Its two reserve flops
+(``FR0000``, a write-DMA address register, and ``FR0001``, a normalizer
+buffer word) lie outside them. The classes, the failing rules and the
+summary are those of the full campaign.
 
 =========== ==================================================================
 draw        flop and bit
 =========== ==================================================================
 ``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[18]``
-            bit 24
-``F0001``   ``u_score.u_drain.sa_bank_odd[1]`` bit 7395
-``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[11]`` bit 6
+            bit 15
+``F0001``   ``u_score.u_drain.sa_bank_odd[1]`` bit 7291
+``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[11]`` bit 8
 ``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[22]``
-            bit 45
-``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[15]``
-            bit 27
-``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[7]`` bit 365
-``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_group[3].g_lane[1].u_product.mul_prod_s2``
-            bit 10
-``F0007``   ``u_softmax.u_main.g_lane[7].u_sub.add_nan_s1`` bit 0
+            bit 34
+``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[14]``
+            bit 56
+``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[7]`` bit 363
+``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_group[3].g_lane[1].u_product.mul_prod_high_s1``
+            bit 34
+``F0007``   ``u_softmax.u_main.g_lane[6].u_exp2.exp2_tab_s2`` bit 25
 =========== ==================================================================
 
 The full campaign's flattened build also lists these eight flops
@@ -1678,31 +1680,32 @@ The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
 flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
 62 simulations in 2 to 7 minutes. The present draw has fewer flips because
 each run of the 128-query job is several times longer. On this tree
-(``make top-campaign-ci`` with ``RZF_BUILD_JOBS=2``) its build took 1,097 s
-on a machine loaded about three times over, and its 12 flips then ran in
-188 s with none failing:
+(``make top-campaign-ci`` with ``RZF_BUILD_JOBS=2``) its build took 323 s,
+and its 12 flips then ran in 14 runs in 125 s with none failing:
 
 ================= ======= ===================================================
 draws             runs    class
 ================= ======= ===================================================
-``F0000`` to      7       masked (the two normalizer buffer words of the
-``F0006``                 shadow copy, one of the main copy, the score
-                          drain's odd bank, a read tracker's destination in
+``F0000`` to      7       masked (three normalizer buffer words, the score
+``F0006``                 drain's odd bank, a read tracker's destination in
                           the checksum branch, a write-DMA FIFO entry and
                           a product register of the output checksum PE)
-``F0007``         1       recovered, class 4, 182 lost cycles, 0.81 key
-                          tiles (the NaN flag of an adder in a subtract
-                          lane of the main softmax copy)
-``S0000``,        2       corrected (O words), no lost cycles
-``S0003``
-``S0001``,        2       not injected: neither the Q word nor the K/V word
-``S0002``                 was written again after any of the eight arm
+``F0007``         1       recovered, 252 lost cycles, 1.07 key tiles (an
+                          exp2 table register of the main softmax copy)
+``S0000``,        3       corrected (two O words and a row-state word), no
+``S0003``,                lost cycles
+``SR0001``
+``SR0000``        1       corrected (a K/V word), no lost cycles
+``S0001``,        2       not injected and replaced by ``SR0000`` and
+``S0002``                 ``SR0001``: neither the Q word nor the K/V word
+                          was written again after any of the eight arm
                           delays drawn for it
 ================= ======= ===================================================
 
 No run was a silent corruption, a corruption after an event, a hang or
 unclassified, and the recovery lies within 1,200 lost cycles and two key
-tiles.
+tiles. The draw holds no silent difference, so the new class of silent
+differences within every bound has not yet been seen in a simulation.
 
 The last figures of the full campaign are of the earlier population, with
 plain flops only (269,724 bits), and of the 32-query flop job. That
