@@ -1428,6 +1428,75 @@ read DMA, which Verilator may inline, so part of this behaviour can come
 from the force reaching only some of that port's loads. The case is listed
 as failing.
 
+Hole cases
+~~~~~~~~~~
+
+``top_inject_holes.json`` holds one flip case for each place where
+reasoning about the design found a single upset that may escape or stall
+the recovery. Each case expects what the Faults and safety rules ask for
+every flip, a caught flip recovered bit-exact or an unchanged output, so a
+case fails where the hole is real. The picks are at the end of the flip
+list (``spad_k_slot``, ``score_bias_pair``, ``out_o_write_addr`` and the
+others), so the indices of the older cases are unchanged. The cases ran
+with ``make top-inject-hier INJECT_CASES='flip_hole_*'`` on this tree
+(build 315 s with ``RZF_BUILD_JOBS=2``, cases 15 to 580 s each):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - case
+     - flip
+     - outcome
+   * - ``flip_hole_r_last_k``
+     - R skid (data branch) bit 512, the last bit, on a K burst's last beat
+     - ``rd_par_err`` and a class 6 event, then no progress until the
+       testbench watchdog at 40,144 cycles: hole confirmed
+   * - ``flip_hole_r_last_descriptor``
+     - the same on the descriptor burst's last beat
+     - ``rd_par_err`` and a class 6 event, then no slice and no write until
+       the testbench watchdog: hole confirmed, the descriptor is not read
+       again
+   * - ``flip_hole_r_id_descriptor``
+     - R skid bit 515 (ID bit 0) on the descriptor's last beat
+     - ``rd_par_err``, a class 6 event, job bit-exact in 4,039 cycles: no
+       hole for this bit
+   * - ``flip_hole_r_id_k``
+     - R skid bit 515 on a K burst's last beat
+     - the read DMA's bound checker stopped the run 27 cycles after the
+       32-cycle quiet window (a fill done on a busy ID)
+   * - ``flip_hole_guard_window``
+     - ``o_wr_en`` two cycles after a commit of the main sequencer copy
+     - the output array's checker stopped the run in the flip cycle (an O
+       write out of order)
+   * - ``flip_hole_k_slot``, ``flip_hole_v_slot``
+     - ``k_slot_s2`` or ``v_slot_s2`` bit 0 in cycle 2 of a slot 0 read
+     - a class 2 (K) or class 3 (V) event and a bit-exact job: the slice
+       checks catch a word read from the wrong slot, no hole
+   * - ``flip_hole_bias_pair``
+     - ``sa_br_pair`` bit 0 in the cycle of a granted bias read
+     - no event, status OK, 156 output bytes wrong: hole confirmed
+   * - ``flip_hole_o_write_addr``, ``flip_hole_o_write_en``,
+       ``flip_hole_ca_write_row``
+     - ``o_wr_addr`` bit 0, ``o_wr_en`` or ``ca_wr_row`` bit 0 during a
+       write
+     - the output array's checker stopped each run in the flip cycle
+   * - the six release-queue and drain-wait cases
+     - ``drn_wait_seen``, ``rec_drn_wait``, ``rel_count``, ``rel_passed``
+       and ``rel_due`` while a command waits
+     - no fill or drain waited untaken with the memory's ready at 5%, so
+       no flip was made
+   * - ``flip_hole_drain_full_queue``
+     - ``drn_head`` of the main copy while a drain waits in a full release
+       queue
+     - the queue was never full behind a waiting drain, so no flip was made
+
+The cases stopped by a bound checker show where the invariant breaks, not
+the job's outcome. Those, and the release-queue cases with triggers that
+are met (a flip when the flop changes, or after a fixed delay), run again
+with a quiet window over the whole job, and until then they are
+unconfirmed. Every failing case is in the known-failure list.
+
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
