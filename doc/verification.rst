@@ -1818,7 +1818,10 @@ recovered is unmeasured.
    * - ``u_score.g_row[6].g_key[0].u_pe.u_acc.out_sum`` bit 13, cycle
        1,218, job ``campaign_flop.0`` (F0095)
      - LSE head 0 row 22 reads ``40a67bbf`` instead of ``40a67bc3``; every
-       ``O`` element is exact, so only the missing LSE bound puts it past
+       ``O`` element is exact. Four ulps near 5.2 are about a tenth of the
+       smallest log-sum-exp bound of such a job (Numerics, Log-sum-exp
+       bound), so by the present rules this run is a silent difference
+       within every bound. It was not run again.
 
 Planned cases
 ~~~~~~~~~~~~~
