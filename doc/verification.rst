@@ -1439,7 +1439,7 @@ case fails where the hole is real. The picks are at the end of the flip
 list (``spad_k_slot``, ``score_bias_pair``, ``out_o_write_addr`` and the
 others), so the indices of the older cases are unchanged. The cases ran
 with ``make top-inject-hier INJECT_CASES='flip_hole_*'`` on this tree
-(build 315 s with ``RZF_BUILD_JOBS=2``, cases 15 to 580 s each):
+(build 315 s with ``RZF_BUILD_JOBS=2``, cases 15 to 740 s each):
 
 .. list-table::
    :header-rows: 1
@@ -1463,12 +1463,13 @@ with ``make top-inject-hier INJECT_CASES='flip_hole_*'`` on this tree
        hole for this bit
    * - ``flip_hole_r_id_k``
      - R skid bit 515 on a K burst's last beat
-     - the read DMA's bound checker stopped the run 27 cycles after the
-       32-cycle quiet window (a fill done on a busy ID)
+     - the wrong burst ends (the read DMA's checker flags a fill done on a
+       busy ID), then no progress until the testbench watchdog: hole
+       confirmed
    * - ``flip_hole_guard_window``
      - ``o_wr_en`` two cycles after a commit of the main sequencer copy
-     - the output array's checker stopped the run in the flip cycle (an O
-       write out of order)
+     - a class 3 event and a bit-exact job: the guard does not refuse the
+       write, but the output check catches it
    * - ``flip_hole_k_slot``, ``flip_hole_v_slot``
      - ``k_slot_s2`` or ``v_slot_s2`` bit 0 in cycle 2 of a slot 0 read
      - a class 2 (K) or class 3 (V) event and a bit-exact job: the slice
@@ -1476,26 +1477,42 @@ with ``make top-inject-hier INJECT_CASES='flip_hole_*'`` on this tree
    * - ``flip_hole_bias_pair``
      - ``sa_br_pair`` bit 0 in the cycle of a granted bias read
      - no event, status OK, 156 output bytes wrong: hole confirmed
-   * - ``flip_hole_o_write_addr``, ``flip_hole_o_write_en``,
-       ``flip_hole_ca_write_row``
-     - ``o_wr_addr`` bit 0, ``o_wr_en`` or ``ca_wr_row`` bit 0 during a
-       write
-     - the output array's checker stopped each run in the flip cycle
-   * - the six release-queue and drain-wait cases
-     - ``drn_wait_seen``, ``rec_drn_wait``, ``rel_count``, ``rel_passed``
-       and ``rel_due`` while a command waits
-     - no fill or drain waited untaken with the memory's ready at 5%, so
-       no flip was made
+   * - ``flip_hole_o_write_addr``, ``flip_hole_o_write_en``
+     - ``o_wr_addr`` bit 0 or ``o_wr_en`` during an O write
+     - a class 3 event and a bit-exact job each, no hole
+   * - ``flip_hole_ca_write_row``
+     - ``ca_wr_row`` bit 0 during a CA write
+     - a class 7 (uncorrectable) event 119 cycles later, then a class 3
+       event; the run had not ended when this was written
+   * - ``flip_hole_fill_release_count``, ``flip_hole_drain_release_count``,
+       ``flip_hole_drain_release_due``
+     - ``rel_count`` or ``rel_due`` bit 0 in the cycle after it changed
+     - a class 4 event (control parity) and a bit-exact job, no hole
+   * - ``flip_hole_fill_release_passed``
+     - ``rel_passed`` of the fill queue
+     - the flop never changed after the fourth slice, so no flip was made
+   * - ``flip_hole_drain_wait_seen``, ``flip_hole_record_drain_wait``
+     - ``drn_wait_seen`` or ``rec_drn_wait`` bit 0, 200 cycles after the
+       fourth slice
+     - no event and a bit-exact job: a set flag only lowers ``seq_rld_ok``
+       until it clears, no hole at this cycle
    * - ``flip_hole_drain_full_queue``
      - ``drn_head`` of the main copy while a drain waits in a full release
        queue
-     - the queue was never full behind a waiting drain, so no flip was made
+     - the queue was never full behind a waiting drain (write channels
+       ready 5% of the time), so no flip was made
 
-The cases stopped by a bound checker show where the invariant breaks, not
-the job's outcome. Those, and the release-queue cases with triggers that
-are met (a flip when the flop changes, or after a fixed delay), run again
-with a quiet window over the whole job, and until then they are
-unconfirmed. Every failing case is in the known-failure list.
+The first run waited in the release-queue cases for a fill or drain
+offered and not taken, which never happened, and stopped five cases at a
+bound checker within the 32-cycle or no quiet window. The cases now flip
+the release-queue flops when they change and the drain-wait flags after a
+fixed delay, and the R skid and write cases keep assertions off for the
+rest of the job (``+flip_quiet`` of 40,000 cycles), so that the job's
+outcome shows. The table gives the second run for those cases.
+``flip_hole_guard_window`` failed there only because it asked for the
+guard's class 4 event. It now accepts any class of a caught fault, as the
+others do, and has not been run again. Every failing case is in the
+known-failure list.
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
