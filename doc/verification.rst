@@ -1482,8 +1482,9 @@ with ``make top-inject-hier INJECT_CASES='flip_hole_*'`` on this tree
      - a class 3 event and a bit-exact job each, no hole
    * - ``flip_hole_ca_write_row``
      - ``ca_wr_row`` bit 0 during a CA write
-     - a class 7 (uncorrectable) event 119 cycles later, then a class 3
-       event; the run had not ended when this was written
+     - two class 7 (uncorrectable) and two class 3 events from cycle
+       1,506 on, then no completion until the testbench watchdog: hole
+       confirmed
    * - ``flip_hole_fill_release_count``, ``flip_hole_drain_release_count``,
        ``flip_hole_drain_release_due``
      - ``rel_count`` or ``rel_due`` bit 0 in the cycle after it changed
