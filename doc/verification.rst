@@ -176,11 +176,13 @@ A case then passes only if all of these hold:
   count, as they do for the active prefix);
 * every output of a job with finite results is within ``2^-8`` of the
   probability-weighted mean of ``|V|`` for its row, measured with the
-  model's FP64 reference.
+  model's FP64 reference;
+* every log-sum-exp of such a job is within the bound of Numerics
+  (Log-sum-exp bound), against the same reference.
 
 For Gaussian inputs the driver also prints the share of outputs within one
-BF16 ulp of the FP64 result, and for every checked job the worst error as a
-fraction of the bound. Each case prints one line, and the run closes with
+BF16 ulp of the FP64 result, and for every checked job the worst error of
+the outputs and of the log-sum-exp as a fraction of their bounds. Each case prints one line, and the run closes with
 ``N passed, M failed``.
 
 Running
@@ -1229,6 +1231,24 @@ The softmax cases wait for the stage valid of the stage that holds
 register can take a new value while that stage holds no row, and a flip
 there changes nothing.
 
+The cases of ``top_inject_holes.json`` use further triggers, each a
+condition the testbench sees in the flip cycle:
+
+=============== ===================================================================
+``flip_when``   the flip falls in a cycle in which
+=============== ===================================================================
+``r_last``      the data branch's R skid presents the last beat of a burst whose
+                request lies in the ``flip_burst`` window (a tensor, or
+                ``descriptor`` for the descriptor ring)
+``commit``      the main sequencer copy commits a slice (``cmt_valid``)
+``bias_read``   a K-port read of a bias pair is granted
+``o_write``     the output array writes an ``O`` word (``o_wr_en``)
+``ca_write``    the output check writes a ``{A, C}`` row (``ca_wr_en``)
+``fill_wait``   the sequencer pair offers a fill request that is not taken
+``drain_wait``  the sequencer pair offers a drain command that is not taken
+``drain_full``  the same, with the drain release queue full behind it
+=============== ===================================================================
+
 A flip into a register of a queue (an R skid, for example) breaks the
 content rule of that queue's bound checker until the entry leaves, which
 is the upset itself. Such a case sets ``+flip_quiet``, and every assertion
@@ -1555,6 +1575,93 @@ read DMA, which Verilator may inline, so part of this behaviour can come
 from the force reaching only some of that port's loads. The case is listed
 as failing.
 
+Hole cases
+~~~~~~~~~~
+
+``top_inject_holes.json`` holds one flip case for each place where
+reasoning about the design found a single upset that may escape or stall
+the recovery. Each case expects what the Faults and safety rules ask for
+every flip, a caught flip recovered bit-exact or an unchanged output, so a
+case fails where the hole is real. The picks are at the end of the flip
+list (``spad_k_slot``, ``score_bias_pair``, ``out_o_write_addr`` and the
+others), so the indices of the older cases are unchanged. The cases ran
+with ``make top-inject-hier INJECT_CASES='flip_hole_*'`` on this tree
+(build 315 s with ``RZF_BUILD_JOBS=2``, cases 15 to 740 s each):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - case
+     - flip
+     - outcome
+   * - ``flip_hole_r_last_k``
+     - R skid (data branch) bit 512, the last bit, on a K burst's last beat
+     - ``rd_par_err`` and a class 6 event, then no progress until the
+       testbench watchdog at 40,144 cycles: hole confirmed
+   * - ``flip_hole_r_last_descriptor``
+     - the same on the descriptor burst's last beat
+     - ``rd_par_err`` and a class 6 event, then no slice and no write until
+       the testbench watchdog: hole confirmed, the descriptor is not read
+       again
+   * - ``flip_hole_r_id_descriptor``
+     - R skid bit 515 (ID bit 0) on the descriptor's last beat
+     - ``rd_par_err``, a class 6 event, job bit-exact in 4,039 cycles: no
+       hole for this bit
+   * - ``flip_hole_r_id_k``
+     - R skid bit 515 on a K burst's last beat
+     - the wrong burst ends (the read DMA's checker flags a fill done on a
+       busy ID), then no progress until the testbench watchdog: hole
+       confirmed
+   * - ``flip_hole_guard_window``
+     - ``o_wr_en`` two cycles after a commit of the main sequencer copy
+     - a class 3 event and a bit-exact job: the guard does not refuse the
+       write, but the output check catches it
+   * - ``flip_hole_k_slot``, ``flip_hole_v_slot``
+     - ``k_slot_s2`` or ``v_slot_s2`` bit 0 in cycle 2 of a slot 0 read
+     - a class 2 (K) or class 3 (V) event and a bit-exact job: the slice
+       checks catch a word read from the wrong slot, no hole
+   * - ``flip_hole_bias_pair``
+     - ``sa_br_pair`` bit 0 in the cycle of a granted bias read
+     - no event, status OK, 156 output bytes wrong: hole confirmed
+   * - ``flip_hole_o_write_addr``, ``flip_hole_o_write_en``
+     - ``o_wr_addr`` bit 0 or ``o_wr_en`` during an O write
+     - a class 3 event and a bit-exact job each, no hole
+   * - ``flip_hole_ca_write_row``
+     - ``ca_wr_row`` bit 0 during a CA write
+     - two class 7 (uncorrectable) and two class 3 events from cycle
+       1,506 on, then no completion until the testbench watchdog: hole
+       confirmed
+   * - ``flip_hole_fill_release_count``, ``flip_hole_drain_release_count``,
+       ``flip_hole_drain_release_due``
+     - ``rel_count`` or ``rel_due`` bit 0 in the cycle after it changed
+     - a class 4 event (control parity) and a bit-exact job, no hole
+   * - ``flip_hole_fill_release_passed``
+     - ``rel_passed`` of the fill queue
+     - the flop never changed after the fourth slice, so no flip was made
+   * - ``flip_hole_drain_wait_seen``, ``flip_hole_record_drain_wait``
+     - ``drn_wait_seen`` or ``rec_drn_wait`` bit 0, 200 cycles after the
+       fourth slice
+     - no event and a bit-exact job: a set flag only lowers ``seq_rld_ok``
+       until it clears, no hole at this cycle
+   * - ``flip_hole_drain_full_queue``
+     - ``drn_head`` of the main copy while a drain waits in a full release
+       queue
+     - the queue was never full behind a waiting drain (write channels
+       ready 5% of the time), so no flip was made
+
+The first run waited in the release-queue cases for a fill or drain
+offered and not taken, which never happened, and stopped five cases at a
+bound checker within the 32-cycle or no quiet window. The cases now flip
+the release-queue flops when they change and the drain-wait flags after a
+fixed delay, and the R skid and write cases keep assertions off for the
+rest of the job (``+flip_quiet`` of 40,000 cycles), so that the job's
+outcome shows. The table gives the second run for those cases.
+``flip_hole_guard_window`` failed there only because it asked for the
+guard's class 4 event. It now accepts any class of a caught fault, as the
+others do, and has not been run again. Every failing case is in the
+known-failure list.
+
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1616,10 +1723,20 @@ before the doorbell with a random delay after the first slice issue, and it
 lands on the next write to that word. When that word is not written again
 after the delay, the run ends with ``INJ_CTRL.ARM`` still set and no flip
 was made. Such an attempt is replaced by the next one drawn for the same
-region (a new word, bit and delay), up to eight attempts per flip, and a
-flip that none of its attempts makes is counted as not injected. The
+region (a new word, bit and delay), up to eight attempts per flip. The
 summary gives the attempts per region, because they show which regions a
 random arm cycle can reach at all.
+
+``CAMPAIGN_FLOPS`` and ``CAMPAIGN_SRAMS`` count injected flips. A draw that
+cannot be injected is replaced by the next reserve draw of its kind, which
+the campaign draws on the same seed from a stream of its own (2% of the
+flop flips, at least two, and half the scratchpad flips, at least four).
+A scratchpad flip is replaced when none of its eight attempts was made, and
+a flop flip when the job ended before the flip's cycle or the build cannot
+force the flop (a flop inside a hierarchical block). The reserve flops are
+in the flip build with the drawn ones. The summary gives the number of
+replaced draws with their reasons, and a draw that no reserve is left for
+makes the campaign incomplete, which fails it.
 
 ===================== ======================================================
 job                   used for
@@ -1659,9 +1776,9 @@ Every run is put in exactly one class:
    * - masked
      - no event, and every output and record byte as the model
      - no
-   * - masked within bound
-     - no event, and only ``O`` elements differ, each within the accuracy
-       bound
+   * - silent within bound
+     - no event, and only ``O`` elements and log-sum-exp values differ, each
+       within its bound (printed, not a miss)
      - no
    * - corrected
      - class 1 events only, outputs exact
@@ -1678,12 +1795,13 @@ Every run is put in exactly one class:
        example)
      - no
    * - not injected
-     - no attempt of a scratchpad flip was made
+     - no attempt of a scratchpad flip was made, the job ended before a
+       flop flip's cycle, or the build cannot force the flop; the draw is
+       replaced
      - no
    * - silent corruption past the bound
-     - no event, and an ``O`` element beyond the accuracy bound, or an LSE
-       or record byte wrong, or a byte missing or written outside the
-       outputs
+     - no event, and an ``O`` element or a log-sum-exp beyond its bound, a
+       record byte wrong, or a byte missing or written outside the outputs
      - yes
    * - corrupt after event
      - the same, with an event
@@ -1700,15 +1818,16 @@ Every run is put in exactly one class:
 The record's ``CYCLES`` and ``RECOVERIES`` words and its ``RECOVERED`` and
 ``CORRECTED`` bits are left out of the comparison, because a recovered
 fault changes them legitimately. A flip in a low accumulator bit can move an
-output by less than the checksum tolerance. The accuracy bound is the one
-of the end-to-end checks (``2^-8`` of the probability-weighted mean of
-``|V|`` for the row, against the model's FP64 reference), and it applies to
-``O`` only. Numerics gives no bound for the log-sum-exp or the record, so
-we count any change there as past the bound, as we do for an ``O`` element
-of a job whose bound cannot be measured (a NaN or overflow job). Every run
-with a difference shows how far its worst output lies from the bound. A
-difference after a fault-collector event fails whatever its size, because a
-recovery writes the same bytes as the fault-free job.
+output by less than the checksum tolerance. The bounds are those of the
+end-to-end checks: ``2^-8`` of the probability-weighted mean of ``|V|`` for
+an ``O`` element, and Numerics (Log-sum-exp bound) for a log-sum-exp, both
+against the model's FP64 reference. The rest of the completion record has
+no bound and must match exactly, so any change there is past the bound, as
+is any byte of a job whose bounds cannot be measured (a NaN or overflow
+job). Every run with a difference shows how far its worst output and its
+worst log-sum-exp lie from their bounds. A difference after a
+fault-collector event fails whatever its size, because a recovery writes
+the same bytes as the fault-free job.
 
 Lost cycles are the run's ``CYCLES`` minus the fault-free job's ``CYCLES``
 on the same build, which can be negative. The fault-to-recovery distance in
@@ -1755,24 +1874,26 @@ become blocks of their own when every instance of them lies inside a
 block. On this tree's population the seed 1 draw holds one flop inside
 those blocks, ``F0006`` in an FP32 multiplier of the output checksum PE, so
 ``rzf_fp32_mul`` is flattened and the score and output PEs, the checksum
-score PE and the output row sum stay blocks. The classes, the
-failing rules and the summary are those of the full campaign.
+score PE and the output row sum stay blocks. Its two reserve flops
+(``FR0000``, a write-DMA address register, and ``FR0001``, a normalizer
+buffer word) lie outside them. The classes, the failing rules and the
+summary are those of the full campaign.
 
 =========== ==================================================================
 draw        flop and bit
 =========== ==================================================================
 ``F0000``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[1].u_bank.u_model.model_mem[18]``
-            bit 24
-``F0001``   ``u_score.u_drain.sa_bank_odd[1]`` bit 7395
-``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[11]`` bit 6
+            bit 15
+``F0001``   ``u_score.u_drain.sa_bank_odd[1]`` bit 7291
+``F0002``   ``u_rdma.g_sum.u_sum.u_unpack.tk_dest[11]`` bit 8
 ``F0003``   ``u_norm.g_pair.u_shadow.u_buffer.g_buffer[1].g_bank[0].u_bank.u_model.model_mem[22]``
-            bit 45
-``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[15]``
-            bit 27
-``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[7]`` bit 365
-``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_group[3].g_lane[1].u_product.mul_prod_s2``
-            bit 10
-``F0007``   ``u_softmax.u_main.g_lane[7].u_sub.add_nan_s1`` bit 0
+            bit 34
+``F0004``   ``u_norm.g_pair.u_main.u_buffer.g_buffer[0].g_bank[0].u_bank.u_model.model_mem[14]``
+            bit 56
+``F0005``   ``u_wdma.g_pair.u_gate_fifo.u_fifo.fifo_mem[7]`` bit 363
+``F0006``   ``u_out.g_safety.u_cksum.u_pe.g_chain[0].g_group[3].g_lane[1].u_product.mul_prod_high_s1``
+            bit 34
+``F0007``   ``u_softmax.u_main.g_lane[6].u_exp2.exp2_tab_s2`` bit 25
 =========== ==================================================================
 
 The full campaign's flattened build also lists these eight flops
@@ -1793,31 +1914,32 @@ The earlier CI draw (24 flop flips outside the PE blocks and 8 scratchpad
 flips, on the 32-query job) built in 7 to 11 minutes and ran its 32 flips in
 62 simulations in 2 to 7 minutes. The present draw has fewer flips because
 each run of the 128-query job is several times longer. On this tree
-(``make top-campaign-ci`` with ``RZF_BUILD_JOBS=2``) its build took 1,097 s
-on a machine loaded about three times over, and its 12 flips then ran in
-188 s with none failing:
+(``make top-campaign-ci`` with ``RZF_BUILD_JOBS=2``) its build took 323 s,
+and its 12 flips then ran in 14 runs in 125 s with none failing:
 
 ================= ======= ===================================================
 draws             runs    class
 ================= ======= ===================================================
-``F0000`` to      7       masked (the two normalizer buffer words of the
-``F0006``                 shadow copy, one of the main copy, the score
-                          drain's odd bank, a read tracker's destination in
+``F0000`` to      7       masked (three normalizer buffer words, the score
+``F0006``                 drain's odd bank, a read tracker's destination in
                           the checksum branch, a write-DMA FIFO entry and
                           a product register of the output checksum PE)
-``F0007``         1       recovered, class 4, 182 lost cycles, 0.81 key
-                          tiles (the NaN flag of an adder in a subtract
-                          lane of the main softmax copy)
-``S0000``,        2       corrected (O words), no lost cycles
-``S0003``
-``S0001``,        2       not injected: neither the Q word nor the K/V word
-``S0002``                 was written again after any of the eight arm
+``F0007``         1       recovered, 252 lost cycles, 1.07 key tiles (an
+                          exp2 table register of the main softmax copy)
+``S0000``,        3       corrected (two O words and a row-state word), no
+``S0003``,                lost cycles
+``SR0001``
+``SR0000``        1       corrected (a K/V word), no lost cycles
+``S0001``,        2       not injected and replaced by ``SR0000`` and
+``S0002``                 ``SR0001``: neither the Q word nor the K/V word
+                          was written again after any of the eight arm
                           delays drawn for it
 ================= ======= ===================================================
 
 No run was a silent corruption, a corruption after an event, a hang or
 unclassified, and the recovery lies within 1,200 lost cycles and two key
-tiles.
+tiles. The draw holds no silent difference, so the new class of silent
+differences within every bound has not yet been seen in a simulation.
 
 The last figures of the full campaign are of the earlier population, with
 plain flops only (269,724 bits), and of the 32-query flop job. That
@@ -1861,7 +1983,10 @@ recovered is unmeasured.
    * - ``u_score.g_row[6].g_key[0].u_pe.u_acc.out_sum`` bit 13, cycle
        1,218, job ``campaign_flop.0`` (F0095)
      - LSE head 0 row 22 reads ``40a67bbf`` instead of ``40a67bc3``; every
-       ``O`` element is exact, so only the missing LSE bound puts it past
+       ``O`` element is exact. Four ulps near 5.2 are about a tenth of the
+       smallest log-sum-exp bound of such a job (Numerics, Log-sum-exp
+       bound), so by the present rules this run is a silent difference
+       within every bound. It was not run again.
 
 Planned cases
 ~~~~~~~~~~~~~
