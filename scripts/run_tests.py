@@ -75,10 +75,13 @@ def run_unit(args):
 
     # Build. Every generated file is compiled on its own instead of in one
     # concatenated file, so that a mutant's copy of the tree, which changes
-    # one module, finds the other files in ccache.
+    # one module, finds the other files in ccache. The fast-path files are
+    # compiled at -O1, as in the top-level builds: against Verilator's -Os it
+    # cut the spad_traffic build from 308 to 216 CPU seconds and its run from
+    # 32 to 19.
     build = [args.verilator, "--binary", "--timing", "--assert", "--x-initial", "unique",
              "--build-jobs", "1", "--output-groups", "0", "--Mdir", str(out_dir / "obj"),
-             "--top-module", args.top]
+             "--top-module", args.top, "-MAKEFLAGS", "OPT_FAST=-O1"]
     if args.coverage:
         build.append("--coverage-line")
     build += sources + shlex.split(args.extra)
