@@ -133,8 +133,14 @@ head slot and Q buffer with ``cmt_head_valid`` and the replay command with
 so an invalid replay or head field differs between the copies after reset.
 The levels (``seq_idle``, the buffer epochs, the stall events,
 ``rec_rd_data``, ``cmt_drain_room``, ``cmt_drains_idle``, ``cmt_halted``,
-``cmt_timeout``, ``cmt_uncorrectable``, ``cmt_rec_corrected``) are compared
-as they are.
+``cmt_timeout``, ``cmt_uncorrectable``) are compared as they are.
+
+``cmt_rec_corrected`` is the exception. A single-bit error in one copy's
+commit record is corrected inside that copy and changes nothing else, so
+its place in the compared vectors holds 0 and the pair's output ORs the
+pulses of both copies. Comparing it would start a reload for a copy that
+has already repaired itself. An uncorrectable record word still differs on
+``cmt_uncorrectable``.
 
 Reset and completion
 --------------------

@@ -233,42 +233,74 @@ target, or a weakness found by a test, a review or by reasoning.
   synthesis (the score clamp adds about four gate levels before the
   check's subtraction).
 - Throughput at d = 64 misses 75%: `top_perf_ci_d64` reaches 70.7% by the
-  counters and 69.0% from doorbell to completion (0.4 points less since
-  fills and drains wait four cycles for their comparison), and the full-size run of
+  counters and 69.0% from doorbell to completion, and the full-size run of
   `make top-perf-full` reached 76.4% and 74.6% on an earlier tree (not run
   again). The cycle accounting of `make top-perf` shows the cause: a slice
   takes 168.5 cycles on average from issue to commit, against the 128
   cycles that eight sub-blocks give it at d = 64, and the sub-block
   scoreboard holds the issue point in 19.2% of the cycles (Verification,
-  Cycle accounting). The architectural fix, a further copy of the state a
-  slice writes, has not been built. The cost of the two-stage tile-sum
-  adders has not been measured.
-- The full 2,000 + 500 campaign has been run only in part on the new population
-  (every stored bit that synthesizes to a flop, array elements included,
-  1,014,206 bits in 38,073 flops and array elements on this tree)
-  and the new busy flop job. Its flattened flip build could not be made:
-  the testbench's force and sample code for the 1,524 drawn flops ended up
-  in one coroutine of 18.7 MB of C++, which GCC had not compiled after 75
-  minutes (splitting the generated task into parts did not help, because
-  Verilator inlines the parts again). The campaign's flip list now forces
-  and samples its flops in processes of its own, one per 32 flops, woken
-  by an event, and the largest generated function of that build fell to
-  23,149 lines (Verilator's C++ step alone, 181 s). The CI draw gives the
-  same classes with it, and `flip_q_bank_word`, `flip_seq_fill_buf` and
-  `flip_tile_sum` pass on the hierarchical flip build, and the flattened
-  build of the full draw then compiled in 256 s on 8 jobs. A
-  first part of the campaign ran (659 of 2,500 runs, Measured results): it
-  found two silent differences (an LSE-only one of 1 ulp, for which
-  Numerics gives no bound, and a K operand register flip whose 97 changed
-  output bytes stay within 0.531 of the accuracy bound) and 6 of 157
-  recoveries that reach back more than two key tiles (flips of the read
-  DMA's tile-sum copies, whose refetch lands after later tiles, and of the
-  sequencer pair's input delay line). These misses have not been traced;
-  the rest of the campaign is resumable from its results file. An earlier
-  tree with the old population had given 529 of 2,500 runs, 2 silent
-  corruptions past the bound and a worst recovery of 1,921 cycles and 6.08
-  key tiles. Numerics gives no bound for LSE or the record, so the campaign
-  counts any difference there as past the bound.
+  Cycle accounting). The fix, a third copy of each sub-block's state with
+  a fourth O bank and a commit window of two key tiles, is not on this
+  tree. A first build of it took the copy rule out of the way (it held the
+  issue point in no cycle) but reached only 71.2% and 69.5%, because the
+  score array then waited for its next K tile in 21.7% of the cycles; one
+  of its recovery cases re-ran slices of three key tiles, because the tile
+  window counted a commit that the reload record did not yet hold. The
+  design-review cases of the third copy (`top_c3_*`, Verification, Safety
+  cases) are in the suite, and those that fail on this tree are listed in
+  `dv/known_failures.txt`: most find no fault point without the third
+  copy. The cost of the two-stage tile-sum adders has not been measured.
+- The short throughput cases at d = 80 and d = 112 reach less than the
+  d = 64 case (Measured results), which a user would not expect: the
+  score array waits for K/V slots or tile commands in 19 to 28% of their
+  cycles and for its K tile in about 15%, against 2% and 7% at d = 96.
+  This has not been traced.
+- The full 2,000 + 500 campaign has been run only in part (659 of 2,500
+  runs, on the previous tree, Measured results) and not at all on this
+  tree. The campaign now replaces a draw that cannot be injected (a flip
+  after the job's end, or on a bit the build cannot force) by a reserve
+  draw of the same seed and prints how many were replaced and why, and it
+  counts a silent difference within the output and log-sum-exp bounds
+  (Numerics, Log-sum-exp bound) as a class of its own, which is no miss.
+  The completion record must match exactly. The 659 earlier runs have not
+  been classified again against the new bound (their results are not
+  kept), so whether the 1-ulp LSE difference and the K operand flip of 97
+  bytes at 0.531 of the output bound fall in that class is not shown.
+- Of the six recoveries of those runs that reached back more than two key
+  tiles, two families have a flip case and a fix. A tile-sum set is now
+  cleared a second time while the first unit of its pass waits at the
+  accumulators, so a flip during the read latency is wiped instead of
+  causing a late refetch (`flip_tile_ksum_read_wait`,
+  `flip_tile_kabs_read_wait`). A single-bit error in one copy's commit
+  record, which that copy corrects by itself, no longer differs at the
+  sequencer pair's comparator and starts no reload (`flip_seq_in_delay_rec`;
+  Sequencer pair page). Both fail on the previous tree and pass on this one
+  (`make top-inject-hier`). The draws of these families among the 659
+  runs, run again alone on this tree, all stay within two key tiles (the
+  worst a `kabs` flip with 362 lost cycles over 1.71 tiles), and the six
+  misses as recorded did not reproduce from those draws. A tile-sum flip
+  after its pass's first unit is still found only at the end of the pass,
+  and its refetch waits behind the bursts of later tiles, so a flip late in
+  the data window may come near two tiles. The population still counts
+  the sequencer pair's delay-line injection field, whose 1,296 flops hold
+  a constant zero.
+- Flip cases of the holes listed by reasoning (`top_inject_holes.json`,
+  `make top-inject-hier`; the failing ones are listed): the last or ID bit
+  of a K burst's last beat changed on the data branch gives a class 6
+  event and then waits for the testbench's cycle watchdog, and on the
+  descriptor's last beat the descriptor is not read again
+  (`flip_hole_r_last_k`, `flip_hole_r_id_k`, `flip_hole_r_last_descriptor`).
+  A flip of the score array's bias-pair register in the cycle of a bias
+  read is caught by nothing and changes 156 output bytes
+  (`flip_hole_bias_pair`, silent corruption). A flip of the output check's
+  CA write row gives uncorrectable and output-check events and ends on the
+  watchdog (`flip_hole_ca_write_row`). Flips of the K and V slot selects,
+  of an O write's address and enables, of an O write in the guard's
+  four-cycle window, of the release queues' count and due flops and of
+  `drn_wait_seen` and `rec_drn_wait` at the chosen cycles were caught or
+  masked, bit-exact. The fill queue's `rel_passed` never changed and no
+  drain waited in a full release queue, so those two cases made no flip.
+  None of these holes is fixed on this tree.
 - Timing: the whole design has not been synthesized again since the last
   round (a run was started and stopped for lack of memory). The per-module
   timing of the earlier netlist gave a WNS of -3,533.8 ps; unit runs after
@@ -285,19 +317,30 @@ target, or a weakness found by a test, a review or by reasoning.
   PE, the output PE and the exp2 lane are routed (see Measured results; the
   output PE on its second run, at a lower placement density, after the
   first ended in detailed routing with its log lost; the exp2 lane on its
-  first, in 58 minutes of flow time). No control unit (commit, fault,
-  replay, jobq) and no scratchpad bank has been laid out; the bank has
-  been taken through floorplan by hand with both of its macros.
+  first, in 58 minutes of flow time). `syn/pnr/units.txt` also lists the
+  commit controller, replay unit, job queue, fault manager and a
+  scratchpad bank, the register file and the FP8 converter whole, and the
+  write DMA, the normalizer and the softmax module by module; none of
+  these has been routed. The softmax, the normalizer's scale stage and its
+  output buffer cannot be reduced, because their lane and buffer counts
+  are localparams, and the write DMA's top and address pair, the
+  normalizer's top, state stage and buffer and the softmax's top lie in no
+  run.
 - Gate level: the top-level step (`make gate-top`) has been run for the
   commit, fault, seq, jobq and regs netlists and for the score array with
-  one score PE netlist per PE, on the tree before this round's sequencer,
-  read DMA, release-queue and checksum changes. The output array with its
-  PE netlist has not been run, alone or beside the score array (both at
-  once are estimated at 12.7 GB, `make gate-pe-count`). Verilator 5.052 updates the output of the platform's
-  flop models in the same clock edge, so a flop fed by another flop takes
-  the new value early (`make gate-flops` shows it), and the top-level gate
-  build uses functional flop models of our own (`syn/gate/flops.v`); the
-  build refuses a netlist with a latch, clock gate or scan flop.
+  one score PE netlist per PE, on the tree before the latest sequencer,
+  read DMA, release-queue and checksum changes, and for the output array
+  with one output PE netlist per PE on this tree (`d32` and
+  `inj_out_check`, peak 6.4 GB; a first build was killed for lack of
+  memory while other builds held about 8 GB). The two arrays together have
+  not been run (estimated at 12.7 GB, `make gate-pe-count`). The write
+  DMA, normalizer and softmax netlists pass the reset-from-X check but
+  have not been run in the top level. Verilator 5.052 updates the output
+  of the platform's flop models in the same clock edge, so a flop fed by
+  another flop takes the new value early (`make gate-flops` shows it), and
+  the top-level gate build uses functional flop models of our own
+  (`syn/gate/flops.v`); the build refuses a netlist with a latch, clock
+  gate or scan flop.
 - The stale-epoch proof (`rdma_wr`) assumes three rules of the planners
   and the unpacker, which `rzf_rdma_wr_chk` asserts in simulation. The
   `out_alpha` proofs black-box the array datapaths and assume that P rows
