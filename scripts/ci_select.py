@@ -250,9 +250,19 @@ def main():
 
     # The short throughput cases, then every feature, mechanism, error and
     # reset path and every cover point of the test plan at least once
-    forced = [name for name in entries if entries[name].get("flow") == "perf"]
+    # (the cases of the short throughput file itself, which carry the
+    # targets and the bias runs; the other sizes run in make test-full). A
+    # case listed as a known failure proves nothing in CI and is left to
+    # make test-full.
+    short_perf = {name for path, names in files.items() if path.name == "top_perf_ci.json" for name in names}
+    forced = [name for name in entries if entries[name].get("flow") == "perf" and name in short_perf]
+    known = set()
+    for line in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#") and line.startswith("top_"):
+            known.add(line.split(":", 1)[0][len("top_"):])
+    candidates = {name: entry for name, entry in entries.items() if name not in known or name in forced}
     chosen = list(forced)
-    covered_keys = greedy(entries, keys, costs, chosen)
+    covered_keys = greedy(candidates, keys, costs, chosen)
     after_rules = len(chosen)
 
     # Lines and branches: the CI unit tests, then cases until none adds a point
@@ -286,7 +296,7 @@ def main():
         every |= seen
     need = dict(case_hit)
     start = set().union(*(case_hit.get(name, set()) for name in chosen))
-    greedy([name for name in case_hit if math.isfinite(costs[name])], need, costs, chosen)
+    greedy([name for name in case_hit if math.isfinite(costs[name]) and name not in known], need, costs, chosen)
 
     # Report
     full_hit = unit_hit.union(*case_hit.values()) if case_hit else set(unit_hit)

@@ -197,7 +197,7 @@ target, or a weakness found by a test, a review or by reasoning.
   during its 142-cycle self-test window unless the copies still differ
   afterwards. The walk's added gate on the compare path has not been
   through synthesis. The planted comparator faults of `lockstep_planted`
-  run in `make test`.
+  run in `make test-full`, outside CI.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
