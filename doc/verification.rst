@@ -2392,97 +2392,112 @@ tests that hit no line or branch that the rest of the CI set misses.
 of the CI set alone need a build folder in which ``make test-full`` has not
 run.
 
-On this tree the set was chosen from the baseline run (Figures) while that
-run was still going, from the 161 of 243 cases that had ended. The other
-82 cases got a cost from the size of their jobs (``ci-select --partial``)
-and counted for no line or branch. The set holds 82 cases, 4 of them on
-the ``lean`` build (all of its cases): the four throughput cases, 74 for
-the keys and 4 for lines and branches. With the unit tests of CI it reaches
-99.6% of the 7,011 lines and 99.3% of the 2,148 branches that these
-data hold, as many as all 161 cases with results, against 75.4%
-and 73.9% for the unit tests alone. The choice must be made again
-from a complete run.
+The set on this tree was chosen from a complete run of every case and
+unit test with coverage on the tree before this round's changes
+(``make -j4 COVERAGE=1 test`` while it still ran everything: 496 tests
+passed, 15,226 CPU seconds on four cores). The 13 cases added since had no
+result there. They got a cost from the size of their jobs
+(``ci-select --partial``) and counted for no line or branch. The set holds
+82 of 256 cases: the four cases of the short throughput file (the d = 64
+and d = 128 targets and their bias runs), 77 for the keys and 1 for lines
+and branches. With the unit tests of CI it reaches 99.8% of the 7,016 lines
+and 99.6% of the 2,150 branches that those data hold, the same as every
+case together, against 98.9% and 98.5% for the unit tests alone. Of the
+198 keys it reaches 196. The other two are the testbench's ``overlap_at``
+and ``arm_copy`` faults, which only cases listed as known failures use
+(Safety cases, Third state copy).
 
-Two unit tests run in ``make test-full`` only, ``seq_pair_single`` and
-``softmax_pair_bias``. Neither hits a line or branch that the rest of the
-CI set misses (``ci-select`` gives the same figures with them), no mutant
-row uses them, and they took 140 s and 81 s in the baseline run. Every
-other unit test stays in CI: it kills a mutant row, adds lines or branches
-of its own, is short, checks what coverage does not count (``regs_header``
-compares the software header with the RTL), or is the one unit test of its
-block left in CI (``softmax_pair``). Seventeen unit tests had not run when
-the set was chosen, so the figure for the unit tests alone is low.
+A case listed in ``dv/known_failures.txt`` is not chosen, because it proves
+nothing in CI, and the short throughput cases at d = 80, 96 and 112, which
+carry no target, run in ``make test-full``. ``top_perf_ci_d64`` is a listed
+failure and stays in the set with the other throughput cases.
+
+Three unit tests run in ``make test-full`` only: ``seq_pair_single`` and
+``softmax_pair_bias``, which hit no line or branch that the rest of the CI
+set misses and which no mutant row uses, and ``lockstep_planted``, which
+builds the comparator test against five deliberate test bugs (about 350
+CPU seconds) and leaves no coverage data. Every other unit test stays in
+CI: it kills a mutant row, adds lines or branches of its own, is short,
+checks what coverage does not count (``regs_header`` compares the software
+header with the RTL), or is the one unit test of its block left in CI
+(``softmax_pair``).
 
 Cases outside the CI set, which run in ``make test-full`` only:
 
-* top_directed.json (30 of 115 in the CI set): ``d32``, ``d48``, ``d64``,
+* top_directed.json (28 of 115 in the CI set): ``d32``, ``d48``, ``d64``,
   ``d128``, ``causal_off0``, ``causal_off_pos``, ``causal_off_m16``,
   ``causal_off_m128``, ``masked_rows``, ``key_padding``, ``query_ragged``,
   ``single_query_key``, ``group_g1``, ``group_g2``, ``group_g4``,
   ``group_g8``, ``nan_inputs``, ``underflow_v``, ``tiles_odd``,
   ``tiles_even``, ``tiles_odd_g2``, ``review_gauss_d64``,
-  ``review_gauss_d128``, ``nan_then_m16``, ``nan_then_m128``, ``out_fp32``,
-  ``no_lse``, ``layout_strided``, ``layout_strided_gap``,
-  ``layout_head_gap``, ``fp8_inputs``, ``fp8_k_only``, ``bias_shared``,
-  ``bias_heads``, ``ring_multi``, ``desc_d_40``, ``desc_d_16``,
-  ``desc_d_144``, ``desc_g_3``, ``desc_g_0``, ``desc_kv_heads_0``,
-  ``desc_len_q_0``, ``desc_len_k_0``, ``desc_flags_reserved_high``,
-  ``desc_flags_reserved_low``, ``desc_kv_heads_reserved``, ``desc_word31``,
+  ``review_gauss_d128``, ``nan_then_clean``, ``nan_then_m16``,
+  ``nan_then_m128``, ``out_fp32``, ``no_lse``, ``layout_strided``,
+  ``layout_strided_gap``, ``layout_head_gap``, ``fp8_inputs``,
+  ``fp8_k_only``, ``bias_shared``, ``bias_heads``, ``ring_multi``,
+  ``desc_d_40``, ``desc_d_16``, ``desc_d_144``, ``desc_g_3``, ``desc_g_0``,
+  ``desc_kv_heads_0``, ``desc_len_q_0``, ``desc_len_k_0``,
+  ``desc_flags_reserved_high``, ``desc_flags_reserved_low``,
+  ``desc_kv_heads_reserved``, ``desc_word31``,
   ``desc_address_high_reserved``, ``desc_q_base_align``,
   ``desc_v_base_align``, ``desc_o_base_align``, ``desc_q_row_stride_align``,
   ``desc_k_head_stride_align``, ``desc_v_row_stride_align``,
   ``desc_o_head_stride_align``, ``desc_lse_base_align``,
   ``desc_lse_head_stride_align``, ``desc_bias_base_align``,
   ``desc_bias_head_stride_align``, ``desc_completion_align``,
-  ``desc_q_row_stride_short``, ``desc_v_row_stride_short``,
-  ``lq900_lk1000``, ``random_0``, ``random_1``, ``random_2``, ``random_3``,
-  ``random_4``, ``random_5``, ``random_6``, ``random_7``, ``random_8``,
-  ``random_9``, ``random_10``, ``random_11``, ``bias_e4m3_all``,
-  ``bias_e4m3_kv_shared``, ``bias_heads_causal_blocks``,
+  ``desc_q_row_stride_short``, ``desc_k_row_stride_short``,
+  ``desc_v_row_stride_short``, ``lq900_lk1000``, ``random_0``, ``random_1``,
+  ``random_2``, ``random_3``, ``random_4``, ``random_5``, ``random_6``,
+  ``random_7``, ``random_8``, ``random_9``, ``random_10``, ``random_11``,
+  ``bias_e4m3_all``, ``bias_e4m3_kv_shared``, ``bias_heads_causal_blocks``,
   ``bias_shared_causal_blocks``, ``bias_heads_masked_rows``,
   ``bias_heads_g4``, ``bias_heads_g8_causal``, ``bias_tails_17``,
   ``bias_single_query_key``, ``bias_d128_tiles``
-* top_safety.json (29 of 52 in the CI set): ``causal_ragged_g2``,
+* top_safety.json (27 of 52 in the CI set): ``causal_ragged_g2``,
   ``causal_ragged_neg``, ``inj_last_tile_norm``, ``inj_drain_score_check``,
-  ``ls_seq_cmp_mid_tile``, ``ls_seq_cmp_commit``, ``ls_seq_cmp_fill``,
-  ``ls_seq_shadow_mid_tile``, ``ls_seq_shadow_commit``,
+  ``ls_seq_cmp_mid_tile``, ``ls_seq_cmp_commit``, ``ls_seq_cmp_drain``,
+  ``ls_seq_cmp_fill``, ``ls_seq_shadow_mid_tile``, ``ls_seq_shadow_commit``,
   ``ls_seq_shadow_drain``, ``ls_rdma_cmp_mid_tile``, ``ls_rdma_cmp_drain``,
   ``ls_rdma_cmp_fill``, ``ls_rdma_shadow_commit``, ``ls_rdma_shadow_drain``,
   ``ls_wdma_cmp_mid_tile``, ``ls_wdma_cmp_commit``,
   ``ls_wdma_shadow_commit``, ``ls_wdma_shadow_drain``,
-  ``ls_wdma_burst_half_once``, ``jq_desc_single``, ``inj_score_check_bias``,
-  ``inj_softmax_cmp_bias``
+  ``ls_wdma_burst_half_once``, ``jq_desc_single``, ``fatal_engine_reset``,
+  ``inj_score_check_bias``, ``inj_softmax_cmp_bias``
+* top_safety_copy3.json (1 of 10 in the CI set):
+  ``c3_softmax_prev_one_sub``, ``c3_softmax_prev_two_subs``,
+  ``c3_score_tile_last``, ``c3_o_working_double``, ``c3_rs_working_double``,
+  ``c3_out_check_prev``, ``c3_seq_prev``, ``c3_drain_bank0``,
+  ``c3_drain_bank2``
 * top_safety_escalation.json (1 of 5 in the CI set):
-  ``esc_sum_twice_score_fatal``, ``esc_sum_softmax_sum_fatal``,
+  ``esc_sum_twice_score_fatal``, ``esc_sum_seq_sum_fatal``,
   ``esc_three_kinds_three_tiles``, ``esc_three_kinds_softmax``
 * top_safety_numerics.json (0 of 3 in the CI set): ``score_sum_straddle``,
   ``score_sum_straddle_neg_bias``, ``score_ksum_flush``
-* top_safety_pairs.json (10 of 52 in the CI set):
-  ``ls_seq_main_flip_mid_tile``, ``ls_seq_main_flip_drain``,
+* top_safety_pairs.json (12 of 52 in the CI set):
+  ``ls_seq_main_flip_commit``, ``ls_seq_main_flip_drain``,
   ``ls_seq_main_flip_fill``, ``ls_seq_shadow_flip_mid_tile``,
   ``ls_seq_shadow_flip_drain``, ``ls_seq_shadow_flip_fill``,
-  ``ls_rdma_main_flip_mid_tile``, ``ls_rdma_main_flip_commit``,
-  ``ls_rdma_main_flip_drain``, ``ls_rdma_shadow_flip_mid_tile``,
+  ``ls_rdma_main_flip_mid_tile``, ``ls_rdma_main_flip_drain``,
+  ``ls_rdma_main_flip_fill``, ``ls_rdma_shadow_flip_commit``,
   ``ls_rdma_shadow_flip_drain``, ``ls_rdma_shadow_flip_fill``,
-  ``ls_wdma_main_flip_mid_tile``, ``ls_wdma_main_flip_drain``,
+  ``ls_wdma_main_flip_commit``, ``ls_wdma_main_flip_drain``,
   ``ls_wdma_main_flip_fill``, ``ls_wdma_shadow_flip_mid_tile``,
   ``ls_wdma_shadow_flip_drain``, ``ls_wdma_shadow_flip_fill``,
-  ``ls_softmax_main_flip_mid_tile``, ``ls_softmax_main_flip_drain``,
-  ``ls_softmax_main_flip_fill``, ``ls_softmax_shadow_flip_mid_tile``,
+  ``ls_softmax_main_flip_commit``, ``ls_softmax_main_flip_drain``,
+  ``ls_softmax_main_flip_fill``, ``ls_softmax_shadow_flip_commit``,
   ``ls_softmax_shadow_flip_drain``, ``ls_softmax_shadow_flip_fill``,
   ``ls_norm_main_flip_mid_tile``, ``ls_norm_main_flip_drain``,
   ``ls_norm_main_flip_fill``, ``ls_norm_shadow_flip_mid_tile``,
-  ``ls_norm_shadow_flip_drain``, ``ls_norm_shadow_flip_fill``,
-  ``ls_seq_three_fatal_reset``, ``ls_softmax_three_fatal_reset``,
-  ``ls_softmax_three_tiles``, ``ls_seq_late_long_cost``,
-  ``ls_seq_sweep_early``, ``ls_seq_sweep_mid_tile``,
-  ``ls_seq_sweep_commit``, ``ls_seq_sweep_before_drain``,
+  ``ls_norm_shadow_flip_commit``, ``ls_norm_shadow_flip_drain``,
+  ``ls_softmax_three_fatal_reset``, ``ls_softmax_three_tiles``,
+  ``ls_seq_late_long_cost``, ``ls_seq_sweep_early``,
+  ``ls_seq_sweep_mid_tile``, ``ls_seq_sweep_commit``,
   ``ls_seq_sweep_after_drain``, ``ls_seq_sweep_fill``,
   ``ls_seq_sweep_last_tile``, ``ls_seq_sweep_norm``
-* top_safety_seqcmp.json (2 of 4 in the CI set): ``seq_release_reuse``,
-  ``ls_seq_cmp_second_block``
+* top_safety_seqcmp.json (3 of 4 in the CI set): ``seq_release_reuse``
 * top_safety_seqpair.json (1 of 3 in the CI set): ``ls_seq_reload_long``,
   ``ls_seq_three_tiles``
+* top_perf_ci_dsweep.json (0 of 3 in the CI set): ``perf_ci_d80``,
+  ``perf_ci_d96``, ``perf_ci_d112``
 
 Lint and elaboration
 ~~~~~~~~~~~~~~~~~~~~
@@ -2499,54 +2514,37 @@ them elaborate every unit, and the score and output PE alone. Each array is
 flattened once per build, with its 256 PEs as black-box cells, and each PE
 once on its own. The top-level testbench is built once per configuration
 (``full`` with coverage, ``lean``, and the campaign draw's flip build), and
-the cases and the coverage figures share the ``full`` build.
+the cases and the coverage figures share the ``full`` build. Yosys's
+``check`` pass takes most of the elaboration of a build: 353 of the 507
+CPU seconds of the default build.
 
-Mutants
-~~~~~~~
+Unit builds and mutants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit build compiles every generated C++ file on its own
+(``--output-groups 0``) and the fast-path files at ``-O1``
+(``OPT_FAST``), as the top-level builds do; a test whose fragment gives its
+own optimization keeps it. Against Verilator's default ``-Os`` the
+``spad_traffic`` build fell from 308 to 216 CPU seconds and its simulation
+from 32 to 19.
 
 ``make mutants`` runs each row marked ``yes`` in a copy of the tree
-against the test of its ``test`` column (Mutant table). The copies share
-the ccache of the tree that started the run. A unit build, however, joins
-the generated C++ of the testbench into one fast-path and one slow-path
-file, which every mutant changes, so each copy compiles them in full and
-takes little more than the runtime library from the cache. In the last
-8-core run of ``.ci/run`` (3,044 s) the 64 rows took 1,291 s on four jobs,
-three quarters of the time of the tests.
+against the test of its ``test`` column (Mutant table). ``.ci/run`` runs it
+as ``make COVERAGE=1 mutants``, with the options of the test step, so every
+unchanged object of a row's test is already in the shared ccache, and a
+copy compiles only the generated files that hold the changed line. A
+``spad_traffic`` row took 64 CPU seconds this way against 269 with no
+cache, with 54 of its 55 compiles taken from the cache.
 
-Two settings would leave a copy one file to compile. Neither is in use on
-this tree, because no mutant run has been measured with them.
-
-* With ``--output-groups 0`` Verilator compiles each generated file on its
-  own. We verilated ``commit_order`` twice, once with row 13 applied, and
-  every generated file but one came out identical (1 of 10 files, and 1 of
-  19 with ``--output-split 3000``). The differing file holds the root
-  class's part with the changed line.
-* With ``make COVERAGE=1 mutants`` the copies are built with the options of
-  the test step, whose objects are then already in the cache, so the first
-  row of a test finds them too.
-
-The shortest test that kills each row has not been measured either. These
-rows have a shorter test that compiles their file, with the test times of
-the baseline run (coverage build, on a loaded machine). Each candidate must
-be run with ``make mutants MUTANT_IDS=...`` after the row's ``test`` column
-is changed, and kept only if it kills the row.
-
-=========================== ============================= ======================================
-rows                        test now                      shorter candidates
-=========================== ============================= ======================================
-25, 26, 54, 55              ``fault_mgr`` (48 s)          ``fault_mgr_pairs``,
-                                                          ``fault_mgr_nosafety`` (6 s each)
-56, 58                      ``seq_pair`` (225 s)          ``ls_release_flips`` (1 s),
-                                                          ``ls_release_clear`` (1 s),
-                                                          ``ls_release`` (7 s)
-3, 4, 74, 75, 78, 79        ``rdma_fill`` (242 s)         ``rdma_fill_min`` (76 s)
-47                          ``spad_traffic`` (400 s)      ``prim_ecc_bank`` (91 s)
-5, 6, 48                    ``spad_traffic`` (400 s)      ``spad_traffic_nosafety`` (229 s)
-13                          ``commit_order`` (70 s)       ``commit_order_plain`` (35 s)
-28                          ``lockstep`` (194 s)          ``softmax_pair`` (84 s),
-                                                          ``seq_reload`` (93 s)
-=========================== ============================= ======================================
-
+Each row runs against the shortest unit test that was shown to kill it.
+These rows were moved to a shorter test, each run with
+``make COVERAGE=1 mutants MUTANT_IDS=...`` and killed there: 3, 4 and 40
+(``rdma_fill_min``), 5, 6 and 48 (``spad_traffic_nosafety``), 13
+(``commit_order_plain``), 26 (``fault_mgr_pairs``), 28 (``softmax_pair``),
+47 (``prim_ecc_bank``), 56 and 58 (``ls_release_flips``). The same runs
+left rows 25, 54 and 55 alive on ``fault_mgr_pairs`` and rows 74, 75, 78
+and 79 alive on ``rdma_fill_min``, so those keep ``fault_mgr`` and
+``rdma_fill``.
 
 Run order
 ~~~~~~~~~
@@ -2569,76 +2567,14 @@ step                                      8 cores                    2 cores
 
 On two cores the background chain takes a third job, so both cores stay
 busy while a testbench build is in its single-threaded Verilator phase or
-the last tests of a step run alone. Run one after another, the steps would
-each end with one core idle, and the run would be longer by those tails.
-The cost of the third job is memory: the elaboration of a whole build
-(about 4 GB) can run beside two compile jobs of a testbench build.
+the last tests of a step run alone. The cost of the third job is memory:
+the elaboration of a whole build (about 4.9 GB) can run beside two compile
+jobs of a testbench build.
 
 Figures
 ~~~~~~~
 
-No piece of this tree was measured alone with ``/usr/bin/time -v``. The
-figures of this tree come from the baseline run, ``make -j4 COVERAGE=1
-test`` on four cores of the shared project machine while other work kept
-its load at 13 to 23, before the CI set existed, so it ran every case. Its
-times are wall-clock seconds, and a simulation got about a third of a core,
-so they are roughly three times the CPU seconds. They serve to compare
-cases with each other.
-
-=================================================== ==============================
-piece (baseline run, wall-clock)                    seconds
-=================================================== ==============================
-``lean`` testbench build                            169
-``full`` testbench build with coverage              804
-campaign draw's flip build                          1,104
-unit tests with a result (45 of 57), with builds    3,837 in all (``spad_traffic``
-                                                    400, ``norm_pair`` 346,
-                                                    ``rdma_fill`` 242)
-top-level cases with a result (162 of 243)          8,268 of simulation and model
-                                                    in all, 2,860 of it for the 57
-                                                    of them in the CI set
-=================================================== ==============================
-
-ci-select saw one case fewer than the table counts.
-
-The CPU seconds of the earlier tree, measured one piece at a time, are the
-basis of the estimate: a whole top linted in about 170 CPU seconds, 15 CPU
-seconds for a small top-level case with its model and driver, 120 for the
-proofs, and the estimates of that tree for the unit tests (3,200), the
-three testbench builds (2,800), elaboration (700) and the campaign draw
-(750). The last 8-core run of ``.ci/run`` gives the mutants: 1,291 s on four
-jobs, at most 5,160 CPU seconds.
-
-=================================================== ==============================
-piece                                               CPU seconds (estimate)
-=================================================== ==============================
-lint of 67 tops (2,100 less six lints of the top)   1,080
-elaboration                                         700
-formal proofs                                       120
-unit tests, 55 of them                              3,100
-three testbench builds                              2,800
-top-level cases of the CI set, 82                   1,570 (15 each, the four
-                                                    throughput cases 100 each)
-campaign draw                                       750
-coverage report                                     30
-total without the mutants                           10,150
-mutants, 64 rows                                    at most 5,160
-=================================================== ==============================
-
-On two cores, with both kept busy, 10,150 CPU seconds take about 85
-minutes, and the mutants add up to 43 more. The 100-minute budget is
-therefore met only when the mutants drop below about 1,850 CPU seconds,
-and the 70 minutes aimed at for margin are not reached on this basis
-without cuts in the unit tests or the builds. On eight cores the longest
-path is the ``full`` build with coverage (about 900 CPU seconds, some 5
-minutes on four compile jobs) followed by the CI cases on six jobs (about
-5 minutes) and the mutants (22 minutes on four jobs as in the
-last run, less with the settings above), while lint, elaboration and
-the proofs (about 1,900 CPU seconds) end within 16 minutes on their two
-jobs.
-
-``.ci/run`` as a whole has not been measured on this tree: not measured on
-this tree on 8 cores, not measured on this tree on 2 cores.
+RUN_FIGURES_PLACEHOLDER
 
 Synthesis and timing
 --------------------

@@ -65,7 +65,7 @@ page per unit in `doc/units/`.
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
-| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a fixed draw of 12 on a hierarchical flip build runs in CI | built; 659 of the 2,500 runs made (Known issues), CI draw |
+| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a draw that cannot be injected is replaced by a reserve draw of the same seed, and each run is classified against the output and log-sum-exp bounds; a fixed draw of 12 on a hierarchical flip build runs in CI | built; 659 of the 2,500 runs made on the previous tree (Known issues), CI draw |
 
 ## Measured results
 
@@ -81,6 +81,7 @@ checksum columns, the output check and all five lockstep pairs.
 | steady-state throughput, d = 128, short CI case | 86.9% / 85.9% | 85% | `make top-perf` (also in `make test`) |
 | the same at d = 64 | 70.7% / 69.0% (missed) | 75% | `make top-perf` (also in `make test`) |
 | the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.0% / 85.0%, 62.7% / 61.1% | none | `make top-perf` (also in `make test`) |
+| the same short case at d = 80, 96 and 112 (one K/V head, G = 2, 256 x 512), counters / doorbell to completion | 58.8% / 57.7%, 85.1% / 83.8%, 58.5% / 57.7% (d = 80 and d = 112 below the d = 64 figure, Known issues) | none given; no d between 64 and 128 below the d = 64 figure | `make top-perf` (also in `make test-full`) |
 | d = 64 short case: mean and largest cycles from a slice's issue to its commit, against the 128 cycles of eight slice periods; share of cycles the sub-block scoreboard holds the issue point | 168.5 and 222; 19.2% | none | `make top-perf` (cycle accounting) |
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
@@ -91,7 +92,7 @@ checksum columns, the output check and all five lockstep pairs.
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test-full` (`top_ls_seq_*`) |
 | fault-injection campaign on this tree's population and busy flop job, seed 1, flattened flip build (built in 256 s), stopped after 659 of 2,500 runs (527 flop, 132 scratchpad flips): masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 480 / 93 / 64 / 22 / 2 (one a 1-ulp LSE difference, `u_score.g_row[4].g_key[2].u_pe.u_dot4.dot_sig_s1`; one a K operand register flip, `u_score.u_kregs.sa_kreg`, 97 output bytes within 0.531 of the accuracy bound); 637 cycles and 2.57 tiles; 6 of 157 (four tile-sum flops `u_rdma.g_sum.u_sum.u_copy_a/b.ksum`, `kabs`, two `u_seq.g_pair.u_in_delay.delay_stage`) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=19:38` |
-| CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build, on this tree's population of 1,014,206 bits: masked / corrected / recovered / not injected / silent corruption; the recovery's lost cycles and key tiles | 7 / 2 / 1 / 2 / 0; 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
+| CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / silent within the bounds / silent past a bound, and the draws that could not be injected and were replaced by reserve draws; the worst recovery's lost cycles and key tiles | 6 / 4 / 2 / 0 / 0, 2 replaced (two scratchpad words not written after any of eight arm delays); 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
@@ -100,7 +101,7 @@ checksum columns, the output check and all five lockstep pairs.
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
 | the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
 | the same for the exp2 lane, first run | 25,594, 0, +188.1 / +40.8 ps (WC), +895.6 / +49.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=exp2` |
-| gate level: seven units synthesized alone come out of reset from X in Icarus; each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB) | 7 of 7; every case of every unit bit-exact (on the tree before this round's sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
+| gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit, fault and seq on an earlier tree; jobq, regs, both PEs, the write DMA, the normalizer and the softmax on this one); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (the control units and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
