@@ -443,3 +443,37 @@ review.
        ``cmt_uncorrectable`` and is still compared.
      - ``seq_pair``, ``seq_reload``; top-level case
        ``flip_seq_in_delay_rec`` (fails without the fix)
+   * - 32
+     - The last or ID bit of a K burst's last beat changed on the data
+       branch's R skid. The two branches' comparison raises a class 6
+       event, but the data branch has already ended the burst (or ended
+       another ID's), and the recovery waits for a burst that will not
+       come until the job watchdog ends the job. The same flip on the
+       descriptor's last beat leaves the descriptor unread.
+     - high
+     - None on this tree. The fill should be abandoned and the burst
+       counted off by the other branch's copy, and a descriptor beat
+       difference should read the descriptor again. A ``last`` difference
+       alone does not say which copy is right, so the fix needs a beat count
+       per ID from the request.
+     - flip-build cases ``flip_hole_r_last_k``, ``flip_hole_r_id_k`` and
+       ``flip_hole_r_last_descriptor`` (all listed as failing)
+   * - 33
+     - A flip of the score array's bias-pair register in the cycle a bias
+       read is granted. The register forms both the RAM address and the
+       expected address tag, so the wrong bias pair is read with a matching
+       tag and the job completes with status OK and 156 wrong output bytes.
+     - high
+     - None on this tree. The expected tag should come from the compared
+       command, not from the register that forms the address.
+     - flip-build case ``flip_hole_bias_pair`` (listed as failing)
+   * - 34
+     - A flip of the output check's CA write row during a CA write puts a
+       row's checksum state into the wrong row. The next read reports an
+       uncorrectable word and an output check failure, twice, and the job
+       ends on the watchdog instead of recovering.
+     - high
+     - None on this tree. The row should be checked at the bank port
+       against a count started by the compared command, as the place
+       parity does for the bank and sub-block.
+     - flip-build case ``flip_hole_ca_write_row`` (listed as failing)
