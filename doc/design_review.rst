@@ -474,6 +474,6 @@ review.
        ends on the watchdog instead of recovering.
      - high
      - None on this tree. The row should be checked at the bank port
-       against a count started by the compared command, as the place
-       parity does for the bank and sub-block.
+       against a count started by the compared command, because the place
+       parity covers the bank and sub-block of a CA write but not its row.
      - flip-build case ``flip_hole_ca_write_row`` (listed as failing)
