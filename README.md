@@ -86,7 +86,7 @@ checksum columns, the output check and all five lockstep pairs.
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| tests of `make test` (unit tests, top-level cases on both builds, the model's tests) passing, and those listed as known failures | 496 passed; 1 listed (`top_perf_ci_d64`) | all | `make test` (in `.ci/run` on this tree), when it still ran every case (now `make test-full`) |
+| tests of `make test-full` (every unit test, every top-level case on both builds, the model's tests) passing, and those listed as known failures; the CI set of `make test` on 8 cores | 504 passed, 0 failed, with 7 listed (`top_perf_ci_d64` and six `top_c3_*` cases); 335 passed, 0 failed in CI on the commit before the last CI change | all | `make test-full` (this tree's RTL and tests), `make test` (in `.ci/run`) |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
@@ -96,7 +96,7 @@ checksum columns, the output check and all five lockstep pairs.
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
-| line and branch coverage of `rtl/` over the unit tests and the default top-level build | 99.8% of 7,016 line points and 99.6% of 2,150 branch points as Verilator counts them, over 55 unit tests and 239 top-level cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage`, when `make test` still ran every case (now `make test-full COVERAGE=1`) |
+| line and branch coverage of `rtl/` over the unit tests and the default top-level build: the CI set, and every test | 99.8% of 7,026 line points and 99.6% of 2,152 branch points as Verilator counts them, both over the 53 unit tests and 80 top-level cases of the CI set (commit before the last CI change) and over 55 unit tests and 252 cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run`); `make test-full COVERAGE=1` then `make coverage` |
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
 | the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
@@ -346,18 +346,28 @@ target, or a weakness found by a test, a review or by reasoning.
   and the unpacker, which `rzf_rdma_wr_chk` asserts in simulation. The
   `out_alpha` proofs black-box the array datapaths and assume that P rows
   arrive in order (Formal).
-- CI time misses its budget of 45 minutes on 8 cores: `.ci/run` on a clean
-  clone of this tree (CI=true, empty HOME, 8 cores, nothing else running)
-  passed in 3,044 s (50.7 minutes). The tests with coverage took 1,735 s,
-  with lint (837 s), elaboration (753 s of its own, ended at 1,590 s) and
-  the formal proofs (96 s, ended at 1,686 s) beside them; then coverage
-  14 s and the 64 mutant rows 1,291 s. On two cores (`taskset -c 0,1` on a
-  clean clone of the previous tree, CI=true, empty HOME, with other builds
-  running on the remaining six cores) it misses its budget of 110 minutes:
-  lint ended after 3,844 s, elaboration after 5,982 s and the formal proofs
-  after 6,281 s, and when the run was stopped at 7,770 s (129.5 minutes)
-  the test step had 300 of its 469 results, with coverage and the mutant
-  table still to come. A complete two-core run has not been made.
+- CI time on two cores misses its budget of 100 minutes, and neither
+  figure has been measured on this tree as it lands. On 8 cores `.ci/run`
+  on a clean clone (CI=true, empty HOME, nothing else running) took
+  2,135 s (35.6 minutes, 13,104 CPU seconds) on the commit before the last
+  CI change: tests 1,461 s, coverage 6 s and mutants 667 s, with lint
+  (465 s), elaboration (514 s) and the proofs (140 s) beside the tests.
+  That run failed on three mutant rows whose lines the sequencer pair's
+  change had moved; this tree renumbers them, moves twelve rows to shorter
+  tests that kill them, and leaves the d = 80, 96 and 112 throughput cases,
+  the listed failures and `lockstep_planted` to `make test-full`. On 2
+  cores (`taskset -c 0,1`, clean clone of this tree's RTL and tests, CI=true,
+  empty HOME, with `make test-full` and a layout on the other six cores)
+  the testbench builds were ready after 355 s (`lean`), 782 s (`full` with
+  coverage) and 888 s (campaign draw), lint ended after 1,500 s,
+  elaboration after 3,472 s and the proofs after 3,813 s, and after 68
+  minutes the test step had 116 of its 137 results, with coverage and the
+  mutant rows still to come; the run was ended there with the session, so
+  the two-core run has no total. From the CPU seconds it takes about 110
+  minutes. Elaboration is the largest single piece on two cores (Yosys's
+  `check` pass takes 353 of the 507 CPU seconds of the default build), then
+  the unit tests, the three testbench builds and the mutants
+  (Verification, Continuous integration).
 - Top-level cases listed in `dv/known_failures.txt` besides the
   throughput cases: `flip_seq_release_fill_ready` (above). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
@@ -416,9 +426,14 @@ set: the unit tests, the model's tests and the top-level cases marked
 `make test-full`, and the six option combinations of the top that no build
 ships are linted by `make lint-all`. Neither is part of CI.
 
-`.ci/run` on this tree: not measured on this tree (8 cores, budget 45
-minutes); not measured on this tree (2 cores, `taskset -c 0,1`, budget 100
-minutes).
+`.ci/run` took 35.6 minutes on 8 cores on the commit before the last CI
+change (budget 45 minutes) and had not ended after 68 minutes on 2 cores
+(`taskset -c 0,1`, budget 100 minutes, about 110 estimated), so the
+two-core budget is missed (Known issues). `make test-full COVERAGE=1` on
+this tree's RTL and tests passed: 504 passed, 0 failed, with `top_perf_ci_d64` and six
+`top_c3_*` cases listed as known failures, in 66.7 minutes on four cores
+(15,793 CPU seconds), and gave 99.8% of 7,026 line points and 99.6% of
+2,152 branch points.
 
 | target | what it does |
 | --- | --- |
