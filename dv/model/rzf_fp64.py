@@ -89,8 +89,8 @@ def bf16_ulp(value):
     return np.ldexp(1.0, np.floor(np.log2(magnitude)).astype(np.int32) - 7)
 
 
-def head_reference(desc, memory, head):
-    """FP64 output, probabilities and V values of one query head of a job."""
+def head_operands(desc, memory, head):
+    """FP64 values of Q, K, V and the bias of one query head, its score scale and its causal mask."""
     q, k, v, bias = rm.head_inputs(desc, memory, head)
     scale = float(fa.f32_value(np.uint32(rm.scale_operand(desc.scale))))
     masked = None
@@ -99,22 +99,20 @@ def head_reference(desc, memory, head):
         keys = np.arange(desc.len_k)[None, :]
         masked = keys > rows + desc.causal_offset
     bias_value = None if bias is None else fa.bf16_value(bias)
-    v_value = fa.bf16_value(v)
-    reference, probability = attention(fa.bf16_value(q), fa.bf16_value(k), v_value, scale, bias_value, masked)
+    return fa.bf16_value(q), fa.bf16_value(k), fa.bf16_value(v), scale, bias_value, masked
+
+
+def head_reference(desc, memory, head):
+    """FP64 output, probabilities and V values of one query head of a job."""
+    q, k, v_value, scale, bias_value, masked = head_operands(desc, memory, head)
+    reference, probability = attention(q, k, v_value, scale, bias_value, masked)
     return reference, probability, v_value
 
 
 def head_lse_reference(desc, memory, head):
     """FP64 log-sum-exp and its bound for every row of one query head of a job."""
-    q, k, _, bias = rm.head_inputs(desc, memory, head)
-    scale = float(fa.f32_value(np.uint32(rm.scale_operand(desc.scale))))
-    masked = None
-    if desc.causal:
-        rows = np.arange(desc.len_q)[:, None]
-        keys = np.arange(desc.len_k)[None, :]
-        masked = keys > rows + desc.causal_offset
-    bias_value = None if bias is None else fa.bf16_value(bias)
-    return lse_reference(fa.bf16_value(q), fa.bf16_value(k), scale, bias_value, masked)
+    q, k, _, scale, bias_value, masked = head_operands(desc, memory, head)
+    return lse_reference(q, k, scale, bias_value, masked)
 
 
 def bound(probability, v_value):
