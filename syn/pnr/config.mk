@@ -1,11 +1,13 @@
 # One flow configuration for every unit that goes through layout. syn/pnr/run.sh
-# sets PNR_ROOT, PNR_TOP, PNR_FILES and, for a scratchpad bank, PNR_MACROS.
+# sets PNR_ROOT, PNR_TOP, PNR_FILES, PNR_PARAMS (the unit's parameter overrides
+# as keys and values) and, for a scratchpad bank, PNR_MACROS.
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
 
 export VERILOG_FILES = $(PNR_FILES)
 export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,7 +1,9 @@
 # One 480 MHz clock. Every port gets a maximum delay that leaves 30% of the
-# period to the logic beyond it and a minimum delay for the shortest path
-# there, so that hold is timed at the ports too. The reset is timed like any
-# input, which gives its recovery and removal checks.
+# period to the logic beyond it. For hold, each unit guarantees io_min at its
+# outputs (a negative minimum output delay makes the port's hold requirement
+# +io_min) and may assume the same at its inputs, so both sides of a unit
+# boundary are checked for the same figure. The reset is timed like any input,
+# which gives its recovery and removal checks.
 set clk_period 2083
 set io_max [expr {$clk_period * 0.3}]
 set io_min [expr {$clk_period * 0.05}]
@@ -18,4 +20,4 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
