@@ -2817,13 +2817,28 @@ setting                     value
 clock                       2,083 ps (480 MHz), setup at the slow corner (WC),
                             hold at the slow and the fast corner (BC)
 ports                       input and output delay of 30% of the period
-                            (624.9 ps) for setup and 5% (104.2 ps) for hold,
-                            the reset included
+                            (624.9 ps) for setup, the reset included; for
+                            hold, an input delay of 5% of the period
+                            (104.2 ps) and an output delay of -104.2 ps
 core utilization            40% (30% for a unit with RAM macros)
 placement density           0.45
 routing layers              M2 to M7, the clock from M4 (platform defaults)
 hold margin                 10 ps
 =========================== ==================================================
+
+The hold budget is the same on both sides of a unit boundary. Every unit
+must hold its outputs for at least 104.2 ps after the clock edge, which the
+negative minimum output delay checks as a hold requirement at each output
+port, and every unit may count on that much at its inputs. Clock skew
+between two units is not covered by the budget, because units are laid out
+alone.
+
+Each unit is laid out as the default build instantiates it. The third
+column of ``syn/pnr/units.txt`` gives the parameter overrides where that
+instance differs from the module's defaults: the fault manager is built
+with all five lockstep pairs (``LS_BUILT = 5'b11111``), and the scratchpad
+has two entries, a K, V or O bank and a Q bank with read parity
+(``READ_PARITY = 1``).
 
 The FP8 converter (``rzf_fp8``) has no clock port. The SDC then creates
 the clock as a virtual clock, so the same port delays time its paths from
