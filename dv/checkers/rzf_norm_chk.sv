@@ -1,6 +1,6 @@
 // Bound checker for rzf_norm: handshakes, read requests, beat order within a
-// drain, slot and buffer bookkeeping, status pulses. A flush may withdraw an
-// offer and restarts the beat order.
+// drain, slot and buffer bookkeeping, status pulses. A flush or eng_clear may
+// withdraw an offer and restarts the beat order.
 module rzf_norm_chk #(
     parameter int SLOTS   = 8,
     parameter int BUFFERS = 4
@@ -89,6 +89,11 @@ module rzf_norm_chk #(
       {drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty}
   ));
 
+  // A flush or clear silences every request and offer in its own cycle
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !drn_ready && !n_rs_en && !n_rd_en
+                   && !nw_valid);
+
   a_drn_rows :
   assert property (@(posedge clk) disable iff (!rst_n) drn_fire |-> drn_rows >= 1 && drn_rows <= 16);
 
@@ -172,7 +177,7 @@ bind rzf_norm rzf_norm_chk #(
 ) u_rzf_norm_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .flush       (ls_flush),
+    .flush       (ls_flush | eng_clear),
     .drn_valid   (drn_valid),
     .drn_ready   (drn_ready),
     .drn_bank    (drn_bank),
@@ -214,6 +219,7 @@ bind rzf_norm rzf_norm_chk #(
 module rzf_norm_pair_chk (
     input logic clk,
     input logic rst_n,
+    input logic eng_clear,
     input logic drn_ready,
     input logic nw_valid,
     input logic nw_ready,
@@ -229,14 +235,21 @@ module rzf_norm_pair_chk (
   logic nw_fire;
   assign nw_fire = nw_valid && nw_ready;
 
-  // Compared beats are never withdrawn, not even by a recovery
+  // Compared beats are never withdrawn, not even by a recovery. eng_clear
+  // withdraws them on purpose, because they belong to the aborted job: in its
+  // own cycle without the pair, in the next one with it.
   a_pair_nw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> nw_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nw_valid && !nw_ready && !eng_clear |=> nw_valid || eng_clear);
 
   a_pair_nw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) nw_valid && !nw_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nw_valid && !nw_ready && !eng_clear |=> eng_clear || $stable(
       nw_payload
   ));
+
+  a_pair_nw_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_clear |=> !nw_valid);
 
   // The drop comes between beats, never with one on offer
   a_pair_drop_alone :
@@ -266,6 +279,7 @@ endmodule
 bind rzf_norm_pair rzf_norm_pair_chk u_rzf_norm_pair_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .eng_clear   (eng_clear),
     .drn_ready   (drn_ready),
     .nw_valid    (nw_valid),
     .nw_ready    (nw_ready),

@@ -2,12 +2,13 @@
 // are read first and turned into recip(l), the log-sum-exp and the row flags.
 // The sub-block's O words are then read in passes of eight rows (BF16) or
 // four rows (FP32). Every word is scaled by the pass's reciprocals, rounded and
-// written into one of three transpose buffers, from which the rows leave in
+// written into one of four transpose buffers, from which the rows leave in
 // row order, one 64-byte beat per cycle, followed by the log-sum-exp group.
 // With CHECK set, each pass's rows of O are summed as they are read and
 // compared with the rows' C before the buffer may be sent; a failing pass is
 // held and reported on nrm_chk_fail, and the pair re-drains. ls_flush drops
-// every drain and returns the unit to idle with the job's constants kept.
+// every drain and returns the unit to idle with the job's constants kept, and
+// eng_clear does the same and forgets the job.
 module rzf_norm #(
     parameter CHECK = 1
 ) (
@@ -188,8 +189,10 @@ module rzf_norm #(
 
   // Flush. Control state stays cleared until the output skid buffer is empty,
   // so a beat that waits in stage e1 is pushed and purged rather than withdrawn.
+  // eng_clear flushes too, because a drain that job_abort held at the closed
+  // write DMA must not go out once the abort ends.
   reg nrm_purge;
-  wire nrm_clear = ls_flush | nrm_purge;
+  wire nrm_clear = ls_flush | eng_clear | nrm_purge;
 
   wire [SLOT_W:0] nrm_slots_used = nrm_alloc_ptr - nrm_free_ptr;
   assign drn_ready = nrm_cfg_ready & (nrm_slots_used < SLOTS) & ~nrm_clear;
@@ -1012,7 +1015,7 @@ module rzf_norm #(
     if (!rst_n) begin
       nrm_purge <= 1'b0;
     end else begin
-      nrm_purge <= ls_flush | (nrm_purge & (nrm_valid_e1 | nrm_skid_valid | ~nrm_skid_ready));
+      nrm_purge <= ls_flush | eng_clear | (nrm_purge & (nrm_valid_e1 | nrm_skid_valid | ~nrm_skid_ready));
     end
   end
 

@@ -471,6 +471,69 @@ module tb_norm_drain;
              lse, drains, beats_seen, cycles, gaps);
   endtask
 
+  // An engine clear while a drain waits at a closed write side: the beat on
+  // offer and everything behind it are dropped, nothing more is offered and
+  // no drain is taken before the next job_start.
+  task automatic clear_job(int d, bit fp32, bit lse);
+    drain_t dr;
+    row_t pool[$];
+    int cycles;
+    pool = groups[d*2+int'(fp32)];
+    dr.bank = 2'd1;
+    dr.sub = 3'd2;
+    dr.head = 16'($urandom);
+    dr.row_pos = $urandom & 32'h0FFF_FFF0;
+    dr.empty = 0;
+    dr.rows = ROWS;
+    for (int r = 0; r < ROWS; r++) dr.r[r] = pool[r%pool.size()];
+    prepare(dr, d, fp32, lse);
+    beat_expect.delete();
+    status_expect.delete();
+
+    grant_pct = 100;
+    ready_pct = 0;
+    job_desc = {32{$urandom}};
+    job_desc[31:0] = {8'd0, 1'b0, lse, fp32, 5'd0, 4'd0, 4'd1, 8'(d)};
+    job_start = 1;
+    @(negedge clk);
+    job_start = 0;
+    for (int n = 0; n < 2; n++) begin
+      drn_valid = 1;
+      drn_bank = dr.bank;
+      drn_sub = dr.sub;
+      drn_head = dr.head;
+      drn_row_pos = dr.row_pos;
+      drn_rows = 5'(dr.rows);
+      drn_empty = 0;
+      do @(posedge clk); while (!drn_ready);
+      @(negedge clk);
+    end
+    drn_valid = 0;
+    cycles = 0;
+    while (!nw_valid && cycles < 1000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(nw_valid, "clear: no beat on offer before the clear");
+    repeat (5) @(negedge clk);
+
+    eng_clear = 1;
+    #1;
+    check(!nw_valid && !drn_ready && !n_rd_en && !n_rs_en, "clear: requests and offer in the clear cycle");
+    @(negedge clk);
+    eng_clear = 0;
+    ready_pct = 100;
+    beats_seen = 0;
+    repeat (300) begin
+      @(negedge clk);
+      check(!nw_valid && !drn_ready && !n_rd_en && !n_rs_en, "clear: activity after the clear");
+    end
+    check(beats_seen == 0, $sformatf("clear: %0d beats taken after the clear", beats_seen));
+    check(u_dut.nrm_slots_used == 0, "clear: slots left in use");
+    $display("clear d %0d fp32 %0d lse %0d: beat dropped after %0d cycles at a closed write side", d,
+             fp32, lse, cycles);
+  endtask
+
   // Cycle watchdog, +watchdog_cycles=N overrides
   longint watchdog_cycles = WATCHDOG_CYCLES;
   initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
@@ -510,6 +573,11 @@ module tb_norm_drain;
       run_job(dims[i], 1, (i % 2) == 1, 6, 1, 1, 80, 50, 75);
     end
     run_job(64, 0, 1, 5, 5, 2, 50, 30, 50);
+    // An engine clear at a closed write side, then a job as usual
+    clear_job(64, 0, 1);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
+    clear_job(128, 1, 0);
+    run_job(48, 1, 1, 6, 1, 1, 80, 60, 85);
 
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0 && checks > 0) $display("PASS");

@@ -709,6 +709,76 @@ module tb_norm_pair #(
       $fatal(1, "FAIL norm_pair: watchdog, no finish after %0d cycles", watchdog_cycles);
   end
 
+  // An engine clear while beats wait at a closed write DMA, with or without a
+  // write-DMA re-drain pending: nothing of the job may be offered afterwards
+  task automatic clear_job(int d, bit fp32, bit lse, bit redrain_first);
+    drain_t dr;
+    row_t pool[$];
+    int cycles;
+    pool = groups[d*2+int'(fp32)];
+    dr.bank = 2'd2;
+    dr.sub = 3'd5;
+    dr.head = 16'($urandom);
+    dr.row_pos = $urandom & 32'h0FFF_FFF0;
+    dr.empty = 0;
+    dr.rows = ROWS;
+    for (int r = 0; r < ROWS; r++) dr.r[r] = pool[r%pool.size()];
+    beat_expect.delete();
+    status_expect.delete();
+    prepare(dr, d, fp32, lse);
+    beat_expect.delete();
+    status_expect.delete();
+    beat_index = 0;
+    status_index = 0;
+    beats_seen = 0;
+    count_gaps = 0;
+
+    grant_pct = 100;
+    ready_pct = 0;
+    job_desc = {32{$urandom}};
+    job_desc[31:0] = {8'd0, 1'b0, lse, fp32, 5'd0, 4'd0, 4'd1, 8'(d)};
+    job_start = 1;
+    @(negedge clk);
+    job_start = 0;
+    for (int n = 0; n < 3; n++) begin
+      drn_valid = 1;
+      drn_bank = dr.bank;
+      drn_sub = dr.sub;
+      drn_head = dr.head;
+      drn_row_pos = dr.row_pos;
+      drn_rows = 5'(dr.rows);
+      drn_empty = 0;
+      do @(posedge clk); while (!drn_ready);
+      @(negedge clk);
+    end
+    drn_valid = 0;
+    cycles = 0;
+    while (!nw_valid && cycles < 1000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(nw_valid, "clear: no beat on offer before the clear");
+    if (redrain_first) begin
+      wr_redrain = 1;
+      @(negedge clk);
+      wr_redrain = 0;
+    end
+    repeat (10) @(negedge clk);
+
+    eng_clear = 1;
+    @(negedge clk);
+    eng_clear = 0;
+    ready_pct = 100;
+    repeat (300) begin
+      @(negedge clk);
+      check(!nw_valid, "clear: beat offered after the clear");
+    end
+    check(beats_seen == 0, $sformatf("clear: %0d beats taken after the clear", beats_seen));
+    check(status_index == 0, "clear: status pulse after the clear");
+    $display("clear d %0d fp32 %0d lse %0d re-drain %0d: beat held %0d cycles, then dropped", d, fp32,
+             lse, redrain_first, cycles);
+  endtask
+
   // A test input while idle: one report and one drop, nothing sent
   task automatic idle_pulse(bit selftest);
     int mismatch_before = mismatches;
@@ -760,6 +830,8 @@ module tb_norm_pair #(
     run_job(32, 0, 1, 12, 0, 0, 100, 100, 100);
     run_job(128, 1, 1, 8, 0, 0, 100, 100, 100);
     run_job(32, 1, 0, 12, 0, 0, 100, 100, 100);
+    clear_job(64, 0, 1, 0);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
     foreach (dims[i]) begin
       if (i % 2 == 0) run_job(dims[i], 0, 1, 5, 1, 1, 70, 60, 85);
       else run_job(dims[i], 1, 0, 5, 1, 1, 80, 50, 75);
