@@ -7,6 +7,7 @@ module rzf_wdma_chk #(
     input logic rst_n,
     input logic job_abort,
     input logic eng_clear,
+    input logic flt_fatal,
     input logic nw_valid,
     input logic nw_ready,
     input logic [570:0] nw_payload,
@@ -55,6 +56,10 @@ module rzf_wdma_chk #(
   ));
   a_nw_closed_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |=> !nw_ready);
+
+  // A fatal engine stays closed after its record, until the engine reset
+  a_nw_closed_in_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |=> !nw_ready);
 
   // Completion records
   a_cpl_held :
@@ -143,6 +148,7 @@ bind rzf_wdma rzf_wdma_chk #(
     .rst_n        (rst_n),
     .job_abort    (job_abort),
     .eng_clear    (eng_clear),
+    .flt_fatal    (flt_fatal),
     .nw_valid     (nw_valid),
     .nw_ready     (nw_ready),
     .nw_payload   ({nw_kind, nw_head, nw_row, nw_beat, nw_last, nw_eod, nw_rows, nw_data}),

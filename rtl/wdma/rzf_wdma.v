@@ -15,6 +15,7 @@ module rzf_wdma #(
     job_desc,
     job_abort,
     eng_clear,
+    flt_fatal,
     nw_valid,
     nw_ready,
     nw_kind,
@@ -91,6 +92,7 @@ module rzf_wdma #(
   input wire [RZF_DESC_W-1:0] job_desc;
   input wire job_abort;
   input wire eng_clear;
+  input wire flt_fatal;
   input wire nw_valid;
   output wire nw_ready;
   input wire nw_kind;
@@ -143,7 +145,10 @@ module rzf_wdma #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] m_axi_bresp;
 
-  wire wdma_flush = job_abort | eng_clear;
+  // A fatal engine gets no eng_clear before its record, so flt_fatal keeps the
+  // write DMA closed after job_abort falls, until the engine reset clears the
+  // drain that the normalizer still holds.
+  wire wdma_flush = job_abort | eng_clear | flt_fatal;
 
   wire addr_valid;
   wire addr_ready;

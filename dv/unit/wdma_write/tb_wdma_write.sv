@@ -30,6 +30,7 @@ module tb_wdma_write #(
   logic [1023:0] job_desc = '0;
   logic job_abort = 1'b0;
   logic eng_clear = 1'b0;
+  logic flt_fatal = 1'b0;
   logic nw_valid = 1'b0;
   logic nw_ready;
   logic nw_kind = 1'b0;
@@ -85,6 +86,7 @@ module tb_wdma_write #(
       .job_desc        (job_desc),
       .job_abort       (job_abort),
       .eng_clear       (eng_clear),
+      .flt_fatal       (flt_fatal),
       .nw_valid        (nw_valid),
       .nw_ready        (nw_ready),
       .nw_kind         (nw_kind),
@@ -635,7 +637,8 @@ module tb_wdma_write #(
     FAULT_SHADOW,
     FAULT_SHADOW_GAP,
     FAULT_TRIPLE,
-    FAULT_STUCK
+    FAULT_STUCK,
+    FATAL
   } mode_t;
 
   typedef struct {
@@ -892,7 +895,8 @@ module tb_wdma_write #(
     first_w_cycle = -1;
     stop_sending  = 0;
     fork
-      send_beats(sc.mode == ABORT ? $urandom_range(beats.size() - 1) : -1, drop_after);
+      send_beats(sc.mode == ABORT || sc.mode == FATAL ? $urandom_range(beats.size() - 1) : -1,
+                 drop_after);
       disturb(sc.mode);
     join
     stop_sending = 0;
@@ -903,6 +907,38 @@ module tb_wdma_write #(
       wait_idle(what);
       repeat ($urandom_range(5)) @(negedge clk);
       job_abort = 1'b0;
+      compare_memory(what, 1);
+    end else if (sc.mode == FATAL) begin
+      // As the job queue ends a job after a fatal fault: no eng_clear before
+      // the record, so the beat the normalizer still offers must wait for the
+      // engine reset, and no data burst may follow the record
+      int bursts_before;
+      flt_fatal = 1'b1;
+      @(negedge clk);
+      job_abort = 1'b1;
+      wait_idle(what);
+      job_abort = 1'b0;
+      bursts_before = data_aw_count;
+      nw_valid = 1'b1;
+      nw_eod = 1'b0;
+      nw_data = random_beat();
+      send_record(CPL_REGION + 64 * ($urandom_range(1000)));
+      repeat (100) begin
+        check(!nw_ready, $sformatf("%s: nw_ready while fatal", what));
+        @(negedge clk);
+      end
+      check(data_aw_count == bursts_before, $sformatf(
+            "%s: %0d data bursts after the record", what, data_aw_count - bursts_before));
+      eng_clear = 1'b1;
+      @(negedge clk);
+      eng_clear = 1'b0;
+      flt_fatal = 1'b0;
+      nw_valid  = 1'b0;
+      repeat (4) @(negedge clk);
+      check(data_aw_count == bursts_before, $sformatf(
+            "%s: %0d data bursts after the engine reset", what, data_aw_count - bursts_before));
+      data_aw_count = 0;
+      data_b_count  = 0;
       compare_memory(what, 1);
     end else if (sc.mode == RESET) begin
       repeat (3) @(negedge clk);
@@ -1148,6 +1184,13 @@ module tb_wdma_write #(
     for (int h = 0; h < 8; h++) plan_drain(h, 0, 16);
     plan_scenario("throughput", THROUGHPUT, make_config(
                   128, 0, 0, 64'h03_0000_0000, 256, 256 * 16, 0, 0), first);
+
+    // A fatal fault in mid-drain, each followed by a clean job
+    plan_gap_pct = 0;
+    for (int i = 0; i < 2; i++) begin
+      plan_random($sformatf("fatal %0d", i), FATAL, 2, 32);
+      plan_random($sformatf("after fatal %0d", i), PLAIN, 2, 20);
+    end
 
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
