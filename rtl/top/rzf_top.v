@@ -776,6 +776,7 @@ module rzf_top #(
       .job_desc     (job_desc),
       .job_abort    (job_abort),
       .eng_clear    (eng_clear),
+      .flt_fatal    (flt_fatal),
       .nw_valid     (nw_valid),
       .nw_ready     (nw_ready),
       .nw_kind      (nw_kind),
