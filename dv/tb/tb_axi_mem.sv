@@ -84,12 +84,14 @@ module tb_axi_mem (
 
   typedef struct packed {
     logic        write;
+    logic        beat;
     logic [39:0] lo;
     logic [39:0] hi;
   } err_range_t;
 
   // Settings
   int rd_latency = 200;
+  int rd_latency_max = 0;
   int wr_latency = 16;
   int ar_ready_pct = 80;
   int r_valid_pct = 80;
@@ -152,8 +154,20 @@ module tb_axi_mem (
     first = {1'b0, line, 6'd0};
     last  = first + 41'(beats) * BEAT_BYTES - 1;
     foreach (err_ranges[i]) begin
-      if (err_ranges[i].write == write && first <= {1'b0, err_ranges[i].hi} &&
-          last >= {1'b0, err_ranges[i].lo})
+      if (err_ranges[i].write == write && !err_ranges[i].beat &&
+          first <= {1'b0, err_ranges[i].hi} && last >= {1'b0, err_ranges[i].lo})
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A beat range fails only the read beats whose line it touches
+  function automatic logic in_beat_range(logic [39:6] line);
+    logic [39:0] first, last;
+    first = {line, 6'd0};
+    last  = first + 40'(BEAT_BYTES - 1);
+    foreach (err_ranges[i]) begin
+      if (err_ranges[i].beat && first <= err_ranges[i].hi && last >= err_ranges[i].lo)
         return 1'b1;
     end
     return 1'b0;
@@ -176,7 +190,7 @@ module tb_axi_mem (
 
   task automatic load_image(string path);
     int fd, count;
-    string line, kind, side;
+    string line, kind, side, scope;
     logic [39:0] addr, lo, hi;
     logic [511:0] data;
     fd = $fopen(path, "r");
@@ -195,9 +209,12 @@ module tb_axi_mem (
         else mem[addr[39:6]] = data;
       end else if (kind == "E") begin
         count = $sscanf(line, "%s %s %h %h", kind, side, lo, hi);
-        if (count != 4 || !(side == "R" || side == "W"))
+        // An optional fifth word; $sscanf gives -1 when the line ends early
+        if ($sscanf(line, "%s %s %h %h %s", kind, side, lo, hi, scope) != 5) scope = "";
+        if (count != 4 || !(side == "R" || side == "W") || !(scope == "" || scope == "beat") ||
+            (scope == "beat" && side == "W"))
           fail($sformatf("bad image line: %s", line));
-        else err_ranges.push_back('{write: side == "W", lo: lo, hi: hi});
+        else err_ranges.push_back('{write: side == "W", beat: scope == "beat", lo: lo, hi: hi});
       end else begin
         fail($sformatf("bad image line: %s", line));
       end
@@ -232,6 +249,7 @@ module tb_axi_mem (
     logic [39:0] plus_lo, plus_hi;
     errors = 0;
     void'($value$plusargs("rd_latency=%d", rd_latency));
+    void'($value$plusargs("rd_latency_max=%d", rd_latency_max));
     void'($value$plusargs("wr_latency=%d", wr_latency));
     void'($value$plusargs("ar_ready_pct=%d", ar_ready_pct));
     void'($value$plusargs("r_valid_pct=%d", r_valid_pct));
@@ -243,12 +261,13 @@ module tb_axi_mem (
     if ($value$plusargs("mem_trace=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
     if ($value$plusargs("mem_image=%s", image_file)) load_image(image_file);
     if ($value$plusargs("slverr_rd_lo=%h", plus_lo) && $value$plusargs("slverr_rd_hi=%h", plus_hi))
-      err_ranges.push_back('{write: 1'b0, lo: plus_lo, hi: plus_hi});
+      err_ranges.push_back('{write: 1'b0, beat: 1'b0, lo: plus_lo, hi: plus_hi});
     if ($value$plusargs("slverr_wr_lo=%h", plus_lo) && $value$plusargs("slverr_wr_hi=%h", plus_hi))
-      err_ranges.push_back('{write: 1'b1, lo: plus_lo, hi: plus_hi});
-    $display("TB MEM lines=%0d error_ranges=%0d rd_latency=%0d ready_pct=%0d/%0d/%0d/%0d/%0d",
-             mem.size(), err_ranges.size(), rd_latency, ar_ready_pct, r_valid_pct, aw_ready_pct,
-             w_ready_pct, b_valid_pct);
+      err_ranges.push_back('{write: 1'b1, beat: 1'b0, lo: plus_lo, hi: plus_hi});
+    $display(
+        "TB MEM lines=%0d error_ranges=%0d rd_latency=%0d to %0d ready_pct=%0d/%0d/%0d/%0d/%0d",
+        mem.size(), err_ranges.size(), rd_latency, rd_latency_max > rd_latency ? rd_latency_max :
+        rd_latency, ar_ready_pct, r_valid_pct, aw_ready_pct, w_ready_pct, b_valid_pct);
   end
 
   final begin
@@ -285,12 +304,15 @@ module tb_axi_mem (
         fail("AR valid dropped or payload changed before ready");
       if (arvalid && arready) begin
         logic err;
+        int latency;
         check_burst("AR", araddr, arlen, arsize, arburst, arcache, arprot);
         if (rd_busy[arid]) fail($sformatf("AR id %0d reused while outstanding", arid));
         if (rd_q.size() >= RD_IDS) fail("more than 16 reads outstanding");
         err = in_error_range(1'b0, araddr[39:6], 9'(arlen) + 1);
+        latency = rd_latency_max > rd_latency ? int'($urandom_range(rd_latency_max, rd_latency)) :
+            rd_latency;
         rd_q.push_back('{id: arid, addr: araddr, beats: 9'(arlen) + 1, sent: 0,
-                       ready_at: cycle + longint'(rd_latency), err: err});
+                       ready_at: cycle + longint'(latency), err: err});
         rd_busy[arid] = 1'b1;
         ar_count++;
         if (err) rd_err_count++;
@@ -315,7 +337,7 @@ module tb_axi_mem (
       if (rvalid && rready) begin
         foreach (rd_q[i]) begin
           if (rd_q[i].id == r_cur_id) begin
-            if (rd_q[i].err && trace_fd != 0)
+            if (rresp != RESP_OKAY && trace_fd != 0)
               $fdisplay(trace_fd, "RE %0d %0d %010h", cycle, rd_q[i].id, rd_q[i].addr);
             rd_q[i].sent++;
             if (rd_q[i].sent == rd_q[i].beats && trace_fd != 0)
@@ -344,7 +366,7 @@ module tb_axi_mem (
           rid <= rd_q[pick].id;
           r_cur_id = rd_q[pick].id;
           rdata <= read_line(line);
-          rresp <= rd_q[pick].err ? RESP_SLVERR : RESP_OKAY;
+          rresp <= rd_q[pick].err || in_beat_range(line) ? RESP_SLVERR : RESP_OKAY;
           rlast <= (rd_q[pick].sent + 1 == rd_q[pick].beats);
         end else begin
           rvalid <= 1'b0;
