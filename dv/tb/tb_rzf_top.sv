@@ -277,6 +277,9 @@ module tb_rzf_top #(
     #DRIVE_SKEW;
   endtask
 
+  // Edge at which the last write's address and data had both been taken
+  longint axil_write_taken;
+
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
     logic aw_done, w_done;
@@ -291,6 +294,7 @@ module tb_rzf_top #(
       @(posedge clk);
       if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
       if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      if (aw_done && w_done) axil_write_taken = cycle;
       #DRIVE_SKEW;
       if (aw_done) s_axil_awvalid = 1'b0;
       if (w_done) s_axil_wvalid = 1'b0;
@@ -323,6 +327,8 @@ module tb_rzf_top #(
     // Counted before the write, because the fatal pair may clear as soon as it is taken
     if (addr == REG_CTRL && strb[0] && data[CTRL_ENGINE_RESET_BIT]) engine_resets++;
     axil_write(addr, data, strb, resp);
+    if (addr == REG_CTRL && strb[0] && data[CTRL_ENGINE_RESET_BIT])
+      $display("TB ENGINE_RESET cycle=%0d", axil_write_taken);
     if (resp != want_resp)
       fail($sformatf("write %03h: response %0d, expected %0d", addr, resp, want_resp));
   endtask
@@ -1778,6 +1784,10 @@ module tb_rzf_top #(
           if (saved_w_ready_pct < 0) saved_w_ready_pct = u_mem.w_ready_pct;
           u_mem.w_ready_pct = 0;
           $display("TB hold_writes cycle=%0d", cycle);
+        end
+        "w_ready": begin
+          u_mem.w_ready_pct = int'(arg[0]);
+          $display("TB w_ready pct=%0d cycle=%0d", u_mem.w_ready_pct, cycle);
         end
         "release": begin
           if (saved_rd_latency >= 0) u_mem.rd_latency = saved_rd_latency;
