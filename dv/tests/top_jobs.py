@@ -130,6 +130,7 @@ class JobSpec:
     std: float = 1.0
     pokes: list = field(default_factory=list)
     overrides: dict = field(default_factory=dict)
+    place: dict = field(default_factory=dict)  # fixed bases and strides, by descriptor field name
     seed: int = None
     tag: int = None
 
@@ -247,8 +248,9 @@ def encode(values, e4m3):
 # Layout and descriptor
 
 
-def _put_tensor(image, alloc, codes, layout, row_gap, offset):
-    """Place (heads, rows, width) codes; returns base, row stride and head stride."""
+def _put_tensor(image, alloc, codes, layout, row_gap, offset, place=None):
+    """Place (heads, rows, width) codes; returns base, row stride and head stride. A placement
+    (base, row stride, head stride) puts the rows there instead of at the allocator's next region."""
     heads, rows, width = codes.shape
     row_bytes = codes[0, 0].nbytes
     if layout == "strided":
@@ -257,7 +259,10 @@ def _put_tensor(image, alloc, codes, layout, row_gap, offset):
     else:
         row_stride = row_bytes + row_gap
         head_stride = rows * row_stride
-    base = alloc.take(heads * rows * row_stride + BEAT, offset)
+    if place:
+        base, row_stride, head_stride = place
+    else:
+        base = alloc.take(heads * rows * row_stride + BEAT, offset)
     for head in range(heads):
         for row in range(rows):
             image.write(base + head * head_stride + row * row_stride, codes[head, row].tobytes())
@@ -320,14 +325,21 @@ def build_job(name, spec, image, alloc, tag):
         scale=f32_bits(spec.scale if spec.scale is not None else 1.0 / math.sqrt(spec.d)),
         tag=spec.tag if spec.tag is not None else tag,
     )
+    # Hexadecimal strings are accepted, since JSON has no hexadecimal numbers
+    place = {name: int(value, 0) if isinstance(value, str) else value for name, value in spec.place.items()}
+
+    def placed(kind):
+        names = (f"{kind}_base", f"{kind}_row_stride", f"{kind}_head_stride")
+        return tuple(place[name] for name in names) if names[0] in place else None
+
     desc.q_base, desc.q_row_stride, desc.q_head_stride = _put_tensor(
-        image, alloc, encode(q, spec.q_e4m3), spec.layout, spec.row_gap, offset
+        image, alloc, encode(q, spec.q_e4m3), spec.layout, spec.row_gap, offset, placed("q")
     )
     desc.k_base, desc.k_row_stride, desc.k_head_stride = _put_tensor(
-        image, alloc, encode(k, spec.k_e4m3), spec.layout, spec.row_gap, offset
+        image, alloc, encode(k, spec.k_e4m3), spec.layout, spec.row_gap, offset, placed("k")
     )
     desc.v_base, desc.v_row_stride, desc.v_head_stride = _put_tensor(
-        image, alloc, encode(v, spec.v_e4m3), spec.layout, spec.row_gap, offset
+        image, alloc, encode(v, spec.v_e4m3), spec.layout, spec.row_gap, offset, placed("v")
     )
     if bias is not None:
         desc.bias_base, desc.bias_head_stride = _put_bias(image, alloc, bias, spec.len_q, spec.len_k, 0)
@@ -343,6 +355,13 @@ def build_job(name, spec, image, alloc, tag):
     desc.lse_head_stride = -(-4 * spec.len_q // 16) * 16 + (16 if spec.layout == "strided" else 0)
     desc.lse_base = alloc.take(spec.heads * desc.lse_head_stride + BEAT, spec.lse_offset)
     desc.completion = alloc.take(BEAT, 0, BEAT)
+    for name in ("o_base", "o_row_stride", "o_head_stride", "lse_base", "lse_head_stride", "completion"):
+        if name in place:
+            setattr(desc, name, place[name])
+    unknown = set(place) - {f"{kind}_{part}" for kind in "qkvo" for part in ("base", "row_stride", "head_stride")}
+    unknown -= {"lse_base", "lse_head_stride", "completion"}
+    if unknown:
+        raise ValueError(f"unknown placement field(s) {sorted(unknown)}")
 
     for key, value in spec.overrides.items():
         if key == "completion_offset":
