@@ -30,9 +30,9 @@ SLVERR = 2
 
 READ_ERROR, WRITE_ERROR = rm.ST_READ_ERROR, rm.ST_WRITE_ERROR
 STATUS_NAMES = {"ok": rm.ST_OK, "uncorrectable": rm.ST_UNCORRECTABLE, "fatal": rm.ST_FATAL}
-# Register stages between an error response and the request logic: the DMA's error flop, the
-# rd_err or wr_err pulse and job_abort (Architecture, Job configuration)
-ABORT_CYCLES = 3
+# Cycles after an error response (or the fatal indication) within which a request of the job may
+# still rise, the specification's bound (Interface, Response errors)
+ABORT_CYCLES = 4
 RING_BASE = 0xA5_4321_0000
 DATA_BASE = 0x3_0000_0000
 DESC_BYTES = 128
@@ -73,7 +73,7 @@ class Case:
     ring_log2: int = 3
     perf: dict = None
     checks: list = field(default_factory=list)  # callables (case, run) -> list of problems
-    error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte)
+    error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte, beat scope)
     safety: "Safety" = None
     write_once: bool = False  # no output byte may be written twice
 
@@ -477,7 +477,7 @@ def flip_fatal(case, timeout):
     script.add("bus_idle")
     script.add("finish")
     case.script = script.lines
-    case.checks += [check_fatal_quiet, check_flip_made]
+    case.checks.append(check_flip_made)
 
 
 def check_flip_made(case, run):
@@ -548,7 +548,11 @@ def flow_bus_error(case, entry):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
     desc = victim.desc
-    if side == "R":
+    where = entry["error"].get("at")
+    if where:
+        lo = error_line(desc, where)
+        hi = lo + BEAT - 1
+    elif side == "R":
         row = entry["error"].get("key", 16)
         lo = desc.k_base + row * desc.k_row_stride
         hi = lo + desc.d * 2 - 1
@@ -556,7 +560,10 @@ def flow_bus_error(case, entry):
         row = entry["error"].get("row", 3)
         lo = desc.o_base + row * desc.o_row_stride
         hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
-    case.error_ranges = [(side, lo, hi)]
+    beat = entry["error"].get("beat", False)
+    if beat and side != "R":
+        raise ValueError("only a read error can fail single beats")
+    case.error_ranges = [(side, lo, hi, beat)]
     timeout = budget(case, jobs)
 
     script = Script()
@@ -566,6 +573,36 @@ def flow_bus_error(case, entry):
     closing(script, case, jobs, len(jobs))
     case.script = script.lines
     case.checks.append(check_last_error_address)
+
+
+def error_line(desc, where):
+    """The 64-byte line of a tensor of the job that the memory fails: the line around one byte (head,
+    row and byte), a line by its place among the tensor's lines in address order ("line", negative from
+    the end), or the line on either side of a 4 KiB boundary inside the tensor's rows ("page", the
+    boundary's number, with "edge" first or last). A burst never crosses 4 KiB, so the line after a
+    boundary is the first beat of a burst and the line before it a last beat. A shift moves the line
+    on by whole lines, to a middle beat for example."""
+    tensor = where["tensor"]
+    if "line" in where or "page" in where:
+        lines = sorted(tensor_lines(desc)[tensor])
+        if "line" in where:
+            return lines[where["line"]]
+        inside = set(lines)
+        pages = [line for line in lines if line % 4096 == 0 and line - BEAT in inside]
+        if where["page"] >= len(pages):
+            raise ValueError(f"the {tensor} rows cross only {len(pages)} 4 KiB boundaries")
+        first = pages[where["page"]]
+        line = (first if where.get("edge", "first") == "first" else first - BEAT) + where.get("shift", 0) * BEAT
+        if line not in inside:
+            raise ValueError(f"line {line:010x} is not a {tensor} line of the job")
+        return line
+    head, row, byte = where.get("head", 0), where.get("row", 0), where.get("byte", 0)
+    if tensor == "lse":
+        addr = desc.lse_base + head * desc.lse_head_stride + 4 * row + byte
+    else:
+        addr = (getattr(desc, f"{tensor}_base") + head * getattr(desc, f"{tensor}_head_stride")
+                + row * getattr(desc, f"{tensor}_row_stride") + byte)
+    return addr - addr % BEAT
 
 
 def flow_reset(case, entry):
@@ -584,7 +621,13 @@ def flow_reset(case, entry):
     script = Script()
     ring_setup(script, case)
     script.add("doorbell 1")
-    if mid:
+    if mid and "write_beats_before" in entry:
+        # A reset in the middle of a drain, which a slow W channel keeps open
+        if "w_ready" in entry:
+            script.add(f"wait_w 1 {timeout:x}")
+            script.add(f"w_ready {entry['w_ready']:x}")
+        script.add(f"wait_w {entry['write_beats_before']:x} {timeout:x}")
+    elif mid:
         script.add(f"wait_ar {entry.get('reads_before', 6):x} {timeout:x}")
     else:
         script.poll(RING_HEAD, 0x1FFF, 1, timeout)
@@ -618,6 +661,8 @@ def flow_reset(case, entry):
                                   (LAST_STATUS, 0, None)):
             script.read(addr, value, mask)
         script.write(IRQ_ENABLE, IRQ_ALL)
+        if "w_ready" in entry:
+            script.add(f"w_ready {case.plusargs.get('w_ready_pct', 80):x}")
         memw_descriptor(script, case, second, 0)
 
     script.add("doorbell 1")
@@ -879,7 +924,6 @@ def flow_inject(case, entry):
         safety_reads(script)
         script.add("bus_idle")
         script.add("finish")
-        case.checks.append(check_fatal_quiet)
     else:
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
         # Testbench operations once every job has completed (a recovery cost, for example)
@@ -986,7 +1030,7 @@ def flow_fatal_reset(case, entry):
     script.add("bus_idle")
     script.add("finish")
     case.script = script.lines
-    case.checks += [check_fatal_quiet_before_reset, check_fatal_cleared]
+    case.checks.append(check_fatal_cleared)
 
 
 def cause_value(cause):
@@ -1013,8 +1057,8 @@ def write_inputs(case, paths):
         handle.write(f"# {case.name}\n")
         handle.write("\n".join(case.script) + "\n")
     with open(paths["image"], "w") as handle:
-        for side, lo, hi in case.error_ranges:
-            handle.write(f"E {side} {lo:010x} {hi:010x}\n")
+        for side, lo, hi, beat in case.error_ranges:
+            handle.write(f"E {side} {lo:010x} {hi:010x}{' beat' if beat else ''}\n")
         for addr, data in case.image.lines():
             handle.write(f"M {addr:010x} {tj.line_hex(data)}\n")
 
@@ -1043,6 +1087,7 @@ class Run:
     byte_writes: dict = field(default_factory=dict)  # byte address -> number of writes
     events: list = field(default_factory=list)  # (cycle, class) from the fault collector
     fatal_cycle: int = None
+    engine_resets: list = field(default_factory=list)  # cycles at which an engine reset was written
     fatal_clear_cycle: int = None
     flips: list = field(default_factory=list)
     injects: list = field(default_factory=list)  # cycles of the fault manager's injection requests
@@ -1057,7 +1102,8 @@ def parse_run(paths, code):
     if paths["log"].is_file():
         run.lines = paths["log"].read_text(errors="replace").splitlines()
     for line in run.lines:
-        if line.startswith("TB ERROR") or line.startswith("%Error") or line.startswith("%Fatal"):
+        # An assertion's own report carries the simulation time in front
+        if line.startswith("TB ERROR") or re.match(r"(\[\d+\] )?%(Error|Fatal)", line):
             run.errors.append(line)
         elif line.startswith("TB RESULT"):
             run.result = line
@@ -1078,6 +1124,8 @@ def parse_run(paths, code):
         elif line.startswith("TB FC_EVENT"):
             _, _, fault_class, cycle = line.split()
             run.events.append((int(cycle.split("=")[1]), int(fault_class.split("=")[1])))
+        elif line.startswith("TB ENGINE_RESET"):
+            run.engine_resets.append(int(line.split()[2].split("=")[1]))
         elif line.startswith("TB FC_FATAL_CLEAR"):
             run.fatal_clear_cycle = int(line.split()[2].split("=")[1])
         elif line.startswith("TB FC_FATAL"):
@@ -1318,7 +1366,7 @@ def check_bus_error(case, job, run, outcome):
     else:
         low = burst[2] - burst[2] % BEAT
         high = low + burst[3] * BEAT - 1
-        if not any(kind == side and lo <= high and low <= hi for kind, lo, hi in case.error_ranges):
+        if not any(kind == side and lo <= high and low <= hi for kind, lo, hi, _ in case.error_ranges):
             outcome.fail(f"{job.name}: the first error response, for the burst at {first_addr:010x}, lies outside "
                          f"the case's error range")
 
@@ -1340,7 +1388,8 @@ def check_bus_error(case, job, run, outcome):
     if late:
         kind, cycle, addr = late[0]
         outcome.fail(f"{job.name}: {len(late)} requests issued after the error response at cycle {first_cycle}, "
-                     f"first {kind} {addr:010x} at cycle {cycle}")
+                     f"first {kind} {addr:010x} at cycle {cycle}; expected none after cycle "
+                     f"{first_cycle + ABORT_CYCLES}")
 
 
 def check_abandoned(job, run, outcome):
@@ -1561,19 +1610,26 @@ def check_tile_span(case, run, outcome):
 
 
 def check_fatal_quiet(case, run):
-    """After a fatal fault nothing but the victim's own completion record is issued."""
+    """After a fatal fault nothing but the victim's own completion record is issued, up to the engine
+    reset that clears the fatal state, and no job behind the victim runs unless such a reset came."""
     if run.fatal_cycle is None:
         return []
-    victim = case.jobs[case.safety.victim]
+    victim = case.jobs[case.safety.victim] if case.jobs else None
+    record = victim.expected.completion_addr if victim and victim.expected else None
+    resets = [cycle for cycle in run.engine_resets if cycle > run.fatal_cycle]
+    end = resets[0] if resets else float("inf")
     problems = []
     late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
             for cycle, _, addr, _, _, since in trace
-            if since > run.fatal_cycle + ABORT_CYCLES and addr != victim.expected.completion_addr]
+            if run.fatal_cycle + ABORT_CYCLES < since and cycle < end and addr != record]
     if late:
         kind, cycle, addr = late[0]
-        problems.append(f"{len(late)} requests issued after the fatal indication at cycle {run.fatal_cycle}, "
-                        f"first {kind} {addr:010x} at cycle {cycle}")
-    for job in case.jobs[case.safety.victim + 1 :]:
+        problems.append(f"{len(late)} requests issued after the fatal indication at cycle {run.fatal_cycle}"
+                        f"{' and before the engine reset' if resets else ''}, first {kind} {addr:010x} at "
+                        f"cycle {cycle}; expected none after cycle {run.fatal_cycle + ABORT_CYCLES}")
+    for job in case.jobs[case.safety.victim + 1 :] if not resets else []:
+        if job.expected is None:
+            continue
         if read_record(job, run) is not None or any(job.expected.completion_addr + byte in run.image
                                                     for byte in range(BEAT)):
             problems.append(f"{job.name}: a job behind the fatal one wrote its completion record")
@@ -1585,26 +1641,86 @@ def check_fatal_quiet(case, run):
     return problems
 
 
+def data_lines(case, job):
+    """The 64-byte lines of a job's outputs and log-sum-exp that no other job of the case may write."""
+    if job.expected is None or not job.possible:
+        return set()
+    record = job.expected.completion_addr
+    own = {addr - addr % BEAT for addr in job.possible if not record <= addr < record + BEAT}
+    for other in case.jobs:
+        if other is not job and other.possible:
+            own -= {addr - addr % BEAT for addr in other.possible}
+    return own
+
+
+def burst_lines(addr, beats):
+    first = addr - addr % BEAT
+    return [first + beat * BEAT for beat in range(beats)]
+
+
+def check_after_record(case, run):
+    """No data burst of a job, address or beat, comes after its completion record: the record is
+    written after every data write of the job has its response (Interface, Completion record)."""
+    problems = []
+    for job in case.jobs:
+        lines = data_lines(case, job)
+        record = job.expected.completion_addr if job.expected is not None else None
+        record_aw = [cycle for cycle, _, addr, _, _, _ in run.aw if addr == record]
+        if not lines or not record_aw:
+            continue
+        late = [(cycle, addr, beats) for cycle, _, addr, beats, _, _ in run.aw
+                if cycle > record_aw[0] and any(line in lines for line in burst_lines(addr, beats))]
+        record_beat = next((index for index, beat in enumerate(run.beats) if beat[1] == record), None)
+        beats_after = [(cycle, addr) for cycle, addr, _, _, _ in run.beats[record_beat + 1 :]
+                       if addr in lines] if record_beat is not None else []
+        if late:
+            cycle, addr, beats = late[0]
+            problems.append(f"{job.name}: {len(late)} data bursts after its completion record (AW at cycle "
+                            f"{record_aw[0]}), first AW {addr:010x} of {beats} beats ({describe_byte(job, addr)}) "
+                            f"at cycle {cycle}; expected none")
+        elif beats_after:
+            cycle, addr = beats_after[0]
+            problems.append(f"{job.name}: {len(beats_after)} data beats written after its completion record, "
+                            f"first {addr:010x} ({describe_byte(job, addr)}) at cycle {cycle}; expected none")
+    return problems
+
+
+def check_engine_reset(case, run):
+    """An engine reset issues no new request once written, and a job it abandons writes nothing after
+    the reset has ended (Interface, Reset). The end is the first STATUS read with RESETTING clear."""
+    problems = []
+    for start in run.engine_resets:
+        ends = [cycle for addr, data, _, cycle in run.reads if addr == STATUS and cycle > start
+                and not data & ST_RESETTING]
+        if not ends:
+            problems.append(f"engine reset at cycle {start}: no STATUS read with RESETTING clear after it, so "
+                            f"its end cannot be checked")
+            continue
+        end = ends[0]
+        late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
+                for cycle, _, addr, _, _, since in trace if start + ABORT_CYCLES < since and cycle <= end]
+        if late:
+            kind, cycle, addr = late[0]
+            problems.append(f"{len(late)} requests issued during the engine reset written at cycle {start}, "
+                            f"first {kind} {addr:010x} at cycle {cycle}; expected none after cycle "
+                            f"{start + ABORT_CYCLES}")
+        for job in case.jobs:
+            if job.role != "abandoned":
+                continue
+            lines = data_lines(case, job)
+            writes = [(cycle, addr) for cycle, addr, _, _, _ in run.beats if cycle > end and addr in lines]
+            writes += [(cycle, addr) for cycle, _, addr, beats, _, _ in run.aw
+                       if cycle > end and any(line in lines for line in burst_lines(addr, beats))]
+            if writes:
+                cycle, addr = min(writes)
+                problems.append(f"{job.name}: {len(writes)} writes of the abandoned job after the engine reset "
+                                f"ended (cycle {end}), first {addr:010x} ({describe_byte(job, addr)}) at cycle "
+                                f"{cycle}; expected none")
+    return problems
+
+
 def allowed_reads(job):
     return tj.allowed_reads(job.desc)
-
-
-def check_fatal_quiet_before_reset(case, run):
-    """After the fatal indication and up to the engine reset nothing but the victim's record is issued."""
-    if "engine_reset" not in run.marks:
-        return ["mark 'engine_reset' missing from the log"]
-    if run.fatal_cycle is None:
-        return []
-    end = run.marks["engine_reset"]
-    victim = case.jobs[case.safety.victim]
-    late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
-            for cycle, _, addr, _, _, since in trace
-            if run.fatal_cycle + ABORT_CYCLES < since and cycle < end and addr != victim.expected.completion_addr]
-    if late:
-        kind, cycle, addr = late[0]
-        return [f"{len(late)} requests issued between the fatal indication at cycle {run.fatal_cycle} and the "
-                f"engine reset, first {kind} {addr:010x} at cycle {cycle}"]
-    return []
 
 
 def check_fatal_cleared(case, run):
@@ -2000,7 +2116,7 @@ def check_case(case, paths, code):
         check_reads(case, run, outcome)
     elif run.image:
         outcome.fail(f"{len(run.image)} bytes written by a case without jobs")
-    for check in case.checks:
+    for check in [check_after_record, check_fatal_quiet, check_engine_reset] + case.checks:
         for problem in check(case, run):
             outcome.fail(problem)
     if case.perf:
