@@ -23,10 +23,13 @@ from a random initial state (``+verilator+rand+reset+2``).
      - what it does
    * - AXI4 memory
      - Sparse memory loaded from an image file. Read data returns after a
-       fixed latency (200 cycles by default), in any order across IDs and
+       fixed latency (200 cycles by default) or one drawn per burst from a
+       range, in any order across IDs and
        with the beats of different IDs interleaved. Every channel (AR, R,
        AW, W, B) has random backpressure. Address ranges can be marked to
-       answer with ``SLVERR``. Every accepted write beat is dumped with its
+       answer with ``SLVERR``, either on every beat of a burst that touches
+       them or, for reads, only on the beats whose line they touch. Every
+       accepted write beat is dumped with its
        cycle, address, strobes and data when the run ends.
    * - protocol monitor
      - Part of the memory. It fails the run on a burst that is not INCR with
@@ -41,6 +44,8 @@ from a random initial state (``+verilator+rand+reset+2``).
        with expected values and responses, polling, doorbells, interrupt
        service (wait on ``irq``, read and clear ``IRQ_STATUS``), descriptor
        writes into memory, ``rst_n`` pulses and performance counter reads.
+       A step can also change the share of cycles with ``W`` ready, to hold
+       a drain open.
    * - reset window
      - While ``rst_n`` is low and for two cycles after it rises, every
        ready and valid output, ``irq`` and ``fc_event_valid`` must be low
@@ -79,9 +84,12 @@ Plusargs
 plusarg                             default     meaning
 =================================== =========== ==================================================
 ``+script=``                        (required)  host script
-``+mem_image=``                     none        memory image (``M`` lines) and error ranges (``E``)
+``+mem_image=``                     none        memory image (``M`` lines) and error ranges (``E``,
+                                                with ``beat`` at the end for single read beats)
 ``+mem_dump=``, ``+mem_trace=``     none        write dump, and a trace of AR, AW, B and read errors
 ``+rd_latency=``                    200         cycles from AR to the first beat
+``+rd_latency_max=``                none        draw the latency of each burst from
+                                                ``rd_latency`` to this
 ``+wr_latency=``                    16          cycles from the last W beat to B
 ``+ar_ready_pct=`` and the others   80          per-cycle probability of ready (AR, AW, W) or
                                                 of presenting a beat (R, B)
@@ -164,10 +172,19 @@ A case then passes only if all of these hold:
   ``LAST_ERR_ADDR`` both equal the address of the burst that received the
   first error response, that burst overlaps the error range the case gave
   the memory, and no ``AR`` or ``AW`` whose valid rises more
-  than three cycles after that response is issued before the completion
-  record, apart from descriptor reads. The three cycles are the register
-  stages from the response through ``rd_err`` or ``wr_err`` to
-  ``job_abort``;
+  than four cycles after that response is issued before the completion
+  record, apart from descriptor reads. Four cycles is the specification's
+  bound (Interface, Response errors);
+* no job issues an ``AW`` or writes a ``W`` beat of its outputs or
+  log-sum-exp after the ``AW`` of its completion record, whatever the
+  job's status;
+* after the fatal indication, no ``AR`` or ``AW`` other than the victim's
+  completion record has its valid rise more than four cycles later, up to
+  the engine reset that clears the fatal state, and without such a reset no
+  job behind the victim reads its inputs or writes its record;
+* after an engine reset is written, no ``AR`` or ``AW`` has its valid rise
+  more than four cycles later until ``STATUS.RESETTING`` reads 0, and the
+  job it abandons writes nothing after that;
 * no byte outside the outputs and completion records of the case's jobs was
   written (the gaps between output rows stay untouched);
 * every read beat lies on a line around a row that the job needs, a bias
@@ -339,6 +356,58 @@ checks accept correct output and reject a flipped, missing or stray byte.
        and ``LAST_ERR_ADDR`` equal to the first failing burst, no request
        after the abort, and a clean job after it
      - pass
+   * - ``abort_wr_drain_lean``
+     - build without FP8, bias and safety layer, ``d = 64``, 128 queries and
+       48 keys, BF16 output: ``SLVERR`` on the first output burst, so the
+       job ends while rows are still draining
+     - fail
+   * - ``abort_rd_drain``, ``abort_rd_drain_lean``
+     - two K/V heads, ``d = 64``, 128 queries and 96 keys, FP32 output:
+       ``SLVERR`` on the first beat of a K read of the second head while the
+       first head's rows drain, on both builds, then a clean job
+     - fail
+   * - ``abort_fatal_drain``
+     - two K/V heads, ``d = 128``, FP32 output, ``W`` ready in 3% of cycles
+       from the first output beat, and three comparator injections into the
+       write DMA pair, each armed after the event of the one before. The
+       third ends the job with ``FATAL``; two class-4 events and two
+       recoveries are expected, with nothing issued after the fatal
+       indication but the record
+     - fail
+   * - ``abort_reset_drain``
+     - engine reset after 40 output beats with ``W`` ready in 3% of cycles,
+       so that a drain is open: nothing of the abandoned job is written after
+       the reset ends, and a clean job follows
+     - fail
+   * - ``rd_err_chain_hang``
+     - one descriptor reproduced word for word (``FLAGS`` 0x00000430,
+       ``L_q = 20``, ``L_k = 7``, rows 0x60 apart, K rows across a 4 KiB
+       boundary) with read latencies from 20 to 60 cycles, ``SLVERR`` on the
+       first beat of Q; the record must carry ``READ_ERROR`` and the burst's
+       address, and the next job must run
+     - fail
+   * - ``rd_err_chain_lean``
+     - build without the safety layer, ``d = 80``, ``G = 4``, 33 queries and
+       56 keys, latencies from 20 to 60 cycles: ``SLVERR`` on the last beat of
+       the K burst that ends at a 4 KiB boundary inside a row run (beat 23
+       of the sixth read burst)
+     - fail
+   * - ``rd_err_stop_lean``
+     - build without the safety layer, a job right after ``rst_n`` with
+       ``FLAGS`` 0x00410230 and tensors 192 bytes below a 4 KiB boundary, a
+       20-cycle read latency: ``SLVERR`` on the last of the three beats of
+       the first Q burst, which arrives while the scratchpad is still being
+       cleared after reset; no request may follow the error by more than
+       four cycles
+     - fail
+   * - ``rd_err_family_*`` (36 cases)
+     - both builds, ``d`` of 48, 80 and 112, ``G = 4``, tensors placed 192
+       bytes below a 4 KiB boundary, latencies from 20 to 60 cycles:
+       ``SLVERR`` on the first, a middle or the last beat of a Q or K burst
+       at the first 4 KiB boundary inside the tensor's rows. A burst never
+       crosses 4 KiB, so the line after the boundary is always a first
+       beat and the line before it a last beat. Not in the CI set
+     - fail
    * - ``rst_idle``, ``rst_mid``
      - ``rst_n`` while idle and in the middle of a job, with a register read
        presented in the first cycle after ``rst_n`` rises; reset values; the
