@@ -389,8 +389,8 @@ checks accept correct output and reject a flipped, missing or stray byte.
    * - ``rd_err_chain_lean``
      - build without the safety layer, ``d = 80``, ``G = 4``, 33 queries and
        56 keys, latencies from 20 to 60 cycles: ``SLVERR`` on the last beat of
-       the K burst that ends at a 4 KiB boundary inside a row run (beat 23
-       of the sixth read burst)
+       the V burst that ends at a 4 KiB boundary inside the rows (beat 23 of
+       the sixth data burst)
      - fail
    * - ``rd_err_stop_lean``
      - build without the safety layer, a job right after ``rst_n`` with
