@@ -185,7 +185,10 @@ module rzf_norm_pair #(
           .nrm_nan     (nrm_nan),
           .nrm_overflow(nrm_overflow),
           .nrm_masked  (nrm_masked),
-          .nrm_chk_fail(chk_unused)
+          .nrm_chk_fail(chk_unused),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .nrm_rd_first()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
     end else begin : g_pair
@@ -408,7 +411,10 @@ module rzf_norm_pair #(
           .nrm_nan     (mn_nrm_nan),
           .nrm_overflow(mn_nrm_overflow),
           .nrm_masked  (mn_nrm_masked),
-          .nrm_chk_fail(mn_chk_fail)
+          .nrm_chk_fail(mn_chk_fail),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .nrm_rd_first()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
       // Beat queue. A beat enters a staging register first, where the drain's
@@ -582,9 +588,23 @@ module rzf_norm_pair #(
         sh_nw_ready
       } = ls_in_delayed;
 
-      // The injected flip hits the lowest exponent bit of the first FP32
-      // element, because a mantissa flip is often absorbed by rounding
-      wire [WORD_W-1:0] sh_rd_data = sh_rd_data_delayed ^ ({{(WORD_W - 1) {1'b0}}, ls_inject_shadow} << INJECT_BIT);
+      // Shadow injection. The flip hits the lowest exponent bit of the first
+      // FP32 element, because a mantissa flip is often absorbed by rounding.
+      // The shadow reads that element only from a word of a drain's first
+      // pass, so we hold the flip until the shadow takes such a word, or until
+      // a flush or clear reaches the shadow.
+      reg sh_inject_hold;
+      wire sh_rd_first;
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire [WORD_W-1:0] sh_rd_data = sh_rd_data_delayed ^ ({{(WORD_W - 1) {1'b0}}, sh_inject} << INJECT_BIT);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_rd_first & ~sh_flush & ~sh_eng_clear;
+        end
+      end
 
       // The shadow leaves reset as many cycles late as its inputs, and the
       // comparator starts once both sides show the state after reset
@@ -663,7 +683,8 @@ module rzf_norm_pair #(
           .nrm_nan     (sh_nrm_nan),
           .nrm_overflow(sh_nrm_overflow),
           .nrm_masked  (sh_nrm_masked),
-          .nrm_chk_fail(sh_chk_fail)
+          .nrm_chk_fail(sh_chk_fail),
+          .nrm_rd_first(sh_rd_first)
       );
 
       // Compared outputs

@@ -50,7 +50,8 @@ module rzf_norm #(
     nrm_nan,
     nrm_overflow,
     nrm_masked,
-    nrm_chk_fail
+    nrm_chk_fail,
+    nrm_rd_first
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -137,6 +138,7 @@ module rzf_norm #(
   output reg nrm_overflow;
   output reg [ROWS_W-1:0] nrm_masked;
   output wire nrm_chk_fail;
+  output wire nrm_rd_first;
 
   integer item;
   genvar unit;
@@ -425,6 +427,10 @@ module rzf_norm #(
   wire [BUF_W-1:0] nrm_rd_back_buf = nrm_rd_back[WORD_INDEX_W+:BUF_W];
   wire [SLOT_W-1:0] nrm_rd_back_slot = nrm_buf_slot[nrm_rd_back_buf];
   wire [PASS_W-1:0] nrm_rd_back_pass = nrm_buf_pass[nrm_rd_back_buf];
+
+  // The returned word is taken, and its first element (row 0) is used
+  assign nrm_rd_first = nrm_rd_back[RD_TAG_W-1] & ~nrm_clear
+      & (nrm_cfg_fp32 ? nrm_rd_back_pass == {PASS_W{1'b0}} : ~nrm_rd_back_pass[0]);
 
   // Stage n0, the pass's rows of the returned word and their reciprocals
   reg [32*FP_W-1:0] nrm_o_pick;

@@ -60,6 +60,7 @@ module tb_norm_drain;
   logic nrm_overflow;
   logic [4:0] nrm_masked;
   logic nrm_chk_fail;
+  logic nrm_rd_first;
 
   rzf_norm u_dut (
       .clk         (clk),
@@ -100,7 +101,8 @@ module tb_norm_drain;
       .nrm_nan     (nrm_nan),
       .nrm_overflow(nrm_overflow),
       .nrm_masked  (nrm_masked),
-      .nrm_chk_fail(nrm_chk_fail)
+      .nrm_chk_fail(nrm_chk_fail),
+      .nrm_rd_first(nrm_rd_first)
   );
 
   // ---------------------------------------------------------------------------
@@ -175,6 +177,12 @@ module tb_norm_drain;
   // The rows' C is the model's sum of the same O, so the check never fails
   always @(posedge clk) begin
     if (rst_n && nrm_chk_fail) check(0, "drain check failed on a fault-free read");
+  end
+
+  // Words of a drain's first pass taken back, the ones whose row 0 is used
+  int firsts;
+  always @(posedge clk) begin
+    if (rst_n && nrm_rd_first) firsts++;
   end
 
   always @(negedge clk) begin
@@ -363,6 +371,7 @@ module tb_norm_drain;
 
   task automatic run_job(int d, bit fp32, bit lse, int drains, int empties, int partial,
                          int valid_pct, int ready_percent, int grants);
+    int firsts_expect;
     drain_t list[$];
     row_t pool[$];
     row_t masked_row;
@@ -410,6 +419,9 @@ module tb_norm_drain;
       list.push_back(dr);
     end
     foreach (list[n]) prepare(list[n], d, fp32, lse);
+    firsts_expect = 0;
+    foreach (list[n]) if (!list[n].empty) firsts_expect += d / 4;
+    firsts = 0;
 
     grant_pct = grants;
     ready_pct = ready_percent;
@@ -464,6 +476,8 @@ module tb_norm_drain;
     end
     wait fork;
     repeat (4) @(negedge clk);
+    check(firsts == firsts_expect, $sformatf(
+          "d %0d fp32 %0d: %0d first-pass words taken, expected %0d", d, fp32, firsts, firsts_expect));
     if (count_gaps)
       check(gaps == 0, $sformatf("d %0d fp32 %0d: %0d idle write cycles at full rate", d, fp32, gaps
             ));

@@ -442,7 +442,8 @@ module tb_norm_pair #(
     F_REDRAIN,
     F_STUCK,
     F_OFLIP,
-    F_OSTUCK
+    F_OSTUCK,
+    F_SHADOW_HELD
   } fault_t;
 
   string fault_name[fault_t] = '{
@@ -455,7 +456,8 @@ module tb_norm_pair #(
       F_REDRAIN: "write DMA re-drain",
       F_STUCK: "comparator flip on every attempt",
       F_OFLIP: "O word flip on the drain read",
-      F_OSTUCK: "O word flip on every attempt"
+      F_OSTUCK: "O word flip on every attempt",
+      F_SHADOW_HELD: "shadow injection held"
   };
 
 `ifndef RZF_NORM_SINGLE
@@ -464,7 +466,6 @@ module tb_norm_pair #(
 
   // Waits for drain target_drain to be in progress, then disturbs it
   task automatic inject_fault(fault_t kind, int target_drain);
-    int attempts;
     int seen;
     while (drains_done < target_drain) @(negedge clk);
     case (kind)
@@ -478,22 +479,20 @@ module tb_norm_pair #(
         #1 release u_dut.g_pair.u_main.nrm_fill_word;
       end
       F_SHADOW: begin
-        // Bit 0 of a returning word is row 0, column 4g; the flip reaches an
-        // output only while pass 0 is read and the rounded product changes
-        // (FP32 output makes that likely), so it is repeated on later words
-        // until the pair reports a mismatch
-        attempts = 0;
-        while (mismatches == 0 && attempts < 200 && beat_index < beat_expect.size()) begin
-          @(negedge clk);
-          if (u_dut.g_pair.u_shadow.nrm_rd_back[7] && u_dut.g_pair.u_shadow.nrm_rd_back_pass == 0) begin
-            attempts++;
-            ls_inject_shadow = 1;
-            @(negedge clk);
-            ls_inject_shadow = 0;
-            repeat (8) @(negedge clk);
-          end
-        end
-        check(mismatches != 0, "no shadow input flip reached an output");
+        // One pulse while the shadow reads a first pass
+        while (!(u_dut.g_pair.u_shadow.nrm_rd_back[7] && u_dut.g_pair.u_shadow.nrm_rd_back_pass == 0))
+        @(negedge clk);
+        ls_inject_shadow = 1;
+        @(negedge clk);
+        ls_inject_shadow = 0;
+      end
+      F_SHADOW_HELD: begin
+        // One pulse at a random cycle, before the first drain for drain 0;
+        // the pair holds it until the shadow reads a first pass
+        if (target_drain != 0) repeat ($urandom_range(40)) @(negedge clk);
+        ls_inject_shadow = 1;
+        @(negedge clk);
+        ls_inject_shadow = 0;
       end
       F_REDRAIN: begin
         // A write-DMA mismatch in mid-drain, a few beats after the drain's
@@ -858,6 +857,13 @@ module tb_norm_pair #(
     run_job(32, 0, 0, 8, 1, 2, 100, 100, 100, F_OFLIP, 3);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_OSTUCK, 2);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
+    run_job(48, 0, 1, 6, 0, 0, 100, 100, 100, F_SHADOW_HELD, 0);
+    run_job(64, 1, 0, 6, 0, 1, 100, 60, 90, F_SHADOW_HELD, 2);
+    run_job(96, 0, 1, 8, 1, 1, 100, 100, 100, F_SHADOW_HELD, 4);
+    clear_job(64, 0, 1, 0);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
+    clear_job(128, 1, 0, 1);
+    run_job(48, 1, 1, 6, 1, 1, 80, 60, 85);
     idle_pulse(1);
     idle_pulse(0);
 `endif
