@@ -201,6 +201,8 @@ module rzf_norm_pair #(
       localparam SETTLE_W = 2;
       localparam [SETTLE_W-1:0] SETTLE = LAG - 1;
       localparam [1:0] REDRAIN_LAST = 2'd2;
+      localparam WALK_W = 8;
+      localparam [WALK_W-1:0] WALK_LAST = RZF_LS_ST_CYCLES - 1;
       localparam IN_W = WORD_W + RZF_DESC_W + 4 + CMD_W + 1 + 2 * ML_W + 2;
       localparam OUT_W = 1 + 1 + COPY_W + RZF_BROW_W + 1 + COPY_W + RZF_O_ADDR_W + 1 + NW_W + STATUS_W + 1;
 
@@ -237,6 +239,31 @@ module rzf_norm_pair #(
             rec_settle <= rec_settle - 1'b1;
           end
           drop_q <= rec_go;
+        end
+      end
+
+      // Self-test walk of our comparator, which ignores further pulses while
+      // it runs. Its mismatches start a recovery like any other, because no
+      // beat can pass the comparator meanwhile, but a recovery that nothing
+      // else joined is not counted as a re-drain.
+      reg [WALK_W-1:0] walk_count;
+      reg rec_walk;
+      wire walk_live = walk_count != {WALK_W{1'b0}};
+      wire rec_other = wr_redrain | mn_chk_fail | (ls_raw & ~walk_live);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          walk_count <= {WALK_W{1'b0}};
+          rec_walk   <= 1'b1;
+        end else begin
+          if (ls_selftest && !walk_live) begin
+            walk_count <= {{(WALK_W - 1) {1'b0}}, 1'b1};
+          end else if (walk_count == WALK_LAST) begin
+            walk_count <= {WALK_W{1'b0}};
+          end else if (walk_live) begin
+            walk_count <= walk_count + 1'b1;
+          end
+          rec_walk <= rec_go | (rec_walk & ~rec_other);
         end
       end
 
@@ -343,7 +370,7 @@ module rzf_norm_pair #(
       // Re-drains of the oldest drain in the log; the third is fatal
       reg [1:0] redrain_count;
       reg redrain_fatal_q;
-      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}});
+      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}}) & ~rec_walk;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -266,6 +266,8 @@ module rzf_wdma #(
       localparam [SETTLE_W-1:0] SETTLE = LAG + 2;
       localparam GATE_DEPTH = 8;
       localparam GATE_W = 4;
+      localparam WALK_W = 8;
+      localparam [WALK_W-1:0] WALK_LAST = RZF_LS_ST_CYCLES - 1;
 
       // Comparator wait. A beat leaves it when the comparator has passed the
       // cycle that it was compared in.
@@ -357,11 +359,29 @@ module rzf_wdma #(
         end
       end
 
+      // Self-test walk of the pair's comparator, which ignores further
+      // pulses while it runs
+      reg [WALK_W-1:0] walk_count;
+      wire walk_live = walk_count != {WALK_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          walk_count <= {WALK_W{1'b0}};
+        end else if (ls_selftest && !walk_live) begin
+          walk_count <= {{(WALK_W - 1) {1'b0}}, 1'b1};
+        end else if (walk_count == WALK_LAST) begin
+          walk_count <= {WALK_W{1'b0}};
+        end else if (walk_live) begin
+          walk_count <= walk_count + 1'b1;
+        end
+      end
+
       // Recoveries of one drain. A mismatch counts when a beat was held, so
-      // a self-test or a shadow flip while idle does not, and the count
-      // clears when a drain's last beat passes. The third and every later
-      // one is fatal, together with its wr_redrain.
-      wire rec_counted = rec_start & gate_held_q;
+      // a shadow flip while idle does not, and the count clears when a
+      // drain's last beat passes. A walk's mismatches recover a job's drain
+      // as usual but do not count. The third counted recovery and every
+      // later one is fatal, together with its wr_redrain.
+      wire rec_counted = rec_start & gate_held_q & ~walk_live;
       wire [1:0] rec_tries_base = wdma_taken_q ? 2'd0 : rec_tries;
 
       always @(posedge clk or negedge rst_n) begin

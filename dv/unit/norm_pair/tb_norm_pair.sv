@@ -3,8 +3,11 @@
 // faults must show no mismatch; jobs with a forced main-copy flop, a flipped
 // shadow input or a comparator flip at a drain's last beat or status cycle
 // must show one recovery and still deliver every drain once and bit-exact.
-// A corrupted O word on the drain read must fail the drain check and show a
-// re-drain without a mismatch.
+// A shadow injection at any time must give exactly one recovery, and the
+// comparator's self-test walk in mid-job must recover without counting as a
+// re-drain. A corrupted O word on the drain read must fail the drain check
+// and show a re-drain without a mismatch. An engine clear at a closed write
+// DMA must drop the job's beats, and the next job must run as usual.
 module tb_norm_pair #(
     parameter int RZF_HAS_SAFETY = 1
 );
@@ -443,7 +446,8 @@ module tb_norm_pair #(
     F_STUCK,
     F_OFLIP,
     F_OSTUCK,
-    F_SHADOW_HELD
+    F_SHADOW_HELD,
+    F_WALK
   } fault_t;
 
   string fault_name[fault_t] = '{
@@ -457,7 +461,8 @@ module tb_norm_pair #(
       F_STUCK: "comparator flip on every attempt",
       F_OFLIP: "O word flip on the drain read",
       F_OSTUCK: "O word flip on every attempt",
-      F_SHADOW_HELD: "shadow injection held"
+      F_SHADOW_HELD: "shadow injection held",
+      F_WALK: "self-test walk and two comparator flips"
   };
 
 `ifndef RZF_NORM_SINGLE
@@ -493,6 +498,25 @@ module tb_norm_pair #(
         ls_inject_shadow = 1;
         @(negedge clk);
         ls_inject_shadow = 0;
+      end
+      F_WALK: begin
+        // The walk in mid-drain recovers and re-drains once; two comparator
+        // flips on the re-drained drain's next attempts would then make the
+        // third re-drain fatal if the walk counted
+        while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
+        seen = drops;
+        ls_selftest = 1;
+        @(negedge clk);
+        ls_selftest = 0;
+        while (drops == seen) @(negedge clk);
+        for (int attempt = 0; attempt < 2; attempt++) begin
+          seen = drops;
+          while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
+          ls_inject_cmp = 1;
+          @(negedge clk);
+          ls_inject_cmp = 0;
+          while (drops == seen) @(negedge clk);
+        end
       end
       F_REDRAIN: begin
         // A write-DMA mismatch in mid-drain, a few beats after the drain's
@@ -681,7 +705,7 @@ module tb_norm_pair #(
     end else begin
       int reports;
       reports = (fault == F_REDRAIN || fault == F_OFLIP || fault == F_OSTUCK) ? 0 :
-          (fault == F_STUCK) ? 3 : 1;
+          (fault == F_STUCK || fault == F_WALK) ? 3 : 1;
       check(mismatches == reports, $sformatf(
             "%s: %0d mismatch reports, expected %0d", fault_name[fault], mismatches, reports));
       check(drops >= 1, $sformatf("%s: no drop", fault_name[fault]));
@@ -860,6 +884,8 @@ module tb_norm_pair #(
     run_job(48, 0, 1, 6, 0, 0, 100, 100, 100, F_SHADOW_HELD, 0);
     run_job(64, 1, 0, 6, 0, 1, 100, 60, 90, F_SHADOW_HELD, 2);
     run_job(96, 0, 1, 8, 1, 1, 100, 100, 100, F_SHADOW_HELD, 4);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_WALK, 1);
+    run_job(32, 1, 1, 6, 0, 0, 100, 70, 100, F_WALK, 2);
     clear_job(64, 0, 1, 0);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
     clear_job(128, 1, 0, 1);

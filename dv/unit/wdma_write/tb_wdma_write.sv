@@ -638,6 +638,7 @@ module tb_wdma_write #(
     FAULT_SHADOW_GAP,
     FAULT_TRIPLE,
     FAULT_STUCK,
+    FAULT_WALK,
     FATAL
   } mode_t;
 
@@ -766,9 +767,11 @@ module tb_wdma_write #(
   endgenerate
 
   task automatic disturb(mode_t mode);
-    if (mode == FAULT_TRIPLE) begin
+    if (mode == FAULT_TRIPLE || mode == FAULT_WALK) begin
       // One comparator flip with a 64-beat burst half sent, then one more a
-      // few cycles into each of the next two presentations of the same drain
+      // few cycles into each of the next two presentations of the same drain.
+      // With FAULT_WALK the first is the comparator's self-test walk, which
+      // recovers but does not count, so nothing is fatal.
       int waited = 0;
       @(negedge clk);
       while (!(w_current == 32 && beats.size() > 0) && waited < TIMEOUT) begin
@@ -787,9 +790,12 @@ module tb_wdma_write #(
           check(waited < TIMEOUT, "no nw_drop after a fault");
           repeat (6) @(negedge clk);
         end
-        $display("fault cmp, attempt %0d, %0d beats still to send", attempt + 1, beats.size());
-        ls_inject_cmp = 1'b1;
+        $display("fault %s, attempt %0d, %0d beats still to send",
+                 mode == FAULT_WALK && attempt == 0 ? "walk" : "cmp", attempt + 1, beats.size());
+        if (mode == FAULT_WALK && attempt == 0) ls_selftest = 1'b1;
+        else ls_inject_cmp = 1'b1;
         @(negedge clk);
+        ls_selftest   = 1'b0;
         ls_inject_cmp = 1'b0;
       end
       faults_placed += 3;
@@ -963,9 +969,15 @@ module tb_wdma_write #(
       compare_memory(what, 0);
       if (sc.mode == DROP_ONCE || sc.mode == DROP || sc.mode == FAULT_CMP ||
           sc.mode == FAULT_SHADOW || sc.mode == FAULT_SHADOW_GAP || sc.mode == FAULT_TRIPLE ||
-          sc.mode == FAULT_STUCK)
+          sc.mode == FAULT_STUCK || sc.mode == FAULT_WALK)
         check_once(what);
-      if (HasSafety != 0 && sc.mode == FAULT_TRIPLE) begin
+      if (HasSafety != 0 && sc.mode == FAULT_WALK) begin
+        check(mismatch_count == mismatches_before + 3, $sformatf(
+              "%s: %0d ls_mismatch for a walk and two faults", what,
+              mismatch_count - mismatches_before));
+        check(redrain_count == redrains_before + 3, $sformatf(
+              "%s: %0d wr_redrain for a walk and two faults", what, redrain_count - redrains_before));
+      end else if (HasSafety != 0 && sc.mode == FAULT_TRIPLE) begin
         check(mismatch_count == mismatches_before + 3, $sformatf(
               "%s: %0d ls_mismatch for three faults", what, mismatch_count - mismatches_before));
         check(redrain_count == redrains_before + 3, $sformatf(
@@ -1185,6 +1197,18 @@ module tb_wdma_write #(
     plan_scenario("throughput", THROUGHPUT, make_config(
                   128, 0, 0, 64'h03_0000_0000, 256, 256 * 16, 0, 0), first);
 
+    // The self-test walk and then two comparator flips on one drain: the
+    // walk is not counted, so none is fatal
+    plan_aw_pct = 80;
+    plan_w_pct = 70;
+    plan_b_min = 1;
+    plan_b_max = 30;
+    plan_gap_pct = 10;
+    first = plan.size();
+    for (int h = 0; h < 4; h++) plan_drain(h, 0, 16);
+    plan_scenario("walk and two faults on one drain", FAULT_WALK, make_config(
+                  128, 1, 0, 64'h06_0000_0000, 512, 512 * 16, 0, 0), first);
+
     // A fatal fault in mid-drain, each followed by a clean job
     plan_gap_pct = 0;
     for (int i = 0; i < 2; i++) begin
@@ -1200,8 +1224,8 @@ module tb_wdma_write #(
     check(cpl_err_count == expected_cpl_errs, $sformatf(
           "%0d cpl_err for %0d failing records", cpl_err_count, expected_cpl_errs));
     check(drops_sent == 12, $sformatf("%0d drops sent for 12 drop scenarios", drops_sent));
-    check(faults_placed == 16, $sformatf(
-          "%0d pair faults placed for 10 fault scenarios", faults_placed));
+    check(faults_placed == 19, $sformatf(
+          "%0d pair faults placed for 11 fault scenarios", faults_placed));
     if (HasSafety != 0) begin
       check(skipped_beats > 0, "no beat of a drain presented again was skipped");
       $display("%0d beats skipped in drains presented again", skipped_beats);
