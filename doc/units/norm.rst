@@ -36,8 +36,8 @@ Drains
 
 An accepted drain takes one of eight slots, which hold its command, the
 ``recip``, log-sum-exp and flags of its rows, and its progress.
-``drn_ready`` is low while all eight are taken or before the first
-``job_start``. Drains run through three engines in order, each working on
+``drn_ready`` is low while all eight are taken, before the first
+``job_start`` and from an ``eng_clear`` to the next ``job_start``. Drains run through three engines in order, each working on
 its own slot.
 
 State
@@ -190,6 +190,14 @@ until the skid buffer is empty, which takes at most three cycles after
 ``ls_flush`` falls. The lockstep pair drives ``ls_flush`` to recover from a
 mismatch, and a unit without a pair ties it low.
 
+``eng_clear`` flushes in the same way and also forgets the job, so the next
+drain waits for ``job_start``. It matters after an abort. ``job_abort``
+closes the write DMA, so the drain in progress stops with a beat on offer
+and the rest in the buffers and slots, and the job queue pulses
+``eng_clear`` before it offers the record. Without the flush that drain
+would go out once ``job_abort`` falls, after the record and into the next
+job.
+
 Special cases
 -------------
 
@@ -218,6 +226,9 @@ port             width meaning
 ``n_rd_data``    2048  the O word of the drain read
 ``ls_flush``     1     drop every drain and return to idle (see Flush)
 ``nrm_chk_fail`` 1     pulse: a pass failed its drain check and is held
+``nrm_rd_first`` 1     the O word on ``n_rd_data`` is taken in this cycle and
+                       belongs to a drain's first pass, so its first element
+                       (row 0, column ``4g``) is used
 ================ ===== ========================================================
 
 Verification
@@ -231,10 +242,16 @@ and checks every beat, group and status pulse: every head dimension from 32
 to 128 in BF16 and FP32, with and without log-sum-exp, partial and empty
 drains, NaN, masked and overflowing rows, and random stalls on ``nw`` and
 both read ports. At full rate it requires a beat in every cycle from the
-first beat on. Every row's ``C`` and ``A`` come from the model's sums of
+first beat on, and every job must show ``d/4`` pulses of ``nrm_rd_first``
+per non-empty drain. Twice a job is cleared with ``eng_clear`` while a beat
+waits at a write side that is never ready: nothing may be offered or
+requested from the clear cycle on, no slot may stay taken, and the next job
+must run as usual. Every row's ``C`` and ``A`` come from the model's sums of
 the row's ``O``, and the test fails on any ``nrm_chk_fail``. It ties
 ``ls_flush`` low. The flush is exercised through the
 lockstep pair in ``norm_pair`` (see the Lockstep pairs page).
 ``rzf_norm_chk`` holds the handshake, beat order, slot and buffer
-properties. A flush may withdraw an offer and restarts its beat order, and a
-status pulse must follow a drain's last beat on ``nw`` by one cycle.
+properties. A flush or ``eng_clear`` may withdraw an offer and restarts its
+beat order, it must silence ``drn_ready``, both read requests and ``nw_valid``
+in its own cycle, and a status pulse must follow a drain's last beat on
+``nw`` by one cycle.
