@@ -117,14 +117,20 @@ pipeline, the packer or the buffer and no burst is loaded or unanswered.
 Abort and clear
 ---------------
 
-From the cycle after ``job_abort`` or ``eng_clear`` rises, and for as long
-as either is high, ``nw_ready`` is low. The input FIFOs, the compared queue
+From the cycle after ``job_abort``, ``eng_clear`` or ``flt_fatal`` rises,
+and for as long as any of them is high, ``nw_ready`` is low. The input FIFOs, the compared queue
 and the packer are emptied, queued bursts are dropped, and the buffer's
 write pointer goes back to the end of the last loaded burst. Bursts already
 loaded are sent in full and answered, so no burst is left half written. A
 beat the packer has already offered to its output register is taken before
 the packer clears, so that the offer is never withdrawn. A completion record
 is not affected.
+
+After a fatal fault the job queue ends the job without an ``eng_clear``, so
+``job_abort`` falls when the record is offered while the normalizer may still
+hold beats of the drain it was sending. ``flt_fatal`` keeps the write DMA
+closed until the engine reset, whose ``eng_clear`` also drops those beats in
+the normalizer, so nothing of the job is written after its record.
 
 Drop
 ----
@@ -228,7 +234,7 @@ port                   dir   meaning
 =====================  ===== ================================================
 ``ls_mismatch``        out   one-cycle pulse, the cycle after the comparator
                              first reports
-``ls_selftest``        in    one-cycle pulse, force a mismatch
+``ls_selftest``        in    one-cycle pulse, start the comparator's walk
 ``ls_inject_cmp``      in    one-cycle pulse, flip bit 0 of the comparator's
                              main-side input (bit 0 of the beat data)
 ``ls_inject_shadow``   in    one-cycle pulse, flip the shadow's ``nw_valid``
@@ -290,6 +296,10 @@ flip while idle is not counted, and it clears the count when a drain's last
 beat passes the comparison (``wr_drain_taken``) and on a flush. The third
 counted recovery, and every later one, pulses ``wr_redrain_fatal`` with its
 ``wr_redrain``, and the fault manager ends the job (fatal class 10, unit 3).
+A recovery that starts within ``RZF_LS_ST_CYCLES`` (140) cycles of an
+accepted ``ls_selftest`` pulse comes from the comparator's walk and is not
+counted. It still runs, because no beat can pass the comparator during the
+walk, so a job taken while the self-test runs only loses time.
 The write DMA itself goes on with the recovery until the job's abort. A
 fault that holds the comparator high starts no new recovery, so the drain
 waits and the job watchdog ends the job.
@@ -302,8 +312,8 @@ when a drain's last beat leaves the address generator.
 Ports beyond the contract
 -------------------------
 
-``nw_drop`` (see Drop), and the ports of the lockstep pair (see Lockstep
-pair). The write DMA uses ``O_BASE``, ``O_ROW_STRIDE``, ``O_HEAD_STRIDE``,
+``nw_drop`` (see Drop), ``flt_fatal`` (see Abort and clear), and the ports
+of the lockstep pair (see Lockstep pair). The write DMA uses ``O_BASE``, ``O_ROW_STRIDE``, ``O_HEAD_STRIDE``,
 ``LSE_BASE``, ``LSE_HEAD_STRIDE``, ``d`` and ``OUT_FP32`` from ``job_desc``,
 and ``nw_last`` to find the half beat that ends a BF16 row with
 ``d mod 32 = 16``.
@@ -332,7 +342,10 @@ byte for byte, strobes included. It covers BF16 and FP32 rows at 16-byte
 aligned starts, head-major and interleaved layouts, rows of ``d = 48``,
 bursts across 4 KiB pages, log-sum-exp groups with partial rows at 4-byte
 starts, twelve random layouts, ``SLVERR`` on data and on a record, aborts in
-the middle of a drain (only bytes of the image may be written), a reset in
+the middle of a drain (only bytes of the image may be written), two fatal
+ends in the middle of a drain (``flt_fatal``, then ``job_abort`` until idle,
+then a beat offered beside the record: ``nw_ready`` must stay low and no data
+burst may follow the record until the engine reset), a reset in
 the middle of traffic, record ordering (a record's ``AW`` only after every
 data response) and ``wr_drain_done`` (every byte of the drain in memory when
 it pulses). It also drops drains in mid-drain and sends them again from
@@ -371,7 +384,11 @@ shadow's ``nw_valid`` inverted (``ls_inject_shadow`` high) from the middle
 of a burst until the first ``wr_redrain_fatal``, which must come with the
 third ``wr_redrain`` of the hold. Each ``ls_mismatch`` must come with its
 ``wr_redrain``, and once the input is released the drains must be written
-once each. On seed 1 the hold gave three reports. Every other job must show
+once each. On seed 1 the hold gave three reports. One more job of four 8 KiB
+drains takes the self-test walk with a burst half sent and a comparator flip
+a few cycles into each of the next two presentations of the drain. It must
+give three ``ls_mismatch`` and three ``wr_redrain`` but no
+``wr_redrain_fatal``, and the drains written once each. Every other job must show
 no ``ls_mismatch``, no ``wr_redrain`` and no ``wr_redrain_fatal``.
 ``wdma_write_single`` runs the same testbench on the build without the
 safety layer, where the fault jobs must show no report.
@@ -383,4 +400,5 @@ recovery, that the beats entering it never outnumber the beats that the main
 copy handed over four or more cycles before, that the packer takes no more
 beats than entered the compared queue, that ``AW`` loads a data burst only
 after the packer has taken a beat, and that ``ls_mismatch`` is a one-cycle
-pulse (always 0 without the safety layer).
+pulse (always 0 without the safety layer), and that ``nw_ready`` is low in
+the cycle after ``job_abort`` or ``flt_fatal`` is high.
