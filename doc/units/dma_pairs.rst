@@ -349,7 +349,9 @@ oldest drain in its log, whether caused by its own comparator or by
 ``wr_redrain``, and clears the count when that drain is retired on
 ``wr_drain_taken``. The write DMA counts its own recoveries that start
 while it holds a beat of a drain and clears the count on ``wr_drain_taken``
-and on a flush. A stuck address-generator fault therefore raises
+and on a flush. Neither counts a recovery caused only by its own
+comparator's self-test walk, which a job taken during the self-test can
+meet. A stuck address-generator fault therefore raises
 ``wr_redrain_fatal`` on the third mismatch, several cycles before the
 normalizer pair's count of the same recoveries reaches three at its
 ``nw_drop``, so the cause in ``FAULT_CAUSE`` is class 10 from unit 3. All are
@@ -430,7 +432,9 @@ cycle in which the shadow is not ready, and four flips on drains of two
 64-beat bursts, must each give one ``ls_mismatch`` and one ``wr_redrain``,
 every row at its own address, every byte written once and one
 ``wr_drain_done`` per drain. Three flips on one drain must give exactly one
-``wr_redrain_fatal``, with the third, and no other job may report. A job
+``wr_redrain_fatal``, with the third, and no other job may report. The
+self-test walk followed by two flips on one drain must give three reports
+and no ``wr_redrain_fatal``. A job
 with the shadow's ``nw_valid`` held inverted (``ls_inject_shadow`` high)
 from the middle of a burst until the first ``wr_redrain_fatal`` must give
 that pulse with the third ``wr_redrain`` of the hold, a ``wr_redrain`` for
@@ -446,4 +450,6 @@ the build without the safety layer. The write DMA's page gives the details.
 must give no report, at least one drop and every drain delivered once and
 bit-exact, and two jobs with a comparator flip on the first beat of each of
 three attempts of a drain, which must give three reports, one
-``nrm_redrain_fatal`` and the drain delivered on the fourth attempt.
+``nrm_redrain_fatal`` and the drain delivered on the fourth attempt. Two
+more jobs take the self-test walk in mid-drain and then two such flips,
+which must give three reports and no ``nrm_redrain_fatal``.

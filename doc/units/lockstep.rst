@@ -320,13 +320,15 @@ port                  dir   width meaning
                                   recovery that presents the same drain again
 ``ls_mismatch``       out   1     one-cycle pulse in the first cycle of a
                                   recovery
-``ls_selftest``       in    1     one-cycle pulse, force a mismatch
+``ls_selftest``       in    1     one-cycle pulse, start the comparator's walk
 ``ls_inject_cmp``     in    1     one-cycle pulse, flip bit 0 of the
                                   comparator's main-side input (``nrm_masked``
                                   bit 0)
 ``ls_inject_shadow``  in    1     one-cycle pulse, flip bit 23 of the shadow's
                                   ``n_rd_data`` (row 0, column ``4g``, lowest
                                   exponent bit of the returning O word ``g``)
+                                  in the first cycle in which the shadow takes
+                                  a word of a drain's first pass
 ===================== ===== ===== ================================================
 
 The other ports keep their meaning, with two changes in timing. A beat on
@@ -345,6 +347,14 @@ The input delay line carries ``n_rd_data`` first, then ``job_desc``,
 the main copy's ``nw_ready``, 3203 bits. The main copy's drain command is the
 one the pair presents to it, from the sequencer or from the log, so the
 shadow sees the same replays two cycles late.
+
+The shadow uses row 0 of an O word only in a drain's first pass, so the
+injected flip is held from the pulse until the shadow takes such a word
+(its ``nrm_rd_first``), where it doubles or halves that element of ``O``.
+The shadow's output element and its drain check then differ from the main
+copy's unless the element is zero or subnormal, or row 0 is fully masked or
+NaN. A flush or ``eng_clear`` that reaches the shadow first ends the flip. A
+pulse while the pair is idle therefore takes effect with the next drain.
 
 The compared outputs are ``drn_ready``, ``n_rs_en``, ``n_rs_copy``,
 ``n_rs_row``, ``n_rd_en``, ``n_rd_bank``, ``n_rd_addr``, ``nw_valid``, the
@@ -446,6 +456,23 @@ The third such recovery, and every later one, pulses ``nrm_redrain_fatal``
 together with its ``nw_drop``, and the fault manager ends the job. The pair
 itself goes on presenting the drain.
 
+The comparator's self-test walk holds the comparator's output high for
+about 75 cycles, and a job can run meanwhile (Fault manager, Self-test).
+The pair recovers from the walk as from any mismatch, because no beat can
+pass the comparator during the walk. It keeps the walk's window,
+``RZF_LS_ST_CYCLES`` cycles from an accepted ``ls_selftest`` pulse, and a
+recovery that only mismatches in that window caused is not counted towards
+``nrm_redrain_fatal``. A ``wr_redrain``, a failing drain check or a mismatch
+outside the window during the same recovery makes it count.
+
+``eng_clear`` empties the log, the queue and the output register and
+flushes both copies (the shadow two cycles later), so a beat that waits for
+the write DMA is withdrawn. This is the one case in which an offer on
+``nw`` is withdrawn. It comes after an abort, when ``job_abort`` has held
+the write DMA closed, and the beat belongs to the aborted job. A recovery
+that is still pending then ends without presenting anything, because the log
+is empty.
+
 Verification of the normalizer pair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -460,9 +487,8 @@ Jobs without a fault, for every head dimension in BF16 and FP32 with
 log-sum-exp on and off, partial and empty drains and random stalls, must
 show no mismatch and no drop and a beat in every cycle at full rate. Jobs
 with back-to-back drains then take one fault each: a one-cycle force of the
-main copy's pass word index in mid-drain, a shadow input flip in mid-drain
-(FP32 output, repeated on the next words of pass 0 until one changes an
-output), a comparator flip at the cycle of a drain's last beat and at the
+main copy's pass word index in mid-drain, a shadow input pulse while the
+shadow reads a first pass, a comparator flip at the cycle of a drain's last beat and at the
 cycle of its status, and a one-cycle force of the main copy's ``nrm_masked``
 in the status cycle. Each must give exactly one ``ls_mismatch`` pulse, at
 least one drop, and every drain delivered once and bit-exact with its status
@@ -472,14 +498,23 @@ delivered once. Two jobs take a comparator flip on the first beat of the
 main copy in each of three attempts of a drain, which must give three
 ``ls_mismatch`` pulses, one ``nrm_redrain_fatal`` pulse and every drain
 delivered once, the stuck drain on its fourth attempt. No other job may
-raise ``nrm_redrain_fatal``. Last, a self-test pulse and a comparator flip
-while idle must each give one report and one drop and no beat.
-``norm_pair_single`` runs the jobs without faults on the pair built with
+raise ``nrm_redrain_fatal``. Three jobs take a single ``ls_inject_shadow``
+pulse, before the first drain or at a random cycle in mid-job, and two jobs
+take the self-test walk in mid-drain followed by a comparator flip on each
+of the next two presentations of the re-drained drain. The injection must
+give exactly one ``ls_mismatch``, the walk and flips three and no
+``nrm_redrain_fatal``. Two jobs are ended by ``eng_clear`` while beats wait
+at a write DMA that is never ready, one of them with a ``wr_redrain``
+pending: nothing may be offered afterwards, and the next job must run as
+usual. Last, a self-test pulse and a comparator flip while idle must each
+give one report and one drop and no beat. ``norm_pair_single`` runs the
+jobs without faults and one ``eng_clear`` job on the pair built with
 ``RZF_HAS_SAFETY = 0``. The write DMA's side of the drop is verified in
 ``wdma_write``.
 
 ``rzf_norm_pair_chk`` is bound to every pair. It requires that a beat on
-``nw`` is never withdrawn and stays stable while it waits, that ``nw_drop``
+``nw`` is never withdrawn and stays stable while it waits, except by
+``eng_clear``, after which nothing may be on offer, that ``nw_drop``
 never comes with a beat on offer, that status pulses follow a drain's last
 beat by one cycle, and that ``ls_mismatch`` is a one-cycle pulse with
 ``drn_ready`` low. Two planted errors, applied to copies of the RTL, made
