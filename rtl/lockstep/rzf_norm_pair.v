@@ -185,7 +185,10 @@ module rzf_norm_pair #(
           .nrm_nan     (nrm_nan),
           .nrm_overflow(nrm_overflow),
           .nrm_masked  (nrm_masked),
-          .nrm_chk_fail(chk_unused)
+          .nrm_chk_fail(chk_unused),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .nrm_rd_first()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
     end else begin : g_pair
@@ -198,6 +201,8 @@ module rzf_norm_pair #(
       localparam SETTLE_W = 2;
       localparam [SETTLE_W-1:0] SETTLE = LAG - 1;
       localparam [1:0] REDRAIN_LAST = 2'd2;
+      localparam WALK_W = 8;
+      localparam [WALK_W-1:0] WALK_LAST = RZF_LS_ST_CYCLES - 1;
       localparam IN_W = WORD_W + RZF_DESC_W + 4 + CMD_W + 1 + 2 * ML_W + 2;
       localparam OUT_W = 1 + 1 + COPY_W + RZF_BROW_W + 1 + COPY_W + RZF_O_ADDR_W + 1 + NW_W + STATUS_W + 1;
 
@@ -234,6 +239,31 @@ module rzf_norm_pair #(
             rec_settle <= rec_settle - 1'b1;
           end
           drop_q <= rec_go;
+        end
+      end
+
+      // Self-test walk of our comparator, which ignores further pulses while
+      // it runs. Its mismatches start a recovery like any other, because no
+      // beat can pass the comparator meanwhile, but a recovery that nothing
+      // else joined is not counted as a re-drain.
+      reg [WALK_W-1:0] walk_count;
+      reg rec_walk;
+      wire walk_live = walk_count != {WALK_W{1'b0}};
+      wire rec_other = wr_redrain | mn_chk_fail | (ls_raw & ~walk_live);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          walk_count <= {WALK_W{1'b0}};
+          rec_walk   <= 1'b1;
+        end else begin
+          if (ls_selftest && !walk_live) begin
+            walk_count <= {{(WALK_W - 1) {1'b0}}, 1'b1};
+          end else if (walk_count == WALK_LAST) begin
+            walk_count <= {WALK_W{1'b0}};
+          end else if (walk_live) begin
+            walk_count <= walk_count + 1'b1;
+          end
+          rec_walk <= rec_go | (rec_walk & ~rec_other);
         end
       end
 
@@ -340,7 +370,7 @@ module rzf_norm_pair #(
       // Re-drains of the oldest drain in the log; the third is fatal
       reg [1:0] redrain_count;
       reg redrain_fatal_q;
-      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}});
+      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}}) & ~rec_walk;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -408,7 +438,10 @@ module rzf_norm_pair #(
           .nrm_nan     (mn_nrm_nan),
           .nrm_overflow(mn_nrm_overflow),
           .nrm_masked  (mn_nrm_masked),
-          .nrm_chk_fail(mn_chk_fail)
+          .nrm_chk_fail(mn_chk_fail),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .nrm_rd_first()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
       // Beat queue. A beat enters a staging register first, where the drain's
@@ -582,9 +615,23 @@ module rzf_norm_pair #(
         sh_nw_ready
       } = ls_in_delayed;
 
-      // The injected flip hits the lowest exponent bit of the first FP32
-      // element, because a mantissa flip is often absorbed by rounding
-      wire [WORD_W-1:0] sh_rd_data = sh_rd_data_delayed ^ ({{(WORD_W - 1) {1'b0}}, ls_inject_shadow} << INJECT_BIT);
+      // Shadow injection. The flip hits the lowest exponent bit of the first
+      // FP32 element, because a mantissa flip is often absorbed by rounding.
+      // The shadow reads that element only from a word of a drain's first
+      // pass, so we hold the flip until the shadow takes such a word, or until
+      // a flush or clear reaches the shadow.
+      reg sh_inject_hold;
+      wire sh_rd_first;
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire [WORD_W-1:0] sh_rd_data = sh_rd_data_delayed ^ ({{(WORD_W - 1) {1'b0}}, sh_inject} << INJECT_BIT);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_rd_first & ~sh_flush & ~sh_eng_clear;
+        end
+      end
 
       // The shadow leaves reset as many cycles late as its inputs, and the
       // comparator starts once both sides show the state after reset
@@ -663,7 +710,8 @@ module rzf_norm_pair #(
           .nrm_nan     (sh_nrm_nan),
           .nrm_overflow(sh_nrm_overflow),
           .nrm_masked  (sh_nrm_masked),
-          .nrm_chk_fail(sh_chk_fail)
+          .nrm_chk_fail(sh_chk_fail),
+          .nrm_rd_first(sh_rd_first)
       );
 
       // Compared outputs

@@ -2,12 +2,13 @@
 // are read first and turned into recip(l), the log-sum-exp and the row flags.
 // The sub-block's O words are then read in passes of eight rows (BF16) or
 // four rows (FP32). Every word is scaled by the pass's reciprocals, rounded and
-// written into one of three transpose buffers, from which the rows leave in
+// written into one of four transpose buffers, from which the rows leave in
 // row order, one 64-byte beat per cycle, followed by the log-sum-exp group.
 // With CHECK set, each pass's rows of O are summed as they are read and
 // compared with the rows' C before the buffer may be sent; a failing pass is
 // held and reported on nrm_chk_fail, and the pair re-drains. ls_flush drops
-// every drain and returns the unit to idle with the job's constants kept.
+// every drain and returns the unit to idle with the job's constants kept, and
+// eng_clear does the same and forgets the job.
 module rzf_norm #(
     parameter CHECK = 1
 ) (
@@ -49,7 +50,8 @@ module rzf_norm #(
     nrm_nan,
     nrm_overflow,
     nrm_masked,
-    nrm_chk_fail
+    nrm_chk_fail,
+    nrm_rd_first
 );
   `include "rzf_params.vh"
   `include "rzf_desc.vh"
@@ -136,6 +138,7 @@ module rzf_norm #(
   output reg nrm_overflow;
   output reg [ROWS_W-1:0] nrm_masked;
   output wire nrm_chk_fail;
+  output wire nrm_rd_first;
 
   integer item;
   genvar unit;
@@ -188,8 +191,10 @@ module rzf_norm #(
 
   // Flush. Control state stays cleared until the output skid buffer is empty,
   // so a beat that waits in stage e1 is pushed and purged rather than withdrawn.
+  // eng_clear flushes too, because a drain that job_abort held at the closed
+  // write DMA must not go out once the abort ends.
   reg nrm_purge;
-  wire nrm_clear = ls_flush | nrm_purge;
+  wire nrm_clear = ls_flush | eng_clear | nrm_purge;
 
   wire [SLOT_W:0] nrm_slots_used = nrm_alloc_ptr - nrm_free_ptr;
   assign drn_ready = nrm_cfg_ready & (nrm_slots_used < SLOTS) & ~nrm_clear;
@@ -422,6 +427,10 @@ module rzf_norm #(
   wire [BUF_W-1:0] nrm_rd_back_buf = nrm_rd_back[WORD_INDEX_W+:BUF_W];
   wire [SLOT_W-1:0] nrm_rd_back_slot = nrm_buf_slot[nrm_rd_back_buf];
   wire [PASS_W-1:0] nrm_rd_back_pass = nrm_buf_pass[nrm_rd_back_buf];
+
+  // The returned word is taken, and its first element (row 0) is used
+  assign nrm_rd_first = nrm_rd_back[RD_TAG_W-1] & ~nrm_clear
+      & (nrm_cfg_fp32 ? nrm_rd_back_pass == {PASS_W{1'b0}} : ~nrm_rd_back_pass[0]);
 
   // Stage n0, the pass's rows of the returned word and their reciprocals
   reg [32*FP_W-1:0] nrm_o_pick;
@@ -1012,7 +1021,7 @@ module rzf_norm #(
     if (!rst_n) begin
       nrm_purge <= 1'b0;
     end else begin
-      nrm_purge <= ls_flush | (nrm_purge & (nrm_valid_e1 | nrm_skid_valid | ~nrm_skid_ready));
+      nrm_purge <= ls_flush | eng_clear | (nrm_purge & (nrm_valid_e1 | nrm_skid_valid | ~nrm_skid_ready));
     end
   end
 

@@ -3,8 +3,11 @@
 // faults must show no mismatch; jobs with a forced main-copy flop, a flipped
 // shadow input or a comparator flip at a drain's last beat or status cycle
 // must show one recovery and still deliver every drain once and bit-exact.
-// A corrupted O word on the drain read must fail the drain check and show a
-// re-drain without a mismatch.
+// A shadow injection at any time must give exactly one recovery, and the
+// comparator's self-test walk in mid-job must recover without counting as a
+// re-drain. A corrupted O word on the drain read must fail the drain check
+// and show a re-drain without a mismatch. An engine clear at a closed write
+// DMA must drop the job's beats, and the next job must run as usual.
 module tb_norm_pair #(
     parameter int RZF_HAS_SAFETY = 1
 );
@@ -442,7 +445,9 @@ module tb_norm_pair #(
     F_REDRAIN,
     F_STUCK,
     F_OFLIP,
-    F_OSTUCK
+    F_OSTUCK,
+    F_SHADOW_HELD,
+    F_WALK
   } fault_t;
 
   string fault_name[fault_t] = '{
@@ -455,7 +460,9 @@ module tb_norm_pair #(
       F_REDRAIN: "write DMA re-drain",
       F_STUCK: "comparator flip on every attempt",
       F_OFLIP: "O word flip on the drain read",
-      F_OSTUCK: "O word flip on every attempt"
+      F_OSTUCK: "O word flip on every attempt",
+      F_SHADOW_HELD: "shadow injection held",
+      F_WALK: "self-test walk and two comparator flips"
   };
 
 `ifndef RZF_NORM_SINGLE
@@ -464,7 +471,6 @@ module tb_norm_pair #(
 
   // Waits for drain target_drain to be in progress, then disturbs it
   task automatic inject_fault(fault_t kind, int target_drain);
-    int attempts;
     int seen;
     while (drains_done < target_drain) @(negedge clk);
     case (kind)
@@ -478,22 +484,39 @@ module tb_norm_pair #(
         #1 release u_dut.g_pair.u_main.nrm_fill_word;
       end
       F_SHADOW: begin
-        // Bit 0 of a returning word is row 0, column 4g; the flip reaches an
-        // output only while pass 0 is read and the rounded product changes
-        // (FP32 output makes that likely), so it is repeated on later words
-        // until the pair reports a mismatch
-        attempts = 0;
-        while (mismatches == 0 && attempts < 200 && beat_index < beat_expect.size()) begin
+        // One pulse while the shadow reads a first pass
+        while (!(u_dut.g_pair.u_shadow.nrm_rd_back[7] && u_dut.g_pair.u_shadow.nrm_rd_back_pass == 0))
+        @(negedge clk);
+        ls_inject_shadow = 1;
+        @(negedge clk);
+        ls_inject_shadow = 0;
+      end
+      F_SHADOW_HELD: begin
+        // One pulse at a random cycle, before the first drain for drain 0;
+        // the pair holds it until the shadow reads a first pass
+        if (target_drain != 0) repeat ($urandom_range(40)) @(negedge clk);
+        ls_inject_shadow = 1;
+        @(negedge clk);
+        ls_inject_shadow = 0;
+      end
+      F_WALK: begin
+        // The walk in mid-drain recovers and re-drains once; two comparator
+        // flips on the re-drained drain's next attempts would then make the
+        // third re-drain fatal if the walk counted
+        while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
+        seen = drops;
+        ls_selftest = 1;
+        @(negedge clk);
+        ls_selftest = 0;
+        while (drops == seen) @(negedge clk);
+        for (int attempt = 0; attempt < 2; attempt++) begin
+          seen = drops;
+          while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
+          ls_inject_cmp = 1;
           @(negedge clk);
-          if (u_dut.g_pair.u_shadow.nrm_rd_back[7] && u_dut.g_pair.u_shadow.nrm_rd_back_pass == 0) begin
-            attempts++;
-            ls_inject_shadow = 1;
-            @(negedge clk);
-            ls_inject_shadow = 0;
-            repeat (8) @(negedge clk);
-          end
+          ls_inject_cmp = 0;
+          while (drops == seen) @(negedge clk);
         end
-        check(mismatches != 0, "no shadow input flip reached an output");
       end
       F_REDRAIN: begin
         // A write-DMA mismatch in mid-drain, a few beats after the drain's
@@ -682,7 +705,7 @@ module tb_norm_pair #(
     end else begin
       int reports;
       reports = (fault == F_REDRAIN || fault == F_OFLIP || fault == F_OSTUCK) ? 0 :
-          (fault == F_STUCK) ? 3 : 1;
+          (fault == F_STUCK || fault == F_WALK) ? 3 : 1;
       check(mismatches == reports, $sformatf(
             "%s: %0d mismatch reports, expected %0d", fault_name[fault], mismatches, reports));
       check(drops >= 1, $sformatf("%s: no drop", fault_name[fault]));
@@ -708,6 +731,76 @@ module tb_norm_pair #(
     if (cycle > watchdog_cycles)
       $fatal(1, "FAIL norm_pair: watchdog, no finish after %0d cycles", watchdog_cycles);
   end
+
+  // An engine clear while beats wait at a closed write DMA, with or without a
+  // write-DMA re-drain pending: nothing of the job may be offered afterwards
+  task automatic clear_job(int d, bit fp32, bit lse, bit redrain_first);
+    drain_t dr;
+    row_t pool[$];
+    int cycles;
+    pool = groups[d*2+int'(fp32)];
+    dr.bank = 2'd2;
+    dr.sub = 3'd5;
+    dr.head = 16'($urandom);
+    dr.row_pos = $urandom & 32'h0FFF_FFF0;
+    dr.empty = 0;
+    dr.rows = ROWS;
+    for (int r = 0; r < ROWS; r++) dr.r[r] = pool[r%pool.size()];
+    beat_expect.delete();
+    status_expect.delete();
+    prepare(dr, d, fp32, lse);
+    beat_expect.delete();
+    status_expect.delete();
+    beat_index = 0;
+    status_index = 0;
+    beats_seen = 0;
+    count_gaps = 0;
+
+    grant_pct = 100;
+    ready_pct = 0;
+    job_desc = {32{$urandom}};
+    job_desc[31:0] = {8'd0, 1'b0, lse, fp32, 5'd0, 4'd0, 4'd1, 8'(d)};
+    job_start = 1;
+    @(negedge clk);
+    job_start = 0;
+    for (int n = 0; n < 3; n++) begin
+      drn_valid = 1;
+      drn_bank = dr.bank;
+      drn_sub = dr.sub;
+      drn_head = dr.head;
+      drn_row_pos = dr.row_pos;
+      drn_rows = 5'(dr.rows);
+      drn_empty = 0;
+      do @(posedge clk); while (!drn_ready);
+      @(negedge clk);
+    end
+    drn_valid = 0;
+    cycles = 0;
+    while (!nw_valid && cycles < 1000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(nw_valid, "clear: no beat on offer before the clear");
+    if (redrain_first) begin
+      wr_redrain = 1;
+      @(negedge clk);
+      wr_redrain = 0;
+    end
+    repeat (10) @(negedge clk);
+
+    eng_clear = 1;
+    @(negedge clk);
+    eng_clear = 0;
+    ready_pct = 100;
+    repeat (300) begin
+      @(negedge clk);
+      check(!nw_valid, "clear: beat offered after the clear");
+    end
+    check(beats_seen == 0, $sformatf("clear: %0d beats taken after the clear", beats_seen));
+    check(status_index == 0, "clear: status pulse after the clear");
+    $display("clear d %0d fp32 %0d lse %0d re-drain %0d: beat held %0d cycles, then dropped", d, fp32,
+             lse, redrain_first, cycles);
+  endtask
 
   // A test input while idle: one report and one drop, nothing sent
   task automatic idle_pulse(bit selftest);
@@ -760,6 +853,8 @@ module tb_norm_pair #(
     run_job(32, 0, 1, 12, 0, 0, 100, 100, 100);
     run_job(128, 1, 1, 8, 0, 0, 100, 100, 100);
     run_job(32, 1, 0, 12, 0, 0, 100, 100, 100);
+    clear_job(64, 0, 1, 0);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
     foreach (dims[i]) begin
       if (i % 2 == 0) run_job(dims[i], 0, 1, 5, 1, 1, 70, 60, 85);
       else run_job(dims[i], 1, 0, 5, 1, 1, 80, 50, 75);
@@ -786,6 +881,15 @@ module tb_norm_pair #(
     run_job(32, 0, 0, 8, 1, 2, 100, 100, 100, F_OFLIP, 3);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_OSTUCK, 2);
     run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
+    run_job(48, 0, 1, 6, 0, 0, 100, 100, 100, F_SHADOW_HELD, 0);
+    run_job(64, 1, 0, 6, 0, 1, 100, 60, 90, F_SHADOW_HELD, 2);
+    run_job(96, 0, 1, 8, 1, 1, 100, 100, 100, F_SHADOW_HELD, 4);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_WALK, 1);
+    run_job(32, 1, 1, 6, 0, 0, 100, 70, 100, F_WALK, 2);
+    clear_job(64, 0, 1, 0);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100);
+    clear_job(128, 1, 0, 1);
+    run_job(48, 1, 1, 6, 1, 1, 80, 60, 85);
     idle_pulse(1);
     idle_pulse(0);
 `endif
