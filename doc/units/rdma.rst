@@ -113,6 +113,12 @@ When it falls inside a unit, the next burst is issued on the same ID after
 the previous burst's last beat, so that the unpacker still holds the first
 part of the unit; such an ID is reserved between the two bursts.
 
+An ID is therefore busy while a burst is in flight on it or while a
+stream's open chain holds it, and the two are kept in separate state. When a
+continuation is discarded (a stop, a stale fill or a recovery), the chain
+closes and the ID is free as soon as no burst is in flight on it. This holds
+when the discard comes in the cycle of the first burst's last beat too.
+
 Unpacking
 ---------
 
@@ -552,6 +558,13 @@ or ``kabs`` in copy B while a planned tile waits for its first beat, and
 must end with no event and every output exact. ``flip_tile_kabs_unit``
 flips ``kabs`` in copy B while the tile's units arrive and must give one
 refetch.
+
+The proof ``rdma_ids`` (``make formal``) takes ``rzf_rdma_issue`` with both
+planner streams and the descriptor queue left free and shows by induction
+that an ID is busy exactly while a burst is in flight on it or an open chain
+holds it, that no burst is issued on an ID with a burst in flight, and that
+a new burst never takes an ID that a chain holds. Every order of discards,
+last beats, issues, recoveries and ``eng_clear`` within a cycle is covered.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and

@@ -216,7 +216,6 @@ module rzf_rdma #(
   wire [RZF_AXI_ID_W-1:0] init_id;
   wire init_chain_only;
   wire [RZF_ADDR_W-1:0] init_addr;
-  wire init_chain_out;
   wire init_desc;
   wire [FILL_W-1:0] init_fill;
   wire [1:0] init_kind;
@@ -260,7 +259,6 @@ module rzf_rdma #(
   wire burst_done;
   wire [RZF_AXI_ID_W-1:0] burst_done_id;
   wire [FILL_W-1:0] burst_done_fill;
-  wire burst_done_chain;
   wire unpack_par_err;
 
   // Stop after a read error until the next job
@@ -386,7 +384,6 @@ module rzf_rdma #(
       .job_start(job_start),
       .halt(halt),
       .rec_flush(rec_flush),
-      .rec_start(rec_start),
       .rec_stop(rec_stop),
       .cfg_ok(cfg_ok),
       .cfg_chunks(cfg_chunks),
@@ -434,7 +431,6 @@ module rzf_rdma #(
       .init_id(init_id),
       .init_chain_only(init_chain_only),
       .init_addr(init_addr),
-      .init_chain_out(init_chain_out),
       .init_desc(init_desc),
       .init_fill(init_fill),
       .init_kind(init_kind),
@@ -452,7 +448,6 @@ module rzf_rdma #(
       .fill_issue(fill_issue),
       .burst_done(burst_done),
       .burst_done_id(burst_done_id),
-      .burst_done_chain(burst_done_chain),
       .burst_done_desc(burst_done_desc),
       .id_busy(id_busy),
       .id_chain_ready(id_chain_ready),
@@ -491,7 +486,6 @@ module rzf_rdma #(
       .init_id(init_id),
       .init_chain_only(init_chain_only),
       .init_addr(init_addr),
-      .init_chain_out(init_chain_out),
       .init_desc(init_desc),
       .init_fill(init_fill),
       .init_kind(init_kind),
@@ -518,7 +512,6 @@ module rzf_rdma #(
       .burst_done(burst_done),
       .burst_done_id(burst_done_id),
       .burst_done_fill(burst_done_fill),
-      .burst_done_chain(burst_done_chain),
       .rd_err(rd_err),
       .rd_err_addr(rd_err_addr),
       .dsc_rsp(dsc_rsp),
@@ -576,7 +569,6 @@ module rzf_rdma #(
           .init_id        (init_id),
           .init_chain_only(init_chain_only),
           .init_addr      (init_addr),
-          .init_chain_out (init_chain_out),
           .init_desc      (init_desc),
           .init_fill      (init_fill),
           .init_kind      (init_kind),

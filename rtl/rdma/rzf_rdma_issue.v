@@ -12,7 +12,6 @@ module rzf_rdma_issue #(
     job_start,
     halt,
     rec_flush,
-    rec_start,
     rec_stop,
     cfg_ok,
     cfg_chunks,
@@ -60,7 +59,6 @@ module rzf_rdma_issue #(
     init_id,
     init_chain_only,
     init_addr,
-    init_chain_out,
     init_desc,
     init_fill,
     init_kind,
@@ -78,7 +76,6 @@ module rzf_rdma_issue #(
     fill_issue,
     burst_done,
     burst_done_id,
-    burst_done_chain,
     burst_done_desc,
     id_busy,
     id_chain_ready,
@@ -121,7 +118,6 @@ module rzf_rdma_issue #(
   input wire job_start;
   input wire halt;
   input wire rec_flush;
-  input wire rec_start;
   input wire rec_stop;
   output reg cfg_ok;
   output wire [3:0] cfg_chunks;
@@ -169,7 +165,6 @@ module rzf_rdma_issue #(
   output wire [RZF_AXI_ID_W-1:0] init_id;
   output wire init_chain_only;
   output wire [RZF_ADDR_W-1:0] init_addr;
-  output wire init_chain_out;
   output wire init_desc;
   output wire [FILL_W-1:0] init_fill;
   output wire [1:0] init_kind;
@@ -187,7 +182,6 @@ module rzf_rdma_issue #(
   output wire fill_issue;
   input wire burst_done;
   input wire [RZF_AXI_ID_W-1:0] burst_done_id;
-  input wire burst_done_chain;
   output wire burst_done_desc;
   output reg [IDS-1:0] id_busy;
   output reg [IDS-1:0] id_chain_ready;
@@ -498,10 +492,6 @@ module rzf_rdma_issue #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Read IDs: busy from issue to the last beat, or held for the burst that
-  // continues a unit across a 4 KiB boundary
-  reg [IDS-1:0] id_orphan;
-
   // dsc_rsp carries no tag, so one descriptor is read at a time and its two
   // beats never mix with another's
   reg dsc_in_flight;
@@ -572,8 +562,6 @@ module rzf_rdma_issue #(
       (kv_discard & kv_br_chain_in));
   wire q_chain_drop = q_chain_open & ((q_end_pop & q_head_chain_drop) |
       (q_discard & q_br_chain_in));
-  wire [RZF_AXI_ID_W-1:0] kv_chain_drop_id = kv_br_chain_id;
-  wire [RZF_AXI_ID_W-1:0] q_chain_drop_id = q_br_chain_id;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,7 +615,6 @@ module rzf_rdma_issue #(
   // Tracker fields of the burst being issued, for both unpackers
   assign init_valid = ar_free & ar_issue;
   assign init_addr = ar_pick_kv ? kv_br_addr : ar_pick_q ? q_br_addr : dsc_fifo_addr;
-  assign init_chain_out = (ar_pick_kv & kv_br_chain_out) | (ar_pick_q & q_br_chain_out);
   assign init_fill = ar_pick_kv ? kv_br_fill : q_br_fill;
   assign init_kind = ar_pick_kv ? kv_br_kind : q_br_kind;
   assign init_pos = ar_pick_kv ? kv_br_pos : q_br_pos;
@@ -642,63 +629,48 @@ module rzf_rdma_issue #(
   assign init_rows = ar_pick_kv ? kv_br_rows : q_br_rows;
   assign init_qrow = ar_pick_kv ? kv_br_qrow : q_br_qrow;
 
-  // Table and ID bookkeeping
-  reg [IDS-1:0] id_set;
-  reg [IDS-1:0] id_clear;
+  // Read IDs. An ID is busy while a burst is in flight on it or a stream's
+  // open chain holds it. We keep the two apart so that a chain can be given
+  // up in any cycle, the one in which its burst ends included.
+  reg [IDS-1:0] id_flight;
+  reg [IDS-1:0] id_hold;
+  reg [IDS-1:0] id_issue;
+  reg [IDS-1:0] id_done;
 
   always @(*) begin
-    id_set   = {IDS{1'b0}};
-    id_clear = {IDS{1'b0}};
-    if (ar_free & ar_issue & ~ar_chain_in) begin
-      id_set[ar_new_id] = 1'b1;
+    id_hold = {IDS{1'b0}};
+    if (kv_chain_open) begin
+      id_hold[kv_br_chain_id] = 1'b1;
     end
-    if (burst_done & (~burst_done_chain | id_orphan[burst_done_id])) begin
-      id_clear[burst_done_id] = 1'b1;
+    if (q_chain_open) begin
+      id_hold[q_br_chain_id] = 1'b1;
     end
-    if (kv_chain_drop & id_chain_ready[kv_chain_drop_id]) begin
-      id_clear[kv_chain_drop_id] = 1'b1;
+  end
+
+  always @(*) begin
+    id_issue = {IDS{1'b0}};
+    id_done  = {IDS{1'b0}};
+    if (ar_free & ar_issue) begin
+      id_issue[ar_new_id] = 1'b1;
     end
-    if (q_chain_drop & id_chain_ready[q_chain_drop_id]) begin
-      id_clear[q_chain_drop_id] = 1'b1;
+    if (burst_done) begin
+      id_done[burst_done_id] = 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      id_busy <= {IDS{1'b0}};
-      id_chain_ready <= {IDS{1'b0}};
-      id_orphan <= {IDS{1'b0}};
+      id_flight <= {IDS{1'b0}};
     end else if (eng_clear) begin
-      id_busy <= {IDS{1'b0}};
-      id_chain_ready <= {IDS{1'b0}};
-      id_orphan <= {IDS{1'b0}};
+      id_flight <= {IDS{1'b0}};
     end else begin
-      id_busy <= (id_busy | id_set) & ~id_clear;
-      id_chain_ready <= id_chain_ready & ~id_clear;
-      if (burst_done & burst_done_chain & ~id_orphan[burst_done_id]) begin
-        id_chain_ready[burst_done_id] <= 1'b1;
-      end
-      if (ar_free & ar_issue & ar_chain_in) begin
-        id_chain_ready[ar_new_id] <= 1'b0;
-      end
-      if (burst_done) begin
-        id_orphan[burst_done_id] <= 1'b0;
-      end
-      if (kv_chain_drop & ~id_chain_ready[kv_chain_drop_id]) begin
-        id_orphan[kv_chain_drop_id] <= 1'b1;
-      end
-      if (q_chain_drop & ~id_chain_ready[q_chain_drop_id]) begin
-        id_orphan[q_chain_drop_id] <= 1'b1;
-      end
-
-      // A recovery frees every ID held for a continuation and lets the
-      // bursts in flight end without holding their ID for one
-      if (rec_start) begin
-        id_busy <= (id_busy | id_set) & ~id_clear & ~id_chain_ready;
-        id_chain_ready <= {IDS{1'b0}};
-        id_orphan <= (id_orphan | (id_busy & ~id_chain_ready)) & ~id_clear;
-      end
+      id_flight <= (id_flight & ~id_done) | id_issue;
     end
+  end
+
+  always @(*) begin
+    id_busy = id_flight | id_hold;
+    id_chain_ready = id_hold & ~id_flight;
   end
 
   assign fill_issue = ar_free & (ar_pick_kv | ar_pick_q);

@@ -29,7 +29,6 @@ module rzf_rdma_unpack #(
     init_id,
     init_chain_only,
     init_addr,
-    init_chain_out,
     init_desc,
     init_fill,
     init_kind,
@@ -56,7 +55,6 @@ module rzf_rdma_unpack #(
     burst_done,
     burst_done_id,
     burst_done_fill,
-    burst_done_chain,
     rd_err,
     rd_err_addr,
     dsc_rsp,
@@ -106,7 +104,6 @@ module rzf_rdma_unpack #(
   input wire [RZF_AXI_ID_W-1:0] init_id;
   input wire init_chain_only;
   input wire [RZF_ADDR_W-1:0] init_addr;
-  input wire init_chain_out;
   input wire init_desc;
   input wire [FILL_W-1:0] init_fill;
   input wire [1:0] init_kind;
@@ -133,7 +130,6 @@ module rzf_rdma_unpack #(
   output reg burst_done;
   output reg [RZF_AXI_ID_W-1:0] burst_done_id;
   output reg [FILL_W-1:0] burst_done_fill;
-  output reg burst_done_chain;
   output reg rd_err;
   output reg [RZF_ADDR_W-1:0] rd_err_addr;
   output reg dsc_rsp;
@@ -144,7 +140,6 @@ module rzf_rdma_unpack #(
 
   // Trackers
   reg [RZF_ADDR_W-1:0] tk_addr[0:IDS-1];
-  reg tk_chain[0:IDS-1];
   reg tk_err[0:IDS-1];
   reg tk_desc[0:IDS-1];
   reg [FILL_W-1:0] tk_fill[0:IDS-1];
@@ -210,7 +205,6 @@ module rzf_rdma_unpack #(
   // ID in front of 500 tracker bits per ID missed the clock. Writes still
   // take the binary ID.
   reg [RZF_ADDR_W-1:0] cur_addr;
-  reg cur_chain;
   reg cur_err;
   reg cur_desc;
   reg [FILL_W-1:0] cur_fill;
@@ -234,7 +228,6 @@ module rzf_rdma_unpack #(
 
   always @(*) begin
     cur_addr = {RZF_ADDR_W{1'b0}};
-    cur_chain = 1'b0;
     cur_err = 1'b0;
     cur_desc = 1'b0;
     cur_fill = {FILL_W{1'b0}};
@@ -257,7 +250,6 @@ module rzf_rdma_unpack #(
     for (sel = 0; sel < IDS; sel = sel + 1) begin
       if (sel_hot[sel]) begin
         cur_addr = cur_addr | tk_addr[sel];
-        cur_chain = cur_chain | tk_chain[sel];
         cur_err = cur_err | tk_err[sel];
         cur_desc = cur_desc | tk_desc[sel];
         cur_fill = cur_fill | tk_fill[sel];
@@ -434,9 +426,8 @@ module rzf_rdma_unpack #(
   // Tracker updates
   always @(posedge clk) begin
     if (init_valid) begin
-      tk_addr[init_id]  <= init_addr;
-      tk_chain[init_id] <= init_chain_out;
-      tk_err[init_id]   <= 1'b0;
+      tk_addr[init_id] <= init_addr;
+      tk_err[init_id]  <= 1'b0;
       if (!init_chain_only) begin
         tk_desc[init_id] <= init_desc;
         tk_fill[init_id] <= init_fill;
@@ -497,7 +488,6 @@ module rzf_rdma_unpack #(
       burst_done <= 1'b0;
       burst_done_id <= {RZF_AXI_ID_W{1'b0}};
       burst_done_fill <= {FILL_W{1'b0}};
-      burst_done_chain <= 1'b0;
       rd_err <= 1'b0;
       rd_err_addr <= {RZF_ADDR_W{1'b0}};
       dsc_rsp <= 1'b0;
@@ -508,7 +498,6 @@ module rzf_rdma_unpack #(
       burst_done <= 1'b0;
       burst_done_id <= {RZF_AXI_ID_W{1'b0}};
       burst_done_fill <= {FILL_W{1'b0}};
-      burst_done_chain <= 1'b0;
       rd_err <= 1'b0;
       rd_err_addr <= {RZF_ADDR_W{1'b0}};
       dsc_rsp <= 1'b0;
@@ -520,7 +509,6 @@ module rzf_rdma_unpack #(
       burst_done <= release_beat & in_last;
       burst_done_id <= in_id;
       burst_done_fill <= cur_fill;
-      burst_done_chain <= cur_chain & ~cur_desc;
       rd_err <= in_valid & ~cur_desc & beat_error & ~cur_err;
       if (in_valid && !cur_desc && beat_error && !cur_err) begin
         rd_err_addr <= cur_addr;
