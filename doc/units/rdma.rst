@@ -429,13 +429,20 @@ not caught this way.
 Errors and stops
 ----------------
 
-A data beat with ``SLVERR`` or ``DECERR`` is not written. The first such
-beat of a burst pulses ``rd_err`` with the burst's address, and the DMA stops
-issuing for the job until the next ``job_start``. ``job_abort`` and a low
-``job_active`` stop it in the same way. While stopped, the planners abandon
-their fills, the bursts still in the request queues are discarded,
-outstanding bursts drain, and every fill still gets its
-``fill_done``, so ``rd_idle`` is reached. A descriptor beat with an error
+A data beat with ``SLVERR`` or ``DECERR`` is not written. The error is
+taken at the port rather than at the unpacker, because a beat can wait
+behind the scratchpad's write port for hundreds of cycles (the 256-cycle
+initialization sweep after ``rst_n`` or ``eng_clear``, for example). The
+response side keeps the address of each ID's burst and whether it is a
+descriptor read, and the first error beat of a data burst pulses ``rd_err``
+with the burst's address in the cycle after the port presents it
+(``m_axi_rvalid`` high, taken or not). From that cycle the DMA stops
+issuing for the job until the next ``job_start``, so no ``AR`` of the job
+has its valid rise later than one cycle after the error response.
+``job_abort`` and a low ``job_active`` stop it in the same way. While
+stopped, the planners abandon their fills, the bursts still in the request
+queues are discarded, outstanding bursts drain, and every fill still gets
+its ``fill_done``, so ``rd_idle`` is reached. A descriptor beat with an error
 response raises ``dsc_rsp_err`` on that beat and does not stop data reads,
 since the descriptor belongs to the queue rather than to the running job.
 

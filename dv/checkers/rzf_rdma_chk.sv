@@ -55,7 +55,9 @@ module rzf_rdma_chk #(
     input logic rd_par_err,
     input logic rd_rec_fatal,
     input logic rec_stop,
-    input logic stop_clear
+    input logic stop_clear,
+    input logic rd_err,
+    input logic err_stop
 );
 
   // Fill requests
@@ -219,6 +221,11 @@ module rzf_rdma_chk #(
   a_stop_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n) rec_stop |-> !ar_pick_kv && !ar_pick_q);
 
+  // No fill burst from the cycle of rd_err until the next job
+  a_no_ar_after_read_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_err || err_stop |-> !ar_pick_kv && !ar_pick_q);
+
   a_fill_done_from_table :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> tbl_valid != '0);
 
@@ -274,5 +281,7 @@ bind rzf_rdma rzf_rdma_chk #(
     .rd_par_err    (rd_par_err),
     .rd_rec_fatal  (rd_rec_fatal),
     .rec_stop      (rec_stop),
-    .stop_clear    (stop_clear)
+    .stop_clear    (stop_clear),
+    .rd_err        (rd_err),
+    .err_stop      (err_stop)
 );

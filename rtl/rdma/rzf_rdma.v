@@ -261,10 +261,10 @@ module rzf_rdma #(
   wire [FILL_W-1:0] burst_done_fill;
   wire unpack_par_err;
 
-  // Stop after a read error until the next job
+  // Stop after a read error until the next job, from the cycle of rd_err on
   reg err_stop;
   reg rec_stop;
-  wire halt = err_stop | rec_stop | job_abort | ~job_active;
+  wire halt = rd_err | err_stop | rec_stop | job_abort | ~job_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -568,7 +568,6 @@ module rzf_rdma #(
           .init_valid     (init_valid),
           .init_id        (init_id),
           .init_chain_only(init_chain_only),
-          .init_addr      (init_addr),
           .init_desc      (init_desc),
           .init_fill      (init_fill),
           .init_kind      (init_kind),

@@ -1,9 +1,9 @@
-// Response side of the read DMA: the R skid, the unpacker that cuts beats
-// of any ID into scratchpad units, and the E4M3 conversion of the units of
-// E4M3 tensors. With the safety layer the tile-sum branch registers the
-// port's beats in a skid of its own, and the two skid outputs are compared
-// every cycle, so an upset of either register starts a recovery. Each
-// register holds the beat's ID in binary and one-hot.
+// Response side of the read DMA: read errors taken at the port, the R skid,
+// the unpacker that cuts beats of any ID into scratchpad units, and the E4M3
+// conversion of the units of E4M3 tensors. With the safety layer the
+// tile-sum branch registers the port's beats in a skid of its own, and the
+// two skid outputs are compared every cycle, so an upset of either register
+// starts a recovery. Each register holds the beat's ID in binary and one-hot.
 module rzf_rdma_rdata #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_SAFETY = 1
@@ -134,8 +134,8 @@ module rzf_rdma_rdata #(
   output wire burst_done;
   output wire [RZF_AXI_ID_W-1:0] burst_done_id;
   output wire [FILL_W-1:0] burst_done_fill;
-  output wire rd_err;
-  output wire [RZF_ADDR_W-1:0] rd_err_addr;
+  output reg rd_err;
+  output reg [RZF_ADDR_W-1:0] rd_err_addr;
   output wire dsc_rsp;
   output wire [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
   output wire dsc_rsp_last;
@@ -171,6 +171,63 @@ module rzf_rdma_rdata #(
   end
 
   assign m_axi_rready = r_live & r_skid_ready;
+
+  // Read errors at the port
+  // The stop must not wait for the beat to reach the unpacker, which can be
+  // held for hundreds of cycles by the scratchpad's write port (its sweep
+  // after a reset, for one). We keep each burst's address and kind here and
+  // report the first error beat of a burst in the cycle after the port
+  // presents it. An AXI slave holds a presented beat until it is taken, so
+  // the beat need not wait for room in the R skid either.
+  reg [RZF_ADDR_W-1:0] err_addr[0:IDS-1];
+  reg [IDS-1:0] err_desc;
+  reg [IDS-1:0] err_seen;
+  reg [RZF_ADDR_W-1:0] port_addr;
+  integer entry;
+
+  always @(*) begin
+    port_addr = {RZF_ADDR_W{1'b0}};
+    for (entry = 0; entry < IDS; entry = entry + 1) begin
+      port_addr = port_addr | ({RZF_ADDR_W{port_id_hot[entry]}} & err_addr[entry]);
+    end
+  end
+
+  wire port_error = m_axi_rvalid & r_live & m_axi_rresp[1];
+  wire port_first = port_error & ~|(port_id_hot & (err_desc | err_seen));
+
+  always @(posedge clk) begin
+    if (init_valid) begin
+      err_addr[init_id] <= init_addr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_desc <= {IDS{1'b0}};
+      err_seen <= {IDS{1'b0}};
+      rd_err <= 1'b0;
+      rd_err_addr <= {RZF_ADDR_W{1'b0}};
+    end else if (eng_clear) begin
+      err_desc <= {IDS{1'b0}};
+      err_seen <= {IDS{1'b0}};
+      rd_err <= 1'b0;
+      rd_err_addr <= {RZF_ADDR_W{1'b0}};
+    end else begin
+      if (port_error) begin
+        err_seen <= err_seen | port_id_hot;
+      end
+      if (init_valid) begin
+        err_seen[init_id] <= 1'b0;
+        if (!init_chain_only) begin
+          err_desc[init_id] <= init_desc;
+        end
+      end
+      rd_err <= port_first;
+      if (port_first) begin
+        rd_err_addr <= port_addr;
+      end
+    end
+  end
 
   // Each unpacker keeps a copy of the one-hot ID in registers of its own,
   // loaded from the port like the R skids. The copy is released with the
@@ -275,7 +332,6 @@ module rzf_rdma_rdata #(
       .init_valid     (init_valid),
       .init_id        (init_id),
       .init_chain_only(init_chain_only),
-      .init_addr      (init_addr),
       .init_desc      (init_desc),
       .init_fill      (init_fill),
       .init_kind      (init_kind),
@@ -302,8 +358,6 @@ module rzf_rdma_rdata #(
       .burst_done     (burst_done),
       .burst_done_id  (burst_done_id),
       .burst_done_fill(burst_done_fill),
-      .rd_err         (rd_err),
-      .rd_err_addr    (rd_err_addr),
       .dsc_rsp        (dsc_rsp),
       .dsc_rsp_data   (dsc_rsp_data),
       .dsc_rsp_last   (dsc_rsp_last),

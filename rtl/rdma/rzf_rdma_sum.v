@@ -26,7 +26,6 @@ module rzf_rdma_sum #(
     init_valid,
     init_id,
     init_chain_only,
-    init_addr,
     init_desc,
     init_fill,
     init_kind,
@@ -104,7 +103,6 @@ module rzf_rdma_sum #(
   input wire init_valid;
   input wire [RZF_AXI_ID_W-1:0] init_id;
   input wire init_chain_only;
-  input wire [RZF_ADDR_W-1:0] init_addr;
   input wire init_desc;
   input wire [FILL_W-1:0] init_fill;
   input wire [1:0] init_kind;
@@ -176,7 +174,6 @@ module rzf_rdma_sum #(
       .init_valid     (init_valid),
       .init_id        (init_id),
       .init_chain_only(init_chain_only),
-      .init_addr      (init_addr),
       .init_desc      (init_desc),
       .init_fill      (init_fill),
       .init_kind      (init_kind),
@@ -203,8 +200,6 @@ module rzf_rdma_sum #(
       .burst_done     (),
       .burst_done_id  (),
       .burst_done_fill(),
-      .rd_err         (),
-      .rd_err_addr    (),
       .dsc_rsp        (),
       .dsc_rsp_data   (),
       .dsc_rsp_last   (),

@@ -28,7 +28,6 @@ module rzf_rdma_unpack #(
     init_valid,
     init_id,
     init_chain_only,
-    init_addr,
     init_desc,
     init_fill,
     init_kind,
@@ -55,8 +54,6 @@ module rzf_rdma_unpack #(
     burst_done,
     burst_done_id,
     burst_done_fill,
-    rd_err,
-    rd_err_addr,
     dsc_rsp,
     dsc_rsp_data,
     dsc_rsp_last,
@@ -103,7 +100,6 @@ module rzf_rdma_unpack #(
   input wire init_valid;
   input wire [RZF_AXI_ID_W-1:0] init_id;
   input wire init_chain_only;
-  input wire [RZF_ADDR_W-1:0] init_addr;
   input wire init_desc;
   input wire [FILL_W-1:0] init_fill;
   input wire [1:0] init_kind;
@@ -130,8 +126,6 @@ module rzf_rdma_unpack #(
   output reg burst_done;
   output reg [RZF_AXI_ID_W-1:0] burst_done_id;
   output reg [FILL_W-1:0] burst_done_fill;
-  output reg rd_err;
-  output reg [RZF_ADDR_W-1:0] rd_err_addr;
   output reg dsc_rsp;
   output reg [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
   output reg dsc_rsp_last;
@@ -139,8 +133,6 @@ module rzf_rdma_unpack #(
   output reg par_err;
 
   // Trackers
-  reg [RZF_ADDR_W-1:0] tk_addr[0:IDS-1];
-  reg tk_err[0:IDS-1];
   reg tk_desc[0:IDS-1];
   reg [FILL_W-1:0] tk_fill[0:IDS-1];
   reg [1:0] tk_kind[0:IDS-1];
@@ -204,8 +196,6 @@ module rzf_rdma_unpack #(
   // The one-hot ID selects it with AND-OR, because a decoder of the binary
   // ID in front of 500 tracker bits per ID missed the clock. Writes still
   // take the binary ID.
-  reg [RZF_ADDR_W-1:0] cur_addr;
-  reg cur_err;
   reg cur_desc;
   reg [FILL_W-1:0] cur_fill;
   reg [1:0] cur_kind;
@@ -227,8 +217,6 @@ module rzf_rdma_unpack #(
   integer sel;
 
   always @(*) begin
-    cur_addr = {RZF_ADDR_W{1'b0}};
-    cur_err = 1'b0;
     cur_desc = 1'b0;
     cur_fill = {FILL_W{1'b0}};
     cur_kind = 2'd0;
@@ -249,8 +237,6 @@ module rzf_rdma_unpack #(
     cur_bad = 1'b0;
     for (sel = 0; sel < IDS; sel = sel + 1) begin
       if (sel_hot[sel]) begin
-        cur_addr = cur_addr | tk_addr[sel];
-        cur_err = cur_err | tk_err[sel];
         cur_desc = cur_desc | tk_desc[sel];
         cur_fill = cur_fill | tk_fill[sel];
         cur_kind = cur_kind | tk_kind[sel];
@@ -426,8 +412,6 @@ module rzf_rdma_unpack #(
   // Tracker updates
   always @(posedge clk) begin
     if (init_valid) begin
-      tk_addr[init_id] <= init_addr;
-      tk_err[init_id]  <= 1'b0;
       if (!init_chain_only) begin
         tk_desc[init_id] <= init_desc;
         tk_fill[init_id] <= init_fill;
@@ -447,10 +431,6 @@ module rzf_rdma_unpack #(
         tk_par[init_id] <= ^{init_fill, init_kind, init_dest, init_dest_row};
         tk_bad[init_id] <= 1'b0;
       end
-    end
-
-    if (in_valid && !cur_desc && beat_error) begin
-      tk_err[in_id] <= 1'b1;
     end
 
     if (take_unit) begin
@@ -488,8 +468,6 @@ module rzf_rdma_unpack #(
       burst_done <= 1'b0;
       burst_done_id <= {RZF_AXI_ID_W{1'b0}};
       burst_done_fill <= {FILL_W{1'b0}};
-      rd_err <= 1'b0;
-      rd_err_addr <= {RZF_ADDR_W{1'b0}};
       dsc_rsp <= 1'b0;
       dsc_rsp_last <= 1'b0;
       dsc_rsp_err <= 1'b0;
@@ -498,8 +476,6 @@ module rzf_rdma_unpack #(
       burst_done <= 1'b0;
       burst_done_id <= {RZF_AXI_ID_W{1'b0}};
       burst_done_fill <= {FILL_W{1'b0}};
-      rd_err <= 1'b0;
-      rd_err_addr <= {RZF_ADDR_W{1'b0}};
       dsc_rsp <= 1'b0;
       dsc_rsp_last <= 1'b0;
       dsc_rsp_err <= 1'b0;
@@ -509,10 +485,6 @@ module rzf_rdma_unpack #(
       burst_done <= release_beat & in_last;
       burst_done_id <= in_id;
       burst_done_fill <= cur_fill;
-      rd_err <= in_valid & ~cur_desc & beat_error & ~cur_err;
-      if (in_valid && !cur_desc && beat_error && !cur_err) begin
-        rd_err_addr <= cur_addr;
-      end
       dsc_rsp <= in_valid & cur_desc;
       dsc_rsp_last <= in_last;
       dsc_rsp_err <= beat_error;
