@@ -515,7 +515,10 @@ strided layouts, bases off 64-byte alignment with rows across 4 KiB
 boundaries, ragged key and query tails, bias, poisoned Inf and NaN values,
 descriptor fetches, epoch changes with reads outstanding, and SLVERR and
 DECERR, and a reset with reads in flight followed by a descriptor request
-in the first cycle after it.
+in the first cycle after it. In every job the testbench times the stop from
+the first error response at the port: ``rd_err`` must come in the next
+cycle, and no fill read may have its valid rise more than four cycles
+after it.
 
 The testbench redoes the tile sums itself. It records the slot's word pairs
 in the order of their writes and, when the first sum word is written, forms
@@ -539,7 +542,18 @@ cases:
 * the planner-pair faults and the self-test of the DMA pairs page;
 * 512 Q rows of 256 bytes with a row stride of 512 bytes, one four-beat
   burst per row, without stalls or jitter, which must reach 16 reads in
-  flight.
+  flight;
+* a Q block (``d = 48``, ``G = 2``) read while the scratchpad refuses every
+  write for 256 cycles, with ``SLVERR`` on the last beat of the first burst,
+  which then waits in the R skid, or on the last beat of the second, which
+  waits at the port. ``rd_err`` must name the failing burst before the
+  writes resume;
+* chained bursts (``d = 48`` rows across 4 KiB boundaries inside a unit) in
+  the K/V or the Q stream, where ``job_abort`` rises, or every epoch moves
+  on, in the cycle of ``burst_done`` of a chain's first burst while its
+  continuation waits at the head of the request queue. The continuation is
+  then dropped in that cycle, and every fill must still end and ``rd_idle``
+  rise within 20,000 cycles.
 
 Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
 compared with ``dw_buf`` and ``dw_addr``. ``ls_mismatch`` must pulse once

@@ -214,6 +214,47 @@ module tb_rdma_fill #(
     end
   end
 
+  // Stop after a read error, timed from the response at the port: rd_err in
+  // the next cycle, and no fill read whose valid rises more than four
+  // cycles after it. Descriptor reads may go on. Values seen at a rising
+  // edge are those of the cycle that it ends.
+  localparam int StopCycles = 4;
+  bit err_watch = 0;
+  bit err_presented = 0;
+  bit err_reported = 0;
+  longint err_presented_at = 0;
+  longint edge_count = 0;
+  logic ar_held_prev = 0;
+  logic [39:0] id_burst_addr[16];
+
+  function automatic bit descriptor_addr(logic [39:0] at);
+    return at >= 40'h00_4000_0000 && at < 40'h00_4008_0000;
+  endfunction
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (rst_n && err_watch) begin
+      if (!err_presented && rvalid && rresp[1] && !descriptor_addr(id_burst_addr[rid])) begin
+        err_presented = 1;
+        err_presented_at = edge_count;
+      end
+      if (rd_err && !err_reported) begin
+        err_reported = 1;
+        checks++;
+        if (!err_presented) fail("rd_err without an error response at the port");
+        else if (edge_count != err_presented_at + 1)
+          fail($sformatf("rd_err %0d cycles after the error response at the port",
+                         edge_count - err_presented_at));
+      end
+      if (err_presented && arvalid && !ar_held_prev && !descriptor_addr(araddr) &&
+          edge_count > err_presented_at + StopCycles)
+        fail($sformatf("read at %h issued %0d cycles after the error response at the port", araddr,
+                       edge_count - err_presented_at));
+    end
+    ar_held_prev = arvalid && !arready;
+    if (arvalid && arready) id_burst_addr[arid] = araddr;
+  end
+
   int errors = 0;
   int checks = 0;
   longint cycle = 0;
@@ -885,6 +926,9 @@ module tb_rdma_fill #(
   // ------------------------------------------------------------------------
   // Job frame
   task automatic start_job();
+    err_watch = 1;
+    err_presented = 0;
+    err_reported = 0;
     job_desc   = make_desc();
     job_active = 1;
     job_start  = 1;
@@ -1118,6 +1162,11 @@ module tb_rdma_fill #(
       end
     end
     outstanding_reads();
+    read_error_writes_refused(0);
+    read_error_writes_refused(1);
+    for (int how = 1; how <= 2; how++) begin
+      for (int stream = 0; stream < 2; stream++) chain_drop_at_done(how, stream);
+    end
 
     checks++;
     if (ls_reports != ls_expected)
@@ -1927,6 +1976,190 @@ module tb_rdma_fill #(
     checks++;
     if (!rd_idle) fail("read DMA not idle after reset and one descriptor");
     run_job("after reset", 1);
+  endtask
+
+  // A read error while the scratchpad refuses every write, as in its sweep
+  // after a reset. The error is the last of the three beats of the first Q
+  // burst, which then waits in the R skid (at_port 0), or the last of the
+  // two of the second, which waits at the port (1). rd_err must name that burst
+  // before the refusal ends, and the monitor above times the stop from the
+  // response at the port.
+  int error_beat_held = 0;
+  always @(posedge clk) if (rst_n && rvalid && !rready && rresp[1]) error_beat_held++;
+
+  task automatic read_error_writes_refused(bit at_port);
+    longint unsigned bad_burst;
+    int err_at = 0;
+    bit refused = 0;
+    int held_before = error_beat_held;
+    clear_faults();
+    d = 48;
+    group = 2;
+    kv_heads = 1;
+    len_q = 64;
+    len_k = 43;
+    bias = 0;
+    q_rs = 256;
+    q_hs = 256 * 80;
+    k_rs = 96;
+    k_hs = 96 * 60;
+    v_rs = 96;
+    v_hs = 96 * 60;
+    q_base = at_port ? 64'hC1_0000_0000 : 64'hC1_0000_0030;
+    k_base = 64'hC2_0000_0000;
+    v_base = 64'hC3_0000_0000;
+    bad_burst = at_port ? q_base + q_rs : q_base & ~64'd63;
+    slverr_lo = at_port ? bad_burst + 64 : bad_burst + 128;
+    slverr_hi = slverr_lo + 64;
+    image_checks = 0;
+    // Bursts in order, so that the first one's beats come first
+    jitter = 0;
+    interleave = 0;
+    r_gap_pct = 0;
+    dw_stall_pct = 100;
+    start_job();
+    queue_q(0, 1, 0, 1);
+    fork
+      begin
+        repeat (256) @(negedge clk);
+        dw_stall_pct = 20;
+      end
+      begin
+        while (!rd_err && cycle < 250000) @(posedge clk);
+        err_at = int'(cycle);
+        refused = dw_stall_pct == 100;
+      end
+    join
+    checks++;
+    if (err_at == 0) fail("no rd_err for a failing read");
+    else if (rd_err_addr != 40'(bad_burst))
+      fail($sformatf("rd_err address %h, expected %h", rd_err_addr, bad_burst));
+    checks++;
+    if (!refused) fail("rd_err only once the scratchpad took writes again");
+    checks++;
+    if (at_port && error_beat_held == held_before) fail("the error beat never waited at the port");
+    repeat (40) @(negedge clk);
+    job_abort = 1;
+    stop_issuing = 1;
+    q_cmds.delete();
+    kv_cmds.delete();
+    wait_quiet();
+    for (int b = 0; b < 2; b++) q_busy[b] = 0;
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    stop_issuing = 0;
+    image_checks = 1;
+    end_job();
+    jitter = 60;
+    interleave = 1;
+    r_gap_pct = 20;
+    $display("read error with writes refused, waiting at the %0s: rd_err at cycle %0d, address %h",
+             at_port ? "port" : "skid", err_at, rd_err_addr);
+  endtask
+
+  // A queued continuation discarded in the cycle in which its chain's first
+  // burst delivers its last beat, by job_abort (how 1) or by every epoch
+  // moving on (how 2), in the K/V (stream 0) or the Q stream (1). The read
+  // DMA must still answer every fill and reach rd_idle.
+  int drop_arm = 0;
+  int drop_stream = 0;
+  bit drop_fired = 0;
+  int drop_meets_done = 0;
+
+  function automatic bit continuation_waits(int stream);
+    if (stream == 0)
+      return u_dut.u_issue.kv_chain_open && u_dut.u_issue.kv_br_chain_id == u_dut.burst_done_id &&
+          u_dut.u_issue.kv_head_live && !u_dut.u_issue.kv_head_end && u_dut.u_issue.kv_br_chain_in;
+    return u_dut.u_issue.q_chain_open && u_dut.u_issue.q_br_chain_id == u_dut.burst_done_id &&
+        u_dut.u_issue.q_head_live && !u_dut.u_issue.q_head_end && u_dut.u_issue.q_br_chain_in;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && drop_arm != 0 && !drop_fired) begin
+      #1;
+      if (u_dut.burst_done && continuation_waits(drop_stream)) begin
+        drop_fired = 1;
+        if (drop_arm == 1) begin
+          job_abort = 1;
+        end else begin
+          for (int b = 0; b < 2; b++) q_epoch[b] = q_epoch[b] + 1;
+          for (int s = 0; s < 4; s++) kv_epoch[s] = kv_epoch[s] + 1;
+        end
+        #1;
+        if (u_dut.burst_done && (drop_stream == 0 ? u_dut.u_issue.kv_chain_drop :
+                                                    u_dut.u_issue.q_chain_drop))
+          drop_meets_done++;
+      end
+    end
+  end
+
+  task automatic chain_drop_at_done(int how, int stream);
+    int hits_before = drop_meets_done;
+    int guard = 0;
+    clear_faults();
+    d = 48;
+    group = 8;
+    kv_heads = 1;
+    len_q = 21;
+    len_k = 96;
+    bias = 0;
+    k_rs = 96;
+    k_hs = 96 * 100;
+    v_rs = 96;
+    v_hs = 96 * 100;
+    q_rs = 96;
+    q_hs = 96 * 40;
+    q_base = 64'hD7_0000_0FF0;
+    k_base = 64'hE7_0000_0FE0;
+    v_base = 64'hF7_0000_0F90;
+    // Fills cut short answer with their own epoch, so only the writes are
+    // compared
+    image_checks = 0;
+    drop_fired = 0;
+    drop_stream = stream;
+    drop_arm = how;
+    start_job();
+    if (stream == 0) queue_kv(0, 1, 0, 0, 6);
+    else queue_q(0, 1, 0, 1);
+    while (!drop_fired && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    drop_arm = 0;
+    stop_issuing = 1;
+    q_cmds.delete();
+    kv_cmds.delete();
+    // Stale fills answer with their old epoch and keep their buffers busy
+    if (how == 2) begin
+      for (int b = 0; b < 2; b++) q_busy[b] = 0;
+      for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    end
+    guard = 0;
+    while ((fill_port_busy || fills_done != fills_issued || !rd_idle) && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    checks++;
+    if (!drop_fired) fail($sformatf("no chained burst met its continuation (how %0d, stream %0d)", how, stream));
+    else if (drop_meets_done == hits_before)
+      fail($sformatf("the drop missed the last beat's cycle (how %0d, stream %0d)", how, stream));
+    else if (guard >= 20000)
+      fail($sformatf("read DMA not idle after a continuation dropped with its chain's last beat (how %0d, stream %0d): %0d of %0d fills done, IDs busy %b",
+                     how, stream, fills_done, fills_issued, u_dut.id_busy));
+    if (guard >= 20000) begin
+      // Only a reset frees a stranded ID, and the cases after this need one
+      rst_n = 0;
+      job_active = 0;
+      repeat (3) @(negedge clk);
+      fills_done = fills_issued;
+      rst_n = 1;
+    end
+    for (int b = 0; b < 2; b++) q_busy[b] = 0;
+    for (int s = 0; s < 4; s++) kv_busy[s] = 0;
+    stop_issuing = 0;
+    end_job();
+    image_checks = 1;
+    $display("continuation dropped with its chain's last beat (how %0d, stream %0d): %0s", how, stream,
+             guard >= 20000 ? "hung" : "idle");
   endtask
 
   // Sustained bandwidth of a head-major d = 128 K/V stream, no stalls,
