@@ -113,6 +113,12 @@ When it falls inside a unit, the next burst is issued on the same ID after
 the previous burst's last beat, so that the unpacker still holds the first
 part of the unit; such an ID is reserved between the two bursts.
 
+An ID is therefore busy while a burst is in flight on it or while a
+stream's open chain holds it, and the two are kept in separate state. When a
+continuation is discarded (a stop, a stale fill or a recovery), the chain
+closes and the ID is free as soon as no burst is in flight on it. This holds
+when the discard comes in the cycle of the first burst's last beat too.
+
 Unpacking
 ---------
 
@@ -423,13 +429,20 @@ not caught this way.
 Errors and stops
 ----------------
 
-A data beat with ``SLVERR`` or ``DECERR`` is not written. The first such
-beat of a burst pulses ``rd_err`` with the burst's address, and the DMA stops
-issuing for the job until the next ``job_start``. ``job_abort`` and a low
-``job_active`` stop it in the same way. While stopped, the planners abandon
-their fills, the bursts still in the request queues are discarded,
-outstanding bursts drain, and every fill still gets its
-``fill_done``, so ``rd_idle`` is reached. A descriptor beat with an error
+A data beat with ``SLVERR`` or ``DECERR`` is not written. The error is
+taken at the port rather than at the unpacker, because a beat can wait
+behind the scratchpad's write port for hundreds of cycles (the 256-cycle
+initialization sweep after ``rst_n`` or ``eng_clear``, for example). The
+response side keeps the address of each ID's burst and whether it is a
+descriptor read, and the first error beat of a data burst pulses ``rd_err``
+with the burst's address in the cycle after the port presents it
+(``m_axi_rvalid`` high, taken or not). From that cycle the DMA stops
+issuing for the job until the next ``job_start``, so no ``AR`` of the job
+has its valid rise later than one cycle after the error response.
+``job_abort`` and a low ``job_active`` stop it in the same way. While
+stopped, the planners abandon their fills, the bursts still in the request
+queues are discarded, outstanding bursts drain, and every fill still gets
+its ``fill_done``, so ``rd_idle`` is reached. A descriptor beat with an error
 response raises ``dsc_rsp_err`` on that beat and does not stop data reads,
 since the descriptor belongs to the queue rather than to the running job.
 
@@ -502,7 +515,10 @@ strided layouts, bases off 64-byte alignment with rows across 4 KiB
 boundaries, ragged key and query tails, bias, poisoned Inf and NaN values,
 descriptor fetches, epoch changes with reads outstanding, and SLVERR and
 DECERR, and a reset with reads in flight followed by a descriptor request
-in the first cycle after it.
+in the first cycle after it. In every job the testbench times the stop from
+the first error response at the port: ``rd_err`` must come in the next
+cycle, and no fill read may have its valid rise more than four cycles
+after it.
 
 The testbench redoes the tile sums itself. It records the slot's word pairs
 in the order of their writes and, when the first sum word is written, forms
@@ -526,7 +542,18 @@ cases:
 * the planner-pair faults and the self-test of the DMA pairs page;
 * 512 Q rows of 256 bytes with a row stride of 512 bytes, one four-beat
   burst per row, without stalls or jitter, which must reach 16 reads in
-  flight.
+  flight;
+* a Q block (``d = 48``, ``G = 2``) read while the scratchpad refuses every
+  write for 256 cycles, with ``SLVERR`` on the last beat of the first burst,
+  which then waits in the R skid, or on the last beat of the second, which
+  waits at the port. ``rd_err`` must name the failing burst before the
+  writes resume;
+* chained bursts (``d = 48`` rows across 4 KiB boundaries inside a unit) in
+  the K/V or the Q stream, where ``job_abort`` rises, or every epoch moves
+  on, in the cycle of ``burst_done`` of a chain's first burst while its
+  continuation waits at the head of the request queue. The continuation is
+  then dropped in that cycle, and every fill must still end and ``rd_idle``
+  rise within 20,000 cycles.
 
 Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
 compared with ``dw_buf`` and ``dw_addr``. ``ls_mismatch`` must pulse once
@@ -552,6 +579,13 @@ or ``kabs`` in copy B while a planned tile waits for its first beat, and
 must end with no event and every output exact. ``flip_tile_kabs_unit``
 flips ``kabs`` in copy B while the tile's units arrive and must give one
 refetch.
+
+The proof ``rdma_ids`` (``make formal``) takes ``rzf_rdma_issue`` with both
+planner streams and the descriptor queue left free and shows by induction
+that an ID is busy exactly while a burst is in flight on it or an open chain
+holds it, that no burst is issued on an ID with a burst in flight, and that
+a new burst never takes an ID that a chain holds. Every order of discards,
+last beats, issues, recoveries and ``eng_clear`` within a cycle is covered.
 
 ``rdma_fill_min`` runs the BF16 cases with ``RZF_HAS_FP8 = 0`` and
 ``RZF_HAS_SAFETY = 0``, with zero sum words, no refetch, no escalation and

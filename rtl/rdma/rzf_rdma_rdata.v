@@ -1,9 +1,9 @@
-// Response side of the read DMA: the R skid, the unpacker that cuts beats
-// of any ID into scratchpad units, and the E4M3 conversion of the units of
-// E4M3 tensors. With the safety layer the tile-sum branch registers the
-// port's beats in a skid of its own, and the two skid outputs are compared
-// every cycle, so an upset of either register starts a recovery. Each
-// register holds the beat's ID in binary and one-hot.
+// Response side of the read DMA: read errors taken at the port, the R skid,
+// the unpacker that cuts beats of any ID into scratchpad units, and the E4M3
+// conversion of the units of E4M3 tensors. With the safety layer the
+// tile-sum branch registers the port's beats in a skid of its own, and the
+// two skid outputs are compared every cycle, so an upset of either register
+// starts a recovery. Each register holds the beat's ID in binary and one-hot.
 module rzf_rdma_rdata #(
     parameter RZF_HAS_FP8 = 1,
     parameter RZF_HAS_SAFETY = 1
@@ -32,7 +32,6 @@ module rzf_rdma_rdata #(
     init_id,
     init_chain_only,
     init_addr,
-    init_chain_out,
     init_desc,
     init_fill,
     init_kind,
@@ -59,7 +58,6 @@ module rzf_rdma_rdata #(
     burst_done,
     burst_done_id,
     burst_done_fill,
-    burst_done_chain,
     rd_err,
     rd_err_addr,
     dsc_rsp,
@@ -110,7 +108,6 @@ module rzf_rdma_rdata #(
   input wire [RZF_AXI_ID_W-1:0] init_id;
   input wire init_chain_only;
   input wire [RZF_ADDR_W-1:0] init_addr;
-  input wire init_chain_out;
   input wire init_desc;
   input wire [FILL_W-1:0] init_fill;
   input wire [1:0] init_kind;
@@ -137,9 +134,8 @@ module rzf_rdma_rdata #(
   output wire burst_done;
   output wire [RZF_AXI_ID_W-1:0] burst_done_id;
   output wire [FILL_W-1:0] burst_done_fill;
-  output wire burst_done_chain;
-  output wire rd_err;
-  output wire [RZF_ADDR_W-1:0] rd_err_addr;
+  output reg rd_err;
+  output reg [RZF_ADDR_W-1:0] rd_err_addr;
   output wire dsc_rsp;
   output wire [RZF_AXI_DATA_W-1:0] dsc_rsp_data;
   output wire dsc_rsp_last;
@@ -175,6 +171,63 @@ module rzf_rdma_rdata #(
   end
 
   assign m_axi_rready = r_live & r_skid_ready;
+
+  // Read errors at the port
+  // The stop must not wait for the beat to reach the unpacker, which can be
+  // held for hundreds of cycles by the scratchpad's write port (its sweep
+  // after a reset, for one). We keep each burst's address and kind here and
+  // report the first error beat of a burst in the cycle after the port
+  // presents it. An AXI slave holds a presented beat until it is taken, so
+  // the beat need not wait for room in the R skid either.
+  reg [RZF_ADDR_W-1:0] err_addr[0:IDS-1];
+  reg [IDS-1:0] err_desc;
+  reg [IDS-1:0] err_seen;
+  reg [RZF_ADDR_W-1:0] port_addr;
+  integer entry;
+
+  always @(*) begin
+    port_addr = {RZF_ADDR_W{1'b0}};
+    for (entry = 0; entry < IDS; entry = entry + 1) begin
+      port_addr = port_addr | ({RZF_ADDR_W{port_id_hot[entry]}} & err_addr[entry]);
+    end
+  end
+
+  wire port_error = m_axi_rvalid & r_live & m_axi_rresp[1];
+  wire port_first = port_error & ~|(port_id_hot & (err_desc | err_seen));
+
+  always @(posedge clk) begin
+    if (init_valid) begin
+      err_addr[init_id] <= init_addr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_desc <= {IDS{1'b0}};
+      err_seen <= {IDS{1'b0}};
+      rd_err <= 1'b0;
+      rd_err_addr <= {RZF_ADDR_W{1'b0}};
+    end else if (eng_clear) begin
+      err_desc <= {IDS{1'b0}};
+      err_seen <= {IDS{1'b0}};
+      rd_err <= 1'b0;
+      rd_err_addr <= {RZF_ADDR_W{1'b0}};
+    end else begin
+      if (port_error) begin
+        err_seen <= err_seen | port_id_hot;
+      end
+      if (init_valid) begin
+        err_seen[init_id] <= 1'b0;
+        if (!init_chain_only) begin
+          err_desc[init_id] <= init_desc;
+        end
+      end
+      rd_err <= port_first;
+      if (port_first) begin
+        rd_err_addr <= port_addr;
+      end
+    end
+  end
 
   // Each unpacker keeps a copy of the one-hot ID in registers of its own,
   // loaded from the port like the R skids. The copy is released with the
@@ -263,58 +316,53 @@ module rzf_rdma_rdata #(
   rzf_rdma_unpack #(
       .DEST_PARITY(RZF_HAS_SAFETY)
   ) u_unpack (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .eng_clear       (eng_clear),
-      .in_valid        (r_valid),
-      .in_ready        (r_ready),
-      .in_id           (r_data[R_W-1-:RZF_AXI_ID_W]),
-      .in_id_hot       (r_id_hot),
-      .hot_push        (port_push),
-      .hot_in          (port_id_hot),
-      .hot_pop         (hot_pop),
-      .in_data         (r_data[RZF_AXI_DATA_W-1:0]),
-      .in_resp         (r_data[RZF_AXI_DATA_W+1+:2]),
-      .in_last         (r_data[RZF_AXI_DATA_W]),
-      .init_valid      (init_valid),
-      .init_id         (init_id),
-      .init_chain_only (init_chain_only),
-      .init_addr       (init_addr),
-      .init_chain_out  (init_chain_out),
-      .init_desc       (init_desc),
-      .init_fill       (init_fill),
-      .init_kind       (init_kind),
-      .init_pos        (init_pos),
-      .init_unit       (init_unit),
-      .init_upr        (init_upr),
-      .init_full       (init_full),
-      .init_tail       (init_tail),
-      .init_dest       (init_dest),
-      .init_dest_row   (init_dest_row),
-      .init_row_pitch  (init_row_pitch),
-      .init_unit_pitch (init_unit_pitch),
-      .init_rows       (init_rows),
-      .init_qrow       (init_qrow),
-      .fill_drop       (fill_drop),
-      .unit_valid      (unit_valid),
-      .unit_ready      (unit_ready),
-      .unit_fill       (unit_fill),
-      .unit_kind       (unit_kind),
-      .unit_dest       (unit_dest),
-      .unit_data       (unit_raw),
-      .unit_qrow       (unit_qrow),
-      .unit_nonfinite  (unit_raw_nonfinite),
-      .burst_done      (burst_done),
-      .burst_done_id   (burst_done_id),
-      .burst_done_fill (burst_done_fill),
-      .burst_done_chain(burst_done_chain),
-      .rd_err          (rd_err),
-      .rd_err_addr     (rd_err_addr),
-      .dsc_rsp         (dsc_rsp),
-      .dsc_rsp_data    (dsc_rsp_data),
-      .dsc_rsp_last    (dsc_rsp_last),
-      .dsc_rsp_err     (dsc_rsp_err),
-      .par_err         (par_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .eng_clear      (eng_clear),
+      .in_valid       (r_valid),
+      .in_ready       (r_ready),
+      .in_id          (r_data[R_W-1-:RZF_AXI_ID_W]),
+      .in_id_hot      (r_id_hot),
+      .hot_push       (port_push),
+      .hot_in         (port_id_hot),
+      .hot_pop        (hot_pop),
+      .in_data        (r_data[RZF_AXI_DATA_W-1:0]),
+      .in_resp        (r_data[RZF_AXI_DATA_W+1+:2]),
+      .in_last        (r_data[RZF_AXI_DATA_W]),
+      .init_valid     (init_valid),
+      .init_id        (init_id),
+      .init_chain_only(init_chain_only),
+      .init_desc      (init_desc),
+      .init_fill      (init_fill),
+      .init_kind      (init_kind),
+      .init_pos       (init_pos),
+      .init_unit      (init_unit),
+      .init_upr       (init_upr),
+      .init_full      (init_full),
+      .init_tail      (init_tail),
+      .init_dest      (init_dest),
+      .init_dest_row  (init_dest_row),
+      .init_row_pitch (init_row_pitch),
+      .init_unit_pitch(init_unit_pitch),
+      .init_rows      (init_rows),
+      .init_qrow      (init_qrow),
+      .fill_drop      (fill_drop),
+      .unit_valid     (unit_valid),
+      .unit_ready     (unit_ready),
+      .unit_fill      (unit_fill),
+      .unit_kind      (unit_kind),
+      .unit_dest      (unit_dest),
+      .unit_data      (unit_raw),
+      .unit_qrow      (unit_qrow),
+      .unit_nonfinite (unit_raw_nonfinite),
+      .burst_done     (burst_done),
+      .burst_done_id  (burst_done_id),
+      .burst_done_fill(burst_done_fill),
+      .dsc_rsp        (dsc_rsp),
+      .dsc_rsp_data   (dsc_rsp_data),
+      .dsc_rsp_last   (dsc_rsp_last),
+      .dsc_rsp_err    (dsc_rsp_err),
+      .par_err        (par_err)
   );
 
   // E4M3 units carry 32 bytes in the low half and become 32 BF16 elements
