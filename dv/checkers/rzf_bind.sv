@@ -134,6 +134,7 @@ bind rzf_fault rzf_fault_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .eng_clear       (eng_clear),
+    .job_abort       (job_abort),
     .flt_err_pending (flt_err_pending),
     .flt_hold        (flt_hold),
     .flt_flush       (flt_flush),

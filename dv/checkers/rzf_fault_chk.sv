@@ -1,10 +1,11 @@
-// Bound checker for rzf_fault: rollback and restart order, refetch handshake, fatal pair, requests
+// Bound checker for rzf_fault: rollback and restart order, refetch handshake, abort, fatal pair, requests
 module rzf_fault_chk #(
     parameter int SETTLE = 16
 ) (
     input logic clk,
     input logic rst_n,
     input logic eng_clear,
+    input logic job_abort,
     input logic flt_err_pending,
     input logic flt_hold,
     input logic flt_flush,
@@ -115,6 +116,12 @@ module rzf_fault_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) restart_owed |-> flt_hold && flt_err_pending);
   a_no_replay_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n) restart_owed |-> !flt_replay && !flt_refetch);
+
+  // Abort: a step decided before job_abort rose may still leave in its
+  // first cycle, none after
+  a_no_steps_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_abort && $past(job_abort) |-> !flt_flush && !flt_refetch && !flt_replay && !flt_restart && !flt_reload);
 
   // Fatal
   a_fatal_pair :

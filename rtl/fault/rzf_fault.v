@@ -9,7 +9,9 @@
 // whatever their source, escalate from a re-run to a refetch of the oldest
 // slot and then to fatal; the watchdog and the fatal inputs are fatal at
 // once. The DMA and normalizer pairs recover by themselves, so their
-// mismatches are only reported and counted.
+// mismatches are only reported and counted. While the job queue aborts the
+// job nothing is recovered: a rollback or reload under way is given up and
+// the hold stays until eng_clear.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
     parameter [4:0] LS_BUILT = 5'b11000
@@ -19,6 +21,7 @@ module rzf_fault #(
     eng_clear,
     job_active,
     job_start,
+    job_abort,
     jq_busy,
     sa_chk_valid,
     sa_chk_fail,
@@ -154,7 +157,7 @@ module rzf_fault #(
   localparam RECOV_W = 3;
 
   // Rollback states, one-hot
-  localparam STATES = 16;
+  localparam STATES = 17;
   localparam S_IDLE = 0;
   localparam S_HOLD = 1;
   localparam S_FLUSH = 2;
@@ -171,6 +174,7 @@ module rzf_fault #(
   localparam S_RLD_FILL = 13;
   localparam S_RELOAD = 14;
   localparam S_RLD_WAIT = 15;
+  localparam S_ABORT = 16;
   localparam [SETTLE_W-1:0] RLD_WAIT_LAST = RZF_LS_DELAY + RZF_LS_CMP_LAT - 1;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
@@ -179,6 +183,7 @@ module rzf_fault #(
   input wire eng_clear;
   input wire job_active;
   input wire job_start;
+  input wire job_abort;
   input wire jq_busy;
   input wire sa_chk_valid;
   input wire sa_chk_fail;
@@ -344,7 +349,7 @@ module rzf_fault #(
   wire pending_orphan = (flt_pending_a | flt_pending_b) & flt_state[S_IDLE];
 
   wire fail_report = fail_score | fail_out | fail_lockstep | fail_deadline | fail_double;
-  wire recoverable = job_active & ~flt_fatal_q & ~eng_clear;
+  wire recoverable = job_active & ~flt_fatal_q & ~eng_clear & ~job_abort;
   wire fail_taken = recoverable & (fail_report | pending_orphan);
 
   // A restart, once asked for, runs to jq_restarted; the job queue's own
@@ -359,6 +364,16 @@ module rzf_fault #(
   wire drains_quiet = seq_drains_idle & ~drn_valid;
   wire restart_taken = recoverable & fail_seq & ~restart_busy;
   wire restart_new = restart_taken & ~flt_state[S_HOLD];
+
+  // An abort gives up the rollback, reload or restart request under way, and
+  // a failure during it starts none. Their slices never commit, so the hold
+  // stays until eng_clear and the job queue, which takes the hold for an
+  // idle sequencer, waits for the AXI side alone. The job queue's own restart
+  // raises job_abort only after flt_restart, and a restart it answers at once
+  // during an abort ends here too.
+  wire abort_stop = job_abort & job_active & ~eng_clear &
+      (~flt_state[S_IDLE] | fail_report | pending_orphan | fail_seq);
+  wire abort_answered = job_abort & job_active & ~eng_clear;
 
   // Failures in the hold cycle join the rollback that is starting; later ones
   // start it again and count as further failures.
@@ -400,9 +415,10 @@ module rzf_fault #(
   // which belongs to that restart
   wire fatal_clear = flt_fatal_q & eng_clear & ~flt_restart_clear_owed;
 
-  // A self-recovering pair's mismatch counts like a rollback. Recoveries that
-  // meet in one cycle are counted one per cycle.
-  wire self_live = job_active & ~eng_clear;
+  // A self-recovering pair's mismatch counts like a rollback, but not during
+  // an abort or in or after the fatal cycle. Recoveries that meet in one
+  // cycle are counted one per cycle.
+  wire self_live = recoverable & ~go_fatal;
   wire [RECOV_W-1:0] self_count = self_live ? ({{(RECOV_W - 1) {1'b0}}, self_rise[RZF_LS_RDMA]} +
       {{(RECOV_W - 1) {1'b0}}, self_rise[RZF_LS_WDMA]} + {{(RECOV_W - 1) {1'b0}}, self_rise[RZF_LS_NORM]}) :
       {RECOV_W{1'b0}};
@@ -447,10 +463,12 @@ module rzf_fault #(
       state_nxt = ONE << S_RESTART_WAIT;
     end else if (flt_state[S_RESTART_WAIT]) begin
       if (jq_restarted) begin
-        state_nxt = ONE << S_IDLE;
+        state_nxt = ONE << (abort_answered ? S_ABORT : S_IDLE);
       end
     end else if (eng_clear) begin
       state_nxt = ONE << S_IDLE;
+    end else if (abort_stop) begin
+      state_nxt = ONE << S_ABORT;
     end else if (hold_start) begin
       state_nxt = ONE << S_HOLD;
     end else if (flt_state[S_HOLD]) begin
@@ -522,7 +540,7 @@ module rzf_fault #(
           flt_settle + 1'b1 : {SETTLE_W{1'b0}};
 
       // Restart request, kept from the hold until flt_restart
-      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART] | state_nxt[S_IDLE]) begin
+      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART] | state_nxt[S_IDLE] | state_nxt[S_ABORT]) begin
         flt_restart_due <= 1'b0;
       end else if (restart_taken) begin
         flt_restart_due <= 1'b1;
@@ -542,7 +560,7 @@ module rzf_fault #(
       end
 
       // Pending flops, each set and cleared on its own
-      if (state_nxt[S_HOLD] | state_nxt[S_FATAL]) begin
+      if (state_nxt[S_HOLD] | state_nxt[S_FATAL] | state_nxt[S_ABORT]) begin
         flt_pending_a <= 1'b1;
         flt_pending_b <= 1'b1;
       end else if (state_nxt[S_REPLAY] | state_nxt[S_IDLE]) begin
@@ -711,7 +729,7 @@ module rzf_fault #(
   end
 
   // Status bits, ECC log and job flags
-  wire recovered = rollback_start | (fail_taken & (flt_state[S_HOLD] | restart_start));
+  wire recovered = rollback_start | (fail_taken & ~go_fatal & (flt_state[S_HOLD] | restart_start));
   wire restart_event = restart_start | (restart_taken & flt_state[S_HOLD] & ~go_fatal);
   wire [RZF_FS_W-1:0] status_nxt;
   assign status_nxt[RZF_FS_CORRECTED] = (|spad_err_single) | jq_ecc_corrected;
@@ -757,16 +775,19 @@ module rzf_fault #(
     end
   end
 
+  // A refetch report in the fatal cycle is the fatal failure itself
+  wire refetch_counted = rd_sum_refetch & ~flt_fatal_q & ~go_fatal;
+
   // Fault-collector events
   rzf_fault_events u_events (
       .clk              (clk),
       .rst_n            (rst_n),
       .arr_corrected    (spad_err_single + {{(ERR_COUNT_W - 1) {1'b0}}, jq_ecc_corrected}),
       .arr_score        (recovered & fail_score),
-      .arr_out          ({1'b0, recovered & fail_out} + {1'b0, SAFETY_ON & nrm_chk_redrain}),
+      .arr_out          ({1'b0, recovered & fail_out} + {1'b0, SAFETY_ON & nrm_chk_redrain & self_live}),
       .arr_lockstep     ({2'b00, recovered & fail_lockstep} + {2'b00, restart_event} + self_count),
       .arr_deadline     (recovered & fail_deadline),
-      .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),
+      .arr_refetch      ({1'b0, refetch_counted} + {1'b0, state_nxt[S_REFETCH]}),
       .arr_uncorrectable(dbl_committed | jq_ecc_uncorrectable),
       .arr_selftest     (st_fired),
       .arr_fatal        (go_fatal),

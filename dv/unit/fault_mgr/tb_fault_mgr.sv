@@ -40,7 +40,7 @@ module tb_fault_mgr #(
   always #1 clk = ~clk;
 
   // Inputs
-  logic eng_clear = 0, job_active = 0, job_start = 0, jq_busy = 0;
+  logic eng_clear = 0, job_active = 0, job_start = 0, job_abort = 0, jq_busy = 0;
   logic sa_chk_valid = 0, sa_chk_fail = 0, oa_done = 0, oa_done_fail = 0;
   logic [4:0] ls_mismatch = 0;
   logic cmt_timeout = 0, cmt_valid = 0, cmt_slot_release = 0, cmt_head_valid = 0;
@@ -56,6 +56,7 @@ module tb_fault_mgr #(
   logic rd_sum_fatal = 0, nrm_redrain_fatal = 0, reg_par_err = 0, jq_restarted = 0;
   logic rd_rec_fatal = 0;
   logic wr_redrain_fatal = 0, jq_ecc_corrected = 0, jq_ecc_uncorrectable = 0;
+  logic nrm_chk_redrain = 0;
   logic [3:0] jq_ecc_word = 0;
   logic jq_st_mismatch = 0;
   logic seq_refetch_done = 0, rp_done = 0, spad_inj_done = 0;
@@ -98,6 +99,7 @@ module tb_fault_mgr #(
       .eng_clear         (eng_clear),
       .job_active        (job_active),
       .job_start         (job_start),
+      .job_abort         (job_abort),
       .jq_busy           (jq_busy),
       .sa_chk_valid      (sa_chk_valid),
       .sa_chk_fail       (sa_chk_fail),
@@ -122,7 +124,7 @@ module tb_fault_mgr #(
       .spad_wr_refused   (spad_wr_refused),
       .spad_wr_refused_par(spad_wr_refused_par),
       .nrm_redrain_fatal (nrm_redrain_fatal),
-      .nrm_chk_redrain   (1'b0),
+      .nrm_chk_redrain   (nrm_chk_redrain),
       .wr_redrain_fatal  (wr_redrain_fatal),
       .jq_ecc_corrected  (jq_ecc_corrected),
       .jq_ecc_uncorrectable(jq_ecc_uncorrectable),
@@ -321,6 +323,7 @@ module tb_fault_mgr #(
 
   // Models of the units around the fault manager
   int refetch_latency = 5;
+  bit auto_refetch = 1;
   int replay_latency = 3;
   bit auto_replay = 1;
   // Self-test stand-ins of the five pairs and the job queue's comparator:
@@ -336,16 +339,21 @@ module tb_fault_mgr #(
   int restart_latency = 12;
   bit auto_restart = 1;
 
-  // Job queue restart: eng_clear, then jq_restarted, as the job queue sends them
+  // Job queue restart: job_abort from the cycle after flt_restart, eng_clear,
+  // then jq_restarted with job_abort low, as the job queue sends them
   always @(negedge clk) begin
     if (rst_n && flt_restart && auto_restart) begin
       fork
+        automatic bit running = job_active;
         begin
-          step(restart_clear_latency);
+          step();
+          job_abort = running;
+          step(restart_clear_latency - 1);
           eng_clear = 1;
           step();
           eng_clear = 0;
           step(restart_latency - restart_clear_latency - 1);
+          job_abort = 0;
           jq_restarted = 1;
           job_start = 1;
           step();
@@ -357,7 +365,7 @@ module tb_fault_mgr #(
   end
 
   always @(negedge clk) begin
-    if (rst_n && flt_refetch) begin
+    if (rst_n && flt_refetch && auto_refetch) begin
       fork
         begin
           step(refetch_latency);
@@ -499,8 +507,13 @@ module tb_fault_mgr #(
     rst_n = 0;
     eng_clear = 0;
     job_start = 0;
+    job_abort = 0;
     jq_restarted = 0;
     auto_restart = 1;
+    auto_refetch = 1;
+    nrm_chk_redrain = 0;
+    wr_redrain_fatal = 0;
+    rd_rec_fatal = 0;
     rd_sum_fatal = 0;
     nrm_redrain_fatal = 0;
     reg_par_err = 0;
@@ -1787,6 +1800,196 @@ module tb_fault_mgr #(
     expect_plain_rollback(t0, 0);
   endtask
 
+  // The job queue's abort: nothing is recovered, a rollback under way is given
+  // up and the hold stays until eng_clear
+  task automatic end_abort();
+    eng_clear = 1;
+    step();
+    eng_clear = 0;
+    #0;
+    check(!flt_hold && !flt_err_pending, "eng_clear ends the abort's hold");
+    job_abort = 0;
+    job_active = 0;
+    step(2);
+  endtask
+
+  task automatic test_abort();
+    // The second failure of a tile asks for a refetch, and the read DMA,
+    // stopped by the abort, never answers it
+    begin_test("abort with a refetch owed");
+    cmt_head_valid = 1;
+    cmt_head_slot = 2;
+    fail(E_OUT, t0);
+    step(40);
+    auto_refetch = 0;
+    fail(E_OUT, t1);
+    step(SETTLE + 3);
+    check_eq(refetch_at.size(), 1, "refetch of the head slot");
+    job_abort = 1;
+    clear_log();
+    step(100);
+    check(flt_hold && flt_err_pending, "held through the abort");
+    check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
+             "no further step");
+    check_eq(rollback_at.size(), 0, "nothing counted");
+    end_abort();
+    check(!flt_fatal, "not fatal");
+    job_active = 1;
+    clear_log();
+    fail(E_SCORE, t3);
+    step(40);
+    check_eq(refetch_at.size(), 0, "count cleared by the abort's eng_clear");
+    expect_plain_rollback(t3, 0);
+
+    // A rollback that has not flushed yet is given up as well
+    begin_test("abort in the hold cycle");
+    fail(E_SCORE, t0);
+    job_abort = 1;
+    step(40);
+    check_eq(flush_at.size(), 0, "no flush");
+    check_eq(replay_at.size(), 0, "no replay");
+    check(flt_hold && flt_err_pending, "held");
+    end_abort();
+
+    // Failures during an abort set their status bits only, and hold the
+    // sequencer until eng_clear
+    begin_test("failures during an abort");
+    job_abort = 1;
+    step(2);
+    fail(E_OUT, t0);
+    step(3);
+    fail(E_SCORE, unused);
+    fail(E_DEADLINE, unused);
+    fail(E_LOCKSTEP, unused, PAIR_SOFTMAX);
+    fail(E_LOCKSTEP, unused, PAIR_SEQ);
+    fail(E_LOCKSTEP, unused, PAIR_WDMA);
+    fail(E_LOCKSTEP, unused, PAIR_RDMA);
+    fail(E_LOCKSTEP, unused, PAIR_NORM);
+    ecc(0, 1, 1, 16'h0400, unused);
+    nrm_chk_redrain = 1;
+    step();
+    nrm_chk_redrain = 0;
+    step(60);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "hold from the first failure");
+    check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
+             "no rollback, refetch or restart");
+    check_eq(rollback_at.size(), 0, "no recovery counted");
+    check_eq(event_class.size(), 0, "no event");
+    check(status_at[FS_OUT].size() == 2 && status_at[FS_SCORE].size() == 1 &&
+              status_at[FS_DEADLINE].size() == 1 && status_at[FS_LOCKSTEP].size() == 5 &&
+              status_at[FS_UNCORRECTABLE].size() == 1, "status bits set");
+    check(!flt_fatal, "not fatal");
+    end_abort();
+
+    // An abort with no failure leaves the sequencer alone
+    begin_test("abort without a failure");
+    job_abort = 1;
+    step(20);
+    check(!flt_hold && !flt_err_pending, "no hold");
+    end_abort();
+
+    // A restart asked for as the abort starts is answered at once, and the
+    // hold stays until eng_clear
+    begin_test("restart answered during an abort");
+    auto_restart = 0;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    step(3);
+    check_eq(restart_at.size(), 1, "one restart asked for");
+    job_abort = 1;
+    jq_restarted = 1;
+    step();
+    jq_restarted = 0;
+    step(20);
+    check(flt_hold && flt_err_pending, "held after the answer");
+    end_abort();
+
+    // Before flt_restart the abort gives the restart up
+    begin_test("abort before a restart");
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    job_abort = 1;
+    step(20);
+    check_eq(flush_at.size() + restart_at.size(), 0, "no flush or restart");
+    check(flt_hold && flt_err_pending, "held");
+    end_abort();
+  endtask
+
+  // The failure that makes the unit fatal, and any failure while it is fatal,
+  // is neither reported nor counted as a recovery
+  task automatic test_fatal_not_recovered();
+    begin_test("fatal third write-DMA mismatch");
+    for (int round = 0; round < 3; round++) begin
+      t0 = cycle;
+      ls_mismatch[PAIR_WDMA] = 1;
+      wr_redrain_fatal = round == 2;
+      step();
+      ls_mismatch = 0;
+      wr_redrain_fatal = 0;
+      step(10);
+    end
+    fail(E_LOCKSTEP, unused, PAIR_WDMA);
+    fail(E_LOCKSTEP, unused, PAIR_NORM);
+    nrm_chk_redrain = 1;
+    step();
+    nrm_chk_redrain = 0;
+    step(10);
+    check_eq(event_class.size(), 3, "three events");
+    if (event_class.size() == 3) begin
+      check(event_class[0] == FC_LOCKSTEP && event_class[1] == FC_LOCKSTEP &&
+              event_class[2] == FC_FATAL, "classes 4, 4, 15");
+    end
+    check_eq(rollback_at.size(), 2, "two recoveries counted");
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal the cycle after");
+    check_eq(fatal_class.size() > 0 ? fatal_class[0] : -1, FC_RECOVERY_LIMIT, "cause class");
+    check_eq(fatal_unit.size() > 0 ? fatal_unit[0] : -1, 3, "cause unit");
+    check_eq(status_at[FS_LOCKSTEP].size(), 5, "LOCKSTEP set for each");
+    check_eq(status_at[FS_OUT].size(), 1, "OUT_CHECKSUM set");
+
+    begin_test("fatal third read-DMA mismatch");
+    for (int round = 0; round < 3; round++) begin
+      t0 = cycle;
+      ls_mismatch[PAIR_RDMA] = 1;
+      rd_rec_fatal = round == 2;
+      step();
+      ls_mismatch = 0;
+      rd_rec_fatal = 0;
+      step(10);
+    end
+    check_eq(count_of(event_class, FC_LOCKSTEP), 2, "two class 4 events");
+    check_eq(count_of(event_class, FC_FATAL), 1, "one class 15 event");
+    check_eq(rollback_at.size(), 2, "two recoveries counted");
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal the cycle after");
+
+    // The refetch report that is fatal in the read DMA is no refetch
+    begin_test("fatal third tile-sum refetch");
+    for (int round = 0; round < 3; round++) begin
+      rd_sum_refetch = 1;
+      rd_sum_fatal = round == 2;
+      step();
+      rd_sum_refetch = 0;
+      step(10);
+    end
+    rd_sum_fatal = 0;
+    step();
+    check_eq(event_class.size(), 3, "three events");
+    if (event_class.size() == 3) begin
+      check(event_class[0] == FC_REFETCH && event_class[1] == FC_REFETCH &&
+              event_class[2] == FC_FATAL, "classes 6, 6, 15");
+    end
+    check_eq(refetched_inc_at.size(), 2, "FAULT_REFETCHED counts two");
+    check_eq(status_at[FS_REFETCH].size(), 3, "REFETCH set for each");
+
+    // A failure in the hold cycle that meets a fatal input joins nothing
+    begin_test("failure in the hold cycle of a fatal fault");
+    fail(E_SCORE, t0);
+    reg_par_err = 1;
+    fail(E_OUT, unused);
+    reg_par_err = 0;
+    step(10);
+    check_eq(count_of(event_class, FC_SCORE), 1, "the rollback's own event");
+    check_eq(count_of(event_class, FC_OUT), 0, "no event for the failure in the fatal cycle");
+    check_eq(rollback_at.size(), 1, "one recovery counted");
+  endtask
+
   // Fatal inputs: each fatal the cycle after it rises, also while held high,
   // and again after an engine reset while the level stays
   task automatic fatal_input(int which, int want_class, int want_unit, string name);
@@ -1919,6 +2122,8 @@ module tb_fault_mgr #(
       test_restart_limit();
       test_dma_pairs();
       test_fatal_inputs();
+      test_abort();
+      test_fatal_not_recovered();
     end else begin
       test_no_safety();
     end
