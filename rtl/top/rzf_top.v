@@ -282,6 +282,7 @@ module rzf_top #(
   wire eng_clear;
   wire seq_done;
   wire seq_idle;
+  wire jq_seq_idle;
   wire rd_idle;
   wire wr_idle;
 
@@ -656,7 +657,7 @@ module rzf_top #(
       .job_abort           (job_abort),
       .eng_clear           (eng_clear),
       .seq_done            (seq_done),
-      .seq_idle            (seq_idle),
+      .seq_idle            (jq_seq_idle),
       .rd_idle             (rd_idle),
       .wr_idle             (wr_idle),
       .dsc_req_valid       (dsc_req_valid),
@@ -1301,6 +1302,7 @@ module rzf_top #(
       .eng_clear         (eng_clear),
       .job_active        (job_active),
       .job_start         (job_start),
+      .job_abort         (job_abort),
       .jq_busy           (jq_busy),
       .sa_chk_valid      (sa_chk_valid),
       .sa_chk_fail       (sa_chk_fail),
@@ -1400,6 +1402,10 @@ module rzf_top #(
   // the fault manager sorts out; without it both end the job.
   assign job_uncorrectable = cmt_uncorrectable || (RZF_HAS_SAFETY != 0 ? flt_uncorrectable : spad_uncorrectable);
   assign job_timeout = (RZF_HAS_SAFETY == 0) && cmt_timeout;
+
+  // Nothing commits under the fault manager's hold, so an aborted job's drain
+  // waits for the AXI side alone, as after a fatal fault.
+  assign jq_seq_idle = seq_idle || flt_hold;
 
   // Status bits raised in every build, and those of the fault manager
   assign flt_base_status = ({{(RZF_FS_W - 1) {1'b0}}, cmt_uncorrectable || (RZF_HAS_SAFETY == 0 && spad_uncorrectable)}
