@@ -596,10 +596,12 @@ which is fatal with class 10 from unit 3 in ``FAULT_CAUSE``.
 
 A failing drain check is recovered inside the normalizer pair and starts no
 rollback. The pair pulses ``nrm_chk_redrain`` once per failing check, and the
-fault manager counts each pulse as an event of class OUT_CHECKSUM (3), the
-class of the output check, and sets ``FAULT_STATUS.OUT_CHECKSUM`` as a
-failing slice check does. It is not a rollback: commits go on meanwhile, and
-``FAULT_RECOVERED`` does not count it.
+fault manager counts each pulse during a job as an event of class
+OUT_CHECKSUM (3), the class of the output check, and sets
+``FAULT_STATUS.OUT_CHECKSUM`` as a failing slice check does. A pulse during
+an abort or while the engine is fatal sets the status bit only. It is not a
+rollback: commits go on meanwhile, and ``FAULT_RECOVERED`` does not count
+it.
 
 The job queue's running descriptor copy is the one the sequencer reloads and
 restarts from, so its SECDED reports reach the fault manager: a corrected single-bit

@@ -59,11 +59,12 @@ and counts as a further failure. A refetch that is still owed its
 ``seq_refetch_done`` when the sequence restarts is waited for before the next
 refetch or the replay, so a done is never matched to the wrong refetch.
 
-Rollbacks only start while ``job_active`` is high. Outside a job the failure
-is recorded in ``FAULT_STATUS`` and nothing else happens. ``eng_clear`` ends
-a rollback at once (hold and pending fall in the next cycle) and clears the
-escalation count and the buffers due for refetch, because the job queue has
-ended the job.
+Rollbacks only start while ``job_active`` is high and ``job_abort`` is low.
+Outside a job the failure is recorded in ``FAULT_STATUS`` and nothing else
+happens, and during an abort the unit holds the sequencer (Abort).
+``eng_clear`` ends a rollback at once (hold and pending fall in the next
+cycle) and clears the escalation count and the buffers due for refetch,
+because the job queue has ended the job.
 
 Reload
 ------
@@ -107,7 +108,8 @@ When ``seq_rld_ok`` is low in ``W`` or when the settle time ends, the
 sequence continues as a restart from that cycle, with ``flt_restart`` in
 the next cycle. Failures between the flush and ``P + 5`` only set their
 ``FAULT_STATUS`` bits, as in a restart, and an ``eng_clear`` ends the
-sequence at once. Fatal inputs end it in ``S_FATAL`` as in a rollback.
+sequence at once. A ``job_abort`` gives it up (Abort), and fatal inputs end
+it in ``S_FATAL`` as in a rollback.
 
 Job restart
 -----------
@@ -172,10 +174,45 @@ class 2 to 5 event and starts nothing more. Failures between the flush and
 ``R + 1``, a second sequencer mismatch included, only set their
 ``FAULT_STATUS`` bits, because the job starts again anyway.
 
+The job queue raises ``job_abort`` for its own restart from ``R0 + 1`` to
+``R - 1``, where ``R0`` is the cycle of ``flt_restart``, and that abort
+changes nothing here. A ``job_abort`` that comes before ``flt_restart``
+belongs to an error of the job and gives the restart up (Abort), and so does
+a ``jq_restarted`` that arrives with ``job_abort`` high, which is the job
+queue answering the restart at once during its error drain.
+
 When the mismatch is the third failure of its tile, it is fatal instead of
 a reload or a restart: ``flt_fatal`` rises in ``t + 1`` with cause class 9
 (RESTART_LIMIT) and unit 1, and there is no flush, no ``flt_restart``, no
 class 4 event and no ``flt_rollback`` for it.
+
+Abort
+-----
+
+While the job queue aborts the job (``job_abort`` high with ``job_active``,
+for a bus error, an uncorrectable error, a descriptor ECC error or an
+engine reset), nothing is recovered. A rollback, reload or
+restart request under way is given up in the next cycle, without a further
+flush, refetch, replay, reload or restart, and a failure reported during
+the abort starts none. In both cases the unit goes to ``S_ABORT`` in the
+next cycle, which keeps ``flt_hold`` and ``flt_err_pending`` high until
+``eng_clear``. An abort with no failure and no rollback leaves the
+sequencer alone.
+
+The hold is needed because the given-up slices never commit, so the
+sequencer never reaches ``seq_idle``. The top level gives the job queue
+``seq_idle | flt_hold`` in its place. The error drain then waits for the AXI
+side alone, as after a fatal fault, and its ``eng_clear`` clears the
+sequencer as it stands. This matters most where a rollback needs a refetch:
+the read DMA issues nothing once ``job_abort`` is high, so the refetch
+would never be answered. A double-bit error in ``O``, for example, ends the
+job with UNCORRECTABLE, and the output check that then fails on the garbled
+word only sets ``FAULT_STATUS.OUT_CHECKSUM``.
+
+A failure during an abort sets its ``FAULT_STATUS`` bit and sends no class 2
+to 5 event and no ``flt_rollback``, and it does not count towards
+escalation. A rollback that starts in the cycles between the error and the
+rise of ``job_abort`` is counted as usual and then given up.
 
 Escalation
 ----------
@@ -276,9 +313,12 @@ from the first row. The fault manager only records their mismatches. It sets ``F
 event and pulses ``flt_rollback`` and ``flt_recovered_inc`` once, so the job
 gets its RECOVERED flag and one more ``RECOVERIES``. It neither holds the
 sequencer nor counts towards escalation, and it never makes the unit fatal.
-During a job every rising edge counts, and outside a job only the status bit
-is set. Recoveries that meet in one cycle (up to three of these pairs and a
-rollback or restart) are kept in a small count and pulse ``flt_rollback``
+During a job every rising edge counts. Outside a job, during an abort, and
+from the cycle in which the unit becomes fatal, only the status bit is set.
+The third write-DMA or read-DMA mismatch of one drain or fill comes with
+``wr_redrain_fatal`` or ``rd_rec_fatal`` in its own cycle, so it is fatal
+and is not counted. Recoveries that meet in one cycle (up to three of these
+pairs and a rollback or restart) are kept in a small count and pulse ``flt_rollback``
 one per cycle, so every one is counted. ``ls_mismatch`` is taken on its
 rising edge, so a comparator output that stays high counts once.
 
@@ -316,10 +356,15 @@ read DMA refetch in cycle ``t`` give classes 1, 1, 2, 3, 4, 5, 6 in cycles
 
 Class 2 to 5 events are sent for failures that start or join a rollback or
 restart, and class 4 for every restart and every DMA or normalizer recovery
-during a job. A normalizer recovery and a rollback lockstep failure in one
+during a job, except during an abort and from the fatal cycle on. The
+normalizer's failing drain checks (``nrm_chk_redrain``) send class 3 under
+the same rule. A normalizer recovery and a rollback lockstep failure in one
 cycle owe two class 4 events.
-Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``, and
-``FAULT_REFETCHED`` counts both. ``flt_rollback`` and ``flt_recovered_inc``
+Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``
+except one in the fatal cycle or later, and ``FAULT_REFETCHED`` counts both.
+A refetch report that comes with ``rd_sum_fatal`` or ``rd_rec_fatal`` is the
+fatal failure itself and is not counted, so three tile-sum mismatches of one
+fill give the events 6, 6, 15. ``flt_rollback`` and ``flt_recovered_inc``
 pulse once per rollback or restart in its hold cycle and once per DMA or
 normalizer recovery,
 which the job queue counts in ``RECOVERIES``. ``flt_corrected`` pulses in the cycle after any corrected
@@ -350,7 +395,8 @@ is set when ``reg_par_err`` rises, also while the unit is already fatal for
 another cause, and with every fatal event it causes. A class 15 event
 follows through the queue. The failure that made the unit fatal sets its own
 ``FAULT_STATUS`` bit but sends no class 2 to 5 event and no
-``flt_rollback``.
+``flt_rollback``. The same holds for every other failure in the fatal cycle
+and later, the self-recovering pairs' mismatches included.
 
 The Interface chapter gives no class to the watchdog and no unit numbers
 beyond the injection table, so ``FAULT_CAUSE`` is filled as follows:
@@ -479,6 +525,7 @@ port                     dir   width meaning
 ``eng_clear``            in    1     job queue: ends a rollback or fatal, clears the count
 ``job_active``           in    1     job queue: a job runs
 ``job_start``            in    1     job queue: first cycle of a job, also of a restarted one
+``job_abort``            in    1     job queue: the job is being ended or restarted
 ``jq_busy``              in    1     job queue ``STATUS.BUSY``, the self-test waits for it to fall
 ``sa_chk_valid``,        in    1, 1  score array check report
 ``sa_chk_fail``
@@ -511,7 +558,8 @@ port                     dir   width meaning
 ``axi_activity``         in    1     any AXI master handshake this cycle
 ``slc_fire``             in    1     a slice was issued (``slc_valid & slc_ready``)
 ``flt_err_pending``      out   1     error pending, nothing commits
-``flt_hold``             out   1     replay unit holds the sequencer
+``flt_hold``             out   1     replay unit holds the sequencer; with ``seq_idle``
+                                     it lets the job queue's error drain end
 ``flt_flush``            out   1     pulse, arrays and commit controller drop uncommitted slices
 ``flt_refetch``          out   1     pulse, refill ``flt_refetch_buf`` with a new epoch
 ``flt_refetch_kind``     out   1     0 Q buffer, 1 K/V slot
@@ -592,7 +640,8 @@ refetch is outstanding, that the hold falls only after ``rp_done``,
 with no drain outstanding and no fill on offer, that ``flt_restart`` is a single pulse
 that comes after the flush of its hold, with no drain outstanding in the
 cycle before and none still unanswered, that hold and pending stay
-and no refetch or replay comes while a restart is unanswered, that the fatal
+and no refetch or replay comes while a restart is unanswered, that no step
+leaves after the first cycle of a ``job_abort``, that the fatal
 pair is always complementary outside reset and follows ``flt_fatal``, that
 fatal stays until ``eng_clear`` and keeps hold and pending, that no step runs
 while fatal, that a ``flt_rollback`` outside a hold (a
@@ -643,7 +692,18 @@ mismatch (a restart), with restarts that the job queue answers without a
 ``job_start``, and with a new job after two restarts, whose first two
 mismatches restart it again. It checks read-DMA and write-DMA mismatches (counted,
 no hold, never fatal) and three self-recovering pairs with the softmax pair
-in one cycle (four counts in four cycles). Each fatal input is checked
+in one cycle (four counts in four cycles). The abort tests give up a
+rollback with a refetch that is never answered, a rollback in its hold
+cycle and a restart before ``flt_restart``, and take a restart answered
+during an abort, each held until ``eng_clear`` with nothing more counted,
+then send a failure of every source during an abort (status bits only, no
+event, no count) and check that an abort without a failure holds nothing.
+The fatal tests send three write-DMA and three read-DMA mismatches, the
+third with its fatal input (events 4, 4, 15 and two counts, nothing for a
+later mismatch or drain check), three tile-sum refetches, the third with
+``rd_sum_fatal`` (events 6, 6, 15), and a failure in the hold cycle that
+meets a fatal input (no event of its own). The restart model raises
+``job_abort`` during its restarts as the job queue does. Each fatal input is checked
 during a job and without one, with its cause, the class 15 event, the
 ``FAULT_STATUS`` bits, the fatal state cleared by ``eng_clear``, fatal again
 while the level stays, and a plain rollback afterwards. The escalation test
