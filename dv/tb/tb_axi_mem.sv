@@ -88,6 +88,12 @@ module tb_axi_mem (
     logic [39:0] hi;
   } err_range_t;
 
+  typedef struct packed {
+    logic [39:0] lo;
+    logic [39:0] hi;
+    int          latency;
+  } slow_range_t;
+
   // Settings
   int rd_latency = 200;
   int wr_latency = 16;
@@ -105,6 +111,7 @@ module tb_axi_mem (
   // Storage
   logic [511:0] mem[bit [33:0]];
   err_range_t err_ranges[$];
+  slow_range_t slow_ranges[$];
 
   // Channel state
   rd_req_t rd_q[$];
@@ -159,6 +166,18 @@ module tb_axi_mem (
     return 1'b0;
   endfunction
 
+  // Read latency of a burst: that of the first slow range it overlaps, else rd_latency
+  function automatic int burst_latency(logic [39:6] line, logic [8:0] beats);
+    logic [40:0] first, last;
+    first = {1'b0, line, 6'd0};
+    last  = first + 41'(beats) * BEAT_BYTES - 1;
+    foreach (slow_ranges[i]) begin
+      if (first <= {1'b0, slow_ranges[i].hi} && last >= {1'b0, slow_ranges[i].lo})
+        return slow_ranges[i].latency;
+    end
+    return rd_latency;
+  endfunction
+
   // Burst rules of the Interface chapter, shared by AR and AW
   task automatic check_burst(string channel, logic [39:0] addr, logic [7:0] len, logic [2:0] size,
                              logic [1:0] burst, logic [3:0] cache, logic [2:0] prot);
@@ -198,6 +217,11 @@ module tb_axi_mem (
         if (count != 4 || !(side == "R" || side == "W"))
           fail($sformatf("bad image line: %s", line));
         else err_ranges.push_back('{write: side == "W", lo: lo, hi: hi});
+      end else if (kind == "L") begin
+        int latency;
+        count = $sscanf(line, "%s %h %h %d", kind, lo, hi, latency);
+        if (count != 4 || latency < 0) fail($sformatf("bad image line: %s", line));
+        else slow_ranges.push_back('{lo: lo, hi: hi, latency: latency});
       end else begin
         fail($sformatf("bad image line: %s", line));
       end
@@ -246,9 +270,10 @@ module tb_axi_mem (
       err_ranges.push_back('{write: 1'b0, lo: plus_lo, hi: plus_hi});
     if ($value$plusargs("slverr_wr_lo=%h", plus_lo) && $value$plusargs("slverr_wr_hi=%h", plus_hi))
       err_ranges.push_back('{write: 1'b1, lo: plus_lo, hi: plus_hi});
-    $display("TB MEM lines=%0d error_ranges=%0d rd_latency=%0d ready_pct=%0d/%0d/%0d/%0d/%0d",
-             mem.size(), err_ranges.size(), rd_latency, ar_ready_pct, r_valid_pct, aw_ready_pct,
-             w_ready_pct, b_valid_pct);
+    $display(
+        "TB MEM lines=%0d error_ranges=%0d slow_ranges=%0d rd_latency=%0d ready_pct=%0d/%0d/%0d/%0d/%0d",
+        mem.size(), err_ranges.size(), slow_ranges.size(), rd_latency, ar_ready_pct, r_valid_pct,
+        aw_ready_pct, w_ready_pct, b_valid_pct);
   end
 
   final begin
@@ -290,7 +315,8 @@ module tb_axi_mem (
         if (rd_q.size() >= RD_IDS) fail("more than 16 reads outstanding");
         err = in_error_range(1'b0, araddr[39:6], 9'(arlen) + 1);
         rd_q.push_back('{id: arid, addr: araddr, beats: 9'(arlen) + 1, sent: 0,
-                       ready_at: cycle + longint'(rd_latency), err: err});
+                       ready_at: cycle + longint'(burst_latency(araddr[39:6], 9'(arlen) + 1)),
+                       err: err});
         rd_busy[arid] = 1'b1;
         ar_count++;
         if (err) rd_err_count++;
