@@ -389,6 +389,17 @@ module tb_rzf_top #(
     end
   end
 
+  // Read requests inside the window of the last wait_ar_in, counted at the AR handshake
+  logic [39:0] ar_watch_lo = '0;
+  logic [39:0] ar_watch_hi = '0;
+  longint ar_watch_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready && m_axi_araddr >= ar_watch_lo &&
+        m_axi_araddr < ar_watch_hi)
+      ar_watch_hits <= ar_watch_hits + 1;
+  end
+
   // Latest commit bank of every sub-block, cleared when that bank is released; the
   // misdirected-write hooks use it to find a committed region
   logic [1:0] commit_bank[8];
@@ -1768,6 +1779,18 @@ module tb_rzf_top #(
           $display("TB %s reads=%0d write_beats=%0d cycle=%0d", op, u_mem.ar_count, u_mem.w_beats,
                    cycle);
         end
+        "wait_ar_in": begin
+          // wait_ar_in LO HI LIMIT: the next read request at an address in [LO, HI)
+          longint start, hits;
+          start = cycle;
+          ar_watch_lo = arg[0][39:0];
+          ar_watch_hi = arg[1][39:0];
+          hits = ar_watch_hits;
+          while (ar_watch_hits == hits && cycle - start <= longint'(arg[2])) tick();
+          if (ar_watch_hits == hits)
+            fail($sformatf("wait_ar_in %010h %010h timed out", arg[0][39:0], arg[1][39:0]));
+          $display("TB wait_ar_in reads=%0d cycle=%0d", u_mem.ar_count, cycle);
+        end
         "hold_reads": begin
           // Reads accepted from here on return after this many cycles
           if (saved_rd_latency < 0) saved_rd_latency = u_mem.rd_latency;
@@ -1792,6 +1815,24 @@ module tb_rzf_top #(
           while (injects_sent < int'(arg[0]) && cycle - start <= longint'(arg[1])) tick();
           if (injects_sent < int'(arg[0])) fail($sformatf("wait_inject %0d timed out", arg[0]));
           $display("TB wait_inject injections=%0d cycle=%0d", injects_sent, cycle);
+        end
+        "inject_until_fatal": begin
+          // inject_until_fatal CTRL LIMIT MOST: INJ_CTRL armed again as soon as each request
+          // is sent, until the fatal indication; an arming left over then is cleared
+          longint start;
+          int sent, requests;
+          start = cycle;
+          sent  = 0;
+          while (!fc_fatal_p && sent < int'(arg[2]) && cycle - start <= longint'(arg[1])) begin
+            requests = injects_sent;
+            reg_write(REG_INJ_CTRL, arg[0][31:0]);
+            while (injects_sent == requests && !fc_fatal_p && cycle - start <= longint'(arg[1]))
+              tick();
+            if (injects_sent != requests) sent++;
+          end
+          $display("TB INJECT_LOOP sent=%0d fatal=%0d cycle=%0d", sent, fc_fatal_p, cycle);
+          if (!fc_fatal_p) fail($sformatf("no fatal indication after %0d injections", sent));
+          reg_write(REG_INJ_CTRL, 32'h0);
         end
         "bus_idle": begin
           if (!u_mem.idle())
