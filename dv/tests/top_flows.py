@@ -74,6 +74,7 @@ class Case:
     perf: dict = None
     checks: list = field(default_factory=list)  # callables (case, run) -> list of problems
     error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte)
+    slow_ranges: list = field(default_factory=list)  # (first byte, last byte, read latency)
     safety: "Safety" = None
     write_once: bool = False  # no output byte may be written twice
 
@@ -100,6 +101,8 @@ class Safety:
     landing: list = field(default_factory=list)  # where the first event must fall in the port traces
     lost: dict = None  # baseline job and, if given, the most cycles the victim may take beyond it
     tiles: dict = None  # the most key tiles that one recovery of the victim may run again
+    last_inject_fatal: bool = False  # the last injection request is the fatal one (check_fatal_inject)
+    records_recovered: tuple = None  # RECOVERIES summed over every record, when not the victim's alone
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -154,6 +157,9 @@ def make_safety(values):
     safety.landing = values.get("landing", [])
     safety.lost = values.get("lost")
     safety.tiles = values.get("tiles")
+    safety.last_inject_fatal = values.get("last_inject_fatal", False)
+    if "records_recovered" in values:
+        safety.records_recovered = span(values["records_recovered"])
     return safety
 
 
@@ -387,6 +393,8 @@ def make_case(entry):
         case.checks.append(check_every_write)
     alloc = tj.Allocator(DATA_BASE + (tj.case_seed(name) % 64) * 0x100_0000)
     case.jobs = make_jobs(case, entry, alloc)
+    for slow in entry.get("slow_reads", []):
+        case.slow_ranges += slow_ranges(case.jobs[slow.get("job", 0)].desc, slow)
     if "flip_flop" in case.plusargs:
         case.plusargs["flip_index"] = flip_index(case.plusargs.pop("flip_flop"))
     FLOWS[case.flow](case, entry)
@@ -394,6 +402,27 @@ def make_case(entry):
         case.plusargs["flip_slices"] += slice_count(case.jobs[case.safety.victim].desc)
     case.max_cycles = entry.get("max_cycles", case.max_cycles)
     return case
+
+
+def tensor_rows(desc, tensor, first, end):
+    """Byte ranges of rows [first, end) of a K or V tensor, one per K/V head."""
+    base = desc.k_base if tensor == "k" else desc.v_base
+    row_stride = desc.k_row_stride if tensor == "k" else desc.v_row_stride
+    head_stride = desc.k_head_stride if tensor == "k" else desc.v_head_stride
+    element = 1 if (desc.k_e4m3 if tensor == "k" else desc.v_e4m3) else 2
+    ranges = []
+    for head in range(desc.kv_heads):
+        low = base + head * head_stride + first * row_stride
+        ranges.append((low, low + (end - first - 1) * row_stride + desc.d * element - 1))
+    return ranges
+
+
+def slow_ranges(desc, slow):
+    """Memory ranges answered after a latency of their own: the K and V rows of one key tile."""
+    first = slow["tile"] * tj.TILE
+    end = min(first + tj.TILE, desc.len_k)
+    return [(low, high, slow["cycles"]) for tensor in slow.get("tensors", ["k", "v"])
+            for low, high in tensor_rows(desc, tensor, first, end)]
 
 
 def flip_index(label):
@@ -752,6 +781,53 @@ def flow_perf(case, entry):
     case.script = script.lines
 
 
+# Counters of the array work, read by the script's perf line (Interface, Performance counters)
+PERF_SCORE, PERF_OUT = 0x210, 0x218
+
+
+def flow_counters(case, entry):
+    """Counters cleared, one job with an ideal memory, then the array counters against the work
+    that the model's schedule gives: d/4 cycles of each array per slice, d/2 units of 1,024
+    multiply-accumulates."""
+    jobs = case.jobs
+    place_descriptor(case, jobs[0], 0)
+    expect_jobs(case, [(jobs[0], 0)])
+    timeout = budget(case, jobs)
+    for name in ("ar_ready_pct", "r_valid_pct", "aw_ready_pct", "w_ready_pct", "b_valid_pct"):
+        case.plusargs.setdefault(name, 100)
+
+    script = Script()
+    ring_setup(script, case, 0)
+    script.write(PERF_CTRL, 1)
+    script.write(CTRL, CTRL_ENABLE)
+    script.add("doorbell 1")
+    value, mask = expected_irq(jobs)
+    script.add(f"irq {timeout:x} {value:x} {mask:x}")
+    script.write(CTRL, 0)
+    script.add("perf")
+    script.read(RING_HEAD, 1)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+    case.checks.append(check_counters)
+
+
+def check_counters(case, run):
+    desc = case.jobs[0].desc
+    slices = slice_count(desc)
+    want = {PERF_SCORE: ("PERF_SCORE", slices * desc.d // 4), PERF_OUT: ("PERF_OUT", slices * desc.d // 4),
+            PERF_MACS: ("PERF_MACS", slices * desc.d // 2)}
+    problems = []
+    for addr, (name, value) in want.items():
+        if addr not in run.perf:
+            problems.append(f"{name} missing from the log")
+        elif run.perf[addr] != value:
+            problems.append(f"{name} {run.perf[addr]}, expected {value} ({slices} slices at d = {desc.d})")
+    return problems
+
+
 def slice_count(desc):
     """Slices the job issues in a fault-free run, from the model's schedule."""
     total = 0
@@ -779,7 +855,8 @@ def arm(script, injection, previous=None):
 
 
 # Script waits that time a later injection (events, slice issues, AR requests, W beats)
-INJECTION_TRIGGERS = ("after_events", "after_slices", "after_reads", "after_write_beats")
+INJECTION_TRIGGERS = ("after_events", "after_slices", "after_reads", "after_write_beats", "after_injects",
+                      "after_read_of")
 # Testbench forces of one write's sub-block instead of a register injection
 MISDIRECT_KINDS = {"ml": 0, "o": 1}
 
@@ -816,9 +893,8 @@ def flow_inject(case, entry):
     pending = [dict(injection) for injection in safety.injections]
     previous = None
     armed = 0
-    if pending and not any(
-        trigger in pending[0] for trigger in INJECTION_TRIGGERS + ("misdirect", "seq_cmp_at_release")
-    ):
+    deferred = INJECTION_TRIGGERS + ("misdirect", "seq_cmp_at_release", "until_fatal")
+    if pending and not any(trigger in pending[0] for trigger in deferred):
         previous = pending.pop(0)
         arm(script, previous)
         armed += 1
@@ -837,6 +913,19 @@ def flow_inject(case, entry):
             script.add(f"wait_ar {injection['after_reads']:x} {wait_limit:x}")
         elif "after_write_beats" in injection:
             script.add(f"wait_w {injection['after_write_beats']:x} {wait_limit:x}")
+        elif "after_injects" in injection:
+            # Armed again as soon as the earlier request has been sent
+            script.add(f"wait_inject {injection['after_injects']:x} {wait_limit:x}")
+        if "after_read_of" in injection:
+            # Then the next read request of one key tile's K rows
+            tile = injection["after_read_of"]
+            low, _ = tensor_rows(victim.desc, "k", tile * tj.TILE, (tile + 1) * tj.TILE)[0]
+            high = low + tj.TILE * victim.desc.k_row_stride
+            script.add(f"wait_ar_in {low:x} {high:x} {wait_limit:x}")
+        if "until_fatal" in injection:
+            ctrl = inj_ctrl(injection["target"], injection.get("unit", 0), injection.get("delay", 0))
+            script.add(f"inject_until_fatal {ctrl:x} {timeout:x} {injection['until_fatal']:x}")
+            continue
         if "seq_cmp_at_release" in injection:
             script.add(f"seq_cmp_at_release {wait_limit:x}")
             continue
@@ -890,27 +979,37 @@ def flow_inject(case, entry):
 
 
 def flow_selftest(case, entry):
-    """Self-test while idle, then a clean job."""
+    """Self-test while idle, then a clean job; or, with doorbell_after, the job's doorbell that many
+    cycles after the self-test's start, so that the queue takes it during the walk."""
     jobs = case.jobs
     for position, job in enumerate(jobs):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
     timeout = budget(case, jobs)
+    during = entry.get("doorbell_after")
+    if during is not None:
+        # Room for the ring poll to time out and the registers to be read after it
+        case.max_cycles = timeout + 10000
 
     script = Script()
     ring_setup(script, case)
     script.add("faults 1")
     script.write(SCRUB_INTERVAL, 0)
     script.write(SELFTEST, 1)
+    if during is not None:
+        script.add(f"wait {during:x}")
+        script.add(f"doorbell {len(jobs):x}")
+        script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     script.poll(SELFTEST, 1, 0, 2000)
     if "selftest_reg" in entry:
         # PASS and FAIL bits per comparator
         script.read(SELFTEST, entry["selftest_reg"])
     script.read(FAULT_STATUS, case.safety.selftest)
     script.read(FAULT_RECOVERED, 0)
-    script.read(STATUS, ST_EMPTY, 0x1F)
-    script.add(f"doorbell {len(jobs):x}")
-    script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
+    if during is None:
+        script.read(STATUS, ST_EMPTY, 0x1F)
+        script.add(f"doorbell {len(jobs):x}")
+        script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     closing(script, case, jobs, len(jobs))
     case.script = script.lines
 
@@ -1005,6 +1104,7 @@ FLOWS = {
     "regs_reset": flow_regs_reset,
     "regs_access": flow_regs_access,
     "perf": flow_perf,
+    "counters": flow_counters,
 }
 
 
@@ -1015,6 +1115,8 @@ def write_inputs(case, paths):
     with open(paths["image"], "w") as handle:
         for side, lo, hi in case.error_ranges:
             handle.write(f"E {side} {lo:010x} {hi:010x}\n")
+        for lo, hi, latency in case.slow_ranges:
+            handle.write(f"L {lo:010x} {hi:010x} {latency}\n")
         for addr, data in case.image.lines():
             handle.write(f"M {addr:010x} {tj.line_hex(data)}\n")
 
@@ -1090,7 +1192,7 @@ def parse_run(paths, code):
             hex_fields = IFACE_HEX_FIELDS.get(kind, ())
             run.iface.append((kind, int(cycle), [int(value, 16 if position in hex_fields else 10)
                                                  for position, value in enumerate(values)]))
-        elif line.startswith("TB INJECT"):
+        elif line.startswith("TB INJECT "):
             run.injects.append(int(line.split()[-1].split("=")[1]))
 
     if paths["dump"].is_file():
@@ -1184,7 +1286,13 @@ RECOVERY_BITS = rm.CPL_RECOVERED | rm.CPL_CORRECTED
 def job_recovery(case, job):
     """RECOVERIES range and CORRECTED bit the job's record must carry."""
     safety = case.safety
-    if safety is None or case.jobs.index(job) != safety.victim:
+    if safety is None:
+        return (0, 0), False
+    if safety.records_recovered is not None:
+        # The recovery may fall into either job, and check_records_recovered checks the sum
+        corrected = case.jobs.index(job) == safety.victim and safety.corrected[0] > 0
+        return (0, safety.records_recovered[1]), corrected
+    if case.jobs.index(job) != safety.victim:
         return (0, 0), False
     return safety.recovered, safety.corrected[0] > 0
 
@@ -1431,6 +1539,10 @@ def check_safety(case, run, outcome):
         if not least <= seen <= most:
             want = least if least == most else f"{least} to {most}"
             outcome.fail(f"fault collector: {seen} events of class {fault_class}, expected {want}")
+    if safety.last_inject_fatal:
+        check_fatal_inject(case, run, outcome)
+    if safety.records_recovered is not None:
+        check_records_recovered(case, run, outcome)
     if safety.fatal and run.fatal_cycle is None:
         outcome.fail("fault collector: no fatal indication (p = 1, n = 0)")
     if not safety.fatal and run.fatal_cycle is not None:
@@ -1475,6 +1587,39 @@ def check_safety(case, run, outcome):
         check_lost(case, run, outcome)
     if safety.tiles:
         check_tile_span(case, run, outcome)
+
+
+def check_fatal_inject(case, run, outcome):
+    """Pair injections until the fatal end: the last request made the unit fatal, so no class 2 to 5
+    event may follow it, and every recovery before it is one class 4 event, one FAULT_RECOVERED count
+    and one RECOVERIES count of the victim."""
+    if not run.injects:
+        outcome.fail("no injection request was sent")
+        return
+    last = run.injects[-1]
+    late = [(cycle, fault_class) for cycle, fault_class in run.events if cycle > last and 2 <= fault_class <= 5]
+    if late:
+        cycle, fault_class = late[0]
+        outcome.fail(f"fault collector: class {fault_class} event at cycle {cycle} for the fatal injection at "
+                     f"cycle {last}, expected none")
+    recoveries = sum(1 for cycle, fault_class in run.events if cycle <= last and fault_class == rm.FC_LOCKSTEP)
+    recovered = last_reads(run).get(FAULT_RECOVERED)
+    if recovered is not None and recovered != recoveries:
+        outcome.fail(f"FAULT_RECOVERED {recovered}, expected {recoveries}, the recovered mismatches")
+    record = read_record(case.jobs[case.safety.victim], run)
+    if record is not None and record[rm.CPL_RECOVERIES_WORD] != recoveries:
+        outcome.fail(f"completion RECOVERIES {record[rm.CPL_RECOVERIES_WORD]}, expected {recoveries}, "
+                     f"the recovered mismatches")
+
+
+def check_records_recovered(case, run, outcome):
+    """RECOVERIES summed over every completion record of the case."""
+    least, most = case.safety.records_recovered
+    records = [read_record(job, run) for job in case.jobs if job.expected is not None]
+    total = sum(record[rm.CPL_RECOVERIES_WORD] for record in records if record is not None)
+    if not least <= total <= most:
+        outcome.fail(f"completion RECOVERIES {total} over all records, expected "
+                     f"{least if least == most else f'{least} to {most}'}")
 
 
 def check_lost(case, run, outcome):
