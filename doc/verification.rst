@@ -26,7 +26,9 @@ from a random initial state (``+verilator+rand+reset+2``).
        fixed latency (200 cycles by default), in any order across IDs and
        with the beats of different IDs interleaved. Every channel (AR, R,
        AW, W, B) has random backpressure. Address ranges can be marked to
-       answer with ``SLVERR``. Every accepted write beat is dumped with its
+       answer with ``SLVERR``, or to answer reads after a latency of their
+       own (a burst that overlaps such a range takes its latency). Every
+       accepted write beat is dumped with its
        cycle, address, strobes and data when the run ends.
    * - protocol monitor
      - Part of the memory. It fails the run on a burst that is not INCR with
@@ -499,6 +501,15 @@ drain now waits. It shows at the issue point as a longer wait for a K/V slot
 as more K-tile stalls in the score array (9.3% to 9.8%), because a slot's
 refill now takes four cycles more from its release to its first beat.
 Asking for the refill earlier might hide this. It has not been tried.
+
+The counter cases (``top_perf_ci_counters.json``, in CI) clear the counters
+with ``PERF_CTRL``, run one job on a memory without backpressure and read
+the counters back. ``PERF_SCORE`` and ``PERF_OUT`` must read ``d/4`` per
+slice and ``PERF_MACS`` ``d/2`` per slice, since a slice is ``16 x 16 x d``
+multiply-accumulates in each array. The slices come from the model's
+schedule. The cases are one slice at ``d`` of 32, 64 and 128, a ragged job of
+nine slices, a grouped job of 32 slices and a causal job with skipped
+tiles.
 
 Safety cases
 ------------
@@ -1079,6 +1090,52 @@ later, and ``rzf_seq_chk``'s ``a_idle_quiet`` stopped the run.
 Three sequencer-pair mismatches on one tile and on three tiles are the
 cases ``ls_seq_restart_limit`` and ``ls_seq_three_tiles`` (Lockstep cases)
 and are not repeated here. Both pass.
+
+Abort, self-test and injection-count cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases run on the default build with the other safety cases. They
+check that a job always reaches its record when the engine ends it or
+starts it at an unusual moment, and that every injection is counted exactly
+once.
+
+``top_safety_uncorr.json`` plants a double-bit error in ``O`` or the row
+state with a scratchpad injection (bits 17 and 21 of group 0, both in
+codeword 1) into a job of ``d = 32``, ``G = 4``, 32 queries, 116 keys, FP32
+output and log-sum-exp, with a small job posted behind it. These are
+middle mantissa bits of an FP32 element, so the output check of a slice
+that reads the word can fail as well. The first job must end with status
+``UNCORRECTABLE`` and its record, and the second must complete bit-exact.
+Class 3 and class 6 events and rollbacks are allowed before the job ends,
+because the specification leaves open how far the garbled word spreads
+first. ``unc_o_w0_cw0`` flips bits 0 and 4 instead, also two bits of one
+codeword but low enough to stay within the output check's tolerance, and
+expects exactly one class 7 event. ``unc_o_w0_single`` flips bit 17 alone, which must be corrected on
+the read like any single-bit error (class 1 event, ``CORRECTED`` in the
+record, outputs bit-exact).
+
+``top_safety_selftest.json`` rings the doorbell of a one-slice job 0, 13,
+30 and 60 cycles after ``SELFTEST.START`` is written, with reads answered
+after 20 cycles, so that the queue takes the job while the comparators are
+walked. The job must complete bit-exact, and the self-test must end with
+``SELFTEST = 0x3F00``, ``SELFTEST_PASS`` and six class 8 events.
+
+``top_safety_shadow.json`` arms a shadow-input injection (target 4) of the
+softmax pair (unit 4) and of the normalizer pair (unit 5) at delays of 0,
+5, 10, 150 and 300 cycles before two jobs of ``d = 48``, 96 queries and 64
+keys. A shadow injection always gives a mismatch (Architecture, Lockstep
+pairs), so each case expects one class 4 event and one recovery, counted
+in ``FAULT_RECOVERED`` and in the ``RECOVERIES`` of one of the two records.
+
+``top_safety_rdfatal.json`` arms read-DMA comparator injections (target 2,
+unit 2) again as soon as each request has been sent
+(``inject_until_fatal``), until the read DMA ends the job fatal. The job has
+``d = 128``, 128 queries and 512 keys, reads return after 40 cycles and the
+K and V rows of key tile 6 after 200. ``rdma_cmp_fatal_from_tile6`` starts
+the injections at the first read request of tile 6 (``wait_ar_in``). The
+request that made the unit fatal must send no class 2 to 5 event, and
+``FAULT_RECOVERED`` and ``RECOVERIES`` must equal the class 4 events before
+it. ``FAULT_CAUSE`` must name class 10 from unit 2.
 
 Third state copy cases
 ~~~~~~~~~~~~~~~~~~~~~~
