@@ -755,46 +755,12 @@ def flow_regs_access(case, entry):
     case.max_cycles = 20000
 
 
-def flow_perf(case, entry):
-    """One large job with an ideal memory; throughput from the counters and from the cycle count."""
+def counted_run(case):
+    """One job with the counters cleared before it and read after it."""
     jobs = case.jobs
     place_descriptor(case, jobs[0], 0)
     expect_jobs(case, [(jobs[0], 0)])
     timeout = budget(case, jobs)
-    case.perf = {"target": entry["target"], "kind": entry.get("kind", "ci")}
-    case.plusargs.setdefault("rd_latency", 200)
-
-    script = Script()
-    ring_setup(script, case, 0)
-    script.write(PERF_CTRL, 1)
-    script.write(CTRL, CTRL_ENABLE)
-    script.add(f"doorbell 1")
-    value, mask = expected_irq(jobs)
-    script.add(f"irq {timeout:x} {value:x} {mask:x}")
-    script.write(CTRL, 0)
-    script.add("perf")
-    script.read(RING_HEAD, 1)
-    script.read(STATUS, ST_EMPTY, 0x1F)
-    safety_reads(script)
-    script.add("bus_idle")
-    script.add("finish")
-    case.script = script.lines
-
-
-# Counters of the array work, read by the script's perf line (Interface, Performance counters)
-PERF_SCORE, PERF_OUT = 0x210, 0x218
-
-
-def flow_counters(case, entry):
-    """Counters cleared, one job with an ideal memory, then the array counters against the work
-    that the model's schedule gives: d/4 cycles of each array per slice, d/2 units of 1,024
-    multiply-accumulates."""
-    jobs = case.jobs
-    place_descriptor(case, jobs[0], 0)
-    expect_jobs(case, [(jobs[0], 0)])
-    timeout = budget(case, jobs)
-    for name in ("ar_ready_pct", "r_valid_pct", "aw_ready_pct", "w_ready_pct", "b_valid_pct"):
-        case.plusargs.setdefault(name, 100)
 
     script = Script()
     ring_setup(script, case, 0)
@@ -811,6 +777,25 @@ def flow_counters(case, entry):
     script.add("bus_idle")
     script.add("finish")
     case.script = script.lines
+
+
+def flow_perf(case, entry):
+    """One large job with an ideal memory; throughput from the counters and from the cycle count."""
+    case.perf = {"target": entry["target"], "kind": entry.get("kind", "ci")}
+    case.plusargs.setdefault("rd_latency", 200)
+    counted_run(case)
+
+
+# Counters of the array work, read by the script's perf line (Interface, Performance counters)
+PERF_SCORE, PERF_OUT = 0x210, 0x218
+
+
+def flow_counters(case, entry):
+    """One job on a memory without backpressure, then the array counters against the work that the
+    model's schedule gives: d/4 cycles of each array per slice, d/2 units of 1,024 multiply-accumulates."""
+    for name in ("ar_ready_pct", "r_valid_pct", "aw_ready_pct", "w_ready_pct", "b_valid_pct"):
+        case.plusargs.setdefault(name, 100)
+    counted_run(case)
     case.checks.append(check_counters)
 
 
