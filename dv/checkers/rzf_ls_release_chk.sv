@@ -17,7 +17,8 @@ module rzf_ls_release_chk #(
     input logic out_ready,
     input logic [WIDTH-1:0] out_data,
     input logic flt_reload = 1'b0,
-    input logic rel_error = 1'b0
+    input logic rel_error = 1'b0,
+    input logic ls_selftest = 1'b0
 );
 
   // Commands the main copy handed over, with the cycle each was made in
@@ -26,6 +27,9 @@ module rzf_ls_release_chk #(
   bit held_passed[$];
   bit blocked;
   logic [3:0] reload_seen;
+  // The comparator's self-test walk and report, 140 cycles from the cycle
+  // after a pulse that finds it idle
+  int unsigned st_left;
   longint cycles;
   longint offered;
 
@@ -36,6 +40,7 @@ module rzf_ls_release_chk #(
       held_passed.delete();
       blocked <= 1'b0;
       reload_seen <= '0;
+      st_left <= 0;
       cycles <= 0;
       offered <= 0;
     end else if (SAFETY) begin
@@ -76,6 +81,12 @@ module rzf_ls_release_chk #(
           (held_made.size() == 0 || held_passed[held_made.size()-1])))
       else $error("command handed over in the four cycles before a reload or in its cycle");
 
+      // The walk's differences hide real ones, so the pair hands over
+      // nothing while it runs
+      a_release_walk_quiet :
+      assert (st_left == 0 || !(in_valid && in_ready))
+      else $error("command handed over during the comparator's self-test");
+
       // Everything that passed is offered
       a_release_kept :
       assert (!expect_offer || out_valid || rel_error || eng_clear)
@@ -114,7 +125,9 @@ module rzf_ls_release_chk #(
         held_passed.push_back(1'b0);
       end
       reload_seen <= {reload_seen[2:0], flt_reload};
-      if (ls_mismatch) blocked <= 1'b1;
+      if (ls_selftest && st_left == 0) st_left <= 139;
+      else if (st_left != 0) st_left <= st_left - 1;
+      if (ls_mismatch && st_left == 0) blocked <= 1'b1;
       else if (eng_clear || job_start || reload_seen[3]) blocked <= 1'b0;
       cycles <= cycles + 1;
     end
@@ -165,7 +178,8 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .out_ready(fill_ready),
     .out_data({fill_kind, fill_buf, fill_kv_head, fill_block, fill_tile, fill_epoch}),
     .flt_reload(flt_reload),
-    .rel_error(fill_rel_error)
+    .rel_error(fill_rel_error),
+    .ls_selftest(ls_selftest)
 );
 
 bind rzf_seq_pair rzf_ls_release_chk #(
@@ -193,5 +207,6 @@ bind rzf_seq_pair rzf_ls_release_chk #(
     .out_ready(drn_ready),
     .out_data({drn_bank, drn_sub, drn_head, drn_row_pos, drn_rows, drn_empty, drn_block_last}),
     .flt_reload(flt_reload),
-    .rel_error(drn_rel_error)
+    .rel_error(drn_rel_error),
+    .ls_selftest(ls_selftest)
 );

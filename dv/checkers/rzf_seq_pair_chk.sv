@@ -24,7 +24,8 @@ module rzf_seq_pair_chk #(
     input logic cmt_cmp_slot_release,
     input logic cmt_cmp_bank_release,
     input logic [BANK_W-1:0] cmt_cmp_bank,
-    input logic flt_reload = 1'b0
+    input logic flt_reload = 1'b0,
+    input logic ls_selftest = 1'b0
 );
 
   // Main copy's actions and the clears of the last DELAY cycles
@@ -41,6 +42,11 @@ module rzf_seq_pair_chk #(
   logic [3:0] reload_seen;
   logic catch_window;
   assign catch_window = |reload_seen[2:0];
+  // The comparator's self-test walk and report, 140 cycles from the cycle
+  // after a pulse that finds it idle. Its mismatches block nothing.
+  int unsigned st_left;
+  logic st_window;
+  assign st_window = st_left != 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,6 +56,7 @@ module rzf_seq_pair_chk #(
       clear_seen <= '0;
       blocked <= 1'b0;
       reload_seen <= '0;
+      st_left <= 0;
       cycles <= 0;
       for (int k = 0; k < DELAY; k++) begin
         main_fields[k] <= '0;
@@ -67,7 +74,9 @@ module rzf_seq_pair_chk #(
         main_bank[k]   <= main_bank[k-1];
       end
       reload_seen <= {reload_seen[2:0], flt_reload};
-      if (ls_mismatch) blocked <= 1'b1;
+      if (ls_selftest && !st_window) st_left <= 139;
+      else if (st_window) st_left <= st_left - 1;
+      if (ls_mismatch && !st_window) blocked <= 1'b1;
       else if (eng_clear || job_start || reload_seen[3]) blocked <= 1'b0;
       if (cycles < DELAY) cycles <= cycles + 1;
     end
@@ -139,5 +148,6 @@ bind rzf_seq_pair rzf_seq_pair_chk #(
     .cmt_cmp_slot_release(cmt_cmp_slot_release),
     .cmt_cmp_bank_release(cmt_cmp_bank_release),
     .cmt_cmp_bank        (cmt_cmp_bank),
-    .flt_reload          (flt_reload)
+    .flt_reload          (flt_reload),
+    .ls_selftest         (ls_selftest)
 );

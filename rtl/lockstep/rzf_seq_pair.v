@@ -7,7 +7,8 @@
 // completes and no consumer outside the pair acts on a command that failed
 // its comparison. The reload record keeps the newest compared checkpoint,
 // and after a mismatch both copies are reloaded from it, the shadow two
-// cycles after the main one.
+// cycles after the main one. While the comparator runs its self-test walk,
+// both copies hold their fills and drains.
 module rzf_seq_pair #(
     parameter RZF_HAS_SAFETY = 1
 ) (
@@ -313,6 +314,10 @@ module rzf_seq_pair #(
   wire fill_rel_error;
   wire drn_rel_error;
 
+  // Fill and drain holds of the main copy
+  wire main_fill_hold;
+  wire main_drn_hold;
+
   rzf_seq u_main_seq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -377,11 +382,11 @@ module rzf_seq_pair #(
       .cmt_drain_room     (cmt_drain_room),
       .cmt_drains_idle    (cmt_drains_idle),
       .cmt_halted         (cmt_halted),
-      .drn_hold           (err_pending),
+      .drn_hold           (main_drn_hold),
       .seq_stall_kv       (seq_stall_kv),
       .seq_stall_q        (seq_stall_q),
       .seq_stall_bank     (seq_stall_bank),
-      .fill_hold          (flt_fill_hold),
+      .fill_hold          (main_fill_hold),
       .ckp_data           (main_ckp_data),
       .rld_pulse          (main_rld_pulse),
       .rld_data           (main_rld_data)
@@ -451,6 +456,8 @@ module rzf_seq_pair #(
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign seq_done = main_seq_done;
       assign seq_idle = main_seq_idle;
+      assign main_fill_hold = flt_fill_hold;
+      assign main_drn_hold = err_pending;
       assign ls_mismatch = 1'b0;
       assign fill_rel_error = 1'b0;
       assign drn_rel_error = 1'b0;
@@ -498,7 +505,9 @@ module rzf_seq_pair #(
     end else begin : g_pair
       localparam IN_W = 5 + RZF_DESC_W + 1 + SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + SEQ_EPOCH_W
           + SEQ_NONFINITE_W + 2 + SEQ_FILL_BUF_W + 4 + 32 + 3 + RZF_CMD_W + CMT_ENTRY_W + 3
-          + RZF_TAG_W + 2 + RZF_TAG_W + 3 + REC_FLIP_W + CMT_REC_IDX_W + 2 + SEQ_CKP_W;
+          + RZF_TAG_W + 2 + RZF_TAG_W + 3 + REC_FLIP_W + CMT_REC_IDX_W + 3 + SEQ_CKP_W;
+      localparam ST_LEFT_W = 8;
+      localparam [ST_LEFT_W-1:0] ST_LAST = RZF_LS_ST_CYCLES - 1;
       localparam FILL_W = SEQ_FILL_KIND_W + SEQ_FILL_BUF_W + RZF_HEAD_W + RZF_POS_W
           + SEQ_FILL_TILE_W + SEQ_EPOCH_W;
       localparam SLC_W = RZF_CMD_W + SEQ_RING_IDX_W + 2;
@@ -520,6 +529,27 @@ module rzf_seq_pair #(
 
       // The checkpoint sits above the commit record's read word
       localparam CKP_LSB = ACT_LSB + ACT_W + SECDED_DATA_BITS;
+
+      // Self-test window, counted as the comparator counts its walk and
+      // report. The walk's differences look like real ones, so we hand out
+      // no fill or drain whose comparison could fall inside it. A job taken
+      // meanwhile starts its fills when the window ends.
+      reg [ST_LEFT_W-1:0] st_left;
+      wire st_busy = st_left != {ST_LEFT_W{1'b0}};
+      wire st_hold = ls_selftest | st_busy;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_left <= {ST_LEFT_W{1'b0}};
+        end else if (ls_selftest & ~st_busy) begin
+          st_left <= ST_LAST;
+        end else if (st_busy) begin
+          st_left <= st_left - 1'b1;
+        end
+      end
+
+      assign main_fill_hold = flt_fill_hold | st_hold;
+      assign main_drn_hold  = err_pending | st_hold;
 
       // Shadow inputs, job_start first
       wire [IN_W-1:0] ls_in_main = {
@@ -559,7 +589,8 @@ module rzf_seq_pair #(
         wr_drain_done,
         rec_flip,
         rec_rd_idx,
-        flt_fill_hold,
+        main_fill_hold,
+        main_drn_hold,
         main_rld_pulse,
         main_rld_data
       };
@@ -612,6 +643,7 @@ module rzf_seq_pair #(
       wire [REC_FLIP_W-1:0] sh_rec_flip;
       wire [CMT_REC_IDX_W-1:0] sh_rec_rd_idx;
       wire sh_fill_hold;
+      wire sh_drn_hold;
       wire sh_rld_pulse;
       wire [SEQ_CKP_W-1:0] sh_rld_data;
 
@@ -653,6 +685,7 @@ module rzf_seq_pair #(
         sh_rec_flip,
         sh_rec_rd_idx,
         sh_fill_hold,
+        sh_drn_hold,
         sh_rld_pulse,
         sh_rld_data
       } = ls_in_delayed;
@@ -812,7 +845,7 @@ module rzf_seq_pair #(
           .cmt_drain_room     (sh_cmt_drain_room),
           .cmt_drains_idle    (sh_cmt_drains_idle),
           .cmt_halted         (sh_cmt_halted),
-          .drn_hold           (sh_err_pending),
+          .drn_hold           (sh_drn_hold),
           .seq_stall_kv       (sh_seq_stall_kv),
           .seq_stall_q        (sh_seq_stall_q),
           .seq_stall_bank     (sh_seq_stall_bank),
@@ -1065,13 +1098,16 @@ module rzf_seq_pair #(
 
       // Compared stream. A mismatch blocks every later action until the next
       // job_start or eng_clear or the end of a reload, because the copies may
-      // agree again by the time the main copy makes its next one.
-      reg cmp_blocked;
+      // agree again by the time the main copy makes its next one. The walk's
+      // mismatches fail only their own cycles, in which the copies hand out
+      // nothing.
+      reg  cmp_blocked;
+      wire cmp_fault = (cmp_mismatch & ~st_busy) | rel_error_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cmp_blocked <= 1'b0;
-        end else if (ls_mismatch) begin
+        end else if (cmp_fault) begin
           cmp_blocked <= 1'b1;
         end else if (eng_clear | job_start | rld_end) begin
           cmp_blocked <= 1'b0;
@@ -1215,7 +1251,7 @@ module rzf_seq_pair #(
       wire fill_fire = fill_valid & fill_ready;
       reg [DONE_DELAY-1:0] fill_seen;
       reg fill_unsafe;
-      wire cmp_failed = ls_mismatch | cmp_blocked;
+      wire cmp_failed = cmp_fault | cmp_blocked;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -35,6 +35,7 @@ module tb_seq_pair #(
     longint reset_at;
     longint clear_at;
     longint refetches;
+    longint selftest_lead;
   } job_t;
 
   typedef struct {
@@ -394,6 +395,20 @@ module tb_seq_pair #(
       .seq_fill_idle       (seq_fill_idle)
   );
 
+  // Self-test window: from a pulse that finds the comparator idle to the
+  // end of the walk's report, RZF_LS_ST_CYCLES cycles. The pair holds its
+  // fills and drains through it, so the plain copy is held alike.
+  localparam int ST_CYCLES = 140;
+  int st_left;
+  wire st_window = st_left != 0;
+  wire ref_hold = SAFETY && (ls_selftest || st_window);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_left <= 0;
+    else if (ls_selftest && !st_window) st_left <= ST_CYCLES - 1;
+    else if (st_window) st_left <= st_left - 1;
+  end
+
   // Plain copies on the same inputs
   rzf_seq u_ref_seq (
       .clk                (clk),
@@ -459,11 +474,11 @@ module tb_seq_pair #(
       .cmt_drain_room     (ref_cmt_drain_room),
       .cmt_drains_idle    (ref_cmt_drains_idle),
       .cmt_halted         (ref_cmt_halted),
-      .drn_hold           (1'b0),
+      .drn_hold           (ref_hold),
       .seq_stall_kv       (ref_seq_stall_kv),
       .seq_stall_q        (ref_seq_stall_q),
       .seq_stall_bank     (ref_seq_stall_bank),
-      .fill_hold          (1'b0),
+      .fill_hold          (ref_hold),
       .ckp_data           (ref_ckp_data),
       .rld_pulse          (1'b0),
       .rld_data           ('0)
@@ -891,8 +906,8 @@ module tb_seq_pair #(
   end
 
   // Compared commits and releases: the plain copy's of four cycles before,
-  // dropped while ls_mismatch is high or has been since the last job_start
-  // or eng_clear, and dropped when an eng_clear came in the same cycle or
+  // dropped while ls_mismatch is high or has been outside a self-test window
+  // since the last job_start or eng_clear, and dropped when an eng_clear came in the same cycle or
   // in the four after the plain copy's action
   localparam int ACT_AGE = SAFETY ? 3 : 0;
   localparam logic [8:0] CLEAR_MASK = 9'((1 << DONE_DELAY) - 1);
@@ -918,7 +933,7 @@ module tb_seq_pair #(
       act_hist[0] <= ref_act;
       for (int k = 1; k < 8; k++) act_hist[k] <= act_hist[k-1];
       clear_hist <= {clear_hist[7:0], eng_clear};
-      if (ls_mismatch) act_blocked <= 1'b1;
+      if (ls_mismatch && !st_window) act_blocked <= 1'b1;
       else if (eng_clear || job_start) act_blocked <= 1'b0;
     end
   end
@@ -1254,6 +1269,12 @@ module tb_seq_pair #(
   // Fills the plain copy has made that the pair has not yet handed out
   longint fills_made;
   longint fills_taken;
+  longint st_pulse_at;
+  longint first_fill_at;
+
+  always @(posedge clk) begin
+    if (fill_valid && first_fill_at < 0) first_fill_at = cycle;
+  end
 
   always @(posedge clk) begin
     if (!rst_n || eng_clear) begin
@@ -1984,6 +2005,13 @@ module tb_seq_pair #(
     clear_tracking();
     build_schedule();
     job_desc <= make_desc();
+    if (j.selftest_lead >= 0) begin
+      ls_selftest <= 1'b1;
+      @(posedge clk);
+      ls_selftest <= 1'b0;
+      st_pulse_at = cycle;
+      repeat (int'(j.selftest_lead)) @(posedge clk);
+    end
     @(posedge clk);
     job_active <= 1'b1;
     job_start  <= 1'b1;
@@ -2143,6 +2171,7 @@ module tb_seq_pair #(
     j.reset_at = 0;
     j.clear_at = 0;
     j.refetches = 0;
+    j.selftest_lead = -1;
     return j;
   endfunction
 
@@ -2378,6 +2407,35 @@ module tb_seq_pair #(
       idle_injection("inject_shadow_idle", INJ_SHADOW);
       idle_injection("inject_cmp_idle", INJ_CMP);
       idle_injection("selftest_idle", INJ_NONE);
+
+      // A job taken during the walk runs to its end. Its fills wait for the
+      // window, and the walk's mismatches block nothing after it.
+      begin
+        localparam longint FIRST_FILL_LAG = longint'(ST_CYCLES) + longint'(DONE_DELAY);
+        automatic longint leads[3] = '{0, 13, 30};
+        foreach (leads[k]) begin
+          longint mismatches;
+          j = base_job($sformatf("selftest_then_job_%0d", leads[k]));
+          j.d = 32;
+          j.len_q = 64;
+          j.len_k = 64;
+          j.selftest_lead = leads[k];
+          mismatches = mismatch_total;
+          mismatch_allowed = 1'b1;
+          first_fill_at = -1;
+          run_job(j);
+          mismatch_allowed = 1'b0;
+          if (mismatch_total - mismatches != SELFTEST_HIGH)
+            fail($sformatf("%0d mismatch cycles during the job, the walk's %0d",
+                           mismatch_total - mismatches, SELFTEST_HIGH));
+          if (first_fill_at < st_pulse_at + FIRST_FILL_LAG)
+            fail($sformatf("first fill offered %0d cycles after the self-test pulse",
+                           first_fill_at - st_pulse_at));
+          else
+            $display("%-28s first fill offered %0d cycles after the self-test pulse", j.name,
+                     first_fill_at - st_pulse_at);
+        end
+      end
 
       // The pair agrees again after the clears
       j = base_job("after_injections");
