@@ -206,10 +206,6 @@ module rzf_softmax_pair #(
         sh_rs_rd_ml
       } = ls_in_delayed;
 
-      // The injected flip hits the lowest exponent bit of the first FP32
-      // element, because a mantissa flip is often absorbed by rounding
-      wire [SC_DATA_W-1:0] sh_sc_data = sh_sc_data_delayed ^ ({{(SC_DATA_W - 1) {1'b0}}, ls_inject_shadow} << INJECT_BIT);
-
       // The shadow leaves reset as many cycles late as its inputs, and the
       // comparator starts once both sides show the state after reset
       wire sh_rst_n;
@@ -234,6 +230,7 @@ module rzf_softmax_pair #(
       );
 
       // Shadow copy
+      wire [SC_DATA_W-1:0] sh_sc_data;
       wire sh_sc_ready;
       wire sh_p_valid;
       wire [RZF_ROW_W-1:0] sh_p_row;
@@ -248,6 +245,24 @@ module rzf_softmax_pair #(
       wire [COPY_W-1:0] sh_rs_wr_copy;
       wire [RS_ROW_W-1:0] sh_rs_wr_row;
       wire [ML_W-1:0] sh_rs_wr_ml;
+
+      // Shadow injection. The flip hits the lowest exponent bit of the first
+      // FP32 element, because a mantissa flip is often absorbed by rounding.
+      // The shadow reads sc_data only when it takes a row, so we hold the
+      // flip until it does or a clear reaches the shadow.
+      reg sh_inject_hold;
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire sh_sc_take = sh_sc_valid & sh_sc_ready;
+
+      assign sh_sc_data = sh_sc_data_delayed ^ ({{(SC_DATA_W - 1) {1'b0}}, sh_inject} << INJECT_BIT);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_sc_take & ~sh_eng_clear;
+        end
+      end
 
       rzf_softmax #(
           .RZF_HAS_BIAS  (RZF_HAS_BIAS),

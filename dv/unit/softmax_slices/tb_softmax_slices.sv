@@ -816,6 +816,22 @@ module tb_softmax_slices #(
       pulse_test_input(0, "ls_selftest");
       pulse_test_input(1, "ls_inject_cmp");
       run_job(0, RUN_INJECT, cut);
+
+      // A shadow flip while no row comes waits for the next row, and gives
+      // a mismatch there and nowhere else
+      mismatch_allowed = 1;
+      mismatch_cycles = 0;
+      inject_cycle = cycle_count + 2;
+      repeat (40) @(negedge clk);
+      check(mismatch_cycles == 0, "ls_mismatch while no row came after the idle shadow flip");
+      run_job(0, RUN_PLAIN, cut);
+      repeat (8) @(negedge clk);
+      check(mismatch_cycles != 0, "no ls_mismatch in the job after the idle shadow flip");
+      $display("job 0: shadow flip while idle, ls_mismatch for %0d cycles in the next job",
+               mismatch_cycles);
+      mismatch_allowed = 0;
+      run_job(0, RUN_PLAIN, cut);
+
       run_job(0, RUN_FORCE, cut);
       if (cut == CUT_FLUSH) run_job(0, RUN_AGAIN, cut);
       else check(0, "the forced run ended without a flush");
