@@ -97,8 +97,13 @@ in that time is ignored. ``cmp_enable`` is not forced, so a comparator whose
 enable is stuck low fails its walk as well. While the vectors agree,
 ``ls_mismatch`` of a healthy comparator is high from cycle 3 to cycle
 ``66 + GROUPS`` and low in the report window. A real difference in the same
-cycle as a step can cancel the flip of that bit, so the walk is meant for an
-idle pair. For example, the write DMA's comparator of 564 bits has nine
+cycle as a step can cancel the flip of that bit, and one in any cycle of the
+walk looks like the walk's own, so the walk is meant for an idle pair. The
+fault manager starts it with the queue idle, but a job may start while it
+runs. A pair whose own logic acts on ``ls_mismatch`` must therefore hand
+nothing out on a verdict inside the walk and must not keep the walk's
+mismatches as a fault, as the sequencer pair does (Sequencer pair,
+Self-test). For example, the write DMA's comparator of 564 bits has nine
 groups, the last of 52 bits. Steps 52 to 63 flip bits of the first eight
 groups only, and ``ls_mismatch`` falls after cycle 75.
 
@@ -141,7 +146,8 @@ port                 dir   width meaning
 ``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
                                  comparator's main-side input
 ``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 23 of the shadow's
-                                 ``sc_data`` (key 0, lowest exponent bit)
+                                 ``sc_data`` (key 0, lowest exponent bit) in
+                                 the next row the shadow takes
 ``p_wr_par``         out   1     parity of ``p_cmd``'s write bank (bits
                                  16:15) and sub-block (bits 6:4)
 ``rs_wr_par``        out   1     parity of ``rs_wr_en``, ``rs_wr_copy`` and
@@ -156,6 +162,15 @@ Shadow inputs
    no row state of its own. It takes the word that the main copy's read
    returned, two cycles later, which is exactly when its own read of the
    same row would have returned.
+
+Shadow injection
+   The shadow reads ``sc_data`` only in a cycle in which it takes a row
+   (``sc_valid`` and ``sc_ready`` of the shadow), so the pair holds the flip
+   from the ``ls_inject_shadow`` pulse until that cycle and applies it
+   there, to exactly one row. An ``eng_clear`` that reaches the shadow first
+   drops it. For example, a pulse between two jobs flips key 0 of the first
+   row of the next job's first slice, and the mismatch follows when that
+   row's P row or row-state write leaves the shadow.
 
 Reset
    The shadow's reset is asserted with ``rst_n`` and released
@@ -262,11 +277,13 @@ deliberate test bug      change in the copy
 (``RZF_SOFTMAX_PAIR``). Every slice sequence must come out bit-exact
 against the model with ``ls_mismatch`` low throughout, including a reset
 and two flushes in mid-slice and three engine clears between jobs. It then
-pulses ``ls_selftest`` and ``ls_inject_cmp`` while the pair is idle, each of
-which must give exactly one cycle of ``ls_mismatch``. Last it flips the
-shadow's score input on a row that the model shows to be sensitive to that
-bit, and forces bit 10 of the main copy's ``c`` for one cycle. Each must
-raise ``ls_mismatch``. After the forced flop the testbench
+pulses ``ls_selftest`` and ``ls_inject_cmp`` while the pair is idle, which
+must give the walk's ``64 + GROUPS`` cycles and exactly one cycle of
+``ls_mismatch``. Last it flips the shadow's score input on a row that the
+model shows to be sensitive to that bit, pulses ``ls_inject_shadow`` while
+no row comes (no mismatch may follow until the next job, which must raise
+it, and a second job must then run without one), and forces bit 10 of the
+main copy's ``c`` for one cycle. Each must raise ``ls_mismatch``. After the forced flop the testbench
 flushes the pair and runs the job again, bit-exact and without a mismatch.
 
 ``rzf_lockstep_chk`` is bound to every ``rzf_ls_cmp``. It requires

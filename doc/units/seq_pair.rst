@@ -7,7 +7,9 @@ controller in delayed lockstep. Each copy is one ``rzf_seq`` and one
 controller's ``cmt_*`` outputs drive the sequencer, and the sequencer's
 ``drn_valid``, ``drn_bank`` and ``drn_block_last`` drive the commit
 controller's drain queue. Each copy's ``err_pending`` also drives its
-sequencer's ``drn_hold``, so no drain starts while an error is pending. The
+sequencer's ``drn_hold``, so no drain starts while an error is pending, and
+both holds of the sequencer are also raised during the comparator's
+self-test (see Self-test). The
 main copy drives the outputs of the pair. The compared commits and releases
 are taken from its delayed outputs after the comparison, and its fill
 requests and drain commands pass through two release queues
@@ -27,7 +29,7 @@ instance            contents
 ``u_main_commit``   main commit controller
 ``u_shadow_seq``    shadow sequencer, reset ``RZF_LS_DELAY`` edges late
 ``u_shadow_commit`` shadow commit controller, same reset
-``u_in_delay``      input delay line, 2136 bits
+``u_in_delay``      input delay line, 2137 bits
 ``u_out_delay``     output delay line, 625 bits
 ``u_cmp``           comparator, 625 bits in ten groups
 ``u_done_delay``    ``seq_done`` of the main copy, four cycles
@@ -59,7 +61,8 @@ port                     dir   width meaning
                                      after the compared outputs differ, or a
                                      release queue raised ``rel_error`` in the
                                      cycle before
-``ls_selftest``          in    1     one-cycle pulse, force a mismatch
+``ls_selftest``          in    1     one-cycle pulse, start the comparator's
+                                     self-test walk
 ``ls_inject_cmp``        in    1     one-cycle pulse, flip bit 0 of the comparator's
                                      main-side input (``cmt_replay_block_end``)
 ``ls_inject_shadow``     in    1     one-cycle pulse, flip the shadow's ``job_start``
@@ -85,8 +88,8 @@ port                     dir   width meaning
 
 ``seq_done`` changes its timing. It is the main copy's ``seq_done``
 ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles late, and it is suppressed when
-``ls_mismatch`` is high in that cycle or has been high since the last
-``job_start`` or ``eng_clear``. The ``cmt_cmp_*`` ports carry the main
+``ls_mismatch`` is high in that cycle or has been high outside a self-test
+window since the last ``job_start`` or ``eng_clear``. The ``cmt_cmp_*`` ports carry the main
 copy's commits and bank releases with the same delay and gating, and the
 ``fill_*`` and ``drn_*`` outputs carry its fill requests and drain commands
 through the release queues, at the earliest four cycles after the main copy
@@ -105,8 +108,10 @@ kind and buffer, ``seq_slc_ready``, ``seq_ktile_ready``, ``seq_vtile_ready``, th
 queue's ready, ``cfg_deadline_margin``, ``err_pending``, the commit
 controller's ``slc_*`` inputs, ``oa_done`` with tag and fail,
 ``sa_chk_valid`` with tag and fail, ``flt_flush``, ``wr_drain_done``,
-``rec_flip``, ``rec_rd_idx``, ``flt_fill_hold``, and the reload pulse with
-the record's checkpoint as the pair hands it to the main copy. The two
+``rec_flip``, ``rec_rd_idx``, the main copy's fill hold and drain hold
+(``flt_fill_hold`` and ``err_pending``, each ORed with the self-test hold),
+and the reload pulse with the record's checkpoint as the pair hands it to
+the main copy. The two
 readies are the ones the main copy sees, which come from the release queues
 and not from the read DMA and the normalizer, so both copies take every
 fill and drain in the same cycle of their own.
@@ -160,9 +165,9 @@ the pair takes ``seq_done`` from a four-cycle delay line and gates it with
 low until the next ``job_start`` or ``eng_clear`` or the end of a reload,
 because by the time the main copy finishes the copies may agree again, for
 example after a comparator flip or a fault that disturbed one handshake. A
-restart clears the flop with its ``eng_clear``. A self-test pulse while the queue is idle
-sets it too, and the next ``job_start`` clears it. The same flop gates the
-compared commits and releases.
+restart clears the flop with its ``eng_clear``. The self-test walk's
+mismatches do not set it (see Self-test). The same flop gates the compared
+commits and releases.
 
 For example, the main copy pulses ``seq_done`` in cycle ``t``. It is compared
 in ``t + 2``, and the pair passes it on in ``t + 4`` unless ``ls_mismatch``
@@ -171,6 +176,35 @@ is high in ``t + 4`` or was high in any cycle since the job started.
 The four extra cycles delay the job's record and the start of the next job by
 four cycles. Fills and drains leave four cycles after the main copy made
 them, and slices are not delayed.
+
+Self-test
+---------
+
+The walk of the comparator's self-test (Lockstep pairs, Self-test) puts a
+difference on the comparator in most of its cycles, and a real difference
+in those cycles cannot be told from it. The fault manager starts the walk
+while the queue is idle, but the queue may take a descriptor while it runs,
+and the job must then run normally. The pair therefore counts the
+comparator's window itself: it opens with an ``ls_selftest`` pulse that
+finds it closed and stays open for ``RZF_LS_ST_CYCLES`` (140) cycles after
+the pulse, as the comparator ignores pulses during its walk and report.
+From the pulse to the end of the window both copies see their fill hold and
+drain hold raised (through the input delay line, so the shadow sees them two
+cycles later like every input), so neither copy makes a fill or drain whose
+comparison could fall inside the window. A job started meanwhile plans its
+blocks and asks for its first fill in the cycle after the window closes.
+Without fills no slice is issued and nothing is committed, so no action of
+the job is compared inside the window.
+
+A mismatch inside the window still fails the comparison of its own cycle,
+so the record is not written and nothing leaves in that cycle, but it does
+not set the blocking flop and does not mark the fills unsafe for a reload.
+A parity error of a release queue counts as usual. A real fault of the
+copies during the window shows after it, because the whole state of each
+copy (the checkpoint) is compared in every cycle. For example, with the
+pulse in cycle ``S`` and a doorbell a few cycles later, the job starts
+during the walk, the main copy asks for its first fill in ``S + 141`` and
+the fill leaves the pair in ``S + 145``.
 
 Reload record
 -------------
@@ -560,8 +594,8 @@ before. ``ls_mismatch`` must stay low through every job without an injection,
 and the shadow's reset must follow ``rst_n`` by exactly two edges at both
 releases. In every cycle, injections included, the ``cmt_cmp_*`` ports must
 carry the plain copy's commit and bank release of four cycles before, or
-nothing while ``ls_mismatch`` is high or has been since the last
-``job_start`` or ``eng_clear``, or when an ``eng_clear`` came in that cycle
+nothing while ``ls_mismatch`` is high or has been outside a self-test window
+since the last ``job_start`` or ``eng_clear``, or when an ``eng_clear`` came in that cycle
 or the four before. One job is cleared by ``eng_clear`` in the cycle after a
 commit, which must then be dropped.
 
@@ -589,8 +623,12 @@ that command. Each comparator flip must give exactly one cycle of
 ``ls_mismatch``, two cycles after the flip, and each shadow flip must raise
 ``ls_mismatch`` no earlier than that. No job with a fault may pass
 ``seq_done``. A shadow flip, a comparator flip and a self-test while idle
-follow, and a last job with refetches must run without a mismatch after
-all these clears.
+follow. Three jobs then start 0, 13 and 30 cycles after a self-test pulse,
+with the plain copies' fill and drain holds raised through a 140-cycle
+window of the testbench's own. Each must run to ``seq_done`` like the plain
+copy, with exactly the walk's 74 cycles of ``ls_mismatch``, and its first
+fill must leave the pair no earlier than 144 cycles after the pulse. A last
+job with refetches must run without a mismatch after all these clears.
 
 ``seq_reload`` runs each of its jobs twice on the pair, once without a fault
 and once with a shadow or comparator flip that a stand-in of the fault
@@ -644,8 +682,10 @@ in order and with the same fields (``a_release_compared``), that every one
 that passed is offered until taken (``a_release_kept``), that the main
 copy sees the queue's ready low only with five commands queued
 (``a_release_room``), and that no command awaits its verdict or is handed
-over in the cycle of ``flt_reload`` (``a_release_reload_quiet``). Its model
-clears the block at the end of a reload like the pair and, on the queue's
+over in the cycle of ``flt_reload`` (``a_release_reload_quiet``) or inside
+a self-test window (``a_release_walk_quiet``). Its model
+clears the block at the end of a reload like the pair, sets it only on a
+mismatch outside a self-test window and, on the queue's
 ``rel_error``, drops every command except one offered and not taken. An
 offer must stay up with the same fields until it is taken or ``eng_clear``
 comes (``a_release_held``, ``a_release_held_stable``). ``rzf_seq_pair_chk`` is bound to the pair, here and in the top
