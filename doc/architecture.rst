@@ -649,9 +649,10 @@ flips bit 23, the lowest exponent bit, of the first FP32 element of the
 shadow's first data input for one cycle (a mantissa flip there is often
 absorbed by rounding and would test nothing). The sequencer pair has no
 FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of the first
-input that its unit page names. A DMA pair's unit reads its inputs only in
-some cycles, so there the flip is held until the shadow consumes it. The
-read DMA's planner shadows see ``halt`` inverted until their pair reports
+input that its unit page names. The softmax and a DMA pair's unit read
+their inputs only in some cycles, so there the flip is held until the
+shadow consumes it. The softmax shadow takes it with the next score row it
+accepts. The read DMA's planner shadows see ``halt`` inverted until their pair reports
 or is flushed, and the write DMA's shadow sees ``nw_valid`` inverted in the
 first cycle in which it is ready. A shadow injection therefore always gives
 a mismatch, at the latest with the read DMA's next fill.
@@ -674,7 +675,9 @@ the pulse and nothing in cycles 133 to 139, raises event class 8 for it and
 records it in ``SELFTEST``, and ends with ``SELFTEST_PASS`` when every built
 comparator passed and ``SELFTEST_FAIL`` otherwise. The walk's mismatches
 start the pair's own recovery, as any mismatch does, which while idle drops
-nothing.
+nothing. The sequencer pair has no recovery of its own and holds its fills
+and drains through the walk instead, so that a job taken while the walk
+runs starts its fills after it (Sequencer pair, Self-test).
 
 Operand and configuration parity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
