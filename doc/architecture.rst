@@ -571,12 +571,12 @@ complete. On a mismatch the read DMA fetches the whole tile again before
 its ``fill_done`` and pulses ``rd_sum_refetch``, so a bad sum never reaches
 a check.
 
-Fatal means: ``flt_fatal`` rises and stays, nothing more is issued, every
-outstanding AXI transaction completes, the job completes with status FATAL,
-the dual-rail pair goes to ``p = 1, n = 0``, ``STATUS.FATAL`` and
-``IRQ_STATUS.FATAL`` are set, and the cause is logged. The job queue takes
-no further descriptor until ``rst_n`` or an engine reset clears the fatal
-state; the engine reset waits for the outstanding AXI transactions like any
+Fatal means: ``flt_fatal`` rises and stays, nothing more is issued (within
+the bound of Interface, AXI master rules), every outstanding AXI transaction
+completes, the job completes with status FATAL, the dual-rail pair goes to
+``p = 1, n = 0``, ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` are set, and the
+cause is logged. The job queue takes no further descriptor until ``rst_n`` or
+an engine reset clears the fatal state; the engine reset waits for the outstanding AXI transactions like any
 other. The job watchdog and a configuration parity error are fatal at once.
 
 The read DMA escalates a tile-sum mismatch like a rollback: the third
@@ -609,9 +609,11 @@ class 1; an uncorrectable one (``jq_ecc_uncorrectable``) ends the job with
 ``UNCORRECTABLE``, sets ``FAULT_STATUS.UNCORRECTABLE``, is logged the same
 way and raises an event of class 7.
 
-Every recovered or corrected fault produces one fault-collector event with its
-class. Events that meet in one cycle are queued and leave one per cycle in
-the order corrected ECC, checks, lockstep, deadline, refetch.
+Every event of the Fault classes table of the Interface chapter (classes 1
+to 8 and 15) produces one fault-collector event with its class. Events that
+meet in one cycle are queued and leave one per cycle in the order corrected
+ECC, checks, lockstep, deadline, refetch, uncorrectable data, self-test and
+fatal.
 
 Replay
 ~~~~~~

@@ -86,8 +86,9 @@ All ports are synchronous to ``clk``. Every output is driven from a flop
    * - ``fc_event_valid``, ``fc_event_class``
      - out
      - 1, 4
-     - fault-collector event: a one-cycle pulse per recovered or corrected
-       fault, with its class (see `Fault classes`_)
+     - fault-collector event: a one-cycle pulse per event of the Fault
+       classes table (classes 1 to 8 and 15), with its class (see
+       `Fault classes`_)
    * - ``fc_fatal_p``, ``fc_fatal_n``
      - out
      - 1, 1
@@ -114,6 +115,11 @@ failing burst. The engine issues no new request for that job, waits for
 every outstanding read and write of the job to complete, then writes the
 completion record.
 
+No ``AR`` or ``AW`` of the job other than its completion record has its valid
+rise more than four cycles after the error response, the rise of
+``fc_fatal_p`` or the write that starts an engine reset (descriptor fetches
+excepted after a bus error).
+
 Reset
 -----
 
@@ -127,11 +133,15 @@ register takes its reset value. An AXI4-Lite request presented in the first
 cycle after ``rst_n`` rises is accepted once the synchronized reset is
 released, and is served normally.
 
+``rst_n`` must be asserted together with the reset of the master port's
+interconnect, or while no transfer of the master port is outstanding (for
+example after an engine reset has completed).
+
 Engine reset (``CTRL.ENGINE_RESET``) is the software reset. The AXI4-Lite
-port keeps working throughout. The engine stops issuing new AXI requests,
-completes every outstanding read (data is accepted and dropped) and every
-outstanding write (the data of every issued ``AW`` is sent and every response
-is taken), then clears the datapath, the job queue's state and the sequencer
+port keeps working throughout. The engine stops issuing new AXI requests
+(within the bound of `AXI master rules`_), completes every outstanding read
+(data is accepted and dropped) and every outstanding write (the data of every
+issued ``AW`` is sent and every response is taken), then clears the datapath, the job queue's state and the sequencer
 and returns to idle. ``STATUS.RESETTING`` reads 1 from the write that starts
 the reset until it is done. Engine reset:
 
@@ -181,11 +191,10 @@ offset      name                   access reset        fields
 ``0x01C``   ``IRQ_ENABLE``         RW     0            same bits as ``IRQ_STATUS``
 =========== ====================== ====== ============ ==========================================================
 
-``BUSY`` is 1 from the moment the queue takes a descriptor until its
-completion record has its write response, and while a prefetched descriptor
-is waiting. ``QUEUE_EMPTY`` is 1 when ``RING_HEAD = RING_TAIL`` and nothing
-is running. ``FATAL`` is sticky until ``rst_n`` or the end of an engine
-reset.
+``BUSY`` is 1 while a descriptor is being fetched or waits prefetched, while
+a job runs, and until its completion record has its write response.
+``QUEUE_EMPTY`` is 1 when ``RING_HEAD = RING_TAIL`` and nothing is running.
+``FATAL`` is sticky until ``rst_n`` or the end of an engine reset.
 
 Descriptor ring
 ~~~~~~~~~~~~~~~
@@ -233,7 +242,9 @@ Meeting cases:
 * With ``STOP_ON_ERROR`` set, a job that completes with a status other than
   OK halts the queue (``STATUS.HALTED``, ``IRQ_STATUS.HALT``) after its
   record is written and the head has advanced past it. Writing
-  ``CTRL.RESUME`` clears ``HALTED`` and the queue continues.
+  ``CTRL.RESUME`` clears ``HALTED`` and the queue continues. A ``RESUME``
+  written while the halt is pending, before the failed job's record has its
+  response, has no effect.
 * Descriptors that software changes after posting them are read at any
   time between the doorbell and their completion: the engine gives no
   guarantee about which contents it sees.
@@ -268,7 +279,9 @@ offset      name                   access reset        fields
 ``0x104``   ``FAULT_CAUSE``        RO     0            [3:0] class of the most recent event, [11:8] class of
                                                        the fatal fault, [23:16] unit that detected the latter
 ``0x108``   ``FAULT_CORRECTED``    RO     0            count of corrected ECC errors, saturating
-``0x10C``   ``FAULT_RECOVERED``    RO     0            count of rollbacks, saturating
+``0x10C``   ``FAULT_RECOVERED``    RO     0            count of recoveries: rollbacks, sequencer-pair reloads
+                                                       and restarts, and recoveries of the DMA and normalizer
+                                                       pairs, saturating
 ``0x110``   ``FAULT_REFETCHED``    RO     0            count of refetches, saturating
 ``0x114``   ``FAULT_ECC_ADDR``     RO     0            [23:16] region, [15:0] word address of the last ECC
                                                        error (regions below)
@@ -470,7 +483,8 @@ word   name                     fields
 3      ``MASKED_COUNT``         fully masked rows written (saturating)
 4, 5   ``ERR_ADDR``             40-bit failing address (bus errors), 0 otherwise
 6      ``CYCLES``               clock cycles from taking the descriptor to offering the record, saturating
-7      ``RECOVERIES``           rollbacks during the job, saturating
+7      ``RECOVERIES``           count of recoveries during the job: rollbacks, sequencer-pair reloads and
+                                restarts, and recoveries of the DMA and normalizer pairs, saturating
 8 - 15 reserved                 0
 ====== ======================== ==========================================================================
 
@@ -540,9 +554,10 @@ class  event
 15     fatal
 ====== ===================================================
 
-A fatal fault stops slice issue, drains every outstanding AXI transaction,
-asserts the dual-rail fatal pair, sets ``STATUS.FATAL`` and
-``IRQ_STATUS.FATAL``, and completes the running job with status ``FATAL``.
+A fatal fault stops slice issue and new AXI requests (within the bound of
+`AXI master rules`_), drains every outstanding AXI transaction, asserts the
+dual-rail fatal pair, sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``, and
+completes the running job with status ``FATAL``.
 ``rst_n`` or an engine reset clears it. An upset in the job queue's own
 control state is the exception. It is reported as ``CONFIG_PARITY`` (fatal
 class 15, unit 9) and held until ``rst_n``, so an engine reset makes the

@@ -280,6 +280,15 @@ Log2
    ``lg(l) = R32(LG * 2^-30)``. The fixed-point part is within ``2^-28``
    of ``log2 l``. ``LG`` is never negative because ``E >= 0``.
 
+Output bound
+------------
+
+Output ``(i, c)`` is within
+``2^-8 * max(sum_j p_j |V_jc|, 2^-24 * sum_j p_j max_c' |V_jc'|)``, and never
+less than ``2^-125``, of FP64 attention on the same quantized inputs, with
+``p_j`` the row's FP64 probabilities, for every row whose ``E_s``
+(Log-sum-exp bound) is below ``2^-11``. Other rows have no bound.
+
 Log-sum-exp bound
 -----------------
 

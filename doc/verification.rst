@@ -163,20 +163,18 @@ A case then passes only if all of these hold:
 * after a bus error, ``ERR_ADDR`` (all 64 bits of words 4 and 5) and
   ``LAST_ERR_ADDR`` both equal the address of the burst that received the
   first error response, that burst overlaps the error range the case gave
-  the memory, and no ``AR`` or ``AW`` whose valid rises more
-  than three cycles after that response is issued before the completion
-  record, apart from descriptor reads. The three cycles are the register
-  stages from the response through ``rd_err`` or ``wr_err`` to
-  ``job_abort``;
+  the memory, and no ``AR`` or ``AW`` whose valid rises more than four
+  cycles after that response is issued before the completion record, apart
+  from descriptor reads (the bound of Interface, AXI master rules);
 * no byte outside the outputs and completion records of the case's jobs was
   written (the gaps between output rows stay untouched);
 * every read beat lies on a line around a row that the job needs, a bias
   block, or the descriptor ring, and no K/V tile is read beyond the last
   one that a row of a computed 16-row sub-block can see (rows past ``L_q``
   count, as they do for the active prefix);
-* every output of a job with finite results is within ``2^-8`` of the
-  probability-weighted mean of ``|V|`` for its row, measured with the
-  model's FP64 reference;
+* every output ``(i, c)`` of a job with finite results is within
+  ``2^-8 * sum_j p_j |V_jc|``, the first term of Numerics (Output bound),
+  of the model's FP64 reference, in every row;
 * every log-sum-exp of such a job is within the bound of Numerics
   (Log-sum-exp bound), against the same reference.
 
@@ -1823,8 +1821,8 @@ The record's ``CYCLES`` and ``RECOVERIES`` words and its ``RECOVERED`` and
 ``CORRECTED`` bits are left out of the comparison, because a recovered
 fault changes them legitimately. A flip in a low accumulator bit can move an
 output by less than the checksum tolerance. The bounds are those of the
-end-to-end checks: ``2^-8`` of the probability-weighted mean of ``|V|`` for
-an ``O`` element, and Numerics (Log-sum-exp bound) for a log-sum-exp, both
+end-to-end checks: ``2^-8 * sum_j p_j |V_jc|`` for an ``O`` element
+``(i, c)``, and Numerics (Log-sum-exp bound) for a log-sum-exp, both
 against the model's FP64 reference. The rest of the completion record has
 no bound and must match exactly, so any change there is past the bound, as
 is any byte of a job whose bounds cannot be measured (a NaN or overflow

@@ -335,7 +335,7 @@ port                     dir   width meaning
 ======================== ===== ===== ==============================================
 ``flt_fatal``            in    1     level, high while the engine is fatal, which
                                      ends the job and closes the queue
-``flt_rollback``         in    1     pulse per rollback, counted in ``RECOVERIES``
+``flt_rollback``         in    1     pulse per recovery, counted in ``RECOVERIES``
 ``flt_corrected``        in    1     pulse for a corrected error during the job
 ``flt_restart``          in    1     pulse, restart the running job
 ``jq_restarted``         out   1     pulse, the restart request is answered (with

@@ -182,7 +182,7 @@ port                     dir   width meaning
 ``flt_event_valid``      in    1     pulse for a fault-collector event, with ``flt_event_class``
 ``flt_fatal_event``      in    1     pulse for a fatal fault, with ``flt_fatal_class`` and ``flt_fatal_unit``
 ``flt_corrected_inc``    in    1     pulse that counts a corrected ECC error
-``flt_recovered_inc``    in    1     pulse that counts a rollback
+``flt_recovered_inc``    in    1     pulse that counts a recovery
 ``flt_refetched_inc``    in    1     pulse that counts a refetch
 ``flt_ecc_log``          in    1     pulse that logs ``flt_ecc_region`` (8) and ``flt_ecc_word`` (16)
 ``flt_selftest_done``    in    1     pulse when the self-test finishes
