@@ -360,14 +360,21 @@ offset      name                       access meaning
 ``0x200``   ``PERF_CTRL``              W1S    [0] clear all counters (reads 0)
 ``0x208``   ``PERF_BUSY_LO/HI``        RC/RO  cycles with ``STATUS.BUSY``
 ``0x210``   ``PERF_SCORE_LO/HI``       RC/RO  cycles in which the score array computes
-``0x218``   ``PERF_OUT_LO/HI``         RC/RO  cycles in which the output array computes
+``0x218``   ``PERF_OUT_LO/HI``         RC/RO  O words that the output array writes
 ``0x220``   ``PERF_STALL_KV_LO/HI``    RC/RO  issue cycles lost waiting for a K/V tile
 ``0x228``   ``PERF_STALL_Q_LO/HI``     RC/RO  issue cycles lost waiting for a Q block
 ``0x230``   ``PERF_STALL_BANK_LO/HI``  RC/RO  issue cycles lost to O bank or row-state interlocks
 ``0x238``   ``PERF_STALL_WR_LO/HI``    RC/RO  cycles the normalizer waits on the write DMA
 ``0x240``   ``PERF_MACS_LO/HI``        RC/RO  multiply-accumulates done by the two arrays, in units
-                                              of 1,024 (each active array cycle counts 1)
+                                              of 1,024 (``PERF_SCORE + PERF_OUT``)
 =========== ========================== ====== =========================================================
+
+A cycle of the score array and an O word of the output array are each 1,024
+multiply-accumulates. A slice is 16 x 16 x ``d`` multiply-accumulates in each
+array, so it adds ``d/4`` to ``PERF_SCORE`` and to ``PERF_OUT`` and ``d/2``
+to ``PERF_MACS``. Slices that a rollback or a restart runs again are counted
+again, because the arrays do that work again. A slice cut short counts the
+score-array cycles and the O words it had completed.
 
 Sustained throughput in the Targets is ``PERF_MACS * 1024 / (2048 *
 PERF_BUSY)``: the share of the 2,048 multipliers that did useful work over

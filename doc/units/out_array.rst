@@ -153,8 +153,7 @@ port               dir width meaning
 ================== === ===== ===================================================
 ``job_start``      in  1     restarts the tile numbering (contract signal from
                              the job queue)
-``oa_busy``        out 1     a PE group runs a pair this cycle (the
-                             ``PERF_OUT`` and ``PERF_MACS`` event)
+``oa_busy``        out 1     a PE group runs a pair this cycle
 ``flt_flush``      in  1     pulse from the fault manager: squash every slice
 ``inj_chk_out``    in  1     pulse: the next row checked fails
 ``ca_rd_en``       out 1     CA read request

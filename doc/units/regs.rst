@@ -197,8 +197,8 @@ port                     dir   width meaning
 ``reg_inj_mask``         out   32    ``INJ_MASK``
 ``reg_inj_addr``         out   32    ``INJ_ADDR``
 ``reg_par_err``          out   1     level: a configuration register disagrees with its parity bit
-``perf_score``           in    1     score array computes
-``perf_out``             in    1     output array computes
+``perf_score``           in    1     score array computes, 1,024 multiply-accumulates
+``perf_out``             in    1     output array writes an O word, 1,024 multiply-accumulates
 ``perf_stall_kv``        in    1     issue cycle lost waiting for a K/V tile
 ``perf_stall_q``         in    1     issue cycle lost waiting for a Q block
 ``perf_stall_bank``      in    1     issue cycle lost to bank or row-state interlocks

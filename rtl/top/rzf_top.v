@@ -380,9 +380,13 @@ module rzf_top #(
   wire [RZF_TAG_W-1:0] sa_chk_tag;
   wire sa_chk_fail;
   wire sa_busy;
+  // Kept for the testbench's cycle accounting
+  /* verilator lint_off UNUSEDSIGNAL */
   wire oa_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Performance events
+  wire perf_out_word;
   wire seq_stall_kv;
   wire seq_stall_q;
   wire seq_stall_bank;
@@ -612,7 +616,7 @@ module rzf_top #(
       .reg_inj_mask       (reg_inj_mask),
       .reg_inj_addr       (reg_inj_addr),
       .perf_score         (sa_busy),
-      .perf_out           (oa_busy),
+      .perf_out           (perf_out_word),
       .perf_stall_kv      (seq_stall_kv),
       .perf_stall_q       (seq_stall_q),
       .perf_stall_bank    (seq_stall_bank),
@@ -1405,6 +1409,11 @@ module rzf_top #(
   assign flt_base_status = ({{(RZF_FS_W - 1) {1'b0}}, cmt_uncorrectable || (RZF_HAS_SAFETY == 0 && spad_uncorrectable)}
       << RZF_FS_UNCORRECTABLE) | ({{(RZF_FS_W - 1) {1'b0}}, job_timeout} << RZF_FS_DEADLINE);
   assign flt_status_set = flt_base_status | flt_fault_status;
+
+  // Output array work. We count O words written, 1,024 multiply-accumulates
+  // each, and not oa_busy, which stays high while the first and last pairs of
+  // a slice keep only some of the four PE groups working.
+  assign perf_out_word = o_wr_en;
 
   // Normalizer held up by the write DMA
   always @(posedge clk or negedge rst_sync_n) begin
