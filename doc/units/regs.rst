@@ -182,7 +182,7 @@ port                     dir   width meaning
 ``flt_event_valid``      in    1     pulse for a fault-collector event, with ``flt_event_class``
 ``flt_fatal_event``      in    1     pulse for a fatal fault, with ``flt_fatal_class`` and ``flt_fatal_unit``
 ``flt_corrected_inc``    in    1     pulse that counts a corrected ECC error
-``flt_recovered_inc``    in    1     pulse that counts a rollback
+``flt_recovered_inc``    in    1     pulse that counts a recovery
 ``flt_refetched_inc``    in    1     pulse that counts a refetch
 ``flt_ecc_log``          in    1     pulse that logs ``flt_ecc_region`` (8) and ``flt_ecc_word`` (16)
 ``flt_selftest_done``    in    1     pulse when the self-test finishes
@@ -197,8 +197,8 @@ port                     dir   width meaning
 ``reg_inj_mask``         out   32    ``INJ_MASK``
 ``reg_inj_addr``         out   32    ``INJ_ADDR``
 ``reg_par_err``          out   1     level: a configuration register disagrees with its parity bit
-``perf_score``           in    1     score array computes
-``perf_out``             in    1     output array computes
+``perf_score``           in    1     score array computes, 1,024 multiply-accumulates
+``perf_out``             in    1     output array writes an O word, 1,024 multiply-accumulates
 ``perf_stall_kv``        in    1     issue cycle lost waiting for a K/V tile
 ``perf_stall_q``         in    1     issue cycle lost waiting for a Q block
 ``perf_stall_bank``      in    1     issue cycle lost to bank or row-state interlocks
