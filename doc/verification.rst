@@ -383,7 +383,8 @@ checks accept correct output and reject a flipped, missing or stray byte.
      - one descriptor reproduced word for word (``FLAGS`` 0x00000430,
        ``L_q = 20``, ``L_k = 7``, rows 0x60 apart, K rows across a 4 KiB
        boundary) with read latencies from 20 to 60 cycles, ``SLVERR`` on the
-       first beat of Q; the record must carry ``READ_ERROR`` and the burst's
+       first beat of the first data burst, the two-beat K burst that ends at
+       that boundary; the record must carry ``READ_ERROR`` and the burst's
        address, and the next job must run
      - fail
    * - ``rd_err_chain_lean``
