@@ -27,8 +27,8 @@ module rzf_ls_release_chk #(
   bit held_passed[$];
   bit blocked;
   logic [3:0] reload_seen;
-  // The comparator's self-test walk and report, 140 cycles from the cycle
-  // after a pulse that finds it idle
+  // The comparator's self-test walk and report, cycles 1 to 139 after
+  // a pulse that finds it idle
   int unsigned st_left;
   longint cycles;
   longint offered;

@@ -42,8 +42,8 @@ module rzf_seq_pair_chk #(
   logic [3:0] reload_seen;
   logic catch_window;
   assign catch_window = |reload_seen[2:0];
-  // The comparator's self-test walk and report, 140 cycles from the cycle
-  // after a pulse that finds it idle. Its mismatches block nothing.
+  // The comparator's self-test walk and report, cycles 1 to 139 after
+  // a pulse that finds it idle. Its mismatches block nothing.
   int unsigned st_left;
   logic st_window;
   assign st_window = st_left != 0;
