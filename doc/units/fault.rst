@@ -360,11 +360,9 @@ during a job, except during an abort and from the fatal cycle on. The
 normalizer's failing drain checks (``nrm_chk_redrain``) send class 3 under
 the same rule. A normalizer recovery and a rollback lockstep failure in one
 cycle owe two class 4 events.
-Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``
-except one in the fatal cycle or later, and ``FAULT_REFETCHED`` counts both.
-A refetch report that comes with ``rd_sum_fatal`` or ``rd_rec_fatal`` is the
-fatal failure itself and is not counted, so three tile-sum mismatches of one
-fill give the events 6, 6, 15. ``flt_rollback`` and ``flt_recovered_inc``
+Class 6 is sent for every ``flt_refetch`` and every ``rd_sum_refetch``, and
+``FAULT_REFETCHED`` counts both, also when the refetch is fatal, so three
+tile-sum mismatches of one fill give the events 6, 6, 6, 15. ``flt_rollback`` and ``flt_recovered_inc``
 pulse once per rollback or restart in its hold cycle and once per DMA or
 normalizer recovery,
 which the job queue counts in ``RECOVERIES``. ``flt_corrected`` pulses in the cycle after any corrected
@@ -701,7 +699,7 @@ event, no count) and check that an abort without a failure holds nothing.
 The fatal tests send three write-DMA and three read-DMA mismatches, the
 third with its fatal input (events 4, 4, 15 and two counts, nothing for a
 later mismatch or drain check), three tile-sum refetches, the third with
-``rd_sum_fatal`` (events 6, 6, 15), and a failure in the hold cycle that
+``rd_sum_fatal`` (events 6, 6, 6, 15), and a failure in the hold cycle that
 meets a fatal input (no event of its own). The restart model raises
 ``job_abort`` during its restarts as the job queue does. Each fatal input is checked
 during a job and without one, with its cause, the class 15 event, the

@@ -775,9 +775,6 @@ module rzf_fault #(
     end
   end
 
-  // A refetch report in the fatal cycle is the fatal failure itself
-  wire refetch_counted = rd_sum_refetch & ~flt_fatal_q & ~go_fatal;
-
   // Fault-collector events
   rzf_fault_events u_events (
       .clk              (clk),
@@ -787,7 +784,7 @@ module rzf_fault #(
       .arr_out          ({1'b0, recovered & fail_out} + {1'b0, SAFETY_ON & nrm_chk_redrain & self_live}),
       .arr_lockstep     ({2'b00, recovered & fail_lockstep} + {2'b00, restart_event} + self_count),
       .arr_deadline     (recovered & fail_deadline),
-      .arr_refetch      ({1'b0, refetch_counted} + {1'b0, state_nxt[S_REFETCH]}),
+      .arr_refetch      ({1'b0, rd_sum_refetch} + {1'b0, state_nxt[S_REFETCH]}),
       .arr_uncorrectable(dbl_committed | jq_ecc_uncorrectable),
       .arr_selftest     (st_fired),
       .arr_fatal        (go_fatal),

@@ -1959,7 +1959,7 @@ module tb_fault_mgr #(
     check_eq(rollback_at.size(), 2, "two recoveries counted");
     check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal the cycle after");
 
-    // The refetch report that is fatal in the read DMA is no refetch
+    // A refetch is counted also when it is fatal, because the read DMA made it
     begin_test("fatal third tile-sum refetch");
     for (int round = 0; round < 3; round++) begin
       rd_sum_refetch = 1;
@@ -1970,12 +1970,12 @@ module tb_fault_mgr #(
     end
     rd_sum_fatal = 0;
     step();
-    check_eq(event_class.size(), 3, "three events");
-    if (event_class.size() == 3) begin
+    check_eq(event_class.size(), 4, "four events");
+    if (event_class.size() == 4) begin
       check(event_class[0] == FC_REFETCH && event_class[1] == FC_REFETCH &&
-              event_class[2] == FC_FATAL, "classes 6, 6, 15");
+              event_class[2] == FC_REFETCH && event_class[3] == FC_FATAL, "classes 6, 6, 6, 15");
     end
-    check_eq(refetched_inc_at.size(), 2, "FAULT_REFETCHED counts two");
+    check_eq(refetched_inc_at.size(), 3, "FAULT_REFETCHED counts three");
     check_eq(status_at[FS_REFETCH].size(), 3, "REFETCH set for each");
 
     // A failure in the hold cycle that meets a fatal input joins nothing
