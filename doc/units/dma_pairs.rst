@@ -344,17 +344,21 @@ signal                dir    meaning
 A fill counts its tile-sum refetches from the cycle the read DMA takes it.
 Because a fill passes its comparison only once, at its ``fill_done``, this
 is the count without a passing comparison in between. A lockstep recovery is
-not counted. The normalizer pair counts the recoveries that re-present the
-oldest drain in its log, whether caused by its own comparator or by
-``wr_redrain``, and clears the count when that drain is retired on
-``wr_drain_taken``. The write DMA counts its own recoveries that start
-while it holds a beat of a drain and clears the count on ``wr_drain_taken``
-and on a flush. Neither counts a recovery caused only by its own
-comparator's self-test walk, which a job taken during the self-test can
-meet. A stuck address-generator fault therefore raises
-``wr_redrain_fatal`` on the third mismatch, several cycles before the
-normalizer pair's count of the same recoveries reaches three at its
-``nw_drop``, so the cause in ``FAULT_CAUSE`` is class 10 from unit 3. All are
+not counted. Each pair counts the recoveries that its own comparator starts. The
+normalizer pair counts those that re-present the oldest drain in its log,
+caused by its own comparator or by its drain check, and clears the count
+when that drain is retired on ``wr_drain_taken``. A recovery that only
+``wr_redrain`` started re-presents the drain as well but is the write DMA's
+to count. The write DMA counts its own recoveries that start while it holds
+a beat of a drain or while a drain is open, from its first compared beat
+until its last one passes, also when the compared beats wait for a slow
+``W`` channel. It clears the count on ``wr_drain_taken`` and on a flush.
+Neither counts a recovery caused only by its own comparator's self-test
+walk, which a job taken during the self-test can meet. A stuck
+address-generator fault therefore raises ``wr_redrain_fatal`` with the
+third mismatch, in the cycle of its ``ls_mismatch``, so the cause in
+``FAULT_CAUSE`` is class 10 from unit 3 and the third mismatch is not
+counted as a recovery. All are
 pulses, and the fault manager is expected to hold the fatal state. No unit
 stops on its own: the tile is fetched again and the drain presented again
 until the job ends.

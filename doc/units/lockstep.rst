@@ -468,7 +468,9 @@ A fault that makes every attempt mismatch, such as a flip in a copy's job
 constants, is not ended by the pair. Each attempt pulses ``ls_mismatch`` and
 is counted. The pair counts the recoveries that present the oldest drain in
 the log again (a recovery with an empty log presents nothing and is not
-counted) and clears the count when that drain is retired.
+counted) and clears the count when that drain is retired. A recovery
+counts when the pair's own mismatch or its drain check started it. One that
+only ``wr_redrain`` started is counted by the write DMA (DMA pairs page).
 The third such recovery, and every later one, pulses ``nrm_redrain_fatal``
 together with its ``nw_drop``, and the fault manager ends the job. The pair
 itself goes on presenting the drain.

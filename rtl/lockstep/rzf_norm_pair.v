@@ -244,17 +244,19 @@ module rzf_norm_pair #(
 
       // Self-test walk of our comparator, which ignores further pulses while
       // it runs. Its mismatches start a recovery like any other, because no
-      // beat can pass the comparator meanwhile, but a recovery that nothing
-      // else joined is not counted as a re-drain.
+      // beat can pass the comparator meanwhile. A recovery counts as a
+      // re-drain only when our own mismatch outside the walk or a failing
+      // drain check joined it. The write DMA counts the recoveries that its
+      // own mismatches start, in the cycle of the mismatch.
       reg [WALK_W-1:0] walk_count;
-      reg rec_walk;
+      reg rec_uncounted;
       wire walk_live = walk_count != {WALK_W{1'b0}};
-      wire rec_other = wr_redrain | mn_chk_fail | (ls_raw & ~walk_live);
+      wire rec_other = mn_chk_fail | (ls_raw & ~walk_live);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           walk_count <= {WALK_W{1'b0}};
-          rec_walk   <= 1'b1;
+          rec_uncounted <= 1'b1;
         end else begin
           if (ls_selftest && !walk_live) begin
             walk_count <= {{(WALK_W - 1) {1'b0}}, 1'b1};
@@ -263,7 +265,7 @@ module rzf_norm_pair #(
           end else if (walk_live) begin
             walk_count <= walk_count + 1'b1;
           end
-          rec_walk <= rec_go | (rec_walk & ~rec_other);
+          rec_uncounted <= rec_go | (rec_uncounted & ~rec_other);
         end
       end
 
@@ -370,7 +372,7 @@ module rzf_norm_pair #(
       // Re-drains of the oldest drain in the log; the third is fatal
       reg [1:0] redrain_count;
       reg redrain_fatal_q;
-      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}}) & ~rec_walk;
+      wire redrain = rec_go & (log_used != {(LOG_W + 1) {1'b0}}) & ~rec_uncounted;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -376,12 +376,26 @@ module rzf_wdma #(
         end
       end
 
-      // Recoveries of one drain. A mismatch counts when a beat was held, so
-      // a shadow flip while idle does not, and the count clears when a
-      // drain's last beat passes. A walk's mismatches recover a job's drain
-      // as usual but do not count. The third counted recovery and every
-      // later one is fatal, together with its wr_redrain.
-      wire rec_counted = rec_start & gate_held_q & ~walk_live;
+      // A drain stays open from its first compared beat until its last one
+      // passes, also while its compared beats wait for a slow W channel
+      reg drain_open_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drain_open_q <= 1'b0;
+        end else if (wdma_flush) begin
+          drain_open_q <= 1'b0;
+        end else if (gate_push) begin
+          drain_open_q <= ~wait_beat[RZF_AXI_DATA_W+1];
+        end
+      end
+
+      // Recoveries of one drain. A mismatch counts when a beat was held or
+      // a drain is open, so a shadow flip while idle does not, and the count
+      // clears when a drain's last beat passes. A walk's mismatches recover
+      // a job's drain as usual but do not count. The third counted recovery
+      // and every later one is fatal, together with its wr_redrain.
+      wire rec_counted = rec_start & (gate_held_q | drain_open_q) & ~walk_live;
       wire [1:0] rec_tries_base = wdma_taken_q ? 2'd0 : rec_tries;
 
       always @(posedge clk or negedge rst_n) begin
