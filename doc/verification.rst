@@ -2985,93 +2985,92 @@ the run time of the flow in minutes, summed over the logs of its steps. A
 unit fails when a log or report is missing, when detailed routing did not
 complete, when the router leaves a violation or when a slack is negative.
 
-Output PE
-~~~~~~~~~
+Routed units
+~~~~~~~~~~~~
 
-The output PE (``rzf_out_pe``), the score PE and the exp2 lane are the
-units that have been through the flow. The output PE's first run, at a placement density of 0.55, had a worst setup
-slack of +140.37 ps after clock tree synthesis and +94.17 ps after global
-routing, and then failed in detailed routing, so it has no routed result.
-The logs of that run were not kept, and the message on which the router
-stopped is not known.
-
-The second run, with the placement density lowered to 0.45 and every
-other setting as before, routed without a violation
-(``make pnr PNR_UNITS=out_pe``, two threads). Global routing used 11.5% of
-the routing resources, almost all of it on M2 and M3, with no overflow.
-The detailed router began with 2,487 violations, about half of them
-end-of-line rules on M2, and was clean after its fourth iteration. It
-took 47 minutes and 3.3 GB on a machine that was loaded far beyond its
-eight cores. Because the first run's log is lost, we cannot
-say that its router stopped for the same reason, only that the second run
-got past it.
+The table gives the last run of each unit that has been through the flow
+with the constraints above (``make pnr PNR_UNITS=<unit>``, three router
+threads, on a machine shared with simulation builds). The score PE, the
+output PE, the exp2 lane and both scratchpad banks ran on the RTL of
+``ef1783e`` and the fault manager on that of ``9ef7469``; ``git log`` of
+each unit's files shows whether a later change touches them. Every unit
+routed with no violation left by the detailed router and no negative slack
+at either corner. Cells include fill and tap cells, and the run time is the
+flow's, summed over its steps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 16 10 12 9 12 12 12 12 5
 
-   * - item
-     - slow corner (WC)
-     - fast corner (BC)
-   * - worst setup slack, routed
-     - +128.1 ps
-     - +842.9 ps
-   * - worst hold slack, routed
-     - +52.3 ps
-     - +30.8 ps
-   * - worst setup slack after clock tree synthesis
-     - +157.52 ps
-     -
-   * - worst setup slack after global routing
-     - +99.00 ps
-     -
-   * - router violations left
+   * - unit (entry)
+     - cells
+     - core (um)
+     - DRC
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - min
+   * - score PE (``score_pe``)
+     - 18,310
+     - 46.0 x 45.6
      - 0
-     -
-
-The routed slacks are those of ``syn/pnr/corners.tcl`` with the extracted
-parasitics. The routed block has 24,770 cells, of which 14,352 are fill
-and 593 tap cells. The logic takes 1,157 um^2 (41% of the core), with 293
-flops and 501 buffers added for timing.
-
-Exp2 lane
-~~~~~~~~~
-
-The exp2 lane (``rzf_exp2``) routed on its first run with the settings of
-the table above (``make pnr PNR_UNITS=exp2``, two threads). Synthesis gave
-10,380 cells. Global routing used 11.5% of the routing resources, again
-almost all of it on M2 and M3, with no overflow. The detailed router began
-with 1,820 violations and was clean after its fourth iteration (182, 117,
-4, 0). The flow's steps took 58 minutes in all, 39 of them in detailed
-routing at a peak of 3.4 GB, on a machine loaded well beyond its eight
-cores.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - item
-     - slow corner (WC)
-     - fast corner (BC)
-   * - worst setup slack, routed
-     - +188.1 ps
-     - +895.6 ps
-   * - worst hold slack, routed
-     - +40.8 ps
-     - +49.8 ps
-   * - worst setup slack after clock tree synthesis
-     - +211.29 ps
-     -
-   * - worst setup slack after global routing
-     - +162.65 ps
-     -
-   * - router violations left
+     - +154.3
+     - +33.4
+     - +871.9
+     - +15.4
+     - 8
+   * - output PE (``out_pe``)
+     - 24,770
+     - 53.3 x 53.2
      - 0
-     -
+     - +128.1
+     - +52.3
+     - +842.9
+     - +17.0
+     - 12
+   * - exp2 lane (``exp2``)
+     - 25,594
+     - 55.3 x 55.1
+     - 0
+     - +188.1
+     - +40.8
+     - +895.6
+     - +18.0
+     - 12
+   * - K, V or O bank (``spad_bank``)
+     - 41,370
+     - 114.3 x 113.9
+     - 0
+     - +656.8
+     - +30.1
+     - +1,188.0
+     - +39.4
+     - 22
+   * - Q bank (``spad_qbank``)
+     - 42,724
+     - 115.0 x 114.8
+     - 0
+     - +501.2
+     - +6.0
+     - +1,108.2
+     - +15.7
+     - 20
+   * - fault manager (``fault``)
+     - 8,564
+     - 30.1 x 30.0
+     - 0
+     - +407.8
+     - +20.3
+     - +986.3
+     - +13.4
+     - 11
 
-The routed block has 25,594 cells, of which 15,035 are fill and 614 tap
-cells, on a core of 55.3 um by 55.1 um. The logic takes 1,224 um^2 (40% of
-the core), with 328 flops and 216 buffers added for timing.
+The worst hold slack at the fast corner is 13 to 18 ps on the logic units,
+against 30 to 50 ps before the output ports carried their hold budget, so
+the budget now sets the fast-corner hold of most units. The output PE
+routes at the placement density of 0.45 only; at 0.55 it placed and routed
+globally but failed in detailed routing.
 
 Units and sizes
 ~~~~~~~~~~~~~~~
