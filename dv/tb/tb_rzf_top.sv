@@ -1278,6 +1278,62 @@ module tb_rzf_top #(
                      LS_SHADOW_LATENCY));
   endtask
 
+  // Self-test pulses of the lockstep pairs, to time flips against a walk
+  longint selftest_pulse[5] = '{default: -1};
+
+  always @(posedge clk) begin
+    if (rst_n && settled && u_dut.ls_selftest != '0) begin
+      $display("TB SELFTEST_PULSE %b cycle=%0d", u_dut.ls_selftest, cycle);
+      for (int i = 0; i < 5; i++) if (u_dut.ls_selftest[i]) selftest_pulse[i] = cycle;
+    end
+  end
+
+  // Waits for cycle S + DELAY, S being the last self-test pulse of pair UNIT (1 to 5, numbered
+  // as in INJ_CTRL), so that the next script line acts in that cycle of the pair's walk. The
+  // pulse may have come before the line; a cycle already past fails.
+  task automatic wait_selftest(input int unit, input int delay, input longint limit);
+    longint start;
+    start = cycle;
+    if (unit < 1 || unit > 5) begin
+      fail($sformatf("wait_selftest: no pair %0d", unit));
+      return;
+    end
+    while (selftest_pulse[unit-1] < 0 && cycle - start <= limit) tick();
+    if (selftest_pulse[unit-1] < 0) begin
+      fail($sformatf("wait_selftest: no self-test pulse of pair %0d within %0d cycles", unit,
+                     limit));
+      return;
+    end
+    while (cycle < selftest_pulse[unit-1] + longint'(delay)) tick();
+    $display("TB WAIT_SELFTEST unit %0d pulse=%0d delay %0d cycle=%0d", unit,
+             selftest_pulse[unit-1], delay, cycle);
+    if (cycle != selftest_pulse[unit-1] + longint'(delay))
+      fail($sformatf("wait_selftest: cycle %0d already past the pulse of pair %0d plus %0d", cycle,
+                     unit, delay));
+  endtask
+
+  // One cycle of a comparator (TARGET 2) or shadow (TARGET 4) injection of pair UNIT, deposited
+  // into the fault manager's injection flop as in seq_cmp_at_release, so that it needs no slice
+  // issue to time it. The mismatch is logged but not required, because a DMA pair's shadow may
+  // take the flip later.
+  task automatic pair_inject(input int target, input int unit);
+    int first;
+    if (unit < 1 || unit > 5 || (target != 2 && target != 4)) begin
+      fail($sformatf("pair_inject: no target %0d of pair %0d", target, unit));
+      return;
+    end
+    $display("TB PAIR_INJECT target %0d unit %0d mismatch=%0d cycle=%0d", target, unit,
+             u_dut.ls_mismatch[unit-1], cycle);
+    if (target == 2) u_dut.u_fault.u_inject.ls_inject_cmp[unit-1] = 1'b1;
+    else u_dut.u_fault.u_inject.ls_inject_shadow[unit-1] = 1'b1;
+    first = -1;
+    for (int i = 1; i <= LS_SHADOW_LATENCY && first < 0; i++) begin
+      tick();
+      if (u_dut.ls_mismatch[unit-1]) first = i;
+    end
+    $display("TB PAIR_MISMATCH unit %0d after %0d cycle=%0d", unit, first, cycle);
+  endtask
+
   // Job spans: from a job's first job_start (a restart starts none) to its seq_done
   longint job_begin[$];
   longint job_end[$];
@@ -1892,6 +1948,8 @@ module tb_rzf_top #(
         "misdirect": misdirect(int'(arg[0]), arg[1][2:0], arg[2][2:0], longint'(arg[3]));
         "seq_cmp_at_release": seq_cmp_at_release(longint'(arg[0]));
         "seq_shadow_at": seq_shadow_at(int'(arg[0]), int'(arg[1]), longint'(arg[2]));
+        "wait_selftest": wait_selftest(int'(arg[0]), int'(arg[1]), longint'(arg[2]));
+        "pair_inject": pair_inject(int'(arg[0]), int'(arg[1]));
         "overlap_at": overlap_at(int'(arg[0]), int'(arg[1]), int'(arg[2]), longint'(arg[3]));
         "arm_copy": arm_copy(int'(arg[0]), int'(arg[1]), arg[2][31:0], longint'(arg[3]));
 

@@ -1009,7 +1009,8 @@ def flow_inject(case, entry):
 
 def flow_selftest(case, entry):
     """Self-test while idle, then a clean job; or, with doorbell_after, the job's doorbell that many
-    cycles after the self-test's start, so that the queue takes it during the walk."""
+    cycles after the self-test's start, so that the queue takes it during the walk, and then the
+    while_job testbench operations."""
     jobs = case.jobs
     for position, job in enumerate(jobs):
         place_descriptor(case, job, position)
@@ -1028,13 +1029,18 @@ def flow_selftest(case, entry):
     if during is not None:
         script.add(f"wait {during:x}")
         script.add(f"doorbell {len(jobs):x}")
+        # Testbench operations, [name, numbers...], while the job and the walks run
+        for step in entry.get("while_job", []):
+            script.add(" ".join([step[0]] + [f"{value:x}" for value in step[1:]]))
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     script.poll(SELFTEST, 1, 0, 2000)
     if "selftest_reg" in entry:
         # PASS and FAIL bits per comparator
         script.read(SELFTEST, entry["selftest_reg"])
-    script.read(FAULT_STATUS, case.safety.selftest)
-    script.read(FAULT_RECOVERED, 0)
+    safety = case.safety
+    script.read(FAULT_STATUS, safety.fault_status(), ~safety.open_bits() & 0xFFF)
+    if safety.recovered == (0, 0):
+        script.read(FAULT_RECOVERED, 0)
     if during is None:
         script.read(STATUS, ST_EMPTY, 0x1F)
         script.add(f"doorbell {len(jobs):x}")
