@@ -1190,6 +1190,48 @@ after 20 cycles, so that the queue takes the job while the comparators are
 walked. The job must complete bit-exact, and the self-test must end with
 ``SELFTEST = 0x3F00``, ``SELFTEST_PASS`` and six class 8 events.
 
+``top_safety_walk.json`` puts a real fault next to a comparator's walk while
+a job runs. The job's doorbell comes 13 cycles after ``SELFTEST.START``, so
+the queue takes it during the sequencer pair's walk. The testbench operation
+``wait_selftest UNIT DELAY LIMIT`` waits for cycle ``S + DELAY``, ``S``
+being the last ``ls_selftest`` pulse of pair ``UNIT`` (numbered as in
+``INJ_CTRL``), and ``pair_inject TARGET UNIT`` then sets the fault manager's
+injection flop of that pair's comparator (target 2) or shadow input
+(target 4) for one cycle, as ``seq_cmp_at_release`` does. It logs the first
+mismatch within 16 cycles but does not require one. Every case expects the
+job bit-exact, ``SELFTEST = 0x3F00`` and six class 8 events.
+
+================================== ========================================================
+case                               fault and expectation
+================================== ========================================================
+``walk_seq_shadow_at_N``           sequencer pair shadow at ``S + N`` (137, 141, 145), so
+                                   its mismatch falls just after the pair's 140-cycle
+                                   window, reads after 20 cycles: one class 4 event and one
+                                   recovery
+``walk_seq_cmp_at_N``              sequencer pair comparator at ``S + N`` (138, 142, 146),
+                                   mismatch in ``S + 140`` to ``S + 148``: the job must
+                                   end, with at most one class 4 event
+``walk_rdma_shadow_at_N``          read-DMA pair shadow at ``S + N`` (20, 70, 120) of that
+                                   pair's walk, a job of 32 queries and 128 keys: exactly
+                                   one class 4 event and one recovery
+``walk_rdma_cmp_twice_same_fill``  reads answered after 200 cycles, so the job's first fill
+                                   is with the read DMA through that pair's walk, then two
+                                   comparator injections (target 2, unit 2), at ``S + 150``
+                                   and right after the next read request, which the first
+                                   recovery issues again: not fatal, two or three class 4
+                                   events
+``walk_wdma_cmp_twice_after_walk`` W beats held from the doorbell to ``S + 170`` of the
+                                   write-DMA pair's walk, two comparator injections (unit
+                                   3) at ``S + 150`` and ``S + 170``: not fatal, two or
+                                   three class 4 events
+================================== ========================================================
+
+A job taken during the self-test makes its first drain only after the
+write-DMA pair's walk, so no case can hold a drain open through that walk.
+The walk's own mismatches may or may not start a DMA recovery with its
+class 4 event during a job, so the last two cases allow a third. They must
+not count toward the limit of three recoveries of one transfer.
+
 ``top_safety_shadow.json`` arms a shadow-input injection (target 4) of the
 softmax pair (unit 4) and of the normalizer pair (unit 5) at delays of 0,
 5, 10, 150 and 300 cycles before two jobs of ``d = 48``, 96 queries and 64
