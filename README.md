@@ -76,12 +76,12 @@ checksum columns, the output check and all five lockstep pairs.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 93.2% / 92.2% | 85% | `make top-perf-full` |
-| the same at d = 64 | 76.4% / 74.6% (missed from doorbell to completion; both rows on an earlier tree, not run again) | 75% | `make top-perf-full` |
-| steady-state throughput, d = 128, short CI case | 86.9% / 85.9% | 85% | `make top-perf` (also in `make test`) |
-| the same at d = 64 | 70.7% / 69.0% (missed) | 75% | `make top-perf` (also in `make test`) |
-| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 86.0% / 85.0%, 62.7% / 61.1% | none | `make top-perf` (also in `make test`) |
-| the same short case at d = 80, 96 and 112 (one K/V head, G = 2, 256 x 512), counters / doorbell to completion | 58.8% / 57.7%, 85.1% / 83.8%, 58.5% / 57.7% (d = 80 and d = 112 below the d = 64 figure, Known issues) | none given; no d between 64 and 128 below the d = 64 figure | `make top-perf` (also in `make test-full`) |
+| sustained throughput, d = 128, 1,024 queries x 1,024 keys, 8 query heads, G = 2, 200-cycle latency (counters / doorbell to completion) | 92.1% / 92.1% (tree `378dd98`) | 85% | `make top-perf-full` |
+| the same at d = 64 | 74.2% / 74.2% (missed; tree `378dd98`) | 75% | `make top-perf-full` |
+| steady-state throughput, d = 128, short CI case | 85.9% / 85.9% | 85% | `make top-perf` (also in `make test`) |
+| the same at d = 64 | 69.0% / 69.0% (missed) | 75% | `make top-perf` (also in `make test`) |
+| the same short cases with a BF16 bias plane per head, d = 128 / d = 64 | 85.0% / 85.0%, 61.1% / 61.1% | none | `make top-perf` (also in `make test`) |
+| the same short case at d = 80, 96 and 112 (one K/V head, G = 2, 256 x 512), counters / doorbell to completion | 57.7% / 57.7%, 83.8% / 83.8%, 57.7% / 57.7% (d = 80 and d = 112 below the d = 64 figure, Known issues) | none given; no d between 64 and 128 below the d = 64 figure | `make top-perf` (also in `make test-full`) |
 | d = 64 short case: mean and largest cycles from a slice's issue to its commit, against the 128 cycles of eight slice periods; share of cycles the sub-block scoreboard holds the issue point | 168.5 and 222; 19.2% | none | `make top-perf` (cycle accounting) |
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
@@ -98,9 +98,8 @@ checksum columns, the output check and all five lockstep pairs.
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
 | line and branch coverage of `rtl/` over the unit tests and the default top-level build: the CI set, and every test | 99.8% of 7,026 line points and 99.6% of 2,152 branch points as Verilator counts them, both over the 53 unit tests and 80 top-level cases of the CI set (commit before the last CI change) and over 55 unit tests and 252 cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run`); `make test-full COVERAGE=1` then `make coverage` |
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
-| layout of the score PE, ASAP7, 480 MHz: cells with fill and tap cells, router DRC violations, worst setup and hold slack at the slow (WC) and fast (BC) corners | 17,848, 0, +183.2 / +29.5 ps (WC), +885.5 / +29.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=score_pe` |
-| the same for the output PE, placement density 0.45 (second run) | 24,770, 0, +128.1 / +52.3 ps (WC), +842.9 / +30.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=out_pe` |
-| the same for the exp2 lane, first run | 25,594, 0, +188.1 / +40.8 ps (WC), +895.6 / +49.8 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=exp2` |
+| layout, ASAP7, 480 MHz, output ports holding 104.2 ps for hold, each unit with the parameters of its instance in the default build: cells with fill and tap cells, router DRC violations, worst setup / hold slack at the slow (WC) and fast (BC) corners; score PE, output PE, exp2 lane and both scratchpad banks on the RTL of `ef1783e` | score PE 18,310, 0, +154.3 / +33.4 ps (WC), +871.9 / +15.4 ps (BC); output PE 24,770, 0, +128.1 / +52.3, +842.9 / +17.0; exp2 lane 25,594, 0, +188.1 / +40.8, +895.6 / +18.0; K, V or O bank 41,370, 0, +656.8 / +30.1, +1,188.0 / +39.4; Q bank (read parity) 42,724, 0, +501.2 / +6.0, +1,108.2 / +15.7 | routed, no DRC, no negative slack | `make pnr PNR_UNITS="score_pe out_pe exp2 spad_bank spad_qbank"` |
+| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`) | FAULT_LAYOUT | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
 | gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit, fault and seq on an earlier tree; jobq, regs, both PEs, the write DMA, the normalizer and the softmax on this one); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (the control units and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
@@ -233,10 +232,12 @@ target, or a weakness found by a test, a review or by reasoning.
   overflows `So`, and the clamp and the flush flags have not been through
   synthesis (the score clamp adds about four gate levels before the
   check's subtraction).
-- Throughput at d = 64 misses 75%: `top_perf_ci_d64` reaches 70.7% by the
-  counters and 69.0% from doorbell to completion, and the full-size run of
-  `make top-perf-full` reached 76.4% and 74.6% on an earlier tree (not run
-  again). The cycle accounting of `make top-perf` shows the cause: a slice
+- Throughput at d = 64 misses 75%: `top_perf_ci_d64` reaches 69.0% and the
+  full-size run of `make top-perf-full` 74.2%, by the counters and from
+  doorbell to completion alike. `PERF_OUT` now counts the O words issued
+  (1,024 multiply-accumulates each), so the counter figures no longer
+  include the cycles in which only some PE groups of the output array
+  work, which made the earlier counter figures about 1% high. The cycle accounting of `make top-perf` shows the cause: a slice
   takes 168.5 cycles on average from issue to commit, against the 128
   cycles that eight sub-blocks give it at d = 64, and the sub-block
   scoreboard holds the issue point in 19.2% of the cycles (Verification,
@@ -314,13 +315,15 @@ target, or a weakness found by a test, a review or by reasoning.
   Paths between modules are covered only by the port budgets. Whole-design
   synthesis has been tried twice (the first gave -3,533.8 ps, the second
   ran out of memory), so the miss is listed here with that figure.
-- Layout: `make pnr` runs the stock OpenROAD flow unit by unit. The score
-  PE, the output PE and the exp2 lane are routed (see Measured results; the
-  output PE on its second run, at a lower placement density, after the
-  first ended in detailed routing with its log lost; the exp2 lane on its
-  first, in 58 minutes of flow time). `syn/pnr/units.txt` also lists the
-  commit controller, replay unit, job queue, fault manager and a
-  scratchpad bank, the register file and the FP8 converter whole, and the
+- Layout: `make pnr` runs the stock OpenROAD flow unit by unit. Each
+  output port must hold its value 104.2 ps past the clock edge and each
+  input may count on that much, so both sides of a unit boundary are timed
+  for the same hold budget, but the clock skew between two units is not
+  covered, because no run joins them. The score PE, the output PE, the
+  exp2 lane, both kinds of scratchpad bank and the fault manager are routed
+  with this budget and the parameters of the default build (Measured
+  results). `syn/pnr/units.txt` also lists the commit controller, replay
+  unit, job queue, the register file and the FP8 converter whole, and the
   write DMA, the normalizer and the softmax module by module; none of
   these has been routed. The softmax, the normalizer's scale stage and its
   output buffer cannot be reduced, because their lane and buffer counts
