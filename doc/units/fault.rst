@@ -457,9 +457,15 @@ comparator without the safety layer) takes one cycle. For a built unit
 (``S``), which starts its comparator's walk (Architecture, Lockstep pairs).
 The unit passes when its mismatch arrives in ``S + 1`` to ``S + 8`` and
 stays low in ``S + 133`` to ``S + 139``, where a comparator that failed its
-walk reports, and the visit ends in ``S + 148``. During its visit the
-pair's mismatch is masked from the error path, so it starts no rollback and
-no class 4 event. Each unit that passes sends a class 8 event at the end of
+walk reports, and the visit ends in ``S + 148``. The pair's mismatch is
+masked from the error path in ``S + 1`` to ``S + 139``, the comparator's
+walk and report (``RZF_LS_ST_CYCLES`` cycles from the pulse), so the walk
+starts no rollback and no class 4 event. The mask is a flop, and in its
+last cycle it also clears the unit's rising-edge detector, so a mismatch
+that is still high in ``S + 140`` is taken there as a new rise. These are
+the cycles in which the sequencer pair ignores its own comparator (Sequencer
+pair, Self-test), so a real mismatch in ``S`` or from ``S + 140`` on, which
+the pair takes as a fault, always reaches the reload or restart. Each unit that passes sends a class 8 event at the end of
 its visit and sets its bit of ``SELFTEST.PASS`` (``flt_selftest_pass``); one
 that fails sets its bit of ``SELFTEST.FAIL`` (``flt_selftest_fail``). Both
 fields clear at the start. After the last unit ``flt_selftest_done`` pulses
@@ -477,7 +483,7 @@ walk.
 
 The self-test does not stop the job queue from taking a descriptor while it
 runs. A job started in that window sees the mismatch of the unit under test
-masked for up to 149 cycles. The pairs that recover by themselves run their
+masked for up to 139 cycles. The pairs that recover by themselves run their
 own recovery on the walk's mismatches, which while idle drops nothing.
 
 Injection
@@ -711,7 +717,10 @@ is a first failure again.
 ``RZF_HAS_SAFETY = 0``, and ``fault_mgr_pairs`` runs the self-test with all
 five pairs built (twelve cycles per pair, one silent pair, and a mismatch of
 another pair during a visit, the sequencer pair, that still restarts the
-job). The checker was shown to fire on two planted errors
+job). It also checks the end of the mask during a job: a sequencer-pair
+mismatch in ``S + 140`` restarts the job at once, a level from ``S + 138``
+to ``S + 141`` is taken in ``S + 140``, and one in ``S + 139`` alone is
+masked. The checker was shown to fire on two planted errors
 (a broken fatal pair and a settle time one cycle short), applied to copies of
 the RTL.
 

@@ -758,7 +758,7 @@ module rzf_fault #(
       flt_ecc_region_q <= {ECC_LOG_REGION_W{1'b0}};
       flt_ecc_word_q <= {ERR_ADDR_W{1'b0}};
     end else begin
-      flt_ls_prev <= ls_mismatch;
+      flt_ls_prev <= ls_mismatch & ~st_mask;
       flt_par_prev <= reg_par_err;
       flt_status_q <= status_nxt;
       flt_corrected_q <= (|spad_err_single) | jq_ecc_corrected;

@@ -4,8 +4,8 @@
 // a difference through every node of its tree and reports a failed step by
 // holding its output high in a report window. A comparator passes when its
 // unit reports the walk's first mismatch within eight cycles and nothing in
-// the report window. The unit under test is masked from the error path for
-// the whole visit.
+// the report window. The unit under test is masked from the error path only
+// in its comparator's walk and report, as the sequencer pair counts them.
 module rzf_fault_selftest #(
     parameter [4:0] LS_BUILT = 5'b01000,
     parameter JQ_BUILT = 1
@@ -36,6 +36,7 @@ module rzf_fault_selftest #(
   localparam [COUNT_W-1:0] REPORT_FIRST = RZF_LS_ST_REPORT;
   localparam [COUNT_W-1:0] REPORT_LAST = RZF_LS_ST_REPORT + RZF_LS_ST_REPORT_LEN + 2;
   localparam [COUNT_W-1:0] VISIT_LAST = RZF_LS_ST_CYCLES + 8;
+  localparam [COUNT_W-1:0] WINDOW_LAST = RZF_LS_ST_CYCLES - 1;
   localparam [UNIT_INDEX_W-1:0] UNIT_LAST = UNITS - 1;
   localparam [UNITS-1:0] BUILT = {JQ_BUILT != 0, LS_BUILT};
 
@@ -52,7 +53,7 @@ module rzf_fault_selftest #(
   input wire jq_st_mismatch;
   output wire [PAIR_W-1:0] ls_selftest;
   output wire jq_selftest;
-  output wire [PAIR_W-1:0] st_mask;
+  output reg [PAIR_W-1:0] st_mask;
   output reg st_fired;
   output reg st_pass;
   output reg st_fail;
@@ -141,8 +142,20 @@ module rzf_fault_selftest #(
 
   wire st_pulse = st_running & st_built & (st_count == {COUNT_W{1'b0}});
 
+  // Mask of the pair under test, from the cycle after its pulse to the last
+  // cycle of its comparator's window. A real mismatch after that must reach
+  // the error path, because the pair itself takes it as a fault again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_mask <= {PAIR_W{1'b0}};
+    end else if (st_pulse) begin
+      st_mask <= st_unit_onehot[PAIR_W-1:0];
+    end else if (~st_running | (st_count == WINDOW_LAST)) begin
+      st_mask <= {PAIR_W{1'b0}};
+    end
+  end
+
   assign ls_selftest = st_pulse ? st_unit_onehot[PAIR_W-1:0] : {PAIR_W{1'b0}};
   assign jq_selftest = st_pulse & st_unit_onehot[UNITS-1];
-  assign st_mask = st_running ? st_unit_onehot[PAIR_W-1:0] : {PAIR_W{1'b0}};
 
 endmodule

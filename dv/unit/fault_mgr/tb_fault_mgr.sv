@@ -1211,6 +1211,45 @@ module tb_fault_mgr #(
              "a pair not under test still recovers");
     check_eq(restart_at.size(), 1, "the sequencer pair restarts the job");
     check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
+
+    // The pair under test is masked only in its comparator's window, pulse
+    // plus 1 to pulse plus 139, as the sequencer pair counts it
+    begin_test("self-test, own mismatch after the window");
+    reg_selftest_run = 1;
+    step(2);
+    check_eq(selftest_at.size(), 1, "sequencer pair under test");
+    t0 = selftest_at.size() > 0 ? selftest_at[0] : cycle;
+    step(t0 + 140 - cycle);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    check_eq(t1, t0 + 140, "mismatch in the first cycle after the window");
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t1 + 1, "taken at once");
+    check_eq(restart_at.size(), 1, "the sequencer pair restarts the job");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 1, "lockstep event");
+
+    begin_test("self-test, own mismatch across the window's end");
+    reg_selftest_run = 1;
+    step(2);
+    t0 = selftest_at.size() > 0 ? selftest_at[0] : cycle;
+    step(t0 + 138 - cycle);
+    ls_mismatch[PAIR_SEQ] = 1;
+    step(4);
+    ls_mismatch[PAIR_SEQ] = 0;
+    step(40);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 141,
+             "a level through the window's end is taken in its first cycle after it");
+    check_eq(restart_at.size(), 1, "one restart");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 1, "one lockstep event");
+
+    begin_test("self-test, own mismatch in the window's last cycle");
+    reg_selftest_run = 1;
+    step(2);
+    t0 = selftest_at.size() > 0 ? selftest_at[0] : cycle;
+    step(t0 + 139 - cycle);
+    fail(E_LOCKSTEP, t1, PAIR_SEQ);
+    step(40);
+    check_eq(hold_rise.size(), 0, "masked");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 0, "no lockstep event");
   endtask
 
   // A normalizer pair mismatch: the pair recovers on its own, so the fault
