@@ -52,6 +52,8 @@ port                 dir   width meaning
                                  burst's Q row)
 ``ls_inject_shadow`` in    1     one-cycle pulse, flip the shadow's ``halt``
                                  until the flip has taken effect (below)
+``ls_inject_end``    in    1     level, the read DMA acts on a mismatch or
+                                 ``eng_clear`` comes: end a held flip
 ==================== ===== ===== ================================================
 
 The delayed main outputs that feed the comparator are the same flops that
@@ -72,8 +74,13 @@ Shadow injection
    waits to issue, so a one-cycle flip would change nothing while the
    planner sets up, walks rows or is idle. ``ls_inject_shadow`` therefore
    inverts the shadow's ``halt`` from the pulse on and holds it inverted
-   until the pair's ``ls_mismatch`` rises or a clear (``eng_clear`` or
-   ``ls_flush``) reaches the shadow. Every fill passes a segment start, and
+   until ``ls_inject_end``. The read DMA raises that input with
+   ``eng_clear`` and in every cycle in which a cause of a recovery is seen
+   (a mismatch of either pair outside the self-test walk, a tracker parity
+   error or a split difference), whether it starts a recovery or joins one.
+   The walk's mismatches and the flush of the walk's recovery (Recovery)
+   leave the flip held, so a flip during the walk takes effect once the
+   planners run again after it. Every fill passes a segment start, and
    every fill that issues a burst passes a burst waiting to issue, where the
    inverted ``halt`` cancels the shadow's fill and the outputs differ (the
    shadow drops ``br_valid``, or ends the fill while the main copy goes on).
@@ -82,10 +89,9 @@ Shadow injection
    segment, when that segment has no rows, changes nothing there, because
    the main copy ends the fill at that point as the cancelled shadow does.
    It stays held for the next fill. The read DMA sends the pulse to both
-   pairs. The first mismatch flushes both
-   planners, which ends the flip in the other pair too, so one injection
-   gives one report. A pulse that arrives while a clear is reaching the
-   shadow is lost.
+   pairs. The first mismatch ends the flip in both pairs and flushes both
+   planners, so one injection gives one report. A pulse in a cycle with
+   ``ls_inject_end`` high is lost.
 
 Reset
    As in the softmax pair: the shadow leaves reset ``RZF_LS_DELAY`` edges
@@ -162,6 +168,23 @@ recovery:
    the command that the fill table keeps for every entry. Once none is left
    and the last has been taken by its planner, the recovery ends.
 
+An ``ls_selftest`` pulse that the planner comparators accept (none in the
+140 cycles after the last one) starts a recovery of its own in the cycle of
+the pulse (``S``), with the steps above but without a report. Both
+comparators walk from ``S + 1`` to ``S + 139``, and there the read DMA acts on
+neither of them: a rise of their OR pulses ``ls_mismatch`` for the
+self-test and starts or joins nothing, and the flush of step 2 is held
+through ``S + 140`` at least. The planners are thus flushed through the whole walk,
+so no burst planned during it is issued, and the fills open in ``S``,
+bursts taken from the planners in ``S - 1`` and ``S`` included, are planned
+again after it. A healthy walk gives one report in ``S + 3``, and a walk
+that fails also one in ``S + 133``, while a job runs as well as while idle.
+A tracker parity error or split difference in the walk is a cause as usual.
+For example, a K/V tile half requested when the self-test reaches the read
+DMA is abandoned in ``S``, its issued bursts return and are dropped, and
+the tile is planned again from its K rows once the walk and those bursts
+are over.
+
 No fill is handed to the finisher from cycle ``M`` until the recovery ends.
 ``fill_done`` therefore comes only for a fill whose every burst was
 compared and whose every unit came from the last pass. A mismatch during
@@ -181,7 +204,8 @@ from unit 2 in ``FAULT_CAUSE``. A stuck planner fault that makes every
 attempt of a fill mismatch therefore ends after three attempts instead of
 replanning until the watchdog fires, even while the other stream completes
 fills in between. A recovery that finds no fill open (a mismatch while both
-planners are idle, or a self-test) counts for nothing. ``eng_clear`` empties
+planners are idle) counts for nothing, and the self-test walk's recovery
+counts for no fill, so it never brings a fill nearer to ``rd_rec_fatal``. ``eng_clear`` empties
 the table and with it every count.
 
 The recovery that pulses ``rd_rec_fatal`` runs as any other, but from the
@@ -201,7 +225,7 @@ queued burst from AR.
 The stop lasts until ``RZF_LS_DELAY + RZF_LS_CMP_LAT`` (4) cycles after
 ``eng_clear``, when the clear has reached the shadows and their comparison,
 since a shadow can be out of step when the clear comes. Until then a
-self-test finds both planner comparators silent.
+self-test starts no recovery and finds both planner comparators silent.
 
 For example, take a K/V tile half requested and a Q block waiting in its
 stream when a comparator flip arrives. The pair flushes both planners, the
@@ -349,9 +373,10 @@ oldest drain in its log, whether caused by its own comparator or by
 ``wr_redrain``, and clears the count when that drain is retired on
 ``wr_drain_taken``. The write DMA counts its own recoveries that start
 while it holds a beat of a drain and clears the count on ``wr_drain_taken``
-and on a flush. Neither counts a recovery caused only by its own
-comparator's self-test walk, which a job taken during the self-test can
-meet. A stuck address-generator fault therefore raises
+and on a flush. The read DMA's walk recovery counts for no fill (Recovery),
+and neither the write DMA nor the normalizer pair counts a recovery caused
+only by its own comparator's self-test walk, which a job taken during the
+self-test can meet. A stuck address-generator fault therefore raises
 ``wr_redrain_fatal`` on the third mismatch, several cycles before the
 normalizer pair's count of the same recoveries reaches three at its
 ``nw_drop``, so the cause in ``FAULT_CAUSE`` is class 10 from unit 3. All are
@@ -364,7 +389,7 @@ Verification
 
 ``rdma_fill`` runs the pair in every job of the read DMA's testbench and
 requires that ``ls_mismatch`` pulses exactly once per placed fault and never
-otherwise. Eleven jobs of two Q blocks and six K/V tiles (K rows apart, so a
+otherwise, and no ``rd_rec_fatal``. Eleven jobs of two Q blocks and six K/V tiles (K rows apart, so a
 K segment is 16 bursts) each take one fault: a comparator flip when 8 and
 when 40 K/V bursts have been issued, a shadow flip at the same points in a
 cycle in which the shadow holds a burst to issue, a comparator flip and a
@@ -373,7 +398,12 @@ K/V planner is in setup, a self-test in traffic, a shadow flip when 8 K/V
 bursts have been issued in a cycle in which the K/V shadow walks rows (and
 does not read ``halt``), a shadow flip while both planners are idle before
 the job's first fill, and a comparator flip on a burst that ends at a 4 KiB
-boundary inside a unit of ``d = 48`` rows. In every job each scratchpad
+boundary inside a unit of ``d = 48`` rows. Three more jobs take the
+self-test when 20 or 8 K/V bursts have been issued: with a shadow flip 20
+cycles after the pulse (two reports, the walk's and the flip's), with two
+comparator flips on the fill planned again after the walk (three reports
+and no ``rd_rec_fatal``), and with the K/V comparator's walk made to fail
+(two reports, one of them 133 to 139 cycles after the pulse). In every job each scratchpad
 write must match the testbench's image of its address, every fill must end
 with one ``fill_done`` and a complete image, and the DMA must return to
 idle. All but the setup case must plan at least one fill again. A self-test while idle must give one report and leave the

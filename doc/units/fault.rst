@@ -483,8 +483,18 @@ walk.
 
 The self-test does not stop the job queue from taking a descriptor while it
 runs. A job started in that window sees the mismatch of the unit under test
-masked for up to 139 cycles. The pairs that recover by themselves run their
-own recovery on the walk's mismatches, which while idle drops nothing.
+masked for up to 139 cycles, and every pair keeps the walk from acting on
+the job. The sequencer pair holds its fills and drains through the walk
+(Sequencer pair, Self-test). The read DMA abandons its open fills in ``S``
+and holds its planners flushed through the walk, then plans those fills
+again without counting the walk toward any fill's recovery limit. The write
+DMA and the normalizer pair run their own recovery on the walk's
+mismatches, which during a job drains again what was not compared, and
+count it toward no drain's limit of their own. The read DMA reports each
+rise of its comparators during the walk on ``ls_mismatch``, also while a
+recovery runs, so a planner comparator that fails its walk reports in
+``S + 133`` to ``S + 139`` and fails here even during a job, and one whose
+output is stuck gives no report in ``S + 1`` to ``S + 8`` and fails too.
 
 Injection
 ---------

@@ -471,7 +471,9 @@ port                    width dir    meaning
                                      the same fill open, after which the DMA
                                      stops until ``eng_clear`` (DMA pairs page)
 ``ls_mismatch``         1     out    pulse: a planner pair mismatched and a
-                                     recovery starts (bit ``RZF_LS_RDMA``)
+                                     recovery starts, or a rise of the
+                                     comparators during their walk
+                                     (bit ``RZF_LS_RDMA``)
 ``ls_selftest``         1     in     one-cycle pulse, force a mismatch in both
                                      planner comparators
 ``ls_inject_cmp``       1     in     one-cycle pulse, flip bit 0 of both

@@ -69,7 +69,8 @@ module rzf_rdma_plan_pair #(
     ls_mismatch,
     ls_selftest,
     ls_inject_cmp,
-    ls_inject_shadow
+    ls_inject_shadow,
+    ls_inject_end
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -154,6 +155,7 @@ module rzf_rdma_plan_pair #(
   input wire ls_selftest;
   input wire ls_inject_cmp;
   input wire ls_inject_shadow;
+  input wire ls_inject_end;
 
   // Main copy
   wire main_clear = eng_clear | ls_flush;
@@ -288,7 +290,8 @@ module rzf_rdma_plan_pair #(
 
       // Test inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
-      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | (|ls_out_stream[OUT_W-1-:2]);
+      wire ls_unused = ls_selftest | ls_inject_cmp | ls_inject_shadow | ls_inject_end |
+          (|ls_out_stream[OUT_W-1-:2]);
       /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_pair
@@ -399,9 +402,11 @@ module rzf_rdma_plan_pair #(
       } = ls_in_delayed;
 
       // Shadow injection. The planner reads halt only at a segment start and
-      // at a burst waiting to issue, so we hold the flip until the comparator
-      // has seen its effect or a clear reaches the shadow. A flip that meets
-      // no such point before the fill ends waits for the next fill.
+      // at a burst waiting to issue, so we hold the flip until the read DMA
+      // acts on a mismatch or an engine clear comes (ls_inject_end). A flip
+      // that meets no such point before the fill ends waits for the next
+      // fill. The self-test walk's mismatches and its flush do not end it,
+      // so a flip in the walk shows once the planners run again.
       reg  sh_inject_hold;
       wire sh_inject = ls_inject_shadow | sh_inject_hold;
       wire sh_halt = sh_halt_delayed ^ sh_inject;
@@ -410,7 +415,7 @@ module rzf_rdma_plan_pair #(
         if (!rst_n) begin
           sh_inject_hold <= 1'b0;
         end else begin
-          sh_inject_hold <= sh_inject & ~sh_clear & ~ls_mismatch;
+          sh_inject_hold <= sh_inject & ~ls_inject_end;
         end
       end
 

@@ -178,6 +178,8 @@ module rzf_rdma #(
   wire rec_flush;
   wire rec_replan;
   wire rec_start;
+  wire rec_count;
+  wire rec_real;
   wire rec_hold;
   wire rec_idle;
   wire rec_limit;
@@ -300,6 +302,24 @@ module rzf_rdma #(
       rec_stop <= 1'b0;
     end else if (rd_rec_fatal) begin
       rec_stop <= 1'b1;
+    end
+  end
+
+  // Self-test walk of the planner comparators, which ignore further pulses
+  // while it runs
+  localparam WALK_W = 8;
+  localparam [WALK_W-1:0] WALK_LAST = RZF_LS_ST_CYCLES - 1;
+  reg [WALK_W-1:0] walk_left;
+  wire walk_live = walk_left != {WALK_W{1'b0}};
+  wire walk_start = ls_selftest & ~walk_live & (RZF_HAS_SAFETY != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_left <= {WALK_W{1'b0}};
+    end else if (walk_start) begin
+      walk_left <= WALK_LAST;
+    end else if (walk_live) begin
+      walk_left <= walk_left - 1'b1;
     end
   end
 
@@ -455,7 +475,8 @@ module rzf_rdma #(
       .idle(issue_idle),
       .ls_selftest(ls_selftest),
       .ls_inject_cmp(ls_inject_cmp),
-      .ls_inject_shadow(ls_inject_shadow)
+      .ls_inject_shadow(ls_inject_shadow),
+      .ls_inject_end(eng_clear | rec_real)
   );
 
   rzf_rdma_rdata #(
@@ -751,6 +772,7 @@ module rzf_rdma #(
       .sum_refetch     (fin_refetch),
       .sum_fatal       (rd_sum_fatal),
       .abandon         (rec_start),
+      .abandon_count   (rec_count),
       .rec_limit       (rec_limit),
       .finish_hold     (rec_hold),
       .replan          (q_replan),
@@ -794,6 +816,8 @@ module rzf_rdma #(
       .eng_clear(eng_clear),
       .cmp_mismatch(cmp_mismatch & ~rec_stop),
       .par_err((unpack_par_err | sum_par_err | r_split_err) & ~rec_stop),
+      .walk_start(walk_start & ~rec_stop),
+      .walk_live(walk_live),
       .fill_limit(rec_limit),
       .fill_ids_busy(|(id_busy & ~id_desc)),
       .sum_idle(sum_idle),
@@ -802,6 +826,8 @@ module rzf_rdma #(
       .lost_q(lost_q),
       .sum_plan_valid(sum_plan_valid),
       .rec_start(rec_start),
+      .rec_count(rec_count),
+      .rec_real(rec_real),
       .rec_flush(rec_flush),
       .rec_replan(rec_replan),
       .rec_hold(rec_hold),

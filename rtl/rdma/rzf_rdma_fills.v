@@ -43,6 +43,7 @@ module rzf_rdma_fills (
     sum_refetch,
     sum_fatal,
     abandon,
+    abandon_count,
     rec_limit,
     finish_hold,
     replan,
@@ -132,6 +133,7 @@ module rzf_rdma_fills (
   input wire sum_refetch;
   output wire sum_fatal;
   input wire abandon;
+  input wire abandon_count;
   output wire rec_limit;
   input wire finish_hold;
   input wire replan;
@@ -341,7 +343,8 @@ module rzf_rdma_fills (
 
   // Recoveries that found a fill open, counted per fill from its take, so a
   // fill of the other stream that completes meanwhile clears nothing. A fill
-  // still waiting to be planned again counts as open.
+  // still waiting to be planned again counts as open. The self-test walk's
+  // recovery abandons fills but counts for none.
   always @(*) begin
     for (entry = 0; entry < FILLS; entry = entry + 1) begin
       rec_hit[entry]  = tbl_valid[entry] & ((tbl_started[entry] & ~tbl_finishing[entry]) | tbl_lost[entry]);
@@ -353,7 +356,7 @@ module rzf_rdma_fills (
     if (take) begin
       tbl_rec_tries[free_fill] <= 2'd0;
     end
-    if (abandon) begin
+    if (abandon_count) begin
       for (entry = 0; entry < FILLS; entry = entry + 1) begin
         if (rec_hit[entry] && !rec_last[entry]) begin
           tbl_rec_tries[entry] <= tbl_rec_tries[entry] + 2'd1;
@@ -362,7 +365,7 @@ module rzf_rdma_fills (
     end
   end
 
-  assign rec_limit = abandon & |(rec_hit & rec_last);
+  assign rec_limit = abandon_count & |(rec_hit & rec_last);
 
   // Entry contents, meaningful while the entry is valid
   always @(posedge clk) begin

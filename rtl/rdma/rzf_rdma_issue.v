@@ -83,7 +83,8 @@ module rzf_rdma_issue #(
     idle,
     ls_selftest,
     ls_inject_cmp,
-    ls_inject_shadow
+    ls_inject_shadow,
+    ls_inject_end
 );
   // Shared sizes and layouts, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -190,6 +191,7 @@ module rzf_rdma_issue #(
   input wire ls_selftest;
   input wire ls_inject_cmp;
   input wire ls_inject_shadow;
+  input wire ls_inject_end;
 
   // Job configuration, taken at job start
   reg [CFG_SETTLE-1:0] cfg_wait;
@@ -359,7 +361,8 @@ module rzf_rdma_issue #(
       .ls_mismatch         (kv_ls_mismatch),
       .ls_selftest         (ls_selftest),
       .ls_inject_cmp       (ls_inject_cmp),
-      .ls_inject_shadow    (ls_inject_shadow)
+      .ls_inject_shadow    (ls_inject_shadow),
+      .ls_inject_end       (ls_inject_end)
   );
 
   // Q stream
@@ -454,7 +457,8 @@ module rzf_rdma_issue #(
       .ls_mismatch         (q_ls_mismatch),
       .ls_selftest         (ls_selftest),
       .ls_inject_cmp       (ls_inject_cmp),
-      .ls_inject_shadow    (ls_inject_shadow)
+      .ls_inject_shadow    (ls_inject_shadow),
+      .ls_inject_end       (ls_inject_end)
   );
 
   assign kv_plan_ready = kv_plan_in_ready & ~rec_flush;

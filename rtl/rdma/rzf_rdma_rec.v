@@ -7,13 +7,17 @@
 // again, oldest first in each stream. No fill is handed to the finisher
 // meanwhile. A recovery that finds a fill open for the third time is
 // reported as fatal, so that a stuck fault cannot replan for ever; the fill
-// table keeps the count of each fill.
+// table keeps the count of each fill. The comparators' self-test walk starts
+// a recovery of its own at its pulse and holds it through the walk, so that
+// nothing planned is compared inside the walk. It counts for no fill.
 module rzf_rdma_rec (
     input  wire clk,
     input  wire rst_n,
     input  wire eng_clear,
     input  wire cmp_mismatch,
     input  wire par_err,
+    input  wire walk_start,
+    input  wire walk_live,
     input  wire fill_limit,
     input  wire fill_ids_busy,
     input  wire sum_idle,
@@ -22,6 +26,8 @@ module rzf_rdma_rec (
     input  wire lost_q,
     input  wire sum_plan_valid,
     output wire rec_start,
+    output wire rec_count,
+    output wire rec_real,
     output wire rec_flush,
     output wire rec_replan,
     output wire rec_hold,
@@ -45,17 +51,34 @@ module rzf_rdma_rec (
 
   reg [1:0] rec_state;
   reg [REC_QUIET_W-1:0] rec_quiet;
-  wire rec_cause = cmp_mismatch | par_err;
-  wire rec_drained = ~fill_ids_busy & sum_idle & fin_req_ready & (rec_quiet == REC_QUIET);
+  reg cmp_prev;
 
+  // Inside the walk the comparators show the walk, not the planners. We pass
+  // each rise of it on as a report for the self-test and act on none.
+  wire cmp_real = cmp_mismatch & ~walk_live;
+  wire walk_rise = cmp_mismatch & ~cmp_prev & walk_live;
+  wire rec_cause = rec_real | walk_start;
+  wire rec_drained = ~fill_ids_busy & sum_idle & fin_req_ready & (rec_quiet == REC_QUIET) &
+      ~walk_live;
+
+  assign rec_real = cmp_real | par_err;
   assign rec_start = rec_cause & (rec_state != REC_DRAIN);
+  assign rec_count = rec_real & (rec_state != REC_DRAIN);
   assign rec_flush = rec_cause | (rec_state == REC_DRAIN);
   assign rec_replan = rec_state == REC_REPLAN;
   assign rec_hold = rec_flush | rec_replan;
-  assign ls_mismatch = cmp_mismatch & (rec_state != REC_DRAIN);
+  assign ls_mismatch = (cmp_real & (rec_state != REC_DRAIN)) | walk_rise;
   assign rd_par_err = par_err & (rec_state != REC_DRAIN);
   assign rec_idle = rec_state == REC_IDLE;
-  assign rec_fatal = rec_start & fill_limit;
+  assign rec_fatal = rec_count & fill_limit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_prev <= 1'b0;
+    end else begin
+      cmp_prev <= cmp_mismatch;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

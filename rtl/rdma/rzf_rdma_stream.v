@@ -68,7 +68,8 @@ module rzf_rdma_stream #(
     ls_mismatch,
     ls_selftest,
     ls_inject_cmp,
-    ls_inject_shadow
+    ls_inject_shadow,
+    ls_inject_end
 );
   // Shared sizes, only part of them used here
   /* verilator lint_off UNUSEDPARAM */
@@ -150,6 +151,7 @@ module rzf_rdma_stream #(
   input wire ls_selftest;
   input wire ls_inject_cmp;
   input wire ls_inject_shadow;
+  input wire ls_inject_end;
 
   wire plan_br_valid;
   wire plan_br_ready;
@@ -243,7 +245,8 @@ module rzf_rdma_stream #(
       .ls_mismatch         (ls_mismatch),
       .ls_selftest         (ls_selftest),
       .ls_inject_cmp       (ls_inject_cmp),
-      .ls_inject_shadow    (ls_inject_shadow)
+      .ls_inject_shadow    (ls_inject_shadow),
+      .ls_inject_end       (ls_inject_end)
   );
 
   rzf_rdma_req #(

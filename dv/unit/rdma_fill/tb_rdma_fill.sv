@@ -1529,10 +1529,37 @@ module tb_rdma_fill #(
     ls_selftest = 0;
   endtask
 
-  task automatic pair_fault(string name, int kind, int at);
+  // A failing self-test walk of the K/V comparator: its failure flag held
+  // set
+  generate
+    if (HasSafety != 0) begin : g_walk_fail
+      task automatic set(bit fail);
+        if (fail) force u_dut.u_issue.u_kv_stream.u_plan.g_pair.u_cmp.st_fail = 1'b1;
+        else release u_dut.u_issue.u_kv_stream.u_plan.g_pair.u_cmp.st_fail;
+      endtask
+    end else begin : g_walk_fail
+      task automatic set(bit fail);
+      endtask
+    end
+  endgenerate
+
+  // The walk's report cycles of the K/V comparator for kind 11
+  int walk_report_at[$];
+  int walk_pulse_at = -1;
+  int cycle_now = 0;
+  always @(posedge clk) begin
+    cycle_now++;
+    if (rst_n && ls_selftest) walk_pulse_at = cycle_now;
+    if (rst_n && ls_mismatch && walk_pulse_at >= 0) walk_report_at.push_back(cycle_now - walk_pulse_at);
+  end
+
+  task automatic pair_fault(string name, int kind, int at, int reports = 1);
     int replans_before = replans;
     int reports_before = ls_reports;
     int done_before = fills_done;
+    int fatals_before = rec_fatals;
+    walk_pulse_at = -1;
+    walk_report_at.delete();
     start_job();
     ar_kv_seen = 0;
     ar_q_seen  = 0;
@@ -1582,15 +1609,53 @@ module tb_rdma_fill #(
         shadow_arm = 3;
         while (shadow_arm != 0) @(negedge clk);
       end
+      // A shadow flip in the walk: one report for the walk, one for the flip
+      9: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        pulse_selftest();
+        repeat (20) @(negedge clk);
+        pulse_shadow();
+      end
+      // A walk and two comparator flips on one fill, which must not be fatal
+      10: begin
+        int seen;
+        while (ar_kv_seen < at) @(negedge clk);
+        pulse_selftest();
+        repeat (150) @(negedge clk);
+        seen = ar_kv_seen;
+        while (ar_kv_seen < seen + 4) @(negedge clk);
+        pulse_cmp();
+        seen = ar_kv_seen;
+        while (ar_kv_seen < seen + 4) @(negedge clk);
+        pulse_cmp();
+      end
+      // A comparator that fails its walk, with bursts in flight, must report
+      // in the walk's report window
+      11: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        pulse_selftest();
+        g_walk_fail.set(1'b1);
+        repeat (140) @(negedge clk);
+        g_walk_fail.set(1'b0);
+      end
       default: begin
       end
     endcase
-    ls_expected++;
+    ls_expected += reports;
     end_job();
     count_ar = 0;
     checks++;
-    if (ls_reports != reports_before + 1)
-      fail($sformatf("%s: %0d reports, expected 1", name, ls_reports - reports_before));
+    if (ls_reports != reports_before + reports)
+      fail($sformatf("%s: %0d reports, expected %0d", name, ls_reports - reports_before, reports));
+    checks++;
+    if (rec_fatals != fatals_before) fail($sformatf("%s: recovery escalation", name));
+    if (kind == 11) begin
+      int in_window = 0;
+      foreach (walk_report_at[i]) if (walk_report_at[i] >= 133 && walk_report_at[i] <= 139) in_window++;
+      checks++;
+      if (in_window == 0)
+        fail($sformatf("%s: no report in the walk's report window, reports at %p", name, walk_report_at));
+    end
     checks++;
     if (kind != 4 && replans == replans_before)
       fail($sformatf("%s: no fill was planned again", name));
@@ -1631,6 +1696,9 @@ module tb_rdma_fill #(
     pair_fault("self-test in traffic", 5, 20);
     pair_fault("shadow, K/V shadow walking rows", 7, 8);
     pair_fault("shadow, planners idle before the job", 8, 0);
+    pair_fault("shadow, during the self-test walk", 9, 20, 2);
+    pair_fault("self-test walk and two comparator flips on one fill", 10, 8, 3);
+    pair_fault("self-test walk failing in traffic", 11, 20, 2);
 
     // Rows across 4 KiB boundaries inside a unit, so that chained bursts
     // are in flight
