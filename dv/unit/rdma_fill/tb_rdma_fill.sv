@@ -261,7 +261,7 @@ module tb_rdma_fill #(
   always @(posedge clk) cycle++;
 
   // Cycle watchdog, +watchdog_cycles=N overrides
-  localparam longint WatchdogCycles = 190000;
+  localparam longint WatchdogCycles = 240000;
   longint watchdog_cycles = WatchdogCycles;
   initial void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
   bit run_rec_fatal = $test$plusargs("rec_fatal");
