@@ -519,7 +519,9 @@ signal                  to     width meaning
 ``flt_replay``          replay 1     pulse: re-issue the uncommitted slices
 ``rp_done``             fault  1     pulse from the replay unit: every re-issued slice and
                                      tile command has been accepted
-``flt_fatal``           jobq   1     level: end the job with status FATAL, issue nothing
+``flt_fatal``           jobq,  1     level: end the job with status FATAL, issue nothing;
+                        wdma         the write DMA stays closed to the normalizer until
+                                     the engine reset
 ======================= ====== ===== =======================================================
 
 A rollback runs in this order:
@@ -656,7 +658,8 @@ FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of the first
 input that its unit page names. The softmax and a DMA pair's unit read
 their inputs only in some cycles, so there the flip is held until the
 shadow consumes it. The softmax shadow takes it with the next score row it
-accepts. The read DMA's planner shadows see ``halt`` inverted until their pair reports
+accepts, and the normalizer shadow with the next word of a drain's first
+pass that carries the flipped element. The read DMA's planner shadows see ``halt`` inverted until their pair reports
 or is flushed, and the write DMA's shadow sees ``nw_valid`` inverted in the
 first cycle in which it is ready. A shadow injection therefore always gives
 a mismatch, at the latest with the read DMA's next fill.
@@ -677,9 +680,12 @@ report (``RZF_LS_ST_CYCLES``, 140 cycles) are ignored. The fault manager
 passes a comparator when its unit reports a mismatch within eight cycles of
 the pulse and nothing in cycles 133 to 139, raises event class 8 for it and
 records it in ``SELFTEST``, and ends with ``SELFTEST_PASS`` when every built
-comparator passed and ``SELFTEST_FAIL`` otherwise. The walk's mismatches
-start the pair's own recovery, as any mismatch does, which while idle drops
-nothing. The sequencer pair has no recovery of its own and holds its fills
+comparator passed and ``SELFTEST_FAIL`` otherwise. In the write DMA and
+normalizer pairs the walk's mismatches start the pair's own recovery, as
+any mismatch does, which while idle drops nothing and during a job counts
+towards no limit. The read DMA starts one recovery at the pulse, which
+counts for no fill, and holds its planners flushed through the walk (DMA
+pairs, Recovery). The sequencer pair has no recovery of its own and holds its fills
 and drains through the walk instead, so that a job taken while the walk
 runs starts its fills after it (Sequencer pair, Self-test).
 

@@ -3033,8 +3033,9 @@ Routed units
 The table gives the last run of each unit that has been through the flow
 with the constraints above (``make pnr PNR_UNITS=<unit>``, three router
 threads, on a machine shared with simulation builds). The score PE, the
-output PE, the exp2 lane and both scratchpad banks ran on the RTL of
-``ef1783e`` and the fault manager on that of ``9ef7469``; ``git log`` of
+output PE, the exp2 lane, both scratchpad banks and the commit controller
+ran on the RTL of ``ef1783e`` and the fault manager on that of
+``FAULT_COMMIT``; ``git log`` of
 each unit's files shows whether a later change touches them. Every unit
 routed with no violation left by the detailed router and no negative slack
 at either corner. Cells include fill and tap cells, and the run time is the
@@ -3098,6 +3099,15 @@ flow's, summed over its steps.
      - +1,108.2
      - +15.7
      - 20
+   * - commit controller (``commit``)
+     - 71,715
+     - 90.7 x 90.5
+     - 0
+     - +385.9
+     - +61.2
+     - +907.8
+     - +37.6
+     - 45
    * - fault manager (``fault``)
      - 8,564
      - 30.1 x 30.0
