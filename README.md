@@ -199,6 +199,29 @@ target, or a weakness found by a test, a review or by reasoning.
   afterwards. The walk's added gate on the compare path has not been
   through synthesis. The planted comparator faults of `lockstep_planted`
   run in `make test-full`, outside CI.
+- A job can be taken while the self-test runs. The sequencer pair then
+  holds its fills and drains through each 140-cycle walk, so such a job
+  reads its first data about 300 cycles after the doorbell
+  (`selftest_job_at_*` pass). The fault manager masks a pair's mismatch
+  only in its comparator's walk window (`walk_seq_*` pass), so a real
+  mismatch of the softmax pair inside that window starts no rollback, so
+  a softmax upset in those cycles of a job taken during the self-test is
+  not recovered (found by reading the RTL, no test). The read DMA runs one uncounted recovery
+  for the walk and reports a failing walk even while it recovers
+  (`rdma_fill`); the write DMA's and the normalizer pair's own recoveries
+  during a job can still hide a failing walk's report in cycles 133 to 139
+  (found by reading the RTL, no test). `walk_rdma_cmp_twice_same_fill`
+  and `walk_wdma_cmp_twice_after_walk` pass on the earlier tree too: the
+  ports did not show whether a walk counted towards a fill's or drain's
+  limit, which the unit tests `rdma_fill` and `wdma_write` check.
+- A rollback that a failure starts in the one or two cycles between a bus
+  error and the rise of `job_abort` is counted in `FAULT_RECOVERED` and
+  then given up, so the aborted job's record can show one recovery that
+  was not made. A descriptor read that the job queue started in the cycle
+  of `eng_clear` would be dropped; whether the queue can do that has not
+  been checked. A normalizer-pair shadow injection gives no mismatch when
+  the flipped element of the drain's first word is zero or subnormal, or
+  its row is fully masked or NaN (Lockstep, normalizer pair).
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
