@@ -50,16 +50,16 @@ page per unit in `doc/units/`.
 | feature | state |
 | --- | --- |
 | AXI4-Lite register file, descriptor ring with prefetch, completion records, interrupt, counters | built, unit and top-level tests |
-| read DMA: 16 IDs, bursts merged across contiguous rows, 4 KiB rule, ragged tails, GQA packing, epochs checked at the scratchpad write | built, unit and top-level tests |
+| read DMA: 16 IDs, bursts merged across contiguous rows, 4 KiB rule, ragged tails, GQA packing, epochs checked at the scratchpad write, issue stopped in the cycle after an error response at the port | built, unit and top-level tests |
 | FP8 E4M3 input converter, per tensor, in the data branch and the tile-sum branch | built, unit and top-level tests |
-| write DMA: 8 outstanding, BF16 or FP32 rows, log-sum-exp, records after the last data response; a drain restarted after a pair mismatch skips the beats that closed bursts already hold, so each row is written once | built, unit and top-level tests |
+| write DMA: 8 outstanding, BF16 or FP32 rows, log-sum-exp, records after the last data response, no data of a job after its record (an aborted drain is flushed, and after a fatal end the write DMA stays closed until the engine reset); a drain restarted after a pair mismatch skips the beats that closed bursts already hold, so each row is written once | built, unit and top-level tests |
 | scratchpad: 40 ECC banks, interleaved SECDED(72,64), row-state register file, scrubber; Q read parity formed from the decoder's output in its own cycle | built, unit tests, SECDED proofs |
 | score array, softmax unit, output array, normalizer, bit-exact to the model; the normalizer checks each row's final O against C before it forms the output and drains again on a failure | built, unit and top-level tests (the drain check's top-level flip case not run) |
 | causal masks with tile skipping, key and query tails, grouped-query heads (G = 1, 2, 4, 8) | built, top-level tests |
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
 | score checksum columns and output checksum column with their row checks; an overflowed row sum compared as the largest finite value, and tiles whose tile sums flushed a non-zero result flagged and left unchecked | built, unit and top-level tests |
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill; each branch registers the R beats at the port and the two registers are compared every cycle | built, unit tests and top-level flip cases (the R split's flip cases not run) |
-| fault manager: rollback (hold, flush, replay), escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain (after which the read DMA stops until the engine reset), descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
+| fault manager: rollback (hold, flush, replay) given up when the job is aborted, so an aborted job always ends with its record, escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain (after which the read DMA stops until the engine reset), descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
 | delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream through release queues whose entries and control flops carry parity and whose offers are never withdrawn; a mismatch reloads both copies from a SECDED reload record written from the compared checkpoint and resumes at the oldest uncommitted slice, with a whole-job restart where the record cannot back a reload), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
