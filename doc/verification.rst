@@ -3035,7 +3035,7 @@ with the constraints above (``make pnr PNR_UNITS=<unit>``, three router
 threads, on a machine shared with simulation builds). The score PE, the
 output PE, the exp2 lane, both scratchpad banks and the commit controller
 ran on the RTL of ``ef1783e`` and the fault manager on that of
-``FAULT_COMMIT``; ``git log`` of
+``3c70fbe``; ``git log`` of
 each unit's files shows whether a later change touches them. Every unit
 routed with no violation left by the detailed router and no negative slack
 at either corner. Cells include fill and tap cells, and the run time is the
@@ -3109,14 +3109,14 @@ flow's, summed over its steps.
      - +37.6
      - 45
    * - fault manager (``fault``)
-     - 8,564
-     - 30.1 x 30.0
+     - 7,999
+     - 29.2 x 28.9
      - 0
-     - +407.8
-     - +20.3
-     - +986.3
+     - +443.7
+     - +16.5
+     - +1,003.0
      - +13.4
-     - 11
+     - 7
 
 The worst hold slack at the fast corner is 13 to 18 ps on the logic units,
 against 30 to 50 ps before the output ports carried their hold budget, so

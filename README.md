@@ -100,7 +100,7 @@ checksum columns, the output check and all five lockstep pairs.
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout, ASAP7, 480 MHz, output ports holding 104.2 ps for hold, each unit with the parameters of its instance in the default build: cells with fill and tap cells, router DRC violations, worst setup / hold slack at the slow (WC) and fast (BC) corners; score PE, output PE, exp2 lane and both scratchpad banks on the RTL of `ef1783e` | score PE 18,310, 0, +154.3 / +33.4 ps (WC), +871.9 / +15.4 ps (BC); output PE 24,770, 0, +128.1 / +52.3, +842.9 / +17.0; exp2 lane 25,594, 0, +188.1 / +40.8, +895.6 / +18.0; K, V or O bank 41,370, 0, +656.8 / +30.1, +1,188.0 / +39.4; Q bank (read parity) 42,724, 0, +501.2 / +6.0, +1,108.2 / +15.7 | routed, no DRC, no negative slack | `make pnr PNR_UNITS="score_pe out_pe exp2 spad_bank spad_qbank"` |
 | the same for the commit controller, RTL of `ef1783e` | 71,715, 0, +385.9 / +61.2 ps (WC), +907.8 / +37.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=commit` |
-| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`) | FAULT_LAYOUT | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
+| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`), RTL of `3c70fbe` | 7,999, 0, +443.7 / +16.5 ps (WC), +1,003.0 / +13.4 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
 | gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit, fault and seq on an earlier tree; jobq, regs, both PEs, the write DMA, the normalizer and the softmax on this one); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (the control units and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
