@@ -345,15 +345,15 @@ target, or a weakness found by a test, a review or by reasoning.
   for the same hold budget, but the clock skew between two units is not
   covered, because no run joins them. The score PE, the output PE, the
   exp2 lane, both kinds of scratchpad bank, the commit controller and the
-  fault manager are routed
-  with this budget and the parameters of the default build (Measured
-  results). `syn/pnr/units.txt` also lists the replay unit, the job queue, the register file and the FP8 converter whole, and the
-  write DMA, the normalizer and the softmax module by module; none of
-  these has been routed. The softmax, the normalizer's scale stage and its
-  output buffer cannot be reduced, because their lane and buffer counts
-  are localparams, and the write DMA's top and address pair, the
-  normalizer's top, state stage and buffer and the softmax's top lie in no
-  run.
+  fault manager are routed with this budget and the parameters of the
+  default build (Measured results). `syn/pnr/units.txt` also lists the
+  replay unit, the job queue, the register file and the FP8 converter
+  whole, and the write DMA, the normalizer and the softmax module by
+  module; none of these has been routed. The softmax, the normalizer's
+  scale stage and its output buffer cannot be reduced, because their lane
+  and buffer counts are localparams, and the write DMA's top and address
+  pair, the normalizer's top, state stage and buffer and the softmax's top
+  lie in no run.
 - Gate level: the top-level step (`make gate-top`) has been run for the
   commit, fault, seq, jobq and regs netlists and for the score array with
   one score PE netlist per PE, on the tree before the latest sequencer,
