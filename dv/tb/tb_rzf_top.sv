@@ -1655,7 +1655,7 @@ module tb_rzf_top #(
         while (!reload && !restart && cycle - start <= REL_RECOVERY_LIMIT) begin
           tick();
           reload  = u_dut.flt_reload;
-          restart = u_dut.u_fault.flt_restart;
+          restart = u_dut.flt_restart;
         end
         $display("TB REL_FLIP reload=%0d restart=%0d cycle=%0d", reload, restart, cycle);
         if (!reload && !restart)
