@@ -86,7 +86,7 @@ checksum columns, the output check and all five lockstep pairs.
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| tests of `make test-full` (every unit test, every top-level case on both builds, the model's tests) passing, and those listed as known failures; the CI set of `make test` on 8 cores | 504 passed, 0 failed, with 7 listed (`top_perf_ci_d64` and six `top_c3_*` cases); 335 passed, 0 failed in CI on the commit before the last CI change | all | `make test-full` (this tree's RTL and tests), `make test` (in `.ci/run`) |
+| tests of `make test` (the CI set: unit tests, the top-level cases marked for CI on both builds, the campaign's CI draw, the model's tests) passing, and those listed as known failures; `make test-full` (every test) | 368 passed, 0 failed, with `top_perf_ci_d64` listed, on `0a547aa` (`.ci/run`, 8 cores); `make test-full` has not been run on this tree (504 passed, 0 failed, 7 listed on `852b923`, before the error-path, self-test and counter changes and the 84 top-level cases added with them) | all | `make test` (in `.ci/run`), `make test-full` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
@@ -96,7 +96,7 @@ checksum columns, the output check and all five lockstep pairs.
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
-| line and branch coverage of `rtl/` over the unit tests and the default top-level build: the CI set, and every test | 99.8% of 7,026 line points and 99.6% of 2,152 branch points as Verilator counts them, both over the 53 unit tests and 80 top-level cases of the CI set (commit before the last CI change) and over 55 unit tests and 252 cases (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run`); `make test-full COVERAGE=1` then `make coverage` |
+| line and branch coverage of `rtl/` over the unit tests and the default top-level build: the CI set, and every test | 99.8% of 7,084 line points and 99.6% of 2,164 branch points as Verilator counts them over the 53 unit tests and 107 top-level cases of the CI set on `0a547aa` (`.ci/run`); 99.8% and 99.6% of 7,026 and 2,152 over every test on `852b923`, not run on this tree (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run`); `make test-full COVERAGE=1` then `make coverage` |
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout, ASAP7, 480 MHz, output ports holding 104.2 ps for hold, each unit with the parameters of its instance in the default build: cells with fill and tap cells, router DRC violations, worst setup / hold slack at the slow (WC) and fast (BC) corners; score PE, output PE, exp2 lane and both scratchpad banks on the RTL of `ef1783e` | score PE 18,310, 0, +154.3 / +33.4 ps (WC), +871.9 / +15.4 ps (BC); output PE 24,770, 0, +128.1 / +52.3, +842.9 / +17.0; exp2 lane 25,594, 0, +188.1 / +40.8, +895.6 / +18.0; K, V or O bank 41,370, 0, +656.8 / +30.1, +1,188.0 / +39.4; Q bank (read parity) 42,724, 0, +501.2 / +6.0, +1,108.2 / +15.7 | routed, no DRC, no negative slack | `make pnr PNR_UNITS="score_pe out_pe exp2 spad_bank spad_qbank"` |
 | the same for the commit controller, RTL of `ef1783e` | 71,715, 0, +385.9 / +61.2 ps (WC), +907.8 / +37.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=commit` |
