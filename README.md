@@ -202,7 +202,11 @@ target, or a weakness found by a test, a review or by reasoning.
 - A job can be taken while the self-test runs. The sequencer pair then
   holds its fills and drains through each 140-cycle walk, so such a job
   reads its first data about 300 cycles after the doorbell
-  (`selftest_job_at_*` pass). The fault manager masks a pair's mismatch
+  (`selftest_job_at_*` pass). Commits and slot releases still leave the
+  pair during a walk, when its comparator cannot judge them, so a
+  sequencer-pair upset in those cycles is caught only by the state
+  difference that remains after the window (found by reading the RTL, no
+  test). The fault manager masks a pair's mismatch
   only in its comparator's walk window (`walk_seq_*` pass), so a real
   mismatch of the softmax pair inside that window starts no rollback, so
   a softmax upset in those cycles of a job taken during the self-test is
