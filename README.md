@@ -358,7 +358,15 @@ target, or a weakness found by a test, a review or by reasoning.
   and buffer counts are localparams, and the write DMA's top and address
   pair, the normalizer's top, state stage and buffer and the softmax's top
   lie in no run.
-- Gate level: the top-level step (`make gate-top`) has been run for the
+- Gate level on `77538b5`: the fault manager's netlist in the top level
+  passes `d32`, `unc_o_w0`, `rdma_cmp_fatal_slow_tile`,
+  `selftest_job_at_13` and `abort_fatal_drain` (`make gate-top
+  GATE_UNIT=fault`); the write DMA's netlist passes synthesis, the
+  reset-from-X check and `d32` in the top level; the normalizer's netlist
+  passes synthesis and the reset-from-X check, but its top-level build was
+  killed for lack of memory while other builds ran, so it has not run in
+  the top level (`make gate GATE_UNITS="rzf_fault rzf_wdma rzf_norm"`).
+  Before this tree, the top-level step (`make gate-top`) had been run for the
   commit, fault, seq, jobq and regs netlists and for the score array with
   one score PE netlist per PE, on the tree before the latest sequencer,
   read DMA, release-queue and checksum changes, and for the output array
@@ -377,28 +385,14 @@ target, or a weakness found by a test, a review or by reasoning.
   and the unpacker, which `rzf_rdma_wr_chk` asserts in simulation. The
   `out_alpha` proofs black-box the array datapaths and assume that P rows
   arrive in order (Formal).
-- CI time on two cores misses its budget of 100 minutes, and neither
-  figure has been measured on this tree as it lands. On 8 cores `.ci/run`
-  on a clean clone (CI=true, empty HOME, nothing else running) took
-  2,135 s (35.6 minutes, 13,104 CPU seconds) on the commit before the last
-  CI change: tests 1,461 s, coverage 6 s and mutants 667 s, with lint
-  (465 s), elaboration (514 s) and the proofs (140 s) beside the tests.
-  That run failed on three mutant rows whose lines the sequencer pair's
-  change had moved; this tree renumbers them, moves twelve rows to shorter
-  tests that kill them, and leaves the d = 80, 96 and 112 throughput cases,
-  the listed failures and `lockstep_planted` to `make test-full`. On 2
-  cores (`taskset -c 0,1`, clean clone of this tree's RTL and tests, CI=true,
-  empty HOME, with `make test-full` and a layout on the other six cores)
-  the testbench builds were ready after 355 s (`lean`), 782 s (`full` with
-  coverage) and 888 s (campaign draw), lint ended after 1,500 s,
-  elaboration after 3,472 s and the proofs after 3,813 s, and after 68
-  minutes the test step had 116 of its 137 results, with coverage and the
-  mutant rows still to come; the run was ended there with the session, so
-  the two-core run has no total. From the CPU seconds it takes about 110
-  minutes. Elaboration is the largest single piece on two cores (Yosys's
-  `check` pass takes 353 of the 507 CPU seconds of the default build), then
-  the unit tests, the three testbench builds and the mutants
-  (Verification, Continuous integration).
+- CI time on two cores has not been shown within its budget of 100
+  minutes. On `0a547aa` with `taskset -c 0,1` (clean clone, CI=true, empty
+  HOME, with gate-level builds on the other six cores) lint ended after
+  676 s, elaboration after 2,181 s and the proofs after 2,327 s, and after
+  45 minutes the test step had printed 157 results; the run was ended
+  there with the session, so the two-core run has no total. On 8 cores the
+  same tree took 1,013 s (Build and test). Elaboration is the largest
+  single piece on two cores (Verification, Continuous integration).
 - Top-level cases listed in `dv/known_failures.txt` besides the
   throughput cases: `flip_seq_release_fill_ready` (above). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
@@ -457,14 +451,14 @@ set: the unit tests, the model's tests and the top-level cases marked
 `make test-full`, and the six option combinations of the top that no build
 ships are linted by `make lint-all`. Neither is part of CI.
 
-`.ci/run` took 35.6 minutes on 8 cores on the commit before the last CI
-change (budget 45 minutes) and had not ended after 68 minutes on 2 cores
-(`taskset -c 0,1`, budget 100 minutes, about 110 estimated), so the
-two-core budget is missed (Known issues). `make test-full COVERAGE=1` on
-this tree's RTL and tests passed: 504 passed, 0 failed, with `top_perf_ci_d64` and six
-`top_c3_*` cases listed as known failures, in 66.7 minutes on four cores
-(15,793 CPU seconds), and gave 99.8% of 7,026 line points and 99.6% of
-2,152 branch points.
+`.ci/run` took 1,013 s (16.9 minutes) on 8 cores on `0a547aa` (clean
+clone, CI=true, empty HOME, nothing else running; budget 45 minutes): the
+test step 612 s, coverage 4 s and mutants 397 s, with lint (258 s),
+elaboration (297 s) and the proofs (65 s) beside the tests. On 2 cores
+(`taskset -c 0,1`, budget 100 minutes) it had not ended after 45 minutes
+(Known issues). `make test-full` has not been run on this tree; on
+`852b923` it gave 504 passed, 0 failed, with 7 listed, in 66.7 minutes on
+four cores.
 
 | target | what it does |
 | --- | --- |
