@@ -12,8 +12,9 @@
 Lines are drawn with shuf from a fixed random source, by default one control
 line and one datapath line per unit, and each line's fault is picked from
 OPERATORS. A row is run by copying the tree, applying the fault and running
-the row's unit test from the copy. A failing test kills the mutant; a build error or a
-wall-clock time-out does not.
+the row's unit test from the copy, which is removed afterwards. A failing test kills
+the mutant; a build error, a wall-clock time-out or an error of the copy (a full disk, for
+example) does not, and counts as a failed row.
 """
 
 import argparse
@@ -234,7 +235,18 @@ def check(args):
 
 
 def run_one(row, work):
+    """Outcome of one row. The copy of the tree is removed once its result is read, so
+    that a run of the whole table holds at most one copy per job on the disk."""
     tree = work / f"mutant{row['id']}"
+    try:
+        return mutant_outcome(row, tree)
+    except OSError as error:
+        return f"error ({error.__class__.__name__}: {error})"
+    finally:
+        shutil.rmtree(tree, ignore_errors=True)
+
+
+def mutant_outcome(row, tree):
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
     target = tree / row["file"]
