@@ -138,6 +138,15 @@ over while ``job_abort`` held the write DMA closed), drops ``job_abort`` and
 offers the record. ``rd_err`` must not pulse for a descriptor fetch, whose
 error comes with ``dsc_rsp_err``.
 
+The fault manager must stop recovering in the cycle in which the abort is
+decided, not one cycle later, or it would count a rollback that the abort
+then gives up. ``job_abort_due`` is therefore ``job_abort`` ORed with the
+conditions that raise it in the next cycle: an error while the job collects
+(``RUN_ACTIVE``, or ``RUN_WAIT_WR`` once started) and the ``ENGINE_RESET``
+pulse. It is combinational from the error inputs and is taken from the first
+copy. The restart's own abort is left out, because the fault manager asks
+for it.
+
 Every way into ``RUN_DRAIN`` sets the status in the same cycle, so a job that
 is in ``RUN_DRAIN`` with status OK can only have got there through an upset
 of the controller. Its status is then set to ``FATAL``, so that the record
@@ -333,6 +342,8 @@ are these.
 ======================== ===== ===== ==============================================
 port                     dir   width meaning
 ======================== ===== ===== ==============================================
+``job_abort_due``        out   1     ``job_abort``, and the cycle before it rises for
+                                     an error or an engine reset, to the fault manager
 ``flt_fatal``            in    1     level, high while the engine is fatal, which
                                      ends the job and closes the queue
 ``flt_rollback``         in    1     pulse per recovery, counted in ``RECOVERIES``
@@ -399,7 +410,9 @@ descriptors, each rule alone and next to its passing neighbour plus random
 ones, with the status the reference model gives for each build.
 ``rzf_jobq_chk`` is bound to every instance. It also requires every
 ``flt_restart`` to be answered once by ``jq_restarted``, a ``job_start``
-during a restart to come with the answer, and ``eng_clear`` to come only
+during a restart to come with the answer, ``job_abort_due`` with every
+``job_abort`` and in the cycle before one that rises during a job (except
+after ``flt_restart``), and ``eng_clear`` to come only
 when the DMAs are idle and the sequencer is idle or stopped by a restart
 request or a fatal fault since the last clear. Its descriptor stability
 assertion is switched off while the decoder output is forced.

@@ -16,6 +16,7 @@ module rzf_jobq_chk (
     input logic job_active,
     input logic job_start,
     input logic job_abort,
+    input logic job_abort_due,
     input logic eng_clear,
     input logic seq_idle,
     input logic rd_idle,
@@ -93,6 +94,15 @@ module rzf_jobq_chk (
   ));
   a_abort_reason :
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> job_active || resetting || eng_clear);
+  // The fault manager sees an abort of a running job from the cycle that
+  // decides it; only the job queue's own restart and the reset of a job
+  // whose record is out rise without it
+  a_abort_due :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> job_abort_due);
+  a_abort_due_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_abort) && job_active |-> $past(
+      job_abort_due || flt_restart
+  ));
   a_clear_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> job_abort);
   // After a fatal fault or a restart request the sequencer keeps its slices
@@ -144,6 +154,7 @@ bind rzf_jobq rzf_jobq_chk u_rzf_jobq_chk (
     .job_active        (job_active),
     .job_start         (job_start),
     .job_abort         (job_abort),
+    .job_abort_due     (job_abort_due),
     .eng_clear         (eng_clear),
     .seq_idle          (seq_idle),
     .rd_idle           (rd_idle),

@@ -42,6 +42,7 @@ module rzf_jobq #(
     job_active,
     job_start,
     job_abort,
+    job_abort_due,
     eng_clear,
     seq_done,
     seq_idle,
@@ -134,6 +135,7 @@ module rzf_jobq #(
   output wire job_active;
   output wire job_start;
   output wire job_abort;
+  output wire job_abort_due;
   output wire eng_clear;
   input wire seq_done;
   input wire seq_idle;
@@ -257,6 +259,7 @@ module rzf_jobq #(
       .job_active        (job_active),
       .job_start         (job_start),
       .job_abort         (job_abort),
+      .job_abort_due     (job_abort_due),
       .eng_clear         (eng_clear),
       .seq_done          (seq_done),
       .seq_idle          (seq_idle),
@@ -319,6 +322,7 @@ module rzf_jobq #(
       wire shadow_job_active;
       wire shadow_job_start;
       wire shadow_job_abort;
+      wire shadow_job_abort_due;
       wire shadow_eng_clear;
       wire shadow_dsc_req_valid;
       wire [RZF_ADDR_W-1:0] shadow_dsc_req_addr;
@@ -364,6 +368,7 @@ module rzf_jobq #(
           .job_active        (shadow_job_active),
           .job_start         (shadow_job_start),
           .job_abort         (shadow_job_abort),
+          .job_abort_due     (shadow_job_abort_due),
           .eng_clear         (shadow_eng_clear),
           .seq_done          (seq_done),
           .seq_idle          (seq_idle),
@@ -447,7 +452,7 @@ module rzf_jobq #(
       assign jq_st_mismatch = ctl_mismatch & st_busy;
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire shadow_unused = (|shadow_jq_head) | (|shadow_jq_tail) | shadow_jq_busy | shadow_jq_halted | shadow_jq_resetting | shadow_jq_queue_empty | shadow_jq_doorbell_err | shadow_jq_done | (|shadow_jq_done_word0) | shadow_jq_done_irq | shadow_jq_done_bus_err | (|shadow_jq_done_err_addr) | shadow_jq_halt | shadow_jq_cleared | shadow_job_active | shadow_job_start | shadow_job_abort | shadow_eng_clear | shadow_dsc_req_valid | (|shadow_dsc_req_addr) | shadow_cpl_valid | (|shadow_cpl_addr) | (|shadow_cpl_data) | shadow_jq_restarted | shadow_take | shadow_run_loaded | shadow_fetch_busy;
+      wire shadow_unused = (|shadow_jq_head) | (|shadow_jq_tail) | shadow_jq_busy | shadow_jq_halted | shadow_jq_resetting | shadow_jq_queue_empty | shadow_jq_doorbell_err | shadow_jq_done | (|shadow_jq_done_word0) | shadow_jq_done_irq | shadow_jq_done_bus_err | (|shadow_jq_done_err_addr) | shadow_jq_halt | shadow_jq_cleared | shadow_job_active | shadow_job_start | shadow_job_abort | shadow_job_abort_due | shadow_eng_clear | shadow_dsc_req_valid | (|shadow_dsc_req_addr) | shadow_cpl_valid | (|shadow_cpl_addr) | (|shadow_cpl_data) | shadow_jq_restarted | shadow_take | shadow_run_loaded | shadow_fetch_busy;
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_single
       /* verilator lint_off UNUSEDSIGNAL */

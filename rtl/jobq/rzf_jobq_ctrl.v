@@ -34,6 +34,7 @@ module rzf_jobq_ctrl (
     job_active,
     job_start,
     job_abort,
+    job_abort_due,
     eng_clear,
     seq_done,
     seq_idle,
@@ -134,6 +135,7 @@ module rzf_jobq_ctrl (
   output wire job_active;
   output wire job_start;
   output wire job_abort;
+  output wire job_abort_due;
   output wire eng_clear;
   input wire seq_done;
   input wire seq_idle;
@@ -583,6 +585,8 @@ module rzf_jobq_ctrl (
   assign job_active = job_active_q;
   assign job_start = job_start_q;
   assign job_abort = job_abort_now;
+  // The abort as of the cycle that decides it, for the fault manager
+  assign job_abort_due = job_abort_now | (run_collect & err_any) | reg_eng_reset;
   assign eng_clear = eng_clear_q;
 
   assign cpl_valid = cpl_valid_q;

@@ -68,6 +68,7 @@ module tb_jobq_ring #(
   logic job_active;
   logic job_start;
   logic job_abort;
+  logic job_abort_due;
   logic eng_clear;
   logic seq_done = 1'b0;
   logic seq_idle = 1'b1;
@@ -143,6 +144,7 @@ module tb_jobq_ring #(
       .job_active          (job_active),
       .job_start           (job_start),
       .job_abort           (job_abort),
+      .job_abort_due       (job_abort_due),
       .eng_clear           (eng_clear),
       .seq_done            (seq_done),
       .seq_idle            (seq_idle),
@@ -537,6 +539,10 @@ module tb_jobq_ring #(
   bit par_err_allowed = 0;
   bit ctl_err_allowed = 0;
   int clears_while_busy = 0;
+  bit abort_due_seen = 0;
+  bit restart_seen = 0;
+  bit abort_seen = 0;
+  int abort_due_ahead = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -560,6 +566,17 @@ module tb_jobq_ring #(
       if (jq_ctl_err) begin
         flip_check(ctl_err_allowed, "jq_ctl_err without a flip in the controller");
       end
+
+      // A running job's abort is due in the cycle before it rises, except
+      // for the job queue's own restart
+      if (job_abort && !abort_seen && job_active && !ctl_err_allowed) begin
+        check(abort_due_seen || restart_seen, "job_abort rose without job_abort_due in the cycle before");
+        if (abort_due_seen) abort_due_ahead++;
+      end
+      check(!job_abort || job_abort_due, "job_abort without job_abort_due");
+      abort_due_seen = job_abort_due && !job_abort;
+      restart_seen = flt_restart;
+      abort_seen = job_abort;
 
       // The record beat
       if (cpl_valid && cpl_ready) begin
@@ -1480,6 +1497,7 @@ module tb_jobq_ring #(
     wait_quiet("after the control-state flips");
 
     cycles(5);
+    check(abort_due_ahead > 0, "no abort of a running job was seen due ahead of job_abort");
     if (errors == 0) $display("PASS tb_jobq_ring: %0d checks", checks);
     else $display("FAIL tb_jobq_ring: %0d of %0d checks failed", errors, checks);
     $finish;
