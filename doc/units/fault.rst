@@ -59,8 +59,8 @@ and counts as a further failure. A refetch that is still owed its
 ``seq_refetch_done`` when the sequence restarts is waited for before the next
 refetch or the replay, so a done is never matched to the wrong refetch.
 
-Rollbacks only start while ``job_active`` is high and ``job_abort`` is low.
-Outside a job the failure is recorded in ``FAULT_STATUS`` and nothing else
+Rollbacks only start while ``job_active`` is high and ``job_abort_due`` is
+low. Outside a job the failure is recorded in ``FAULT_STATUS`` and nothing else
 happens, and during an abort the unit holds the sequencer (Abort).
 ``eng_clear`` ends a rollback at once (hold and pending fall in the next
 cycle) and clears the escalation count and the buffers due for refetch,
@@ -191,7 +191,10 @@ Abort
 
 While the job queue aborts the job (``job_abort`` high with ``job_active``,
 for a bus error, an uncorrectable error, a descriptor ECC error or an
-engine reset), nothing is recovered. A rollback, reload or
+engine reset), nothing is recovered. The unit takes the abort from
+``job_abort_due``, which the job queue raises in the cycle in which it
+decides the abort (the cycle of the error or of the engine reset's start),
+one cycle before ``job_abort`` rises, and holds with it. A rollback, reload or
 restart request under way is given up in the next cycle, without a further
 flush, refetch, replay, reload or restart, and a failure reported during
 the abort starts none. In both cases the unit goes to ``S_ABORT`` in the
@@ -211,8 +214,14 @@ word only sets ``FAULT_STATUS.OUT_CHECKSUM``.
 
 A failure during an abort sets its ``FAULT_STATUS`` bit and sends no class 2
 to 5 event and no ``flt_rollback``, and it does not count towards
-escalation. A rollback that starts in the cycles between the error and the
-rise of ``job_abort`` is counted as usual and then given up.
+escalation. This includes a failure in the cycle of the error itself, so
+no recovery is counted that the abort then gives up. A failure reported
+before that cycle started its rollback, reload or restart before the abort
+was known, so it is counted and then given up. For example, with a read
+error on ``rd_err`` in cycle ``E`` and an output check failure in ``E``, the
+unit is in ``S_ABORT`` from ``E + 1`` and counts nothing; with the check
+failure in ``E - 1`` it counts one recovery (``flt_rollback`` in ``E``) and
+goes to ``S_ABORT`` in ``E + 1`` without a flush.
 
 Escalation
 ----------
@@ -540,6 +549,8 @@ port                     dir   width meaning
 ``job_active``           in    1     job queue: a job runs
 ``job_start``            in    1     job queue: first cycle of a job, also of a restarted one
 ``job_abort``            in    1     job queue: the job is being ended or restarted
+``job_abort_due``        in    1     job queue: ``job_abort``, and the cycle before it rises for an
+                                     error or an engine reset
 ``jq_busy``              in    1     job queue ``STATUS.BUSY``, the self-test waits for it to fall
 ``sa_chk_valid``,        in    1, 1  score array check report
 ``sa_chk_fail``
@@ -712,6 +723,12 @@ cycle and a restart before ``flt_restart``, and take a restart answered
 during an abort, each held until ``eng_clear`` with nothing more counted,
 then send a failure of every source during an abort (status bits only, no
 event, no count) and check that an abort without a failure holds nothing.
+In the cycle in which ``job_abort_due`` rises ahead of ``job_abort`` they
+send an output check failure (held from the next cycle, no rollback, no
+count, no class 3 event, ``OUT_CHECKSUM`` set), a sequencer-pair mismatch
+(no restart, no count, no class 4 event) and a write-DMA mismatch (no count,
+no event), and a score failure one cycle earlier, which is counted and then
+given up without a flush.
 The fatal tests send three write-DMA and three read-DMA mismatches, the
 third with its fatal input (events 4, 4, 15 and two counts, nothing for a
 later mismatch or drain check), three tile-sum refetches, the third with

@@ -9,9 +9,9 @@
 // whatever their source, escalate from a re-run to a refetch of the oldest
 // slot and then to fatal; the watchdog and the fatal inputs are fatal at
 // once. The DMA and normalizer pairs recover by themselves, so their
-// mismatches are only reported and counted. While the job queue aborts the
-// job nothing is recovered: a rollback or reload under way is given up and
-// the hold stays until eng_clear.
+// mismatches are only reported and counted. From the cycle in which the job
+// queue decides an abort nothing is recovered: a rollback or reload under way
+// is given up and the hold stays until eng_clear.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
     parameter [4:0] LS_BUILT = 5'b11000
@@ -22,6 +22,7 @@ module rzf_fault #(
     job_active,
     job_start,
     job_abort,
+    job_abort_due,
     jq_busy,
     sa_chk_valid,
     sa_chk_fail,
@@ -184,6 +185,7 @@ module rzf_fault #(
   input wire job_active;
   input wire job_start;
   input wire job_abort;
+  input wire job_abort_due;
   input wire jq_busy;
   input wire sa_chk_valid;
   input wire sa_chk_fail;
@@ -349,7 +351,7 @@ module rzf_fault #(
   wire pending_orphan = (flt_pending_a | flt_pending_b) & flt_state[S_IDLE];
 
   wire fail_report = fail_score | fail_out | fail_lockstep | fail_deadline | fail_double;
-  wire recoverable = job_active & ~flt_fatal_q & ~eng_clear & ~job_abort;
+  wire recoverable = job_active & ~flt_fatal_q & ~eng_clear & ~job_abort_due;
   wire fail_taken = recoverable & (fail_report | pending_orphan);
 
   // A restart, once asked for, runs to jq_restarted; the job queue's own
@@ -368,10 +370,12 @@ module rzf_fault #(
   // An abort gives up the rollback, reload or restart request under way, and
   // a failure during it starts none. Their slices never commit, so the hold
   // stays until eng_clear and the job queue, which takes the hold for an
-  // idle sequencer, waits for the AXI side alone. The job queue's own restart
-  // raises job_abort only after flt_restart, and a restart it answers at once
-  // during an abort ends here too.
-  wire abort_stop = job_abort & job_active & ~eng_clear &
+  // idle sequencer, waits for the AXI side alone. We take the abort from
+  // job_abort_due, one cycle ahead of job_abort, so that a failure in the
+  // cycle of the job's error is not counted as a recovery and then given up.
+  // The job queue's own restart raises job_abort only after flt_restart, and
+  // a restart it answers at once during an abort ends here too.
+  wire abort_stop = job_abort_due & job_active & ~eng_clear &
       (~flt_state[S_IDLE] | fail_report | pending_orphan | fail_seq);
   wire abort_answered = job_abort & job_active & ~eng_clear;
 

@@ -279,6 +279,7 @@ module rzf_top #(
   wire job_active;
   wire job_start;
   wire job_abort;
+  wire job_abort_due;
   wire eng_clear;
   wire seq_done;
   wire seq_idle;
@@ -659,6 +660,7 @@ module rzf_top #(
       .job_active          (job_active),
       .job_start           (job_start),
       .job_abort           (job_abort),
+      .job_abort_due       (job_abort_due),
       .eng_clear           (eng_clear),
       .seq_done            (seq_done),
       .seq_idle            (jq_seq_idle),
@@ -1308,6 +1310,7 @@ module rzf_top #(
       .job_active        (job_active),
       .job_start         (job_start),
       .job_abort         (job_abort),
+      .job_abort_due     (job_abort_due),
       .jq_busy           (jq_busy),
       .sa_chk_valid      (sa_chk_valid),
       .sa_chk_fail       (sa_chk_fail),

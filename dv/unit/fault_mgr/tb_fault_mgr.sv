@@ -41,6 +41,9 @@ module tb_fault_mgr #(
 
   // Inputs
   logic eng_clear = 0, job_active = 0, job_start = 0, job_abort = 0, jq_busy = 0;
+  // The job queue decides an abort one cycle before job_abort rises
+  logic abort_decided = 0;
+  wire job_abort_due = job_abort | abort_decided;
   logic sa_chk_valid = 0, sa_chk_fail = 0, oa_done = 0, oa_done_fail = 0;
   logic [4:0] ls_mismatch = 0;
   logic cmt_timeout = 0, cmt_valid = 0, cmt_slot_release = 0, cmt_head_valid = 0;
@@ -100,6 +103,7 @@ module tb_fault_mgr #(
       .job_active        (job_active),
       .job_start         (job_start),
       .job_abort         (job_abort),
+      .job_abort_due     (job_abort_due),
       .jq_busy           (jq_busy),
       .sa_chk_valid      (sa_chk_valid),
       .sa_chk_fail       (sa_chk_fail),
@@ -508,6 +512,7 @@ module tb_fault_mgr #(
     eng_clear = 0;
     job_start = 0;
     job_abort = 0;
+    abort_decided = 0;
     jq_restarted = 0;
     auto_restart = 1;
     auto_refetch = 1;
@@ -1918,6 +1923,60 @@ module tb_fault_mgr #(
               status_at[FS_DEADLINE].size() == 1 && status_at[FS_LOCKSTEP].size() == 5 &&
               status_at[FS_UNCORRECTABLE].size() == 1, "status bits set");
     check(!flt_fatal, "not fatal");
+    end_abort();
+
+    // A failure in the cycle in which the job queue decides the abort, the
+    // cycle before job_abort rises, starts nothing and counts nothing
+    begin_test("output failure as the abort is decided");
+    abort_decided = 1;
+    fail(E_OUT, t0);
+    abort_decided = 0;
+    job_abort = 1;
+    step(40);
+    check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "held from the cycle after");
+    check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
+             "no rollback");
+    check_eq(rollback_at.size(), 0, "no recovery counted");
+    check_eq(count_of(event_class, FC_OUT), 0, "no class 3 event");
+    check_eq(status_at[FS_OUT].size(), 1, "OUT_CHECKSUM set");
+    check(flt_hold && flt_err_pending, "held until eng_clear");
+    end_abort();
+
+    begin_test("sequencer-pair mismatch as the abort is decided");
+    abort_decided = 1;
+    fail(E_LOCKSTEP, t0, PAIR_SEQ);
+    abort_decided = 0;
+    job_abort = 1;
+    step(40);
+    check_eq(flush_at.size() + restart_at.size() + reload_at.size(), 0, "no restart or reload");
+    check_eq(rollback_at.size(), 0, "no recovery counted");
+    check_eq(count_of(event_class, FC_LOCKSTEP), 0, "no class 4 event");
+    check(flt_hold && flt_err_pending, "held until eng_clear");
+    end_abort();
+
+    begin_test("write-DMA mismatch as the abort is decided");
+    abort_decided = 1;
+    fail(E_LOCKSTEP, t0, PAIR_WDMA);
+    abort_decided = 0;
+    job_abort = 1;
+    step(20);
+    check_eq(rollback_at.size(), 0, "no recovery counted");
+    check_eq(event_class.size(), 0, "no event");
+    check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+    end_abort();
+
+    // A rollback taken in the cycle before the decision is given up in the
+    // decision's cycle, without a flush
+    begin_test("abort decided in the hold cycle");
+    fail(E_SCORE, t0);
+    abort_decided = 1;
+    step();
+    abort_decided = 0;
+    job_abort = 1;
+    step(40);
+    check_eq(rollback_at.size(), 1, "counted when it started");
+    check_eq(flush_at.size(), 0, "no flush");
+    check(flt_hold && flt_err_pending, "held until eng_clear");
     end_abort();
 
     // An abort with no failure leaves the sequencer alone
