@@ -682,12 +682,21 @@ the pulse and nothing in cycles 133 to 139, raises event class 8 for it and
 records it in ``SELFTEST``, and ends with ``SELFTEST_PASS`` when every built
 comparator passed and ``SELFTEST_FAIL`` otherwise. In the write DMA and
 normalizer pairs the walk's mismatches start the pair's own recovery, as
-any mismatch does, which while idle drops nothing and during a job counts
-towards no limit. The read DMA starts one recovery at the pulse, which
-counts for no fill, and holds its planners flushed through the walk (DMA
-pairs, Recovery). The sequencer pair has no recovery of its own and holds its fills
-and drains through the walk instead, so that a job taken while the walk
-runs starts its fills after it (Sequencer pair, Self-test).
+any mismatch does, which drops nothing and counts towards no limit. The
+read DMA starts one recovery at the pulse, which counts for no fill, and
+holds its planners flushed through the walk (DMA pairs, Recovery). In the
+sequencer pair the walk's mismatches fail only their own cycles and block
+nothing after them (Sequencer pair, Self-test).
+
+The self-test does not stop the job queue from taking a descriptor, but from
+the cycle the self-test starts to the cycle of its done the fault manager
+holds the sequencer's fills and drains (``flt_fill_hold``). A job taken
+meanwhile starts its fills and drains when the self-test ends, so no work of
+a job passes a comparator during any walk, and a real fault in the job is
+recovered as at any other time. The drains are held as well because a block
+without key tiles drains without a fill. The read DMA, the arrays, the
+softmax and the normalizer act only on fills, slices and drains, and a
+completion record leaves the write DMA outside its compared stream.
 
 Operand and configuration parity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

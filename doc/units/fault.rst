@@ -90,8 +90,8 @@ cycle                       event
 ``W + 1`` to ``W + 16``     settle, ``RZF_FLUSH_SETTLE`` (16) cycles
 ``P``                       the first cycle from ``W + 17`` on with ``seq_fill_idle``:
                             ``flt_reload`` pulses
-``P + 1`` to ``P + 4``      ``flt_fill_hold`` is low, the shadow is reloaded and
-                            compared again
+``P + 1`` to ``P + 4``      ``flt_fill_hold`` is low (outside a self-test), the
+                            shadow is reloaded and compared again
 ``P + 5``                   ``flt_hold`` and ``flt_err_pending`` fall
 =========================== =============================================================
 
@@ -491,19 +491,17 @@ but a comparator whose output is stuck low is hidden by the other one's
 walk.
 
 The self-test does not stop the job queue from taking a descriptor while it
-runs. A job started in that window sees the mismatch of the unit under test
-masked for up to 139 cycles, and every pair keeps the walk from acting on
-the job. The sequencer pair holds its fills and drains through the walk
-(Sequencer pair, Self-test). The read DMA abandons its open fills in ``S``
-and holds its planners flushed through the walk, then plans those fills
-again without counting the walk toward any fill's recovery limit. The write
-DMA and the normalizer pair run their own recovery on the walk's
-mismatches, which during a job drains again what was not compared, and
-count it toward no drain's limit of their own. The read DMA reports each
-rise of its comparators during the walk on ``ls_mismatch``, also while a
-recovery runs, so a planner comparator that fails its walk reports in
-``S + 133`` to ``S + 139`` and fails here even during a job, and one whose
-output is stuck gives no report in ``S + 1`` to ``S + 8`` and fails too.
+runs, but ``flt_fill_hold`` is high from the cycle after the one in which
+``jq_busy`` is seen low up to the cycle of ``flt_selftest_done``, so the
+sequencer pair starts no fill and no drain of a job taken meanwhile until
+the self-test has ended (Architecture, Lockstep pairs). That is 451 cycles
+with ``LS_BUILT = 5'b11000`` and 895 with all five pairs, less than one
+1,024-cycle unit of the watchdog, which a job taken meanwhile starts with
+the AXI activity of its descriptor fetch. The read DMA reports each rise of
+its comparators during the walk on ``ls_mismatch``, also while a recovery
+runs, so a planner comparator that fails its walk reports in ``S + 133`` to
+``S + 139`` and fails here, and one whose output is stuck gives no report in
+``S + 1`` to ``S + 8`` and fails too.
 
 Injection
 ---------
@@ -599,7 +597,9 @@ port                     dir   width meaning
                                      uncommitted slot
 ``flt_reload_drop_q``    out   2     with ``flt_reload``: Q buffers to abandon
 ``flt_reload_drop_kv``   out   4     with ``flt_reload``: K/V slots to abandon
-``flt_fill_hold``        out   1     level, ``t + 1`` to ``P``: no new fill request
+``flt_fill_hold``        out   1     level: no new fill request, ``t + 1`` to ``P`` of a reload
+                                     or restart, and through the self-test, when the sequencer
+                                     pair holds its drains with it
 ``seq_rld_ok``           in    1     the sequencer pair's record can back a reload
 ``seq_fill_idle``        in    1     no fill request is on offer
 ``jq_restarted``         in    1     pulse from the job queue: the job runs again
@@ -691,8 +691,9 @@ refusal with a softmax-pair mismatch in one cycle (unit 4), a failure during the
 during the wait for ``rp_done``, two reports a cycle apart, ``eng_clear`` in
 a rollback, reset in mid-rollback and in fatal, the event order with every
 source in one cycle and with later arrivals, ECC logging and the refetch
-target of Q and K/V double errors, the self-test of both built pairs passing,
-failing with a pair that never fires and with a mismatch at nine cycles,
+target of Q and K/V double errors, the self-test of both built pairs passing
+(no fill hold while the queue is busy, ``flt_fill_hold`` from the cycle after
+the queue is seen idle through the cycle of the done), failing with a pair that never fires and with a mismatch at nine cycles,
 normalizer mismatches (one count, event and status each, no hold, no
 escalation after five of them, one in the cycle of a rollback start counted a
 cycle later, one during a rollback that leaves its timing alone, none
@@ -742,7 +743,7 @@ also checks that ``eng_clear`` ends the fatal state and that the next failure
 is a first failure again.
 ``fault_mgr_nosafety`` checks that every output rests with
 ``RZF_HAS_SAFETY = 0``, and ``fault_mgr_pairs`` runs the self-test with all
-five pairs built (twelve cycles per pair, one silent pair, and a mismatch of
+five pairs built (the fill hold through the cycle of the done, one silent pair, and a mismatch of
 another pair during a visit, the sequencer pair, that still restarts the
 job). It also checks the end of the mask during a job: a sequencer-pair
 mismatch in ``S + 140`` restarts the job at once, a level from ``S + 138``

@@ -8,8 +8,8 @@ controller's ``cmt_*`` outputs drive the sequencer, and the sequencer's
 ``drn_valid``, ``drn_bank`` and ``drn_block_last`` drive the commit
 controller's drain queue. Each copy's ``err_pending`` also drives its
 sequencer's ``drn_hold``, so no drain starts while an error is pending, and
-both holds of the sequencer are also raised during the comparator's
-self-test (see Self-test). The
+``flt_fill_hold`` drives both holds of each sequencer, so no fill or drain
+starts during the self-test (see Self-test). The
 main copy drives the outputs of the pair. The compared commits and releases
 are taken from its delayed outputs after the comparison, and its fill
 requests and drain commands pass through two release queues
@@ -81,7 +81,7 @@ port                     dir   width meaning
 ``flt_reload_drop_q``    in    2     with ``flt_reload``: Q buffers to abandon
 ``flt_reload_drop_kv``   in    4     with ``flt_reload``: K/V slots to abandon
 ``flt_fill_hold``        in    1     level: the fill cursors of both copies ask for
-                                     nothing
+                                     nothing and no drain starts
 ``seq_rld_ok``           out   1     the record can back a reload
 ``seq_fill_idle``        out   1     the fill release queue is empty
 ======================== ===== ===== ==================================================
@@ -109,7 +109,7 @@ queue's ready, ``cfg_deadline_margin``, ``err_pending``, the commit
 controller's ``slc_*`` inputs, ``oa_done`` with tag and fail,
 ``sa_chk_valid`` with tag and fail, ``flt_flush``, ``wr_drain_done``,
 ``rec_flip``, ``rec_rd_idx``, the main copy's fill hold and drain hold
-(``flt_fill_hold`` and ``err_pending``, each ORed with the self-test hold),
+(``flt_fill_hold``, and ``err_pending`` ORed with ``flt_fill_hold``),
 and the reload pulse with the record's checkpoint as the pair hands it to
 the main copy. The two
 readies are the ones the main copy sees, which come from the release queues
@@ -182,29 +182,31 @@ Self-test
 
 The walk of the comparator's self-test (Lockstep pairs, Self-test) puts a
 difference on the comparator in most of its cycles, and a real difference
-in those cycles cannot be told from it. The fault manager starts the walk
-while the queue is idle, but the queue may take a descriptor while it runs,
-and the job must then run normally. The pair therefore counts the
-comparator's window itself: it opens with an ``ls_selftest`` pulse that
-finds it closed and stays open for ``RZF_LS_ST_CYCLES`` (140) cycles after
-the pulse, as the comparator ignores pulses during its walk and report.
-From the pulse to the end of the window both copies see their fill hold and
-drain hold raised (through the input delay line, so the shadow sees them two
-cycles later like every input), so neither copy makes a fill or drain whose
-comparison could fall inside the window. A job started meanwhile plans its
-blocks and asks for its first fill in the cycle after the window closes.
-Without fills no slice is issued and nothing is committed, so no action of
-the job is compared inside the window.
+in those cycles cannot be told from it. The pair counts the comparator's
+window itself: it opens with an ``ls_selftest`` pulse that finds it closed
+and stays open for ``RZF_LS_ST_CYCLES`` (140) cycles after the pulse, as the
+comparator ignores pulses during its walk and report. A mismatch inside the
+window still fails the comparison of its own cycle, so the record is not
+written and nothing leaves in that cycle, but it does not set the blocking
+flop and does not mark the fills unsafe for a reload. A parity error of a
+release queue counts as usual.
 
-A mismatch inside the window still fails the comparison of its own cycle,
-so the record is not written and nothing leaves in that cycle, but it does
-not set the blocking flop and does not mark the fills unsafe for a reload.
-A parity error of a release queue counts as usual. A real fault of the
-copies during the window shows after it, because the whole state of each
-copy (the checkpoint) is compared in every cycle. For example, with the
-pulse in cycle ``S`` and a doorbell a few cycles later, the job starts
-during the walk, the main copy asks for its first fill in ``S + 141`` and
-the fill leaves the pair in ``S + 145``.
+The queue may take a descriptor while the self-test runs, and the job must
+then run normally. The fault manager raises ``flt_fill_hold`` from the start
+of the self-test to its end, which covers the window, and the pair holds the
+drains of both copies with it as well as the fills (through the input delay
+line, so the shadow sees the holds two cycles later like every input). A
+block without key tiles drains without a fill, so the fill hold alone would
+let its drains through. Outside the self-test ``flt_fill_hold`` is high only
+while ``err_pending`` already holds the drains, so this changes nothing in a
+reload or a restart. A job started during the self-test plans its blocks and
+asks for its first fill and its first drain once the hold has fallen. Without fills no slice is issued and nothing is committed, so no
+action of the job is compared inside the window. A real fault of the copies
+during the window shows after it, because the whole state of each copy (the
+checkpoint) is compared in every cycle. For example, with a doorbell during
+the self-test and ``flt_fill_hold`` low again from cycle ``H`` on, the main
+copy asks for its first fill in ``H + 1`` and the fill leaves the pair in
+``H + 5``.
 
 Reload record
 -------------
@@ -624,11 +626,15 @@ that command. Each comparator flip must give exactly one cycle of
 ``ls_mismatch`` no earlier than that. No job with a fault may pass
 ``seq_done``. A shadow flip, a comparator flip and a self-test while idle
 follow. Three jobs then start 0, 13 and 30 cycles after a self-test pulse,
-with the plain copies' fill and drain holds raised through a 140-cycle
-window of the testbench's own. Each must run to ``seq_done`` like the plain
-copy, with exactly the walk's 74 cycles of ``ls_mismatch``, and its first
-fill must leave the pair no earlier than 144 cycles after the pulse. A last
-job with refetches must run without a mismatch after all these clears.
+with ``flt_fill_hold`` and the plain copies' fill and drain holds raised
+through a 140-cycle window of the testbench's own, as the fault manager
+holds the fills through the self-test. Each must run to ``seq_done`` like
+the plain copy, with exactly the walk's 74 cycles of ``ls_mismatch``, and its
+first fill and first drain must leave the pair no earlier than 144 cycles
+after the pulse. A job with refetches must then run without a mismatch after
+all these clears, and a last causal job with ``L_q = 256``, ``L_k = 64`` and
+offset -128, whose first block has no key tiles and drains at once, is
+started in the cycle after a self-test pulse with the same checks.
 
 ``seq_reload`` runs each of its jobs twice on the pair, once without a fault
 and once with a shadow or comparator flip that a stand-in of the fault

@@ -11,7 +11,8 @@
 // once. The DMA and normalizer pairs recover by themselves, so their
 // mismatches are only reported and counted. From the cycle in which the job
 // queue decides an abort nothing is recovered: a rollback or reload under way
-// is given up and the hold stays until eng_clear.
+// is given up and the hold stays until eng_clear. The self-test holds the
+// sequencer's fills from its start to its end.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
     parameter [4:0] LS_BUILT = 5'b11000
@@ -322,6 +323,7 @@ module rzf_fault #(
   reg wd_fire_q;
 
   wire [PAIR_W-1:0] st_mask;
+  wire st_active;
   wire st_fired;
   wire st_pass;
   wire st_fail;
@@ -814,6 +816,7 @@ module rzf_fault #(
       .ls_selftest     (ls_selftest),
       .jq_selftest     (jq_st_pulse),
       .st_mask         (st_mask),
+      .st_active       (st_active),
       .st_fired        (st_fired),
       .st_pass         (st_pass),
       .st_fail         (st_fail),
@@ -867,7 +870,10 @@ module rzf_fault #(
   assign flt_reload_drop_head = SAFETY_ON & flt_rld_drop_head;
   assign flt_reload_drop_q = SAFETY_ON ? flt_q_due : {RZF_Q_BUFS{1'b0}};
   assign flt_reload_drop_kv = SAFETY_ON ? flt_kv_due : {RZF_KV_SLOTS{1'b0}};
-  assign flt_fill_hold = SAFETY_ON & flt_restart_due & ~flt_state[S_RLD_WAIT];
+  // The self-test starts only while the queue is idle, so holding the fills
+  // through it, and in the sequencer pair the drains with them, keeps the
+  // work of every job off the comparators while any of them walks.
+  assign flt_fill_hold = SAFETY_ON & ((flt_restart_due & ~flt_state[S_RLD_WAIT]) | st_active);
   assign flt_fatal = SAFETY_ON & flt_fatal_q;
   assign flt_rollback = SAFETY_ON & flt_rollback_q;
   assign flt_corrected = SAFETY_ON & flt_corrected_q;

@@ -19,6 +19,7 @@ module rzf_fault_selftest #(
     ls_selftest,
     jq_selftest,
     st_mask,
+    st_active,
     st_fired,
     st_pass,
     st_fail,
@@ -54,6 +55,7 @@ module rzf_fault_selftest #(
   output wire [PAIR_W-1:0] ls_selftest;
   output wire jq_selftest;
   output reg [PAIR_W-1:0] st_mask;
+  output wire st_active;
   output reg st_fired;
   output reg st_pass;
   output reg st_fail;
@@ -155,6 +157,7 @@ module rzf_fault_selftest #(
     end
   end
 
+  assign st_active = st_state != ST_IDLE;
   assign ls_selftest = st_pulse ? st_unit_onehot[PAIR_W-1:0] : {PAIR_W{1'b0}};
   assign jq_selftest = st_pulse & st_unit_onehot[UNITS-1];
 

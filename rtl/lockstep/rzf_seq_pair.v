@@ -7,7 +7,7 @@
 // completes and no consumer outside the pair acts on a command that failed
 // its comparison. The reload record keeps the newest compared checkpoint,
 // and after a mismatch both copies are reloaded from it, the shadow two
-// cycles after the main one. While the comparator runs its self-test walk,
+// cycles after the main one. While the fault manager runs the self-test,
 // both copies hold their fills and drains.
 module rzf_seq_pair #(
     parameter RZF_HAS_SAFETY = 1
@@ -531,12 +531,13 @@ module rzf_seq_pair #(
       localparam CKP_LSB = ACT_LSB + ACT_W + SECDED_DATA_BITS;
 
       // Self-test window, counted as the comparator counts its walk and
-      // report. The walk's differences look like real ones, so we hand out
-      // no fill or drain whose comparison could fall inside it. A job taken
-      // meanwhile starts its fills when the window ends.
+      // report, whose mismatches block nothing (cmp_fault). The fault
+      // manager holds the fills from the start to the end of the self-test,
+      // and we hold the drains with them, because a block without key tiles
+      // drains without a fill. Outside the self-test flt_fill_hold is high
+      // only while err_pending already holds the drains.
       reg [ST_LEFT_W-1:0] st_left;
       wire st_busy = st_left != {ST_LEFT_W{1'b0}};
-      wire st_hold = ls_selftest | st_busy;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -548,8 +549,8 @@ module rzf_seq_pair #(
         end
       end
 
-      assign main_fill_hold = flt_fill_hold | st_hold;
-      assign main_drn_hold  = err_pending | st_hold;
+      assign main_fill_hold = flt_fill_hold;
+      assign main_drn_hold  = err_pending | flt_fill_hold;
 
       // Shadow inputs, job_start first
       wire [IN_W-1:0] ls_in_main = {

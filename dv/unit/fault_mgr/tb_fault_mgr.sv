@@ -72,6 +72,7 @@ module tb_fault_mgr #(
   // The record backs a reload only in the reload test, so every other
   // sequencer mismatch restarts
   logic flt_reload;
+  logic flt_fill_hold;
   logic seq_rld_ok = 1'b0;
   logic [1:0] flt_refetch_buf;
   logic fc_event_valid, fc_fatal_p, fc_fatal_n;
@@ -151,7 +152,7 @@ module tb_fault_mgr #(
       .flt_reload_drop_head(),
       .flt_reload_drop_q (),
       .flt_reload_drop_kv(),
-      .flt_fill_hold     (),
+      .flt_fill_hold     (flt_fill_hold),
       .seq_rld_ok        (seq_rld_ok),
       .seq_fill_idle     (1'b1),
       .flt_fatal         (flt_fatal),
@@ -236,8 +237,9 @@ module tb_fault_mgr #(
       ecc_word[$];
   int selftest_at[$], selftest_pair[$], selftest_done_at[$], inj_done_at[$], restart_at[$];
   int reload_at[$];
+  int fill_hold_rise[$], fill_hold_fall[$];
   int status_at[12][$];
-  logic hold_prev = 0, pending_prev = 0;
+  logic hold_prev = 0, pending_prev = 0, fill_hold_prev = 0;
 
   task automatic clear_log();
     hold_rise.delete();
@@ -269,6 +271,8 @@ module tb_fault_mgr #(
     inj_done_at.delete();
     restart_at.delete();
     reload_at.delete();
+    fill_hold_rise.delete();
+    fill_hold_fall.delete();
     for (int bit_index = 0; bit_index < 12; bit_index++) status_at[bit_index].delete();
   endtask
 
@@ -286,6 +290,8 @@ module tb_fault_mgr #(
       if (flt_replay) replay_at.push_back(cycle);
       if (flt_restart) restart_at.push_back(cycle);
       if (flt_reload) reload_at.push_back(cycle);
+      if (flt_fill_hold && !fill_hold_prev) fill_hold_rise.push_back(cycle);
+      if (!flt_fill_hold && fill_hold_prev) fill_hold_fall.push_back(cycle);
       if (flt_rollback) rollback_at.push_back(cycle);
       if (flt_recovered_inc) recovered_at.push_back(cycle);
       if (fc_event_valid) begin
@@ -323,6 +329,7 @@ module tb_fault_mgr #(
     end
     hold_prev = rst_n & flt_hold;
     pending_prev = rst_n & flt_err_pending;
+    fill_hold_prev = rst_n & flt_fill_hold;
   end
 
   // Models of the units around the fault manager
@@ -1107,6 +1114,7 @@ module tb_fault_mgr #(
     reg_selftest_run = 1;
     step(20);
     check_eq(selftest_at.size(), 0, "waits while the queue is busy");
+    check_eq(fill_hold_rise.size(), 0, "no fill hold while it waits");
     jq_busy = 0;
     t0 = cycle;
     step(3 * ST_VISIT + 20);
@@ -1129,6 +1137,11 @@ module tb_fault_mgr #(
              "done after the last comparator");
     check_eq(flt_selftest_pass, 6'b111000, "PASS bits of the built comparators");
     check_eq(flt_selftest_fail, 6'b000000, "no FAIL bit");
+    check_eq(fill_hold_rise.size(), 1, "one fill hold");
+    check_eq(fill_hold_rise.size() > 0 ? fill_hold_rise[0] : -1, t0 + 1,
+             "fills held from the self-test's start");
+    check_eq(fill_hold_fall.size() > 0 ? fill_hold_fall[0] : -1, t0 + 1 + 3 + 3 * ST_VISIT + 1,
+             "fills held through the cycle of the done");
     check_eq(hold_rise.size(), 0, "no rollback");
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check(!reg_selftest_run, "START cleared");
@@ -1195,6 +1208,10 @@ module tb_fault_mgr #(
              "done after the last comparator");
     check_eq(status_at[FS_ST_PASS].size(), 1, "SELFTEST_PASS");
     check_eq(flt_selftest_pass, 6'b111111, "every PASS bit");
+    check_eq(fill_hold_rise.size() > 0 ? fill_hold_rise[0] : -1, t0 + 1,
+             "fills held from the self-test's start");
+    check_eq(fill_hold_fall.size() > 0 ? fill_hold_fall[0] : -1, t0 + 2 + 6 * ST_VISIT,
+             "fills held through the cycle of the done");
 
     begin_test("self-test, five pairs, one silent");
     job_active = 0;
@@ -2193,7 +2210,8 @@ module tb_fault_mgr #(
           !flt_hold && !flt_err_pending && !flt_flush && !flt_refetch && !flt_replay && !flt_fatal &&
             !flt_rollback && !fc_event_valid && !fc_fatal_p && fc_fatal_n && flt_status_set == 0 &&
             !flt_ecc_log && !flt_corrected && !flt_uncorrectable && ls_selftest == 0 && ls_inject_cmp == 0 &&
-            !spad_inj_arm && !flt_inj_done && !flt_selftest_done && !flt_fatal_event && !flt_restart,
+            !spad_inj_arm && !flt_inj_done && !flt_selftest_done && !flt_fatal_event && !flt_restart &&
+            !flt_fill_hold,
           "outputs at rest");
       step();
     end

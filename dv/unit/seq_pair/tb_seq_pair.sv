@@ -270,6 +270,21 @@ module tb_seq_pair #(
   assign sa_chk_valid = oa_done;
   assign sa_chk_tag   = oa_done_tag;
 
+  // Self-test window: from a pulse that finds the comparator idle to the
+  // end of the walk's report, RZF_LS_ST_CYCLES cycles. We raise the pair's
+  // fill hold through it, as the fault manager does through the whole
+  // self-test, and hold the plain copy's fills and drains alike.
+  localparam int ST_CYCLES = 140;
+  int st_left;
+  wire st_window = st_left != 0;
+  wire ref_hold = SAFETY && (ls_selftest || st_window);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_left <= 0;
+    else if (ls_selftest && !st_window) st_left <= ST_CYCLES - 1;
+    else if (st_window) st_left <= st_left - 1;
+  end
+
   // Pair under test; the bench has no replay unit, so the commit controller
   // sees the sequencer's slices as the arrays take them
   rzf_seq_pair #(
@@ -390,24 +405,10 @@ module tb_seq_pair #(
       .flt_reload_drop_head(1'b0),
       .flt_reload_drop_q   (2'b00),
       .flt_reload_drop_kv  (4'b0000),
-      .flt_fill_hold       (1'b0),
+      .flt_fill_hold       (ref_hold),
       .seq_rld_ok          (seq_rld_ok),
       .seq_fill_idle       (seq_fill_idle)
   );
-
-  // Self-test window: from a pulse that finds the comparator idle to the
-  // end of the walk's report, RZF_LS_ST_CYCLES cycles. The pair holds its
-  // fills and drains through it, so the plain copy is held alike.
-  localparam int ST_CYCLES = 140;
-  int st_left;
-  wire st_window = st_left != 0;
-  wire ref_hold = SAFETY && (ls_selftest || st_window);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) st_left <= 0;
-    else if (ls_selftest && !st_window) st_left <= ST_CYCLES - 1;
-    else if (st_window) st_left <= st_left - 1;
-  end
 
   // Plain copies on the same inputs
   rzf_seq u_ref_seq (
@@ -1271,9 +1272,11 @@ module tb_seq_pair #(
   longint fills_taken;
   longint st_pulse_at;
   longint first_fill_at;
+  longint first_drain_at;
 
   always @(posedge clk) begin
     if (fill_valid && first_fill_at < 0) first_fill_at = cycle;
+    if (drn_valid && first_drain_at < 0) first_drain_at = cycle;
   end
 
   always @(posedge clk) begin
@@ -2147,6 +2150,42 @@ module tb_seq_pair #(
     end
   endtask
 
+  // A job taken some cycles after a self-test pulse. Its first fill and its
+  // first drain leave the pair only after the window.
+  localparam longint FIRST_FILL_LAG = longint'(ST_CYCLES) + longint'(DONE_DELAY);
+
+  task automatic selftest_job(longint lead, bit empty_block);
+    job_t j;
+    longint mismatches;
+    j = base_job(empty_block ? "selftest_then_empty_block" : $sformatf("selftest_then_job_%0d", lead));
+    j.d = 32;
+    j.len_q = 64;
+    j.len_k = 64;
+    if (empty_block) begin
+      j.causal = 1'b1;
+      j.offset = -128;
+      j.len_q = 256;
+    end
+    j.selftest_lead = lead;
+    mismatches = mismatch_total;
+    mismatch_allowed = 1'b1;
+    first_fill_at = -1;
+    first_drain_at = -1;
+    run_job(j);
+    mismatch_allowed = 1'b0;
+    if (mismatch_total - mismatches != SELFTEST_HIGH)
+      fail($sformatf("%0d mismatch cycles during the job, the walk's %0d",
+                     mismatch_total - mismatches, SELFTEST_HIGH));
+    if (first_fill_at < st_pulse_at + FIRST_FILL_LAG)
+      fail($sformatf("first fill offered %0d cycles after the self-test pulse",
+                     first_fill_at - st_pulse_at));
+    if (first_drain_at < st_pulse_at + FIRST_FILL_LAG)
+      fail($sformatf("first drain offered %0d cycles after the self-test pulse",
+                     first_drain_at - st_pulse_at));
+    $display("%-28s first fill %0d and first drain %0d cycles after the self-test pulse", j.name,
+             first_fill_at - st_pulse_at, first_drain_at - st_pulse_at);
+  endtask
+
   function automatic job_t base_job(string name);
     job_t j;
     j.name = name;
@@ -2408,34 +2447,12 @@ module tb_seq_pair #(
       idle_injection("inject_cmp_idle", INJ_CMP);
       idle_injection("selftest_idle", INJ_NONE);
 
-      // A job taken during the walk runs to its end. Its fills wait for the
-      // window, and the walk's mismatches block nothing after it.
-      begin
-        localparam longint FIRST_FILL_LAG = longint'(ST_CYCLES) + longint'(DONE_DELAY);
-        automatic longint leads[3] = '{0, 13, 30};
-        foreach (leads[k]) begin
-          longint mismatches;
-          j = base_job($sformatf("selftest_then_job_%0d", leads[k]));
-          j.d = 32;
-          j.len_q = 64;
-          j.len_k = 64;
-          j.selftest_lead = leads[k];
-          mismatches = mismatch_total;
-          mismatch_allowed = 1'b1;
-          first_fill_at = -1;
-          run_job(j);
-          mismatch_allowed = 1'b0;
-          if (mismatch_total - mismatches != SELFTEST_HIGH)
-            fail($sformatf("%0d mismatch cycles during the job, the walk's %0d",
-                           mismatch_total - mismatches, SELFTEST_HIGH));
-          if (first_fill_at < st_pulse_at + FIRST_FILL_LAG)
-            fail($sformatf("first fill offered %0d cycles after the self-test pulse",
-                           first_fill_at - st_pulse_at));
-          else
-            $display("%-28s first fill offered %0d cycles after the self-test pulse", j.name,
-                     first_fill_at - st_pulse_at);
-        end
-      end
+      // A job taken during the walk runs to its end. Its fills and drains
+      // wait for the window, and the walk's mismatches block nothing after
+      // it.
+      selftest_job(0, 1'b0);
+      selftest_job(13, 1'b0);
+      selftest_job(30, 1'b0);
 
       // The pair agrees again after the clears
       j = base_job("after_injections");
@@ -2444,6 +2461,10 @@ module tb_seq_pair #(
       j.len_k = 150;
       j.refetches = 4;
       run_job(j);
+
+      // The first block of this one has no key tiles, so it drains without
+      // a fill
+      selftest_job(0, 1'b1);
       $display("%-28s %0d mismatch cycles in all, none without a fault", "summary", mismatch_total);
     end
     $display("%-28s %0d commits and %0d bank releases passed, each as expected", "compared_actions",
