@@ -1029,8 +1029,13 @@ def flow_selftest(case, entry):
     if during is not None:
         script.add(f"wait {during:x}")
         script.add(f"doorbell {len(jobs):x}")
-        # Testbench operations, [name, numbers...], while the job and the walks run
+        # Testbench operations, [name, numbers...], while the job and the walks run; an
+        # ["arm", target, unit, delay] step programs the injection registers there instead
         for step in entry.get("while_job", []):
+            if step[0] == "arm":
+                target, unit, delay = step[1:]
+                arm(script, {"target": target, "unit": unit, "delay": delay, "mask": 1})
+                continue
             script.add(" ".join([step[0]] + [f"{value:x}" for value in step[1:]]))
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     script.poll(SELFTEST, 1, 0, 2000)
