@@ -224,6 +224,9 @@ def make_values(spec, rng):
         q[:] = 0.0
         k[:] = 0.0
         v[:] = 3.3895314e38
+    elif spec.data == "v_zero_word_first":
+        # V is zero in column 4g, the first column of every O word, so O is +0 there in every row
+        v[..., ::4] = 0.0
     elif spec.data in ("alpha_underflow", "alpha_underflow_late"):
         # Early tiles score 0, then one key lifts the row maximum by about 130.6 binades
         lift = TILE if spec.data == "alpha_underflow" else 3 * TILE + 5
