@@ -37,7 +37,7 @@ module tb_perf_probe #(
     input logic p_ready,
 
     // output array
-    input logic       oa_busy,
+    input logic       o_wr_en,
     input logic       oa_pb_full,
     input logic       oa_set_ok,
     input logic       oa_space_ok,
@@ -126,7 +126,7 @@ module tb_perf_probe #(
   longint sa_count[SA_N];
   longint sa_empty_by_seq[SQ_N];
   longint oa_count[OA_N];
-  longint sa_busy_cycles, oa_busy_cycles;
+  longint sa_busy_cycles, o_words;
   longint sc_taken, sc_stalled, sc_empty;
   longint p_taken, p_stalled, p_empty;
   longint drn_taken, drn_stalled, nw_beats, nw_stalled;
@@ -148,7 +148,7 @@ module tb_perf_probe #(
     foreach (sa_count[i]) sa_count[i] = 0;
     foreach (oa_count[i]) oa_count[i] = 0;
     sa_busy_cycles = 0;
-    oa_busy_cycles = 0;
+    o_words = 0;
     sc_taken = 0;
     sc_stalled = 0;
     sc_empty = 0;
@@ -228,7 +228,7 @@ module tb_perf_probe #(
       sa_count[sac]++;
       if (sac == SA_EMPTY) sa_empty_by_seq[sc]++;
       if (sa_busy) sa_busy_cycles++;
-      if (oa_busy) oa_busy_cycles++;
+      if (o_wr_en) o_words++;
       oa_count[oa_cause()]++;
       if (sc_valid && sc_ready) sc_taken++;
       else if (sc_valid) sc_stalled++;
@@ -277,8 +277,8 @@ module tb_perf_probe #(
   final begin
     if ($test$plusargs("perf_probe") && cycles > 0) begin
       $display("TB PROBE cycles with a job running: %0d", cycles);
-      $display("TB PROBE MAC share: score array busy %s, output array busy %s", share(sa_busy_cycles),
-               share(oa_busy_cycles));
+      $display("TB PROBE MAC share: score array busy %s, output array O words %0d (%s)",
+               share(sa_busy_cycles), o_words, share(o_words));
       $display("TB PROBE score array feed, by first missing condition:");
       for (int i = 0; i < SA_N; i++) begin
         $display("TB PROBE   %-42s %9d %s", SA_NAMES[i], sa_count[i], share(sa_count[i]));
@@ -346,7 +346,7 @@ bind rzf_top tb_perf_probe u_tb_perf_probe (
     .sc_ready     (sc_ready),
     .p_valid      (p_valid),
     .p_ready      (p_ready),
-    .oa_busy      (oa_busy),
+    .o_wr_en      (u_out.o_wr_en),
     .oa_pb_full   (u_out.u_ctrl.oa_pb_state[u_out.u_ctrl.oa_run_ptr] == 2'd2),
     .oa_set_ok    (u_out.u_ctrl.oa_set_ready[u_out.u_ctrl.oa_run_set] &&
                    (u_out.u_ctrl.oa_set_tile[u_out.u_ctrl.oa_run_set] == u_out.u_ctrl.oa_pb_tile[u_out.u_ctrl.oa_run_ptr])),
