@@ -510,6 +510,12 @@ normalizer and read port     drains and beats taken and stalled, fills, ``AR``
                              and ``R`` beats taken and stalled
 ============================ ===================================================
 
+Its first line is the share of the multipliers' work. It gives the cycles
+in which the score array computes (``sa_busy``) and the ``O`` words that the
+output array writes (``o_wr_en``), each as a share of the cycles with a job
+running. The second is what ``PERF_OUT`` counts (Interface, Performance
+counters), and the output array writes at most one word per cycle.
+
 It also gives the latency from a slice's issue to its score check, its
 ``oa_done`` and its commit, the gap from a sub-block's commit to the next
 issue of that sub-block, and the number of flushes. With eight active
@@ -1232,12 +1238,65 @@ The walk's own mismatches may or may not start a DMA recovery with its
 class 4 event during a job, so the last two cases allow a third. They must
 not count toward the limit of three recoveries of one transfer.
 
+``top_safety_selftest_job.json`` arms a register injection with delay 0
+right after the doorbell of a job that the queue takes during the sequencer
+pair's walk, so that the request goes out with the job's first slice. The
+``while_job`` step ``["arm", TARGET, UNIT, DELAY]`` programs ``INJ_MASK``,
+``INJ_ADDR`` and ``INJ_CTRL`` as an injection case does. The job has
+``d = 32``, 32 queries and 4 keys, and reads are answered after 2 cycles
+without backpressure. Its first slice then issues in the softmax pair's
+walk, and its first score row reaches that pair there. A job of ``d = 48``
+with 96 queries and 64 keys issues its first slice only after the
+self-test, which would test nothing. A job taken during the self-test must
+be protected like any other (Fault manager, Self-test), so every case
+expects one class 4 event, one recovery in ``FAULT_RECOVERED`` and in the
+record, the job bit-exact, ``SELFTEST = 0x3F00``, ``SELFTEST_PASS`` and six
+class 8 events.
+
+===================================== ========================================================
+case                                  injection and doorbell
+===================================== ========================================================
+``selftest_job_softmax_shadow_at_N``  softmax shadow input (target 4, unit 4), doorbell ``N``
+                                      (0, 13, 30) cycles after ``SELFTEST.START``
+``selftest_job_softmax_cmp_at_N``     softmax comparator input (target 2, unit 4), doorbell as
+                                      above
+``selftest_job_seq_shadow_at_13``     sequencer shadow input (target 4, unit 1), doorbell 13
+                                      cycles after ``SELFTEST.START``
+===================================== ========================================================
+
 ``top_safety_shadow.json`` arms a shadow-input injection (target 4) of the
 softmax pair (unit 4) and of the normalizer pair (unit 5) at delays of 0,
 5, 10, 150 and 300 cycles before two jobs of ``d = 48``, 96 queries and 64
 keys. A shadow injection always gives a mismatch (Architecture, Lockstep
 pairs), so each case expects one class 4 event and one recovery, counted
 in ``FAULT_RECOVERED`` and in the ``RECOVERIES`` of one of the two records.
+
+``top_safety_shadow_norm.json`` arms the same normalizer injection (target
+4, unit 5, delay 0) before the doorbell of one job of ``d = 32`` whose first
+drained row holds a value that the normalization drops. The flip lands on
+row 0 of the drained sub-block, in column ``4g`` of the first word read, and
+a shadow injection must give a mismatch whatever the value there. Every case
+expects one class 4 event, one recovery and the job bit-exact.
+
+===================================== ========================================================
+case                                  job and the flipped element
+===================================== ========================================================
+``norm_shadow_zero_column``           32 queries and 32 keys, V zero in every column ``4g``
+                                      (data ``v_zero_word_first``), so ``O`` is +0 there and
+                                      the flipped value, 2^-126, flushes when scaled by
+                                      ``recip(l)`` below 1
+``norm_shadow_zero_by_mask``          causal offset 1 and V of keys 0 and 1 zero in the
+                                      columns ``4g``, so query 0 sees only zero values there
+``norm_shadow_zero_single_key``       causal offset 0 and V of key 0 zero in the columns
+                                      ``4g``: query 0 sees key 0 alone, ``l = 1``, and the
+                                      flipped value reaches the output unscaled
+``norm_shadow_masked_row``            causal offset -1, so query 0 is fully masked
+``norm_shadow_masked_block``          48 queries and 48 keys, causal offset -20: the first
+                                      sub-block is fully masked, so its drain reads no
+                                      ``O`` word, and queries 16 to 19 of the next one too
+``norm_shadow_nan_row``               element 0 of queries 0 and 16 is NaN, so row 0 of
+                                      either sub-block is a NaN row
+===================================== ========================================================
 
 ``top_safety_rdfatal.json`` arms read-DMA comparator injections (target 2,
 unit 2) again as soon as each request has been sent
