@@ -1247,11 +1247,11 @@ pair's walk, so that the request goes out with the job's first slice. The
 without backpressure. Its first slice then issues in the softmax pair's
 walk, and its first score row reaches that pair there. A job of ``d = 48``
 with 96 queries and 64 keys issues its first slice only after the
-self-test, which would test nothing. A job taken during the self-test must
-be protected like any other (Fault manager, Self-test), so every case
-expects one class 4 event, one recovery in ``FAULT_RECOVERED`` and in the
-record, the job bit-exact, ``SELFTEST = 0x3F00``, ``SELFTEST_PASS`` and six
-class 8 events.
+normalizer pair's walk, too late for these cases. A job taken during the
+self-test must be protected like any other (Fault manager, Self-test), so
+every case expects one class 4 event, one recovery in ``FAULT_RECOVERED``
+and in the record, the job bit-exact, ``SELFTEST = 0x3F00``,
+``SELFTEST_PASS`` and six class 8 events.
 
 ===================================== ========================================================
 case                                  injection and doorbell
