@@ -488,20 +488,20 @@ and the job queue's comparator 149 cycles after that, and
 The read DMA ORs its two planner comparators, so their walks run together
 and show as one unit. A failing walk of either is seen in the report window,
 but a comparator whose output is stuck low is hidden by the other one's
-walk.
+walk. The read DMA reports each rise of its comparators during the walk on
+``ls_mismatch``, also while a recovery runs, so a planner comparator that
+fails its walk reports in ``S + 133`` to ``S + 139`` and fails here, and one
+whose output is stuck gives no report in ``S + 1`` to ``S + 8`` and fails
+too.
 
 The self-test does not stop the job queue from taking a descriptor while it
 runs, but ``flt_fill_hold`` is high from the cycle after the one in which
 ``jq_busy`` is seen low up to the cycle of ``flt_selftest_done``, so the
 sequencer pair starts no fill and no drain of a job taken meanwhile until
 the self-test has ended (Architecture, Lockstep pairs). That is 451 cycles
-with ``LS_BUILT = 5'b11000`` and 895 with all five pairs, less than one
-1,024-cycle unit of the watchdog, which a job taken meanwhile starts with
-the AXI activity of its descriptor fetch. The read DMA reports each rise of
-its comparators during the walk on ``ls_mismatch``, also while a recovery
-runs, so a planner comparator that fails its walk reports in ``S + 133`` to
-``S + 139`` and fails here, and one whose output is stuck gives no report in
-``S + 1`` to ``S + 8`` and fails too.
+with ``LS_BUILT = 5'b11000`` and 895 with all five pairs. The descriptor
+fetch of such a job is AXI activity, so the job waits less than one
+1,024-cycle unit of the watchdog.
 
 Injection
 ---------

@@ -200,8 +200,9 @@ block without key tiles drains without a fill, so the fill hold alone would
 let its drains through. Outside the self-test ``flt_fill_hold`` is high only
 while ``err_pending`` already holds the drains, so this changes nothing in a
 reload or a restart. A job started during the self-test plans its blocks and
-asks for its first fill and its first drain once the hold has fallen. Without fills no slice is issued and nothing is committed, so no
-action of the job is compared inside the window. A real fault of the copies
+asks for its first fill and its first drain once the hold has fallen.
+Without fills no slice is issued and nothing is committed, so no action of
+the job is compared inside the window. A real fault of the copies
 during the window shows after it, because the whole state of each copy (the
 checkpoint) is compared in every cycle. For example, with a doorbell during
 the self-test and ``flt_fill_hold`` low again from cycle ``H`` on, the main

@@ -1874,6 +1874,15 @@ module tb_fault_mgr #(
     step(2);
   endtask
 
+  // A failure in the cycle in which the job queue decides the abort, with
+  // job_abort from the next cycle
+  task automatic fail_at_decision(failure_t kind, output int at, input int pair = PAIR_SOFTMAX);
+    abort_decided = 1;
+    fail(kind, at, pair);
+    abort_decided = 0;
+    job_abort = 1;
+  endtask
+
   task automatic test_abort();
     // The second failure of a tile asks for a refetch, and the read DMA,
     // stopped by the abort, never answers it
@@ -1945,10 +1954,7 @@ module tb_fault_mgr #(
     // A failure in the cycle in which the job queue decides the abort, the
     // cycle before job_abort rises, starts nothing and counts nothing
     begin_test("output failure as the abort is decided");
-    abort_decided = 1;
-    fail(E_OUT, t0);
-    abort_decided = 0;
-    job_abort = 1;
+    fail_at_decision(E_OUT, t0);
     step(40);
     check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "held from the cycle after");
     check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
@@ -1960,10 +1966,7 @@ module tb_fault_mgr #(
     end_abort();
 
     begin_test("sequencer-pair mismatch as the abort is decided");
-    abort_decided = 1;
-    fail(E_LOCKSTEP, t0, PAIR_SEQ);
-    abort_decided = 0;
-    job_abort = 1;
+    fail_at_decision(E_LOCKSTEP, t0, PAIR_SEQ);
     step(40);
     check_eq(flush_at.size() + restart_at.size() + reload_at.size(), 0, "no restart or reload");
     check_eq(rollback_at.size(), 0, "no recovery counted");
@@ -1972,10 +1975,7 @@ module tb_fault_mgr #(
     end_abort();
 
     begin_test("write-DMA mismatch as the abort is decided");
-    abort_decided = 1;
-    fail(E_LOCKSTEP, t0, PAIR_WDMA);
-    abort_decided = 0;
-    job_abort = 1;
+    fail_at_decision(E_LOCKSTEP, t0, PAIR_WDMA);
     step(20);
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check_eq(event_class.size(), 0, "no event");
