@@ -1,7 +1,8 @@
 // Bound checker for rzf_wdma: input handshakes, buffer and queue invariants,
 // and the compared stream of the address generator pair
 module rzf_wdma_chk #(
-    parameter int HasSafety = 1
+    parameter int HasSafety = 1,
+    parameter int WalkLast  = 139
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,7 @@ module rzf_wdma_chk #(
     input logic pair_mismatch,
     input logic rec_busy,
     input logic ls_mismatch,
+    input logic ls_selftest,
     input logic aw_load_burst
 );
 
@@ -128,8 +130,22 @@ module rzf_wdma_chk #(
     a_pack_after_push :
     assert property (@(posedge clk) disable iff (!rst_n)
       pack_takes + longint'(pack_take) <= gate_pushes);
+    // The comparator's walk window, from the cycle after an accepted
+    // self-test pulse, in which the fault manager reads the comparator's
+    // level. Outside it a report is a one-cycle pulse per recovery.
+    logic [7:0] walk_left;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) walk_left <= '0;
+      else if (ls_selftest && walk_left == 0) walk_left <= 8'(WalkLast);
+      else if (walk_left != 0) walk_left <= walk_left - 8'd1;
+    end
+
     a_mismatch_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_left == 0 && ls_mismatch |=> !ls_mismatch || walk_left != 0);
+    a_walk_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_left != 0 |-> ls_mismatch == pair_mismatch);
   end else begin : g_single_checks
     a_no_mismatch :
     assert property (@(posedge clk) disable iff (!rst_n) !ls_mismatch);
@@ -142,7 +158,8 @@ module rzf_wdma_chk #(
 endmodule
 
 bind rzf_wdma rzf_wdma_chk #(
-    .HasSafety(RZF_HAS_SAFETY)
+    .HasSafety(RZF_HAS_SAFETY),
+    .WalkLast (RZF_LS_ST_CYCLES - 1)
 ) u_rzf_wdma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -177,5 +194,6 @@ bind rzf_wdma rzf_wdma_chk #(
     .pair_mismatch(u_addr_pair.ls_mismatch),
     .rec_busy     (wdma_rec_busy),
     .ls_mismatch  (ls_mismatch),
+    .ls_selftest  (ls_selftest),
     .aw_load_burst(aw_load_burst)
 );

@@ -321,7 +321,6 @@ module rzf_wdma #(
       assign pair_ls_flush = rec_busy;
       assign pair_nw_valid = nw_valid & ~rec_discard;
       assign nw_ready = pair_nw_ready | rec_discard;
-      assign ls_mismatch = rec_report_q;
       assign wr_redrain = rec_report_q;
       assign wr_redrain_fatal = rec_fatal_q;
 
@@ -375,6 +374,11 @@ module rzf_wdma #(
           walk_count <= walk_count + 1'b1;
         end
       end
+
+      // The fault manager judges the walk from the comparator's level in
+      // the window, because our recovery can still be settling when the
+      // report of a failed walk comes and would start no new one
+      assign ls_mismatch = walk_live ? pair_mismatch : rec_report_q;
 
       // A drain stays open from its first compared beat until its last one
       // passes, also while its compared beats wait for a slow W channel

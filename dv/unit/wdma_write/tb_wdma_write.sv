@@ -300,6 +300,44 @@ module tb_wdma_write #(
   int cpl_done_count = 0;
   int cpl_err_count = 0;
 
+  // Walk window of the pair's comparator, cycles 1 to 139 after an accepted
+  // ls_selftest pulse. The fault manager reads ls_mismatch there as the
+  // comparator's level: a report within eight cycles of the pulse and none
+  // in cycles 133 to 139 pass the comparator. Outside the window a report
+  // counts as a mismatch.
+  localparam int WALK_LAST = 139;
+  localparam int WATCH_LAST = 8;
+  localparam int REPORT_FIRST = 133;
+  int walk_step = 0;
+  bit walk_in;
+  bit walk_seen = 1'b0;
+  bit walk_reported = 1'b0;
+
+  assign walk_in = walk_step != 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_step <= 0;
+    end else begin
+      if (walk_in) begin
+        if (ls_mismatch && walk_step <= WATCH_LAST) walk_seen <= 1'b1;
+        if (ls_mismatch && walk_step >= REPORT_FIRST) walk_reported <= 1'b1;
+        check(ls_mismatch == u_dut.u_addr_pair.ls_mismatch, $sformatf(
+              "walk cycle %0d: ls_mismatch %0d, comparator %0d", walk_step, ls_mismatch,
+              u_dut.u_addr_pair.ls_mismatch));
+      end
+      if (ls_selftest && !walk_in && HasSafety != 0) begin
+        walk_step <= 1;
+        walk_seen <= 1'b0;
+        walk_reported <= 1'b0;
+      end else if (walk_step == WALK_LAST) begin
+        walk_step <= 0;
+      end else if (walk_in) begin
+        walk_step <= walk_step + 1;
+      end
+    end
+  end
+
   // Bytes of every drain, to check at its wr_drain_done
   longint drain_addr_list[$];
   int drain_first[$];
@@ -314,7 +352,7 @@ module tb_wdma_write #(
       if (cpl_done) cpl_done_count++;
       if (cpl_err) cpl_err_count++;
       if (wr_drain_taken) drain_taken_count++;
-      if (ls_mismatch) mismatch_count++;
+      if (ls_mismatch && !walk_in) mismatch_count++;
       if (wr_redrain) redrain_count++;
       if (wr_redrain_fatal) begin
         redrain_fatal_count++;
@@ -639,6 +677,7 @@ module tb_wdma_write #(
     FAULT_TRIPLE,
     FAULT_STUCK,
     FAULT_WALK,
+    FAULT_WALK_FAIL,
     FATAL
   } mode_t;
 
@@ -766,6 +805,19 @@ module tb_wdma_write #(
     end
   endgenerate
 
+  // The comparator's failure flag held set, as after a failed walk step
+  generate
+    if (HasSafety != 0) begin : g_walk_fail
+      task automatic set(bit fail);
+        if (fail) force u_dut.u_addr_pair.g_pair.u_cmp.st_fail = 1'b1;
+        else release u_dut.u_addr_pair.g_pair.u_cmp.st_fail;
+      endtask
+    end else begin : g_walk_fail
+      task automatic set(bit fail);
+      endtask
+    end
+  endgenerate
+
   task automatic disturb(mode_t mode);
     if (mode == FAULT_TRIPLE || mode == FAULT_WALK) begin
       // One comparator flip with a 64-beat burst half sent, then one more a
@@ -789,6 +841,8 @@ module tb_wdma_write #(
           end
           check(waited < TIMEOUT, "no nw_drop after a fault");
           repeat (6) @(negedge clk);
+          // The flips after a walk come once its window has ended
+          while (walk_in) @(negedge clk);
         end
         $display("fault %s, attempt %0d, %0d beats still to send",
                  mode == FAULT_WALK && attempt == 0 ? "walk" : "cmp", attempt + 1, beats.size());
@@ -798,7 +852,29 @@ module tb_wdma_write #(
         ls_selftest   = 1'b0;
         ls_inject_cmp = 1'b0;
       end
-      faults_placed += 3;
+      faults_placed += mode == FAULT_WALK ? 2 : 3;
+    end else if (mode == FAULT_WALK_FAIL) begin
+      // A comparator that fails its walk, pulsed with a 64-beat burst half
+      // sent, and a comparator flip in the two cycles before its report, so
+      // that the report follows a mismatch without a low cycle
+      int waited = 0;
+      @(negedge clk);
+      while (!(w_current == 32 && beats.size() > 0) && waited < TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < TIMEOUT, "no 64-beat burst half sent for the failing walk");
+      $display("failing walk, %0d beats still to send", beats.size());
+      ls_selftest = 1'b1;
+      @(negedge clk);
+      ls_selftest = 1'b0;
+      if (HasSafety != 0) g_walk_fail.set(1'b1);
+      repeat (REPORT_FIRST - 5) @(negedge clk);
+      ls_inject_cmp = 1'b1;
+      repeat (2) @(negedge clk);
+      ls_inject_cmp = 1'b0;
+      while (walk_in) @(negedge clk);
+      if (HasSafety != 0) g_walk_fail.set(1'b0);
     end else if (mode == FAULT_STUCK) begin
       // The shadow's nw_valid held inverted from the middle of a 64-beat
       // burst until the first wr_redrain_fatal, or for STUCK_CYCLES
@@ -969,14 +1045,24 @@ module tb_wdma_write #(
       compare_memory(what, 0);
       if (sc.mode == DROP_ONCE || sc.mode == DROP || sc.mode == FAULT_CMP ||
           sc.mode == FAULT_SHADOW || sc.mode == FAULT_SHADOW_GAP || sc.mode == FAULT_TRIPLE ||
-          sc.mode == FAULT_STUCK || sc.mode == FAULT_WALK)
+          sc.mode == FAULT_STUCK || sc.mode == FAULT_WALK || sc.mode == FAULT_WALK_FAIL)
         check_once(what);
       if (HasSafety != 0 && sc.mode == FAULT_WALK) begin
-        check(mismatch_count == mismatches_before + 3, $sformatf(
-              "%s: %0d ls_mismatch for a walk and two faults", what,
+        check(walk_seen && !walk_reported, $sformatf(
+              "%s: walk window with report %0d in the first %0d cycles and %0d in cycles %0d to %0d",
+              what, walk_seen, WATCH_LAST, walk_reported, REPORT_FIRST, WALK_LAST));
+        check(mismatch_count == mismatches_before + 2, $sformatf(
+              "%s: %0d ls_mismatch outside the walk for two faults", what,
               mismatch_count - mismatches_before));
         check(redrain_count == redrains_before + 3, $sformatf(
               "%s: %0d wr_redrain for a walk and two faults", what, redrain_count - redrains_before));
+      end else if (HasSafety != 0 && sc.mode == FAULT_WALK_FAIL) begin
+        check(walk_seen && walk_reported, $sformatf(
+              "%s: failing walk window with report %0d in the first %0d cycles and %0d in cycles %0d to %0d",
+              what, walk_seen, WATCH_LAST, walk_reported, REPORT_FIRST, WALK_LAST));
+        check(mismatch_count == mismatches_before, $sformatf(
+              "%s: %0d ls_mismatch outside the walk", what, mismatch_count - mismatches_before));
+        check(redrain_count > redrains_before, $sformatf("%s: no wr_redrain for the walk", what));
       end else if (HasSafety != 0 && sc.mode == FAULT_TRIPLE) begin
         check(mismatch_count == mismatches_before + 3, $sformatf(
               "%s: %0d ls_mismatch for three faults", what, mismatch_count - mismatches_before));
@@ -1209,6 +1295,13 @@ module tb_wdma_write #(
     plan_scenario("walk and two faults on one drain", FAULT_WALK, make_config(
                   128, 1, 0, 64'h06_0000_0000, 512, 512 * 16, 0, 0), first);
 
+    // A comparator that fails its walk in mid-drain, with a difference just
+    // before its report
+    first = plan.size();
+    for (int h = 0; h < 4; h++) plan_drain(h, 0, 16);
+    plan_scenario("failing walk on one drain", FAULT_WALK_FAIL, make_config(
+                  128, 1, 0, 64'h07_0000_0000, 512, 512 * 16, 0, 0), first);
+
     // A fatal fault in mid-drain, each followed by a clean job
     plan_gap_pct = 0;
     for (int i = 0; i < 2; i++) begin
@@ -1224,7 +1317,7 @@ module tb_wdma_write #(
     check(cpl_err_count == expected_cpl_errs, $sformatf(
           "%0d cpl_err for %0d failing records", cpl_err_count, expected_cpl_errs));
     check(drops_sent == 12, $sformatf("%0d drops sent for 12 drop scenarios", drops_sent));
-    check(faults_placed == 19, $sformatf(
+    check(faults_placed == 18, $sformatf(
           "%0d pair faults placed for 11 fault scenarios", faults_placed));
     if (HasSafety != 0) begin
       check(skipped_beats > 0, "no beat of a drain presented again was skipped");
