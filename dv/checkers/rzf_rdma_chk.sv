@@ -1,6 +1,7 @@
 // Bound checker for rzf_rdma
 module rzf_rdma_chk #(
-    parameter int CmpDelay = 4
+    parameter int CmpDelay = 4,
+    parameter int WalkLast = 139
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,6 +53,7 @@ module rzf_rdma_chk #(
     input logic cmp_mismatch,
     input logic rec_flush,
     input logic ls_mismatch,
+    input logic ls_selftest,
     input logic rd_par_err,
     input logic rd_rec_fatal,
     input logic rec_stop,
@@ -204,8 +206,22 @@ module rzf_rdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmp_mismatch || rec_flush |-> !ar_pick_kv && !ar_pick_q);
 
+  // Walk window of the planner comparators, in which the report is their
+  // level. A walk needs the safety layer, whose comparator delay is not 0.
+  logic [7:0] walk_left;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_left <= '0;
+    else if (ls_selftest && walk_left == 0 && CmpDelay != 0) walk_left <= 8'(WalkLast);
+    else if (walk_left != 0) walk_left <= walk_left - 8'd1;
+  end
+
   a_one_report_per_recovery :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_left == 0 && ls_mismatch |=> !ls_mismatch || walk_left != 0);
+
+  a_walk_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_left != 0 |-> ls_mismatch == (cmp_mismatch && !rec_stop));
 
   // Stop after a recovery fatal
   a_stop_after_fatal :
@@ -232,7 +248,8 @@ module rzf_rdma_chk #(
 endmodule
 
 bind rzf_rdma rzf_rdma_chk #(
-    .CmpDelay((RZF_HAS_SAFETY != 0) ? RZF_LS_DELAY + RZF_LS_CMP_LAT : 0)
+    .CmpDelay((RZF_HAS_SAFETY != 0) ? RZF_LS_DELAY + RZF_LS_CMP_LAT : 0),
+    .WalkLast(RZF_LS_ST_CYCLES - 1)
 ) u_rzf_rdma_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -278,6 +295,7 @@ bind rzf_rdma rzf_rdma_chk #(
     .cmp_mismatch  (cmp_mismatch),
     .rec_flush     (rec_flush),
     .ls_mismatch   (ls_mismatch),
+    .ls_selftest   (ls_selftest),
     .rd_par_err    (rd_par_err),
     .rd_rec_fatal  (rd_rec_fatal),
     .rec_stop      (rec_stop),

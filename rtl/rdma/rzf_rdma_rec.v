@@ -51,12 +51,10 @@ module rzf_rdma_rec (
 
   reg [1:0] rec_state;
   reg [REC_QUIET_W-1:0] rec_quiet;
-  reg cmp_prev;
 
   // Inside the walk the comparators show the walk, not the planners. We pass
-  // each rise of it on as a report for the self-test and act on none.
+  // their level on to the self-test and act on none of it.
   wire cmp_real = cmp_mismatch & ~walk_live;
-  wire walk_rise = cmp_mismatch & ~cmp_prev & walk_live;
   wire rec_cause = rec_real | walk_start;
   wire rec_drained = ~fill_ids_busy & sum_idle & fin_req_ready & (rec_quiet == REC_QUIET) &
       ~walk_live;
@@ -67,18 +65,10 @@ module rzf_rdma_rec (
   assign rec_flush = rec_cause | (rec_state == REC_DRAIN);
   assign rec_replan = rec_state == REC_REPLAN;
   assign rec_hold = rec_flush | rec_replan;
-  assign ls_mismatch = (cmp_real & (rec_state != REC_DRAIN)) | walk_rise;
+  assign ls_mismatch = walk_live ? cmp_mismatch : cmp_mismatch & (rec_state != REC_DRAIN);
   assign rd_par_err = par_err & (rec_state != REC_DRAIN);
   assign rec_idle = rec_state == REC_IDLE;
   assign rec_fatal = rec_count & fill_limit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_prev <= 1'b0;
-    end else begin
-      cmp_prev <= cmp_mismatch;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

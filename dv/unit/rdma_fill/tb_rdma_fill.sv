@@ -689,9 +689,59 @@ module tb_rdma_fill #(
   int par_reports = 0;
   int par_expected = 0;
   always @(posedge clk) begin
-    if (rst_n && ls_mismatch) ls_reports++;
+    if (rst_n && ls_mismatch && !walk_in) ls_reports++;
     if (rst_n && rd_par_err) par_reports++;
   end
+
+  // Walk window of the planner comparators, cycles 1 to 139 after an
+  // accepted ls_selftest pulse. The fault manager reads ls_mismatch there as
+  // the comparators' level: a report within eight cycles of the pulse and
+  // none in cycles 133 to 139 pass them. Outside the window a report counts.
+  localparam int WALK_LAST = 139;
+  localparam int WATCH_LAST = 8;
+  localparam int REPORT_FIRST = 133;
+  int walk_step = 0;
+  bit walk_in;
+  bit walk_seen;
+  bit walk_reported;
+
+  assign walk_in = walk_step != 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_step <= 0;
+    end else begin
+      if (walk_in) begin
+        if (ls_mismatch && walk_step <= WATCH_LAST) walk_seen <= 1;
+        if (ls_mismatch && walk_step >= REPORT_FIRST) walk_reported <= 1;
+        checks++;
+        if (ls_mismatch != (u_dut.cmp_mismatch && !u_dut.rec_stop))
+          fail($sformatf("walk cycle %0d: ls_mismatch %0d, comparators %0d", walk_step, ls_mismatch,
+                         u_dut.cmp_mismatch));
+      end
+      if (ls_selftest && !walk_in && HasSafety != 0) begin
+        walk_step <= 1;
+        walk_seen <= 0;
+        walk_reported <= 0;
+      end else if (walk_step == WALK_LAST) begin
+        walk_step <= 0;
+      end else if (walk_in) begin
+        walk_step <= walk_step + 1;
+      end
+    end
+  end
+
+  // What the fault manager would conclude from the last walk window
+  task automatic check_walk(string what, bit fails);
+    while (walk_in) @(negedge clk);
+    checks++;
+    if (!walk_seen) fail($sformatf("%s: no report within %0d cycles of the pulse", what, WATCH_LAST));
+    checks++;
+    if (fails && !walk_reported)
+      fail($sformatf("%s: no report in cycles %0d to %0d of the walk", what, REPORT_FIRST, WALK_LAST));
+    else if (!fails && walk_reported)
+      fail($sformatf("%s: a report in cycles %0d to %0d of the walk", what, REPORT_FIRST, WALK_LAST));
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && fill_done) begin
@@ -1543,23 +1593,11 @@ module tb_rdma_fill #(
     end
   endgenerate
 
-  // The walk's report cycles of the K/V comparator for kind 11
-  int walk_report_at[$];
-  int walk_pulse_at = -1;
-  int cycle_now = 0;
-  always @(posedge clk) begin
-    cycle_now++;
-    if (rst_n && ls_selftest) walk_pulse_at = cycle_now;
-    if (rst_n && ls_mismatch && walk_pulse_at >= 0) walk_report_at.push_back(cycle_now - walk_pulse_at);
-  end
-
   task automatic pair_fault(string name, int kind, int at, int reports = 1);
     int replans_before = replans;
     int reports_before = ls_reports;
     int done_before = fills_done;
     int fatals_before = rec_fatals;
-    walk_pulse_at = -1;
-    walk_report_at.delete();
     start_job();
     ar_kv_seen = 0;
     ar_q_seen  = 0;
@@ -1638,6 +1676,19 @@ module tb_rdma_fill #(
         repeat (140) @(negedge clk);
         g_walk_fail.set(1'b0);
       end
+      // The same with a comparator flip in the two cycles before the
+      // report, which then follows a mismatch without a low cycle
+      12: begin
+        while (ar_kv_seen < at) @(negedge clk);
+        pulse_selftest();
+        g_walk_fail.set(1'b1);
+        repeat (REPORT_FIRST - 5) @(negedge clk);
+        ls_inject_cmp = 1;
+        repeat (2) @(negedge clk);
+        ls_inject_cmp = 0;
+        repeat (10) @(negedge clk);
+        g_walk_fail.set(1'b0);
+      end
       default: begin
       end
     endcase
@@ -1649,13 +1700,8 @@ module tb_rdma_fill #(
       fail($sformatf("%s: %0d reports, expected %0d", name, ls_reports - reports_before, reports));
     checks++;
     if (rec_fatals != fatals_before) fail($sformatf("%s: recovery escalation", name));
-    if (kind == 11) begin
-      int in_window = 0;
-      foreach (walk_report_at[i]) if (walk_report_at[i] >= 133 && walk_report_at[i] <= 139) in_window++;
-      checks++;
-      if (in_window == 0)
-        fail($sformatf("%s: no report in the walk's report window, reports at %p", name, walk_report_at));
-    end
+    if (kind == 5 || kind == 9 || kind == 10 || kind == 11 || kind == 12)
+      check_walk(name, kind == 11 || kind == 12);
     checks++;
     if (kind != 4 && replans == replans_before)
       fail($sformatf("%s: no fill was planned again", name));
@@ -1693,12 +1739,13 @@ module tb_rdma_fill #(
     pair_fault("comparator, Q fill half requested", 2, 4);
     pair_fault("shadow, Q fill half requested", 3, 4);
     pair_fault("comparator, K/V planner in setup", 4, 0);
-    pair_fault("self-test in traffic", 5, 20);
+    pair_fault("self-test in traffic", 5, 20, 0);
     pair_fault("shadow, K/V shadow walking rows", 7, 8);
     pair_fault("shadow, planners idle before the job", 8, 0);
-    pair_fault("shadow, during the self-test walk", 9, 20, 2);
-    pair_fault("self-test walk and two comparator flips on one fill", 10, 8, 3);
-    pair_fault("self-test walk failing in traffic", 11, 20, 2);
+    pair_fault("shadow, during the self-test walk", 9, 20, 1);
+    pair_fault("self-test walk and two comparator flips on one fill", 10, 8, 2);
+    pair_fault("self-test walk failing in traffic", 11, 20, 0);
+    pair_fault("self-test walk failing after a difference", 12, 20, 0);
 
     // Rows across 4 KiB boundaries inside a unit, so that chained bursts
     // are in flight
@@ -1766,12 +1813,10 @@ module tb_rdma_fill #(
     begin
       int reports_before = ls_reports;
       pulse_selftest();
-      // The self-test walk holds ls_mismatch high for many cycles, each of
-      // which counts here
       repeat (160) @(negedge clk);
-      ls_expected += ls_reports - reports_before;
+      check_walk("self-test while idle", 0);
       checks++;
-      if (ls_reports == reports_before || !rd_idle) fail("self-test while idle");
+      if (ls_reports != reports_before || !rd_idle) fail("self-test while idle");
     end
   endtask
 
