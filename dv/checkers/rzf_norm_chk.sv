@@ -216,7 +216,9 @@ bind rzf_norm rzf_norm_chk #(
 
 // Bound checker for rzf_norm_pair: the beats and status pulses it hands to
 // the write DMA, and its drop and mismatch pulses
-module rzf_norm_pair_chk (
+module rzf_norm_pair_chk #(
+    parameter int WalkLast = 139
+) (
     input logic clk,
     input logic rst_n,
     input logic eng_clear,
@@ -229,7 +231,8 @@ module rzf_norm_pair_chk (
     input logic nrm_nan,
     input logic nrm_overflow,
     input logic [4:0] nrm_masked,
-    input logic ls_mismatch
+    input logic ls_mismatch,
+    input logic ls_selftest
 );
 
   logic nw_fire;
@@ -262,9 +265,20 @@ module rzf_norm_pair_chk (
       nw_fire && nw_eod
   ));
 
-  // One report per recovery, and no drain taken from the sequencer meanwhile
+  // Walk window of the comparator, in which the report is the comparator's
+  // level
+  logic [7:0] walk_left;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_left <= '0;
+    else if (ls_selftest && walk_left == 0) walk_left <= 8'(WalkLast);
+    else if (walk_left != 0) walk_left <= walk_left - 8'd1;
+  end
+
+  // Outside the walk window one report per recovery, and no drain taken from
+  // the sequencer meanwhile
   a_pair_mismatch_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |=> !ls_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_left == 0 && ls_mismatch |=> !ls_mismatch || walk_left != 0);
 
   a_pair_no_drain_in_recovery :
   assert property (@(posedge clk) disable iff (!rst_n) ls_mismatch |-> !drn_ready);
@@ -276,7 +290,9 @@ module rzf_norm_pair_chk (
 
 endmodule
 
-bind rzf_norm_pair rzf_norm_pair_chk u_rzf_norm_pair_chk (
+bind rzf_norm_pair rzf_norm_pair_chk #(
+    .WalkLast(RZF_LS_ST_CYCLES - 1)
+) u_rzf_norm_pair_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .eng_clear   (eng_clear),
@@ -289,5 +305,6 @@ bind rzf_norm_pair rzf_norm_pair_chk u_rzf_norm_pair_chk (
     .nrm_nan     (nrm_nan),
     .nrm_overflow(nrm_overflow),
     .nrm_masked  (nrm_masked),
-    .ls_mismatch (ls_mismatch)
+    .ls_mismatch (ls_mismatch),
+    .ls_selftest (ls_selftest)
 );

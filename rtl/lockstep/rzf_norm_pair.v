@@ -282,8 +282,10 @@ module rzf_norm_pair #(
 
       assign nrm_chk_redrain = chk_redrain_q;
       assign nw_drop = drop_q;
-      // A recovery on wr_redrain alone is the write DMA's to report
-      assign ls_mismatch = ls_raw & ~rec_reported;
+      // A recovery on wr_redrain alone is the write DMA's to report. In the
+      // walk window the fault manager reads the comparator's own level, which
+      // a recovery started earlier must not hide.
+      assign ls_mismatch = walk_live ? ls_raw : ls_raw & ~rec_reported;
 
       // Drain log. A drain stays until its last beat has passed the write
       // DMA's comparison, because a mismatch there loses every beat that has

@@ -333,10 +333,66 @@ module tb_norm_pair #(
     end
     if (rst_n && count_gaps && beats_seen > 0 && beat_index < beat_expect.size() && !nw_valid)
       gaps++;
-    if (rst_n && ls_mismatch) mismatches++;
+    if (rst_n && ls_mismatch && !walk_in) mismatches++;
     if (rst_n && nrm_redrain_fatal) fatals++;
     if (rst_n && nrm_chk_redrain) chk_redrains++;
   end
+
+  // ---------------------------------------------------------------------------
+  // Walk window of the comparator, cycles 1 to 139 after an accepted
+  // ls_selftest pulse. The fault manager reads ls_mismatch there as the
+  // comparator's level: a report within eight cycles of the pulse and none
+  // in cycles 133 to 139 pass the comparator. Outside the window a report
+  // counts as a mismatch.
+
+  localparam int WALK_LAST = 139;
+  localparam int WATCH_LAST = 8;
+  localparam int REPORT_FIRST = 133;
+  int walk_step;
+  bit walk_in;
+  bit walk_seen;
+  bit walk_reported;
+  int walks;
+
+  assign walk_in = walk_step != 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_step <= 0;
+    end else begin
+      if (walk_in) begin
+        if (ls_mismatch && walk_step <= WATCH_LAST) walk_seen <= 1;
+        if (ls_mismatch && walk_step >= REPORT_FIRST) walk_reported <= 1;
+`ifndef RZF_NORM_SINGLE
+        check(ls_mismatch == u_dut.g_pair.ls_raw, $sformatf(
+              "walk cycle %0d: ls_mismatch %0d, comparator %0d", walk_step, ls_mismatch,
+              u_dut.g_pair.ls_raw));
+`endif
+      end
+      if (ls_selftest && !walk_in) begin
+        walk_step <= 1;
+        walk_seen <= 0;
+        walk_reported <= 0;
+        walks <= walks + 1;
+      end else if (walk_step == WALK_LAST) begin
+        walk_step <= 0;
+      end else if (walk_in) begin
+        walk_step <= walk_step + 1;
+      end
+    end
+  end
+
+  // What the fault manager would conclude from the last walk window
+  task automatic check_walk(string what, bit fails);
+    while (walk_in) @(negedge clk);
+    check(walk_seen, $sformatf("%s: no report within %0d cycles of the pulse", what, WATCH_LAST));
+    if (fails)
+      check(walk_reported, $sformatf(
+            "%s: no report in cycles %0d to %0d of the walk", what, REPORT_FIRST, WALK_LAST));
+    else
+      check(!walk_reported, $sformatf(
+            "%s: a report in cycles %0d to %0d of the walk", what, REPORT_FIRST, WALK_LAST));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Drains
@@ -501,14 +557,16 @@ module tb_norm_pair #(
       end
       F_WALK: begin
         // The walk in mid-drain recovers and re-drains once; two comparator
-        // flips on the re-drained drain's next attempts would then make the
-        // third re-drain fatal if the walk counted
+        // flips on the re-drained drain's next attempts after the walk
+        // window would then make the third re-drain fatal if the walk
+        // counted
         while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
         seen = drops;
         ls_selftest = 1;
         @(negedge clk);
         ls_selftest = 0;
         while (drops == seen) @(negedge clk);
+        check_walk("walk in mid-drain", 0);
         for (int attempt = 0; attempt < 2; attempt++) begin
           seen = drops;
           while (!(u_dut.g_pair.u_main.nw_valid && u_dut.g_pair.u_main.nw_ready)) @(negedge clk);
@@ -705,7 +763,7 @@ module tb_norm_pair #(
     end else begin
       int reports;
       reports = (fault == F_REDRAIN || fault == F_OFLIP || fault == F_OSTUCK) ? 0 :
-          (fault == F_STUCK || fault == F_WALK) ? 3 : 1;
+          fault == F_STUCK ? 3 : fault == F_WALK ? 2 : 1;
       check(mismatches == reports, $sformatf(
             "%s: %0d mismatch reports, expected %0d", fault_name[fault], mismatches, reports));
       check(drops >= 1, $sformatf("%s: no drop", fault_name[fault]));
@@ -814,14 +872,40 @@ module tb_norm_pair #(
     ls_inject_cmp = 0;
     // The self-test walk and its report take RZF_LS_ST_CYCLES (140) cycles
     repeat (selftest ? 160 : 30) @(negedge clk);
-    check(mismatches == mismatch_before + 1, $sformatf(
-          "%s while idle: %0d reports",
+    if (selftest) check_walk("self-test while idle", 0);
+    check(mismatches == mismatch_before + (selftest ? 0 : 1), $sformatf(
+          "%s while idle: %0d reports outside a walk",
           selftest ? "self-test" : "comparator flip",
           mismatches - mismatch_before
           ));
     check(drops == drops_before + 1, $sformatf("one drop while idle: %0d", drops - drops_before));
     check(beats_seen == beats_before, "no beat while idle");
   endtask
+
+`ifndef RZF_NORM_SINGLE
+  // A comparator that fails its walk while idle, with a comparator flip in
+  // the two cycles before its report, so that the report follows a mismatch
+  // without a low cycle
+  task automatic idle_walk_fail();
+    int mismatch_before = mismatches;
+    int beats_before = beats_seen;
+    ls_selftest = 1;
+    @(negedge clk);
+    ls_selftest = 0;
+    force u_dut.g_pair.u_cmp.st_fail = 1'b1;
+    repeat (REPORT_FIRST - 5) @(negedge clk);
+    ls_inject_cmp = 1;
+    repeat (2) @(negedge clk);
+    ls_inject_cmp = 0;
+    check_walk("failing walk after a difference", 1);
+    release u_dut.g_pair.u_cmp.st_fail;
+    repeat (30) @(negedge clk);
+    check(mismatches == mismatch_before, $sformatf(
+          "failing walk: %0d reports outside the walk", mismatches - mismatch_before));
+    check(beats_seen == beats_before, "no beat while idle");
+    $display("failing walk while idle: seen %0d, reported %0d", walk_seen, walk_reported);
+  endtask
+`endif
 
   initial begin
     string dir;
@@ -892,6 +976,9 @@ module tb_norm_pair #(
     run_job(48, 1, 1, 6, 1, 1, 80, 60, 85);
     idle_pulse(1);
     idle_pulse(0);
+    idle_walk_fail();
+    idle_pulse(1);
+
 `endif
 
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
