@@ -73,7 +73,7 @@ module rzf_norm_pair #(
   localparam NW_W = 1 + RZF_HEAD_W + RZF_POS_W + BEAT_W + 1 + 1 + ROWS_W + DATA_W;
   localparam STATUS_W = 2 + ROWS_W;
 
-  localparam INJECT_BIT = RZF_FP32_FRAC_W;
+  localparam INJECT_BIT = 0;
 
   input wire clk;
   input wire rst_n;
@@ -581,7 +581,7 @@ module rzf_norm_pair #(
           .delay_out(ls_in_delayed)
       );
 
-      wire [WORD_W-1:0] sh_rd_data_delayed;
+      wire [WORD_W-1:0] sh_rd_data;
       wire [RZF_DESC_W-1:0] sh_job_desc;
       wire sh_job_start;
       wire sh_eng_clear;
@@ -600,7 +600,7 @@ module rzf_norm_pair #(
       wire sh_nw_ready;
 
       assign {
-        sh_rd_data_delayed,
+        sh_rd_data,
         sh_job_desc,
         sh_job_start,
         sh_eng_clear,
@@ -618,24 +618,6 @@ module rzf_norm_pair #(
         sh_rd_gnt,
         sh_nw_ready
       } = ls_in_delayed;
-
-      // Shadow injection. The flip hits the lowest exponent bit of the first
-      // FP32 element, because a mantissa flip is often absorbed by rounding.
-      // The shadow reads that element only from a word of a drain's first
-      // pass, so we hold the flip until the shadow takes such a word, or until
-      // a flush or clear reaches the shadow.
-      reg sh_inject_hold;
-      wire sh_rd_first;
-      wire sh_inject = ls_inject_shadow | sh_inject_hold;
-      wire [WORD_W-1:0] sh_rd_data = sh_rd_data_delayed ^ ({{(WORD_W - 1) {1'b0}}, sh_inject} << INJECT_BIT);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sh_inject_hold <= 1'b0;
-        end else begin
-          sh_inject_hold <= sh_inject & ~sh_rd_first & ~sh_flush & ~sh_eng_clear;
-        end
-      end
 
       // The shadow leaves reset as many cycles late as its inputs, and the
       // comparator starts once both sides show the state after reset
@@ -715,8 +697,28 @@ module rzf_norm_pair #(
           .nrm_overflow(sh_nrm_overflow),
           .nrm_masked  (sh_nrm_masked),
           .nrm_chk_fail(sh_chk_fail),
-          .nrm_rd_first(sh_rd_first)
+          /* verilator lint_off PINCONNECTEMPTY */
+          .nrm_rd_first()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
+
+      // Shadow injection. The flip goes into the data of the next beat that
+      // the shadow offers, on the compared side. A flip of an input element
+      // can vanish, because the normalization flushes or ignores zero,
+      // subnormal, masked and NaN elements. We hold it until that beat, or
+      // until a clear reaches the shadow, and keep it through a flush.
+      reg sh_inject_hold;
+      wire sh_inject = ls_inject_shadow | sh_inject_hold;
+      wire sh_inject_now = sh_inject & sh_nw_valid;
+      wire [NW_W-1:0] sh_nw_compared = sh_nw ^ ({{(NW_W - 1) {1'b0}}, sh_inject_now} << INJECT_BIT);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_nw_valid & ~sh_eng_clear;
+        end
+      end
 
       // Compared outputs
       wire [OUT_W-1:0] ls_out_main = {
@@ -737,7 +739,7 @@ module rzf_norm_pair #(
         sh_rd_en,
         {COPY_W + RZF_O_ADDR_W{sh_rd_en}} & {sh_rd_bank, sh_rd_addr},
         sh_nw_valid,
-        {NW_W{sh_nw_valid}} & sh_nw,
+        {NW_W{sh_nw_valid}} & sh_nw_compared,
         sh_nrm_nan,
         sh_nrm_overflow,
         sh_nrm_masked,

@@ -144,6 +144,7 @@ module tb_norm_pair #(
   } row_t;
 
   row_t groups [int][$];  // key: d * 2 + out_fp32
+  row_t zero_groups [int][$];  // rows with an all-zero O, same key
   int   errors;
   int   checks;
 
@@ -155,7 +156,7 @@ module tb_norm_pair #(
     end
   endtask
 
-  task automatic load(string path);
+  task automatic load(string path, bit zero = 0);
     int fd;
     logic [7:0] d;
     logic [3:0] fp32;
@@ -168,10 +169,11 @@ module tb_norm_pair #(
     while ($fscanf(
         fd, "%h %h %h %h %h %h %h %h %h %h", d, fp32, r.m, r.l, r.o, r.out, r.lse, r.flags, r.c, r.a
     ) == 10) begin
-      groups[int'(d)*2+int'(fp32[0])].push_back(r);
+      if (zero) zero_groups[int'(d)*2+int'(fp32[0])].push_back(r);
+      else groups[int'(d)*2+int'(fp32[0])].push_back(r);
     end
     $fclose(fd);
-    if (groups.size() == 0) check(0, {"no rows in ", path});
+    if ((zero ? zero_groups.size() : groups.size()) == 0) check(0, {"no rows in ", path});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -640,9 +642,17 @@ module tb_norm_pair #(
   endtask
 `endif
 
+  // Row 0 of every drain: from the model rows as they come, fully masked,
+  // or with an all-zero O (zero V rows)
+  typedef enum int {
+    ROW0_MODEL,
+    ROW0_MASKED,
+    ROW0_ZERO
+  } row0_t;
+
   task automatic run_job(int d, bit fp32, bit lse, int drains, int empties, int partial,
                          int valid_pct, int ready_percent, int grants, fault_t fault = F_NONE,
-                         int target_drain = 0);
+                         int target_drain = 0, row0_t row0 = ROW0_MODEL);
     drain_t list[$];
     row_t pool[$];
     row_t masked_row;
@@ -672,6 +682,22 @@ module tb_norm_pair #(
       dr.empty = (n % drains) < empties;
       dr.rows = (n >= drains - partial) ? 1 + $urandom_range(14) : ROWS;
       for (int r = 0; r < ROWS; r++) dr.r[r] = pool[(n*ROWS+r)%pool.size()];
+      // Row 0 holds the first element of every O word
+      if (row0 == ROW0_MASKED) begin
+        int found = -1;
+        foreach (pool[i]) if (pool[i].flags[1]) found = i;
+        if (found < 0) begin
+          check(0, "no fully masked model row for row 0");
+          return;
+        end
+        dr.r[0] = pool[found];
+      end else if (row0 == ROW0_ZERO) begin
+        if (!zero_groups.exists(key)) begin
+          check(0, $sformatf("no zero-O model row for d %0d fp32 %0d", d, fp32));
+          return;
+        end
+        dr.r[0] = zero_groups[key][n%zero_groups[key].size()];
+      end
       if (dr.empty) begin
         if (!have_masked) begin
           check(0, "no fully masked model row for an empty drain");
@@ -778,6 +804,8 @@ module tb_norm_pair #(
     $display(
         "job d %0d fp32 %0d lse %0d fault %s: %0d drains, %0d beats taken in %0d cycles, %0d idle, %0d drops, %0d mismatches",
         d, fp32, lse, fault_name[fault], drains, beats_seen, cycles, gaps, drops, mismatches);
+    if (row0 == ROW0_ZERO) $display("  row 0 of every drain zero");
+    if (row0 == ROW0_MASKED) $display("  row 0 of every drain fully masked");
     if (fault == F_STUCK || fault == F_OSTUCK) $display("  re-drain escalations: %0d", fatals);
     if (chk_redrains != 0) $display("  drain check re-drains: %0d", chk_redrains);
   endtask
@@ -928,6 +956,7 @@ module tb_norm_pair #(
     o_flip = '0;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     load({dir, "/normalizer_row.txt"});
+    load({dir, "/normalizer_zero_row.txt"}, 1);
     repeat (3) @(negedge clk);
     rst_n = 1;
     @(negedge clk);
@@ -979,6 +1008,13 @@ module tb_norm_pair #(
     idle_walk_fail();
     idle_pulse(1);
 
+    // Shadow injections while row 0, which holds the first element of every
+    // O word, is zero or fully masked: each must still give one mismatch
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_SHADOW, 1, ROW0_ZERO);
+    run_job(128, 1, 1, 6, 0, 0, 100, 70, 90, F_SHADOW, 3, ROW0_ZERO);
+    run_job(32, 1, 0, 6, 0, 0, 100, 70, 90, F_SHADOW_HELD, 0, ROW0_ZERO);
+    run_job(96, 0, 1, 6, 0, 1, 100, 100, 100, F_SHADOW_HELD, 3, ROW0_ZERO);
+    run_job(64, 0, 1, 6, 0, 0, 100, 100, 100, F_SHADOW, 1, ROW0_MASKED);
 `endif
 
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);

@@ -11,13 +11,15 @@ norm_pair_single_TOP := tb_norm_pair
 norm_pair_single_FILES := $(norm_pair_FILES)
 norm_pair_single_ARGS := $(norm_pair_ARGS) -GRZF_HAS_SAFETY=0 +define+RZF_NORM_SINGLE
 
-# Vectors first: the model's normalizer_row.txt
+# Vectors first: the model's normalizer_row.txt and rows with a zero O
 define norm_pair_rule
 $(BUILD)/unit/$(1)/result: FORCE
 	@mkdir -p $$(@D)
 	@rm -f $$@
 	@if $(PYTHON) dv/model/rzf_vectors.py $$(@D)/vectors --count 4000 --seed $(or $($(1)_SEED),$(UNIT_SEED)) \
-	    > $$(@D)/vectors.log 2>&1; then \
+	    > $$(@D)/vectors.log 2>&1 && \
+	  $(PYTHON) dv/unit/norm_pair/zero_rows.py $$(@D)/vectors --seed $(or $($(1)_SEED),$(UNIT_SEED)) \
+	    >> $$(@D)/vectors.log 2>&1; then \
 	  $(PYTHON) scripts/run_tests.py unit --name $(1) --top '$($(1)_TOP)' --out $$(@D) \
 	    --seed $(or $($(1)_SEED),$(UNIT_SEED)) --timeout $(UNIT_TIMEOUT) --verilator $(VERILATOR) \
 	    --extra='$($(1)_ARGS)' --plusargs='+vectors=$$(@D)/vectors' --files $($(1)_FILES); \
