@@ -655,14 +655,21 @@ flips bit 23, the lowest exponent bit, of the first FP32 element of the
 shadow's first data input for one cycle (a mantissa flip there is often
 absorbed by rounding and would test nothing). The sequencer pair has no
 FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of the first
-input that its unit page names. The softmax and a DMA pair's unit read
-their inputs only in some cycles, so there the flip is held until the
-shadow consumes it. The softmax shadow takes it with the next score row it
-accepts, and the normalizer shadow with the next word of a drain's first
-pass that carries the flipped element. The read DMA's planner shadows see ``halt`` inverted until their pair reports
-or is flushed, and the write DMA's shadow sees ``nw_valid`` inverted in the
-first cycle in which it is ready. A shadow injection therefore always gives
-a mismatch, at the latest with the read DMA's next fill.
+input that its unit page names. A shadow injection must change a compared
+output whatever the data. The normalizer flushes or ignores some of its
+input elements (zero, subnormal, masked and NaN ones), and a flip of such an
+element can leave both copies' outputs equal. Its injection therefore flips
+bit 0 of the data of the next beat that the shadow offers, on the shadow's
+side of the comparator, which tests the comparison and the pair's recovery
+of the drain. The softmax and a DMA pair's unit read their inputs only in
+some cycles, and the normalizer shadow offers beats only during a drain, so
+there the flip is held until the shadow consumes it. The softmax shadow
+takes it with the next score row it accepts, and the normalizer shadow with
+its next beat, also across a flush of the pair. The read DMA's planner
+shadows see ``halt`` inverted until their pair reports or is flushed, and
+the write DMA's shadow sees ``nw_valid`` inverted in the first cycle in
+which it is ready. A shadow injection therefore always gives a mismatch, at
+the latest with the read DMA's next fill or the normalizer's next drain.
 
 Self-test runs while the queue is idle. The fault manager pulses
 ``ls_selftest`` of each built pair in turn and then the self-test of the job
@@ -680,7 +687,11 @@ report (``RZF_LS_ST_CYCLES``, 140 cycles) are ignored. The fault manager
 passes a comparator when its unit reports a mismatch within eight cycles of
 the pulse and nothing in cycles 133 to 139, raises event class 8 for it and
 records it in ``SELFTEST``, and ends with ``SELFTEST_PASS`` when every built
-comparator passed and ``SELFTEST_FAIL`` otherwise. In the write DMA and
+comparator passed and ``SELFTEST_FAIL`` otherwise. A recovery of the unit
+must not hide a failed walk's report, so from cycle 1 to cycle 139 after its
+pulse the write DMA, the read DMA and the normalizer pair pass their
+comparator's output level on ``ls_mismatch``, and outside that window the
+report of a recovery as usual. In the write DMA and
 normalizer pairs the walk's mismatches start the pair's own recovery, as
 any mismatch does, which while idle drops nothing and during a job counts
 towards no limit. The read DMA starts one recovery at the pulse, which

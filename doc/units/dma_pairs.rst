@@ -172,13 +172,14 @@ An ``ls_selftest`` pulse that the planner comparators accept (none in the
 140 cycles after the last one) starts a recovery of its own in the cycle of
 the pulse (``S``), with the steps above but without a report. Both
 comparators walk from ``S + 1`` to ``S + 139``, and there the read DMA acts on
-neither of them: a rise of their OR pulses ``ls_mismatch`` for the
-self-test and starts or joins nothing, and the flush of step 2 is held
+neither of them: ``ls_mismatch`` carries the level of their OR for the
+self-test, which starts or joins nothing, and the flush of step 2 is held
 through ``S + 140`` at least. The planners are thus flushed through the whole walk,
 so no burst planned during it is issued, and the fills open in ``S``,
 bursts taken from the planners in ``S - 1`` and ``S`` included, are planned
-again after it. A healthy walk gives one report in ``S + 3``, and a walk
-that fails also one in ``S + 133``, while a job runs as well as while idle.
+again after it. A healthy walk shows ``ls_mismatch`` high from ``S + 3``
+and low in ``S + 133`` to ``S + 139``, and a walk that fails also high in
+``S + 133`` to ``S + 136``, while a job runs as well as while idle.
 A tracker parity error or split difference in the walk is a cause as usual.
 For example, a K/V tile half requested when the self-test reaches the read
 DMA is abandoned in ``S``, its issued bursts return and are dropped, and
@@ -394,7 +395,9 @@ Verification
 
 ``rdma_fill`` runs the pair in every job of the read DMA's testbench and
 requires that ``ls_mismatch`` pulses exactly once per placed fault and never
-otherwise, and no ``rd_rec_fatal``. Eleven jobs of two Q blocks and six K/V tiles (K rows apart, so a
+otherwise outside a walk window, and no ``rd_rec_fatal``. In every walk
+window it must equal the comparators' output and show a report within eight
+cycles of the pulse and, for a healthy walk, none in cycles 133 to 139. Eleven jobs of two Q blocks and six K/V tiles (K rows apart, so a
 K segment is 16 bursts) each take one fault: a comparator flip when 8 and
 when 40 K/V bursts have been issued, a shadow flip at the same points in a
 cycle in which the shadow holds a burst to issue, a comparator flip and a
@@ -403,16 +406,18 @@ K/V planner is in setup, a self-test in traffic, a shadow flip when 8 K/V
 bursts have been issued in a cycle in which the K/V shadow walks rows (and
 does not read ``halt``), a shadow flip while both planners are idle before
 the job's first fill, and a comparator flip on a burst that ends at a 4 KiB
-boundary inside a unit of ``d = 48`` rows. Three more jobs take the
+boundary inside a unit of ``d = 48`` rows. Four more jobs take the
 self-test when 20 or 8 K/V bursts have been issued: with a shadow flip 20
-cycles after the pulse (two reports, the walk's and the flip's), with two
-comparator flips on the fill planned again after the walk (three reports
-and no ``rd_rec_fatal``), and with the K/V comparator's walk made to fail
-(two reports, one of them 133 to 139 cycles after the pulse). In every job each scratchpad
+cycles after the pulse (one report, after the window), with two comparator
+flips on the fill planned again after the walk (two reports and no
+``rd_rec_fatal``), with the K/V comparator's failure flag held set, and
+with that flag and a comparator flip in the two cycles before the report,
+so that the report follows a mismatch without a low cycle. The two failing
+walks must show the report in cycles 133 to 139. In every job each scratchpad
 write must match the testbench's image of its address, every fill must end
 with one ``fill_done`` and a complete image, and the DMA must return to
-idle. All but the setup case must plan at least one fill again. A self-test while idle must give one report and leave the
-DMA idle. A tenth job has bit 0 of one tracker's unit address flipped for
+idle. All but the setup case must plan at least one fill again. A self-test
+while idle must pass by the same rule and leave the DMA idle. A tenth job has bit 0 of one tracker's unit address flipped for
 the cycle in which it presents a K or V unit, which must give one
 ``rd_par_err``, no ``ls_mismatch``, at least one fill planned again and
 every fill intact.
@@ -440,7 +445,8 @@ The bound checker of the read DMA requires, for each stream, that the
 bursts issued never outnumber the bursts that the main copy handed over
 four or more cycles before (up to the same cycle without the safety
 layer), that no fill burst is issued while a comparator reports a mismatch
-or a recovery flushes, and that ``ls_mismatch`` is a one-cycle pulse.
+or a recovery flushes, and that ``ls_mismatch`` is a one-cycle pulse
+outside the walk window and the comparators' level inside it.
 ``rzf_rdma_req_chk`` bounds the request queue, requires that nothing
 enters it in a cycle with a mismatch and that no entry is taken from an
 empty queue or during a flush, and that an end marker always finds a place.
@@ -468,8 +474,10 @@ cycle in which the shadow is not ready, and four flips on drains of two
 every row at its own address, every byte written once and one
 ``wr_drain_done`` per drain. Three flips on one drain must give exactly one
 ``wr_redrain_fatal``, with the third, and no other job may report. The
-self-test walk followed by two flips on one drain must give three reports
-and no ``wr_redrain_fatal``. A job
+self-test walk followed, after its window, by two flips on one drain must
+give two reports and no ``wr_redrain_fatal``, and a walk whose comparator
+has its failure flag held set, with a comparator flip in the two cycles
+before its report, must show the report in cycles 133 to 139. A job
 with the shadow's ``nw_valid`` held inverted (``ls_inject_shadow`` high)
 from the middle of a burst until the first ``wr_redrain_fatal`` must give
 that pulse with the third ``wr_redrain`` of the hold, a ``wr_redrain`` for
@@ -486,5 +494,6 @@ must give no report, at least one drop and every drain delivered once and
 bit-exact, and two jobs with a comparator flip on the first beat of each of
 three attempts of a drain, which must give three reports, one
 ``nrm_redrain_fatal`` and the drain delivered on the fourth attempt. Two
-more jobs take the self-test walk in mid-drain and then two such flips,
-which must give three reports and no ``nrm_redrain_fatal``.
+more jobs take the self-test walk in mid-drain and then, after its
+window, two such flips, which must give two reports and no
+``nrm_redrain_fatal``.

@@ -336,16 +336,15 @@ port                  dir   width meaning
 ``nrm_redrain_fatal`` out   1     pulse with the ``nw_drop`` of the third
                                   recovery that presents the same drain again
 ``ls_mismatch``       out   1     one-cycle pulse in the first cycle of a
-                                  recovery
+                                  recovery; in the walk window the
+                                  comparator's output
 ``ls_selftest``       in    1     one-cycle pulse, start the comparator's walk
 ``ls_inject_cmp``     in    1     one-cycle pulse, flip bit 0 of the
                                   comparator's main-side input (``nrm_masked``
                                   bit 0)
-``ls_inject_shadow``  in    1     one-cycle pulse, flip bit 23 of the shadow's
-                                  ``n_rd_data`` (row 0, column ``4g``, lowest
-                                  exponent bit of the returning O word ``g``)
-                                  in the first cycle in which the shadow takes
-                                  a word of a drain's first pass
+``ls_inject_shadow``  in    1     one-cycle pulse, flip bit 0 of the data of
+                                  the next beat that the shadow offers, on
+                                  the comparator's shadow side
 ===================== ===== ===== ================================================
 
 The other ports keep their meaning, with two changes in timing. A beat on
@@ -365,13 +364,16 @@ the main copy's ``nw_ready``, 3203 bits. The main copy's drain command is the
 one the pair presents to it, from the sequencer or from the log, so the
 shadow sees the same replays two cycles late.
 
-The shadow uses row 0 of an O word only in a drain's first pass, so the
-injected flip is held from the pulse until the shadow takes such a word
-(its ``nrm_rd_first``), where it doubles or halves that element of ``O``.
-The shadow's output element and its drain check then differ from the main
-copy's unless the element is zero or subnormal, or row 0 is fully masked or
-NaN. A flush or ``eng_clear`` that reaches the shadow first ends the flip. A
-pulse while the pair is idle therefore takes effect with the next drain.
+The injected flip is held from the pulse until the shadow offers a beat
+(its ``nw_valid``) and goes into bit 0 of that beat's data on the
+comparator's shadow side, so the comparison fails in that cycle whatever
+the beat holds. A flip of an input element would not do, because the
+normalization flushes or ignores zero, subnormal, masked and NaN elements.
+For example, a zero ``O`` element with its lowest exponent bit flipped is
+2^-126, which flushes to zero once divided by ``l``. A flush of the pair
+leaves the flip held, and an ``eng_clear`` that reaches the shadow ends it.
+A pulse while the pair is idle therefore takes effect with the next
+drain.
 
 The compared outputs are ``drn_ready``, ``n_rs_en``, ``n_rs_copy``,
 ``n_rs_row``, ``n_rd_en``, ``n_rd_bank``, ``n_rd_addr``, ``nw_valid``, the
@@ -482,7 +484,10 @@ pass the comparator during the walk. It keeps the walk's window,
 ``RZF_LS_ST_CYCLES`` cycles from an accepted ``ls_selftest`` pulse, and a
 recovery that only mismatches in that window caused is not counted towards
 ``nrm_redrain_fatal``. A ``wr_redrain``, a failing drain check or a mismatch
-outside the window during the same recovery makes it count.
+outside the window during the same recovery makes it count. In the window
+``ls_mismatch`` is the comparator's output itself (``ls_raw``), so the
+fault manager sees the walk's first mismatch and a failed walk's report in
+cycles 133 to 136 even while a recovery is pending.
 
 ``eng_clear`` empties the log, the queue and the output register and
 flushes both copies (the shadow two cycles later), so a beat that waits for
@@ -518,15 +523,23 @@ main copy in each of three attempts of a drain, which must give three
 ``ls_mismatch`` pulses, one ``nrm_redrain_fatal`` pulse and every drain
 delivered once, the stuck drain on its fourth attempt. No other job may
 raise ``nrm_redrain_fatal``. Three jobs take a single ``ls_inject_shadow``
-pulse, before the first drain or at a random cycle in mid-job, and two jobs
-take the self-test walk in mid-drain followed by a comparator flip on each
-of the next two presentations of the re-drained drain. The injection must
-give exactly one ``ls_mismatch``, the walk and flips three and no
-``nrm_redrain_fatal``. Two jobs are ended by ``eng_clear`` while beats wait
+pulse, before the first drain or at a random cycle in mid-job, and five
+more take one on drains whose row 0, which holds the first element of every
+``O`` word, has a zero ``O`` (four jobs, from model rows with ``O`` = 0) or
+is fully masked (one job). Each injection must give exactly one
+``ls_mismatch``. Two jobs take the self-test walk in mid-drain followed,
+after the walk's window, by a comparator flip on each of the next two
+presentations of the re-drained drain, which must give two ``ls_mismatch``
+outside the window and no ``nrm_redrain_fatal``. In every walk window
+``ls_mismatch`` must equal the comparator's output, show a report within
+eight cycles of the pulse and, for a healthy comparator, none in cycles 133
+to 139, as the fault manager requires. Two jobs are ended by ``eng_clear`` while beats wait
 at a write DMA that is never ready, one of them with a ``wr_redrain``
 pending: nothing may be offered afterwards, and the next job must run as
 usual. Last, a self-test pulse and a comparator flip while idle must each
-give one report and one drop and no beat. ``norm_pair_single`` runs the
+give one drop and no beat, the flip one report, and a walk whose comparator
+has its failure flag held set, with a comparator flip in the two cycles
+before its report, must show the report in cycles 133 to 139. ``norm_pair_single`` runs the
 jobs without faults and one ``eng_clear`` job on the pair built with
 ``RZF_HAS_SAFETY = 0``. The write DMA's side of the drop is verified in
 ``wdma_write``.
@@ -535,7 +548,7 @@ jobs without faults and one ``eng_clear`` job on the pair built with
 ``nw`` is never withdrawn and stays stable while it waits, except by
 ``eng_clear``, after which nothing may be on offer, that ``nw_drop``
 never comes with a beat on offer, that status pulses follow a drain's last
-beat by one cycle, and that ``ls_mismatch`` is a one-cycle pulse with
-``drn_ready`` low. Two planted errors, applied to copies of the RTL, made
+beat by one cycle, and that ``ls_mismatch`` comes with ``drn_ready`` low
+and, outside the walk window, is a one-cycle pulse. Two planted errors, applied to copies of the RTL, made
 ``norm_pair`` fail: a release one cycle early (caught by the forced status)
 and a missing ``nw_drop``.

@@ -471,8 +471,8 @@ port                    width dir    meaning
                                      the same fill open, after which the DMA
                                      stops until ``eng_clear`` (DMA pairs page)
 ``ls_mismatch``         1     out    pulse: a planner pair mismatched and a
-                                     recovery starts, or a rise of the
-                                     comparators during their walk
+                                     recovery starts; during their walk the
+                                     comparators' output
                                      (bit ``RZF_LS_RDMA``)
 ``ls_selftest``         1     in     one-cycle pulse, force a mismatch in both
                                      planner comparators
@@ -559,7 +559,8 @@ cases:
 
 Every write taken at the port also has ``dw_tag_buf`` and ``dw_tag_addr``
 compared with ``dw_buf`` and ``dw_addr``. ``ls_mismatch`` must pulse once
-for each placed planner-pair fault and never otherwise.
+for each placed planner-pair fault and never otherwise outside the
+comparators' walk windows.
 
 Three jobs change one K or V beat of ID 1 that is not the last of its
 burst, for one cycle, after the split: its ID becomes 0 in the checksum

@@ -233,7 +233,8 @@ reset ``RZF_LS_DELAY`` edges late through ``rzf_reset_sync``, and
 port                   dir   meaning
 =====================  ===== ================================================
 ``ls_mismatch``        out   one-cycle pulse, the cycle after the comparator
-                             first reports
+                             first reports; in the walk window the
+                             comparator's output
 ``ls_selftest``        in    one-cycle pulse, start the comparator's walk
 ``ls_inject_cmp``      in    one-cycle pulse, flip bit 0 of the comparator's
                              main-side input (bit 0 of the beat data)
@@ -299,7 +300,11 @@ counted recovery, and every later one, pulses ``wr_redrain_fatal`` with its
 A recovery that starts within ``RZF_LS_ST_CYCLES`` (140) cycles of an
 accepted ``ls_selftest`` pulse comes from the comparator's walk and is not
 counted. It still runs, because no beat can pass the comparator during the
-walk, so a job taken while the self-test runs only loses time.
+walk, so a job taken while the self-test runs only loses time. In that
+window, cycles 1 to 139 after the pulse, ``ls_mismatch`` is the comparator's
+output itself rather than the recovery's pulse, because a recovery that is
+still settling when a failed walk reports in cycles 133 to 136 starts no
+new one and would hide the report from the fault manager.
 The write DMA itself goes on with the recovery until the job's abort. A
 fault that holds the comparator high starts no new recovery, so the drain
 waits and the job watchdog ends the job.
@@ -385,10 +390,16 @@ of a burst until the first ``wr_redrain_fatal``, which must come with the
 third ``wr_redrain`` of the hold. Each ``ls_mismatch`` must come with its
 ``wr_redrain``, and once the input is released the drains must be written
 once each. On seed 1 the hold gave three reports. One more job of four 8 KiB
-drains takes the self-test walk with a burst half sent and a comparator flip
-a few cycles into each of the next two presentations of the drain. It must
-give three ``ls_mismatch`` and three ``wr_redrain`` but no
-``wr_redrain_fatal``, and the drains written once each. Every other job must show
+drains takes the self-test walk with a burst half sent and, after the
+walk's window, a comparator flip a few cycles into each of the next two
+presentations of the drain. It must give two ``ls_mismatch`` outside the
+window and three ``wr_redrain`` but no ``wr_redrain_fatal``, and the drains
+written once each. Another takes a walk whose comparator has its failure
+flag held set, with a comparator flip in the two cycles before its report.
+It must show the report in cycles 133 to 139 and no ``ls_mismatch`` outside
+the window, and write the drains once each. In every walk window
+``ls_mismatch`` must equal the comparator's output and show a report within
+eight cycles of the pulse, and a healthy walk none in cycles 133 to 139. Every other job must show
 no ``ls_mismatch``, no ``wr_redrain`` and no ``wr_redrain_fatal``.
 ``wdma_write_single`` runs the same testbench on the build without the
 safety layer, where the fault jobs must show no report.
