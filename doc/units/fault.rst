@@ -490,11 +490,13 @@ and holds its planners flushed through the walk, then plans those fills
 again without counting the walk toward any fill's recovery limit. The write
 DMA and the normalizer pair run their own recovery on the walk's
 mismatches, which during a job drains again what was not compared, and
-count it toward no drain's limit of their own. The read DMA reports each
-rise of its comparators during the walk on ``ls_mismatch``, also while a
-recovery runs, so a planner comparator that fails its walk reports in
-``S + 133`` to ``S + 139`` and fails here even during a job, and one whose
-output is stuck gives no report in ``S + 1`` to ``S + 8`` and fails too.
+count it toward no drain's limit of their own. The read DMA, the write DMA
+and the normalizer pair pass their comparator's level on ``ls_mismatch``
+from ``S + 1`` to ``S + 139``, also while a recovery runs, so a comparator
+that fails its walk reports in ``S + 133`` to ``S + 136`` and fails here
+even during a job. One whose output is stuck low gives no report in
+``S + 1`` to ``S + 8``, one stuck high reports in ``S + 133`` to
+``S + 139``, and both fail too.
 
 Injection
 ---------
