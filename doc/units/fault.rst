@@ -488,11 +488,12 @@ and the job queue's comparator 149 cycles after that, and
 The read DMA ORs its two planner comparators, so their walks run together
 and show as one unit. A failing walk of either is seen in the report window,
 but a comparator whose output is stuck low is hidden by the other one's
-walk. The read DMA reports each rise of its comparators during the walk on
-``ls_mismatch``, also while a recovery runs, so a planner comparator that
-fails its walk reports in ``S + 133`` to ``S + 139`` and fails here, and one
-whose output is stuck gives no report in ``S + 1`` to ``S + 8`` and fails
-too.
+walk. The read DMA, the write DMA and the normalizer pair pass their
+comparator's level on ``ls_mismatch`` from ``S + 1`` to ``S + 139``, also
+while a recovery runs, so a comparator that fails its walk reports in
+``S + 133`` to ``S + 136`` and fails here. One whose output is stuck low
+gives no report in ``S + 1`` to ``S + 8``, one stuck high reports in
+``S + 133`` to ``S + 139``, and both fail too.
 
 The self-test does not stop the job queue from taking a descriptor while it
 runs, but ``flt_fill_hold`` is high from the cycle after the one in which
