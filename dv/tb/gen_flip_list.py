@@ -62,6 +62,12 @@ DEFAULT_PICKS = [
     ("out_o_write_addr", r"^u_out$", r"^o_wr_addr$"),
     ("out_o_write_en", r"^u_out$", r"^o_wr_en$"),
     ("out_ca_write_row", r"^u_out\.g_safety\.u_check$", r"^ca_wr_row$"),
+    ("seq_cmp_group", r"^u_seq\.g_pair\.u_cmp$", r"^cmp_group_s1$"),
+    ("rdma_kv_cmp_group", r"^u_rdma\.u_issue\.u_kv_stream\.u_plan\.g_pair\.u_cmp$", r"^cmp_group_s1$"),
+    ("rdma_q_cmp_group", r"^u_rdma\.u_issue\.u_q_stream\.u_plan\.g_pair\.u_cmp$", r"^cmp_group_s1$"),
+    ("wdma_cmp_group", r"^u_wdma\.u_addr_pair\.g_pair\.u_cmp$", r"^cmp_group_s1$"),
+    ("softmax_cmp_group", r"^u_softmax\.g_pair\.u_cmp$", r"^cmp_group_s1$"),
+    ("norm_cmp_group", r"^u_norm\.g_pair\.u_cmp$", r"^cmp_group_s1$"),
 ]
 
 
