@@ -710,7 +710,8 @@ module tb_rzf_top #(
 
   // Bit-flip injector: one flop of the generated list, or one element of an array in it,
   // flipped for one cycle at a chosen cycle after the first doorbell, or after a chosen
-  // number of slice issues or read beats
+  // number of slice issues or read beats, or after a pair's self-test pulse; or one bit held
+  // at a value over a range of cycles
   longint first_doorbell = -1;
 
 `ifdef RZF_TB_FLIP
@@ -834,6 +835,30 @@ module tb_rzf_top #(
     endcase
   endfunction
 
+  // Hold (+flip_hold=N, +flip_value=V): the bit reads V for N cycles from the flip. In each of
+  // those cycles in which the flop holds the other value, that cycle's flip is made, so every
+  // other bit of the flop and the next edge behave as for a single flip. A hold that never
+  // meets the other value changes nothing, and the run fails.
+  task automatic flip_hold_bit(input int index, input int element, input int bit_index,
+                               input int cycles, input bit value);
+    logic [FLIP_SAMPLE_BITS-1:0] now;
+    int changed;
+    changed = 0;
+    for (int i = 0; i < cycles; i++) begin
+      if (i > 0) tick();
+      flip_read(index, element, now);
+      if (now[bit_index] != value) begin
+        $display("TB HOLD %s bit %0d at %0d cycle=%0d", flip_name(index), bit_index, value, cycle);
+        flip_force(index, element * flip_width(index) + bit_index);
+        changed++;
+      end
+    end
+    $display("TB HOLD end, %0d of %0d cycles changed cycle=%0d", changed, cycles, cycle);
+    if (changed == 0)
+      fail($sformatf("flip hold: bit %0d of %s read %0d in each of its %0d cycles", bit_index,
+                     flip_name(index), value, cycles));
+  endtask
+
   function automatic bit flip_trigger_known(string name);
     case (name)
       "q_read", "k_read", "v_read", "o_read", "n_read", "v_tree_s3", "sm_row", "kv_pair_write",
@@ -876,7 +901,7 @@ module tb_rzf_top #(
     logic [FLIP_SAMPLE_BITS-1:0] flip_before;
     logic [FLIP_SAMPLE_BITS-1:0] flip_now;
     string flip_when;
-    int flip_when_unit, flip_when_lag, flip_quiet;
+    int flip_when_unit, flip_when_lag, flip_quiet, flip_hold, flip_value, flip_selftest;
     if ($value$plusargs("flip_index=%d", flip_index)) begin
       flip_bit        = 0;
       flip_element    = 0;
@@ -888,6 +913,12 @@ module tb_rzf_top #(
       flip_when_unit  = 0;
       flip_when_lag   = 0;
       flip_quiet      = 0;
+      flip_hold       = 0;
+      flip_value      = 0;
+      flip_selftest   = 0;
+      void'($value$plusargs("flip_hold=%d", flip_hold));
+      void'($value$plusargs("flip_value=%d", flip_value));
+      void'($value$plusargs("flip_selftest=%d", flip_selftest));
       void'($value$plusargs("flip_quiet=%d", flip_quiet));
       void'($value$plusargs("flip_when=%s", flip_when));
       void'($value$plusargs("flip_when_unit=%d", flip_when_unit));
@@ -910,10 +941,26 @@ module tb_rzf_top #(
              flip_element,
              flip_bit
              ));
+      end else if (flip_selftest < 0 || flip_selftest > 5) begin
+        fail($sformatf("flip_selftest: no pair %0d", flip_selftest));
       end else begin
-        wait (first_doorbell >= 0);
-        while (slices_issued < flip_slices || read_beats < flip_read_beats) tick();
-        flip_start = flip_slices > 0 || flip_read_beats > 0 ? cycle : first_doorbell;
+        // Self-test trigger (+flip_selftest=UNIT): the delay counts from the cycle of the
+        // ls_selftest pulse of pair UNIT (1 to 5, numbered as in INJ_CTRL), with or without a
+        // job. Before the reset the pulse reads its random initial value, which does not count.
+        if (flip_selftest > 0) begin
+          tick();
+          while (!(rst_n && settled && u_dut.ls_selftest[flip_selftest-1]) &&
+                 cycle < FLIP_EVENT_LIMIT)
+            tick();
+          if (!(rst_n && settled && u_dut.ls_selftest[flip_selftest-1]))
+            fail($sformatf("flip_selftest: no self-test pulse of pair %0d within %0d cycles",
+                           flip_selftest, FLIP_EVENT_LIMIT));
+          flip_start = cycle;
+        end else begin
+          wait (first_doorbell >= 0);
+          while (slices_issued < flip_slices || read_beats < flip_read_beats) tick();
+          flip_start = flip_slices > 0 || flip_read_beats > 0 ? cycle : first_doorbell;
+        end
         while (cycle < flip_start + flip_delay) tick();
 
         // Event triggers: the next first beat of a burst in the window, or the next cycle in
@@ -964,7 +1011,8 @@ module tb_rzf_top #(
             end
           join_none
         end
-        flip_force(flip_index, flip_element * flip_width(flip_index) + flip_bit);
+        if (flip_hold > 0) flip_hold_bit(flip_index, flip_element, flip_bit, flip_hold, flip_value != 0);
+        else flip_force(flip_index, flip_element * flip_width(flip_index) + flip_bit);
       end
     end
   end
