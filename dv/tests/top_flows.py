@@ -21,6 +21,14 @@ SAFETY_READS = (FAULT_STATUS, FAULT_CAUSE, FAULT_CORRECTED, FAULT_RECOVERED, FAU
                 INJ_CTRL, SELFTEST)
 ID_VALUE = 0x525A4641
 LS_PAIRS = 5  # lockstep pairs of the full build: sequencer, read DMA, write DMA, softmax, normalizer
+# SELFTEST fields, one bit per comparator: the five pairs and the job queue's controller comparison
+SELFTEST_COMPARATORS = 0x3F
+SELFTEST_PASS_SHIFT, SELFTEST_FAIL_SHIFT = 8, 16
+FC_SELFTEST = 8
+# Cycles after a pair's self-test pulse in which its class 8 event must fall: after its report window
+# (to S + 139), by the end of its visit (S + 148) with room for the event queue, and well before the
+# next pair's report window
+SELFTEST_EVENT_FIRST, SELFTEST_EVENT_END = 140, 160
 
 CTRL_ENABLE, CTRL_STOP, CTRL_RESET, CTRL_RESUME = 1, 2, 4, 8
 ST_BUSY, ST_HALTED, ST_RESETTING, ST_FATAL, ST_EMPTY = 1, 2, 4, 8, 16
@@ -1034,9 +1042,19 @@ def flow_selftest(case, entry):
             script.add(" ".join([step[0]] + [f"{value:x}" for value in step[1:]]))
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     script.poll(SELFTEST, 1, 0, 2000)
+    fails = entry.get("selftest_fail")
+    if fails is not None:
+        # Comparators that must fail (pairs numbered 1 to 5 as in INJ_CTRL); every other one passes,
+        # and only those send their class 8 event
+        bits = sum(1 << (unit - 1) for unit in fails)
+        entry = dict(entry, selftest_reg=(SELFTEST_COMPARATORS & ~bits) << SELFTEST_PASS_SHIFT
+                     | bits << SELFTEST_FAIL_SHIFT)
+        case.checks.append(lambda case, run: check_selftest_events(run, fails))
     if "selftest_reg" in entry:
         # PASS and FAIL bits per comparator
         script.read(SELFTEST, entry["selftest_reg"])
+    if "flip_index" in case.plusargs:
+        case.checks.append(check_flip_made)
     safety = case.safety
     script.read(FAULT_STATUS, safety.fault_status(), ~safety.open_bits() & 0xFFF)
     if safety.recovered == (0, 0):
@@ -1047,6 +1065,29 @@ def flow_selftest(case, entry):
         script.poll(RING_HEAD, 0x1FFF, ring_index(case, len(jobs)), timeout)
     closing(script, case, jobs, len(jobs))
     case.script = script.lines
+
+
+def check_selftest_events(run, fails):
+    """One class 8 event at the end of each pair's visit, and none for a pair that must fail."""
+    pulses = {}
+    for line in run.lines:
+        if line.startswith("TB SELFTEST_PULSE"):
+            _, _, bits, cycle = line.split()
+            for unit in range(1, LS_PAIRS + 1):
+                if int(bits, 2) >> (unit - 1) & 1:
+                    pulses[unit] = int(cycle.split("=")[1])
+    problems = []
+    for unit in range(1, LS_PAIRS + 1):
+        if unit not in pulses:
+            problems.append(f"no self-test pulse of pair {unit} in the log")
+            continue
+        first, end = pulses[unit] + SELFTEST_EVENT_FIRST, pulses[unit] + SELFTEST_EVENT_END
+        seen = [cycle for cycle, fault_class in run.events if fault_class == FC_SELFTEST and first <= cycle < end]
+        want = 0 if unit in fails else 1
+        if len(seen) != want:
+            problems.append(f"pair {unit}: {len(seen)} class 8 events in cycles {first} to {end - 1} after its "
+                            f"pulse in cycle {pulses[unit]}, expected {want}")
+    return problems
 
 
 def flow_fatal_reset(case, entry):
