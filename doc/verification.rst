@@ -66,7 +66,8 @@ from a random initial state (``+verilator+rand+reset+2``).
    * - bit-flip injector
      - Only in the ``full_flip`` build. Flips one bit of a flop from a
        generated list for one cycle, at a chosen cycle after the first
-       doorbell (see `Bit flips`_).
+       doorbell or a pair's self-test pulse, or holds that bit at a value
+       for a range of cycles (see `Bit flips`_).
    * - watchdog
      - Fails the run when the script has not finished after a cycle budget
        that the driver derives from the job sizes.
@@ -120,6 +121,10 @@ plusarg                             default     meaning
 ``+flip_when_lag=``                 0           cycles from the event to the flip (2 puts a read
                                                 in its bank's word register, checked)
 ``+flip_quiet=``                    0           cycles from the flip with every assertion off
+``+flip_selftest=``                 0           count the delay from the ``ls_selftest`` pulse
+                                                of this pair (1 to 5, as in ``INJ_CTRL``)
+``+flip_hold=``, ``+flip_value=``   0, 0        hold the bit at the value for this many cycles
+                                                instead of flipping it once
 ``+bias_rd_flip=``                  none        flip this RAM address bit of a bias pair read
 ``+bias_rd_reads=``                 0           after this many bias pair reads
 ``+if_log``                         off         log the unit-interface transfers (``full_flip``
@@ -1390,6 +1395,16 @@ when a chosen flop is missing. The flip is made just after a clock edge
 and released just before the next, so the next edge samples the flipped
 value and the flop then updates as usual, which is a single-event upset.
 
+A hold (``+flip_hold``) keeps one bit at ``+flip_value`` for a number of
+cycles, to model a stuck node where one flip is too short, such as a
+comparator's group flop through a walk step. It is built from the same
+one-cycle forces: in each cycle of the hold in which the flop holds the
+other value, the testbench flips that bit for the cycle, so the other bits
+and the next edge behave as the design makes them. A hold that never meets
+the other value has changed nothing, and the run fails. With
+``+flip_selftest`` the delay counts from a pair's ``ls_selftest`` pulse, so
+such a case needs no job.
+
 A flip that must meet one particular transfer waits for it instead of
 counting cycles (``+flip_when``). After the arming by slices or read beats,
 the testbench waits for the next scratchpad read granted on the named port
@@ -1834,6 +1849,53 @@ outcome shows. The table gives the second run for those cases.
 guard's class 4 event. It now accepts any class of a caught fault, as the
 others do, and has not been run again. Every failing case is in the
 known-failure list.
+
+Self-test flip cases
+~~~~~~~~~~~~~~~~~~~~
+
+``top_inject_selftest.json`` disturbs group flop 1 of the first level
+(``cmp_group_s1``) of one pair's comparator during that pair's walk, with
+``+flip_selftest`` and ``+flip_hold``. Every case expects the self-test to
+end with ``SELFTEST_FAIL``, the pair's FAIL bit and every other comparator
+in PASS, five class 8 events and none from that pair (each pair's event
+must fall 140 to 159 cycles after its pulse when it passes), no class 4
+event and no recovery. The read DMA's two planner comparators have cases of
+their own. Assertions are off for the hold (``+flip_quiet``), because the
+comparator's bound checker relates ``ls_mismatch`` to the compared vectors,
+not to a forced group flop. The plain cases run the self-test on an idle
+engine and then a clean job. The ``_job`` cases ring the doorbell of one
+job of ``d = 32`` 0 to 30 cycles after ``SELFTEST.START`` (16 queries and
+keys for the sequencer and read-DMA pairs, 64 for the others), which must
+end bit-exact.
+
+================================== ===================================================
+cases                              disturbance
+================================== ===================================================
+``flip_selftest_PAIR``,            group 1 held at 0 in cycles ``S + 66`` to ``S + 68``.
+``flip_selftest_PAIR_job``         Step 65 (bit 0 of group 1 alone) is made in cycle
+                                   ``S + 66``, so its group flop reads 0 in ``S + 67``
+                                   and the walk fails
+``flip_selftest_PAIR_high``,       group 1 held at 1 from ``S + 67`` to ``S + 135``, so
+``flip_selftest_PAIR_high_job``    the comparator's output stays high from ``S + 3``
+                                   through its report window, which the fault manager
+                                   must see (Architecture, Lockstep pairs)
+================================== ===================================================
+
+``PAIR`` is ``seq``, ``rdma_kv``, ``rdma_q``, ``wdma``, ``softmax`` or
+``norm`` for the idle cases, and ``seq``, ``rdma`` (the K/V planner),
+``wdma``, ``softmax`` or ``norm`` for the job cases. The sequencer and
+softmax pairs are the controls, whose mismatch reaches the fault manager as
+the comparator gives it.
+
+On this tree ``make top-inject-hier INJECT_CASES='flip_selftest_*'`` built
+in 233 s, and a case took 5 to 27 s. Every held-at-0 case passes, and its
+log shows the hold changing the flop in ``S + 67`` alone. Of the held-at-1
+cases, those of the sequencer and softmax pairs pass. The read-DMA (both
+comparators), write-DMA and normalizer cases fail, idle and with a job,
+with ``SELFTEST = 0x3F00``, ``SELFTEST_PASS`` and the pair's class 8 event
+150 cycles after its pulse, because the pair passes no mismatch to the
+fault manager in ``S + 133`` to ``S + 139``. The jobs end bit-exact. These
+cases are not part of ``make test``.
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
