@@ -1875,6 +1875,8 @@ cases                              disturbance
 ``flip_selftest_PAIR_job``         Step 65 (bit 0 of group 1 alone) is made in cycle
                                    ``S + 66``, so its group flop reads 0 in ``S + 67``
                                    and the walk fails
+``flip_selftest_PAIR_stuck0``      group 1 held at 0 from ``S + 2`` to ``S + 131``, a
+                                   group flop stuck at 0 through the whole walk
 ``flip_selftest_PAIR_high``,       group 1 held at 1 from ``S + 67`` to ``S + 135``, so
 ``flip_selftest_PAIR_high_job``    the comparator's output stays high from ``S + 3``
                                    through its report window, which the fault manager
@@ -1883,19 +1885,18 @@ cases                              disturbance
 
 ``PAIR`` is ``seq``, ``rdma_kv``, ``rdma_q``, ``wdma``, ``softmax`` or
 ``norm`` for the idle cases, and ``seq``, ``rdma`` (the K/V planner),
-``wdma``, ``softmax`` or ``norm`` for the job cases. The sequencer and
-softmax pairs are the controls, whose mismatch reaches the fault manager as
-the comparator gives it.
+``wdma``, ``softmax`` or ``norm`` for the job cases (``_stuck0`` has idle
+cases only). The sequencer and softmax pairs serve as controls.
 
 On this tree ``make top-inject-hier INJECT_CASES='flip_selftest_*'`` built
-in 233 s, and a case took 5 to 27 s. Every held-at-0 case passes, and its
-log shows the hold changing the flop in ``S + 67`` alone. Of the held-at-1
-cases, those of the sequencer and softmax pairs pass. The read-DMA (both
-comparators), write-DMA and normalizer cases fail, idle and with a job,
-with ``SELFTEST = 0x3F00``, ``SELFTEST_PASS`` and the pair's class 8 event
-150 cycles after its pulse, because the pair passes no mismatch to the
-fault manager in ``S + 133`` to ``S + 139``. The jobs end bit-exact. These
-cases are not part of ``make test``.
+in 233 s, and a case took 5 to 43 s. Every held-at-0 and ``_stuck0`` case
+passes, and the log of a held-at-0 case shows the hold changing the flop in
+``S + 67`` alone. Of the held-at-1 cases, those of the sequencer and softmax
+pairs pass. The read-DMA (both comparators), write-DMA and normalizer cases
+fail, idle and with a job, with ``SELFTEST = 0x3F00``, ``SELFTEST_PASS``
+and the pair's class 8 event 150 cycles after its pulse, because the pair
+passes no mismatch to the fault manager in ``S + 133`` to ``S + 139``. The
+jobs end bit-exact. These cases are not part of ``make test``.
 
 Fault-injection campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~
