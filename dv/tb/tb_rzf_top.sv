@@ -855,8 +855,7 @@ module tb_rzf_top #(
     end
     $display("TB HOLD end, %0d of %0d cycles changed cycle=%0d", changed, cycles, cycle);
     if (changed == 0)
-      fail($sformatf("flip hold: bit %0d of %s read %0d in each of its %0d cycles", bit_index,
-                     flip_name(index), value, cycles));
+      fail($sformatf("flip hold: the bit read %0d in each of its %0d cycles", value, cycles));
   endtask
 
   function automatic bit flip_trigger_known(string name);
@@ -950,11 +949,15 @@ module tb_rzf_top #(
         if (flip_selftest > 0) begin
           tick();
           while (!(rst_n && settled && u_dut.ls_selftest[flip_selftest-1]) &&
-                 cycle < FLIP_EVENT_LIMIT)
+                 cycle < FLIP_EVENT_LIMIT) begin
             tick();
+          end
           if (!(rst_n && settled && u_dut.ls_selftest[flip_selftest-1]))
-            fail($sformatf("flip_selftest: no self-test pulse of pair %0d within %0d cycles",
-                           flip_selftest, FLIP_EVENT_LIMIT));
+            fail($sformatf(
+                 "flip_selftest: no self-test pulse of pair %0d within %0d cycles",
+                 flip_selftest,
+                 FLIP_EVENT_LIMIT
+                 ));
           flip_start = cycle;
         end else begin
           wait (first_doorbell >= 0);
@@ -1011,7 +1014,8 @@ module tb_rzf_top #(
             end
           join_none
         end
-        if (flip_hold > 0) flip_hold_bit(flip_index, flip_element, flip_bit, flip_hold, flip_value != 0);
+        if (flip_hold > 0)
+          flip_hold_bit(flip_index, flip_element, flip_bit, flip_hold, flip_value != 0);
         else flip_force(flip_index, flip_element * flip_width(flip_index) + flip_bit);
       end
     end
