@@ -109,6 +109,7 @@ module tb_axi_mem (
   string dump_file = "";
   string trace_file = "";
   int trace_fd = 0;
+  bit trace_beats = 0;
 
   // Storage
   logic [511:0] mem[bit [33:0]];
@@ -283,6 +284,7 @@ module tb_axi_mem (
     void'($value$plusargs("poison=%h", poison));
     void'($value$plusargs("mem_dump=%s", dump_file));
     if ($value$plusargs("mem_trace=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
+    trace_beats = $test$plusargs("trace_beats");
     if ($value$plusargs("mem_image=%s", image_file)) load_image(image_file);
     if ($value$plusargs("slverr_rd_lo=%h", plus_lo) && $value$plusargs("slverr_rd_hi=%h", plus_hi))
       err_ranges.push_back('{write: 1'b0, beat: 1'b0, lo: plus_lo, hi: plus_hi});
@@ -362,6 +364,15 @@ module tb_axi_mem (
       if (rvalid && rready) begin
         foreach (rd_q[i]) begin
           if (rd_q[i].id == r_cur_id) begin
+            if (trace_beats && trace_fd != 0)
+              $fdisplay(
+                  trace_fd,
+                  "RB %0d %0d %010h %0d",
+                  cycle,
+                  rd_q[i].id,
+                  {rd_q[i].addr[39:6] + 34'(rd_q[i].sent), 6'd0},
+                  rresp
+              );
             if (rresp != RESP_OKAY && trace_fd != 0)
               $fdisplay(trace_fd, "RE %0d %0d %010h", cycle, rd_q[i].id, rd_q[i].addr);
             rd_q[i].sent++;

@@ -362,6 +362,16 @@ module tb_rzf_top #(
     end
   end
 
+  // Failing checksum reports, for the cases that time a check failure against a bus error
+  always @(posedge clk) begin
+    if (rst_n && settled) begin
+      if (u_dut.sa_chk_valid && u_dut.sa_chk_fail)
+        $display("TB CHECK_FAIL score tag=%0d cycle=%0d", u_dut.sa_chk_tag, cycle);
+      if (u_dut.oa_done && u_dut.oa_done_fail)
+        $display("TB CHECK_FAIL out tag=%0d cycle=%0d", u_dut.oa_done_tag, cycle);
+    end
+  end
+
   // Memory timing held for an injection to land on: the read latency and the W ready rate
   // that the memory model had before
   int saved_rd_latency = -1;
