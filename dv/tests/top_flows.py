@@ -103,6 +103,7 @@ class Safety:
     tiles: dict = None  # the most key tiles that one recovery of the victim may run again
     last_inject_fatal: bool = False  # the last injection request is the fatal one (check_fatal_inject)
     records_recovered: tuple = None  # RECOVERIES summed over every record, when not the victim's alone
+    coincide: dict = None  # checksum kind and the cycles from its first failure to the first bus error
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -160,6 +161,7 @@ def make_safety(values):
     safety.last_inject_fatal = values.get("last_inject_fatal", False)
     if "records_recovered" in values:
         safety.records_recovered = span(values["records_recovered"])
+    safety.coincide = values.get("coincide")
     return safety
 
 
@@ -576,23 +578,7 @@ def flow_bus_error(case, entry):
     for position, job in enumerate(jobs):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
-    desc = victim.desc
-    where = entry["error"].get("at")
-    if where:
-        lo = error_line(desc, where)
-        hi = lo + BEAT - 1
-    elif side == "R":
-        row = entry["error"].get("key", 16)
-        lo = desc.k_base + row * desc.k_row_stride
-        hi = lo + desc.d * 2 - 1
-    else:
-        row = entry["error"].get("row", 3)
-        lo = desc.o_base + row * desc.o_row_stride
-        hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
-    beat = entry["error"].get("beat", False)
-    if beat and side != "R":
-        raise ValueError("only a read error can fail single beats")
-    case.error_ranges = [(side, lo, hi, beat)]
+    case.error_ranges = [bus_error_range(victim.desc, entry["error"])]
     timeout = budget(case, jobs)
 
     script = Script()
@@ -602,6 +588,27 @@ def flow_bus_error(case, entry):
     closing(script, case, jobs, len(jobs))
     case.script = script.lines
     case.checks.append(check_last_error_address)
+
+
+def bus_error_range(desc, error):
+    """The memory's error range for a case's error entry: side, first and last byte, beat scope."""
+    side = error["side"]
+    where = error.get("at")
+    if where:
+        lo = error_line(desc, where)
+        hi = lo + BEAT - 1
+    elif side == "R":
+        row = error.get("key", 16)
+        lo = desc.k_base + row * desc.k_row_stride
+        hi = lo + desc.d * 2 - 1
+    else:
+        row = error.get("row", 3)
+        lo = desc.o_base + row * desc.o_row_stride
+        hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
+    beat = error.get("beat", False)
+    if beat and side != "R":
+        raise ValueError("only a read error can fail single beats")
+    return side, lo, hi, beat
 
 
 def error_line(desc, where):
@@ -893,13 +900,24 @@ MISDIRECT_KINDS = {"ml": 0, "o": 1}
 
 def flow_inject(case, entry):
     """Injections through the registers into a job that must still finish as the model says, or end
-    with the expected status; a job behind a fatal one must never run."""
+    with the expected status; a job behind a fatal one must never run. With an error entry the first
+    job also meets SLVERR on a chosen range and must end with the bus error."""
     jobs = case.jobs
     safety = case.safety
     victim = jobs[safety.victim]
+    error = entry.get("error")
+    if error is not None:
+        if safety.victim != 0 or safety.status != rm.ST_OK:
+            raise ValueError("a bus error meets the first job, whose status is then the bus error")
+        victim.expected_error = READ_ERROR if error["side"] == "R" else WRITE_ERROR
     for position, job in enumerate(jobs):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    if error is not None:
+        case.error_ranges = [bus_error_range(victim.desc, error)]
+        case.checks.append(check_last_error_address)
+    if safety.coincide:
+        case.checks.append(check_coincidence)
     timeout = budget(case, jobs) * 2
     case.max_cycles = timeout + 10000
     if safety.status != rm.ST_OK:
@@ -1186,6 +1204,8 @@ class Run:
     injects: list = field(default_factory=list)  # cycles of the fault manager's injection requests
     read_errors: list = field(default_factory=list)  # (cycle, burst address)
     read_ends: list = field(default_factory=list)  # (cycle, burst address) of every last read beat
+    read_beats: list = field(default_factory=list)  # (cycle, line, resp) of every read beat (+trace_beats)
+    check_fails: list = field(default_factory=list)  # (cycle, score or out) of failing checksum reports
     flip_cycle: int = None
     iface: list = field(default_factory=list)  # (kind, cycle, fields) from the flip build's interface log
 
@@ -1233,6 +1253,9 @@ def parse_run(paths, code):
                                                  for position, value in enumerate(values)]))
         elif line.startswith("TB INJECT "):
             run.injects.append(int(line.split()[-1].split("=")[1]))
+        elif line.startswith("TB CHECK_FAIL "):
+            _, _, kind, _, cycle = line.split()
+            run.check_fails.append((int(cycle.split("=")[1]), kind))
 
     if paths["dump"].is_file():
         for line in paths["dump"].read_text().splitlines():
@@ -1264,6 +1287,8 @@ def parse_run(paths, code):
                 run.read_errors.append((int(fields[1]), int(fields[3], 16)))
             elif fields[0] == "RL" and len(fields) == 4:
                 run.read_ends.append((int(fields[1]), int(fields[3], 16)))
+            elif fields[0] == "RB" and len(fields) == 5:
+                run.read_beats.append((int(fields[1]), int(fields[3], 16), int(fields[4])))
             else:
                 raise ValueError(f"unparsed trace line: {line}")
     return run
@@ -2150,6 +2175,24 @@ def check_flip_landing(case, run, landing):
             return [f"no tracker parity error after cycle {flip}"]
         return []
     return [f"unknown landing check '{landing}'"]
+
+
+def check_coincidence(case, run):
+    """The injected check failure and the victim's first bus error at the ports: cycles from the
+    first failing report of the named checksum to the error response, within the case's window."""
+    kind = case.safety.coincide["check"]
+    low, high = case.safety.coincide["window"]
+    fails = [cycle for cycle, name in run.check_fails if name == kind]
+    first = first_bus_error(case.jobs[0], run)
+    if not fails:
+        return [f"coincidence: no failing {kind} check report, so the injection never met the bus error"]
+    if first is None:
+        return []  # check_bus_error reports the missing error response
+    lag = first[0] - fails[0]
+    if not low <= lag <= high:
+        return [f"coincidence: the {kind} check failed in cycle {fails[0]} and the bus error came in cycle "
+                f"{first[0]}, {lag} cycles later, expected {low} to {high}"]
+    return []
 
 
 def check_last_error_address(case, run):
