@@ -719,6 +719,117 @@ def flow_reset(case, entry):
         case.ring_base = RING_BASE
 
 
+def flow_reset_fetch(case, entry):
+    """An engine reset written a set number of cycles after the AR of a descriptor fetch, so that its
+    start falls around the fetch's last beat: with the queue idle ("idle", the descriptor of job 0),
+    or while job 0 runs ("prefetch", the descriptor of job 1). The reset clears the ring indices and
+    both descriptors (Interface, Engine reset), so no job runs from the fetched descriptor, nothing is
+    fetched until software rings again, and the job it then posts at index 0 runs bit-exact."""
+    kind = entry["reset_fetch"]
+    jobs = case.jobs
+    if kind == "idle":
+        fetched, after = jobs
+        running = None
+    elif kind == "prefetch":
+        running, fetched, after = jobs
+    else:
+        raise ValueError(f"unknown reset_fetch kind '{kind}'")
+    posted = [job for job in (running, fetched) if job is not None]
+    for position, job in enumerate(posted):
+        place_descriptor(case, job, position)
+        job.role = "abandoned"
+    expect_jobs(case, [(job, position) for position, job in enumerate(posted)] + [(after, 0)])
+    timeout = budget(case, jobs)
+
+    # Descriptor beats answered after a fixed latency and back to back, so that the wait below puts
+    # the reset's start at a known distance from the fetch's last beat
+    slot = fetched.desc_addr
+    case.slow_ranges.append((slot, slot + DESC_BYTES - 1, entry.get("desc_latency", 40)))
+    case.plusargs.setdefault("r_valid_pct", 100)
+    case.plusargs.setdefault("ar_ready_pct", 100)
+
+    script = Script()
+    ring_setup(script, case)
+    script.add(f"doorbell {len(posted):x}")
+    script.add(f"wait_ar_in {slot:x} {slot + DESC_BYTES:x} {timeout:x}")
+    script.add(f"wait {entry['reset_wait']:x}")
+    script.write(CTRL, CTRL_ENABLE | CTRL_RESET)
+    script.poll(STATUS, ST_RESETTING, 0, timeout)
+    script.add("bus_idle")
+    for addr, value, mask in ((CTRL, CTRL_ENABLE, 0xF), (RING_HEAD, 0, None), (RING_TAIL, 0, None),
+                              (STATUS, ST_EMPTY, 0x1F), (JOBS_DONE, 0, None), (LAST_STATUS, 0, None),
+                              (IRQ_STATUS, 0, None)):
+        script.read(addr, value, mask)
+    # Nothing may be fetched or run from the ring while it is empty
+    script.add(f"wait {entry.get('quiet_cycles', 2000):x}")
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    script.read(RING_HEAD, 0)
+    script.add("bus_idle")
+    script.add("mark repost")
+    memw_descriptor(script, case, after, 0)
+    script.add("doorbell 1")
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    value, mask = expected_irq([after])
+    script.read(IRQ_STATUS, value, mask)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    script.read(JOBS_DONE, 1)
+    last_value, last_mask = last_status_check(case, after)
+    script.read(LAST_STATUS, last_value, last_mask)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+    case.checks.append(lambda case, run: check_reset_fetch(case, run, entry, posted, fetched, after))
+
+
+def check_reset_fetch(case, run, entry, posted, fetched, after):
+    """Where the reset's start fell against the fetch's last beat, and the ports from the reset to the
+    repost: no request at all once the reset's bound has passed, no input of the jobs posted before the
+    reset read after it, and exactly one descriptor read, of index 0, after the repost."""
+    problems = []
+    if len(run.engine_resets) != 1 or "repost" not in run.marks:
+        return ["reset_fetch: the engine reset or the repost mark is missing from the log"]
+    start, repost = run.engine_resets[0], run.marks["repost"]
+    slot = fetched.desc_addr
+    fetches = [cycle for cycle, _, addr, _, _, _ in run.ar if addr == slot and cycle < start]
+    ends = [cycle for cycle, addr in run.read_ends if addr == slot and fetches and cycle > fetches[-1]]
+    if not fetches or not ends:
+        problems.append(f"reset_fetch: no fetch of the descriptor at {slot:010x} before the reset, or it "
+                        f"never completed")
+    else:
+        lag = start - ends[0]
+        low, high = span(entry["landing"])
+        if not low <= lag <= high:
+            problems.append(f"reset_fetch: the reset was written {lag} cycles after the fetch's last beat "
+                            f"(cycle {ends[0]}), expected {low} to {high}")
+    late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
+            for cycle, _, addr, _, _, since in trace if start + ABORT_CYCLES < since and cycle < repost]
+    if late:
+        kind, cycle, addr = late[0]
+        problems.append(f"reset_fetch: {len(late)} requests between the reset's bound (cycle "
+                        f"{start + ABORT_CYCLES}) and the repost (cycle {repost}), first {kind} {addr:010x} "
+                        f"at cycle {cycle}; expected none")
+    inputs = set()
+    for job in posted:
+        inputs |= tj.allowed_reads(job.desc)
+    inputs -= tj.allowed_reads(after.desc)
+    used = [(cycle, addr) for cycle, _, addr, beats, _, since in run.ar if since > start + ABORT_CYCLES
+            and any(line in inputs for line in burst_lines(addr, beats))]
+    if used:
+        cycle, addr = used[0]
+        problems.append(f"reset_fetch: {len(used)} reads of a job posted before the reset after its bound, "
+                        f"first {addr:010x} at cycle {cycle}; expected none")
+    ring = [(cycle, addr) for cycle, _, addr, _, _, _ in run.ar
+            if cycle > repost and case.ring_base <= addr < case.ring_base + (DESC_BYTES << case.ring_log2)]
+    if [addr for _, addr in ring] != [case.ring_base]:
+        problems.append(f"reset_fetch: descriptor reads after the repost at "
+                        f"{', '.join(f'{addr:010x}' for _, addr in ring) or 'none'}; expected one, of index 0 "
+                        f"at {case.ring_base:010x}")
+    return problems
+
+
 def flow_regs_reset(case, entry):
     """Reset values of every register, and SLVERR on unmapped offsets."""
     safety = tj.CONFIGS[case.config]["safety"]
@@ -1154,6 +1265,7 @@ FLOWS = {
     "stop_on_error": flow_stop_on_error,
     "bus_error": flow_bus_error,
     "reset": flow_reset,
+    "reset_fetch": flow_reset_fetch,
     "regs_reset": flow_regs_reset,
     "regs_access": flow_regs_access,
     "perf": flow_perf,
