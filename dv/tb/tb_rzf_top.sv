@@ -372,6 +372,11 @@ module tb_rzf_top #(
     end
   end
 
+  // Clears of the job queue, for the cases that time an engine reset against a descriptor fetch
+  always @(posedge clk) begin
+    if (rst_n && settled && u_dut.eng_clear) $display("TB ENG_CLEAR cycle=%0d", cycle);
+  end
+
   // Memory timing held for an injection to land on: the read latency and the W ready rate
   // that the memory model had before
   int saved_rd_latency = -1;
