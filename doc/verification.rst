@@ -89,6 +89,7 @@ plusarg                             default     meaning
 ``+mem_image=``                     none        memory image (``M`` lines) and error ranges (``E``,
                                                 with ``beat`` at the end for single read beats)
 ``+mem_dump=``, ``+mem_trace=``     none        write dump, and a trace of AR, AW, B and read errors
+``+trace_beats``                    off         add every read beat taken to the trace (``RB``)
 ``+rd_latency=``                    200         cycles from AR to the first beat
 ``+rd_latency_max=``                none        draw the latency of each burst from
                                                 ``rd_latency`` to this
@@ -421,6 +422,21 @@ checks accept correct output and reject a flipped, missing or stray byte.
        a doorbell during the reset is overwritten, other registers are
        served, no AXI transaction is left open, kept and cleared registers,
        and a doorbell in the first cycle after the reset ends
+     - pass
+   * - ``reset_fetch_idle_*`` (11 cases), ``reset_fetch_prefetch_*`` (7),
+       ``reset_fetch_drain_*`` (6)
+     - engine reset written around the last beat of a descriptor fetch,
+       whose two beats come back to back after 40 cycles: from four cycles
+       before to six after the last beat of job 0's fetch with the queue
+       idle, from three before to three after the last beat of job 1's
+       prefetch while job 0 runs, and right after job 1's ``AR`` with the
+       beats 30 to 120 cycles late, so that job 0's drain ends before or
+       after the fetch. ``RESETTING`` must end with both ring indices at 0
+       and the queue empty, nothing may be requested from four cycles after
+       the write until software posts again, no input of job 0 or job 1 is
+       read after that bound and neither writes its record, and the job then
+       posted at index 0 is fetched once and runs bit-exact. The job queue's
+       clear came four cycles after the last beat or later in every case
      - pass
    * - ``lq900_lk1000``
      - design review row 11: ``L_q = 900``, ``L_k = 1,000``, no mask, two
@@ -1183,6 +1199,46 @@ codeword but low enough to stay within the output check's tolerance, and
 expects exactly one class 7 event. ``unc_o_w0_single`` flips bit 17 alone, which must be corrected on
 the read like any single-bit error (class 1 event, ``CORRECTED`` in the
 record, outputs bit-exact).
+
+``top_safety_abort_edge.json`` makes a failing checksum comparison
+(``INJ_CTRL`` target 3, unit 7 for the output check and unit 6 for the score
+check) meet a bus error. The memory answers ``SLVERR`` on one read beat or on
+the response of one output burst, taken within a few cycles of the failing
+check report, and the job must end with ``READ_ERROR`` or ``WRITE_ERROR``,
+the burst's ``ERR_ADDR`` and no request after the error's bound. The abort
+gives the rollback up before its flush, settle time and replay have run
+(Fault manager, Rollback), so nothing has been recovered. No class 2 or 3
+event may be sent, ``FAULT_RECOVERED`` and the record's ``RECOVERIES`` must
+read 0 with ``RECOVERED`` clear, and ``FAULT_STATUS`` must show the check's
+own bit. The job behind it must complete bit-exact.
+
+A case names the cycles from the failing report to the error response
+(``coincide``), and fails when its run puts them anywhere else, so a change
+of timing cannot turn it into a case about something else. The testbench
+logs every failing check report (``TB CHECK_FAIL``), and the failing line or
+burst was found from the per-beat trace (``+trace_beats``) of the same run
+without the error, which takes the same course until the error is taken.
+The suffix gives that distance: ``m2`` puts the error two cycles before the
+report, ``1`` one cycle after it.
+
+=========================== ============================================ =====================
+case                        job and error                                error to report
+=========================== ============================================ =====================
+``abort_edge_rd_out_*``     ``d = 64``, 64 queries, 256 keys: one K or   -2, -1, 0, 1, 2, 4, 6
+                            V read beat
+``abort_edge_wr_out_*``     two K/V heads, 128 queries, 96 keys, output  -2, -1, 0, 1, 2, 4
+                            rows 64 bytes apart so that each is a burst
+                            of its own: the response of one row of head
+                            0, which drains while head 1 computes
+``abort_edge_rd_score_*``   two K/V heads, 128 queries, 256 keys, reads  -2, -1, 0, 1, 2, 4, 6
+                            answered after 60 to 400 cycles and a fixed
+                            seed: one K read beat of a later tile
+=========================== ============================================ =====================
+
+Score reports fall while the read DMA waits for a free K/V slot, which is
+why the score family draws its read latencies from a wide range. On the
+current RTL the three ``_m2`` cases pass and every other case fails: the
+record carries ``RECOVERIES`` 1 and one class 2 or 3 event is sent.
 
 ``top_safety_selftest.json`` rings the doorbell of a one-slice job 0, 13,
 30 and 60 cycles after ``SELFTEST.START`` is written, with reads answered
