@@ -1233,11 +1233,14 @@ case                        job and error                                error t
 ``abort_edge_rd_score_*``   two K/V heads, 128 queries, 256 keys, reads  -2, -1, 0, 1, 2, 4, 6
                             answered after 60 to 400 cycles and a fixed
                             seed: one K read beat of a later tile
+``abort_edge_wr_score_*``   the job of ``abort_edge_wr_out_*`` with a    -2, -1, 0, 1, 2, 4, 6
+                            fixed seed: the response of one row of head
+                            0
 =========================== ============================================ =====================
 
 Score reports fall while the read DMA waits for a free K/V slot, which is
 why the score family draws its read latencies from a wide range. On the
-current RTL the three ``_m2`` cases pass and every other case fails: the
+current RTL the four ``_m2`` cases pass and every other case fails: the
 record carries ``RECOVERIES`` 1 and one class 2 or 3 event is sent.
 
 ``top_safety_selftest.json`` rings the doorbell of a one-slice job 0, 13,
