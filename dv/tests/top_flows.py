@@ -754,6 +754,9 @@ def flow_reset_fetch(case, entry):
     script.add(f"wait_ar_in {slot:x} {slot + DESC_BYTES:x} {timeout:x}")
     script.add(f"wait {entry['reset_wait']:x}")
     script.write(CTRL, CTRL_ENABLE | CTRL_RESET)
+    if running is not None:
+        # The running job's drain keeps the reset going for tens of cycles
+        script.read(STATUS, ST_RESETTING, ST_RESETTING)
     script.poll(STATUS, ST_RESETTING, 0, timeout)
     script.add("bus_idle")
     for addr, value, mask in ((CTRL, CTRL_ENABLE, 0xF), (RING_HEAD, 0, None), (RING_TAIL, 0, None),
