@@ -431,8 +431,9 @@ checks accept correct output and reject a flipped, missing or stray byte.
        idle, from three before to three after the last beat of job 1's
        prefetch while job 0 runs, and right after job 1's ``AR`` with the
        beats 30 to 120 cycles late, so that job 0's drain ends before or
-       after the fetch. ``RESETTING`` must end with both ring indices at 0
-       and the queue empty, nothing may be requested from four cycles after
+       after the fetch. ``RESETTING`` must read 1 right after the write
+       while a job runs, and end with both ring indices at 0 and the queue
+       empty. Nothing may be requested from four cycles after
        the write until software posts again, no input of job 0 or job 1 is
        read after that bound and neither writes its record, and the job then
        posted at index 0 is fetched once and runs bit-exact. The job queue's
