@@ -111,6 +111,7 @@ class Safety:
     tiles: dict = None  # the most key tiles that one recovery of the victim may run again
     last_inject_fatal: bool = False  # the last injection request is the fatal one (check_fatal_inject)
     records_recovered: tuple = None  # RECOVERIES summed over every record, when not the victim's alone
+    coincide: dict = None  # checksum kind and the cycles from its first failure to the first bus error
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -168,6 +169,7 @@ def make_safety(values):
     safety.last_inject_fatal = values.get("last_inject_fatal", False)
     if "records_recovered" in values:
         safety.records_recovered = span(values["records_recovered"])
+    safety.coincide = values.get("coincide")
     return safety
 
 
@@ -584,23 +586,7 @@ def flow_bus_error(case, entry):
     for position, job in enumerate(jobs):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
-    desc = victim.desc
-    where = entry["error"].get("at")
-    if where:
-        lo = error_line(desc, where)
-        hi = lo + BEAT - 1
-    elif side == "R":
-        row = entry["error"].get("key", 16)
-        lo = desc.k_base + row * desc.k_row_stride
-        hi = lo + desc.d * 2 - 1
-    else:
-        row = entry["error"].get("row", 3)
-        lo = desc.o_base + row * desc.o_row_stride
-        hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
-    beat = entry["error"].get("beat", False)
-    if beat and side != "R":
-        raise ValueError("only a read error can fail single beats")
-    case.error_ranges = [(side, lo, hi, beat)]
+    case.error_ranges = [bus_error_range(victim.desc, entry["error"])]
     timeout = budget(case, jobs)
 
     script = Script()
@@ -610,6 +596,27 @@ def flow_bus_error(case, entry):
     closing(script, case, jobs, len(jobs))
     case.script = script.lines
     case.checks.append(check_last_error_address)
+
+
+def bus_error_range(desc, error):
+    """The memory's error range for a case's error entry: side, first and last byte, beat scope."""
+    side = error["side"]
+    where = error.get("at")
+    if where:
+        lo = error_line(desc, where)
+        hi = lo + BEAT - 1
+    elif side == "R":
+        row = error.get("key", 16)
+        lo = desc.k_base + row * desc.k_row_stride
+        hi = lo + desc.d * 2 - 1
+    else:
+        row = error.get("row", 3)
+        lo = desc.o_base + row * desc.o_row_stride
+        hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
+    beat = error.get("beat", False)
+    if beat and side != "R":
+        raise ValueError("only a read error can fail single beats")
+    return side, lo, hi, beat
 
 
 def error_line(desc, where):
@@ -718,6 +725,120 @@ def flow_reset(case, entry):
     case.script = script.lines
     if not engine:
         case.ring_base = RING_BASE
+
+
+def flow_reset_fetch(case, entry):
+    """An engine reset written a set number of cycles after the AR of a descriptor fetch, so that its
+    start falls around the fetch's last beat: with the queue idle ("idle", the descriptor of job 0),
+    or while job 0 runs ("prefetch", the descriptor of job 1). The reset clears the ring indices and
+    both descriptors (Interface, Engine reset), so no job runs from the fetched descriptor, nothing is
+    fetched until software rings again, and the job it then posts at index 0 runs bit-exact."""
+    kind = entry["reset_fetch"]
+    jobs = case.jobs
+    if kind == "idle":
+        fetched, after = jobs
+        running = None
+    elif kind == "prefetch":
+        running, fetched, after = jobs
+    else:
+        raise ValueError(f"unknown reset_fetch kind '{kind}'")
+    posted = [job for job in (running, fetched) if job is not None]
+    for position, job in enumerate(posted):
+        place_descriptor(case, job, position)
+        job.role = "abandoned"
+    expect_jobs(case, [(job, position) for position, job in enumerate(posted)] + [(after, 0)])
+    timeout = budget(case, jobs)
+
+    # Descriptor beats answered after a fixed latency and back to back, so that the wait below puts
+    # the reset's start at a known distance from the fetch's last beat
+    slot = fetched.desc_addr
+    case.slow_ranges.append((slot, slot + DESC_BYTES - 1, entry.get("desc_latency", 40)))
+    case.plusargs.setdefault("r_valid_pct", 100)
+    case.plusargs.setdefault("ar_ready_pct", 100)
+
+    script = Script()
+    ring_setup(script, case)
+    script.add(f"doorbell {len(posted):x}")
+    script.add(f"wait_ar_in {slot:x} {slot + DESC_BYTES:x} {timeout:x}")
+    script.add(f"wait {entry['reset_wait']:x}")
+    script.write(CTRL, CTRL_ENABLE | CTRL_RESET)
+    if running is not None:
+        # The running job's drain keeps the reset going for tens of cycles
+        script.read(STATUS, ST_RESETTING, ST_RESETTING)
+    script.poll(STATUS, ST_RESETTING, 0, timeout)
+    script.add("bus_idle")
+    for addr, value, mask in ((CTRL, CTRL_ENABLE, 0xF), (RING_HEAD, 0, None), (RING_TAIL, 0, None),
+                              (STATUS, ST_EMPTY, 0x1F), (JOBS_DONE, 0, None), (LAST_STATUS, 0, None),
+                              (IRQ_STATUS, 0, None)):
+        script.read(addr, value, mask)
+    # Nothing may be fetched or run from the ring while it is empty
+    script.add(f"wait {entry.get('quiet_cycles', 2000):x}")
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    script.read(RING_HEAD, 0)
+    script.add("bus_idle")
+    script.add("mark repost")
+    memw_descriptor(script, case, after, 0)
+    script.add("doorbell 1")
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    value, mask = expected_irq([after])
+    script.read(IRQ_STATUS, value, mask)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    script.read(JOBS_DONE, 1)
+    last_value, last_mask = last_status_check(case, after)
+    script.read(LAST_STATUS, last_value, last_mask)
+    script.read(STATUS, ST_EMPTY, 0x1F)
+    safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+    case.script = script.lines
+    case.checks.append(lambda case, run: check_reset_fetch(case, run, entry, posted, fetched, after))
+
+
+def check_reset_fetch(case, run, entry, posted, fetched, after):
+    """Where the reset's start fell against the fetch's last beat, and the ports from the reset to the
+    repost: no request at all once the reset's bound has passed, no input of the jobs posted before the
+    reset read after it, and exactly one descriptor read, of index 0, after the repost."""
+    problems = []
+    if len(run.engine_resets) != 1 or "repost" not in run.marks:
+        return ["reset_fetch: the engine reset or the repost mark is missing from the log"]
+    start, repost = run.engine_resets[0], run.marks["repost"]
+    slot = fetched.desc_addr
+    fetches = [cycle for cycle, _, addr, _, _, _ in run.ar if addr == slot and cycle < start]
+    ends = [cycle for cycle, addr in run.read_ends if addr == slot and fetches and cycle > fetches[-1]]
+    if not fetches or not ends:
+        problems.append(f"reset_fetch: no fetch of the descriptor at {slot:010x} before the reset, or it "
+                        f"never completed")
+    else:
+        lag = start - ends[0]
+        low, high = span(entry["landing"])
+        if not low <= lag <= high:
+            problems.append(f"reset_fetch: the reset was written {lag} cycles after the fetch's last beat "
+                            f"(cycle {ends[0]}), expected {low} to {high}")
+    late = [(kind, cycle, addr) for kind, trace in (("AR", run.ar), ("AW", run.aw))
+            for cycle, _, addr, _, _, since in trace if start + ABORT_CYCLES < since and cycle < repost]
+    if late:
+        kind, cycle, addr = late[0]
+        problems.append(f"reset_fetch: {len(late)} requests between the reset's bound (cycle "
+                        f"{start + ABORT_CYCLES}) and the repost (cycle {repost}), first {kind} {addr:010x} "
+                        f"at cycle {cycle}; expected none")
+    inputs = set()
+    for job in posted:
+        inputs |= tj.allowed_reads(job.desc)
+    inputs -= tj.allowed_reads(after.desc)
+    used = [(cycle, addr) for cycle, _, addr, beats, _, since in run.ar if since > start + ABORT_CYCLES
+            and any(line in inputs for line in burst_lines(addr, beats))]
+    if used:
+        cycle, addr = used[0]
+        problems.append(f"reset_fetch: {len(used)} reads of a job posted before the reset after its bound, "
+                        f"first {addr:010x} at cycle {cycle}; expected none")
+    ring = [(cycle, addr) for cycle, _, addr, _, _, _ in run.ar
+            if cycle > repost and case.ring_base <= addr < case.ring_base + (DESC_BYTES << case.ring_log2)]
+    if [addr for _, addr in ring] != [case.ring_base]:
+        problems.append(f"reset_fetch: descriptor reads after the repost at "
+                        f"{', '.join(f'{addr:010x}' for _, addr in ring) or 'none'}; expected one, of index 0 "
+                        f"at {case.ring_base:010x}")
+    return problems
 
 
 def flow_regs_reset(case, entry):
@@ -901,13 +1022,24 @@ MISDIRECT_KINDS = {"ml": 0, "o": 1}
 
 def flow_inject(case, entry):
     """Injections through the registers into a job that must still finish as the model says, or end
-    with the expected status; a job behind a fatal one must never run."""
+    with the expected status; a job behind a fatal one must never run. With an error entry the first
+    job also meets SLVERR on a chosen range and must end with the bus error."""
     jobs = case.jobs
     safety = case.safety
     victim = jobs[safety.victim]
+    error = entry.get("error")
+    if error is not None:
+        if safety.victim != 0 or safety.status != rm.ST_OK:
+            raise ValueError("a bus error meets the first job, whose status is then the bus error")
+        victim.expected_error = READ_ERROR if error["side"] == "R" else WRITE_ERROR
     for position, job in enumerate(jobs):
         place_descriptor(case, job, position)
     expect_jobs(case, [(job, ring_index(case, position)) for position, job in enumerate(jobs)])
+    if error is not None:
+        case.error_ranges = [bus_error_range(victim.desc, error)]
+        case.checks.append(check_last_error_address)
+    if safety.coincide:
+        case.checks.append(check_coincidence)
     timeout = budget(case, jobs) * 2
     case.max_cycles = timeout + 10000
     if safety.status != rm.ST_OK:
@@ -1182,6 +1314,7 @@ FLOWS = {
     "stop_on_error": flow_stop_on_error,
     "bus_error": flow_bus_error,
     "reset": flow_reset,
+    "reset_fetch": flow_reset_fetch,
     "regs_reset": flow_regs_reset,
     "regs_access": flow_regs_access,
     "perf": flow_perf,
@@ -1232,6 +1365,8 @@ class Run:
     injects: list = field(default_factory=list)  # cycles of the fault manager's injection requests
     read_errors: list = field(default_factory=list)  # (cycle, burst address)
     read_ends: list = field(default_factory=list)  # (cycle, burst address) of every last read beat
+    read_beats: list = field(default_factory=list)  # (cycle, line, resp) of every read beat (+trace_beats)
+    check_fails: list = field(default_factory=list)  # (cycle, score or out) of failing checksum reports
     flip_cycle: int = None
     iface: list = field(default_factory=list)  # (kind, cycle, fields) from the flip build's interface log
 
@@ -1279,6 +1414,9 @@ def parse_run(paths, code):
                                                  for position, value in enumerate(values)]))
         elif line.startswith("TB INJECT "):
             run.injects.append(int(line.split()[-1].split("=")[1]))
+        elif line.startswith("TB CHECK_FAIL "):
+            _, _, kind, _, cycle = line.split()
+            run.check_fails.append((int(cycle.split("=")[1]), kind))
 
     if paths["dump"].is_file():
         for line in paths["dump"].read_text().splitlines():
@@ -1310,6 +1448,8 @@ def parse_run(paths, code):
                 run.read_errors.append((int(fields[1]), int(fields[3], 16)))
             elif fields[0] == "RL" and len(fields) == 4:
                 run.read_ends.append((int(fields[1]), int(fields[3], 16)))
+            elif fields[0] == "RB" and len(fields) == 5:
+                run.read_beats.append((int(fields[1]), int(fields[3], 16), int(fields[4])))
             else:
                 raise ValueError(f"unparsed trace line: {line}")
     return run
@@ -2196,6 +2336,24 @@ def check_flip_landing(case, run, landing):
             return [f"no tracker parity error after cycle {flip}"]
         return []
     return [f"unknown landing check '{landing}'"]
+
+
+def check_coincidence(case, run):
+    """The injected check failure and the victim's first bus error at the ports: cycles from the
+    first failing report of the named checksum to the error response, within the case's window."""
+    kind = case.safety.coincide["check"]
+    low, high = case.safety.coincide["window"]
+    fails = [cycle for cycle, name in run.check_fails if name == kind]
+    first = first_bus_error(case.jobs[0], run)
+    if not fails:
+        return [f"coincidence: no failing {kind} check report, so the injection never met the bus error"]
+    if first is None:
+        return []  # check_bus_error reports the missing error response
+    lag = first[0] - fails[0]
+    if not low <= lag <= high:
+        return [f"coincidence: the {kind} check failed in cycle {fails[0]} and the bus error came in cycle "
+                f"{first[0]}, {lag} cycles later, expected {low} to {high}"]
+    return []
 
 
 def check_last_error_address(case, run):
