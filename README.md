@@ -100,8 +100,8 @@ checksum columns, the output check and all five lockstep pairs.
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout, ASAP7, 480 MHz, output ports holding 104.2 ps for hold, each unit with the parameters of its instance in the default build: cells with fill and tap cells, router DRC violations, worst setup / hold slack at the slow (WC) and fast (BC) corners; score PE, output PE, exp2 lane and both scratchpad banks on the RTL of `ef1783e` | score PE 18,310, 0, +154.3 / +33.4 ps (WC), +871.9 / +15.4 ps (BC); output PE 24,770, 0, +128.1 / +52.3, +842.9 / +17.0; exp2 lane 25,594, 0, +188.1 / +40.8, +895.6 / +18.0; K, V or O bank 41,370, 0, +656.8 / +30.1, +1,188.0 / +39.4; Q bank (read parity) 42,724, 0, +501.2 / +6.0, +1,108.2 / +15.7 | routed, no DRC, no negative slack | `make pnr PNR_UNITS="score_pe out_pe exp2 spad_bank spad_qbank"` |
 | the same for the commit controller, RTL of `ef1783e` | 71,715, 0, +385.9 / +61.2 ps (WC), +907.8 / +37.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=commit` |
-| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`), RTL of `3c70fbe` | 7,999, 0, +443.7 / +16.5 ps (WC), +1,003.0 / +13.4 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
-| gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit, fault and seq on an earlier tree; jobq, regs, both PEs, the write DMA, the normalizer and the softmax on this one); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (the control units and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
+| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`), RTL of `1c736ca` | 8,323, 0, +459.9 / +16.6 ps (WC), +1,016.0 / +14.1 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
+| gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit and seq on an earlier tree; fault, jobq and the write DMA on `1c736ca`, with their netlists in the top level there; regs, both PEs, the normalizer and the softmax on `77538b5`, whose RTL of these units this tree keeps); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (the control units and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
@@ -199,33 +199,34 @@ target, or a weakness found by a test, a review or by reasoning.
   afterwards. The walk's added gate on the compare path has not been
   through synthesis. The planted comparator faults of `lockstep_planted`
   run in `make test-full`, outside CI.
-- A job can be taken while the self-test runs. The sequencer pair then
-  holds its fills and drains through each 140-cycle walk, so such a job
-  reads its first data about 300 cycles after the doorbell
-  (`selftest_job_at_*` pass). Commits and slot releases still leave the
-  pair during a walk, when its comparator cannot judge them, so a
-  sequencer-pair upset in those cycles is caught only by the state
-  difference that remains after the window (found by reading the RTL, no
-  test). The fault manager masks a pair's mismatch
-  only in its comparator's walk window (`walk_seq_*` pass), so a real
-  mismatch of the softmax pair inside that window starts no rollback, so
-  a softmax upset in those cycles of a job taken during the self-test is
-  not recovered (found by reading the RTL, no test). The read DMA runs one uncounted recovery
-  for the walk and reports a failing walk even while it recovers
-  (`rdma_fill`); the write DMA's and the normalizer pair's own recoveries
-  during a job can still hide a failing walk's report in cycles 133 to 139
-  (found by reading the RTL, no test). `walk_rdma_cmp_twice_same_fill`
-  and `walk_wdma_cmp_twice_after_walk` pass on the earlier tree too: the
-  ports did not show whether a walk counted towards a fill's or drain's
-  limit, which the unit tests `rdma_fill` and `wdma_write` check.
-- A rollback that a failure starts in the one or two cycles between a bus
-  error and the rise of `job_abort` is counted in `FAULT_RECOVERED` and
-  then given up, so the aborted job's record can show one recovery that
-  was not made. A descriptor read that the job queue started in the cycle
-  of `eng_clear` would be dropped; whether the queue can do that has not
-  been checked. A normalizer-pair shadow injection gives no mismatch when
-  the flipped element of the drain's first word is zero or subnormal, or
-  its row is fully masked or NaN (Lockstep, normalizer pair).
+- A job can be taken while the self-test runs. The fault manager then
+  holds its fills and drains until the self-test has ended (about 900
+  cycles with all five pairs), so no work of a job passes a comparator
+  during a walk and a fault in such a job is recovered as usual
+  (`selftest_job_*` pass). The write DMA, the read DMA and the normalizer
+  pair pass their comparator's level to the fault manager through the walk
+  window, so a comparator that fails its walk or whose output is stuck high
+  fails the self-test also while the unit recovers (the `_high` flip cases
+  of `top_inject_selftest.json` pass, `make top-inject-hier`). A comparator
+  injection armed during a job with a delay that carries it past the job's
+  end into a later self-test's window of that unit is lost (found by
+  reading the RTL, no test).
+- A rollback, reload or restart that starts in the cycles before the job
+  queue decides an abort (a bus error, an engine reset) is counted in
+  `FAULT_RECOVERED` and the record's `RECOVERIES`, and sends its class 2
+  to 5 event, and is then given up. A failure in the cycle of the abort's
+  decision starts no recovery, but 19 of the 27 cases of
+  `top_safety_abort_edge.json` (a score or output check failure reported
+  in the cycle of the error response or up to six cycles before it) end
+  with one recovery counted that was not made (`dv/known_failures.txt`);
+  the eight with the error one or two cycles ahead of the failure pass.
+  Counting a recovery and sending its event when it completes would move
+  the events by 100 to 500 cycles, and the campaign's distance measure and
+  the cases that arm an injection on an earlier event take the event's
+  cycle as the moment of detection, so that change has not been made. The
+  DMA and normalizer pairs' own recoveries can be cut off by a bus error
+  in the same way. A descriptor fetch around an engine reset loses no
+  descriptor (`reset_fetch_*` pass).
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
@@ -358,24 +359,26 @@ target, or a weakness found by a test, a review or by reasoning.
   and buffer counts are localparams, and the write DMA's top and address
   pair, the normalizer's top, state stage and buffer and the softmax's top
   lie in no run.
-- Gate level on `77538b5`: the fault manager's netlist in the top level
+- Gate level on `1c736ca`: the fault manager's netlist in the top level
   passes `d32`, `unc_o_w0`, `rdma_cmp_fatal_slow_tile`,
-  `selftest_job_at_13` and `abort_fatal_drain` (`make gate-top
-  GATE_UNIT=fault`); the write DMA's netlist passes synthesis, the
-  reset-from-X check and `d32` in the top level; the normalizer's netlist
-  passes synthesis and the reset-from-X check, but its top-level build was
-  killed for lack of memory while other builds ran, so it has not run in
-  the top level (`make gate GATE_UNITS="rzf_fault rzf_wdma rzf_norm"`).
+  `selftest_job_at_13`, `abort_fatal_drain` and
+  `selftest_job_softmax_shadow_at_13` (`make gate-top GATE_UNIT=fault`);
+  the write DMA's and the job queue's netlists pass synthesis, the
+  reset-from-X check and `d32` in the top level (`make gate
+  GATE_UNITS="rzf_wdma rzf_jobq"`). The normalizer's netlist passed
+  synthesis and the reset-from-X check on `77538b5`, but its top-level
+  build was killed for lack of memory while other builds ran, so it has
+  not run in the top level.
   Before this tree, the top-level step (`make gate-top`) had been run for the
-  commit, fault, seq, jobq and regs netlists and for the score array with
+  commit, seq and regs netlists and for the score array with
   one score PE netlist per PE, on the tree before the latest sequencer,
   read DMA, release-queue and checksum changes, and for the output array
   with one output PE netlist per PE on this tree (`d32` and
   `inj_out_check`, peak 6.4 GB; a first build was killed for lack of
   memory while other builds held about 8 GB). The two arrays together have
-  not been run (estimated at 12.7 GB, `make gate-pe-count`). The write
-  DMA, normalizer and softmax netlists pass the reset-from-X check but
-  have not been run in the top level. Verilator 5.052 updates the output
+  not been run (estimated at 12.7 GB, `make gate-pe-count`). The
+  softmax netlist passes the reset-from-X check but has not been run in
+  the top level. Verilator 5.052 updates the output
   of the platform's flop models in the same clock edge, so a flop fed by
   another flop takes the new value early (`make gate-flops` shows it), and
   the top-level gate build uses functional flop models of our own
@@ -385,14 +388,6 @@ target, or a weakness found by a test, a review or by reasoning.
   and the unpacker, which `rzf_rdma_wr_chk` asserts in simulation. The
   `out_alpha` proofs black-box the array datapaths and assume that P rows
   arrive in order (Formal).
-- CI time on two cores has not been shown within its budget of 100
-  minutes. On `0a547aa` with `taskset -c 0,1` (clean clone, CI=true, empty
-  HOME, with gate-level builds on the other six cores) lint ended after
-  676 s, elaboration after 2,181 s and the proofs after 2,327 s, and after
-  45 minutes the test step had printed 157 results; the run was ended
-  there with the session, so the two-core run has no total. On 8 cores the
-  same tree took 1,013 s (Build and test). Elaboration is the largest
-  single piece on two cores (Verification, Continuous integration).
 - Top-level cases listed in `dv/known_failures.txt` besides the
   throughput cases: `flip_seq_release_fill_ready` (above). The softmax commit
   flips trigger on ten `sc` transfers in ten cycles, which relies on the
