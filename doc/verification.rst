@@ -2438,7 +2438,9 @@ runs the row's unit test there, so no mutant ever reaches the product RTL
 and no build option switches one in. A row is killed when its test fails,
 on a check, an assertion or the testbench's cycle watchdog. A build error,
 a wall-clock time-out or a line that no longer holds its old text is no
-kill, and the run counts it as a failure.
+kill, and the run counts it as a failure. So is an error of the copy
+itself (a full disk, for example). A copy is removed once its result has
+been read, because 64 copies with their builds need about 11 GB.
 
 =========== ================================================================
 column      content
