@@ -2931,41 +2931,32 @@ jobs of a testbench build.
 Figures
 ~~~~~~~
 
-``.ci/run`` on a clean clone with ``CI=true`` and an empty ``HOME``:
+``.ci/run`` on a clean clone with ``CI=true`` and an empty ``HOME``. The
+8-core run had two campaign simulations beside it, and the 2-core run
+(``taskset -c 0,1``) had other builds and simulations on the remaining six
+cores.
 
-================================== ================================= =================================
-piece                              8 cores, nothing else running     2 cores (``taskset -c 0,1``), with
-                                   (commit before the last CI        ``make test-full`` and a layout on
-                                   change)                           the other six cores
-================================== ================================= =================================
-testbench builds ready             ``lean`` 143 s, ``full`` 365 s,   ``lean`` 355 s, ``full`` 782 s,
-                                   campaign draw 420 s               campaign draw 888 s
-``make lint`` ended                465 s                             1,500 s
-``make elab`` ended                979 s (514 s of its own)          3,472 s
-``make formal`` ended              1,119 s (140 s of its own)        3,813 s
-``make test``                      1,461 s, 335 passed               116 of 137 results after 68
-                                                                     minutes
-``make coverage``                  6 s                               not reached
-``make mutants``                   667 s, 61 of 64 rows passed       not reached
-whole run                          2,135 s (13,104 CPU seconds)      ended unfinished after 68
-                                                                     minutes
-================================== ================================= =================================
+======================= ================================ ================================
+piece                   8 cores, ``c82709d``             2 cores, ``94a2cc9``
+======================= ================================ ================================
+testbench builds ready  ``lean`` 106 s, ``full`` 254 s,  ``lean`` 188 s, ``full`` 375 s,
+                        campaign draw 267 s              campaign draw 439 s
+``make lint`` ended     323 s                            724 s
+``make elab`` ended     643 s (320 s of its own)         1,735 s (1,011 s of its own)
+``make formal`` ended   698 s (55 s of its own)          1,929 s (194 s of its own)
+``make test``           648 s, 376 passed                2,469 s, 368 passed
+``make coverage``       5 s                              5 s
+``make mutants``        350 s, 64 of 64 rows             873 s, 64 of 64 rows
+whole run               1,003 s (5,620 CPU seconds)      3,347 s (6,561 CPU seconds)
+======================= ================================ ================================
 
-The 8-core run failed on three mutant rows whose lines the sequencer
-pair's change had moved; the tree after it renumbers them, moves twelve
-rows to shorter tests and takes the d = 80, 96 and 112 throughput cases,
-the listed failures and ``lockstep_planted`` out of the CI set, which only
-removes work. From the CPU seconds of the 8-core run less that work, the
-two-core run takes about 110 minutes, so it misses its budget of 100.
-Elaboration is the largest single piece on two cores: Yosys's ``check``
-pass takes 353 of the 507 CPU seconds of the default build, and the
-everything-omitted build takes 447. Next in size are the unit tests (about
-3,600 s of test time on eight cores), the three testbench builds and the
-mutant rows (about 2,600 CPU seconds before the shorter tests).
+Both runs are inside their budgets of 45 and 100 minutes. The 2-core run
+is the tree before the self-test hold, the walk-level reports and the
+abort-edge cases, which add eight tests to the CI set.
 
-``make test-full COVERAGE=1`` on four cores (``make -j4``, two compile jobs
-per testbench build) took 66.7 minutes and 15,793 CPU seconds: 504
-passed, 0 failed, with seven listed failures.
+``make test-full`` on ``94a2cc9`` (``make -j2``, two compile jobs per
+testbench build, beside the 2-core run and other builds) took 46.2 minutes:
+590 passed, 0 failed, with seven listed failures.
 
 Synthesis and timing
 --------------------

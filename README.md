@@ -65,7 +65,7 @@ page per unit in `doc/units/`.
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
 | address-qualified check bits on Q and bias words; the scratchpad refuses O and row-state writes into committed regions and writes whose place fails its parity from the softmax pair | built, unit and top-level tests |
 | bias stream: bias rows read from the K/V slot beside the scores, `b * log2(e)` added in the softmax, per head or shared | built, unit and top-level tests |
-| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a draw that cannot be injected is replaced by a reserve draw of the same seed, and each run is classified against the output and log-sum-exp bounds; a fixed draw of 12 on a hierarchical flip build runs in CI | built; 659 of the 2,500 runs made on the previous tree (Known issues), CI draw |
+| fault-injection campaign (`make top-campaign`): flips drawn uniformly over every stored bit that synthesizes to a flop (array elements included) on a flip build, on a job that keeps all eight sub-blocks busy, and scratchpad flips through the injection registers; a draw that cannot be injected is replaced by a reserve draw of the same seed, and each run is classified against the output and log-sum-exp bounds; a fixed draw of 12 on a hierarchical flip build runs in CI | built; 1,376 of the 2,500 runs made on `94a2cc9` (Known issues), CI draw |
 
 ## Measured results
 
@@ -86,17 +86,17 @@ checksum columns, the output check and all five lockstep pairs.
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| tests of `make test` (the CI set: unit tests, the top-level cases marked for CI on both builds, the campaign's CI draw, the model's tests) passing, and those listed as known failures; `make test-full` (every test) | 368 passed, 0 failed, with `top_perf_ci_d64` listed, on `0a547aa` (`.ci/run`, 8 cores); `make test-full` has not been run on this tree (504 passed, 0 failed, 7 listed on `852b923`, before the error-path, self-test and counter changes and the 84 top-level cases added with them) | all | `make test` (in `.ci/run`), `make test-full` |
+| tests of `make test` (the CI set: unit tests, the top-level cases marked for CI on both builds, the campaign's CI draw, the model's tests) passing, and those listed as known failures; `make test-full` (every test) | 376 passed, 0 failed, with `top_perf_ci_d64` and `top_abort_edge_wr_out_0` listed (`.ci/run`, 8 cores); `make test-full` on `94a2cc9`, before the self-test hold, the walk-level reports and the 92 top-level cases added with them (28 of them flip-build cases): 590 passed, 0 failed, 7 listed, not run on this tree | all | `make test` (in `.ci/run`), `make test-full` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test-full` (`top_ls_seq_*`) |
-| fault-injection campaign on this tree's population and busy flop job, seed 1, flattened flip build (built in 256 s), stopped after 659 of 2,500 runs (527 flop, 132 scratchpad flips): masked / corrected / recovered / not injected / silent corruption past the bound; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 480 / 93 / 64 / 22 / 2 (one a 1-ulp LSE difference, `u_score.g_row[4].g_key[2].u_pe.u_dot4.dot_sig_s1`; one a K operand register flip, `u_score.u_kregs.sa_kreg`, 97 output bytes within 0.531 of the accuracy bound); 637 cycles and 2.57 tiles; 6 of 157 (four tile-sum flops `u_rdma.g_sum.u_sum.u_copy_a/b.ksum`, `kabs`, two `u_seq.g_pair.u_in_delay.delay_stage`) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign CAMPAIGN_STOP_AT=19:38` |
+| fault-injection campaign on the population and busy flop job of `94a2cc9` (before the self-test hold, the walk-level reports and `job_abort_due`), seed 1, flattened flip build (built in 332 s), stopped after 1,376 of the 2,500 draws' runs (1,064 flop and 265 scratchpad flips, 47 scratchpad draws replaced because the word was not written after any of eight arm delays): masked / silent within the bounds / corrected / recovered / fatal or uncorrectable / silent corruption past a bound / hang; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 983 / 4 / 213 / 127 / 2 / 0 / 0; 624 cycles (`u_rdma.g_sum.u_sum.u_unpack.tk_dest`) and 4.23 tiles (`u_out.u_ctrl.u_loader.tl_key`); 7 of 340 (Known issues) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign` (stopped by hand) |
 | CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / silent within the bounds / silent past a bound, and the draws that could not be injected and were replaced by reserve draws; the worst recovery's lost cycles and key tiles | 6 / 4 / 2 / 0 / 0, 2 replaced (two scratchpad words not written after any of eight arm delays); 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
 | O and its checksum rescale by the same alpha (output array control with its datapaths black-boxed, P buffer, checksum column): the same buffer's alpha reaches a row of O and its C, A and E in the same slice, and with the same value | proved (`out_alpha`, abc pdr, 70 to 128 s; `out_alpha_value`, smtbmc depth 3, 19 to 37 s) | proved | `make formal` |
-| line and branch coverage of `rtl/` over the unit tests and the default top-level build: the CI set, and every test | 99.8% of 7,084 line points and 99.6% of 2,164 branch points as Verilator counts them over the 53 unit tests and 107 top-level cases of the CI set on `0a547aa` (`.ci/run`); 99.8% and 99.6% of 7,026 and 2,152 over every test on `852b923`, not run on this tree (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run`); `make test-full COVERAGE=1` then `make coverage` |
+| line and branch coverage of `rtl/` over the unit tests and the default top-level build: the CI set, and every test | 99.8% of 7,082 line points and 99.6% of 2,168 branch points as Verilator counts them over the 53 unit tests and 116 top-level cases of the CI set (`.ci/run`); 99.8% and 99.6% of 7,026 and 2,152 over every test on `852b923`, not run since (no exclusions); every cover point of the test plan hit but the deadline class, listed | 90% each | `make test COVERAGE=1` then `make coverage` (in `.ci/run`); `make test-full COVERAGE=1` then `make coverage` |
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout, ASAP7, 480 MHz, output ports holding 104.2 ps for hold, each unit with the parameters of its instance in the default build: cells with fill and tap cells, router DRC violations, worst setup / hold slack at the slow (WC) and fast (BC) corners; score PE, output PE, exp2 lane and both scratchpad banks on the RTL of `ef1783e` | score PE 18,310, 0, +154.3 / +33.4 ps (WC), +871.9 / +15.4 ps (BC); output PE 24,770, 0, +128.1 / +52.3, +842.9 / +17.0; exp2 lane 25,594, 0, +188.1 / +40.8, +895.6 / +18.0; K, V or O bank 41,370, 0, +656.8 / +30.1, +1,188.0 / +39.4; Q bank (read parity) 42,724, 0, +501.2 / +6.0, +1,108.2 / +15.7 | routed, no DRC, no negative slack | `make pnr PNR_UNITS="score_pe out_pe exp2 spad_bank spad_qbank"` |
 | the same for the commit controller, RTL of `ef1783e` | 71,715, 0, +385.9 / +61.2 ps (WC), +907.8 / +37.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=commit` |
@@ -286,28 +286,35 @@ target, or a weakness found by a test, a review or by reasoning.
   score array waits for K/V slots or tile commands in 19 to 28% of their
   cycles and for its K tile in about 15%, against 2% and 7% at d = 96.
   This has not been traced.
-- The full 2,000 + 500 campaign has been run only in part (659 of 2,500
-  runs, on the previous tree, Measured results) and not at all on this
-  tree. The campaign now replaces a draw that cannot be injected (a flip
-  after the job's end, or on a bit the build cannot force) by a reserve
-  draw of the same seed and prints how many were replaced and why, and it
-  counts a silent difference within the output and log-sum-exp bounds
-  (Numerics, Log-sum-exp bound) as a class of its own, which is no miss.
-  The completion record must match exactly. The 659 earlier runs have not
-  been classified again against the new bound (their results are not
-  kept), so whether the 1-ulp LSE difference and the K operand flip of 97
-  bytes at 0.531 of the output bound fall in that class is not shown.
-- Of the six recoveries of those runs that reached back more than two key
-  tiles, two families have a flip case and a fix. A tile-sum set is now
+- The full 2,000 + 500 campaign has been run only in part: 1,376 runs on
+  `94a2cc9`, stopped by hand when the session's CI run had to land
+  (Measured results). They show no silent corruption past a bound, no hang
+  and no run without a class, and four silent differences within the
+  output and log-sum-exp bounds (score-array flops, 2 to 4 bytes one BF16
+  ulp off). Seven of the 340 recoveries reached back more than two key
+  tiles, so the two-tile target is missed: an output-array loader flop
+  (`u_out.u_ctrl.u_loader.tl_key[1]`, 4.23 tiles), a shadow sequencer fill
+  flop (`u_seq.g_pair.u_shadow_seq.u_fill.kvfill_tile[13]`, 4.18 tiles), two
+  K operand register flips (`u_score.u_kregs.sa_kreg`, 2.51 and 2.45), two
+  bits of the read DMA's R skid (`u_rdma.u_rdata.u_r_skid`, 2.28 and 2.41)
+  and a tile-sum destination flop (`u_rdma.g_sum.u_sum.u_unpack.tk_dest`,
+  2.42). None of them has a flip case yet. The campaign replaces a draw
+  that cannot be injected by a reserve draw of the same seed and prints
+  how many were replaced and why, and it counts a silent difference within
+  the output and log-sum-exp bounds (Numerics, Log-sum-exp bound) as a
+  class of its own, which is no miss. The completion record must match
+  exactly.
+- Of the six recoveries of the earlier 659-run campaign that reached back
+  more than two key tiles, two families have a flip case and a fix. A tile-sum set is now
   cleared a second time while the first unit of its pass waits at the
   accumulators, so a flip during the read latency is wiped instead of
   causing a late refetch (`flip_tile_ksum_read_wait`,
   `flip_tile_kabs_read_wait`). A single-bit error in one copy's commit
   record, which that copy corrects by itself, no longer differs at the
   sequencer pair's comparator and starts no reload (`flip_seq_in_delay_rec`;
-  Sequencer pair page). Both fail on the previous tree and pass on this one
+  Sequencer pair page). Both failed before the fix and passed after it
   (`make top-inject-hier`). The draws of these families among the 659
-  runs, run again alone on this tree, all stay within two key tiles (the
+  runs, run again alone after the fix, all stayed within two key tiles (the
   worst a `kabs` flip with 362 lost cycles over 1.71 tiles), and the six
   misses as recorded did not reproduce from those draws. A tile-sum flip
   after its pass's first unit is still found only at the end of the pass,
@@ -446,14 +453,18 @@ set: the unit tests, the model's tests and the top-level cases marked
 `make test-full`, and the six option combinations of the top that no build
 ships are linted by `make lint-all`. Neither is part of CI.
 
-`.ci/run` took 1,013 s (16.9 minutes) on 8 cores on `0a547aa` (clean
-clone, CI=true, empty HOME, nothing else running; budget 45 minutes): the
-test step 612 s, coverage 4 s and mutants 397 s, with lint (258 s),
-elaboration (297 s) and the proofs (65 s) beside the tests. On 2 cores
-(`taskset -c 0,1`, budget 100 minutes) it had not ended after 45 minutes
-(Known issues). `make test-full` has not been run on this tree; on
-`852b923` it gave 504 passed, 0 failed, with 7 listed, in 66.7 minutes on
-four cores.
+`.ci/run` took 1,003 s (16.7 minutes) on 8 cores on `c82709d` (clean
+clone, CI=true, empty HOME, with two campaign simulations beside it; budget
+45 minutes): the test step 648 s, coverage 5 s and mutants 350 s, with
+lint, elaboration and the proofs beside the tests (ended after 323,
+643 and 698 s). On 2 cores (`taskset -c 0,1`, other work on the
+remaining six cores; budget 100 minutes) it took 3,347 s (55.8 minutes) on
+`94a2cc9`, the tree before the self-test hold, the walk-level reports and
+the abort-edge cases: the test step 2,469 s, coverage 5 s, mutants 873 s,
+lint ended after 724 s, elaboration after 1,735 s and the proofs after
+1,929 s (Verification, Continuous integration). `make test-full` on
+`94a2cc9` gave 590 passed, 0 failed, with 7 listed, in 46.2 minutes
+(`make -j2`, beside other work); it has not been run on this tree.
 
 | target | what it does |
 | --- | --- |
