@@ -225,8 +225,16 @@ target, or a weakness found by a test, a review or by reasoning.
   the cases that arm an injection on an earlier event take the event's
   cycle as the moment of detection, so that change has not been made. The
   DMA and normalizer pairs' own recoveries can be cut off by a bus error
-  in the same way. A descriptor fetch around an engine reset loses no
-  descriptor (`reset_fetch_*` pass).
+  in the same way. An engine reset written around a descriptor fetch loses
+  or repeats no descriptor (`reset_fetch_*` pass), but in every one of
+  those cases the job queue's clear came four or more cycles after the
+  fetch's last beat, so a clear in the very cycle of that beat has not been
+  reached from the ports.
+- In the sequencer pair's unit test, a causal job whose first block has no
+  key tiles, placed before the `after_injections` job, made that later job
+  fail with "ktile 5 before its fill", on the unchanged pair as well. The
+  job now runs last in the test; whether the bench's fill model or the
+  sequencer is at fault has not been found.
 - The job queue runs two copies of its controller in the same cycle, so a
   common-cause fault in both is not caught, an upset of the main copy can
   still send one wrong record field in the three cycles before the
