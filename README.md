@@ -206,8 +206,9 @@ target, or a weakness found by a test, a review or by reasoning.
   (`selftest_job_*` pass). The write DMA, the read DMA and the normalizer
   pair pass their comparator's level to the fault manager through the walk
   window, so a comparator that fails its walk or whose output is stuck high
-  fails the self-test also while the unit recovers (the `_high` flip cases
-  of `top_inject_selftest.json` pass, `make top-inject-hier`). A comparator
+  fails the self-test also while the unit recovers (the 28 flip cases of
+  `top_inject_selftest.json` pass, the seven `_high` ones among them failing
+  on the tree before; `make top-inject-hier INJECT_CASES='flip_selftest_*'`). A comparator
   injection armed during a job with a delay that carries it past the job's
   end into a later self-test's window of that unit is lost (found by
   reading the RTL, no test).
