@@ -727,6 +727,25 @@ def flow_reset(case, entry):
         case.ring_base = RING_BASE
 
 
+def post_first_job(script, case, job, timeout, status_mask):
+    """After an engine reset has emptied the ring: post one job at index 0, wait for its record and
+    read back its interrupt, counts and status, ending the script."""
+    memw_descriptor(script, case, job, 0)
+    script.add("doorbell 1")
+    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
+    value, mask = expected_irq([job])
+    script.read(IRQ_STATUS, value, mask)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.add("irq_level 0")
+    script.read(JOBS_DONE, 1)
+    last_value, last_mask = last_status_check(case, job)
+    script.read(LAST_STATUS, last_value, last_mask)
+    script.read(STATUS, ST_EMPTY, status_mask)
+    safety_reads(script)
+    script.add("bus_idle")
+    script.add("finish")
+
+
 def flow_reset_fetch(case, entry):
     """An engine reset written a set number of cycles after the AR of a descriptor fetch, so that its
     start falls around the fetch's last beat: with the queue idle ("idle", the descriptor of job 0),
@@ -777,20 +796,7 @@ def flow_reset_fetch(case, entry):
     script.read(RING_HEAD, 0)
     script.add("bus_idle")
     script.add("mark repost")
-    memw_descriptor(script, case, after, 0)
-    script.add("doorbell 1")
-    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
-    value, mask = expected_irq([after])
-    script.read(IRQ_STATUS, value, mask)
-    script.write(IRQ_STATUS, IRQ_ALL)
-    script.add("irq_level 0")
-    script.read(JOBS_DONE, 1)
-    last_value, last_mask = last_status_check(case, after)
-    script.read(LAST_STATUS, last_value, last_mask)
-    script.read(STATUS, ST_EMPTY, 0x1F)
-    safety_reads(script)
-    script.add("bus_idle")
-    script.add("finish")
+    post_first_job(script, case, after, timeout, 0x1F)
     case.script = script.lines
     case.checks.append(lambda case, run: check_reset_fetch(case, run, entry, posted, fetched, after))
 
@@ -1283,20 +1289,7 @@ def flow_fatal_reset(case, entry):
     script.write(IRQ_STATUS, IRQ_ALL)
     script.add("irq_level 0")
     script.add("mark restart")
-    memw_descriptor(script, case, follower, 0)
-    script.add("doorbell 1")
-    script.poll(RING_HEAD, 0x1FFF, 1, timeout)
-    value, mask = expected_irq([follower])
-    script.read(IRQ_STATUS, value, mask)
-    script.write(IRQ_STATUS, IRQ_ALL)
-    script.add("irq_level 0")
-    script.read(JOBS_DONE, 1)
-    last_value, last_mask = last_status_check(case, follower)
-    script.read(LAST_STATUS, last_value, last_mask)
-    script.read(STATUS, ST_EMPTY, ST_EMPTY | ST_BUSY | ST_HALTED | ST_RESETTING)
-    safety_reads(script)
-    script.add("bus_idle")
-    script.add("finish")
+    post_first_job(script, case, follower, timeout, ST_EMPTY | ST_BUSY | ST_HALTED | ST_RESETTING)
     case.script = script.lines
     case.checks.append(check_fatal_cleared)
 
