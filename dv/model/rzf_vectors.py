@@ -363,21 +363,24 @@ def normalizer_row_lines(rng, count):
         elif kind < 0.13:
             o[0, :4] = [0x7F7FFFFF, 0xFF7FFFFF, 0x00800000, 0x80800000]
             l = np.uint32(fa.F32_ONE)
-        out, lse, masked = fa.normalize(np.array([m]), np.array([l]), o)
-        if out_fp32:
-            row, nonfinite = pack(out[0], 32), out[0]
-        else:
-            rounded = fa.f32_to_bf16(out[0])
-            row, nonfinite = pack(rounded, 16), fa.bf16_to_f32(rounded)
-        nan_row = bool(fa.f32_is_nan(out[0]).all())
-        flags = int(nan_row) | (int(masked[0]) << 1) | (int(fa.f32_is_inf(nonfinite).any()) << 2)
-        c_sum = fa.chunk_sum(o)
-        a_sum = fa.chunk_sum(fa.f32_abs(o))
-        lines.append(
-            f"{d:02x} {int(out_fp32)} {h8(m)} {h8(l)} {pack(o[0], 32)} {row} {h8(lse[0])} {flags:x} "
-            f"{h8(c_sum[0])} {h8(a_sum[0])}"
-        )
+        lines.append(normalizer_row_line(d, out_fp32, m, l, o))
     return lines
+
+
+def normalizer_row_line(d, out_fp32, m, l, o):
+    """One normalizer vector: the row's inputs, its output row, LSE and flags, and the sums of O."""
+    out, lse, masked = fa.normalize(np.array([m]), np.array([l]), o)
+    if out_fp32:
+        row, nonfinite = pack(out[0], 32), out[0]
+    else:
+        rounded = fa.f32_to_bf16(out[0])
+        row, nonfinite = pack(rounded, 16), fa.bf16_to_f32(rounded)
+    nan_row = bool(fa.f32_is_nan(out[0]).all())
+    flags = int(nan_row) | (int(masked[0]) << 1) | (int(fa.f32_is_inf(nonfinite).any()) << 2)
+    c_sum = fa.chunk_sum(o)
+    a_sum = fa.chunk_sum(fa.f32_abs(o))
+    return (f"{d:02x} {int(out_fp32)} {h8(m)} {h8(l)} {pack(o[0], 32)} {row} {h8(lse[0])} {flags:x} "
+            f"{h8(c_sum[0])} {h8(a_sum[0])}")
 
 
 GENERATORS = {

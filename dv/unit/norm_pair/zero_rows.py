@@ -9,8 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-import rzf_arith as fa  # noqa: E402
-from rzf_vectors import HEAD_DIMS, h8, pack  # noqa: E402
+from rzf_vectors import HEAD_DIMS, normalizer_row_line  # noqa: E402
 
 
 def zero_row_lines(rng, per_group):
@@ -21,20 +20,7 @@ def zero_row_lines(rng, per_group):
                 m = np.float32(rng.standard_normal() * 20).view(np.uint32)
                 l = np.float32(rng.uniform(1.5, 2000.0)).view(np.uint32)
                 o = np.zeros((1, d), dtype=np.uint32)
-                out, lse, masked = fa.normalize(np.array([m]), np.array([l]), o)
-                if out_fp32:
-                    row, nonfinite = pack(out[0], 32), out[0]
-                else:
-                    rounded = fa.f32_to_bf16(out[0])
-                    row, nonfinite = pack(rounded, 16), fa.bf16_to_f32(rounded)
-                nan_row = bool(fa.f32_is_nan(out[0]).all())
-                flags = int(nan_row) | (int(masked[0]) << 1) | (int(fa.f32_is_inf(nonfinite).any()) << 2)
-                c_sum = fa.chunk_sum(o)
-                a_sum = fa.chunk_sum(fa.f32_abs(o))
-                lines.append(
-                    f"{d:02x} {int(out_fp32)} {h8(m)} {h8(l)} {pack(o[0], 32)} {row} {h8(lse[0])} "
-                    f"{flags:x} {h8(c_sum[0])} {h8(a_sum[0])}"
-                )
+                lines.append(normalizer_row_line(d, out_fp32, m, l, o))
     return lines
 
 
