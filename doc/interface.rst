@@ -561,6 +561,10 @@ class  event
 15     fatal
 ====== ===================================================
 
+An event of classes 2 to 5, and its count in ``FAULT_RECOVERED`` and
+``RECOVERIES``, come when the recovery starts. An abort of the job decided
+in the following cycles gives that recovery up.
+
 A fatal fault stops slice issue and new AXI requests (within the bound of
 `AXI master rules`_), drains every outstanding AXI transaction, asserts the
 dual-rail fatal pair, sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``, and

@@ -222,11 +222,6 @@ error on ``rd_err`` in cycle ``E`` and an output check failure in ``E``, the
 unit is in ``S_ABORT`` from ``E + 1`` and counts nothing; with the check
 failure in ``E - 1`` it counts one recovery (``flt_rollback`` in ``E``) and
 goes to ``S_ABORT`` in ``E + 1`` without a flush.
-The Interface counts recoveries only, so such a count, and its class 2 to 5
-event, depart from it. Counting a rollback when it completes would remove
-the departure but would move every recovery's event by the length of the
-recovery, which the campaign's distance measure and the cases that arm an
-injection on an earlier event take as the moment of detection.
 
 Escalation
 ----------

@@ -106,8 +106,7 @@ checksum columns, the output check and all five lockstep pairs.
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
 also checks every output against the 2^-8 bound with the FP64 checker. No
-whole-design timing run of this tree has been made, and only the two PEs
-and the exp2 lane have been laid out.
+whole-design timing run of this tree has been made.
 
 ## Known issues
 
