@@ -139,9 +139,15 @@ Units decode the fields they need with the positions in ``rzf_desc.vh``.
 job: the sequencer issues no slice, fill or drain, the read DMA issues no
 read, and the write DMA accepts no new beat. Outstanding AXI transactions
 complete. ``eng_clear`` (one-cycle pulse) returns every datapath unit to its
-reset state. It comes only once every AXI transaction has completed. The
-other units are idle then, except after a job restart or a fatal fault, when
-the sequencer may still hold uncommitted slices that the clear discards.
+reset state. It comes only once every AXI transaction has completed and the
+arrays hold no slice of the job: either every issued slice has committed
+(``seq_idle``) or the fault manager has flushed the arrays and let the
+flush settle (``flt_abort_done``, Fault manager, Abort). Commands that were
+offered and not taken (a fill or drain of the sequencer, of the sequencer
+pair's release queues or of the normalizer's drain slots) and the beats that
+the closed write DMA refuses are discarded by the clear. After a job restart
+or a fatal fault the sequencer may still hold uncommitted slices that the
+clear discards.
 
 ==================== ====== ===== ==============================================
 signal               from   width meaning
@@ -153,7 +159,9 @@ signal               from   width meaning
 ``eng_clear``        jobq   1     synchronous clear of datapath state
 ``seq_done``         seq    1     pulse: every slice committed and every drain
                                   written (its ``wr_drain_done`` seen)
-``seq_idle``         seq    1     nothing issued and not yet completed
+``seq_idle``         seq    1     nothing issued and not yet completed; during
+                                  ``job_abort`` a fill or drain that waits to be
+                                  taken does not count
 ``rd_idle``          rdma   1     no read outstanding or buffered
 ``wr_idle``          wdma   1     no write outstanding or buffered
 ==================== ====== ===== ==============================================
@@ -510,6 +518,7 @@ signal                  to     width meaning
 ======================= ====== ===== =======================================================
 ``flt_err_pending``     commit 1     an error is pending, nothing commits
 ``flt_hold``            replay 1     the sequencer's slices and tile commands are held
+``flt_abort_done``      jobq   1     an abort's flush has settled, the arrays are empty
 ``flt_flush``           arrays 1     pulse: squash every slice in the score array, the
                         commit               softmax pair and the output array
 ``flt_refetch``         seq    1     pulse: fill the buffer again with a new epoch
@@ -661,15 +670,21 @@ input elements (zero, subnormal, masked and NaN ones), and a flip of such an
 element can leave both copies' outputs equal. Its injection therefore flips
 bit 0 of the data of the next beat that the shadow offers, on the shadow's
 side of the comparator, which tests the comparison and the pair's recovery
-of the drain. The softmax and a DMA pair's unit read their inputs only in
-some cycles, and the normalizer shadow offers beats only during a drain, so
-there the flip is held until the shadow consumes it. The softmax shadow
-takes it with the next score row it accepts, and the normalizer shadow with
-its next beat, also across a flush of the pair. The read DMA's planner
+of the drain. The softmax scales its scores, flushes those that underflow
+and replaces masked ones, so a flipped score can leave both copies equal
+too (a zero score or a masked row, for example). Its injection therefore
+flips bit 0 of the first P element of the next P row that the shadow
+offers, on the shadow's side of the comparator. A DMA pair's unit reads its
+inputs only in some cycles, and the softmax and normalizer shadows offer
+outputs only while they work, so there the flip is held until the shadow
+consumes it. The softmax shadow takes it with its next P row and the
+normalizer shadow with its next beat, both also across a flush of the
+pair. The read DMA's planner
 shadows see ``halt`` inverted until their pair reports or is flushed, and
 the write DMA's shadow sees ``nw_valid`` inverted in the first cycle in
 which it is ready. A shadow injection therefore always gives a mismatch, at
-the latest with the read DMA's next fill or the normalizer's next drain.
+the latest with the next P row, the read DMA's next fill or the
+normalizer's next drain.
 
 Self-test runs while the queue is idle. The fault manager pulses
 ``ls_selftest`` of each built pair in turn and then the self-test of the job

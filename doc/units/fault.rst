@@ -197,20 +197,40 @@ decides the abort (the cycle of the error or of the engine reset's start),
 one cycle before ``job_abort`` rises, and holds with it. A rollback, reload or
 restart request under way is given up in the next cycle, without a further
 flush, refetch, replay, reload or restart, and a failure reported during
-the abort starts none. In both cases the unit goes to ``S_ABORT`` in the
-next cycle, which keeps ``flt_hold`` and ``flt_err_pending`` high until
-``eng_clear``. An abort with no failure and no rollback leaves the
-sequencer alone.
+the abort starts none. In both cases the unit raises ``flt_hold`` and
+``flt_err_pending`` in the next cycle (``A + 1``) and keeps them high until
+``eng_clear``, and it drops the job's slices from the arrays before it lets
+the job queue clear the engine:
+
+=========================== =============================================================
+cycle                       event
+=========================== =============================================================
+``A``                       the rollback is given up, or the failure is reported
+``A + 1``                   ``flt_hold`` and ``flt_err_pending`` rise (``S_ABORT_FLUSH``)
+``A + 2``                   ``flt_flush`` pulses
+``A + 3`` to ``A + 18``     settle, ``RZF_FLUSH_SETTLE`` (16) cycles
+``A + 19``                  ``flt_abort_done`` rises (``S_ABORT``) and stays until
+                            ``eng_clear``
+=========================== =============================================================
+
+An abort with no failure and no rollback leaves the sequencer alone: the
+slices already issued run to their commits, and the sequencer reaches
+``seq_idle`` by itself.
 
 The hold is needed because the given-up slices never commit, so the
 sequencer never reaches ``seq_idle``. The top level gives the job queue
-``seq_idle | flt_hold`` in its place. The error drain then waits for the AXI
-side alone, as after a fatal fault, and its ``eng_clear`` clears the
+``seq_idle | flt_abort_done`` in its place. The flush drops every slice in
+the score array, the softmax pair and the output array, as in a rollback,
+and the settle time lets the scratchpad reads and writes already in flight
+finish, so no P row, ``O`` write or ``oa_done`` of the aborted job reaches
+the next one after the ``eng_clear``. The error drain then waits for the
+AXI side and for ``flt_abort_done``, and its ``eng_clear`` clears the
 sequencer as it stands. This matters most where a rollback needs a refetch:
 the read DMA issues nothing once ``job_abort`` is high, so the refetch
 would never be answered. A double-bit error in ``O``, for example, ends the
 job with UNCORRECTABLE, and the output check that then fails on the garbled
-word only sets ``FAULT_STATUS.OUT_CHECKSUM``.
+word only sets ``FAULT_STATUS.OUT_CHECKSUM``. A failure reported after
+``A`` starts no second flush.
 
 A failure during an abort sets its ``FAULT_STATUS`` bit and sends no class 2
 to 5 event and no ``flt_rollback``, and it does not count towards
@@ -582,8 +602,9 @@ port                     dir   width meaning
 ``axi_activity``         in    1     any AXI master handshake this cycle
 ``slc_fire``             in    1     a slice was issued (``slc_valid & slc_ready``)
 ``flt_err_pending``      out   1     error pending, nothing commits
-``flt_hold``             out   1     replay unit holds the sequencer; with ``seq_idle``
-                                     it lets the job queue's error drain end
+``flt_hold``             out   1     replay unit holds the sequencer
+``flt_abort_done``       out   1     the abort's flush has settled; with ``seq_idle`` it
+                                     lets the job queue's error drain end
 ``flt_flush``            out   1     pulse, arrays and commit controller drop uncommitted slices
 ``flt_refetch``          out   1     pulse, refill ``flt_refetch_buf`` with a new epoch
 ``flt_refetch_kind``     out   1     0 Q buffer, 1 K/V slot

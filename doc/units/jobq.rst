@@ -89,7 +89,8 @@ state               meaning
 ``RUN_IDLE``        no job
 ``RUN_ACTIVE``      ``job_active``, waiting for ``seq_done`` or an error
 ``RUN_WAIT_WR``     waiting for ``wr_idle`` and the previous record's answer
-``RUN_DRAIN``       ``job_abort``, waiting for ``seq_idle``, ``rd_idle``, ``wr_idle``
+``RUN_DRAIN``       ``job_abort``, waiting for ``seq_idle`` (or the fault
+                    manager's ``flt_abort_done``), ``rd_idle``, ``wr_idle``
                     and the previous record's answer
 ``RUN_CLEAR``       ``eng_clear`` pulse, ``job_abort`` still high
 ``RUN_RECORD``      ``cpl_valid`` until the write DMA takes the record
