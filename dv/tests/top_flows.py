@@ -1019,9 +1019,9 @@ def arm(script, injection, previous=None):
     script.write(INJ_CTRL, inj_ctrl(injection["target"], injection.get("unit", 0), injection.get("delay", 0)))
 
 
-# Script waits that time a later injection (events, slice issues, AR requests, W beats)
+# Script waits that time a later injection (events, slice issues, AR requests, W beats, completed jobs)
 INJECTION_TRIGGERS = ("after_events", "after_slices", "after_reads", "after_write_beats", "after_injects",
-                      "after_read_of")
+                      "after_read_of", "after_jobs")
 # Testbench forces of one write's sub-block instead of a register injection
 MISDIRECT_KINDS = {"ml": 0, "o": 1}
 
@@ -1092,6 +1092,8 @@ def flow_inject(case, entry):
         elif "after_injects" in injection:
             # Armed again as soon as the earlier request has been sent
             script.add(f"wait_inject {injection['after_injects']:x} {wait_limit:x}")
+        elif "after_jobs" in injection:
+            script.poll(RING_HEAD, 0x1FFF, ring_index(case, injection["after_jobs"]), wait_limit)
         if "after_read_of" in injection:
             # Then the next read request of one key tile's K rows
             tile = injection["after_read_of"]

@@ -128,6 +128,7 @@ class JobSpec:
     scale: float = None
     data: str = "gauss"
     std: float = 1.0
+    fills: list = field(default_factory=list)
     pokes: list = field(default_factory=list)
     overrides: dict = field(default_factory=dict)
     place: dict = field(default_factory=dict)  # fixed bases and strides, by descriptor field name
@@ -238,6 +239,16 @@ def make_values(spec, rng):
         raise ValueError(f"unknown data kind '{spec.data}'")
 
     tensors = {"q": q, "k": k, "v": v, "bias": bias}
+
+    # A fill sets a tensor, or the rows and columns [first, end) of every head, to one value
+    for fill in spec.fills:
+        name, value = fill[0], special_value(fill[1])
+        if tensors[name] is None:
+            raise ValueError(f"fill of '{name}' in a job without it")
+        rows = slice(*fill[2]) if len(fill) > 2 else slice(None)
+        cols = slice(*fill[3]) if len(fill) > 3 else slice(None)
+        tensors[name][:, rows, cols] = value
+
     for name, head, row, col, value in spec.pokes:
         tensors[name][head, row, col] = special_value(value)
     return q, k, v, bias
