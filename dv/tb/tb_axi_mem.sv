@@ -82,11 +82,14 @@ module tb_axi_mem (
     longint      ready_at;
   } wr_rsp_t;
 
+  // A range with nth > 0 fails only the nth burst of its side that touches it
   typedef struct packed {
     logic        write;
     logic        beat;
     logic [39:0] lo;
     logic [39:0] hi;
+    int          nth;
+    int          seen;
   } err_range_t;
 
   typedef struct packed {
@@ -157,16 +160,25 @@ module tb_axi_mem (
     return poison_line();
   endfunction
 
+  // Called once per accepted burst, since it counts the bursts of nth ranges
   function automatic logic in_error_range(logic write, logic [39:6] line, logic [8:0] beats);
     logic [40:0] first, last;
+    logic hit;
     first = {1'b0, line, 6'd0};
     last  = first + 41'(beats) * BEAT_BYTES - 1;
+    hit   = 1'b0;
     foreach (err_ranges[i]) begin
       if (err_ranges[i].write == write && !err_ranges[i].beat &&
-          first <= {1'b0, err_ranges[i].hi} && last >= {1'b0, err_ranges[i].lo})
-        return 1'b1;
+          first <= {1'b0, err_ranges[i].hi} && last >= {1'b0, err_ranges[i].lo}) begin
+        if (err_ranges[i].nth == 0) begin
+          hit = 1'b1;
+        end else begin
+          err_ranges[i].seen++;
+          if (err_ranges[i].seen == err_ranges[i].nth) hit = 1'b1;
+        end
+      end
     end
-    return 1'b0;
+    return hit;
   endfunction
 
   // A beat range fails only the read beats whose line it touches
@@ -228,13 +240,21 @@ module tb_axi_mem (
         if (count != 3 || addr[5:0] != 0) fail($sformatf("bad image line: %s", line));
         else mem[addr[39:6]] = data;
       end else if (kind == "E") begin
+        int nth;
         count = $sscanf(line, "%s %s %h %h", kind, side, lo, hi);
-        // An optional fifth word; $sscanf gives -1 when the line ends early
+        // Optional scope words, "beat" or "burst N"; $sscanf gives -1 when the line ends early
         if ($sscanf(line, "%s %s %h %h %s", kind, side, lo, hi, scope) != 5) scope = "";
-        if (count != 4 || !(side == "R" || side == "W") || !(scope == "" || scope == "beat") ||
+        if (scope != "burst" || $sscanf(
+                line, "%s %s %h %h %s %d", kind, side, lo, hi, scope, nth
+            ) != 6)
+          nth = 0;
+        if (count != 4 || !(side == "R" || side == "W") ||
+            !(scope == "" || scope == "beat" || (scope == "burst" && nth > 0)) ||
             (scope == "beat" && side == "W"))
           fail($sformatf("bad image line: %s", line));
-        else err_ranges.push_back('{write: side == "W", beat: scope == "beat", lo: lo, hi: hi});
+        else
+          err_ranges.push_back('{write: side == "W", beat: scope == "beat", lo: lo, hi: hi,
+                               nth: nth, seen: 0});
       end else if (kind == "L") begin
         int latency;
         count = $sscanf(line, "%s %h %h %d", kind, lo, hi, latency);
@@ -287,9 +307,11 @@ module tb_axi_mem (
     trace_beats = $test$plusargs("trace_beats");
     if ($value$plusargs("mem_image=%s", image_file)) load_image(image_file);
     if ($value$plusargs("slverr_rd_lo=%h", plus_lo) && $value$plusargs("slverr_rd_hi=%h", plus_hi))
-      err_ranges.push_back('{write: 1'b0, beat: 1'b0, lo: plus_lo, hi: plus_hi});
+      err_ranges.push_back('{write: 1'b0, beat: 1'b0, lo: plus_lo, hi: plus_hi, nth: 0,
+                           seen: 0});
     if ($value$plusargs("slverr_wr_lo=%h", plus_lo) && $value$plusargs("slverr_wr_hi=%h", plus_hi))
-      err_ranges.push_back('{write: 1'b1, beat: 1'b0, lo: plus_lo, hi: plus_hi});
+      err_ranges.push_back('{write: 1'b1, beat: 1'b0, lo: plus_lo, hi: plus_hi, nth: 0,
+                           seen: 0});
     $display(
         "TB MEM lines=%0d error_ranges=%0d slow_ranges=%0d rd_latency=%0d to %0d ready_pct=%0d/%0d/%0d/%0d/%0d",
         mem.size(), err_ranges.size(), slow_ranges.size(), rd_latency, rd_latency_max > rd_latency ?

@@ -81,7 +81,7 @@ class Case:
     ring_log2: int = 3
     perf: dict = None
     checks: list = field(default_factory=list)  # callables (case, run) -> list of problems
-    error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte, beat scope)
+    error_ranges: list = field(default_factory=list)  # (R or W, first byte, last byte, scope)
     slow_ranges: list = field(default_factory=list)  # (first byte, last byte, read latency)
     safety: "Safety" = None
     write_once: bool = False  # no output byte may be written twice
@@ -401,6 +401,10 @@ def make_case(entry):
     case.write_once = entry.get("write_once", False)
     if entry.get("every_write_exact", False):
         case.checks.append(check_every_write)
+    if entry.get("writes_open", False):
+        case.checks.append(check_writes_open)
+    if entry.get("error_writes_exact", False):
+        case.checks.append(check_error_writes)
     alloc = tj.Allocator(DATA_BASE + (tj.case_seed(name) % 64) * 0x100_0000)
     case.jobs = make_jobs(case, entry, alloc)
     for slow in entry.get("slow_reads", []):
@@ -599,9 +603,23 @@ def flow_bus_error(case, entry):
 
 
 def bus_error_range(desc, error):
-    """The memory's error range for a case's error entry: side, first and last byte, beat scope."""
+    """The memory's error range for a case's error entry: side, first and last byte, and a scope, which
+    is empty for every burst that touches the range, "beat" for single read beats, or "burst N" for
+    the N-th burst of that side that touches it. An entry with "burst" and no "at" fails the N-th
+    data write of the job, counted over its outputs and log-sum-exp."""
     side = error["side"]
     where = error.get("at")
+    nth = error.get("burst")
+    if nth is not None and error.get("beat", False):
+        raise ValueError("an error entry fails single beats or one burst, not both")
+    scope = f"burst {nth}" if nth is not None else "beat" if error.get("beat", False) else ""
+    if nth is not None and not where:
+        if side != "W":
+            raise ValueError("a counted burst without an address is a data write")
+        lo, hi = output_span(desc)
+        if lo <= desc.completion + BEAT - 1 and desc.completion <= hi:
+            raise ValueError("the completion record lies inside the job's output span")
+        return side, lo, hi, scope
     if where:
         lo = error_line(desc, where)
         hi = lo + BEAT - 1
@@ -613,10 +631,21 @@ def bus_error_range(desc, error):
         row = error.get("row", 3)
         lo = desc.o_base + row * desc.o_row_stride
         hi = lo + desc.d * (4 if desc.out_fp32 else 2) - 1
-    beat = error.get("beat", False)
-    if beat and side != "R":
+    if scope == "beat" and side != "R":
         raise ValueError("only a read error can fail single beats")
-    return side, lo, hi, beat
+    return side, lo, hi, scope
+
+
+def output_span(desc):
+    """First and last byte of a job's outputs and log-sum-exp."""
+    heads = desc.kv_heads * desc.group
+    width = 4 if desc.out_fp32 else 2
+    low = desc.o_base
+    high = desc.o_base + (heads - 1) * desc.o_head_stride + (desc.len_q - 1) * desc.o_row_stride + desc.d * width - 1
+    if desc.lse:
+        low = min(low, desc.lse_base)
+        high = max(high, desc.lse_base + (heads - 1) * desc.lse_head_stride + 4 * desc.len_q - 1)
+    return low, high
 
 
 def error_line(desc, where):
@@ -1320,8 +1349,8 @@ def write_inputs(case, paths):
         handle.write(f"# {case.name}\n")
         handle.write("\n".join(case.script) + "\n")
     with open(paths["image"], "w") as handle:
-        for side, lo, hi, beat in case.error_ranges:
-            handle.write(f"E {side} {lo:010x} {hi:010x}{' beat' if beat else ''}\n")
+        for side, lo, hi, scope in case.error_ranges:
+            handle.write(f"E {side} {lo:010x} {hi:010x}{' ' + scope if scope else ''}\n")
         for lo, hi, latency in case.slow_ranges:
             handle.write(f"L {lo:010x} {hi:010x} {latency}\n")
         for addr, data in case.image.lines():
@@ -1647,6 +1676,8 @@ def check_bus_error(case, job, run, outcome):
         if not any(kind == side and lo <= high and low <= hi for kind, lo, hi, _ in case.error_ranges):
             outcome.fail(f"{job.name}: the first error response, for the burst at {first_addr:010x}, lies outside "
                          f"the case's error range")
+        for problem in counted_burst(case, run, side, burst):
+            outcome.fail(f"{job.name}: {problem}")
 
     # Both ERR_ADDR words whole, so the reserved bits of ERR_ADDR_HI count
     err_addr = record[4] | record[5] << 32
@@ -1668,6 +1699,68 @@ def check_bus_error(case, job, run, outcome):
         outcome.fail(f"{job.name}: {len(late)} requests issued after the error response at cycle {first_cycle}, "
                      f"first {kind} {addr:010x} at cycle {cycle}; expected none after cycle "
                      f"{first_cycle + ABORT_CYCLES}")
+
+
+def counted_burst(case, run, side, burst):
+    """For an error range that fails its N-th burst: that burst is the one that failed first."""
+    problems = []
+    for kind, lo, hi, scope in case.error_ranges:
+        if kind != side or not scope.startswith("burst "):
+            continue
+        nth = int(scope.split()[1])
+        touching = [entry for entry in (run.ar if side == "R" else run.aw)
+                    if entry[2] - entry[2] % BEAT <= hi and lo < entry[2] - entry[2] % BEAT + entry[3] * BEAT]
+        if len(touching) < nth:
+            problems.append(f"only {len(touching)} bursts touched {lo:010x} to {hi:010x}, so burst {nth} never failed")
+        elif touching[nth - 1] != burst:
+            cycle, _, addr, beats, _, _ = touching[nth - 1]
+            problems.append(f"burst {nth} of the range was {addr:010x} ({beats} beats, cycle {cycle}), but the first "
+                            f"error response was for {burst[2]:010x}")
+    return problems
+
+
+def check_writes_open(case, run):
+    """The first job had data writes in flight when its abort began: a data write response of the job
+    came after its first bus error response, after the first engine reset or after the first fault
+    event, whichever the case has. Without one the case did not meet the state it is about."""
+    job = case.jobs[0]
+    if job.expected_error is not None:
+        first = first_bus_error(job, run)
+        start, what = (first[0], "its first bus error response") if first else (None, None)
+    elif run.engine_resets:
+        start, what = run.engine_resets[0], "the engine reset"
+    elif run.events:
+        start, what = run.events[0][0], "the first fault event"
+    else:
+        start = None
+    if start is None:
+        return [f"{job.name}: no bus error, engine reset or fault event, so no abort met open writes"]
+    lines = data_lines(case, job)
+    later = [cycle for cycle, _, addr, _ in run.b if cycle > start and addr - addr % BEAT in lines]
+    if not later:
+        return [f"{job.name}: no data write response after {what} (cycle {start}), so no write was open at "
+                f"the abort"]
+    return []
+
+
+def check_error_writes(case, run):
+    """Every output byte that the first job wrote before its abort, in a burst with an OKAY response,
+    carries the model's value."""
+    job = case.jobs[0]
+    values, conflicts = rm.write_image(job.expected.writes)
+    wrong = []
+    for cycle, addr, strb, data, err in run.beats:
+        if err:
+            continue
+        for byte in range(BEAT):
+            where = addr + byte
+            if strb >> byte & 1 and where in values and where not in conflicts and data[byte] != values[where]:
+                wrong.append((cycle, where, data[byte], values[where]))
+    if wrong:
+        cycle, where, got, want = wrong[0]
+        return [f"{job.name}: {len(wrong)} written output bytes differ from the model, first at {where:010x} "
+                f"({describe_byte(job, where)}) in cycle {cycle}: {got:02x}, expected {want:02x}"]
+    return []
 
 
 def check_abandoned(job, run, outcome):
