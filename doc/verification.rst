@@ -674,9 +674,9 @@ safety layer, in the default build (every option in).
      - pass
    * - ``inj_softmax_cmp``, ``inj_softmax_shadow``
      - target 2 and target 4, unit 4, mask 1, delays 30 and 45 (while the
-       first slice's scores enter the softmax; the shadow-input flip waits
-       for the shadow's next score row, so any delay gives one mismatch, as
-       the ``shadow_softmax_at_*`` cases show)
+       first slice's scores enter the softmax; the shadow injection waits
+       for the shadow's next P row, so any delay gives one mismatch, as the
+       ``shadow_softmax_at_*`` cases show)
      - one class 4 event, one rollback
      - pass
    * - ``inj_spad_single_kv``

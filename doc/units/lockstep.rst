@@ -145,9 +145,9 @@ port                 dir   width meaning
 ``ls_selftest``      in    1     one-cycle pulse, force a mismatch
 ``ls_inject_cmp``    in    1     one-cycle pulse, flip bit 0 of the
                                  comparator's main-side input
-``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 23 of the shadow's
-                                 ``sc_data`` (key 0, lowest exponent bit) in
-                                 the next row the shadow takes
+``ls_inject_shadow`` in    1     one-cycle pulse, flip bit 0 of the first P
+                                 element of the next P row the shadow
+                                 offers, on the comparator's shadow side
 ``p_wr_par``         out   1     parity of ``p_cmd``'s write bank (bits
                                  16:15) and sub-block (bits 6:4)
 ``rs_wr_par``        out   1     parity of ``rs_wr_en``, ``rs_wr_copy`` and
@@ -164,13 +164,16 @@ Shadow inputs
    same row would have returned.
 
 Shadow injection
-   The shadow reads ``sc_data`` only in a cycle in which it takes a row
-   (``sc_valid`` and ``sc_ready`` of the shadow), so the pair holds the flip
-   from the ``ls_inject_shadow`` pulse until that cycle and applies it
-   there, to exactly one row. An ``eng_clear`` that reaches the shadow first
-   drops it. For example, a pulse between two jobs flips key 0 of the first
-   row of the next job's first slice, and the mismatch follows when that
-   row's P row or row-state write leaves the shadow.
+   The pair holds the flip from the ``ls_inject_shadow`` pulse until the
+   shadow offers a P row (its ``p_valid``), and in that cycle flips bit 0
+   of the row's first P element on the comparator's shadow side, so the
+   comparison fails whatever the row holds. A flip of a score would not do,
+   because the softmax flushes scores that underflow once scaled and
+   replaces masked ones. For example, a zero score with its lowest exponent
+   bit flipped is 2^-126, which the scale multiply flushes to zero. A flush
+   of the pair leaves the flip held, and an ``eng_clear`` that reaches the
+   shadow drops it. A pulse between two jobs therefore lands on the first
+   P row of the next job, even when that row is fully masked and all zero.
 
 Reset
    The shadow's reset is asserted with ``rst_n`` and released
@@ -279,12 +282,30 @@ against the model with ``ls_mismatch`` low throughout, including a reset
 and two flushes in mid-slice and three engine clears between jobs. It then
 pulses ``ls_selftest`` and ``ls_inject_cmp`` while the pair is idle, which
 must give the walk's ``64 + GROUPS`` cycles and exactly one cycle of
-``ls_mismatch``. Last it flips the shadow's score input on a row that the
-model shows to be sensitive to that bit, pulses ``ls_inject_shadow`` while
-no row comes (no mismatch may follow until the next job, which must raise
-it, and a second job must then run without one), and forces bit 10 of the
-main copy's ``c`` for one cycle. Each must raise ``ls_mismatch``. After the forced flop the testbench
-flushes the pair and runs the job again, bit-exact and without a mismatch.
+``ls_mismatch``.
+
+Shadow injections follow, with two more jobs from the vector generator
+(``inject.hex``): one of all-zero scores, and one with the causal mask at
+offset -8 on a single key tile, so that rows 0 to 7 of its first sub-block
+see no key. Each injection must meet exactly one P row of the shadow and
+give exactly one cycle of ``ls_mismatch``, and the P rows stay bit-exact
+throughout.
+
+* After a random number of P rows of the first job (random scores).
+* While the pair is idle, ahead of each of the two extra jobs. No mismatch
+  may follow for 40 cycles, and the flip must then meet the job's first P
+  row, which is uniform in the first job and all zero in the second.
+* In mid-job, after the scores have stopped and no P row has shown for two
+  cycles, one cycle after a flush of the pair. The flip must still be held
+  when the flush reaches the shadow and meet the first P row of the job's
+  re-run.
+* While idle, followed by an ``eng_clear``. The flip must meet no P row of
+  the next job, which must run without a mismatch.
+
+A job without an injection runs after the two extra jobs, also without a
+mismatch. Last the testbench forces bit 10 of the main copy's ``c`` for one
+cycle, which must raise ``ls_mismatch``, then flushes the pair and runs the
+job again, bit-exact and without a mismatch.
 
 ``rzf_lockstep_chk`` is bound to every ``rzf_ls_cmp``. It requires
 ``ls_mismatch`` to equal the masked difference of ``RZF_LS_CMP_LAT`` cycles

@@ -57,8 +57,6 @@ module rzf_softmax_pair #(
   localparam SC_BIAS_W = KEYS * RZF_BF16_W;
   localparam PAR_W = KEYS + 1;
 
-  localparam INJECT_BIT = RZF_FP32_FRAC_W;
-
   input wire clk;
   input wire rst_n;
 
@@ -178,7 +176,7 @@ module rzf_softmax_pair #(
           .delay_out(ls_in_delayed)
       );
 
-      wire [SC_DATA_W-1:0] sh_sc_data_delayed;
+      wire [SC_DATA_W-1:0] sh_sc_data;
       wire [RZF_DESC_W-1:0] sh_job_desc;
       wire sh_job_start;
       wire sh_eng_clear;
@@ -192,7 +190,7 @@ module rzf_softmax_pair #(
       wire [ML_W-1:0] sh_rs_rd_ml;
 
       assign {
-        sh_sc_data_delayed,
+        sh_sc_data,
         sh_job_desc,
         sh_job_start,
         sh_eng_clear,
@@ -230,7 +228,6 @@ module rzf_softmax_pair #(
       );
 
       // Shadow copy
-      wire [SC_DATA_W-1:0] sh_sc_data;
       wire sh_sc_ready;
       wire sh_p_valid;
       wire [RZF_ROW_W-1:0] sh_p_row;
@@ -245,24 +242,6 @@ module rzf_softmax_pair #(
       wire [COPY_W-1:0] sh_rs_wr_copy;
       wire [RS_ROW_W-1:0] sh_rs_wr_row;
       wire [ML_W-1:0] sh_rs_wr_ml;
-
-      // Shadow injection. The flip hits the lowest exponent bit of the first
-      // FP32 element, because a mantissa flip is often absorbed by rounding.
-      // The shadow reads sc_data only when it takes a row, so we hold the
-      // flip until it does or a clear reaches the shadow.
-      reg sh_inject_hold;
-      wire sh_inject = ls_inject_shadow | sh_inject_hold;
-      wire sh_sc_take = sh_sc_valid & sh_sc_ready;
-
-      assign sh_sc_data = sh_sc_data_delayed ^ ({{(SC_DATA_W - 1) {1'b0}}, sh_inject} << INJECT_BIT);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sh_inject_hold <= 1'b0;
-        end else begin
-          sh_inject_hold <= sh_inject & ~sh_sc_take & ~sh_eng_clear;
-        end
-      end
 
       rzf_softmax #(
           .RZF_HAS_BIAS  (RZF_HAS_BIAS),
@@ -298,6 +277,24 @@ module rzf_softmax_pair #(
           .rs_wr_ml  (sh_rs_wr_ml)
       );
 
+      // Shadow injection. The flip goes into bit 0 of the first P element of
+      // the next P row that the shadow offers, on the compared side. A flip of
+      // a score can vanish, because the softmax flushes scores that underflow
+      // once scaled and replaces masked ones. We hold it until that row, or
+      // until a clear reaches the shadow, and keep it through a flush.
+      reg sh_inject_hold;
+      wire sh_inject = (ls_inject_shadow | sh_inject_hold) & ~sh_eng_clear;
+      wire sh_inject_now = sh_inject & sh_p_valid;
+      wire [KEYS*P_W-1:0] sh_p_data_compared = sh_p_data ^ {{(KEYS * P_W - 1) {1'b0}}, sh_inject_now};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sh_inject_hold <= 1'b0;
+        end else begin
+          sh_inject_hold <= sh_inject & ~sh_p_valid;
+        end
+      end
+
       // Compared outputs
       wire [OUT_W-1:0] ls_out_main = {
         sc_ready,
@@ -311,7 +308,7 @@ module rzf_softmax_pair #(
       wire [OUT_W-1:0] ls_out_shadow = {
         sh_sc_ready,
         sh_p_valid,
-        {P_OUT_W{sh_p_valid}} & {sh_p_row, sh_p_data, sh_p_alpha, sh_p_cmd, sh_p_par},
+        {P_OUT_W{sh_p_valid}} & {sh_p_row, sh_p_data_compared, sh_p_alpha, sh_p_cmd, sh_p_par},
         sh_rs_rd_en,
         {COPY_W + RS_ROW_W{sh_rs_rd_en}} & {sh_rs_rd_copy, sh_rs_rd_row},
         sh_rs_wr_en,

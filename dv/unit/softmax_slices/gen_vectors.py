@@ -12,9 +12,9 @@ All fields are hex. A job without the bias flag still carries bias lines, of
 random bit patterns that the unit must ignore. With --bias, jobs with the
 bias stream follow the others.
 
-inject.hex names the first slice and row of job 0 whose score at key 0, with
-bit 0 flipped, gives the model a different m, l, alpha or P row. The
-lockstep pair's test flips that bit on the shadow's input.
+inject.hex holds two more jobs in the same format for the lockstep pair's
+shadow injection: one of all-zero scores, and one whose first rows are fully
+masked by the causal mask.
 """
 
 import argparse
@@ -87,20 +87,6 @@ class Job:
                row_pos & 0xFFFFFFFF]
         self.slices.append((cmd, scores, bias, m_new, l_new, alpha, p >> 8))
         self.inputs.append((c, masked, m_old, l_old))
-
-    def sensitive_row(self):
-        """The first slice and row whose outputs change with bit 0 of the key-0 score."""
-        for index, (_, scores, bias, m_new, l_new, alpha, p24) in enumerate(self.slices):
-            c, masked, m_old, l_old = self.inputs[index]
-            for row in range(ROWS):
-                flipped = scores.copy()
-                flipped[row, 0] ^= np.uint32(1)
-                x = ra.softmax_x(flipped, c, masked, bias if self.bias else None)
-                m2, l2, a2, p2 = ra.softmax_step(x, m_old, l_old)
-                if (m2[row] != m_new[row] or l2[row] != l_new[row] or a2[row] != alpha[row]
-                        or np.any((p2[row] >> 8) != p24[row])):
-                    return index, row
-        return None
 
     def lines(self):
         header = [int(self.scale), self.len_k & 0xFFFFFFFF, self.offset & 0xFFFFFFFF,
@@ -278,6 +264,26 @@ def build(rng):
     return jobs
 
 
+def build_inject(rng):
+    """Jobs whose first P row the shadow injection lands on."""
+    jobs = []
+
+    # Every score +0, so that every row is uniform
+    job = Job(0.125, 4096)
+    interleaved(job, rng, [0, 1], 2, 0.0, scores=lambda t, s: np.zeros((ROWS, KEYS), dtype=np.uint32))
+    jobs.append(job)
+
+    # Offset -8 on one key tile: rows 0 to 7 of sub-block 0 see no key
+    job = Job(0.125, 16, offset=-8, causal=True)
+    interleaved(job, rng, [0, 1], 1, 6.0)
+    jobs.append(job)
+
+    first_rows = [job.slices[0][6][0] for job in jobs]
+    if np.any(first_rows[0] != first_rows[0][0]) or np.any(first_rows[1] != 0):
+        sys.exit("the first P rows of the injection jobs are not uniform and zero")
+    return jobs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out", type=pathlib.Path)
@@ -295,15 +301,15 @@ def main():
         for job in jobs:
             for line in job.lines():
                 handle.write(line + "\n")
-    # A row of the first job for the shadow-input flip
-    target = jobs[0].sensitive_row()
-    if target is None:
-        sys.exit("no row of job 0 reacts to a flip of its key-0 score")
+    inject_jobs = build_inject(rng)
     with open(args.out / "inject.hex", "w") as handle:
-        handle.write(f"0 {target[0]:x} {target[1]:x}\n")
+        handle.write(f"{len(inject_jobs):x}\n")
+        for job in inject_jobs:
+            for line in job.lines():
+                handle.write(line + "\n")
     bias_jobs = [job for job in jobs if job.bias]
     print(f"softmax: {len(jobs)} jobs, {sum(len(j.slices) for j in jobs)} slices, "
-          f"{len(bias_jobs)} jobs with bias, shadow flip at job 0, slice {target[0]}, row {target[1]}")
+          f"{len(bias_jobs)} jobs with bias, {len(inject_jobs)} jobs for the shadow injection")
     if args.bias:
         # How the bias jobs exercise the special cases, from the model's x
         counts = {"nan_bias_masked": 0, "nan_bias_visible": 0, "flushed_sum": 0, "neg_zero_x": 0}

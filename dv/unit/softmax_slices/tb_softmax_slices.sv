@@ -1,7 +1,7 @@
 // Softmax unit against model slices: P rows, alpha, commands, row-state
 // reads and writes, with stalls on every port, a reset and a flush in
 // mid-slice. Built with RZF_SOFTMAX_PAIR it drives the lockstep pair instead
-// and adds the test inputs, a shadow-input flip and a forced main-copy flop.
+// and adds the test inputs, shadow injections and a forced main-copy flop.
 // Bias = 1 builds the bias hardware and runs the jobs with the bias stream.
 module tb_softmax_slices #(
     parameter int Bias = 0
@@ -164,6 +164,7 @@ module tb_softmax_slices #(
 
   job_t jobs[$];
   slice_t slices[$];
+  int main_jobs;
   int errors;
   int checks;
 
@@ -423,6 +424,7 @@ module tb_softmax_slices #(
   // Driver
 
   bit abort;
+  bit hold_input;
   bit driver_done;
   int stalls_full_rate;
   bit full_rate;
@@ -436,7 +438,7 @@ module tb_softmax_slices #(
   // Leaves sc_valid high after the transfer; the next row or idle() follows
   task automatic present_row(logic [3:0] row, logic [KEYS*32-1:0] data, logic [KEYS*16-1:0] bias,
                              logic [CMD_W-1:0] cmd, int valid_pct);
-    while ($urandom_range(
+    while (hold_input || $urandom_range(
         99
     ) >= valid_pct) begin
       idle();
@@ -531,11 +533,14 @@ module tb_softmax_slices #(
   int cycle_count;
 
 `ifdef RZF_SOFTMAX_PAIR
-  bit inject_armed;
   int inject_cycle;
-  int inject_slice;
-  logic [3:0] inject_row;
-  logic [CMD_W-1:0] inject_cmd;
+  int inject_after;
+  bit injected;
+  int landed;
+  logic [3:0] landed_row;
+  logic [3:0] landed_tag;
+  logic [KEYS*24-1:0] landed_p;
+  bit hold_at_flush;
   logic [31:0] forced_c;
 
   always @(posedge clk) begin
@@ -544,29 +549,51 @@ module tb_softmax_slices #(
       if (mismatch_allowed) mismatch_cycles++;
       else check(0, "ls_mismatch in a fault-free run");
     end
-    // The shadow takes the same row two edges later
-    if (inject_armed && sc_valid && sc_ready && sc_cmd == inject_cmd && sc_row == inject_row) begin
-      inject_armed = 0;
-      inject_cycle = cycle_count + 1;
-      mismatch_allowed = 1;
+
+    // Where the injected flip meets a P row of the shadow
+    if (u_dut.g_pair.sh_inject_now) begin
+      landed++;
+      landed_row = u_dut.g_pair.sh_p_row;
+      landed_tag = u_dut.g_pair.sh_p_cmd[3:0];
+      landed_p   = u_dut.g_pair.sh_p_data;
     end
+    if (u_dut.g_pair.sh_flt_flush) hold_at_flush = u_dut.g_pair.sh_inject_hold;
   end
 
   always @(negedge clk) begin
     ls_inject_shadow <= (cycle_count == inject_cycle);
   end
 
-  task automatic load_inject(string path);
-    int fd;
-    int job;
-    fd = $fopen(path, "r");
-    if (fd == 0 || $fscanf(fd, "%h %h %h", job, inject_slice, inject_row) != 3 || job != 0) begin
-      $display("ERROR cannot read the shadow flip from %s", path);
-      errors++;
-      inject_slice = 0;
-      inject_row   = 0;
+  // Pulse ls_inject_shadow in the next cycle
+  task automatic inject_shadow();
+    mismatch_allowed = 1;
+    mismatch_cycles = 0;
+    landed = 0;
+    inject_cycle = cycle_count + 1;
+  endtask
+
+  // A shadow injection gives exactly one cycle of ls_mismatch, from the P row
+  // it lands on. With a job given, that is the job's first P row.
+  task automatic check_injection(string what, int job);
+    repeat (8) @(negedge clk);
+    check(landed == 1, $sformatf("%s: the flip met %0d P rows", what, landed));
+    check(mismatch_cycles == 1, $sformatf("%s: %0d cycles of ls_mismatch", what, mismatch_cycles));
+    if (job >= 0) begin
+      slice_t first;
+      first = slices[jobs[job].first_slice];
+      check(landed_row == 0 && landed_tag == first.cmd[3:0], $sformatf(
+            "%s: the flip met row %0d of slice tag %0d, not the job's first P row",
+            what,
+            landed_row,
+            landed_tag
+            ));
+      check(landed_p == first.p[0], $sformatf(
+            "%s: the shadow's P row %h, expected %h", what, landed_p, first.p[0]));
     end
-    if (fd != 0) $fclose(fd);
+    injections_caught += int'(landed == 1 && mismatch_cycles == 1);
+    $display("%s: the flip met row %0d of slice tag %0d (P %h), ls_mismatch for %0d cycles", what,
+             landed_row, landed_tag, landed_p[23:0], mismatch_cycles);
+    mismatch_allowed = 0;
   endtask
 
   // A one-cycle pulse of a test input while the pair is idle must give one
@@ -604,7 +631,8 @@ module tb_softmax_slices #(
     RUN_CUT,     // with the job's reset or flush
     RUN_PLAIN,   // from job_start to the end
     RUN_AGAIN,   // after a flush, without a new job_start
-    RUN_INJECT,  // flip of the shadow's score input
+    RUN_INJECT,  // shadow injection after a random number of P rows
+    RUN_INJECT_FLUSH,  // shadow injection held across a flush, then a flush
     RUN_FORCE    // one-cycle force of a main-copy flop, then a flush
   } run_t;
 
@@ -653,11 +681,7 @@ module tb_softmax_slices #(
     p_done = 0;
     if (mode != RUN_AGAIN) start_job(j);
 `ifdef RZF_SOFTMAX_PAIR
-    if (mode == RUN_INJECT) begin
-      inject_cmd = slices[j.first_slice+inject_slice].cmd;
-      inject_armed = 1;
-      mismatch_cycles = 0;
-    end
+    injected = 0;
 `endif
     driver_done = 0;
     fork
@@ -696,6 +720,28 @@ module tb_softmax_slices #(
         return;
       end
 `ifdef RZF_SOFTMAX_PAIR
+      if (mode == RUN_INJECT && !injected && p_done >= inject_after) begin
+        inject_shadow();
+        injected = 1;
+      end
+      // Stop the scores until the main copy has offered no P row for two
+      // cycles, then flush. The shadow sees the pulse one cycle after the
+      // flush and offers no P row before its own flush two cycles later, so
+      // the flip is held across it.
+      if (mode == RUN_INJECT_FLUSH && p_done >= inject_after) begin
+        hold_input = 1;
+        if (!p_valid && !p_valid_q) begin
+          $display("job %0d: shadow injection and flush after %0d P rows", index, p_done);
+          inject_shadow();
+          hold_at_flush = 0;
+          flush_job(0);
+          hold_input = 0;
+          check(landed == 0 && hold_at_flush, $sformatf(
+                "the flip was not held across the flush (%0d P rows met)", landed));
+          cut = CUT_FLUSH;
+          return;
+        end
+      end
       if (mode == RUN_FORCE && forced_at == 0 && p_done >= FORCE_AFTER) begin
         // The main copy's outputs are wrong from here until the flush
         mismatch_allowed = 1;
@@ -734,18 +780,6 @@ module tb_softmax_slices #(
       end
     end
     wait fork;
-`ifdef RZF_SOFTMAX_PAIR
-    if (mode == RUN_INJECT) begin
-      // The flipped row has left the shadow long before the job ends
-      repeat (8) @(negedge clk);
-      check(!inject_armed, "the shadow flip found no row to flip");
-      check(mismatch_cycles != 0, "no ls_mismatch after the shadow-input flip");
-      injections_caught += int'(mismatch_cycles != 0);
-      $display("job %0d: shadow flip on slice %0d row %0d, ls_mismatch for %0d cycles", index,
-               inject_slice, inject_row, mismatch_cycles);
-      mismatch_allowed = 0;
-    end
-`endif
     $display("job %0d: %0d slices in %0d cycles", index, j.slices, cycles);
   endtask
 
@@ -778,6 +812,7 @@ module tb_softmax_slices #(
     p_ready_pct = 100;
     grant_pct = 100;
     unchecked = 0;
+    hold_input = 0;
     mismatch_allowed = 0;
     mismatch_cycles = 0;
     cycle_count = 0;
@@ -789,19 +824,21 @@ module tb_softmax_slices #(
     ls_selftest = 0;
     ls_inject_cmp = 0;
     ls_inject_shadow = 0;
-    inject_armed = 0;
     inject_cycle = -1;
+    landed = 0;
+    hold_at_flush = 0;
 `endif
     for (int s = 0; s < 8; s++) writes_pending[s] = 0;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     load_vectors({dir, "/softmax.hex"});
+    main_jobs = jobs.size();
 `ifdef RZF_SOFTMAX_PAIR
-    load_inject({dir, "/inject.hex"});
+    load_vectors({dir, "/inject.hex"});
 `endif
     repeat (3) @(negedge clk);
     rst_n = 1;
     @(negedge clk);
-    foreach (jobs[i]) begin
+    for (int i = 0; i < main_jobs; i++) begin
       int cut;
       run_job(i, RUN_CUT, cut);
       if (cut == CUT_RESET) run_job(i, RUN_PLAIN, cut);
@@ -815,27 +852,47 @@ module tb_softmax_slices #(
       int cut;
       pulse_test_input(0, "ls_selftest");
       pulse_test_input(1, "ls_inject_cmp");
-      run_job(0, RUN_INJECT, cut);
 
-      // A shadow flip while no row comes waits for the next row, and gives
-      // a mismatch there and nowhere else
-      mismatch_allowed = 1;
-      mismatch_cycles = 0;
-      inject_cycle = cycle_count + 2;
-      repeat (40) @(negedge clk);
-      check(mismatch_cycles == 0, "ls_mismatch while no row came after the idle shadow flip");
+      // Random scores, after a random number of P rows
+      inject_after = $urandom_range(1, 300);
+      run_job(0, RUN_INJECT, cut);
+      check_injection($sformatf("job 0: shadow injection after %0d P rows", inject_after), -1);
+
+      // While idle the flip waits for the next job's first P row: a row of
+      // zero scores, then a fully masked row
+      for (int k = 0; k < 2; k++) begin
+        inject_shadow();
+        repeat (40) @(negedge clk);
+        check(landed == 0 && mismatch_cycles == 0, "the flip took effect while no P row came");
+        run_job(main_jobs + k, RUN_PLAIN, cut);
+        check_injection($sformatf("job %0d: shadow injection while idle", main_jobs + k),
+                        main_jobs + k);
+      end
+      run_job(0, RUN_PLAIN, cut);
+
+      // Held across a flush, the flip meets the first P row after it
+      inject_after = 50;
+      run_job(0, RUN_INJECT_FLUSH, cut);
+      if (cut == CUT_FLUSH) run_job(0, RUN_AGAIN, cut);
+      else check(0, "the injection run ended without a flush");
+      check_injection("job 0: shadow injection across a flush", 0);
+
+      // An engine clear drops it
+      inject_shadow();
+      repeat (4) @(negedge clk);
+      check(u_dut.g_pair.sh_inject_hold, "the flip is not held while idle");
+      mismatch_allowed = 0;
+      clear_engine();
       run_job(0, RUN_PLAIN, cut);
       repeat (8) @(negedge clk);
-      check(mismatch_cycles != 0, "no ls_mismatch in the job after the idle shadow flip");
-      $display("job 0: shadow flip while idle, ls_mismatch for %0d cycles in the next job",
-               mismatch_cycles);
-      mismatch_allowed = 0;
-      run_job(0, RUN_PLAIN, cut);
+      check(landed == 0, "the flip met a P row after an engine clear");
+      $display("job 0: shadow injection dropped by an engine clear, the flip met %0d P rows",
+               landed);
 
       run_job(0, RUN_FORCE, cut);
       if (cut == CUT_FLUSH) run_job(0, RUN_AGAIN, cut);
       else check(0, "the forced run ended without a flush");
-      check(injections_caught == 1 && forces_caught == 1, "pair faults not caught");
+      check(injections_caught == 4 && forces_caught == 1, "pair faults not caught");
     end
 `endif
     check(stalls_full_rate == 0, $sformatf("%0d sc stalls in a full-rate job", stalls_full_rate));
