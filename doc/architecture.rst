@@ -660,31 +660,32 @@ two output vectors and reduces the result through a registered OR tree, so
 outputs differ. Each pair takes three test inputs: ``ls_selftest`` starts
 the comparator's self-test walk (below), ``ls_inject_cmp`` flips bit 0 of
 the comparator's main-side input for one cycle, and ``ls_inject_shadow``
-flips bit 23, the lowest exponent bit, of the first FP32 element of the
-shadow's first data input for one cycle (a mantissa flip there is often
-absorbed by rounding and would test nothing). The sequencer pair has no
-FP32 input, and there ``ls_inject_shadow`` flips the lowest bit of the first
-input that its unit page names. A shadow injection must change a compared
-output whatever the data. The normalizer flushes or ignores some of its
-input elements (zero, subnormal, masked and NaN ones), and a flip of such an
-element can leave both copies' outputs equal. Its injection therefore flips
-bit 0 of the data of the next beat that the shadow offers, on the shadow's
-side of the comparator, which tests the comparison and the pair's recovery
-of the drain. The softmax scales its scores, flushes those that underflow
-and replaces masked ones, so a flipped score can leave both copies equal
-too (a zero score or a masked row, for example). Its injection therefore
-flips bit 0 of the first P element of the next P row that the shadow
-offers, on the shadow's side of the comparator. A DMA pair's unit reads its
-inputs only in some cycles, and the softmax and normalizer shadows offer
-outputs only while they work, so there the flip is held until the shadow
-consumes it. The softmax shadow takes it with its next P row and the
-normalizer shadow with its next beat, both also across a flush of the
-pair. The read DMA's planner
-shadows see ``halt`` inverted until their pair reports or is flushed, and
-the write DMA's shadow sees ``nw_valid`` inverted in the first cycle in
-which it is ready. A shadow injection therefore always gives a mismatch, at
-the latest with the next P row, the read DMA's next fill or the
-normalizer's next drain.
+changes the shadow copy, or the shadow's side of the comparator, so that a
+compared output differs whatever the data:
+
+=========== ==================================================================
+pair        shadow injection
+=========== ==================================================================
+sequencer   the lowest bit of the first shadow input that its unit page names
+read DMA    the planner shadows see ``halt`` inverted until their pair reports
+            or is flushed
+write DMA   the shadow sees ``nw_valid`` inverted in the first cycle in which
+            it is ready
+softmax     bit 0 of the first P element of the next P row that the shadow
+            offers, on the shadow's side of the comparator
+normalizer  bit 0 of the data of the next beat that the shadow offers, on the
+            shadow's side of the comparator
+=========== ==================================================================
+
+A flip of a data input would not always do. The softmax flushes scores that
+underflow once scaled and replaces masked ones, and the normalizer flushes
+or ignores zero, subnormal, masked and NaN elements, so both copies could
+stay equal (a zero score or a masked row, for example). The softmax and
+normalizer shadows offer outputs only while they work, so their flip is
+held until the next P row or beat, also across a flush of the pair, and a
+clear that reaches the shadow drops it. A shadow injection therefore always
+gives a mismatch, at the latest with the next P row, the read DMA's next
+fill or the normalizer's next drain.
 
 Self-test runs while the queue is idle. The fault manager pulses
 ``ls_selftest`` of each built pair in turn and then the self-test of the job

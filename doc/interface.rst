@@ -305,7 +305,8 @@ Injection targets: 1 scratchpad write (``INJ_MASK`` is XORed into the
 32-bit group ``INJ_ADDR[28:24]`` (0 to 8) of the 288 stored bits of the next
 write to that region and word address), 2 comparator input of the lockstep pair named by
 ``unit``, 3 checksum comparison (forces one failing comparison), 4 shadow
-input of the pair named by ``unit``. Units: 1 sequencer, 2 read DMA, 3 write
+copy of the pair named by ``unit`` (a change that the pair's comparison
+sees whatever the data). Units: 1 sequencer, 2 read DMA, 3 write
 DMA, 4 softmax, 5 normalizer, and for target 3 only, 6 score array and 7
 output array. An injection is a single event; the engine
 recovers from it as from a real fault, and the fault counters and

@@ -664,7 +664,7 @@ port                     dir   width meaning
 ``jq_selftest``          out   1     self-test pulse of the job queue's controller comparator
 ``jq_st_mismatch``       in    1     that comparator's output during its walk
 ``ls_inject_cmp``        out   5     comparator input flip per pair
-``ls_inject_shadow``     out   5     shadow input flip per pair
+``ls_inject_shadow``     out   5     shadow injection per pair
 ``inj_chk_score``        out   1     fail the next score-array row check
 ``inj_chk_out``          out   1     fail the next output-array row check
 ======================== ===== ===== ==============================================================
