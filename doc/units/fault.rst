@@ -183,8 +183,9 @@ queue answering the restart at once during its error drain.
 
 When the mismatch is the third failure of its tile, it is fatal instead of
 a reload or a restart: ``flt_fatal`` rises in ``t + 1`` with cause class 9
-(RESTART_LIMIT) and unit 1, and there is no flush, no ``flt_restart``, no
-class 4 event and no ``flt_rollback`` for it.
+(RESTART_LIMIT) and unit 1, and there is no ``flt_restart``, no class 4
+event and no ``flt_rollback`` for it, only the fatal flush in ``t + 2``
+(Fatal).
 
 Abort
 -----
@@ -195,8 +196,8 @@ engine reset), nothing is recovered. The unit takes the abort from
 ``job_abort_due``, which the job queue raises in the cycle in which it
 decides the abort (the cycle of the error or of the engine reset's start),
 one cycle before ``job_abort`` rises, and holds with it. A rollback, reload or
-restart request under way is given up in the next cycle, without a further
-flush, refetch, replay, reload or restart, and a failure reported during
+restart request under way is given up in the next cycle, without its
+refetch, replay, reload or restart, and a failure reported during
 the abort starts none. In both cases the unit raises ``flt_hold`` and
 ``flt_err_pending`` in the next cycle (``A + 1``) and keeps them high until
 ``eng_clear``, and it drops the job's slices from the arrays before it lets
@@ -217,6 +218,13 @@ An abort with no failure and no rollback leaves the sequencer alone: the
 slices already issued run to their commits, and the sequencer reaches
 ``seq_idle`` by itself.
 
+The abort's flush comes whatever step the given-up rollback had reached, so
+a rollback caught in its settle time is flushed a second time. A restart
+that the job queue answers during its abort (``jq_restarted`` with
+``job_abort`` high) starts the sequence too, with ``A`` the cycle of the
+answer. ``eng_clear`` ends the sequence in any of its cycles, and the hold
+falls in the next cycle.
+
 The hold is needed because the given-up slices never commit, so the
 sequencer never reaches ``seq_idle``. The top level gives the job queue
 ``seq_idle | flt_abort_done`` in its place. The flush drops every slice in
@@ -230,7 +238,7 @@ the read DMA issues nothing once ``job_abort`` is high, so the refetch
 would never be answered. A double-bit error in ``O``, for example, ends the
 job with UNCORRECTABLE, and the output check that then fails on the garbled
 word only sets ``FAULT_STATUS.OUT_CHECKSUM``. A failure reported after
-``A`` starts no second flush.
+``A`` starts no second flush, also after ``A + 19``.
 
 A failure during an abort sets its ``FAULT_STATUS`` bit and sends no class 2
 to 5 event and no ``flt_rollback``, and it does not count towards
@@ -239,9 +247,10 @@ no recovery is counted that the abort then gives up. A failure reported
 before that cycle started its rollback, reload or restart before the abort
 was known, so it is counted and then given up. For example, with a read
 error on ``rd_err`` in cycle ``E`` and an output check failure in ``E``, the
-unit is in ``S_ABORT`` from ``E + 1`` and counts nothing; with the check
+unit is in ``S_ABORT_FLUSH`` from ``E + 1`` and counts nothing; with the check
 failure in ``E - 1`` it counts one recovery (``flt_rollback`` in ``E``) and
-goes to ``S_ABORT`` in ``E + 1`` without a flush.
+goes to ``S_ABORT_FLUSH`` in ``E + 1``, where the abort's flush in ``E + 2``
+takes the place of the rollback's.
 
 Escalation
 ----------
@@ -294,8 +303,9 @@ For example, take a job whose first tile (slot 0) shows a tile-sum mismatch
 that refetches twice before a clean pass. Tile 0 is the oldest uncommitted
 tile from ``job_start`` on, so its count stands at 2 when its slices are
 issued. A score check failure of tile 0 is then the third failure:
-``flt_fatal`` rises in the next cycle with class 2 from unit 6, without a
-flush, and the job queue ends the job FATAL. The same holds for any other
+``flt_fatal`` rises in the next cycle with class 2 from unit 6, no rollback
+follows, and the job queue ends the job FATAL once the fatal flush has
+settled. The same holds for any other
 third failure of that tile, and a third refetch of the same fill is fatal in
 the read DMA itself (``rd_sum_fatal``). The top-level case
 ``esc_sum_twice_score_fatal`` runs this example (Verification, Escalation
@@ -456,10 +466,37 @@ cycle's report covers both kinds of refusal, ``spad_wr_refused_par`` is high
 and unit 10 is named. Either refusal sends the same class 4 event and sets
 ``FAULT_STATUS.LOCKSTEP``, so only a fatal cause tells them apart.
 
+A unit that becomes fatal during a job (``job_active`` high and no
+``eng_clear`` in the cycle of the report) also flushes the arrays, as an
+abort does. Nothing commits once it is fatal, but the slices already in the
+score array, the softmax pair and the output array would otherwise hand
+their P rows, ``O`` writes and ``oa_done`` pulses to the next job, after
+the engine reset's ``eng_clear``. With the report in cycle ``t``:
+
+=========================== =============================================================
+cycle                       event
+=========================== =============================================================
+``t``                       fatal report on the input
+``t + 1``                   ``flt_fatal``, ``flt_hold`` and ``flt_err_pending`` rise
+                            (``S_FATAL_FLUSH``)
+``t + 2``                   ``flt_flush`` pulses
+``t + 3`` to ``t + 18``     settle, ``RZF_FLUSH_SETTLE`` (16) cycles
+``t + 19``                  ``flt_abort_done`` rises (``S_FATAL``)
+=========================== =============================================================
+
+``flt_abort_done`` then stays until the ``eng_clear`` that ends the fatal
+state. A fatal report during an abort's flush lets that flush run on, so
+``flt_abort_done`` still rises in ``A + 19``, and one after ``A + 19``
+keeps it high. There is no other flush while the unit is fatal. Outside a
+job the arrays are empty, and ``flt_abort_done`` rises with ``flt_fatal``.
+
 The job queue, on ``flt_fatal``, stops taking descriptors, ends the running
-job with FATAL after every unit is idle (the read DMA's idle includes every
-outstanding read ID and the write DMA's every write response), and writes
-its record.
+job with FATAL once ``flt_abort_done`` is high and every outstanding AXI
+transaction has completed (the read DMA's idle includes every outstanding
+read ID and the write DMA's every write response), and writes its record.
+An engine reset after a fatal fault waits for the same, so its ``eng_clear``
+never meets a slice of the fatal job, however soon after the fault it is
+written.
 
 Job watchdog
 ------------
@@ -554,8 +591,11 @@ Without the safety layer
 ------------------------
 
 With ``RZF_HAS_SAFETY = 0`` every output rests: no hold, no pending, no
-event, ``fc_fatal_p = 0`` and ``fc_fatal_n = 1``, and no test request. The
-top level may also leave the unit out.
+flush, no event, ``fc_fatal_p = 0`` and ``fc_fatal_n = 1``, and no test
+request. ``flt_abort_done`` stays low as well. No rollback holds the
+sequencer in this build, so the slices of an aborted job run to their
+commits and the job queue waits for ``seq_idle`` before its clear. The
+top level may also leave the unit out, with ``flt_abort_done`` tied low.
 
 Ports
 -----
@@ -603,8 +643,8 @@ port                     dir   width meaning
 ``slc_fire``             in    1     a slice was issued (``slc_valid & slc_ready``)
 ``flt_err_pending``      out   1     error pending, nothing commits
 ``flt_hold``             out   1     replay unit holds the sequencer
-``flt_abort_done``       out   1     the abort's flush has settled; with ``seq_idle`` it
-                                     lets the job queue's error drain end
+``flt_abort_done``       out   1     the abort's or the fatal flush has settled; with
+                                     ``seq_idle`` it lets the job queue clear the engine
 ``flt_flush``            out   1     pulse, arrays and commit controller drop uncommitted slices
 ``flt_refetch``          out   1     pulse, refill ``flt_refetch_buf`` with a new epoch
 ``flt_refetch_kind``     out   1     0 Q buffer, 1 K/V slot
@@ -688,10 +728,13 @@ with no drain outstanding and no fill on offer, that ``flt_restart`` is a single
 that comes after the flush of its hold, with no drain outstanding in the
 cycle before and none still unanswered, that hold and pending stay
 and no refetch or replay comes while a restart is unanswered, that no step
-leaves after the first cycle of a ``job_abort``, that the fatal
+but one flush leaves after the first cycle of a ``job_abort``, that
+``flt_abort_done`` rises ``RZF_FLUSH_SETTLE + 1`` cycles after a flush (or
+with ``flt_fatal``) and stays under the hold until ``eng_clear``, that the fatal
 pair is always complementary outside reset and follows ``flt_fatal``, that
-fatal stays until ``eng_clear`` and keeps hold and pending, that no step runs
-while fatal, that a ``flt_rollback`` outside a hold (a
+fatal stays until ``eng_clear`` and keeps hold and pending, that no step but
+the fatal flush in its first two cycles runs while fatal and
+``flt_abort_done`` falls with it, that a ``flt_rollback`` outside a hold (a
 normalizer recovery) comes with no error pending, and that event classes,
 self-test pulses and injection requests are valid and one-hot.
 
@@ -731,7 +774,8 @@ the wait), an ``eng_clear`` during that wait, a fatal input during a restart
 (kept through the restart's ``eng_clear``, cleared by the next one) and a
 mismatch without a job. The count per tile is checked with three mismatches
 on one tile (the third fatal in the next cycle with class 9 and unit 1, no
-third flush or restart, two class 4 events and a class 15 event), with a
+third restart, the fatal flush in ``t + 2``, two class 4 events and a class
+15 event), with a
 restart, a rollback and a score failure on one tile (fatal at the score
 failure with class 2), with three mismatches on three tiles of one job
 (three restarts, not fatal), with one tile failing before and after two
@@ -742,16 +786,23 @@ mismatches restart it again. It checks read-DMA and write-DMA mismatches (counte
 no hold, never fatal) and three self-recovering pairs with the softmax pair
 in one cycle (four counts in four cycles). The abort tests give up a
 rollback with a refetch that is never answered, a rollback in its hold
-cycle and a restart before ``flt_restart``, and take a restart answered
-during an abort, each held until ``eng_clear`` with nothing more counted,
-then send a failure of every source during an abort (status bits only, no
-event, no count) and check that an abort without a failure holds nothing.
-In the cycle in which ``job_abort_due`` rises ahead of ``job_abort`` they
-send an output check failure (held from the next cycle, no rollback, no
-count, no class 3 event, ``OUT_CHECKSUM`` set), a sequencer-pair mismatch
-(no restart, no count, no class 4 event) and a write-DMA mismatch (no count,
-no event), and a score failure one cycle earlier, which is counted and then
-given up without a flush.
+cycle, one in its settle time (flushed again) and a restart before
+``flt_restart``, and take a restart answered during an abort. Each is
+checked against the abort's cycle table (one flush in ``A + 2``,
+``flt_abort_done`` from ``A + 19``, both with the hold until ``eng_clear``)
+with nothing more counted. They then send a failure of every source during
+an abort (status bits only, no event, no count), failures after ``A`` and
+after ``A + 19`` (no second flush), an ``eng_clear`` during the flush (no
+``flt_abort_done``) and a fatal input during the flush and after it (no
+second flush, ``flt_abort_done`` still in ``A + 19`` and kept), and check
+that an abort without a failure raises no hold, flush or
+``flt_abort_done``. In the cycle in which ``job_abort_due`` rises ahead of
+``job_abort`` they send an output check failure (held from the next cycle,
+flushed in ``A + 2``, no rollback, no count, no class 3 event,
+``OUT_CHECKSUM`` set), a sequencer-pair mismatch (no restart, no count, no
+class 4 event) and a write-DMA mismatch (no count, no event, no hold), and a
+score failure one cycle earlier, which is counted and then given up, with
+the abort's flush in place of its own.
 The fatal tests send three write-DMA and three read-DMA mismatches, the
 third with its fatal input (events 4, 4, 15 and two counts, nothing for a
 later mismatch or drain check), three tile-sum refetches, the third with
@@ -759,12 +810,15 @@ later mismatch or drain check), three tile-sum refetches, the third with
 meets a fatal input (no event of its own). The restart model raises
 ``job_abort`` during its restarts as the job queue does. Each fatal input is checked
 during a job and without one, with its cause, the class 15 event, the
-``FAULT_STATUS`` bits, the fatal state cleared by ``eng_clear``, fatal again
-while the level stays, and a plain rollback afterwards. The escalation test
-also checks that ``eng_clear`` ends the fatal state and that the next failure
-is a first failure again.
+``FAULT_STATUS`` bits, the fatal flush in ``t + 2`` and ``flt_abort_done``
+in ``t + 19`` during a job (with ``flt_fatal`` and no flush without one),
+the fatal state and ``flt_abort_done`` cleared by ``eng_clear``, fatal again
+while the level stays, and a plain rollback afterwards. The escalation tests
+check the fatal flush at every third failure, that ``eng_clear`` ends the
+fatal state and that the next failure is a first failure again.
 ``fault_mgr_nosafety`` checks that every output rests with
-``RZF_HAS_SAFETY = 0``, and ``fault_mgr_pairs`` runs the self-test with all
+``RZF_HAS_SAFETY = 0``, ``flt_abort_done`` included, also through an abort
+decided with a score failure, and ``fault_mgr_pairs`` runs the self-test with all
 five pairs built (the fill hold through the cycle of the done, one silent pair, and a mismatch of
 another pair during a visit, the sequencer pair, that still restarts the
 job). It also checks the end of the mask during a job: a sequencer-pair

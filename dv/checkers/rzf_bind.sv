@@ -137,6 +137,7 @@ bind rzf_fault rzf_fault_chk #(
     .job_abort       (job_abort),
     .flt_err_pending (flt_err_pending),
     .flt_hold        (flt_hold),
+    .flt_abort_done  (flt_abort_done),
     .flt_flush       (flt_flush),
     .flt_refetch     (flt_refetch),
     .flt_refetch_kind(flt_refetch_kind),

@@ -1,4 +1,4 @@
-// Bound checker for rzf_fault: rollback and restart order, refetch handshake, abort, fatal pair, requests
+// Bound checker for rzf_fault: rollback and restart order, refetch handshake, abort flush, fatal pair, requests
 module rzf_fault_chk #(
     parameter int SETTLE = 16
 ) (
@@ -8,6 +8,7 @@ module rzf_fault_chk #(
     input logic job_abort,
     input logic flt_err_pending,
     input logic flt_hold,
+    input logic flt_abort_done,
     input logic flt_flush,
     input logic flt_refetch,
     input logic flt_refetch_kind,
@@ -40,17 +41,21 @@ module rzf_fault_chk #(
   logic refetch_owed;
   logic restart_owed;
   logic flushed;
+  // A flush already made in this abort or in this fatal state
+  logic late_flushed;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_flush  <= 0;
       refetch_owed <= 1'b0;
       restart_owed <= 1'b0;
       flushed      <= 1'b0;
+      late_flushed <= 1'b0;
     end else begin
       since_flush  <= flt_flush ? 1 : (since_flush < 1000 ? since_flush + 1 : since_flush);
       refetch_owed <= eng_clear ? 1'b0 : flt_refetch | (refetch_owed & ~seq_refetch_done);
       restart_owed <= flt_fatal ? 1'b0 : flt_restart | (restart_owed & ~jq_restarted);
       flushed      <= flt_flush | (flushed & flt_hold);
+      late_flushed <= !eng_clear && (late_flushed || (flt_flush && (job_abort || flt_fatal)));
     end
   end
 
@@ -118,10 +123,28 @@ module rzf_fault_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) restart_owed |-> !flt_replay && !flt_refetch);
 
   // Abort: a step decided before job_abort rose may still leave in its
-  // first cycle, none after
+  // first cycle, none after. The abort's own flush is the one exception.
   a_no_steps_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort && $past(
+      job_abort
+  ) |-> !flt_refetch && !flt_replay && !flt_restart && !flt_reload);
+  a_one_abort_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_abort && $past(job_abort) |-> !flt_flush && !flt_refetch && !flt_replay && !flt_restart && !flt_reload);
+    flt_flush && (job_abort || flt_fatal) |-> !late_flushed);
+
+  // The arrays are empty once the flush has settled, and stay so under the
+  // hold until eng_clear; a unit that becomes fatal outside a job has
+  // nothing to flush
+  a_done_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      flt_abort_done
+  ) && !$rose(
+      flt_fatal
+  ) |-> flushed && since_flush == SETTLE + 1);
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_abort_done |-> flt_hold && flt_err_pending);
+  a_done_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_abort_done && !eng_clear |=> flt_abort_done);
 
   // Fatal
   a_fatal_pair :
@@ -135,7 +158,17 @@ module rzf_fault_chk #(
   a_fatal_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) flt_fatal_event |-> !$past(flt_fatal));
   a_no_steps_when_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_flush && !flt_refetch && !flt_replay && !flt_restart && !flt_reload);
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal |-> !flt_refetch && !flt_replay && !flt_restart && !flt_reload);
+  // The fatal flush comes in the cycle after fatal rises, or in its first
+  // cycle when an abort's flush was already under way
+  a_fatal_flush_early :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_fatal && $past(
+      flt_fatal
+  ) && $past(
+      flt_fatal, 2
+  ) |-> !flt_flush);
+  a_done_with_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(flt_fatal) |-> !flt_abort_done);
 
   // Events and test requests
   a_event_class :

@@ -11,8 +11,9 @@
 // once. The DMA and normalizer pairs recover by themselves, so their
 // mismatches are only reported and counted. From the cycle in which the job
 // queue decides an abort nothing is recovered: a rollback or reload under way
-// is given up and the hold stays until eng_clear. The self-test holds the
-// sequencer's fills from its start to its end.
+// is given up, the arrays are flushed, and the hold stays until eng_clear. A
+// fatal fault during a job flushes the arrays the same way. The self-test
+// holds the sequencer's fills from its start to its end.
 module rzf_fault #(
     parameter RZF_HAS_SAFETY = 1,
     parameter [4:0] LS_BUILT = 5'b11000
@@ -58,6 +59,7 @@ module rzf_fault #(
     slc_fire,
     flt_err_pending,
     flt_hold,
+    flt_abort_done,
     flt_flush,
     flt_refetch,
     flt_refetch_kind,
@@ -132,6 +134,9 @@ module rzf_fault #(
   localparam ESC_W = 2;
   localparam SETTLE_W = 5;
   localparam [SETTLE_W-1:0] SETTLE_LAST = RZF_FLUSH_SETTLE - 1;
+  // Abort and fatal flush: hold, flush, then the settle time
+  localparam [SETTLE_W-1:0] DROP_FLUSH_AT = 1;
+  localparam [SETTLE_W-1:0] DROP_LAST = RZF_FLUSH_SETTLE + 1;
   localparam WD_PRESCALE_W = 10;
   localparam Q_BUF_BIT = RZF_BANK_ADDR_W + 2;  // Q word address [10]
   localparam KV_SLOT_LSB = RZF_BANK_ADDR_W + 1;  // K/V word address [10:9]
@@ -159,7 +164,7 @@ module rzf_fault #(
   localparam RECOV_W = 3;
 
   // Rollback states, one-hot
-  localparam STATES = 17;
+  localparam STATES = 19;
   localparam S_IDLE = 0;
   localparam S_HOLD = 1;
   localparam S_FLUSH = 2;
@@ -177,6 +182,8 @@ module rzf_fault #(
   localparam S_RELOAD = 14;
   localparam S_RLD_WAIT = 15;
   localparam S_ABORT = 16;
+  localparam S_ABORT_FLUSH = 17;
+  localparam S_FATAL_FLUSH = 18;
   localparam [SETTLE_W-1:0] RLD_WAIT_LAST = RZF_LS_DELAY + RZF_LS_CMP_LAT - 1;
   localparam [STATES-1:0] ONE = {{(STATES - 1) {1'b0}}, 1'b1};
 
@@ -222,6 +229,7 @@ module rzf_fault #(
 
   output wire flt_err_pending;
   output wire flt_hold;
+  output wire flt_abort_done;
   output wire flt_flush;
   output wire flt_refetch;
   output wire flt_refetch_kind;
@@ -371,8 +379,10 @@ module rzf_fault #(
 
   // An abort gives up the rollback, reload or restart request under way, and
   // a failure during it starts none. Their slices never commit, so the hold
-  // stays until eng_clear and the job queue, which takes the hold for an
-  // idle sequencer, waits for the AXI side alone. We take the abort from
+  // stays until eng_clear. The slices already in the arrays would still hand
+  // on P rows, O writes and done reports after the job queue's clear, so we
+  // flush them and let the flush settle before flt_abort_done, which the job
+  // queue takes for an idle sequencer. We take the abort from
   // job_abort_due, one cycle ahead of job_abort, so that a failure in the
   // cycle of the job's error is not counted as a recovery and then given up.
   // The job queue's own restart raises job_abort only after flt_restart, and
@@ -380,6 +390,10 @@ module rzf_fault #(
   wire abort_stop = job_abort_due & job_active & ~eng_clear &
       (~flt_state[S_IDLE] | fail_report | pending_orphan | fail_seq);
   wire abort_answered = job_abort & job_active & ~eng_clear;
+
+  // A fatal fault during a job flushes as well, unless an abort's flush has
+  // already settled; one that meets an abort's flush lets it run on.
+  wire fatal_flush = job_active & ~eng_clear & ~flt_state[S_ABORT];
 
   // Failures in the hold cycle join the rollback that is starting; later ones
   // start it again and count as further failures.
@@ -443,6 +457,8 @@ module rzf_fault #(
   wire settle_end = flt_state[S_SETTLE] & (flt_settle == SETTLE_LAST);
   wire rld_settle_end = flt_state[S_RLD_SETTLE] & (flt_settle == SETTLE_LAST);
   wire rld_wait_end = flt_state[S_RLD_WAIT] & (flt_settle == RLD_WAIT_LAST);
+  wire drop_busy = flt_state[S_ABORT_FLUSH] | flt_state[S_FATAL_FLUSH];
+  wire drop_end = drop_busy & (flt_settle == DROP_LAST);
   wire [RZF_KV_SLOTS-1:0] kv_head = (settle_end & flt_esc_refetch & cmt_head_valid) ?
       ({{(RZF_KV_SLOTS - 1) {1'b0}}, 1'b1} << cmt_head_slot) : {RZF_KV_SLOTS{1'b0}};
   wire [RZF_Q_BUFS-1:0] q_work = flt_q_due;
@@ -463,18 +479,28 @@ module rzf_fault #(
     state_nxt = flt_state;
     if (fatal_clear) begin
       state_nxt = ONE << S_IDLE;
-    end else if (flt_fatal_q | go_fatal) begin
-      state_nxt = ONE << S_FATAL;
+    end else if (go_fatal) begin
+      state_nxt = ONE << (fatal_flush ? S_FATAL_FLUSH : S_FATAL);
+    end else if (flt_fatal_q) begin
+      if (drop_end | ~flt_state[S_FATAL_FLUSH]) begin
+        state_nxt = ONE << S_FATAL;
+      end
     end else if (flt_state[S_RESTART]) begin
       state_nxt = ONE << S_RESTART_WAIT;
     end else if (flt_state[S_RESTART_WAIT]) begin
       if (jq_restarted) begin
-        state_nxt = ONE << (abort_answered ? S_ABORT : S_IDLE);
+        state_nxt = ONE << (abort_answered ? S_ABORT_FLUSH : S_IDLE);
       end
     end else if (eng_clear) begin
       state_nxt = ONE << S_IDLE;
+    end else if (drop_busy) begin
+      if (drop_end) begin
+        state_nxt = ONE << S_ABORT;
+      end
     end else if (abort_stop) begin
-      state_nxt = ONE << S_ABORT;
+      if (~flt_state[S_ABORT]) begin
+        state_nxt = ONE << S_ABORT_FLUSH;
+      end
     end else if (hold_start) begin
       state_nxt = ONE << S_HOLD;
     end else if (flt_state[S_HOLD]) begin
@@ -516,6 +542,7 @@ module rzf_fault #(
   end
 
   wire refetch_issue = state_nxt[S_REFETCH];
+  wire drop_enter = (state_nxt[S_ABORT_FLUSH] | state_nxt[S_FATAL_FLUSH]) & ~drop_busy;
 
   // Rollback sequence
   always @(posedge clk or negedge rst_n) begin
@@ -542,11 +569,11 @@ module rzf_fault #(
       flt_state <= state_nxt;
       flt_rollback_q <= recov_pulse;
       flt_recov_owed <= recov_total - {{(RECOV_W - 1) {1'b0}}, recov_pulse};
-      flt_settle <= (flt_state[S_SETTLE] | flt_state[S_RLD_SETTLE] | flt_state[S_RLD_WAIT]) ?
-          flt_settle + 1'b1 : {SETTLE_W{1'b0}};
+      flt_settle <= (flt_state[S_SETTLE] | flt_state[S_RLD_SETTLE] | flt_state[S_RLD_WAIT] | drop_busy) &
+          ~drop_enter ? flt_settle + 1'b1 : {SETTLE_W{1'b0}};
 
       // Restart request, kept from the hold until flt_restart
-      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART] | state_nxt[S_IDLE] | state_nxt[S_ABORT]) begin
+      if (flt_fatal_q | go_fatal | eng_clear | state_nxt[S_RESTART] | state_nxt[S_IDLE] | state_nxt[S_ABORT_FLUSH]) begin
         flt_restart_due <= 1'b0;
       end else if (restart_taken) begin
         flt_restart_due <= 1'b1;
@@ -566,7 +593,7 @@ module rzf_fault #(
       end
 
       // Pending flops, each set and cleared on its own
-      if (state_nxt[S_HOLD] | state_nxt[S_FATAL] | state_nxt[S_ABORT]) begin
+      if (state_nxt[S_HOLD] | state_nxt[S_FATAL] | state_nxt[S_FATAL_FLUSH] | state_nxt[S_ABORT_FLUSH]) begin
         flt_pending_a <= 1'b1;
         flt_pending_b <= 1'b1;
       end else if (state_nxt[S_REPLAY] | state_nxt[S_IDLE]) begin
@@ -860,7 +887,8 @@ module rzf_fault #(
   // Outputs; without the safety layer every one rests in its healthy state
   assign flt_err_pending = SAFETY_ON & (flt_pending_a | flt_pending_b);
   assign flt_hold = SAFETY_ON & ~flt_state[S_IDLE];
-  assign flt_flush = SAFETY_ON & flt_state[S_FLUSH];
+  assign flt_abort_done = SAFETY_ON & (flt_state[S_ABORT] | flt_state[S_FATAL]);
+  assign flt_flush = SAFETY_ON & (flt_state[S_FLUSH] | (drop_busy & (flt_settle == DROP_FLUSH_AT)));
   assign flt_refetch = SAFETY_ON & flt_state[S_REFETCH];
   assign flt_refetch_kind = SAFETY_ON & flt_refetch_kind_q;
   assign flt_refetch_buf = SAFETY_ON ? flt_refetch_buf_q : {RZF_SLOT_W{1'b0}};

@@ -203,6 +203,7 @@ module rzf_top #(
   // Fault manager
   wire flt_err_pending;
   wire flt_hold;
+  wire flt_abort_done;
   wire flt_flush;
   wire flt_refetch;
   wire flt_refetch_kind;
@@ -1345,6 +1346,7 @@ module rzf_top #(
       .slc_fire          (slc_fire),
       .flt_err_pending   (flt_err_pending),
       .flt_hold          (flt_hold),
+      .flt_abort_done    (flt_abort_done),
       .flt_flush         (flt_flush),
       .flt_refetch       (flt_refetch),
       .flt_refetch_kind  (flt_refetch_kind),
@@ -1411,9 +1413,9 @@ module rzf_top #(
   assign job_uncorrectable = cmt_uncorrectable || (RZF_HAS_SAFETY != 0 ? flt_uncorrectable : spad_uncorrectable);
   assign job_timeout = (RZF_HAS_SAFETY == 0) && cmt_timeout;
 
-  // Nothing commits under the fault manager's hold, so an aborted job's drain
-  // waits for the AXI side alone, as after a fatal fault.
-  assign jq_seq_idle = seq_idle || flt_hold;
+  // Nothing commits under the fault manager's hold, so a held abort's drain
+  // waits for the flush of the arrays instead of the sequencer.
+  assign jq_seq_idle = seq_idle || flt_abort_done;
 
   // Status bits raised in every build, and those of the fault manager
   assign flt_base_status = ({{(RZF_FS_W - 1) {1'b0}}, cmt_uncorrectable || (RZF_HAS_SAFETY == 0 && spad_uncorrectable)}

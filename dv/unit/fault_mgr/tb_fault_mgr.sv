@@ -69,6 +69,7 @@ module tb_fault_mgr #(
   // Outputs
   logic flt_err_pending, flt_hold, flt_flush, flt_refetch, flt_refetch_kind, flt_replay, flt_fatal;
   logic flt_rollback, flt_corrected, flt_uncorrectable, flt_restart;
+  logic flt_abort_done;
   // The record backs a reload only in the reload test, so every other
   // sequencer mismatch restarts
   logic flt_reload;
@@ -139,6 +140,7 @@ module tb_fault_mgr #(
       .slc_fire          (slc_fire),
       .flt_err_pending   (flt_err_pending),
       .flt_hold          (flt_hold),
+      .flt_abort_done    (flt_abort_done),
       .flt_flush         (flt_flush),
       .flt_refetch       (flt_refetch),
       .flt_refetch_kind  (flt_refetch_kind),
@@ -237,9 +239,10 @@ module tb_fault_mgr #(
       ecc_word[$];
   int selftest_at[$], selftest_pair[$], selftest_done_at[$], inj_done_at[$], restart_at[$];
   int reload_at[$];
+  int done_rise[$], done_fall[$];
   int fill_hold_rise[$], fill_hold_fall[$];
   int status_at[12][$];
-  logic hold_prev = 0, pending_prev = 0, fill_hold_prev = 0;
+  logic hold_prev = 0, pending_prev = 0, fill_hold_prev = 0, done_prev = 0;
 
   task automatic clear_log();
     hold_rise.delete();
@@ -271,6 +274,8 @@ module tb_fault_mgr #(
     inj_done_at.delete();
     restart_at.delete();
     reload_at.delete();
+    done_rise.delete();
+    done_fall.delete();
     fill_hold_rise.delete();
     fill_hold_fall.delete();
     for (int bit_index = 0; bit_index < 12; bit_index++) status_at[bit_index].delete();
@@ -282,6 +287,8 @@ module tb_fault_mgr #(
       if (!flt_hold && hold_prev) hold_fall.push_back(cycle);
       if (!flt_err_pending && pending_prev) pending_fall.push_back(cycle);
       if (flt_flush) flush_at.push_back(cycle);
+      if (flt_abort_done && !done_prev) done_rise.push_back(cycle);
+      if (!flt_abort_done && done_prev) done_fall.push_back(cycle);
       if (flt_refetch) begin
         refetch_at.push_back(cycle);
         refetch_kind.push_back(int'(flt_refetch_kind));
@@ -330,6 +337,7 @@ module tb_fault_mgr #(
     hold_prev = rst_n & flt_hold;
     pending_prev = rst_n & flt_err_pending;
     fill_hold_prev = rst_n & flt_fill_hold;
+    done_prev = rst_n & flt_abort_done;
   end
 
   // Models of the units around the fault manager
@@ -644,9 +652,12 @@ module tb_fault_mgr #(
     step(40);
 
     expect_plain_rollback(t0, 0);
-    check_eq(flush_at.size(), 2, "two flushes before fatal");
+    check_eq(flush_at.size(), 3, "two flushes before fatal and the fatal flush");
+    check_eq(flush_at.size() > 2 ? flush_at[2] : -1, t2 + 2, "fatal flush in t + 2");
+    check_eq(done_rise.size() > 0 ? done_rise[0] : -1, t2 + 2 + SETTLE + 1,
+             "flt_abort_done in t + 19");
     check_eq(refetch_at.size(), 1, "second failure refetches");
-    if (refetch_at.size() == 1 && flush_at.size() == 2 && replay_at.size() == 2) begin
+    if (refetch_at.size() == 1 && flush_at.size() == 3 && replay_at.size() == 2) begin
       check_eq(refetch_at[0], flush_at[1] + SETTLE + 1, "refetch after the settle time");
       check_eq(refetch_kind[0], 1, "refetch of a K/V slot");
       check_eq(refetch_buf[0], 2, "the head slot");
@@ -673,13 +684,14 @@ module tb_fault_mgr #(
     fail(E_SCORE, unused);
     step(30);
     check(flt_fatal && fc_fatal_p && !fc_fatal_n, "fatal kept");
-    check_eq(flush_at.size(), 2, "nothing runs after fatal");
+    check_eq(flush_at.size(), 3, "nothing runs after fatal");
+    check(flt_abort_done, "flt_abort_done kept");
     eng_clear = 1;
     step();
     eng_clear = 0;
     #0;
     check(!flt_fatal && !fc_fatal_p && fc_fatal_n, "eng_clear ends fatal");
-    check(!flt_hold && !flt_err_pending, "hold and pending fall with fatal");
+    check(!flt_hold && !flt_err_pending && !flt_abort_done, "hold, pending and done fall with fatal");
     step();
     clear_log();
     fail(E_SCORE, t3);
@@ -727,7 +739,8 @@ module tb_fault_mgr #(
     check(!flt_hold && !flt_err_pending, "a refetch holds nothing");
     fail(E_SCORE, t0);
     step(30);
-    check_eq(flush_at.size(), 0, "no rollback");
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "fatal flush, no rollback");
+    check_eq(flush_at.size() + replay_at.size(), 1, "no rollback");
     check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "the third failure is fatal");
     check_eq(fatal_event_at.size(), 1, "one fatal event");
     if (fatal_event_at.size() == 1) begin
@@ -773,7 +786,8 @@ module tb_fault_mgr #(
       check_eq(fatal_class[0], FC_REFETCH, "fatal cause class");
       check_eq(fatal_unit[0], 2, "fatal cause unit (read DMA)");
     end
-    check_eq(flush_at.size(), 1, "no second flush");
+    check_eq(flush_at.size(), 2, "the fatal flush");
+    check_eq(flush_at.size() > 1 ? flush_at[1] : -1, t1 + 2, "fatal flush in t + 2");
 
     // A refetch in the cycle of a failure counts first
     begin_test("refetch in the cycle of a failure");
@@ -1704,7 +1718,8 @@ module tb_fault_mgr #(
     step(20);
     check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t2 + 1, "fatal the cycle after the third");
     check_eq(restart_at.size(), 2, "no third restart");
-    check_eq(flush_at.size(), 2, "no third flush");
+    check_eq(flush_at.size(), 3, "no third restart flush, one fatal flush");
+    check_eq(flush_at.size() > 2 ? flush_at[2] : -1, t2 + 2, "fatal flush in t + 2");
     check_eq(rollback_at.size(), 2, "the fatal mismatch is not counted as recovered");
     check_eq(count_of(event_class, FC_LOCKSTEP), 2, "two lockstep events");
     check_eq(count_of(event_class, FC_FATAL), 1, "class 15 event");
@@ -1862,13 +1877,13 @@ module tb_fault_mgr #(
   endtask
 
   // The job queue's abort: nothing is recovered, a rollback under way is given
-  // up and the hold stays until eng_clear
+  // up, the arrays are flushed, and the hold stays until eng_clear
   task automatic end_abort();
     eng_clear = 1;
     step();
     eng_clear = 0;
     #0;
-    check(!flt_hold && !flt_err_pending, "eng_clear ends the abort's hold");
+    check(!flt_hold && !flt_err_pending && !flt_abort_done, "eng_clear ends the abort's hold");
     job_abort = 0;
     job_active = 0;
     step(2);
@@ -1881,6 +1896,17 @@ module tb_fault_mgr #(
     fail(kind, at, pair);
     abort_decided = 0;
     job_abort = 1;
+  endtask
+
+  // The abort's flush from cycle a: hold from a + 1, the flush in a + 2 and
+  // flt_abort_done from a + 19, held; index counts earlier flushes
+  task automatic expect_abort_flush(int a, int index = 0);
+    check_eq(flush_at.size() > index ? flush_at[index] : -1, a + 2, "abort flush in A + 2");
+    check_eq(flush_at.size(), index + 1, "one abort flush");
+    check_eq(done_rise.size() > 0 ? done_rise[0] : -1, a + 2 + SETTLE + 1,
+             "flt_abort_done in A + 19");
+    check_eq(done_rise.size() + done_fall.size(), 1, "flt_abort_done held");
+    check(flt_abort_done && flt_hold && flt_err_pending, "done under the hold");
   endtask
 
   task automatic test_abort();
@@ -1896,11 +1922,11 @@ module tb_fault_mgr #(
     step(SETTLE + 3);
     check_eq(refetch_at.size(), 1, "refetch of the head slot");
     job_abort = 1;
+    t2 = cycle;
     clear_log();
     step(100);
-    check(flt_hold && flt_err_pending, "held through the abort");
-    check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
-             "no further step");
+    expect_abort_flush(t2);
+    check_eq(refetch_at.size() + replay_at.size() + restart_at.size(), 0, "no further step");
     check_eq(rollback_at.size(), 0, "nothing counted");
     end_abort();
     check(!flt_fatal, "not fatal");
@@ -1911,18 +1937,18 @@ module tb_fault_mgr #(
     check_eq(refetch_at.size(), 0, "count cleared by the abort's eng_clear");
     expect_plain_rollback(t3, 0);
 
-    // A rollback that has not flushed yet is given up as well
+    // A rollback that has not flushed yet is given up as well, and its flush
+    // is the abort's
     begin_test("abort in the hold cycle");
     fail(E_SCORE, t0);
     job_abort = 1;
     step(40);
-    check_eq(flush_at.size(), 0, "no flush");
+    expect_abort_flush(t0 + 1);
     check_eq(replay_at.size(), 0, "no replay");
-    check(flt_hold && flt_err_pending, "held");
     end_abort();
 
-    // Failures during an abort set their status bits only, and hold the
-    // sequencer until eng_clear
+    // Failures during an abort set their status bits only, and the first one
+    // holds the sequencer and flushes the arrays
     begin_test("failures during an abort");
     job_abort = 1;
     step(2);
@@ -1939,14 +1965,18 @@ module tb_fault_mgr #(
     nrm_chk_redrain = 1;
     step();
     nrm_chk_redrain = 0;
-    step(60);
+    step(10);
+    fail(E_OUT, unused);
+    fail(E_LOCKSTEP, unused, PAIR_SOFTMAX);
+    step(40);
     check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "hold from the first failure");
-    check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
+    expect_abort_flush(t0);
+    check_eq(refetch_at.size() + replay_at.size() + restart_at.size(), 0,
              "no rollback, refetch or restart");
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check_eq(event_class.size(), 0, "no event");
-    check(status_at[FS_OUT].size() == 2 && status_at[FS_SCORE].size() == 1 &&
-              status_at[FS_DEADLINE].size() == 1 && status_at[FS_LOCKSTEP].size() == 5 &&
+    check(status_at[FS_OUT].size() == 3 && status_at[FS_SCORE].size() == 1 &&
+              status_at[FS_DEADLINE].size() == 1 && status_at[FS_LOCKSTEP].size() == 6 &&
               status_at[FS_UNCORRECTABLE].size() == 1, "status bits set");
     check(!flt_fatal, "not fatal");
     end_abort();
@@ -1957,33 +1987,34 @@ module tb_fault_mgr #(
     fail_at_decision(E_OUT, t0);
     step(40);
     check_eq(hold_rise.size() > 0 ? hold_rise[0] : -1, t0 + 1, "held from the cycle after");
-    check_eq(flush_at.size() + refetch_at.size() + replay_at.size() + restart_at.size(), 0,
-             "no rollback");
+    expect_abort_flush(t0);
+    check_eq(refetch_at.size() + replay_at.size() + restart_at.size(), 0, "no rollback");
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check_eq(count_of(event_class, FC_OUT), 0, "no class 3 event");
     check_eq(status_at[FS_OUT].size(), 1, "OUT_CHECKSUM set");
-    check(flt_hold && flt_err_pending, "held until eng_clear");
     end_abort();
 
     begin_test("sequencer-pair mismatch as the abort is decided");
     fail_at_decision(E_LOCKSTEP, t0, PAIR_SEQ);
     step(40);
-    check_eq(flush_at.size() + restart_at.size() + reload_at.size(), 0, "no restart or reload");
+    expect_abort_flush(t0);
+    check_eq(restart_at.size() + reload_at.size(), 0, "no restart or reload");
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check_eq(count_of(event_class, FC_LOCKSTEP), 0, "no class 4 event");
-    check(flt_hold && flt_err_pending, "held until eng_clear");
     end_abort();
 
+    // A self-recovering pair's mismatch holds nothing
     begin_test("write-DMA mismatch as the abort is decided");
     fail_at_decision(E_LOCKSTEP, t0, PAIR_WDMA);
-    step(20);
+    step(30);
     check_eq(rollback_at.size(), 0, "no recovery counted");
     check_eq(event_class.size(), 0, "no event");
     check_eq(status_at[FS_LOCKSTEP].size(), 1, "LOCKSTEP set");
+    check_eq(hold_rise.size() + flush_at.size() + done_rise.size(), 0, "no hold, flush or done");
     end_abort();
 
     // A rollback taken in the cycle before the decision is given up in the
-    // decision's cycle, without a flush
+    // decision's cycle, and the abort's flush replaces its own
     begin_test("abort decided in the hold cycle");
     fail(E_SCORE, t0);
     abort_decided = 1;
@@ -1992,19 +2023,57 @@ module tb_fault_mgr #(
     job_abort = 1;
     step(40);
     check_eq(rollback_at.size(), 1, "counted when it started");
-    check_eq(flush_at.size(), 0, "no flush");
-    check(flt_hold && flt_err_pending, "held until eng_clear");
+    expect_abort_flush(t0 + 1);
     end_abort();
+
+    // A rollback given up after its own flush is flushed again by the abort
+    begin_test("abort during the settle time");
+    fail(E_SCORE, t0);
+    step(5);
+    job_abort = 1;
+    t1 = cycle;
+    step(40);
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "the rollback's flush");
+    expect_abort_flush(t1, 1);
+    check_eq(replay_at.size(), 0, "no replay");
+    end_abort();
+
+    // Failures after A start no second flush, also once the flush has settled
+    begin_test("failures after the abort's flush");
+    fail_at_decision(E_SCORE, t0);
+    step(4);
+    fail(E_OUT, unused);
+    step(SETTLE + 4);
+    fail(E_DEADLINE, unused);
+    fail(E_LOCKSTEP, unused, PAIR_SEQ);
+    step(20);
+    expect_abort_flush(t0);
+    check_eq(restart_at.size() + rollback_at.size(), 0, "nothing started or counted");
+    end_abort();
+
+    // eng_clear during the flush ends the abort at once
+    begin_test("eng_clear during the abort's flush");
+    fail_at_decision(E_OUT, t0);
+    step(8);
+    end_abort();
+    step(30);
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(done_rise.size(), 0, "no flt_abort_done");
+    check(!flt_hold, "no hold");
 
     // An abort with no failure leaves the sequencer alone
     begin_test("abort without a failure");
+    abort_decided = 1;
+    step();
+    abort_decided = 0;
     job_abort = 1;
-    step(20);
-    check(!flt_hold && !flt_err_pending, "no hold");
+    step(40);
+    check(!flt_hold && !flt_err_pending && !flt_abort_done, "no hold and no done");
+    check_eq(flush_at.size(), 0, "no flush");
     end_abort();
 
     // A restart asked for as the abort starts is answered at once, and the
-    // hold stays until eng_clear
+    // abort then flushes and holds until eng_clear
     begin_test("restart answered during an abort");
     auto_restart = 0;
     fail(E_LOCKSTEP, t0, PAIR_SEQ);
@@ -2012,19 +2081,47 @@ module tb_fault_mgr #(
     check_eq(restart_at.size(), 1, "one restart asked for");
     job_abort = 1;
     jq_restarted = 1;
+    t1 = cycle;
     step();
     jq_restarted = 0;
-    step(20);
-    check(flt_hold && flt_err_pending, "held after the answer");
+    step(30);
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "the restart's flush");
+    expect_abort_flush(t1, 1);
     end_abort();
 
     // Before flt_restart the abort gives the restart up
     begin_test("abort before a restart");
     fail(E_LOCKSTEP, t0, PAIR_SEQ);
     job_abort = 1;
-    step(20);
-    check_eq(flush_at.size() + restart_at.size(), 0, "no flush or restart");
-    check(flt_hold && flt_err_pending, "held");
+    step(30);
+    expect_abort_flush(t0 + 1);
+    check_eq(restart_at.size(), 0, "no restart");
+    end_abort();
+
+    // A fatal fault during the abort's flush lets it run on, and one after it
+    // starts no flush
+    begin_test("fatal input during the abort's flush");
+    fail_at_decision(E_OUT, t0);
+    step(5);
+    t1 = cycle;
+    reg_par_err = 1;
+    step();
+    reg_par_err = 0;
+    step(30);
+    check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t1 + 1, "fatal the cycle after");
+    expect_abort_flush(t0);
+    end_abort();
+    check(!flt_fatal, "eng_clear ends fatal");
+
+    begin_test("fatal input after the abort's flush");
+    fail_at_decision(E_OUT, t0);
+    step(SETTLE + 10);
+    reg_par_err = 1;
+    step();
+    reg_par_err = 0;
+    step(30);
+    check(flt_fatal, "fatal");
+    expect_abort_flush(t0);
     end_abort();
   endtask
 
@@ -2128,14 +2225,19 @@ module tb_fault_mgr #(
     check_eq(status_at[FS_FATAL].size(), 1, "FATAL set");
     check_eq(status_at[FS_CONFIG_PARITY].size(), which == 0 ? 1 : 0, "CONFIG_PARITY");
     check(fc_fatal_p && !fc_fatal_n && flt_hold && flt_err_pending, "fatal state");
-    check_eq(flush_at.size(), 0, "no rollback");
+    // During a job the arrays are flushed as in an abort
+    check_eq(flush_at.size() > 0 ? flush_at[0] : -1, t0 + 2, "fatal flush in t + 2");
+    check_eq(flush_at.size(), 1, "one flush");
+    check_eq(done_rise.size() > 0 ? done_rise[0] : -1, t0 + 2 + SETTLE + 1,
+             "flt_abort_done in t + 19");
+    check_eq(replay_at.size() + refetch_at.size(), 0, "no rollback");
 
     // The level is still high at the engine reset: fatal again
     eng_clear = 1;
     step();
     eng_clear = 0;
     #0;
-    check(!flt_fatal, "the engine reset ends fatal");
+    check(!flt_fatal && !flt_abort_done, "the engine reset ends fatal");
     step(2);
     check(flt_fatal, "fatal again while the input stays high");
     check_eq(fatal_event_at.size(), 2, "a second fatal event");
@@ -2168,8 +2270,10 @@ module tb_fault_mgr #(
     rd_sum_fatal = 0;
     rd_rec_fatal = 0;
     nrm_redrain_fatal = 0;
-    step(5);
+    step(30);
     check_eq(fatal_at.size() > 0 ? fatal_at[0] : -1, t0 + 1, "fatal without a job");
+    check_eq(flush_at.size(), 0, "no flush without a job");
+    check_eq(done_rise.size() > 0 ? done_rise[0] : -1, t0 + 1, "flt_abort_done with fatal");
   endtask
 
   task automatic test_fatal_inputs();
@@ -2206,12 +2310,17 @@ module tb_fault_mgr #(
     nrm_redrain_fatal = 1;
     inject(2, 4, 0, unused);
     for (int cycles = 0; cycles < 1500; cycles++) begin
+      // An abort decided with a failure, during the loop
+      abort_decided = cycles == 100;
+      job_abort = cycles > 100 && cycles < 400;
+      sa_chk_valid = cycles == 100;
+      sa_chk_fail = cycles == 100;
       check(
           !flt_hold && !flt_err_pending && !flt_flush && !flt_refetch && !flt_replay && !flt_fatal &&
             !flt_rollback && !fc_event_valid && !fc_fatal_p && fc_fatal_n && flt_status_set == 0 &&
             !flt_ecc_log && !flt_corrected && !flt_uncorrectable && ls_selftest == 0 && ls_inject_cmp == 0 &&
             !spad_inj_arm && !flt_inj_done && !flt_selftest_done && !flt_fatal_event && !flt_restart &&
-            !flt_fill_hold,
+            !flt_fill_hold && !flt_abort_done,
           "outputs at rest");
       step();
     end
