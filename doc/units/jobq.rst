@@ -177,8 +177,10 @@ the commit record's double error). ``flt_fatal`` closes the queue like a
 halt and ends the running job through the same drain as any error, which
 waits until the read DMA has no read ID outstanding and the write DMA has
 every response, and then writes the record with ``FATAL``. After a fatal
-fault nothing commits any more, so the sequencer never becomes idle: the
-drain waits for the two DMAs only, and no ``eng_clear`` follows, which leaves
+fault nothing commits any more, so the sequencer never becomes idle. The
+fault manager flushes the arrays instead, and the top level gives this unit
+``seq_idle | flt_abort_done`` as its ``seq_idle``, so the drain waits for
+the two DMAs and for that flush. No ``eng_clear`` follows, which leaves
 the engine as it stopped until ``rst_n`` or an engine reset.
 
 At most one record is out. When the write DMA answers it with ``cpl_done``,
@@ -230,10 +232,11 @@ until the answer. A restart in progress is answered when it ends, also when
 an engine reset or a fatal fault ends it.
 
 The Unit interfaces section allows ``eng_clear`` only while every unit is
-idle. After a restart request or a fatal fault the sequencer stays busy until
-the clear, so the queue then waits for the AXI side only and clears the
-sequencer as it stands. This is the same rule as for the drain after a fatal
-fault.
+idle. After a restart request the sequencer stays busy until the clear, so
+the queue then waits for the AXI side only and clears the sequencer as it
+stands. After a fatal fault it waits for ``seq_idle`` as well, which the
+fault manager's ``flt_abort_done`` raises once its flush has settled
+(Fault manager, Fatal).
 
 Engine reset
 ------------
@@ -248,9 +251,10 @@ descriptors, clears ``HALTED`` and the pending halt, and pulses
 reset is overwritten by the clear.
 
 After a fatal fault the sequencer is not idle, so the engine reset waits for
-the two DMAs, the descriptor fetch and the record only, as the fatal drain
-did. Its ``eng_clear`` also ends the fault manager's fatal state, and the
-queue takes descriptors again once ``flt_fatal`` has fallen.
+the two DMAs, the descriptor fetch, the record and the fault manager's
+flush (``flt_abort_done`` on ``seq_idle``), as the fatal drain did. Its
+``eng_clear`` also ends the fault manager's fatal state, and the queue takes
+descriptors again once ``flt_fatal`` has fallen.
 
 Descriptor protection
 ---------------------
@@ -389,12 +393,17 @@ record), every error input, a fetch error, a record error, stop-on-error with
 halt and resume, ``ENABLE`` cleared in mid-job, an engine reset in mid-job,
 single- and double-bit flips in the running descriptor, and a fatal fault.
 The sequencer stand-in stays busy from a restart request or a fatal fault to
-the next ``eng_clear``, a fault-manager stand-in clears ``flt_fatal`` on
+the next ``eng_clear``, except that after a fatal fault it reports idle 18
+cycles after ``flt_fatal`` rises, as the fault manager's ``flt_abort_done``
+does through the top level. A fault-manager stand-in clears ``flt_fatal`` on
 ``eng_clear``, and a scratchpad stand-in sweeps for 25 cycles after every
-clear.
+clear. No ``eng_clear`` may come while ``flt_fatal`` is high before those
+18 cycles have passed.
 
-Later cases cover an engine reset after a fatal fault (the clear comes with
-the sequencer busy, and two new jobs then complete) and restarts: once in
+Later cases cover an engine reset after a fatal fault (the clear comes once
+the flush has settled, and two new jobs then complete), an engine reset
+written in the cycle in which ``flt_fatal`` is seen (the clear waits for
+the 18 cycles, and a new job then completes) and restarts: once in
 mid-job with masked, NaN and IRQ flags set before the restart, twice in one
 job, once in the cycles after ``seq_done``, with the next job prefetched and
 the DMAs kept busy for 30 and 40 cycles after the request. Each restarted job

@@ -261,10 +261,12 @@ module rzf_jobq_ctrl (
       {RZF_ADDR_W{1'b0}};
 
   // Record leaving the running slot, with or without a beat on the bus. After
-  // a fatal fault or a restart request the sequencer keeps its uncommitted
-  // slices, because nothing commits any more, so only the AXI side has to
-  // drain. That holds until the next eng_clear.
-  wire run_all_idle = (seq_idle | run_stopped | flt_fatal) & rd_idle & wr_idle;
+  // a restart request the sequencer keeps its uncommitted slices, because
+  // nothing commits any more, so only the AXI side has to drain. That holds
+  // until the next eng_clear. A fatal fault keeps them too, but the arrays
+  // still carry some, so there the fault manager's flush has to settle first
+  // (its flt_abort_done comes in on seq_idle).
+  wire run_all_idle = (seq_idle | (run_stopped & ~flt_fatal)) & rd_idle & wr_idle;
   wire record_direct = (run_state == RUN_RECORD) & run_no_record & ~queue_resetting;
   wire record_leave = cpl_fire | record_direct;
   wire record_halts = reg_stop_on_error & (run_status != RZF_ST_OK);

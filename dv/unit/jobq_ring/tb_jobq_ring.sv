@@ -345,8 +345,13 @@ module tb_jobq_ring #(
   // Fault manager and scratchpad stand-ins. A restart is asked for two cycles
   // after its rollback pulse, the sequencer keeps its slices (not idle) from
   // a restart or fatal fault to the next eng_clear, and the sweep after a
-  // clear lasts SWEEP_CYCLES.
+  // clear lasts SWEEP_CYCLES. After a fatal fault the fault manager flushes
+  // the arrays, and its flt_abort_done, which the top level ORs into
+  // seq_idle, rises FATAL_FLUSH_CYCLES after flt_fatal.
   localparam int SWEEP_CYCLES = 25;
+  localparam int FATAL_FLUSH_CYCLES = 18;
+  int fatal_done_at = 0;
+  bit fatal_prev = 0;
   int restarts_done[int];
   int restart_due = -1;
   int read_until = 0;
@@ -376,8 +381,11 @@ module tb_jobq_ring #(
       spad_init_busy <= 1'b0;
       seq_held = 0;
       restart_due = -1;
+      fatal_prev = 0;
     end else begin
       cycle++;
+      if (flt_fatal && !fatal_prev) fatal_done_at = cycle + FATAL_FLUSH_CYCLES;
+      fatal_prev = flt_fatal;
 
       // The fault manager leaves the fatal state on eng_clear, and the
       // scratchpad sweeps after it
@@ -500,7 +508,7 @@ module tb_jobq_ring #(
           write_until = cycle + 6;
         end
       end
-      seq_idle <= !seq_busy && !seq_held;
+      seq_idle <= !seq_busy && (!seq_held || (flt_fatal && cycle >= fatal_done_at));
 
       // Write DMA: busy while the job writes and until its record has its response
       if (cpl_valid && cpl_ready) begin
@@ -559,6 +567,7 @@ module tb_jobq_ring #(
       if (jq_restarted) restarted_pulses++;
       if (flt_restart) restart_requests++;
       if (eng_clear && !seq_idle) clears_while_busy++;
+      if (eng_clear && flt_fatal) check(cycle >= fatal_done_at, "eng_clear before the fatal flush settled");
       if (jq_par_err) begin
         par_err_cycles++;
         check(par_err_allowed, "jq_par_err without a parity fault");
@@ -1257,8 +1266,9 @@ module tb_jobq_ring #(
     check(starts == mark && order.size() == 1, "nothing starts after a fatal fault");
     reset_all();
 
-    // Fatal, then an engine reset: the reset waits for the AXI side only,
-    // because the sequencer keeps its slices, and the queue runs jobs again
+    // Fatal, then an engine reset: the sequencer keeps its slices, so the
+    // reset waits for the AXI side and the fault manager's flush, and the
+    // queue runs jobs again
     stage = "Engine reset after a fatal fault";
     $display("%0t: Engine reset after a fatal fault", $time);
     reg_enable = 1'b1;
@@ -1271,7 +1281,7 @@ module tb_jobq_ring #(
     while (order.size() > 1) @(negedge clk);
     mark = starts;
     cycles(100);
-    check(starts == mark && !seq_idle && flt_fatal, "engine stopped after the fatal job");
+    check(starts == mark && seq_held && seq_idle && flt_fatal, "engine stopped and flushed after the fatal job");
     fetches_before = clears;
     mark = clears_while_busy;
     @(negedge clk);
@@ -1280,8 +1290,8 @@ module tb_jobq_ring #(
     reg_eng_reset = 1'b0;
     while (jq_resetting) @(negedge clk);
     cycles(2);
-    check(clears == fetches_before + 1 && clears_while_busy == mark + 1 && !flt_fatal,
-          "engine reset after a fatal fault clears with the sequencer stopped");
+    check(clears == fetches_before + 1 && clears_while_busy == mark && !flt_fatal,
+          "engine reset after a fatal fault clears after the flush");
     check(jq_head == 0 && jq_tail == 0 && jq_queue_empty && !job_active,
           "engine reset after a fatal fault empties the queue");
     order.delete();
@@ -1291,6 +1301,34 @@ module tb_jobq_ring #(
     wait_for("after the fatal fault and the engine reset");
     check(starts == mark + 2, "jobs run again after the engine reset");
     wait_quiet("after the fatal fault and the engine reset");
+
+    // An engine reset written as the fatal fault comes waits for the flush,
+    // although the AXI side is idle long before
+    stage = "Engine reset just after a fatal fault";
+    $display("%0t: Engine reset just after a fatal fault", $time);
+    job = new_job(good_descriptor(0, 0), ST_FATAL);
+    job.err_kind = E_FATAL;
+    job.err_at = 10;
+    post(job);
+    while (!flt_fatal) @(negedge clk);
+    fetches_before = clears;
+    mark = cycle;
+    reg_eng_reset = 1'b1;
+    @(negedge clk);
+    reg_eng_reset = 1'b0;
+    while (jq_resetting) @(negedge clk);
+    cycles(2);
+    check(clears == fetches_before + 1 && !flt_fatal && !job_active,
+          "engine reset just after a fatal fault clears the engine");
+    check(cycle - mark >= FATAL_FLUSH_CYCLES, $sformatf(
+          "engine reset just after a fatal fault took %0d cycles", cycle - mark));
+    order.delete();
+    ring_tail = 0;
+    mark = starts;
+    post_good(1);
+    wait_for("after the early engine reset");
+    check(starts == mark + 1, "a job runs after the early engine reset");
+    wait_quiet("after the early engine reset");
 
     // Restart: the job runs again from its stored descriptor, once in mid-job,
     // twice in another, once after its seq_done, with the next job prefetched
