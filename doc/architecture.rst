@@ -142,7 +142,7 @@ complete. ``eng_clear`` (one-cycle pulse) returns every datapath unit to its
 reset state. It comes only once every AXI transaction has completed and the
 arrays hold no slice of the job: either every issued slice has committed
 (``seq_idle``) or the fault manager has flushed the arrays and let the
-flush settle (``flt_abort_done``, Fault manager, Abort). Commands that were
+flush settle (``flt_abort_done``, Fault manager, Abort and Fatal). Commands that were
 offered and not taken (a fill or drain of the sequencer, of the sequencer
 pair's release queues or of the normalizer's drain slots) and the beats that
 the closed write DMA refuses are discarded by the clear. After a job restart
@@ -518,7 +518,7 @@ signal                  to     width meaning
 ======================= ====== ===== =======================================================
 ``flt_err_pending``     commit 1     an error is pending, nothing commits
 ``flt_hold``            replay 1     the sequencer's slices and tile commands are held
-``flt_abort_done``      jobq   1     an abort's flush has settled, the arrays are empty
+``flt_abort_done``      jobq   1     the flush of an abort or a fatal fault has settled
 ``flt_flush``           arrays 1     pulse: squash every slice in the score array, the
                         commit               softmax pair and the output array
 ``flt_refetch``         seq    1     pulse: fill the buffer again with a new epoch
@@ -583,12 +583,14 @@ its ``fill_done`` and pulses ``rd_sum_refetch``, so a bad sum never reaches
 a check.
 
 Fatal means: ``flt_fatal`` rises and stays, nothing more is issued (within
-the bound of Interface, AXI master rules), every outstanding AXI transaction
-completes, the job completes with status FATAL, the dual-rail pair goes to
-``p = 1, n = 0``, ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` are set, and the
-cause is logged. The job queue takes no further descriptor until ``rst_n`` or
-an engine reset clears the fatal state; the engine reset waits for the outstanding AXI transactions like any
-other. The job watchdog and a configuration parity error are fatal at once.
+the bound of Interface, AXI master rules), the arrays are flushed as for an
+abort, every outstanding AXI transaction completes, the job completes with
+status FATAL, the dual-rail pair goes to ``p = 1, n = 0``, ``STATUS.FATAL``
+and ``IRQ_STATUS.FATAL`` are set, and the cause is logged. The job queue
+takes no further descriptor until ``rst_n`` or an engine reset clears the
+fatal state. The engine reset waits for the outstanding AXI transactions and
+for ``flt_abort_done``, like any other. The job watchdog and a configuration
+parity error are fatal at once.
 
 The read DMA escalates a tile-sum mismatch like a rollback: the third
 refetch of one fill without a passing comparison in between raises

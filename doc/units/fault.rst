@@ -840,5 +840,5 @@ drops ``seq_rld_ok`` during the settle time and expects ``flt_restart`` in
 the top-level sequencer-pair cases, and its stand-in in ``seq_reload``
 follows the cycle table above.
 
-Not covered here: the unit in the top level (it is not wired yet) and the
-saturation of the event counts.
+Not covered here: the saturation of the event counts. The unit in the top
+level is tested by the top-level cases (Verification).

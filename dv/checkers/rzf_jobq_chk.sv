@@ -105,11 +105,12 @@ module rzf_jobq_chk (
   ));
   a_clear_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> job_abort);
-  // After a fatal fault or a restart request the sequencer keeps its slices
-  // until the clear, so only the AXI side must be idle
+  // After a restart request the sequencer keeps its slices until the clear,
+  // so only the AXI side must be idle. A fatal fault keeps them too, but its
+  // clear waits for the fault manager's flush, which comes in on seq_idle.
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> $past(
-      (seq_idle || stopped || flt_fatal) && rd_idle && wr_idle
+      (seq_idle || (stopped && !flt_fatal)) && rd_idle && wr_idle
   ));
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |=> !eng_clear);

@@ -417,7 +417,7 @@ module rzf_jobq_ctrl (
 
       if (eng_clear_q) begin
         run_stopped <= 1'b0;
-      end else if (flt_fatal | restart_take) begin
+      end else if (restart_take) begin
         run_stopped <= 1'b1;
       end
 
