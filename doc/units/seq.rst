@@ -172,17 +172,28 @@ Job end and idle
 no slice is uncommitted and every drain has had its ``wr_drain_done``. The
 last condition matters because the job queue then only waits for
 ``wr_idle`` before the completion record, and the write DMA is idle while the
-normalizer is still working on a drain. ``seq_idle`` is high when no job is running, no
-handshake is pending and no slice is uncommitted (or the commit controller
-has halted after a timeout). ``job_abort`` stops the cursors at once, and
-they stay stopped after it falls until the next ``job_start`` or
-``eng_clear``. A fatal fault ends the job through the job queue's error
-drain, which drops ``job_abort`` without a clear, and nothing may be issued
-after the fatal indication. A handshake that is already valid stays valid
-until it is taken. A fill that is still out when the next job starts is made
-stale by the epoch change.
-``eng_clear`` returns everything to its reset state. Tags continue from job
-to job.
+normalizer is still working on a drain. ``seq_idle`` is high when no job is
+running, no handshake is pending and no slice is uncommitted (or the commit
+controller has halted after a timeout). It is a flop, so it shows these
+conditions one cycle late.
+
+``job_abort`` stops the cursors at once, and they stay stopped after it
+falls until the next ``job_start`` or ``eng_clear``. A handshake that is
+already valid stays valid until it is taken or ``eng_clear`` comes. During
+``job_abort`` a fill or drain that waits on ``fill`` or ``drn`` no longer
+holds ``seq_idle`` low, because its consumer may not take it before the
+clear. For example, a write error closes the write DMA, so the normalizer
+keeps every drain in its slots and takes no new one, and the job queue
+clears the engine only after ``seq_idle``. The clear drops the waiting fill
+or drain. Slices and tile commands on offer and slices issued and not yet
+committed still count, so an abort waits for every issued slice to commit.
+
+A fatal fault ends the job through the job queue's error drain, which drops
+``job_abort`` without a clear, and nothing may be issued after the fatal
+indication. A fill or drain still on offer then holds ``seq_idle`` low
+again. A fill that is still out when the next job starts is made stale by
+the epoch change. ``eng_clear`` returns everything to its reset state. Tags
+continue from job to job.
 
 Checkpoint and reload
 ---------------------
@@ -328,6 +339,16 @@ three blocks, ``L_q = 900, L_k = 1000`` over two heads and a reset in mid-job. W
 neighbours the measured issue interval is exactly ``P`` (16 at ``d = 64``, 32
 at ``d = 128``) over 384 slices across sub-block, tile and block boundaries.
 ``rzf_seq_chk`` is bound into the sequencer during the test.
+
+Two jobs (one causal with ``G = 2``) are aborted in mid-job with a 400-cycle
+array latency. The normalizer stand-in stops taking drains first and the
+read DMA stand-in then stops taking fills, so that a drain and a fill wait
+on offer with slices in flight.
+The testbench counts the slices issued and not committed. ``seq_idle`` must
+stay low while any of them is uncommitted, rise within four cycles of the
+last commit with the fill and drain still offered, fall while ``job_abort``
+is lowered for a few cycles and rise again when it returns. After
+``eng_clear`` nothing may be offered, and a full job follows.
 
 One job holds ``drn_hold`` high in a random 70% of its cycles, and the
 testbench checks that no drain command starts in the cycle after a held one

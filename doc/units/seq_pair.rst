@@ -94,7 +94,11 @@ copy's commits and bank releases with the same delay and gating, and the
 ``fill_*`` and ``drn_*`` outputs carry its fill requests and drain commands
 through the release queues, at the earliest four cycles after the main copy
 made them (see Irreversible actions). ``seq_idle`` is the main copy's, low
-as well while a release queue holds a command. Every other output is the
+as well while a release queue holds a command, except during ``job_abort``,
+whose ``eng_clear`` drops the queued commands. It is also low in a cycle in
+which the read DMA takes a fill, because the read DMA shows the fill in
+``rd_idle`` only from the next cycle, and a clear decided in that cycle
+would leave the fill in its request queue. Every other output is the
 main copy's own, without delay, and the ``cmt_*`` ports still carry the main
 copy's commits for the bound checkers and the pair's own sequencer.
 
@@ -347,7 +351,10 @@ Without the safety layer
 With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone.
 ``seq_done`` is the sequencer's own, the ``cmt_cmp_*`` ports are the main
 copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
-fills and drains leave as the sequencer makes them, ``seq_drains_idle`` is
+fills and drains leave as the sequencer makes them except in the cycle of
+``eng_clear``, when nothing is offered, as from the release queues.
+``seq_idle`` is the sequencer's, low as well in a cycle in which the read
+DMA takes a fill. ``seq_drains_idle`` is
 ``cmt_drains_idle``, ``seq_fill_idle`` is the inverse of ``fill_valid``,
 ``ls_mismatch`` and ``seq_rld_ok`` are 0, and the test and reload inputs are
 unused. There is no record.
@@ -609,7 +616,8 @@ from the cycle four cycles after the plain copy made it, with the same
 fields, and only while the comparison of that cycle passes. A failed
 comparison drops it and every later one, and ``eng_clear`` drops all of
 them. ``seq_idle`` must be the plain copy's while both model queues are
-empty, and low otherwise. The run fails if no fill or no drain left the
+empty or ``job_abort`` is high, and low otherwise and in a cycle in which a
+fill is taken. The run fails if no fill or no drain left the
 queues, or if no fill or no drain was dropped. The read-DMA stand-in counts the fills that the plain
 copy had made and the pair had not yet handed out when a refetch arrives,
 and expects the refetch fill after them.
@@ -674,9 +682,17 @@ of the first command the reloaded main copy hands over. The bench prints the cyc
 cost against the run without the fault; these stand-ins are not the top
 level's, so the figures are no measure of the requirement's limit.
 
-``seq_pair_single`` runs the jobs without faults on the pair built with
-``RZF_HAS_SAFETY = 0``, with ``seq_done``, the ``cmt_cmp_*`` ports, the fills
-and the drains undelayed.
+Two jobs are aborted in mid-job as in ``seq_sched``, once both model queues
+hold at least two commands that the stand-ins no longer take. With slices in flight, ``seq_idle`` must rise
+within four cycles of the last commit with the commands still queued, fall
+while ``job_abort`` is lowered for a few cycles and rise again when it
+returns, and nothing may be offered after the ``eng_clear`` that follows.
+
+``seq_pair_single`` runs the jobs without faults, the two aborts among
+them, on the pair built with ``RZF_HAS_SAFETY = 0``, with ``seq_done``, the
+``cmt_cmp_*`` ports, the fills and the drains undelayed. The fill and drain
+offers must be the plain copy's except in a cycle of ``eng_clear``, and
+``seq_idle`` the plain copy's except in a cycle in which a fill is taken.
 
 ``rzf_seq_chk`` and ``rzf_commit_chk`` are instantiated on the main copy's
 nets (the pair's outputs, and the fills and drains where the main copy hands
@@ -699,7 +715,9 @@ comes (``a_release_held``, ``a_release_held_stable``). ``rzf_seq_pair_chk`` is b
 level. It asserts that a compared commit or release leaves only with the
 main copy's own of four cycles before, with the same fields, a passing
 comparison and no ``eng_clear`` in between, and that one meeting these
-conditions is not lost. The shadow gets no checker in this test, because an
+conditions is not lost. In both builds it also asserts that no fill is
+taken while ``seq_idle`` is high and that nothing is offered in a cycle of
+``eng_clear``. The shadow gets no checker in this test, because an
 injection makes it diverge on purpose.
 
 ``ls_release`` runs ``rzf_ls_release`` alone (``WIDTH`` 8, ``LATENCY`` 4)

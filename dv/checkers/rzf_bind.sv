@@ -19,6 +19,7 @@ bind rzf_top rzf_seq_chk u_rzf_seq_chk (
     .drn_drop        (u_seq.drn_rel_error),
     .eng_clear       (eng_clear),
     .job_start       (job_start),
+    .job_abort       (job_abort),
     .seq_done        (seq_done),
     .seq_idle        (seq_idle),
     .fill_valid      (fill_valid),

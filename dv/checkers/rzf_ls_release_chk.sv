@@ -144,10 +144,12 @@ module rzf_ls_release_chk #(
       out_data
   ));
 
-  // Without the safety layer the commands leave as they are made
+  // Without the safety layer the commands leave as they are made, except
+  // that nothing is offered or taken in a cycle of eng_clear
   a_single :
   assert property (@(posedge clk) disable iff (!rst_n || SAFETY)
-      out_valid == in_valid && out_ready == in_ready && (!out_valid || out_data == in_data));
+      out_valid == (in_valid && !eng_clear) && in_ready == (out_ready && !eng_clear) &&
+      (!out_valid || out_data == in_data));
 
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, in_ready}));

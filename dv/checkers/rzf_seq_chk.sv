@@ -7,6 +7,7 @@ module rzf_seq_chk (
     input logic rst_n,
     input logic eng_clear,
     input logic job_start,
+    input logic job_abort,
     input logic seq_done,
     input logic seq_idle,
     input logic fill_valid,
@@ -378,9 +379,15 @@ module rzf_seq_chk (
   // Done and idle
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse) seq_done |=> !seq_done);
+  // During an abort a fill or drain left on offer does not hold up seq_idle,
+  // which is a flop and follows job_abort one cycle late
+  logic abort_seen;
+  always_ff @(posedge clk) abort_seen <= job_abort;
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || eng_clear || rld_pulse)
-    seq_idle |-> !slc_valid && !fill_valid && !ktile_valid && !vtile_valid && !drn_valid);
+    seq_idle |-> !slc_valid && !ktile_valid && !vtile_valid &&
+        ((!fill_valid && !drn_valid) || job_abort || abort_seen));
 
   // No valid output while reset is asserted, from its first clock edge on
   logic reset_held;

@@ -1,4 +1,5 @@
-// Bound checker for rzf_seq_pair: commits and releases leave only from the compared stream
+// Bound checker for rzf_seq_pair: commits and releases leave only from the compared stream,
+// and nothing is handed over at the clear or under seq_idle
 module rzf_seq_pair_chk #(
     parameter bit SAFETY = 1'b1,
     parameter int DELAY  = 4,
@@ -24,6 +25,10 @@ module rzf_seq_pair_chk #(
     input logic cmt_cmp_slot_release,
     input logic cmt_cmp_bank_release,
     input logic [BANK_W-1:0] cmt_cmp_bank,
+    input logic seq_idle,
+    input logic fill_valid,
+    input logic fill_ready,
+    input logic drn_valid,
     input logic flt_reload = 1'b0,
     input logic ls_selftest = 1'b0
 );
@@ -116,6 +121,15 @@ module rzf_seq_pair_chk #(
       cmt_cmp_valid == cmt_valid && cmt_cmp_slot_release == (cmt_valid && cmt_slot_release) &&
       cmt_cmp_bank_release == cmt_bank_release);
 
+  // The job queue may clear in the cycle after seq_idle, and the read DMA
+  // shows a fill it takes only from the next cycle on
+  a_idle_no_fill_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_idle |-> !(fill_valid && fill_ready));
+
+  // Nothing is offered in the cycle of eng_clear
+  a_clear_no_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> !fill_valid && !drn_valid);
+
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {cmt_cmp_valid, cmt_cmp_slot_release, cmt_cmp_bank_release}
@@ -148,6 +162,10 @@ bind rzf_seq_pair rzf_seq_pair_chk #(
     .cmt_cmp_slot_release(cmt_cmp_slot_release),
     .cmt_cmp_bank_release(cmt_cmp_bank_release),
     .cmt_cmp_bank        (cmt_cmp_bank),
+    .seq_idle            (seq_idle),
+    .fill_valid          (fill_valid),
+    .fill_ready          (fill_ready),
+    .drn_valid           (drn_valid),
     .flt_reload          (flt_reload),
     .ls_selftest         (ls_selftest)
 );

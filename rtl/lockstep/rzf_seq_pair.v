@@ -455,7 +455,6 @@ module rzf_seq_pair #(
   generate
     if (RZF_HAS_SAFETY == 0) begin : g_single
       assign seq_done = main_seq_done;
-      assign seq_idle = main_seq_idle;
       assign main_fill_hold = flt_fill_hold;
       assign main_drn_hold = err_pending;
       assign ls_mismatch = 1'b0;
@@ -474,17 +473,19 @@ module rzf_seq_pair #(
       assign main_rld_pulse = 1'b0;
       assign main_rld_data = {SEQ_CKP_W{1'b0}};
 
-      // Fills and drains as the copy makes them
-      assign fill_valid = main_fill_valid;
-      assign main_fill_ready = fill_ready;
+      // Fills and drains as the copy makes them, except in the cycle of
+      // eng_clear. The read DMA would take a fill then into a queue that the
+      // clear does not reach, and the release queues offer nothing then either.
+      assign fill_valid = main_fill_valid & ~eng_clear;
+      assign main_fill_ready = fill_ready & ~eng_clear;
       assign fill_kind = main_fill_kind;
       assign fill_buf = main_fill_buf;
       assign fill_kv_head = main_fill_kv_head;
       assign fill_block = main_fill_block;
       assign fill_tile = main_fill_tile;
       assign fill_epoch = main_fill_epoch;
-      assign drn_valid = main_drn_valid;
-      assign main_drn_ready = drn_ready;
+      assign drn_valid = main_drn_valid & ~eng_clear;
+      assign main_drn_ready = drn_ready & ~eng_clear;
       assign drn_bank = main_drn_bank;
       assign drn_sub = main_drn_sub;
       assign drn_head = main_drn_head;
@@ -494,6 +495,9 @@ module rzf_seq_pair #(
       assign drn_block_last = main_drn_block_last;
       assign seq_drains_idle = cmt_drains_idle;
       assign seq_fill_idle = !fill_valid;
+
+      // The read DMA shows a fill it takes only from the next cycle on
+      assign seq_idle = main_seq_idle & ~(fill_valid & fill_ready);
 
       // Test and reload inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
@@ -1454,8 +1458,11 @@ module rzf_seq_pair #(
 
       assign seq_drains_idle = drn_rel_empty & (drn_out_count == {(CMT_DRAIN_IDX_W + 1) {1'b0}});
 
-      // A command still queued is work the job queue must not clear under
-      assign seq_idle = main_seq_idle & fill_rel_empty & drn_rel_empty;
+      // A command still queued is work the job queue must not clear under,
+      // except during an abort, whose eng_clear drops it. The read DMA shows
+      // a fill it takes only from the next cycle on.
+      assign seq_idle = main_seq_idle & (job_abort | (fill_rel_empty & drn_rel_empty)) &
+          ~(fill_valid & fill_ready);
       assign seq_fill_idle = fill_rel_empty;
     end
   endgenerate

@@ -565,7 +565,10 @@ module rzf_seq (
   // for the write DMA covers the normalizer too
   wire seq_finished = seq_running && plan_done && issue_done && (drain_ptr == ring_wr_ptr) &&
       !drn_valid && cmt_drains_idle && (issue_inflight == {SEQ_INFLIGHT_W{1'b0}});
-  wire seq_quiet = !slc_valid && !ktile_valid && !vtile_valid && !fill_valid && !drn_valid &&
+  // An abort may close the read DMA or the normalizer until eng_clear, which
+  // drops a fill or drain still on offer, so during job_abort neither counts
+  wire seq_offers_quiet = (!fill_valid && !drn_valid) || job_abort;
+  wire seq_quiet = !slc_valid && !ktile_valid && !vtile_valid && seq_offers_quiet &&
       ((issue_inflight == {SEQ_INFLIGHT_W{1'b0}}) || cmt_halted);
 
   always @(posedge clk or negedge rst_n) begin

@@ -36,6 +36,7 @@ module tb_seq_pair #(
     longint clear_at;
     longint refetches;
     longint selftest_lead;
+    longint abort_at;
   } job_t;
 
   typedef struct {
@@ -552,6 +553,7 @@ module tb_seq_pair #(
       .rst_n           (rst_n),
       .eng_clear       (eng_clear),
       .job_start       (job_start),
+      .job_abort       (job_abort),
       .seq_done        (ref_seq_done),
       .seq_idle        (u_dut.main_seq_idle),
       .fill_valid      (u_dut.main_fill_valid),
@@ -792,10 +794,15 @@ module tb_seq_pair #(
       seq_stall_q,
       seq_stall_bank
   );
+  // Without the safety layer the pair offers nothing in the cycle of
+  // eng_clear, and a fill taken holds seq_idle low
+  wire ref_fill_offer = ref_fill_valid && (SAFETY || !eng_clear);
+  wire ref_drn_offer = ref_drn_valid && (SAFETY || !eng_clear);
+  wire ref_pair_idle = ref_seq_idle && !(ref_fill_offer && fill_ready);
   wire [511:0] ref_seq_out = seq_outputs(
       1'b0,
-      ref_seq_idle,
-      ref_fill_valid,
+      ref_pair_idle,
+      ref_fill_offer,
       ref_fill_kind,
       ref_fill_buf,
       ref_fill_kv_head,
@@ -816,7 +823,7 @@ module tb_seq_pair #(
       ref_vtile_valid,
       ref_vtile_slot,
       ref_vtile_opset,
-      ref_drn_valid,
+      ref_drn_offer,
       ref_drn_bank,
       ref_drn_sub,
       ref_drn_head,
@@ -1159,7 +1166,8 @@ module tb_seq_pair #(
     end else begin
       fill_empty = fill_model.data.size() == 0;
       drn_empty_model = drn_model.data.size() == 0;
-      if (seq_idle !== (ref_seq_idle && fill_empty && drn_empty_model))
+      if (seq_idle !== (ref_seq_idle && (job_abort || (fill_empty && drn_empty_model)) &&
+                        !(fill_valid && fill_ready)))
         fail($sformatf("seq_idle %0d with the plain copy's %0d and queues empty %0d %0d", seq_idle,
                        ref_seq_idle, fill_empty, drn_empty_model));
 
@@ -1437,6 +1445,13 @@ module tb_seq_pair #(
     end
   endtask
 
+  // Abort stand-in of the job queue: the normalizer and then the read DMA
+  // close, and the slices issued and not yet committed are counted
+  bit drains_closed = 1'b0;
+  bit fills_closed = 1'b0;
+  longint uncommitted;
+  longint last_commit_cycle;
+
   task automatic clear_tracking();
     fills_out.delete();
     slices_out.delete();
@@ -1474,6 +1489,8 @@ module tb_seq_pair #(
     rf_free_count = 0;
     tiles_fully_fired = 0;
     last_drain_due = 0;
+    drains_closed = 1'b0;
+    fills_closed = 1'b0;
   endtask
 
   // Stand-ins and monitors
@@ -1585,7 +1602,7 @@ module tb_seq_pair #(
         fills_out.push_back('{fill_kind, fill_buf, fill_epoch,
                             cycle + rand_range(job.fill_lat_min, job.fill_lat_max)});
       end
-      fill_ready <= chance(job.fill_ready_pct);
+      fill_ready <= chance(job.fill_ready_pct) && !fills_closed;
       fill_done  <= 1'b0;
       begin
         int pick;
@@ -1670,7 +1687,7 @@ module tb_seq_pair #(
       if (cmt_valid) check_commit();
 
       // Normalizer and write DMA: drains finish in order after random delays
-      drn_ready <= chance(job.drn_ready_pct);
+      drn_ready <= chance(job.drn_ready_pct) && !drains_closed;
       if (drn_valid && drn_ready) check_drain();
       wr_drain_done <= 1'b0;
       if (drains_out.size() > 0 && drains_out[0].due <= cycle) begin
@@ -2000,6 +2017,102 @@ module tb_seq_pair #(
 
   localparam longint RESTART_WAIT_LIMIT = 20000;
 
+  // Slices issued and not committed, and the cycle of the last commit
+  always @(posedge clk) begin
+    if (!rst_n || eng_clear) begin
+      uncommitted <= 0;
+    end else begin
+      uncommitted <= uncommitted + longint'(slc_valid && slc_ready) - longint'(cmt_valid);
+      if (cmt_valid) last_commit_cycle <= cycle;
+    end
+  end
+
+  // During an abort seq_idle still waits for every slice issued to commit
+  always @(posedge clk) begin
+    if (rst_n && job_abort && seq_idle && (uncommitted > 0 || slc_valid))
+      fail($sformatf("idle in an abort with %0d slices uncommitted", uncommitted));
+  end
+
+  // The job queue's abort with the normalizer and then the read DMA closed
+  // first, so drains and fills wait in both release queues (or on offer without the
+  // safety layer) and are never taken. seq_idle must rise once the slices in
+  // flight have committed, fall while job_abort is low, as after the error
+  // drain of a fatal fault, and rise again when it returns. The clear drops
+  // every queued command.
+  task automatic abort_job(job_t j);
+    longint waited;
+    longint in_flight;
+    drains_closed = 1'b1;
+    waited = 0;
+    while (!(drn_valid && (!SAFETY || drn_model.data.size() > 1)) && waited < 50_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    fills_closed = 1'b1;
+    waited = 0;
+    while (!(fill_valid && (!SAFETY || fill_model.data.size() > 1)) && waited < 2_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fill_valid || !drn_valid) fail("no fill and drain on offer to abort with");
+    if (seq_idle) fail("idle with fills and drains queued before the abort");
+    job_abort <= 1'b1;
+    @(posedge clk);
+    in_flight = uncommitted;
+    if (in_flight == 0) fail("no slice in flight at the abort");
+    waited = 0;
+    while (!seq_idle && waited < 5_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!seq_idle) fail("not idle in the abort after every slice committed");
+    else if (cycle - last_commit_cycle > 4)
+      fail($sformatf("idle in the abort %0d cycles after the last commit", cycle - last_commit_cycle
+           ));
+    if (!fill_valid || !drn_valid) fail("a fill or drain was withdrawn in the abort");
+    if (SAFETY && (fill_model.data.size() < 2 || drn_model.data.size() < 2))
+      fail("release queues emptied in the abort");
+    $display("%-28s aborted with %0d slices in flight, %0d fills and %0d drains queued", j.name,
+             in_flight, fill_model.data.size(), drn_model.data.size());
+    $display("%-28s idle %0d cycles after the last commit", j.name, cycle - last_commit_cycle);
+    repeat (10) begin
+      @(posedge clk);
+      if (!seq_idle) fail("idle fell in the abort");
+    end
+    job_abort <= 1'b0;
+    @(posedge clk);
+    repeat (5) begin
+      @(posedge clk);
+      if (seq_idle) fail("idle with commands queued and no abort");
+    end
+    job_abort <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (!seq_idle) fail("not idle when the abort returned");
+
+    // Clear, as the job queue ends the abort
+    eng_clear <= 1'b1;
+    @(posedge clk);
+    eng_clear  <= 1'b0;
+    job_abort  <= 1'b0;
+    job_active <= 1'b0;
+    drains_closed = 1'b0;
+    fills_closed  = 1'b0;
+    @(posedge clk);
+    if (fill_valid || drn_valid || slc_valid || ktile_valid || vtile_valid)
+      fail("offer left after eng_clear");
+    slices_out.delete();
+    fills_out.delete();
+    drains_out.delete();
+    clear_tracking();
+    exp_slices.delete();
+    exp_drains.delete();
+    exp_kv_fills.delete();
+    exp_q_fills.delete();
+    next_tag = '0;
+    repeat (4) @(posedge clk);
+    if (!seq_idle) fail("not idle after eng_clear");
+  endtask
+
   task automatic run_job(job_t j);
     longint start;
     bit done;
@@ -2045,6 +2158,11 @@ module tb_seq_pair #(
         repeat (5) @(posedge clk);
         if (!seq_idle) fail("not idle after reset");
         $display("%-28s reset after %0d cycles, idle again", j.name, j.reset_at);
+        done = 1'b1;
+      end
+
+      if (j.abort_at > 0 && cycle - start >= j.abort_at) begin
+        abort_job(j);
         done = 1'b1;
       end
 
@@ -2211,6 +2329,7 @@ module tb_seq_pair #(
     j.clear_at = 0;
     j.refetches = 0;
     j.selftest_lead = -1;
+    j.abort_at = 0;
     return j;
   endfunction
 
@@ -2390,6 +2509,24 @@ module tb_seq_pair #(
     j.causal = 1'b1;
     j.len_q = 200;
     j.len_k = 200;
+    run_job(j);
+
+    // Aborts with fills and drains left queued, then a full job again
+    j = base_job("abort_offers");
+    j.len_q = 384;
+    j.len_k = 256;
+    j.oa_latency = 400;
+    j.abort_at = 1500;
+    run_job(j);
+    j = base_job("abort_offers_causal_g2");
+    j.causal = 1'b1;
+    j.g = 2;
+    j.len_q = 300;
+    j.len_k = 300;
+    j.oa_latency = 400;
+    j.abort_at = 900;
+    run_job(j);
+    j = base_job("after_abort");
     run_job(j);
 
     // Injections: the comparator input at several points of a job and at

@@ -291,6 +291,7 @@ module tb_seq_reload;
       .rst_n           (rst_n),
       .eng_clear       (eng_clear),
       .job_start       (job_start),
+      .job_abort       (job_abort),
       .seq_done        (seq_done),
       .seq_idle        (seq_idle),
       .fill_valid      (fill_valid),

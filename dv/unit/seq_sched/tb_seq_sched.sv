@@ -34,6 +34,7 @@ module tb_seq_sched;
     bit check_bubble;
     longint reset_at;
     longint refetches;
+    longint abort_at;
   } job_t;
 
   typedef struct {
@@ -399,6 +400,13 @@ module tb_seq_sched;
   pending_slice_t slices_out[$];
   pending_drain_t drains_out[$];
   longint last_drain_due;
+
+  // Abort stand-in of the job queue: the normalizer and then the read DMA
+  // close, and the slices issued and not yet committed are counted
+  bit drains_closed;
+  bit fills_closed;
+  longint uncommitted;
+  longint last_commit_cycle;
   longint stall_counts[3];
 
   // Refetch stand-in of the fault manager: the buffer, the contents and epoch
@@ -605,6 +613,8 @@ module tb_seq_sched;
     rf_free_count = 0;
     tiles_fully_fired = 0;
     last_drain_due = 0;
+    drains_closed = 1'b0;
+    fills_closed = 1'b0;
   endtask
 
   // Stand-ins and monitors
@@ -714,7 +724,7 @@ module tb_seq_sched;
         fills_out.push_back('{fill_kind, fill_buf, fill_epoch,
                             cycle + rand_range(job.fill_lat_min, job.fill_lat_max)});
       end
-      fill_ready <= chance(job.fill_ready_pct);
+      fill_ready <= chance(job.fill_ready_pct) && !fills_closed;
       fill_done  <= 1'b0;
       begin
         int pick;
@@ -798,7 +808,7 @@ module tb_seq_sched;
       if (cmt_valid) check_commit();
 
       // Normalizer and write DMA: drains finish in order after random delays
-      drn_ready <= chance(job.drn_ready_pct);
+      drn_ready <= chance(job.drn_ready_pct) && !drains_closed;
       drn_hold  <= chance(job.drn_hold_pct);
       if (drn_valid && drn_ready) check_drain();
       wr_drain_done <= 1'b0;
@@ -828,6 +838,22 @@ module tb_seq_sched;
       drive_refetch();
       if (rf_active) slc_ready <= 1'b0;
     end
+  end
+
+  // Slices issued and not committed, and the cycle of the last commit
+  always @(posedge clk) begin
+    if (!rst_n || eng_clear) begin
+      uncommitted <= 0;
+    end else begin
+      uncommitted <= uncommitted + longint'(slc_valid && slc_ready) - longint'(cmt_valid);
+      if (cmt_valid) last_commit_cycle <= cycle;
+    end
+  end
+
+  // During an abort seq_idle still waits for every slice issued to commit
+  always @(posedge clk) begin
+    if (rst_n && job_abort && seq_idle && (uncommitted > 0 || slc_valid))
+      fail($sformatf("idle in an abort with %0d slices uncommitted", uncommitted));
   end
 
   // A refetch of a held buffer moves its epoch on at once
@@ -1073,6 +1099,10 @@ module tb_seq_sched;
     done  = 1'b0;
     while (!done && !seq_done && cycle - start < JOB_TIMEOUT) begin
       @(posedge clk);
+      if (j.abort_at > 0 && cycle - start >= j.abort_at) begin
+        abort_job(j);
+        done = 1'b1;
+      end
       if (j.reset_at > 0 && cycle - start >= j.reset_at) begin
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
@@ -1132,6 +1162,81 @@ module tb_seq_sched;
     end
   endtask
 
+  // The job queue's abort: the normalizer and then the read DMA close
+  // first, so a drain and a fill wait on offer and are never taken. seq_idle must rise
+  // once the slices in flight have committed, fall while job_abort is low
+  // and rise again when it returns. The clear drops both offers.
+  task automatic abort_job(job_t j);
+    longint waited;
+    longint in_flight;
+    drains_closed = 1'b1;
+    waited = 0;
+    while (!drn_valid && waited < 50_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    fills_closed = 1'b1;
+    waited = 0;
+    while (!fill_valid && waited < 2_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fill_valid || !drn_valid) fail("no fill and drain on offer to abort with");
+    if (seq_idle) fail("idle with a fill and a drain on offer before the abort");
+    job_abort <= 1'b1;
+    @(posedge clk);
+    in_flight = uncommitted;
+    if (in_flight == 0) fail("no slice in flight at the abort");
+    waited = 0;
+    while (!seq_idle && waited < 5_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!seq_idle) fail("not idle in the abort after every slice committed");
+    else if (cycle - last_commit_cycle > 4)
+      fail($sformatf("idle in the abort %0d cycles after the last commit", cycle - last_commit_cycle
+           ));
+    if (!fill_valid || !drn_valid) fail("a fill or drain was withdrawn in the abort");
+    $display("%-28s aborted with %0d slices in flight, idle %0d cycles after the last commit",
+             j.name, in_flight, cycle - last_commit_cycle);
+    repeat (10) begin
+      @(posedge clk);
+      if (!seq_idle) fail("idle fell in the abort");
+    end
+
+    // Without the abort the offers count again, as after a fatal fault's
+    // error drain
+    job_abort <= 1'b0;
+    @(posedge clk);
+    repeat (5) begin
+      @(posedge clk);
+      if (seq_idle) fail("idle with a fill and a drain on offer and no abort");
+    end
+    job_abort <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (!seq_idle) fail("not idle when the abort returned");
+
+    // Clear, as the job queue ends the abort
+    eng_clear <= 1'b1;
+    @(posedge clk);
+    eng_clear  <= 1'b0;
+    job_abort  <= 1'b0;
+    job_active <= 1'b0;
+    drains_closed = 1'b0;
+    fills_closed  = 1'b0;
+    @(posedge clk);
+    if (fill_valid || drn_valid || slc_valid || ktile_valid || vtile_valid)
+      fail("offer left after eng_clear");
+    clear_tracking();
+    exp_slices.delete();
+    exp_drains.delete();
+    exp_kv_fills.delete();
+    exp_q_fills.delete();
+    next_tag = '0;
+    repeat (4) @(posedge clk);
+    if (!seq_idle) fail("not idle after eng_clear");
+  endtask
+
   function automatic job_t base_job(string name);
     job_t j;
     j.name = name;
@@ -1156,6 +1261,7 @@ module tb_seq_sched;
     j.check_bubble = 1'b0;
     j.reset_at = 0;
     j.refetches = 0;
+    j.abort_at = 0;
     return j;
   endfunction
 
@@ -1311,6 +1417,24 @@ module tb_seq_sched;
     if (rf_count != 1 || rf_active) fail("refetch of a free slot not done at once");
     else $display("%-28s done after %0d cycles without a fill", "refetch_free_slot", 2);
 
+    // Aborts with a fill and a drain left on offer, then a full job again
+    j = base_job("abort_offers");
+    j.len_q = 384;
+    j.len_k = 256;
+    j.oa_latency = 400;
+    j.abort_at = 1500;
+    run_job(j);
+    j = base_job("abort_offers_causal_g2");
+    j.causal = 1'b1;
+    j.g = 2;
+    j.len_q = 300;
+    j.len_k = 300;
+    j.oa_latency = 400;
+    j.abort_at = 900;
+    run_job(j);
+    j = base_job("after_abort");
+    run_job(j);
+
     // Reset in mid-job, then a full job again
     j = base_job("reset_mid_job");
     j.len_q = 256;
@@ -1336,6 +1460,7 @@ bind rzf_seq rzf_seq_chk u_seq_chk (
     .rst_n           (rst_n),
     .eng_clear       (eng_clear),
     .job_start       (job_start),
+    .job_abort       (job_abort),
     .seq_done        (seq_done),
     .seq_idle        (seq_idle),
     .fill_valid      (fill_valid),
