@@ -354,10 +354,10 @@ copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
 fills and drains leave as the sequencer makes them except in the cycle of
 ``eng_clear``, when nothing is offered, as from the release queues.
 ``seq_idle`` is the sequencer's, low as well in a cycle in which the read
-DMA takes a fill. ``seq_drains_idle`` is
-``cmt_drains_idle``, ``seq_fill_idle`` is the inverse of ``fill_valid``,
-``ls_mismatch`` and ``seq_rld_ok`` are 0, and the test and reload inputs are
-unused. There is no record.
+DMA takes a fill. ``seq_drains_idle`` is ``cmt_drains_idle``,
+``seq_fill_idle`` is the inverse of ``fill_valid``, ``ls_mismatch`` and
+``seq_rld_ok`` are 0, and the test and reload inputs are unused. There is
+no record.
 
 Irreversible actions
 --------------------
@@ -615,7 +615,7 @@ its own commands. Each command must be offered by the pair exactly in order,
 from the cycle four cycles after the plain copy made it, with the same
 fields, and only while the comparison of that cycle passes. A failed
 comparison drops it and every later one, and ``eng_clear`` drops all of
-them. ``seq_idle`` must be the plain copy's while both model queues are
+them, with nothing offered in its cycle. ``seq_idle`` must be the plain copy's while both model queues are
 empty or ``job_abort`` is high, and low otherwise and in a cycle in which a
 fill is taken. The run fails if no fill or no drain left the
 queues, or if no fill or no drain was dropped. The read-DMA stand-in counts the fills that the plain
@@ -682,11 +682,12 @@ of the first command the reloaded main copy hands over. The bench prints the cyc
 cost against the run without the fault; these stand-ins are not the top
 level's, so the figures are no measure of the requirement's limit.
 
-Two jobs are aborted in mid-job as in ``seq_sched``, once both model queues
-hold at least two commands that the stand-ins no longer take. With slices in flight, ``seq_idle`` must rise
-within four cycles of the last commit with the commands still queued, fall
-while ``job_abort`` is lowered for a few cycles and rise again when it
-returns, and nothing may be offered after the ``eng_clear`` that follows.
+After the injections two jobs are aborted in mid-job as in ``seq_sched``,
+once both model queues hold at least two commands that the stand-ins no
+longer take. With slices in flight, ``seq_idle`` must rise within four
+cycles of the last commit with the commands still queued, fall while
+``job_abort`` is lowered for a few cycles and rise again when it returns,
+and nothing may be offered after the ``eng_clear`` that follows.
 
 ``seq_pair_single`` runs the jobs without faults, the two aborts among
 them, on the pair built with ``RZF_HAS_SAFETY = 0``, with ``seq_done``, the

@@ -1175,11 +1175,15 @@ module tb_seq_pair #(
       fill_reject = fill_model.judge(cycle, pass);
       drn_reject  = drn_model.judge(cycle, pass);
 
-      // Offers
-      report = fill_model.offer(fill_valid, fill_ready, dut_fill);
-      if (report != "") fail(report);
-      report = drn_model.offer(drn_valid, drn_ready, dut_drn);
-      if (report != "") fail(report);
+      // Offers, none in a cycle of eng_clear
+      if (eng_clear) begin
+        if (fill_valid !== 1'b0 || drn_valid !== 1'b0) fail("command offered at eng_clear");
+      end else begin
+        report = fill_model.offer(fill_valid, fill_ready, dut_fill);
+        if (report != "") fail(report);
+        report = drn_model.offer(drn_valid, drn_ready, dut_drn);
+        if (report != "") fail(report);
+      end
 
       // The plain copy's commands
       if (eng_clear) begin
@@ -2511,24 +2515,6 @@ module tb_seq_pair #(
     j.len_k = 200;
     run_job(j);
 
-    // Aborts with fills and drains left queued, then a full job again
-    j = base_job("abort_offers");
-    j.len_q = 384;
-    j.len_k = 256;
-    j.oa_latency = 400;
-    j.abort_at = 1500;
-    run_job(j);
-    j = base_job("abort_offers_causal_g2");
-    j.causal = 1'b1;
-    j.g = 2;
-    j.len_q = 300;
-    j.len_k = 300;
-    j.oa_latency = 400;
-    j.abort_at = 900;
-    run_job(j);
-    j = base_job("after_abort");
-    run_job(j);
-
     // Injections: the comparator input at several points of a job and at
     // the main copy's seq_done, the shadow's input at several points and
     // while idle, and the self-test. Each job must end without seq_done.
@@ -2604,6 +2590,25 @@ module tb_seq_pair #(
       selftest_job(0, 1'b1);
       $display("%-28s %0d mismatch cycles in all, none without a fault", "summary", mismatch_total);
     end
+
+    // Aborts with fills and drains left queued, then a full job again
+    j = base_job("abort_offers");
+    j.len_q = 384;
+    j.len_k = 256;
+    j.oa_latency = 400;
+    j.abort_at = 1500;
+    run_job(j);
+    j = base_job("abort_offers_causal_g2");
+    j.causal = 1'b1;
+    j.g = 2;
+    j.len_q = 300;
+    j.len_k = 300;
+    j.oa_latency = 400;
+    j.abort_at = 900;
+    run_job(j);
+    j = base_job("after_abort");
+    run_job(j);
+
     $display("%-28s %0d commits and %0d bank releases passed, each as expected", "compared_actions",
              act_commits, act_releases);
     if (SAFETY) begin
