@@ -162,7 +162,8 @@ signal               from   width meaning
 ``seq_idle``         seq    1     nothing issued and not yet completed; during
                                   ``job_abort`` a fill or drain that waits to be
                                   taken does not count
-``rd_idle``          rdma   1     no read outstanding or buffered
+``rd_idle``          rdma   1     no read outstanding or buffered, and no fill
+                                  taken in this cycle
 ``wr_idle``          wdma   1     no write outstanding or buffered
 ==================== ====== ===== ==============================================
 

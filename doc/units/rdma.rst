@@ -442,7 +442,9 @@ has its valid rise later than one cycle after the error response.
 ``job_abort`` and a low ``job_active`` stop it in the same way. While
 stopped, the planners abandon their fills, the bursts still in the request
 queues are discarded, outstanding bursts drain, and every fill still gets
-its ``fill_done``, so ``rd_idle`` is reached. A descriptor beat with an error
+its ``fill_done``, so ``rd_idle`` is reached. ``rd_idle`` is low in the cycle
+in which a fill is taken, because the fill reaches the request queues only
+in the next cycle and ``eng_clear`` does not empty them. A descriptor beat with an error
 response raises ``dsc_rsp_err`` on that beat and does not stop data reads,
 since the descriptor belongs to the queue rather than to the running job.
 

@@ -95,10 +95,7 @@ copy's commits and bank releases with the same delay and gating, and the
 through the release queues, at the earliest four cycles after the main copy
 made them (see Irreversible actions). ``seq_idle`` is the main copy's, low
 as well while a release queue holds a command, except during ``job_abort``,
-whose ``eng_clear`` drops the queued commands. It is also low in a cycle in
-which the read DMA takes a fill, because the read DMA shows the fill in
-``rd_idle`` only from the next cycle, and a clear decided in that cycle
-would leave the fill in its request queue. Every other output is the
+whose ``eng_clear`` drops the queued commands. Every other output is the
 main copy's own, without delay, and the ``cmt_*`` ports still carry the main
 copy's commits for the bound checkers and the pair's own sequencer.
 
@@ -353,8 +350,7 @@ With ``RZF_HAS_SAFETY = 0`` the pair holds the main copy alone.
 copy's ``cmt_*`` ports (``cmt_cmp_slot_release`` ANDed with ``cmt_valid``),
 fills and drains leave as the sequencer makes them except in the cycle of
 ``eng_clear``, when nothing is offered, as from the release queues.
-``seq_idle`` is the sequencer's, low as well in a cycle in which the read
-DMA takes a fill. ``seq_drains_idle`` is ``cmt_drains_idle``,
+``seq_idle`` is the sequencer's. ``seq_drains_idle`` is ``cmt_drains_idle``,
 ``seq_fill_idle`` is the inverse of ``fill_valid``, ``ls_mismatch`` and
 ``seq_rld_ok`` are 0, and the test and reload inputs are unused. There is
 no record.
@@ -693,7 +689,7 @@ and nothing may be offered after the ``eng_clear`` that follows.
 them, on the pair built with ``RZF_HAS_SAFETY = 0``, with ``seq_done``, the
 ``cmt_cmp_*`` ports, the fills and the drains undelayed. The fill and drain
 offers must be the plain copy's except in a cycle of ``eng_clear``, and
-``seq_idle`` the plain copy's except in a cycle in which a fill is taken.
+``seq_idle`` the plain copy's.
 
 ``rzf_seq_chk`` and ``rzf_commit_chk`` are instantiated on the main copy's
 nets (the pair's outputs, and the fills and drains where the main copy hands

@@ -121,11 +121,6 @@ module rzf_seq_pair_chk #(
       cmt_cmp_valid == cmt_valid && cmt_cmp_slot_release == (cmt_valid && cmt_slot_release) &&
       cmt_cmp_bank_release == cmt_bank_release);
 
-  // The job queue may clear in the cycle after seq_idle, and the read DMA
-  // shows a fill it takes only from the next cycle on
-  a_idle_no_fill_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_idle |-> !(fill_valid && fill_ready));
-
   // Nothing is offered in the cycle of eng_clear
   a_clear_no_offer :
   assert property (@(posedge clk) disable iff (!rst_n) eng_clear |-> !fill_valid && !drn_valid);

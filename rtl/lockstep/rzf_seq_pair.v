@@ -496,8 +496,7 @@ module rzf_seq_pair #(
       assign seq_drains_idle = cmt_drains_idle;
       assign seq_fill_idle = !fill_valid;
 
-      // The read DMA shows a fill it takes only from the next cycle on
-      assign seq_idle = main_seq_idle & ~(fill_valid & fill_ready);
+      assign seq_idle = main_seq_idle;
 
       // Test and reload inputs of an absent pair
       /* verilator lint_off UNUSEDSIGNAL */
@@ -1459,10 +1458,8 @@ module rzf_seq_pair #(
       assign seq_drains_idle = drn_rel_empty & (drn_out_count == {(CMT_DRAIN_IDX_W + 1) {1'b0}});
 
       // A command still queued is work the job queue must not clear under,
-      // except during an abort, whose eng_clear drops it. The read DMA shows
-      // a fill it takes only from the next cycle on.
-      assign seq_idle = main_seq_idle & (job_abort | (fill_rel_empty & drn_rel_empty)) &
-          ~(fill_valid & fill_ready);
+      // except during an abort, whose eng_clear drops it
+      assign seq_idle = main_seq_idle & (job_abort | (fill_rel_empty & drn_rel_empty));
       assign seq_fill_idle = fill_rel_empty;
     end
   endgenerate

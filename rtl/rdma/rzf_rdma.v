@@ -837,6 +837,8 @@ module rzf_rdma #(
       .rec_fatal(rd_rec_fatal)
   );
 
-  assign rd_idle = ~|tbl_valid & issue_idle & ~r_busy & ~dw_pending & rec_idle;
+  // A fill taken now reaches the request queues only in the next cycle, and
+  // eng_clear does not empty them, so the take itself keeps us busy
+  assign rd_idle = ~fill_take & ~|tbl_valid & issue_idle & ~r_busy & ~dw_pending & rec_idle;
 
 endmodule

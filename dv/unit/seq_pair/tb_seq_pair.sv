@@ -795,10 +795,10 @@ module tb_seq_pair #(
       seq_stall_bank
   );
   // Without the safety layer the pair offers nothing in the cycle of
-  // eng_clear, and a fill taken holds seq_idle low
+  // eng_clear
   wire ref_fill_offer = ref_fill_valid && (SAFETY || !eng_clear);
   wire ref_drn_offer = ref_drn_valid && (SAFETY || !eng_clear);
-  wire ref_pair_idle = ref_seq_idle && !(ref_fill_offer && fill_ready);
+  wire ref_pair_idle = ref_seq_idle;
   wire [511:0] ref_seq_out = seq_outputs(
       1'b0,
       ref_pair_idle,
@@ -1166,8 +1166,7 @@ module tb_seq_pair #(
     end else begin
       fill_empty = fill_model.data.size() == 0;
       drn_empty_model = drn_model.data.size() == 0;
-      if (seq_idle !== (ref_seq_idle && (job_abort || (fill_empty && drn_empty_model)) &&
-                        !(fill_valid && fill_ready)))
+      if (seq_idle !== (ref_seq_idle && (job_abort || (fill_empty && drn_empty_model))))
         fail($sformatf("seq_idle %0d with the plain copy's %0d and queues empty %0d %0d", seq_idle,
                        ref_seq_idle, fill_empty, drn_empty_model));
 
