@@ -112,6 +112,8 @@ class Safety:
     last_inject_fatal: bool = False  # the last injection request is the fatal one (check_fatal_inject)
     records_recovered: tuple = None  # RECOVERIES summed over every record, when not the victim's alone
     coincide: dict = None  # checksum kind and the cycles from its first failure to the first bus error
+    quiet_after: str = None  # "record" (the victim's) or a script mark, after which no event may come
+    reset_lag: tuple = None  # cycles from the first event to the engine reset written after it
 
     def least(self, fault_class):
         return self.events.get(fault_class, (0, 0))[0]
@@ -170,6 +172,9 @@ def make_safety(values):
     if "records_recovered" in values:
         safety.records_recovered = span(values["records_recovered"])
     safety.coincide = values.get("coincide")
+    safety.quiet_after = values.get("quiet_after")
+    if "reset_lag" in values:
+        safety.reset_lag = span(values["reset_lag"])
     return safety
 
 
@@ -396,6 +401,10 @@ def make_case(entry):
         ring_log2=entry.get("ring_log2", 3),
     )
     case.safety = make_safety(entry.get("safety"))
+    if case.safety.quiet_after:
+        case.checks.append(check_quiet_after)
+    if case.safety.reset_lag:
+        case.checks.append(check_reset_lag)
     if case.safety.tiles:
         case.plusargs["slice_log"] = 1
     case.write_once = entry.get("write_once", False)
@@ -650,7 +659,9 @@ def error_line(desc, where):
 
 
 def flow_reset(case, entry):
-    """rst_n or engine reset, idle or in the middle of a job, then a clean job."""
+    """rst_n or engine reset, idle or in the middle of a job, then a clean job. A case's first injection
+    is armed before the doorbell, and with events_before the engine reset waits for that many
+    fault-collector events, so that it meets the recovery they started."""
     kind = entry["reset"]  # rst_idle, rst_mid, engine_idle, engine_mid
     first, second = case.jobs
     mid = kind.endswith("_mid")
@@ -664,8 +675,16 @@ def flow_reset(case, entry):
 
     script = Script()
     ring_setup(script, case)
+    injection = case.safety.injections[0] if case.safety.injections else None
+    if injection is not None:
+        # A fault in the first job, whose recovery the reset can then meet
+        script.add("faults 1")
+        script.write(SCRUB_INTERVAL, 0)
+        arm(script, dict(injection))
     script.add("doorbell 1")
-    if mid and "write_beats_before" in entry:
+    if mid and "events_before" in entry:
+        script.add(f"wait_fc {entry['events_before']:x} {job_cycles(first):x}")
+    elif mid and "write_beats_before" in entry:
         # A reset in the middle of a drain, which a slow W channel keeps open
         if "w_ready" in entry:
             script.add(f"wait_w 1 {timeout:x}")
@@ -707,13 +726,15 @@ def flow_reset(case, entry):
         script.write(IRQ_ENABLE, IRQ_ALL)
         if "w_ready" in entry:
             script.add(f"w_ready {case.plusargs.get('w_ready_pct', 80):x}")
+        script.add("mark repost")
         memw_descriptor(script, case, second, 0)
 
     script.add("doorbell 1")
     script.poll(RING_HEAD, 0x1FFF, 1, timeout)
     completed = [second] if mid or not engine else [first, second]
     value, mask = expected_irq(completed)
-    script.read(IRQ_STATUS, value, mask)
+    fault_value, fault_open = safety_irq(case)
+    script.read(IRQ_STATUS, value | fault_value, mask & ~fault_open)
     script.write(IRQ_STATUS, IRQ_ALL)
     script.add("irq_level 0")
     last_value, last_mask = last_status_check(case, second)
@@ -2346,6 +2367,46 @@ def check_coincidence(case, run):
     if not low <= lag <= high:
         return [f"coincidence: the {kind} check failed in cycle {fails[0]} and the bus error came in cycle "
                 f"{first[0]}, {lag} cycles later, expected {low} to {high}"]
+    return []
+
+
+def check_quiet_after(case, run):
+    """No fault-collector event once the victim has ended, so the jobs behind it ran fault-free: after
+    the AW of its completion record, or after a script mark where the engine reset abandoned it."""
+    where = case.safety.quiet_after
+    if where == "record":
+        victim = case.jobs[case.safety.victim]
+        record_aw = [cycle for cycle, _, addr, _, _, _ in run.aw if addr == victim.expected.completion_addr]
+        if not record_aw:
+            return [f"quiet after: no AW for the completion record of {victim.name}, so the jobs after it "
+                    f"cannot be checked"]
+        end, label = record_aw[0], f"the completion record of {victim.name} (AW at cycle {record_aw[0]})"
+    else:
+        if where not in run.marks:
+            return [f"quiet after: mark '{where}' missing from the log"]
+        end, label = run.marks[where], f"mark '{where}' (cycle {run.marks[where]})"
+    late = [(cycle, fault_class) for cycle, fault_class in run.events if cycle > end]
+    if late:
+        cycle, fault_class = late[0]
+        return [f"fault collector: {len(late)} events after {label}, first of class {fault_class} at cycle "
+                f"{cycle}; expected none in the jobs after it"]
+    return []
+
+
+def check_reset_lag(case, run):
+    """The engine reset written after the first event falls within the case's window of it, so that it
+    meets the recovery that the event started."""
+    low, high = case.safety.reset_lag
+    if not run.events or not run.engine_resets:
+        return ["reset lag: no event or no engine reset in the log, so the reset never met a recovery"]
+    first = run.events[0][0]
+    resets = [cycle for cycle in run.engine_resets if cycle >= first]
+    if not resets:
+        return [f"reset lag: no engine reset after the first event (cycle {first})"]
+    lag = resets[0] - first
+    if not low <= lag <= high:
+        return [f"reset lag: the engine reset came {lag} cycles after the first event (cycle {first}), "
+                f"expected {low} to {high}"]
     return []
 
 

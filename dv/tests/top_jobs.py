@@ -358,9 +358,9 @@ def build_job(name, spec, image, alloc, tag):
     desc.lse_head_stride = -(-4 * spec.len_q // 16) * 16 + (16 if spec.layout == "strided" else 0)
     desc.lse_base = alloc.take(spec.heads * desc.lse_head_stride + BEAT, spec.lse_offset)
     desc.completion = alloc.take(BEAT, 0, BEAT)
-    for name in ("o_base", "o_row_stride", "o_head_stride", "lse_base", "lse_head_stride", "completion"):
-        if name in place:
-            setattr(desc, name, place[name])
+    for field_name in ("o_base", "o_row_stride", "o_head_stride", "lse_base", "lse_head_stride", "completion"):
+        if field_name in place:
+            setattr(desc, field_name, place[field_name])
     unknown = set(place) - {f"{kind}_{part}" for kind in "qkvo" for part in ("base", "row_stride", "head_stride")}
     unknown -= {"lse_base", "lse_head_stride", "completion"}
     if unknown:
