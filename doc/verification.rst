@@ -1217,12 +1217,16 @@ record, outputs bit-exact).
 check) meet a bus error. The memory answers ``SLVERR`` on one read beat or on
 the response of one output burst, taken within a few cycles of the failing
 check report, and the job must end with ``READ_ERROR`` or ``WRITE_ERROR``,
-the burst's ``ERR_ADDR`` and no request after the error's bound. The abort
-gives the rollback up before its flush, settle time and replay have run
-(Fault manager, Rollback), so nothing has been recovered. No class 2 or 3
-event may be sent, ``FAULT_RECOVERED`` and the record's ``RECOVERIES`` must
-read 0 with ``RECOVERED`` clear, and ``FAULT_STATUS`` must show the check's
-own bit. The job behind it must complete bit-exact.
+the burst's ``ERR_ADDR`` and no request after the error's bound, and
+``FAULT_STATUS`` must show the check's own bit. The DMA reports the error
+to the job queue one cycle after the port shows it (Interface, Fault
+classes, and Fault manager, Abort). An error response two cycles or one
+cycle before the failing report is therefore decided as an abort no later
+than the failure, and no class 2 or 3 event may be sent, with
+``FAULT_RECOVERED`` and ``RECOVERIES`` at 0. From the report's own cycle on,
+the rollback starts before the abort and is given up by it, so exactly one
+class 2 or 3 event is sent and ``FAULT_RECOVERED`` and ``RECOVERIES`` read
+1. The job behind it must complete bit-exact.
 
 A case names the cycles from the failing report to the error response
 (``coincide``), and fails when its run puts them anywhere else, so a change
@@ -1251,9 +1255,7 @@ case                        job and error                                error t
 =========================== ============================================ =====================
 
 Score reports fall while the read DMA waits for a free K/V slot, which is
-why the score family draws its read latencies from a wide range. On the
-current RTL the four ``_m2`` cases pass and every other case fails: the
-record carries ``RECOVERIES`` 1 and one class 2 or 3 event is sent.
+why the score family draws its read latencies from a wide range.
 
 ``top_safety_selftest.json`` rings the doorbell of a one-slice job 0, 13,
 30 and 60 cycles after ``SELFTEST.START`` is written, with reads answered
