@@ -59,7 +59,7 @@ page per unit in `doc/units/`.
 | tile sequencer with three-bank O rotation and in-order commit with slice deadlines | built, unit and top-level tests |
 | score checksum columns and output checksum column with their row checks; an overflowed row sum compared as the largest finite value, and tiles whose tile sums flushed a non-zero result flagged and left unchecked | built, unit and top-level tests |
 | tile sums in the read DMA on a second branch, duplicated and compared, two-stage FP32 adders, refetch on mismatch, fatal on the third refetch of one fill; each branch registers the R beats at the port and the two registers are compared every cycle | built, unit tests and top-level flip cases (the R split's flip cases not run) |
-| fault manager: rollback (hold, flush, replay) given up when the job is aborted, so an aborted job always ends with its record, escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain (after which the read DMA stops until the engine reset), descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
+| fault manager: rollback (hold, flush, replay) given up when the job is aborted, and the arrays flushed before the job queue's clear after an abort or fatal fault that it holds, so an aborted job always ends with its record and leaves nothing to the next job, escalation per key tile whatever the source, tile-sum refetches of the oldest tile included (re-run, refetch, fatal at the third failure of one tile), sequencer-pair reload after outstanding drains (job restart where the record cannot back it), fatal at the third recovery of a DMA fill or drain (after which the read DMA stops until the engine reset), descriptor-copy ECC reports (corrected counted and logged, uncorrectable ends the job), job watchdog, fault-collector port with dual-rail fatal pair, injection, comparator self-test, fatal state left by an engine reset | built, unit and top-level tests |
 | replay unit re-issuing the uncommitted slices and their tile commands | built, unit and top-level tests |
 | delayed-lockstep pairs of all five units: the sequencer with its commit controller (commits, slot and bank releases, fills and drains leave from the compared stream through release queues whose entries and control flops carry parity and whose offers are never withdrawn; a mismatch reloads both copies from a SECDED reload record written from the compared checkpoint and resumes at the oldest uncommitted slice, with a whole-job restart where the record cannot back a reload), the read DMA's request planners and the write DMA's address generator (AXI requests and write beats only from the compared stream), the softmax unit and the normalizer; the comparator self-test walks every XOR and OR node of each comparator and reports per comparator | built, unit and top-level tests |
 | parity on Q rows, P and alpha to their point of use; parity on the configuration registers and the running descriptor copy (fatal); parity on the read DMA's tracker destinations; the job queue's controller run twice and compared every cycle (fatal) | built, unit and top-level tests |
@@ -214,18 +214,27 @@ target, or a weakness found by a test, a review or by reasoning.
 - A rollback, reload or restart that starts in the cycles before the job
   queue decides an abort (a bus error, an engine reset) is counted in
   `FAULT_RECOVERED` and the record's `RECOVERIES`, and sends its class 2
-  to 5 event, and is then given up. A failure in the cycle of the abort's
-  decision starts no recovery, but 19 of the 27 cases of
-  `top_safety_abort_edge.json` (a score or output check failure reported
-  in the cycle of the error response or up to six cycles before it) end
-  with one recovery counted that was not made (`dv/known_failures.txt`);
-  the eight with the error one or two cycles ahead of the failure pass.
-  Counting a recovery and sending its event when it completes would move
-  the events by 100 to 500 cycles, and the campaign's distance measure and
-  the cases that arm an injection on an earlier event take the event's
-  cycle as the moment of detection, so that change has not been made. The
-  DMA and normalizer pairs' own recoveries can be cut off by a bus error
-  in the same way. An engine reset written around a descriptor fetch loses
+  to 5 event, and is then given up, as the Interface's Fault classes say;
+  the 27 cases of `top_safety_abort_edge.json` expect exactly that and
+  pass. The DMA and normalizer pairs' own recoveries can be cut off by a
+  bus error in the same way.
+- An abort or fatal fault that the fault manager holds flushes the arrays
+  and lets the flush settle before the job queue's clear
+  (`top_safety_abort_flush.json`, 21 cases; five of them failed on the tree
+  before with a bound-checker failure or an event in the next fault-free
+  job). A job restart also flushes, but the job queue's clear can come
+  before the 16-cycle settle time has passed, so a scratchpad read or
+  write already in flight may cross the restart's clear (found by reading
+  the RTL, no test).
+- During `job_abort`, `seq_idle` no longer waits for a fill or drain on
+  offer nor for the sequencer pair's queued commands, which the clear
+  drops (`top_directed_abort_drains.json`, 38 cases on both builds; 17
+  hung on the tree before). The read DMA's request queues are not emptied
+  by `eng_clear`, so `rd_idle` is low in the cycle of a fill's take, and
+  without the safety layer the sequencer offers nothing in the cycle of
+  `eng_clear`. Slices and tile commands on offer still hold `seq_idle`
+  low during an abort that the fault manager does not hold; whether their
+  consumers can refuse them for a whole abort has not been checked. An engine reset written around a descriptor fetch loses
   or repeats no descriptor (`reset_fetch_*` pass), but in every one of
   those cases the job queue's clear came four or more cycles after the
   fetch's last beat, so a clear in the very cycle of that beat has not been
