@@ -27,10 +27,11 @@ from a random initial state (``+verilator+rand+reset+2``).
        range, in any order across IDs and
        with the beats of different IDs interleaved. Every channel (AR, R,
        AW, W, B) has random backpressure. Address ranges can be marked to
-       answer with ``SLVERR``, either on every beat of a burst that touches
-       them or, for reads, only on the beats whose line they touch, or to
-       answer reads after a latency of their own (a burst that overlaps
-       such a range takes its latency). Every
+       answer with ``SLVERR`` on every beat of a burst that touches them,
+       only on the N-th burst of their side that touches them, or, for
+       reads, only on the beats whose line they touch. Other ranges answer
+       reads after a latency of their own (a burst that overlaps such a
+       range takes its latency). Every
        accepted write beat is dumped with its
        cycle, address, strobes and data when the run ends.
    * - protocol monitor
@@ -87,8 +88,10 @@ Plusargs
 plusarg                             default     meaning
 =================================== =========== ==================================================
 ``+script=``                        (required)  host script
-``+mem_image=``                     none        memory image (``M`` lines) and error ranges (``E``,
-                                                with ``beat`` at the end for single read beats)
+``+mem_image=``                     none        memory image (``M`` lines) and error ranges
+                                                (``E W|R lo hi``, with ``beat`` at the end for
+                                                single read beats or ``burst N`` for the N-th
+                                                burst only)
 ``+mem_dump=``, ``+mem_trace=``     none        write dump, and a trace of AR, AW, B and read errors
 ``+trace_beats``                    off         add every read beat taken to the trace (``RB``)
 ``+rd_latency=``                    200         cycles from AR to the first beat
@@ -444,6 +447,11 @@ checks accept correct output and reject a flipped, missing or stray byte.
        posted at index 0 is fetched once and runs bit-exact. The job queue's
        clear came four cycles after the last beat or later in every case
      - pass
+   * - ``abort_drains_*`` (38 cases)
+     - bus errors, engine resets and descriptor ECC errors that end a job
+       while its drains queue behind slow write responses, on both builds
+       (below)
+     - pass
    * - ``lq900_lk1000``
      - design review row 11: ``L_q = 900``, ``L_k = 1,000``, no mask, two
        heads, so a block with only sub-block 0 active is followed by the
@@ -452,6 +460,74 @@ checks accept correct output and reject a flipped, missing or stray byte.
    * - ``random_0`` ... ``random_11``
      - small jobs with every option drawn from a fixed seed
      - pass
+
+``top_directed_abort_drains.json`` ends a job while its drains queue behind
+slow write responses. Most cases hold the write responses back
+(``wr_latency``), so that a drain that the sequencer offers waits to be
+taken while the write DMA still holds earlier bursts. During ``job_abort``
+such an offered fill or drain does not keep ``seq_idle`` low (Architecture,
+Unit interfaces), so the job queue can clear the engine once the outstanding
+transactions have completed. A job that meets a bus error must then end as
+Interface, Response errors says: every outstanding read and write answered,
+nothing requested after the error's bound, and a record with the bus-error
+status and the failing burst's address. A job that an engine reset abandons
+writes nothing after the reset, and a descriptor double-bit error ends the
+job with ``UNCORRECTABLE``. In every case the next job must run bit-exact.
+
+A write error can name a burst by its place instead of an address. The
+entry ``"error": {"side": "W", "burst": N}`` fails the job's N-th data
+write, counted over its outputs and log-sum-exp, through the image line
+``E W lo hi burst N`` over the job's output span, and the bus-error check
+then requires that burst to be the first one that failed. Two optional
+checks show that a case met the state it is about. ``writes_open`` requires
+a data write response of the first job after its abort began (its first
+error response, the engine reset or its first fault event).
+``error_writes_exact`` compares every output byte that the aborted job wrote
+in a burst with an ``OKAY`` response with the model. Every case but the
+random ones uses ``writes_open``, and every case but the engine resets uses
+``error_writes_exact``. The job behind the victim has ``d = 48``, 24 queries
+and 40 keys.
+
+============================================== =============================================
+case                                           job and abort
+============================================== =============================================
+``abort_drains_lean_d128_wN``                  build without FP8, bias and safety layer,
+                                               ``d = 128``, ``G = 8``, 32 queries and 16
+                                               keys, FP32 output, write responses after 40
+                                               cycles: ``SLVERR`` on data burst N (1, 2 or 3)
+``abort_drains_causal_wN``                     ``d = 64``, ``G = 8``, 44 queries and 15 keys,
+                                               causal offset 12, FP32 output, a fixed seed,
+                                               write responses with no added latency: as
+                                               above
+``abort_drains_slow_b100_wN``                  ``d = 64``, ``G = 8``, 64 queries and 16 keys,
+                                               FP32 output, write responses after 100
+                                               cycles: as above
+``abort_drains_bf16_b100_wN``                  ``d = 64``, ``G = 1``, 64 queries and 16 keys,
+                                               BF16 output, write responses after 100
+                                               cycles: as above
+``abort_drains_read_error``, ``_lean``         two K/V heads, ``d = 64``, 128 queries and 96
+                                               keys, FP32 output, ``W`` ready in 30% of
+                                               cycles, write responses after 100 cycles:
+                                               ``SLVERR`` on the read beat of K row 80 of
+                                               head 1
+``abort_drains_read_error_g8``, ``_lean``      the job of ``abort_drains_slow_b100_wN``:
+                                               ``SLVERR`` on the read beat of Q row 48
+``abort_drains_engine_reset``, ``_lean``       the two-head job, ``W`` ready in 3% of cycles
+                                               from the first write beat: engine reset after
+                                               40 write beats
+``abort_drains_engine_reset_g8``, ``_lean``    the ``G = 8`` job: engine reset after 40
+                                               write beats
+``abort_drains_desc_ecc``, ``_g8``             the two-head and the ``G = 8`` job on the
+                                               default build: bits 0 and 1 of codeword 1 of
+                                               the job queue's running descriptor copy
+                                               flipped after 40 write beats, one class 7
+                                               event, ``FAULT_ECC_ADDR = 0x00040001``
+``abort_drains_random_full_N``,                eight cases per build (N from 0 to 7): two
+``abort_drains_random_lean_N``                 random jobs, ``SLVERR`` on data burst 1, 2 or
+                                               3 of the first, write responses after 0 to
+                                               250 cycles and presented in 80% or 100% of
+                                               cycles
+============================================== =============================================
 
 Throughput
 ----------
@@ -622,7 +698,8 @@ planted ECC error is found by its reader alone and counted once, and it
 programs ``INJ_MASK``, ``INJ_ADDR`` and ``INJ_CTRL`` before the doorbell.
 The delay in ``INJ_CTRL`` counts from the next slice issue. A later
 injection is armed once a number of fault-collector events has been seen,
-or once a number of slices has been issued, and a re-arm with an unchanged
+once a number of slices has been issued or once ``RING_HEAD`` has passed a
+number of jobs (``after_jobs``), and a re-arm with an unchanged
 mask and address writes only ``INJ_CTRL``, which takes four cycles. Every
 case reads the fault registers at the end and ``INJ_CTRL.ARM`` must have
 cleared.
@@ -1257,6 +1334,64 @@ case                        job and error                                error t
 Score reports fall while the read DMA waits for a free K/V slot, which is
 why the score family draws its read latencies from a wide range.
 
+``top_safety_abort_flush.json`` aborts a job while slices of it are still in
+the arrays or while a rollback is under way, and then runs fault-free jobs
+behind it. The abort flushes the arrays and lets the flush settle, and the
+job queue's ``eng_clear`` waits for ``flt_abort_done`` (Architecture, Unit
+interfaces, and Fault manager, Abort), so no P row, ``O`` write or
+``oa_done`` of the aborted job may reach the next one. Every case therefore
+requires the jobs behind the victim to complete bit-exact with no checker
+failure, and no fault-collector event may come after the victim has ended
+(``quiet_after``). The end is the ``AW`` of the victim's completion record,
+or, where an engine reset abandons the victim, the mark that the script
+logs once the reset has ended and before it posts the next job
+(``repost``).
+
+For the engine resets the reset flow arms the case's injection before the
+doorbell, waits for a number of fault-collector events (``events_before``)
+and only then writes the reset. ``reset_lag`` bounds the cycles from the
+first event to that write, so that the reset meets the recovery the event
+started. The flow also reads ``IRQ_STATUS`` with the fault bits the case
+expects.
+
+====================================== ==================================================
+case                                   victim and fault
+====================================== ==================================================
+``abort_flush_unc_o_w0``               the job of ``top_safety_uncorr.json`` (``d = 32``,
+                                       ``G = 4``, 32 queries, 116 keys), bits 17 and 21
+                                       of ``O`` word 0 (target 1, region 2), two
+                                       fault-free jobs behind it
+``abort_flush_o_*`` (12 cases)         ``d`` of 32, 64 and 128, ``G`` from 1 to 8, one or
+                                       two K/V heads, BF16 or FP32 output: two bits of
+                                       one codeword of an ``O`` word, at words in
+                                       different banks and bit groups, armed with delays
+                                       from 0 to 800 cycles, one or two jobs behind it
+``abort_flush_rd_out``,                the job of the abort-edge family of the same name:
+``abort_flush_rd_score``               an output (unit 7) or score (unit 6) check failure
+                                       and ``SLVERR`` on one K read beat 1 to 8 cycles
+                                       after the failing report (``coincide``), two jobs
+                                       behind it
+``abort_flush_wr_out``,                as above with ``SLVERR`` on the response of one
+``abort_flush_wr_score``               output row of head 0
+``abort_flush_reset_out``,             an output or score check failure, and an engine
+``abort_flush_reset_score``            reset written 0 to 16 cycles after its event,
+                                       then one job posted at index 0
+``abort_flush_desc_out``,              an output or score check failure, and on its
+``abort_flush_desc_score``             event bits 0 and 1 of codeword 1 of the job
+                                       queue's running descriptor copy flipped, so that
+                                       the descriptor error meets the rollback
+====================================== ==================================================
+
+An ``O`` case must end with status ``UNCORRECTABLE``, one or two class 7
+events, ``FAULT_ECC_ADDR`` naming the word, and no rollback. The output
+check that then fails on the garbled word may set
+``FAULT_STATUS.OUT_CHECKSUM``, but it sends no class 3 event. The bus-error
+cases end with ``READ_ERROR`` or ``WRITE_ERROR``, and the descriptor cases
+with ``UNCORRECTABLE``, one class 7 event and
+``FAULT_ECC_ADDR = 0x00040001``. Their failing report comes before the
+abort, so each of them and each engine-reset case expects one class 2 or 3
+event and one recovery in ``FAULT_RECOVERED``.
+
 ``top_safety_selftest.json`` rings the doorbell of a one-slice job 0, 13,
 30 and 60 cycles after ``SELFTEST.START`` is written, with reads answered
 after 20 cycles, so that the queue takes the job while the comparators are
@@ -1364,6 +1499,54 @@ case                                  job and the flipped element
 ``norm_shadow_nan_row``               element 0 of queries 0 and 16 is NaN, so row 0 of
                                       either sub-block is a NaN row
 ===================================== ========================================================
+
+``top_safety_shadow_softmax.json`` arms the softmax pair's shadow injection
+(target 4, unit 4) on data where a flipped score would leave both copies
+equal. With ``Q`` all +0 every score is zero, the scores of a row that sees
+no key are replaced as masked, and a bias of -inf masks the scores it
+covers. The
+shadow's flip goes into the first P element of its next P row, on its side
+of the comparator, and is held across a flush of the pair (Architecture,
+Lockstep pairs), so every injection must still give exactly one class 4
+event and one recovery, and every written beat must equal the model's
+(``every_write_exact``). A job can set a whole tensor, or rows
+``[first, end)`` and columns ``[first, end)`` of every head, to one value
+(``fills``), which these cases use for the zero ``Q`` and the bias block.
+
+==================================== =========================================================
+case                                 job and injection
+==================================== =========================================================
+``softmax_shadow_zero_q_at_N``       ``d = 32``, 16 queries and 16 keys, ``Q`` all +0, delay
+                                     ``N`` (0, 40)
+``softmax_shadow_zero_q_d64_at_N``   as above with ``d = 64``, 64 queries and 64 keys
+``softmax_shadow_masked_rows_at_N``  ``d = 32``, 16 queries and 16 keys, causal offset -8, so
+                                     that rows 0 to 7 see no key, delay ``N`` (0, 40)
+``softmax_shadow_bias_masked_block`` ``d = 32``, 16 queries and 32 keys, a shared bias of -inf
+                                     over the first key tile
+``softmax_shadow_in_rollback``       ``d = 32``, 32 queries and 64 keys, ``Q`` all +0: a score
+                                     check failure, and the shadow injection armed on its
+                                     event, so that it lands during the rollback
+``softmax_shadow_across_flush``      as above, with the shadow injection armed as soon as the
+                                     score check's request has been sent, just ahead of the
+                                     rollback's flush
+``softmax_shadow_between_jobs``      two jobs of ``d = 32``, 16 queries and 16 keys, the
+                                     second with ``Q`` all +0 and its first K/V tile read
+                                     after 1,000 cycles: armed once the first job has
+                                     completed (``after_jobs``)
+``softmax_shadow_held_to_next_job``  the same two jobs, armed before the doorbell with a delay
+                                     of 1,000 cycles, so that the request comes between the
+                                     jobs and the flip waits for the second job's first P
+                                     row
+``softmax_shadow_two_far_apart``     ``d = 64``, 16 queries and 256 keys, ``Q`` all +0: two
+                                     injections, the second armed on the first one's event
+                                     with a delay of 400 cycles
+==================================== =========================================================
+
+The two rollback cases expect class 2, 4 and 6 events, two recoveries and
+one refetch (the second rollback refetches the head slot, Fault manager,
+Escalation). The two cases of two jobs count the event and the recovery in
+the second job's record, and ``softmax_shadow_two_far_apart`` expects two
+class 4 events and two recoveries.
 
 ``top_safety_rdfatal.json`` arms read-DMA comparator injections (target 2,
 unit 2) again as soon as each request has been sent
@@ -2811,6 +2994,19 @@ Cases outside the CI set, which run in ``make test-full`` only:
   ``bias_shared_causal_blocks``, ``bias_heads_masked_rows``,
   ``bias_heads_g4``, ``bias_heads_g8_causal``, ``bias_tails_17``,
   ``bias_single_query_key``, ``bias_d128_tiles``
+* top_directed_abort_drains.json (3 of 38 in the CI set):
+  ``abort_drains_lean_d128_w1``, ``abort_drains_lean_d128_w3``,
+  ``abort_drains_causal_w1``, ``abort_drains_causal_w2``,
+  ``abort_drains_causal_w3``, ``abort_drains_slow_b100_w2``,
+  ``abort_drains_slow_b100_w3``, ``abort_drains_bf16_b100_w1``,
+  ``abort_drains_bf16_b100_w2``, ``abort_drains_bf16_b100_w3``,
+  ``abort_drains_read_error``, ``abort_drains_read_error_lean``,
+  ``abort_drains_engine_reset``, ``abort_drains_engine_reset_lean``,
+  ``abort_drains_desc_ecc``, ``abort_drains_read_error_g8_lean``,
+  ``abort_drains_engine_reset_g8``, ``abort_drains_engine_reset_g8_lean``,
+  ``abort_drains_desc_ecc_g8``, ``abort_drains_random_full_0`` to
+  ``abort_drains_random_full_7``, ``abort_drains_random_lean_0`` to
+  ``abort_drains_random_lean_7``
 * top_safety.json (27 of 52 in the CI set): ``causal_ragged_g2``,
   ``causal_ragged_neg``, ``inj_last_tile_norm``, ``inj_drain_score_check``,
   ``ls_seq_cmp_mid_tile``, ``ls_seq_cmp_commit``, ``ls_seq_cmp_drain``,
@@ -2821,6 +3017,16 @@ Cases outside the CI set, which run in ``make test-full`` only:
   ``ls_wdma_shadow_commit``, ``ls_wdma_shadow_drain``,
   ``ls_wdma_burst_half_once``, ``jq_desc_single``, ``fatal_engine_reset``,
   ``inj_score_check_bias``, ``inj_softmax_cmp_bias``
+* top_safety_abort_flush.json (3 of 21 in the CI set):
+  ``abort_flush_unc_o_w0``, ``abort_flush_o_d32_w0_late``,
+  ``abort_flush_o_d32_g2_s1``, ``abort_flush_o_d64_g1_w15``,
+  ``abort_flush_o_d64_g4_bf16``, ``abort_flush_o_d128_w31``,
+  ``abort_flush_o_d128_g2_e4``, ``abort_flush_o_d128_g8_s7``,
+  ``abort_flush_o_d32_kv2_bank2``, ``abort_flush_o_d128_g4_s7``,
+  ``abort_flush_rd_out``, ``abort_flush_wr_out``, ``abort_flush_rd_score``,
+  ``abort_flush_wr_score``, ``abort_flush_reset_out``,
+  ``abort_flush_reset_score``, ``abort_flush_desc_out``,
+  ``abort_flush_desc_score``
 * top_safety_copy3.json (1 of 10 in the CI set):
   ``c3_softmax_prev_one_sub``, ``c3_softmax_prev_two_subs``,
   ``c3_score_tile_last``, ``c3_o_working_double``, ``c3_rs_working_double``,
@@ -2855,6 +3061,12 @@ Cases outside the CI set, which run in ``make test-full`` only:
 * top_safety_seqcmp.json (3 of 4 in the CI set): ``seq_release_reuse``
 * top_safety_seqpair.json (1 of 3 in the CI set): ``ls_seq_reload_long``,
   ``ls_seq_three_tiles``
+* top_safety_shadow_softmax.json (2 of 12 in the CI set):
+  ``softmax_shadow_zero_q_at_40``, ``softmax_shadow_masked_rows_at_0``,
+  ``softmax_shadow_masked_rows_at_40``, ``softmax_shadow_zero_q_d64_at_0``,
+  ``softmax_shadow_zero_q_d64_at_40``, ``softmax_shadow_in_rollback``,
+  ``softmax_shadow_between_jobs``, ``softmax_shadow_across_flush``,
+  ``softmax_shadow_held_to_next_job``, ``softmax_shadow_two_far_apart``
 * top_perf_ci_dsweep.json (0 of 3 in the CI set): ``perf_ci_d80``,
   ``perf_ci_d96``, ``perf_ci_d112``
 
