@@ -100,8 +100,8 @@ checksum columns, the output check and all five lockstep pairs.
 | false-alarm stress of the score, output and drain checks' arithmetic (model), with straddling row sums near 2^128 and flushing tile sums among its inputs: checks, false alarms, worst margin; checks skipped for a tolerance that is not finite and for a tile flush flag | 1,000,128, 0, 0.589; 69,730 and 64,000 | no false alarm | `make model-stress` |
 | layout, ASAP7, 480 MHz, output ports holding 104.2 ps for hold, each unit with the parameters of its instance in the default build: cells with fill and tap cells, router DRC violations, worst setup / hold slack at the slow (WC) and fast (BC) corners; score PE, output PE, exp2 lane and both scratchpad banks on the RTL of `ef1783e` | score PE 18,310, 0, +154.3 / +33.4 ps (WC), +871.9 / +15.4 ps (BC); output PE 24,770, 0, +128.1 / +52.3, +842.9 / +17.0; exp2 lane 25,594, 0, +188.1 / +40.8, +895.6 / +18.0; K, V or O bank 41,370, 0, +656.8 / +30.1, +1,188.0 / +39.4; Q bank (read parity) 42,724, 0, +501.2 / +6.0, +1,108.2 / +15.7 | routed, no DRC, no negative slack | `make pnr PNR_UNITS="score_pe out_pe exp2 spad_bank spad_qbank"` |
 | the same for the commit controller, RTL of `ef1783e` | 71,715, 0, +385.9 / +61.2 ps (WC), +907.8 / +37.6 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=commit` |
-| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`), RTL of `1c736ca` | 8,323, 0, +459.9 / +16.6 ps (WC), +1,016.0 / +14.1 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
-| gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit and seq on an earlier tree; fault, jobq and the write DMA on `1c736ca`, with their netlists in the top level there; regs, both PEs, the normalizer and the softmax on `77538b5`, whose RTL of these units this tree keeps); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (the control units and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
+| the same for the fault manager with all five pairs (`LS_BUILT = 5'b11111`), RTL of `1faa6f9` (this tree's) | 8,704, 0, +519.4 / +16.3 ps (WC), +1,023.5 / +15.2 ps (BC) | routed, no DRC, no negative slack | `make pnr PNR_UNITS=fault` |
+| gate level: ten units synthesized alone come out of reset from X in Icarus, every control output known (commit on an earlier tree; fault, jobq and seq on `8dc77b1` and the write DMA on `1c736ca`, whose RTL of these units this tree keeps, with their netlists in the top level there; regs, both PEs, the normalizer and the softmax on `77538b5`, whose RTL of these units this tree keeps); each control unit's netlist in place of its RTL in the top level (both copies where the unit is paired), with functional flop models: commit, fault, seq, jobq and regs on `d32`, `inj_score_check`, `inj_rollback_fault` and two or three cases of their own each; the score array with the score PE's netlist in all 256 places on `d32` and `inj_score_check` (peak about 6.8 GB); the output array with the output PE's netlist in all 256 places on `d32` and `inj_out_check` (peak 6.4 GB) | 10 of 10; every case of every unit bit-exact (commit, regs and the score array on the tree before the latest sequencer, read DMA, release-queue and checksum changes) | every unit and case | `make gate`, `make gate-top GATE_UNIT=<unit>` |
 
 The accuracy figures come from the reference model; the RTL matches the
 model bit for bit on every passing top-level case, and each top-level case
@@ -383,18 +383,25 @@ target, or a weakness found by a test, a review or by reasoning.
   and buffer counts are localparams, and the write DMA's top and address
   pair, the normalizer's top, state stage and buffer and the softmax's top
   lie in no run.
-- Gate level on `1c736ca`: the fault manager's netlist in the top level
-  passes `d32`, `unc_o_w0`, `rdma_cmp_fatal_slow_tile`,
-  `selftest_job_at_13`, `abort_fatal_drain` and
-  `selftest_job_softmax_shadow_at_13` (`make gate-top GATE_UNIT=fault`);
-  the write DMA's and the job queue's netlists pass synthesis, the
-  reset-from-X check and `d32` in the top level (`make gate
-  GATE_UNITS="rzf_wdma rzf_jobq"`). The normalizer's netlist passed
+- Gate level on `8dc77b1`, whose RTL of these units this tree keeps: the
+  netlists of the fault manager, the job queue and the sequencer pass
+  synthesis and the reset-from-X check (`make gate GATE_UNITS="rzf_fault
+  rzf_jobq rzf_seq"`). In the top level the fault manager's netlist passes
+  `d32`, `unc_o_w0`, `abort_flush_o_d32_g8_s1`,
+  `abort_flush_o_d128_g8_s2`, `abort_fatal_drain`,
+  `selftest_job_softmax_shadow_at_13` and `abort_drains_causal_w2`, the job
+  queue's passes `d32`, `abort_drains_slow_b100_w1`,
+  `abort_drains_engine_reset_g8` and `abort_flush_o_d64_g4_s1`, and the
+  sequencer's, in both copies, passes `d32`, `abort_drains_causal_w1`,
+  `abort_drains_read_error_g8` and `ls_seq_cmp_commit` (`make gate-top
+  GATE_UNIT=<unit>`). The write DMA's netlist passed synthesis, the
+  reset-from-X check and `d32` in the top level on `1c736ca`. The
+  normalizer's netlist passed
   synthesis and the reset-from-X check on `77538b5`, but its top-level
   build was killed for lack of memory while other builds ran, so it has
   not run in the top level.
   Before this tree, the top-level step (`make gate-top`) had been run for the
-  commit, seq and regs netlists and for the score array with
+  commit and regs netlists and for the score array with
   one score PE netlist per PE, on the tree before the latest sequencer,
   read DMA, release-queue and checksum changes, and for the output array
   with one output PE netlist per PE on this tree (`d32` and
