@@ -91,7 +91,7 @@ checksum columns, the output check and all five lockstep pairs.
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
 | cycles lost by a sequencer-pair recovery (reload from the record), against a fault-free run of the same job: a late mismatch in a job of 2,048 keys at d = 64 (`ls_seq_reload_long`, `ls_seq_late_long_cost`); a sweep of eight points of one job (early, mid-tile, commit, before and after a drain, fill, last tile, normalization) | 438 and 723 (one slice re-run); 169 to 428, with 1 to 9 slices re-run (`before_drain` 249 cycles, 9 slices over two key tiles); a flip during an open fill read (`ls_seq_shadow_fill`) 264 cycles, no slice re-run | at most 1,200 cycles and two key tiles | `make test-full` (`top_ls_seq_*`) |
-| fault-injection campaign on the population and busy flop job of `94a2cc9` (before the self-test hold, the walk-level reports and `job_abort_due`), seed 1, flattened flip build (built in 332 s), stopped after 1,376 of the 2,500 draws' runs (1,064 flop and 265 scratchpad flips, 47 scratchpad draws replaced because the word was not written after any of eight arm delays): masked / silent within the bounds / corrected / recovered / fatal or uncorrectable / silent corruption past a bound / hang; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 983 / 4 / 213 / 127 / 2 / 0 / 0; 624 cycles (`u_rdma.g_sum.u_sum.u_unpack.tk_dest`) and 4.23 tiles (`u_out.u_ctrl.u_loader.tl_key`); 7 of 340 (Known issues) | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign` (stopped by hand) |
+| fault-injection campaign on the population and busy flop job of `94a2cc9` (before the self-test hold, the walk-level reports and `job_abort_due`), seed 1, flattened flip build (built in 332 s), stopped after 1,376 of the 2,500 draws' runs (1,064 flop and 265 scratchpad flips, 47 scratchpad draws replaced because the word was not written after any of eight arm delays): masked / silent within the bounds / corrected / recovered / fatal or uncorrectable / silent corruption past a bound / hang; worst lost cycles and key tiles of a recovery; recoveries beyond two key tiles | 983 / 4 / 213 / 127 / 2 / 0 / 0; 624 cycles (`u_rdma.g_sum.u_sum.u_unpack.tk_dest`) and 4.23 tiles (`u_out.u_ctrl.u_loader.tl_key`); 7 of 340 (Known issues); the same campaign on `d875483` (the RTL of the tree before the abort flush, the abort's `seq_idle` and the softmax shadow-injection changes), stopped at a set time after 785 runs (605 flop and 151 scratchpad flips): 565 / 2 / 126 / 63 / 0 / 0 / 0; 624 cycles and 2.42 tiles (both `u_rdma.g_sum.u_sum.u_unpack.tk_dest`); 2 of 189 | no silent corruption; at most 1,200 cycles and two tiles | `make top-campaign` (stopped by hand, and at a set time) |
 | CI draw of 8 flop and 4 scratchpad flips, seed 1, hierarchical flip build: masked / corrected / recovered / silent within the bounds / silent past a bound, and the draws that could not be injected and were replaced by reserve draws; the worst recovery's lost cycles and key tiles | 6 / 4 / 2 / 0 / 0, 2 replaced (two scratchpad words not written after any of eight arm delays); 252 cycles and 1.07 tiles | no silent corruption | `make top-campaign-ci` (also in `make test` as `top_campaign_ci`) |
 | SECDED(72,64) and the interleaved 256-bit word, no commit with an error pending, commits in tag order, mutant rows 11, 18, 29 and 57 equivalent | proved | proved | `make formal` |
 | stale epoch never writes a live buffer (read DMA), by induction on the write register, finisher and fill table | proved (9 to 23 s) | proved | `make formal` (`rdma_wr`) |
@@ -304,8 +304,9 @@ target, or a weakness found by a test, a review or by reasoning.
   cycles and for its K tile in about 15%, against 2% and 7% at d = 96.
   This has not been traced.
 - The full 2,000 + 500 campaign has been run only in part: 1,376 runs on
-  `94a2cc9`, stopped by hand when the session's CI run had to land
-  (Measured results). They show no silent corruption past a bound, no hang
+  `94a2cc9`, stopped by hand when the session's CI run had to land, and the
+  first 785 runs again on `d875483` (Measured results). Neither has run on
+  this tree's RTL. They show no silent corruption past a bound, no hang
   and no run without a class, and four silent differences within the
   output and log-sum-exp bounds (score-array flops, 2 to 4 bytes one BF16
   ulp off). Seven of the 340 recoveries reached back more than two key
