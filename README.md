@@ -305,7 +305,7 @@ target, or a weakness found by a test, a review or by reasoning.
   This has not been traced.
 - The full 2,000 + 500 campaign has been run only in part: 1,376 runs on
   `94a2cc9`, stopped by hand when the session's CI run had to land, and the
-  first 785 runs again on `d875483` (Measured results). Neither has run on
+  785 runs of the same draws on `d875483` (Measured results). Neither has run on
   this tree's RTL. They show no silent corruption past a bound, no hang
   and no run without a class, and four silent differences within the
   output and log-sum-exp bounds (score-array flops, 2 to 4 bytes one BF16
