@@ -337,11 +337,11 @@ checks accept correct output and reject a flipped, missing or stray byte.
      - pass
    * - ``fp8_inputs``, ``fp8_k_only``, ``fp8_nan``
      - E4M3 inputs, and E4M3 NaN codes in Q, K and V
-     - fail: outputs differ from the model
+     - pass
    * - ``bias_shared``, ``bias_heads``
      - one shared bias plane, and one per head with a causal mask; padding
        entries hold NaN and must have no effect
-     - fail: outputs differ from the model
+     - pass
    * - ``lean_basic``
      - a job on the build without FP8, bias and safety layer
      - pass
@@ -371,12 +371,12 @@ checks accept correct output and reject a flipped, missing or stray byte.
      - build without FP8, bias and safety layer, ``d = 64``, 128 queries and
        48 keys, BF16 output: ``SLVERR`` on the first output burst, so the
        job ends while rows are still draining
-     - fail
+     - pass
    * - ``abort_rd_drain``, ``abort_rd_drain_lean``
      - two K/V heads, ``d = 64``, 128 queries and 96 keys, FP32 output:
        ``SLVERR`` on the first beat of a K read of the second head while the
        first head's rows drain, on both builds, then a clean job
-     - fail
+     - pass
    * - ``abort_fatal_drain``
      - two K/V heads, ``d = 128``, FP32 output, ``W`` ready in 3% of cycles
        from the first output beat, and three comparator injections into the
@@ -384,12 +384,12 @@ checks accept correct output and reject a flipped, missing or stray byte.
        third ends the job with ``FATAL``; two class-4 events and two
        recoveries are expected, with nothing issued after the fatal
        indication but the record
-     - fail
+     - pass
    * - ``abort_reset_drain``
      - engine reset after 40 output beats with ``W`` ready in 3% of cycles,
        so that a drain is open: nothing of the abandoned job is written after
        the reset ends, and a clean job follows
-     - fail
+     - pass
    * - ``rd_err_chain_hang``
      - one descriptor reproduced word for word (``FLAGS`` 0x00000430,
        ``L_q = 20``, ``L_k = 7``, rows 0x60 apart, K rows across a 4 KiB
@@ -397,13 +397,13 @@ checks accept correct output and reject a flipped, missing or stray byte.
        first beat of the first data burst, the two-beat K burst that ends at
        that boundary; the record must carry ``READ_ERROR`` and the burst's
        address, and the next job must run
-     - fail
+     - pass
    * - ``rd_err_chain_lean``
      - build without the safety layer, ``d = 80``, ``G = 4``, 33 queries and
        56 keys, latencies from 20 to 60 cycles: ``SLVERR`` on the last beat of
        the V burst that ends at a 4 KiB boundary inside the rows (beat 23 of
        the sixth data burst)
-     - fail
+     - pass
    * - ``rd_err_stop_lean``
      - build without the safety layer, a job right after ``rst_n`` with
        ``FLAGS`` 0x00410230 and tensors 192 bytes below a 4 KiB boundary, a
@@ -411,7 +411,7 @@ checks accept correct output and reject a flipped, missing or stray byte.
        the first Q burst, which arrives while the scratchpad is still being
        cleared after reset; no request may follow the error by more than
        four cycles
-     - fail
+     - pass
    * - ``rd_err_family_*`` (36 cases)
      - both builds, ``d`` of 48, 80 and 112, ``G = 4``, tensors placed 192
        bytes below a 4 KiB boundary, latencies from 20 to 60 cycles:
@@ -419,7 +419,7 @@ checks accept correct output and reject a flipped, missing or stray byte.
        at the first 4 KiB boundary inside the tensor's rows. A burst never
        crosses 4 KiB, so the line after the boundary is always a first
        beat and the line before it a last beat. Not in the CI set
-     - fail
+     - pass
    * - ``rst_idle``, ``rst_mid``
      - ``rst_n`` while idle and in the middle of a job, with a register read
        presented in the first cycle after ``rst_n`` rises; reset values; the
@@ -797,33 +797,33 @@ safety layer, in the default build (every option in).
      - ``SELFTEST.START`` while idle, then a clean job
      - six class 8 events (one per built comparator, the five pairs and the
        job queue's), ``FAULT_STATUS`` exactly ``SELFTEST_PASS``, no rollback
-     - not run on this tree (its testbench build did not finish in time)
+     - pass
    * - ``jq_desc_single``
      - ``d = 64``, 64 queries and keys; the testbench flips bit 0 of
        codeword 1 of the job queue's running descriptor copy after two
        slice issues
      - bit-exact outputs, one class 1 event, ``FAULT_CORRECTED = 1``,
        ``CORRECTED`` in the record, ``FAULT_ECC_ADDR = 0x00040001``
-     - not run yet (new case; its testbench build did not finish in time)
+     - pass
    * - ``jq_desc_double``
      - as above with bits 0 and 1 of codeword 1 (one 32-bit word, so its
        parity holds)
      - status ``UNCORRECTABLE``, one class 7 event,
        ``FAULT_ECC_ADDR = 0x00040001``
-     - not run yet (new case; its testbench build did not finish in time)
+     - pass
    * - ``ls_wdma_burst_half_once``
      - ``ls_wdma_burst_half`` with the byte-write count of the memory
        model: ``W`` held after 20 write beats, a write-DMA comparator flip at
        the next slice issue
      - one class 4 event, bit-exact outputs, no output byte written twice
-     - not run yet (new case; its testbench build did not finish in time)
+     - pass
    * - ``ls_wdma_stuck_fatal``
      - ``d = 128``, 256 queries, 128 keys; after 8 write beats the
        testbench holds bit 6 of the write DMA's main address-generator
        stage 6 at 1 (``wdma_stuck``)
      - status ``FATAL`` with class 10 from unit 3 in ``FAULT_CAUSE``, two or
        three class 4 events
-     - not run yet (new case; its testbench build did not finish in time)
+     - pass
    * - ``misdirect_ml_write``
      - ``d = 64``, 128 queries, 64 keys; the testbench forces the softmax
        main copy's ``rs_wr_row`` for one cycle, in the first ML write of
@@ -1111,7 +1111,7 @@ cases of the other pairs before it, since it acts only after a reload.
      - pass
    * - softmax pair, comparator and shadow input (first slice only)
      - ``inj_softmax_cmp``, ``inj_softmax_shadow``
-     - not run here
+     - pass
    * - softmax pair, main and shadow state register at the four points
      - ``ls_softmax_main_flip_*``, ``ls_softmax_shadow_flip_*``
      - pass
