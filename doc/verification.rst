@@ -3424,7 +3424,7 @@ with the constraints above (``make pnr PNR_UNITS=<unit>``, three router
 threads, on a machine shared with simulation builds). The score PE, the
 output PE, the exp2 lane, both scratchpad banks and the commit controller
 ran on the RTL of ``ef1783e`` and the fault manager on that of
-``3c70fbe``; ``git log`` of
+``1faa6f9``; ``git log`` of
 each unit's files shows whether a later change touches them. Every unit
 routed with no violation left by the detailed router and no negative slack
 at either corner. Cells include fill and tap cells, and the run time is the
@@ -3498,14 +3498,14 @@ flow's, summed over its steps.
      - +37.6
      - 45
    * - fault manager (``fault``)
-     - 7,999
-     - 29.2 x 28.9
+     - 8,704
+     - 30.2 x 30.0
      - 0
-     - +443.7
-     - +16.5
-     - +1,003.0
-     - +13.4
-     - 7
+     - +519.4
+     - +16.3
+     - +1,023.5
+     - +15.2
+     - 14
 
 The worst hold slack at the fast corner is 13 to 18 ps on the logic units,
 against 30 to 50 ps before the output ports carried their hold budget, so
