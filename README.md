@@ -303,6 +303,12 @@ target, or a weakness found by a test, a review or by reasoning.
   score array waits for K/V slots or tile commands in 19 to 28% of their
   cycles and for its K tile in about 15%, against 2% and 7% at d = 96.
   This has not been traced.
+- `.ci/run` was measured on this tree on 2 cores alone and on 6 cores
+  beside a second 2-core run (2,981 s, over the 8-core budget of 45
+  minutes under that load), but not on all 8 cores with nothing beside it,
+  so the 8-core budget is not shown on this tree or this machine, whose
+  cores are slower than those of the machine that gave 1,003 s on
+  `c82709d` (Build and test).
 - The full 2,000 + 500 campaign has been run only in part: 1,376 runs on
   `94a2cc9`, stopped by hand when the session's CI run had to land, and the
   785 runs of the same draws on `d875483` (Measured results). Neither has run on
