@@ -3145,32 +3145,33 @@ jobs of a testbench build.
 Figures
 ~~~~~~~
 
-``.ci/run`` on a clean clone with ``CI=true`` and an empty ``HOME``. The
-8-core run had two campaign simulations beside it, and the 2-core run
-(``taskset -c 0,1``) had other builds and simulations on the remaining six
-cores.
+``.ci/run`` on a clean clone of this tree with ``CI=true`` and an empty
+``HOME``. The 2-core run (``taskset -c 0,1``) had nothing beside it. The
+6-core run (``taskset -c 2-7``) ran beside another 2-core run, which took
+6,329 s. No run on all eight cores was made on this tree.
 
 ======================= ================================ ================================
-piece                   8 cores, ``c82709d``             2 cores, ``94a2cc9``
+piece                   6 cores, beside a 2-core run     2 cores, alone
 ======================= ================================ ================================
-testbench builds ready  ``lean`` 106 s, ``full`` 254 s,  ``lean`` 188 s, ``full`` 375 s,
-                        campaign draw 267 s              campaign draw 439 s
-``make lint`` ended     323 s                            724 s
-``make elab`` ended     643 s (320 s of its own)         1,735 s (1,011 s of its own)
-``make formal`` ended   698 s (55 s of its own)          1,929 s (194 s of its own)
-``make test``           648 s, 376 passed                2,469 s, 368 passed
-``make coverage``       5 s                              5 s
-``make mutants``        350 s, 64 of 64 rows             873 s, 64 of 64 rows
-whole run               1,003 s (5,620 CPU seconds)      3,347 s (6,561 CPU seconds)
+testbench builds ready  ``lean`` 200 s, ``full`` 456 s,  ``lean`` 355 s, ``full`` 751 s,
+                        campaign draw 499 s              campaign draw 710 s
+``make lint`` ended     510 s                            1,018 s
+``make elab`` ended     1,056 s (546 s of its own)       2,264 s (1,246 s of its own)
+``make formal`` ended   1,195 s (139 s of its own)       2,575 s (311 s of its own)
+``make test``           2,261 s, 385 passed              4,476 s, 385 passed
+``make coverage``       11 s                             9 s
+``make mutants``        709 s, 64 of 64 rows             1,367 s, 64 of 64 rows
+whole run               2,981 s                          5,852 s
 ======================= ================================ ================================
 
-Both runs are inside their budgets of 45 and 100 minutes. The 2-core run
-is the tree before the self-test hold, the walk-level reports and the
-abort-edge cases, which add eight tests to the CI set.
+The 2-core run is inside its budget of 100 minutes. The 8-core budget of
+45 minutes is not shown by these runs. On ``c82709d``, on an earlier
+machine whose cores were faster (lint on two cores ended after 724 s
+there), the 8-core run took 1,003 s.
 
-``make test-full`` on ``94a2cc9`` (``make -j2``, two compile jobs per
-testbench build, beside the 2-core run and other builds) took 46.2 minutes:
-590 passed, 0 failed, with seven listed failures.
+``make test-full`` on this tree (``make -j2``, beside the campaign, the
+gate-level runs and a CI run) took about 79 minutes: 725 passed, 0 failed,
+with seven listed failures.
 
 Synthesis and timing
 --------------------

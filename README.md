@@ -86,7 +86,7 @@ checksum columns, the output check and all five lockstep pairs.
 | exp2 lane, largest relative error over a dense sweep of [-126, 0] (RTL and model) | 2^-23.18 | 2^-21 | `make test` (`exp2_lane`, model `test_exp2`) |
 | Gaussian inputs, 256 x 1,024, outputs within one BF16 ulp of FP64, d = 64 / d = 128 (model) | 99.927% / 99.899% | 99% | `make model-test` |
 | worst output error as a share of the 2^-8 bound, same runs (model) | 0.162 | 1 | `make model-test` |
-| tests of `make test` (the CI set: unit tests, the top-level cases marked for CI on both builds, the campaign's CI draw, the model's tests) passing, and those listed as known failures; `make test-full` (every test) | 376 passed, 0 failed, with `top_perf_ci_d64` and `top_abort_edge_wr_out_0` listed (`.ci/run`, 8 cores); `make test-full` on `94a2cc9`, before the self-test hold, the walk-level reports and the 92 top-level cases added with them (28 of them flip-build cases): 590 passed, 0 failed, 7 listed, not run on this tree | all | `make test` (in `.ci/run`), `make test-full` |
+| tests of `make test` (the CI set: unit tests, the top-level cases marked for CI on both builds, the campaign's CI draw, the model's tests) passing, and those listed as known failures; `make test-full` (every test) | 385 passed, 0 failed, with `top_perf_ci_d64` listed (`.ci/run`, 2 and 6 cores); `make test-full`: 725 passed, 0 failed, 7 listed | all | `make test` (in `.ci/run`), `make test-full` |
 | score PE, output PE, exp2 lane: worst setup slack at 2,083 ps, ASAP7 slow corner, before placement | +219 ps, +243 ps, +374 ps (measured before this round's PE reset) | >= 0 | `make synth-unit` |
 | whole default build after synthesis, before placement: cells, area with macros, flops, macros (44 fakeram7_256x256, 42 fakeram7_256x32) | 10.19 M, 1.436 mm², 905 k, 86 (on an earlier tree, before this round's timing fixes and the job queue's second controller) | none | synthesis step of `make synth` |
 | worst setup slack at 2,083 ps per clocked module with 30% port budgets, ASAP7 slow corner, before placement: whole earlier netlist; then per unit after the fixes (score array, output array, scratchpad banks, read DMA) | -3,533.8 ps; +86.0, +3.5, +12.7, -161.1 ps (read DMA missed; -134.6 ps before the R split) | >= 0 | timing step of `make synth` (`syn/top/run.sh <folder> split`); `SYN_TOP=<unit> syn/top/run.sh` |
@@ -303,8 +303,10 @@ target, or a weakness found by a test, a review or by reasoning.
   score array waits for K/V slots or tile commands in 19 to 28% of their
   cycles and for its K tile in about 15%, against 2% and 7% at d = 96.
   This has not been traced.
-- `.ci/run` was measured on this tree on 2 cores alone and on 6 cores
-  beside a second 2-core run (2,981 s, over the 8-core budget of 45
+- `.ci/run` on 2 cores took 5,852 s (97.5 minutes) on this tree and this
+  machine, inside the budget of 100 minutes by 2.5 minutes only; the test
+  step (4,476 s) and the mutants (1,367 s) run one after the other. It
+  was measured on 2 cores alone and on 6 cores beside a second 2-core run (2,981 s, over the 8-core budget of 45
   minutes under that load), but not on all 8 cores with nothing beside it,
   so the 8-core budget is not shown on this tree or this machine, whose
   cores are slower than those of the machine that gave 1,003 s on
@@ -484,18 +486,22 @@ set: the unit tests, the model's tests and the top-level cases marked
 `make test-full`, and the six option combinations of the top that no build
 ships are linted by `make lint-all`. Neither is part of CI.
 
-`.ci/run` took 1,003 s (16.7 minutes) on 8 cores on `c82709d` (clean
-clone, CI=true, empty HOME, with two campaign simulations beside it; budget
-45 minutes): the test step 648 s, coverage 5 s and mutants 350 s, with
-lint, elaboration and the proofs beside the tests (ended after 323,
-643 and 698 s). On 2 cores (`taskset -c 0,1`, other work on the
-remaining six cores; budget 100 minutes) it took 3,347 s (55.8 minutes) on
-`94a2cc9`, the tree before the self-test hold, the walk-level reports and
-the abort-edge cases: the test step 2,469 s, coverage 5 s, mutants 873 s,
-lint ended after 724 s, elaboration after 1,735 s and the proofs after
-1,929 s (Verification, Continuous integration). `make test-full` on
-`94a2cc9` gave 590 passed, 0 failed, with 7 listed, in 46.2 minutes
-(`make -j2`, beside other work); it has not been run on this tree.
+`.ci/run` on this tree (clean clone, CI=true, empty HOME) took 5,852 s
+(97.5 minutes) on 2 cores (`taskset -c 0,1`, nothing else running;
+budget 100 minutes): the test step 4,476 s, coverage 9 s and mutants
+1,367 s, with lint, elaboration and the proofs beside the tests (ended
+after 1,018, 2,264 and 2,575 s). On 6 cores (`taskset -c 2-7`), beside a
+second 2-core run, it took 2,981 s (49.7 minutes): the test step 2,261 s,
+coverage 11 s and mutants 709 s, with lint, elaboration and the proofs
+ended after 510, 1,056 and 1,195 s; the 2-core run beside it took 6,329 s.
+No run on all 8 cores with nothing beside it was made on this tree, so the
+8-core budget of 45 minutes is not shown here (Known issues); on
+`c82709d`, on an earlier machine, it took 1,003 s. The cores of this
+machine are slower: lint alone on 2 cores ended after 1,018 s here
+against 724 s on the earlier machine (Verification, Continuous
+integration). `make test-full` on this tree gave 725 passed, 0 failed,
+with 7 listed, in about 79 minutes (`make -j2`, beside the campaign, the
+gate-level runs and a CI run).
 
 | target | what it does |
 | --- | --- |
