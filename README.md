@@ -234,7 +234,8 @@ target, or a weakness found by a test, a review or by reasoning.
   without the safety layer the sequencer offers nothing in the cycle of
   `eng_clear`. Slices and tile commands on offer still hold `seq_idle`
   low during an abort that the fault manager does not hold; whether their
-  consumers can refuse them for a whole abort has not been checked. An engine reset written around a descriptor fetch loses
+  consumers can refuse them for a whole abort has not been checked.
+- An engine reset written around a descriptor fetch loses
   or repeats no descriptor (`reset_fetch_*` pass), but in every one of
   those cases the job queue's clear came four or more cycles after the
   fetch's last beat, so a clear in the very cycle of that beat has not been
@@ -303,19 +304,16 @@ target, or a weakness found by a test, a review or by reasoning.
   score array waits for K/V slots or tile commands in 19 to 28% of their
   cycles and for its K tile in about 15%, against 2% and 7% at d = 96.
   This has not been traced.
-- `.ci/run` on 2 cores took 5,852 s (97.5 minutes) on this tree and this
-  machine, inside the budget of 100 minutes by 2.5 minutes only; the test
-  step (4,476 s) and the mutants (1,367 s) run one after the other. It
-  was measured on 2 cores alone and on 6 cores beside a second 2-core run (2,981 s, over the 8-core budget of 45
-  minutes under that load), but not on all 8 cores with nothing beside it,
-  so the 8-core budget is not shown on this tree or this machine, whose
-  cores are slower than those of the machine that gave 1,003 s on
-  `c82709d` (Build and test).
+- `.ci/run` on 2 cores is inside its budget of 100 minutes by 2.5 minutes
+  only on this tree and this machine, because the test step and the
+  mutants run one after the other. The 8-core budget of 45 minutes is not
+  shown on this tree: the only run on more cores had six, beside a second
+  2-core run, and took longer (Build and test).
 - The full 2,000 + 500 campaign has been run only in part: 1,376 runs on
   `94a2cc9`, stopped by hand when the session's CI run had to land, and the
   785 runs of the same draws on `d875483` (Measured results). Neither has run on
-  this tree's RTL. They show no silent corruption past a bound, no hang
-  and no run without a class, and four silent differences within the
+  this tree's RTL. Both show no silent corruption past a bound, no hang
+  and no run without a class. The first shows four silent differences within the
   output and log-sum-exp bounds (score-array flops, 2 to 4 bytes one BF16
   ulp off). Seven of the 340 recoveries reached back more than two key
   tiles, so the two-tile target is missed: an output-array loader flop
@@ -497,8 +495,8 @@ ended after 510, 1,056 and 1,195 s; the 2-core run beside it took 6,329 s.
 No run on all 8 cores with nothing beside it was made on this tree, so the
 8-core budget of 45 minutes is not shown here (Known issues); on
 `c82709d`, on an earlier machine, it took 1,003 s. The cores of this
-machine are slower: lint alone on 2 cores ended after 1,018 s here
-against 724 s on the earlier machine (Verification, Continuous
+machine are slower: lint on 2 cores ended after 1,018 s here against
+724 s on the earlier machine (Verification, Continuous
 integration). `make test-full` on this tree gave 725 passed, 0 failed,
 with 7 listed, in about 79 minutes (`make -j2`, beside the campaign, the
 gate-level runs and a CI run).
